@@ -1,0 +1,59 @@
+// Flop FIFO with valid/ready on both sides and a fill count
+module erm_fifo #(
+    parameter type data_t = logic [7:0],
+    parameter int unsigned DEPTH = 4,
+    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              push_valid,
+    output logic              push_ready,
+    input  data_t             push_data,
+    output logic              pop_valid,
+    input  logic              pop_ready,
+    output data_t             pop_data,
+    output logic  [CNT_W-1:0] fill_count
+);
+
+  data_t mem_q[DEPTH];
+  logic [PTR_W-1:0] wr_ptr_q;
+  logic [PTR_W-1:0] rd_ptr_q;
+  logic [CNT_W-1:0] count_q;
+  logic push_fire;
+  logic pop_fire;
+
+  assign push_ready = (count_q != CNT_W'(DEPTH));
+  assign pop_valid  = (count_q != '0);
+  assign push_fire  = push_valid && push_ready;
+  assign pop_fire   = pop_valid && pop_ready;
+  assign pop_data   = mem_q[rd_ptr_q];
+  assign fill_count = count_q;
+
+  // storage
+  always_ff @(posedge clk) begin
+    if (push_fire) begin
+      mem_q[wr_ptr_q] <= push_data;
+    end
+  end
+
+  // pointers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else begin
+      if (push_fire) begin
+        wr_ptr_q <= (wr_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr_q + 1'b1;
+      end
+      if (pop_fire) begin
+        rd_ptr_q <= (rd_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr_q + 1'b1;
+      end
+      if (push_fire != pop_fire) begin
+        count_q <= push_fire ? count_q + 1'b1 : count_q - 1'b1;
+      end
+    end
+  end
+
+endmodule
