@@ -83,6 +83,16 @@ package erm_pkg;
   // ALU
   localparam int unsigned ALU_STAGES = 6;
 
+  // header step numbers
+  localparam logic [STEP_W-1:0] STEP_FOLD = 6'd0;
+  localparam logic [STEP_W-1:0] STEP_DOUBLING_BASE = 6'd1;
+  localparam logic [STEP_W-1:0] STEP_ALLGATHER_BASE = 6'd33;
+  localparam logic [STEP_W-1:0] STEP_POSTFOLD = 6'd63;
+
+  // connection handle slots of a communicator entry
+  localparam int unsigned HANDLE_FOLD = 0;
+  localparam int unsigned HANDLE_DOUBLING_BASE = 1;
+
   // counters
   localparam int unsigned CNT_W = 32;
   localparam int unsigned N_COMM_CNT = 8;
@@ -296,7 +306,6 @@ package erm_pkg;
   // global settings from the register file
   typedef struct packed {
     logic        quiesce;
-    logic        rx_enable;
     logic [31:0] watchdog_limit;
     logic [31:0] drain_quiet;
     logic [15:0] retry_holdoff;
@@ -332,11 +341,12 @@ package erm_pkg;
 
   // receive classification copy of communicator state
   typedef struct packed {
-    logic valid;
-    gen_t gen;
-    seq_t next_seq;
-    logic drain_pending;
-    gen_t drain_oldest;
+    logic               valid;
+    gen_t               gen;
+    seq_t               next_seq;
+    logic               drain_pending;
+    gen_t               drain_oldest;
+    logic [QUOTA_W-1:0] quota_blocks;
   } erm_comm_rx_t;
 
   // live context key for receive steering
