@@ -1,0 +1,172 @@
+Unit interfaces
+===============
+
+This page is the contract between the units inside ``erm_top``. Types and
+widths are those of ``erm_pkg``, and signal names follow the
+``source_destination_meaning`` rule, so ``seq_uxp_post`` goes from the
+collective sequencer to the unexpected pool and matcher. Every unit runs on
+``clk`` and the synchronized active-low reset.
+
+Handshakes
+----------
+
+A port with ``_valid`` and ``_ready`` transfers in each cycle where both are
+high. Once ``_valid`` is raised it stays high, with stable data, until the
+transfer. A ``_valid`` without a ``_ready`` is an event: a one-cycle pulse
+that the receiver always takes. Read data returned by the scratch ports is
+such an event, so a client must keep room for every read it has issued.
+
+Settings and doorbells
+----------------------
+
+``regs_all_ctl`` carries the global settings (quiesce, watchdog limit, drain
+quiet time, retry holdoff). ``regs_sq_cfg`` and ``regs_cq_cfg`` carry the ring
+and queue settings. A doorbell (``erm_db_t``) is a one-cycle pulse with the
+ring or queue number in ``index`` and the written tail or head in ``value``.
+Writing a ring's enable bit to 0 resets its head and tail to 0.
+
+Command fetch and admission
+---------------------------
+
+``erm_sq_fetch`` offers one staged command at a time on ``sq_seq_cmd``, with
+its ring and the ring head that follows it. At most one command per ring is
+between offer and result, so order within a ring is kept. The sequencer
+answers each accepted offer later with one ``seq_sq_result`` pulse:
+
+* ``taken`` = 1: the command is consumed (admitted, completed at once, or a
+  commit executed) and the ring head advances.
+* ``taken`` = 0: deferred. ``seq_sq_result_pages`` is the reservation it
+  needs. The ring is offered again once ``seq_sq_free_pages`` covers that
+  number and ``seq_sq_ctx_avail`` is set, or 64 cycles later, whichever comes
+  first. A deferred commit waiting for a drain is offered again in the same
+  way.
+
+Fetch reads go to the DMA engine as ``erm_fetch_req_t`` (64-byte aligned
+address, 64 to 512 bytes). The beats come back in order with the first
+requested byte at line byte 0.
+
+Communicator table
+------------------
+
+Register commands (``regs_comm_cmd``) write the staged entry into the shadow
+bank or destroy a communicator. ``comm_regs_cmd_done`` pulses when the command
+has taken effect, at most 16 cycles after it was accepted. A destroy also
+pulses ``comm_all_destroy`` to the sequencer and the matcher.
+
+The sequencer reads an entry with ``seq_comm_rd`` and receives
+``comm_seq_rsp`` in request order. ``comm_seq_rsp.valid`` is 0 for an invalid
+communicator. ``seq_comm_admit`` then claims the sequence number that the
+response showed: it increments the communicator's next sequence number and
+counts a live user of the active generation. The sequencer issues no other
+read of that communicator between a response and its admit.
+
+``seq_comm_commit`` executes a ring ``COMMIT``. ``comm_seq_commit_done``
+answers it with ``COMMIT_OK`` (the shadow bank becomes active, the generation
+is the new one, the next sequence number is 0), ``COMMIT_BUSY`` (the new
+generation is not 1 to 127 ahead of the active one), ``COMMIT_WAIT`` (an older
+generation is still draining and the new one would be more than 127 ahead of
+the oldest undrained one; nothing changed and the command is deferred) or
+``COMMIT_INVALID`` (no shadow entry was written since the last commit or
+destroy). A commit to an invalid communicator with a written shadow entry
+creates it and takes any generation. ``seq_comm_release`` and
+``uxp_comm_user`` count live users of a generation down and up.
+
+The receive parser reads the classification copy with ``rx_comm_rd`` and gets
+``comm_rx_rsp`` in the next cycle. This port never stalls.
+
+Scratch
+-------
+
+Scratch lines are addressed per context as ``erm_scr_addr_t`` (context,
+virtual line). Virtual line ``v`` lies in page ``v / 8`` of the context's page
+map. ``seq_scr_alloc`` pops the requested number of pages into page-map
+entries 0 up to n-1 of the context and pulses ``scr_seq_alloc_done`` when they
+are in place. ``seq_scr_free`` pushes entries 0 up to n-1 back and pulses
+``scr_seq_free_done``. ``scr_seq_free_pages`` drops by n when an allocation is
+accepted and rises when pages are pushed back. The sequencer never asks for
+more pages than are free.
+
+Read port A serves combine operands ahead of write-back reads; read port B
+serves the packet builder. Each read request is a valid/ready transfer, and
+its data returns as an event in request order, at least ``SCRATCH_RD_LAT``
+cycles later. The write port takes combine results every cycle
+(``cmb_scr_wr_valid`` has no ready) and loads when no combine writes. A read
+accepted after a write to the same line was accepted returns the new data.
+
+DMA engine
+----------
+
+``seq_dma_load`` copies ``bytes`` from host address ``src_addr`` (any
+alignment) into scratch lines starting at ``dst_vline``, with the first byte
+at line byte 0. Bytes past the end of the last line are unspecified.
+``dma_seq_load_done`` pulses when the last line is written.
+
+``seq_dma_wb`` reads scratch lines from ``src_vline`` and writes ``bytes`` to
+host address ``dst_addr`` (any alignment). ``dma_seq_wb_done`` pulses after
+every write response has returned.
+
+``tx_dma_rd`` asks for the payload of a host-sourced packet. The DMA engine
+reserves reorder-buffer space for the whole payload before its first read and
+returns beats in request order on ``dma_tx_beat``, line-aligned, the last one
+flagged. The first beat of a payload is offered only once all of its beats are
+in the buffer, so the packet builder can send it without a bubble.
+
+``cmb_dma_hostwr`` carries received payload straight to host memory. Each
+beat names the host address of its line byte 0 and the bytes to write
+(``keep``). ``dma_uxp_hostwr_done`` pulses for the pair once the beat marked
+``last`` and all before it have their write responses.
+
+``cq_dma_wr`` writes one 16-byte completion entry. ``dma_cq_wr_done`` pulses
+once per entry, in request order, after its write response.
+
+Match pipeline, combine path and packets
+----------------------------------------
+
+The sequencer hands each pair to ``erm_uxp`` as one ``erm_post_t``: the
+receive it expects and the send it owes. Either half may be absent
+(``valid`` = 0). The match pipeline is the only place that decides between a
+post and an arrival of the same key. Posted receives are indexed by context
+and the low five bits of the received chunk number, so the sequencer never
+has two pairs in flight whose received chunks share those bits.
+
+A send is released to ``erm_pkt_tx`` at the stage where its post commits,
+stamped with the number of retry packets the match pipeline has decided so
+far. The packet builder starts a data packet only when it has sent at least
+that many retry packets. Control packets win arbitration at packet
+boundaries. ``tx_uxp_send_done`` pulses when the last beat of a send has left.
+
+``uxp_seq_pair_done`` pulses when a pair is finished: its receive has been
+combined and written (``cmb_uxp_done``) or written to host
+(``dma_uxp_hostwr_done``), its send and every resend owed have left, and no
+retry for it is open. Only then may the sequencer reuse the pair's source.
+
+The receive parser forwards each classified packet as ``erm_rx_beat_t``
+beats. The first beat carries the decoded header and no payload. Payload
+beats of ``RXC_CTX_DATA`` and ``RXC_UNEXPECTED`` packets follow. Retry, abort
+and ``RXC_NACK_ONLY`` packets are the header beat alone.
+
+The match pipeline steers payload to ``erm_combine`` as ``erm_cmb_beat_t``.
+An ``announce`` beat without data opens each receive so that operand reads
+can start early. For ``RCV_COMBINE`` the combine path reads the own operand
+at ``operand_vline + beat``, puts it on the left when ``local_left`` is set,
+runs the ALU and writes ``result_vline + beat``. ``RCV_STORE`` writes the
+received line unchanged. ``RCV_HOST`` beats go to the DMA engine with
+``dst_addr + 128 * beat``. After the last written line of a combine or store,
+``cmb_uxp_done`` pulses. A ``drain`` beat pulses ``cmb_uxp_drained`` once every
+earlier beat has been written.
+
+``seq_uxp_kill`` starts the abort of a context in the match pipeline: its
+posted receives are cleared, its beats are discarded from that cycle, a drain
+beat follows its last combine, and ``uxp_seq_killed`` pulses once the drain is
+back, no send of the context is in flight and its pool entries are free.
+
+The ALU has a fixed latency of ``ALU_STAGES`` cycles and no stall. The tag
+travels with the data.
+
+Events and counters
+-------------------
+
+Each source raises at most one counter event per cycle, and the counter unit
+never loses one. ``comm_cnt_clear`` zeroes a communicator's counters when it
+is created. The watchdog counts cycles without a progress event for each live
+context and raises ``wd_seq_expire`` when the limit is reached.

@@ -1,0 +1,148 @@
+#!/usr/bin/env python3
+"""Run the unit and top-level simulation tests in parallel and print one tally."""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+PASS_LINE = re.compile(r"^TEST\s+(\S+)\s+PASS\b", re.M)
+FAIL_LINE = re.compile(r"^TEST\s+(\S+)\s+FAIL\b", re.M)
+
+
+def unit_tests():
+    tests = []
+    for unit_dir in sorted((ROOT / "dv" / "unit").iterdir()):
+        if not unit_dir.is_dir():
+            continue
+        files = unit_dir / "files.f"
+        listing = unit_dir / "tests.txt"
+        if listing.exists():
+            for line in listing.read_text().splitlines():
+                words = line.split("#", 1)[0].split()
+                if not words:
+                    continue
+                top, seed, extra = words[0], words[1] if len(words) > 1 else "1", words[2:]
+                flist = files
+                for word in list(extra):
+                    if word.endswith(".f"):
+                        flist = ROOT / word
+                        extra.remove(word)
+                name = f"unit/{unit_dir.name}/{top}/{seed}" + "".join(
+                    "/" + w.replace("+define+", "") for w in extra)
+                tests.append(dict(name=name, files=[flist], top=top, seed=seed, args=extra))
+        elif files.exists():
+            top = f"tb_{unit_dir.name}"
+            tests.append(dict(name=f"unit/{unit_dir.name}", files=[files], top=top, seed="1", args=[]))
+    return tests
+
+
+def top_tests():
+    listing = ROOT / "dv" / "tests" / "list.txt"
+    tests = []
+    if not listing.exists():
+        return tests
+    for line in listing.read_text().splitlines():
+        words = line.split("#", 1)[0].split()
+        if not words:
+            continue
+        name, args = words[0], words[1:]
+        build = "ai" if "+define+ERM_BUILD_AI" in args else "hpc"
+        seed = "1"
+        for word in args:
+            if word.startswith("+seed="):
+                seed = word.split("=", 1)[1]
+        files = [ROOT / "rtl" / f"erm_{build}.f", ROOT / "dv" / "chk.f", ROOT / "dv" / "tb" / "tb.f"]
+        tests.append(dict(name=f"top/{name}", files=files, top="tb_top", seed=seed,
+                          args=[a for a in args if a != "+define+ERM_BUILD_AI"] +
+                          (["+define+ERM_BUILD_AI"] if build == "ai" else []),
+                          model=True))
+    return tests
+
+
+def known_issues():
+    path = ROOT / "dv" / "tests" / "known_issues.txt"
+    known = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            words = line.split("#", 1)[0].split(None, 1)
+            if words:
+                known[words[0]] = words[1] if len(words) > 1 else ""
+    return known
+
+
+def run(test, sim, build_dir, timeout, model_sources):
+    work = build_dir / test["name"].replace("/", "_")
+    work.mkdir(parents=True, exist_ok=True)
+    cmd = shlex.split(sim)
+    for flist in test["files"]:
+        cmd += ["-f", str(flist)]
+    if test.get("model"):
+        cmd += model_sources
+    cmd += ["+incdir+" + str(ROOT / "include"), "--top", test["top"], "--seed", test["seed"]]
+    cmd += test["args"]
+    start = time.time()
+    try:
+        proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+        output = proc.stdout + proc.stderr
+        code = proc.returncode
+    except subprocess.TimeoutExpired as err:
+        output = (err.stdout or b"").decode(errors="replace") if isinstance(err.stdout, bytes) else (err.stdout or "")
+        output += f"\nwall-clock limit of {timeout} s reached\n"
+        code = -1
+    (work / "log.txt").write_text(" ".join(shlex.quote(c) for c in cmd) + "\n" + output)
+    passed = code == 0 and not FAIL_LINE.search(output) and (
+        PASS_LINE.search(output) is not None or test["name"].startswith("unit/"))
+    summary = [l for l in output.splitlines() if l.startswith("TEST ") or "turnaround" in l.lower()]
+    return test["name"], passed, code, time.time() - start, summary, work / "log.txt", bool(FAIL_LINE.search(output))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--build", default=str(ROOT / "build" / "test"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--only", default="")
+    parser.add_argument("--model", nargs="*", default=[])
+    args = parser.parse_args()
+
+    tests = unit_tests() + top_tests()
+    if args.only:
+        tests = [t for t in tests if re.search(args.only, t["name"])]
+    known = known_issues()
+    build_dir = pathlib.Path(args.build)
+    build_dir.mkdir(parents=True, exist_ok=True)
+
+    passed = failed = expected = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run, t, args.sim, build_dir, args.timeout, args.model) for t in tests]
+        for future in concurrent.futures.as_completed(futures):
+            name, ok, code, seconds, summary, log, test_failed = future.result()
+            issue = known.get(name)
+            if ok:
+                passed += 1
+                state = "PASS" if issue is None else "PASS (listed as a known issue: remove it)"
+            elif issue is not None and test_failed:
+                expected += 1
+                state = f"KNOWN ISSUE ({issue})"
+            else:
+                failed += 1
+                state = f"FAIL (exit {code}, log {log.relative_to(ROOT) if log.is_relative_to(ROOT) else log})"
+            print(f"{name:60s} {state} {seconds:6.1f}s", flush=True)
+            for line in summary:
+                print(f"    {line}")
+
+    print(f"known issues failing as listed: {expected}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not tests else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
