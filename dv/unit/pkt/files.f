@@ -1,0 +1,8 @@
+rtl/pkg/erm_pkg.sv
+rtl/common/erm_fifo.sv
+rtl/common/erm_pipe_reg.sv
+rtl/common/erm_rr_arb.sv
+rtl/pkt/erm_pkt_rx_parse.sv
+rtl/pkt/erm_pkt_rx.sv
+-f rtl/pkt/chk.f
+dv/unit/pkt/tb_pkt_rx.sv

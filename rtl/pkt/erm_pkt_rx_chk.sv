@@ -1,0 +1,68 @@
+// Receive parser assertions
+module erm_pkt_rx_chk
+  import erm_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     all_rx_init_done,
+    input logic                     s_axis_rx_tready,
+    input logic                     rx_uxp_beat_valid,
+    input logic                     uxp_rx_beat_ready,
+    input erm_rx_beat_t             rx_uxp_beat,
+    input logic                     rx_tx_ctl_valid,
+    input logic                     tx_rx_ctl_ready,
+    input erm_ctl_pkt_t             rx_tx_ctl,
+    input logic                     beat_push,
+    input logic                     side_push_ready,
+    input logic                     line_push_ready,
+    input logic                     ctl_push_ready,
+    input logic                     ctl_push,
+    input logic                     valid_q2,
+    input logic                     first_q2,
+    input logic                     hdr_malformed_q2,
+    input logic         [N_CTX-1:0] ctx_match_q2
+);
+
+  // Assertions sample the reset synchronously, which lint would read as a mixed reset net.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // handshakes
+  a_beat_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rx_uxp_beat_valid && !uxp_rx_beat_ready |=> rx_uxp_beat_valid && $stable(
+      rx_uxp_beat
+  ));
+
+  a_ctl_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rx_tx_ctl_valid && !tx_rx_ctl_ready |=> rx_tx_ctl_valid && $stable(
+      rx_tx_ctl
+  ));
+
+  // queues never refuse a push
+  a_beat_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat_push |-> side_push_ready && line_push_ready);
+
+  a_ctl_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_q2 && first_q2 && !hdr_malformed_q2 && ctl_push |-> ctl_push_ready);
+
+  // intake rules
+  a_ready_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      all_rx_init_done
+  ) |-> !s_axis_rx_tready);
+
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axis_rx_tready);
+
+  // live context keys are unique
+  a_one_context :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_q2 && first_q2 |-> $onehot0(
+      ctx_match_q2
+  ));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
