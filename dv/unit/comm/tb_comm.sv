@@ -1,0 +1,496 @@
+// Unit test of the communicator table
+module tb_comm;
+  import erm_pkg::*;
+
+  localparam int unsigned CMD_BOUND = 16;
+  localparam int unsigned QUIET = 40;
+  localparam int unsigned N_TRACKED = 8;
+
+  logic clk;
+  logic rst_n;
+  erm_ctl_t regs_all_ctl;
+  logic regs_comm_cmd_valid;
+  logic comm_regs_cmd_ready;
+  erm_comm_cmd_t regs_comm_cmd;
+  logic comm_regs_cmd_done;
+  logic comm_cnt_clear_valid;
+  comm_id_t comm_cnt_clear_comm;
+  logic seq_comm_rd_valid;
+  logic comm_seq_rd_ready;
+  comm_id_t seq_comm_rd_comm;
+  logic comm_seq_rsp_valid;
+  erm_comm_rsp_t comm_seq_rsp;
+  logic seq_comm_admit_valid;
+  comm_id_t seq_comm_admit_comm;
+  logic seq_comm_commit_valid;
+  logic comm_seq_commit_ready;
+  erm_commit_req_t seq_comm_commit;
+  logic comm_seq_commit_done;
+  commit_res_e comm_seq_commit_res;
+  logic seq_comm_release_valid;
+  comm_id_t seq_comm_release_comm;
+  gen_t seq_comm_release_gen;
+  logic uxp_comm_user_valid;
+  logic uxp_comm_user_inc;
+  comm_id_t uxp_comm_user_comm;
+  gen_t uxp_comm_user_gen;
+  logic comm_all_destroy_valid;
+  comm_id_t comm_all_destroy_comm;
+  logic rx_comm_rd_valid;
+  comm_id_t rx_comm_rd_comm;
+  erm_comm_rx_t comm_rx_rsp;
+
+  erm_comm_table u_dut (.*);
+
+  // reference state, written from the rules for communicators and generations
+  typedef struct {
+    bit valid;
+    bit shadow;
+    bit ever;
+    gen_t gen;
+    seq_t next_seq;
+    erm_comm_entry_t active;
+    erm_comm_entry_t staged;
+    int users[256];
+  } model_t;
+
+  model_t model[N_TRACKED];
+  int errors;
+  int checks;
+  int destroys_seen;
+  int clears_seen;
+  bit flood;
+  int unsigned cmd_worst;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    if (comm_all_destroy_valid) destroys_seen++;
+    if (comm_cnt_clear_valid) clears_seen++;
+  end
+
+  // Pool-user noise on an unrelated communicator, four events in five cycles.
+  // The pipeline takes one operation per cycle in all, so a sustained rate of
+  // one pool event per cycle would overflow its queue.
+  int flood_phase;
+  always @(negedge clk) begin
+    if (flood && ($urandom_range(0, 4) != 0)) begin
+      uxp_comm_user_valid <= 1'b1;
+      uxp_comm_user_inc   <= (flood_phase % 2) == 0;
+      uxp_comm_user_comm  <= comm_id_t'(1000);
+      uxp_comm_user_gen   <= 8'd0;
+      flood_phase++;
+    end else if (uxp_comm_user_comm == comm_id_t'(1000)) begin
+      uxp_comm_user_valid <= 1'b0;
+    end
+  end
+
+  function automatic void check(bit cond, string what);
+    checks++;
+    if (!cond) begin
+      errors++;
+      $error("%s", what);
+    end
+  endfunction
+
+  function automatic erm_comm_entry_t random_entry();
+    erm_comm_entry_t entry;
+    entry = '0;
+    for (int i = 0; i < N_PARTNERS; i++) entry.handles[i] = handle_t'($urandom);
+    entry.quota_blocks = QUOTA_W'($urandom_range(0, 64));
+    entry.hd_threshold = $urandom;
+    entry.window = WINDOW_W'($urandom_range(2, 32));
+    entry.chunk_code = chunk_code_e'($urandom_range(0, 4));
+    entry.nranks = nranks_t'($urandom_range(1, 4096));
+    entry.rank = rank_t'($urandom_range(0, int'(entry.nranks) - 1));
+    return entry;
+  endfunction
+
+  // model of the drain: pending while a user of a retired generation lives
+  function automatic bit other_users(int idx);
+    for (int g = 0; g < 256; g++) begin
+      if (gen_t'(g) != model[idx].gen && model[idx].users[g] != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic reg_cmd(comm_cmd_op_e op, int idx, erm_comm_entry_t entry);
+    int unsigned waited;
+    @(negedge clk);
+    regs_comm_cmd_valid <= 1'b1;
+    regs_comm_cmd <= '{op: op, comm: comm_id_t'(idx), entry: entry};
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!comm_regs_cmd_ready);
+    @(negedge clk);
+    regs_comm_cmd_valid <= 1'b0;
+    while (!comm_regs_cmd_done) begin
+      @(posedge clk);
+      waited++;
+      #0;
+    end
+    if (waited > cmd_worst) cmd_worst = waited;
+    check(waited <= CMD_BOUND, $sformatf("register command took %0d cycles", waited));
+    if (op == COMM_CMD_SHADOW) begin
+      model[idx].staged = entry;
+      model[idx].shadow = 1'b1;
+    end else if (op == COMM_CMD_DESTROY) begin
+      model[idx].valid  = 1'b0;
+      model[idx].shadow = 1'b0;
+    end
+  endtask
+
+  task automatic lookup(int idx, output erm_comm_rsp_t rsp);
+    @(negedge clk);
+    seq_comm_rd_valid <= 1'b1;
+    seq_comm_rd_comm  <= comm_id_t'(idx);
+    do @(posedge clk); while (!comm_seq_rd_ready);
+    @(negedge clk);
+    seq_comm_rd_valid <= 1'b0;
+    while (!comm_seq_rsp_valid) @(negedge clk);
+    rsp = comm_seq_rsp;
+  endtask
+
+  task automatic commit(int idx, gen_t new_gen, output commit_res_e res, output erm_comm_rsp_t rsp);
+    @(negedge clk);
+    seq_comm_commit_valid <= 1'b1;
+    seq_comm_commit <= '{comm: comm_id_t'(idx), new_gen: new_gen};
+    do @(posedge clk); while (!comm_seq_commit_ready);
+    @(negedge clk);
+    seq_comm_commit_valid <= 1'b0;
+    while (!comm_seq_commit_done) @(negedge clk);
+    res = comm_seq_commit_res;
+    rsp = comm_seq_rsp;
+  endtask
+
+  task automatic pulse_admit(int idx);
+    @(negedge clk);
+    seq_comm_admit_valid <= 1'b1;
+    seq_comm_admit_comm  <= comm_id_t'(idx);
+    @(negedge clk);
+    seq_comm_admit_valid <= 1'b0;
+    model[idx].next_seq++;
+    model[idx].users[model[idx].gen]++;
+  endtask
+
+  task automatic pulse_release(int idx, gen_t gen);
+    @(negedge clk);
+    seq_comm_release_valid <= 1'b1;
+    seq_comm_release_comm  <= comm_id_t'(idx);
+    seq_comm_release_gen   <= gen;
+    @(negedge clk);
+    seq_comm_release_valid <= 1'b0;
+    model[idx].users[gen]--;
+  endtask
+
+  task automatic rx_read(int idx, output erm_comm_rx_t rx);
+    @(negedge clk);
+    rx_comm_rd_valid <= 1'b1;
+    rx_comm_rd_comm  <= comm_id_t'(idx);
+    @(negedge clk);
+    rx_comm_rd_valid <= 1'b0;
+    rx = comm_rx_rsp;
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // lookup and classification copy against the model
+  task automatic check_comm(int idx, string where);
+    erm_comm_rsp_t rsp;
+    erm_comm_rx_t  rx;
+    lookup(idx, rsp);
+    rx_read(idx, rx);
+    check(rsp.valid == model[idx].valid, $sformatf("%s: comm %0d valid %0b", where, idx, rsp.valid
+          ));
+    check(rx.valid == model[idx].valid, $sformatf("%s: comm %0d rx valid %0b", where, idx, rx.valid
+          ));
+    if (model[idx].valid) begin
+      check(rsp.gen == model[idx].gen, $sformatf(
+            "%s: comm %0d gen %0d, want %0d", where, idx, rsp.gen, model[idx].gen));
+      check(rsp.next_seq == model[idx].next_seq, $sformatf(
+            "%s: comm %0d seq %0d, want %0d", where, idx, rsp.next_seq, model[idx].next_seq));
+      check(rsp.entry == model[idx].active, $sformatf("%s: comm %0d entry differs", where, idx));
+      check(
+          rx.gen == model[idx].gen && rx.next_seq == model[idx].next_seq &&
+            rx.quota_blocks == model[idx].active.quota_blocks,
+          $sformatf("%s: comm %0d rx copy differs from lookup", where, idx));
+    end
+  endtask
+
+  // commit with the expected answer from the rules
+  task automatic commit_expect(int idx, gen_t new_gen, commit_res_e want, string where);
+    commit_res_e res;
+    erm_comm_rsp_t rsp;
+    int clears_before;
+    clears_before = clears_seen;
+    commit(idx, new_gen, res, rsp);
+    idle(2);
+    check(
+        res == want, $sformatf(
+        "%s: commit comm %0d gen %0d gave %s, want %s", where, idx, new_gen, res.name(), want.name()
+        ));
+    check(rsp.valid == model[idx].valid, $sformatf("%s: commit answer valid", where));
+    if (res == COMMIT_OK) begin
+      check((clears_seen != clears_before) == !model[idx].valid, $sformatf(
+            "%s: counter clear only at creation", where));
+      model[idx].valid = 1'b1;
+      model[idx].shadow = 1'b0;
+      model[idx].gen = new_gen;
+      model[idx].next_seq = 0;
+      model[idx].active = model[idx].staged;
+    end
+  endtask
+
+  // the rules, for the random part
+  function automatic commit_res_e expected(int idx, gen_t new_gen, bit drain_pending, gen_t oldest);
+    if (!model[idx].shadow) return COMMIT_INVALID;
+    if (!model[idx].valid) return COMMIT_OK;
+    if (!gen_ahead(model[idx].gen, new_gen)) return COMMIT_BUSY;
+    if (drain_pending && !gen_ahead(oldest, new_gen)) return COMMIT_WAIT;
+    return COMMIT_OK;
+  endfunction
+
+  int result_count[4];
+  gen_t oldest[N_TRACKED];
+  bit pending[N_TRACKED];
+
+  task automatic random_phase(int ops);
+    erm_comm_rsp_t rsp;
+    commit_res_e res;
+    commit_res_e want;
+    gen_t new_gen;
+    int idx;
+    int choice;
+    for (int n = 0; n < ops; n++) begin
+      idx = $urandom_range(0, N_TRACKED - 1);
+      choice = $urandom_range(0, 9);
+      if (choice < 2) begin
+        reg_cmd(COMM_CMD_SHADOW, idx, random_entry());
+      end else if (choice < 5) begin
+        if ($urandom_range(0, 3) == 0) new_gen = gen_t'($urandom);
+        else new_gen = model[idx].gen + gen_t'($urandom_range(1, 40));
+        // settle the drain so the expected answer is exact
+        pending[idx] = pending[idx] && model[idx].valid;
+        if (pending[idx] && !other_users(idx)) begin
+          idle(QUIET + 12);
+          pending[idx] = 1'b0;
+        end
+        want = expected(idx, new_gen, pending[idx], oldest[idx]);
+        commit(idx, new_gen, res, rsp);
+        result_count[res]++;
+        check(res == want, $sformatf(
+              "random: commit comm %0d %0d->%0d gave %s, want %s",
+              idx,
+              model[idx].gen,
+              new_gen,
+              res.name(),
+              want.name()
+              ));
+        check(rsp.valid == model[idx].valid, "random: commit answer valid");
+        if (res == COMMIT_OK) begin
+          if (model[idx].valid) begin
+            if (!pending[idx]) oldest[idx] = model[idx].gen;
+            pending[idx] = 1'b1;
+          end else begin
+            pending[idx] = 1'b0;
+          end
+          model[idx].valid = 1'b1;
+          model[idx].shadow = 1'b0;
+          model[idx].gen = new_gen;
+          model[idx].next_seq = 0;
+          model[idx].active = model[idx].staged;
+        end
+      end else if (choice < 7) begin
+        lookup(idx, rsp);
+        if (rsp.valid) pulse_admit(idx);
+      end else if (choice < 9) begin
+        for (int g = 0; g < 256; g++) begin
+          if (model[idx].users[g] != 0) begin
+            pulse_release(idx, gen_t'(g));
+            break;
+          end
+        end
+      end else if ($urandom_range(0, 3) == 0) begin
+        reg_cmd(COMM_CMD_DESTROY, idx, '0);
+      end
+      idle(2);
+      check_comm(idx, "random");
+    end
+  endtask
+
+  erm_comm_rsp_t rsp;
+  erm_comm_rx_t rx;
+  commit_res_e res;
+  erm_comm_entry_t entry;
+
+  initial begin
+    errors = 0;
+    checks = 0;
+    cmd_worst = 0;
+    flood = 1'b0;
+    regs_all_ctl = '{
+        quiesce: 1'b0,
+        watchdog_limit: 32'h0010_0000,
+        drain_quiet: QUIET,
+        retry_holdoff: 16'd64
+    };
+    regs_comm_cmd_valid = 1'b0;
+    regs_comm_cmd = '0;
+    seq_comm_rd_valid = 1'b0;
+    seq_comm_rd_comm = '0;
+    seq_comm_admit_valid = 1'b0;
+    seq_comm_admit_comm = '0;
+    seq_comm_commit_valid = 1'b0;
+    seq_comm_commit = '0;
+    seq_comm_release_valid = 1'b0;
+    seq_comm_release_comm = '0;
+    seq_comm_release_gen = '0;
+    uxp_comm_user_valid = 1'b0;
+    uxp_comm_user_inc = 1'b0;
+    uxp_comm_user_comm = '0;
+    uxp_comm_user_gen = '0;
+    rx_comm_rd_valid = 1'b0;
+    rx_comm_rd_comm = '0;
+    for (int i = 0; i < N_TRACKED; i++) begin
+      model[i].valid = 1'b0;
+      model[i].shadow = 1'b0;
+      model[i].gen = '0;
+      model[i].next_seq = '0;
+      model[i].active = '0;
+      model[i].staged = '0;
+      foreach (model[i].users[g]) model[i].users[g] = 0;
+      pending[i] = 1'b0;
+      oldest[i]  = '0;
+    end
+    rst_n = 1'b0;
+    idle(4);
+    rst_n = 1'b1;
+
+    // every communicator is invalid after reset
+    for (int i = 0; i < N_TRACKED; i++) check_comm(i, "reset");
+    rx_read(1023, rx);
+    check(!rx.valid, "reset: comm 1023 valid");
+
+    // no shadow: invalid answer on an invalid communicator
+    commit_expect(1, 8'd5, COMMIT_INVALID, "no shadow");
+
+    // creation with any generation, counters cleared
+    entry = random_entry();
+    reg_cmd(COMM_CMD_SHADOW, 1, entry);
+    commit_expect(1, 8'd250, COMMIT_OK, "create");
+    check_comm(1, "create");
+
+    // commit without a new shadow write
+    commit_expect(1, 8'd251, COMMIT_INVALID, "reused shadow");
+
+    // serial generation arithmetic and wrap from 255 to 0
+    reg_cmd(COMM_CMD_SHADOW, 1, random_entry());
+    commit_expect(1, 8'd250, COMMIT_BUSY, "same generation");
+    commit_expect(1, 8'd122, COMMIT_BUSY, "128 ahead");
+    commit_expect(1, 8'd249, COMMIT_BUSY, "one behind");
+    idle(QUIET + 12);
+    commit_expect(1, 8'd5, COMMIT_OK, "wrap 250 to 5");
+    check_comm(1, "wrap");
+    idle(QUIET + 12);
+    for (int g = 6; g < 6 + 260; g += 37) begin
+      reg_cmd(COMM_CMD_SHADOW, 1, random_entry());
+      commit_expect(1, gen_t'(g), COMMIT_OK, "stepping through the wrap");
+      idle(QUIET + 12);
+    end
+
+    // admits claim sequence numbers and show in the classification copy
+    for (int i = 0; i < 3; i++) begin
+      lookup(1, rsp);
+      check(rsp.next_seq == model[1].next_seq, "admit: lookup before admit");
+      pulse_admit(1);
+    end
+    idle(2);
+    check_comm(1, "after admits");
+
+    // A commit that would run more than 127 ahead of a draining generation waits
+    // until the last user of that generation is gone and the quiet time passed.
+    reg_cmd(COMM_CMD_SHADOW, 1, random_entry());
+    commit_expect(1, model[1].gen + 8'd100, COMMIT_OK, "start drain");
+    reg_cmd(COMM_CMD_SHADOW, 1, random_entry());
+    commit_expect(1, model[1].gen + 8'd100, COMMIT_WAIT, "drain with users");
+    idle(4 * QUIET);
+    commit_expect(1, model[1].gen + 8'd100, COMMIT_WAIT, "drain with users, later");
+    commit_expect(1, model[1].gen + 8'd20, COMMIT_OK, "within 127 of the oldest");
+    for (int g = 0; g < 256; g++) begin
+      while (model[1].users[g] != 0) pulse_release(1, gen_t'(g));
+    end
+    idle(QUIET / 2);
+    reg_cmd(COMM_CMD_SHADOW, 1, random_entry());
+    commit_expect(1, model[1].gen + 8'd120, COMMIT_WAIT, "inside the quiet time");
+    idle(QUIET + 12);
+    commit_expect(1, model[1].gen + 8'd120, COMMIT_OK, "after the quiet time");
+    check_comm(1, "after drain");
+    idle(QUIET + 12);
+
+    // pool users of the active generation hold a later drain
+    reg_cmd(COMM_CMD_SHADOW, 1, random_entry());
+    @(negedge clk);
+    uxp_comm_user_valid <= 1'b1;
+    uxp_comm_user_inc   <= 1'b1;
+    uxp_comm_user_comm  <= 10'd1;
+    uxp_comm_user_gen   <= model[1].gen;
+    @(negedge clk);
+    uxp_comm_user_valid <= 1'b0;
+    commit_expect(1, model[1].gen + 8'd1, COMMIT_OK, "pool user retires");
+    reg_cmd(COMM_CMD_SHADOW, 1, random_entry());
+    idle(2 * QUIET);
+    commit_expect(1, model[1].gen + 8'd127, COMMIT_WAIT, "pool user holds the drain");
+    @(negedge clk);
+    uxp_comm_user_valid <= 1'b1;
+    uxp_comm_user_inc   <= 1'b0;
+    uxp_comm_user_gen   <= model[1].gen - 8'd1;
+    @(negedge clk);
+    uxp_comm_user_valid <= 1'b0;
+    idle(QUIET + 12);
+    commit_expect(1, model[1].gen + 8'd127, COMMIT_OK, "pool user gone");
+    idle(QUIET + 12);
+
+    // destroy, then creation again
+    check(destroys_seen == 0, "no destroy yet");
+    reg_cmd(COMM_CMD_DESTROY, 1, '0);
+    check(destroys_seen == 1, "destroy pulse");
+    check_comm(1, "destroyed");
+    commit_expect(1, 8'd3, COMMIT_INVALID, "commit after destroy");
+    reg_cmd(COMM_CMD_SHADOW, 1, random_entry());
+    commit_expect(1, 8'd77, COMMIT_OK, "create after destroy");
+    check_comm(1, "recreated");
+
+    // register commands stay within their bound under pool-user traffic
+    flood = 1'b1;
+    for (int i = 0; i < 20; i++) begin
+      reg_cmd(COMM_CMD_SHADOW, 2 + (i % 3), random_entry());
+      lookup(1, rsp);
+    end
+    flood = 1'b0;
+    idle(4);
+
+    // random operations against the rules
+    for (int i = 0; i < N_TRACKED; i++) begin
+      if (model[i].valid) pending[i] = 1'b1;
+      if (model[i].valid) oldest[i] = model[i].gen;
+    end
+    idle(QUIET + 12);
+    for (int i = 0; i < N_TRACKED; i++) pending[i] = other_users(i);
+    random_phase(600);
+
+    $display(
+        "tb_comm: %0d checks, %0d errors, random commits OK %0d BUSY %0d WAIT %0d INVALID %0d, worst register command %0d cycles, %s",
+        checks, errors, result_count[COMMIT_OK], result_count[COMMIT_BUSY],
+        result_count[COMMIT_WAIT], result_count[COMMIT_INVALID], cmd_worst,
+        (errors == 0) ? "PASS" : "FAIL");
+    $finish;
+  end
+
+endmodule
