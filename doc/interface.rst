@@ -1,0 +1,1797 @@
+Interface specification
+=======================
+
+The Erromango engine runs a whole allreduce or barrier on behalf of the host.
+Software writes one 64-byte command into a submission ring in host memory and
+rings that ring's doorbell. The engine fetches the command, binds it to the
+active generation of its communicator and to the next sequence number,
+exchanges the vector chunk by chunk with the engines of the other ranks over
+the NIC's reliable transport, writes the result to the destination buffer and
+posts one 16-byte completion. Nothing else is seen by software in between.
+
+This page covers everything observable at the ports and registers of
+``erm_top``. A reference model written from it predicts the content of every
+packet, every byte written to host memory and every completion. Timing is free
+except where a rule below names it.
+
+As an example, take two ranks running a 4 KiB FP32 sum on a communicator with
+4 KiB chunks. Each engine reads its source vector, sends it to the other rank
+as one data packet (a header beat and 32 payload beats), adds the vector it
+receives to its own with rank 0's operand on the left, writes the 4 KiB sum to
+its destination and posts a completion with status ``OK``. Both ranks end with
+the same bits.
+
+Ports
+-----
+
+Clock and reset
+~~~~~~~~~~~~~~~
+
+Every port is synchronous to ``clk``, which runs at 400 MHz in the reference
+flow. ``rst_n`` is active low
+and asynchronous. Inside, it is released through a two-flop synchronizer, so
+the engine leaves reset on the second rising edge of ``clk`` after ``rst_n``
+rises. What each port shows during and after reset is given under Reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``clk``
+     - in
+     - 1
+     - clock of the engine and of all its interfaces
+   * - ``rst_n``
+     - in
+     - 1
+     - active-low asynchronous reset
+   * - ``irq``
+     - out
+     - 16
+     - bit q pulses high for one cycle per interrupt event of completion
+       queue q
+
+Host memory (AXI4 master)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``m_axi_awid``
+     - out
+     - 6
+     - write ID
+   * - ``m_axi_awaddr``
+     - out
+     - 64
+     - write byte address
+   * - ``m_axi_awlen``
+     - out
+     - 8
+     - beats minus one, 0 to 31
+   * - ``m_axi_awsize``
+     - out
+     - 3
+     - always 7 (128 bytes)
+   * - ``m_axi_awburst``
+     - out
+     - 2
+     - always INCR
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
+     - 1
+     - write address handshake
+   * - ``m_axi_wdata``
+     - out
+     - 1024
+     - write data
+   * - ``m_axi_wstrb``
+     - out
+     - 128
+     - byte enables, set for exactly the bytes written
+   * - ``m_axi_wlast``
+     - out
+     - 1
+     - last beat of a burst
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - out, in
+     - 1
+     - write data handshake
+   * - ``m_axi_bid``
+     - in
+     - 6
+     - write response ID
+   * - ``m_axi_bresp``
+     - in
+     - 2
+     - not checked
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - in, out
+     - 1
+     - write response handshake
+   * - ``m_axi_arid``
+     - out
+     - 6
+     - read ID
+   * - ``m_axi_araddr``
+     - out
+     - 64
+     - read byte address
+   * - ``m_axi_arlen``
+     - out
+     - 8
+     - beats minus one, 0 to 31
+   * - ``m_axi_arsize``
+     - out
+     - 3
+     - always 7 (128 bytes)
+   * - ``m_axi_arburst``
+     - out
+     - 2
+     - always INCR
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - out, in
+     - 1
+     - read address handshake
+   * - ``m_axi_rid``
+     - in
+     - 6
+     - read data ID
+   * - ``m_axi_rdata``
+     - in
+     - 1024
+     - read data
+   * - ``m_axi_rresp``
+     - in
+     - 2
+     - not checked
+   * - ``m_axi_rlast``
+     - in
+     - 1
+     - last beat of a burst
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
+     - 1
+     - read data handshake
+
+The master follows AXI4. A burst never crosses a 4 KiB boundary. At most 32
+reads and 16 writes are outstanding, and every outstanding read carries its
+own ID, so read data of different bursts may come back in any order and
+interleaved. The engine does not check ``bresp`` or ``rresp``, so the host
+memory system must always answer OKAY.
+
+The engine reads only ring slots between head and tail, the source vectors and
+the destination vectors of live collectives. A read may cover the whole
+128-byte lines that hold those bytes. Destination chunks are read back after
+they have been written, because allgather forwards and post-fold sends take
+them from there. The engine writes only destination bytes and completion
+entries, with ``wstrb`` set for exactly those bytes. Software must leave the
+source unchanged and must not touch the destination from the doorbell until
+the completion. The destination may equal the source (in place). Any other
+overlap of the two gives an unspecified result.
+
+Registers (AXI4-Lite slave)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``s_axil_awaddr``
+     - in
+     - 16
+     - write byte address, bits 1:0 ignored
+   * - ``s_axil_awvalid``, ``s_axil_awready``
+     - in, out
+     - 1
+     - write address handshake
+   * - ``s_axil_wdata``
+     - in
+     - 32
+     - write data
+   * - ``s_axil_wstrb``
+     - in
+     - 4
+     - ignored, every write writes the whole word
+   * - ``s_axil_wvalid``, ``s_axil_wready``
+     - in, out
+     - 1
+     - write data handshake
+   * - ``s_axil_bresp``
+     - out
+     - 2
+     - always OKAY
+   * - ``s_axil_bvalid``, ``s_axil_bready``
+     - out, in
+     - 1
+     - write response handshake
+   * - ``s_axil_araddr``
+     - in
+     - 16
+     - read byte address, bits 1:0 ignored
+   * - ``s_axil_arvalid``, ``s_axil_arready``
+     - in, out
+     - 1
+     - read address handshake
+   * - ``s_axil_rdata``
+     - out
+     - 32
+     - read data
+   * - ``s_axil_rresp``
+     - out
+     - 2
+     - always OKAY
+   * - ``s_axil_rvalid``, ``s_axil_rready``
+     - out, in
+     - 1
+     - read data handshake
+
+Write address and write data may arrive in either order. The slave serves one
+access at a time. When a read and a write are presented in the same cycle,
+the write is served first. A write takes effect no later than its response, so
+a master that needs a write to act before a read waits for the write
+response.
+
+Transport (AXI4-Stream)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``m_axis_tx_tdata``
+     - out
+     - 1024
+     - packet data, byte 0 in bits 7:0
+   * - ``m_axis_tx_tkeep``
+     - out
+     - 128
+     - valid bytes of the beat
+   * - ``m_axis_tx_tlast``
+     - out
+     - 1
+     - last beat of a packet
+   * - ``m_axis_tx_tuser``
+     - out
+     - 16
+     - connection handle, constant over a packet
+   * - ``m_axis_tx_tvalid``, ``m_axis_tx_tready``
+     - out, in
+     - 1
+     - transmit handshake
+   * - ``s_axis_rx_tdata``
+     - in
+     - 1024
+     - packet data
+   * - ``s_axis_rx_tkeep``
+     - in
+     - 128
+     - valid bytes of the beat
+   * - ``s_axis_rx_tlast``
+     - in
+     - 1
+     - last beat of a packet
+   * - ``s_axis_rx_tuser``
+     - in
+     - 16
+     - connection handle the packet arrived on, constant over a packet
+   * - ``s_axis_rx_tvalid``, ``s_axis_rx_tready``
+     - in, out
+     - 1
+     - receive handshake
+
+A packet is a header beat followed by its payload beats (see Packets).
+``tvalid`` may be low between beats of one packet in both directions.
+Once initialised, ``s_axis_rx_tready`` is low only while a local resource is
+busy or full (scratch port, host write queue or control packet queue). It never
+waits for a remote event.
+The engine treats handles as opaque numbers. It sends data on the handle that
+the communicator entry gives for the partner, and it answers a packet (retry
+or abort) on the handle that packet arrived on.
+
+Registers
+---------
+
+Register map
+~~~~~~~~~~~~
+
+Every register is 32 bits wide. Unused bits and unmapped addresses read 0 and
+ignore writes. Writes to read-only registers are ignored, and the write-only
+``COMM_CMD`` reads 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 14 48
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Contents and side effects
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x45524D01
+     - identification
+   * - 0x0004
+     - ``BUILD``
+     - RO
+     - build
+     - bit 0 is 1 in the AI build and 0 in the HPC build
+   * - 0x0008
+     - ``STATUS``
+     - RO
+     - 0x00000002
+     - engine state (fields below)
+   * - 0x000C
+     - ``CONTROL``
+     - RW
+     - 0
+     - bit 0 ``QUIESCE`` (see Quiesce)
+   * - 0x0010
+     - ``WATCHDOG_LIMIT``
+     - RW
+     - 0x00100000
+     - cycles without progress before a context aborts, 0 disables
+   * - 0x0014
+     - ``DRAIN_QUIET``
+     - RW
+     - 4096
+     - quiet cycles that end a generation drain
+   * - 0x0018
+     - ``RETRY_HOLDOFF``
+     - RW
+     - 64
+     - bits 15:0, least cycles from a retry's arrival to its resend
+   * - 0x0020
+     - ``COMM_ID``
+     - RW
+     - 0
+     - bits 9:0, communicator for ``COMM_CMD``
+   * - 0x0024
+     - ``COMM_CMD``
+     - WO
+     - none
+     - bits 1:0, 1 = ``SHADOW``, 2 = ``DESTROY``, other values do nothing.
+       Every write clears ``COMM_STATUS.ERROR``.
+   * - 0x0028
+     - ``COMM_STATUS``
+     - RO
+     - 0
+     - bit 0 ``BUSY``, bit 1 ``ERROR``
+   * - 0x0030
+     - ``STAGE_NRANKS``
+     - RW
+     - 0
+     - bits 12:0, rank count p
+   * - 0x0034
+     - ``STAGE_RANK``
+     - RW
+     - 0
+     - bits 11:0, own rank
+   * - 0x0038
+     - ``STAGE_CHUNK``
+     - RW
+     - 0
+     - bits 2:0, chunk code, chunk bytes = 1024 << code
+   * - 0x003C
+     - ``STAGE_WINDOW``
+     - RW
+     - 0
+     - bits 5:0, window W in chunk buffers
+   * - 0x0040
+     - ``STAGE_HD_THRESH``
+     - RW
+     - 0
+     - halving-doubling threshold in bytes
+   * - 0x0044
+     - ``STAGE_QUOTA``
+     - RW
+     - 0
+     - bits 6:0, pool quota in 1 KiB blocks
+   * - 0x0048 + 4j
+     - ``STAGE_HANDLE``
+     - RW
+     - 0
+     - j = 0 to 6, handle 2j in bits 15:0 and handle 2j+1 in bits 31:16
+       (bits 31:16 of j = 6 are unused)
+   * - 0x0080
+     - ``CNT_SEL``
+     - RW
+     - 0
+     - communicator in bits 9:0, counter index in bits 19:16
+   * - 0x0084
+     - ``CNT_DATA``
+     - RO
+     - none
+     - value of the counter selected by ``CNT_SEL``
+   * - 0x1000 + 0x20r
+     - ring r registers
+     - 
+     - 
+     - r = 0 to 15 (table below)
+   * - 0x2000 + 0x20q
+     - queue q registers
+     - 
+     - 
+     - q = 0 to 15 (table below)
+
+``STATUS`` fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Bits
+     - Name
+     - Meaning
+   * - 0
+     - ``INIT_DONE``
+     - free-page and pool lists are initialised after reset
+   * - 1
+     - ``IDLE``
+     - no context is live
+   * - 2
+     - ``QUIESCED``
+     - ``CONTROL.QUIESCE`` is set and no context is live
+   * - 3
+     - ``COMM_BUSY``
+     - copy of ``COMM_STATUS.BUSY``
+   * - 14:8
+     - live count
+     - number of live contexts, 0 to 64
+
+A context is live from its admission until its completion has been accepted
+for writing, including any time it waits for room in its completion queue.
+
+Ring and queue registers, at offsets from the ring or queue base:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 8 68
+
+   * - Offset
+     - Name
+     - Access
+     - Contents and side effects
+   * - 0x00
+     - ``SQ_BASE_LO``
+     - RW
+     - ring base bits 31:0, bits 5:0 read 0 (64-byte aligned)
+   * - 0x04
+     - ``SQ_BASE_HI``
+     - RW
+     - ring base bits 63:32
+   * - 0x08
+     - ``SQ_SIZE``
+     - RW
+     - bits 4:0, log2 of the entry count, 1 to 16
+   * - 0x0C
+     - ``SQ_WEIGHT``
+     - RW
+     - bits 7:0, commands per arbitration round, 0 counts as 1
+   * - 0x10
+     - ``SQ_CTRL``
+     - RW
+     - bit 0 enable. Writing 0 sets head and tail to 0.
+   * - 0x14
+     - ``SQ_TAIL``
+     - RW
+     - bits 15:0, doorbell. The value is stored modulo the ring size. Ignored
+       while the ring is disabled.
+   * - 0x18
+     - ``SQ_HEAD``
+     - RO
+     - bits 15:0, slot of the oldest command not yet taken
+   * - 0x00
+     - ``CQ_BASE_LO``
+     - RW
+     - queue base bits 31:0, bits 3:0 read 0 (16-byte aligned)
+   * - 0x04
+     - ``CQ_BASE_HI``
+     - RW
+     - queue base bits 63:32
+   * - 0x08
+     - ``CQ_SIZE``
+     - RW
+     - bits 4:0, log2 of the entry count, 1 to 16
+   * - 0x0C
+     - ``CQ_MOD``
+     - RW
+     - moderation count in bits 7:0 (0 counts as 1), timer in cycles in
+       bits 31:16 (0 is off)
+   * - 0x10
+     - ``CQ_CTRL``
+     - RW
+     - bit 0 enable, bit 1 interrupt enable. Writing enable = 0 sets head and
+       tail to 0.
+   * - 0x14
+     - ``CQ_HEAD``
+     - RW
+     - bits 15:0, doorbell, stored modulo the queue size
+   * - 0x18
+     - ``CQ_TAIL``
+     - RO
+     - bits 15:0, slot the next entry goes to
+
+Every register of a ring or queue resets to 0. Base and size must be written
+while the ring or queue is disabled, and a size outside 1 to 16 gives
+unspecified behaviour. ``WATCHDOG_LIMIT``, ``DRAIN_QUIET``, ``RETRY_HOLDOFF``
+and ``CQ_MOD`` may be changed at any time. A timer that is already running
+uses either the old or the new value.
+
+Submission rings and commands
+-----------------------------
+
+Rings
+~~~~~
+
+Each of the 16 rings holds 2\ :sup:`n` command slots of 64 bytes at its base
+(n = 1 to 16). Software writes commands at the tail and then writes the new
+tail to ``SQ_TAIL``. The ring is empty when head equals tail, so software
+never fills the last slot and at most size − 1 commands are outstanding.
+Commands must be in host memory before the doorbell write, and software only
+moves the tail forward.
+
+The engine reads commands in batches of up to eight slots (512 bytes) that are
+contiguous in the ring, so a batch never wraps. It reads no slot outside head
+to tail. A command is taken when it is admitted as a collective, completed at
+once, or executed as a commit. ``SQ_HEAD`` then moves past it, and software may
+reuse the slot. Commands of one ring are taken in ring order. A ring head that
+cannot be taken yet blocks only its own ring.
+
+Across rings, a weighted round robin picks among the rings whose head command
+can be taken now. In each round a ring may have up to its weight of commands
+taken. Which ring goes first is free, and the model must not depend on the
+order between rings.
+
+Writing enable = 0 to a ring that is not empty leaves it unspecified which of
+its pending commands are still taken. Every command that is taken runs to its
+completion.
+
+Command layout
+~~~~~~~~~~~~~~
+
+Multi-byte fields are little-endian. Reserved bytes and unused bits are
+ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Bytes
+     - Field
+     - Contents
+   * - 0
+     - ``opcode``
+     - 0 ``NOP``, 1 ``ALLREDUCE``, 2 ``BARRIER``, 3 ``COMMIT``
+   * - 1
+     - ``dtype_op``
+     - datatype in bits 3:0, operation in bits 7:4
+   * - 2
+     - ``flags``
+     - bit 0 flush to zero
+   * - 3
+     - ``cq``
+     - bits 3:0, completion queue for this command
+   * - 4-5
+     - ``comm``
+     - bits 9:0, communicator
+   * - 6
+     - ``new_gen``
+     - new generation (``COMMIT`` only)
+   * - 7
+     - reserved
+     - 
+   * - 8-11
+     - ``length``
+     - vector length in bytes
+   * - 12-15
+     - reserved
+     - 
+   * - 16-23
+     - ``src_addr``
+     - source vector, any alignment
+   * - 24-31
+     - ``dst_addr``
+     - destination vector, any alignment
+   * - 32-39
+     - ``user_tag``
+     - returned in the completion
+   * - 40-63
+     - reserved
+     - 
+
+``ALLREDUCE`` uses every field except ``new_gen``. ``BARRIER`` uses ``cq``,
+``comm`` and ``user_tag`` and ignores the rest. ``COMMIT`` uses ``cq``,
+``comm``, ``new_gen`` and ``user_tag`` (see Communicators). ``NOP`` completes
+at once with ``OK``. Any other opcode completes at once with ``BAD_COMMAND``.
+
+Checks
+~~~~~~
+
+An ``ALLREDUCE`` is checked when it reaches admission, in this order, and the
+first failing check gives its status:
+
+#. Datatype or operation not in the build: ``UNSUPPORTED``.
+#. Length 0, length not a multiple of the element size, or more than 65,536
+   chunks: ``BAD_COMMAND``. The chunk count needs the communicator's chunk
+   size, so this part of the check applies only to a valid communicator.
+#. Communicator invalid: ``INVALID_COMM``.
+
+A ``BARRIER`` gets ``INVALID_COMM`` on an invalid communicator and is
+otherwise admitted. A command that fails a check, a ``NOP`` and an unknown
+opcode complete at once. They send nothing, take no context and no sequence
+number, and report generation 0 and sequence 0.
+
+Element sizes in bytes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Datatype and operation
+     - Element size
+   * - FP64, INT64, UINT64
+     - 8
+   * - FP32, INT32, UINT32
+     - 4
+   * - FP16, BF16
+     - 2
+   * - INT32 with MINLOC or MAXLOC
+     - 8 (value, index)
+   * - INT64 with MINLOC or MAXLOC
+     - 16 (value, index)
+
+Completion queues
+-----------------
+
+Completion layout
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Bytes
+     - Field
+     - Contents
+   * - 0-7
+     - ``user_tag``
+     - copied from the command
+   * - 8-9
+     - ``seq``
+     - sequence number of the collective, 0 for a command that took none
+   * - 10
+     - ``status``
+     - status code (see Statuses)
+   * - 11
+     - ``gen``
+     - generation the collective ran on. For ``COMMIT`` the new generation
+       when ``OK``, else the active one (0 on an invalid communicator).
+   * - 12-13
+     - ``sq_head``
+     - ring slot that follows this command (its slot + 1, modulo the size)
+   * - 14
+     - ``ring``
+     - bits 3:0, ring the command came from
+   * - 15
+     - ``phase``
+     - bit 7, phase bit
+
+Unused bits are written as 0.
+
+Queue operation
+~~~~~~~~~~~~~~~
+
+Queue q holds 2\ :sup:`n` entries of 16 bytes at its base. The engine writes
+entries at ``CQ_TAIL``, and software consumes them and writes its new head to
+``CQ_HEAD``. The queue is full when (tail + 1) mod size equals head. A full or
+disabled queue holds its completions back without loss, and the completions
+of other queues go on. ``CQ_TAIL`` advances past an entry only after the
+entry's write response, so an entry is in host memory before ``CQ_TAIL`` or
+an interrupt shows it. Entries of one queue are written in tail order.
+
+Completions of one ring come in the order the collectives finish, not in
+ring order. A collective's completion is written only after every data write
+of the collective has its write response and every send of the collective,
+resends included, has been read out, so software may reuse both buffers once
+it sees the completion.
+
+The phase bit is 1 in every entry written in the first pass after the queue
+is enabled, and it flips each time the tail wraps to slot 0. Software finds
+new entries by their phase.
+
+Interrupts and moderation
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each queue counts the entries written since its last interrupt event. An
+event happens when that count reaches the moderation count (0 counts as 1),
+or when the moderation timer is non-zero and that many cycles have passed
+since the oldest entry not yet signalled was written. An event clears the
+count and stops the timer until the next entry. ``irq[q]`` pulses high for one
+cycle per event when ``CQ_CTRL`` bit 1 is set. With that bit clear the event
+still clears the count but no pulse is given.
+
+For example, with a count of 4 and a timer of 1,000, a burst of ten entries
+gives events after the fourth and eighth entries, and a third event 1,000
+cycles after the ninth.
+
+Statuses
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Code
+     - Name
+     - Produced when
+   * - 0x00
+     - ``OK``
+     - a collective finished, a commit succeeded, or a ``NOP``
+   * - 0x01
+     - ``UNSUPPORTED``
+     - datatype or operation of an ``ALLREDUCE`` not in the build
+   * - 0x02
+     - ``BAD_COMMAND``
+     - unknown opcode, a bad length (see Checks), or a ``COMMIT`` on a valid
+       communicator with no shadow written since its last commit
+   * - 0x03
+     - ``INVALID_COMM``
+     - a collective on an invalid communicator, or a ``COMMIT`` on an invalid
+       communicator with no shadow written since reset or its last destroy
+   * - 0x04
+     - ``GEN_BUSY``
+     - a ``COMMIT`` whose new generation is not 1 to 127 ahead of the active one
+   * - 0x05
+     - ``ABORT_DESTROY``
+     - the communicator was destroyed while the collective was live
+   * - 0x06
+     - ``ABORT_WATCHDOG``
+     - the context made no progress for ``WATCHDOG_LIMIT`` cycles
+   * - 0x07
+     - ``PEER_ABORT``
+     - an abort packet arrived for the collective, before or after admission
+   * - 0x08
+     - ``MISMATCH``
+     - a data packet for the context had a different datatype, operation or
+       length
+
+A context that is aborted keeps the first reason that reached it. Later
+reasons are ignored.
+
+Communicators
+-------------
+
+Entry
+~~~~~
+
+A communicator (0 to 1,023) has an active entry, a shadow entry, a valid bit,
+an 8-bit active generation and a 16-bit next sequence number. Every
+communicator is invalid after reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Field
+     - Legal values
+     - Meaning
+   * - rank count p
+     - 1 to 4,096
+     - ranks in the communicator
+   * - rank
+     - 0 to p − 1
+     - own rank
+   * - chunk code
+     - 0 to 4
+     - chunk bytes C = 1024 << code (1 to 16 KiB)
+   * - window W
+     - 2 to 32, W × C ≤ 256 KiB
+     - chunk buffers per collective
+   * - threshold
+     - any
+     - vectors longer than this many bytes may use halving-doubling
+   * - quota
+     - 0 to 64
+     - unexpected pool blocks the communicator may hold
+   * - handles 0 to 12
+     - any
+     - connection handles (see Handle slots)
+
+Software computes the handles. The engine does not check them.
+
+Shadow write
+~~~~~~~~~~~~
+
+Software writes the staging registers and ``COMM_ID`` and then writes
+``SHADOW`` to ``COMM_CMD``. The staged values are captured when that write is
+accepted, and later staging writes do not change the command in progress. The
+fields are checked against the legal values above. A write that passes
+replaces the shadow entry and marks the shadow as written. A write that fails
+changes nothing and sets ``COMM_STATUS.ERROR``. Note that the staging registers reset to values that
+fail the check.
+
+``COMM_STATUS.BUSY`` is set while a register command (``SHADOW`` or
+``DESTROY``) runs, which takes at most 16 cycles. A ``COMM_CMD`` write that
+arrives while one is busy is not accepted on the bus until the previous one is
+done. A ``COMMIT`` that should use a shadow entry must be posted after the
+``SHADOW`` write's response.
+
+Commit
+~~~~~~
+
+``COMMIT`` is a ring command, so it executes at admission in ring order.
+Every collective posted before it on the ring runs on the old generation, and
+every one posted after it runs on the new one, on every rank alike. A commit
+needs no context and no pages. Its outcome is decided by the first matching
+row:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 42
+
+   * - Condition
+     - Status
+     - Effect
+   * - communicator invalid, no shadow written since reset or its last
+       destroy
+     - ``INVALID_COMM``
+     - none
+   * - communicator invalid, shadow written
+     - ``OK``
+     - creates the communicator (see Creation)
+   * - no shadow written since the last commit
+     - ``BAD_COMMAND``
+     - none
+   * - new generation not 1 to 127 ahead of the active one
+     - ``GEN_BUSY``
+     - none
+   * - an older generation is still draining and the new one is not 1 to
+       127 ahead of the oldest undrained generation
+     - none yet
+     - the commit waits at its ring head, blocking that ring only, until the
+       drain ends, and is then decided again from the first row
+   * - otherwise
+     - ``OK``
+     - the shadow entry becomes active, the generation becomes the new one,
+       the next sequence number becomes 0 and the shadow is marked unwritten
+
+Every rank gets the same answer from the first four rows because they depend
+only on what software did. A drain ends at a different time on each rank,
+which is why a drain makes the commit wait instead of refusing it.
+
+On an ``OK`` commit, pool entries of the communicator whose generation is not
+the new one or ahead of it, and that no live context will claim, are freed and
+each counted once as ``STALE_DROP``. Early-abort records of the communicator
+are cleared without a count. Collectives already admitted keep the entry they
+started with to the end.
+
+Creation
+~~~~~~~~
+
+A commit that creates a communicator takes any new generation. The shadow
+entry becomes active, the communicator becomes valid, its next sequence
+number is 0, its counters are zeroed and no drain is pending. Counter values
+of a communicator never created since reset are unspecified.
+
+Generations
+~~~~~~~~~~~
+
+Generations are compared in serial arithmetic modulo 256. Generation b is
+ahead of a when (b − a) mod 256 is 1 to 127, and behind it otherwise, so
+(b − a) mod 256 = 128 counts as behind. Wrap from 255 to 0 is ordinary. For
+example, with active generation 250, a commit to 5 is 11 ahead and succeeds,
+while a commit to 250 or to 100 gets ``GEN_BUSY``.
+
+Drain
+~~~~~
+
+An ``OK`` commit on a valid communicator leaves the previous generation
+undrained. An undrained generation may still have packets in the transport,
+and a commit that would make such a generation look ahead of the active one
+must wait. The drain ends when no context and no pool entry of any generation
+older than the active one is live, and ``DRAIN_QUIET`` cycles have passed
+since the later of the commit and the end of the last such user. Software must
+set ``DRAIN_QUIET`` to at least the transport's longest delivery time.
+
+For example, with generation 200 still draining and 250 active, a commit to
+80 is 86 ahead of 250 but 136 ahead of 200, so it waits until generation 200
+has drained and then succeeds.
+
+Sequence numbers
+~~~~~~~~~~~~~~~~
+
+Each admitted collective takes the next sequence number of its communicator,
+in admission order, and the next sequence number then increments modulo
+65,536. Sequence numbers are compared in serial arithmetic modulo 65,536 (s is
+at or after n when (s − n) mod 65,536 is below 32,768).
+
+Posting-order rule
+~~~~~~~~~~~~~~~~~~
+
+Software must obey two rules, which the engine does not check:
+
+* Collectives and commits of one communicator are posted on one ring.
+* Communicators linked through shared ranks have their collectives posted on
+  one ring per rank, in one common order on every rank. Two communicators are
+  linked when they share a rank, directly or through a chain of communicators
+  that each share at least one rank with the next (X = {A, B}, Y = {B, C} and
+  Z = {C, A} are all linked).
+
+A violation can deadlock on scratch space, because two ranks can admit linked
+collectives in opposite orders and each hold pages the other needs. Only the
+watchdog ends it.
+
+Admission and scratch
+---------------------
+
+A collective (``ALLREDUCE`` or ``BARRIER`` that passed its checks) is admitted
+when a context is free (64 in all), its communicator is valid and enough
+scratch pages (256 pages of 1 KiB) are free for its reservation. At admission
+it takes the next sequence number and a copy of the active entry.
+
+With chunk bytes C, vector length L, chunk count n = ⌈L / C⌉ and buffer size b
+= ⌈min(C, L) / 1024⌉ pages, the reservation is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Buffers reserved
+     - Chunks in flight
+   * - ``BARRIER``
+     - one page in all
+     - 1
+   * - p = 1
+     - min(W, n)
+     - up to W
+   * - halving-doubling
+     - W
+     - not specified
+   * - fold and recursive doubling
+     - min(W, 2n)
+     - max(1, ⌊W / 2⌋)
+
+The reservation in pages is buffers × b, and it never exceeds 256 pages
+because of the window check. The chunks-in-flight limits change timing, not
+results.
+
+Page claim. The ring head that has waited longest for pages places a claim
+for its reservation. While a claim stands, no other command is admitted if it
+would leave fewer free pages than the claim. Commands that need no pages
+(commits, ``NOP`` and commands that complete at once) are never held back by a
+claim. The claim is removed when its command is admitted, and the next oldest
+waiting head may then place one.
+
+Algorithms
+----------
+
+The reference model follows these rules exactly, because they fix the
+reduction tree of every element and so the bits of every result.
+
+Notation
+~~~~~~~~
+
+p is the rank count, p' the largest power of two not above p and r = p − p'.
+``x ⊕ y`` is the operation applied elementwise with x as the left operand.
+Vector chunk j holds bytes j × C to min((j + 1) × C, L) − 1. A ``BARRIER``
+runs as one chunk of 0 bytes, so its data packets are header beats alone.
+
+Fold and survivors
+~~~~~~~~~~~~~~~~~~
+
+For i < r, rank 2i + 1 sends its whole vector to rank 2i, which computes
+``own ⊕ received`` (rank 2i on the left). Ranks 2i + 1 (i < r) then wait for
+the post-fold. The survivors are ranks 2i (i < r) and every rank ≥ 2r. They
+are renumbered densely: survivor index s = rank / 2 for rank < 2r and s =
+rank − r otherwise. Survivor s' has original rank 2s' for s' < r and s' + r
+otherwise.
+
+Recursive doubling
+~~~~~~~~~~~~~~~~~~
+
+At step k (k = 0 to log2(p') − 1) survivor s exchanges its current partial of
+the chunk with the survivor s XOR 2\ :sup:`k` and combines the two, with the
+operand of the lower rank (equivalently the lower survivor index) on the left.
+Every rank applies the same tree, so every rank gets identical bits.
+
+Post-fold
+~~~~~~~~~
+
+Rank 2i (i < r) sends each final chunk to rank 2i + 1, which writes it to its
+destination unchanged.
+
+Halving-doubling
+~~~~~~~~~~~~~~~~
+
+Halving-doubling is used when L is greater than the communicator's threshold,
+p' ≥ 2 and p' ≤ W. Otherwise fold and recursive doubling are used for the whole
+vector. The choice depends only on the entry and L, so every rank makes the
+same one.
+
+The chunks are split into segments of p' consecutive chunks, and in each
+segment chunk j of the segment is block j. A trailing segment with fewer than
+p' chunks runs fold and recursive doubling instead.
+
+Reduce-scatter by recursive halving, step k (k = 0 to log2(p') − 1), uses mask
+m = p' >> (k + 1) and partner s XOR m. Survivor s holds a block range, at
+first all p' blocks. It keeps the lower half of its range if (s AND m) = 0 and
+the upper half otherwise, sends the other half to the partner and combines the
+partner's copy of its kept half into its own, lower rank on the left. After
+the last step survivor s holds the reduced block s.
+
+Allgather, step k (k = 0 to log2(p') − 1), uses mask m = 1 << k and partner s
+XOR m. Each survivor sends its current range and receives the partner's range
+without combining. Received blocks and the survivor's own reduced block are
+written to the destination.
+
+With a fold, rank 2i + 1 sends the whole segment to rank 2i first, rank 2i
+combines it, and halving step 0 of rank 2i sends from and combines into that
+folded segment. Rank 2i + 1 receives the final segment by post-fold.
+
+Pairs
+~~~~~
+
+At each step, pair i joins the i-th chunk this rank sends with the i-th chunk
+it expects, both in ascending chunk order. A send or a receive without a
+counterpart at that step forms a pair alone. The one exception is rank 2i + 1
+of a fold, whose fold send of chunk j and post-fold receive of chunk j form one
+pair. Pairs matter for the retry rules below.
+
+Step numbers and handle slots
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Phase
+     - Header step
+     - Handle slot used
+   * - fold
+     - 0
+     - 0
+   * - recursive doubling step k
+     - 1 + k
+     - 1 + k
+   * - halving step k
+     - 1 + k
+     - log2(p') − k (partner at distance p' >> (k + 1))
+   * - allgather step k
+     - 33 + k
+     - 1 + k
+   * - post-fold
+     - 63
+     - 0
+
+Handle slot 0 holds the fold partner and slot 1 + k the partner at survivor
+distance 2\ :sup:`k`.
+
+p = 1
+~~~~~
+
+The result equals the input. The engine copies the source to the destination
+through scratch, sends nothing and completes with ``OK``. A ``BARRIER`` with
+p = 1 completes with ``OK``.
+
+Example with p = 5
+~~~~~~~~~~~~~~~~~~
+
+p' = 4 and r = 1. Rank 1 folds into rank 0. The survivors are rank 0 (s = 0),
+rank 2 (s = 1), rank 3 (s = 2) and rank 4 (s = 3). For one chunk with inputs
+a0 to a4:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 30 44
+
+   * - Phase
+     - Step
+     - Packets (handle slot)
+     - Results
+   * - fold
+     - 0
+     - 1 → 0: a1 (slot 0)
+     - rank 0: f = a0 ⊕ a1
+   * - doubling k = 0
+     - 1
+     - 0 → 2: f, 2 → 0: a2, 3 → 4: a3, 4 → 3: a4 (slot 1)
+     - ranks 0 and 2: t = f ⊕ a2, ranks 3 and 4: u = a3 ⊕ a4
+   * - doubling k = 1
+     - 2
+     - 0 → 3: t, 3 → 0: u, 2 → 4: t, 4 → 2: u (slot 2)
+     - ranks 0, 2, 3 and 4: t ⊕ u
+   * - post-fold
+     - 63
+     - 0 → 1: t ⊕ u (slot 0)
+     - rank 1 writes t ⊕ u
+
+Every rank ends with ((a0 ⊕ a1) ⊕ a2) ⊕ (a3 ⊕ a4). Slots 0, 1 and 2 of the
+handles point to these ranks:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Rank
+     - Slot 0
+     - Slot 1
+     - Slot 2
+   * - 0
+     - 1
+     - 2
+     - 3
+   * - 1
+     - 0
+     - unused
+     - unused
+   * - 2
+     - unused
+     - 0
+     - 4
+   * - 3
+     - unused
+     - 4
+     - 0
+   * - 4
+     - unused
+     - 3
+     - 2
+
+Per chunk, rank 0 has four pairs: the fold receive alone, (send f, receive
+a2), (send t, receive u) and the post-fold send alone. Rank 1 has one pair
+(send a1, receive the result).
+
+Example of halving-doubling with p' = 4
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four ranks, no fold, a vector of four chunks above the threshold and W ≥ 4.
+The survivor index equals the rank, and ar[j] is rank r's chunk j.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 38 38
+
+   * - Phase
+     - Step
+     - Packets
+     - Results
+   * - halving k = 0, m = 2
+     - 1
+     - 0 → 2: chunks 2, 3. 2 → 0: chunks 0, 1. 1 → 3: chunks 2, 3.
+       3 → 1: chunks 0, 1.
+     - rank 0 keeps {0, 1}: a0[j] ⊕ a2[j]. Rank 2 keeps {2, 3}: a0[j] ⊕
+       a2[j]. Rank 1 keeps {0, 1} and rank 3 keeps {2, 3}: a1[j] ⊕ a3[j].
+   * - halving k = 1, m = 1
+     - 2
+     - 0 → 1: chunk 1. 1 → 0: chunk 0. 2 → 3: chunk 3. 3 → 2: chunk 2.
+     - rank j holds block j = (a0[j] ⊕ a2[j]) ⊕ (a1[j] ⊕ a3[j])
+   * - allgather k = 0, m = 1
+     - 33
+     - 0 ↔ 1 and 2 ↔ 3, one chunk each way
+     - ranks 0 and 1 hold {0, 1}, ranks 2 and 3 hold {2, 3}
+   * - allgather k = 1, m = 2
+     - 34
+     - 0 ↔ 2 and 1 ↔ 3, two chunks each way
+     - every rank holds all four blocks
+
+Note that the tree differs from recursive doubling, which would give (a0[j] ⊕
+a1[j]) ⊕ (a2[j] ⊕ a3[j]). At halving step 0 rank 0 has two pairs, (send 2,
+receive 0) and (send 3, receive 1). With six chunks instead of four, chunks 0
+to 3 form a segment as above and chunks 4 and 5 form a trailing segment that
+runs recursive doubling.
+
+Datatypes and arithmetic
+------------------------
+
+Support
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Build
+     - Datatypes
+     - Operations
+     - Not supported
+   * - HPC
+     - FP64, FP32, INT32, UINT32, INT64, UINT64
+     - SUM, MIN, MAX for all. BAND, BOR, BXOR, LAND, LOR, LXOR for integers.
+       MINLOC, MAXLOC for INT32 and INT64.
+     - FP16, BF16
+   * - AI
+     - FP32, FP16, BF16
+     - SUM, MIN, MAX
+     - every 64-bit and integer type, every integer operation
+
+Codes: datatypes FP64 0, FP32 1, FP16 2, BF16 3, INT32 4, UINT32 5, INT64 6,
+UINT64 7. Operations SUM 0, MIN 1, MAX 2, BAND 3, BOR 4, BXOR 5, LAND 6,
+LOR 7, LXOR 8, MINLOC 9, MAXLOC 10. Any other combination or code is
+``UNSUPPORTED``. Elements are little-endian in host memory and in packets.
+
+Floating point
+~~~~~~~~~~~~~~
+
+FP64, FP32 and FP16 are the IEEE 754 binary formats and BF16 has 8 exponent
+and 7 fraction bits. SUM is IEEE 754 addition in the operand format with
+round to nearest, ties to even, and overflow to infinity. FP16 and BF16 add in
+their own format with one rounding per add. No exception flags are kept.
+
+* NaN. If the left operand is a NaN the result is the left operand with its
+  quiet bit (the top fraction bit) set. Otherwise, if the right operand is a
+  NaN, the result is the right operand with its quiet bit set.
+* Infinity plus infinity of the other sign gives the canonical quiet NaN
+  (FP64 0x7FF8000000000000, FP32 0x7FC00000, FP16 0x7E00, BF16 0x7FC0).
+* Zero sums. (+0) + (+0) = +0, (−0) + (−0) = −0, and x + (−x) = +0.
+* MIN and MAX propagate NaNs by the same rule as SUM. min(−0, +0) = −0 and
+  max(−0, +0) = +0 in either order. Otherwise equal values return the left
+  operand.
+* Flush to zero (command flag bit 0). Subnormal inputs are replaced by zero
+  of the same sign before the operation, and a subnormal result is replaced
+  by zero of the same sign after rounding. Without the flag subnormals are
+  exact. The flag has no effect on NaNs and integers.
+
+Software must use the same flush setting on every rank to get identical
+results. The engine combines with its own command's setting.
+
+Integers
+~~~~~~~~
+
+SUM wraps in two's complement. MIN and MAX compare signed for INT types and
+unsigned for UINT types. BAND, BOR and BXOR are bitwise. LAND, LOR and LXOR
+give 1 when the relation holds between (a ≠ 0) and (b ≠ 0) and 0 otherwise,
+in the element width.
+
+MINLOC and MAXLOC work on (value, index) pairs. The value is the low half of
+the element (lower address) and the index the high half, both signed. An
+INT32 pair is 8 bytes and an INT64 pair 16 bytes. The result is the pair with
+the smaller value (MINLOC) or the larger value (MAXLOC). When the values are
+equal it is the pair with the smaller index.
+
+Packets
+-------
+
+Header beat
+~~~~~~~~~~~
+
+Every packet starts with one 128-byte header beat. Multi-byte fields are
+little-endian, byte 0 is in ``tdata[7:0]``, and the header beat's ``tkeep`` is
+all ones.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Bytes
+     - Field
+     - Contents
+   * - 0
+     - ``type``
+     - 1 data, 2 retry, 3 abort
+   * - 1
+     - ``flags``
+     - bit 0 resend, bit 1 flush to zero of the collective
+   * - 2-3
+     - ``comm``
+     - bits 9:0, communicator
+   * - 4
+     - ``gen``
+     - generation of the collective
+   * - 5
+     - ``step``
+     - bits 5:0, header step (see Step numbers and handle slots)
+   * - 6-7
+     - ``seq``
+     - sequence number of the collective
+   * - 8-9
+     - ``chunk``
+     - chunk number in the vector
+   * - 10
+     - ``dtype_op``
+     - datatype in bits 3:0, operation in bits 7:4
+   * - 11
+     - ``reason``
+     - abort packets, status of the abort
+   * - 12-13
+     - ``src_rank``
+     - bits 11:0, sender's rank
+   * - 14-17
+     - ``payload_bytes``
+     - payload bytes after the header beat
+   * - 18-127
+     - 
+     - sent as 0, ignored on receive
+
+Unused bits are sent as 0 and ignored on receive.
+
+Packet types
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Type
+     - Contents
+   * - data
+     - One chunk of one pair. ``comm``, ``gen``, ``seq``, ``dtype_op`` and
+       the flush flag are the collective's, ``step`` and ``chunk`` name the
+       chunk, ``src_rank`` is the sender's rank, ``reason`` is 0 and
+       ``payload_bytes`` is the chunk's length (0 for a barrier). The
+       payload is the chunk's bytes in order from line byte 0 of the first
+       payload beat. Resent packets have flag bit 0 set and carry the same
+       payload.
+   * - retry
+     - Copies ``comm``, ``gen``, ``seq``, ``step``, ``chunk`` and
+       ``dtype_op`` of the refused data packet. ``src_rank`` is the refusing
+       engine's rank in the communicator's active entry (0 if the
+       communicator is invalid). Flags, reason and payload are 0.
+   * - abort
+     - ``comm``, ``gen`` and ``seq`` of the aborted collective and
+       ``reason`` the abort status. ``src_rank`` is the context's own rank.
+       An abort that answers data of a finished collective has reason
+       ``PEER_ABORT`` and ``src_rank`` as for a retry. Other fields and
+       payload are 0.
+
+A packet has ⌈``payload_bytes`` / 128⌉ payload beats and ``tlast`` on its final beat.
+Every payload beat but the last has ``tkeep`` all ones. The last has exactly
+the low (``payload_bytes`` mod 128) bits set, or all 128 when that is 0. Bytes
+outside ``tkeep`` are unspecified. A packet with no payload is its header beat
+alone, with ``tlast`` set.
+
+Receive classification
+----------------------
+
+Malformed packets
+~~~~~~~~~~~~~~~~~
+
+A packet is malformed, dropped and counted (``MALFORMED``) when its type is
+unknown, its header beat's ``tkeep`` is not all ones, ``tlast`` or ``tkeep``
+does not agree with ``payload_bytes``, ``payload_bytes`` is over 16 KiB, or a
+retry or abort has a non-zero ``payload_bytes``. A fault seen on the header
+beat drops the packet with no other effect. A fault seen only on a later beat
+(``tlast`` early or missing, a wrong payload ``tkeep``) drops the rest of the
+packet up to ``tlast``. If earlier beats already went to a live context, that
+context aborts with ``MISMATCH``. If they were going into the pool, the entry
+is freed, and the collective that would have claimed it ends by the watchdog.
+
+Classification
+~~~~~~~~~~~~~~
+
+Every other packet is classified by its header. The first matching row
+decides. "Live context" means an admitted collective of the same ``comm``,
+``gen`` and ``seq`` that has not yet posted its completion. "Next" is the
+communicator's next sequence number.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Type
+     - Condition
+     - Outcome
+   * - any
+     - communicator invalid
+     - dropped, ``INVALID_COMM`` counted. A data packet is answered with a
+       retry, because the peer may simply not have created the communicator
+       yet.
+   * - data
+     - live context that is aborting
+     - discarded, not counted
+   * - data
+     - live context
+     - delivered to the context (see Unexpected data, retries and resends)
+   * - data
+     - active generation, ``seq`` at or after next
+     - unexpected
+   * - data
+     - generation 1 to 127 ahead of the active one
+     - unexpected
+   * - data
+     - active generation, ``seq`` before next
+     - dropped, ``SEQ_DROP`` counted and answered with an abort packet,
+       because the collective has finished or aborted here
+   * - data
+     - any other generation
+     - dropped, ``STALE_DROP`` counted
+   * - retry
+     - live context
+     - ``RETRY_RCVD`` counted. The context resends the named send once if it
+       is not aborting and the ``step`` and ``chunk`` name one of its sends.
+   * - retry
+     - no live context
+     - dropped, ``STALE_DROP`` counted
+   * - abort
+     - live context
+     - the context aborts with ``PEER_ABORT`` (ignored if already aborting)
+   * - abort
+     - active generation, ``seq`` at or after next
+     - recorded in the early-abort table (see Abort, destroy and watchdog)
+   * - abort
+     - otherwise
+     - dropped, ``STALE_DROP`` counted
+
+Retry and abort packets are never answered. ``src_rank`` and the arriving
+handle are not checked against the schedule.
+
+Unexpected data, retries and resends
+------------------------------------
+
+Delivery to a context
+~~~~~~~~~~~~~~~~~~~~~
+
+A data packet for a live context is matched to the context's pairs by
+``step`` and ``chunk``:
+
+* If the receive of that pair is posted, the payload is combined with the
+  context's partial, or written to the destination when the step only
+  gathers.
+* If that pair was already received, the packet is dropped and counted
+  (``DUPLICATE``). It is never combined.
+* If its datatype, operation or ``payload_bytes`` differs from what the
+  context expects for that chunk, the context aborts with ``MISMATCH``.
+* Otherwise the pair is not posted yet and the packet is unexpected.
+
+Unexpected data
+~~~~~~~~~~~~~~~
+
+An unexpected packet needs ⌈``payload_bytes`` / 1024⌉ blocks of the 64 KiB
+pool, and at least one. It is stored when the pool has that many free blocks
+(64 in all) and the communicator's entries of every generation, with this one,
+stay within its quota. A stored packet is counted (``POOL_ADMIT``) and waits
+until its context posts the pair, which then takes it from the pool exactly as
+if it had just arrived, including the ``DUPLICATE`` and ``MISMATCH`` checks.
+A second unexpected packet with the same key as a stored one is dropped and
+counted (``DUPLICATE``).
+
+Otherwise the payload is dropped and counted (``POOL_FULL``, and
+``RETRY_SENT`` for the communicator), and a retry goes back on the arriving
+handle. Quota 0 means every unexpected packet of the communicator is
+refused.
+
+Pool entries are freed when they are taken by a post, when their context
+ends, when their communicator is destroyed, and on an ``OK`` commit as
+described under Commit.
+
+Resends
+~~~~~~~
+
+A retry for a live context that is not aborting makes it send the named data
+packet once more, with flag bit 0 set, no earlier than ``RETRY_HOLDOFF``
+cycles after the retry's header beat was accepted. Each retry gets exactly one
+resend. Resends do not count as watchdog progress.
+
+Orderings
+~~~~~~~~~
+
+The retry protocol is sound because of two orderings that the engine keeps.
+
+First, every arrival and every post of the same pair is decided in one place,
+and an arrival and a post in neighbouring cycles see each other in both
+orders. So each data packet of a live or future collective is handled exactly
+once: combined or written directly, stored and taken by the post, or refused
+and later resent. Which of these happens depends on timing, and the result is
+the same.
+
+Second, the stamp rule. A retry that the engine sends for the partner's data
+of pair i leaves on TX before the engine's own data packet of pair i. A retry
+can only be decided while pair i is not yet posted, and the data of pair i is
+released only when pair i is posted, so this holds for every pair. Because the
+transport keeps order on a connection, the partner sees our retry before our
+data of the same pair.
+
+Source hold
+~~~~~~~~~~~
+
+The engine keeps the source of every send until two things are true. The send
+and every resend it owes have been read out, and the partner's chunk of the
+same pair has arrived, with every retry that came before it answered. By the
+stamp rule no retry for that send can come later, so the engine can answer
+every retry for a live context's send with the same payload. Rank 2i + 1 of a
+fold keeps its fold send in the same pair as its post-fold receive for this
+reason. Its source is host memory, which it reads again for each resend.
+
+Abort, destroy and watchdog
+---------------------------
+
+Abort
+~~~~~
+
+A context aborts for one of four reasons: ``ABORT_DESTROY``,
+``ABORT_WATCHDOG``, ``PEER_ABORT`` or ``MISMATCH``. From the abort on it sends
+no new data packet, but a packet already started is sent to its end and issued
+AXI bursts complete. Data packets steered to it are discarded. It sends one
+abort packet to each distinct partner of its schedule (the handles its
+schedule uses), frees its pages once its last combine has drained and frees
+its pool entries. It then posts a completion with its reason, its sequence
+number and its generation.
+
+Destroy
+~~~~~~~
+
+``DESTROY`` on a communicator aborts every context of it, of every
+generation, with ``ABORT_DESTROY``. It frees the communicator's pool entries,
+clears its early-abort records and drain state, marks the shadow unwritten
+and makes the communicator invalid. Its counters keep their values until it is
+created again. A destroy of an invalid communicator does nothing more than
+take its register-command time. A destroy finishes within 512 cycles after the
+last AXI burst issued for its contexts has retired, with the transport
+accepting, and by then every page and pool block of the communicator is free
+again. The abort completions may wait longer for room in their completion
+queues.
+
+Watchdog
+~~~~~~~~
+
+Each live context has a watchdog. Progress is a pair finished, a load from
+host memory done or a write to host memory done. A context with no progress
+for ``WATCHDOG_LIMIT`` cycles aborts with ``ABORT_WATCHDOG``. Expiry comes
+between the limit and the limit + 256 cycles after the last progress. A limit
+of 0 disables the watchdog. The watchdog stops when a context has finished its
+last pair and its last host write, so a context that only waits for room in
+its completion queue is never aborted.
+
+Early aborts
+~~~~~~~~~~~~
+
+An abort packet for a collective not yet admitted here (see Classification)
+is recorded in an 8-entry table by ``comm``, ``gen`` and ``seq``. A record
+that is already present is not added twice. When the table is full, the oldest
+record is dropped and counted (``EARLY_ABORT_DROP``). A collective admitted
+with a matching record takes its sequence number, sends no data, sends abort
+packets to its partners and completes with ``PEER_ABORT``. The record is then
+removed.
+
+Counters
+--------
+
+Counters are 32 bits and wrap. Counters 0 to 7 belong to a communicator and
+are zeroed when it is created. Counters 8 to 11 are global, reset to 0, and
+read with any communicator in ``CNT_SEL``. Counter indices 12 to 15 read 0.
+A packet for an invalid communicator counts only the global ``INVALID_COMM``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 12 58
+
+   * - Index
+     - Name
+     - Scope
+     - Counts
+   * - 0
+     - ``STALE_DROP``
+     - comm
+     - data packets of an older generation, retries and aborts with no
+       target, and pool entries freed at a commit
+   * - 1
+     - ``DUPLICATE``
+     - comm
+     - data packets for a pair already received or already in the pool
+   * - 2
+     - ``RETRY_SENT``
+     - comm
+     - retries sent for unexpected data that found no room
+   * - 3
+     - ``RETRY_RCVD``
+     - comm
+     - retries received for a live context
+   * - 4
+     - ``POOL_ADMIT``
+     - comm
+     - unexpected packets stored in the pool
+   * - 5
+     - ``COMPLETION``
+     - comm
+     - collectives that completed with ``OK``
+   * - 6
+     - ``ABORT``
+     - comm
+     - collectives that completed with an abort status
+   * - 7
+     - ``SEQ_DROP``
+     - comm
+     - data packets of a finished collective (answered with an abort)
+   * - 8
+     - ``INVALID_COMM``
+     - global
+     - packets for an invalid communicator
+   * - 9
+     - ``MALFORMED``
+     - global
+     - malformed packets
+   * - 10
+     - ``POOL_FULL``
+     - global
+     - unexpected packets refused for lack of pool or quota room
+   * - 11
+     - ``EARLY_ABORT_DROP``
+     - global
+     - early-abort records dropped from a full table
+
+A ``CNT_DATA`` read returns the counter selected by ``CNT_SEL`` when the read
+is accepted, and its response waits for the counter memory. No increment is
+lost or counted twice. ``RETRY_SENT``, ``POOL_ADMIT``, ``POOL_FULL`` and
+``RETRY_RCVD`` depend on timing (see Orderings), so the model checks them only
+in directed tests that fix the timing.
+
+Quiesce
+-------
+
+Setting ``CONTROL.QUIESCE`` stops the engine from taking new commands.
+Doorbells are still recorded, and commands already taken run to completion. A
+command whose admission had already started may still be taken. ``QUIESCED``
+is set once no context is live and no command is being taken, and it stays set
+while ``QUIESCE`` stays set. Completions of the last contexts may still be on
+their way to host memory, and ``CQ_TAIL`` shows when they land. Clearing
+``QUIESCE`` resumes taking commands.
+
+Reset
+-----
+
+There is one clock domain and one reset, so the only reset is ``rst_n`` of the
+whole engine.
+
+While ``rst_n`` is low, no port accepts or offers a transfer.
+``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
+``s_axis_rx_tready``, ``m_axi_bready`` and ``m_axi_rready`` are low, every
+``valid`` output is low and ``irq`` is all zeros.
+
+After reset, every register holds its reset value and the register port
+accepts from the first cycle after the engine leaves reset. An access
+presented as ``rst_n`` rises waits with ``ready`` low for those two cycles and
+is then accepted. Every communicator is invalid and every ring and queue is disabled.
+RX ``tready`` stays low and no command is fetched until the free-page and pool
+lists are initialised, which takes at most 300 cycles and is shown by
+``STATUS.INIT_DONE``. No AXI request and no packet leaves before that.
+
+A reset in mid-traffic abandons every transfer in progress. The environment
+must reset its side of both AXI interfaces with the engine and must not
+deliver a response to a request issued before the reset. A TX packet cut short
+by reset (``tvalid`` low without ``tlast``) must be discarded by the
+transport. Peers lose nothing of their own. Their data for this engine is
+answered with retries because every communicator is invalid, and since
+resends are not progress, their contexts end by the watchdog.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Requests
+     - Outcome
+   * - doorbell and fetch of the same ring
+     - A fetch in flight covers commands up to the old tail. The commands
+       added by the doorbell are fetched by a later batch. No command is
+       skipped or taken twice.
+   * - two rings at once
+     - Order is free within the weighted round robin. Each ring keeps its own
+       order.
+   * - commit and admission on one communicator
+     - Both execute in ring order on the one ring the posting-order rule
+       requires. If software breaks the rule, the order is free.
+   * - shadow write and commit of one communicator
+     - The commit uses the shadow as it was before or after the write,
+       whichever the table took first. Software waits for the write response
+       before posting the commit.
+   * - commit and an arriving packet
+     - The packet is classified against the state before or after the
+       commit, and the outcome is the same. Data of the new generation is
+       unexpected either way. Data of the retired generation that no live
+       context takes is dropped and counted once as ``STALE_DROP``, either on
+       arrival or when its pool entry is freed.
+   * - destroy and admission
+     - A collective admitted before the destroy aborts with
+       ``ABORT_DESTROY``. One taken after it gets ``INVALID_COMM``.
+   * - destroy and an arriving packet
+     - Before the destroy, the packet reaches its context or the pool and the
+       destroy cleans it up. After it, the packet counts ``INVALID_COMM`` and
+       data is answered with a retry. No page or pool block of the
+       communicator survives, and each packet is counted once.
+   * - destroy and an abort of the same context
+     - One completion is posted, with the first reason that reached the
+       context. When both arrive together, either reason may be reported.
+   * - abort packet and admission of the same collective
+     - The abort is either recorded and found at admission or hits the live
+       context. The collective completes with ``PEER_ABORT`` either way.
+   * - arrival and posting of the same pair, arrival first
+     - The packet is stored in the pool and the post takes it, or it is
+       refused and the retry leaves before our data of that pair.
+   * - arrival and posting of the same pair, post first
+     - The packet is combined or written directly.
+   * - retry and data of the same pair
+     - The partner's retry for our send always arrives before the partner's
+       data of that pair (stamp rule). The pair finishes only after the
+       resend has been read out.
+   * - full completion queue
+     - Completions for it are held without loss and the others go on. A
+       collective keeps its context (live) until its entry is accepted, but
+       has already freed its pages. A command that completes without a
+       context waits at its ring head, blocking that ring only.
+   * - two completions for one queue
+     - They are written one after the other in either order, each in its own
+       slot.
+   * - full pool or quota
+     - The unexpected packet is refused with a retry and resent by the peer
+       after the holdoff.
+   * - full control queue
+     - RX ``tready`` goes low until retries and aborts have left on TX, which
+       drains at one control packet per cycle while the transport accepts.
+   * - page claim and a smaller admission
+     - The smaller command is admitted only if it leaves at least the claim
+       free. Otherwise it waits.
+   * - register command while busy
+     - The new ``COMM_CMD`` write waits on the bus until the previous one is
+       done, then runs. No command is lost.
+   * - counter read and increment of the same counter
+     - The read returns the value just before or just after that increment.
+       The increment is not lost.
+   * - watchdog expiry and completion of the same context
+     - A context that has finished its last pair and host write completes
+       with ``OK``. Otherwise it aborts with ``ABORT_WATCHDOG``. Exactly one
+       completion is posted.
+   * - read and write of the same register in one cycle
+     - The write is served first.
+
+Transport requirement
+---------------------
+
+The engine relies on the transport for the following:
+
+* Delivery is reliable and in order per connection. Connections may
+  interleave freely.
+* A connection is named by the same handle in both directions, because
+  retries and aborts go back on the handle a packet arrived on.
+* Acceptance on TX never waits on this engine's RX. RX can stall while the
+  control queue is full, and that queue drains only through TX, so two
+  engines could otherwise hold each other.
+* Delivery time has a bound, which software writes into ``DRAIN_QUIET`` (see
+  Drain).
+
+Performance
+-----------
+
+The targets below are measured by ``make test``, and the results are
+reported in the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Requirement
+   * - per-step turnaround
+     - At most 32 cycles from the partner's last beat accepted on RX to our
+       next step's header beat on TX, for vectors up to 128 bytes, measured
+       for p = 1 to 17 with 250 cycles of transport latency.
+   * - reconfiguration under load
+     - While 32 contexts stream on other communicators, 200 commits and 20
+       destroys hit busy communicators. No result anywhere is wrong, no
+       commit stalls another communicator's datapath for more than 16
+       cycles, and every destroy meets the bound given under Destroy.
+   * - bandwidth
+     - In a 1 MiB FP32 allreduce among eight ranks with 16 KiB chunks and
+       400 cycles of host read latency, each rank's TX carries payload on at
+       least 90% of the cycles from its first to its last data beat.
