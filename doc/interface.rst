@@ -1351,8 +1351,7 @@ Packet types
      - ``comm``, ``gen`` and ``seq`` of the aborted collective and
        ``reason`` the abort status. ``src_rank`` is the context's own rank.
        An abort that answers data of a finished collective has reason
-       ``PEER_ABORT`` and ``src_rank`` as for a retry. Other fields and
-       payload are 0.
+       ``PEER_ABORT`` and ``src_rank`` 0. Other fields and payload are 0.
 
 A packet has ⌈``payload_bytes`` / 128⌉ payload beats and ``tlast`` on its final beat.
 Every payload beat but the last has ``tkeep`` all ones. The last has exactly
@@ -1391,17 +1390,24 @@ communicator's next sequence number.
    * - Type
      - Condition
      - Outcome
-   * - any
-     - communicator invalid
-     - dropped, ``INVALID_COMM`` counted. A data packet is answered with a
-       retry, because the peer may simply not have created the communicator
-       yet.
    * - data
      - live context that is aborting
      - discarded, not counted
    * - data
      - live context
      - delivered to the context (see Unexpected data, retries and resends)
+   * - retry
+     - live context
+     - ``RETRY_RCVD`` counted. The context resends the named send once if it
+       is not aborting and the ``step`` and ``chunk`` name one of its sends.
+   * - abort
+     - live context
+     - the context aborts with ``PEER_ABORT`` (ignored if already aborting)
+   * - any
+     - communicator invalid
+     - dropped, ``INVALID_COMM`` counted. A data packet is answered with a
+       retry, because the peer may simply not have created the communicator
+       yet.
    * - data
      - active generation, ``seq`` at or after next
      - unexpected
@@ -1416,15 +1422,8 @@ communicator's next sequence number.
      - any other generation
      - dropped, ``STALE_DROP`` counted
    * - retry
-     - live context
-     - ``RETRY_RCVD`` counted. The context resends the named send once if it
-       is not aborting and the ``step`` and ``chunk`` name one of its sends.
-   * - retry
      - no live context
      - dropped, ``STALE_DROP`` counted
-   * - abort
-     - live context
-     - the context aborts with ``PEER_ABORT`` (ignored if already aborting)
    * - abort
      - active generation, ``seq`` at or after next
      - recorded in the early-abort table (see Abort, destroy and watchdog)
