@@ -632,8 +632,9 @@ first failing check gives its status:
 
 #. Datatype or operation not in the build: ``UNSUPPORTED``.
 #. Length 0, length not a multiple of the element size, or more than 65,536
-   chunks: ``BAD_COMMAND``. The chunk count needs the communicator's chunk
-   size, so this part of the check applies only to a valid communicator.
+   chunks: ``BAD_COMMAND``. The chunks are counted with the communicator's
+   chunk size, and with 16 KiB on an invalid communicator, so a length over
+   1 GiB always fails here.
 #. Communicator invalid: ``INVALID_COMM``.
 
 A ``BARRIER`` gets ``INVALID_COMM`` on an invalid communicator and is
@@ -1338,7 +1339,8 @@ Packet types
      - One chunk of one pair. ``comm``, ``gen``, ``seq``, ``dtype_op`` and
        the flush flag are the collective's, ``step`` and ``chunk`` name the
        chunk, ``src_rank`` is the sender's rank, ``reason`` is 0 and
-       ``payload_bytes`` is the chunk's length (0 for a barrier). The
+       ``payload_bytes`` is the chunk's length. A barrier sends
+       ``dtype_op`` 0, flag bit 1 clear and ``payload_bytes`` 0. The
        payload is the chunk's bytes in order from line byte 0 of the first
        payload beat. Resent packets have flag bit 0 set and carry the same
        payload.
