@@ -1,0 +1,479 @@
+Architecture
+============
+
+The engine is one synchronous design on ``clk`` with a 1,024-bit datapath, so
+every internal stream moves one 128-byte line per cycle. Three ideas carry
+most of the design, and it helps to keep them in mind while reading the rest.
+
+* A collective reserves all the scratch it will ever need at admission. Once
+  admitted it never waits for space, so data we accept always has a home and
+  the receive side never stalls on a remote event.
+* Every decision about one pair (has the partner's chunk arrived, is our
+  receive posted, must we refuse with a retry, may our send go) is taken in
+  one place, the match pipeline in ``erm_uxp``. That is what keeps the retry
+  protocol sound.
+* A context copies everything it needs from its communicator entry at
+  admission. Commits and destroys therefore touch only the communicator table
+  and never the datapath.
+
+The behaviour at the ports is specified in *Interface specification*, and the
+handshakes between units in *Unit interfaces*. This page explains how the
+units produce that behaviour.
+
+Block diagram
+-------------
+
+::
+
+          AXI4-Lite                                             irq[15:0]
+              |                                                     ^
+    +---------v----------+   ring and queue settings,      +--------+--------+
+    | erm_regs           |   doorbells                     | erm_cq_writer   |
+    | erm_counters       |-------------------------------->| 16 queues       |
+    | erm_watchdog       |                                 +--------^--------+
+    +----+----------+----+                                          |
+         |          | register commands                             | completions
+         v          v                                               |
+  +--------------+ +----------------+   entry, admit,      +--------+--------+
+  | erm_sq_fetch | | erm_comm_table |   commit, users      | erm_coll_seq    |
+  | 16 rings     | | 2 x 1,024      |<-------------------->| admission,      |
+  |              | +-------+--------+                      | 64 contexts,    |
+  |              |---------|------------------------------>| pairs           |
+  +------+-------+ commands|                               +--+-----------+--+
+         |                 | state copy              posts,   |           |
+         |                 v                         kills    v           |
+         |          +------------+   headers,   +--------------------+    | pages,
+         |  RX ---->| erm_pkt_rx |------------->| erm_uxp            |    | loads,
+         |          +------------+   beats      | match, pool        |    | write-backs
+         |                                      +---+------------+---+    |
+         |                              beats       |            | sends, |
+         |                      +-------------------+            | retries|
+         |                      v                                v        |
+         |             +-------------+     +-------------+     +------------+
+         |             | erm_combine |<--->| erm_scratch |<--->| erm_pkt_tx |---> TX
+         |             | erm_alu     |     | 256 KiB     |     |            |
+         |             +------+------+     +------+------+     +-----+------+
+         |                    |                   |                  |    |
+         v                    v                   v                  v    v
+  +------------------------------------------------------------------------------+
+  | erm_dma: command fetch, loads, write-backs, host payloads, host writes,      |
+  | completion entries                                                           |
+  +--------------------------------------+---------------------------------------+
+                                         |
+                                    AXI4 master
+
+Scratch has three readers and two writers, drawn as single lines above: the
+combine path (read port A and the write port), the packet builder (read port
+B) and the DMA engine (write-back reads on port A and load writes). The page
+map is filled by the sequencer. The sequencer also drives the watchdog, the
+counters, abort packets and the RX context keys, and the receive parser sends
+abort answers to the packet builder. These are left out of the drawing, and
+``erm_top`` holds the complete wiring.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Module
+     - What it does
+   * - ``erm_regs``, ``erm_regs_queues``
+     - AXI4-Lite slave and register map. Holds the ring and queue registers,
+       turns tail and head writes into doorbell pulses, captures the staging
+       registers into a register command and holds the bus while the
+       communicator table is busy.
+   * - ``erm_counters``, ``erm_counters_cache``
+     - Per-communicator counters in a one-port RAM behind a flop cache of
+       deltas, and the four global counters in flops. Serves ``CNT_DATA``
+       reads and clears a communicator's row on creation.
+   * - ``erm_watchdog``
+     - Scans one context per cycle and raises an expiry when a context has
+       seen no progress for the limit.
+   * - ``erm_sq_fetch``
+     - Fetches command batches per ring, keeps each ring's commands in order
+       and offers one ring head at a time to the sequencer under the weighted
+       round robin. A deferred ring is offered again when pages and a context
+       may be free.
+   * - ``erm_cq_writer``
+     - Writes completion entries with the phase bit, advances ``CQ_TAIL``
+       after each write response, and runs interrupt moderation per queue.
+   * - ``erm_comm_table`` with ``erm_comm_banks``, ``erm_comm_state`` and
+       ``erm_comm_drain``
+     - Active and shadow entry banks, the per-communicator state pipeline
+       (valid, generation, next sequence, live users, drain), commit and
+       destroy, drain quiet timers and the copy of the state that the receive
+       parser reads.
+   * - ``erm_coll_seq``
+     - Admission (checks, reservation, page claim, sequence numbers), the 64
+       contexts, the step schedule and its pairs, loads and write-backs,
+       abort sequencing, the early-abort table and completions.
+   * - ``erm_uxp``
+     - The match pipeline, the table of posted receives, the 64 KiB
+       unexpected pool with quotas, retry decisions and the stamp on released
+       sends, resend scheduling after the holdoff, and the pair-done events.
+   * - ``erm_combine``
+     - Reads the own operand from scratch in step with received beats, feeds
+       the ALU, writes results to scratch or hands beats to the DMA engine for
+       host writes, and returns drain tokens of aborting contexts.
+   * - ``erm_alu`` with ``erm_alu_fadd`` and ``erm_alu_int``
+     - Combines two lines lane by lane in six stages with no stall.
+   * - ``erm_scratch`` with ``erm_scratch_banks``, ``erm_scratch_xlate``
+       and ``erm_scratch_freelist``
+     - 256 KiB of line storage addressed per context, the page map with its
+       translation cache, and the free-page list.
+   * - ``erm_dma``
+     - The AXI4 master. Read reorder buffer, byte realignment, 4 KiB splits,
+       the write path with its response tracking, and completion entry
+       writes.
+   * - ``erm_pkt_tx`` with ``erm_pkt_tx_arb`` and ``erm_pkt_tx_sendq``
+     - Control packet queue, released-send queue, payload fetch from scratch
+       or host, the stamp check and header and ``tkeep`` generation.
+   * - ``erm_pkt_rx`` with ``erm_pkt_rx_parse``
+     - Framing checks, classification against the context keys and the
+       communicator state copy, abort answers and drop counters.
+
+Common modules live in ``rtl/common``: the two RAM wrappers
+(``erm_ram_1p``, ``erm_ram_1r1w``), ``erm_fifo``, ``erm_pipe_reg``,
+``erm_rr_arb``, ``erm_lzc`` and ``erm_rst_sync``.
+
+Memories
+--------
+
+Every RAM goes through ``erm_ram_1p`` or ``erm_ram_1r1w``, both with one
+cycle of read latency. Arrays up to 4,096 bits may be flops. Every larger
+array maps to an ASAP7 fakeram macro (one port, no write mask) or fakeregfile
+macro (one read and one write port), with wide words split over several
+macros that share the address. Nothing writes part of a word, and nothing
+assumes a second port on a one-port macro. The table says how each memory
+meets its traffic with the ports it has.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 22 42
+
+   * - Memory
+     - Size
+     - Organisation
+     - How its ports are met
+   * - scratch data
+     - 256 KiB
+     - 8 line-interleaved banks of 256 x 1,024 bits, fakeram
+     - One write and two reads per cycle to different banks. An accepted
+       write owns its bank in its write stage, so a read to that bank waits
+       a cycle. Port A wins a bank over port B. A read of the line written
+       one cycle earlier is forwarded from the write stage.
+   * - scratch page map
+     - 131,072 bits
+     - 16,384 x 8 bits (64 contexts x 256 pages), fakeram
+     - Each reader keeps its current and next page in a translation cache and
+       each writer its last page, so lookups come once per page crossing.
+       Allocation and free use the port only in cycles no lookup needs.
+   * - free-page list
+     - 2,048 bits
+     - 256 x 8 bits, flops
+     - one push or pop per cycle
+   * - unexpected pool
+     - 64 KiB
+     - 2 line-interleaved banks of 256 x 1,024 bits, fakeram
+     - RX writes win. A replay read takes the other bank or waits a cycle,
+       after which the two streams stay out of step.
+   * - pool keys
+     - 3,584 bits
+     - 64 x 56 bits (comm, gen, seq, step, chunk), flops
+     - compared in parallel, with the match vector registered before the
+       pick
+   * - posted receives
+     - about 300,000 bits
+     - 2,048 entries (64 contexts x 32) of ``erm_recv_t``, fakeregfile
+     - Read stage and write stage of the match pipeline, with forwarding
+       from write to read. Indexed by context and the low five bits of the
+       chunk, so no search.
+   * - read reorder buffer
+     - 128 KiB
+     - 2 line-interleaved banks of 512 x 1,024 bits, fakeram
+     - AXI read data writes win. Client reads take the other bank or wait.
+   * - communicator entries
+     - 2 x 1,024 x 281 bits
+     - two banks, fakeram each
+     - Admission reads the active bank and shadow writes go to the other.
+       Register commands are serialised and only admission can wait on them.
+   * - communicator state
+     - 1,024 entries
+     - fakeregfile
+     - One operation per cycle, read in one stage and written in the next,
+       with forwarding between back-to-back operations.
+   * - RX state copy
+     - 1,024 x 41 bits
+     - fakeregfile
+     - The read port belongs to the receive parser and answers the next
+       cycle. The write port follows the state pipeline.
+   * - drain timers
+     - 1,024 entries
+     - fakeregfile
+     - A queue in push order, since every timer runs for the same time.
+   * - counters
+     - 1,024 x 256 bits
+     - fakeram
+     - A 16-entry flop cache merges increments, so the port sees one job at
+       a time (clear, read or eviction).
+   * - context and pair state
+     - see the sequencer source
+     - fakeregfile
+     - Read-modify-write pipeline with forwarding.
+   * - command buffer
+     - see the fetch unit source
+     - fakeregfile
+     - DMA beats write, the offer reads.
+
+Validity never lives in a RAM. The valid, shadow-written and bank-select bits
+of every communicator, the valid bit of every context and the free lists are
+flops or are rebuilt after reset, because RAM contents are not reset.
+
+Datapath flow
+-------------
+
+Commands
+~~~~~~~~
+
+``erm_sq_fetch`` asks the DMA engine for a batch of commands and keeps them per
+ring. It offers one ring head at a time to the sequencer, which either takes
+it or defers it with the page count it needs. A taken collective gets its
+entry from the communicator table, claims a sequence number and pops its pages
+into the context's page map. From then on the context only uses its own copy
+of the entry.
+
+Combine path
+~~~~~~~~~~~~
+
+The match pipeline sends an ``announce`` beat to ``erm_combine`` when a
+receive begins, so the own operand can be read from scratch port A while the
+first payload beat is still in flight. Each payload beat then meets its
+operand, goes through the six ALU stages with the lower rank on the left and
+is written back through the write port. The write port has no ready, so
+combine results always get it. Beats for steps that only gather go to the
+DMA engine as host writes instead.
+
+Send path
+~~~~~~~~~
+
+The match pipeline releases a send to ``erm_pkt_tx`` when its post commits.
+The packet builder queues released sends, and two fetchers run ahead of it.
+One reads scratch lines through port B into a small payload queue. The other
+asks the DMA engine for a host payload, which is offered only when all of it
+is in the reorder buffer, so a host-sourced packet never has a bubble. At
+each packet boundary a queued control packet goes first. Otherwise the oldest
+send starts once its payload is at hand and every retry it was stamped with
+has left.
+
+Loads
+~~~~~
+
+A load copies source bytes from host memory into the context's scratch
+lines. The DMA engine realigns them to line byte 0 and writes them through
+the write port in cycles without a combine result. The sequencer posts a pair
+that combines into a loaded buffer only after its load is done, and a pool
+entry that matches such a pair waits in the pool until then.
+
+Write-back
+~~~~~~~~~~
+
+Final results in scratch go to the destination through read port A (behind
+combine reads) and the DMA write path, which realigns them to the host
+address and splits at 4 KiB boundaries. Results that arrive straight from the
+network skip scratch. The DMA engine reports a write-back or host write done
+only after every write response, and the sequencer posts the completion only
+after that and after every send and resend of the collective has been read
+out.
+
+Match pipeline
+--------------
+
+``erm_uxp`` takes three kinds of requests: arriving headers from the receive
+parser, posts from the sequencer, and kills of aborting contexts. They enter
+one pipeline with a read stage and a decide-and-write stage over the
+posted-receive table and the pool keys. Each cycle one request goes through.
+
+* An arrival that finds its receive posted is steered to the combine path.
+  One that does not is stored in the pool if the pool and the communicator's
+  quota have room, and is refused with a retry otherwise. The pool decision
+  is made on the header beat from ``payload_bytes``.
+* A post writes its receive into the table or, when a pool entry matches,
+  starts the replay at once. Its send, if any, is released in the same
+  decide stage.
+* The decide stage forwards to the read stage behind it, so an arrival and a
+  post of the same key in neighbouring cycles always see each other, and a
+  post finds a pool entry that is still being written.
+
+The stamp rule closes the last gap. A retry takes a few cycles to reach the
+control queue, while a released send might reach the packet builder sooner.
+So each released send carries the count of retries the pipeline had decided
+by then, and the packet builder starts it only when it has sent that many
+retries. We compare the 16-bit counts in serial arithmetic, so the counters
+may wrap.
+
+These four rules (forwarding, send release at the decide stage, the stamp and
+the post after a load) were each shown necessary by a cycle-level model of
+this pipeline. *Protocol models* describes the models and their
+counterexamples.
+
+An aborting context is killed in the same pipeline. Its posted receives are
+cleared, its later beats are discarded, and a drain beat follows its last
+combine. When the drain beat has been written and no send of the context is
+in flight, the sequencer frees its pages and pool entries and posts the abort
+completion.
+
+Budgets
+-------
+
+Per-step turnaround
+~~~~~~~~~~~~~~~~~~~
+
+The turnaround target counts from the partner's last beat in to our next
+step's header beat out, for a vector of one payload beat. On the direct path
+our receive is already posted when the partner's chunk arrives. The table is
+the allocation each unit must meet. The exact stage counts are in each
+unit's source.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Stage on the direct path
+     - Cycles
+   * - RX register and steering (context match done on the header beat)
+     - 2
+   * - own operand (read started from the announce beat)
+     - 0
+   * - ALU
+     - 6
+   * - scratch write and completion event
+     - 3
+   * - sequencer updates the slot and hands over the next pair
+     - 3
+   * - match pipeline commits the post and releases the send
+     - 2
+   * - packet builder arbitration and header
+     - 3
+   * - output register
+     - 1
+   * - total
+     - 20
+   * - margin to 32
+     - 12
+
+The pool-hit path is the common case right after a fold (p = 3 is the
+simplest example). The survivor posts doubling step 0 only after its fold
+combine, so the partner's step-0 chunk has usually arrived and sits in the
+pool. Counted from that chunk's last beat, which can land in the same cycle
+as the fold chunk's last beat, the path is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Stage on the pool-hit path
+     - Cycles
+   * - fold chunk: RX register, ALU, scratch write and event
+     - 11
+   * - sequencer hands over the step-0 pair
+     - 3
+   * - post commits and finds the pool entry
+     - 2
+   * - pool read (own operand forwarded from the fold result)
+     - 1
+   * - ALU, scratch write and event
+     - 9
+   * - sequencer hands over the step-1 pair
+     - 3
+   * - post commits and releases the send
+     - 2
+   * - packet builder and output register
+     - 4
+   * - total
+     - 35
+
+That is three cycles over the target. The planned fix starts the step-0 post
+when the one-beat fold combine enters the ALU and forwards the ALU result as
+the replay's own operand, which takes the fold's ALU and write stages off the
+path. It is not built yet, and the turnaround test measures this path.
+
+Bandwidth
+~~~~~~~~~
+
+The bandwidth target is a 1 MiB FP32 allreduce among eight ranks with 16 KiB
+chunks and 400 cycles of host read latency. We assume W = 12 and a threshold
+below 1 MiB, so halving-doubling runs on eight segments of eight chunks. Per
+segment a rank sends 4 + 2 + 1 chunks in the halving steps and 1 + 2 + 4 in
+the allgather, combines 4 + 2 + 1 chunks, loads its kept half (4 chunks) and
+writes 8 chunks to the destination.
+
+With B = 8,192 lines for the whole vector, TX carries 112 chunks, which is
+1.75 B payload lines plus 112 header beats. For payload on 90% of the cycles
+the span may be at most 1.75 B / 0.9 = 1.94 B cycles (15,929 cycles). Every
+other resource must fit in that span:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Resource
+     - Work over the vector
+     - Use of the 1.94 B span
+   * - TX
+     - 1.75 B payload + 112 headers
+     - 90% payload, 90.7% busy
+   * - scratch write port
+     - 0.5 B loads + 0.875 B combines = 1.375 B
+     - 71% of one port
+   * - scratch read ports
+     - 0.875 B combine operands + 0.375 B scratch sends (halving steps 1
+       and 2) + 0.375 B own chunk in the allgather + 0.125 B write-back =
+       1.75 B
+     - 45% of two ports
+   * - AXI reads
+     - 0.5 B halving step-0 sends + 0.5 B loads + 0.5 B allgather forwards
+       re-read from the destination = 1.5 B
+     - 77%
+   * - AXI writes
+     - 1 B
+     - 51%
+   * - read reorder buffer
+     - host-sourced payload at 0.51 lines per cycle held about 600 cycles,
+       loads at 0.26 lines per cycle held about 420 cycles
+     - about 310 + 110 = 420 of 1,024 lines
+
+A rank that does not fold holds its kept half, four buffers, per segment in
+flight, so W = 12 allows three segments at once. One segment's sends take
+about 1,810 TX cycles while its own chain of host reads, three halving hops,
+write responses and allgather forwards takes roughly twice as long, so two to
+three segments must overlap to keep TX busy. Recursive doubling on the same
+vector would need 3 B of combines and 1 B of loads against a span of 3.33 B,
+which is more than one write port, so we do not expect it to reach 90%.
+
+Commit under load
+~~~~~~~~~~~~~~~~~
+
+A commit changes only the communicator table. Running contexts use their own
+copy of the entry, the receive parser reads the state copy through its own
+port, and the combine and send paths never read the table. Only admission can
+wait on a commit, shadow write or destroy, for the register-command time at
+most.
+
+Reset and initialisation
+------------------------
+
+``rst_n`` is asserted asynchronously into every unit and released through
+``erm_rst_sync``, two clock edges after the pin rises. Control state has an
+asynchronous reset. Datapath flops have none, and nothing relies on RAM
+contents.
+
+After reset, ``erm_scratch_freelist`` pushes pages 0 to 255 into the free
+list one per cycle and ``erm_uxp`` builds its free pool block list. Counter
+rows need no clearing at reset because a communicator's row is cleared when it
+is created. The done signals of scratch, pool and counters are combined into
+``INIT_DONE``,
+which gates RX ``tready`` and command fetch. The registers answer from the
+first cycle, so software can set up rings and communicators while the lists
+fill.
