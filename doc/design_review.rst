@@ -1,0 +1,186 @@
+Design review
+=============
+
+Rows 1 to 12 are the faults found when the plan was first reviewed, and rows
+13 to 18 those found when the fixed plan was reviewed again. Each row gives a
+case that fails, how bad it is, what changed, and the test or run that covers
+it. A test marked "not yet written" is the one we intend to add under that
+name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Two ranks, one 4 KiB chunk. The old reservation gave one buffer, so
+       the doubling step combined in place, and a resend after a retry
+       carried the sum instead of the partial. The ranks disagree. A
+       128-byte vector on a 16 KiB-chunk communicator also took 16 pages.
+     - high
+     - A buffer is min(chunk, vector) in pages. Fold and doubling reserve
+       min(W, 2 x chunks) buffers and keep at most W/2 chunks in flight.
+     - top-level tests ``retry_first_step`` and ``small_many`` (not yet
+       written)
+   * - 2
+     - p = 5 with halving-doubling. The even survivor streamed halving
+       step 0 from host, so rank 1's folded data dropped out of every
+       block. Post-fold had no copy of chunks received in the allgather.
+     - high
+     - A fold survivor sends halving step 0 from its fold buffers. Post-fold
+       re-reads allgathered chunks from the destination after their write
+       response.
+     - top-level test ``hd_fold`` for p = 5, 9 and 17 against the model (not
+       yet written)
+   * - 3
+     - The partner's chunk enters our match pipeline one cycle before we
+       post the same pair. The retry is decided after our send was queued
+       and leaves behind our data, so the partner has already freed its
+       source.
+     - high
+     - Sends are released where the post commits and carry the count of
+       retries decided so far. The packet builder starts a data packet only
+       after those retries have left.
+     - match-pipeline model under ``make model``, top-level test
+       ``retry_cross_post`` (not yet written)
+   * - 4
+     - Partner starts 1,200 cycles early. Its halving step-0 chunk is pooled,
+       and our post replays it before the 400-cycle load of our kept half
+       lands, so it combines with stale scratch. The even fold rank has the
+       same hazard.
+     - high
+     - A pair that combines into a loaded buffer is posted only after its
+       load is done. A matching pool entry waits.
+     - match-pipeline model under ``make model``, top-level test
+       ``skew_start`` (not yet written)
+   * - 5
+     - Ranks A and B share communicators C1 and C2, each needing most of
+       scratch. A admits C1 first and B admits C2 first, and each waits for
+       the other's pages. A large head command can also starve behind small
+       admissions from another ring.
+     - high
+     - The longest-waiting head places a page claim that later admissions
+       may not break. The posting-order rule is specified, and a violation
+       ends by the watchdog.
+     - top-level tests ``claim_starvation`` and ``order_violation`` (not yet
+       written)
+   * - 6
+     - Both ranks commit between two posts on one ring, but rank A admitted
+       the first collective before the commit and rank B after it. A's
+       second and B's first collective share the key (g+1, 0) and combine
+       into wrong sums with status ``OK``.
+     - high
+     - ``COMMIT`` is a ring command executed at admission in ring order.
+       Destroy stays an immediate register command.
+     - top-level tests ``commit_skew`` and ``reconfig_load`` (not yet
+       written)
+   * - 7
+     - A destroy lands while a 16 KiB packet for the context is still
+       arriving. Its pages are freed and given to a new context, and the tail
+       beats are combined into the new owner's pages.
+     - high
+     - From the abort on, beats for the context are discarded. Pages are
+       freed only after a drain token behind its last combine has been
+       written.
+     - top-level test ``destroy_mid_packet`` with the buffer-ownership
+       checker (not yet written)
+   * - 8
+     - After an abort, a peer keeps sending data of the same collective. It
+       is pooled for ever, leaks quota and blocks the drain, so later commits
+       fail. An abort packet that arrives before admission is lost.
+     - high
+     - Data of a finished sequence in the active generation is dropped,
+       counted and answered with an abort. Early aborts are kept in a small
+       table. Orphaned pool entries are freed at a commit.
+     - top-level tests ``abort_in_flight`` and ``early_abort`` (not yet
+       written)
+   * - 9
+     - A 64 KiB reorder buffer holds only 16 reads of 4 KiB. Host-sourced
+       sends waiting to be whole can fill it with partial packets and hang.
+     - high
+     - The buffer is 128 KiB. A host-sourced packet reserves its whole
+       payload before its first read, and a share is kept for loads and
+       command fetch.
+     - DMA unit test ``rob_full`` (32 reads of 4 KiB at 400 cycles), top-level
+       bandwidth test (not yet written)
+   * - 10
+     - Page map, communicator state, slot state and counters needed two
+       ports on one-port macros. Back-to-back stale barrier packets would
+       need a counter read and write every cycle.
+     - medium
+     - Each memory's port organisation is stated, with a state copy for the
+       receive parser, 1R1W macros for state, and a flop cache in front of
+       the counter RAM.
+     - top-level test ``stale_flood`` with exact counter values (not yet
+       written), full-design synthesis mapping every array to a macro (not
+       yet run)
+   * - 11
+     - p = 3. The survivor posts step 0 after its fold combine, so the
+       partner's chunk usually takes the pool-hit path, which the turnaround
+       budget left out. Context and page-map lookups were missing too.
+     - medium
+     - The budget includes the lookups. Replay starts in the cycle the post
+       hits the pool, and the just-written result is forwarded.
+     - top-level test ``turnaround`` for p = 1 to 17 on both paths (not yet
+       written)
+   * - 12
+     - Under a retry flood RX stalls on a full control queue that drains only
+       through TX. If the transport made TX wait on RX, two engines could
+       stall each other.
+     - low
+     - None in the engine. Control packets go first and drain at line rate,
+       and the transport requirement is specified.
+     - top-level test ``retry_flood`` with both engines backpressured (not
+       yet written)
+   * - 13
+     - A send's source in scratch or host memory is overwritten or freed
+       before the send has been read out, for example when TX is
+       backpressured and the completion lets software reuse the buffer.
+     - high
+     - Every source is held until its send and every resend it owes have
+       been read out, and the completion is posted only after that.
+     - top-level test ``source_reuse`` (not yet written)
+   * - 14
+     - A peer sends first data on a new communicator that this rank has not
+       created yet. The data was dropped and the collective hung.
+     - high
+     - Data for an invalid communicator is answered with a retry. Resends
+       do not count as watchdog progress, so a peer that never creates it
+       still ends by the watchdog.
+     - top-level test ``late_create`` (not yet written)
+   * - 15
+     - A commit is refused with ``GEN_BUSY`` on one rank only, because its
+       drain had not ended there yet. Later collectives split across two
+       generations.
+     - high
+     - Such a commit waits at its ring head until the drain ends. Only
+       generation steps that are illegal on every rank are refused.
+     - top-level test ``commit_during_drain`` (not yet written)
+   * - 16
+     - Two ranks that both aborted answer each other's abort packets for
+       ever.
+     - high
+     - Only data packets of finished sequences are answered. Retry and abort
+       packets never are.
+     - message model under ``make model``, top-level test ``mutual_abort``
+       (not yet written)
+   * - 17
+     - Three communicators X = {A, B}, Y = {B, C} and Z = {C, A} each share
+       one rank with the next. Admitted in different orders on the three
+       ranks, they deadlock on scratch.
+     - high
+     - The posting-order rule covers communicators linked through chains of
+       shared ranks. It is a software rule, and a violation ends by the
+       watchdog.
+     - top-level test ``linked_order`` (not yet written)
+   * - 18
+     - The pool-hit turnaround after a fold adds up to about 35 cycles
+       against the 32-cycle target.
+     - medium
+     - Planned: start the next post when a one-beat combine enters the ALU
+       and forward its result. Not built yet, so it stays a known issue.
+     - top-level test ``turnaround`` measures the path (not yet written)
