@@ -1,0 +1,11 @@
+rtl/pkg/erm_pkg.sv
+rtl/common/erm_ram_1p.sv
+rtl/common/erm_ram_1r1w.sv
+rtl/common/erm_fifo.sv
+rtl/common/erm_rr_arb.sv
+rtl/scratch/erm_scratch_xlate.sv
+rtl/scratch/erm_scratch_banks.sv
+rtl/scratch/erm_scratch_freelist.sv
+rtl/scratch/erm_scratch.sv
+-f rtl/scratch/chk.f
+dv/unit/scratch/tb_scratch.sv

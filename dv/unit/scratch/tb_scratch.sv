@@ -1,0 +1,568 @@
+// Scratch manager unit test: random traffic on every port against a context-addressed memory model
+module tb_scratch;
+  import erm_pkg::*;
+
+  localparam int CYCLES = 30000;
+  localparam int RESET_AT = 14000;
+  localparam int READERS = 3;
+  localparam int IDLE = 0;
+  localparam int ALLOCATING = 1;
+  localparam int LIVE = 2;
+  localparam int RETIRING = 3;
+  localparam int FREEING = 4;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // DUT ports
+  logic          cmb_scr_rd_valid;
+  logic          scr_cmb_rd_ready;
+  erm_scr_addr_t cmb_scr_rd_addr;
+  logic          scr_cmb_rd_data_valid;
+  line_t         scr_cmb_rd_data;
+  logic          dma_scr_rd_valid;
+  logic          scr_dma_rd_ready;
+  erm_scr_addr_t dma_scr_rd_addr;
+  logic          scr_dma_rd_data_valid;
+  line_t         scr_dma_rd_data;
+  logic          tx_scr_rd_valid;
+  logic          scr_tx_rd_ready;
+  erm_scr_addr_t tx_scr_rd_addr;
+  logic          scr_tx_rd_data_valid;
+  line_t         scr_tx_rd_data;
+  logic          cmb_scr_wr_valid;
+  erm_scr_wr_t   cmb_scr_wr;
+  logic          dma_scr_wr_valid;
+  logic          scr_dma_wr_ready;
+  erm_scr_wr_t   dma_scr_wr;
+  logic          seq_scr_alloc_valid;
+  logic          scr_seq_alloc_ready;
+  erm_page_req_t seq_scr_alloc;
+  logic          scr_seq_alloc_done;
+  logic          seq_scr_free_valid;
+  logic          scr_seq_free_ready;
+  erm_page_req_t seq_scr_free;
+  logic          scr_seq_free_done;
+  npages_t       scr_seq_free_pages;
+  logic          scr_all_init_done;
+
+  erm_scratch u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cmb_scr_rd_valid     (cmb_scr_rd_valid),
+      .scr_cmb_rd_ready     (scr_cmb_rd_ready),
+      .cmb_scr_rd_addr      (cmb_scr_rd_addr),
+      .scr_cmb_rd_data_valid(scr_cmb_rd_data_valid),
+      .scr_cmb_rd_data      (scr_cmb_rd_data),
+      .dma_scr_rd_valid     (dma_scr_rd_valid),
+      .scr_dma_rd_ready     (scr_dma_rd_ready),
+      .dma_scr_rd_addr      (dma_scr_rd_addr),
+      .scr_dma_rd_data_valid(scr_dma_rd_data_valid),
+      .scr_dma_rd_data      (scr_dma_rd_data),
+      .tx_scr_rd_valid      (tx_scr_rd_valid),
+      .scr_tx_rd_ready      (scr_tx_rd_ready),
+      .tx_scr_rd_addr       (tx_scr_rd_addr),
+      .scr_tx_rd_data_valid (scr_tx_rd_data_valid),
+      .scr_tx_rd_data       (scr_tx_rd_data),
+      .cmb_scr_wr_valid     (cmb_scr_wr_valid),
+      .cmb_scr_wr           (cmb_scr_wr),
+      .dma_scr_wr_valid     (dma_scr_wr_valid),
+      .scr_dma_wr_ready     (scr_dma_wr_ready),
+      .dma_scr_wr           (dma_scr_wr),
+      .seq_scr_alloc_valid  (seq_scr_alloc_valid),
+      .scr_seq_alloc_ready  (scr_seq_alloc_ready),
+      .seq_scr_alloc        (seq_scr_alloc),
+      .scr_seq_alloc_done   (scr_seq_alloc_done),
+      .seq_scr_free_valid   (seq_scr_free_valid),
+      .scr_seq_free_ready   (scr_seq_free_ready),
+      .seq_scr_free         (seq_scr_free),
+      .scr_seq_free_done    (scr_seq_free_done),
+      .scr_seq_free_pages   (scr_seq_free_pages),
+      .scr_all_init_done    (scr_all_init_done)
+  );
+
+  // memory model, keyed by context and virtual line
+  line_t mem[int];
+  int ctx_state[N_CTX];
+  int ctx_pages[N_CTX];
+  int ctx_quiet[N_CTX];
+  int free_model;
+  int alloc_queue[$];
+  int free_queue[$];
+
+  // read clients: 0 combine, 1 DMA, 2 packet builder
+  typedef struct {
+    bit    known;
+    line_t data;
+    int    cycle;
+  } expect_t;
+
+  expect_t expected[READERS][$];
+  bit rq_valid[READERS];
+  int rq_ctx[READERS];
+  int rq_vline[READERS];
+  int rq_waiting[READERS];
+  int last_wr_ctx;
+  int last_wr_vline;
+  int recent_keys[$];
+  bit last_wr_issued;
+  bit random_on;
+  bit dw_valid;
+  int dw_ctx;
+  int dw_vline;
+  line_t dw_data;
+
+  // counters
+  int cycle;
+  int checked;
+  int unknown_reads;
+  int fired[READERS];
+  int forwards;
+  int bank_waits;
+  int misses;
+  int allocs;
+  int frees;
+  int resets;
+  int max_wait;
+  bit init_seen;
+  int init_cycles;
+
+  function automatic line_t random_line();
+    line_t value;
+    for (int i = 0; i < DATA_W / 32; i++) value[i*32+:32] = $urandom;
+    return value;
+  endfunction
+
+  function automatic int pick_live();
+    int live[$];
+    for (int c = 0; c < N_CTX; c++) begin
+      if (ctx_state[c] == LIVE && ctx_pages[c] != 0) live.push_back(c);
+    end
+    if (live.size() == 0) return -1;
+    return live[$urandom_range(0, live.size()-1)];
+  endfunction
+
+  function automatic int pick_state(int state);
+    int found[$];
+    for (int c = 0; c < N_CTX; c++) begin
+      if (ctx_state[c] == state) found.push_back(c);
+    end
+    if (found.size() == 0) return -1;
+    return found[$urandom_range(0, found.size()-1)];
+  endfunction
+
+  function automatic bit usable(int ctx, int vline);
+    return ctx >= 0 && ctx_state[ctx] == LIVE && vline < 8 * ctx_pages[ctx];
+  endfunction
+
+  // a fresh address: the next line of a stream, a line written lately, or a random one
+  task automatic next_address(input int ctx_now, input int vline_now, output int ctx,
+                              output int vline);
+    int choice;
+    int key;
+    choice = $urandom_range(0, 99);
+    key = (recent_keys.size() == 0) ? 0 : recent_keys[$urandom_range(0, recent_keys.size()-1)];
+    if (choice < 55 && usable(ctx_now, vline_now + 1)) begin
+      ctx   = ctx_now;
+      vline = vline_now + 1;
+    end else if (choice < 65 && usable(last_wr_ctx, last_wr_vline)) begin
+      ctx   = last_wr_ctx;
+      vline = last_wr_vline;
+    end else if (choice < 85 && recent_keys.size() != 0 && usable(
+            key / SCRATCH_LINES, key % SCRATCH_LINES
+        )) begin
+      ctx   = key / SCRATCH_LINES;
+      vline = key % SCRATCH_LINES;
+    end else begin
+      ctx   = pick_live();
+      vline = (ctx < 0) ? 0 : $urandom_range(0, 8 * ctx_pages[ctx] - 1);
+    end
+  endtask
+
+  function automatic void write_model(int key, line_t data);
+    mem[key] = data;
+    recent_keys.push_back(key);
+    if (recent_keys.size() > 48) void'(recent_keys.pop_front());
+  endfunction
+
+  function automatic void clear_context(int ctx);
+    for (int v = 0; v < SCRATCH_LINES; v++) begin
+      if (mem.exists(ctx * SCRATCH_LINES + v)) mem.delete(ctx * SCRATCH_LINES + v);
+    end
+  endfunction
+
+  task automatic reset_model();
+    mem.delete();
+    recent_keys.delete();
+    for (int c = 0; c < N_CTX; c++) begin
+      ctx_state[c] = IDLE;
+      ctx_pages[c] = 0;
+      ctx_quiet[c] = 0;
+    end
+    for (int i = 0; i < READERS; i++) begin
+      expected[i].delete();
+      rq_valid[i]   = 0;
+      rq_waiting[i] = 0;
+      rq_ctx[i]     = -1;
+      rq_vline[i]   = 0;
+    end
+    alloc_queue.delete();
+    free_queue.delete();
+    free_model = N_PAGES;
+    last_wr_ctx = -1;
+    last_wr_vline = 0;
+    dw_valid = 0;
+    init_seen = 0;
+    init_cycles = 0;
+  endtask
+
+  // drive the DUT inputs from the model registers
+  task automatic drive();
+    cmb_scr_rd_valid <= rq_valid[0];
+    cmb_scr_rd_addr <= '{ctx: ctx_id_t'(rq_ctx[0]), vline: vline_t'(rq_vline[0])};
+    dma_scr_rd_valid <= rq_valid[1];
+    dma_scr_rd_addr <= '{ctx: ctx_id_t'(rq_ctx[1]), vline: vline_t'(rq_vline[1])};
+    tx_scr_rd_valid <= rq_valid[2];
+    tx_scr_rd_addr <= '{ctx: ctx_id_t'(rq_ctx[2]), vline: vline_t'(rq_vline[2])};
+    dma_scr_wr_valid <= dw_valid;
+    dma_scr_wr <= '{addr: '{ctx: ctx_id_t'(dw_ctx), vline: vline_t'(dw_vline)}, data: dw_data};
+  endtask
+
+  logic          [READERS-1:0] rd_valid_now;
+  logic          [READERS-1:0] rd_ready_now;
+  logic          [READERS-1:0] rd_data_valid_now;
+  line_t                       rd_data_now       [READERS];
+  erm_scr_addr_t               rd_addr_now       [READERS];
+
+  assign rd_valid_now = {tx_scr_rd_valid, dma_scr_rd_valid, cmb_scr_rd_valid};
+  assign rd_ready_now = {scr_tx_rd_ready, scr_dma_rd_ready, scr_cmb_rd_ready};
+  assign rd_data_valid_now = {scr_tx_rd_data_valid, scr_dma_rd_data_valid, scr_cmb_rd_data_valid};
+  assign rd_data_now[0] = scr_cmb_rd_data;
+  assign rd_data_now[1] = scr_dma_rd_data;
+  assign rd_data_now[2] = scr_tx_rd_data;
+  assign rd_addr_now[0] = cmb_scr_rd_addr;
+  assign rd_addr_now[1] = dma_scr_rd_addr;
+  assign rd_addr_now[2] = tx_scr_rd_addr;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+
+      // init: nothing accepted before it, and the list starts full
+      if (!scr_all_init_done) begin
+        init_cycles++;
+        if (rd_ready_now != '0 || scr_dma_wr_ready || scr_seq_alloc_ready || scr_seq_free_ready)
+          $error("scratch: transfer accepted before init");
+      end else if (!init_seen) begin
+        init_seen = 1;
+        if (init_cycles > 300) $error("scratch: init took %0d cycles", init_cycles);
+        if (scr_seq_free_pages != N_PAGES)
+          $error("scratch: %0d free pages after init", scr_seq_free_pages);
+      end
+
+      // free count, whenever no free is pushing pages back
+      if (init_seen && free_queue.size() == 0 && !scr_seq_free_done &&
+          scr_seq_free_pages != npages_t'(free_model)) begin
+        $error("scratch: free pages %0d, model %0d", scr_seq_free_pages, free_model);
+      end
+
+      // read data returns
+      for (int i = 0; i < READERS; i++) begin
+        if (rd_data_valid_now[i]) begin
+          if (expected[i].size() == 0) begin
+            $error("scratch: client %0d data with no read", i);
+          end else begin
+            expect_t head;
+            head = expected[i].pop_front();
+            if (cycle - head.cycle != SCRATCH_RD_LAT)
+              $error("scratch: client %0d latency %0d", i, cycle - head.cycle);
+            if (head.known) begin
+              checked++;
+              if (rd_data_now[i] != head.data) $error("scratch: client %0d wrong data", i);
+            end else begin
+              unknown_reads++;
+            end
+          end
+        end
+      end
+
+      // accepted reads see every earlier write and none of this cycle
+      for (int i = 0; i < READERS; i++) begin
+        if (rd_valid_now[i] && rd_ready_now[i]) begin
+          int key;
+          expect_t entry;
+          key = int'(rd_addr_now[i].ctx) * SCRATCH_LINES + int'(rd_addr_now[i].vline);
+          entry.known = mem.exists(key);
+          entry.data = entry.known ? mem[key] : '0;
+          entry.cycle = cycle;
+          expected[i].push_back(entry);
+          fired[i]++;
+          if (u_dut.u_banks.rd_forward[i]) forwards++;
+          rq_valid[i]   = 0;
+          rq_waiting[i] = 0;
+        end else if (rd_valid_now[i]) begin
+          rq_waiting[i]++;
+          if (rq_waiting[i] > max_wait) max_wait = rq_waiting[i];
+          if (u_dut.rd_hit[i]) bank_waits++;
+          else misses++;
+        end
+      end
+
+      // writes
+      if (cmb_scr_wr_valid) begin
+        write_model(int'(cmb_scr_wr.addr.ctx) * SCRATCH_LINES + int'(cmb_scr_wr.addr.vline),
+                    cmb_scr_wr.data);
+      end
+      if (dma_scr_wr_valid && scr_dma_wr_ready) begin
+        write_model(int'(dma_scr_wr.addr.ctx) * SCRATCH_LINES + int'(dma_scr_wr.addr.vline),
+                    dma_scr_wr.data);
+        dw_valid = 0;
+      end
+      if (cmb_scr_wr_valid && scr_dma_wr_ready)
+        $error("scratch: load taken beside a combine write");
+
+      // allocation and free
+      if (seq_scr_alloc_valid && scr_seq_alloc_ready) begin
+        alloc_queue.push_back(int'(seq_scr_alloc.ctx));
+        free_model -= int'(seq_scr_alloc.pages);
+        seq_scr_alloc_valid <= 1'b0;
+        allocs++;
+      end
+      if (seq_scr_free_valid && scr_seq_free_ready) begin
+        free_queue.push_back(int'(seq_scr_free.ctx));
+        seq_scr_free_valid <= 1'b0;
+        frees++;
+      end
+      if (scr_seq_alloc_done) begin
+        int ctx;
+        ctx = alloc_queue.pop_front();
+        clear_context(ctx);
+        ctx_state[ctx] = LIVE;
+      end
+      if (scr_seq_free_done) begin
+        int ctx;
+        ctx = free_queue.pop_front();
+        free_model += ctx_pages[ctx];
+        ctx_state[ctx] = IDLE;
+      end
+
+      // new stimulus
+      if (scr_all_init_done && random_on) begin
+        if ($urandom_range(0, 99) < 2) begin
+          int ctx;
+          ctx = pick_state(LIVE);
+          if (ctx >= 0) ctx_state[ctx] = RETIRING;
+        end
+
+        for (int i = 0; i < READERS; i++) begin
+          if (!rq_valid[i] && $urandom_range(0, 99) < 75) begin
+            int ctx;
+            int vline;
+            next_address(rq_ctx[i], rq_vline[i], ctx, vline);
+            if (ctx >= 0) begin
+              rq_valid[i] = 1;
+              rq_ctx[i]   = ctx;
+              rq_vline[i] = vline;
+            end
+          end
+        end
+
+        cmb_scr_wr_valid <= 1'b0;
+        last_wr_issued = 0;
+        if ($urandom_range(0, 99) < 55) begin
+          int ctx;
+          int vline;
+          int slot;
+          slot = $urandom_range(0, READERS - 1);
+          if ($urandom_range(
+                  0, 99
+              ) < 30 && rq_valid[slot] && usable(
+                  rq_ctx[slot], rq_vline[slot]
+              )) begin
+            ctx   = rq_ctx[slot];
+            vline = rq_vline[slot];
+          end else begin
+            next_address(last_wr_ctx, last_wr_vline, ctx, vline);
+          end
+          if (ctx >= 0) begin
+            cmb_scr_wr_valid <= 1'b1;
+            cmb_scr_wr <= '{
+                addr: '{ctx: ctx_id_t'(ctx), vline: vline_t'(vline)},
+                data: random_line()
+            };
+            last_wr_ctx = ctx;
+            last_wr_vline = vline;
+            last_wr_issued = 1;
+          end
+        end
+
+        if (!dw_valid && $urandom_range(0, 99) < 40) begin
+          int ctx;
+          int vline;
+          next_address(dw_ctx, dw_vline, ctx, vline);
+          if (ctx >= 0) begin
+            dw_valid = 1;
+            dw_ctx   = ctx;
+            dw_vline = vline;
+            dw_data  = random_line();
+          end
+        end
+
+        if (!seq_scr_alloc_valid && $urandom_range(0, 99) < 3) begin
+          int ctx;
+          int pages;
+          ctx = pick_state(IDLE);
+          if (ctx >= 0 && free_model > 0) begin
+            if ($urandom_range(0, 19) == 0) pages = free_model;
+            else if ($urandom_range(0, 9) == 0) pages = 0;
+            else pages = $urandom_range(1, (free_model < 24) ? free_model : 24);
+            ctx_state[ctx] = ALLOCATING;
+            ctx_pages[ctx] = pages;
+            seq_scr_alloc_valid <= 1'b1;
+            seq_scr_alloc <= '{ctx: ctx_id_t'(ctx), pages: npages_t'(pages)};
+          end
+        end
+
+        // quiet time before a retiring context is freed
+        for (int c = 0; c < N_CTX; c++) begin
+          bit busy;
+          busy = 0;
+          for (int i = 0; i < READERS; i++) busy |= rq_valid[i] && rq_ctx[i] == c;
+          busy |= dw_valid && dw_ctx == c;
+          busy |= last_wr_issued && last_wr_ctx == c;
+          ctx_quiet[c] = busy ? 0 : ctx_quiet[c] + 1;
+        end
+
+        if (!seq_scr_free_valid) begin
+          for (int c = 0; c < N_CTX; c++) begin
+            if (ctx_state[c] == RETIRING && ctx_quiet[c] > 4 && !seq_scr_free_valid) begin
+              ctx_state[c] = FREEING;
+              seq_scr_free_valid <= 1'b1;
+              seq_scr_free <= '{ctx: ctx_id_t'(c), pages: npages_t'(ctx_pages[c])};
+              break;
+            end
+          end
+        end
+      end
+
+      if (random_on) drive();
+    end
+  end
+
+  // directed steps
+  task automatic directed_alloc(int ctx, int pages);
+    ctx_state[ctx] = ALLOCATING;
+    ctx_pages[ctx] = pages;
+    seq_scr_alloc_valid <= 1'b1;
+    seq_scr_alloc <= '{ctx: ctx_id_t'(ctx), pages: npages_t'(pages)};
+    do @(posedge clk); while (!scr_seq_alloc_ready);
+    seq_scr_alloc_valid <= 1'b0;
+    do @(posedge clk); while (!scr_seq_alloc_done);
+  endtask
+
+  task automatic directed_free(int ctx);
+    ctx_state[ctx] = FREEING;
+    seq_scr_free_valid <= 1'b1;
+    seq_scr_free <= '{ctx: ctx_id_t'(ctx), pages: npages_t'(ctx_pages[ctx])};
+    do @(posedge clk); while (!scr_seq_free_ready);
+    seq_scr_free_valid <= 1'b0;
+    do @(posedge clk); while (!scr_seq_free_done);
+  endtask
+
+  task automatic directed_read(int client, int ctx, int vline);
+    erm_scr_addr_t addr;
+    addr = '{ctx: ctx_id_t'(ctx), vline: vline_t'(vline)};
+    case (client)
+      0: begin
+        cmb_scr_rd_valid <= 1'b1;
+        cmb_scr_rd_addr  <= addr;
+      end
+      1: begin
+        dma_scr_rd_valid <= 1'b1;
+        dma_scr_rd_addr  <= addr;
+      end
+      default: begin
+        tx_scr_rd_valid <= 1'b1;
+        tx_scr_rd_addr  <= addr;
+      end
+    endcase
+    do @(posedge clk); while (!rd_ready_now[client]);
+    cmb_scr_rd_valid <= 1'b0;
+    dma_scr_rd_valid <= 1'b0;
+    tx_scr_rd_valid  <= 1'b0;
+  endtask
+
+  task automatic directed_write(int ctx, int vline);
+    dma_scr_wr_valid <= 1'b1;
+    dma_scr_wr <= '{addr: '{ctx: ctx_id_t'(ctx), vline: vline_t'(vline)}, data: random_line()};
+    do @(posedge clk); while (!scr_dma_wr_ready);
+    dma_scr_wr_valid <= 1'b0;
+  endtask
+
+  // Cache translations of a context, free it and allocate it again on other pages, then touch
+  // the same lines. Every cached translation of the old pages must be gone by then.
+  task automatic directed_reuse();
+    directed_alloc(0, 2);
+    directed_alloc(1, 2);
+    for (int client = 0; client < READERS; client++) directed_read(client, 0, 9);
+    directed_write(0, 3);
+    directed_write(0, 9);
+    repeat (4) @(posedge clk);
+    directed_free(0);
+    directed_alloc(0, 2);
+    directed_write(0, 3);
+    directed_write(0, 9);
+    for (int client = 0; client < READERS; client++) begin
+      directed_read(client, 0, 9);
+      directed_read(client, 0, 3);
+    end
+    repeat (4) @(posedge clk);
+    directed_free(0);
+    directed_free(1);
+  endtask
+
+  task automatic hold_idle();
+    cmb_scr_rd_valid    <= 1'b0;
+    dma_scr_rd_valid    <= 1'b0;
+    tx_scr_rd_valid     <= 1'b0;
+    cmb_scr_wr_valid    <= 1'b0;
+    dma_scr_wr_valid    <= 1'b0;
+    seq_scr_alloc_valid <= 1'b0;
+    seq_scr_free_valid  <= 1'b0;
+  endtask
+
+  initial begin
+    hold_idle();
+    reset_model();
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    do @(posedge clk); while (!scr_all_init_done);
+    directed_reuse();
+    random_on = 1;
+    repeat (RESET_AT) @(posedge clk);
+
+    // reset in mid-traffic
+    @(negedge clk);
+    rst_n = 1'b0;
+    hold_idle();
+    reset_model();
+    resets++;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (CYCLES - RESET_AT) @(posedge clk);
+
+    if (checked < 5000) $error("scratch: only %0d reads checked", checked);
+    if (forwards < 20) $error("scratch: only %0d forwarded reads", forwards);
+    if (allocs < 40 || frees < 30)
+      $error("scratch: only %0d allocations, %0d frees", allocs, frees);
+    $display(
+        "tb_scratch: %0d reads checked (%0d unwritten), fired %0d/%0d/%0d, %0d forwarded, %0d bank waits, %0d translation waits, longest wait %0d, %0d allocs, %0d frees, %0d resets",
+        checked, unknown_reads, fired[0], fired[1], fired[2], forwards, bank_waits, misses,
+        max_wait, allocs, frees, resets);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,27 @@
+// Bank arbitration assertions: one access a bank a cycle
+module erm_scratch_banks_chk
+  import erm_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] rd_fire,
+    input logic [2:0] rd_forward,
+    input logic [2:0] rd_bank     [3],
+    input logic       a_takes_bank,
+    input logic [2:0] a_bank,
+    input logic       wr_valid_q2,
+    input logic [2:0] wr_bank_q2
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); port_a_one_client :
+  assert property (!(rd_fire[0] && rd_fire[1]));
+  port_a_off_write_bank :
+  assert property (a_takes_bank && wr_valid_q2 |-> a_bank != wr_bank_q2);
+  port_b_off_write_bank :
+  assert property (rd_fire[2] && !rd_forward[2] && wr_valid_q2 |-> rd_bank[2] != wr_bank_q2);
+  ports_on_different_banks :
+  assert property (rd_fire[2] && !rd_forward[2] && a_takes_bank |-> rd_bank[2] != a_bank);
+
+endmodule

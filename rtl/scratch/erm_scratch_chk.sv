@@ -1,0 +1,146 @@
+// Port protocol assertions of the scratch manager
+module erm_scratch_chk
+  import erm_pkg::*;
+(
+    input logic          clk,
+    input logic          rst_n,
+    input logic          cmb_scr_rd_valid,
+    input logic          scr_cmb_rd_ready,
+    input erm_scr_addr_t cmb_scr_rd_addr,
+    input logic          scr_cmb_rd_data_valid,
+    input logic          dma_scr_rd_valid,
+    input logic          scr_dma_rd_ready,
+    input erm_scr_addr_t dma_scr_rd_addr,
+    input logic          scr_dma_rd_data_valid,
+    input logic          tx_scr_rd_valid,
+    input logic          scr_tx_rd_ready,
+    input erm_scr_addr_t tx_scr_rd_addr,
+    input logic          scr_tx_rd_data_valid,
+    input logic          cmb_scr_wr_valid,
+    input logic          dma_scr_wr_valid,
+    input logic          scr_dma_wr_ready,
+    input erm_scr_wr_t   dma_scr_wr,
+    input logic          seq_scr_alloc_valid,
+    input logic          scr_seq_alloc_ready,
+    input erm_page_req_t seq_scr_alloc,
+    input logic          seq_scr_free_valid,
+    input logic          scr_seq_free_ready,
+    input erm_page_req_t seq_scr_free,
+    input npages_t       scr_seq_free_pages,
+    input logic          scr_all_init_done,
+
+    // internal
+    input logic                                        wr_valid,
+    input erm_scr_wr_t                                 wr,
+    input page_t                                       wr_ppage_s1,
+    input logic          [                        2:0] rd_fire,
+    input logic          [                        2:0] rd_hit,
+    input erm_scr_addr_t [                        2:0] rd_addr,
+    input page_t         [                        2:0] rd_ppage,
+    input logic                                        freelist_map_write,
+    input logic          [CTX_W+LINE_W-PAGE_OFF_W-1:0] freelist_map_index,
+    input page_t                                       freelist_map_wdata,
+    input logic                                        map_freelist_grant,
+    input logic                                        map_freelist_rsp_valid,
+    input page_t                                       map_freelist_rsp_page
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // valid held with stable data until ready
+  cmb_rd_stable :
+  assert property (cmb_scr_rd_valid && !scr_cmb_rd_ready |=> cmb_scr_rd_valid && $stable(
+      cmb_scr_rd_addr
+  ));
+  dma_rd_stable :
+  assert property (dma_scr_rd_valid && !scr_dma_rd_ready |=> dma_scr_rd_valid && $stable(
+      dma_scr_rd_addr
+  ));
+  tx_rd_stable :
+  assert property (tx_scr_rd_valid && !scr_tx_rd_ready |=> tx_scr_rd_valid && $stable(
+      tx_scr_rd_addr
+  ));
+  dma_wr_stable :
+  assert property (dma_scr_wr_valid && !scr_dma_wr_ready |=> dma_scr_wr_valid && $stable(
+      dma_scr_wr
+  ));
+  alloc_stable :
+  assert property (seq_scr_alloc_valid && !scr_seq_alloc_ready |=> seq_scr_alloc_valid && $stable(
+      seq_scr_alloc
+  ));
+  free_stable :
+  assert property (seq_scr_free_valid && !scr_seq_free_ready |=> seq_scr_free_valid && $stable(
+      seq_scr_free
+  ));
+
+  // nothing accepted before the list is filled, and readies are grants
+  no_accept_before_init :
+  assert property (!scr_all_init_done |-> !(scr_cmb_rd_ready || scr_dma_rd_ready ||
+      scr_tx_rd_ready || scr_dma_wr_ready || scr_seq_alloc_ready || scr_seq_free_ready));
+  no_combine_write_before_init :
+  assert property (cmb_scr_wr_valid |-> scr_all_init_done);
+  ready_needs_valid :
+  assert property (!(scr_cmb_rd_ready && !cmb_scr_rd_valid) &&
+      !(scr_dma_rd_ready && !dma_scr_rd_valid) && !(scr_tx_rd_ready && !tx_scr_rd_valid));
+
+  // fixed read latency
+  cmb_rd_latency :
+  assert property (cmb_scr_rd_valid && scr_cmb_rd_ready |-> ##SCRATCH_RD_LAT scr_cmb_rd_data_valid);
+  dma_rd_latency :
+  assert property (dma_scr_rd_valid && scr_dma_rd_ready |-> ##SCRATCH_RD_LAT scr_dma_rd_data_valid);
+  tx_rd_latency :
+  assert property (tx_scr_rd_valid && scr_tx_rd_ready |-> ##SCRATCH_RD_LAT scr_tx_rd_data_valid);
+  cmb_rd_data_requested :
+  assert property (scr_cmb_rd_data_valid |-> $past(
+      cmb_scr_rd_valid && scr_cmb_rd_ready, SCRATCH_RD_LAT
+  ));
+  dma_rd_data_requested :
+  assert property (scr_dma_rd_data_valid |-> $past(
+      dma_scr_rd_valid && scr_dma_rd_ready, SCRATCH_RD_LAT
+  ));
+  tx_rd_data_requested :
+  assert property (scr_tx_rd_data_valid |-> $past(
+      tx_scr_rd_valid && scr_tx_rd_ready, SCRATCH_RD_LAT
+  ));
+
+  // the sequencer never asks for more pages than are free
+  alloc_within_free :
+  assert property (seq_scr_alloc_valid |-> seq_scr_alloc.pages <= scr_seq_free_pages);
+
+  // Every bank access lands on a page that its context owns. Ownership follows the page-map
+  // writes of allocations and the pages that frees push back.
+  localparam int FREE = -1;
+
+  int      owner       [N_PAGES];
+  logic    wr_valid_q1;
+  ctx_id_t wr_ctx_q1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < N_PAGES; p++) owner[p] <= FREE;
+      wr_valid_q1 <= 1'b0;
+    end else begin
+      wr_valid_q1 <= wr_valid;
+      wr_ctx_q1   <= wr.addr.ctx;
+      if (map_freelist_grant && freelist_map_write) begin
+        owner[freelist_map_wdata] <= int'(freelist_map_index[CTX_W+LINE_W-PAGE_OFF_W-1-:CTX_W]);
+      end
+      if (map_freelist_rsp_valid) begin
+        owner[map_freelist_rsp_page] <= FREE;
+      end
+      if (wr_valid_q1 && owner[wr_ppage_s1] != int'(wr_ctx_q1)) begin
+        $error("scratch: context %0d writes page %0d held by %0d", wr_ctx_q1, wr_ppage_s1,
+               owner[wr_ppage_s1]);
+      end
+      for (int i = 0; i < 3; i++) begin
+        if (rd_fire[i] && rd_hit[i] && owner[rd_ppage[i]] != int'(rd_addr[i].ctx)) begin
+          $error("scratch: context %0d reads page %0d held by %0d", rd_addr[i].ctx, rd_ppage[i],
+                 owner[rd_ppage[i]]);
+        end
+      end
+    end
+  end
+
+endmodule

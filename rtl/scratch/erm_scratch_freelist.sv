@@ -1,0 +1,167 @@
+// Free-page list and the allocation and free jobs that move pages between it and the page map.
+// After reset the list is filled with pages 0 to 255, one a cycle. An allocation pops one page a
+// cycle into page-map entries 0 to n-1 of its context, and a free reads those entries back and
+// pushes them. One job runs at a time, and it uses the page map only in cycles that no
+// translation needs.
+module erm_scratch_freelist
+  import erm_pkg::*;
+#(
+    localparam int unsigned MAP_INDEX_W = CTX_W + LINE_W - PAGE_OFF_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // sequencer
+    input  logic          alloc_valid,
+    output logic          alloc_ready,
+    input  erm_page_req_t alloc,
+    output logic          alloc_done,
+    input  logic          free_valid,
+    output logic          free_ready,
+    input  erm_page_req_t free,
+    output logic          free_done,
+    output npages_t       free_pages,
+    output logic          init_done,
+
+    // page map port
+    output logic                    map_valid,
+    output logic                    map_write,
+    output logic  [MAP_INDEX_W-1:0] map_index,
+    output page_t                   map_wdata,
+    input  logic                    map_grant,
+    input  logic                    map_rsp_valid,
+    input  page_t                   map_rsp_page,
+
+    // context whose translations must be dropped
+    output logic    inv_valid,
+    output ctx_id_t inv_ctx
+);
+
+  localparam int unsigned COUNT_W = $clog2(N_PAGES + 1);
+
+  // reset fill
+  logic  init_busy_q;
+  logic  init_done_q;
+  page_t init_page_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_busy_q <= 1'b1;
+      init_done_q <= 1'b0;
+      init_page_q <= '0;
+    end else if (init_busy_q) begin
+      init_page_q <= init_page_q + 1'b1;
+      if (init_page_q == page_t'(N_PAGES - 1)) begin
+        init_busy_q <= 1'b0;
+        init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign init_done = init_done_q;
+
+  // page FIFO
+  logic                fifo_push;
+  page_t               fifo_push_page;
+  logic                fifo_pop;
+  logic                fifo_pop_valid;
+  page_t               fifo_pop_page;
+
+  // The list holds every page, so it cannot overflow. Its ready and count are left to the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                fifo_push_ready;
+  logic  [COUNT_W-1:0] fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign fifo_push = init_busy_q || map_rsp_valid;
+  assign fifo_push_page = init_busy_q ? init_page_q : map_rsp_page;
+
+  erm_fifo #(
+      .data_t(page_t),
+      .DEPTH (N_PAGES)
+  ) u_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(fifo_push),
+      .push_ready(fifo_push_ready),
+      .push_data (fifo_push_page),
+      .pop_valid (fifo_pop_valid),
+      .pop_ready (fifo_pop),
+      .pop_data  (fifo_pop_page),
+      .fill_count(fifo_count)
+  );
+
+  // job state
+  logic    job_busy_q;
+  logic    job_alloc_q;
+  ctx_id_t job_ctx_q;
+  npages_t job_left_q;
+  page_t   job_entry_q;
+  logic    free_last_q1;
+  logic    alloc_done_q;
+  logic    free_done_q;
+  logic    free_fire;
+  logic    alloc_fire;
+  logic    job_step;
+  logic    job_last;
+
+  assign free_ready  = init_done_q && !job_busy_q;
+  assign alloc_ready = init_done_q && !job_busy_q && !free_valid;
+  assign free_fire   = free_valid && free_ready;
+  assign alloc_fire  = alloc_valid && alloc_ready;
+  assign job_step    = job_busy_q && map_grant;
+  assign job_last    = job_left_q == npages_t'(1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_busy_q   <= 1'b0;
+      job_alloc_q  <= 1'b0;
+      job_ctx_q    <= '0;
+      job_left_q   <= '0;
+      job_entry_q  <= '0;
+      free_last_q1 <= 1'b0;
+      alloc_done_q <= 1'b0;
+      free_done_q  <= 1'b0;
+    end else begin
+      alloc_done_q <= (alloc_fire && (alloc.pages == '0)) || (job_step && job_alloc_q && job_last);
+      free_done_q  <= (free_fire && (free.pages == '0)) || (map_rsp_valid && free_last_q1);
+      free_last_q1 <= job_step && !job_alloc_q && job_last;
+
+      if (free_fire || alloc_fire) begin
+        job_busy_q  <= free_fire ? (free.pages != '0) : (alloc.pages != '0);
+        job_alloc_q <= !free_fire;
+        job_ctx_q   <= free_fire ? free.ctx : alloc.ctx;
+        job_left_q  <= free_fire ? free.pages : alloc.pages;
+        job_entry_q <= '0;
+      end else if (job_step) begin
+        job_busy_q  <= !job_last;
+        job_left_q  <= job_left_q - 1'b1;
+        job_entry_q <= job_entry_q + 1'b1;
+      end
+    end
+  end
+
+  assign map_valid  = job_busy_q && (fifo_pop_valid || !job_alloc_q);
+  assign map_write  = job_alloc_q;
+  assign map_index  = {job_ctx_q, job_entry_q};
+  assign map_wdata  = fifo_pop_page;
+  assign fifo_pop   = job_step && job_alloc_q;
+  assign alloc_done = alloc_done_q;
+  assign free_done  = free_done_q;
+  assign inv_valid  = job_busy_q && job_alloc_q;
+  assign inv_ctx    = job_ctx_q;
+
+  // free count seen by the sequencer
+  npages_t free_pages_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_pages_q <= '0;
+    end else if (fifo_push || alloc_fire) begin
+      free_pages_q <= free_pages_q + npages_t'(fifo_push) - (alloc_fire ? alloc.pages : '0);
+    end
+  end
+
+  assign free_pages = free_pages_q;
+
+endmodule
