@@ -42,6 +42,7 @@
 
 /* ERM_REG_COMM_STATUS fields */
 #define ERM_COMM_STATUS_BUSY    (1u << 0)
+#define ERM_COMM_STATUS_ERROR   (1u << 1)
 
 /* submission rings, 16 of them */
 #define ERM_SQ_BASE(r)          (0x1000u + 0x20u * (r))
