@@ -290,6 +290,7 @@ package erm_pkg;
   // completion queue settings
   typedef struct packed {
     logic                   enable;
+    logic                   irq_enable;
     logic [15:0]            mod_timer;
     logic [7:0]             mod_count;
     logic [RING_LOG2_W-1:0] log2_size;
@@ -347,6 +348,7 @@ package erm_pkg;
     logic               drain_pending;
     gen_t               drain_oldest;
     logic [QUOTA_W-1:0] quota_blocks;
+    rank_t              rank;
   } erm_comm_rx_t;
 
   // live context key for receive steering
@@ -430,11 +432,13 @@ package erm_pkg;
   } rx_class_e;
 
   typedef struct packed {
-    rx_class_e rx_class;
-    logic      ctx_hit;
-    ctx_id_t   ctx;
-    handle_t   handle;
-    erm_hdr_t  hdr;
+    rx_class_e          rx_class;
+    logic [QUOTA_W-1:0] quota_blocks;
+    rank_t              own_rank;
+    logic               ctx_hit;
+    ctx_id_t            ctx;
+    handle_t            handle;
+    erm_hdr_t           hdr;
   } erm_rx_hdr_t;
 
   // receive stream beat, first beat of a packet carries the header
