@@ -1,0 +1,331 @@
+// One floating-point lane of the reduction ALU: sum, min and max in a format
+// of EXP_W exponent and MAN_W fraction bits. The sum swaps the operands by
+// magnitude, aligns the smaller one with guard, round and sticky bits, adds,
+// normalises and rounds to nearest even over five registered stages, and the
+// result leaves combinationally from the last stage for the caller to register.
+// NaN, infinity and min/max results are chosen in the first stage and ride
+// alongside the adder.
+module erm_alu_fadd
+  import erm_pkg::*;
+#(
+    parameter  int unsigned EXP_W = 8,
+    parameter  int unsigned MAN_W = 23,
+    localparam int unsigned WIDTH = 1 + EXP_W + MAN_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic               in_valid,
+    input redop_e             in_op,
+    input logic               in_ftz,
+    input logic   [WIDTH-1:0] in_left,
+    input logic   [WIDTH-1:0] in_right,
+
+    output logic [WIDTH-1:0] out_result
+);
+
+  localparam int unsigned MAG_W = EXP_W + MAN_W;
+  localparam int unsigned SIG_W = MAN_W + 1;
+  localparam int unsigned EXT_W = SIG_W + 3;
+  localparam int unsigned SUM_W = EXT_W + 1;
+  localparam int unsigned ALIGN_W = $clog2(EXT_W + 1);
+  localparam int unsigned NORM_W = $clog2(SUM_W + 1);
+  localparam logic [EXP_W-1:0] EXP_MAX = '1;
+  localparam logic [WIDTH-1:0] QUIET_BIT = WIDTH'(1) << (MAN_W - 1);
+  localparam logic [WIDTH-1:0] CANONICAL_NAN = {1'b0, EXP_MAX, QUIET_BIT[MAN_W-1:0]};
+
+  // stage 1: classify, flush, compare and swap
+
+  logic left_sign;
+  logic right_sign;
+  logic [EXP_W-1:0] left_exp;
+  logic [EXP_W-1:0] right_exp;
+  logic [MAN_W-1:0] left_frac;
+  logic [MAN_W-1:0] right_frac;
+  assign {left_sign, left_exp, left_frac} = in_left;
+  assign {right_sign, right_exp, right_frac} = in_right;
+
+  logic left_tiny;
+  logic right_tiny;
+  logic left_nan;
+  logic right_nan;
+  logic left_inf;
+  logic right_inf;
+  assign left_tiny  = (left_exp == '0);
+  assign right_tiny = (right_exp == '0);
+  assign left_nan   = (left_exp == EXP_MAX) && (left_frac != '0);
+  assign right_nan  = (right_exp == EXP_MAX) && (right_frac != '0);
+  assign left_inf   = (left_exp == EXP_MAX) && (left_frac == '0);
+  assign right_inf  = (right_exp == EXP_MAX) && (right_frac == '0);
+
+  // flush subnormal inputs
+  logic [MAG_W-1:0] left_magnitude;
+  logic [MAG_W-1:0] right_magnitude;
+  assign left_magnitude  = {left_exp, (in_ftz && left_tiny) ? MAN_W'(0) : left_frac};
+  assign right_magnitude = {right_exp, (in_ftz && right_tiny) ? MAN_W'(0) : right_frac};
+
+  // magnitude and signed order, -0 below +0
+  logic magnitude_less;
+  logic magnitude_equal;
+  logic left_below;
+  logic right_below;
+  assign magnitude_less  = (left_magnitude < right_magnitude);
+  assign magnitude_equal = (left_magnitude == right_magnitude);
+  always_comb begin
+    if (left_sign != right_sign) begin
+      left_below  = left_sign;
+      right_below = right_sign;
+    end else begin
+      left_below  = left_sign ? !magnitude_less && !magnitude_equal : magnitude_less;
+      right_below = left_sign ? magnitude_less : !magnitude_less && !magnitude_equal;
+    end
+  end
+
+  // larger magnitude first
+  logic [EXP_W-1:0] left_exp_eff;
+  logic [EXP_W-1:0] right_exp_eff;
+  logic [EXP_W-1:0] exponent_gap;
+  logic [ALIGN_W-1:0] align_shift;
+  logic big_sign;
+  logic [EXP_W-1:0] big_exp;
+  logic [SIG_W-1:0] big_significand;
+  logic [SIG_W-1:0] small_significand;
+  assign left_exp_eff = {left_exp[EXP_W-1:1], left_exp[0] || left_tiny};
+  assign right_exp_eff = {right_exp[EXP_W-1:1], right_exp[0] || right_tiny};
+  assign exponent_gap = magnitude_less ? right_exp_eff - left_exp_eff : left_exp_eff - right_exp_eff;
+  assign align_shift = (exponent_gap > EXP_W'(EXT_W)) ? ALIGN_W'(EXT_W) : exponent_gap[ALIGN_W-1:0];
+  assign big_sign = magnitude_less ? right_sign : left_sign;
+  assign big_exp = magnitude_less ? right_exp_eff : left_exp_eff;
+  assign big_significand = magnitude_less ? {!right_tiny, right_magnitude[MAN_W-1:0]} :
+      {!left_tiny, left_magnitude[MAN_W-1:0]};
+  assign small_significand = magnitude_less ? {!left_tiny, left_magnitude[MAN_W-1:0]} :
+      {!right_tiny, right_magnitude[MAN_W-1:0]};
+
+  // results that bypass the adder
+  logic pick_minmax;
+  logic pick_right;
+  logic special;
+  logic [WIDTH-1:0] special_value;
+  assign pick_minmax = (in_op == OP_MIN) || (in_op == OP_MAX);
+  assign pick_right  = (in_op == OP_MAX) ? left_below : right_below;
+  always_comb begin
+    special = 1'b1;
+    special_value = '0;
+    if (left_nan) begin
+      special_value = in_left | QUIET_BIT;
+    end else if (right_nan) begin
+      special_value = in_right | QUIET_BIT;
+    end else if (pick_minmax) begin
+      special_value = pick_right ? {right_sign, right_magnitude} : {left_sign, left_magnitude};
+    end else if (left_inf && right_inf && (left_sign != right_sign)) begin
+      special_value = CANONICAL_NAN;
+    end else if (left_inf) begin
+      special_value = in_left;
+    end else if (right_inf) begin
+      special_value = in_right;
+    end else begin
+      special = 1'b0;
+    end
+  end
+
+  logic valid_q1;
+  logic ftz_q1;
+  logic special_q1;
+  logic [WIDTH-1:0] special_value_q1;
+  logic sign_q1;
+  logic subtract_q1;
+  logic [EXP_W-1:0] exponent_q1;
+  logic [SIG_W-1:0] big_significand_q1;
+  logic [SIG_W-1:0] small_significand_q1;
+  logic [ALIGN_W-1:0] align_shift_q1;
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      ftz_q1 <= in_ftz;
+      special_q1 <= special;
+      special_value_q1 <= special_value;
+      sign_q1 <= big_sign;
+      subtract_q1 <= left_sign ^ right_sign;
+      exponent_q1 <= big_exp;
+      big_significand_q1 <= big_significand;
+      small_significand_q1 <= small_significand;
+      align_shift_q1 <= align_shift;
+    end
+  end
+
+  // stage 2: align the smaller operand
+
+  logic [2*EXT_W-1:0] small_shifted;
+  logic [  EXT_W-1:0] small_aligned;
+  assign small_shifted = {small_significand_q1, 3'b000, EXT_W'(0)} >> align_shift_q1;
+  assign small_aligned = {
+    small_shifted[2*EXT_W-1:EXT_W+1], small_shifted[EXT_W] || (small_shifted[EXT_W-1:0] != '0)
+  };
+
+  logic valid_q2;
+  logic ftz_q2;
+  logic special_q2;
+  logic [WIDTH-1:0] special_value_q2;
+  logic sign_q2;
+  logic subtract_q2;
+  logic [EXP_W-1:0] exponent_q2;
+  logic [SIG_W-1:0] big_significand_q2;
+  logic [EXT_W-1:0] small_aligned_q2;
+
+  always_ff @(posedge clk) begin
+    if (valid_q1) begin
+      ftz_q2 <= ftz_q1;
+      special_q2 <= special_q1;
+      special_value_q2 <= special_value_q1;
+      sign_q2 <= sign_q1;
+      subtract_q2 <= subtract_q1;
+      exponent_q2 <= exponent_q1;
+      big_significand_q2 <= big_significand_q1;
+      small_aligned_q2 <= small_aligned;
+    end
+  end
+
+  // stage 3: add or subtract, never negative since the big operand leads
+
+  logic [SUM_W-1:0] big_extended;
+  logic [SUM_W-1:0] small_extended;
+  logic [SUM_W-1:0] sum;
+  assign big_extended = {1'b0, big_significand_q2, 3'b000};
+  assign small_extended = {1'b0, small_aligned_q2} ^ {SUM_W{subtract_q2}};
+  assign sum = big_extended + small_extended + SUM_W'(subtract_q2);
+
+  logic valid_q3;
+  logic ftz_q3;
+  logic special_q3;
+  logic [WIDTH-1:0] special_value_q3;
+  logic sign_q3;
+  logic subtract_q3;
+  logic [EXP_W-1:0] exponent_q3;
+  logic [SUM_W-1:0] sum_q3;
+
+  always_ff @(posedge clk) begin
+    if (valid_q2) begin
+      ftz_q3 <= ftz_q2;
+      special_q3 <= special_q2;
+      special_value_q3 <= special_value_q2;
+      sign_q3 <= sign_q2;
+      subtract_q3 <= subtract_q2;
+      exponent_q3 <= exponent_q2;
+      sum_q3 <= sum;
+    end
+  end
+
+  // stage 4: leading zeros and the normalising shift
+
+  logic [NORM_W-1:0] leading_zeros;
+  erm_lzc #(
+      .WIDTH(SUM_W)
+  ) u_lzc (
+      .in_bits  (sum_q3),
+      .out_count(leading_zeros)
+  );
+
+  // The shift stops at the minimum exponent, which leaves a subnormal result
+  // with a zero in the hidden bit position.
+  logic [NORM_W-1:0] norm_shift;
+  logic [EXP_W-1:0] norm_exponent;
+  logic sum_zero;
+  assign norm_shift = (EXP_W'(leading_zeros) > exponent_q3) ? exponent_q3[NORM_W-1:0] :
+      leading_zeros;
+  assign norm_exponent = exponent_q3 + 1'b1 - EXP_W'(norm_shift);
+  assign sum_zero = (sum_q3 == '0);
+
+  logic valid_q4;
+  logic ftz_q4;
+  logic special_q4;
+  logic [WIDTH-1:0] special_value_q4;
+  logic sign_q4;
+  logic [EXP_W-1:0] exponent_q4;
+  logic [NORM_W-1:0] norm_shift_q4;
+  logic [SUM_W-1:0] sum_q4;
+
+  // exact cancellation gives +0
+  logic result_sign;
+  assign result_sign = sign_q3 && !(sum_zero && subtract_q3);
+
+  always_ff @(posedge clk) begin
+    if (valid_q3) begin
+      ftz_q4 <= ftz_q3;
+      special_q4 <= special_q3;
+      special_value_q4 <= special_value_q3;
+      sign_q4 <= result_sign;
+      exponent_q4 <= norm_exponent;
+      norm_shift_q4 <= norm_shift;
+      sum_q4 <= sum_q3;
+    end
+  end
+
+  // stage 5: normalise
+
+  logic [SUM_W-1:0] normalized;
+  assign normalized = sum_q4 << norm_shift_q4;
+
+  logic ftz_q5;
+  logic special_q5;
+  logic [WIDTH-1:0] special_value_q5;
+  logic sign_q5;
+  logic overflow_q5;
+  logic [EXP_W-1:0] exponent_q5;
+  logic [MAN_W-1:0] fraction_q5;
+  logic round_q5;
+  logic sticky_q5;
+
+  always_ff @(posedge clk) begin
+    if (valid_q4) begin
+      ftz_q5 <= ftz_q4;
+      special_q5 <= special_q4;
+      special_value_q5 <= special_value_q4;
+      sign_q5 <= sign_q4;
+      overflow_q5 <= normalized[SUM_W-1] && (exponent_q4 == EXP_MAX);
+      exponent_q5 <= normalized[SUM_W-1] ? exponent_q4 : '0;
+      fraction_q5 <= normalized[SUM_W-2:4];
+      round_q5 <= normalized[3];
+      sticky_q5 <= (normalized[2:0] != '0);
+    end
+  end
+
+  // stage 6: round to nearest even
+
+  // The increment runs over exponent and fraction together, so a carry out of
+  // the fraction bumps the exponent, a subnormal can round up to the smallest
+  // normal and the largest finite value rounds up to infinity.
+  logic round_up;
+  logic [MAG_W-1:0] rounded;
+  logic [MAG_W-1:0] magnitude;
+  assign round_up = round_q5 && (sticky_q5 || fraction_q5[0]);
+  assign rounded  = {exponent_q5, fraction_q5} + MAG_W'(round_up);
+
+  always_comb begin
+    if (overflow_q5) begin
+      magnitude = {EXP_MAX, MAN_W'(0)};
+    end else if (ftz_q5 && (rounded[MAG_W-1:MAN_W] == '0)) begin
+      magnitude = '0;
+    end else begin
+      magnitude = rounded;
+    end
+  end
+
+  assign out_result = special_q5 ? special_value_q5 : {sign_q5, magnitude};
+
+  // stage valids
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q1 <= 1'b0;
+      valid_q2 <= 1'b0;
+      valid_q3 <= 1'b0;
+      valid_q4 <= 1'b0;
+    end else begin
+      valid_q1 <= in_valid;
+      valid_q2 <= valid_q1;
+      valid_q3 <= valid_q2;
+      valid_q4 <= valid_q3;
+    end
+  end
+
+endmodule
