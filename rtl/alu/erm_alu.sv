@@ -1,8 +1,9 @@
 // Reduction ALU: combines two 1,024-bit lines element by element with a fixed
-// latency of ALU_STAGES cycles and takes a new line every cycle. Each format
-// has its own array of lane units, and only the array that matches the line's
-// datatype is enabled. The last stage registers the selected array's result,
-// or zero for a datatype and operation the build does not have.
+// latency of ALU_STAGES cycles and takes a new line every cycle. There is one
+// array of lane units per element width (FP64, FP32, FP16 and BF16 together,
+// 128-bit integer), and only the array that matches the line's datatype is
+// enabled. The last stage registers that array's result, or zero for a
+// datatype and operation the build does not have.
 module erm_alu
   import erm_pkg::*;
 (
@@ -30,9 +31,8 @@ module erm_alu
     SOURCE_ZERO = 3'd0,
     SOURCE_FP64 = 3'd1,
     SOURCE_FP32 = 3'd2,
-    SOURCE_FP16 = 3'd3,
-    SOURCE_BF16 = 3'd4,
-    SOURCE_INT  = 3'd5
+    SOURCE_HALF = 3'd3,
+    SOURCE_INT  = 3'd4
   } source_e;
 
   // lane array for this line
@@ -43,8 +43,7 @@ module erm_alu
       unique case (cmb_alu_ctl.dtype)
         DT_FP64: source = SOURCE_FP64;
         DT_FP32: source = SOURCE_FP32;
-        DT_FP16: source = SOURCE_FP16;
-        DT_BF16: source = SOURCE_BF16;
+        DT_FP16, DT_BF16: source = SOURCE_HALF;
         default: source = SOURCE_INT;
       endcase
     end
@@ -53,8 +52,7 @@ module erm_alu
   // lane arrays
   line_t fp64_result;
   line_t fp32_result;
-  line_t fp16_result;
-  line_t bf16_result;
+  line_t half_result;
   line_t int_result;
 
   for (genvar lane = 0; lane < FP32_LANES; lane++) begin : g_fp32
@@ -65,6 +63,7 @@ module erm_alu
         .clk       (clk),
         .rst_n     (rst_n),
         .in_valid  (cmb_alu_valid && (source == SOURCE_FP32)),
+        .in_alt    (1'b0),
         .in_op     (cmb_alu_ctl.op),
         .in_ftz    (cmb_alu_ctl.ftz),
         .in_left   (cmb_alu_left[lane*32+:32]),
@@ -82,6 +81,7 @@ module erm_alu
           .clk       (clk),
           .rst_n     (rst_n),
           .in_valid  (cmb_alu_valid && (source == SOURCE_FP64)),
+          .in_alt    (1'b0),
           .in_op     (cmb_alu_ctl.op),
           .in_ftz    (cmb_alu_ctl.ftz),
           .in_left   (cmb_alu_left[lane*64+:64]),
@@ -103,36 +103,24 @@ module erm_alu
       );
     end
 
-    assign fp16_result = '0;
-    assign bf16_result = '0;
+    assign half_result = '0;
   end else begin : g_ai
     for (genvar lane = 0; lane < HALF_LANES; lane++) begin : g_half
       erm_alu_fadd #(
-          .EXP_W(5),
-          .MAN_W(10)
-      ) u_fp16 (
+          .EXP_W    (5),
+          .MAN_W    (10),
+          .ALT_EXP_W(8),
+          .ALT_MAN_W(7)
+      ) u_fadd (
           .clk       (clk),
           .rst_n     (rst_n),
-          .in_valid  (cmb_alu_valid && (source == SOURCE_FP16)),
+          .in_valid  (cmb_alu_valid && (source == SOURCE_HALF)),
+          .in_alt    (cmb_alu_ctl.dtype == DT_BF16),
           .in_op     (cmb_alu_ctl.op),
           .in_ftz    (cmb_alu_ctl.ftz),
           .in_left   (cmb_alu_left[lane*16+:16]),
           .in_right  (cmb_alu_right[lane*16+:16]),
-          .out_result(fp16_result[lane*16+:16])
-      );
-
-      erm_alu_fadd #(
-          .EXP_W(8),
-          .MAN_W(7)
-      ) u_bf16 (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .in_valid  (cmb_alu_valid && (source == SOURCE_BF16)),
-          .in_op     (cmb_alu_ctl.op),
-          .in_ftz    (cmb_alu_ctl.ftz),
-          .in_left   (cmb_alu_left[lane*16+:16]),
-          .in_right  (cmb_alu_right[lane*16+:16]),
-          .out_result(bf16_result[lane*16+:16])
+          .out_result(half_result[lane*16+:16])
       );
     end
 
@@ -177,8 +165,7 @@ module erm_alu
     case (source_q[UNIT_STAGES])
       SOURCE_FP64: result = fp64_result;
       SOURCE_FP32: result = fp32_result;
-      SOURCE_FP16: result = fp16_result;
-      SOURCE_BF16: result = bf16_result;
+      SOURCE_HALF: result = half_result;
       SOURCE_INT:  result = int_result;
       default:     result = '0;
     endcase

@@ -1,21 +1,24 @@
 // One floating-point lane of the reduction ALU: sum, min and max in a format
-// of EXP_W exponent and MAN_W fraction bits. The sum swaps the operands by
-// magnitude, aligns the smaller one with guard, round and sticky bits, adds,
-// normalises and rounds to nearest even over five registered stages, and the
-// result leaves combinationally from the last stage for the caller to register.
-// NaN, infinity and min/max results are chosen in the first stage and ride
-// alongside the adder.
+// of EXP_W exponent and MAN_W fraction bits, or in a second format of the same
+// width (ALT_EXP_W, ALT_MAN_W) when in_alt is set, so FP16 and BF16 share one
+// lane. Operands are widened to an internal format that holds both. The sum
+// swaps them by magnitude, aligns the smaller one with guard, round and sticky
+// bits, adds, normalises and rounds to nearest even over five registered
+// stages, and the result leaves combinationally for the caller to register.
 module erm_alu_fadd
   import erm_pkg::*;
 #(
-    parameter  int unsigned EXP_W = 8,
-    parameter  int unsigned MAN_W = 23,
-    localparam int unsigned WIDTH = 1 + EXP_W + MAN_W
+    parameter  int unsigned EXP_W     = 8,
+    parameter  int unsigned MAN_W     = 23,
+    parameter  int unsigned ALT_EXP_W = EXP_W,
+    parameter  int unsigned ALT_MAN_W = MAN_W,
+    localparam int unsigned WIDTH     = 1 + EXP_W + MAN_W
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic               in_valid,
+    input logic               in_alt,
     input redop_e             in_op,
     input logic               in_ftz,
     input logic   [WIDTH-1:0] in_left,
@@ -24,26 +27,50 @@ module erm_alu_fadd
     output logic [WIDTH-1:0] out_result
 );
 
-  localparam int unsigned MAG_W = EXP_W + MAN_W;
-  localparam int unsigned SIG_W = MAN_W + 1;
+  // internal format
+  localparam int unsigned IEXP_W = (EXP_W > ALT_EXP_W) ? EXP_W : ALT_EXP_W;
+  localparam int unsigned IMAN_W = (MAN_W > ALT_MAN_W) ? MAN_W : ALT_MAN_W;
+  localparam int unsigned IMAG_W = IEXP_W + IMAN_W;
+  localparam int unsigned MAG_W = WIDTH - 1;
+  localparam int unsigned SIG_W = IMAN_W + 1;
   localparam int unsigned EXT_W = SIG_W + 3;
   localparam int unsigned SUM_W = EXT_W + 1;
   localparam int unsigned ALIGN_W = $clog2(EXT_W + 1);
   localparam int unsigned NORM_W = $clog2(SUM_W + 1);
-  localparam logic [EXP_W-1:0] EXP_MAX = '1;
+  localparam logic [IEXP_W-1:0] EXP_MAX = IEXP_W'((1 << EXP_W) - 1);
+  localparam logic [IEXP_W-1:0] ALT_EXP_MAX = IEXP_W'((1 << ALT_EXP_W) - 1);
   localparam logic [WIDTH-1:0] QUIET_BIT = WIDTH'(1) << (MAN_W - 1);
-  localparam logic [WIDTH-1:0] CANONICAL_NAN = {1'b0, EXP_MAX, QUIET_BIT[MAN_W-1:0]};
+  localparam logic [WIDTH-1:0] ALT_QUIET_BIT = WIDTH'(1) << (ALT_MAN_W - 1);
+  localparam logic [WIDTH-1:0] CANONICAL_NAN = (WIDTH'(EXP_MAX) << MAN_W) | QUIET_BIT;
+  localparam logic [WIDTH-1:0] ALT_CANONICAL_NAN = (WIDTH'(ALT_EXP_MAX) << ALT_MAN_W) |
+      ALT_QUIET_BIT;
+  localparam logic [MAG_W-1:0] INF_MAGNITUDE = MAG_W'(EXP_MAX) << MAN_W;
+  localparam logic [MAG_W-1:0] ALT_INF_MAGNITUDE = MAG_W'(ALT_EXP_MAX) << ALT_MAN_W;
+
+  // exponent zero-extended, fraction left-aligned
+  function automatic logic [IMAG_W-1:0] widen(logic alt, logic [MAG_W-1:0] value);
+    if (alt) begin
+      return {
+        IEXP_W'(value[MAG_W-1-:ALT_EXP_W]), IMAN_W'(value[ALT_MAN_W-1:0]) << (IMAN_W - ALT_MAN_W)
+      };
+    end
+    return {IEXP_W'(value[MAG_W-1-:EXP_W]), IMAN_W'(value[MAN_W-1:0]) << (IMAN_W - MAN_W)};
+  endfunction
 
   // stage 1: classify, flush, compare and swap
 
   logic left_sign;
   logic right_sign;
-  logic [EXP_W-1:0] left_exp;
-  logic [EXP_W-1:0] right_exp;
-  logic [MAN_W-1:0] left_frac;
-  logic [MAN_W-1:0] right_frac;
-  assign {left_sign, left_exp, left_frac} = in_left;
-  assign {right_sign, right_exp, right_frac} = in_right;
+  logic [IEXP_W-1:0] left_exp;
+  logic [IEXP_W-1:0] right_exp;
+  logic [IMAN_W-1:0] left_frac;
+  logic [IMAN_W-1:0] right_frac;
+  logic [IEXP_W-1:0] exp_max;
+  assign left_sign = in_left[WIDTH-1];
+  assign right_sign = in_right[WIDTH-1];
+  assign {left_exp, left_frac} = widen(in_alt, in_left[MAG_W-1:0]);
+  assign {right_exp, right_frac} = widen(in_alt, in_right[MAG_W-1:0]);
+  assign exp_max = in_alt ? ALT_EXP_MAX : EXP_MAX;
 
   logic left_tiny;
   logic right_tiny;
@@ -53,16 +80,20 @@ module erm_alu_fadd
   logic right_inf;
   assign left_tiny  = (left_exp == '0);
   assign right_tiny = (right_exp == '0);
-  assign left_nan   = (left_exp == EXP_MAX) && (left_frac != '0);
-  assign right_nan  = (right_exp == EXP_MAX) && (right_frac != '0);
-  assign left_inf   = (left_exp == EXP_MAX) && (left_frac == '0);
-  assign right_inf  = (right_exp == EXP_MAX) && (right_frac == '0);
+  assign left_nan   = (left_exp == exp_max) && (left_frac != '0);
+  assign right_nan  = (right_exp == exp_max) && (right_frac != '0);
+  assign left_inf   = (left_exp == exp_max) && (left_frac == '0);
+  assign right_inf  = (right_exp == exp_max) && (right_frac == '0);
 
   // flush subnormal inputs
-  logic [MAG_W-1:0] left_magnitude;
-  logic [MAG_W-1:0] right_magnitude;
-  assign left_magnitude  = {left_exp, (in_ftz && left_tiny) ? MAN_W'(0) : left_frac};
-  assign right_magnitude = {right_exp, (in_ftz && right_tiny) ? MAN_W'(0) : right_frac};
+  logic left_flush;
+  logic right_flush;
+  logic [IMAG_W-1:0] left_magnitude;
+  logic [IMAG_W-1:0] right_magnitude;
+  assign left_flush = in_ftz && left_tiny;
+  assign right_flush = in_ftz && right_tiny;
+  assign left_magnitude = {left_exp, left_flush ? IMAN_W'(0) : left_frac};
+  assign right_magnitude = {right_exp, right_flush ? IMAN_W'(0) : right_frac};
 
   // magnitude and signed order, -0 below +0
   logic magnitude_less;
@@ -82,43 +113,54 @@ module erm_alu_fadd
   end
 
   // larger magnitude first
-  logic [EXP_W-1:0] left_exp_eff;
-  logic [EXP_W-1:0] right_exp_eff;
-  logic [EXP_W-1:0] exponent_gap;
+  logic [IEXP_W-1:0] left_exp_eff;
+  logic [IEXP_W-1:0] right_exp_eff;
+  logic [IEXP_W-1:0] exponent_gap;
   logic [ALIGN_W-1:0] align_shift;
   logic big_sign;
-  logic [EXP_W-1:0] big_exp;
+  logic [IEXP_W-1:0] big_exp;
   logic [SIG_W-1:0] big_significand;
   logic [SIG_W-1:0] small_significand;
-  assign left_exp_eff = {left_exp[EXP_W-1:1], left_exp[0] || left_tiny};
-  assign right_exp_eff = {right_exp[EXP_W-1:1], right_exp[0] || right_tiny};
-  assign exponent_gap = magnitude_less ? right_exp_eff - left_exp_eff : left_exp_eff - right_exp_eff;
-  assign align_shift = (exponent_gap > EXP_W'(EXT_W)) ? ALIGN_W'(EXT_W) : exponent_gap[ALIGN_W-1:0];
+  assign left_exp_eff = {left_exp[IEXP_W-1:1], left_exp[0] || left_tiny};
+  assign right_exp_eff = {right_exp[IEXP_W-1:1], right_exp[0] || right_tiny};
+  assign exponent_gap = magnitude_less ? right_exp_eff - left_exp_eff :
+      left_exp_eff - right_exp_eff;
+  assign align_shift = (exponent_gap > IEXP_W'(EXT_W)) ? ALIGN_W'(EXT_W) :
+      exponent_gap[ALIGN_W-1:0];
   assign big_sign = magnitude_less ? right_sign : left_sign;
   assign big_exp = magnitude_less ? right_exp_eff : left_exp_eff;
-  assign big_significand = magnitude_less ? {!right_tiny, right_magnitude[MAN_W-1:0]} :
-      {!left_tiny, left_magnitude[MAN_W-1:0]};
-  assign small_significand = magnitude_less ? {!left_tiny, left_magnitude[MAN_W-1:0]} :
-      {!right_tiny, right_magnitude[MAN_W-1:0]};
+  assign big_significand = magnitude_less ? {!right_tiny, right_magnitude[IMAN_W-1:0]} :
+      {!left_tiny, left_magnitude[IMAN_W-1:0]};
+  assign small_significand = magnitude_less ? {!left_tiny, left_magnitude[IMAN_W-1:0]} :
+      {!right_tiny, right_magnitude[IMAN_W-1:0]};
 
-  // results that bypass the adder
+  // results that bypass the adder, in the operand format
+  logic [WIDTH-1:0] quiet_bit;
+  logic [WIDTH-1:0] canonical_nan;
+  logic [WIDTH-1:0] left_flushed;
+  logic [WIDTH-1:0] right_flushed;
   logic pick_minmax;
   logic pick_right;
   logic special;
   logic [WIDTH-1:0] special_value;
+  assign quiet_bit = in_alt ? ALT_QUIET_BIT : QUIET_BIT;
+  assign canonical_nan = in_alt ? ALT_CANONICAL_NAN : CANONICAL_NAN;
+  assign left_flushed = left_flush ? {left_sign, MAG_W'(0)} : in_left;
+  assign right_flushed = right_flush ? {right_sign, MAG_W'(0)} : in_right;
   assign pick_minmax = (in_op == OP_MIN) || (in_op == OP_MAX);
-  assign pick_right  = (in_op == OP_MAX) ? left_below : right_below;
+  assign pick_right = (in_op == OP_MAX) ? left_below : right_below;
+
   always_comb begin
     special = 1'b1;
     special_value = '0;
     if (left_nan) begin
-      special_value = in_left | QUIET_BIT;
+      special_value = in_left | quiet_bit;
     end else if (right_nan) begin
-      special_value = in_right | QUIET_BIT;
+      special_value = in_right | quiet_bit;
     end else if (pick_minmax) begin
-      special_value = pick_right ? {right_sign, right_magnitude} : {left_sign, left_magnitude};
+      special_value = pick_right ? right_flushed : left_flushed;
     end else if (left_inf && right_inf && (left_sign != right_sign)) begin
-      special_value = CANONICAL_NAN;
+      special_value = canonical_nan;
     end else if (left_inf) begin
       special_value = in_left;
     end else if (right_inf) begin
@@ -129,18 +171,20 @@ module erm_alu_fadd
   end
 
   logic valid_q1;
+  logic alt_q1;
   logic ftz_q1;
   logic special_q1;
   logic [WIDTH-1:0] special_value_q1;
   logic sign_q1;
   logic subtract_q1;
-  logic [EXP_W-1:0] exponent_q1;
+  logic [IEXP_W-1:0] exponent_q1;
   logic [SIG_W-1:0] big_significand_q1;
   logic [SIG_W-1:0] small_significand_q1;
   logic [ALIGN_W-1:0] align_shift_q1;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
+      alt_q1 <= in_alt;
       ftz_q1 <= in_ftz;
       special_q1 <= special;
       special_value_q1 <= special_value;
@@ -163,17 +207,19 @@ module erm_alu_fadd
   };
 
   logic valid_q2;
+  logic alt_q2;
   logic ftz_q2;
   logic special_q2;
   logic [WIDTH-1:0] special_value_q2;
   logic sign_q2;
   logic subtract_q2;
-  logic [EXP_W-1:0] exponent_q2;
+  logic [IEXP_W-1:0] exponent_q2;
   logic [SIG_W-1:0] big_significand_q2;
   logic [EXT_W-1:0] small_aligned_q2;
 
   always_ff @(posedge clk) begin
     if (valid_q1) begin
+      alt_q2 <= alt_q1;
       ftz_q2 <= ftz_q1;
       special_q2 <= special_q1;
       special_value_q2 <= special_value_q1;
@@ -195,16 +241,18 @@ module erm_alu_fadd
   assign sum = big_extended + small_extended + SUM_W'(subtract_q2);
 
   logic valid_q3;
+  logic alt_q3;
   logic ftz_q3;
   logic special_q3;
   logic [WIDTH-1:0] special_value_q3;
   logic sign_q3;
   logic subtract_q3;
-  logic [EXP_W-1:0] exponent_q3;
+  logic [IEXP_W-1:0] exponent_q3;
   logic [SUM_W-1:0] sum_q3;
 
   always_ff @(posedge clk) begin
     if (valid_q2) begin
+      alt_q3 <= alt_q2;
       ftz_q3 <= ftz_q2;
       special_q3 <= special_q2;
       special_value_q3 <= special_value_q2;
@@ -228,28 +276,30 @@ module erm_alu_fadd
   // The shift stops at the minimum exponent, which leaves a subnormal result
   // with a zero in the hidden bit position.
   logic [NORM_W-1:0] norm_shift;
-  logic [EXP_W-1:0] norm_exponent;
+  logic [IEXP_W-1:0] norm_exponent;
   logic sum_zero;
-  assign norm_shift = (EXP_W'(leading_zeros) > exponent_q3) ? exponent_q3[NORM_W-1:0] :
+  assign norm_shift = (IEXP_W'(leading_zeros) > exponent_q3) ? exponent_q3[NORM_W-1:0] :
       leading_zeros;
-  assign norm_exponent = exponent_q3 + 1'b1 - EXP_W'(norm_shift);
+  assign norm_exponent = exponent_q3 + 1'b1 - IEXP_W'(norm_shift);
   assign sum_zero = (sum_q3 == '0);
-
-  logic valid_q4;
-  logic ftz_q4;
-  logic special_q4;
-  logic [WIDTH-1:0] special_value_q4;
-  logic sign_q4;
-  logic [EXP_W-1:0] exponent_q4;
-  logic [NORM_W-1:0] norm_shift_q4;
-  logic [SUM_W-1:0] sum_q4;
 
   // exact cancellation gives +0
   logic result_sign;
   assign result_sign = sign_q3 && !(sum_zero && subtract_q3);
 
+  logic valid_q4;
+  logic alt_q4;
+  logic ftz_q4;
+  logic special_q4;
+  logic [WIDTH-1:0] special_value_q4;
+  logic sign_q4;
+  logic [IEXP_W-1:0] exponent_q4;
+  logic [NORM_W-1:0] norm_shift_q4;
+  logic [SUM_W-1:0] sum_q4;
+
   always_ff @(posedge clk) begin
     if (valid_q3) begin
+      alt_q4 <= alt_q3;
       ftz_q4 <= ftz_q3;
       special_q4 <= special_q3;
       special_value_q4 <= special_value_q3;
@@ -260,32 +310,52 @@ module erm_alu_fadd
     end
   end
 
-  // stage 5: normalise
+  // stage 5: normalise and cut at the rounding position of the format
+
+  localparam int unsigned ALT_DROP = IMAN_W - ALT_MAN_W;
+  localparam int unsigned DROP = IMAN_W - MAN_W;
 
   logic [SUM_W-1:0] normalized;
+  logic [IEXP_W-1:0] exponent_field;
+  logic [MAG_W-1:0] truncated;
+  logic round_bit;
+  logic sticky_bit;
   assign normalized = sum_q4 << norm_shift_q4;
+  assign exponent_field = normalized[SUM_W-1] ? exponent_q4 : '0;
 
+  always_comb begin
+    if (alt_q4) begin
+      truncated  = {exponent_field[ALT_EXP_W-1:0], normalized[SUM_W-2-:ALT_MAN_W]};
+      round_bit  = normalized[3+ALT_DROP];
+      sticky_bit = (normalized[2+ALT_DROP:0] != '0);
+    end else begin
+      truncated  = {exponent_field[EXP_W-1:0], normalized[SUM_W-2-:MAN_W]};
+      round_bit  = normalized[3+DROP];
+      sticky_bit = (normalized[2+DROP:0] != '0);
+    end
+  end
+
+  logic alt_q5;
   logic ftz_q5;
   logic special_q5;
   logic [WIDTH-1:0] special_value_q5;
   logic sign_q5;
   logic overflow_q5;
-  logic [EXP_W-1:0] exponent_q5;
-  logic [MAN_W-1:0] fraction_q5;
+  logic [MAG_W-1:0] truncated_q5;
   logic round_q5;
   logic sticky_q5;
 
   always_ff @(posedge clk) begin
     if (valid_q4) begin
+      alt_q5 <= alt_q4;
       ftz_q5 <= ftz_q4;
       special_q5 <= special_q4;
       special_value_q5 <= special_value_q4;
       sign_q5 <= sign_q4;
-      overflow_q5 <= normalized[SUM_W-1] && (exponent_q4 == EXP_MAX);
-      exponent_q5 <= normalized[SUM_W-1] ? exponent_q4 : '0;
-      fraction_q5 <= normalized[SUM_W-2:4];
-      round_q5 <= normalized[3];
-      sticky_q5 <= (normalized[2:0] != '0);
+      overflow_q5 <= normalized[SUM_W-1] && (exponent_q4 == (alt_q4 ? ALT_EXP_MAX : EXP_MAX));
+      truncated_q5 <= truncated;
+      round_q5 <= round_bit;
+      sticky_q5 <= sticky_bit;
     end
   end
 
@@ -296,14 +366,17 @@ module erm_alu_fadd
   // normal and the largest finite value rounds up to infinity.
   logic round_up;
   logic [MAG_W-1:0] rounded;
+  logic rounded_tiny;
   logic [MAG_W-1:0] magnitude;
-  assign round_up = round_q5 && (sticky_q5 || fraction_q5[0]);
-  assign rounded  = {exponent_q5, fraction_q5} + MAG_W'(round_up);
+  assign round_up = round_q5 && (sticky_q5 || truncated_q5[0]);
+  assign rounded = truncated_q5 + MAG_W'(round_up);
+  assign rounded_tiny = alt_q5 ? (rounded[MAG_W-1-:ALT_EXP_W] == '0) :
+      (rounded[MAG_W-1-:EXP_W] == '0);
 
   always_comb begin
     if (overflow_q5) begin
-      magnitude = {EXP_MAX, MAN_W'(0)};
-    end else if (ftz_q5 && (rounded[MAG_W-1:MAN_W] == '0)) begin
+      magnitude = alt_q5 ? ALT_INF_MAGNITUDE : INF_MAGNITUDE;
+    end else if (ftz_q5 && rounded_tiny) begin
       magnitude = '0;
     end else begin
       magnitude = rounded;
