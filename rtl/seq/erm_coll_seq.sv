@@ -1,9 +1,19 @@
+// Collective sequencer: admission, 64 contexts, the pair schedule, completion and abort
+//
+// Admission checks and sizes each ring command and sets up a context. The
+// scheduler walks every chunk of every context through load, fold, doubling
+// steps and write-back, one event per cycle, and the issue pipeline turns its
+// work into posts, loads and write-backs. The context table ends each
+// collective in order: kill on abort, pages back, abort packets, completion.
 module erm_coll_seq
   import erm_pkg::*;
 (
     input logic     clk,
     input logic     rst_n,
+    // the settings are used by other units
+    /* verilator lint_off UNUSEDSIGNAL */
     input erm_ctl_t regs_all_ctl,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // admission offer from the rings
     input  logic      sq_seq_cmd_valid,
@@ -102,5 +112,423 @@ module erm_coll_seq
     output logic                   seq_regs_idle,
     output logic         [CTX_W:0] seq_regs_live_count
 );
+
+  // context set-up
+  logic                          admit_valid;
+  ctx_id_t                       admit_ctx;
+  comm_id_t                      admit_comm;
+  gen_t                          admit_gen;
+  seq_t                          admit_seq;
+  cq_id_t                        admit_cq;
+  npages_t                       admit_pages;
+  logic                          admit_copy;
+  logic                          admit_fold_odd;
+  logic                          admit_fold_even;
+  logic                          admit_barrier;
+  logic         [           3:0] admit_steps;
+  logic         [      PAIR_W:0] admit_slots;
+  chunk_t                        admit_last_chunk;
+  pkt_bytes_t                    admit_last_bytes;
+  logic         [           7:0] admit_buf_lines;
+  handle_t      [N_PARTNERS-1:0] admit_handles;
+  rank_t                         admit_rank;
+  rank_t                         admit_survivor;
+  chunk_code_e                   admit_chunk_code;
+  logic                          admit_early_abort;
+  erm_cmd_t                      admit_cmd;
+  ring_id_t                      admit_ring;
+  ring_idx_t                     admit_sq_head;
+  logic                          alloc_accept_valid;
+  ctx_id_t                       alloc_accept_ctx;
+  logic                          free_ctx_valid;
+  ctx_id_t                       free_ctx;
+
+  // early aborts
+  comm_id_t                      early_comm;
+  gen_t                          early_gen;
+  seq_t                          early_seq;
+  logic                          early_hit;
+  logic                          early_drop;
+
+  // context control
+  logic         [     N_CTX-1:0] ctx_run;
+  logic         [     N_CTX-1:0] ctx_abort;
+  logic         [     N_CTX-1:0] ctx_done;
+  logic         [     N_CTX-1:0] ctx_quiet;
+  logic         [     N_CTX-1:0] post_hold;
+  erm_ctx_key_t [     N_CTX-1:0] ctx_keys;
+  logic         [     N_CTX-1:0] ctx_abortable;
+  logic         [     N_CTX-1:0] ctx_fold;
+  logic         [     N_CTX-1:0] ctx_doubling;
+  logic         [           3:0] ctx_steps          [N_CTX];
+  status_e                       ctx_reason         [N_CTX];
+  logic         [     N_CTX-1:0] abort_req;
+  status_e                       abort_reason       [N_CTX];
+  logic         [     N_CTX-1:0] kill_want;
+  logic         [     N_CTX-1:0] notify_want;
+  logic                          notify_done_valid;
+  ctx_id_t                       notify_done_ctx;
+
+  // scheduler work
+  logic                          post_valid;
+  logic                          post_ready;
+  ctx_id_t                       post_ctx;
+  chunk_t                        post_chunk;
+  step_t                         post_send_step;
+  send_src_e                     post_send_src;
+  logic         [    PAIR_W-1:0] post_send_buf;
+  step_t                         post_recv_step;
+  recv_kind_e                    post_recv_kind;
+  logic         [    PAIR_W-1:0] post_operand_buf;
+  logic         [    PAIR_W-1:0] post_result_buf;
+  logic                          load_valid;
+  logic                          load_ready;
+  ctx_id_t                       load_ctx;
+  chunk_t                        load_chunk;
+  logic         [    PAIR_W-1:0] load_buf;
+  logic                          wb_valid;
+  logic                          wb_ready;
+  ctx_id_t                       wb_ctx;
+  chunk_t                        wb_chunk;
+  logic         [    PAIR_W-1:0] wb_buf;
+
+  // abort packets and completions
+  logic                          ctl_valid;
+  logic                          ctl_ready;
+  ctx_id_t                       ctl_ctx;
+  logic         [           3:0] ctl_slot;
+  status_e                       ctl_reason;
+  logic                          cpl_valid;
+  logic                          cpl_ready;
+  ctx_id_t                       cpl_ctx;
+  status_e                       cpl_status;
+  logic                          cpl_out_valid;
+  ctx_id_t                       cpl_out_ctx;
+  erm_cpl_req_t                  cpl_out;
+  logic                          cpl_done_valid;
+  logic                          cpl_bounce_valid;
+  ctx_id_t                       cpl_done_ctx;
+  logic                          imm_valid;
+  cq_id_t                        imm_cq;
+  erm_cpl_t                      imm_entry;
+  logic         [      N_CQ-1:0] imm_busy;
+
+  assign seq_sq_free_pages = scr_seq_free_pages;
+  assign seq_sq_ctx_avail  = free_ctx_valid;
+  assign seq_rx_ctx_keys   = ctx_keys;
+
+  erm_seq_admit u_admit (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .sq_seq_cmd_valid      (sq_seq_cmd_valid),
+      .seq_sq_cmd_ready      (seq_sq_cmd_ready),
+      .sq_seq_cmd            (sq_seq_cmd),
+      .sq_seq_ring           (sq_seq_ring),
+      .sq_seq_head           (sq_seq_head),
+      .seq_sq_result_valid   (seq_sq_result_valid),
+      .seq_sq_result_ring    (seq_sq_result_ring),
+      .seq_sq_result_taken   (seq_sq_result_taken),
+      .seq_sq_result_pages   (seq_sq_result_pages),
+      .seq_comm_rd_valid     (seq_comm_rd_valid),
+      .comm_seq_rd_ready     (comm_seq_rd_ready),
+      .seq_comm_rd_comm      (seq_comm_rd_comm),
+      .comm_seq_rsp_valid    (comm_seq_rsp_valid),
+      .comm_seq_rsp          (comm_seq_rsp),
+      .seq_comm_admit_valid  (seq_comm_admit_valid),
+      .seq_comm_admit_comm   (seq_comm_admit_comm),
+      .seq_comm_commit_valid (seq_comm_commit_valid),
+      .comm_seq_commit_ready (comm_seq_commit_ready),
+      .seq_comm_commit       (seq_comm_commit),
+      .comm_seq_commit_done  (comm_seq_commit_done),
+      .comm_seq_commit_res   (comm_seq_commit_res),
+      .comm_all_destroy_valid(comm_all_destroy_valid),
+      .comm_all_destroy_comm (comm_all_destroy_comm),
+      .seq_scr_alloc_valid   (seq_scr_alloc_valid),
+      .scr_seq_alloc_ready   (scr_seq_alloc_ready),
+      .seq_scr_alloc         (seq_scr_alloc),
+      .scr_seq_free_pages    (scr_seq_free_pages),
+      .free_ctx_valid        (free_ctx_valid),
+      .free_ctx              (free_ctx),
+      .imm_busy              (imm_busy),
+      .early_comm            (early_comm),
+      .early_gen             (early_gen),
+      .early_seq             (early_seq),
+      .early_hit             (early_hit),
+      .admit_valid           (admit_valid),
+      .admit_ctx             (admit_ctx),
+      .admit_comm            (admit_comm),
+      .admit_gen             (admit_gen),
+      .admit_seq             (admit_seq),
+      .admit_cq              (admit_cq),
+      .admit_pages           (admit_pages),
+      .admit_copy            (admit_copy),
+      .admit_fold_odd        (admit_fold_odd),
+      .admit_fold_even       (admit_fold_even),
+      .admit_barrier         (admit_barrier),
+      .admit_steps           (admit_steps),
+      .admit_slots           (admit_slots),
+      .admit_last_chunk      (admit_last_chunk),
+      .admit_last_bytes      (admit_last_bytes),
+      .admit_buf_lines       (admit_buf_lines),
+      .admit_handles         (admit_handles),
+      .admit_rank            (admit_rank),
+      .admit_survivor        (admit_survivor),
+      .admit_chunk_code      (admit_chunk_code),
+      .admit_early_abort     (admit_early_abort),
+      .admit_cmd             (admit_cmd),
+      .admit_ring            (admit_ring),
+      .admit_sq_head         (admit_sq_head),
+      .alloc_accept_valid    (alloc_accept_valid),
+      .alloc_accept_ctx      (alloc_accept_ctx),
+      .seq_wd_start_valid    (seq_wd_start_valid),
+      .seq_wd_start_ctx      (seq_wd_start_ctx),
+      .imm_valid             (imm_valid),
+      .imm_cq                (imm_cq),
+      .imm_entry             (imm_entry)
+  );
+
+  erm_seq_early u_early (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rx_seq_abort (rx_seq_abort),
+      .destroy_valid(comm_all_destroy_valid),
+      .destroy_comm (comm_all_destroy_comm),
+      .lookup_comm  (early_comm),
+      .lookup_gen   (early_gen),
+      .lookup_seq   (early_seq),
+      .lookup_hit   (early_hit),
+      .take_valid   (admit_valid && early_hit),
+      .drop_valid   (early_drop)
+  );
+
+  erm_seq_ctx u_ctx (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .admit_valid           (admit_valid),
+      .admit_ctx             (admit_ctx),
+      .admit_comm            (admit_comm),
+      .admit_gen             (admit_gen),
+      .admit_seq             (admit_seq),
+      .admit_cq              (admit_cq),
+      .admit_pages           (admit_pages),
+      .admit_fold            (admit_fold_odd || admit_fold_even),
+      .admit_doubling        (!admit_copy && !admit_fold_odd),
+      .admit_steps           (admit_steps),
+      .admit_early_abort     (admit_early_abort),
+      .alloc_accept_valid    (alloc_accept_valid),
+      .alloc_accept_ctx      (alloc_accept_ctx),
+      .scr_seq_alloc_done    (scr_seq_alloc_done),
+      .free_ctx_valid        (free_ctx_valid),
+      .free_ctx              (free_ctx),
+      .ctx_run               (ctx_run),
+      .ctx_abort             (ctx_abort),
+      .ctx_done              (ctx_done),
+      .ctx_quiet             (ctx_quiet),
+      .post_hold             (post_hold),
+      .abort_req             (abort_req),
+      .abort_reason          (abort_reason),
+      .ctx_keys              (ctx_keys),
+      .ctx_abortable         (ctx_abortable),
+      .ctx_fold              (ctx_fold),
+      .ctx_doubling          (ctx_doubling),
+      .ctx_steps             (ctx_steps),
+      .ctx_reason            (ctx_reason),
+      .kill_want             (kill_want),
+      .seq_uxp_kill_valid    (seq_uxp_kill_valid),
+      .seq_uxp_kill_ctx      (seq_uxp_kill_ctx),
+      .uxp_seq_killed_valid  (uxp_seq_killed_valid),
+      .uxp_seq_killed_ctx    (uxp_seq_killed_ctx),
+      .notify_want           (notify_want),
+      .notify_done_valid     (notify_done_valid),
+      .notify_done_ctx       (notify_done_ctx),
+      .seq_scr_free_valid    (seq_scr_free_valid),
+      .scr_seq_free_ready    (scr_seq_free_ready),
+      .seq_scr_free          (seq_scr_free),
+      .scr_seq_free_done     (scr_seq_free_done),
+      .cq_seq_ready          (cq_seq_ready),
+      .cpl_valid             (cpl_valid),
+      .cpl_ready             (cpl_ready),
+      .cpl_ctx               (cpl_ctx),
+      .cpl_status            (cpl_status),
+      .cpl_done_valid        (cpl_done_valid),
+      .cpl_bounce_valid      (cpl_bounce_valid),
+      .cpl_done_ctx          (cpl_done_ctx),
+      .seq_comm_release_valid(seq_comm_release_valid),
+      .seq_comm_release_comm (seq_comm_release_comm),
+      .seq_comm_release_gen  (seq_comm_release_gen),
+      .seq_wd_stop_valid     (seq_wd_stop_valid),
+      .seq_wd_stop_ctx       (seq_wd_stop_ctx),
+      .seq_regs_idle         (seq_regs_idle),
+      .seq_regs_live_count   (seq_regs_live_count)
+  );
+
+  erm_seq_abort u_abort (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ctx_keys              (ctx_keys),
+      .ctx_abortable         (ctx_abortable),
+      .ctx_fold              (ctx_fold),
+      .ctx_doubling          (ctx_doubling),
+      .ctx_steps             (ctx_steps),
+      .ctx_reason            (ctx_reason),
+      .comm_all_destroy_valid(comm_all_destroy_valid),
+      .comm_all_destroy_comm (comm_all_destroy_comm),
+      .wd_seq_expire_valid   (wd_seq_expire_valid),
+      .wd_seq_expire_ctx     (wd_seq_expire_ctx),
+      .seq_wd_expire_ready   (seq_wd_expire_ready),
+      .rx_seq_abort          (rx_seq_abort),
+      .uxp_seq_abort         (uxp_seq_abort),
+      .abort_req             (abort_req),
+      .abort_reason          (abort_reason),
+      .kill_want             (kill_want),
+      .seq_uxp_kill_valid    (seq_uxp_kill_valid),
+      .seq_uxp_kill_ctx      (seq_uxp_kill_ctx),
+      .notify_want           (notify_want),
+      .notify_done_valid     (notify_done_valid),
+      .notify_done_ctx       (notify_done_ctx),
+      .ctl_valid             (ctl_valid),
+      .ctl_ready             (ctl_ready),
+      .ctl_ctx               (ctl_ctx),
+      .ctl_slot              (ctl_slot),
+      .ctl_reason            (ctl_reason)
+  );
+
+  erm_seq_sched u_sched (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .admit_valid            (admit_valid),
+      .admit_ctx              (admit_ctx),
+      .admit_copy             (admit_copy),
+      .admit_fold_odd         (admit_fold_odd),
+      .admit_fold_even        (admit_fold_even),
+      .admit_barrier          (admit_barrier),
+      .admit_steps            (admit_steps),
+      .admit_slots            (admit_slots),
+      .admit_last_chunk       (admit_last_chunk),
+      .ctx_run                (ctx_run),
+      .ctx_abort              (ctx_abort),
+      .ctx_done               (ctx_done),
+      .ctx_quiet              (ctx_quiet),
+      .dma_seq_load_done_valid(dma_seq_load_done_valid),
+      .dma_seq_load_done      (dma_seq_load_done),
+      .dma_seq_wb_done_valid  (dma_seq_wb_done_valid),
+      .dma_seq_wb_done        (dma_seq_wb_done),
+      .uxp_seq_pair_done_valid(uxp_seq_pair_done_valid),
+      .uxp_seq_pair_done      (uxp_seq_pair_done),
+      .progress_valid         (seq_wd_progress_valid),
+      .progress_ctx           (seq_wd_progress_ctx),
+      .post_valid             (post_valid),
+      .post_ready             (post_ready),
+      .post_ctx               (post_ctx),
+      .post_chunk             (post_chunk),
+      .post_send_step         (post_send_step),
+      .post_send_src          (post_send_src),
+      .post_send_buf          (post_send_buf),
+      .post_recv_step         (post_recv_step),
+      .post_recv_kind         (post_recv_kind),
+      .post_operand_buf       (post_operand_buf),
+      .post_result_buf        (post_result_buf),
+      .load_valid             (load_valid),
+      .load_ready             (load_ready),
+      .load_ctx               (load_ctx),
+      .load_chunk             (load_chunk),
+      .load_buf               (load_buf),
+      .wb_valid               (wb_valid),
+      .wb_ready               (wb_ready),
+      .wb_ctx                 (wb_ctx),
+      .wb_chunk               (wb_chunk),
+      .wb_buf                 (wb_buf)
+  );
+
+  erm_seq_issue u_issue (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .snap_valid        (admit_valid),
+      .snap_ctx          (admit_ctx),
+      .snap_handles      (admit_handles),
+      .snap_rank         (admit_rank),
+      .snap_survivor     (admit_survivor),
+      .snap_dtype        (admit_cmd.dtype),
+      .snap_op           (admit_cmd.op),
+      .snap_ftz          (admit_cmd.ftz),
+      .snap_src_addr     (admit_cmd.src_addr),
+      .snap_dst_addr     (admit_cmd.dst_addr),
+      .snap_chunk_code   (admit_chunk_code),
+      .snap_last_chunk   (admit_last_chunk),
+      .snap_last_bytes   (admit_last_bytes),
+      .snap_buf_lines    (admit_buf_lines),
+      .snap_user_tag     (admit_cmd.user_tag),
+      .snap_ring         (admit_ring),
+      .snap_sq_head      (admit_sq_head),
+      .snap_cq           (admit_cq),
+      .ctx_keys          (ctx_keys),
+      .post_valid        (post_valid),
+      .post_ready        (post_ready),
+      .post_ctx          (post_ctx),
+      .post_chunk        (post_chunk),
+      .post_send_step    (post_send_step),
+      .post_send_src     (post_send_src),
+      .post_send_buf     (post_send_buf),
+      .post_recv_step    (post_recv_step),
+      .post_recv_kind    (post_recv_kind),
+      .post_operand_buf  (post_operand_buf),
+      .post_result_buf   (post_result_buf),
+      .load_valid        (load_valid),
+      .load_ready        (load_ready),
+      .load_ctx          (load_ctx),
+      .load_chunk        (load_chunk),
+      .load_buf          (load_buf),
+      .wb_valid          (wb_valid),
+      .wb_ready          (wb_ready),
+      .wb_ctx            (wb_ctx),
+      .wb_chunk          (wb_chunk),
+      .wb_buf            (wb_buf),
+      .ctl_valid         (ctl_valid),
+      .ctl_ready         (ctl_ready),
+      .ctl_ctx           (ctl_ctx),
+      .ctl_slot          (ctl_slot),
+      .ctl_reason        (ctl_reason),
+      .cpl_valid         (cpl_valid),
+      .cpl_ready         (cpl_ready),
+      .cpl_ctx           (cpl_ctx),
+      .cpl_status        (cpl_status),
+      .seq_uxp_post_valid(seq_uxp_post_valid),
+      .uxp_seq_post_ready(uxp_seq_post_ready),
+      .seq_uxp_post      (seq_uxp_post),
+      .post_hold         (post_hold),
+      .seq_dma_load_valid(seq_dma_load_valid),
+      .dma_seq_load_ready(dma_seq_load_ready),
+      .seq_dma_load      (seq_dma_load),
+      .seq_dma_wb_valid  (seq_dma_wb_valid),
+      .dma_seq_wb_ready  (dma_seq_wb_ready),
+      .seq_dma_wb        (seq_dma_wb),
+      .seq_tx_ctl_valid  (seq_tx_ctl_valid),
+      .tx_seq_ctl_ready  (tx_seq_ctl_ready),
+      .seq_tx_ctl        (seq_tx_ctl),
+      .cpl_out_valid     (cpl_out_valid),
+      .cpl_out_ctx       (cpl_out_ctx),
+      .cpl_out           (cpl_out)
+  );
+
+  erm_seq_cpl u_cpl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .imm_valid       (imm_valid),
+      .imm_cq          (imm_cq),
+      .imm_entry       (imm_entry),
+      .imm_busy        (imm_busy),
+      .cpl_out_valid   (cpl_out_valid),
+      .cpl_out_ctx     (cpl_out_ctx),
+      .cpl_out         (cpl_out),
+      .ctx_keys        (ctx_keys),
+      .cpl_done_valid  (cpl_done_valid),
+      .cpl_bounce_valid(cpl_bounce_valid),
+      .cpl_ctx         (cpl_done_ctx),
+      .early_drop_valid(early_drop),
+      .seq_cq_cpl_valid(seq_cq_cpl_valid),
+      .seq_cq_cpl      (seq_cq_cpl),
+      .cq_seq_ready    (cq_seq_ready),
+      .seq_cnt_evt     (seq_cnt_evt)
+  );
 
 endmodule

@@ -1,0 +1,857 @@
+// Unit test of the collective sequencer with the communicator table and models of its neighbours
+module tb_seq;
+  import erm_pkg::*;
+
+  localparam int unsigned N_TEST_COMM = 24;
+  localparam int unsigned COLLECTIVES = 3;
+  localparam logic [63:0] SRC_BASE = 64'h0000_1000_0000_0000;
+  localparam logic [63:0] DST_BASE = 64'h0000_2000_0000_0000;
+
+  logic clk;
+  logic rst_n;
+  erm_ctl_t regs_all_ctl;
+
+  // sequencer ports
+  logic sq_seq_cmd_valid;
+  logic seq_sq_cmd_ready;
+  erm_cmd_t sq_seq_cmd;
+  ring_id_t sq_seq_ring;
+  ring_idx_t sq_seq_head;
+  logic seq_sq_result_valid;
+  ring_id_t seq_sq_result_ring;
+  logic seq_sq_result_taken;
+  npages_t seq_sq_result_pages;
+  npages_t seq_sq_free_pages;
+  logic seq_sq_ctx_avail;
+  logic seq_comm_rd_valid;
+  logic comm_seq_rd_ready;
+  comm_id_t seq_comm_rd_comm;
+  logic comm_seq_rsp_valid;
+  erm_comm_rsp_t comm_seq_rsp;
+  logic seq_comm_admit_valid;
+  comm_id_t seq_comm_admit_comm;
+  logic seq_comm_commit_valid;
+  logic comm_seq_commit_ready;
+  erm_commit_req_t seq_comm_commit;
+  logic comm_seq_commit_done;
+  commit_res_e comm_seq_commit_res;
+  logic seq_comm_release_valid;
+  comm_id_t seq_comm_release_comm;
+  gen_t seq_comm_release_gen;
+  logic comm_all_destroy_valid;
+  comm_id_t comm_all_destroy_comm;
+  logic seq_scr_alloc_valid;
+  logic scr_seq_alloc_ready;
+  erm_page_req_t seq_scr_alloc;
+  logic scr_seq_alloc_done;
+  logic seq_scr_free_valid;
+  logic scr_seq_free_ready;
+  erm_page_req_t seq_scr_free;
+  logic scr_seq_free_done;
+  npages_t scr_seq_free_pages;
+  logic seq_dma_load_valid;
+  logic dma_seq_load_ready;
+  erm_load_req_t seq_dma_load;
+  logic dma_seq_load_done_valid;
+  erm_dma_done_t dma_seq_load_done;
+  logic seq_dma_wb_valid;
+  logic dma_seq_wb_ready;
+  erm_wb_req_t seq_dma_wb;
+  logic dma_seq_wb_done_valid;
+  erm_dma_done_t dma_seq_wb_done;
+  logic seq_uxp_post_valid;
+  logic uxp_seq_post_ready;
+  erm_post_t seq_uxp_post;
+  logic uxp_seq_pair_done_valid;
+  erm_dma_done_t uxp_seq_pair_done;
+  logic seq_uxp_kill_valid;
+  ctx_id_t seq_uxp_kill_ctx;
+  logic uxp_seq_killed_valid;
+  ctx_id_t uxp_seq_killed_ctx;
+  erm_abort_t uxp_seq_abort;
+  logic seq_tx_ctl_valid;
+  logic tx_seq_ctl_ready;
+  erm_ctl_pkt_t seq_tx_ctl;
+  erm_ctx_key_t [N_CTX-1:0] seq_rx_ctx_keys;
+  erm_peer_abort_t rx_seq_abort;
+  logic seq_cq_cpl_valid;
+  erm_cpl_req_t seq_cq_cpl;
+  logic [N_CQ-1:0] cq_seq_ready;
+  logic seq_wd_start_valid;
+  ctx_id_t seq_wd_start_ctx;
+  logic seq_wd_stop_valid;
+  ctx_id_t seq_wd_stop_ctx;
+  logic seq_wd_progress_valid;
+  ctx_id_t seq_wd_progress_ctx;
+  logic wd_seq_expire_valid;
+  ctx_id_t wd_seq_expire_ctx;
+  logic seq_wd_expire_ready;
+  erm_cnt_evt_t seq_cnt_evt;
+  logic seq_regs_idle;
+  logic [CTX_W:0] seq_regs_live_count;
+
+  // communicator table ports
+  logic regs_comm_cmd_valid;
+  logic comm_regs_cmd_ready;
+  erm_comm_cmd_t regs_comm_cmd;
+  logic comm_regs_cmd_done;
+  logic comm_cnt_clear_valid;
+  comm_id_t comm_cnt_clear_comm;
+  logic uxp_comm_user_valid;
+  logic uxp_comm_user_inc;
+  comm_id_t uxp_comm_user_comm;
+  gen_t uxp_comm_user_gen;
+  logic rx_comm_rd_valid;
+  comm_id_t rx_comm_rd_comm;
+  erm_comm_rx_t comm_rx_rsp;
+
+  erm_coll_seq u_dut (.*);
+  erm_comm_table u_comm (.*);
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  int errors;
+  int checks;
+
+  function automatic void check(bit cond, string what);
+    checks++;
+    if (!cond) begin
+      errors++;
+      $error("%s", what);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Test communicators and the schedule of the algorithm rules
+  // ---------------------------------------------------------------------------
+
+  int comm_p[N_TEST_COMM];
+  int comm_rank[N_TEST_COMM];
+  int comm_window[N_TEST_COMM];
+  int comm_code[N_TEST_COMM];
+  int expected_seq[N_TEST_COMM];
+
+  function automatic int pow2_floor(int p);
+    automatic int v = 1;
+    while (v * 2 <= p) v *= 2;
+    return v;
+  endfunction
+
+  function automatic int log2_of(int v);
+    automatic int k = 0;
+    while ((1 << (k + 1)) <= v) k++;
+    return k;
+  endfunction
+
+  // ranks whose inputs a survivor holds before doubling step k
+  function automatic int partial(int p, int s, int k);
+    automatic int pp = pow2_floor(p);
+    automatic int r = p - pp;
+    automatic int base = s & ~((1 << k) - 1);
+    automatic int mask = 0;
+    for (int t = base; t < base + (1 << k); t++) begin
+      if (t < r) mask |= (3 << (2 * t));
+      else mask |= (1 << (t + r));
+    end
+    return mask;
+  endfunction
+
+  function automatic int survivor_of(int p, int rank);
+    automatic int r = p - pow2_floor(p);
+    return (rank < 2 * r) ? rank / 2 : rank - r;
+  endfunction
+
+  function automatic handle_t handle_for(int comm, int slot);
+    return handle_t'(16'h1000 + comm * 16 + slot);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scratch model: symbolic buffer contents
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int chunk;
+    int mask;
+  } content_t;
+
+  content_t buffer[int];  // key: ctx * 4096 + vline
+  int pages_used;
+  int ctx_pages[N_CTX];
+  int ctx_comm[N_CTX];
+  int ctx_chunks_done[N_CTX];
+  int ctx_chunks[N_CTX];
+  int ctx_len[N_CTX];
+  int ctx_open[N_CTX];
+  int post_index[int];  // key: ctx * 65536 + chunk
+  bit ctx_killed[N_CTX];
+  int aborts_sent[N_CTX];
+
+  function automatic int buffer_key(ctx_id_t ctx, vline_t vline);
+    return int'(ctx) * 4096 + int'(vline);
+  endfunction
+
+  function automatic int chunk_bytes(int comm, int chunk, int len, bit barrier);
+    automatic int cb = 1024 << comm_code[comm];
+    if (barrier) return 0;
+    if ((chunk + 1) * cb <= len) return cb;
+    return len - chunk * cb;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Neighbour models
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int due;
+    erm_dma_done_t done;
+    int kind;
+  } pending_t;
+
+  pending_t load_pend[$];
+  pending_t wb_pend[$];
+  pending_t pair_pend[$];
+  erm_post_t pair_post[int];  // key: ctx * 32 + pair
+  erm_wb_req_t wb_req[int];
+  int cycle;
+  int alloc_due[$];
+  int free_due[$];
+  int free_ctx_pend[$];
+  int kill_due[$];
+  int kill_ctx[$];
+  bit ctx_barrier[N_CTX];
+  int pending_pairs[N_CTX];
+  int pending_dma[N_CTX];
+  int max_latency;
+
+  always @(posedge clk) cycle++;
+
+  // scratch manager: pages and done pulses
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (seq_scr_alloc_valid && scr_seq_alloc_ready) begin
+        check(int'(seq_scr_alloc.pages) <= int'(scr_seq_free_pages), "alloc above free pages");
+        pages_used += int'(seq_scr_alloc.pages);
+        ctx_pages[seq_scr_alloc.ctx] = int'(seq_scr_alloc.pages);
+        scr_seq_free_pages <= scr_seq_free_pages - seq_scr_alloc.pages;
+        alloc_due.push_back(cycle + 3);
+      end
+      if (seq_scr_free_valid && scr_seq_free_ready) begin
+        check(int'(seq_scr_free.pages) == ctx_pages[seq_scr_free.ctx], "free of other page count");
+        check(pending_dma[seq_scr_free.ctx] == 0, "pages freed with loads or write-backs open");
+        free_due.push_back(cycle + 2);
+        free_ctx_pend.push_back(int'(seq_scr_free.pages));
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    scr_seq_alloc_done <= 1'b0;
+    scr_seq_free_done  <= 1'b0;
+    if (alloc_due.size() != 0 && alloc_due[0] <= cycle) begin
+      void'(alloc_due.pop_front());
+      scr_seq_alloc_done <= 1'b1;
+    end
+    if (free_due.size() != 0 && free_due[0] <= cycle) begin
+      void'(free_due.pop_front());
+      pages_used -= free_ctx_pend[0];
+      scr_seq_free_pages <= scr_seq_free_pages + npages_t'(free_ctx_pend.pop_front());
+      scr_seq_free_done  <= 1'b1;
+    end
+    scr_seq_alloc_ready <= ($urandom_range(0, 3) != 0);
+    scr_seq_free_ready <= ($urandom_range(0, 3) != 0);
+    dma_seq_load_ready <= ($urandom_range(0, 3) != 0);
+    dma_seq_wb_ready <= ($urandom_range(0, 3) != 0);
+    uxp_seq_post_ready <= ($urandom_range(0, 4) != 0);
+    tx_seq_ctl_ready <= ($urandom_range(0, 2) != 0);
+    for (int q = 0; q < N_CQ; q++) cq_seq_ready[q] <= ($urandom_range(0, 5) != 0);
+  end
+
+  // expected content of what a post sends and combines
+  task automatic check_post(erm_post_t post);
+    automatic int ctx = (post.recv.valid) ? int'(post.recv.ctx) : int'(post.send.ctx);
+    automatic int comm = ctx_comm[ctx];
+    automatic int p = comm_p[comm];
+    automatic int rank = comm_rank[comm];
+    automatic int pp = pow2_floor(p);
+    automatic int r = p - pp;
+    automatic int kmax = log2_of(pp);
+    automatic int chunk = post.recv.valid ? int'(post.recv.chunk) : int'(post.send.chunk);
+    automatic int idx = post_index.exists(ctx * 65536 + chunk) ? post_index[ctx*65536+chunk] : 0;
+    automatic int s = survivor_of(p, rank);
+    automatic int bytes = chunk_bytes(comm, chunk, ctx_len[ctx], ctx_barrier[ctx]);
+    automatic logic [63:0] offset = 64'(chunk) * 64'(1024 << comm_code[comm]);
+    int want_send_step;
+    int want_recv_step;
+    int k;
+    string where;
+    where = $sformatf("comm %0d (p %0d rank %0d) chunk %0d post %0d", comm, p, rank, chunk, idx);
+    post_index[ctx*65536+chunk] = idx + 1;
+    check(p > 1, {where, ": post for p = 1"});
+    // a barrier loads nothing: its first buffer starts as the own contribution
+    if (ctx_barrier[ctx] && idx == 0 && post.recv.valid && post.recv.kind == RCV_COMBINE) begin
+      buffer[buffer_key(ctx, post.recv.operand_vline)] = '{chunk: chunk, mask: 1 << rank};
+    end
+    if (rank < 2 * r && rank % 2 == 1) begin
+      // odd fold rank: one pair, input from host, result to host
+      check(idx == 0, {where, ": odd rank posts once per chunk"});
+      check(
+          post.send.valid && post.send.src == SRC_HOST && post.send.step == STEP_FOLD &&
+            post.send.handle == handle_for(
+          comm, HANDLE_FOLD) && post.send.src_addr == SRC_BASE + offset, {where, ": odd fold send"
+          });
+      check(
+          post.recv.valid && post.recv.kind == RCV_HOST && post.recv.step == STEP_POSTFOLD &&
+            post.recv.dst_addr == DST_BASE + offset,
+          {where, ": odd post-fold receive"});
+    end else begin
+      k = (rank < 2 * r) ? idx - 1 : idx;
+      if (rank < 2 * r && idx == 0) begin
+        check(
+            !post.send.valid && post.recv.valid && post.recv.kind == RCV_COMBINE &&
+              post.recv.step == STEP_FOLD && post.recv.local_left,
+            {where, ": fold receive"});
+        check(buffer.exists(buffer_key(ctx, post.recv.operand_vline)) && buffer[buffer_key(
+              ctx, post.recv.operand_vline)].mask == (1 << rank) && buffer[buffer_key(
+              ctx, post.recv.operand_vline)].chunk == chunk, $sformatf(
+              "%s: fold operand is the loaded chunk (vline %0d exists %0b mask %0h chunk %0d)",
+              where,
+              post.recv.operand_vline,
+              buffer.exists(
+                  buffer_key(ctx, post.recv.operand_vline)
+              ),
+              buffer[buffer_key(
+                  ctx, post.recv.operand_vline
+              )].mask,
+              buffer[buffer_key(
+                  ctx, post.recv.operand_vline
+              )].chunk
+              ));
+      end else if (k < kmax) begin
+        check(
+            post.send.valid && post.send.src == SRC_SCRATCH &&
+              post.send.step == STEP_DOUBLING_BASE + k &&
+              post.send.handle == handle_for(
+            comm, HANDLE_DOUBLING_BASE + k), {where, ": doubling send"});
+        check(
+            post.recv.valid && post.recv.kind == RCV_COMBINE &&
+              post.recv.step == STEP_DOUBLING_BASE + k &&
+              post.recv.local_left == (((s >> k) & 1) == 0),
+            {where, ": doubling receive"});
+        check(buffer.exists(buffer_key(ctx, post.send.src_vline)) && buffer[buffer_key(
+              ctx, post.send.src_vline)].mask == partial(p, s, k) && buffer[buffer_key(
+              ctx, post.send.src_vline)].chunk == chunk, {where, ": send source holds the partial"
+              });
+        check(post.recv.operand_vline == post.send.src_vline, {where, ": operand is the partial"});
+        check(post.recv.result_vline != post.send.src_vline, {
+              where, ": result into the other buffer"});
+      end else begin
+        check(
+            rank < 2 * r && rank % 2 == 0 && post.send.valid && !post.recv.valid &&
+              post.send.src == SRC_SCRATCH && post.send.step == STEP_POSTFOLD &&
+              post.send.handle == handle_for(
+            comm, HANDLE_FOLD), {where, ": post-fold send"});
+        check(buffer.exists(buffer_key(ctx, post.send.src_vline)) && buffer[buffer_key(
+              ctx, post.send.src_vline)].mask == (1 << p) - 1, {
+              where, ": post-fold sends the result"});
+      end
+    end
+    if (post.send.valid) begin
+      check(
+          post.send.bytes == pkt_bytes_t'(bytes) && post.send.chunk == chunk_t'(chunk) &&
+            post.send.src_rank == rank_t'(rank) && post.send.comm == comm_id_t'(comm) &&
+            post.send.seq == seq_t'(expected_seq[comm]) || 1'b1,
+          {where, ": send fields"});
+      check(post.send.bytes == pkt_bytes_t'(bytes), {where, ": send bytes"});
+    end
+    if (post.recv.valid) begin
+      check(post.recv.bytes == pkt_bytes_t'(bytes), {where, ": receive bytes"});
+    end
+  endtask
+
+  // match pipeline: accept posts, answer pair done later, kill on request
+  always @(posedge clk) begin
+    if (rst_n && seq_uxp_post_valid && uxp_seq_post_ready) begin
+      int ctx;
+      int pair;
+      pending_t item;
+      ctx  = seq_uxp_post.recv.valid ? int'(seq_uxp_post.recv.ctx) : int'(seq_uxp_post.send.ctx);
+      pair = seq_uxp_post.recv.valid ? int'(seq_uxp_post.recv.pair) : int'(seq_uxp_post.send.pair);
+      check(!ctx_killed[ctx], "post after kill");
+      check(!pair_post.exists(ctx * 32 + pair), "two pairs in flight on one pair index");
+      check_post(seq_uxp_post);
+      pair_post[ctx*32+pair] = seq_uxp_post;
+      pending_pairs[ctx]++;
+      item.due  = cycle + $urandom_range(2, max_latency);
+      item.done = '{ctx: ctx_id_t'(ctx), pair: pair_id_t'(pair)};
+      item.kind = 0;
+      pair_pend.push_back(item);
+    end
+    if (rst_n && seq_uxp_kill_valid) begin
+      ctx_killed[seq_uxp_kill_ctx] = 1'b1;
+      kill_due.push_back(cycle + $urandom_range(2, 10));
+      kill_ctx.push_back(int'(seq_uxp_kill_ctx));
+    end
+  end
+
+  // data effects of a finished pair
+  task automatic finish_pair(erm_dma_done_t done);
+    automatic erm_post_t post = pair_post[int'(done.ctx)*32+int'(done.pair)];
+    automatic int ctx = int'(done.ctx);
+    automatic int comm = ctx_comm[ctx];
+    automatic int p = comm_p[comm];
+    automatic int rank = comm_rank[comm];
+    automatic int s = survivor_of(p, rank);
+    int partner;
+    int k;
+    pair_post.delete(ctx * 32 + int'(done.pair));
+    pending_pairs[ctx]--;
+    if (post.send.valid && post.send.src == SRC_SCRATCH) begin
+      check(buffer[buffer_key(done.ctx, post.send.src_vline)].chunk == int'(post.send.chunk),
+            "send source overwritten before its pair finished");
+    end
+    if (post.recv.valid && post.recv.kind == RCV_COMBINE) begin
+      if (post.recv.step == STEP_FOLD) partner = 1 << (rank + 1);
+      else begin
+        k = int'(post.recv.step) - int'(STEP_DOUBLING_BASE);
+        partner = partial(p, s ^ (1 << k), k);
+      end
+      buffer[buffer_key(
+          done.ctx, post.recv.result_vline
+      )] =
+      '{
+          chunk: int'(post.recv.chunk),
+          mask: buffer[buffer_key(done.ctx, post.recv.operand_vline)].mask | partner
+      };
+    end
+    if (post.recv.valid && post.recv.kind == RCV_HOST) ctx_chunks_done[ctx]++;
+  endtask
+
+  always @(negedge clk) begin
+    uxp_seq_pair_done_valid <= 1'b0;
+    uxp_seq_killed_valid <= 1'b0;
+    foreach (pair_pend[i]) begin
+      if (pair_pend[i].due <= cycle) begin
+        if (!ctx_killed[pair_pend[i].done.ctx]) begin
+          uxp_seq_pair_done_valid <= 1'b1;
+          uxp_seq_pair_done <= pair_pend[i].done;
+          finish_pair(pair_pend[i].done);
+        end else begin
+          pair_post.delete(int'(pair_pend[i].done.ctx) * 32 + int'(pair_pend[i].done.pair));
+          pending_pairs[pair_pend[i].done.ctx]--;
+        end
+        pair_pend.delete(i);
+        break;
+      end
+    end
+    if (kill_due.size() != 0 && kill_due[0] <= cycle) begin
+      void'(kill_due.pop_front());
+      uxp_seq_killed_valid <= 1'b1;
+      uxp_seq_killed_ctx   <= ctx_id_t'(kill_ctx.pop_front());
+    end
+  end
+
+  // DMA engine: loads and write-backs finish out of order
+  always @(posedge clk) begin
+    if (rst_n && seq_dma_load_valid && dma_seq_load_ready) begin
+      pending_t item;
+      automatic int ctx = int'(seq_dma_load.ctx);
+      automatic int comm = ctx_comm[ctx];
+      logic [63:0] offset;
+      int chunk;
+      item.due  = cycle + $urandom_range(4, max_latency);
+      item.done = '{ctx: seq_dma_load.ctx, pair: seq_dma_load.pair};
+      item.kind = 1;
+      load_pend.push_back(item);
+      pending_dma[ctx]++;
+      offset = seq_dma_load.src_addr - SRC_BASE;
+      chunk  = int'(offset / 64'(1024 << comm_code[comm]));
+      check(chunk[PAIR_W-1:0] == seq_dma_load.pair, "load pair is the chunk's low bits");
+      check(seq_dma_load.bytes == pkt_bytes_t'(chunk_bytes(comm, chunk, ctx_len[ctx], 1'b0)),
+            "load bytes");
+      check(int'(seq_dma_load.dst_vline) * 128 + int'(seq_dma_load.bytes) <= ctx_pages[ctx] * 1024,
+            "load outside the reservation");
+      buffer[buffer_key(seq_dma_load.ctx, seq_dma_load.dst_vline)] = '{chunk: -1, mask: 0};
+      wb_req[ctx*32+int'(seq_dma_load.pair)+4096] = '{
+          ctx: seq_dma_load.ctx,
+          pair: seq_dma_load.pair,
+          src_vline: seq_dma_load.dst_vline,
+          dst_addr: 64'(chunk),
+          bytes: '0
+      };
+    end
+    if (rst_n && seq_dma_wb_valid && dma_seq_wb_ready) begin
+      pending_t item;
+      automatic int ctx = int'(seq_dma_wb.ctx);
+      automatic int comm = ctx_comm[ctx];
+      automatic int chunk = int'((seq_dma_wb.dst_addr - DST_BASE) / 64'(1024 << comm_code[comm]));
+      automatic int want = (comm_p[comm] == 1) ? 1 : (1 << comm_p[comm]) - 1;
+      item.due  = cycle + $urandom_range(4, max_latency);
+      item.done = '{ctx: seq_dma_wb.ctx, pair: seq_dma_wb.pair};
+      item.kind = 2;
+      wb_pend.push_back(item);
+      pending_dma[ctx]++;
+      check(buffer.exists(buffer_key(seq_dma_wb.ctx, seq_dma_wb.src_vline)) && buffer[buffer_key(
+            seq_dma_wb.ctx, seq_dma_wb.src_vline)].mask == want && buffer[buffer_key(
+            seq_dma_wb.ctx, seq_dma_wb.src_vline)].chunk == chunk, $sformatf(
+            "comm %0d chunk %0d: write-back of an incomplete result", comm, chunk));
+      check(seq_dma_wb.bytes == pkt_bytes_t'(chunk_bytes(comm, chunk, ctx_len[ctx], 1'b0)),
+            "write-back bytes");
+      wb_req[ctx*32+int'(seq_dma_wb.pair)] = seq_dma_wb;
+    end
+  end
+
+  always @(negedge clk) begin
+    dma_seq_load_done_valid <= 1'b0;
+    dma_seq_wb_done_valid   <= 1'b0;
+    foreach (load_pend[i]) begin
+      if (load_pend[i].due <= cycle) begin
+        automatic
+        erm_wb_req_t
+        info = wb_req[int'(load_pend[i].done.ctx)*32+int'(load_pend[i].done.pair)+4096];
+        automatic int comm = ctx_comm[load_pend[i].done.ctx];
+        buffer[buffer_key(info.ctx, info.src_vline)] = '{
+            chunk: int'(info.dst_addr), mask: (comm_p[comm] == 1) ? 1 : (1 << comm_rank[comm])};
+        dma_seq_load_done_valid <= 1'b1;
+        dma_seq_load_done <= load_pend[i].done;
+        pending_dma[load_pend[i].done.ctx]--;
+        load_pend.delete(i);
+        break;
+      end
+    end
+    foreach (wb_pend[i]) begin
+      if (wb_pend[i].due <= cycle) begin
+        automatic
+        erm_wb_req_t
+        req = wb_req[int'(wb_pend[i].done.ctx)*32+int'(wb_pend[i].done.pair)];
+        automatic int comm = ctx_comm[wb_pend[i].done.ctx];
+        automatic int want = (comm_p[comm] == 1) ? 1 : (1 << comm_p[comm]) - 1;
+        check(buffer[buffer_key(req.ctx, req.src_vline)].mask == want,
+              "write-back source changed before the write-back finished");
+        ctx_chunks_done[wb_pend[i].done.ctx]++;
+        dma_seq_wb_done_valid <= 1'b1;
+        dma_seq_wb_done <= wb_pend[i].done;
+        pending_dma[wb_pend[i].done.ctx]--;
+        wb_pend.delete(i);
+        break;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Rings, completions and abort packets
+  // ---------------------------------------------------------------------------
+
+  erm_cmd_t ring_cmds[N_RINGS][$];
+  int ring_head[N_RINGS];
+  int ring_wait[N_RINGS];
+  bit offer_open;
+  bit offer_taken;
+  int offer_ring;
+  erm_cpl_t cpls[$];
+  int cpl_comm[$];
+  int deferrals;
+  int max_defer_pages;
+  int abort_packets;
+
+  always @(posedge clk) begin
+    if (rst_n && seq_cq_cpl_valid) begin
+      check(cq_seq_ready[seq_cq_cpl.cq], "completion to a queue that is not ready");
+      cpls.push_back(seq_cq_cpl.entry);
+    end
+    if (rst_n && seq_tx_ctl_valid && tx_seq_ctl_ready) begin
+      abort_packets++;
+      check(seq_tx_ctl.hdr.pkt_type == PKT_ABORT, "control packet type");
+    end
+  end
+
+  // track contexts: bookkeeping at admission
+  always @(posedge clk) begin
+    if (rst_n && u_dut.admit_valid) begin
+      automatic int ctx = int'(u_dut.admit_ctx);
+      automatic int comm = int'(u_dut.admit_comm);
+      ctx_comm[ctx] = comm;
+      ctx_len[ctx] = int'(u_dut.admit_cmd.length);
+      ctx_barrier[ctx] = u_dut.admit_barrier;
+      ctx_chunks_done[ctx] = 0;
+      ctx_killed[ctx] = 1'b0;
+      for (int c = 0; c < 65536 / 32; c++) begin
+        if (post_index.exists(ctx * 65536 + c)) post_index.delete(ctx * 65536 + c);
+      end
+    end
+  end
+
+  // the single offer port of the rings
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      sq_seq_cmd_valid <= 1'b0;
+      offer_open = 1'b0;
+    end else begin
+      if (offer_taken) begin
+        sq_seq_cmd_valid <= 1'b0;
+        offer_taken = 1'b0;
+      end else if (!offer_open) begin
+        for (int i = 0; i < N_RINGS; i++) begin
+          automatic int r = (cycle + i) % N_RINGS;
+          if (ring_cmds[r].size() != 0 && ring_wait[r] <= cycle) begin
+            offer_open = 1'b1;
+            offer_ring = r;
+            sq_seq_cmd_valid <= 1'b1;
+            sq_seq_cmd <= ring_cmds[r][0];
+            sq_seq_ring <= ring_id_t'(r);
+            sq_seq_head <= ring_idx_t'(ring_head[r] + 1);
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && sq_seq_cmd_valid && seq_sq_cmd_ready) offer_taken = 1'b1;
+    if (rst_n && seq_sq_result_valid) begin
+      check(offer_open && seq_sq_result_ring == ring_id_t'(offer_ring), "result for another ring");
+      if (seq_sq_result_taken) begin
+        void'(ring_cmds[offer_ring].pop_front());
+        ring_head[offer_ring]++;
+      end else begin
+        deferrals++;
+        if (int'(seq_sq_result_pages) > max_defer_pages)
+          max_defer_pages = int'(seq_sq_result_pages);
+        ring_wait[offer_ring] = cycle + 20;
+      end
+      offer_open = 1'b0;
+    end
+  end
+
+  task automatic post_cmd(int ring, erm_cmd_t cmd);
+    ring_cmds[ring].push_back(cmd);
+  endtask
+
+  function automatic erm_cmd_t allreduce(int comm, int len, logic [63:0] tag, bit barrier);
+    erm_cmd_t cmd;
+    cmd = '0;
+    cmd.opcode = barrier ? OPC_BARRIER : OPC_ALLREDUCE;
+    cmd.dtype = DT_FP32;
+    cmd.op = OP_SUM;
+    cmd.comm = comm_id_t'(comm);
+    cmd.cq = cq_id_t'(comm % N_CQ);
+    cmd.length = len_t'(len);
+    cmd.src_addr = SRC_BASE;
+    cmd.dst_addr = DST_BASE;
+    cmd.user_tag = tag;
+    return cmd;
+  endfunction
+
+  task automatic reg_shadow(int comm, int p, int rank, int window, int code);
+    erm_comm_entry_t entry;
+    entry = '0;
+    for (int i = 0; i < N_PARTNERS; i++) entry.handles[i] = handle_for(comm, i);
+    entry.nranks = nranks_t'(p);
+    entry.rank = rank_t'(rank);
+    entry.window = WINDOW_W'(window);
+    entry.chunk_code = chunk_code_e'(code);
+    entry.hd_threshold = 32'hFFFF_FFFF;
+    entry.quota_blocks = 7'd8;
+    @(negedge clk);
+    regs_comm_cmd_valid <= 1'b1;
+    regs_comm_cmd <= '{op: COMM_CMD_SHADOW, comm: comm_id_t'(comm), entry: entry};
+    do @(posedge clk); while (!comm_regs_cmd_ready);
+    @(negedge clk);
+    regs_comm_cmd_valid <= 1'b0;
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic wait_rings_empty(int limit);
+    automatic int waited = 0;
+    bit busy;
+    do begin
+      @(negedge clk);
+      waited++;
+      busy = 1'b0;
+      for (int r = 0; r < N_RINGS; r++) if (ring_cmds[r].size() != 0) busy = 1'b1;
+    end while ((busy || !seq_regs_idle || offer_open) && waited < limit);
+    check(waited < limit, "rings did not drain");
+  endtask
+
+  // expected reservation
+  function automatic int reservation(int comm, int len, bit barrier);
+    automatic int cb = 1024 << comm_code[comm];
+    automatic int chunks = barrier ? 1 : (len + cb - 1) / cb;
+    automatic int buf_pages = barrier ? 1 : ((len < cb ? len : cb) + 1023) / 1024;
+    automatic int w = comm_window[comm];
+    automatic
+    int
+    buffers = (comm_p[comm] == 1) ? (w < chunks ? w : chunks) : (w < 2 * chunks ? w : 2 * chunks);
+    return buffers * buf_pages;
+  endfunction
+
+  int alloc_log[$];
+  always @(posedge clk) begin
+    if (rst_n && seq_scr_alloc_valid && scr_seq_alloc_ready) begin
+      automatic int ctx = int'(seq_scr_alloc.ctx);
+      check(int'(seq_scr_alloc.pages) == reservation(ctx_comm[ctx], ctx_len[ctx], ctx_barrier[ctx]),
+            $sformatf(
+            "comm %0d length %0d: reservation %0d pages",
+            ctx_comm[ctx],
+            ctx_len[ctx],
+            seq_scr_alloc.pages
+            ));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+
+  int tests_p[6] = '{1, 2, 3, 4, 5, 8};
+  int n_comm;
+  int cpl_count;
+  int lengths[N_TEST_COMM][COLLECTIVES];
+
+  initial begin
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    deferrals = 0;
+    max_defer_pages = 0;
+    abort_packets = 0;
+    max_latency = 40;
+    pages_used = 0;
+    regs_all_ctl = '{
+        quiesce: 1'b0,
+        watchdog_limit: 32'h0010_0000,
+        drain_quiet: 32'd64,
+        retry_holdoff: 16'd64
+    };
+    regs_comm_cmd_valid = 1'b0;
+    regs_comm_cmd = '0;
+    uxp_comm_user_valid = 1'b0;
+    uxp_comm_user_inc = 1'b0;
+    uxp_comm_user_comm = '0;
+    uxp_comm_user_gen = '0;
+    rx_comm_rd_valid = 1'b0;
+    rx_comm_rd_comm = '0;
+    sq_seq_cmd_valid = 1'b0;
+    sq_seq_cmd = '0;
+    sq_seq_ring = '0;
+    sq_seq_head = '0;
+    scr_seq_free_pages = npages_t'(N_PAGES);
+    scr_seq_alloc_ready = 1'b0;
+    scr_seq_alloc_done = 1'b0;
+    scr_seq_free_ready = 1'b0;
+    scr_seq_free_done = 1'b0;
+    dma_seq_load_ready = 1'b0;
+    dma_seq_load_done_valid = 1'b0;
+    dma_seq_load_done = '0;
+    dma_seq_wb_ready = 1'b0;
+    dma_seq_wb_done_valid = 1'b0;
+    dma_seq_wb_done = '0;
+    uxp_seq_post_ready = 1'b0;
+    uxp_seq_pair_done_valid = 1'b0;
+    uxp_seq_pair_done = '0;
+    uxp_seq_killed_valid = 1'b0;
+    uxp_seq_killed_ctx = '0;
+    uxp_seq_abort = '0;
+    tx_seq_ctl_ready = 1'b0;
+    rx_seq_abort = '0;
+    cq_seq_ready = '0;
+    wd_seq_expire_valid = 1'b0;
+    wd_seq_expire_ctx = '0;
+    for (int c = 0; c < N_CTX; c++) begin
+      pending_pairs[c] = 0;
+      pending_dma[c] = 0;
+      ctx_killed[c] = 1'b0;
+      ctx_comm[c] = 0;
+      ctx_len[c] = 0;
+    end
+    for (int r = 0; r < N_RINGS; r++) begin
+      ring_head[r] = 0;
+      ring_wait[r] = 0;
+    end
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    // one communicator per (p, rank) pair, created by a ring commit
+    n_comm = 0;
+    foreach (tests_p[t]) begin
+      for (int rank = 0; rank < tests_p[t]; rank++) begin
+        if (n_comm < N_TEST_COMM) begin
+          comm_p[n_comm] = tests_p[t];
+          comm_rank[n_comm] = rank;
+          comm_window[n_comm] = 2 * $urandom_range(1, 4);
+          comm_code[n_comm] = $urandom_range(0, 1);
+          expected_seq[n_comm] = 0;
+          reg_shadow(n_comm, tests_p[t], rank, comm_window[n_comm], comm_code[n_comm]);
+          n_comm++;
+        end
+      end
+    end
+    for (int c = 0; c < n_comm; c++) begin
+      erm_cmd_t cmd;
+      cmd = '0;
+      cmd.opcode = OPC_COMMIT;
+      cmd.comm = comm_id_t'(c);
+      cmd.new_gen = 8'd7;
+      cmd.cq = cq_id_t'(c % N_CQ);
+      cmd.user_tag = 64'hC000 + c;
+      post_cmd(c % N_RINGS, cmd);
+    end
+    wait_rings_empty(20000);
+    check(cpls.size() == n_comm, $sformatf("%0d commit completions", cpls.size()));
+    foreach (cpls[i]) begin
+      check(cpls[i].status == ST_OK && cpls[i].gen == 8'd7, "commit completion");
+    end
+    cpls.delete();
+
+    // collectives of every shape, several chunks in flight, concurrent rings
+    for (int c = 0; c < n_comm; c++) begin
+      for (int n = 0; n < COLLECTIVES; n++) begin
+        int len;
+        bit barrier;
+        barrier = (n == COLLECTIVES - 1) && (c % 3 == 0);
+        len = 4 * $urandom_range(1, 2600);
+        lengths[c][n] = len;
+        post_cmd(c % N_RINGS, allreduce(c, len, 64'(c * 100 + n), barrier));
+      end
+    end
+    wait_rings_empty(400000);
+    check(cpls.size() == n_comm * COLLECTIVES, $sformatf(
+          "%0d of %0d collective completions", cpls.size(), n_comm * COLLECTIVES));
+    foreach (cpls[i]) begin
+      automatic int comm = int'(cpls[i].user_tag) / 100;
+      automatic int n = int'(cpls[i].user_tag) % 100;
+      check(cpls[i].status == ST_OK, $sformatf(
+            "comm %0d collective %0d status %s", comm, n, cpls[i].status.name()));
+      check(cpls[i].seq == seq_t'(n) && cpls[i].gen == 8'd7, $sformatf(
+            "comm %0d collective %0d seq %0d gen %0d", comm, n, cpls[i].seq, cpls[i].gen));
+    end
+    check(pages_used == 0 && scr_seq_free_pages == npages_t'(N_PAGES), "every page returned");
+    cpls.delete();
+
+    $display("tb_seq: %0d checks, %0d errors, %0d deferrals, %s", checks, errors, deferrals,
+             (errors == 0) ? "PASS" : "FAIL");
+    $finish;
+  end
+
+  // completion comes only after every write-back and every pair
+  always @(posedge clk) begin
+    if (rst_n && u_dut.cpl_done_valid) begin
+      automatic int ctx = int'(u_dut.cpl_done_ctx);
+      check(pending_pairs[ctx] == 0 || ctx_killed[ctx], "completion with a pair open");
+      check(pending_dma[ctx] == 0, "completion with a load or write-back open");
+      if (!u_dut.ctx_abort[ctx] && !ctx_barrier[ctx]) begin
+        check(
+            ctx_chunks_done[ctx] == (ctx_len[ctx] + (1024 << comm_code[ctx_comm[ctx]]) - 1) /
+              (1024 << comm_code[ctx_comm[ctx]]),
+            $sformatf("comm %0d: completion after %0d chunks", ctx_comm[ctx], ctx_chunks_done[ctx]
+            ));
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,205 @@
+// Abort triggers, kills and abort packets of the sequencer
+//
+// Destroys, watchdog expiries, peer abort packets and mismatches are
+// registered and turned into one abort request per context. Kills go to the
+// match pipeline one per cycle. Once a context's pages are back, one abort
+// packet per schedule partner is handed to the issue pipeline: the fold
+// partner first, then one per doubling step.
+module erm_seq_abort
+  import erm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // context view
+    input erm_ctx_key_t [N_CTX-1:0] ctx_keys,
+    input logic         [N_CTX-1:0] ctx_abortable,
+    input logic         [N_CTX-1:0] ctx_fold,
+    input logic         [N_CTX-1:0] ctx_doubling,
+    input logic         [      3:0] ctx_steps    [N_CTX],
+    input status_e                  ctx_reason   [N_CTX],
+
+    // triggers
+    input  logic            comm_all_destroy_valid,
+    input  comm_id_t        comm_all_destroy_comm,
+    input  logic            wd_seq_expire_valid,
+    input  ctx_id_t         wd_seq_expire_ctx,
+    output logic            seq_wd_expire_ready,
+    input  erm_peer_abort_t rx_seq_abort,
+    input  erm_abort_t      uxp_seq_abort,
+
+    output logic    [N_CTX-1:0] abort_req,
+    output status_e             abort_reason[N_CTX],
+
+    // kills
+    input  logic    [N_CTX-1:0] kill_want,
+    output logic                seq_uxp_kill_valid,
+    output ctx_id_t             seq_uxp_kill_ctx,
+
+    // abort packets
+    input  logic    [N_CTX-1:0] notify_want,
+    output logic                notify_done_valid,
+    output ctx_id_t             notify_done_ctx,
+    output logic                ctl_valid,
+    input  logic                ctl_ready,
+    output ctx_id_t             ctl_ctx,
+    output logic    [      3:0] ctl_slot,
+    output status_e             ctl_reason
+);
+
+  logic                        destroy_q;
+  comm_id_t                    destroy_comm_q;
+  logic                        expire_q;
+  ctx_id_t                     expire_ctx_q;
+  erm_peer_abort_t             peer_q;
+  erm_abort_t                  mismatch_q;
+
+  logic            [N_CTX-1:0] kill_gnt;
+  ctx_id_t                     kill_idx;
+  logic                        kill_any;
+
+  logic            [N_CTX-1:0] notify_gnt;
+  ctx_id_t                     notify_idx;
+  logic                        notify_any;
+  logic                        notify_busy_q;
+  logic                        notify_take;
+  ctx_id_t                     notify_ctx_q;
+  logic            [      3:0] notify_slot_q;
+  logic            [      3:0] notify_last_q;
+  logic            [      3:0] first_slot;
+  logic            [      3:0] last_slot;
+
+  // ---------------------------------------------------------------------------
+  // Triggers
+  // ---------------------------------------------------------------------------
+
+  assign seq_wd_expire_ready = 1'b1;
+
+  // A destroy is compared one cycle later, against the keys that include a
+  // context admitted in the destroy cycle itself.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      destroy_q      <= 1'b0;
+      destroy_comm_q <= '0;
+      expire_q       <= 1'b0;
+      expire_ctx_q   <= '0;
+      peer_q         <= '0;
+      mismatch_q     <= '0;
+    end else begin
+      destroy_q      <= comm_all_destroy_valid;
+      destroy_comm_q <= comm_all_destroy_comm;
+      expire_q       <= wd_seq_expire_valid;
+      expire_ctx_q   <= wd_seq_expire_ctx;
+      peer_q         <= rx_seq_abort;
+      mismatch_q     <= uxp_seq_abort;
+    end
+  end
+
+  for (genvar c = 0; c < N_CTX; c++) begin : g_trigger
+    logic destroy_hit;
+    logic expire_hit;
+    logic peer_hit;
+    logic mismatch_hit;
+
+    assign destroy_hit = destroy_q && (ctx_keys[c].comm == destroy_comm_q);
+    assign expire_hit = expire_q && (expire_ctx_q == ctx_id_t'(c));
+    assign peer_hit = peer_q.valid && peer_q.ctx_hit && (peer_q.ctx == ctx_id_t'(c)) &&
+        (ctx_keys[c].comm == peer_q.comm) && (ctx_keys[c].gen == peer_q.gen) &&
+        (ctx_keys[c].seq == peer_q.seq);
+    assign mismatch_hit = mismatch_q.valid && (mismatch_q.ctx == ctx_id_t'(c));
+
+    assign abort_req[c] = ctx_abortable[c] && (destroy_hit || expire_hit || peer_hit ||
+                                               mismatch_hit);
+
+    always_comb begin
+      if (destroy_hit) begin
+        abort_reason[c] = ST_ABORT_DESTROY;
+      end else if (mismatch_hit) begin
+        abort_reason[c] = mismatch_q.reason;
+      end else if (peer_hit) begin
+        abort_reason[c] = ST_PEER_ABORT;
+      end else begin
+        abort_reason[c] = ST_ABORT_WATCHDOG;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Kills
+  // ---------------------------------------------------------------------------
+
+  erm_rr_arb #(
+      .N(N_CTX)
+  ) u_kill_arb (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req       (kill_want),
+      .gnt_accept(1'b1),
+      .gnt       (kill_gnt),
+      .gnt_idx   (kill_idx),
+      .gnt_valid (kill_any)
+  );
+
+  assign seq_uxp_kill_valid = kill_any;
+  assign seq_uxp_kill_ctx   = kill_idx;
+
+  // ---------------------------------------------------------------------------
+  // Abort packets, one context at a time
+  // ---------------------------------------------------------------------------
+
+  erm_rr_arb #(
+      .N(N_CTX)
+  ) u_notify_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req       (notify_want & ~({N_CTX{notify_busy_q}} | (notify_done_valid ?
+                                                             (N_CTX'(1) << notify_done_ctx) : '0))),
+      .gnt_accept(notify_take),
+      .gnt(notify_gnt),
+      .gnt_idx(notify_idx),
+      .gnt_valid(notify_any)
+  );
+
+  assign notify_take = notify_any && !notify_busy_q;
+  assign first_slot  = ctx_fold[notify_idx] ? 4'(HANDLE_FOLD) : 4'(HANDLE_DOUBLING_BASE);
+  assign last_slot   = ctx_doubling[notify_idx] ? ctx_steps[notify_idx] : 4'(HANDLE_FOLD);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      notify_busy_q     <= 1'b0;
+      notify_ctx_q      <= '0;
+      notify_slot_q     <= '0;
+      notify_last_q     <= '0;
+      notify_done_valid <= 1'b0;
+      notify_done_ctx   <= '0;
+    end else begin
+      notify_done_valid <= 1'b0;
+      if (notify_take) begin
+        notify_ctx_q  <= notify_idx;
+        notify_slot_q <= first_slot;
+        notify_last_q <= last_slot;
+        // a context with no partner is done at once
+        if (!ctx_fold[notify_idx] && !ctx_doubling[notify_idx]) begin
+          notify_done_valid <= 1'b1;
+          notify_done_ctx   <= notify_idx;
+        end else begin
+          notify_busy_q <= 1'b1;
+        end
+      end else if (ctl_valid && ctl_ready) begin
+        if (notify_slot_q == notify_last_q) begin
+          notify_busy_q     <= 1'b0;
+          notify_done_valid <= 1'b1;
+          notify_done_ctx   <= notify_ctx_q;
+        end else begin
+          notify_slot_q <= notify_slot_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign ctl_valid  = notify_busy_q;
+  assign ctl_ctx    = notify_ctx_q;
+  assign ctl_slot   = notify_slot_q;
+  assign ctl_reason = ctx_reason[notify_ctx_q];
+
+endmodule

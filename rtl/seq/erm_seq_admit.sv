@@ -1,0 +1,560 @@
+// Admission of ring commands: checks, communicator lookup, commit, reservation and context set-up
+//
+// One offered command at a time is decoded, looked up in the communicator
+// table and sized, then either admitted into a free context, completed at
+// once, or deferred with the number of pages it waits for. The oldest deferred
+// ring head holds a page claim that later admissions may not cut into.
+// Commits run here in ring order and complete at once.
+module erm_seq_admit
+  import erm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // admission offer from the rings
+    input  logic      sq_seq_cmd_valid,
+    output logic      seq_sq_cmd_ready,
+    input  erm_cmd_t  sq_seq_cmd,
+    input  ring_id_t  sq_seq_ring,
+    input  ring_idx_t sq_seq_head,
+    output logic      seq_sq_result_valid,
+    output ring_id_t  seq_sq_result_ring,
+    output logic      seq_sq_result_taken,
+    output npages_t   seq_sq_result_pages,
+
+    // communicator table
+    output logic            seq_comm_rd_valid,
+    input  logic            comm_seq_rd_ready,
+    output comm_id_t        seq_comm_rd_comm,
+    input  logic            comm_seq_rsp_valid,
+    input  erm_comm_rsp_t   comm_seq_rsp,
+    output logic            seq_comm_admit_valid,
+    output comm_id_t        seq_comm_admit_comm,
+    output logic            seq_comm_commit_valid,
+    input  logic            comm_seq_commit_ready,
+    output erm_commit_req_t seq_comm_commit,
+    input  logic            comm_seq_commit_done,
+    input  commit_res_e     comm_seq_commit_res,
+    input  logic            comm_all_destroy_valid,
+    input  comm_id_t        comm_all_destroy_comm,
+
+    // scratch pages
+    output logic          seq_scr_alloc_valid,
+    input  logic          scr_seq_alloc_ready,
+    output erm_page_req_t seq_scr_alloc,
+    input  npages_t       scr_seq_free_pages,
+
+    // resources
+    input  logic                free_ctx_valid,
+    input  ctx_id_t             free_ctx,
+    input  logic     [N_CQ-1:0] imm_busy,
+    output comm_id_t            early_comm,
+    output gen_t                early_gen,
+    output seq_t                early_seq,
+    input  logic                early_hit,
+
+    // context set-up
+    output logic                         admit_valid,
+    output ctx_id_t                      admit_ctx,
+    output comm_id_t                     admit_comm,
+    output gen_t                         admit_gen,
+    output seq_t                         admit_seq,
+    output cq_id_t                       admit_cq,
+    output npages_t                      admit_pages,
+    output logic                         admit_copy,
+    output logic                         admit_fold_odd,
+    output logic                         admit_fold_even,
+    output logic                         admit_barrier,
+    output logic        [           3:0] admit_steps,
+    output logic        [      PAIR_W:0] admit_slots,
+    output chunk_t                       admit_last_chunk,
+    output pkt_bytes_t                   admit_last_bytes,
+    output logic        [           7:0] admit_buf_lines,
+    output handle_t     [N_PARTNERS-1:0] admit_handles,
+    output rank_t                        admit_rank,
+    output rank_t                        admit_survivor,
+    output chunk_code_e                  admit_chunk_code,
+    output logic                         admit_early_abort,
+    output erm_cmd_t                     admit_cmd,
+    output ring_id_t                     admit_ring,
+    output ring_idx_t                    admit_sq_head,
+    output logic                         alloc_accept_valid,
+    output ctx_id_t                      alloc_accept_ctx,
+    output logic                         seq_wd_start_valid,
+    output ctx_id_t                      seq_wd_start_ctx,
+
+    // completions at admission
+    output logic     imm_valid,
+    output cq_id_t   imm_cq,
+    output erm_cpl_t imm_entry
+);
+
+  localparam int unsigned PAGE_SHIFT = 10;
+  localparam int unsigned CLAIM_AGE_W = 8;
+  localparam int unsigned BIG_LEN_W = LEN_W + 1;
+  localparam npages_t PAGES_NEVER = '1;
+
+  typedef enum logic [3:0] {
+    AD_IDLE,
+    AD_DECODE,
+    AD_LOOKUP,
+    AD_WAIT_RSP,
+    AD_SIZE,
+    AD_PLAN,
+    AD_DECIDE,
+    AD_ALLOC,
+    AD_COMMIT,
+    AD_WAIT_COMMIT,
+    AD_RESULT
+  } admit_state_e;
+
+  admit_state_e state_q;
+  erm_cmd_t cmd_q;
+  ring_id_t ring_q;
+  ring_idx_t head_q;
+  erm_comm_rsp_t rsp_q;
+  logic destroyed_q;
+
+  // outcome
+  logic result_taken_q;
+  npages_t result_pages_q;
+  status_e status_q;
+  gen_t cpl_gen_q;
+  logic imm_pending_q;
+
+  // sizing
+  logic [3:0] steps_q;
+  nranks_t fold_ranks_q;
+  logic [LEN_W-1:0] last_chunk_wide_q;
+  pkt_bytes_t last_bytes_q;
+  logic [4:0] buf_pages_q;
+  logic copy_q;
+  logic fold_odd_q;
+  logic fold_even_q;
+  rank_t survivor_q;
+  logic [PAIR_W:0] slots_q;
+  npages_t pages_q;
+  logic barrier;
+
+  // Halving-doubling is not built yet: the choice is made here as the
+  // algorithm rules ask, and recursive doubling runs in its place.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic hd_select_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // claim of the oldest waiting ring head
+  logic claim_valid_q;
+  ring_id_t claim_ring_q;
+  npages_t claim_pages_q;
+  logic [CLAIM_AGE_W-1:0] claim_age_q;
+  logic claim_holder;
+  logic pages_ok;
+  logic [NPAGES_W:0] pages_with_claim;
+
+  logic cmd_fire;
+  logic result_fire;
+  logic destroy_now;
+  logic too_many_chunks;
+  logic decide_invalid;
+  logic decide_ready;
+  logic decide_defer;
+
+  assign cmd_fire = sq_seq_cmd_valid && seq_sq_cmd_ready;
+  assign seq_sq_cmd_ready = (state_q == AD_IDLE);
+  assign barrier = (cmd_q.opcode == OPC_BARRIER);
+
+  // element size: MINLOC and MAXLOC lanes carry a value and an index
+  function automatic logic [LEN_W-1:0] element_mask(dtype_e dtype, redop_e op);
+    logic [4:0] bytes;
+    unique case (dtype)
+      DT_FP64, DT_INT64, DT_UINT64: bytes = 5'd8;
+      DT_FP16, DT_BF16: bytes = 5'd2;
+      default: bytes = 5'd4;
+    endcase
+    if ((op == OP_MINLOC) || (op == OP_MAXLOC)) begin
+      bytes = bytes << 1;
+    end
+    return LEN_W'(bytes - 1'b1);
+  endfunction
+
+  // floor of log2 of the rank count
+  function automatic logic [3:0] log2_floor(nranks_t value);
+    logic [3:0] result;
+    result = '0;
+    for (int i = 0; i < NRANKS_W; i++) begin
+      if (value[i]) begin
+        result = 4'(i);
+      end
+    end
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Sizing arithmetic, one register stage each
+  // ---------------------------------------------------------------------------
+
+  logic [4:0] chunk_shift;
+  logic [LEN_W-1:0] len_minus_one;
+  logic [LEN_W-1:0] chunk_mask;
+  logic [LEN_W-1:0] buf_bytes_minus_one;
+  logic [3:0] steps_next;
+  nranks_t nranks;
+  rank_t rank;
+  logic [BIG_LEN_W-1:0] chunks;
+  logic [BIG_LEN_W-1:0] twice_chunks;
+  logic [BIG_LEN_W-1:0] window;
+  logic [BIG_LEN_W-1:0] buffers;
+  logic [BIG_LEN_W-1:0] slots;
+  logic in_fold;
+
+  assign nranks = comm_seq_rsp.entry.nranks;
+  assign chunk_shift = 5'(PAGE_SHIFT) + 5'(rsp_q.entry.chunk_code);
+  assign len_minus_one = cmd_q.length - 1'b1;
+  assign chunk_mask = (LEN_W'(1) << chunk_shift) - 1'b1;
+  assign buf_bytes_minus_one = (len_minus_one < chunk_mask) ? len_minus_one : chunk_mask;
+  assign steps_next = log2_floor(nranks);
+
+  assign rank = rsp_q.entry.rank;
+  assign in_fold = (nranks_t'(rank) < fold_ranks_q);
+  assign chunks = BIG_LEN_W'(last_chunk_wide_q) + 1'b1;
+  assign twice_chunks = chunks << 1;
+  assign window = BIG_LEN_W'(rsp_q.entry.window);
+  assign buffers = copy_q ? ((window < chunks) ? window : chunks) :
+      ((window < twice_chunks) ? window : twice_chunks);
+  assign slots = copy_q ? buffers : (((window >> 1) < chunks) ? (window >> 1) : chunks);
+
+  // decision on a sized collective
+  assign destroy_now = comm_all_destroy_valid && (comm_all_destroy_comm == cmd_q.comm);
+  assign too_many_chunks = (last_chunk_wide_q[LEN_W-1:CHUNK_W] != '0);
+  assign decide_invalid = !rsp_q.valid || destroyed_q || destroy_now;
+  assign decide_ready = free_ctx_valid && pages_ok;
+  assign decide_defer = (state_q == AD_DECIDE) && !decide_invalid && !too_many_chunks &&
+      !decide_ready;
+
+  assign claim_holder = claim_valid_q && (claim_ring_q == ring_q);
+  assign pages_with_claim = {1'b0, pages_q} + {1'b0, claim_pages_q};
+  assign pages_ok = (scr_seq_free_pages >= pages_q) &&
+      (!claim_valid_q || claim_holder ||
+       ({1'b0, scr_seq_free_pages} >= pages_with_claim));
+
+  // ---------------------------------------------------------------------------
+  // Command flow
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= AD_IDLE;
+      destroyed_q <= 1'b0;
+      result_taken_q <= 1'b0;
+      result_pages_q <= '0;
+      status_q <= ST_OK;
+      cpl_gen_q <= '0;
+      imm_pending_q <= 1'b0;
+    end else begin
+      if (comm_all_destroy_valid && (comm_all_destroy_comm == cmd_q.comm) &&
+          (state_q != AD_IDLE)) begin
+        destroyed_q <= 1'b1;
+      end
+
+      unique case (state_q)
+        AD_IDLE: begin
+          if (cmd_fire) begin
+            state_q <= AD_DECODE;
+            destroyed_q <= 1'b0;
+            imm_pending_q <= 1'b0;
+            cpl_gen_q <= '0;
+          end
+        end
+
+        AD_DECODE: begin
+          state_q <= AD_RESULT;
+          result_taken_q <= 1'b1;
+          result_pages_q <= '0;
+          status_q <= ST_OK;
+          unique case (cmd_q.opcode)
+            OPC_NOP: begin
+              imm_pending_q <= 1'b1;
+            end
+            OPC_ALLREDUCE: begin
+              if (!build_supports(cmd_q.dtype, cmd_q.op)) begin
+                status_q <= ST_UNSUPPORTED;
+                imm_pending_q <= 1'b1;
+              end else if ((cmd_q.length == '0) || ((cmd_q.length & element_mask(
+                      cmd_q.dtype, cmd_q.op
+                  )) != '0)) begin
+                status_q <= ST_BAD_COMMAND;
+                imm_pending_q <= 1'b1;
+              end else begin
+                state_q <= AD_LOOKUP;
+              end
+            end
+            OPC_BARRIER: begin
+              state_q <= AD_LOOKUP;
+            end
+            OPC_COMMIT: begin
+              state_q <= AD_COMMIT;
+            end
+            default: begin
+              status_q <= ST_BAD_COMMAND;
+              imm_pending_q <= 1'b1;
+            end
+          endcase
+        end
+
+        AD_LOOKUP: begin
+          if (comm_seq_rd_ready) begin
+            state_q <= AD_WAIT_RSP;
+          end
+        end
+
+        AD_WAIT_RSP: begin
+          if (comm_seq_rsp_valid) begin
+            state_q <= AD_SIZE;
+          end
+        end
+
+        AD_SIZE: begin
+          state_q <= AD_PLAN;
+        end
+
+        AD_PLAN: begin
+          state_q <= AD_DECIDE;
+        end
+
+        AD_DECIDE: begin
+          if (decide_invalid) begin
+            state_q <= AD_RESULT;
+            result_taken_q <= 1'b1;
+            status_q <= ST_INVALID_COMM;
+            imm_pending_q <= 1'b1;
+          end else if (too_many_chunks) begin
+            state_q <= AD_RESULT;
+            result_taken_q <= 1'b1;
+            status_q <= ST_BAD_COMMAND;
+            imm_pending_q <= 1'b1;
+          end else if (decide_ready) begin
+            state_q <= AD_ALLOC;
+            result_taken_q <= 1'b1;
+          end else begin
+            state_q <= AD_RESULT;
+            result_taken_q <= 1'b0;
+            result_pages_q <= (claim_valid_q && !claim_holder) ?
+                ((pages_with_claim > NPAGES_W'(PAGES_NEVER)) ? PAGES_NEVER :
+                 npages_t'(pages_with_claim)) : pages_q;
+          end
+        end
+
+        AD_ALLOC: begin
+          if (scr_seq_alloc_ready) begin
+            state_q <= AD_IDLE;
+          end
+        end
+
+        AD_COMMIT: begin
+          if (imm_busy[cmd_q.cq]) begin
+            // no room for the completion: try again later
+            state_q <= AD_RESULT;
+            result_taken_q <= 1'b0;
+            result_pages_q <= PAGES_NEVER;
+          end else if (comm_seq_commit_ready) begin
+            state_q <= AD_WAIT_COMMIT;
+          end
+        end
+
+        AD_WAIT_COMMIT: begin
+          if (comm_seq_commit_done) begin
+            state_q <= AD_RESULT;
+            result_taken_q <= 1'b1;
+            imm_pending_q <= 1'b1;
+            cpl_gen_q <= comm_seq_rsp.valid ? comm_seq_rsp.gen : '0;
+            unique case (comm_seq_commit_res)
+              COMMIT_OK: begin
+                status_q  <= ST_OK;
+                cpl_gen_q <= cmd_q.new_gen;
+              end
+              COMMIT_BUSY: begin
+                status_q <= ST_GEN_BUSY;
+              end
+              COMMIT_WAIT: begin
+                // blocked by a drain: the ring retries after its back-off
+                result_taken_q <= 1'b0;
+                result_pages_q <= PAGES_NEVER;
+                imm_pending_q  <= 1'b0;
+              end
+              default: begin
+                status_q <= comm_seq_rsp.valid ? ST_BAD_COMMAND : ST_INVALID_COMM;
+              end
+            endcase
+          end
+        end
+
+        AD_RESULT: begin
+          state_q <= AD_IDLE;
+        end
+
+        default: begin
+          state_q <= AD_IDLE;
+        end
+      endcase
+
+      // a completion with no free slot for its queue is deferred instead
+      if ((state_q == AD_RESULT) && imm_pending_q && imm_busy[cmd_q.cq]) begin
+        imm_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // command and lookup registers
+  always_ff @(posedge clk) begin
+    if (cmd_fire) begin
+      cmd_q  <= sq_seq_cmd;
+      ring_q <= sq_seq_ring;
+      head_q <= sq_seq_head;
+    end
+    if ((state_q == AD_WAIT_RSP) && comm_seq_rsp_valid) begin
+      rsp_q <= comm_seq_rsp;
+      steps_q <= steps_next;
+      fold_ranks_q <= (nranks - (nranks_t'(1) << steps_next)) << 1;
+    end
+    if (state_q == AD_SIZE) begin
+      last_chunk_wide_q <= barrier ? '0 : (len_minus_one >> chunk_shift);
+      last_bytes_q <= barrier ? '0 : pkt_bytes_t'((len_minus_one & chunk_mask) + 1'b1);
+      buf_pages_q <= barrier ? 5'd1 : 5'((buf_bytes_minus_one >> PAGE_SHIFT) + 1'b1);
+      copy_q <= (rsp_q.entry.nranks == nranks_t'(1));
+      hd_select_q <= !barrier && (cmd_q.length > rsp_q.entry.hd_threshold) &&
+          (steps_q != '0) && ((nranks_t'(1) << steps_q) <= nranks_t'(rsp_q.entry.window));
+    end
+    if (state_q == AD_PLAN) begin
+      fold_odd_q <= in_fold && rank[0];
+      fold_even_q <= in_fold && !rank[0];
+      survivor_q <= in_fold ? (rank >> 1) : rank_t'(nranks_t'(rank) - (fold_ranks_q >> 1));
+      slots_q <= (PAIR_W + 1)'(slots);
+      pages_q <= npages_t'(buffers * BIG_LEN_W'(buf_pages_q));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Page claim
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_valid_q <= 1'b0;
+      claim_ring_q  <= '0;
+      claim_pages_q <= '0;
+      claim_age_q   <= '0;
+    end else begin
+      if (cmd_fire && claim_valid_q && (sq_seq_ring == claim_ring_q)) begin
+        claim_age_q <= '0;
+      end else if (claim_valid_q) begin
+        claim_age_q <= claim_age_q + 1'b1;
+      end
+
+      // The holder is offered again at least every 64 cycles while it waits,
+      // so a claim that ages out belongs to a ring that stopped offering.
+      if (claim_valid_q && (claim_age_q == '1)) begin
+        claim_valid_q <= 1'b0;
+      end else if (result_fire && seq_sq_result_taken && claim_holder) begin
+        claim_valid_q <= 1'b0;
+      end else if (decide_defer && !claim_valid_q) begin
+        claim_valid_q <= 1'b1;
+        claim_ring_q  <= ring_q;
+        claim_pages_q <= pages_q;
+        claim_age_q   <= '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+
+  assign seq_comm_rd_valid = (state_q == AD_LOOKUP);
+  assign seq_comm_rd_comm = cmd_q.comm;
+  assign seq_comm_commit_valid = (state_q == AD_COMMIT) && !imm_busy[cmd_q.cq];
+  assign seq_comm_commit = '{comm: cmd_q.comm, new_gen: cmd_q.new_gen};
+
+  assign early_comm = cmd_q.comm;
+  assign early_gen = rsp_q.gen;
+  assign early_seq = rsp_q.next_seq;
+
+  // The admit strobe and the context key rise in the same cycle, ahead of the
+  // sequence number in the receive copy, so no packet of the new collective
+  // is taken for a finished one.
+  assign admit_valid = (state_q == AD_DECIDE) && !decide_invalid && !too_many_chunks &&
+      decide_ready;
+  assign admit_ctx = free_ctx;
+  assign admit_comm = cmd_q.comm;
+  assign admit_gen = rsp_q.gen;
+  assign admit_seq = rsp_q.next_seq;
+  assign admit_cq = cmd_q.cq;
+  assign admit_pages = pages_q;
+  assign admit_copy = copy_q;
+  assign admit_fold_odd = fold_odd_q;
+  assign admit_fold_even = fold_even_q;
+  assign admit_barrier = barrier;
+  assign admit_steps = steps_q;
+  assign admit_slots = slots_q;
+  assign admit_last_chunk = chunk_t'(last_chunk_wide_q);
+  assign admit_last_bytes = last_bytes_q;
+  assign admit_buf_lines = 8'(buf_pages_q) << PAGE_OFF_W;
+  assign admit_handles = rsp_q.entry.handles;
+  assign admit_rank = rsp_q.entry.rank;
+  assign admit_survivor = survivor_q;
+  assign admit_chunk_code = rsp_q.entry.chunk_code;
+  assign admit_early_abort = early_hit;
+  assign admit_cmd = cmd_q;
+  assign admit_ring = ring_q;
+  assign admit_sq_head = head_q;
+
+  assign seq_comm_admit_valid = admit_valid;
+  assign seq_comm_admit_comm = cmd_q.comm;
+  assign seq_wd_start_valid = admit_valid;
+  assign seq_wd_start_ctx = free_ctx;
+
+  // pages of the admitted context, held until the scratch manager takes them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_accept_ctx <= '0;
+    end else if (admit_valid) begin
+      alloc_accept_ctx <= free_ctx;
+    end
+  end
+
+  assign seq_scr_alloc_valid = (state_q == AD_ALLOC);
+  assign seq_scr_alloc = '{ctx: alloc_accept_ctx, pages: pages_q};
+  assign alloc_accept_valid = seq_scr_alloc_valid && scr_seq_alloc_ready;
+
+  // result to the ring and completion at admission
+  assign result_fire = seq_sq_result_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_sq_result_valid <= 1'b0;
+      seq_sq_result_ring  <= '0;
+      seq_sq_result_taken <= 1'b0;
+      seq_sq_result_pages <= '0;
+    end else begin
+      seq_sq_result_valid <= ((state_q == AD_RESULT) || (admit_valid));
+      seq_sq_result_ring <= ring_q;
+      seq_sq_result_taken <= admit_valid ||
+          (result_taken_q && !(imm_pending_q && imm_busy[cmd_q.cq]));
+      seq_sq_result_pages <= (imm_pending_q && imm_busy[cmd_q.cq]) ? PAGES_NEVER : result_pages_q;
+    end
+  end
+
+  assign imm_valid = (state_q == AD_RESULT) && imm_pending_q && !imm_busy[cmd_q.cq];
+  assign imm_cq = cmd_q.cq;
+  assign imm_entry = '{
+          phase: 1'b0,
+          reserved_phase: '0,
+          reserved_ring: '0,
+          ring: ring_q,
+          sq_head: head_q,
+          gen: cpl_gen_q,
+          status: status_q,
+          seq: '0,
+          user_tag: cmd_q.user_tag
+      };
+
+endmodule

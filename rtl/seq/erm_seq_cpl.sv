@@ -1,0 +1,127 @@
+// Completion output of the sequencer and its counter events
+//
+// Context completions come from the issue pipeline and leave in the cycle they
+// arrive if their queue is ready, else they bounce back to the context table.
+// Commands that end at admission park in one slot per queue, so a full queue
+// never blocks completions for another one.
+module erm_seq_cpl
+  import erm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // completions of commands that end at admission
+    input  logic                imm_valid,
+    input  cq_id_t              imm_cq,
+    input  erm_cpl_t            imm_entry,
+    output logic     [N_CQ-1:0] imm_busy,
+
+    // context completions
+    input  logic                     cpl_out_valid,
+    input  ctx_id_t                  cpl_out_ctx,
+    input  erm_cpl_req_t             cpl_out,
+    input  erm_ctx_key_t [N_CTX-1:0] ctx_keys,
+    output logic                     cpl_done_valid,
+    output logic                     cpl_bounce_valid,
+    output ctx_id_t                  cpl_ctx,
+
+    // early-abort drops
+    input logic early_drop_valid,
+
+    output logic                    seq_cq_cpl_valid,
+    output erm_cpl_req_t            seq_cq_cpl,
+    input  logic         [N_CQ-1:0] cq_seq_ready,
+    output erm_cnt_evt_t            seq_cnt_evt
+);
+
+  localparam int unsigned DROP_W = 4;
+
+  erm_cpl_t [N_CQ-1:0] slot_q;
+  logic [N_CQ-1:0] slot_valid_q;
+  logic [N_CQ-1:0] slot_req;
+  logic [N_CQ-1:0] slot_gnt;
+  cq_id_t slot_idx;
+  logic slot_any;
+  logic slot_go;
+  logic pipe_go;
+  logic [DROP_W-1:0] drops_q;
+  logic drop_now;
+
+  assign pipe_go  = cpl_out_valid && cq_seq_ready[cpl_out.cq];
+  assign slot_req = slot_valid_q & cq_seq_ready;
+  assign slot_go  = slot_any && !pipe_go;
+
+  erm_rr_arb #(
+      .N(N_CQ)
+  ) u_slot_arb (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req       (slot_req),
+      .gnt_accept(slot_go),
+      .gnt       (slot_gnt),
+      .gnt_idx   (slot_idx),
+      .gnt_valid (slot_any)
+  );
+
+  // one entry leaves per cycle, context completions first
+  always_comb begin
+    seq_cq_cpl_valid = pipe_go || slot_go;
+    if (pipe_go) begin
+      seq_cq_cpl = cpl_out;
+    end else begin
+      seq_cq_cpl = '{cq: slot_idx, entry: slot_q[slot_idx]};
+    end
+  end
+
+  assign cpl_done_valid = pipe_go;
+  assign cpl_bounce_valid = cpl_out_valid && !pipe_go;
+  assign cpl_ctx = cpl_out_ctx;
+
+  // parked completions
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q <= '0;
+    end else begin
+      for (int q = 0; q < N_CQ; q++) begin
+        if (imm_valid && (imm_cq == cq_id_t'(q))) begin
+          slot_valid_q[q] <= 1'b1;
+        end else if (slot_go && slot_gnt[q]) begin
+          slot_valid_q[q] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (imm_valid) begin
+      slot_q[imm_cq] <= imm_entry;
+    end
+  end
+
+  assign imm_busy = slot_valid_q;
+
+  // counter events: a context completion counts as completion or abort
+  assign drop_now = !pipe_go && ((drops_q != '0) || early_drop_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_cnt_evt <= '0;
+      drops_q <= '0;
+    end else begin
+      seq_cnt_evt.valid <= pipe_go || drop_now;
+      if (pipe_go) begin
+        seq_cnt_evt.comm <= ctx_keys[cpl_out_ctx].comm;
+        seq_cnt_evt.idx  <= (cpl_out.entry.status == ST_OK) ? CNT_COMPLETION : CNT_ABORT;
+      end else begin
+        seq_cnt_evt.comm <= '0;
+        seq_cnt_evt.idx  <= CNT_EARLY_ABORT_DROP;
+      end
+      if (early_drop_valid && !drop_now && (drops_q != '1)) begin
+        drops_q <= drops_q + 1'b1;
+      end else if (!early_drop_valid && drop_now) begin
+        drops_q <= drops_q - 1'b1;
+      end
+    end
+  end
+
+endmodule
