@@ -1,0 +1,929 @@
+/* Erromango reference model */
+#include "erm_model.h"
+
+#include <stdlib.h>
+#include <string.h>
+
+/* floating-point lanes, bit level */
+
+struct fp_format {
+    unsigned exp_bits;
+    unsigned man_bits;
+};
+
+static const struct fp_format fp64_format = {11, 52};
+static const struct fp_format fp32_format = {8, 23};
+static const struct fp_format fp16_format = {5, 10};
+static const struct fp_format bf16_format = {8, 7};
+
+/* Extra bits below the mantissa while adding: round bit plus a wide sticky field. */
+#define FP_EXTRA_BITS 8u
+
+static const struct fp_format *fp_format_of(unsigned dtype)
+{
+    switch (dtype) {
+    case ERM_DT_FP64: return &fp64_format;
+    case ERM_DT_FP32: return &fp32_format;
+    case ERM_DT_FP16: return &fp16_format;
+    case ERM_DT_BF16: return &bf16_format;
+    default: return NULL;
+    }
+}
+
+static uint64_t fp_sign_bit(const struct fp_format *f) { return 1ull << (f->exp_bits + f->man_bits); }
+static uint64_t fp_exp_max(const struct fp_format *f) { return (1ull << f->exp_bits) - 1u; }
+static uint64_t fp_man_mask(const struct fp_format *f) { return (1ull << f->man_bits) - 1u; }
+static uint64_t fp_exp(const struct fp_format *f, uint64_t x) { return (x >> f->man_bits) & fp_exp_max(f); }
+static uint64_t fp_quiet_bit(const struct fp_format *f) { return 1ull << (f->man_bits - 1u); }
+
+static int fp_is_nan(const struct fp_format *f, uint64_t x)
+{
+    return fp_exp(f, x) == fp_exp_max(f) && (x & fp_man_mask(f)) != 0;
+}
+
+static uint64_t fp_flush(const struct fp_format *f, uint64_t x)
+{
+    if (fp_exp(f, x) == 0)
+        return x & fp_sign_bit(f);
+    return x;
+}
+
+static uint64_t shift_right_jam(uint64_t x, unsigned shift)
+{
+    if (shift == 0)
+        return x;
+    if (shift >= 63)
+        return x != 0;
+    return (x >> shift) | ((x & ((1ull << shift) - 1u)) != 0);
+}
+
+static uint64_t fp_add_format(const struct fp_format *f, uint64_t a, uint64_t b, int ftz)
+{
+    const uint64_t sign_bit = fp_sign_bit(f);
+    const uint64_t exp_max = fp_exp_max(f);
+    const uint64_t man_mask = fp_man_mask(f);
+    const uint64_t implicit = 1ull << (f->man_bits + FP_EXTRA_BITS);
+    const uint64_t half = 1ull << (FP_EXTRA_BITS - 1u);
+    uint64_t ea, eb, ma, mb, sum, round_bits, exp_field, result;
+    int sa, sb;
+    unsigned distance;
+
+    /* NaN, left operand first */
+    if (fp_is_nan(f, a))
+        return a | fp_quiet_bit(f);
+    if (fp_is_nan(f, b))
+        return b | fp_quiet_bit(f);
+
+    if (ftz) {
+        a = fp_flush(f, a);
+        b = fp_flush(f, b);
+    }
+
+    sa = (a & sign_bit) != 0;
+    sb = (b & sign_bit) != 0;
+    ea = fp_exp(f, a);
+    eb = fp_exp(f, b);
+
+    /* infinities */
+    if (ea == exp_max) {
+        if (eb == exp_max && sa != sb)
+            return (exp_max << f->man_bits) | fp_quiet_bit(f);
+        return a;
+    }
+    if (eb == exp_max)
+        return b;
+
+    /* zeros */
+    if ((a & ~sign_bit) == 0 && (b & ~sign_bit) == 0)
+        return (sa && sb) ? sign_bit : 0;
+    if ((a & ~sign_bit) == 0)
+        return b;
+    if ((b & ~sign_bit) == 0)
+        return a;
+
+    /* significands with the hidden bit, subnormals at exponent 1 */
+    ma = (a & man_mask) | (ea ? (1ull << f->man_bits) : 0);
+    mb = (b & man_mask) | (eb ? (1ull << f->man_bits) : 0);
+    if (ea == 0)
+        ea = 1;
+    if (eb == 0)
+        eb = 1;
+    ma <<= FP_EXTRA_BITS;
+    mb <<= FP_EXTRA_BITS;
+
+    /* larger magnitude in a */
+    if (eb > ea || (eb == ea && mb > ma)) {
+        uint64_t t;
+        int s;
+        t = ea; ea = eb; eb = t;
+        t = ma; ma = mb; mb = t;
+        s = sa; sa = sb; sb = s;
+    }
+    distance = (unsigned)(ea - eb);
+    mb = shift_right_jam(mb, distance);
+
+    sum = (sa == sb) ? ma + mb : ma - mb;
+    if (sum == 0)
+        return 0;
+
+    /* normalise */
+    if (sum >= (implicit << 1)) {
+        sum = shift_right_jam(sum, 1);
+        ea++;
+    }
+    while (sum < implicit && ea > 1) {
+        sum <<= 1;
+        ea--;
+    }
+
+    /* round to nearest even */
+    round_bits = sum & ((1ull << FP_EXTRA_BITS) - 1u);
+    sum >>= FP_EXTRA_BITS;
+    if (round_bits > half || (round_bits == half && (sum & 1u)))
+        sum++;
+    if (sum >= (1ull << (f->man_bits + 1u))) {
+        sum >>= 1;
+        ea++;
+    }
+
+    if (ea >= exp_max)
+        return (sa ? sign_bit : 0) | (exp_max << f->man_bits);
+
+    exp_field = (sum >> f->man_bits) ? ea : 0;
+    result = (sa ? sign_bit : 0) | (exp_field << f->man_bits) | (sum & man_mask);
+    if (ftz && exp_field == 0)
+        result &= sign_bit;
+    return result;
+}
+
+static uint64_t fp_minmax_format(const struct fp_format *f, uint64_t a, uint64_t b, int ftz,
+                                 int is_max)
+{
+    const uint64_t sign_bit = fp_sign_bit(f);
+    int64_t key_a, key_b;
+
+    if (fp_is_nan(f, a))
+        return a | fp_quiet_bit(f);
+    if (fp_is_nan(f, b))
+        return b | fp_quiet_bit(f);
+
+    if (ftz) {
+        a = fp_flush(f, a);
+        b = fp_flush(f, b);
+    }
+
+    /* zeros of opposite sign: min is -0, max is +0 */
+    if ((a & ~sign_bit) == 0 && (b & ~sign_bit) == 0 && a != b) {
+        if (is_max)
+            return (a & sign_bit) ? b : a;
+        return (a & sign_bit) ? a : b;
+    }
+
+    key_a = (int64_t)(a & ~sign_bit);
+    key_b = (int64_t)(b & ~sign_bit);
+    if (a & sign_bit)
+        key_a = -key_a;
+    if (b & sign_bit)
+        key_b = -key_b;
+    if (is_max)
+        return key_b > key_a ? b : a;
+    return key_b < key_a ? b : a;
+}
+
+uint64_t erm_fp_add(unsigned dtype, uint64_t a, uint64_t b, int ftz)
+{
+    const struct fp_format *f = fp_format_of(dtype);
+
+    if (!f)
+        return 0;
+    return fp_add_format(f, a, b, ftz);
+}
+
+uint64_t erm_fp_minmax(unsigned dtype, uint64_t a, uint64_t b, int ftz, int is_max)
+{
+    const struct fp_format *f = fp_format_of(dtype);
+
+    if (!f)
+        return 0;
+    return fp_minmax_format(f, a, b, ftz, is_max);
+}
+
+/* element sizes and build support */
+
+static unsigned dtype_bytes(unsigned dtype)
+{
+    switch (dtype) {
+    case ERM_DT_FP64:
+    case ERM_DT_INT64:
+    case ERM_DT_UINT64: return 8;
+    case ERM_DT_FP32:
+    case ERM_DT_INT32:
+    case ERM_DT_UINT32: return 4;
+    case ERM_DT_FP16:
+    case ERM_DT_BF16: return 2;
+    default: return 0;
+    }
+}
+
+static int dtype_is_int(unsigned dtype)
+{
+    return dtype == ERM_DT_INT32 || dtype == ERM_DT_UINT32 || dtype == ERM_DT_INT64 ||
+           dtype == ERM_DT_UINT64;
+}
+
+unsigned erm_elem_bytes(unsigned dtype, unsigned op)
+{
+    unsigned size = dtype_bytes(dtype);
+
+    switch (op) {
+    case ERM_OP_SUM:
+    case ERM_OP_MIN:
+    case ERM_OP_MAX: return size;
+    case ERM_OP_BAND:
+    case ERM_OP_BOR:
+    case ERM_OP_BXOR:
+    case ERM_OP_LAND:
+    case ERM_OP_LOR:
+    case ERM_OP_LXOR: return dtype_is_int(dtype) ? size : 0;
+    case ERM_OP_MINLOC:
+    case ERM_OP_MAXLOC:
+        if (dtype == ERM_DT_INT32)
+            return 8;
+        if (dtype == ERM_DT_INT64)
+            return 16;
+        return 0;
+    default: return 0;
+    }
+}
+
+int erm_supported(int ai_build, unsigned dtype, unsigned op)
+{
+    int dtype_ok;
+
+    if (ai_build)
+        dtype_ok = dtype == ERM_DT_FP32 || dtype == ERM_DT_FP16 || dtype == ERM_DT_BF16;
+    else
+        dtype_ok = dtype == ERM_DT_FP64 || dtype == ERM_DT_FP32 || dtype_is_int(dtype);
+    return dtype_ok && erm_elem_bytes(dtype, op) != 0;
+}
+
+/* integer lanes */
+
+static uint64_t load_le(const uint8_t *p, unsigned bytes)
+{
+    uint64_t v = 0;
+    unsigned i;
+
+    for (i = 0; i < bytes; i++)
+        v |= (uint64_t)p[i] << (8u * i);
+    return v;
+}
+
+static void store_le(uint8_t *p, uint64_t v, unsigned bytes)
+{
+    unsigned i;
+
+    for (i = 0; i < bytes; i++)
+        p[i] = (uint8_t)(v >> (8u * i));
+}
+
+static int64_t sign_extend(uint64_t v, unsigned bytes)
+{
+    if (bytes == 8)
+        return (int64_t)v;
+    return (int64_t)(int32_t)(uint32_t)v;
+}
+
+static uint64_t int_lane(unsigned dtype, unsigned op, uint64_t a, uint64_t b)
+{
+    unsigned bytes = dtype_bytes(dtype);
+    int is_signed = dtype == ERM_DT_INT32 || dtype == ERM_DT_INT64;
+    uint64_t mask = bytes == 8 ? ~0ull : 0xFFFFFFFFull;
+    int a_less_b, b_less_a;
+
+    if (is_signed) {
+        a_less_b = sign_extend(a, bytes) < sign_extend(b, bytes);
+        b_less_a = sign_extend(b, bytes) < sign_extend(a, bytes);
+    } else {
+        a_less_b = a < b;
+        b_less_a = b < a;
+    }
+
+    switch (op) {
+    case ERM_OP_SUM: return (a + b) & mask;
+    case ERM_OP_MIN: return b_less_a ? b : a;
+    case ERM_OP_MAX: return a_less_b ? b : a;
+    case ERM_OP_BAND: return a & b;
+    case ERM_OP_BOR: return a | b;
+    case ERM_OP_BXOR: return a ^ b;
+    case ERM_OP_LAND: return (a != 0) && (b != 0);
+    case ERM_OP_LOR: return (a != 0) || (b != 0);
+    case ERM_OP_LXOR: return (a != 0) != (b != 0);
+    default: return a;
+    }
+}
+
+static void loc_lane(unsigned op, unsigned half, const uint8_t *a, const uint8_t *b, uint8_t *out)
+{
+    int64_t va = sign_extend(load_le(a, half), half);
+    int64_t vb = sign_extend(load_le(b, half), half);
+    int64_t ia = sign_extend(load_le(a + half, half), half);
+    int64_t ib = sign_extend(load_le(b + half, half), half);
+    const uint8_t *pick;
+
+    if (va == vb)
+        pick = ib < ia ? b : a;
+    else if (op == ERM_OP_MINLOC)
+        pick = vb < va ? b : a;
+    else
+        pick = vb > va ? b : a;
+    memmove(out, pick, 2u * half);
+}
+
+void erm_combine(unsigned dtype, unsigned op, int ftz, const uint8_t *left, const uint8_t *right,
+                 uint8_t *out, uint32_t bytes)
+{
+    unsigned elem = erm_elem_bytes(dtype, op);
+    const struct fp_format *f = fp_format_of(dtype);
+    uint32_t offset;
+
+    if (elem == 0) {
+        memmove(out, left, bytes);
+        return;
+    }
+    for (offset = 0; offset + elem <= bytes; offset += elem) {
+        const uint8_t *a = left + offset;
+        const uint8_t *b = right + offset;
+        uint64_t va, vb, r;
+
+        if (op == ERM_OP_MINLOC || op == ERM_OP_MAXLOC) {
+            loc_lane(op, elem / 2u, a, b, out + offset);
+            continue;
+        }
+        va = load_le(a, elem);
+        vb = load_le(b, elem);
+        if (f) {
+            if (op == ERM_OP_SUM)
+                r = fp_add_format(f, va, vb, ftz);
+            else
+                r = fp_minmax_format(f, va, vb, ftz, op == ERM_OP_MAX);
+        } else {
+            r = int_lane(dtype, op, va, vb);
+        }
+        store_le(out + offset, r, elem);
+    }
+}
+
+/* schedule */
+
+uint32_t erm_pow2_floor(uint32_t p)
+{
+    uint32_t q = 1;
+
+    while (q * 2u <= p)
+        q *= 2u;
+    return q;
+}
+
+static unsigned log2_exact(uint32_t q)
+{
+    unsigned k = 0;
+
+    while ((1u << k) < q)
+        k++;
+    return k;
+}
+
+/* original rank of survivor s */
+uint32_t erm_survivor_rank(uint32_t nranks, uint32_t survivor)
+{
+    uint32_t folded = nranks - erm_pow2_floor(nranks);
+
+    return survivor < folded ? 2u * survivor : survivor + folded;
+}
+
+uint32_t erm_coll_chunks(const struct erm_coll *c)
+{
+    if (c->barrier || c->length == 0)
+        return 1;
+    return (c->length + c->chunk_bytes - 1u) / c->chunk_bytes;
+}
+
+int erm_coll_uses_hd(const struct erm_coll *c)
+{
+    uint32_t pp = erm_pow2_floor(c->nranks);
+
+    if (c->barrier)
+        return 0;
+    return c->length > c->hd_threshold && pp >= 2 && pp <= c->window;
+}
+
+uint32_t erm_coll_pages(const struct erm_coll *c)
+{
+    uint32_t chunks = erm_coll_chunks(c);
+    uint32_t buffer_bytes, pages, buffers;
+
+    if (c->barrier)
+        pages = 1;
+    else {
+        buffer_bytes = c->chunk_bytes < c->length ? c->chunk_bytes : c->length;
+        pages = (buffer_bytes + ERM_MODEL_PAGE_BYTES - 1u) / ERM_MODEL_PAGE_BYTES;
+    }
+    if (c->nranks == 1)
+        buffers = c->window < chunks ? c->window : chunks;
+    else if (erm_coll_uses_hd(c))
+        buffers = c->window;
+    else
+        buffers = c->window < 2u * chunks ? c->window : 2u * chunks;
+    return pages * buffers;
+}
+
+struct tree_ctx {
+    const struct erm_coll *c;
+    const uint8_t *const  *inputs;
+    uint32_t               folded;
+};
+
+static void tree_leaf(const struct tree_ctx *t, uint32_t survivor, uint32_t offset, uint32_t bytes,
+                      uint8_t *out)
+{
+    if (survivor < t->folded)
+        erm_combine(t->c->dtype, t->c->op, t->c->ftz, t->inputs[2u * survivor] + offset,
+                    t->inputs[2u * survivor + 1u] + offset, out, bytes);
+    else
+        memcpy(out, t->inputs[survivor + t->folded] + offset, bytes);
+}
+
+/*
+ * Partial of survivor base after the steps that combined over the given bits,
+ * order[0] being combined first. The operand whose survivor index has the bit
+ * clear is on the left.
+ */
+static void tree_reduce(const struct tree_ctx *t, uint32_t base, const unsigned *order,
+                        unsigned depth, uint32_t offset, uint32_t bytes, uint8_t *out)
+{
+    uint8_t *low, *high;
+    uint32_t bit;
+
+    if (bytes == 0)
+        return;
+    if (depth == 0) {
+        tree_leaf(t, base, offset, bytes, out);
+        return;
+    }
+    bit = 1u << order[depth - 1u];
+    low = (uint8_t *)malloc(bytes);
+    high = (uint8_t *)malloc(bytes);
+    tree_reduce(t, base & ~bit, order, depth - 1u, offset, bytes, low);
+    tree_reduce(t, base | bit, order, depth - 1u, offset, bytes, high);
+    erm_combine(t->c->dtype, t->c->op, t->c->ftz, low, high, out, bytes);
+    free(low);
+    free(high);
+}
+
+struct chunk_span {
+    uint32_t offset;
+    uint32_t bytes;
+};
+
+static struct chunk_span chunk_span_of(const struct erm_coll *c, uint32_t chunk)
+{
+    struct chunk_span s = {0, 0};
+
+    if (c->barrier || c->length == 0)
+        return s;
+    s.offset = chunk * c->chunk_bytes;
+    s.bytes = c->length - s.offset < c->chunk_bytes ? c->length - s.offset : c->chunk_bytes;
+    return s;
+}
+
+static void make_orders(unsigned steps, unsigned *rd_order, unsigned *hd_order)
+{
+    unsigned k;
+
+    for (k = 0; k < steps; k++) {
+        rd_order[k] = k;
+        hd_order[k] = steps - 1u - k;
+    }
+}
+
+void erm_allreduce(const struct erm_coll *c, const uint8_t *const *inputs, uint8_t *out)
+{
+    struct tree_ctx t;
+    uint32_t pp = erm_pow2_floor(c->nranks);
+    unsigned steps = log2_exact(pp);
+    unsigned rd_order[16], hd_order[16];
+    uint32_t chunks = erm_coll_chunks(c);
+    uint32_t hd_chunks = erm_coll_uses_hd(c) ? (chunks / pp) * pp : 0;
+    uint32_t chunk;
+
+    if (c->barrier || c->length == 0)
+        return;
+    if (c->nranks == 1) {
+        memcpy(out, inputs[0], c->length);
+        return;
+    }
+
+    t.c = c;
+    t.inputs = inputs;
+    t.folded = c->nranks - pp;
+    make_orders(steps, rd_order, hd_order);
+    for (chunk = 0; chunk < chunks; chunk++) {
+        struct chunk_span s = chunk_span_of(c, chunk);
+
+        tree_reduce(&t, 0, chunk < hd_chunks ? hd_order : rd_order, steps, s.offset, s.bytes,
+                    out + s.offset);
+    }
+}
+
+/* packets of one rank */
+
+struct plan_builder {
+    const struct erm_coll *c;
+    struct tree_ctx        tree;
+    struct erm_plan       *plan;
+    uint32_t               rank;
+    int                    failed;
+};
+
+static struct erm_pkt *plan_add(struct plan_builder *b, int outgoing, uint32_t peer, unsigned step,
+                                unsigned slot, uint32_t chunk)
+{
+    struct erm_plan *plan = b->plan;
+    struct erm_pkt *pkt;
+    struct chunk_span s = chunk_span_of(b->c, chunk);
+
+    if (plan->count == plan->capacity) {
+        uint32_t capacity = plan->capacity ? 2u * plan->capacity : 64u;
+        struct erm_pkt *grown =
+            (struct erm_pkt *)realloc(plan->pkts, capacity * sizeof(struct erm_pkt));
+
+        if (!grown) {
+            b->failed = 1;
+            return NULL;
+        }
+        plan->pkts = grown;
+        plan->capacity = capacity;
+    }
+    pkt = &plan->pkts[plan->count++];
+    memset(pkt, 0, sizeof(*pkt));
+    pkt->outgoing = outgoing;
+    pkt->peer = peer;
+    pkt->slot = slot;
+    pkt->hdr.type = ERM_PKT_DATA;
+    pkt->hdr.flags = (b->c->ftz && !b->c->barrier) ? 2u : 0u;
+    pkt->hdr.comm = b->c->comm;
+    pkt->hdr.gen = b->c->gen;
+    pkt->hdr.step = (uint8_t)step;
+    pkt->hdr.seq = b->c->seq;
+    pkt->hdr.chunk = (uint16_t)chunk;
+    pkt->hdr.dtype_op = b->c->barrier ? 0u : (uint8_t)(b->c->dtype | (b->c->op << 4));
+    pkt->hdr.src_rank = (uint16_t)(outgoing ? b->rank : peer);
+    pkt->hdr.payload_bytes = s.bytes;
+    pkt->payload = s.bytes ? (uint8_t *)malloc(s.bytes) : NULL;
+    if (s.bytes && !pkt->payload)
+        b->failed = 1;
+    return pkt;
+}
+
+static void plan_input(struct plan_builder *b, int outgoing, uint32_t peer, unsigned step,
+                       unsigned slot, uint32_t chunk, uint32_t owner)
+{
+    struct erm_pkt *pkt = plan_add(b, outgoing, peer, step, slot, chunk);
+    struct chunk_span s = chunk_span_of(b->c, chunk);
+
+    if (pkt && pkt->payload)
+        memcpy(pkt->payload, b->tree.inputs[owner] + s.offset, s.bytes);
+}
+
+static void plan_final(struct plan_builder *b, int outgoing, uint32_t peer, unsigned step,
+                       unsigned slot, uint32_t chunk)
+{
+    struct erm_pkt *pkt = plan_add(b, outgoing, peer, step, slot, chunk);
+    struct chunk_span s = chunk_span_of(b->c, chunk);
+
+    if (pkt && pkt->payload)
+        memcpy(pkt->payload, b->plan->result + s.offset, s.bytes);
+}
+
+static void plan_partial(struct plan_builder *b, int outgoing, uint32_t peer, unsigned step,
+                         unsigned slot, uint32_t chunk, uint32_t survivor, const unsigned *order,
+                         unsigned depth)
+{
+    struct erm_pkt *pkt = plan_add(b, outgoing, peer, step, slot, chunk);
+    struct chunk_span s = chunk_span_of(b->c, chunk);
+
+    if (pkt && pkt->payload)
+        tree_reduce(&b->tree, survivor, order, depth, s.offset, s.bytes, pkt->payload);
+}
+
+static int pkt_compare(const void *x, const void *y)
+{
+    const struct erm_pkt *a = (const struct erm_pkt *)x;
+    const struct erm_pkt *b = (const struct erm_pkt *)y;
+
+    if (a->hdr.step != b->hdr.step)
+        return a->hdr.step < b->hdr.step ? -1 : 1;
+    if (a->outgoing != b->outgoing)
+        return a->outgoing ? -1 : 1;
+    if (a->hdr.chunk != b->hdr.chunk)
+        return a->hdr.chunk < b->hdr.chunk ? -1 : 1;
+    return 0;
+}
+
+static void plan_survivor(struct plan_builder *b, uint32_t survivor)
+{
+    const struct erm_coll *c = b->c;
+    uint32_t pp = erm_pow2_floor(c->nranks);
+    unsigned steps = log2_exact(pp);
+    unsigned rd_order[16], hd_order[16];
+    uint32_t chunks = erm_coll_chunks(c);
+    uint32_t hd_chunks = erm_coll_uses_hd(c) ? (chunks / pp) * pp : 0;
+    uint32_t chunk, segment;
+    unsigned k;
+
+    make_orders(steps, rd_order, hd_order);
+
+    /* recursive doubling chunks */
+    for (chunk = hd_chunks; chunk < chunks; chunk++) {
+        for (k = 0; k < steps; k++) {
+            uint32_t partner = survivor ^ (1u << k);
+            uint32_t peer = erm_survivor_rank(c->nranks, partner);
+            unsigned step = ERM_STEP_DOUBLING + k;
+
+            plan_partial(b, 1, peer, step, 1u + k, chunk, survivor, rd_order, k);
+            plan_partial(b, 0, peer, step, 1u + k, chunk, partner, rd_order, k);
+        }
+    }
+
+    /* halving-doubling segments, block j is chunk segment + j */
+    for (segment = 0; segment < hd_chunks; segment += pp) {
+        uint32_t low = 0, high = pp, j;
+
+        for (k = 0; k < steps; k++) {
+            uint32_t mask = pp >> (k + 1u);
+            uint32_t partner = survivor ^ mask;
+            uint32_t peer = erm_survivor_rank(c->nranks, partner);
+            uint32_t middle = low + (high - low) / 2u;
+            uint32_t keep_low, keep_high, send_low, send_high;
+            unsigned step = ERM_STEP_DOUBLING + k;
+            unsigned slot = 1u + (steps - 1u - k);
+
+            if ((survivor & mask) == 0) {
+                keep_low = low;
+                keep_high = middle;
+                send_low = middle;
+                send_high = high;
+            } else {
+                keep_low = middle;
+                keep_high = high;
+                send_low = low;
+                send_high = middle;
+            }
+            for (j = send_low; j < send_high; j++)
+                plan_partial(b, 1, peer, step, slot, segment + j, survivor, hd_order, k);
+            for (j = keep_low; j < keep_high; j++)
+                plan_partial(b, 0, peer, step, slot, segment + j, partner, hd_order, k);
+            low = keep_low;
+            high = keep_high;
+        }
+
+        for (k = 0; k < steps; k++) {
+            uint32_t mask = 1u << k;
+            uint32_t partner = survivor ^ mask;
+            uint32_t peer = erm_survivor_rank(c->nranks, partner);
+            uint32_t own_base = survivor & ~(mask - 1u);
+            uint32_t partner_base = partner & ~(mask - 1u);
+            unsigned step = ERM_STEP_ALLGATHER + k;
+
+            for (j = 0; j < mask; j++)
+                plan_final(b, 1, peer, step, 1u + k, segment + own_base + j);
+            for (j = 0; j < mask; j++)
+                plan_final(b, 0, peer, step, 1u + k, segment + partner_base + j);
+        }
+    }
+}
+
+int erm_plan_rank(const struct erm_coll *c, uint32_t rank, const uint8_t *const *inputs,
+                  struct erm_plan *plan)
+{
+    struct plan_builder b;
+    uint32_t pp = erm_pow2_floor(c->nranks);
+    uint32_t folded = c->nranks - pp;
+    uint32_t chunks = erm_coll_chunks(c);
+    uint32_t chunk, i;
+    unsigned pair_out[64], pair_in[64];
+
+    memset(plan, 0, sizeof(*plan));
+    if (rank >= c->nranks)
+        return -1;
+    plan->length = c->barrier ? 0 : c->length;
+    plan->result = (uint8_t *)calloc(plan->length ? plan->length : 1u, 1);
+    if (!plan->result)
+        return -1;
+    erm_allreduce(c, inputs, plan->result);
+    if (c->nranks == 1)
+        return 0;
+
+    b.c = c;
+    b.tree.c = c;
+    b.tree.inputs = inputs;
+    b.tree.folded = folded;
+    b.plan = plan;
+    b.rank = rank;
+    b.failed = 0;
+
+    if (rank < 2u * folded && (rank & 1u)) {
+        /* odd fold rank: send the input, receive the result */
+        for (chunk = 0; chunk < chunks; chunk++)
+            plan_input(&b, 1, rank - 1u, ERM_STEP_FOLD, 0, chunk, rank);
+        for (chunk = 0; chunk < chunks; chunk++)
+            plan_final(&b, 0, rank - 1u, ERM_STEP_POSTFOLD, 0, chunk);
+    } else {
+        uint32_t survivor = rank < 2u * folded ? rank / 2u : rank - folded;
+
+        if (rank < 2u * folded)
+            for (chunk = 0; chunk < chunks; chunk++)
+                plan_input(&b, 0, rank + 1u, ERM_STEP_FOLD, 0, chunk, rank + 1u);
+        plan_survivor(&b, survivor);
+        if (rank < 2u * folded)
+            for (chunk = 0; chunk < chunks; chunk++)
+                plan_final(&b, 1, rank + 1u, ERM_STEP_POSTFOLD, 0, chunk);
+    }
+    if (b.failed) {
+        erm_plan_free(plan);
+        return -1;
+    }
+
+    /* pair numbers, ascending chunk order within a step and direction */
+    qsort(plan->pkts, plan->count, sizeof(struct erm_pkt), pkt_compare);
+    memset(pair_out, 0, sizeof(pair_out));
+    memset(pair_in, 0, sizeof(pair_in));
+    for (i = 0; i < plan->count; i++) {
+        struct erm_pkt *pkt = &plan->pkts[i];
+        unsigned *counter = pkt->outgoing ? pair_out : pair_in;
+
+        pkt->pair = counter[pkt->hdr.step]++;
+    }
+    return 0;
+}
+
+void erm_plan_free(struct erm_plan *plan)
+{
+    uint32_t i;
+
+    for (i = 0; i < plan->count; i++)
+        free(plan->pkts[i].payload);
+    free(plan->pkts);
+    free(plan->result);
+    memset(plan, 0, sizeof(*plan));
+}
+
+/* commands of one engine */
+
+int erm_gen_ahead(uint8_t from, uint8_t to)
+{
+    uint8_t diff = (uint8_t)(to - from);
+
+    return diff != 0 && diff < 128u;
+}
+
+void erm_engine_reset(struct erm_engine_model *e, int ai_build)
+{
+    memset(e, 0, sizeof(*e));
+    e->ai_build = ai_build;
+}
+
+int erm_engine_shadow(struct erm_engine_model *e, unsigned comm, const struct erm_comm_entry *entry)
+{
+    uint32_t chunk_bytes;
+
+    if (comm >= ERM_MODEL_N_COMM)
+        return 1;
+    if (entry->nranks < 1 || entry->nranks > ERM_MODEL_MAX_RANKS)
+        return 1;
+    if (entry->rank >= entry->nranks)
+        return 1;
+    if (entry->chunk_code > 4)
+        return 1;
+    if (entry->window < 2 || entry->window > 32)
+        return 1;
+    chunk_bytes = 1024u << entry->chunk_code;
+    if (entry->window * chunk_bytes > ERM_MODEL_SCRATCH)
+        return 1;
+    if (entry->quota > 64)
+        return 1;
+    e->comm[comm].shadow = *entry;
+    e->comm[comm].shadow_written = 1;
+    return 0;
+}
+
+void erm_engine_destroy(struct erm_engine_model *e, unsigned comm)
+{
+    if (comm >= ERM_MODEL_N_COMM)
+        return;
+    e->comm[comm].valid = 0;
+    e->comm[comm].shadow_written = 0;
+}
+
+static void coll_from_entry(struct erm_coll *coll, const struct erm_comm_state *s, unsigned comm)
+{
+    memset(coll, 0, sizeof(*coll));
+    coll->nranks = s->active.nranks;
+    coll->chunk_bytes = 1024u << s->active.chunk_code;
+    coll->window = s->active.window;
+    coll->hd_threshold = s->active.hd_threshold;
+    coll->comm = (uint16_t)comm;
+    coll->gen = s->gen;
+    coll->seq = s->next_seq;
+}
+
+int erm_engine_command(struct erm_engine_model *e, const struct erm_cmd *cmd,
+                       struct erm_cpl *cpl, struct erm_coll *coll)
+{
+    unsigned comm = cmd->comm & 0x3FFu;
+    unsigned dtype = cmd->dtype_op & 0xFu;
+    unsigned op = cmd->dtype_op >> 4;
+    struct erm_comm_state *s = &e->comm[comm];
+    unsigned elem;
+    int flags = ERM_CMD_GEN_KNOWN;
+
+    memset(cpl, 0, sizeof(*cpl));
+    cpl->user_tag = cmd->user_tag;
+
+    switch (cmd->opcode) {
+    case ERM_OPC_NOP:
+        cpl->status = ERM_ST_OK;
+        return flags;
+
+    case ERM_OPC_ALLREDUCE:
+        elem = erm_elem_bytes(dtype, op);
+        if (!erm_supported(e->ai_build, dtype, op)) {
+            cpl->status = ERM_ST_UNSUPPORTED;
+            return flags;
+        }
+        if (cmd->length == 0 || cmd->length % elem != 0 ||
+            (uint64_t)cmd->length > (uint64_t)ERM_MODEL_MAX_CHUNKS * (1024u << 4)) {
+            cpl->status = ERM_ST_BAD_COMMAND;
+            return flags;
+        }
+        if (!s->valid) {
+            cpl->status = ERM_ST_INVALID_COMM;
+            return flags;
+        }
+        if ((cmd->length + (1024u << s->active.chunk_code) - 1u) / (1024u << s->active.chunk_code) >
+            ERM_MODEL_MAX_CHUNKS) {
+            cpl->status = ERM_ST_BAD_COMMAND;
+            return flags;
+        }
+        coll_from_entry(coll, s, comm);
+        coll->length = cmd->length;
+        coll->dtype = dtype;
+        coll->op = op;
+        coll->ftz = cmd->flags & 1u;
+        break;
+
+    case ERM_OPC_BARRIER:
+        if (!s->valid) {
+            cpl->status = ERM_ST_INVALID_COMM;
+            return flags;
+        }
+        coll_from_entry(coll, s, comm);
+        coll->barrier = 1;
+        break;
+
+    case ERM_OPC_COMMIT:
+        if (!s->valid) {
+            if (!s->shadow_written) {
+                cpl->status = ERM_ST_INVALID_COMM;
+                return flags;
+            }
+        } else if (!s->shadow_written) {
+            cpl->status = ERM_ST_BAD_COMMAND;
+            cpl->gen = s->gen;
+            return flags;
+        } else if (!erm_gen_ahead(s->gen, cmd->new_gen)) {
+            cpl->status = ERM_ST_GEN_BUSY;
+            cpl->gen = s->gen;
+            return flags;
+        }
+        s->valid = 1;
+        s->shadow_written = 0;
+        s->active = s->shadow;
+        s->gen = cmd->new_gen;
+        s->next_seq = 0;
+        cpl->status = ERM_ST_OK;
+        cpl->gen = cmd->new_gen;
+        return ERM_CMD_GEN_KNOWN;
+
+    default:
+        cpl->status = ERM_ST_BAD_COMMAND;
+        return flags;
+    }
+
+    cpl->status = ERM_ST_OK;
+    cpl->seq = s->next_seq;
+    cpl->gen = s->gen;
+    s->next_seq++;
+    return ERM_CMD_COLLECTIVE | ERM_CMD_GEN_KNOWN;
+}

@@ -1,0 +1,121 @@
+/* Erromango reference model: lane arithmetic, allreduce schedule, command results */
+#ifndef ERM_MODEL_H
+#define ERM_MODEL_H
+
+#include <stddef.h>
+#include <stdint.h>
+
+#include "erm_regs.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define ERM_MODEL_N_COMM      1024u
+#define ERM_MODEL_N_PARTNERS  13u
+#define ERM_MODEL_MAX_RANKS   4096u
+#define ERM_MODEL_MAX_CHUNKS  65536u
+#define ERM_MODEL_PAGE_BYTES  1024u
+#define ERM_MODEL_SCRATCH     (256u * 1024u)
+
+#define ERM_STEP_FOLD         0u
+#define ERM_STEP_DOUBLING     1u
+#define ERM_STEP_ALLGATHER    33u
+#define ERM_STEP_POSTFOLD     63u
+
+/* lane arithmetic */
+unsigned erm_elem_bytes(unsigned dtype, unsigned op);
+int erm_supported(int ai_build, unsigned dtype, unsigned op);
+uint64_t erm_fp_add(unsigned dtype, uint64_t a, uint64_t b, int ftz);
+uint64_t erm_fp_minmax(unsigned dtype, uint64_t a, uint64_t b, int ftz, int is_max);
+void erm_combine(unsigned dtype, unsigned op, int ftz, const uint8_t *left,
+                 const uint8_t *right, uint8_t *out, uint32_t bytes);
+
+/* one collective as every rank sees it */
+struct erm_coll {
+    uint32_t nranks;
+    uint32_t chunk_bytes;
+    uint32_t window;
+    uint32_t hd_threshold;
+    uint32_t length;      /* 0 for a barrier */
+    unsigned dtype;
+    unsigned op;
+    int      ftz;
+    int      barrier;
+    uint16_t comm;
+    uint8_t  gen;
+    uint16_t seq;
+};
+
+uint32_t erm_coll_chunks(const struct erm_coll *c);
+int erm_coll_uses_hd(const struct erm_coll *c);
+uint32_t erm_coll_pages(const struct erm_coll *c);
+uint32_t erm_pow2_floor(uint32_t p);
+uint32_t erm_survivor_rank(uint32_t nranks, uint32_t survivor);
+
+/* result of every rank: inputs[rank] holds length bytes each */
+void erm_allreduce(const struct erm_coll *c, const uint8_t *const *inputs, uint8_t *out);
+
+/* packets in and out of one rank, in schedule order */
+struct erm_pkt {
+    struct erm_hdr hdr;
+    int            outgoing; /* 1: sent by the rank, 0: received */
+    uint32_t       peer;     /* rank at the other end */
+    unsigned       slot;     /* handle slot of the rank's communicator entry */
+    unsigned       pair;     /* index among the rank's pairs of this step */
+    uint8_t       *payload;  /* hdr.payload_bytes bytes */
+};
+
+struct erm_plan {
+    uint32_t        count;
+    uint32_t        capacity;
+    struct erm_pkt *pkts;
+    uint8_t        *result;
+    uint32_t        length;
+};
+
+int erm_plan_rank(const struct erm_coll *c, uint32_t rank, const uint8_t *const *inputs,
+                  struct erm_plan *plan);
+void erm_plan_free(struct erm_plan *plan);
+
+/* command results of one engine */
+struct erm_comm_entry {
+    uint32_t nranks;
+    uint32_t rank;
+    uint32_t chunk_code;
+    uint32_t window;
+    uint32_t hd_threshold;
+    uint32_t quota;
+    uint16_t handles[ERM_MODEL_N_PARTNERS];
+};
+
+struct erm_comm_state {
+    int                   valid;
+    int                   shadow_written;
+    uint8_t               gen;
+    uint16_t              next_seq;
+    struct erm_comm_entry active;
+    struct erm_comm_entry shadow;
+};
+
+struct erm_engine_model {
+    int                   ai_build;
+    struct erm_comm_state comm[ERM_MODEL_N_COMM];
+};
+
+/* erm_engine_command flags */
+#define ERM_CMD_COLLECTIVE 1 /* took a sequence number, coll is filled */
+#define ERM_CMD_GEN_KNOWN  2 /* completion gen is defined (always, by the interface) */
+
+void erm_engine_reset(struct erm_engine_model *e, int ai_build);
+int erm_engine_shadow(struct erm_engine_model *e, unsigned comm, const struct erm_comm_entry *entry);
+void erm_engine_destroy(struct erm_engine_model *e, unsigned comm);
+int erm_engine_command(struct erm_engine_model *e, const struct erm_cmd *cmd,
+                       struct erm_cpl *cpl, struct erm_coll *coll);
+int erm_gen_ahead(uint8_t from, uint8_t to);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,551 @@
+/* Reference model checks against hand-computed cases */
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "erm_model.h"
+
+static int failures;
+static int checks;
+
+#define CHECK_EQ(what, seen, expected)                                                        \
+    do {                                                                                      \
+        unsigned long long seen_value = (unsigned long long)(seen);                           \
+        unsigned long long expected_value = (unsigned long long)(expected);                   \
+        checks++;                                                                             \
+        if (seen_value != expected_value) {                                                   \
+            failures++;                                                                       \
+            printf("FAIL %s: seen 0x%llx expected 0x%llx\n", what, seen_value, expected_value); \
+        }                                                                                     \
+    } while (0)
+
+static uint32_t f32_bits(float x)
+{
+    uint32_t u;
+
+    memcpy(&u, &x, 4);
+    return u;
+}
+
+static void test_fp_add(void)
+{
+    /* FP32 */
+    CHECK_EQ("fp32 1+2", erm_fp_add(ERM_DT_FP32, 0x3F800000, 0x40000000, 0), 0x40400000);
+    CHECK_EQ("fp32 tie even down", erm_fp_add(ERM_DT_FP32, 0x3F800000, 0x33800000, 0), 0x3F800000);
+    CHECK_EQ("fp32 tie even up", erm_fp_add(ERM_DT_FP32, 0x3F800001, 0x33800000, 0), 0x3F800002);
+    CHECK_EQ("fp32 above tie", erm_fp_add(ERM_DT_FP32, 0x3F800000, 0x33800001, 0), 0x3F800001);
+    CHECK_EQ("fp32 overflow", erm_fp_add(ERM_DT_FP32, 0x7F7FFFFF, 0x7F7FFFFF, 0), 0x7F800000);
+    CHECK_EQ("fp32 -overflow", erm_fp_add(ERM_DT_FP32, 0xFF7FFFFF, 0xFF7FFFFF, 0), 0xFF800000);
+    CHECK_EQ("fp32 inf-inf", erm_fp_add(ERM_DT_FP32, 0x7F800000, 0xFF800000, 0), 0x7FC00000);
+    CHECK_EQ("fp32 -inf+inf", erm_fp_add(ERM_DT_FP32, 0xFF800000, 0x7F800000, 0), 0x7FC00000);
+    CHECK_EQ("fp32 inf+1", erm_fp_add(ERM_DT_FP32, 0x3F800000, 0xFF800000, 0), 0xFF800000);
+    CHECK_EQ("fp32 nan left", erm_fp_add(ERM_DT_FP32, 0x7F800001, 0x7FC00002, 0), 0x7FC00001);
+    CHECK_EQ("fp32 nan right", erm_fp_add(ERM_DT_FP32, 0x3F800000, 0xFF800001, 0), 0xFFC00001);
+    CHECK_EQ("fp32 nan vs inf", erm_fp_add(ERM_DT_FP32, 0x7F800000, 0x7F812345, 0), 0x7FC12345);
+    CHECK_EQ("fp32 -0+-0", erm_fp_add(ERM_DT_FP32, 0x80000000, 0x80000000, 0), 0x80000000);
+    CHECK_EQ("fp32 +0+-0", erm_fp_add(ERM_DT_FP32, 0x00000000, 0x80000000, 0), 0x00000000);
+    CHECK_EQ("fp32 -0++0", erm_fp_add(ERM_DT_FP32, 0x80000000, 0x00000000, 0), 0x00000000);
+    CHECK_EQ("fp32 x-x", erm_fp_add(ERM_DT_FP32, 0xC0490FDB, 0x40490FDB, 0), 0x00000000);
+    CHECK_EQ("fp32 -0+x", erm_fp_add(ERM_DT_FP32, 0x80000000, 0x80000007, 0), 0x80000007);
+    CHECK_EQ("fp32 sub+sub", erm_fp_add(ERM_DT_FP32, 0x00000001, 0x00000001, 0), 0x00000002);
+    CHECK_EQ("fp32 sub to normal", erm_fp_add(ERM_DT_FP32, 0x007FFFFF, 0x00000001, 0), 0x00800000);
+    CHECK_EQ("fp32 ftz in", erm_fp_add(ERM_DT_FP32, 0x00000001, 0x00000001, 1), 0x00000000);
+    CHECK_EQ("fp32 ftz in sign", erm_fp_add(ERM_DT_FP32, 0x80000001, 0x80000003, 1), 0x80000000);
+    CHECK_EQ("fp32 ftz keeps normal", erm_fp_add(ERM_DT_FP32, 0x00800000, 0x80000001, 1), 0x00800000);
+    CHECK_EQ("fp32 underflow exact", erm_fp_add(ERM_DT_FP32, 0x00800001, 0x80800000, 0), 0x00000001);
+    CHECK_EQ("fp32 ftz out", erm_fp_add(ERM_DT_FP32, 0x00800001, 0x80800000, 1), 0x00000000);
+    CHECK_EQ("fp32 ftz out neg", erm_fp_add(ERM_DT_FP32, 0x80800001, 0x00800000, 1), 0x80000000);
+    CHECK_EQ("fp32 cancel", erm_fp_add(ERM_DT_FP32, 0x3F800001, 0xBF800000, 0), 0x34000000);
+    CHECK_EQ("fp32 host 0.1+0.2", erm_fp_add(ERM_DT_FP32, f32_bits(0.1f), f32_bits(0.2f), 0),
+             f32_bits(0.1f + 0.2f));
+
+    /* FP16 */
+    CHECK_EQ("fp16 1+1", erm_fp_add(ERM_DT_FP16, 0x3C00, 0x3C00, 0), 0x4000);
+    CHECK_EQ("fp16 tie to inf", erm_fp_add(ERM_DT_FP16, 0x7BFF, 0x4C00, 0), 0x7C00);
+    CHECK_EQ("fp16 below tie", erm_fp_add(ERM_DT_FP16, 0x7BFF, 0x4BFF, 0), 0x7BFF);
+    CHECK_EQ("fp16 inf-inf", erm_fp_add(ERM_DT_FP16, 0xFC00, 0x7C00, 0), 0x7E00);
+    CHECK_EQ("fp16 sub", erm_fp_add(ERM_DT_FP16, 0x0001, 0x03FF, 0), 0x0400);
+    CHECK_EQ("fp16 nan left", erm_fp_add(ERM_DT_FP16, 0xFC01, 0x7C02, 0), 0xFE01);
+
+    /* BF16 */
+    CHECK_EQ("bf16 tie down", erm_fp_add(ERM_DT_BF16, 0x3F80, 0x3B80, 0), 0x3F80);
+    CHECK_EQ("bf16 tie up", erm_fp_add(ERM_DT_BF16, 0x3F81, 0x3B80, 0), 0x3F82);
+    CHECK_EQ("bf16 inf-inf", erm_fp_add(ERM_DT_BF16, 0x7F80, 0xFF80, 0), 0x7FC0);
+    CHECK_EQ("bf16 ftz", erm_fp_add(ERM_DT_BF16, 0x0040, 0x0040, 1), 0x0000);
+    CHECK_EQ("bf16 sub", erm_fp_add(ERM_DT_BF16, 0x0040, 0x0040, 0), 0x0080);
+
+    /* FP64 */
+    CHECK_EQ("fp64 1+2", erm_fp_add(ERM_DT_FP64, 0x3FF0000000000000ull, 0x4000000000000000ull, 0),
+             0x4008000000000000ull);
+    CHECK_EQ("fp64 tie up",
+             erm_fp_add(ERM_DT_FP64, 0x3FF0000000000001ull, 0x3CA0000000000000ull, 0),
+             0x3FF0000000000002ull);
+    CHECK_EQ("fp64 tie down",
+             erm_fp_add(ERM_DT_FP64, 0x3FF0000000000000ull, 0x3CA0000000000000ull, 0),
+             0x3FF0000000000000ull);
+    CHECK_EQ("fp64 inf-inf", erm_fp_add(ERM_DT_FP64, 0x7FF0000000000000ull, 0xFFF0000000000000ull, 0),
+             0x7FF8000000000000ull);
+    CHECK_EQ("fp64 overflow",
+             erm_fp_add(ERM_DT_FP64, 0x7FEFFFFFFFFFFFFFull, 0x7FEFFFFFFFFFFFFFull, 0),
+             0x7FF0000000000000ull);
+    CHECK_EQ("fp64 far apart",
+             erm_fp_add(ERM_DT_FP64, 0x4340000000000000ull, 0x0000000000000001ull, 0),
+             0x4340000000000000ull);
+}
+
+static void test_fp_minmax(void)
+{
+    CHECK_EQ("min -0 +0", erm_fp_minmax(ERM_DT_FP32, 0x80000000, 0x00000000, 0, 0), 0x80000000);
+    CHECK_EQ("min +0 -0", erm_fp_minmax(ERM_DT_FP32, 0x00000000, 0x80000000, 0, 0), 0x80000000);
+    CHECK_EQ("max -0 +0", erm_fp_minmax(ERM_DT_FP32, 0x80000000, 0x00000000, 0, 1), 0x00000000);
+    CHECK_EQ("max +0 -0", erm_fp_minmax(ERM_DT_FP32, 0x00000000, 0x80000000, 0, 1), 0x00000000);
+    CHECK_EQ("min 1 -2", erm_fp_minmax(ERM_DT_FP32, 0x3F800000, 0xC0000000, 0, 0), 0xC0000000);
+    CHECK_EQ("max 1 -2", erm_fp_minmax(ERM_DT_FP32, 0x3F800000, 0xC0000000, 0, 1), 0x3F800000);
+    CHECK_EQ("min -inf", erm_fp_minmax(ERM_DT_FP32, 0xFF800000, 0xC0000000, 0, 0), 0xFF800000);
+    CHECK_EQ("min nan right", erm_fp_minmax(ERM_DT_FP32, 0x3F800000, 0x7F800005, 0, 0), 0x7FC00005);
+    CHECK_EQ("max nan left", erm_fp_minmax(ERM_DT_FP16, 0xFD00, 0x7E00, 0, 1), 0xFF00);
+    CHECK_EQ("min ftz", erm_fp_minmax(ERM_DT_FP32, 0x80000001, 0x00000000, 1, 0), 0x80000000);
+    CHECK_EQ("min sub", erm_fp_minmax(ERM_DT_FP32, 0x80000001, 0x00000000, 0, 0), 0x80000001);
+    CHECK_EQ("max bf16", erm_fp_minmax(ERM_DT_BF16, 0xBF80, 0x3F80, 0, 1), 0x3F80);
+    CHECK_EQ("min fp64",
+             erm_fp_minmax(ERM_DT_FP64, 0xBFF0000000000000ull, 0x3FF0000000000000ull, 0, 0),
+             0xBFF0000000000000ull);
+}
+
+static uint64_t lane(unsigned dtype, unsigned op, uint64_t a, uint64_t b)
+{
+    uint8_t left[8], right[8], out[8];
+    unsigned bytes = erm_elem_bytes(dtype, op);
+    uint64_t r = 0;
+    unsigned i;
+
+    for (i = 0; i < 8; i++) {
+        left[i] = (uint8_t)(a >> (8 * i));
+        right[i] = (uint8_t)(b >> (8 * i));
+    }
+    erm_combine(dtype, op, 0, left, right, out, bytes);
+    for (i = 0; i < bytes; i++)
+        r |= (uint64_t)out[i] << (8 * i);
+    return r;
+}
+
+static void test_integer(void)
+{
+    CHECK_EQ("int32 wrap", lane(ERM_DT_INT32, ERM_OP_SUM, 0x7FFFFFFF, 1), 0x80000000);
+    CHECK_EQ("uint32 wrap", lane(ERM_DT_UINT32, ERM_OP_SUM, 0xFFFFFFFF, 2), 1);
+    CHECK_EQ("int32 min", lane(ERM_DT_INT32, ERM_OP_MIN, 1, 0xFFFFFFFF), 0xFFFFFFFF);
+    CHECK_EQ("uint32 min", lane(ERM_DT_UINT32, ERM_OP_MIN, 1, 0xFFFFFFFF), 1);
+    CHECK_EQ("int64 max", lane(ERM_DT_INT64, ERM_OP_MAX, 0x8000000000000000ull, 5), 5);
+    CHECK_EQ("uint64 max", lane(ERM_DT_UINT64, ERM_OP_MAX, 0x8000000000000000ull, 5),
+             0x8000000000000000ull);
+    CHECK_EQ("band", lane(ERM_DT_UINT32, ERM_OP_BAND, 0xF0F0, 0xFF00), 0xF000);
+    CHECK_EQ("bor", lane(ERM_DT_INT64, ERM_OP_BOR, 0xF0F0, 0xFF00), 0xFFF0);
+    CHECK_EQ("bxor", lane(ERM_DT_INT32, ERM_OP_BXOR, 0xF0F0, 0xFF00), 0x0FF0);
+    CHECK_EQ("land", lane(ERM_DT_INT32, ERM_OP_LAND, 5, 0), 0);
+    CHECK_EQ("land both", lane(ERM_DT_INT32, ERM_OP_LAND, 5, 0x80000000), 1);
+    CHECK_EQ("lor", lane(ERM_DT_UINT64, ERM_OP_LOR, 0, 0x100000000ull), 1);
+    CHECK_EQ("lxor", lane(ERM_DT_INT32, ERM_OP_LXOR, 3, 4), 0);
+    CHECK_EQ("lxor one", lane(ERM_DT_INT32, ERM_OP_LXOR, 0, 4), 1);
+
+    /* MINLOC and MAXLOC on INT32 pairs: value low, index high */
+    CHECK_EQ("minloc tie index", lane(ERM_DT_INT32, ERM_OP_MINLOC, 0x0000000300000005ull,
+                                      0x0000000100000005ull), 0x0000000100000005ull);
+    CHECK_EQ("minloc value", lane(ERM_DT_INT32, ERM_OP_MINLOC, 0x0000000000000003ull,
+                                  0x00000007FFFFFFFEull), 0x00000007FFFFFFFEull);
+    CHECK_EQ("maxloc value", lane(ERM_DT_INT32, ERM_OP_MAXLOC, 0x0000000000000003ull,
+                                  0x00000007FFFFFFFEull), 0x0000000000000003ull);
+    CHECK_EQ("maxloc signed index", lane(ERM_DT_INT32, ERM_OP_MAXLOC, 0x0000000100000009ull,
+                                         0xFFFFFFFF00000009ull), 0xFFFFFFFF00000009ull);
+    CHECK_EQ("elem minloc64", erm_elem_bytes(ERM_DT_INT64, ERM_OP_MINLOC), 16);
+    CHECK_EQ("elem band fp32", erm_elem_bytes(ERM_DT_FP32, ERM_OP_BAND), 0);
+    CHECK_EQ("elem minloc uint32", erm_elem_bytes(ERM_DT_UINT32, ERM_OP_MINLOC), 0);
+    CHECK_EQ("hpc fp16", erm_supported(0, ERM_DT_FP16, ERM_OP_SUM), 0);
+    CHECK_EQ("ai int32", erm_supported(1, ERM_DT_INT32, ERM_OP_SUM), 0);
+    CHECK_EQ("ai bf16 max", erm_supported(1, ERM_DT_BF16, ERM_OP_MAX), 1);
+    CHECK_EQ("hpc minloc64", erm_supported(0, ERM_DT_INT64, ERM_OP_MAXLOC), 1);
+}
+
+static void test_minloc64(void)
+{
+    uint8_t left[16], right[16], out[16];
+
+    memset(left, 0, 16);
+    memset(right, 0, 16);
+    left[0] = 4;   /* value 4, index 9 */
+    left[8] = 9;
+    right[0] = 4;  /* value 4, index 2 */
+    right[8] = 2;
+    erm_combine(ERM_DT_INT64, ERM_OP_MINLOC, 0, left, right, out, 16);
+    CHECK_EQ("minloc64 tie", out[8], 2);
+    right[7] = 0x80; /* right value negative */
+    erm_combine(ERM_DT_INT64, ERM_OP_MAXLOC, 0, left, right, out, 16);
+    CHECK_EQ("maxloc64 value", out[8], 9);
+}
+
+static void set_f32(uint8_t *p, uint32_t v) { memcpy(p, &v, 4); }
+static uint32_t get_f32(const uint8_t *p)
+{
+    uint32_t v;
+
+    memcpy(&v, p, 4);
+    return v;
+}
+
+static void test_trees(void)
+{
+    struct erm_coll c;
+    uint8_t in[8][1024 * 4];
+    const uint8_t *inputs[8];
+    uint8_t out[1024 * 4];
+    unsigned i;
+
+    memset(&c, 0, sizeof(c));
+    c.dtype = ERM_DT_FP32;
+    c.op = ERM_OP_SUM;
+    c.chunk_bytes = 1024;
+    c.window = 8;
+    c.hd_threshold = 0xFFFFFFFFu;
+    for (i = 0; i < 8; i++)
+        inputs[i] = in[i];
+
+    /* p = 3: (a + b) + c, 1 + 2^24 rounds to 2^24 */
+    c.nranks = 3;
+    c.length = 4;
+    set_f32(in[0], 0x3F800000);
+    set_f32(in[1], 0x4B800000);
+    set_f32(in[2], 0xCB800000);
+    erm_allreduce(&c, inputs, out);
+    CHECK_EQ("p3 fold order", get_f32(out), 0x00000000);
+
+    /* p = 4: doubling gives (x0 + x1) + (x2 + x3), halving-doubling (x0 + x2) + (x1 + x3) */
+    c.nranks = 4;
+    c.length = 4096;
+    memset(in, 0, sizeof(in));
+    for (i = 0; i < 4; i++) {
+        unsigned chunk;
+
+        for (chunk = 0; chunk < 4; chunk++) {
+            uint8_t *p = in[i] + chunk * 1024;
+
+            set_f32(p, i == 0 ? 0x4B800000 : i == 2 ? 0xCB800000 : 0x3F800000);
+        }
+    }
+    erm_allreduce(&c, inputs, out);
+    CHECK_EQ("p4 doubling", get_f32(out), 0x3F800000);
+    c.hd_threshold = 0;
+    CHECK_EQ("p4 uses hd", erm_coll_uses_hd(&c), 1);
+    erm_allreduce(&c, inputs, out);
+    CHECK_EQ("p4 halving chunk 0", get_f32(out), 0x40000000);
+    CHECK_EQ("p4 halving chunk 3", get_f32(out + 3072), 0x40000000);
+    c.window = 2;
+    CHECK_EQ("p4 window too small", erm_coll_uses_hd(&c), 0);
+    c.window = 8;
+    c.length = 4096 + 8;
+    CHECK_EQ("p4 chunks", erm_coll_chunks(&c), 5);
+
+    /* p = 1 copies */
+    c.nranks = 1;
+    c.length = 12;
+    set_f32(in[0] + 8, 0x12345678);
+    erm_allreduce(&c, inputs, out);
+    CHECK_EQ("p1 copy", get_f32(out + 8), 0x12345678);
+
+    /* reservations */
+    c.nranks = 2;
+    c.hd_threshold = 0xFFFFFFFFu;
+    c.chunk_bytes = 16384;
+    c.length = 128;
+    c.window = 4;
+    CHECK_EQ("pages small", erm_coll_pages(&c), 2);
+    c.length = 65536;
+    CHECK_EQ("pages big", erm_coll_pages(&c), 64);
+    c.barrier = 1;
+    CHECK_EQ("pages barrier", erm_coll_pages(&c), 2);
+}
+
+static void test_plan_small(void)
+{
+    struct erm_coll c;
+    uint8_t in[3][256];
+    const uint8_t *inputs[3];
+    struct erm_plan plan;
+    unsigned i;
+
+    memset(&c, 0, sizeof(c));
+    c.nranks = 3;
+    c.dtype = ERM_DT_FP32;
+    c.op = ERM_OP_SUM;
+    c.chunk_bytes = 1024;
+    c.window = 4;
+    c.hd_threshold = 0xFFFFFFFFu;
+    c.length = 256;
+    c.comm = 7;
+    c.gen = 9;
+    c.seq = 11;
+    for (i = 0; i < 3; i++) {
+        unsigned j;
+
+        for (j = 0; j < 64; j++)
+            set_f32(in[i] + 4 * j, 0x3F800000 + i);
+        inputs[i] = in[i];
+    }
+
+    /* rank 1 folds into rank 0 and gets the result back */
+    CHECK_EQ("plan r1", erm_plan_rank(&c, 1, inputs, &plan), 0);
+    CHECK_EQ("plan r1 count", plan.count, 2);
+    CHECK_EQ("plan r1 out step", plan.pkts[0].hdr.step, ERM_STEP_FOLD);
+    CHECK_EQ("plan r1 out", plan.pkts[0].outgoing, 1);
+    CHECK_EQ("plan r1 out peer", plan.pkts[0].peer, 0);
+    CHECK_EQ("plan r1 out src", plan.pkts[0].hdr.src_rank, 1);
+    CHECK_EQ("plan r1 out bytes", plan.pkts[0].hdr.payload_bytes, 256);
+    CHECK_EQ("plan r1 out data", get_f32(plan.pkts[0].payload), 0x3F800001);
+    CHECK_EQ("plan r1 in step", plan.pkts[1].hdr.step, ERM_STEP_POSTFOLD);
+    CHECK_EQ("plan r1 in src", plan.pkts[1].hdr.src_rank, 0);
+    CHECK_EQ("plan r1 key", plan.pkts[1].hdr.comm | (plan.pkts[1].hdr.gen << 16), 7 | (9 << 16));
+    CHECK_EQ("plan r1 seq", plan.pkts[1].hdr.seq, 11);
+    CHECK_EQ("plan r1 dtype_op", plan.pkts[1].hdr.dtype_op, 0x01);
+    CHECK_EQ("plan r1 result", get_f32(plan.pkts[1].payload), get_f32(plan.result));
+    erm_plan_free(&plan);
+
+    /* rank 0: fold in, one doubling step with rank 2, post-fold out */
+    CHECK_EQ("plan r0", erm_plan_rank(&c, 0, inputs, &plan), 0);
+    CHECK_EQ("plan r0 count", plan.count, 4);
+    CHECK_EQ("plan r0 fold in", plan.pkts[0].hdr.step | (plan.pkts[0].outgoing << 8), 0);
+    CHECK_EQ("plan r0 step1 out peer", plan.pkts[1].peer, 2);
+    CHECK_EQ("plan r0 step1 slot", plan.pkts[1].slot, 1);
+    CHECK_EQ("plan r0 step1 data", get_f32(plan.pkts[1].payload),
+             erm_fp_add(ERM_DT_FP32, 0x3F800000, 0x3F800001, 0));
+    CHECK_EQ("plan r0 step1 in data", get_f32(plan.pkts[2].payload), 0x3F800002);
+    CHECK_EQ("plan r0 postfold", plan.pkts[3].hdr.step, ERM_STEP_POSTFOLD);
+    erm_plan_free(&plan);
+
+    /* barrier: header only */
+    c.barrier = 1;
+    c.length = 0;
+    CHECK_EQ("plan barrier", erm_plan_rank(&c, 2, inputs, &plan), 0);
+    CHECK_EQ("plan barrier count", plan.count, 2);
+    CHECK_EQ("plan barrier bytes", plan.pkts[0].hdr.payload_bytes, 0);
+    CHECK_EQ("plan barrier chunk", plan.pkts[0].hdr.chunk, 0);
+    erm_plan_free(&plan);
+}
+
+/* every packet a rank sends is one its peer expects, with the same key and payload */
+static void test_plan_consistency(void)
+{
+    static const uint32_t rank_counts[] = {2, 3, 4, 5, 6, 7, 8, 9, 12, 16, 17, 31, 32};
+    unsigned n;
+
+    srand(1);
+    for (n = 0; n < sizeof(rank_counts) / sizeof(rank_counts[0]); n++) {
+        unsigned variant;
+
+        for (variant = 0; variant < 3; variant++) {
+            struct erm_coll c;
+            uint32_t p = rank_counts[n];
+            uint8_t **in = (uint8_t **)calloc(p, sizeof(uint8_t *));
+            struct erm_plan *plans = (struct erm_plan *)calloc(p, sizeof(struct erm_plan));
+            uint32_t r, i, total_out = 0, matched = 0;
+
+            memset(&c, 0, sizeof(c));
+            c.nranks = p;
+            c.dtype = ERM_DT_FP32;
+            c.op = ERM_OP_SUM;
+            c.chunk_bytes = 1024;
+            c.window = 32;
+            c.hd_threshold = variant == 0 ? 0xFFFFFFFFu : 0;
+            c.length = variant == 2 ? 0 : 1024u * (1u + (unsigned)rand() % 40u) - 4u * (unsigned)(rand() % 3);
+            c.barrier = variant == 2;
+            for (r = 0; r < p; r++) {
+                in[r] = (uint8_t *)malloc(c.length + 1u);
+                for (i = 0; i < c.length; i += 4)
+                    set_f32(in[r] + i, 0x3F000000u + ((unsigned)rand() & 0xFFFFFu));
+            }
+            for (r = 0; r < p; r++)
+                erm_plan_rank(&c, r, (const uint8_t *const *)in, &plans[r]);
+            for (r = 0; r < p; r++) {
+                for (i = 0; i < plans[r].count; i++) {
+                    struct erm_pkt *out = &plans[r].pkts[i];
+                    struct erm_plan *peer = &plans[out->peer];
+                    uint32_t j;
+
+                    if (!out->outgoing)
+                        continue;
+                    total_out++;
+                    for (j = 0; j < peer->count; j++) {
+                        struct erm_pkt *in_pkt = &peer->pkts[j];
+
+                        if (in_pkt->outgoing || in_pkt->peer != r ||
+                            memcmp(&in_pkt->hdr, &out->hdr, sizeof(out->hdr)) != 0)
+                            continue;
+                        if (out->hdr.payload_bytes &&
+                            memcmp(in_pkt->payload, out->payload, out->hdr.payload_bytes) != 0)
+                            continue;
+                        matched++;
+                        break;
+                    }
+                }
+                if (r > 0 && plans[r].length &&
+                    memcmp(plans[r].result, plans[0].result, plans[r].length) != 0)
+                    CHECK_EQ("plan results equal", r, 0);
+            }
+            CHECK_EQ("plan sends matched", matched, total_out);
+            for (r = 0; r < p; r++) {
+                uint32_t count_in = 0, count_out = 0;
+
+                for (i = 0; i < plans[r].count; i++) {
+                    if (plans[r].pkts[i].outgoing)
+                        count_out++;
+                    else
+                        count_in++;
+                }
+                CHECK_EQ("plan in equals out", count_in, count_out);
+                erm_plan_free(&plans[r]);
+                free(in[r]);
+            }
+            free(in);
+            free(plans);
+        }
+    }
+}
+
+static void test_engine(void)
+{
+    static struct erm_engine_model e;
+    struct erm_comm_entry entry;
+    struct erm_cmd cmd;
+    struct erm_cpl cpl;
+    struct erm_coll coll;
+    int flags;
+
+    erm_engine_reset(&e, 0);
+    memset(&entry, 0, sizeof(entry));
+    entry.nranks = 2;
+    entry.rank = 1;
+    entry.chunk_code = 2;
+    entry.window = 8;
+    entry.quota = 16;
+
+    memset(&cmd, 0, sizeof(cmd));
+    cmd.opcode = ERM_OPC_ALLREDUCE;
+    cmd.dtype_op = ERM_DT_FP32 | (ERM_OP_SUM << 4);
+    cmd.comm = 5;
+    cmd.length = 64;
+    cmd.user_tag = 0xABCD;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("invalid comm", cpl.status, ERM_ST_INVALID_COMM);
+    CHECK_EQ("tag", cpl.user_tag, 0xABCD);
+
+    cmd.opcode = ERM_OPC_COMMIT;
+    cmd.new_gen = 3;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("commit no shadow", cpl.status, ERM_ST_INVALID_COMM);
+
+    CHECK_EQ("shadow ok", erm_engine_shadow(&e, 5, &entry), 0);
+    entry.window = 32;
+    entry.chunk_code = 4;
+    CHECK_EQ("shadow too big", erm_engine_shadow(&e, 5, &entry), 1);
+    entry.window = 16;
+    CHECK_EQ("shadow 256 KiB", erm_engine_shadow(&e, 5, &entry), 0);
+    entry.chunk_code = 5;
+    entry.window = 2;
+    CHECK_EQ("shadow chunk code", erm_engine_shadow(&e, 5, &entry), 1);
+    entry.chunk_code = 2;
+    entry.window = 1;
+    CHECK_EQ("shadow window 1", erm_engine_shadow(&e, 5, &entry), 1);
+    entry.window = 8;
+    entry.rank = 2;
+    CHECK_EQ("shadow rank", erm_engine_shadow(&e, 5, &entry), 1);
+    entry.rank = 1;
+    entry.quota = 65;
+    CHECK_EQ("shadow quota", erm_engine_shadow(&e, 5, &entry), 1);
+    entry.quota = 16;
+    CHECK_EQ("shadow again", erm_engine_shadow(&e, 5, &entry), 0);
+
+    flags = erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("create", cpl.status, ERM_ST_OK);
+    CHECK_EQ("create gen", cpl.gen, 3);
+    CHECK_EQ("create flags", flags, ERM_CMD_GEN_KNOWN);
+
+    cmd.opcode = ERM_OPC_ALLREDUCE;
+    flags = erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("allreduce ok", cpl.status, ERM_ST_OK);
+    CHECK_EQ("allreduce flags", flags, ERM_CMD_COLLECTIVE | ERM_CMD_GEN_KNOWN);
+    CHECK_EQ("seq 0", cpl.seq, 0);
+    CHECK_EQ("coll chunk", coll.chunk_bytes, 4096);
+    cmd.opcode = ERM_OPC_BARRIER;
+    cmd.dtype_op = 0xFF;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("barrier seq 1", cpl.seq, 1);
+    CHECK_EQ("barrier status", cpl.status, ERM_ST_OK);
+
+    cmd.opcode = ERM_OPC_ALLREDUCE;
+    cmd.dtype_op = ERM_DT_FP16 | (ERM_OP_SUM << 4);
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("unsupported", cpl.status, ERM_ST_UNSUPPORTED);
+    cmd.dtype_op = ERM_DT_FP32 | (ERM_OP_BAND << 4);
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("unsupported op", cpl.status, ERM_ST_UNSUPPORTED);
+    cmd.dtype_op = ERM_DT_FP64 | (ERM_OP_SUM << 4);
+    cmd.length = 12;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("length not multiple", cpl.status, ERM_ST_BAD_COMMAND);
+    cmd.length = 0;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("length 0", cpl.status, ERM_ST_BAD_COMMAND);
+    cmd.length = 65536u * 4096u + 8u;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("too many chunks", cpl.status, ERM_ST_BAD_COMMAND);
+    cmd.length = 65536u * 4096u;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("most chunks", cpl.status, ERM_ST_OK);
+    CHECK_EQ("seq 2", cpl.seq, 2);
+    cmd.opcode = 0x7F;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("bad opcode", cpl.status, ERM_ST_BAD_COMMAND);
+    cmd.opcode = ERM_OPC_NOP;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("nop", cpl.status | cpl.seq, ERM_ST_OK);
+
+    /* commits */
+    cmd.opcode = ERM_OPC_COMMIT;
+    cmd.new_gen = 4;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("commit without shadow", cpl.status, ERM_ST_BAD_COMMAND);
+    CHECK_EQ("commit without shadow gen", cpl.gen, 3);
+    erm_engine_shadow(&e, 5, &entry);
+    cmd.new_gen = 3;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("commit same gen", cpl.status, ERM_ST_GEN_BUSY);
+    cmd.new_gen = 3 + 128;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("commit 128 ahead", cpl.status, ERM_ST_GEN_BUSY);
+    cmd.new_gen = 3 + 127;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("commit 127 ahead", cpl.status, ERM_ST_OK);
+    CHECK_EQ("commit gen", cpl.gen, 130);
+    cmd.opcode = ERM_OPC_BARRIER;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("seq restarts", cpl.seq, 0);
+    CHECK_EQ("seq gen", cpl.gen, 130);
+    CHECK_EQ("wrap ahead", erm_gen_ahead(250, 3), 1);
+    CHECK_EQ("wrap behind", erm_gen_ahead(3, 250), 0);
+
+    erm_engine_destroy(&e, 5);
+    cmd.opcode = ERM_OPC_COMMIT;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("commit after destroy", cpl.status, ERM_ST_INVALID_COMM);
+}
+
+int main(void)
+{
+    test_fp_add();
+    test_fp_minmax();
+    test_integer();
+    test_minloc64();
+    test_trees();
+    test_plan_small();
+    test_plan_consistency();
+    test_engine();
+    printf("%d passed, %d failed\n", checks - failures, failures);
+    return failures != 0;
+}

@@ -1,0 +1,2 @@
+dv/model/erm_model.c
+dv/model/erm_model_dpi.c

@@ -1,0 +1,46 @@
+// Test settings, taken from plusargs
+class tb_cfg;
+  string test_name = "p2_one_beat";
+  int unsigned seed = 1;
+  int unsigned n_engines = 2;
+  bit ai_build = 1'b0;
+  int unsigned timeout_cycles = 400000;
+
+  // host memory
+  int unsigned read_latency = 400;
+  int unsigned read_jitter = 32;
+  int unsigned write_latency = 16;
+  bit reorder = 1'b1;
+  bit interleave = 1'b1;
+
+  // transport
+  int unsigned transport_latency = 100;
+
+  // stall percentage on every ready and valid the testbench drives
+  int unsigned stall = 0;
+
+  // completion polling interval
+  int unsigned poll_interval = 16;
+
+  function void load();
+    int value;
+    void'($value$plusargs("test=%s", test_name));
+    if ($value$plusargs("seed=%d", value)) seed = value;
+    if ($value$plusargs("engines=%d", value)) n_engines = value;
+    if ($value$plusargs("timeout=%d", value)) timeout_cycles = value;
+    if ($value$plusargs("read_latency=%d", value)) read_latency = value;
+    if ($value$plusargs("read_jitter=%d", value)) read_jitter = value;
+    if ($value$plusargs("write_latency=%d", value)) write_latency = value;
+    if ($value$plusargs("reorder=%d", value)) reorder = value[0];
+    if ($value$plusargs("interleave=%d", value)) interleave = value[0];
+    if ($value$plusargs("latency=%d", value)) transport_latency = value;
+    if ($value$plusargs("stall=%d", value)) stall = value;
+    if ($value$plusargs("poll=%d", value)) poll_interval = value;
+    if (n_engines < 1) n_engines = 1;
+    if (n_engines > MAX_ENGINES) n_engines = MAX_ENGINES;
+  endfunction
+
+  function bit stalled();
+    return stall != 0 && $urandom_range(99) < stall;
+  endfunction
+endclass

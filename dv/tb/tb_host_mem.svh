@@ -1,0 +1,430 @@
+// Host memory behind one engine's AXI4 port
+
+// A byte range the engine may write, with the bytes whose write response has been sent
+class tb_region;
+  longint unsigned base;
+  int unsigned length;
+  longint unsigned tag;
+  bit is_cq;
+  bit acked[];
+  int unsigned acked_count;
+
+  function new(longint unsigned base, int unsigned length, longint unsigned tag, bit is_cq);
+    this.base = base;
+    this.length = length;
+    this.tag = tag;
+    this.is_cq = is_cq;
+    acked = new[length];
+    acked_count = 0;
+  endfunction
+
+  function bit contains(longint unsigned addr);
+    return addr >= base && addr < base + length;
+  endfunction
+
+  function bit overlaps(longint unsigned first, longint unsigned last);
+    return first < base + length && last >= base;
+  endfunction
+
+  function void ack(longint unsigned addr);
+    int unsigned index = int'(addr - base);
+    if (!acked[index]) begin
+      acked[index] = 1'b1;
+      acked_count++;
+    end
+  endfunction
+
+  function void unack(longint unsigned addr, int unsigned bytes);
+    for (int unsigned i = 0; i < bytes; i++) begin
+      int index = int'(addr + i - base);
+      if (addr + i < base || index >= int'(length)) continue;
+      if (acked[index]) begin
+        acked[index] = 1'b0;
+        acked_count--;
+      end
+    end
+  endfunction
+
+  function bit all_acked(longint unsigned addr, int unsigned bytes);
+    for (int unsigned i = 0; i < bytes; i++) begin
+      int index = int'(addr + i - base);
+      if (addr + i < base || index >= int'(length)) return 1'b0;
+      if (!acked[index]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+endclass
+
+class tb_axi_burst;
+  int id;
+  longint unsigned addr;
+  int len;
+  int beat;
+  longint unsigned due;
+  longint unsigned lines[$];
+  keep_t strobes[$];
+endclass
+
+class tb_host_mem;
+  virtual tb_axi_if vif;
+  tb_cfg cfg;
+  int engine;
+
+  line_t lines[longint unsigned];
+  tb_region regions[$];
+  tb_region dst_by_tag[longint unsigned];
+  longint unsigned cpl_write_cycle[longint unsigned];
+
+  // read side
+  tb_axi_burst read_q[64][$];
+  tb_axi_burst r_shown;
+  int reads_outstanding;
+  longint unsigned read_due_last[64];
+
+  // write side
+  tb_axi_burst aw_q[$];
+  line_t w_data_q[$];
+  keep_t w_strb_q[$];
+  bit w_last_q[$];
+  tb_axi_burst b_q[64][$];
+  tb_axi_burst b_shown;
+  longint unsigned write_due_last[64];
+
+  // statistics
+  int unsigned read_bursts;
+  int unsigned write_bursts;
+  int unsigned max_reads_outstanding;
+
+  localparam line_t UNWRITTEN = {16{64'hA5A5_5A5A_C3C3_3C3C}};
+
+  function new(int engine, tb_cfg cfg);
+    this.engine = engine;
+    this.cfg = cfg;
+  endfunction
+
+  // backdoor
+  function line_t read_line(longint unsigned index);
+    if (lines.exists(index)) return lines[index];
+    return UNWRITTEN;
+  endfunction
+
+  function void write_line(longint unsigned index, line_t data, keep_t strobe);
+    line_t mask = tb_packet::keep_to_mask(strobe);
+    lines[index] = (read_line(index) & ~mask) | (data & mask);
+  endfunction
+
+  function void write_span(longint unsigned addr, line_t data, int bytes);
+    int offset = int'(addr[6:0]);
+    logic [2*DATA_W-1:0] wide_data;
+    logic [2*KEEP_W-1:0] wide_keep;
+    if (bytes <= 0) return;
+    wide_data = {{DATA_W{1'b0}}, data} << (8 * offset);
+    wide_keep = {{KEEP_W{1'b0}}, keep_low(bytes)} << offset;
+    write_line(addr >> 7, wide_data[DATA_W-1:0], wide_keep[KEEP_W-1:0]);
+    if (wide_keep[2*KEEP_W-1:KEEP_W] != '0)
+      write_line((addr >> 7) + 1, wide_data[2*DATA_W-1:DATA_W], wide_keep[2*KEEP_W-1:KEEP_W]);
+  endfunction
+
+  function line_t read_span(longint unsigned addr);
+    int offset = int'(addr[6:0]);
+    logic [2*DATA_W-1:0] wide_data;
+    wide_data = {read_line((addr >> 7) + 1), read_line(addr >> 7)};
+    wide_data = wide_data >> (8 * offset);
+    return wide_data[DATA_W-1:0];
+  endfunction
+
+  function void fill(longint unsigned addr, int unsigned bytes, bit [7:0] value);
+    for (int unsigned done = 0; done < bytes; done += LINE_BYTES) begin
+      int chunk = (bytes - done) < LINE_BYTES ? int'(bytes - done) : LINE_BYTES;
+      write_span(addr + done, {LINE_BYTES{value}}, chunk);
+    end
+  endfunction
+
+  // regions
+  function tb_region add_region(longint unsigned base, int unsigned length, longint unsigned tag,
+                                bit is_cq);
+    tb_region region = new(base, length, tag, is_cq);
+    regions.push_back(region);
+    if (!is_cq) dst_by_tag[tag] = region;
+    return region;
+  endfunction
+
+  function void remove_region(tb_region region);
+    foreach (regions[i]) begin
+      if (regions[i] == region) begin
+        regions.delete(i);
+        break;
+      end
+    end
+    if (!region.is_cq && dst_by_tag.exists(region.tag) && dst_by_tag[region.tag] == region)
+      dst_by_tag.delete(region.tag);
+  endfunction
+
+  function bit byte_allowed(longint unsigned addr);
+    foreach (regions[i]) if (regions[i].contains(addr)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // bus process
+  task run();
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        flush();
+        continue;
+      end
+      step_read_address();
+      step_read_data();
+      step_write_address();
+      step_write_data();
+      pair_writes();
+      step_write_response();
+    end
+  endtask
+
+  function void flush();
+    foreach (read_q[i]) read_q[i].delete();
+    foreach (b_q[i]) b_q[i].delete();
+    aw_q.delete();
+    w_data_q.delete();
+    w_strb_q.delete();
+    w_last_q.delete();
+    r_shown = null;
+    b_shown = null;
+    reads_outstanding = 0;
+    foreach (read_due_last[i]) read_due_last[i] = 0;
+    foreach (write_due_last[i]) write_due_last[i] = 0;
+    vif.arready <= 1'b0;
+    vif.awready <= 1'b0;
+    vif.wready  <= 1'b0;
+    vif.rvalid  <= 1'b0;
+    vif.bvalid  <= 1'b0;
+  endfunction
+
+  function string burst_error(longint unsigned addr, int len, int size, int burst);
+    longint unsigned first = {addr[63:7], 7'd0};
+    longint unsigned last = first + longint'(len + 1) * LINE_BYTES - 1;
+    if (len + 1 > AXI_MAX_BEATS) return $sformatf("burst of %0d beats", len + 1);
+    if (size != 7) return $sformatf("AxSIZE %0d", size);
+    if (burst != 1) return $sformatf("AxBURST %0d", burst);
+    if ((first >> 12) != (last >> 12)) return $sformatf("burst at %0h crosses 4 KiB", addr);
+    return "";
+  endfunction
+
+  function void step_read_address();
+    if (vif.arvalid && vif.arready) begin
+      tb_axi_burst burst = new();
+      string reason = burst_error(vif.araddr, int'(vif.arlen), int'(vif.arsize), int'(vif.arburst));
+      longint unsigned due;
+      if (reason != "") tb_report::fail($sformatf("engine %0d read: %s", engine, reason));
+      burst.id = int'(vif.arid);
+      burst.addr = vif.araddr;
+      burst.len = int'(vif.arlen);
+      burst.beat = 0;
+      due = tb_cycle + cfg.read_latency + (cfg.reorder ? $urandom_range(cfg.read_jitter) : 0);
+      if (!cfg.reorder) begin
+        foreach (read_due_last[i]) if (read_due_last[i] > due) due = read_due_last[i];
+      end
+      if (read_due_last[burst.id] > due) due = read_due_last[burst.id];
+      burst.due = due;
+      read_due_last[burst.id] = due;
+      read_q[burst.id].push_back(burst);
+      reads_outstanding++;
+      read_bursts++;
+      if (reads_outstanding > max_reads_outstanding) max_reads_outstanding = reads_outstanding;
+      if (reads_outstanding > AXI_MAX_READS)
+        tb_report::fail($sformatf("engine %0d has %0d reads outstanding", engine, reads_outstanding
+                        ));
+    end
+    vif.arready <= !cfg.stalled();
+  endfunction
+
+  function tb_axi_burst pick_read();
+    tb_axi_burst ready[$];
+    foreach (read_q[i]) begin
+      if (read_q[i].size() > 0 && read_q[i][0].due <= tb_cycle) ready.push_back(read_q[i][0]);
+    end
+    if (ready.size() == 0) return null;
+    if (!cfg.reorder) begin
+      tb_axi_burst oldest = ready[0];
+      foreach (ready[i]) if (ready[i].due < oldest.due) oldest = ready[i];
+      return oldest;
+    end
+    return ready[$urandom_range(ready.size()-1)];
+  endfunction
+
+  function void step_read_data();
+    if (r_shown != null && vif.rvalid) begin
+      if (!vif.rready) return;
+      r_shown.beat++;
+      if (r_shown.beat > r_shown.len) begin
+        void'(read_q[r_shown.id].pop_front());
+        reads_outstanding--;
+        r_shown = null;
+      end else if (cfg.interleave) begin
+        r_shown = null;
+      end
+    end
+    if (r_shown == null) r_shown = pick_read();
+    if (r_shown == null || cfg.stalled()) begin
+      vif.rvalid <= 1'b0;
+      if (cfg.interleave) r_shown = null;
+      return;
+    end
+    vif.rvalid <= 1'b1;
+    vif.rid <= r_shown.id[AXI_ID_W-1:0];
+    vif.rdata <= read_line((r_shown.addr >> 7) + longint'(r_shown.beat));
+    vif.rresp <= 2'b00;
+    vif.rlast <= r_shown.beat == r_shown.len;
+  endfunction
+
+  function void step_write_address();
+    if (vif.awvalid && vif.awready) begin
+      tb_axi_burst burst = new();
+      string reason = burst_error(vif.awaddr, int'(vif.awlen), int'(vif.awsize), int'(vif.awburst));
+      if (reason != "") tb_report::fail($sformatf("engine %0d write: %s", engine, reason));
+      burst.id   = int'(vif.awid);
+      burst.addr = vif.awaddr;
+      burst.len  = int'(vif.awlen);
+      burst.beat = 0;
+      aw_q.push_back(burst);
+      write_bursts++;
+    end
+    vif.awready <= !cfg.stalled();
+  endfunction
+
+  function void step_write_data();
+    if (vif.wvalid && vif.wready) begin
+      w_data_q.push_back(vif.wdata);
+      w_strb_q.push_back(vif.wstrb);
+      w_last_q.push_back(vif.wlast);
+    end
+    vif.wready <= !cfg.stalled();
+  endfunction
+
+  // W beats belong to the AW bursts in their order
+  function void pair_writes();
+    while (aw_q.size() > 0 && w_data_q.size() > 0) begin
+      tb_axi_burst burst = aw_q[0];
+      line_t data = w_data_q.pop_front();
+      keep_t strobe = w_strb_q.pop_front();
+      bit last = w_last_q.pop_front();
+      longint unsigned index = (burst.addr >> 7) + longint'(burst.beat);
+      if (last != (burst.beat == burst.len))
+        tb_report::fail($sformatf(
+                        "engine %0d write at %0h: WLAST %0b on beat %0d of %0d",
+                        engine,
+                        burst.addr,
+                        last,
+                        burst.beat,
+                        burst.len + 1
+                        ));
+      if (burst.beat == 0 && strobe != '0 && (strobe & keep_low(int'(burst.addr[6:0]))) != '0)
+        tb_report::fail(
+            $sformatf("engine %0d write at %0h: strobes below the start address", engine, burst.addr
+            ));
+      check_strobes(index, strobe);
+      write_line(index, data, strobe);
+      check_completion_entries(index, data, strobe);
+      burst.lines.push_back(index);
+      burst.strobes.push_back(strobe);
+      burst.beat++;
+      if (burst.beat > burst.len) begin
+        longint unsigned due = tb_cycle + cfg.write_latency;
+        void'(aw_q.pop_front());
+        if (cfg.reorder) due += $urandom_range(cfg.write_latency);
+        if (write_due_last[burst.id] > due) due = write_due_last[burst.id];
+        write_due_last[burst.id] = due;
+        burst.due = due;
+        b_q[burst.id].push_back(burst);
+      end
+    end
+  endfunction
+
+  function void check_strobes(longint unsigned index, keep_t strobe);
+    longint unsigned first = index << 7;
+    if (strobe == '0) return;
+    foreach (regions[i]) begin
+      if (regions[i].contains(first) && regions[i].contains(first + LINE_BYTES - 1)) return;
+    end
+    for (int i = 0; i < KEEP_W; i++) begin
+      if (strobe[i] && !byte_allowed(first + i)) begin
+        tb_report::fail($sformatf(
+                        "engine %0d wrote byte %0h outside every buffer", engine, first + i));
+        return;
+      end
+    end
+  endfunction
+
+  // A completion entry may be written only when its collective's data has every write response.
+  function void check_completion_entries(longint unsigned index, line_t data, keep_t strobe);
+    longint unsigned first = index << 7;
+    foreach (regions[i]) begin
+      if (!regions[i].is_cq || !regions[i].overlaps(first, first + LINE_BYTES - 1)) continue;
+      for (int slot = 0; slot < LINE_BYTES / CPL_BYTES; slot++) begin
+        erm_cpl_t entry;
+        longint unsigned tag;
+        if (strobe[slot*CPL_BYTES+:CPL_BYTES] != '1) continue;
+        if (!regions[i].contains(first + slot * CPL_BYTES)) continue;
+        entry = data[slot*CPL_BYTES*8+:CPL_BYTES*8];
+        tag   = entry.user_tag;
+        if (!cpl_write_cycle.exists(tag)) cpl_write_cycle[tag] = tb_cycle;
+        if (entry.status == ST_OK && dst_by_tag.exists(tag)) begin
+          tb_region dst = dst_by_tag[tag];
+          if (dst.acked_count != dst.length)
+            tb_report::fail($sformatf(
+                            "engine %0d completion of tag %0h written with %0d of %0d result bytes acknowledged",
+                            engine,
+                            tag,
+                            dst.acked_count,
+                            dst.length
+                            ));
+        end
+      end
+    end
+  endfunction
+
+  function tb_axi_burst pick_write_response();
+    tb_axi_burst ready[$];
+    foreach (b_q[i]) begin
+      if (b_q[i].size() > 0 && b_q[i][0].due <= tb_cycle) ready.push_back(b_q[i][0]);
+    end
+    if (ready.size() == 0) return null;
+    return ready[$urandom_range(ready.size()-1)];
+  endfunction
+
+  function void acknowledge(tb_axi_burst burst);
+    foreach (burst.lines[beat]) begin
+      longint unsigned first = burst.lines[beat] << 7;
+      foreach (regions[i]) begin
+        if (!regions[i].overlaps(first, first + LINE_BYTES - 1)) continue;
+        for (int b = 0; b < KEEP_W; b++) begin
+          if (burst.strobes[beat][b] && regions[i].contains(first + b)) regions[i].ack(first + b);
+        end
+      end
+    end
+  endfunction
+
+  function void step_write_response();
+    if (b_shown != null && vif.bvalid) begin
+      if (!vif.bready) return;
+      acknowledge(b_shown);
+      void'(b_q[b_shown.id].pop_front());
+      b_shown = null;
+    end
+    if (!cfg.stalled()) b_shown = pick_write_response();
+    if (b_shown == null) begin
+      vif.bvalid <= 1'b0;
+      return;
+    end
+    vif.bvalid <= 1'b1;
+    vif.bid <= b_shown.id[AXI_ID_W-1:0];
+    vif.bresp <= 2'b00;
+  endfunction
+
+  function int unsigned writes_pending();
+    int unsigned count = aw_q.size();
+    foreach (b_q[i]) count += b_q[i].size();
+    return count;
+  endfunction
+endclass

@@ -1,0 +1,399 @@
+// Expected completions, results and packets
+
+typedef class tb_host_mem;
+typedef class tb_coll;
+
+class tb_expect;
+  int engine;
+  longint unsigned tag;
+  int ring;
+  int cq;
+  int sq_head;
+  status_e allowed[$];
+  int seq;
+  int gen;
+  bit gen_known;
+  tb_coll coll;
+  int rank;
+  bit done;
+  erm_cpl_t seen;
+  longint unsigned post_cycle;
+  longint unsigned done_cycle;
+
+  function bit allows(status_e status);
+    foreach (allowed[i]) if (allowed[i] == status) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function string describe();
+    return $sformatf("engine %0d tag %0h ring %0d", engine, tag, ring);
+  endfunction
+endclass
+
+class tb_pkt_list;
+  tb_packet items[$];
+endclass
+
+// One collective as posted on every member engine
+class tb_coll;
+  chandle model;
+  int comm;
+  int gen;
+  int seq;
+  int nranks;
+  int length;
+  bit barrier;
+  int engines[$];
+  longint unsigned src[$];
+  longint unsigned dst[$];
+  tb_region dst_region[$];
+  tb_expect expects[$];
+  erm_cmd_t cmds[$];
+  int posted;
+  int ranks_ok;
+  bit checked;
+  tb_pkt_list sent[longint unsigned];
+  int retries[longint unsigned];
+  int unsigned data_packets;
+
+  static function longint unsigned pkt_key(int engine, int step, int chunk);
+    return (longint'(engine) << 32) | (longint'(step) << 16) | longint'(chunk);
+  endfunction
+endclass
+
+class tb_scoreboard;
+  tb_cfg cfg;
+  tb_host_mem mem[MAX_ENGINES];
+  tb_expect expects[longint unsigned];
+  tb_coll colls[longint unsigned];
+  tb_coll all_colls[$];
+  int unsigned completions;
+  int unsigned unknown_packets;
+  bit allow_unknown_packets;
+  bit check_packets = 1'b1;
+
+  // turnaround samples
+  int unsigned turn_direct_max;
+  int unsigned turn_pool_max;
+  int unsigned turn_samples;
+  int unsigned turn_cpl_max;
+
+  function new(tb_cfg cfg);
+    this.cfg = cfg;
+  endfunction
+
+  static function longint unsigned coll_key(int comm, int gen, int seq);
+    return (longint'(comm) << 24) | (longint'(gen) << 16) | longint'(seq);
+  endfunction
+
+  function void add_expect(tb_expect expect_item);
+    if (expects.exists(expect_item.tag))
+      tb_report::fail($sformatf("tag %0h used twice by the testbench", expect_item.tag));
+    expect_item.post_cycle   = tb_cycle;
+    expects[expect_item.tag] = expect_item;
+  endfunction
+
+  function void add_coll(tb_coll coll);
+    colls[coll_key(coll.comm, coll.gen, coll.seq)] = coll;
+    all_colls.push_back(coll);
+  endfunction
+
+  function void forget_all();
+    expects.delete();
+    colls.delete();
+    all_colls.delete();
+  endfunction
+
+  // completions
+  function void completion(int engine, int cq, erm_cpl_t entry);
+    tb_expect ex;
+    completions++;
+    if (!expects.exists(entry.user_tag)) begin
+      tb_report::fail($sformatf(
+                      "engine %0d queue %0d: completion with unknown tag %0h status %0d",
+                      engine,
+                      cq,
+                      entry.user_tag,
+                      entry.status
+                      ));
+      return;
+    end
+    ex = expects[entry.user_tag];
+    if (ex.done) begin
+      tb_report::fail($sformatf("%s completed twice", ex.describe()));
+      return;
+    end
+    ex.done = 1'b1;
+    ex.seen = entry;
+    ex.done_cycle = tb_cycle;
+    if (ex.engine != engine || ex.cq != cq)
+      tb_report::fail($sformatf("%s completed on engine %0d queue %0d", ex.describe(), engine, cq));
+    if (!ex.allows(entry.status)) begin
+      tb_report::fail($sformatf(
+                      "%s: status %0d, expected %0d", ex.describe(), entry.status, ex.allowed[0]));
+      return;
+    end
+    if (int'(entry.ring) != ex.ring || int'(entry.sq_head) != ex.sq_head)
+      tb_report::fail($sformatf(
+                      "%s: ring %0d sq_head %0d, expected ring %0d sq_head %0d",
+                      ex.describe(),
+                      entry.ring,
+                      entry.sq_head,
+                      ex.ring,
+                      ex.sq_head
+                      ));
+    if (entry.status == ST_OK || ex.coll == null) begin
+      if (int'(entry.seq) != ex.seq)
+        tb_report::fail($sformatf("%s: seq %0d, expected %0d", ex.describe(), entry.seq, ex.seq));
+      if (ex.gen_known && int'(entry.gen) != ex.gen)
+        tb_report::fail($sformatf("%s: gen %0d, expected %0d", ex.describe(), entry.gen, ex.gen));
+    end
+    if (ex.coll != null && entry.status == ST_OK) begin
+      check_result(ex.coll, ex.rank);
+      ex.coll.ranks_ok++;
+      if (ex.coll.ranks_ok == ex.coll.nranks) check_packets_of(ex.coll);
+    end
+  endfunction
+
+  function void check_result(tb_coll coll, int rank);
+    int e = coll.engines[rank];
+    int bad = 0;
+    if (coll.barrier || coll.length == 0) return;
+    for (int offset = 0; offset < coll.length; offset += LINE_BYTES) begin
+      bit [1023:0] expected;
+      line_t seen;
+      line_t mask;
+      int bytes = (coll.length - offset) < LINE_BYTES ? coll.length - offset : LINE_BYTES;
+      erm_dpi_coll_result(coll.model, offset, expected);
+      seen = mem[e].read_span(coll.dst[rank] + longint'(offset));
+      mask = tb_packet::keep_to_mask(keep_low(bytes));
+      if ((seen & mask) != (line_t'(expected) & mask)) begin
+        if (bad == 0) begin
+          for (int b = 0; b < bytes; b++) begin
+            if (seen[8*b+:8] != expected[8*b+:8]) begin
+              tb_report::fail($sformatf(
+                              "comm %0d seq %0d rank %0d: result byte %0d is %02h, expected %02h",
+                              coll.comm,
+                              coll.seq,
+                              rank,
+                              offset + b,
+                              seen[8*b+:8],
+                              expected[8*b+:8]
+                              ));
+              break;
+            end
+          end
+        end
+        bad++;
+      end
+    end
+    if (bad > 1)
+      tb_report::note(
+          $sformatf(
+          "comm %0d seq %0d rank %0d: %0d result lines differ", coll.comm, coll.seq, rank, bad));
+  endfunction
+
+  // packets seen at the ports
+  function void tx_packet(tb_packet pkt);
+    longint unsigned key;
+    tb_coll coll;
+    if (pkt.src >= MAX_ENGINES) return;
+    key = coll_key(int'(pkt.hdr.comm), int'(pkt.hdr.gen), int'(pkt.hdr.seq));
+    if (!colls.exists(key)) begin
+      unknown_packets++;
+      if (!allow_unknown_packets)
+        tb_report::fail(
+            $sformatf(
+            "engine %0d sent a packet of no posted collective: %s", pkt.src, hdr_string(pkt.hdr)));
+      return;
+    end
+    coll = colls[key];
+    if (pkt.hdr.pkt_type == PKT_DATA) begin
+      longint unsigned k = tb_coll::pkt_key(pkt.src, int'(pkt.hdr.step), int'(pkt.hdr.chunk));
+      if (!coll.sent.exists(k)) coll.sent[k] = new();
+      coll.sent[k].items.push_back(pkt);
+      coll.data_packets++;
+    end else if (pkt.hdr.pkt_type == PKT_RETRY) begin
+      // a retry goes back to the sender of the refused packet
+      longint unsigned k = tb_coll::pkt_key(pkt.dst, int'(pkt.hdr.step), int'(pkt.hdr.chunk));
+      if (coll.retries.exists(k)) coll.retries[k]++;
+      else coll.retries[k] = 1;
+    end
+  endfunction
+
+  function void rx_packet(int engine, tb_packet pkt);
+  endfunction
+
+  // every send of every rank against the model's schedule
+  function void check_packets_of(tb_coll coll);
+    int matched = 0;
+    if (!check_packets || coll.checked) return;
+    coll.checked = 1'b1;
+    for (int rank = 0; rank < coll.nranks; rank++) begin
+      int count = erm_dpi_coll_plan(coll.model, rank);
+      int e = coll.engines[rank];
+      for (int i = 0; i < count; i++) begin
+        bit [143:0] hdr_bits;
+        erm_hdr_t hdr;
+        int outgoing, peer, slot, pair;
+        longint unsigned k;
+        tb_packet copies[$];
+        int originals = 0;
+        int allowed_resends = 0;
+        erm_dpi_plan_pkt(coll.model, i, hdr_bits, outgoing, peer, slot, pair);
+        hdr = hdr_bits;
+        if (!outgoing) continue;
+        k = tb_coll::pkt_key(e, int'(hdr.step), int'(hdr.chunk));
+        if (coll.sent.exists(k)) copies = coll.sent[k].items;
+        if (coll.retries.exists(k)) allowed_resends = coll.retries[k];
+        foreach (copies[c]) begin
+          if (!copies[c].hdr.flags[HDR_FLAG_RESEND]) originals++;
+          check_one_packet(coll, i, hdr, copies[c], coll.engines[peer]);
+        end
+        if (originals != 1)
+          tb_report::fail($sformatf(
+                          "comm %0d seq %0d rank %0d: %0d sends of step %0d chunk %0d",
+                          coll.comm,
+                          coll.seq,
+                          rank,
+                          originals,
+                          hdr.step,
+                          hdr.chunk
+                          ));
+        if (copies.size() - originals > allowed_resends)
+          tb_report::fail($sformatf(
+                          "comm %0d seq %0d rank %0d: %0d resends of step %0d chunk %0d after %0d retries",
+                          coll.comm,
+                          coll.seq,
+                          rank,
+                          copies.size() - originals,
+                          hdr.step,
+                          hdr.chunk,
+                          allowed_resends
+                          ));
+        matched += copies.size();
+        measure_turnaround(coll, rank, hdr, copies);
+      end
+    end
+    if (matched != coll.data_packets)
+      tb_report::fail($sformatf(
+                      "comm %0d seq %0d: %0d data packets outside the schedule",
+                      coll.comm,
+                      coll.seq,
+                      coll.data_packets - matched
+                      ));
+  endfunction
+
+  function void check_one_packet(tb_coll coll, int index, erm_hdr_t hdr, tb_packet pkt,
+                                 int peer_engine);
+    erm_hdr_t seen = pkt.hdr;
+    erm_hdr_t want = hdr;
+    seen.flags[HDR_FLAG_RESEND] = 1'b0;
+    seen.reason = '0;
+    seen.reserved_rank = '0;
+    seen.reserved_step = '0;
+    seen.reserved_comm = '0;
+    if (seen != want) begin
+      tb_report::fail(
+          $sformatf(
+          "engine %0d header %s, expected %s", pkt.src, hdr_string(pkt.hdr), hdr_string(hdr)));
+      return;
+    end
+    if (pkt.dst != peer_engine)
+      tb_report::fail($sformatf(
+                      "engine %0d sent step %0d chunk %0d to engine %0d, expected %0d",
+                      pkt.src,
+                      hdr.step,
+                      hdr.chunk,
+                      pkt.dst,
+                      peer_engine
+                      ));
+    for (int beat = 0; beat < pkt.payload_beats(); beat++) begin
+      bit [1023:0] expected;
+      line_t mask = tb_packet::keep_to_mask(pkt.keep[beat+1]);
+      erm_dpi_plan_payload(coll.model, index, beat * LINE_BYTES, expected);
+      if ((pkt.data[beat+1] & mask) != (line_t'(expected) & mask)) begin
+        tb_report::fail($sformatf(
+                        "engine %0d step %0d chunk %0d: payload beat %0d differs from the model",
+                        pkt.src,
+                        hdr.step,
+                        hdr.chunk,
+                        beat
+                        ));
+        return;
+      end
+    end
+  endfunction
+
+  // From the partner's last beat of the previous step into this rank to its next header out
+  function void measure_turnaround(tb_coll coll, int rank, erm_hdr_t hdr, tb_packet copies[$]);
+    int e = coll.engines[rank];
+    tb_packet out_pkt;
+    tb_packet in_pkt;
+    int best_step = -1;
+    longint unsigned cycles;
+    string path;
+    if (copies.size() == 0 || hdr.payload_bytes > LINE_BYTES || hdr.step == STEP_FOLD) return;
+    out_pkt = copies[0];
+    foreach (copies[c]) if (copies[c].sent_cycle < out_pkt.sent_cycle) out_pkt = copies[c];
+    // previous receive of the same chunk into this engine
+    foreach (coll.sent[k]) begin
+      foreach (coll.sent[k].items[c]) begin
+        tb_packet p = coll.sent[k].items[c];
+        if (p.dst != e || p.hdr.chunk != hdr.chunk || p.hdr.step >= hdr.step) continue;
+        if (p.delivered_cycle == 0) continue;
+        if (int'(p.hdr.step) > best_step || (int'(p.hdr.step) == best_step &&
+                                             p.delivered_cycle < in_pkt.delivered_cycle)) begin
+          best_step = int'(p.hdr.step);
+          in_pkt = p;
+        end
+      end
+    end
+    if (in_pkt == null || in_pkt.delivered_cycle > out_pkt.sent_cycle) return;
+    cycles = out_pkt.sent_cycle - in_pkt.delivered_cycle;
+    path   = "direct";
+    if (coll.sent.exists(tb_coll::pkt_key(e, best_step, int'(hdr.chunk)))) begin
+      tb_packet own = coll.sent[tb_coll::pkt_key(e, best_step, int'(hdr.chunk))].items[0];
+      if (in_pkt.delivered_cycle < own.sent_cycle) path = "pool";
+    end
+    turn_samples++;
+    if (path == "pool" && cycles > turn_pool_max) turn_pool_max = int'(cycles);
+    if (path == "direct" && cycles > turn_direct_max) turn_direct_max = int'(cycles);
+    $display("TURNAROUND p=%0d rank %0d step %0d->%0d chunk %0d path %s cycles %0d target 32",
+             coll.nranks, rank, best_step, hdr.step, hdr.chunk, path, cycles);
+  endfunction
+
+  // p = 2 has one step: the partner's last beat in to the completion write
+  function void measure_completion_turnaround(tb_coll coll);
+    for (int rank = 0; rank < coll.nranks; rank++) begin
+      int e = coll.engines[rank];
+      tb_expect ex = coll.expects[rank];
+      longint unsigned last_in = 0;
+      longint unsigned cycles;
+      foreach (coll.sent[k]) begin
+        foreach (coll.sent[k].items[c]) begin
+          tb_packet p = coll.sent[k].items[c];
+          if (p.dst == e && p.delivered_cycle > last_in) last_in = p.delivered_cycle;
+        end
+      end
+      if (last_in == 0 || !mem[e].cpl_write_cycle.exists(ex.tag)) continue;
+      cycles = mem[e].cpl_write_cycle[ex.tag] - last_in;
+      if (cycles > turn_cpl_max) turn_cpl_max = int'(cycles);
+      $display("TURNAROUND p=%0d rank %0d last beat in to completion write cycles %0d target 32",
+               coll.nranks, rank, cycles);
+    end
+  endfunction
+
+  function int unsigned outstanding();
+    int unsigned count = 0;
+    foreach (expects[tag]) if (!expects[tag].done) count++;
+    return count;
+  endfunction
+
+  function void report_outstanding();
+    foreach (expects[tag]) begin
+      if (!expects[tag].done)
+        tb_report::note($sformatf("no completion for %s", expects[tag].describe()));
+    end
+  endfunction
+endclass

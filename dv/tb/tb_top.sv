@@ -1,0 +1,184 @@
+// Top-level testbench: engine copies, host memories, transport and the selected test
+module tb_top;
+  timeunit 1ns; timeprecision 1ps;
+
+  import erm_pkg::*;
+  import tb_pkg::*;
+
+  parameter int N_ENGINES = 8;
+
+  logic clk = 1'b0;
+  logic [N_ENGINES-1:0] engine_on;
+  int unsigned reset_cycles;
+
+  virtual tb_axi_if axi_vifs[N_ENGINES];
+  virtual tb_axil_if axil_vifs[N_ENGINES];
+  virtual tb_axis_if tx_vifs[N_ENGINES];
+  virtual tb_axis_if rx_vifs[N_ENGINES];
+
+  tb_ctl_if ctl (.clk(clk));
+
+  always #1.25 clk = ~clk;
+
+  always @(posedge clk) tb_cycle <= tb_cycle + 1;
+
+  // Unused engines get no clock, so the simulation does not pay for them.
+  for (genvar e = 0; e < N_ENGINES; e++) begin : g_engine
+    logic engine_clk;
+
+    assign engine_clk = clk & engine_on[e];
+
+    tb_axi_if u_axi (
+        .clk  (clk),
+        .rst_n(ctl.rst_n)
+    );
+    tb_axil_if u_axil (
+        .clk  (clk),
+        .rst_n(ctl.rst_n)
+    );
+    tb_axis_if u_tx (
+        .clk  (clk),
+        .rst_n(ctl.rst_n)
+    );
+    tb_axis_if u_rx (
+        .clk  (clk),
+        .rst_n(ctl.rst_n)
+    );
+
+    initial begin
+      axi_vifs[e]  = u_axi;
+      axil_vifs[e] = u_axil;
+      tx_vifs[e]   = u_tx;
+      rx_vifs[e]   = u_rx;
+    end
+
+    erm_top u_dut (
+        .clk             (engine_clk),
+        .rst_n           (ctl.rst_n),
+        .m_axi_awid      (u_axi.awid),
+        .m_axi_awaddr    (u_axi.awaddr),
+        .m_axi_awlen     (u_axi.awlen),
+        .m_axi_awsize    (u_axi.awsize),
+        .m_axi_awburst   (u_axi.awburst),
+        .m_axi_awvalid   (u_axi.awvalid),
+        .m_axi_awready   (u_axi.awready),
+        .m_axi_wdata     (u_axi.wdata),
+        .m_axi_wstrb     (u_axi.wstrb),
+        .m_axi_wlast     (u_axi.wlast),
+        .m_axi_wvalid    (u_axi.wvalid),
+        .m_axi_wready    (u_axi.wready),
+        .m_axi_bid       (u_axi.bid),
+        .m_axi_bresp     (u_axi.bresp),
+        .m_axi_bvalid    (u_axi.bvalid),
+        .m_axi_bready    (u_axi.bready),
+        .m_axi_arid      (u_axi.arid),
+        .m_axi_araddr    (u_axi.araddr),
+        .m_axi_arlen     (u_axi.arlen),
+        .m_axi_arsize    (u_axi.arsize),
+        .m_axi_arburst   (u_axi.arburst),
+        .m_axi_arvalid   (u_axi.arvalid),
+        .m_axi_arready   (u_axi.arready),
+        .m_axi_rid       (u_axi.rid),
+        .m_axi_rdata     (u_axi.rdata),
+        .m_axi_rresp     (u_axi.rresp),
+        .m_axi_rlast     (u_axi.rlast),
+        .m_axi_rvalid    (u_axi.rvalid),
+        .m_axi_rready    (u_axi.rready),
+        .s_axil_awaddr   (u_axil.awaddr),
+        .s_axil_awvalid  (u_axil.awvalid),
+        .s_axil_awready  (u_axil.awready),
+        .s_axil_wdata    (u_axil.wdata),
+        .s_axil_wstrb    (u_axil.wstrb),
+        .s_axil_wvalid   (u_axil.wvalid),
+        .s_axil_wready   (u_axil.wready),
+        .s_axil_bresp    (u_axil.bresp),
+        .s_axil_bvalid   (u_axil.bvalid),
+        .s_axil_bready   (u_axil.bready),
+        .s_axil_araddr   (u_axil.araddr),
+        .s_axil_arvalid  (u_axil.arvalid),
+        .s_axil_arready  (u_axil.arready),
+        .s_axil_rdata    (u_axil.rdata),
+        .s_axil_rresp    (u_axil.rresp),
+        .s_axil_rvalid   (u_axil.rvalid),
+        .s_axil_rready   (u_axil.rready),
+        .irq             (u_axil.irq),
+        .m_axis_tx_tdata (u_tx.tdata),
+        .m_axis_tx_tkeep (u_tx.tkeep),
+        .m_axis_tx_tlast (u_tx.tlast),
+        .m_axis_tx_tuser (u_tx.tuser),
+        .m_axis_tx_tvalid(u_tx.tvalid),
+        .m_axis_tx_tready(u_tx.tready),
+        .s_axis_rx_tdata (u_rx.tdata),
+        .s_axis_rx_tkeep (u_rx.tkeep),
+        .s_axis_rx_tlast (u_rx.tlast),
+        .s_axis_rx_tuser (u_rx.tuser),
+        .s_axis_rx_tvalid(u_rx.tvalid),
+        .s_axis_rx_tready(u_rx.tready)
+    );
+
+    // no port takes a transfer while reset is held, reported once per reset
+    always @(posedge clk) begin
+      string active;
+      active = "";
+      if (engine_on[e] && !ctl.rst_n && reset_cycles > 1) begin
+        if (u_axil.awready !== 1'b0 || u_axil.wready !== 1'b0 || u_axil.arready !== 1'b0 ||
+            u_axil.bvalid !== 1'b0 || u_axil.rvalid !== 1'b0)
+          active = {active, " register"};
+        if (u_axi.awvalid !== 1'b0 || u_axi.wvalid !== 1'b0 || u_axi.arvalid !== 1'b0 ||
+            u_axi.bready !== 1'b0 || u_axi.rready !== 1'b0)
+          active = {active, " memory"};
+        if (u_tx.tvalid !== 1'b0 || u_rx.tready !== 1'b0) active = {active, " transport"};
+        if (u_axil.irq !== '0) active = {active, " irq"};
+        if (active != "" && reset_cycles == 2)
+          tb_report::fail($sformatf("engine %0d ports not idle in reset:%s", e, active));
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!ctl.rst_n) reset_cycles <= reset_cycles + 1;
+    else reset_cycles <= 0;
+  end
+
+  initial begin
+    tb_cfg   cfg;
+    tb_env   env;
+    tb_tests tests;
+
+    cfg = new();
+    cfg.load();
+    cfg.ai_build = ERM_BUILD == ERM_BUILD_AI;
+    if (cfg.n_engines > N_ENGINES) cfg.n_engines = N_ENGINES;
+    for (int e = 0; e < N_ENGINES; e++) engine_on[e] = e < int'(cfg.n_engines);
+    ctl.rst_n = 1'b0;
+    reset_cycles = 0;
+    #1;
+
+    env = new(cfg);
+    env.ctl = ctl;
+    for (int e = 0; e < N_ENGINES; e++)
+    env.connect(e, axi_vifs[e], axil_vifs[e], tx_vifs[e], rx_vifs[e]);
+    tests = new(env);
+    env.start();
+    $display("test %s seed %0d engines %0d build %s", cfg.test_name, cfg.seed, cfg.n_engines,
+             cfg.ai_build ? "AI" : "HPC");
+
+    fork
+      tests.run(cfg.test_name);
+      begin
+        repeat (cfg.timeout_cycles) @(posedge clk);
+        tb_report::fail($sformatf("hang: test still running after %0d cycles", cfg.timeout_cycles));
+      end
+    join_any
+
+    $display("cycles %0d, packets %0d, completions %0d", tb_cycle, env.transport.packets_sent,
+             env.sb.completions);
+    if (tb_report::errors == 0) begin
+      $display("TEST %s PASS", cfg.test_name);
+    end else begin
+      $display("TEST %s FAIL %s", cfg.test_name, tb_report::first_reason);
+      $error("test %s failed with %0d errors", cfg.test_name, tb_report::errors);
+    end
+    $finish;
+  end
+endmodule
