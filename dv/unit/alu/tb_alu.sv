@@ -63,6 +63,7 @@ module tb_alu;
   int unsigned model_errors = 0;
   int unsigned vectors_used = 0;
   int unsigned reported = 0;
+  int unsigned random_lines;
 
   // coverage: lines per datatype and operation, float sum results by class
   localparam int unsigned CLASSES = 5;
@@ -586,9 +587,10 @@ module tb_alu;
     drive(0);
     queue_vectors();
     drive(0);
-    queue_random(RANDOM_LINES / 2, 5);
+    if (!$value$plusargs("lines=%d", random_lines)) random_lines = RANDOM_LINES;
+    queue_random(random_lines / 2, 5);
     drive(0);
-    queue_random(RANDOM_LINES / 2, 5);
+    queue_random(random_lines / 2, 5);
     drive(40);
     queue_random(50, 20);
     drive(90);
