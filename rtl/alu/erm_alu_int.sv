@@ -1,8 +1,8 @@
-// One 128-bit integer lane of the reduction ALU, four 32-bit, two 64-bit,
-// two INT32 pair or one INT64 pair elements. The result is computed in the
-// first stage, where two 64-bit slices give sums and compares that either
-// stand alone per 32-bit word or chain into 64-bit values, and is then held
-// for four more stages to line up with the floating-point lanes.
+// One 128-bit integer lane of the reduction ALU, holding four 32-bit elements,
+// two 64-bit elements, two INT32 pairs or one INT64 pair. The result is
+// computed in the first stage, where two 64-bit slices give sums and compares
+// that either stand alone per 32-bit word or chain into 64-bit values. It is
+// then held for four more stages to line up with the floating-point lanes.
 module erm_alu_int
   import erm_pkg::*;
 #(
@@ -51,7 +51,7 @@ module erm_alu_int
     assign {left_high, left_low} = in_left[slice*SLICE_W+:SLICE_W];
     assign {right_high, right_low} = in_right[slice*SLICE_W+:SLICE_W];
 
-    // the low carry crosses into the high word only for 64-bit elements
+    // carry into the high word for 64-bit elements only
     assign low_sum = {1'b0, left_low} + {1'b0, right_low};
     assign slice_sum[slice] = {
       left_high + right_high + WORD_W'(wide && low_sum[WORD_W]), low_sum[WORD_W-1:0]
@@ -69,7 +69,8 @@ module erm_alu_int
     assign word_equal[2*slice] = (left_low == right_low);
     assign word_equal[2*slice+1] = (left_high == right_high);
 
-    // a 64-bit value orders by its high word, then by the low word unsigned
+    // A 64-bit value orders by its high word and then by its low word, which
+    // is unsigned whatever the datatype.
     assign slice_less[slice] = high_less || (word_equal[2*slice+1] && low_less_unsigned);
     assign slice_equal[slice] = word_equal[2*slice+1] && word_equal[2*slice];
   end
@@ -83,8 +84,7 @@ module erm_alu_int
     endcase
   endfunction
 
-  // MINLOC takes the right pair when its value is smaller, MAXLOC when it is
-  // larger, and both take it on equal values when its index is smaller
+  // pair choice, the smaller index on equal values
   function automatic logic right_pair_wins(logic pick_max, logic value_less, logic value_equal,
                                            logic index_less, logic index_equal);
     logic right_value_better;
