@@ -1,5 +1,11 @@
+// DMA engine: the one AXI4 master toward host memory. Reads of command fetch, loads and
+// host-packet payloads reserve reorder-buffer space before their AR goes out, use one ID per
+// burst and are returned to each client in its own request order, realigned to line byte 0.
+// Write-backs, received payload and completion entries share the write channels, with bursts
+// cut at 4 KiB pages and done events that wait for the write responses.
 module erm_dma
   import erm_pkg::*;
+  import erm_dma_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -86,5 +92,411 @@ module erm_dma
     input  erm_cplwr_req_t cq_dma_wr,
     output logic           dma_cq_wr_done
 );
+
+  logic                                         active_q;
+
+  // read path
+  logic                                         request_issue_item_valid;
+  logic                                         issue_request_item_ready;
+  rd_item_t                                     request_issue_item;
+  logic         [RD_CLIENTS-1:0]                request_reader_grant;
+  rd_walk_t                                     request_reader_walk;
+  realign_t                                     request_path_realign;
+  ring_id_t                                     request_path_ring;
+  load_tag_t                                    request_path_load;
+  logic         [RD_CLIENTS-1:0]                reader_request_space;
+  logic         [RD_CLIENTS-1:0]                path_request_space;
+  tx_slot_t                                     reader_request_slot;
+  // only the host-packet reader's request slot travels with the reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  tx_slot_t                                     fetch_reader_slot;
+  tx_slot_t                                     load_reader_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  qpos_t        [RD_CLIENTS-1:0]                reader_issue_block_tail;
+  logic         [RD_CLIENTS-1:0]                issue_reader_block_push;
+  rob_block_t                                   issue_reader_block;
+  logic         [RD_CLIENTS-1:0]                reader_all_release_valid;
+  rob_block_t   [RD_CLIENTS-1:0]                reader_issue_release_block;
+
+  logic                                         response_issue_id_release_valid;
+  logic         [   RD_ID_W-1:0]                response_issue_id_release_id;
+  logic                                         issue_response_id_write_valid;
+  logic         [   RD_ID_W-1:0]                issue_response_id_write_id;
+  rd_id_entry_t                                 issue_response_id_write_entry;
+
+  logic                                         response_rob_wr_valid;
+  logic                                         response_rob_wr_bank;
+  rob_addr_t                                    response_rob_wr_addr;
+  line_t                                        response_rob_wr_data;
+  logic         [RD_CLIENTS-1:0]                response_reader_fill_valid;
+  qpos_t                                        response_reader_fill_qpos;
+  logic         [  ROB_SLOT_W:0]                response_reader_fill_level;
+  logic                                         response_reader_arrive_valid;
+  tx_slot_t                                     response_reader_arrive_slot;
+
+  logic         [RD_CLIENTS-1:0][ROB_BANKS-1:0] reader_rob_req;
+  rob_addr_t    [RD_CLIENTS-1:0][ROB_BANKS-1:0] reader_rob_addr;
+  logic         [RD_CLIENTS-1:0][ROB_BANKS-1:0] rob_reader_gnt;
+  line_t        [ ROB_BANKS-1:0]                rob_reader_data;
+
+  logic         [RD_CLIENTS-1:0]                reader_path_valid;
+  logic         [RD_CLIENTS-1:0]                path_reader_ready;
+  line_t        [RD_CLIENTS-1:0]                reader_path_data;
+  logic         [RD_CLIENTS-1:0]                reader_path_last;
+
+  // write path
+  logic         [WR_CLIENTS-1:0]                client_wr_aw_valid;
+  wr_burst_t    [WR_CLIENTS-1:0]                client_wr_aw_burst;
+  retire_idx_t  [WR_CLIENTS-1:0]                client_wr_aw_idx;
+  logic         [WR_CLIENTS-1:0]                wr_client_aw_ready;
+  logic         [WR_CLIENTS-1:0]                client_wr_w_valid;
+  wr_beat_t     [WR_CLIENTS-1:0]                client_wr_w_beat;
+  logic         [WR_CLIENTS-1:0]                wr_client_w_ready;
+  logic         [WR_CLIENTS-1:0]                wr_client_b_valid;
+  retire_idx_t                                  wr_client_b_idx;
+
+  // ports take nothing while in reset and open one cycle after it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // reservation and AR
+  erm_dma_rd_req u_rd_req (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .active            (active_q),
+      .sq_dma_fetch_valid(sq_dma_fetch_valid),
+      .dma_sq_fetch_ready(dma_sq_fetch_ready),
+      .sq_dma_fetch      (sq_dma_fetch),
+      .seq_dma_load_valid(seq_dma_load_valid),
+      .dma_seq_load_ready(dma_seq_load_ready),
+      .seq_dma_load      (seq_dma_load),
+      .tx_dma_rd_valid   (tx_dma_rd_valid),
+      .dma_tx_rd_ready   (dma_tx_rd_ready),
+      .tx_dma_rd         (tx_dma_rd),
+      .item_valid        (request_issue_item_valid),
+      .item_ready        (issue_request_item_ready),
+      .item              (request_issue_item),
+      .grant             (request_reader_grant),
+      .grant_walk        (request_reader_walk),
+      .grant_realign     (request_path_realign),
+      .grant_ring        (request_path_ring),
+      .grant_load        (request_path_load),
+      .walk_space        (reader_request_space),
+      .path_space        (path_request_space),
+      .tx_slot           (reader_request_slot),
+      .release_valid     (reader_all_release_valid)
+  );
+
+  erm_dma_rd_issue u_rd_issue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .item_valid      (request_issue_item_valid),
+      .item_ready      (issue_request_item_ready),
+      .item            (request_issue_item),
+      .block_tail      (reader_issue_block_tail),
+      .block_push      (issue_reader_block_push),
+      .block_pushed    (issue_reader_block),
+      .release_valid   (reader_all_release_valid),
+      .release_block   (reader_issue_release_block),
+      .id_release_valid(response_issue_id_release_valid),
+      .id_release_id   (response_issue_id_release_id),
+      .id_write_valid  (issue_response_id_write_valid),
+      .id_write_id     (issue_response_id_write_id),
+      .id_write_entry  (issue_response_id_write_entry),
+      .m_axi_arid      (m_axi_arid),
+      .m_axi_araddr    (m_axi_araddr),
+      .m_axi_arlen     (m_axi_arlen),
+      .m_axi_arsize    (m_axi_arsize),
+      .m_axi_arburst   (m_axi_arburst),
+      .m_axi_arvalid   (m_axi_arvalid),
+      .m_axi_arready   (m_axi_arready)
+  );
+
+  // R and the reorder buffer
+  erm_dma_rd_resp u_rd_resp (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .m_axi_rid       (m_axi_rid),
+      .m_axi_rdata     (m_axi_rdata),
+      .m_axi_rresp     (m_axi_rresp),
+      .m_axi_rlast     (m_axi_rlast),
+      .m_axi_rvalid    (m_axi_rvalid),
+      .m_axi_rready    (m_axi_rready),
+      .id_write_valid  (issue_response_id_write_valid),
+      .id_write_id     (issue_response_id_write_id),
+      .id_write_entry  (issue_response_id_write_entry),
+      .rob_wr_valid    (response_rob_wr_valid),
+      .rob_wr_bank     (response_rob_wr_bank),
+      .rob_wr_addr     (response_rob_wr_addr),
+      .rob_wr_data     (response_rob_wr_data),
+      .fill_valid      (response_reader_fill_valid),
+      .fill_qpos       (response_reader_fill_qpos),
+      .fill_level      (response_reader_fill_level),
+      .arrive_valid    (response_reader_arrive_valid),
+      .arrive_slot     (response_reader_arrive_slot),
+      .id_release_valid(response_issue_id_release_valid),
+      .id_release_id   (response_issue_id_release_id)
+  );
+
+  erm_dma_rob u_rob (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(response_rob_wr_valid),
+      .wr_bank (response_rob_wr_bank),
+      .wr_addr (response_rob_wr_addr),
+      .wr_data (response_rob_wr_data),
+      .rd_req  (reader_rob_req),
+      .rd_addr (reader_rob_addr),
+      .rd_gnt  (rob_reader_gnt),
+      .rd_data (rob_reader_data)
+  );
+
+  // one reader per client
+  erm_dma_rob_rd #(
+      .QUEUE_DEPTH  (ROB_FETCH_MAX_BLOCKS),
+      .REQ_DEPTH    (4),
+      .WINDOW       (2),
+      .WHOLE_REQUEST(1'b0)
+  ) u_fetch_reader (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_push     (request_reader_grant[RDC_FETCH]),
+      .req_walk     (request_reader_walk),
+      .req_space    (reader_request_space[RDC_FETCH]),
+      .req_slot     (fetch_reader_slot),
+      .block_push   (issue_reader_block_push[RDC_FETCH]),
+      .block_pushed (issue_reader_block),
+      .block_tail   (reader_issue_block_tail[RDC_FETCH]),
+      .fill_valid   (response_reader_fill_valid[RDC_FETCH]),
+      .fill_qpos    (response_reader_fill_qpos),
+      .fill_level   (response_reader_fill_level),
+      .arrive_valid (1'b0),
+      .arrive_slot  ('0),
+      .bank_req     (reader_rob_req[RDC_FETCH]),
+      .bank_addr    (reader_rob_addr[RDC_FETCH]),
+      .bank_gnt     (rob_reader_gnt[RDC_FETCH]),
+      .bank_rdata   (rob_reader_data),
+      .out_valid    (reader_path_valid[RDC_FETCH]),
+      .out_ready    (path_reader_ready[RDC_FETCH]),
+      .out_data     (reader_path_data[RDC_FETCH]),
+      .out_last     (reader_path_last[RDC_FETCH]),
+      .release_valid(reader_all_release_valid[RDC_FETCH]),
+      .release_block(reader_issue_release_block[RDC_FETCH])
+  );
+
+  erm_dma_rob_rd #(
+      .QUEUE_DEPTH  (ROB_BLOCKS),
+      .REQ_DEPTH    (32),
+      .WINDOW       (4),
+      .WHOLE_REQUEST(1'b0)
+  ) u_load_reader (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_push     (request_reader_grant[RDC_LOAD]),
+      .req_walk     (request_reader_walk),
+      .req_space    (reader_request_space[RDC_LOAD]),
+      .req_slot     (load_reader_slot),
+      .block_push   (issue_reader_block_push[RDC_LOAD]),
+      .block_pushed (issue_reader_block),
+      .block_tail   (reader_issue_block_tail[RDC_LOAD]),
+      .fill_valid   (response_reader_fill_valid[RDC_LOAD]),
+      .fill_qpos    (response_reader_fill_qpos),
+      .fill_level   (response_reader_fill_level),
+      .arrive_valid (1'b0),
+      .arrive_slot  ('0),
+      .bank_req     (reader_rob_req[RDC_LOAD]),
+      .bank_addr    (reader_rob_addr[RDC_LOAD]),
+      .bank_gnt     (rob_reader_gnt[RDC_LOAD]),
+      .bank_rdata   (rob_reader_data),
+      .out_valid    (reader_path_valid[RDC_LOAD]),
+      .out_ready    (path_reader_ready[RDC_LOAD]),
+      .out_data     (reader_path_data[RDC_LOAD]),
+      .out_last     (reader_path_last[RDC_LOAD]),
+      .release_valid(reader_all_release_valid[RDC_LOAD]),
+      .release_block(reader_issue_release_block[RDC_LOAD])
+  );
+
+  erm_dma_rob_rd #(
+      .QUEUE_DEPTH  (ROB_BLOCKS),
+      .REQ_DEPTH    (TX_SLOTS),
+      .WINDOW       (4),
+      .WHOLE_REQUEST(1'b1)
+  ) u_tx_reader (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_push     (request_reader_grant[RDC_TX]),
+      .req_walk     (request_reader_walk),
+      .req_space    (reader_request_space[RDC_TX]),
+      .req_slot     (reader_request_slot),
+      .block_push   (issue_reader_block_push[RDC_TX]),
+      .block_pushed (issue_reader_block),
+      .block_tail   (reader_issue_block_tail[RDC_TX]),
+      .fill_valid   (response_reader_fill_valid[RDC_TX]),
+      .fill_qpos    (response_reader_fill_qpos),
+      .fill_level   (response_reader_fill_level),
+      .arrive_valid (response_reader_arrive_valid),
+      .arrive_slot  (response_reader_arrive_slot),
+      .bank_req     (reader_rob_req[RDC_TX]),
+      .bank_addr    (reader_rob_addr[RDC_TX]),
+      .bank_gnt     (rob_reader_gnt[RDC_TX]),
+      .bank_rdata   (rob_reader_data),
+      .out_valid    (reader_path_valid[RDC_TX]),
+      .out_ready    (path_reader_ready[RDC_TX]),
+      .out_data     (reader_path_data[RDC_TX]),
+      .out_last     (reader_path_last[RDC_TX]),
+      .release_valid(reader_all_release_valid[RDC_TX]),
+      .release_block(reader_issue_release_block[RDC_TX])
+  );
+
+  // client returns
+  erm_dma_fetch_path u_fetch_path (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .info_push        (request_reader_grant[RDC_FETCH]),
+      .info_ring        (request_path_ring),
+      .info_realign     (request_path_realign),
+      .info_space       (path_request_space[RDC_FETCH]),
+      .raw_valid        (reader_path_valid[RDC_FETCH]),
+      .raw_ready        (path_reader_ready[RDC_FETCH]),
+      .raw_data         (reader_path_data[RDC_FETCH]),
+      .raw_last         (reader_path_last[RDC_FETCH]),
+      .dma_sq_beat_valid(dma_sq_beat_valid),
+      .sq_dma_beat_ready(sq_dma_beat_ready),
+      .dma_sq_beat      (dma_sq_beat)
+  );
+
+  erm_dma_load_path u_load_path (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .info_push              (request_reader_grant[RDC_LOAD]),
+      .info_load              (request_path_load),
+      .info_realign           (request_path_realign),
+      .info_space             (path_request_space[RDC_LOAD]),
+      .raw_valid              (reader_path_valid[RDC_LOAD]),
+      .raw_ready              (path_reader_ready[RDC_LOAD]),
+      .raw_data               (reader_path_data[RDC_LOAD]),
+      .raw_last               (reader_path_last[RDC_LOAD]),
+      .dma_scr_wr_valid       (dma_scr_wr_valid),
+      .scr_dma_wr_ready       (scr_dma_wr_ready),
+      .dma_scr_wr             (dma_scr_wr),
+      .dma_seq_load_done_valid(dma_seq_load_done_valid),
+      .dma_seq_load_done      (dma_seq_load_done)
+  );
+
+  erm_dma_tx_path u_tx_path (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .info_push        (request_reader_grant[RDC_TX]),
+      .info_realign     (request_path_realign),
+      .info_space       (path_request_space[RDC_TX]),
+      .raw_valid        (reader_path_valid[RDC_TX]),
+      .raw_ready        (path_reader_ready[RDC_TX]),
+      .raw_data         (reader_path_data[RDC_TX]),
+      .raw_last         (reader_path_last[RDC_TX]),
+      .dma_tx_beat_valid(dma_tx_beat_valid),
+      .tx_dma_beat_ready(tx_dma_beat_ready),
+      .dma_tx_beat      (dma_tx_beat)
+  );
+
+  // write clients
+  erm_dma_wb u_wb (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .active               (active_q),
+      .seq_dma_wb_valid     (seq_dma_wb_valid),
+      .dma_seq_wb_ready     (dma_seq_wb_ready),
+      .seq_dma_wb           (seq_dma_wb),
+      .dma_seq_wb_done_valid(dma_seq_wb_done_valid),
+      .dma_seq_wb_done      (dma_seq_wb_done),
+      .dma_scr_rd_valid     (dma_scr_rd_valid),
+      .scr_dma_rd_ready     (scr_dma_rd_ready),
+      .dma_scr_rd_addr      (dma_scr_rd_addr),
+      .scr_dma_rd_data_valid(scr_dma_rd_data_valid),
+      .scr_dma_rd_data      (scr_dma_rd_data),
+      .aw_valid             (client_wr_aw_valid[WRC_WB]),
+      .aw_burst             (client_wr_aw_burst[WRC_WB]),
+      .aw_idx               (client_wr_aw_idx[WRC_WB]),
+      .aw_ready             (wr_client_aw_ready[WRC_WB]),
+      .w_valid              (client_wr_w_valid[WRC_WB]),
+      .w_beat               (client_wr_w_beat[WRC_WB]),
+      .w_ready              (wr_client_w_ready[WRC_WB]),
+      .b_valid              (wr_client_b_valid[WRC_WB]),
+      .b_idx                (wr_client_b_idx)
+  );
+
+  erm_dma_hostwr u_hostwr (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .active                   (active_q),
+      .cmb_dma_hostwr_valid     (cmb_dma_hostwr_valid),
+      .dma_cmb_hostwr_ready     (dma_cmb_hostwr_ready),
+      .cmb_dma_hostwr           (cmb_dma_hostwr),
+      .dma_uxp_hostwr_done_valid(dma_uxp_hostwr_done_valid),
+      .dma_uxp_hostwr_done      (dma_uxp_hostwr_done),
+      .aw_valid                 (client_wr_aw_valid[WRC_HOST]),
+      .aw_burst                 (client_wr_aw_burst[WRC_HOST]),
+      .aw_idx                   (client_wr_aw_idx[WRC_HOST]),
+      .aw_ready                 (wr_client_aw_ready[WRC_HOST]),
+      .w_valid                  (client_wr_w_valid[WRC_HOST]),
+      .w_beat                   (client_wr_w_beat[WRC_HOST]),
+      .w_ready                  (wr_client_w_ready[WRC_HOST]),
+      .b_valid                  (wr_client_b_valid[WRC_HOST]),
+      .b_idx                    (wr_client_b_idx)
+  );
+
+  erm_dma_cq u_cq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .active         (active_q),
+      .cq_dma_wr_valid(cq_dma_wr_valid),
+      .dma_cq_wr_ready(dma_cq_wr_ready),
+      .cq_dma_wr      (cq_dma_wr),
+      .dma_cq_wr_done (dma_cq_wr_done),
+      .aw_valid       (client_wr_aw_valid[WRC_CQ]),
+      .aw_burst       (client_wr_aw_burst[WRC_CQ]),
+      .aw_idx         (client_wr_aw_idx[WRC_CQ]),
+      .aw_ready       (wr_client_aw_ready[WRC_CQ]),
+      .w_valid        (client_wr_w_valid[WRC_CQ]),
+      .w_beat         (client_wr_w_beat[WRC_CQ]),
+      .w_ready        (wr_client_w_ready[WRC_CQ]),
+      .b_valid        (wr_client_b_valid[WRC_CQ]),
+      .b_idx          (wr_client_b_idx)
+  );
+
+  erm_dma_wr u_wr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .aw_valid     (client_wr_aw_valid),
+      .aw_burst     (client_wr_aw_burst),
+      .aw_idx       (client_wr_aw_idx),
+      .aw_ready     (wr_client_aw_ready),
+      .w_valid      (client_wr_w_valid),
+      .w_beat       (client_wr_w_beat),
+      .w_ready      (wr_client_w_ready),
+      .b_valid      (wr_client_b_valid),
+      .b_idx        (wr_client_b_idx)
+  );
 
 endmodule

@@ -1,0 +1,29 @@
+rtl/pkg/erm_pkg.sv
+rtl/common/erm_ram_1p.sv
+rtl/common/erm_ram_1r1w.sv
+rtl/common/erm_fifo.sv
+rtl/common/erm_pipe_reg.sv
+rtl/common/erm_rr_arb.sv
+rtl/dma/erm_dma_pkg.sv
+rtl/dma/erm_dma_find_first.sv
+rtl/dma/erm_dma_rotate.sv
+rtl/dma/erm_dma_realign.sv
+rtl/dma/erm_dma_line_fifo.sv
+rtl/dma/erm_dma_retire.sv
+rtl/dma/erm_dma_rd_req.sv
+rtl/dma/erm_dma_rd_issue.sv
+rtl/dma/erm_dma_rd_resp.sv
+rtl/dma/erm_dma_rob.sv
+rtl/dma/erm_dma_rob_rd.sv
+rtl/dma/erm_dma_fetch_path.sv
+rtl/dma/erm_dma_load_path.sv
+rtl/dma/erm_dma_tx_path.sv
+rtl/dma/erm_dma_wb.sv
+rtl/dma/erm_dma_hostwr.sv
+rtl/dma/erm_dma_cq.sv
+rtl/dma/erm_dma_wr.sv
+rtl/dma/erm_dma.sv
+dv/unit/dma/tb_dma_host_mem.sv
+dv/unit/dma/tb_dma_scratch.sv
+dv/unit/dma/tb_dma_bench.sv
+dv/unit/dma/tb_dma.sv

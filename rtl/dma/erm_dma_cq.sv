@@ -1,0 +1,124 @@
+// Completion entry writes: one single-beat burst per entry with 16 strobes, and a done pulse
+// per entry in request order once its write response is back
+module erm_dma_cq
+  import erm_pkg::*;
+  import erm_dma_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic active,
+
+    input  logic           cq_dma_wr_valid,
+    output logic           dma_cq_wr_ready,
+    input  erm_cplwr_req_t cq_dma_wr,
+    output logic           dma_cq_wr_done,
+
+    output logic        aw_valid,
+    output wr_burst_t   aw_burst,
+    output retire_idx_t aw_idx,
+    input  logic        aw_ready,
+
+    output logic     w_valid,
+    output wr_beat_t w_beat,
+    input  logic     w_ready,
+
+    input logic        b_valid,
+    input retire_idx_t b_idx
+);
+
+  localparam int unsigned LANES = LINE_BYTES / CPL_BYTES;
+  localparam int unsigned LANE_W = $clog2(LANES);
+
+  typedef struct packed {
+    logic [LANE_W-1:0] lane;
+    erm_cpl_t          entry;
+  } wdata_t;
+
+  logic           req_ready;
+  logic           req_valid;
+  erm_cplwr_req_t req;
+  logic           retire_space;
+  logic           wq_ready;
+  logic           wq_valid;
+  wdata_t         wq;
+  logic           retire_valid;
+  logic           done_q;
+
+  // unused FIFO counts and outputs are left open
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  erm_fifo #(
+      .data_t(erm_cplwr_req_t),
+      .DEPTH (2)
+  ) u_req (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(cq_dma_wr_valid && active),
+      .push_ready(req_ready),
+      .push_data (cq_dma_wr),
+      .pop_valid (req_valid),
+      .pop_ready (aw_valid && aw_ready),
+      .pop_data  (req),
+      .fill_count()
+  );
+
+  assign dma_cq_wr_ready = active && req_ready;
+
+  // one beat per entry
+  assign aw_valid = req_valid && retire_space && wq_ready;
+  assign aw_burst.line = req.addr[ADDR_W-1:BYTE_OFF_W];
+  assign aw_burst.len = '0;
+
+  erm_fifo #(
+      .data_t(wdata_t),
+      .DEPTH (4)
+  ) u_wq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(aw_valid && aw_ready),
+      .push_ready(wq_ready),
+      .push_data ({req.addr[BYTE_OFF_W-1:$clog2(CPL_BYTES)], req.entry}),
+      .pop_valid (wq_valid),
+      .pop_ready (w_ready),
+      .pop_data  (wq),
+      .fill_count()
+  );
+
+  assign w_valid = wq_valid;
+  assign w_beat.last = 1'b1;
+
+  always_comb begin
+    w_beat.data = '0;
+    w_beat.strb = '0;
+    for (int unsigned i = 0; i < LANES; i++) begin
+      if (wq.lane == LANE_W'(i)) begin
+        w_beat.data[i*CPL_BYTES*8+:CPL_BYTES*8] = wq.entry;
+        w_beat.strb[i*CPL_BYTES+:CPL_BYTES] = '1;
+      end
+    end
+  end
+
+  erm_dma_retire u_retire (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push        (aw_valid && aw_ready),
+      .push_tag    ('0),
+      .space       (retire_space),
+      .push_idx    (aw_idx),
+      .mark_valid  (b_valid),
+      .mark_idx    (b_idx),
+      .retire_valid(retire_valid),
+      .retire_tag  ()
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= retire_valid;
+    end
+  end
+
+  assign dma_cq_wr_done = done_q;
+
+endmodule

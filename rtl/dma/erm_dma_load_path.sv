@@ -1,0 +1,135 @@
+// Load return: realigned lines go to consecutive scratch lines, and the done event follows
+// the write of the last one
+module erm_dma_load_path
+  import erm_pkg::*;
+  import erm_dma_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic      info_push,
+    input  load_tag_t info_load,
+    input  realign_t  info_realign,
+    output logic      info_space,
+
+    input  logic  raw_valid,
+    output logic  raw_ready,
+    input  line_t raw_data,
+    input  logic  raw_last,
+
+    output logic        dma_scr_wr_valid,
+    input  logic        scr_dma_wr_ready,
+    output erm_scr_wr_t dma_scr_wr,
+
+    output logic          dma_seq_load_done_valid,
+    output erm_dma_done_t dma_seq_load_done
+);
+
+  typedef struct packed {
+    load_tag_t load;
+    realign_t  realign;
+  } info_t;
+
+  typedef struct packed {
+    logic          last;
+    erm_dma_done_t done;
+    erm_scr_wr_t   wr;
+  } out_t;
+
+  logic info_valid;
+  logic info_ready;
+  info_t info;
+  logic line_valid;
+  logic line_ready;
+  line_t line_data;
+  logic line_last;
+  vline_t line_index_q;
+  out_t out_in;
+  out_t out_q;
+  logic done_valid_q;
+  erm_dma_done_t done_q;
+
+  // unused FIFO counts and outputs are left open
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  erm_fifo #(
+      .data_t(info_t),
+      .DEPTH (32)
+  ) u_info (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(info_push),
+      .push_ready(info_space),
+      .push_data ({info_load, info_realign}),
+      .pop_valid (info_valid),
+      .pop_ready (info_ready),
+      .pop_data  (info),
+      .fill_count()
+  );
+
+  erm_dma_realign u_realign (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .param_valid(info_valid),
+      .param_ready(info_ready),
+      .param      (info.realign),
+      .in_valid   (raw_valid),
+      .in_ready   (raw_ready),
+      .in_data    (raw_data),
+      .in_last    (raw_last),
+      .out_valid  (line_valid),
+      .out_ready  (line_ready),
+      .out_data   (line_data),
+      .out_last   (line_last)
+  );
+
+  // scratch line
+  assign out_in.last = line_last;
+  assign out_in.done.ctx = info.load.ctx;
+  assign out_in.done.pair = info.load.pair;
+  assign out_in.wr.addr.ctx = info.load.ctx;
+  assign out_in.wr.addr.vline = info.load.vline + line_index_q;
+  assign out_in.wr.data = line_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_index_q <= '0;
+    end else if (line_valid && line_ready) begin
+      line_index_q <= line_last ? '0 : line_index_q + 1'b1;
+    end
+  end
+
+  erm_pipe_reg #(
+      .data_t(out_t)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (line_valid),
+      .in_ready (line_ready),
+      .in_data  (out_in),
+      .out_valid(dma_scr_wr_valid),
+      .out_ready(scr_dma_wr_ready),
+      .out_data (out_q)
+  );
+
+  assign dma_scr_wr = out_q.wr;
+
+  // done after the last write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_q <= 1'b0;
+    end else begin
+      done_valid_q <= dma_scr_wr_valid && scr_dma_wr_ready && out_q.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dma_scr_wr_valid && scr_dma_wr_ready && out_q.last) begin
+      done_q <= out_q.done;
+    end
+  end
+
+  assign dma_seq_load_done_valid = done_valid_q;
+  assign dma_seq_load_done = done_q;
+
+endmodule

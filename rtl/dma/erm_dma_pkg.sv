@@ -1,0 +1,127 @@
+// DMA engine constants and internal types
+package erm_dma_pkg;
+  import erm_pkg::*;
+
+  // host addressing
+  localparam int unsigned LINE_ADDR_W = ADDR_W - BYTE_OFF_W;
+  localparam int unsigned HOST_PAGE_BYTES = 4096;
+  localparam int unsigned HOST_PAGE_LINES = HOST_PAGE_BYTES / LINE_BYTES;
+  localparam int unsigned HOST_PAGE_OFF_W = $clog2(HOST_PAGE_LINES);
+  localparam logic [2:0] AXI_SIZE_LINE = 3'($clog2(LINE_BYTES));
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam int unsigned BURST_LINES_W = $clog2(AXI_MAX_BEATS) + 1;
+
+  // reorder buffer: 1 KiB blocks of eight lines, line bit 0 selects the bank
+  localparam int unsigned ROB_BLOCK_LINES = 8;
+  localparam int unsigned ROB_SLOT_W = $clog2(ROB_BLOCK_LINES);
+  localparam int unsigned ROB_BLOCKS = ROB_LINES / ROB_BLOCK_LINES;
+  localparam int unsigned ROB_BLOCK_W = $clog2(ROB_BLOCKS);
+  localparam int unsigned ROB_COUNT_W = ROB_BLOCK_W + 1;
+  localparam int unsigned ROB_BANKS = 2;
+  localparam int unsigned ROB_BANK_DEPTH = ROB_LINES / ROB_BANKS;
+  localparam int unsigned ROB_BANK_ADDR_W = $clog2(ROB_BANK_DEPTH);
+  localparam int unsigned BURST_MAX_BLOCKS = HOST_PAGE_LINES / ROB_BLOCK_LINES;
+
+  // reservation limits in blocks: host packets leave 32 blocks (256 lines) to loads and fetch
+  localparam int unsigned ROB_TX_MAX_BLOCKS = 96;
+  localparam int unsigned ROB_FETCH_MAX_BLOCKS = 8;
+
+  // request sizes: up to 16 KiB at any alignment is 129 lines in 17 blocks
+  localparam int unsigned REQ_LINES_W = 8;
+  localparam int unsigned REQ_BLOCKS_W = 5;
+
+  // AXI IDs
+  localparam int unsigned RD_ID_W = $clog2(AXI_MAX_READS);
+  localparam int unsigned WR_ID_W = $clog2(AXI_MAX_WRITES);
+
+  // read clients
+  localparam int unsigned RD_CLIENTS = 3;
+  typedef enum logic [1:0] {
+    RDC_FETCH = 2'd0,
+    RDC_LOAD  = 2'd1,
+    RDC_TX    = 2'd2
+  } rd_client_e;
+  localparam int unsigned TX_SLOTS = 32;
+  localparam int unsigned TX_SLOT_W = $clog2(TX_SLOTS);
+  localparam int unsigned QPOS_W = 7;
+
+  // write clients
+  localparam int unsigned WR_CLIENTS = 3;
+  typedef enum logic [1:0] {
+    WRC_WB   = 2'd0,
+    WRC_HOST = 2'd1,
+    WRC_CQ   = 2'd2
+  } wr_client_e;
+  localparam int unsigned RETIRE_DEPTH = 16;
+  localparam int unsigned RETIRE_IDX_W = $clog2(RETIRE_DEPTH);
+
+  typedef logic [LINE_ADDR_W-1:0] line_addr_t;
+  typedef logic [ROB_BLOCK_W-1:0] rob_block_t;
+  typedef logic [ROB_SLOT_W-1:0] rob_slot_t;
+  typedef logic [ROB_BANK_ADDR_W-1:0] rob_addr_t;
+  typedef logic [REQ_LINES_W-1:0] req_lines_t;
+  typedef logic [REQ_BLOCKS_W-1:0] req_blocks_t;
+  typedef logic [BURST_LINES_W-1:0] burst_lines_t;
+  typedef logic [QPOS_W-1:0] qpos_t;
+  typedef logic [TX_SLOT_W-1:0] tx_slot_t;
+  typedef logic [RETIRE_IDX_W-1:0] retire_idx_t;
+
+  // rotate amount in bytes, 1 to 128; a whole line selects the current input
+  typedef logic [BYTE_OFF_W:0] shift_t;
+
+  // reserved read request on its way to the AR issuer
+  typedef struct packed {
+    rd_client_e client;
+    tx_slot_t   tx_slot;
+    req_lines_t lines;
+    line_addr_t line;
+  } rd_item_t;
+
+  // the lines a reader walks for one request
+  typedef struct packed {
+    rob_slot_t  first_slot;
+    req_lines_t lines;
+  } rd_walk_t;
+
+  // realigner settings of one request
+  typedef struct packed {
+    shift_t shift;
+    logic   skip_first;
+    logic   flush;
+  } realign_t;
+
+  // what the R path needs for an outstanding read ID
+  typedef struct packed {
+    rd_client_e                        client;
+    qpos_t                             qpos;
+    rob_slot_t                         first_slot;
+    tx_slot_t                          tx_slot;
+    rob_block_t [BURST_MAX_BLOCKS-1:0] blocks;
+  } rd_id_entry_t;
+
+  // what the load return needs of a load
+  typedef struct packed {
+    ctx_id_t  ctx;
+    pair_id_t pair;
+    vline_t   vline;
+  } load_tag_t;
+
+  // write burst and beat from a write client
+  typedef struct packed {
+    line_addr_t           line;
+    logic [AXI_LEN_W-1:0] len;
+  } wr_burst_t;
+
+  typedef struct packed {
+    logic  last;
+    keep_t strb;
+    line_t data;
+  } wr_beat_t;
+
+  // retire tag: mark asks for a done event when the burst retires
+  typedef struct packed {
+    logic          mark;
+    erm_dma_done_t done;
+  } retire_tag_t;
+
+endpackage

@@ -1,0 +1,339 @@
+// Write-back from scratch to host. A request is planned three ways at once: an AW walker cuts
+// the host range into bursts that stay inside 4 KiB pages, a read walker reads the scratch
+// lines with one credit per slot of the return buffer, and the realigner shifts the lines to
+// the host offset, with strobes on the partial first and last lines. The done event follows
+// the write response of the request's last burst once every earlier burst has retired.
+module erm_dma_wb
+  import erm_pkg::*;
+  import erm_dma_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic active,
+
+    input  logic          seq_dma_wb_valid,
+    output logic          dma_seq_wb_ready,
+    input  erm_wb_req_t   seq_dma_wb,
+    output logic          dma_seq_wb_done_valid,
+    output erm_dma_done_t dma_seq_wb_done,
+
+    output logic          dma_scr_rd_valid,
+    input  logic          scr_dma_rd_ready,
+    output erm_scr_addr_t dma_scr_rd_addr,
+    input  logic          scr_dma_rd_data_valid,
+    input  line_t         scr_dma_rd_data,
+
+    output logic        aw_valid,
+    output wr_burst_t   aw_burst,
+    output retire_idx_t aw_idx,
+    input  logic        aw_ready,
+
+    output logic     w_valid,
+    output wr_beat_t w_beat,
+    input  logic     w_ready,
+
+    input logic        b_valid,
+    input retire_idx_t b_idx
+);
+
+  localparam int unsigned BUF_DEPTH = 16;
+  localparam int unsigned BUF_CNT_W = $clog2(BUF_DEPTH + 1);
+  localparam int unsigned PLAN_DEPTH = 2;
+
+  typedef struct packed {
+    line_addr_t    line;
+    req_lines_t    lines;
+    erm_dma_done_t done;
+  } aw_plan_t;
+
+  typedef struct packed {
+    ctx_id_t    ctx;
+    vline_t     vline;
+    req_lines_t lines;
+  } rd_plan_t;
+
+  typedef struct packed {
+    logic [HOST_PAGE_OFF_W-1:0] page_offset;
+    req_lines_t                 scratch_lines;
+    keep_t                      first_strb;
+    keep_t                      last_strb;
+    realign_t                   realign;
+  } w_plan_t;
+
+  // request sizing
+  logic          [     BYTE_OFF_W-1:0] offset;
+  logic          [  CHUNK_BYTES_W+1:0] host_span;
+  req_lines_t                          host_lines;
+  req_lines_t                          scratch_lines;
+  logic          [       BYTE_OFF_W:0] end_bytes;
+  aw_plan_t                            aw_plan_in;
+  rd_plan_t                            rd_plan_in;
+  w_plan_t                             w_plan_in;
+  logic                                plan_push;
+  logic                                aw_plan_ready;
+  logic                                rd_plan_ready;
+  logic                                w_plan_ready;
+
+  // AW walker
+  logic                                aw_plan_valid;
+  aw_plan_t                            aw_plan;
+  logic                                aw_started_q;
+  line_addr_t                          aw_line_q;
+  req_lines_t                          aw_left_q;
+  line_addr_t                          aw_line;
+  req_lines_t                          aw_left;
+  logic          [  HOST_PAGE_OFF_W:0] page_room;
+  burst_lines_t                        burst_lines;
+  logic                                burst_last;
+  logic                                retire_space;
+  logic                                aw_fire;
+
+  // read walker
+  logic                                rd_plan_valid;
+  rd_plan_t                            rd_plan;
+  req_lines_t                          rd_index_q;
+  logic          [      BUF_CNT_W-1:0] inflight_q;
+  logic          [      BUF_CNT_W-1:0] buf_count;
+  logic                                rd_fire;
+
+  // return buffer, realigner and W
+  logic                                buf_valid;
+  logic                                buf_ready;
+  line_t                               buf_data;
+  logic                                buf_last;
+  req_lines_t                          buf_index_q;
+  logic                                w_plan_valid;
+  logic                                w_plan_pop;
+  w_plan_t                             w_plan;
+  logic                                line_valid;
+  logic                                line_ready;
+  line_t                               line_data;
+  logic                                line_last;
+  req_lines_t                          w_index_q;
+  logic          [HOST_PAGE_OFF_W-1:0] w_page_offset;
+
+  logic                                retire_valid;
+  retire_tag_t                         retire_tag;
+  logic                                done_valid_q;
+  erm_dma_done_t                       done_q;
+
+  // sizing
+  assign offset = seq_dma_wb.dst_addr[BYTE_OFF_W-1:0];
+  assign host_span = (CHUNK_BYTES_W + 2)'(offset) + (CHUNK_BYTES_W + 2)'(seq_dma_wb.bytes) - 1'b1;
+  assign host_lines = REQ_LINES_W'(host_span >> BYTE_OFF_W) + 1'b1;
+  assign scratch_lines = REQ_LINES_W'(((CHUNK_BYTES_W + 2)'(seq_dma_wb.bytes) - 1'b1) >>
+      BYTE_OFF_W) + 1'b1;
+  assign end_bytes = (BYTE_OFF_W + 1)'(host_span[BYTE_OFF_W-1:0]) + 1'b1;
+
+  assign aw_plan_in.line = seq_dma_wb.dst_addr[ADDR_W-1:BYTE_OFF_W];
+  assign aw_plan_in.lines = host_lines;
+  assign aw_plan_in.done.ctx = seq_dma_wb.ctx;
+  assign aw_plan_in.done.pair = seq_dma_wb.pair;
+
+  assign rd_plan_in.ctx = seq_dma_wb.ctx;
+  assign rd_plan_in.vline = seq_dma_wb.src_vline;
+  assign rd_plan_in.lines = scratch_lines;
+
+  assign w_plan_in.page_offset = seq_dma_wb.dst_addr[BYTE_OFF_W+:HOST_PAGE_OFF_W];
+  assign w_plan_in.scratch_lines = scratch_lines;
+  assign w_plan_in.first_strb = '1 << offset;
+  assign w_plan_in.last_strb = '1 >> ((BYTE_OFF_W + 1)'(LINE_BYTES) - end_bytes);
+  assign w_plan_in.realign.shift = (offset == '0) ? shift_t'(LINE_BYTES) :
+      shift_t'(LINE_BYTES) - shift_t'(offset);
+  assign w_plan_in.realign.skip_first = 1'b0;
+  assign w_plan_in.realign.flush = (offset != '0) && (host_lines != scratch_lines);
+
+  assign dma_seq_wb_ready = active && aw_plan_ready && rd_plan_ready && w_plan_ready;
+  assign plan_push = seq_dma_wb_valid && dma_seq_wb_ready;
+
+  // unused FIFO counts and outputs are left open
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  erm_fifo #(
+      .data_t(aw_plan_t),
+      .DEPTH (PLAN_DEPTH)
+  ) u_aw_plan (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(plan_push),
+      .push_ready(aw_plan_ready),
+      .push_data (aw_plan_in),
+      .pop_valid (aw_plan_valid),
+      .pop_ready (aw_fire && burst_last),
+      .pop_data  (aw_plan),
+      .fill_count()
+  );
+
+  erm_fifo #(
+      .data_t(rd_plan_t),
+      .DEPTH (PLAN_DEPTH)
+  ) u_rd_plan (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(plan_push),
+      .push_ready(rd_plan_ready),
+      .push_data (rd_plan_in),
+      .pop_valid (rd_plan_valid),
+      .pop_ready (rd_fire && (rd_index_q == rd_plan.lines - 1'b1)),
+      .pop_data  (rd_plan),
+      .fill_count()
+  );
+
+  erm_fifo #(
+      .data_t(w_plan_t),
+      .DEPTH (PLAN_DEPTH)
+  ) u_w_plan (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(plan_push),
+      .push_ready(w_plan_ready),
+      .push_data (w_plan_in),
+      .pop_valid (w_plan_valid),
+      .pop_ready (w_plan_pop),
+      .pop_data  (w_plan),
+      .fill_count()
+  );
+
+  // AW bursts, each inside one 4 KiB page
+  assign aw_line = aw_started_q ? aw_line_q : aw_plan.line;
+  assign aw_left = aw_started_q ? aw_left_q : aw_plan.lines;
+  assign page_room = (HOST_PAGE_OFF_W + 1)'(HOST_PAGE_LINES) - {1'b0, aw_line[HOST_PAGE_OFF_W-1:0]};
+  assign burst_lines = (aw_left < REQ_LINES_W'(page_room)) ? burst_lines_t'(aw_left) :
+      burst_lines_t'(page_room);
+  assign burst_last = (aw_left == REQ_LINES_W'(burst_lines));
+
+  assign aw_valid = aw_plan_valid && retire_space;
+  assign aw_burst.line = aw_line;
+  assign aw_burst.len = AXI_LEN_W'(burst_lines - 1'b1);
+  assign aw_fire = aw_valid && aw_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_started_q <= 1'b0;
+    end else if (aw_fire) begin
+      aw_started_q <= !burst_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_fire) begin
+      if (page_room == (HOST_PAGE_OFF_W + 1)'(burst_lines)) begin
+        aw_line_q <= {aw_line[LINE_ADDR_W-1:HOST_PAGE_OFF_W] + 1'b1, HOST_PAGE_OFF_W'(0)};
+      end else begin
+        aw_line_q <= {
+          aw_line[LINE_ADDR_W-1:HOST_PAGE_OFF_W],
+          aw_line[HOST_PAGE_OFF_W-1:0] + HOST_PAGE_OFF_W'(burst_lines)
+        };
+      end
+      aw_left_q <= aw_left - REQ_LINES_W'(burst_lines);
+    end
+  end
+
+  erm_dma_retire u_retire (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push        (aw_fire),
+      .push_tag    ({burst_last, aw_plan.done}),
+      .space       (retire_space),
+      .push_idx    (aw_idx),
+      .mark_valid  (b_valid),
+      .mark_idx    (b_idx),
+      .retire_valid(retire_valid),
+      .retire_tag  (retire_tag)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_q <= 1'b0;
+    end else begin
+      done_valid_q <= retire_valid && retire_tag.mark;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retire_valid && retire_tag.mark) begin
+      done_q <= retire_tag.done;
+    end
+  end
+
+  assign dma_seq_wb_done_valid = done_valid_q;
+  assign dma_seq_wb_done = done_q;
+
+  // scratch reads, one credit per free slot of the return buffer
+  assign dma_scr_rd_valid = rd_plan_valid && ((inflight_q + buf_count) != BUF_CNT_W'(BUF_DEPTH));
+  assign dma_scr_rd_addr.ctx = rd_plan.ctx;
+  assign dma_scr_rd_addr.vline = rd_plan.vline + vline_t'(rd_index_q);
+  assign rd_fire = dma_scr_rd_valid && scr_dma_rd_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_index_q <= '0;
+      inflight_q <= '0;
+    end else begin
+      if (rd_fire) begin
+        rd_index_q <= (rd_index_q == rd_plan.lines - 1'b1) ? '0 : rd_index_q + 1'b1;
+      end
+      inflight_q <= inflight_q + BUF_CNT_W'(rd_fire) - BUF_CNT_W'(scr_dma_rd_data_valid);
+    end
+  end
+
+  erm_dma_line_fifo #(
+      .WIDTH(DATA_W),
+      .DEPTH(BUF_DEPTH)
+  ) u_buf (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(scr_dma_rd_data_valid),
+      .push_ready(),
+      .push_data (scr_dma_rd_data),
+      .pop_valid (buf_valid),
+      .pop_ready (buf_ready),
+      .pop_data  (buf_data),
+      .fill_count(buf_count)
+  );
+
+  // the last scratch line of the request, counted at the buffer output
+  assign buf_last = (buf_index_q == w_plan.scratch_lines - 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_index_q <= '0;
+    end else if (buf_valid && buf_ready) begin
+      buf_index_q <= buf_last ? '0 : buf_index_q + 1'b1;
+    end
+  end
+
+  erm_dma_realign u_realign (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .param_valid(w_plan_valid),
+      .param_ready(w_plan_pop),
+      .param      (w_plan.realign),
+      .in_valid   (buf_valid),
+      .in_ready   (buf_ready),
+      .in_data    (buf_data),
+      .in_last    (buf_last),
+      .out_valid  (line_valid),
+      .out_ready  (line_ready),
+      .out_data   (line_data),
+      .out_last   (line_last)
+  );
+
+  // W beats with strobes, last at the page end or at the request end
+  assign w_page_offset = w_plan.page_offset + HOST_PAGE_OFF_W'(w_index_q);
+  assign w_valid = line_valid;
+  assign line_ready = w_ready;
+  assign w_beat.data = line_data;
+  assign w_beat.strb = ((w_index_q == '0) ? w_plan.first_strb : '1) &
+      (line_last ? w_plan.last_strb : '1);
+  assign w_beat.last = line_last || (w_page_offset == '1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_index_q <= '0;
+    end else if (line_valid && line_ready) begin
+      w_index_q <= line_last ? '0 : w_index_q + 1'b1;
+    end
+  end
+
+endmodule
