@@ -2,7 +2,7 @@
 module tb_seq;
   import erm_pkg::*;
 
-  localparam int unsigned N_TEST_COMM = 24;
+  localparam int unsigned N_TEST_COMM = 40;
   localparam int unsigned COLLECTIVES = 3;
   localparam logic [63:0] SRC_BASE = 64'h0000_1000_0000_0000;
   localparam logic [63:0] DST_BASE = 64'h0000_2000_0000_0000;
@@ -187,6 +187,7 @@ module tb_seq;
   int ctx_open[N_CTX];
   int post_index[int];  // key: ctx * 65536 + chunk
   bit ctx_killed[N_CTX];
+  bit ctx_killed_back[N_CTX];
   int aborts_sent[N_CTX];
 
   function automatic int buffer_key(ctx_id_t ctx, vline_t vline);
@@ -241,6 +242,8 @@ module tb_seq;
       if (seq_scr_free_valid && scr_seq_free_ready) begin
         check(int'(seq_scr_free.pages) == ctx_pages[seq_scr_free.ctx], "free of other page count");
         check(pending_dma[seq_scr_free.ctx] == 0, "pages freed with loads or write-backs open");
+        check(!u_dut.ctx_abort[seq_scr_free.ctx] || ctx_killed_back[seq_scr_free.ctx],
+              "pages of an aborted context freed before the match pipeline let go");
         free_due.push_back(cycle + 2);
         free_ctx_pend.push_back(int'(seq_scr_free.pages));
       end
@@ -391,6 +394,14 @@ module tb_seq;
     end
     if (rst_n && seq_uxp_kill_valid) begin
       ctx_killed[seq_uxp_kill_ctx] = 1'b1;
+      // the match pipeline forgets every pair of a killed context
+      for (int i = pair_pend.size() - 1; i >= 0; i--) begin
+        if (pair_pend[i].done.ctx == seq_uxp_kill_ctx) begin
+          pair_post.delete(int'(pair_pend[i].done.ctx) * 32 + int'(pair_pend[i].done.pair));
+          pending_pairs[seq_uxp_kill_ctx]--;
+          pair_pend.delete(i);
+        end
+      end
       kill_due.push_back(cycle + $urandom_range(2, 10));
       kill_ctx.push_back(int'(seq_uxp_kill_ctx));
     end
@@ -449,7 +460,8 @@ module tb_seq;
     if (kill_due.size() != 0 && kill_due[0] <= cycle) begin
       void'(kill_due.pop_front());
       uxp_seq_killed_valid <= 1'b1;
-      uxp_seq_killed_ctx   <= ctx_id_t'(kill_ctx.pop_front());
+      ctx_killed_back[kill_ctx[0]] = 1'b1;
+      uxp_seq_killed_ctx <= ctx_id_t'(kill_ctx.pop_front());
     end
   end
 
@@ -555,6 +567,11 @@ module tb_seq;
   int deferrals;
   int max_defer_pages;
   int abort_packets;
+  int comm_ctx[N_TEST_COMM];
+  int comm_abort_packets[N_TEST_COMM];
+  int result_log_ring[$];
+  int result_log_taken[$];
+  int result_log_pages[$];
 
   always @(posedge clk) begin
     if (rst_n && seq_cq_cpl_valid) begin
@@ -563,7 +580,11 @@ module tb_seq;
     end
     if (rst_n && seq_tx_ctl_valid && tx_seq_ctl_ready) begin
       abort_packets++;
+      comm_abort_packets[seq_tx_ctl.hdr.comm]++;
       check(seq_tx_ctl.hdr.pkt_type == PKT_ABORT, "control packet type");
+      check(seq_tx_ctl.hdr.payload_bytes == '0, "abort packet without payload");
+      check(seq_tx_ctl.hdr.src_rank == rank_t'(comm_rank[seq_tx_ctl.hdr.comm]),
+            "abort source rank");
     end
   end
 
@@ -573,10 +594,12 @@ module tb_seq;
       automatic int ctx = int'(u_dut.admit_ctx);
       automatic int comm = int'(u_dut.admit_comm);
       ctx_comm[ctx] = comm;
+      comm_ctx[comm] = ctx;
       ctx_len[ctx] = int'(u_dut.admit_cmd.length);
       ctx_barrier[ctx] = u_dut.admit_barrier;
       ctx_chunks_done[ctx] = 0;
       ctx_killed[ctx] = 1'b0;
+      ctx_killed_back[ctx] = 1'b0;
       for (int c = 0; c < 65536 / 32; c++) begin
         if (post_index.exists(ctx * 65536 + c)) post_index.delete(ctx * 65536 + c);
       end
@@ -612,6 +635,9 @@ module tb_seq;
   always @(posedge clk) begin
     if (rst_n && sq_seq_cmd_valid && seq_sq_cmd_ready) offer_taken = 1'b1;
     if (rst_n && seq_sq_result_valid) begin
+      result_log_ring.push_back(int'(seq_sq_result_ring));
+      result_log_taken.push_back(int'(seq_sq_result_taken));
+      result_log_pages.push_back(int'(seq_sq_result_pages));
       check(offer_open && seq_sq_result_ring == ring_id_t'(offer_ring), "result for another ring");
       if (seq_sq_result_taken) begin
         void'(ring_cmds[offer_ring].pop_front());
@@ -833,10 +859,206 @@ module tb_seq;
     check(pages_used == 0 && scr_seq_free_pages == npages_t'(N_PAGES), "every page returned");
     cpls.delete();
 
-    $display("tb_seq: %0d checks, %0d errors, %0d deferrals, %s", checks, errors, deferrals,
-             (errors == 0) ? "PASS" : "FAIL");
+    claim_phase();
+    abort_phase();
+
+    $display("tb_seq: %0d checks, %0d errors, %0d deferrals, %0d abort packets, %s", checks,
+             errors, deferrals, abort_packets, (errors == 0) ? "PASS" : "FAIL");
     $finish;
   end
+
+  // create a communicator through the ring
+  task automatic create_comm(int comm, int p, int rank, int window, int code);
+    erm_cmd_t cmd;
+    comm_p[comm] = p;
+    comm_rank[comm] = rank;
+    comm_window[comm] = window;
+    comm_code[comm] = code;
+    reg_shadow(comm, p, rank, window, code);
+    cmd = '0;
+    cmd.opcode = OPC_COMMIT;
+    cmd.comm = comm_id_t'(comm);
+    cmd.new_gen = 8'd7;
+    cmd.cq = cq_id_t'(comm % N_CQ);
+    post_cmd(comm % N_RINGS, cmd);
+    wait_rings_empty(5000);
+    while (cpls.size() == 0) @(negedge clk);
+    check(cpls[0].status == ST_OK, "commit creates the communicator");
+    cpls.delete();
+  endtask
+
+  // The oldest deferred head claims its pages. A smaller command behind it on
+  // another ring is deferred with its own pages plus the claim.
+  task automatic claim_phase();
+    int held;
+    int big_ring;
+    int small_ring;
+    create_comm(30, 2, 0, 8, 1);
+    create_comm(33, 2, 1, 2, 0);
+    big_ring = 30 % N_RINGS;
+    small_ring = 33 % N_RINGS;
+    held = N_PAGES - 12;
+    @(negedge clk);
+    scr_seq_free_pages = scr_seq_free_pages - npages_t'(held);
+    result_log_ring.delete();
+    result_log_taken.delete();
+    result_log_pages.delete();
+    post_cmd(big_ring, allreduce(30, 32768, 64'h3000, 1'b0));
+    repeat (60) @(negedge clk);
+    post_cmd(small_ring, allreduce(33, 2048, 64'h3300, 1'b0));
+    repeat (200) @(negedge clk);
+    check(result_log_ring.size() >= 2, "claim: both heads answered");
+    for (int i = 0; i < result_log_ring.size(); i++) begin
+      if (result_log_ring[i] == big_ring) begin
+        check(result_log_taken[i] == 0 && result_log_pages[i] == 16, $sformatf(
+              "claim: big head deferred with %0d pages", result_log_pages[i]));
+      end else if (result_log_ring[i] == small_ring) begin
+        check(result_log_taken[i] == 0 && result_log_pages[i] == 2 + 16, $sformatf(
+              "claim: small head deferred with %0d pages behind the claim", result_log_pages[i]));
+      end
+    end
+    @(negedge clk);
+    scr_seq_free_pages = scr_seq_free_pages + npages_t'(held);
+    wait_rings_empty(100000);
+    check(cpls.size() == 2, "claim: both collectives complete");
+    foreach (cpls[i]) check(cpls[i].status == ST_OK, "claim: status");
+    cpls.delete();
+  endtask
+
+  task automatic wait_posts(int comm, int count);
+    int waited = 0;
+    while (waited < 20000 && (u_dut.u_ctx.state_q[comm_ctx[comm]] != 2 ||
+                              post_index.size() < count)) begin
+      @(negedge clk);
+      waited++;
+    end
+  endtask
+
+  function automatic int partners(int p, int rank);
+    int pp = pow2_floor(p);
+    int r = p - pp;
+    if (p == 1) return 0;
+    if (rank < 2 * r && rank % 2 == 1) return 1;
+    if (rank < 2 * r) return 1 + log2_of(pp);
+    return log2_of(pp);
+  endfunction
+
+  task automatic expect_abort(int comm, status_e reason, int started, string what);
+    int waited = 0;
+    while (cpls.size() == 0 && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(cpls.size() == 1, {what, ": one completion"});
+    if (cpls.size() != 0) begin
+      check(cpls[0].status == reason, $sformatf("%s: status %s", what, cpls[0].status.name()));
+    end
+    check(comm_abort_packets[comm] == partners(comm_p[comm], comm_rank[comm]), $sformatf(
+          "%s: %0d abort packets for %0d partners",
+          what,
+          comm_abort_packets[comm],
+          partners(
+              comm_p[comm], comm_rank[comm]
+          )
+          ));
+    check(ctx_killed[comm_ctx[comm]], {what, ": kill sent"});
+    repeat (10) @(negedge clk);
+    check(pages_used == 0 && scr_seq_free_pages == npages_t'(N_PAGES), {what, ": pages back"});
+    check(seq_regs_idle, {what, ": context freed"});
+    cpls.delete();
+  endtask
+
+  // Each abort cause on a collective in flight, and an abort packet that
+  // arrives before its collective is admitted.
+  task automatic abort_phase();
+    int start;
+    max_latency = 150;
+    create_comm(34, 4, 1, 8, 0);
+    create_comm(35, 5, 0, 8, 0);
+    create_comm(36, 5, 1, 8, 0);
+    create_comm(37, 8, 3, 8, 0);
+    create_comm(38, 2, 0, 4, 0);
+    abort_packets = 0;
+    foreach (comm_abort_packets[c]) comm_abort_packets[c] = 0;
+
+    // destroy
+    post_index.delete();
+    post_cmd(34 % N_RINGS, allreduce(34, 40000, 64'h3400, 1'b0));
+    wait_posts(34, 4);
+    @(negedge clk);
+    regs_comm_cmd_valid <= 1'b1;
+    regs_comm_cmd <= '{op: COMM_CMD_DESTROY, comm: comm_id_t'(34), entry: '0};
+    do @(posedge clk); while (!comm_regs_cmd_ready);
+    @(negedge clk);
+    regs_comm_cmd_valid <= 1'b0;
+    start = cycle;
+    expect_abort(34, ST_ABORT_DESTROY, start, "destroy");
+    check(cycle - start < 512 + 2 * max_latency + 20, $sformatf(
+          "destroy took %0d cycles", cycle - start));
+
+    // watchdog
+    post_index.delete();
+    post_cmd(35 % N_RINGS, allreduce(35, 40000, 64'h3500, 1'b0));
+    wait_posts(35, 4);
+    @(negedge clk);
+    wd_seq_expire_valid <= 1'b1;
+    wd_seq_expire_ctx   <= ctx_id_t'(comm_ctx[35]);
+    @(negedge clk);
+    wd_seq_expire_valid <= 1'b0;
+    expect_abort(35, ST_ABORT_WATCHDOG, cycle, "watchdog");
+
+    // abort packet of a peer
+    post_index.delete();
+    post_cmd(36 % N_RINGS, allreduce(36, 40000, 64'h3600, 1'b0));
+    wait_posts(36, 4);
+    @(negedge clk);
+    rx_seq_abort <= '{
+        valid: 1'b1,
+        ctx_hit: 1'b1,
+        ctx: ctx_id_t'(comm_ctx[36]),
+        comm: comm_id_t'(36),
+        gen: 8'd7,
+        seq: '0
+    };
+    @(negedge clk);
+    rx_seq_abort <= '0;
+    expect_abort(36, ST_PEER_ABORT, cycle, "peer abort");
+
+    // mismatch seen by the match pipeline
+    post_index.delete();
+    post_cmd(37 % N_RINGS, allreduce(37, 40000, 64'h3700, 1'b0));
+    wait_posts(37, 4);
+    @(negedge clk);
+    uxp_seq_abort <= '{valid: 1'b1, ctx: ctx_id_t'(comm_ctx[37]), reason: ST_MISMATCH};
+    @(negedge clk);
+    uxp_seq_abort <= '0;
+    expect_abort(37, ST_MISMATCH, cycle, "mismatch");
+
+    // early abort: the record waits for the collective and ends it at admission
+    @(negedge clk);
+    rx_seq_abort <= '{
+        valid: 1'b1,
+        ctx_hit: 1'b0,
+        ctx: '0,
+        comm: comm_id_t'(38),
+        gen: 8'd7,
+        seq: '0
+    };
+    @(negedge clk);
+    rx_seq_abort <= '0;
+    post_index.delete();
+    post_cmd(38 % N_RINGS, allreduce(38, 8192, 64'h3800, 1'b0));
+    expect_abort(38, ST_PEER_ABORT, cycle, "early abort");
+
+    // a destroyed communicator refuses new work
+    post_cmd(34 % N_RINGS, allreduce(34, 4096, 64'h3401, 1'b0));
+    wait_rings_empty(5000);
+    while (cpls.size() == 0) @(negedge clk);
+    check(cpls.size() == 1 && cpls[0].status == ST_INVALID_COMM, $sformatf(
+          "collective after destroy: %0d completions, status %s", cpls.size(), cpls[0].status.name()
+          ));
+    cpls.delete();
+  endtask
 
   // completion comes only after every write-back and every pair
   always @(posedge clk) begin
