@@ -6,6 +6,7 @@ rtl/common/erm_fifo.sv
 rtl/common/erm_pipe_reg.sv
 rtl/common/erm_rr_arb.sv
 rtl/common/erm_rst_sync.sv
+rtl/common/erm_lzc.sv
 rtl/regs/erm_regs.sv
 rtl/regs/erm_counters.sv
 rtl/regs/erm_watchdog.sv
@@ -16,6 +17,8 @@ rtl/seq/erm_coll_seq.sv
 rtl/uxp/erm_uxp.sv
 rtl/scratch/erm_combine.sv
 rtl/scratch/erm_scratch.sv
+rtl/alu/erm_alu_fadd.sv
+rtl/alu/erm_alu_int.sv
 rtl/alu/erm_alu.sv
 rtl/dma/erm_dma.sv
 rtl/pkt/erm_pkt_tx.sv
