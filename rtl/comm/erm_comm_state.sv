@@ -91,6 +91,8 @@ module erm_comm_state
     logic [USER_W-1:0]  other_users;
     logic [QUOTA_W-1:0] active_quota;
     logic [QUOTA_W-1:0] shadow_quota;
+    rank_t              active_rank;
+    rank_t              shadow_rank;
   } state_t;
 
   typedef struct packed {
@@ -346,6 +348,7 @@ module erm_comm_state
             new_state.gen = s1_op_q.gen;
             new_state.next_seq = '0;
             new_state.active_quota = base_state.shadow_quota;
+            new_state.active_rank = base_state.shadow_rank;
             new_state.active_users = '0;
             new_state.other_users = other_sum;
             state_write = 1'b1;
@@ -376,6 +379,7 @@ module erm_comm_state
             COMM_CMD_SHADOW: begin
               new_flags.shadow = 1'b1;
               new_state.shadow_quota = s1_op_q.entry.quota_blocks;
+              new_state.shadow_rank = s1_op_q.entry.rank;
               bank_write = 1'b1;
               state_write = 1'b1;
             end
@@ -502,7 +506,8 @@ module erm_comm_state
           next_seq: new_state.next_seq,
           drain_pending: new_state.drain_pending,
           drain_oldest: new_state.drain_oldest,
-          quota_blocks: new_state.active_quota
+          quota_blocks: new_state.active_quota,
+          rank: new_state.active_rank
       };
 
   erm_ram_1r1w #(

@@ -135,7 +135,12 @@ module erm_coll_seq
   rank_t                         admit_survivor;
   chunk_code_e                   admit_chunk_code;
   logic                          admit_early_abort;
-  erm_cmd_t                      admit_cmd;
+  dtype_e                        admit_dtype;
+  redop_e                        admit_op;
+  logic                          admit_ftz;
+  addr_t                         admit_src_addr;
+  addr_t                         admit_dst_addr;
+  logic         [          63:0] admit_user_tag;
   ring_id_t                      admit_ring;
   ring_idx_t                     admit_sq_head;
   logic                          alloc_accept_valid;
@@ -275,7 +280,12 @@ module erm_coll_seq
       .admit_survivor        (admit_survivor),
       .admit_chunk_code      (admit_chunk_code),
       .admit_early_abort     (admit_early_abort),
-      .admit_cmd             (admit_cmd),
+      .admit_dtype           (admit_dtype),
+      .admit_op              (admit_op),
+      .admit_ftz             (admit_ftz),
+      .admit_src_addr        (admit_src_addr),
+      .admit_dst_addr        (admit_dst_addr),
+      .admit_user_tag        (admit_user_tag),
       .admit_ring            (admit_ring),
       .admit_sq_head         (admit_sq_head),
       .alloc_accept_valid    (alloc_accept_valid),
@@ -448,16 +458,16 @@ module erm_coll_seq
       .snap_handles      (admit_handles),
       .snap_rank         (admit_rank),
       .snap_survivor     (admit_survivor),
-      .snap_dtype        (admit_cmd.dtype),
-      .snap_op           (admit_cmd.op),
-      .snap_ftz          (admit_cmd.ftz),
-      .snap_src_addr     (admit_cmd.src_addr),
-      .snap_dst_addr     (admit_cmd.dst_addr),
+      .snap_dtype        (admit_dtype),
+      .snap_op           (admit_op),
+      .snap_ftz          (admit_ftz),
+      .snap_src_addr     (admit_src_addr),
+      .snap_dst_addr     (admit_dst_addr),
       .snap_chunk_code   (admit_chunk_code),
       .snap_last_chunk   (admit_last_chunk),
       .snap_last_bytes   (admit_last_bytes),
       .snap_buf_lines    (admit_buf_lines),
-      .snap_user_tag     (admit_cmd.user_tag),
+      .snap_user_tag     (admit_user_tag),
       .snap_ring         (admit_ring),
       .snap_sq_head      (admit_sq_head),
       .snap_cq           (admit_cq),

@@ -53,12 +53,13 @@ module erm_seq_abort
   ctx_id_t                     expire_ctx_q;
   erm_peer_abort_t             peer_q;
   erm_abort_t                  mismatch_q;
-
+  // the arbiters' index outputs are used, not their one-hot grants
+  /* verilator lint_off UNUSEDSIGNAL */
   logic            [N_CTX-1:0] kill_gnt;
+  logic            [N_CTX-1:0] notify_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
   ctx_id_t                     kill_idx;
   logic                        kill_any;
-
-  logic            [N_CTX-1:0] notify_gnt;
   ctx_id_t                     notify_idx;
   logic                        notify_any;
   logic                        notify_busy_q;

@@ -75,7 +75,12 @@ module erm_seq_admit
     output rank_t                        admit_survivor,
     output chunk_code_e                  admit_chunk_code,
     output logic                         admit_early_abort,
-    output erm_cmd_t                     admit_cmd,
+    output dtype_e                       admit_dtype,
+    output redop_e                       admit_op,
+    output logic                         admit_ftz,
+    output addr_t                        admit_src_addr,
+    output addr_t                        admit_dst_addr,
+    output logic        [          63:0] admit_user_tag,
     output ring_id_t                     admit_ring,
     output ring_idx_t                    admit_sq_head,
     output logic                         alloc_accept_valid,
@@ -109,7 +114,10 @@ module erm_seq_admit
   } admit_state_e;
 
   admit_state_e state_q;
+  // reserved command fields are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
   erm_cmd_t cmd_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   ring_id_t ring_q;
   ring_idx_t head_q;
   erm_comm_rsp_t rsp_q;
@@ -204,7 +212,10 @@ module erm_seq_admit
   logic [BIG_LEN_W-1:0] twice_chunks;
   logic [BIG_LEN_W-1:0] window;
   logic [BIG_LEN_W-1:0] buffers;
+  // at most 32 slots, so only the low bits carry
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [BIG_LEN_W-1:0] slots;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic in_fold;
 
   assign nranks = comm_seq_rsp.entry.nranks;
@@ -339,7 +350,7 @@ module erm_seq_admit
             state_q <= AD_RESULT;
             result_taken_q <= 1'b0;
             result_pages_q <= (claim_valid_q && !claim_holder) ?
-                ((pages_with_claim > NPAGES_W'(PAGES_NEVER)) ? PAGES_NEVER :
+                ((pages_with_claim > (NPAGES_W + 1)'(PAGES_NEVER)) ? PAGES_NEVER :
                  npages_t'(pages_with_claim)) : pages_q;
           end
         end
@@ -503,7 +514,12 @@ module erm_seq_admit
   assign admit_survivor = survivor_q;
   assign admit_chunk_code = rsp_q.entry.chunk_code;
   assign admit_early_abort = early_hit;
-  assign admit_cmd = cmd_q;
+  assign admit_dtype = cmd_q.dtype;
+  assign admit_op = cmd_q.op;
+  assign admit_ftz = cmd_q.ftz;
+  assign admit_src_addr = cmd_q.src_addr;
+  assign admit_dst_addr = cmd_q.dst_addr;
+  assign admit_user_tag = cmd_q.user_tag;
   assign admit_ring = ring_q;
   assign admit_sq_head = head_q;
 

@@ -121,13 +121,16 @@ module erm_seq_ctx
   // request registers of the two valid/ready ports
   logic                                    free_req_q;
   ctx_id_t                                 free_req_ctx_q;
+  // the arbiters' index outputs are used, not their one-hot grants
+  /* verilator lint_off UNUSEDSIGNAL */
   logic         [               N_CTX-1:0] free_gnt;
+  logic         [               N_CTX-1:0] cpl_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
   ctx_id_t                                 free_pick;
   logic                                    free_pick_valid;
   logic                                    free_take;
   logic                                    cpl_req_q;
   ctx_id_t                                 cpl_req_ctx_q;
-  logic         [               N_CTX-1:0] cpl_gnt;
   ctx_id_t                                 cpl_pick;
   logic                                    cpl_pick_valid;
   logic                                    cpl_take;

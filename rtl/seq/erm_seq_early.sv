@@ -8,7 +8,10 @@ module erm_seq_early
     input logic clk,
     input logic rst_n,
 
+    // the context fields of an abort packet matter only on a context hit
+    /* verilator lint_off UNUSEDSIGNAL */
     input erm_peer_abort_t rx_seq_abort,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic            destroy_valid,
     input comm_id_t        destroy_comm,
 
@@ -24,6 +27,7 @@ module erm_seq_early
 
   localparam int unsigned N_EARLY = 8;
   localparam int unsigned COUNT_W = $clog2(N_EARLY + 1);
+  localparam int unsigned IDX_W = $clog2(N_EARLY);
 
   typedef struct packed {
     comm_id_t comm;
@@ -62,8 +66,8 @@ module erm_seq_early
     kept = '0;
     for (int i = 0; i < N_EARLY; i++) begin
       if (keep[i]) begin
-        packed_entry[kept] = entry_q[i];
-        packed_valid[kept] = 1'b1;
+        packed_entry[kept[IDX_W-1:0]] = entry_q[i];
+        packed_valid[kept[IDX_W-1:0]] = 1'b1;
         kept = kept + 1'b1;
       end
     end
@@ -91,7 +95,7 @@ module erm_seq_early
     end else begin
       entry_q <= packed_entry;
       if (insert) begin
-        entry_q[kept[COUNT_W-2:0]] <= incoming;
+        entry_q[kept[IDX_W-1:0]] <= incoming;
       end
     end
   end

@@ -165,8 +165,6 @@ module erm_seq_issue
   logic i2_valid_q;
   stage_t i2_q;
   stage_t i1_stage;
-
-  logic [N_REQ-1:0] in_flight;
   logic [$clog2(POST_DEPTH+1)-1:0] post_fill;
   logic [$clog2(SIDE_DEPTH+1)-1:0] load_fill;
   logic [$clog2(SIDE_DEPTH+1)-1:0] wb_fill;
@@ -229,11 +227,6 @@ module erm_seq_issue
   // ---------------------------------------------------------------------------
 
   // Items already in the pipeline count against their queue's room.
-  always_comb begin
-    in_flight = '0;
-    if (i1_valid_q) in_flight[i1_item_q.kind] = 1'b1;
-    if (i2_valid_q) in_flight[i2_q.item.kind] = in_flight[i2_q.item.kind] | 1'b1;
-  end
 
   function automatic logic has_room(int unsigned fill, logic first, logic second,
                                     int unsigned depth);
@@ -264,7 +257,7 @@ module erm_seq_issue
       i2_valid_q && (i2_q.item.kind == REQ_CTL),
       SIDE_DEPTH
   );
-  assign room[REQ_CPL] = !in_flight[REQ_CPL] && !cpl_busy;
+  assign room[REQ_CPL] = !cpl_busy;
 
   assign req[REQ_POST] = post_valid && room[REQ_POST];
   assign req[REQ_LOAD] = load_valid && room[REQ_LOAD];
@@ -357,6 +350,9 @@ module erm_seq_issue
 
   assign snap = snap_t'(snap_rdata);
 
+  logic [15:0] survivor_bits;
+  assign survivor_bits = 16'(snap.survivor);
+
   always_comb begin
     logic [3:0] partner;
     logic [3:0] step;
@@ -381,14 +377,14 @@ module erm_seq_issue
     end else begin
       partner = i1_item_q.send_step[3:0];
     end
-    i1_stage.handle = snap.handles[partner];
+    i1_stage.handle = (32'(partner) < N_PARTNERS) ? snap.handles[partner[3:0]] : '0;
 
     // the lower survivor index is the left operand, and so is the even fold rank
     step = i1_item_q.recv_step[3:0] - 4'(STEP_DOUBLING_BASE);
     if (i1_item_q.recv_step == STEP_FOLD) begin
       i1_stage.local_left = 1'b1;
     end else begin
-      i1_stage.local_left = !snap.survivor[step];
+      i1_stage.local_left = !survivor_bits[step];
     end
   end
 

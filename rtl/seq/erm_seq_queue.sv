@@ -32,7 +32,10 @@ module erm_seq_queue #(
   logic bypass;
   logic head_push;
   logic [WIDTH-1:0] head_push_data;
+  // room in the head is guaranteed by the fetch rule and checked by assertion
+  /* verilator lint_off UNUSEDSIGNAL */
   logic head_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0] head_fill;
   logic [WIDTH-1:0] ram_rdata;
   logic ram_write;

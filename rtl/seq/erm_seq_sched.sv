@@ -130,98 +130,104 @@ module erm_seq_sched
   localparam int unsigned DMA_ITEM_W = $bits(dma_item_t);
 
   // per-context static settings
-  logic          [               N_CTX-1:0] copy_q;
-  logic          [               N_CTX-1:0] fold_odd_q;
-  logic          [               N_CTX-1:0] fold_even_q;
-  logic          [               N_CTX-1:0] barrier_q;
-  logic          [                     3:0] steps_q         [N_CTX];
-  logic          [                PAIR_W:0] slots_q         [N_CTX];
-  chunk_t                                   last_chunk_q    [N_CTX];
+  logic          [                    N_CTX-1:0] copy_q;
+  logic          [                    N_CTX-1:0] fold_odd_q;
+  logic          [                    N_CTX-1:0] fold_even_q;
+  logic          [                    N_CTX-1:0] barrier_q;
+  logic          [                          3:0] steps_q         [N_CTX];
+  logic          [                     PAIR_W:0] slots_q         [N_CTX];
+  chunk_t                                        last_chunk_q    [N_CTX];
 
   // per-context progress
-  chunk_t                                   next_chunk_q    [N_CTX];
-  logic          [               N_CTX-1:0] all_started_q;
-  logic          [               BUF_W-1:0] next_pair_q     [N_CTX];
-  logic          [               N_BUF-1:0] pair_busy_q     [N_CTX];
-  logic          [          INFLIGHT_W-1:0] inflight_q      [N_CTX];
-  logic          [           PENDING_W-1:0] pending_q       [N_CTX];
+  chunk_t                                        next_chunk_q    [N_CTX];
+  logic          [                    N_CTX-1:0] all_started_q;
+  logic          [                    BUF_W-1:0] next_pair_q     [N_CTX];
+  logic          [                    N_BUF-1:0] pair_busy_q     [N_CTX];
+  logic          [               INFLIGHT_W-1:0] inflight_q      [N_CTX];
+  logic          [                PENDING_W-1:0] pending_q       [N_CTX];
 
   // event queues
-  logic                                     load_evt_valid;
-  logic                                     load_evt_ready;
-  erm_dma_done_t                            load_evt;
-  logic                                     wb_evt_valid;
-  logic                                     wb_evt_ready;
-  erm_dma_done_t                            wb_evt;
-  logic                                     pair_evt_valid;
-  logic                                     pair_evt_ready;
-  erm_dma_done_t                            pair_evt;
+  logic                                          load_evt_valid;
+  logic                                          load_evt_ready;
+  erm_dma_done_t                                 load_evt;
+  logic                                          wb_evt_valid;
+  logic                                          wb_evt_ready;
+  erm_dma_done_t                                 wb_evt;
+  logic                                          pair_evt_valid;
+  logic                                          pair_evt_ready;
+  erm_dma_done_t                                 pair_evt;
 
   // start arbitration
-  logic          [               N_CTX-1:0] start_req;
-  logic          [               N_CTX-1:0] start_gnt;
-  ctx_id_t                                  start_ctx;
-  logic                                     start_gnt_valid;
-  logic                                     start_take;
-  logic                                     load_room;
-  logic          [$clog2(LOAD_DEPTH+1)-1:0] load_fill;
+  logic          [                    N_CTX-1:0] start_req;
+  // the arbiter's index output is used, not its one-hot grant
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [                    N_CTX-1:0] start_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ctx_id_t                                       start_ctx;
+  logic                                          start_gnt_valid;
+  logic                                          start_take;
+  logic                                          load_room;
+  logic          [     $clog2(LOAD_DEPTH+1)-1:0] load_fill;
 
   // stage 0
-  logic                                     e0_valid;
-  event_t                                   e0_evt;
-  logic          [          SLOT_IDX_W-1:0] e0_slot_idx;
+  logic                                          e0_valid;
+  event_t                                        e0_evt;
+  logic          [               SLOT_IDX_W-1:0] e0_slot_idx;
 
   // stage 1
-  logic                                     e1_valid_q;
-  event_t                                   e1_evt_q;
-  logic                                     e1_copy_q;
-  logic                                     e1_fold_odd_q;
-  logic                                     e1_fold_even_q;
-  logic                                     e1_barrier_q;
-  logic          [                     3:0] e1_steps_q;
-  logic                                     e1_abort;
-  logic          [          SLOT_IDX_W-1:0] e1_slot_idx;
-  logic          [              SLOT_W-1:0] slot_rdata;
-  logic                                     fwd_valid_q;
-  logic          [          SLOT_IDX_W-1:0] fwd_idx_q;
-  slot_t                                    fwd_slot_q;
-  slot_t                                    base_slot;
-  slot_t                                    new_slot;
-  logic                                     slot_write;
-  logic                                     slot_free;
-  logic          [               BUF_W-1:0] free_pair;
-  logic                                     post_push;
-  post_item_t                               post_item;
-  logic                                     load_push;
-  logic                                     wb_push;
-  dma_item_t                                dma_item;
-  logic                                     done_event;
-  logic          [                     1:0] push_count;
+  logic                                          e1_valid_q;
+  event_t                                        e1_evt_q;
+  logic                                          e1_copy_q;
+  logic                                          e1_fold_odd_q;
+  logic                                          e1_fold_even_q;
+  logic                                          e1_barrier_q;
+  logic          [                          3:0] e1_steps_q;
+  logic                                          e1_abort;
+  logic          [               SLOT_IDX_W-1:0] e1_slot_idx;
+  logic          [                   SLOT_W-1:0] slot_rdata;
+  logic                                          fwd_valid_q;
+  logic          [               SLOT_IDX_W-1:0] fwd_idx_q;
+  slot_t                                         fwd_slot_q;
+  slot_t                                         base_slot;
+  slot_t                                         new_slot;
+  logic                                          slot_write;
+  logic                                          slot_free;
+  logic          [                    BUF_W-1:0] free_pair;
+  logic                                          post_push;
+  post_item_t                                    post_item;
+  logic                                          load_push;
+  logic                                          wb_push;
+  dma_item_t                                     dma_item;
+  logic                                          done_event;
+  logic          [                          1:0] push_count;
 
   // work queue heads
-  logic                                     post_q_valid;
-  logic                                     post_q_ready;
-  logic          [         POST_ITEM_W-1:0] post_q_raw;
-  post_item_t                               post_q_item;
-  logic                                     post_drop;
-  logic                                     load_q_valid;
-  logic                                     load_q_ready;
-  dma_item_t                                load_q_item;
-  logic                                     load_drop;
-  logic                                     wb_q_valid;
-  logic                                     wb_q_ready;
-  logic          [          DMA_ITEM_W-1:0] wb_q_raw;
-  dma_item_t                                wb_q_item;
-  logic                                     wb_drop;
+  logic                                          post_q_valid;
+  logic                                          post_q_ready;
+  logic          [              POST_ITEM_W-1:0] post_q_raw;
+  post_item_t                                    post_q_item;
+  logic                                          post_drop;
+  logic                                          load_q_valid;
+  logic                                          load_q_ready;
+  dma_item_t                                     load_q_item;
+  logic                                          load_drop;
+  logic                                          wb_q_valid;
+  logic                                          wb_q_ready;
+  logic          [               DMA_ITEM_W-1:0] wb_q_raw;
+  dma_item_t                                     wb_q_item;
+  logic                                          wb_drop;
 
   // Queue room is watched by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                     load_evt_room;
-  logic                                     wb_evt_room;
-  logic                                     pair_evt_room;
-  logic                                     load_q_room;
-  logic                                     post_q_full;
-  logic                                     wb_q_full;
+  logic                                          load_evt_room;
+  logic                                          wb_evt_room;
+  logic                                          pair_evt_room;
+  logic                                          load_q_room;
+  logic                                          post_q_full;
+  logic                                          wb_q_full;
+  logic          [$clog2(LOAD_DONE_DEPTH+1)-1:0] load_evt_fill;
+  logic          [  $clog2(WB_DONE_DEPTH+1)-1:0] wb_evt_fill;
+  logic          [$clog2(PAIR_DONE_DEPTH+1)-1:0] pair_evt_fill;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
@@ -240,7 +246,7 @@ module erm_seq_sched
       .pop_valid (load_evt_valid),
       .pop_ready (load_evt_ready),
       .pop_data  (load_evt),
-      .fill_count(  /* unused */)
+      .fill_count(load_evt_fill)
   );
 
   erm_fifo #(
@@ -255,7 +261,7 @@ module erm_seq_sched
       .pop_valid (wb_evt_valid),
       .pop_ready (wb_evt_ready),
       .pop_data  (wb_evt),
-      .fill_count(  /* unused */)
+      .fill_count(wb_evt_fill)
   );
 
   erm_fifo #(
@@ -270,7 +276,7 @@ module erm_seq_sched
       .pop_valid (pair_evt_valid),
       .pop_ready (pair_evt_ready),
       .pop_data  (pair_evt),
-      .fill_count(  /* unused */)
+      .fill_count(pair_evt_fill)
   );
 
   // ---------------------------------------------------------------------------
@@ -382,7 +388,7 @@ module erm_seq_sched
   end
 
   // post of doubling step k from the partial in buffer cur
-  function automatic post_item_t step_post(ctx_id_t ctx, chunk_t chunk, logic [BUF_W-1:0] pair_base,
+  function automatic post_item_t step_post(ctx_id_t ctx, chunk_t chunk, logic [BUF_W-2:0] pair_base,
                                            logic [3:0] step, logic cur);
     post_item_t item;
     item = '0;
@@ -390,17 +396,17 @@ module erm_seq_sched
     item.chunk = chunk;
     item.send_step = STEP_DOUBLING_BASE + step_t'(step);
     item.send_src = SRC_SCRATCH;
-    item.send_buf = {pair_base[BUF_W-2:0], cur};
+    item.send_buf = {pair_base, cur};
     item.recv_step = STEP_DOUBLING_BASE + step_t'(step);
     item.recv_kind = RCV_COMBINE;
-    item.operand_buf = {pair_base[BUF_W-2:0], cur};
-    item.result_buf = {pair_base[BUF_W-2:0], !cur};
+    item.operand_buf = {pair_base, cur};
+    item.result_buf = {pair_base, !cur};
     return item;
   endfunction
 
   // fold receive of the even rank: own chunk in the first buffer, sum in the second
   function automatic post_item_t fold_post(ctx_id_t ctx, chunk_t chunk,
-                                           logic [BUF_W-1:0] pair_base);
+                                           logic [BUF_W-2:0] pair_base);
     post_item_t item;
     item = '0;
     item.ctx = ctx;
@@ -408,8 +414,8 @@ module erm_seq_sched
     item.send_src = SRC_NONE;
     item.recv_step = STEP_FOLD;
     item.recv_kind = RCV_COMBINE;
-    item.operand_buf = {pair_base[BUF_W-2:0], 1'b0};
-    item.result_buf = {pair_base[BUF_W-2:0], 1'b1};
+    item.operand_buf = {pair_base, 1'b0};
+    item.result_buf = {pair_base, 1'b1};
     return item;
   endfunction
 
@@ -465,10 +471,11 @@ module erm_seq_sched
             post_push = 1'b1;
             if (e1_fold_even_q) begin
               new_slot.phase = PH_FOLD;
-              post_item = fold_post(e1_evt_q.ctx, e1_evt_q.chunk, e1_evt_q.pair_base);
+              post_item = fold_post(e1_evt_q.ctx, e1_evt_q.chunk, e1_evt_q.pair_base[BUF_W-2:0]);
             end else begin
               new_slot.phase = PH_STEP;
-              post_item = step_post(e1_evt_q.ctx, e1_evt_q.chunk, e1_evt_q.pair_base, '0, 1'b0);
+              post_item =
+                  step_post(e1_evt_q.ctx, e1_evt_q.chunk, e1_evt_q.pair_base[BUF_W-2:0], '0, 1'b0);
             end
           end else begin
             dma_item.buffer = {e1_evt_q.pair_base[BUF_W-2:0], 1'b0};
@@ -487,11 +494,12 @@ module erm_seq_sched
             // the loaded chunk is the left operand of the fold combine
             new_slot.phase = PH_FOLD;
             post_push = 1'b1;
-            post_item = fold_post(e1_evt_q.ctx, base_slot.chunk, base_slot.pair_base);
+            post_item = fold_post(e1_evt_q.ctx, base_slot.chunk, base_slot.pair_base[BUF_W-2:0]);
           end else begin
             new_slot.phase = PH_STEP;
             post_push = 1'b1;
-            post_item = step_post(e1_evt_q.ctx, base_slot.chunk, base_slot.pair_base, '0, 1'b0);
+            post_item =
+                step_post(e1_evt_q.ctx, base_slot.chunk, base_slot.pair_base[BUF_W-2:0], '0, 1'b0);
           end
         end
 
@@ -511,7 +519,8 @@ module erm_seq_sched
               new_slot.phase = PH_STEP;
               new_slot.cur = 1'b1;
               post_push = 1'b1;
-              post_item = step_post(e1_evt_q.ctx, base_slot.chunk, base_slot.pair_base, '0, 1'b1);
+              post_item = step_post(e1_evt_q.ctx, base_slot.chunk, base_slot.pair_base[BUF_W-2:0],
+                                    '0, 1'b1);
             end
             PH_STEP: begin
               new_slot.cur = !base_slot.cur;
@@ -521,7 +530,7 @@ module erm_seq_sched
                 post_item = step_post(
                   e1_evt_q.ctx,
                   base_slot.chunk,
-                  base_slot.pair_base,
+                  base_slot.pair_base[BUF_W-2:0],
                   base_slot.step + 1'b1,
                   !base_slot.cur
                 );

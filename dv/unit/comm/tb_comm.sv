@@ -219,7 +219,7 @@ module tb_comm;
       check(rsp.entry == model[idx].active, $sformatf("%s: comm %0d entry differs", where, idx));
       check(
           rx.gen == model[idx].gen && rx.next_seq == model[idx].next_seq &&
-            rx.quota_blocks == model[idx].active.quota_blocks,
+            rx.quota_blocks == model[idx].active.quota_blocks && rx.rank == model[idx].active.rank,
           $sformatf("%s: comm %0d rx copy differs from lookup", where, idx));
     end
   endtask

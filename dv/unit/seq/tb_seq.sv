@@ -595,7 +595,7 @@ module tb_seq;
       automatic int comm = int'(u_dut.admit_comm);
       ctx_comm[ctx] = comm;
       comm_ctx[comm] = ctx;
-      ctx_len[ctx] = int'(u_dut.admit_cmd.length);
+      ctx_len[ctx] = int'(u_dut.u_admit.cmd_q.length);
       ctx_barrier[ctx] = u_dut.admit_barrier;
       ctx_chunks_done[ctx] = 0;
       ctx_killed[ctx] = 1'b0;
