@@ -17,4 +17,5 @@ rtl/seq/erm_seq_issue.sv
 rtl/seq/erm_seq_cpl.sv
 rtl/seq/erm_coll_seq.sv
 -f rtl/comm/chk.f
+-f rtl/seq/chk.f
 dv/unit/seq/tb_seq.sv

@@ -1,0 +1,4 @@
+rtl/seq/erm_coll_seq_chk.sv
+rtl/seq/erm_seq_sched_chk.sv
+rtl/seq/erm_seq_queue_chk.sv
+rtl/seq/erm_coll_seq_bind.sv

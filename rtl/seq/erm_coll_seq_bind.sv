@@ -1,0 +1,4 @@
+// Binds the collective sequencer assertions
+bind erm_coll_seq erm_coll_seq_chk u_chk (.*);
+bind erm_seq_sched erm_seq_sched_chk u_chk (.*);
+bind erm_seq_queue erm_seq_queue_chk u_chk (.*);
