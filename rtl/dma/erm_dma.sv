@@ -325,8 +325,9 @@ module erm_dma
   erm_dma_rob_rd #(
       .QUEUE_DEPTH  (ROB_BLOCKS),
       .REQ_DEPTH    (TX_SLOTS),
-      .WINDOW       (4),
-      .WHOLE_REQUEST(1'b1)
+      .WINDOW       (8),
+      .WHOLE_REQUEST(1'b1),
+      .PRIME        (1'b1)
   ) u_tx_reader (
       .clk          (clk),
       .rst_n        (rst_n),

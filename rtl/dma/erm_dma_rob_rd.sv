@@ -3,6 +3,8 @@
 // packets, once the whole request is in). Up to WINDOW lines are read ahead into flops, at
 // most one per bank and cycle and out of order across the banks, so a bank busy with R data
 // does not stall the other. Lines leave in order, and the last line of a block frees it.
+// With PRIME set, a request's first line waits until the window is full or holds the whole
+// request, which gives a started packet its margin against R writes.
 module erm_dma_rob_rd
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -11,9 +13,12 @@ module erm_dma_rob_rd
     parameter  int unsigned REQ_DEPTH     = 32,
     parameter  int unsigned WINDOW        = 4,
     parameter  bit          WHOLE_REQUEST = 1'b0,
+    parameter  bit          PRIME         = 1'b0,
     localparam int unsigned QUEUE_W       = $clog2(QUEUE_DEPTH),
     localparam int unsigned REQ_W         = $clog2(REQ_DEPTH),
     localparam int unsigned SLOT_IDX_W    = $clog2(WINDOW),
+    localparam int unsigned HALF          = WINDOW / 2,
+    localparam int unsigned HALF_W        = (HALF > 1) ? $clog2(HALF) : 1,
     localparam int unsigned DESC_DEPTH    = 2 * WINDOW,
     localparam int unsigned DESC_W        = $clog2(DESC_DEPTH)
 ) (
@@ -84,7 +89,11 @@ module erm_dma_rob_rd
   logic       [      DESC_W:0]                 desc_head_q;
   logic       [      DESC_W:0]                 desc_tail_q;
   logic       [      DESC_W:0]                 desc_count;
-  line_t                                       data_q         [     WINDOW];
+  // window data in two flop arrays of half the window each
+  line_t                                       data_low_q     [       HALF];
+  line_t                                       data_high_q    [       HALF];
+  logic                                        streaming_q;
+  logic                                        primed;
   logic       [    WINDOW-1:0]                 data_valid_q;
   logic       [ ROB_BANKS-1:0]                 pend_q;
   logic       [ ROB_BANKS-1:0][SLOT_IDX_W-1:0] pend_slot_q;
@@ -104,6 +113,10 @@ module erm_dma_rob_rd
   logic       [    DESC_W-1:0]                 head_pos;
   logic       [SLOT_IDX_W-1:0]                 head_slot;
   logic                                        out_fire;
+
+  function automatic logic [HALF_W-1:0] half_index(logic [SLOT_IDX_W-1:0] slot);
+    return HALF_W'(slot & SLOT_IDX_W'(HALF - 1));
+  endfunction
 
   assign req_space = (req_tail_q - req_head_q) != (REQ_W + 1)'(REQ_DEPTH);
   assign req_slot = tx_slot_t'(req_tail_q[REQ_W-1:0]);
@@ -170,8 +183,33 @@ module erm_dma_rob_rd
   // window head
   assign head_pos = desc_head_q[DESC_W-1:0];
   assign head_slot = desc_head_q[SLOT_IDX_W-1:0];
-  assign out_valid = (desc_count != '0) && data_valid_q[head_slot];
-  assign out_data = data_q[head_slot];
+  assign out_valid = (desc_count != '0) && data_valid_q[head_slot] && (streaming_q || primed);
+  assign out_data = (head_slot < SLOT_IDX_W'(HALF)) ? data_low_q[half_index(
+      head_slot
+  )] : data_high_q[half_index(
+      head_slot
+  )];
+
+  // a request starts once every line of a full window, or all of the request, has its data
+  if (PRIME) begin : g_prime
+    always_comb begin
+      logic ended;
+      ended  = 1'b0;
+      primed = 1'b1;
+      for (int unsigned i = 0; i < WINDOW; i++) begin
+        logic [DESC_W-1:0] pos;
+        pos = desc_head_q[DESC_W-1:0] + DESC_W'(i);
+        if (!ended) begin
+          if ((DESC_W + 1)'(i) >= desc_count || !data_valid_q[pos[SLOT_IDX_W-1:0]]) begin
+            primed = 1'b0;
+          end
+          ended = desc_q[pos].last;
+        end
+      end
+    end
+  end else begin : g_direct
+    assign primed = 1'b1;
+  end
   assign out_last = desc_q[head_pos].last;
   assign out_fire = out_valid && out_ready;
   assign release_valid = out_fire && desc_q[head_pos].frees;
@@ -198,7 +236,11 @@ module erm_dma_rob_rd
   always_ff @(posedge clk) begin
     for (int unsigned b = 0; b < ROB_BANKS; b++) begin
       if (pend_q[b]) begin
-        data_q[pend_slot_q[b]] <= bank_rdata[b];
+        if (pend_slot_q[b] < SLOT_IDX_W'(HALF)) begin
+          data_low_q[half_index(pend_slot_q[b])] <= bank_rdata[b];
+        end else begin
+          data_high_q[half_index(pend_slot_q[b])] <= bank_rdata[b];
+        end
       end
     end
   end
@@ -215,6 +257,7 @@ module erm_dma_rob_rd
       desc_tail_q  <= '0;
       issued_q     <= '0;
       data_valid_q <= '0;
+      streaming_q  <= 1'b0;
       pend_q       <= '0;
       pend_slot_q  <= '0;
     end else begin
@@ -245,6 +288,7 @@ module erm_dma_rob_rd
       if (out_fire) begin
         desc_head_q <= desc_head_q + 1'b1;
         data_valid_q[head_slot] <= 1'b0;
+        streaming_q <= !out_last;
       end
       for (int unsigned b = 0; b < ROB_BANKS; b++) begin
         if (pend_q[b]) begin

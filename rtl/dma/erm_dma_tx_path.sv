@@ -1,6 +1,5 @@
-// Host-packet return. Realigned beats collect in a four-beat queue, and the first beat of a
-// packet is offered only once the queue is full or holds the packet's last beat. Beats then
-// follow back to back while the packet builder is ready.
+// Host-packet return: realigns the payload to line byte 0 and flags its last beat. The reader
+// holds a packet back until its window is primed, so beats follow back to back.
 module erm_dma_tx_path
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -22,24 +21,14 @@ module erm_dma_tx_path
     output erm_txrd_beat_t dma_tx_beat
 );
 
-  localparam int unsigned QUEUE_DEPTH = 4;
-  localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
-
-  logic                       info_valid;
-  logic                       info_ready;
-  realign_t                   info;
-  logic                       beat_valid;
-  logic                       beat_ready;
-  line_t                      beat_data;
-  logic                       beat_last;
-  logic                       data_ready;
-  logic                       flag_ready;
-  logic                       data_valid;
-  logic                       flag_valid;
-  logic     [QUEUE_CNT_W-1:0] queue_count;
-  logic     [QUEUE_CNT_W-1:0] lasts_q;
-  logic                       streaming_q;
-  logic                       pop;
+  logic           info_valid;
+  logic           info_ready;
+  realign_t       info;
+  logic           beat_valid;
+  logic           beat_ready;
+  line_t          beat_data;
+  logic           beat_last;
+  erm_txrd_beat_t beat;
 
   // unused FIFO counts and outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
@@ -75,55 +64,20 @@ module erm_dma_tx_path
       .out_last   (beat_last)
   );
 
-  // beat queue, data and last flag kept in step
-  erm_fifo #(
-      .data_t(line_t),
-      .DEPTH (QUEUE_DEPTH)
-  ) u_data (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(beat_valid),
-      .push_ready(data_ready),
-      .push_data (beat_data),
-      .pop_valid (data_valid),
-      .pop_ready (pop),
-      .pop_data  (dma_tx_beat.data),
-      .fill_count(queue_count)
+  assign beat.data = beat_data;
+  assign beat.last = beat_last;
+
+  erm_pipe_reg #(
+      .data_t(erm_txrd_beat_t)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (beat_valid),
+      .in_ready (beat_ready),
+      .in_data  (beat),
+      .out_valid(dma_tx_beat_valid),
+      .out_ready(tx_dma_beat_ready),
+      .out_data (dma_tx_beat)
   );
-
-  erm_fifo #(
-      .data_t(logic),
-      .DEPTH (QUEUE_DEPTH)
-  ) u_flag (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(beat_valid),
-      .push_ready(flag_ready),
-      .push_data (beat_last),
-      .pop_valid (flag_valid),
-      .pop_ready (pop),
-      .pop_data  (dma_tx_beat.last),
-      .fill_count()
-  );
-
-  assign beat_ready = data_ready && flag_ready;
-
-  // start gate
-  assign dma_tx_beat_valid = data_valid && flag_valid &&
-      (streaming_q || (queue_count == QUEUE_CNT_W'(QUEUE_DEPTH)) || (lasts_q != '0));
-  assign pop = dma_tx_beat_valid && tx_dma_beat_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lasts_q     <= '0;
-      streaming_q <= 1'b0;
-    end else begin
-      lasts_q <= lasts_q + QUEUE_CNT_W'(beat_valid && beat_ready && beat_last) -
-          QUEUE_CNT_W'(pop && dma_tx_beat.last);
-      if (pop) begin
-        streaming_q <= !dma_tx_beat.last;
-      end
-    end
-  end
 
 endmodule

@@ -27,3 +27,6 @@ dv/unit/dma/tb_dma_host_mem.sv
 dv/unit/dma/tb_dma_scratch.sv
 dv/unit/dma/tb_dma_bench.sv
 dv/unit/dma/tb_dma.sv
+dv/unit/dma/tb_dma_bw.sv
+dv/unit/dma/tb_dma_txflood.sv
+dv/unit/dma/tb_dma_interleave.sv

@@ -23,26 +23,26 @@ module tb_dma;
     u_bench.hostwr_valid_pct = 80;
     u_bench.hostwr_pause_pct = 5;
 
-    for (int unsigned i = 0; i < 24; i++) begin
+    for (int unsigned i = 0; i < 48; i++) begin
       int unsigned bytes;
       bytes = 64 * $urandom_range(1, SQ_BATCH_CMDS);
       u_bench.add_fetch(u_bench.take_read(bytes, CMD_BYTES), bytes);
     end
-    for (int unsigned i = 0; i < 40; i++) begin
+    for (int unsigned i = 0; i < 100; i++) begin
       int unsigned bytes;
       bytes = u_bench.random_bytes();
       u_bench.add_load(u_bench.take_read(bytes), bytes);
       bytes = u_bench.random_bytes();
       u_bench.add_tx(u_bench.take_read(bytes), bytes);
     end
-    for (int unsigned i = 0; i < 30; i++) begin
+    for (int unsigned i = 0; i < 80; i++) begin
       int unsigned bytes;
       bytes = u_bench.random_bytes();
       u_bench.add_wb(u_bench.take_write(bytes), bytes);
       bytes = u_bench.random_bytes();
       u_bench.add_pair(u_bench.take_write(bytes), bytes);
     end
-    for (int unsigned i = 0; i < 60; i++) begin
+    for (int unsigned i = 0; i < 150; i++) begin
       u_bench.add_cq(u_bench.take_write(CPL_BYTES) & ~64'(CPL_BYTES - 1));
     end
 

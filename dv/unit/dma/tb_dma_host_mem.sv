@@ -69,6 +69,7 @@ module tb_dma_host_mem
   longint unsigned r_beats = 0;
   longint unsigned w_beats = 0;
   longint unsigned first_ar_cycle = 0;
+  longint unsigned first_r_cycle = 0;
   longint unsigned last_r_cycle = 0;
   int unsigned     reads_out = 0;
   int unsigned     writes_out = 0;
@@ -170,7 +171,7 @@ module tb_dma_host_mem
         check_burst("AR", m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst);
         if (read_id_busy.exists(m_axi_arid)) fail($sformatf("AR reuses busy ID %0d", m_axi_arid));
         read_id_busy[m_axi_arid] = 1'b1;
-        if (r_beats == 0 && reads.size() == 0 && first_ar_cycle == 0) first_ar_cycle = cycle;
+        if (first_ar_cycle == 0) first_ar_cycle = cycle;
         b.id   = m_axi_arid;
         b.addr = m_axi_araddr;
         b.len  = m_axi_arlen;
@@ -185,6 +186,7 @@ module tb_dma_host_mem
       // read data
       if (m_axi_rvalid && m_axi_rready) begin
         r_beats++;
+        if (first_r_cycle == 0) first_r_cycle = cycle;
         last_r_cycle = cycle;
         rtime[(reads[cur_read].addr>>7)+reads[cur_read].beat] = cycle;
         reads[cur_read].beat++;
