@@ -1,2 +1,7 @@
-rtl/alu/erm_alu_chk.sv
-rtl/alu/erm_alu_bind.sv
+-f rtl/alu/chk.f
+-f rtl/comm/chk.f
+-f rtl/cq/chk.f
+-f rtl/regs/chk.f
+-f rtl/scratch/chk.f
+-f rtl/seq/chk.f
+-f rtl/pkt/chk.f
