@@ -1,0 +1,3 @@
+rtl/dma/erm_dma_chk.sv
+rtl/dma/erm_dma_rd_req_chk.sv
+rtl/dma/erm_dma_bind.sv
