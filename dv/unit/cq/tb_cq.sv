@@ -1,0 +1,464 @@
+// Completion writer test: host queues with a software model, full queues, moderation
+module tb_cq;
+  import erm_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  erm_cq_cfg_t [N_CQ-1:0] cfg;
+  erm_db_t db;
+  ring_idx_t [N_CQ-1:0] tail;
+  logic cpl_valid;
+  erm_cpl_req_t cpl;
+  logic [N_CQ-1:0] ready;
+  logic wr_valid;
+  logic wr_ready;
+  erm_cplwr_req_t wr;
+  logic wr_done;
+  logic [N_CQ-1:0] irq;
+
+  int unsigned errors = 0;
+  int unsigned produced = 0;
+  int unsigned accepted = 0;
+  int unsigned consumed = 0;
+  int unsigned irqs = 0;
+  int unsigned full_cycles = 0;
+  int unsigned passed_while_full = 0;
+
+  always #2 clk = ~clk;
+
+  initial begin
+    #1 rst_n = 1'b0;
+    #4000000;
+    $error("tb_cq: time limit");
+    $finish;
+  end
+
+  erm_cq_writer u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .regs_cq_cfg     (cfg),
+      .regs_cq_db      (db),
+      .cq_regs_tail    (tail),
+      .seq_cq_cpl_valid(cpl_valid),
+      .seq_cq_cpl      (cpl),
+      .cq_seq_ready    (ready),
+      .cq_dma_wr_valid (wr_valid),
+      .dma_cq_wr_ready (wr_ready),
+      .cq_dma_wr       (wr),
+      .dma_cq_wr_done  (wr_done),
+      .irq             (irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // sequencer side: per-queue lists of completions not yet accepted
+
+  erm_cpl_t waiting[N_CQ][$];
+  erm_cpl_t in_queue[N_CQ][$];
+  int unsigned produce_pct = 0;
+  int unsigned produce_mask = 16'hFFFF;
+  longint unsigned tag_counter = 0;
+
+  function automatic erm_cpl_t new_completion(int unsigned q);
+    erm_cpl_t c;
+    c = '0;
+    tag_counter++;
+    c.user_tag = {8'(q), 56'(tag_counter)};
+    c.seq = 16'($urandom);
+    c.status = status_e'($urandom_range(0, 8));
+    c.gen = 8'($urandom);
+    c.sq_head = 16'($urandom);
+    c.ring = 4'($urandom);
+    return c;
+  endfunction
+
+  // The offer may name a queue that is not ready, and then nothing is taken.
+  int offer_q = -1;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cpl_valid && ready[cpl.cq]) begin
+        in_queue[cpl.cq].push_back(waiting[cpl.cq].pop_front());
+        accepted++;
+      end
+      for (int q = 0; q < N_CQ; q++) begin
+        if (produce_mask[q] && $urandom_range(1, 1000) <= produce_pct) begin
+          waiting[q].push_back(new_completion(q));
+          produced++;
+        end
+      end
+      cpl_valid <= 1'b0;
+      for (int tries = 0; tries < 4; tries++) begin
+        int q;
+        q = $urandom_range(0, N_CQ - 1);
+        if (waiting[q].size() > 0 && (ready[q] || tries == 3)) begin
+          cpl_valid <= 1'b1;
+          cpl.cq <= cq_id_t'(q);
+          cpl.entry <= waiting[q][0];
+          break;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DMA engine and host memory
+
+  erm_cplwr_req_t flight[$];
+  longint unsigned flight_due[$];
+  erm_cpl_t memory[longint unsigned];
+  int unsigned wr_ready_pct = 70;
+  int unsigned latency_max = 40;
+  // one clock is four time units
+  function automatic longint unsigned cycle();
+    return $time / 4;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      wr_done <= 1'b0;
+      if (flight.size() > 0 && flight_due[0] <= cycle()) begin
+        erm_cplwr_req_t w;
+        w = flight.pop_front();
+        void'(flight_due.pop_front());
+        memory[w.addr] = w.entry;
+        wr_done <= 1'b1;
+      end
+      if (wr_valid && wr_ready) begin
+        longint unsigned due;
+        due = cycle() + $urandom_range(2, latency_max);
+        if (flight_due.size() > 0 && flight_due[$] >= due) due = flight_due[$] + 1;
+        flight.push_back(wr);
+        flight_due.push_back(due);
+      end
+      wr_ready <= ($urandom_range(1, 100) <= wr_ready_pct);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // software: consume by phase, ring the head doorbell
+
+  int unsigned sw_head[N_CQ];
+  logic sw_phase[N_CQ];
+  int unsigned sw_told[N_CQ];
+  logic [N_CQ-1:0] consumer_stalled = '0;
+  int unsigned consume_pct = 30;
+  int unsigned seen_tail[N_CQ];
+  logic writer_phase[N_CQ];
+
+  function automatic longint unsigned slot_addr(int unsigned q, int unsigned slot);
+    return cfg[q].base + 16 * slot;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int rung;
+      db.valid <= 1'b0;
+      rung = 0;
+      for (int q = 0; q < N_CQ; q++) begin
+        int unsigned size;
+        size = 1 << cfg[q].log2_size;
+        if (!cfg[q].enable) begin
+          seen_tail[q] = 0;
+          writer_phase[q] = 1'b1;
+        end
+        // tail moves only over entries that are in memory, each with its pass's phase
+        while (cfg[q].enable && seen_tail[q] != tail[q]) begin
+          longint unsigned a;
+          a = slot_addr(q, seen_tail[q]);
+          if (!memory.exists(a) || memory[a].phase != writer_phase[q]) begin
+            $error("queue %0d: tail passed slot %0d before its entry was written", q, seen_tail[q]);
+            errors++;
+          end
+          seen_tail[q] = (seen_tail[q] + 1) % size;
+          if (seen_tail[q] == 0) writer_phase[q] = !writer_phase[q];
+        end
+        if (cfg[q].enable && !consumer_stalled[q] && $urandom_range(1, 100) <= consume_pct) begin
+          longint unsigned a;
+          a = slot_addr(q, sw_head[q]);
+          if (memory.exists(a) && memory[a].phase == sw_phase[q]) begin
+            erm_cpl_t want;
+            erm_cpl_t got;
+            got = memory[a];
+            if (in_queue[q].size() == 0) begin
+              $error("queue %0d: unexpected entry %p", q, got);
+              errors++;
+            end else begin
+              want = in_queue[q].pop_front();
+              want.phase = sw_phase[q];
+              if (got != want) begin
+                $error("queue %0d slot %0d: %p, expected %p", q, sw_head[q], got, want);
+                errors++;
+              end
+            end
+            consumed++;
+            sw_head[q] = (sw_head[q] + 1) % size;
+            if (sw_head[q] == 0) sw_phase[q] = !sw_phase[q];
+          end
+        end
+        if (rung == 0 && sw_told[q] != sw_head[q] && $urandom_range(0, 3) == 0) begin
+          db.valid <= 1'b1;
+          db.index <= 5'(q);
+          db.value <= 16'(sw_head[q] + (size * $urandom_range(0, 3)));
+          sw_told[q] = sw_head[q];
+          rung = 1;
+        end
+      end
+    end
+  end
+
+  // full queues hold back, the others go on
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int q = 0; q < N_CQ; q++) begin
+        int unsigned size;
+        size = 1 << cfg[q].log2_size;
+        if (cfg[q].enable && consumer_stalled[q] && (u_dut.alloc_q[q] + 1) % size == u_dut.head_q[q])
+        begin
+          full_cycles++;
+          if (ready[q]) begin
+            $error("queue %0d is full and ready", q);
+            errors++;
+          end
+        end
+      end
+      if (consumer_stalled != '0 && cpl_valid && ready[cpl.cq] && !consumer_stalled[cpl.cq]) begin
+        passed_while_full++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // interrupt reference, in edges after the tail change that made the entry visible
+
+  longint unsigned irq_seen[N_CQ][$];
+  longint unsigned irq_expected[N_CQ][$];
+  int unsigned mod_count_seen[N_CQ];
+  longint unsigned oldest[N_CQ];
+  ring_idx_t last_tail[N_CQ];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int q = 0; q < N_CQ; q++) begin
+        int unsigned threshold;
+        logic fire;
+        if (irq[q]) begin
+          irq_seen[q].push_back(cycle());
+          irqs++;
+        end
+        threshold = (cfg[q].mod_count == 0) ? 1 : cfg[q].mod_count;
+        fire = 1'b0;
+        if (mod_count_seen[q] != 0 && cfg[q].mod_timer != 0 &&
+            cycle() - oldest[q] >= cfg[q].mod_timer) begin
+          fire = 1'b1;
+        end
+        if (!cfg[q].enable) begin
+          mod_count_seen[q] = 0;
+          last_tail[q] = tail[q];
+          continue;
+        end
+        if (tail[q] != last_tail[q]) begin
+          if (mod_count_seen[q] == 0) oldest[q] = cycle();
+          mod_count_seen[q]++;
+          if (mod_count_seen[q] >= threshold) fire = 1'b1;
+        end
+        if (fire) begin
+          if (cfg[q].irq_enable) irq_expected[q].push_back(cycle() + 1);
+          mod_count_seen[q] = 0;
+        end
+        last_tail[q] = tail[q];
+      end
+    end
+  end
+
+  task automatic check_irqs();
+    for (int q = 0; q < N_CQ; q++) begin
+      if (irq_seen[q] != irq_expected[q]) begin
+        $error("queue %0d: interrupts at %p, expected %p", q, irq_seen[q], irq_expected[q]);
+        errors++;
+      end
+      irq_seen[q].delete();
+      irq_expected[q].delete();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+
+  task automatic drain();
+    produce_pct = 0;
+    consumer_stalled = '0;
+    consume_pct = 60;
+    for (int wait_cycles = 0; wait_cycles < 100000; wait_cycles++) begin
+      logic busy;
+      busy = 1'b0;
+      for (int q = 0; q < N_CQ; q++) begin
+        if (cfg[q].enable && (waiting[q].size() > 0 || in_queue[q].size() > 0)) busy = 1'b1;
+      end
+      if (!busy) break;
+      @(posedge clk);
+    end
+    repeat (2000) @(posedge clk);
+    for (int q = 0; q < N_CQ; q++) begin
+      if (cfg[q].enable && (waiting[q].size() > 0 || in_queue[q].size() > 0)) begin
+        $error("queue %0d: %0d completions held, %0d not consumed", q, waiting[q].size(),
+               in_queue[q].size());
+        $display(
+            "  writer: alloc %0d head %0d tail %0d ready %b queued %0d issued %0d stale %0d %0d, software: head %0d told %0d phase %b",
+            u_dut.alloc_q[q], u_dut.head_q[q], u_dut.tail_q[q], ready[q], u_dut.queued_q[q],
+            u_dut.issued_q[q], u_dut.stale_queued_q[q], u_dut.stale_issued_q[q], sw_head[q],
+            sw_told[q], sw_phase[q]);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic configure(int unsigned q, int unsigned log2_size, logic [7:0] count,
+                           logic [15:0] timer, logic irq_enable);
+    @(negedge clk);
+    cfg[q].enable = 1'b0;
+    @(negedge clk);
+    @(negedge clk);
+    // what the queue had taken is abandoned with it
+    in_queue[q].delete();
+    cfg[q].base = {16'(q + 1), 16'($urandom), 32'($urandom)} & ~64'hF;
+    cfg[q].log2_size = 5'(log2_size);
+    cfg[q].mod_count = count;
+    cfg[q].mod_timer = timer;
+    cfg[q].irq_enable = irq_enable;
+    sw_head[q] = 0;
+    sw_told[q] = 0;
+    sw_phase[q] = 1'b1;
+    seen_tail[q] = 0;
+    writer_phase[q] = 1'b1;
+    mod_count_seen[q] = 0;
+    last_tail[q] = 0;
+    @(negedge clk);
+    cfg[q].enable = 1'b1;
+  endtask
+
+  // directed moderation example: count 4, timer 1000, ten entries in a burst
+  task automatic moderation_example();
+    longint unsigned first;
+    @(negedge clk);
+    for (int q = 0; q < N_CQ; q++) cfg[q].irq_enable = 1'b0;
+    configure(3, 6, 8'd4, 16'd1000, 1'b1);
+    produce_mask = 16'h0008;
+    consume_pct  = 100;
+    @(negedge clk);
+    repeat (10) waiting[3].push_back(new_completion(3));
+    produced += 10;
+    repeat (1500) @(posedge clk);
+    if (irq_seen[3].size() != 3) begin
+      $error("moderation example: %0d interrupts, expected 3", irq_seen[3].size());
+      errors++;
+    end
+    check_irqs();
+
+    // with the interrupt off the event still clears the count
+    @(negedge clk);
+    cfg[3].irq_enable = 1'b0;
+    cfg[3].mod_timer  = 0;
+    repeat (4) waiting[3].push_back(new_completion(3));
+    produced += 4;
+    repeat (300) @(posedge clk);
+    @(negedge clk);
+    cfg[3].irq_enable = 1'b1;
+    repeat (3) waiting[3].push_back(new_completion(3));
+    produced += 3;
+    repeat (300) @(posedge clk);
+    first = irq_seen[3].size();
+    @(negedge clk);
+    waiting[3].push_back(new_completion(3));
+    produced++;
+    repeat (300) @(posedge clk);
+    if (first != 0 || irq_seen[3].size() != 1) begin
+      $error("interrupt enable: %0d then %0d interrupts, expected 0 then 1", first,
+             irq_seen[3].size());
+      errors++;
+    end
+    check_irqs();
+    produce_mask = 16'hFFFF;
+  endtask
+
+  initial begin
+    cfg = '0;
+    db = '0;
+    cpl_valid = 1'b0;
+    cpl = '0;
+    wr_ready = 1'b0;
+    wr_done = 1'b0;
+    for (int q = 0; q < N_CQ; q++) begin
+      sw_head[q] = 0;
+      sw_told[q] = 0;
+      sw_phase[q] = 1'b1;
+      seen_tail[q] = 0;
+      writer_phase[q] = 1'b1;
+      mod_count_seen[q] = 0;
+      last_tail[q] = 0;
+    end
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // small queues wrap often, moderation by count and by timer
+    for (int q = 0; q < N_CQ; q++) begin
+      configure(q, (q % 4) + 1, 8'($urandom_range(0, 5)), (q % 3 == 0) ? 16'd0 : 16'($urandom_range(
+                1, 300)), q % 5 != 0);
+    end
+    produce_pct = 40;
+    consume_pct = 30;
+    repeat (20000) @(posedge clk);
+    drain();
+    check_irqs();
+
+    // queue 0 stays full while the others run
+    produce_pct = 60;
+    consume_pct = 50;
+    consumer_stalled = 16'h0001;
+    repeat (10000) @(posedge clk);
+    if (full_cycles < 5000 || passed_while_full < 500) begin
+      $error("full queue test: %0d full cycles, %0d completions passed", full_cycles,
+             passed_while_full);
+      errors++;
+    end
+    consumer_stalled = '0;
+    drain();
+    check_irqs();
+
+    // large queues, slow DMA
+    for (int q = 0; q < N_CQ; q++) configure(q, 10 + (q % 7), 8'd16, 16'd64, 1'b1);
+    latency_max  = 400;
+    wr_ready_pct = 30;
+    produce_pct  = 8;
+    consume_pct  = 80;
+    repeat (15000) @(posedge clk);
+    drain();
+    check_irqs();
+    latency_max  = 40;
+    wr_ready_pct = 70;
+
+    // disabled in flight: what was accepted is abandoned, the rest waits
+    produce_pct  = 60;
+    for (int q = 0; q < N_CQ; q++) configure(q, 3, 8'd1, 16'd0, 1'b0);
+    repeat (2000) @(posedge clk);
+    for (int round = 0; round < 20; round++) begin
+      int q;
+      q = $urandom_range(0, N_CQ - 1);
+      @(negedge clk);
+      cfg[q].enable = 1'b0;
+      repeat ($urandom_range(1, 60)) @(posedge clk);
+      configure(q, $urandom_range(1, 5), 8'd1, 16'd0, 1'b0);
+      repeat ($urandom_range(50, 300)) @(posedge clk);
+    end
+    drain();
+
+    moderation_example();
+
+    $display(
+        "TEST tb_cq %s: %0d completions, %0d accepted, %0d consumed, %0d interrupts, %0d full cycles with %0d others passing, %0d errors",
+        errors == 0 ? "PASS" : "FAIL", produced, accepted, consumed, irqs, full_cycles,
+        passed_while_full, errors);
+    $finish;
+  end
+
+endmodule
