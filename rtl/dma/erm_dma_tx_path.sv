@@ -21,6 +21,12 @@ module erm_dma_tx_path
     output erm_txrd_beat_t dma_tx_beat
 );
 
+  logic           queue_valid;
+
+  logic           queue_ready;
+
+  realign_t       queue_head;
+
   logic           info_valid;
   logic           info_ready;
   realign_t       info;
@@ -42,10 +48,24 @@ module erm_dma_tx_path
       .push_valid(info_push),
       .push_ready(info_space),
       .push_data (info_realign),
-      .pop_valid (info_valid),
-      .pop_ready (info_ready),
-      .pop_data  (info),
+      .pop_valid (queue_valid),
+      .pop_ready (queue_ready),
+      .pop_data  (queue_head),
       .fill_count()
+  );
+
+  // the settings come from a register, off the rotator's select path
+  erm_pipe_reg #(
+      .data_t(realign_t)
+  ) u_info_reg (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (queue_valid),
+      .in_ready (queue_ready),
+      .in_data  (queue_head),
+      .out_valid(info_valid),
+      .out_ready(info_ready),
+      .out_data (info)
   );
 
   erm_dma_realign u_realign (
