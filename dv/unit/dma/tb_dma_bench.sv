@@ -385,6 +385,24 @@ module tb_dma_bench
     pair_exp[tag%2048] = p;
   endfunction
 
+  // two pairs whose beats reach the engine interleaved, as combine and pool replay can send them
+  function automatic void add_pair_mix(longint unsigned dst_a, int unsigned bytes_a,
+                                       longint unsigned dst_b, int unsigned bytes_b);
+    erm_hostwr_beat_t a[$];
+    erm_hostwr_beat_t b[$];
+    add_pair(dst_a, bytes_a);
+    while (hostwr_q.size() != 0) a.push_back(hostwr_q.pop_back());
+    add_pair(dst_b, bytes_b);
+    while (hostwr_q.size() != 0) b.push_back(hostwr_q.pop_back());
+    while (a.size() != 0 || b.size() != 0) begin
+      if (b.size() == 0 || (a.size() != 0 && $urandom_range(0, 1) == 0)) begin
+        hostwr_q.push_back(a.pop_back());
+      end else begin
+        hostwr_q.push_back(b.pop_back());
+      end
+    end
+  endfunction
+
   function automatic void add_cq(longint unsigned addr);
     cq_t c;
     c.addr = addr;

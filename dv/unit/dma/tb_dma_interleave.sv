@@ -1,6 +1,7 @@
-// DMA under R beats interleaved across IDs beat by beat at a high rate: every client at random
-// alignment and length, checked byte for byte. A started host packet can lose a cycle here
-// when R writes keep taking the bank of its next line, so bubbles are counted, not failed.
+// DMA under R beats interleaved across IDs beat by beat at a high rate, and with the beats of
+// two received pairs interleaved: every client at random alignment and length, checked byte
+// for byte. A started host packet can lose a cycle here when R writes keep taking the bank of
+// its next line, so bubbles are counted, not failed.
 module tb_dma_interleave;
   import erm_pkg::*;
 
@@ -33,8 +34,12 @@ module tb_dma_interleave;
         u_bench.add_fetch(u_bench.take_read(bytes, CMD_BYTES), bytes);
         bytes = u_bench.random_bytes();
         u_bench.add_wb(u_bench.take_write(bytes), bytes);
-        bytes = u_bench.random_bytes();
-        u_bench.add_pair(u_bench.take_write(bytes), bytes);
+        begin
+          int unsigned other;
+          bytes = u_bench.random_bytes();
+          other = u_bench.random_bytes();
+          u_bench.add_pair_mix(u_bench.take_write(bytes), bytes, u_bench.take_write(other), other);
+        end
         u_bench.add_cq(u_bench.take_write(CPL_BYTES) & ~64'(CPL_BYTES - 1));
       end
     end
