@@ -1,4 +1,4 @@
-// DMA engine: the one AXI4 master toward host memory. Reads of command fetch, loads and
+// The DMA engine is the one AXI4 master toward host memory. Reads of command fetch, loads and
 // host-packet payloads reserve reorder-buffer space before their AR goes out, use one ID per
 // burst and are returned to each client in its own request order, realigned to line byte 0.
 // Write-backs, received payload and completion entries share the write channels, with bursts

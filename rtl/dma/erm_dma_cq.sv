@@ -1,4 +1,4 @@
-// Completion entry writes: one single-beat burst per entry with 16 strobes, and a done pulse
+// Completion entry writes, one single-beat burst with 16 strobes per entry and a done pulse
 // per entry in request order once its write response is back
 module erm_dma_cq
   import erm_pkg::*;

@@ -1,4 +1,4 @@
-// Command fetch return: realigns the batch to line byte 0 and flags its last beat
+// Command fetch return, realigned to line byte 0 with the last beat flagged
 module erm_dma_fetch_path
   import erm_pkg::*;
   import erm_dma_pkg::*;

@@ -132,7 +132,7 @@ module erm_dma_hostwr
       .out_data (beat)
   );
 
-  // rotate to the host offset: bytes below the offset belong to the next line
+  // rotate to the host offset, bytes below the offset going to the next line
   assign beat_line = beat.dst_addr[ADDR_W-1:BYTE_OFF_W];
   assign beat_offset = beat.dst_addr[BYTE_OFF_W-1:0];
   assign strb_low = beat.keep << beat_offset;

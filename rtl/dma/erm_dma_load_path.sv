@@ -1,5 +1,5 @@
-// Load return: realigned lines go to consecutive scratch lines, and the done event follows
-// the write of the last one
+// Load return, writing realigned lines to consecutive scratch lines with a done event after
+// the last one
 module erm_dma_load_path
   import erm_pkg::*;
   import erm_dma_pkg::*;

@@ -11,7 +11,7 @@ package erm_dma_pkg;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam int unsigned BURST_LINES_W = $clog2(AXI_MAX_BEATS) + 1;
 
-  // reorder buffer: 1 KiB blocks of eight lines, line bit 0 selects the bank
+  // reorder buffer in 1 KiB blocks of eight lines, line bit 0 picks the bank
   localparam int unsigned ROB_BLOCK_LINES = 8;
   localparam int unsigned ROB_SLOT_W = $clog2(ROB_BLOCK_LINES);
   localparam int unsigned ROB_BLOCKS = ROB_LINES / ROB_BLOCK_LINES;
@@ -22,11 +22,11 @@ package erm_dma_pkg;
   localparam int unsigned ROB_BANK_ADDR_W = $clog2(ROB_BANK_DEPTH);
   localparam int unsigned BURST_MAX_BLOCKS = HOST_PAGE_LINES / ROB_BLOCK_LINES;
 
-  // reservation limits in blocks: host packets leave 32 blocks (256 lines) to loads and fetch
+  // Host packets may hold 96 blocks, which leaves 32 blocks (256 lines) to loads and fetch.
   localparam int unsigned ROB_TX_MAX_BLOCKS = 96;
   localparam int unsigned ROB_FETCH_MAX_BLOCKS = 8;
 
-  // request sizes: up to 16 KiB at any alignment is 129 lines in 17 blocks
+  // a request of up to 16 KiB at any alignment spans 129 lines in 17 blocks
   localparam int unsigned REQ_LINES_W = 8;
   localparam int unsigned REQ_BLOCKS_W = 5;
 
@@ -66,7 +66,7 @@ package erm_dma_pkg;
   typedef logic [TX_SLOT_W-1:0] tx_slot_t;
   typedef logic [RETIRE_IDX_W-1:0] retire_idx_t;
 
-  // rotate amount in bytes, 1 to 128; a whole line selects the current input
+  // rotate amount of 1 to 128 bytes, where 128 selects the current input
   typedef logic [BYTE_OFF_W:0] shift_t;
 
   // reserved read request on its way to the AR issuer
@@ -118,7 +118,7 @@ package erm_dma_pkg;
     line_t data;
   } wr_beat_t;
 
-  // retire tag: mark asks for a done event when the burst retires
+  // retire tag, marked when the burst ends a request with a done event
   typedef struct packed {
     logic          mark;
     erm_dma_done_t done;

@@ -14,7 +14,7 @@ module erm_dma_rd_resp
     input  logic  [AXI_ID_W-1:0] m_axi_rid,
     /* verilator lint_on UNUSEDSIGNAL */
     input  line_t                m_axi_rdata,
-    // host read errors have no report path; the returned data is delivered as is
+    // Host read errors have no report path, so the returned data is delivered as is.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic  [         1:0] m_axi_rresp,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -66,7 +66,7 @@ module erm_dma_rd_resp
   tx_slot_t                         w_tx_slot_q2;
   line_t                            w_data_q2;
 
-  // never stalls once out of reset: every read had its lines reserved
+  // R never stalls once out of reset, because every read had its lines reserved.
   assign m_axi_rready = ready_q;
 
   // lookup

@@ -1,5 +1,5 @@
-// In-order retire queue of one write client: bursts enter at AW time, their write responses
-// mark them in any order, and they leave in order
+// In-order retire queue of one write client. Bursts enter at AW time, their write responses
+// mark them in any order, and they leave in order.
 module erm_dma_retire
   import erm_pkg::*;
   import erm_dma_pkg::*;

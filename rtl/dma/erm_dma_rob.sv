@@ -1,4 +1,4 @@
-// Read reorder buffer: two one-port banks of 512 lines, even lines in bank 0. An R write takes
+// Read reorder buffer in two one-port banks of 512 lines, even lines in bank 0. An R write takes
 // its bank for the cycle. Each bank then serves one client read, host-packet reads first
 // because a started packet must not pause, and fetch and load reads alternate.
 module erm_dma_rob

@@ -1,4 +1,4 @@
-// Byte rotator: the low line of {cur, prev} shifted down by 1 to 128 bytes
+// Byte rotator that shifts {cur, prev} down by 1 to 128 bytes and keeps the low line
 module erm_dma_rotate
   import erm_pkg::*;
   import erm_dma_pkg::*;

@@ -1,5 +1,5 @@
-// Host-packet return: realigns the payload to line byte 0 and flags its last beat. The reader
-// holds a packet back until its window is primed, so beats follow back to back.
+// Host-packet return, realigned to line byte 0 with the last beat flagged. The reader holds a
+// packet back until its window is primed, so beats follow back to back.
 module erm_dma_tx_path
   import erm_pkg::*;
   import erm_dma_pkg::*;

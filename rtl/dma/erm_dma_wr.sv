@@ -24,7 +24,7 @@ module erm_dma_wr
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic  [ AXI_ID_W-1:0] m_axi_bid,
     /* verilator lint_on UNUSEDSIGNAL */
-    // write errors have no report path; the burst retires as if it had succeeded
+    // Write errors have no report path, so the burst retires as if it had succeeded.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic  [          1:0] m_axi_bresp,
     /* verilator lint_on UNUSEDSIGNAL */
