@@ -1,3 +1,8 @@
+// Packet builder. Released sends wait in a queue that two fetchers walk ahead
+// of the builder, one reading scratch lines into a small payload queue and one
+// asking the DMA engine for host payloads. At every packet boundary a queued
+// control packet goes first, otherwise the oldest send starts once its payload
+// is at hand and the retries it was stamped with have been sent.
 module erm_pkt_tx
   import erm_pkg::*;
 (
@@ -45,5 +50,308 @@ module erm_pkt_tx
     output logic    m_axis_tx_tvalid,
     input  logic    m_axis_tx_tready
 );
+
+  localparam int unsigned SEND_DEPTH = 8;
+  localparam int unsigned CTL_DEPTH = 4;
+  localparam int unsigned PAYLOAD_DEPTH = 4;
+  localparam int unsigned PAYLOAD_CNT_W = $clog2(PAYLOAD_DEPTH + 1);
+  localparam int unsigned START_BEATS = 2;
+  localparam int unsigned BEATS_W = CHUNK_LINES_W + 1;
+  localparam int unsigned STAMP_W = 16;
+
+  typedef struct packed {
+    line_t         data;
+    keep_t         keep;
+    logic          last;
+    handle_t       user;
+    logic          send_done;
+    erm_dma_done_t done;
+  } tx_beat_t;
+
+  // sends and control packets
+  logic head_valid;
+  erm_send_t head_send;
+  logic head_pop;
+  logic scratch_valid;
+  erm_send_t scratch_send;
+  logic scratch_next;
+  logic host_valid;
+  erm_send_t host_send;
+  logic host_next;
+  logic ctl_valid;
+  logic ctl_pop;
+  erm_ctl_pkt_t ctl_pkt;
+  logic ctl_from_uxp;
+
+  // scratch fetch
+  logic [BEATS_W-1:0] scratch_beats;
+  logic [BEATS_W-1:0] fetch_beat_q;
+  logic scratch_reads;
+  logic [PAYLOAD_CNT_W-1:0] reads_in_flight_q;
+  logic read_fire;
+  logic payload_valid;
+  line_t payload_data;
+  logic payload_pop;
+  logic payload_push_ready;
+  logic [PAYLOAD_CNT_W-1:0] payload_fill;
+
+  // builder
+  logic [STAMP_W-1:0] retries_sent_q;
+  logic [STAMP_W-1:0] stamp_diff;
+  logic stamp_ok;
+  logic [BEATS_W-1:0] head_beats;
+  logic head_ready;
+  logic in_packet_q;
+  logic [BEATS_W-1:0] remaining_q;
+  send_src_e packet_src_q;
+  keep_t packet_tail_keep_q;
+  handle_t packet_handle_q;
+  erm_dma_done_t packet_done_q;
+  logic out_push;
+  logic out_ready;
+  tx_beat_t out_beat;
+  logic out_valid;
+  tx_beat_t out_data;
+  logic start_ctl;
+  logic start_send;
+  logic payload_beat;
+  erm_hdr_t data_hdr;
+  logic unused_tx;
+
+  function automatic logic [BEATS_W-1:0] beats_of(pkt_bytes_t bytes);
+    return BEATS_W'((bytes + pkt_bytes_t'(LINE_BYTES - 1)) >> BYTE_OFF_W);
+  endfunction
+
+  function automatic keep_t tail_keep_of(logic [BYTE_OFF_W-1:0] tail);
+    return (tail == '0) ? '1 : ~('1 << tail);
+  endfunction
+
+  erm_pkt_tx_sendq #(
+      .DEPTH(SEND_DEPTH)
+  ) u_sendq (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (uxp_tx_send_valid),
+      .push_ready   (tx_uxp_send_ready),
+      .push_data    (uxp_tx_send),
+      .head_valid   (head_valid),
+      .head_data    (head_send),
+      .head_pop     (head_pop),
+      .scratch_valid(scratch_valid),
+      .scratch_data (scratch_send),
+      .scratch_next (scratch_next),
+      .host_valid   (host_valid),
+      .host_data    (host_send),
+      .host_next    (host_next)
+  );
+
+  erm_pkt_tx_arb #(
+      .DEPTH(CTL_DEPTH)
+  ) u_arb (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .uxp_tx_ctl_valid(uxp_tx_ctl_valid),
+      .tx_uxp_ctl_ready(tx_uxp_ctl_ready),
+      .uxp_tx_ctl      (uxp_tx_ctl),
+      .rx_tx_ctl_valid (rx_tx_ctl_valid),
+      .tx_rx_ctl_ready (tx_rx_ctl_ready),
+      .rx_tx_ctl       (rx_tx_ctl),
+      .seq_tx_ctl_valid(seq_tx_ctl_valid),
+      .tx_seq_ctl_ready(tx_seq_ctl_ready),
+      .seq_tx_ctl      (seq_tx_ctl),
+      .ctl_valid       (ctl_valid),
+      .ctl_pop         (ctl_pop),
+      .ctl_pkt         (ctl_pkt),
+      .ctl_from_uxp    (ctl_from_uxp)
+  );
+
+  // host payload requests, early and in send order
+  assign tx_dma_rd_valid = host_valid && (host_send.src == SRC_HOST) && (host_send.bytes != '0);
+  assign tx_dma_rd.src_addr = host_send.src_addr;
+  assign tx_dma_rd.bytes = host_send.bytes;
+  assign host_next = !tx_dma_rd_valid || dma_tx_rd_ready;
+
+  // scratch payload reads
+  // A read is issued only when the payload queue can take its data, counting
+  // every read in flight, because read data arrives without a ready.
+  assign scratch_beats = beats_of(scratch_send.bytes);
+  assign scratch_reads = scratch_valid && (scratch_send.src == SRC_SCRATCH) &&
+      (scratch_send.bytes != '0);
+  assign tx_scr_rd_valid = scratch_reads &&
+      (PAYLOAD_CNT_W'(payload_fill + reads_in_flight_q) < PAYLOAD_CNT_W'(PAYLOAD_DEPTH) ||
+       payload_pop);
+  assign tx_scr_rd_addr.ctx = scratch_send.ctx;
+  assign tx_scr_rd_addr.vline = scratch_send.src_vline + vline_t'(fetch_beat_q);
+  assign read_fire = tx_scr_rd_valid && scr_tx_rd_ready;
+  assign scratch_next = scratch_reads ? (read_fire && (fetch_beat_q == scratch_beats - 1'b1)) :
+      1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_beat_q <= '0;
+      reads_in_flight_q <= '0;
+    end else begin
+      if (read_fire) begin
+        fetch_beat_q <= scratch_next ? '0 : fetch_beat_q + 1'b1;
+      end
+      if (read_fire != scr_tx_rd_data_valid) begin
+        reads_in_flight_q <= read_fire ? reads_in_flight_q + 1'b1 : reads_in_flight_q - 1'b1;
+      end
+    end
+  end
+
+  erm_fifo #(
+      .data_t(line_t),
+      .DEPTH (PAYLOAD_DEPTH)
+  ) u_payload_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(scr_tx_rd_data_valid),
+      .push_ready(payload_push_ready),
+      .push_data (scr_tx_rd_data),
+      .pop_valid (payload_valid),
+      .pop_ready (payload_pop),
+      .pop_data  (payload_data),
+      .fill_count(payload_fill)
+  );
+
+  // The builder counts beats itself, credits keep the payload queue from
+  // overflowing, and each reader of the send queue uses its own fields.
+  assign unused_tx  = ^{dma_tx_beat.last, payload_push_ready, head_send, scratch_send, host_send};
+
+  // start rules at a packet boundary
+  assign stamp_diff = retries_sent_q - head_send.stamp;
+  assign stamp_ok   = !stamp_diff[STAMP_W-1];
+  assign head_beats = beats_of(head_send.bytes);
+
+  always_comb begin
+    head_ready = 1'b0;
+    if (head_send.bytes == '0) begin
+      head_ready = 1'b1;
+    end else if (head_send.src == SRC_HOST) begin
+      head_ready = dma_tx_beat_valid;
+    end else begin
+      head_ready = (BEATS_W'(payload_fill) >= head_beats) ||
+          (payload_fill >= PAYLOAD_CNT_W'(START_BEATS));
+    end
+  end
+
+  assign start_ctl = out_ready && !in_packet_q && ctl_valid;
+  assign start_send = out_ready && !in_packet_q && !ctl_valid && head_valid && stamp_ok &&
+      head_ready;
+  assign payload_beat = out_ready && in_packet_q &&
+      ((packet_src_q == SRC_HOST) ? dma_tx_beat_valid : payload_valid);
+
+  assign ctl_pop = start_ctl;
+  assign head_pop = start_send;
+  assign payload_pop = payload_beat && (packet_src_q != SRC_HOST);
+  assign tx_dma_beat_ready = payload_beat && (packet_src_q == SRC_HOST);
+
+  // data header
+  always_comb begin
+    data_hdr = '0;
+    data_hdr.pkt_type = PKT_DATA;
+    data_hdr.flags[HDR_FLAG_RESEND] = head_send.resend;
+    data_hdr.flags[HDR_FLAG_FTZ] = head_send.ftz;
+    data_hdr.comm = head_send.comm;
+    data_hdr.gen = head_send.gen;
+    data_hdr.seq = head_send.seq;
+    data_hdr.step = head_send.step;
+    data_hdr.chunk = head_send.chunk;
+    data_hdr.dtype = head_send.dtype;
+    data_hdr.op = head_send.op;
+    data_hdr.src_rank = head_send.src_rank;
+    data_hdr.payload_bytes = 32'(head_send.bytes);
+  end
+
+  // beat to the output register
+  always_comb begin
+    out_push = start_ctl || start_send || payload_beat;
+    out_beat = '0;
+    out_beat.keep = '1;
+    if (start_ctl) begin
+      out_beat.data[HDR_W-1:0] = ctl_pkt.hdr;
+      out_beat.last = 1'b1;
+      out_beat.user = ctl_pkt.handle;
+    end else if (start_send) begin
+      out_beat.data[HDR_W-1:0] = data_hdr;
+      out_beat.last = (head_send.bytes == '0);
+      out_beat.user = head_send.handle;
+      out_beat.send_done = (head_send.bytes == '0);
+      out_beat.done.ctx = head_send.ctx;
+      out_beat.done.pair = head_send.pair;
+    end else begin
+      out_beat.data = (packet_src_q == SRC_HOST) ? dma_tx_beat.data : payload_data;
+      out_beat.last = (remaining_q == BEATS_W'(1));
+      out_beat.keep = out_beat.last ? packet_tail_keep_q : '1;
+      out_beat.user = packet_handle_q;
+      out_beat.send_done = out_beat.last;
+      out_beat.done = packet_done_q;
+    end
+  end
+
+  // packet state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_packet_q <= 1'b0;
+      remaining_q <= '0;
+      retries_sent_q <= '0;
+    end else begin
+      if (start_send) begin
+        in_packet_q <= (head_send.bytes != '0);
+        remaining_q <= head_beats;
+      end else if (payload_beat) begin
+        in_packet_q <= (remaining_q != BEATS_W'(1));
+        remaining_q <= remaining_q - 1'b1;
+      end
+      if (start_ctl && ctl_from_uxp) begin
+        retries_sent_q <= retries_sent_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_send) begin
+      packet_src_q <= head_send.src;
+      packet_tail_keep_q <= tail_keep_of(head_send.bytes[BYTE_OFF_W-1:0]);
+      packet_handle_q <= head_send.handle;
+      packet_done_q.ctx <= head_send.ctx;
+      packet_done_q.pair <= head_send.pair;
+    end
+  end
+
+  // output register
+  erm_pipe_reg #(
+      .data_t(tx_beat_t)
+  ) u_out_reg (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (out_push),
+      .in_ready (out_ready),
+      .in_data  (out_beat),
+      .out_valid(out_valid),
+      .out_ready(m_axis_tx_tready),
+      .out_data (out_data)
+  );
+
+  assign m_axis_tx_tvalid = out_valid;
+  assign m_axis_tx_tdata  = out_data.data;
+  assign m_axis_tx_tkeep  = out_data.keep;
+  assign m_axis_tx_tlast  = out_data.last;
+  assign m_axis_tx_tuser  = out_data.user;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_uxp_send_done_valid <= 1'b0;
+    end else begin
+      tx_uxp_send_done_valid <= out_valid && m_axis_tx_tready && out_data.send_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_valid && m_axis_tx_tready) begin
+      tx_uxp_send_done <= out_data.done;
+    end
+  end
 
 endmodule

@@ -1,0 +1,504 @@
+// Packet builder test: header fields, tkeep, scratch and host payload, control priority, stamps, line rate
+module tb_pkt_tx;
+  import erm_pkg::*;
+
+  localparam int unsigned N_CTL_SOURCES = 3;
+
+  typedef struct {
+    erm_scr_addr_t addr;
+    int unsigned   due;
+  } read_t;
+
+  typedef struct {
+    erm_txrd_req_t req;
+    int unsigned   due;
+  } host_t;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic uxp_tx_send_valid;
+  logic tx_uxp_send_ready;
+  erm_send_t uxp_tx_send;
+  logic tx_uxp_send_done_valid;
+  erm_dma_done_t tx_uxp_send_done;
+  logic [N_CTL_SOURCES-1:0] ctl_valid;
+  logic [N_CTL_SOURCES-1:0] ctl_ready;
+  erm_ctl_pkt_t ctl_data[N_CTL_SOURCES];
+  logic tx_scr_rd_valid;
+  logic scr_tx_rd_ready;
+  erm_scr_addr_t tx_scr_rd_addr;
+  logic scr_tx_rd_data_valid;
+  line_t scr_tx_rd_data;
+  logic tx_dma_rd_valid;
+  logic dma_tx_rd_ready;
+  erm_txrd_req_t tx_dma_rd;
+  logic dma_tx_beat_valid;
+  logic tx_dma_beat_ready;
+  erm_txrd_beat_t dma_tx_beat;
+  line_t m_axis_tx_tdata;
+  keep_t m_axis_tx_tkeep;
+  logic m_axis_tx_tlast;
+  handle_t m_axis_tx_tuser;
+  logic m_axis_tx_tvalid;
+  logic m_axis_tx_tready;
+
+  // stimulus queues
+  erm_send_t send_queue[$];
+  erm_ctl_pkt_t ctl_queue[N_CTL_SOURCES][$];
+  // expectations
+  erm_send_t expect_data[$];
+  erm_ctl_pkt_t expect_ctl[N_CTL_SOURCES][$];
+  int unsigned ctl_accept_time[N_CTL_SOURCES][$];
+  erm_scr_addr_t expect_reads[$];
+  erm_send_t expect_host[$];
+  erm_dma_done_t expect_done[$];
+  read_t reads[$];
+  host_t host_reqs[$];
+  int unsigned host_beat = 0;
+  int unsigned host_shown = 0;
+
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+  int unsigned data_packets = 0;
+  int unsigned ctl_packets = 0;
+  int unsigned retries_out = 0;
+  int unsigned retries_decided = 0;
+  int unsigned tready_percent = 100;
+  int unsigned scr_ready_percent = 100;
+  int unsigned scr_extra_latency = 0;
+  int unsigned send_valid_percent = 100;
+  int unsigned ctl_valid_percent = 100;
+  int unsigned uxp_ctl_hold = 0;
+  bit check_priority = 1'b0;
+  bit measure = 1'b0;
+  int unsigned idle_cycles = 0;
+  int unsigned busy_cycles = 0;
+
+  // packet assembly
+  bit in_packet = 1'b0;
+  erm_send_t cur_send;
+  int unsigned cur_beat;
+
+  always #1 clk = ~clk;
+
+  erm_pkt_tx u_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .uxp_tx_send_valid     (uxp_tx_send_valid),
+      .tx_uxp_send_ready     (tx_uxp_send_ready),
+      .uxp_tx_send           (uxp_tx_send),
+      .tx_uxp_send_done_valid(tx_uxp_send_done_valid),
+      .tx_uxp_send_done      (tx_uxp_send_done),
+      .uxp_tx_ctl_valid      (ctl_valid[0]),
+      .tx_uxp_ctl_ready      (ctl_ready[0]),
+      .uxp_tx_ctl            (ctl_data[0]),
+      .rx_tx_ctl_valid       (ctl_valid[1]),
+      .tx_rx_ctl_ready       (ctl_ready[1]),
+      .rx_tx_ctl             (ctl_data[1]),
+      .seq_tx_ctl_valid      (ctl_valid[2]),
+      .tx_seq_ctl_ready      (ctl_ready[2]),
+      .seq_tx_ctl            (ctl_data[2]),
+      .tx_scr_rd_valid       (tx_scr_rd_valid),
+      .scr_tx_rd_ready       (scr_tx_rd_ready),
+      .tx_scr_rd_addr        (tx_scr_rd_addr),
+      .scr_tx_rd_data_valid  (scr_tx_rd_data_valid),
+      .scr_tx_rd_data        (scr_tx_rd_data),
+      .tx_dma_rd_valid       (tx_dma_rd_valid),
+      .dma_tx_rd_ready       (dma_tx_rd_ready),
+      .tx_dma_rd             (tx_dma_rd),
+      .dma_tx_beat_valid     (dma_tx_beat_valid),
+      .tx_dma_beat_ready     (tx_dma_beat_ready),
+      .dma_tx_beat           (dma_tx_beat),
+      .m_axis_tx_tdata       (m_axis_tx_tdata),
+      .m_axis_tx_tkeep       (m_axis_tx_tkeep),
+      .m_axis_tx_tlast       (m_axis_tx_tlast),
+      .m_axis_tx_tuser       (m_axis_tx_tuser),
+      .m_axis_tx_tvalid      (m_axis_tx_tvalid),
+      .m_axis_tx_tready      (m_axis_tx_tready)
+  );
+
+  function automatic line_t scratch_line(erm_scr_addr_t addr);
+    line_t line;
+    for (int w = 0; w < DATA_W / 32; w++) begin
+      line[w*32+:32] = {addr.ctx, addr.vline, 8'(w), 6'h15} ^ 32'h9e37_79b9 * (w + 1);
+    end
+    return line;
+  endfunction
+
+  function automatic line_t host_line(addr_t addr, int unsigned beat);
+    line_t line;
+    for (int w = 0; w < DATA_W / 32; w++) begin
+      line[w*32+:32] = addr[31:0] ^ (beat * 32'h0101_0101) ^ (w * 32'h7654_3210);
+    end
+    return line;
+  endfunction
+
+  function automatic int unsigned beats_of(int unsigned bytes);
+    return (bytes + LINE_BYTES - 1) / LINE_BYTES;
+  endfunction
+
+  function automatic keep_t tail_keep(int unsigned bytes);
+    return (bytes % LINE_BYTES == 0) ? '1 : ~('1 << (bytes % LINE_BYTES));
+  endfunction
+
+  // drivers: pop what was taken, then offer the next item
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (uxp_tx_send_valid && tx_uxp_send_ready) void'(send_queue.pop_front());
+    for (int s = 0; s < N_CTL_SOURCES; s++) begin
+      if (ctl_valid[s] && ctl_ready[s]) begin
+        void'(ctl_queue[s].pop_front());
+        ctl_accept_time[s].push_back(cycle);
+      end
+    end
+    if (!uxp_tx_send_valid || tx_uxp_send_ready) begin
+      uxp_tx_send_valid <= (send_queue.size() != 0) && ($urandom_range(
+          1, 100
+      ) <= send_valid_percent);
+      uxp_tx_send <= (send_queue.size() != 0) ? send_queue[0] : '0;
+    end
+    for (int s = 0; s < N_CTL_SOURCES; s++) begin
+      if (!ctl_valid[s] || ctl_ready[s]) begin
+        ctl_valid[s] <= (ctl_queue[s].size() != 0) && ($urandom_range(
+            1, 100
+        ) <= ctl_valid_percent) && (s != 0 || uxp_ctl_hold == 0);
+        ctl_data[s] <= (ctl_queue[s].size() != 0) ? ctl_queue[s][0] : '0;
+      end
+    end
+    m_axis_tx_tready <= ($urandom_range(1, 100) <= tready_percent);
+    scr_tx_rd_ready  <= ($urandom_range(1, 100) <= scr_ready_percent);
+    dma_tx_rd_ready  <= ($urandom_range(0, 3) != 0);
+  end
+
+  // scratch model: in order, at least two cycles
+  always @(posedge clk) begin
+    scr_tx_rd_data_valid <= 1'b0;
+    if (reads.size() != 0 && reads[0].due <= cycle) begin
+      scr_tx_rd_data_valid <= 1'b1;
+      scr_tx_rd_data <= scratch_line(reads[0].addr);
+      void'(reads.pop_front());
+    end
+    if (rst_n && tx_scr_rd_valid && scr_tx_rd_ready) begin
+      read_t read;
+      read.addr = tx_scr_rd_addr;
+      read.due  = cycle + 1 + $urandom_range(0, scr_extra_latency);
+      if (reads.size() != 0 && reads[$].due > read.due) read.due = reads[$].due;
+      reads.push_back(read);
+      if (expect_reads.size() == 0 || tx_scr_rd_addr !== expect_reads[0]) begin
+        $error("tx: scratch read %p out of order, expected %p (%0d left)", tx_scr_rd_addr,
+               (expect_reads.size() != 0) ? expect_reads[0] : '0, expect_reads.size());
+        errors++;
+      end
+      if (expect_reads.size() != 0) void'(expect_reads.pop_front());
+    end
+  end
+
+  // DMA model: the first beat shows once the payload is in, then one beat a cycle
+  always @(posedge clk) begin
+    if (rst_n && tx_dma_rd_valid && dma_tx_rd_ready) begin
+      host_t req;
+      req.req = tx_dma_rd;
+      req.due = cycle + $urandom_range(3, 30);
+      host_reqs.push_back(req);
+      if (expect_host.size() == 0 || tx_dma_rd.src_addr !== expect_host[0].src_addr ||
+          tx_dma_rd.bytes !== expect_host[0].bytes) begin
+        $error("tx: host read out of order");
+        errors++;
+      end
+      if (expect_host.size() != 0) void'(expect_host.pop_front());
+    end
+    if (dma_tx_beat_valid && tx_dma_beat_ready) begin
+      if (dma_tx_beat.last) begin
+        void'(host_reqs.pop_front());
+        host_beat = 0;
+      end else begin
+        host_beat++;
+      end
+    end
+    dma_tx_beat_valid <= (host_reqs.size() != 0) && (host_reqs[0].due <= cycle + 1);
+    dma_tx_beat <= '0;
+    if (host_reqs.size() != 0) begin
+      dma_tx_beat.data <= host_line(host_reqs[0].req.src_addr, host_beat);
+      dma_tx_beat.last <= (host_beat + 1 == beats_of(host_reqs[0].req.bytes));
+    end
+  end
+
+  // stream monitor
+  always @(posedge clk) begin
+    if (rst_n && measure) begin
+      if (m_axis_tx_tvalid) busy_cycles++;
+      else idle_cycles++;
+    end
+    if (rst_n && m_axis_tx_tvalid && m_axis_tx_tready) begin
+      if (!in_packet) begin
+        erm_hdr_t hdr;
+        hdr = erm_hdr_t'(m_axis_tx_tdata[HDR_W-1:0]);
+        if (m_axis_tx_tkeep != '1) begin
+          $error("tx: header tkeep %h", m_axis_tx_tkeep);
+          errors++;
+        end
+        if (hdr.pkt_type == PKT_DATA) begin
+          erm_hdr_t exp;
+          logic [15:0] diff;
+          if (expect_data.size() == 0) begin
+            $error("tx: data packet not expected");
+            errors++;
+          end else begin
+            cur_send = expect_data.pop_front();
+            exp = '0;
+            exp.pkt_type = PKT_DATA;
+            exp.flags[HDR_FLAG_RESEND] = cur_send.resend;
+            exp.flags[HDR_FLAG_FTZ] = cur_send.ftz;
+            exp.comm = cur_send.comm;
+            exp.gen = cur_send.gen;
+            exp.seq = cur_send.seq;
+            exp.step = cur_send.step;
+            exp.chunk = cur_send.chunk;
+            exp.dtype = cur_send.dtype;
+            exp.op = cur_send.op;
+            exp.src_rank = cur_send.src_rank;
+            exp.payload_bytes = 32'(cur_send.bytes);
+            if (m_axis_tx_tdata !== line_t'(exp) || m_axis_tx_tuser !== cur_send.handle ||
+                m_axis_tx_tlast !== (cur_send.bytes == 0)) begin
+              $error("tx: data header %p, expected %p", hdr, exp);
+              errors++;
+            end
+            diff = 16'(retries_out) - cur_send.stamp;
+            if (diff[15]) begin
+              $error("tx: data packet with stamp %0d left after %0d retries", cur_send.stamp,
+                     retries_out);
+              errors++;
+            end
+            if (check_priority) begin
+              for (int s = 0; s < N_CTL_SOURCES; s++) begin
+                if (ctl_accept_time[s].size() != 0 && ctl_accept_time[s][0] + 2 <= cycle) begin
+                  $error("tx: data packet started while control packet of source %0d waited", s);
+                  errors++;
+                end
+              end
+            end
+            data_packets++;
+            cur_beat  = 0;
+            in_packet = !m_axis_tx_tlast;
+            if (m_axis_tx_tlast) expect_done.push_back('{ctx: cur_send.ctx, pair: cur_send.pair});
+          end
+        end else begin
+          int found;
+          found = -1;
+          for (int s = 0; s < N_CTL_SOURCES; s++) begin
+            if (found < 0 && expect_ctl[s].size() != 0 && m_axis_tx_tdata === line_t'(expect_ctl[s][0].hdr) &&
+                m_axis_tx_tuser === expect_ctl[s][0].handle) begin
+              found = s;
+            end
+          end
+          if (found < 0 || !m_axis_tx_tlast) begin
+            $error("tx: control packet %p not expected", hdr);
+            errors++;
+          end else begin
+            void'(expect_ctl[found].pop_front());
+            void'(ctl_accept_time[found].pop_front());
+            if (found == 0) retries_out++;
+            ctl_packets++;
+          end
+        end
+      end else begin
+        line_t exp_data;
+        logic  exp_last;
+        cur_beat++;
+        exp_last = (cur_beat == beats_of(cur_send.bytes));
+        if (cur_send.src == SRC_HOST) exp_data = host_line(cur_send.src_addr, cur_beat - 1);
+        else
+          exp_data = scratch_line(
+            '{ctx: cur_send.ctx, vline: cur_send.src_vline + vline_t'(cur_beat - 1)}
+          );
+        if (m_axis_tx_tdata !== exp_data || m_axis_tx_tlast !== exp_last ||
+            m_axis_tx_tkeep !== (exp_last ? tail_keep(
+                cur_send.bytes
+            ) : '1) || m_axis_tx_tuser !== cur_send.handle) begin
+          $error("tx: payload beat %0d of a %0d-byte packet wrong", cur_beat, cur_send.bytes);
+          errors++;
+        end
+        if (m_axis_tx_tlast) begin
+          in_packet = 1'b0;
+          expect_done.push_back('{ctx: cur_send.ctx, pair: cur_send.pair});
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && tx_uxp_send_done_valid) begin
+      if (expect_done.size() == 0 || tx_uxp_send_done !== expect_done[0]) begin
+        $error("tx: send done %p not expected", tx_uxp_send_done);
+        errors++;
+      end
+      if (expect_done.size() != 0) void'(expect_done.pop_front());
+    end
+  end
+
+  task automatic add_send(send_src_e src, int unsigned bytes);
+    erm_send_t send;
+    send = '0;
+    send.valid = 1'b1;
+    send.ctx = ctx_id_t'($urandom);
+    send.pair = pair_id_t'($urandom);
+    send.handle = handle_t'($urandom);
+    send.comm = comm_id_t'($urandom);
+    send.gen = gen_t'($urandom);
+    send.seq = seq_t'($urandom);
+    send.step = step_t'($urandom);
+    send.chunk = chunk_t'($urandom);
+    send.dtype = dtype_e'($urandom_range(0, 7));
+    send.op = redop_e'($urandom_range(0, 10));
+    send.ftz = 1'($urandom);
+    send.src_rank = rank_t'($urandom);
+    send.bytes = pkt_bytes_t'(bytes);
+    send.src = src;
+    send.src_vline = vline_t'($urandom);
+    send.src_addr = {$urandom, $urandom};
+    send.stamp = 16'(retries_decided);
+    send.resend = 1'($urandom);
+    send_queue.push_back(send);
+    expect_data.push_back(send);
+    if (src == SRC_HOST && bytes != 0) expect_host.push_back(send);
+    if (src == SRC_SCRATCH) begin
+      for (int unsigned i = 0; i < beats_of(bytes); i++) begin
+        expect_reads.push_back('{ctx: send.ctx, vline: send.src_vline + vline_t'(i)});
+      end
+    end
+  endtask
+
+  task automatic add_ctl(int unsigned source);
+    erm_ctl_pkt_t pkt;
+    pkt = '0;
+    pkt.handle = handle_t'($urandom);
+    pkt.hdr.pkt_type = (source == 0) ? PKT_RETRY : PKT_ABORT;
+    pkt.hdr.comm = comm_id_t'($urandom);
+    pkt.hdr.gen = gen_t'($urandom);
+    pkt.hdr.seq = seq_t'($urandom);
+    pkt.hdr.step = step_t'($urandom);
+    pkt.hdr.chunk = chunk_t'($urandom);
+    pkt.hdr.src_rank = rank_t'($urandom);
+    pkt.hdr.reason = 8'(source);
+    ctl_queue[source].push_back(pkt);
+    expect_ctl[source].push_back(pkt);
+    if (source == 0) retries_decided++;
+  endtask
+
+  function automatic send_src_e random_src();
+    return ($urandom_range(0, 1) == 0) ? SRC_SCRATCH : SRC_HOST;
+  endfunction
+
+  function automatic int unsigned random_bytes();
+    int unsigned pick;
+    pick = $urandom_range(0, 9);
+    if (pick < 2) return 0;
+    if (pick < 8) return $urandom_range(1, 700);
+    return $urandom_range(1, 16384);
+  endfunction
+
+  task automatic wait_empty(int unsigned limit);
+    int unsigned cycles;
+    cycles = 0;
+    while ((send_queue.size() != 0 || expect_data.size() != 0 || expect_done.size() != 0 || in_packet ||
+            expect_ctl[0].size() != 0 || expect_ctl[1].size() != 0 || expect_ctl[2].size() != 0) &&
+           cycles < limit) begin
+      @(posedge clk);
+      cycles++;
+    end
+    repeat (4) @(posedge clk);
+    if (send_queue.size() != 0 || expect_data.size() != 0 || expect_done.size() != 0 ||
+        expect_ctl[0].size() != 0 || expect_ctl[1].size() != 0 || expect_ctl[2].size() != 0) begin
+      $error("tx: packets missing (data %0d, control %0d %0d %0d, done %0d)", expect_data.size(),
+             expect_ctl[0].size(), expect_ctl[1].size(), expect_ctl[2].size(), expect_done.size());
+      errors++;
+    end
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    uxp_tx_send_valid = 1'b0;
+    ctl_valid = '0;
+    m_axis_tx_tready = 1'b0;
+    scr_tx_rd_ready = 1'b0;
+    dma_tx_rd_ready = 1'b0;
+    scr_tx_rd_data_valid = 1'b0;
+    dma_tx_beat_valid = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // header fields, tkeep and both sources
+    add_send(SRC_SCRATCH, 0);
+    add_send(SRC_SCRATCH, 1);
+    add_send(SRC_SCRATCH, 128);
+    add_send(SRC_SCRATCH, 129);
+    add_send(SRC_HOST, 300);
+    add_send(SRC_HOST, 0);
+    add_send(SRC_HOST, 16384);
+    add_send(SRC_SCRATCH, 16383);
+    wait_empty(2000);
+
+    $display("tx: fields done at %0t", $time);
+
+    // control packets first at packet boundaries, with a free stream
+    check_priority = 1'b1;
+    for (int i = 0; i < 200; i++) begin
+      add_send(random_src(), random_bytes() % 600);
+      if ($urandom_range(0, 2) == 0) add_ctl($urandom_range(1, 2));
+    end
+    wait_empty(50000);
+
+    $display("tx: priority done at %0t", $time);
+
+    // stamps: retries decided but held back, sends stamped behind them
+    check_priority = 1'b0;
+    uxp_ctl_hold   = 1;
+    for (int i = 0; i < 20; i++) begin
+      add_ctl(0);
+      add_send(random_src(), random_bytes() % 400);
+    end
+    repeat (300) @(posedge clk);
+    if (data_packets != 208) begin
+      $error("tx: %0d data packets left before their retries", data_packets - 208);
+      errors++;
+    end
+    uxp_ctl_hold = 0;
+    wait_empty(20000);
+
+    // line rate: back-to-back packets with the payload ready
+    check_priority = 1'b1;
+    for (int i = 0; i < 300; i++) begin
+      add_send(SRC_SCRATCH, ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 1024));
+    end
+    for (int i = 0; i < 100; i++) add_ctl($urandom_range(0, 2));
+    repeat (40) @(posedge clk);
+    measure = 1'b1;
+    while (send_queue.size() > 4 || expect_data.size() > 12) @(posedge clk);
+    measure = 1'b0;
+    wait_empty(20000);
+    if (idle_cycles != 0) begin
+      $error("tx: %0d idle cycles of %0d at line rate", idle_cycles, idle_cycles + busy_cycles);
+      errors++;
+    end
+    $display("tx line rate: %0d busy, %0d idle cycles", busy_cycles, idle_cycles);
+
+    // random traffic with backpressure everywhere
+    check_priority = 1'b0;
+    tready_percent = 70;
+    scr_ready_percent = 60;
+    scr_extra_latency = 4;
+    send_valid_percent = 50;
+    ctl_valid_percent = 50;
+    for (int i = 0; i < 600; i++) begin
+      add_send(random_src(), random_bytes());
+      if ($urandom_range(0, 1) == 0) add_ctl($urandom_range(0, 2));
+      if (send_queue.size() > 16) while (send_queue.size() > 4) @(posedge clk);
+    end
+    wait_empty(400000);
+
+    $display("tb_pkt_tx: %0d data packets, %0d control packets, %0d errors", data_packets,
+             ctl_packets, errors);
+    $finish;
+  end
+
+endmodule

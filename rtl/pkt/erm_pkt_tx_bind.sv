@@ -1,0 +1,2 @@
+// Packet builder checker binding
+bind erm_pkt_tx erm_pkt_tx_chk u_chk (.*);

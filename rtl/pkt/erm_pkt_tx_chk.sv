@@ -1,0 +1,76 @@
+// Packet builder assertions
+module erm_pkt_tx_chk
+  import erm_pkg::*;
+(
+    input logic          clk,
+    input logic          rst_n,
+    input line_t         m_axis_tx_tdata,
+    input keep_t         m_axis_tx_tkeep,
+    input logic          m_axis_tx_tlast,
+    input handle_t       m_axis_tx_tuser,
+    input logic          m_axis_tx_tvalid,
+    input logic          m_axis_tx_tready,
+    input logic          tx_scr_rd_valid,
+    input logic          scr_tx_rd_ready,
+    input erm_scr_addr_t tx_scr_rd_addr,
+    input logic          scr_tx_rd_data_valid,
+    input logic          tx_dma_rd_valid,
+    input logic          dma_tx_rd_ready,
+    input erm_txrd_req_t tx_dma_rd,
+    input logic          payload_push_ready,
+    input logic          start_send,
+    input logic          ctl_valid,
+    input logic          stamp_ok,
+    input logic          head_valid,
+    // only the size and source of the head send are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input erm_send_t     head_send
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // Assertions sample the reset synchronously, which lint would read as a mixed reset net.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // handshakes
+  a_stream_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tx_tvalid && !m_axis_tx_tready |=> m_axis_tx_tvalid &&
+        $stable(
+      {m_axis_tx_tdata, m_axis_tx_tkeep, m_axis_tx_tlast, m_axis_tx_tuser}
+  ));
+
+  a_scratch_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_scr_rd_valid && !scr_tx_rd_ready |=> tx_scr_rd_valid && $stable(
+      tx_scr_rd_addr
+  ));
+
+  a_host_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_dma_rd_valid && !dma_tx_rd_ready |=> tx_dma_rd_valid && $stable(
+      tx_dma_rd
+  ));
+
+  // read data always finds room
+  a_payload_room :
+  assert property (@(posedge clk) disable iff (!rst_n) scr_tx_rd_data_valid |-> payload_push_ready);
+
+  // start rules
+  a_control_first :
+  assert property (@(posedge clk) disable iff (!rst_n) start_send |-> !ctl_valid);
+
+  a_stamp :
+  assert property (@(posedge clk) disable iff (!rst_n) start_send |-> stamp_ok);
+
+  a_payload_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_valid && (head_send.bytes != '0) |-> head_send.src != SRC_NONE);
+
+  // no transfer in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axis_tx_tvalid && !tx_scr_rd_valid &&
+      !tx_dma_rd_valid);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
