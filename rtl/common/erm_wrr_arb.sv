@@ -1,0 +1,83 @@
+// Weighted round-robin arbiter.
+//
+// Each requester holds a credit of grants for the current round, loaded from
+// its weight (0 counts as 1). Requesters with credit left are served in
+// round-robin order. A requester marked in hold keeps the round open while it
+// cannot be granted, so a short pause does not cost it its share. The round
+// ends, and every credit is reloaded, once no requester that requests or holds
+// has credit left. A refund gives back the credit of a grant that was not used.
+module erm_wrr_arb #(
+    parameter  int unsigned N        = 16,
+    parameter  int unsigned WEIGHT_W = 8,
+    localparam int unsigned IDX_W    = (N > 1) ? $clog2(N) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [N-1:0]               req,
+    input logic [N-1:0]               hold,
+    input logic [N-1:0][WEIGHT_W-1:0] weight,
+
+    input logic             gnt_accept,
+    input logic             refund_valid,
+    input logic [IDX_W-1:0] refund_idx,
+
+    output logic [    N-1:0] gnt,
+    output logic [IDX_W-1:0] gnt_idx,
+    output logic             gnt_valid
+);
+
+  typedef logic [WEIGHT_W-1:0] credit_t;
+
+  credit_t [N-1:0] credit_q;
+  logic [N-1:0] has_credit;
+  logic [N-1:0] eligible;
+  logic round_end;
+
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      has_credit[i] = (credit_q[i] != '0);
+    end
+  end
+
+  assign eligible  = req & has_credit;
+  assign round_end = (((req | hold) & has_credit) == '0) && (req != '0);
+
+  erm_rr_arb #(
+      .N(N)
+  ) u_rr (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req       (eligible),
+      .gnt_accept(gnt_accept),
+      .gnt       (gnt),
+      .gnt_idx   (gnt_idx),
+      .gnt_valid (gnt_valid)
+  );
+
+  // credits, reloaded one cycle after the round ends
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < N; i++) begin
+        credit_t full;
+        full = (weight[i] == '0) ? credit_t'(1) : weight[i];
+        if (round_end) begin
+          credit_q[i] <= full;
+        end else begin
+          credit_t next;
+          next = credit_q[i];
+          if (gnt_accept && gnt_valid && gnt[i]) begin
+            next = next - 1'b1;
+          end
+          if (refund_valid && (refund_idx == IDX_W'(i)) && (next < full)) begin
+            next = next + 1'b1;
+          end
+          credit_q[i] <= next;
+        end
+      end
+    end
+  end
+
+endmodule
