@@ -6,3 +6,7 @@ rtl/scratch/erm_scratch_xlate_chk.sv
 rtl/scratch/erm_scratch_xlate_bind.sv
 rtl/scratch/erm_scratch_freelist_chk.sv
 rtl/scratch/erm_scratch_freelist_bind.sv
+rtl/scratch/erm_combine_chk.sv
+rtl/scratch/erm_combine_bind.sv
+rtl/scratch/erm_combine_operand_chk.sv
+rtl/scratch/erm_combine_operand_bind.sv

@@ -1,3 +1,8 @@
+// Combine path between the match pipeline, scratch and the ALU. A combining beat is accepted
+// only when its own operand is at hand, and it enters the ALU in that cycle. Stored beats, drain
+// tokens and the done token of an empty receive travel beside the ALU in a side pipeline of the
+// same length, so every result leaves in arrival order. Beats for host memory skip the ALU and
+// wait in a short queue for the DMA engine.
 module erm_combine
   import erm_pkg::*;
 (
@@ -24,7 +29,11 @@ module erm_combine
     output erm_alu_tag_t cmb_alu_tag,
     input  logic         alu_cmb_valid,
     input  line_t        alu_cmb_result,
+    // The returned tag names the context, pair, line and last flag. Its other fields are
+    // known from the kind of beat.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  erm_alu_tag_t alu_cmb_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // result write, never refused
     output logic        cmb_scr_wr_valid,
@@ -41,5 +50,224 @@ module erm_combine
     output logic          cmb_uxp_drained_valid,
     output ctx_id_t       cmb_uxp_drained_ctx
 );
+
+  localparam int unsigned STORE_SLOTS = 8;
+  localparam int unsigned SLOT_W = $clog2(STORE_SLOTS);
+  localparam int unsigned HOST_BEATS = 2;
+  localparam int unsigned HOST_COUNT_W = $clog2(HOST_BEATS + 1);
+
+  typedef enum logic [1:0] {
+    SIDE_STORE = 2'd0,
+    SIDE_DONE  = 2'd1,
+    SIDE_DRAIN = 2'd2
+  } side_kind_e;
+
+  typedef struct packed {
+    side_kind_e        kind;
+    ctx_id_t           ctx;
+    pair_id_t          pair;
+    vline_t            vline;
+    logic              last;
+    logic [SLOT_W-1:0] slot;
+  } side_t;
+
+  // out of reset
+  logic live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // beat decode
+  erm_cmb_beat_t beat;
+  logic          payload;
+  logic          beat_ready;
+  logic          beat_fire;
+  logic          operand_valid;
+  line_t         operand;
+  logic          host_push_ready;
+  logic          host_pending;
+  vline_t        result_vline;
+  addr_t         host_addr;
+
+  assign beat = uxp_cmb_beat;
+  assign payload = !beat.announce && !beat.drain;
+  assign result_vline = beat.recv.result_vline + vline_t'(beat.beat);
+  assign host_addr = beat.recv.dst_addr + addr_t'({beat.beat, BYTE_OFF_W'(0)});
+
+  // A drain waits until earlier host beats have left, and a combining beat until its operand is here.
+  always_comb begin
+    if (!live_q) begin
+      beat_ready = 1'b0;
+    end else if (beat.announce) begin
+      beat_ready = 1'b1;
+    end else if (beat.drain) begin
+      beat_ready = !host_pending;
+    end else begin
+      case (beat.recv.kind)
+        RCV_COMBINE: beat_ready = operand_valid;
+        RCV_HOST:    beat_ready = host_push_ready;
+        default:     beat_ready = 1'b1;
+      endcase
+    end
+  end
+
+  assign cmb_uxp_beat_ready = beat_ready;
+  assign beat_fire = uxp_cmb_beat_valid && beat_ready;
+
+  // own operand
+  logic take;
+
+  assign take = beat_fire && payload && (beat.recv.kind == RCV_COMBINE);
+
+  erm_combine_operand u_operand (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .open                 (beat_fire && !payload),
+      .open_reads           (beat.announce && (beat.recv.kind == RCV_COMBINE)),
+      .open_ctx             (beat.recv.ctx),
+      .open_vline           (beat.recv.operand_vline),
+      .open_bytes           (beat.recv.bytes),
+      .operand_valid        (operand_valid),
+      .operand              (operand),
+      .take                 (take),
+      .cmb_scr_rd_valid     (cmb_scr_rd_valid),
+      .scr_cmb_rd_ready     (scr_cmb_rd_ready),
+      .cmb_scr_rd_addr      (cmb_scr_rd_addr),
+      .scr_cmb_rd_data_valid(scr_cmb_rd_data_valid),
+      .scr_cmb_rd_data      (scr_cmb_rd_data)
+  );
+
+  // ALU issue
+  assign cmb_alu_valid = take;
+  assign cmb_alu_ctl = '{dtype: beat.recv.dtype, op: beat.recv.op, ftz: beat.recv.ftz};
+  assign cmb_alu_left = beat.recv.local_left ? operand : beat.data;
+  assign cmb_alu_right = beat.recv.local_left ? beat.data : operand;
+  assign cmb_alu_tag = '{
+          ctx: beat.recv.ctx,
+          pair: beat.recv.pair,
+          kind: beat.recv.kind,
+          result_vline: result_vline,
+          dst_addr: host_addr,
+          keep: beat.keep,
+          last: beat.last,
+          drain: 1'b0
+      };
+
+  // side pipeline
+  logic                   side_push;
+  logic                   store_push;
+  side_t                  side_in;
+  logic  [ALU_STAGES-1:0] side_valid_q;
+  side_t                  side_q       [ALU_STAGES];
+  logic  [    SLOT_W-1:0] store_slot_q;
+  line_t                  store_data;
+
+  assign store_push = beat_fire && payload && (beat.recv.kind == RCV_STORE);
+  assign side_push = store_push || (beat_fire && beat.drain) ||
+      (beat_fire && beat.announce && (beat.recv.bytes == '0) && (beat.recv.kind != RCV_NONE));
+
+  always_comb begin
+    side_in.kind  = beat.drain ? SIDE_DRAIN : (payload ? SIDE_STORE : SIDE_DONE);
+    side_in.ctx   = beat.recv.ctx;
+    side_in.pair  = beat.recv.pair;
+    side_in.vline = result_vline;
+    side_in.last  = beat.last;
+    side_in.slot  = store_slot_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_valid_q <= '0;
+      store_slot_q <= '0;
+    end else begin
+      side_valid_q <= {side_valid_q[ALU_STAGES-2:0], side_push};
+      if (store_push) begin
+        store_slot_q <= store_slot_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (side_push) begin
+      side_q[0] <= side_in;
+    end
+    for (int unsigned i = 1; i < ALU_STAGES; i++) begin
+      if (side_valid_q[i-1]) begin
+        side_q[i] <= side_q[i-1];
+      end
+    end
+  end
+
+  // Stored lines wait in a small RAM and are read one stage before they leave, so the side
+  // pipeline carries only a slot number.
+  erm_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(STORE_SLOTS)
+  ) u_store (
+      .clk    (clk),
+      .wr_en  (store_push),
+      .wr_addr(store_slot_q),
+      .wr_data(beat.data),
+      .rd_en  (side_valid_q[ALU_STAGES-2] && (side_q[ALU_STAGES-2].kind == SIDE_STORE)),
+      .rd_addr(side_q[ALU_STAGES-2].slot),
+      .rd_data(store_data)
+  );
+
+  // results and events
+  /* verilator lint_off UNUSEDSIGNAL */
+  side_t side_out;  // its slot was used a stage earlier
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  side_out_valid;
+
+  assign side_out = side_q[ALU_STAGES-1];
+  assign side_out_valid = side_valid_q[ALU_STAGES-1];
+
+  assign cmb_scr_wr_valid = alu_cmb_valid || (side_out_valid && (side_out.kind == SIDE_STORE));
+  assign cmb_scr_wr.addr = alu_cmb_valid ?
+      '{ctx: alu_cmb_tag.ctx, vline: alu_cmb_tag.result_vline} :
+      '{ctx: side_out.ctx, vline: side_out.vline};
+  assign cmb_scr_wr.data = alu_cmb_valid ? alu_cmb_result : store_data;
+
+  assign cmb_uxp_done_valid = (alu_cmb_valid && alu_cmb_tag.last) || (side_out_valid &&
+      (((side_out.kind == SIDE_STORE) && side_out.last) || (side_out.kind == SIDE_DONE)));
+  assign cmb_uxp_done = alu_cmb_valid ?
+      '{ctx: alu_cmb_tag.ctx, pair: alu_cmb_tag.pair} :
+      '{ctx: side_out.ctx, pair: side_out.pair};
+  assign cmb_uxp_drained_valid = side_out_valid && (side_out.kind == SIDE_DRAIN);
+  assign cmb_uxp_drained_ctx = side_out.ctx;
+
+  // host writes
+  logic [HOST_COUNT_W-1:0] host_count;
+
+  assign host_pending = host_count != '0;
+
+  erm_fifo #(
+      .data_t(erm_hostwr_beat_t),
+      .DEPTH (HOST_BEATS)
+  ) u_host (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(beat_fire && payload && (beat.recv.kind == RCV_HOST)),
+      .push_ready(host_push_ready),
+      .push_data(
+      '{
+          ctx: beat.recv.ctx,
+          pair: beat.recv.pair,
+          dst_addr: host_addr,
+          last: beat.last,
+          keep: beat.keep,
+          data: beat.data
+      }
+      ),
+      .pop_valid(cmb_dma_hostwr_valid),
+      .pop_ready(dma_cmb_hostwr_ready),
+      .pop_data(cmb_dma_hostwr),
+      .fill_count(host_count)
+  );
 
 endmodule

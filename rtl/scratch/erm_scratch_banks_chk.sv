@@ -5,7 +5,9 @@ module erm_scratch_banks_chk
     input logic       clk,
     input logic       rst_n,
     input logic [2:0] rd_fire,
-    input logic [2:0] rd_forward,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [2:0] rd_forward,       // only port B's is needed
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [2:0] rd_bank     [3],
     input logic       a_takes_bank,
     input logic [2:0] a_bank,
@@ -15,7 +17,14 @@ module erm_scratch_banks_chk
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n); port_a_one_client :
+
+  // The assertions are disabled by the asynchronous reset that the design flops use.
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // one access a bank
+  port_a_one_client :
   assert property (!(rd_fire[0] && rd_fire[1]));
   port_a_off_write_bank :
   assert property (a_takes_bank && wr_valid_q2 |-> a_bank != wr_bank_q2);

@@ -29,7 +29,8 @@ module erm_scratch_chk
     input npages_t       scr_seq_free_pages,
     input logic          scr_all_init_done,
 
-    // internal
+    // internal, of which only addresses and the context of a map index are checked
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic                                        wr_valid,
     input erm_scr_wr_t                                 wr,
     input page_t                                       wr_ppage_s1,
@@ -43,11 +44,16 @@ module erm_scratch_chk
     input logic                                        map_freelist_grant,
     input logic                                        map_freelist_rsp_valid,
     input page_t                                       map_freelist_rsp_page
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   default clocking cb @(posedge clk);
   endclocking
+
+  // The assertions are disabled by the asynchronous reset that the design flops use.
+  /* verilator lint_off SYNCASYNCNET */
   default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
 
   // valid held with stable data until ready
   cmb_rd_stable :

@@ -22,7 +22,11 @@ module erm_scratch_freelist_chk
 
   default clocking cb @(posedge clk);
   endclocking
+
+  // The assertions are disabled by the asynchronous reset that the design flops use.
+  /* verilator lint_off SYNCASYNCNET */
   default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
 
   localparam int FREE = -1;
   localparam int UNKNOWN = -2;

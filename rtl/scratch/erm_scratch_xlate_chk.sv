@@ -21,7 +21,11 @@ module erm_scratch_xlate_chk
 
   default clocking cb @(posedge clk);
   endclocking
+
+  // The assertions are disabled by the asynchronous reset that the design flops use.
+  /* verilator lint_off SYNCASYNCNET */
   default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
 
   // Two valid entries with the same tag hold the same page. A prefetch past the end of an
   // allocation reads a map entry that was never written, so unknown pages are left out.

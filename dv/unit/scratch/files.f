@@ -7,5 +7,8 @@ rtl/scratch/erm_scratch_xlate.sv
 rtl/scratch/erm_scratch_banks.sv
 rtl/scratch/erm_scratch_freelist.sv
 rtl/scratch/erm_scratch.sv
+rtl/scratch/erm_combine_operand.sv
+rtl/scratch/erm_combine.sv
 -f rtl/scratch/chk.f
 dv/unit/scratch/tb_scratch.sv
+dv/unit/scratch/tb_combine.sv

@@ -1,4 +1,12 @@
 // Scratch manager unit test: random traffic on every port against a context-addressed memory model
+// The model updates its state in order inside clocked processes, the directed tasks and the
+// random process share the port drivers, and model variables are plain ints, so these lint
+// checks are off for this file.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off MULTIDRIVEN */
+/* verilator lint_off PROCASSINIT */
+/* verilator lint_off SYNCASYNCNET */
+/* verilator lint_off UNUSEDSIGNAL */
 module tb_scratch;
   import erm_pkg::*;
 
@@ -258,13 +266,13 @@ module tb_scratch;
       end else if (!init_seen) begin
         init_seen = 1;
         if (init_cycles > 300) $error("scratch: init took %0d cycles", init_cycles);
-        if (scr_seq_free_pages != N_PAGES)
+        if (scr_seq_free_pages != npages_t'(N_PAGES))
           $error("scratch: %0d free pages after init", scr_seq_free_pages);
       end
 
       // free count, whenever no free is pushing pages back
       if (init_seen && free_queue.size() == 0 && !scr_seq_free_done &&
-          scr_seq_free_pages != npages_t'(free_model)) begin
+          int'(scr_seq_free_pages) != free_model) begin
         $error("scratch: free pages %0d, model %0d", scr_seq_free_pages, free_model);
       end
 
@@ -532,6 +540,12 @@ module tb_scratch;
     seq_scr_alloc_valid <= 1'b0;
     seq_scr_free_valid  <= 1'b0;
   endtask
+
+  initial begin
+    #(8 * CYCLES);
+    $error("scratch: test did not finish");
+    $finish;
+  end
 
   initial begin
     hold_idle();
