@@ -1,7 +1,11 @@
 // Two-port RAM wrapper: one read and one write per cycle, read data after one cycle
 //
 // A read of the address written in the same cycle returns the old contents, as
-// the register-file macro does. Callers forward around it.
+// the register-file macro does. Callers forward around it. Arrays up to 4,096
+// bits are flops, and with ERM_MACROS defined larger ones are tiled from the
+// ASAP7 fakeregfile kind with the least area, with the row mux behind the
+// macros on a registered select. Read data is only valid in the cycle after a
+// read.
 module erm_ram_1r1w #(
     parameter  int unsigned WIDTH  = 32,
     parameter  int unsigned DEPTH  = 64,
@@ -16,17 +20,159 @@ module erm_ram_1r1w #(
     output logic [ WIDTH-1:0] rd_data
 );
 
-  logic [WIDTH-1:0] mem_q[DEPTH];
+  // macro kinds: fakeregfile_128x64, fakeregfile_64x64, fakeregfile_32x46
+  localparam int unsigned KINDS = 3;
 
-  always_ff @(posedge clk) begin
-    if (wr_en) begin
-      mem_q[wr_addr] <= wr_data;
+  function automatic int unsigned kind_width(int unsigned kind);
+    case (kind)
+      0: return 64;
+      1: return 64;
+      default: return 46;
+    endcase
+  endfunction
+
+  function automatic int unsigned kind_depth(int unsigned kind);
+    case (kind)
+      0: return 128;
+      1: return 64;
+      default: return 32;
+    endcase
+  endfunction
+
+  // Liberty area in um2 plus 50 um2 per instance for halo and pin escape.
+  function automatic int unsigned kind_cost(int unsigned kind);
+    case (kind)
+      0: return 275 + 50;
+      1: return 229 + 50;
+      default: return 82 + 50;
+    endcase
+  endfunction
+
+  function automatic int unsigned tile_count(int unsigned kind);
+    return ((WIDTH + kind_width(kind) - 1) / kind_width(kind)) *
+        ((DEPTH + kind_depth(kind) - 1) / kind_depth(kind));
+  endfunction
+
+  function automatic int unsigned pick_kind();
+    int unsigned best;
+    best = 0;
+    for (int unsigned kind = 1; kind < KINDS; kind++) begin
+      if (tile_count(kind) * kind_cost(kind) < tile_count(best) * kind_cost(best)) begin
+        best = kind;
+      end
     end
-  end
+    return best;
+  endfunction
 
-  always_ff @(posedge clk) begin
-    if (rd_en) begin
-      rd_data <= mem_q[rd_addr];
+`ifdef ERM_MACROS
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam bit USE_MACROS = (WIDTH * DEPTH > FLOP_MAX_BITS);
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
+
+  if (USE_MACROS) begin : g_macros
+    localparam int unsigned KIND = pick_kind();
+    localparam int unsigned TILE_W = kind_width(KIND);
+    localparam int unsigned TILE_D = kind_depth(KIND);
+    localparam int unsigned TILE_ADDR_W = $clog2(TILE_D);
+    localparam int unsigned COLS = (WIDTH + TILE_W - 1) / TILE_W;
+    localparam int unsigned ROWS = (DEPTH + TILE_D - 1) / TILE_D;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+    logic [COLS*TILE_W-1:0] wdata_wide;
+    logic [TILE_ADDR_W-1:0] wr_tile_addr;
+    logic [TILE_ADDR_W-1:0] rd_tile_addr;
+    logic [ROWS-1:0][COLS*TILE_W-1:0] row_rdata;
+    logic [ROW_W-1:0] wr_row;
+    logic [ROW_W-1:0] rd_row;
+    logic [ROW_W-1:0] rd_row_q;
+
+    assign wdata_wide   = (COLS * TILE_W)'(wr_data);
+    assign wr_tile_addr = TILE_ADDR_W'(wr_addr);
+    assign rd_tile_addr = TILE_ADDR_W'(rd_addr);
+
+    if (ROWS > 1) begin : g_row_sel
+      assign wr_row = ROW_W'(wr_addr >> TILE_ADDR_W);
+      assign rd_row = ROW_W'(rd_addr >> TILE_ADDR_W);
+    end else begin : g_one_row
+      assign wr_row = '0;
+      assign rd_row = '0;
+    end
+
+    // row of the last read, for the output mux
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        rd_row_q <= rd_row;
+      end
+    end
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Padding columns of the last macro column are never read.
+    logic [COLS*TILE_W-1:0] rdata_wide;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign rdata_wide = row_rdata[rd_row_q];
+    assign rd_data    = rdata_wide[WIDTH-1:0];
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      logic row_wr_en;
+      logic row_rd_en;
+      assign row_wr_en = wr_en && (wr_row == ROW_W'(row));
+      assign row_rd_en = rd_en && (rd_row == ROW_W'(row));
+
+      for (genvar col = 0; col < COLS; col++) begin : g_col
+        if (KIND == 0) begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .wclk     (clk),
+              .wen_in   (row_wr_en),
+              .waddr_in (wr_tile_addr),
+              .wdata_in (wdata_wide[col*TILE_W+:TILE_W]),
+              .wmask_in ({TILE_W{1'b1}}),
+              .rclk     (clk),
+              .ren_in   (row_rd_en),
+              .raddr_in (rd_tile_addr),
+              .rdata_out(row_rdata[row][col*TILE_W+:TILE_W])
+          );
+        end else if (KIND == 1) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .wclk     (clk),
+              .wen_in   (row_wr_en),
+              .waddr_in (wr_tile_addr),
+              .wdata_in (wdata_wide[col*TILE_W+:TILE_W]),
+              .wmask_in ({TILE_W{1'b1}}),
+              .rclk     (clk),
+              .ren_in   (row_rd_en),
+              .raddr_in (rd_tile_addr),
+              .rdata_out(row_rdata[row][col*TILE_W+:TILE_W])
+          );
+        end else begin : g_32x46
+          fakeregfile_32x46 u_macro (
+              .wclk     (clk),
+              .wen_in   (row_wr_en),
+              .waddr_in (wr_tile_addr),
+              .wdata_in (wdata_wide[col*TILE_W+:TILE_W]),
+              .wmask_in ({TILE_W{1'b1}}),
+              .rclk     (clk),
+              .ren_in   (row_rd_en),
+              .raddr_in (rd_tile_addr),
+              .rdata_out(row_rdata[row][col*TILE_W+:TILE_W])
+          );
+        end
+      end
+    end
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem_q[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (wr_en) begin
+        mem_q[wr_addr] <= wr_data;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        rd_data <= mem_q[rd_addr];
+      end
     end
   end
 
