@@ -275,12 +275,10 @@ module erm_pkt_rx
     ctl_answer.hdr.gen = hdr_q2.gen;
     ctl_answer.hdr.seq = hdr_q2.seq;
     ctl_answer.hdr.reason = ST_PEER_ABORT;
+    ctl_answer.hdr.src_rank = comm_rx_rsp.rank;
   end
 
   // pushes
-  // The communicator's quota travels in the reason byte of a forwarded data
-  // header, because erm_rx_hdr_t has no field for it and data packets leave
-  // that byte unused.
   always_comb begin
     beat_push = 1'b0;
     side_push = '0;
@@ -295,8 +293,9 @@ module erm_pkt_rx
       side_push.hdr.ctx = ctx_idx;
       side_push.hdr.handle = user_q2;
       side_push.hdr.hdr = hdr_q2;
-      if (hdr_q2.pkt_type == PKT_DATA) begin
-        side_push.hdr.hdr.reason = 8'(comm_rx_rsp.quota_blocks);
+      if (comm_rx_rsp.valid) begin
+        side_push.hdr.quota_blocks = comm_rx_rsp.quota_blocks;
+        side_push.hdr.own_rank = comm_rx_rsp.rank;
       end
     end else if (valid_q2 && payload_forward_q) begin
       beat_push = payload_pass_q2 || payload_malformed_q2;

@@ -275,6 +275,10 @@ module tb_pkt_rx;
     exp.hdr.ctx = ctx;
     exp.hdr.handle = user;
     exp.hdr.hdr = hdr;
+    if (state.valid) begin
+      exp.hdr.quota_blocks = state.quota_blocks;
+      exp.hdr.own_rank = state.rank;
+    end
     cnt = '0;
     cnt.valid = 1'b1;
     cnt.comm = hdr.comm;
@@ -286,7 +290,6 @@ module tb_pkt_rx;
       cnt.idx = CNT_MALFORMED;
       expect_cnt.push_back(cnt);
     end else if (hdr.pkt_type == PKT_DATA) begin
-      exp.hdr.hdr.reason = 8'(state.quota_blocks);
       if (hit || (state.valid && ((gen_active && seq_fresh) || gen_future))) begin
         exp.hdr.rx_class = hit ? RXC_CTX_DATA : RXC_UNEXPECTED;
         fwd_payload = (nbeats != 0);
@@ -307,6 +310,7 @@ module tb_pkt_rx;
         ctl.hdr.gen = hdr.gen;
         ctl.hdr.seq = hdr.seq;
         ctl.hdr.reason = ST_PEER_ABORT;
+        ctl.hdr.src_rank = state.rank;
         expect_ctl.push_back(ctl);
       end else begin
         cnt.idx = CNT_STALE_DROP;
@@ -402,6 +406,7 @@ module tb_pkt_rx;
       comm_state[c].gen = gen_t'(10 + c * 40);
       comm_state[c].next_seq = seq_t'(100 + c * 9000);
       comm_state[c].quota_blocks = QUOTA_W'(c * 8);
+      comm_state[c].rank = rank_t'(c * 300 + 7);
     end
     seq_rx_ctx_keys = '0;
     for (int i = 0; i < 12; i++) begin
