@@ -10,5 +10,7 @@ rtl/scratch/erm_scratch.sv
 rtl/scratch/erm_combine_operand.sv
 rtl/scratch/erm_combine.sv
 -f rtl/scratch/chk.f
+dv/unit/scratch/tb_alu_sum.sv
 dv/unit/scratch/tb_scratch.sv
 dv/unit/scratch/tb_combine.sv
+dv/unit/scratch/tb_combine_scratch.sv

@@ -75,12 +75,6 @@ module tb_combine;
       .cmb_uxp_drained_ctx  (cmb_uxp_drained_ctx)
   );
 
-  function automatic line_t lane_sum(line_t left, line_t right);
-    line_t sum;
-    for (int i = 0; i < DATA_W / 32; i++) sum[i*32+:32] = left[i*32+:32] + right[i*32+:32];
-    return sum;
-  endfunction
-
   function automatic line_t operand_line(int ctx, int vline);
     line_t value;
     for (int i = 0; i < DATA_W / 32; i++) begin
@@ -95,28 +89,17 @@ module tb_combine;
     return value;
   endfunction
 
-  // ALU model: lane-wise INT32 sum, fixed latency, no stall
-  logic         [ALU_STAGES-1:0] alu_valid_q;
-  line_t                         alu_result_q[ALU_STAGES];
-  erm_alu_tag_t                  alu_tag_q   [ALU_STAGES];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alu_valid_q <= '0;
-    end else begin
-      alu_valid_q <= {alu_valid_q[ALU_STAGES-2:0], cmb_alu_valid};
-      alu_result_q[0] <= lane_sum(cmb_alu_left, cmb_alu_right);
-      alu_tag_q[0] <= cmb_alu_tag;
-      for (int i = 1; i < ALU_STAGES; i++) begin
-        alu_result_q[i] <= alu_result_q[i-1];
-        alu_tag_q[i] <= alu_tag_q[i-1];
-      end
-    end
-  end
-
-  assign alu_cmb_valid  = alu_valid_q[ALU_STAGES-1];
-  assign alu_cmb_result = alu_result_q[ALU_STAGES-1];
-  assign alu_cmb_tag    = alu_tag_q[ALU_STAGES-1];
+  tb_alu_sum u_alu (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cmb_alu_valid (cmb_alu_valid),
+      .cmb_alu_left  (cmb_alu_left),
+      .cmb_alu_right (cmb_alu_right),
+      .cmb_alu_tag   (cmb_alu_tag),
+      .alu_cmb_valid (alu_cmb_valid),
+      .alu_cmb_result(alu_cmb_result),
+      .alu_cmb_tag   (alu_cmb_tag)
+  );
 
   // scratch read port model: data two cycles after the read is taken
   int    read_ready_pct;
@@ -266,7 +249,7 @@ module tb_combine;
               if (cmb_alu_ctl.dtype != beat.recv.dtype || cmb_alu_ctl.op != beat.recv.op)
                 $error("combine: ALU control wrong");
               result.kind = WRITE;
-              result.data = lane_sum(left, right);
+              result.data = u_alu.lane_sum(left, right);
               results.push_back(result);
             end
             RCV_STORE: begin
