@@ -70,6 +70,7 @@ module erm_cq_writer
   logic q1_valid_q;
   cq_id_t q1_cq_q;
   ring_idx_t q1_slot_q;
+  logic [ADDR_W-1:CQ_ALIGN_W] q1_base_q;
   erm_cpl_t q1_entry_q;
   pending_t q1_pending;
   logic q1_push;
@@ -118,6 +119,7 @@ module erm_cq_writer
     if (accept) begin
       q1_cq_q <= seq_cq_cpl.cq;
       q1_slot_q <= alloc_q[seq_cq_cpl.cq];
+      q1_base_q <= regs_cq_cfg[seq_cq_cpl.cq].base[ADDR_W-1:CQ_ALIGN_W];
       q1_entry_q <= accept_entry;
     end
   end
@@ -125,10 +127,7 @@ module erm_cq_writer
   // entry address, then the FIFO
   assign q1_pending.cq = q1_cq_q;
   assign q1_pending.wr.entry = q1_entry_q;
-  assign q1_pending.wr.addr = {
-    regs_cq_cfg[q1_cq_q].base[ADDR_W-1:CQ_ALIGN_W] + (ADDR_W - CQ_ALIGN_W)'(q1_slot_q),
-    CQ_ALIGN_W'(0)
-  };
+  assign q1_pending.wr.addr = {q1_base_q + (ADDR_W - CQ_ALIGN_W)'(q1_slot_q), CQ_ALIGN_W'(0)};
   assign q1_push = q1_valid_q && fifo_push_ready;
 
   erm_fifo #(

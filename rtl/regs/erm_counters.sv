@@ -233,6 +233,9 @@ module erm_counters
     ram_we = rmw_write_q || job_clear;
     ram_addr = evict_comm;
     ram_wdata = '0;
+    // The write half adds the deltas to the row read in the cycle before,
+    // straight from the macro output, so this path holds its access time and
+    // a 32-bit add.
     if (rmw_write_q) begin
       ram_addr = rmw_comm_q;
       for (int unsigned c = 0; c < N_COMM_CNT; c++) begin

@@ -55,7 +55,7 @@ module erm_counters_cache
   deltas_t [ENTRIES-1:0] delta_d;
 
   assign entry_valid = valid_q;
-  assign entry_hot   = hot_q;
+  assign entry_hot   = hot_q & valid_q;
 
   // free entries, lowest first
   always_comb begin
@@ -126,6 +126,9 @@ module erm_counters_cache
     end
   end
 
+  // The hot flag looks at the deltas one cycle late, to keep it off the
+  // allocation path. An entry evicted in that cycle may then be drained once
+  // more with nothing to add, which does no harm.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
@@ -135,7 +138,7 @@ module erm_counters_cache
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         hot_q[e] <= 1'b0;
         for (int unsigned c = 0; c < N_COMM_CNT; c++) begin
-          if (delta_d[e][c][DELTA_W-1:HOT_BIT] != '0) begin
+          if (valid_q[e] && (delta_q[e][c][DELTA_W-1:HOT_BIT] != '0)) begin
             hot_q[e] <= 1'b1;
           end
         end

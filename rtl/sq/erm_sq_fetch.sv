@@ -106,7 +106,9 @@ module erm_sq_fetch
   logic [ADDR_W-1:CMD_ALIGN_W] sel_base_q;
   logic sel_ready;
   logic stage_req_ready;
-  erm_fetch_req_t sel_request;
+  logic addr_valid_q;
+  erm_fetch_req_t addr_q;
+  logic addr_ready;
 
   // landing
   logic land_valid;
@@ -218,19 +220,35 @@ module erm_sq_fetch
     end
   end
 
-  // address add, then the output register
-  assign sel_request.addr  = {sel_base_q + (ADDR_W - CMD_ALIGN_W)'(sel_index_q), CMD_ALIGN_W'(0)};
-  assign sel_request.bytes = BYTES_W'(sel_count_q) << CMD_ALIGN_W;
-  assign sel_request.ring  = sel_ring_q;
+  // address add in a stage of its own, then the output register
+  assign sel_ready = !addr_valid_q || addr_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addr_valid_q <= 1'b0;
+    end else if (sel_valid_q && sel_ready) begin
+      addr_valid_q <= 1'b1;
+    end else if (addr_ready) begin
+      addr_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sel_valid_q && sel_ready) begin
+      addr_q.addr  <= {sel_base_q + (ADDR_W - CMD_ALIGN_W)'(sel_index_q), CMD_ALIGN_W'(0)};
+      addr_q.bytes <= BYTES_W'(sel_count_q) << CMD_ALIGN_W;
+      addr_q.ring  <= sel_ring_q;
+    end
+  end
 
   erm_pipe_reg #(
       .data_t(erm_fetch_req_t)
   ) u_fetch_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (sel_valid_q),
-      .in_ready (sel_ready),
-      .in_data  (sel_request),
+      .in_valid (addr_valid_q),
+      .in_ready (addr_ready),
+      .in_data  (addr_q),
       .out_valid(sq_dma_fetch_valid),
       .out_ready(dma_sq_fetch_ready),
       .out_data (sq_dma_fetch)

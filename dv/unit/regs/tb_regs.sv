@@ -328,7 +328,9 @@ module tb_regs;
 
   always @(posedge clk) begin
     comm_cmd_done <= 1'b0;
-    if (comm_done_timer == 0) begin
+    if (!rst_n) begin
+      comm_done_timer = -1;
+    end else if (comm_done_timer == 0) begin
       comm_cmd_done <= 1'b1;
       done_count++;
       comm_done_timer = -1;
@@ -350,9 +352,12 @@ module tb_regs;
     return {4'hA, idx, 6'd0, comm, 8'h5C};
   endfunction
 
+  // neither model answers a request from before a reset
   always @(posedge clk) begin
     cnt_rsp_valid <= 1'b0;
-    if (cnt_timer == 0) begin
+    if (!rst_n) begin
+      cnt_timer = -1;
+    end else if (cnt_timer == 0) begin
       cnt_rsp_valid <= 1'b1;
       cnt_rsp_data  <= counter_value(cnt_comm_seen, cnt_idx_seen);
       cnt_timer = -1;
@@ -903,8 +908,6 @@ module tb_regs;
       $error("bus active in reset");
       errors++;
     end
-    cnt_timer = -1;
-    comm_done_timer = -1;
     rst_n <= 1'b1;
     model_reset();
     @(posedge clk);

@@ -374,6 +374,7 @@ module tb_sq;
   task automatic configure(int unsigned r, int unsigned log2_size, int unsigned weight);
     @(negedge clk);
     cfg[r].enable = 1'b0;
+    last_config[r] = cycle();
     repeat (2) @(negedge clk);
     cfg[r].base = {16'(r + 1), 16'($urandom), 26'($urandom), 6'd0};
     cfg[r].log2_size = 5'(log2_size);
@@ -537,6 +538,7 @@ module tb_sq;
       r = $urandom_range(0, N_RINGS - 1);
       @(negedge clk);
       cfg[r].enable = 1'b0;
+      last_config[r] = cycle();
       repeat (2) @(posedge clk);
       @(negedge clk);
       if (head[r] != 0) begin
