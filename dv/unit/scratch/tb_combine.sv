@@ -14,9 +14,13 @@ module tb_combine;
   localparam int DIRECTED = 3;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
-  always #1 clk = ~clk;
+  // reset is asserted ahead of the first clock edge
+  initial begin
+    #1 rst_n = 1'b0;
+    #1 forever #1 clk = ~clk;
+  end
 
   // DUT ports
   logic             uxp_cmb_beat_valid;
@@ -203,6 +207,7 @@ module tb_combine;
   int               drains;
   int               host_count;
   int               host_queued;
+  int               resets;
   int               stall_cycles;
   int               min_result_latency;
   int               max_result_latency;
@@ -300,6 +305,9 @@ module tb_combine;
           uxp_cmb_beat_valid <= 1'b0;
         end
       end
+    end else if (cmb_uxp_beat_ready || cmb_scr_rd_valid || cmb_alu_valid || cmb_dma_hostwr_valid ||
+                 cmb_scr_wr_valid || cmb_uxp_done_valid || cmb_uxp_drained_valid) begin
+      $error("combine: port active in reset");
     end
   end
 
@@ -360,6 +368,24 @@ module tb_combine;
     end
   endtask
 
+  // Reset in mid-traffic drops everything in flight. A beat is offered in the first cycle after
+  // the reset ends and must be taken, once, when the path is up.
+  task automatic mid_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    uxp_cmb_beat_valid = 1'b0;
+    beats.delete();
+    results.delete();
+    host_beats.delete();
+    host_queued = host_count;
+    resets++;
+    repeat (3) @(negedge clk);
+    add_receive(RCV_COMBINE, 256, -1);
+    uxp_cmb_beat_valid = 1'b1;
+    uxp_cmb_beat = beats[0];
+    rst_n = 1'b1;
+  endtask
+
   initial begin
     int kind_pick;
     int bytes;
@@ -406,6 +432,7 @@ module tb_combine;
     host_ready_pct = 40;
     beat_gap_pct   = 20;
     for (int r = DIRECTED; r < RECEIVES; r++) begin
+      if (r == RECEIVES / 2) mid_reset();
       kind_pick = $urandom_range(0, 99);
       kind = (kind_pick < 60) ? RCV_COMBINE : (kind_pick < 78) ? RCV_HOST : RCV_STORE;
       case ($urandom_range(
@@ -427,8 +454,8 @@ module tb_combine;
     if (min_result_latency != ALU_STAGES || max_result_latency != ALU_STAGES)
       $error("combine: result latency %0d to %0d", min_result_latency, max_result_latency);
     $display(
-        "tb_combine: %0d receives, %0d writes, %0d done, %0d drained, %0d host beats, %0d stall cycles, result latency %0d",
-        receive, writes, dones, drains, host_count, stall_cycles, max_result_latency);
+        "tb_combine: %0d receives, %0d writes, %0d done, %0d drained, %0d host beats, %0d stall cycles, result latency %0d, %0d resets",
+        receive, writes, dones, drains, host_count, stall_cycles, max_result_latency, resets);
     $finish;
   end
 

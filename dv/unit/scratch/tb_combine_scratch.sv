@@ -16,9 +16,13 @@ module tb_combine_scratch;
   localparam int RANDOM_RECEIVES = 400;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
-  always #1 clk = ~clk;
+  // reset is asserted ahead of the first clock edge
+  initial begin
+    #1 rst_n = 1'b0;
+    #1 forever #1 clk = ~clk;
+  end
 
   // combine side
   logic             uxp_cmb_beat_valid;

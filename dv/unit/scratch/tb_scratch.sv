@@ -20,9 +20,13 @@ module tb_scratch;
   localparam int FREEING = 4;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
-  always #1 clk = ~clk;
+  // reset is asserted ahead of the first clock edge
+  initial begin
+    #1 rst_n = 1'b0;
+    #1 forever #1 clk = ~clk;
+  end
 
   // DUT ports
   logic          cmb_scr_rd_valid;
@@ -456,6 +460,9 @@ module tb_scratch;
       end
 
       if (random_on) drive();
+    end else if (rd_ready_now != '0 || scr_dma_wr_ready || scr_seq_alloc_ready || scr_seq_free_ready ||
+                 rd_data_valid_now != '0 || scr_seq_alloc_done || scr_seq_free_done) begin
+      $error("scratch: port active in reset");
     end
   end
 
