@@ -7,8 +7,11 @@
 /* verilator lint_off PROCASSINIT */
 /* verilator lint_off SYNCASYNCNET */
 /* verilator lint_off UNUSEDSIGNAL */
-module tb_combine_scratch;
+module tb_combine_scratch
   import erm_pkg::*;
+#(
+    parameter bit REAL_ALU = 1'b0
+);
 
   localparam int CTX = 3;
   localparam int OPERAND_BASE = 0;
@@ -106,17 +109,32 @@ module tb_combine_scratch;
       .cmb_uxp_drained_ctx  (cmb_uxp_drained_ctx)
   );
 
-  tb_alu_sum u_alu (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cmb_alu_valid (cmb_alu_valid),
-      .cmb_alu_left  (cmb_alu_left),
-      .cmb_alu_right (cmb_alu_right),
-      .cmb_alu_tag   (cmb_alu_tag),
-      .alu_cmb_valid (alu_cmb_valid),
-      .alu_cmb_result(alu_cmb_result),
-      .alu_cmb_tag   (alu_cmb_tag)
-  );
+  if (REAL_ALU) begin : g_real_alu
+    erm_alu u_alu (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .cmb_alu_valid (cmb_alu_valid),
+        .cmb_alu_ctl   (cmb_alu_ctl),
+        .cmb_alu_left  (cmb_alu_left),
+        .cmb_alu_right (cmb_alu_right),
+        .cmb_alu_tag   (cmb_alu_tag),
+        .alu_cmb_valid (alu_cmb_valid),
+        .alu_cmb_result(alu_cmb_result),
+        .alu_cmb_tag   (alu_cmb_tag)
+    );
+  end else begin : g_model_alu
+    tb_alu_sum u_alu (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .cmb_alu_valid (cmb_alu_valid),
+        .cmb_alu_left  (cmb_alu_left),
+        .cmb_alu_right (cmb_alu_right),
+        .cmb_alu_tag   (cmb_alu_tag),
+        .alu_cmb_valid (alu_cmb_valid),
+        .alu_cmb_result(alu_cmb_result),
+        .alu_cmb_tag   (alu_cmb_tag)
+    );
+  end
 
   erm_scratch u_scratch (
       .clk                  (clk),
@@ -152,6 +170,12 @@ module tb_combine_scratch;
       .scr_seq_free_pages   (scr_seq_free_pages),
       .scr_all_init_done    (scr_all_init_done)
   );
+
+  function automatic line_t lane_sum(line_t left, line_t right);
+    line_t sum;
+    for (int i = 0; i < DATA_W / 32; i++) sum[i*32+:32] = left[i*32+:32] + right[i*32+:32];
+    return sum;
+  endfunction
 
   function automatic line_t random_line();
     line_t value;
@@ -193,7 +217,7 @@ module tb_combine_scratch;
           if (beat.beat == 0) first_cycle[receive] = cycle;
           if (beat.last) last_cycle[receive] = cycle;
           if (beat.recv.kind == RCV_COMBINE) begin
-            mem[CTX*SCRATCH_LINES+int'(result_vline)] = u_alu.lane_sum(
+            mem[CTX*SCRATCH_LINES+int'(result_vline)] = lane_sum(
               beat.recv.local_left ? mem[CTX*SCRATCH_LINES+int'(own_vline)] : beat.data,
               beat.recv.local_left ? beat.data : mem[CTX*SCRATCH_LINES+int'(own_vline)]
             );
@@ -326,10 +350,9 @@ module tb_combine_scratch;
     // operand written by the previous combine
     add_receive(RCV_COMBINE, RESULT_BASE + 5, RESULT_BASE + 5, 1, 0);
     wait_done(4);
-    $display(
-        "tb_combine_scratch: first beat %0d cycles after announce (page map miss), %0d (cached page)",
-        first_cycle[1] - announce_cycle[1], first_cycle[2] - announce_cycle[2]);
-    $display("tb_combine_scratch: done %0d cycles after the last beat, 128 beats in %0d cycles",
+    $display("%m: first beat %0d cycles after announce (page map miss), %0d (cached page)",
+             first_cycle[1] - announce_cycle[1], first_cycle[2] - announce_cycle[2]);
+    $display("%m: done %0d cycles after the last beat, 128 beats in %0d cycles",
              done_cycle[1] - last_cycle[1], last_cycle[3] - first_cycle[3] + 1);
     if (first_cycle[1] - announce_cycle[1] != SCRATCH_RD_LAT + 2)
       $error("combine+scratch: missed page took %0d cycles", first_cycle[1] - announce_cycle[1]);
@@ -370,9 +393,8 @@ module tb_combine_scratch;
     end
 
     if (checked < 200) $error("combine+scratch: only %0d lines read back", checked);
-    $display(
-        "tb_combine_scratch: %0d receives, %0d done, %0d drained, %0d host beats, %0d lines read back",
-        receive, dones, drains, host_beats, checked);
+    $display("%m: %0d receives, %0d done, %0d drained, %0d host beats, %0d lines read back",
+             receive, dones, drains, host_beats, checked);
     $finish;
   end
 
