@@ -1,8 +1,8 @@
 // Scratch page translation: the page map RAM, its single port and a small translation cache.
-// Each read client keeps its current page and a prefetched next page, and each write source
-// keeps its last page; any client may hit any entry. Read clients wait for a miss to be filled,
-// while the write channel looks its page up in its first stage and uses the answer in its second.
-// Allocation and free get the page map port only when no translation needs it.
+// Each read client keeps its current page and a prefetched next page, each write source its last
+// page, and any client may hit any entry. A read waits for its miss to be filled, while a write
+// looks its page up in its first stage and uses the answer in its second. Allocation and free
+// get the page map port only in cycles that no translation needs.
 module erm_scratch_xlate
   import erm_pkg::*;
 #(
@@ -105,6 +105,7 @@ module erm_scratch_xlate
   vpage_t wr_vpage;
   logic   wr_install_s1;
   logic   wr_follow;
+  page_t  wr_entry_ppage;
   logic   wr_hit;
   page_t  wr_ppage;
   logic   wr_lookup;
@@ -116,20 +117,20 @@ module erm_scratch_xlate
   assign wr_follow = wr_install_s1 && (wr_ctx_q1 == wr_addr.ctx) && (wr_vpage_q1 == wr_vpage);
 
   always_comb begin
-    wr_hit   = wr_follow;
-    wr_ppage = wr_follow ? map_rdata : '0;
+    wr_hit = wr_follow;
+    wr_entry_ppage = '0;
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       if (entry_valid_q[e] && (entry_ctx_q[e] == wr_addr.ctx) && (entry_vpage_q[e] == wr_vpage))
       begin
         wr_hit = 1'b1;
-        if (!wr_follow) begin
-          wr_ppage |= entry_ppage_q[e];
-        end
+        wr_entry_ppage |= entry_ppage_q[e];
       end
     end
   end
 
-  assign wr_lookup   = wr_valid && !wr_hit;
+  assign wr_ppage = wr_follow ? map_rdata : wr_entry_ppage;
+
+  assign wr_lookup = wr_valid && !wr_hit;
   assign wr_ppage_s1 = wr_hit_q1 ? wr_ppage_q1 : map_rdata;
 
   // page map arbitration
