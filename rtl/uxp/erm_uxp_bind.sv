@@ -1,0 +1,2 @@
+// Matcher checker binding
+bind erm_uxp erm_uxp_chk u_chk (.*);

@@ -1,0 +1,96 @@
+// Matcher assertions
+module erm_uxp_chk
+  import erm_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      uxp_cmb_beat_valid,
+    input logic                      cmb_uxp_beat_ready,
+    input erm_cmb_beat_t             uxp_cmb_beat,
+    input logic                      uxp_tx_send_valid,
+    input logic                      tx_uxp_send_ready,
+    input erm_send_t                 uxp_tx_send,
+    input logic                      uxp_tx_ctl_valid,
+    input logic                      tx_uxp_ctl_ready,
+    input erm_ctl_pkt_t              uxp_tx_ctl,
+    input logic                      uxp_seq_killed_valid,
+    input ctx_id_t                   uxp_seq_killed_ctx,
+    input logic                      tx_uxp_send_done_valid,
+    // only the context of a finished send is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input erm_dma_done_t             tx_uxp_send_done,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic          [N_CTX-1:0] killing_q,
+    input logic          [      5:0] in_flight_q           [N_CTX]
+);
+
+  logic [N_CTX-1:0] killing_prev_q;
+
+  always_ff @(posedge clk) begin
+    killing_prev_q <= killing_q;
+  end
+
+  // Assertions sample the reset synchronously, which lint would read as a mixed reset net.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // handshakes
+  a_cmb_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    uxp_cmb_beat_valid && !cmb_uxp_beat_ready |=> uxp_cmb_beat_valid && $stable(
+      uxp_cmb_beat
+  ));
+
+  a_send_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    uxp_tx_send_valid && !tx_uxp_send_ready |=> uxp_tx_send_valid && $stable(
+      uxp_tx_send
+  ));
+
+  a_ctl_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    uxp_tx_ctl_valid && !tx_uxp_ctl_ready |=> uxp_tx_ctl_valid && $stable(
+      uxp_tx_ctl
+  ));
+
+  // queues never refuse a push
+  a_cmb_room :
+  assert property (@(posedge clk) disable iff (!rst_n) u_match.cmb_push |-> u_match.cmb_push_ready);
+
+  a_cmb_one_pusher :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(u_match.cmb_push_m1 && u_match.steer_push));
+
+  a_send_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    u_match.send_push_m1 |-> u_match.send_push_ready);
+
+  a_ctl_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    u_match.ctl_push_m1 |-> u_match.ctl_push_ready);
+
+  a_holdoff_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    u_match.holdoff_push_m1 |-> u_match.holdoff_room);
+
+  // owed sends stay within two bits and never go below zero
+  a_owed_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (u_pairs.up & u_pairs.owed_low_q & u_pairs.owed_high_q) == '0);
+
+  a_owed_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (u_pairs.down & u_pairs.active_q & ~u_pairs.owed_low_q & ~u_pairs.owed_high_q) == '0);
+
+  // a finished send belongs to a send in flight
+  a_flight_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_uxp_send_done_valid |-> in_flight_q[tx_uxp_send_done.ctx] != '0);
+
+  // killed only for a context being killed
+  a_killed_after_kill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    uxp_seq_killed_valid |-> killing_prev_q[uxp_seq_killed_ctx]);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

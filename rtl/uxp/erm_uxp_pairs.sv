@@ -1,0 +1,164 @@
+// Pair state: each live pair waits for its receive and for every send it owes, then is reported done
+module erm_uxp_pairs
+  import erm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // post committed
+    input logic     init_valid,
+    input ctx_id_t  init_ctx,
+    input pair_id_t init_pair,
+    input logic     init_recv,
+    input logic     init_send,
+
+    // retry accepted: one more send owed
+    input logic     owe_valid,
+    input ctx_id_t  owe_ctx,
+    input pair_id_t owe_pair,
+
+    // receive finished: header-only match, combine path, host write
+    input logic          match_done_valid,
+    input erm_dma_done_t match_done,
+    input logic          cmb_done_valid,
+    input erm_dma_done_t cmb_done,
+    input logic          hostwr_done_valid,
+    input erm_dma_done_t hostwr_done,
+
+    // a send or resend left
+    input logic          sent_valid,
+    input erm_dma_done_t sent,
+
+    input logic    kill_valid,
+    input ctx_id_t kill_ctx,
+
+    output logic [N_CTX*N_PAIRS-1:0] pair_active,
+
+    output logic          done_valid,
+    output erm_dma_done_t done
+);
+
+  localparam int unsigned N_SLOTS = N_CTX * N_PAIRS;
+
+  typedef logic [N_SLOTS-1:0] slot_vec_t;
+
+  slot_vec_t active_q;
+  slot_vec_t recv_wait_q;
+  slot_vec_t owed_low_q;
+  slot_vec_t owed_high_q;
+  slot_vec_t init_hot;
+  slot_vec_t owe_hot;
+  slot_vec_t recv_hot;
+  slot_vec_t sent_hot;
+  slot_vec_t kill_mask;
+  slot_vec_t done_hot;
+  slot_vec_t up;
+  slot_vec_t down;
+  slot_vec_t finished;
+  logic [N_CTX-1:0] summary_q;
+  logic [N_CTX-1:0] grant;
+  ctx_id_t grant_ctx;
+  logic grant_valid;
+  logic pick_valid_q;
+  ctx_id_t pick_ctx_q;
+  logic [N_PAIRS-1:0] pick_row;
+  pair_id_t pick_pair;
+  logic unused_grant;
+
+  function automatic slot_vec_t slot_hot(logic valid, ctx_id_t ctx, pair_id_t pair);
+    return valid ? (slot_vec_t'(1) << {ctx, pair}) : '0;
+  endfunction
+
+  // event decode
+  assign init_hot = slot_hot(init_valid, init_ctx, init_pair);
+  assign owe_hot = slot_hot(owe_valid, owe_ctx, owe_pair);
+  assign recv_hot = slot_hot(
+      match_done_valid, match_done.ctx, match_done.pair
+  ) | slot_hot(
+      cmb_done_valid, cmb_done.ctx, cmb_done.pair
+  ) | slot_hot(
+      hostwr_done_valid, hostwr_done.ctx, hostwr_done.pair
+  );
+  assign sent_hot = slot_hot(sent_valid, sent.ctx, sent.pair);
+  assign kill_mask = kill_valid ? (slot_vec_t'({N_PAIRS{1'b1}}) << {kill_ctx, pair_id_t'(0)}) : '0;
+
+  // two-bit owed count per pair, one step up or down a cycle
+  assign up = owe_hot & ~sent_hot;
+  assign down = sent_hot & ~owe_hot;
+  assign finished = active_q & ~recv_wait_q & ~owed_low_q & ~owed_high_q;
+  assign pair_active = active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= '0;
+      recv_wait_q <= '0;
+      owed_low_q <= '0;
+      owed_high_q <= '0;
+    end else begin
+      active_q <= (active_q | init_hot) & ~kill_mask & ~done_hot;
+      recv_wait_q <= (recv_wait_q & ~recv_hot & ~init_hot) | (init_hot & {N_SLOTS{init_recv}});
+      owed_low_q <= ((owed_low_q ^ (up | down)) & ~init_hot) | (init_hot & {N_SLOTS{init_send}});
+      owed_high_q <= (owed_high_q ^ ((up & owed_low_q) | (down & ~owed_low_q))) & ~init_hot;
+    end
+  end
+
+  // done picker: a context with a finished pair is chosen, then its lowest finished pair
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      summary_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < N_CTX; c++) begin
+        summary_q[c] <= (finished[c*N_PAIRS+:N_PAIRS] & ~done_hot[c*N_PAIRS+:N_PAIRS]) != '0;
+      end
+    end
+  end
+
+  erm_rr_arb #(
+      .N(N_CTX)
+  ) u_ctx_arb (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req       (summary_q),
+      .gnt_accept(1'b1),
+      .gnt       (grant),
+      .gnt_idx   (grant_ctx),
+      .gnt_valid (grant_valid)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+      pick_ctx_q   <= '0;
+    end else begin
+      pick_valid_q <= grant_valid;
+      pick_ctx_q   <= grant_ctx;
+    end
+  end
+
+  assign pick_row = pick_valid_q ? finished[pick_ctx_q*N_PAIRS+:N_PAIRS] : '0;
+
+  always_comb begin
+    pick_pair = '0;
+    for (int i = N_PAIRS - 1; i >= 0; i--) begin
+      if (pick_row[i]) begin
+        pick_pair = pair_id_t'(i);
+      end
+    end
+  end
+
+  assign done_hot = slot_hot(pick_row != '0, pick_ctx_q, pick_pair);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid <= 1'b0;
+      done <= '0;
+    end else begin
+      done_valid <= (pick_row != '0);
+      done.ctx   <= pick_ctx_q;
+      done.pair  <= pick_pair;
+    end
+  end
+
+  assign unused_grant = ^grant;
+
+endmodule
