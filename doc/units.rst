@@ -170,3 +170,35 @@ Each source raises at most one counter event per cycle, and the counter unit
 never loses one. ``comm_cnt_clear`` zeroes a communicator's counters when it
 is created. The watchdog counts cycles without a progress event for each live
 context and raises ``wd_seq_expire`` when the limit is reached.
+
+Rules the units rely on
+-----------------------
+
+The following rules come out of the unit designs and bind every client:
+
+* A receive's beats are contiguous on ``uxp_cmb_beat``: the announce, then
+  payload beats from 0 in order. A receive ends early only when a drain or the
+  next announce follows it.
+* A receive of 0 bytes (a barrier) is an announce alone, and
+  ``cmb_uxp_done`` pulses for it for every kind except ``RCV_NONE``, including
+  ``RCV_HOST``. The DMA engine never sees a 0-byte transfer.
+* ``cmb_uxp_drained`` means every earlier scratch write has been accepted and
+  every earlier host beat has been handed to the DMA engine.
+* The combine path reads its operand at the announce and does not forward from
+  its own ALU pipeline, so a receive whose operand is the result of an earlier
+  combine is announced only after that combine's ``cmb_uxp_done``. The
+  sequencer posts step k + 1 only after step k's pair is done, which keeps
+  this.
+* A scratch client touches only lines inside its context's allocation, between
+  ``scr_seq_alloc_done`` and the free.
+* ``comm_seq_rsp_valid`` also pulses together with ``comm_seq_commit_done`` and
+  carries the state the commit saw, so the sequencer can tell
+  ``INVALID_COMM`` from ``BAD_COMMAND`` and report the active generation with
+  ``GEN_BUSY``.
+* A context key turns valid two cycles before the receive copy shows the new
+  next sequence number, so the receive parser reads its keys no earlier than
+  its communicator answer.
+* Scratch reads take exactly ``SCRATCH_RD_LAT`` = 2 cycles from acceptance to
+  the data event on every port. A read and a write of one line accepted in the
+  same cycle return the old data, and a read accepted one cycle after the write
+  returns the new data.
