@@ -20,6 +20,7 @@ rtl/comm/erm_comm_banks.sv
 rtl/comm/erm_comm_drain.sv
 rtl/comm/erm_comm_state.sv
 rtl/comm/erm_comm_table.sv
+rtl/seq/erm_seq_pkg.sv
 rtl/seq/erm_coll_seq.sv
 rtl/seq/erm_seq_abort.sv
 rtl/seq/erm_seq_admit.sv
@@ -29,6 +30,8 @@ rtl/seq/erm_seq_early.sv
 rtl/seq/erm_seq_issue.sv
 rtl/seq/erm_seq_queue.sv
 rtl/seq/erm_seq_sched.sv
+rtl/seq/erm_seq_start.sv
+rtl/seq/erm_seq_work.sv
 rtl/dma/erm_dma.sv
 rtl/dma/erm_dma_cq.sv
 rtl/dma/erm_dma_fetch_path.sv

@@ -1,12 +1,14 @@
 // Collective sequencer: admission, 64 contexts, the pair schedule, completion and abort
 //
 // Admission checks and sizes each ring command and sets up a context. The
-// scheduler walks every chunk of every context through load, fold, doubling
-// steps and write-back, one event per cycle, and the issue pipeline turns its
-// work into posts, loads and write-backs. The context table ends each
-// collective in order: kill on abort, pages back, abort packets, completion.
+// scheduler runs every context as units (single chunks, or halving-doubling
+// segments) through loads, fold, steps and write-back, one event per cycle,
+// and the issue pipeline turns its work into posts, loads and write-backs.
+// The context table ends each collective in order: kill on abort, pages
+// back, abort packets, completion.
 module erm_coll_seq
   import erm_pkg::*;
+  import erm_seq_pkg::*;
 (
     input logic     clk,
     input logic     rst_n,
@@ -125,8 +127,9 @@ module erm_coll_seq
   logic                          admit_fold_odd;
   logic                          admit_fold_even;
   logic                          admit_barrier;
+  logic                          admit_segmented;
   logic         [           3:0] admit_steps;
-  logic         [      PAIR_W:0] admit_slots;
+  count_t                        admit_buffers;
   chunk_t                        admit_last_chunk;
   pkt_bytes_t                    admit_last_bytes;
   logic         [           7:0] admit_buf_lines;
@@ -174,28 +177,52 @@ module erm_coll_seq
   logic                          notify_done_valid;
   ctx_id_t                       notify_done_ctx;
 
-  // scheduler work
+  // scheduler and its work
+  ctx_cfg_t                      ctx_cfg            [N_CTX];
+  logic         [     N_CTX-1:0] tail_started;
+  logic                          load_room;
+  logic                          start_valid;
+  logic                          start_take;
+  ctx_id_t                       start_ctx;
+  chunk_t                        start_chunk;
+  buf_t                          start_base;
+  logic                          start_seg;
+  logic                          start_pending;
+  logic                          free_valid;
+  ctx_id_t                       free_ctx_id;
+  logic         [   N_PAIRS-1:0] free_buf_mask;
+  logic         [   N_PAIRS-1:0] free_slot_mask;
+  logic                          add_valid;
+  ctx_id_t                       add_ctx;
+  logic         [           6:0] add_amount;
+  logic                          done_valid;
+  ctx_id_t                       done_ctx;
+  logic                          post_retire_valid;
+  ctx_id_t                       post_retire_ctx;
+  logic                          load_drop_valid;
+  ctx_id_t                       load_drop_ctx;
+  count_t                        load_drop_count;
+  logic                          wb_drop_valid;
+  ctx_id_t                       wb_drop_ctx;
+  logic                          post_early;
+  logic                          post_push;
+  post_item_t                    post_item;
+  logic                          load_push;
+  load_item_t                    load_item;
+  logic                          wb_push;
+  wb_item_t                      wb_item;
   logic                          post_valid;
+  logic                          post_live;
+  pair_item_t                    post;
   logic                          post_ready;
-  ctx_id_t                       post_ctx;
-  chunk_t                        post_chunk;
-  step_t                         post_send_step;
-  send_src_e                     post_send_src;
-  logic         [    PAIR_W-1:0] post_send_buf;
-  step_t                         post_recv_step;
-  recv_kind_e                    post_recv_kind;
-  logic         [    PAIR_W-1:0] post_operand_buf;
-  logic         [    PAIR_W-1:0] post_result_buf;
   logic                          load_valid;
   logic                          load_ready;
   ctx_id_t                       load_ctx;
   chunk_t                        load_chunk;
-  logic         [    PAIR_W-1:0] load_buf;
+  buf_t                          load_buf;
   logic                          wb_valid;
   logic                          wb_ready;
-  ctx_id_t                       wb_ctx;
-  chunk_t                        wb_chunk;
-  logic         [    PAIR_W-1:0] wb_buf;
+  wb_item_t                      wb;
 
   // abort packets and completions
   logic                          ctl_valid;
@@ -270,8 +297,9 @@ module erm_coll_seq
       .admit_fold_odd        (admit_fold_odd),
       .admit_fold_even       (admit_fold_even),
       .admit_barrier         (admit_barrier),
+      .admit_segmented       (admit_segmented),
       .admit_steps           (admit_steps),
-      .admit_slots           (admit_slots),
+      .admit_buffers         (admit_buffers),
       .admit_last_chunk      (admit_last_chunk),
       .admit_last_bytes      (admit_last_bytes),
       .admit_buf_lines       (admit_buf_lines),
@@ -403,22 +431,64 @@ module erm_coll_seq
       .ctl_reason            (ctl_reason)
   );
 
+  erm_seq_start u_start (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .admit_valid      (admit_valid),
+      .admit_ctx        (admit_ctx),
+      .admit_copy       (admit_copy),
+      .admit_fold_odd   (admit_fold_odd),
+      .admit_fold_even  (admit_fold_even),
+      .admit_barrier    (admit_barrier),
+      .admit_segmented  (admit_segmented),
+      .admit_steps      (admit_steps),
+      .admit_buffers    (admit_buffers),
+      .admit_last_chunk (admit_last_chunk),
+      .admit_survivor   (admit_survivor),
+      .ctx_run          (ctx_run),
+      .ctx_abort        (ctx_abort),
+      .ctx_done         (ctx_done),
+      .ctx_quiet        (ctx_quiet),
+      .ctx_cfg          (ctx_cfg),
+      .tail_started     (tail_started),
+      .load_room        (load_room),
+      .start_valid      (start_valid),
+      .start_take       (start_take),
+      .start_ctx        (start_ctx),
+      .start_chunk      (start_chunk),
+      .start_base       (start_base),
+      .start_seg        (start_seg),
+      .free_valid       (free_valid),
+      .free_ctx         (free_ctx_id),
+      .free_buf_mask    (free_buf_mask),
+      .free_slot_mask   (free_slot_mask),
+      .add_valid        (add_valid),
+      .add_ctx          (add_ctx),
+      .add_amount       (add_amount),
+      .done_valid       (done_valid),
+      .done_ctx         (done_ctx),
+      .post_retire_valid(post_retire_valid),
+      .post_retire_ctx  (post_retire_ctx),
+      .load_drop_valid  (load_drop_valid),
+      .load_drop_ctx    (load_drop_ctx),
+      .load_drop_count  (load_drop_count),
+      .wb_drop_valid    (wb_drop_valid),
+      .wb_drop_ctx      (wb_drop_ctx)
+  );
+
   erm_seq_sched u_sched (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .admit_valid            (admit_valid),
-      .admit_ctx              (admit_ctx),
-      .admit_copy             (admit_copy),
-      .admit_fold_odd         (admit_fold_odd),
-      .admit_fold_even        (admit_fold_even),
-      .admit_barrier          (admit_barrier),
-      .admit_steps            (admit_steps),
-      .admit_slots            (admit_slots),
-      .admit_last_chunk       (admit_last_chunk),
-      .ctx_run                (ctx_run),
       .ctx_abort              (ctx_abort),
-      .ctx_done               (ctx_done),
-      .ctx_quiet              (ctx_quiet),
+      .ctx_cfg                (ctx_cfg),
+      .tail_started           (tail_started),
+      .start_valid            (start_valid),
+      .start_take             (start_take),
+      .start_ctx              (start_ctx),
+      .start_chunk            (start_chunk),
+      .start_base             (start_base),
+      .start_seg              (start_seg),
+      .start_pending          (start_pending),
       .dma_seq_load_done_valid(dma_seq_load_done_valid),
       .dma_seq_load_done      (dma_seq_load_done),
       .dma_seq_wb_done_valid  (dma_seq_wb_done_valid),
@@ -427,27 +497,57 @@ module erm_coll_seq
       .uxp_seq_pair_done      (uxp_seq_pair_done),
       .progress_valid         (seq_wd_progress_valid),
       .progress_ctx           (seq_wd_progress_ctx),
-      .post_valid             (post_valid),
-      .post_ready             (post_ready),
-      .post_ctx               (post_ctx),
-      .post_chunk             (post_chunk),
-      .post_send_step         (post_send_step),
-      .post_send_src          (post_send_src),
-      .post_send_buf          (post_send_buf),
-      .post_recv_step         (post_recv_step),
-      .post_recv_kind         (post_recv_kind),
-      .post_operand_buf       (post_operand_buf),
-      .post_result_buf        (post_result_buf),
-      .load_valid             (load_valid),
-      .load_ready             (load_ready),
-      .load_ctx               (load_ctx),
-      .load_chunk             (load_chunk),
-      .load_buf               (load_buf),
-      .wb_valid               (wb_valid),
-      .wb_ready               (wb_ready),
-      .wb_ctx                 (wb_ctx),
-      .wb_chunk               (wb_chunk),
-      .wb_buf                 (wb_buf)
+      .free_valid             (free_valid),
+      .free_ctx               (free_ctx_id),
+      .free_buf_mask          (free_buf_mask),
+      .free_slot_mask         (free_slot_mask),
+      .post_early             (post_early),
+      .post_push              (post_push),
+      .post_item              (post_item),
+      .load_push              (load_push),
+      .load_item              (load_item),
+      .wb_push                (wb_push),
+      .wb_item                (wb_item),
+      .add_valid              (add_valid),
+      .add_ctx                (add_ctx),
+      .add_amount             (add_amount),
+      .done_valid             (done_valid),
+      .done_ctx               (done_ctx)
+  );
+
+  erm_seq_work u_work (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctx_abort        (ctx_abort),
+      .ctx_cfg          (ctx_cfg),
+      .post_early       (post_early),
+      .post_push        (post_push),
+      .post_item        (post_item),
+      .load_push        (load_push),
+      .load_item        (load_item),
+      .wb_push          (wb_push),
+      .wb_item          (wb_item),
+      .start_pending    (start_pending),
+      .load_room        (load_room),
+      .post_retire_valid(post_retire_valid),
+      .post_retire_ctx  (post_retire_ctx),
+      .load_drop_valid  (load_drop_valid),
+      .load_drop_ctx    (load_drop_ctx),
+      .load_drop_count  (load_drop_count),
+      .wb_drop_valid    (wb_drop_valid),
+      .wb_drop_ctx      (wb_drop_ctx),
+      .post_valid       (post_valid),
+      .post_live        (post_live),
+      .post             (post),
+      .post_ready       (post_ready),
+      .load_valid       (load_valid),
+      .load_ctx         (load_ctx),
+      .load_chunk       (load_chunk),
+      .load_buf         (load_buf),
+      .load_ready       (load_ready),
+      .wb_valid         (wb_valid),
+      .wb               (wb),
+      .wb_ready         (wb_ready)
   );
 
   erm_seq_issue u_issue (
@@ -457,7 +557,6 @@ module erm_coll_seq
       .snap_ctx          (admit_ctx),
       .snap_handles      (admit_handles),
       .snap_rank         (admit_rank),
-      .snap_survivor     (admit_survivor),
       .snap_dtype        (admit_dtype),
       .snap_op           (admit_op),
       .snap_ftz          (admit_ftz),
@@ -473,26 +572,17 @@ module erm_coll_seq
       .snap_cq           (admit_cq),
       .ctx_keys          (ctx_keys),
       .post_valid        (post_valid),
+      .post_live         (post_live),
+      .post              (post),
       .post_ready        (post_ready),
-      .post_ctx          (post_ctx),
-      .post_chunk        (post_chunk),
-      .post_send_step    (post_send_step),
-      .post_send_src     (post_send_src),
-      .post_send_buf     (post_send_buf),
-      .post_recv_step    (post_recv_step),
-      .post_recv_kind    (post_recv_kind),
-      .post_operand_buf  (post_operand_buf),
-      .post_result_buf   (post_result_buf),
       .load_valid        (load_valid),
-      .load_ready        (load_ready),
       .load_ctx          (load_ctx),
       .load_chunk        (load_chunk),
       .load_buf          (load_buf),
+      .load_ready        (load_ready),
       .wb_valid          (wb_valid),
+      .wb                (wb),
       .wb_ready          (wb_ready),
-      .wb_ctx            (wb_ctx),
-      .wb_chunk          (wb_chunk),
-      .wb_buf            (wb_buf),
       .ctl_valid         (ctl_valid),
       .ctl_ready         (ctl_ready),
       .ctl_ctx           (ctl_ctx),

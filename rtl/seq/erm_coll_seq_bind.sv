@@ -1,4 +1,6 @@
 // Binds the collective sequencer assertions
 bind erm_coll_seq erm_coll_seq_chk u_chk (.*);
 bind erm_seq_sched erm_seq_sched_chk u_chk (.*);
+bind erm_seq_start erm_seq_start_chk u_chk (.*);
+bind erm_seq_work erm_seq_work_chk u_chk (.*);
 bind erm_seq_queue erm_seq_queue_chk u_chk (.*);

@@ -2,9 +2,10 @@
 //
 // Destroys, watchdog expiries, peer abort packets and mismatches are
 // registered and turned into one abort request per context. Kills go to the
-// match pipeline one per cycle. Once a context's pages are back, one abort
-// packet per schedule partner is handed to the issue pipeline: the fold
-// partner first, then one per doubling step.
+// match pipeline one per cycle. From its kill on, an aborting context hands
+// one abort packet per schedule partner to the issue pipeline, the fold
+// partner first and then one per step distance. The next context follows in
+// the cycle of the last packet, so packets leave back to back.
 module erm_seq_abort
   import erm_pkg::*;
 (
@@ -64,6 +65,8 @@ module erm_seq_abort
   logic                        notify_any;
   logic                        notify_busy_q;
   logic                        notify_take;
+  logic                        notify_last;
+  logic            [N_CTX-1:0] notify_mask;
   ctx_id_t                     notify_ctx_q;
   logic            [      3:0] notify_slot_q;
   logic            [      3:0] notify_last_q;
@@ -142,26 +145,30 @@ module erm_seq_abort
   );
 
   assign seq_uxp_kill_valid = kill_any;
-  assign seq_uxp_kill_ctx   = kill_idx;
+  assign seq_uxp_kill_ctx = kill_idx;
 
   // ---------------------------------------------------------------------------
-  // Abort packets, one context at a time
+  // Abort packets
   // ---------------------------------------------------------------------------
+
+  // The context in flight and the one just done are still wanted for a cycle.
+  assign notify_mask = (notify_busy_q ? (N_CTX'(1) << notify_ctx_q) : '0) |
+      (notify_done_valid ? (N_CTX'(1) << notify_done_ctx) : '0);
 
   erm_rr_arb #(
       .N(N_CTX)
   ) u_notify_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req       (notify_want & ~({N_CTX{notify_busy_q}} | (notify_done_valid ?
-                                                             (N_CTX'(1) << notify_done_ctx) : '0))),
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req       (notify_want & ~notify_mask),
       .gnt_accept(notify_take),
-      .gnt(notify_gnt),
-      .gnt_idx(notify_idx),
-      .gnt_valid(notify_any)
+      .gnt       (notify_gnt),
+      .gnt_idx   (notify_idx),
+      .gnt_valid (notify_any)
   );
 
-  assign notify_take = notify_any && !notify_busy_q;
+  assign notify_last = ctl_valid && ctl_ready && (notify_slot_q == notify_last_q);
+  assign notify_take = notify_any && (!notify_busy_q || notify_last);
   assign first_slot  = ctx_fold[notify_idx] ? 4'(HANDLE_FOLD) : 4'(HANDLE_DOUBLING_BASE);
   assign last_slot   = ctx_doubling[notify_idx] ? ctx_steps[notify_idx] : 4'(HANDLE_FOLD);
 
@@ -174,26 +181,17 @@ module erm_seq_abort
       notify_done_valid <= 1'b0;
       notify_done_ctx   <= '0;
     end else begin
-      notify_done_valid <= 1'b0;
+      notify_done_valid <= notify_last;
+      notify_done_ctx   <= notify_ctx_q;
       if (notify_take) begin
+        notify_busy_q <= 1'b1;
         notify_ctx_q  <= notify_idx;
         notify_slot_q <= first_slot;
         notify_last_q <= last_slot;
-        // a context with no partner is done at once
-        if (!ctx_fold[notify_idx] && !ctx_doubling[notify_idx]) begin
-          notify_done_valid <= 1'b1;
-          notify_done_ctx   <= notify_idx;
-        end else begin
-          notify_busy_q <= 1'b1;
-        end
+      end else if (notify_last) begin
+        notify_busy_q <= 1'b0;
       end else if (ctl_valid && ctl_ready) begin
-        if (notify_slot_q == notify_last_q) begin
-          notify_busy_q     <= 1'b0;
-          notify_done_valid <= 1'b1;
-          notify_done_ctx   <= notify_ctx_q;
-        end else begin
-          notify_slot_q <= notify_slot_q + 1'b1;
-        end
+        notify_slot_q <= notify_slot_q + 1'b1;
       end
     end
   end

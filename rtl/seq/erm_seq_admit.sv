@@ -65,8 +65,9 @@ module erm_seq_admit
     output logic                         admit_fold_odd,
     output logic                         admit_fold_even,
     output logic                         admit_barrier,
+    output logic                         admit_segmented,
     output logic        [           3:0] admit_steps,
-    output logic        [      PAIR_W:0] admit_slots,
+    output logic        [      PAIR_W:0] admit_buffers,
     output chunk_t                       admit_last_chunk,
     output pkt_bytes_t                   admit_last_bytes,
     output logic        [           7:0] admit_buf_lines,
@@ -140,15 +141,10 @@ module erm_seq_admit
   logic fold_odd_q;
   logic fold_even_q;
   rank_t survivor_q;
-  logic [PAIR_W:0] slots_q;
+  logic [PAIR_W:0] buffers_q;
   npages_t pages_q;
   logic barrier;
-
-  // Halving-doubling is not built yet: the choice is made here as the
-  // algorithm rules ask, and recursive doubling runs in its place.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic hd_select_q;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // claim of the oldest waiting ring head
   logic claim_valid_q;
@@ -211,11 +207,7 @@ module erm_seq_admit
   logic [BIG_LEN_W-1:0] chunks;
   logic [BIG_LEN_W-1:0] twice_chunks;
   logic [BIG_LEN_W-1:0] window;
-  logic [BIG_LEN_W-1:0] buffers;
-  // at most 32 slots, so only the low bits carry
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [BIG_LEN_W-1:0] slots;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PAIR_W:0] buffers;
   logic in_fold;
 
   assign nranks = comm_seq_rsp.entry.nranks;
@@ -230,9 +222,16 @@ module erm_seq_admit
   assign chunks = BIG_LEN_W'(last_chunk_wide_q) + 1'b1;
   assign twice_chunks = chunks << 1;
   assign window = BIG_LEN_W'(rsp_q.entry.window);
-  assign buffers = copy_q ? ((window < chunks) ? window : chunks) :
-      ((window < twice_chunks) ? window : twice_chunks);
-  assign slots = copy_q ? buffers : (((window >> 1) < chunks) ? (window >> 1) : chunks);
+  // halving-doubling takes the whole window, the other algorithms what they can use
+  always_comb begin
+    if (copy_q) begin
+      buffers = (PAIR_W + 1)'((window < chunks) ? window : chunks);
+    end else if (hd_select_q) begin
+      buffers = (PAIR_W + 1)'(window);
+    end else begin
+      buffers = (PAIR_W + 1)'((window < twice_chunks) ? window : twice_chunks);
+    end
+  end
 
   // decision on a sized collective
   assign destroy_now = comm_all_destroy_valid && (comm_all_destroy_comm == cmd_q.comm);
@@ -439,8 +438,8 @@ module erm_seq_admit
       fold_odd_q <= in_fold && rank[0];
       fold_even_q <= in_fold && !rank[0];
       survivor_q <= in_fold ? (rank >> 1) : rank_t'(nranks_t'(rank) - (fold_ranks_q >> 1));
-      slots_q <= (PAIR_W + 1)'(slots);
-      pages_q <= npages_t'(buffers * BIG_LEN_W'(buf_pages_q));
+      buffers_q <= buffers;
+      pages_q <= NPAGES_W'(buffers) * NPAGES_W'(buf_pages_q);
     end
   end
 
@@ -504,8 +503,9 @@ module erm_seq_admit
   assign admit_fold_odd = fold_odd_q;
   assign admit_fold_even = fold_even_q;
   assign admit_barrier = barrier;
+  assign admit_segmented = hd_select_q;
   assign admit_steps = steps_q;
-  assign admit_slots = slots_q;
+  assign admit_buffers = buffers_q;
   assign admit_last_chunk = chunk_t'(last_chunk_wide_q);
   assign admit_last_bytes = last_bytes_q;
   assign admit_buf_lines = 8'(buf_pages_q) << PAGE_OFF_W;

@@ -2,10 +2,10 @@
 //
 // A context is taken at admission, runs once its pages are mapped, and ends in
 // a fixed order: an abort first kills the context in the match pipeline and
-// waits for its loads and write-backs, then the pages go back, an aborted
-// context sends its abort packets, and the completion is posted. The
-// generation user is released and the context freed in the cycle its
-// completion leaves.
+// waits for its loads and write-backs, then the pages go back and the
+// completion is posted. An aborted context sends its abort packets from the
+// kill on, and its completion also waits for them. The generation user is
+// released and the context freed in the cycle its completion leaves.
 module erm_seq_ctx
   import erm_pkg::*;
 (
@@ -100,6 +100,7 @@ module erm_seq_ctx
   logic         [               N_CTX-1:0] killed_q;
   logic         [               N_CTX-1:0] free_sent_q;
   logic         [               N_CTX-1:0] cpl_sent_q;
+  logic         [               N_CTX-1:0] notified_q;
   cq_id_t                                  cq_q             [N_CTX];
   npages_t                                 pages_q          [N_CTX];
   logic         [               N_CTX-1:0] fold_q;
@@ -208,6 +209,7 @@ module erm_seq_ctx
         killed_q[c]    <= 1'b0;
         free_sent_q[c] <= 1'b0;
         cpl_sent_q[c]  <= 1'b0;
+        notified_q[c]  <= 1'b0;
         keys_q[c]      <= '0;
         cq_q[c]        <= '0;
         pages_q[c]     <= '0;
@@ -222,6 +224,7 @@ module erm_seq_ctx
         killed_q[c] <= 1'b0;
         free_sent_q[c] <= 1'b0;
         cpl_sent_q[c] <= 1'b0;
+        notified_q[c] <= !(admit_fold || admit_doubling);
         keys_q[c] <= '{
             valid: 1'b1,
             aborting: admit_early_abort,
@@ -249,6 +252,9 @@ module erm_seq_ctx
         end
         if (free_here) begin
           free_sent_q[c] <= 1'b1;
+        end
+        if (notify_here) begin
+          notified_q[c] <= 1'b1;
         end
         if (cpl_take_here) begin
           cpl_sent_q[c] <= 1'b1;
@@ -280,7 +286,7 @@ module erm_seq_ctx
             end
           end
           CTX_NOTIFY: begin
-            if (notify_here) begin
+            if (notified_q[c]) begin
               state_q[c] <= CTX_CPL;
             end
           end
@@ -303,7 +309,9 @@ module erm_seq_ctx
         !aborting_q[c];
     assign kill_want[c] = (state_q[c] == CTX_KILL) && !kill_sent_q[c] && !post_hold[c];
     assign free_want[c] = (state_q[c] == CTX_PAGES) && !free_sent_q[c];
-    assign notify_want[c] = (state_q[c] == CTX_NOTIFY);
+    // a context without partners starts out notified
+    assign notify_want[c] = aborting_q[c] && !notified_q[c] &&
+        ((state_q[c] == CTX_KILL) || (state_q[c] == CTX_PAGES) || (state_q[c] == CTX_NOTIFY));
     assign cpl_want[c] = (state_q[c] == CTX_CPL) && !cpl_sent_q[c] && cq_seq_ready[cq_q[c]];
   end
 

@@ -18,7 +18,8 @@ module erm_seq_queue #(
     output logic             pop_valid,
     input  logic             pop_ready,
     output logic [WIDTH-1:0] pop_data,
-    output logic             full
+    output logic             full,
+    output logic             empty
 );
 
   localparam int unsigned HEAD_DEPTH = 2;
@@ -44,6 +45,7 @@ module erm_seq_queue #(
 
   assign pop = pop_valid && pop_ready;
   assign full = (stored_q == COUNT_W'(DEPTH));
+  assign empty = !pop_valid && (stored_q == '0) && !fetch_q;
 
   // A RAM read lands in the head one cycle later, so it is issued only when
   // the head will have room for it then.

@@ -698,7 +698,8 @@ module tb_seq;
       waited++;
       busy = 1'b0;
       for (int r = 0; r < N_RINGS; r++) if (ring_cmds[r].size() != 0) busy = 1'b1;
-    end while ((busy || !seq_regs_idle || offer_open) && waited < limit);
+    end while ((busy || !seq_regs_idle || offer_open || (u_dut.u_cpl.slot_valid_q != '0)) &&
+               waited < limit);
     check(waited < limit, "rings did not drain");
   endtask
 

@@ -1,0 +1,241 @@
+// Work queues of the pair scheduler: posts, loads and write-backs
+//
+// Each queue head hands one item per cycle to the issue pipeline. A segment
+// walk at the post queue head expands into one pair per cycle, and a load
+// item into its run of loads. Work of an aborting context is dropped at the
+// head. While the post queue is empty, a post that the scheduler forms in
+// stage 1 goes to the issue pipeline in the same cycle instead of the queue.
+module erm_seq_work
+  import erm_pkg::*;
+  import erm_seq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic     [N_CTX-1:0] ctx_abort,
+    input ctx_cfg_t             ctx_cfg  [N_CTX],
+
+    // from the scheduler
+    input  logic       post_early,
+    input  logic       post_push,
+    input  post_item_t post_item,
+    input  logic       load_push,
+    input  load_item_t load_item,
+    input  logic       wb_push,
+    input  wb_item_t   wb_item,
+    input  logic       start_pending,
+    output logic       load_room,
+
+    // retired and dropped work
+    output logic    post_retire_valid,
+    output ctx_id_t post_retire_ctx,
+    output logic    load_drop_valid,
+    output ctx_id_t load_drop_ctx,
+    output count_t  load_drop_count,
+    output logic    wb_drop_valid,
+    output ctx_id_t wb_drop_ctx,
+
+    // to the issue pipeline
+    output logic       post_valid,
+    output logic       post_live,
+    output pair_item_t post,
+    input  logic       post_ready,
+    output logic       load_valid,
+    output ctx_id_t    load_ctx,
+    output chunk_t     load_chunk,
+    output buf_t       load_buf,
+    input  logic       load_ready,
+    output logic       wb_valid,
+    output wb_item_t   wb,
+    input  logic       wb_ready
+);
+
+  localparam int unsigned LOAD_DEPTH = 4;
+  localparam int unsigned WORK_DEPTH = N_PAGES;
+  localparam int unsigned POST_ITEM_W = $bits(post_item_t);
+  localparam int unsigned WB_ITEM_W = $bits(wb_item_t);
+
+  logic                                  post_q_push;
+  logic                                  post_q_valid;
+  logic                                  post_q_ready;
+  logic       [         POST_ITEM_W-1:0] post_q_raw;
+  post_item_t                            post_q_item;
+  logic                                  post_q_empty;
+  logic                                  post_drop;
+  block_t                                walk_index_q;
+  // a walk needs only part of the settings
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_cfg_t                              head_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                  walk_last;
+  pair_item_t                            walk_pair;
+  logic                                  direct_ok;
+  logic                                  direct_take;
+  logic                                  head_take;
+
+  logic                                  load_q_valid;
+  logic                                  load_q_ready;
+  load_item_t                            load_q_item;
+  logic                                  load_drop;
+  block_t                                load_index_q;
+  logic                                  load_last;
+  logic       [$clog2(LOAD_DEPTH+1)-1:0] load_fill;
+
+  logic                                  wb_q_valid;
+  logic                                  wb_q_ready;
+  logic       [           WB_ITEM_W-1:0] wb_q_raw;
+  wb_item_t                              wb_q_item;
+  logic                                  wb_drop;
+
+  // Queue room is watched by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                  post_q_full;
+  logic                                  wb_q_full;
+  logic                                  wb_q_empty;
+  logic                                  load_q_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Posts
+  // ---------------------------------------------------------------------------
+
+  assign post_q_push = post_push && !direct_take;
+
+  erm_seq_queue #(
+      .WIDTH(POST_ITEM_W),
+      .DEPTH(WORK_DEPTH)
+  ) u_post_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(post_q_push),
+      .push_data (post_item),
+      .pop_valid (post_q_valid),
+      .pop_ready (post_q_ready),
+      .pop_data  (post_q_raw),
+      .full      (post_q_full),
+      .empty     (post_q_empty)
+  );
+
+  assign post_q_item = post_item_t'(post_q_raw);
+
+  assign head_cfg = ctx_cfg[post_q_item.pair.ctx];
+
+  always_comb begin
+    if (post_q_item.walk == WALK_NONE) begin
+      walk_pair = post_q_item.pair;
+      walk_last = 1'b1;
+    end else begin
+      walk_pair = segment_pair(
+        post_q_item.pair.ctx,
+        head_cfg.fold_even,
+        head_cfg.steps,
+        block_t'(head_cfg.survivor) & head_cfg.seg_mask,
+        head_cfg.seg_mask,
+        post_q_item.walk,
+        post_q_item.step,
+        post_q_item.first,
+        post_q_item.base,
+        walk_index_q
+      );
+      walk_last = (count_t'(walk_index_q) + 1'b1) ==
+          walk_pairs(post_q_item.walk, post_q_item.step, head_cfg.steps);
+    end
+  end
+
+  // The direct request goes up before stage 1 knows whether it posts, so a
+  // grant may find nothing to take.
+  assign post_drop = post_q_valid && ctx_abort[post_q_item.pair.ctx];
+  assign direct_ok = post_q_empty && post_early;
+  assign post_valid = (post_q_valid && !post_drop) || direct_ok;
+  assign post_live = post_q_valid || post_push;
+  assign post = post_q_valid ? walk_pair : post_item.pair;
+  assign direct_take = direct_ok && post_ready && post_push;
+  assign head_take = post_q_valid && !post_drop && post_ready;
+  assign post_q_ready = post_drop || (head_take && walk_last);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_index_q <= '0;
+    end else if (post_q_ready) begin
+      walk_index_q <= '0;
+    end else if (head_take) begin
+      walk_index_q <= walk_index_q + 1'b1;
+    end
+  end
+
+  assign post_retire_valid = (post_q_valid && post_q_ready) || direct_take;
+  assign post_retire_ctx = post_q_valid ? post_q_item.pair.ctx : post_item.pair.ctx;
+
+  // ---------------------------------------------------------------------------
+  // Loads
+  // ---------------------------------------------------------------------------
+
+  // A start pushes its load one cycle later, so room is kept for that one.
+  assign load_room = (32'(load_fill) + 32'(start_pending)) < (LOAD_DEPTH - 1);
+
+  erm_fifo #(
+      .data_t(load_item_t),
+      .DEPTH (LOAD_DEPTH)
+  ) u_load_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(load_push),
+      .push_ready(load_q_room),
+      .push_data (load_item),
+      .pop_valid (load_q_valid),
+      .pop_ready (load_q_ready),
+      .pop_data  (load_q_item),
+      .fill_count(load_fill)
+  );
+
+  // the chunks of a run start aligned to its length
+  assign load_drop = load_q_valid && ctx_abort[load_q_item.ctx];
+  assign load_last = (count_t'(load_index_q) + 1'b1) == load_q_item.count;
+  assign load_q_ready = load_drop || (load_ready && load_last);
+  assign load_valid = load_q_valid && !load_drop;
+  assign load_ctx = load_q_item.ctx;
+  assign load_chunk = load_q_item.chunk | chunk_t'(load_index_q);
+  assign load_buf = load_q_item.buffer + load_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_index_q <= '0;
+    end else if (load_q_ready) begin
+      load_index_q <= '0;
+    end else if (load_ready) begin
+      load_index_q <= load_index_q + 1'b1;
+    end
+  end
+
+  assign load_drop_valid = load_drop;
+  assign load_drop_ctx   = load_q_item.ctx;
+  assign load_drop_count = load_q_item.count - count_t'(load_index_q);
+
+  // ---------------------------------------------------------------------------
+  // Write-backs
+  // ---------------------------------------------------------------------------
+
+  erm_seq_queue #(
+      .WIDTH(WB_ITEM_W),
+      .DEPTH(WORK_DEPTH)
+  ) u_wb_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(wb_push),
+      .push_data (wb_item),
+      .pop_valid (wb_q_valid),
+      .pop_ready (wb_q_ready),
+      .pop_data  (wb_q_raw),
+      .full      (wb_q_full),
+      .empty     (wb_q_empty)
+  );
+
+  assign wb_q_item = wb_item_t'(wb_q_raw);
+  assign wb_drop = wb_q_valid && ctx_abort[wb_q_item.ctx];
+  assign wb_q_ready = wb_drop || wb_ready;
+  assign wb_valid = wb_q_valid && !wb_drop;
+  assign wb = wb_q_item;
+  assign wb_drop_valid = wb_drop;
+  assign wb_drop_ctx = wb_q_item.ctx;
+
+endmodule
