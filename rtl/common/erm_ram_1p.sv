@@ -84,30 +84,39 @@ module erm_ram_1p #(
     logic [TILE_ADDR_W-1:0] tile_addr;
     logic [ROWS-1:0][COLS*TILE_W-1:0] row_rdata;
     logic [ROW_W-1:0] req_row;
-    logic [ROW_W-1:0] rd_row_q;
-
-    assign wdata_wide = (COLS * TILE_W)'(req_wdata);
-    assign tile_addr  = TILE_ADDR_W'(req_addr);
-
-    if (ROWS > 1) begin : g_row_sel
-      assign req_row = ROW_W'(req_addr >> TILE_ADDR_W);
-    end else begin : g_one_row
-      assign req_row = '0;
-    end
-
-    // row of the last read, for the output mux
-    always_ff @(posedge clk) begin
-      if (req_en && !req_we) begin
-        rd_row_q <= req_row;
-      end
-    end
 
     /* verilator lint_off UNUSEDSIGNAL */
     // Padding columns of the last macro column are never read.
     logic [COLS*TILE_W-1:0] rdata_wide;
     /* verilator lint_on UNUSEDSIGNAL */
-    assign rdata_wide = row_rdata[rd_row_q];
-    assign rsp_rdata  = rdata_wide[WIDTH-1:0];
+
+    assign wdata_wide = (COLS * TILE_W)'(req_wdata);
+    assign tile_addr  = TILE_ADDR_W'(req_addr);
+
+    if (ROWS > 1) begin : g_row_sel
+      localparam int unsigned SLOTS = 1 << ROW_W;
+
+      logic [ROW_W-1:0] rd_row_q;
+      logic [SLOTS-1:0][COLS*TILE_W-1:0] slot_rdata;
+
+      assign req_row = ROW_W'(req_addr >> TILE_ADDR_W);
+
+      // row of the last read, for the output mux
+      always_ff @(posedge clk) begin
+        if (req_en && !req_we) begin
+          rd_row_q <= req_row;
+        end
+      end
+
+      // rows past the last one cannot be addressed and read as zero
+      assign slot_rdata = (SLOTS * COLS * TILE_W)'(row_rdata);
+      assign rdata_wide = slot_rdata[rd_row_q];
+    end else begin : g_one_row
+      assign req_row = '0;
+      assign rdata_wide = row_rdata[0];
+    end
+
+    assign rsp_rdata = rdata_wide[WIDTH-1:0];
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_en;

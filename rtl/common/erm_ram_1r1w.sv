@@ -86,33 +86,42 @@ module erm_ram_1r1w #(
     logic [ROWS-1:0][COLS*TILE_W-1:0] row_rdata;
     logic [ROW_W-1:0] wr_row;
     logic [ROW_W-1:0] rd_row;
-    logic [ROW_W-1:0] rd_row_q;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Padding columns of the last macro column are never read.
+    logic [COLS*TILE_W-1:0] rdata_wide;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign wdata_wide   = (COLS * TILE_W)'(wr_data);
     assign wr_tile_addr = TILE_ADDR_W'(wr_addr);
     assign rd_tile_addr = TILE_ADDR_W'(rd_addr);
 
     if (ROWS > 1) begin : g_row_sel
+      localparam int unsigned SLOTS = 1 << ROW_W;
+
+      logic [ROW_W-1:0] rd_row_q;
+      logic [SLOTS-1:0][COLS*TILE_W-1:0] slot_rdata;
+
       assign wr_row = ROW_W'(wr_addr >> TILE_ADDR_W);
       assign rd_row = ROW_W'(rd_addr >> TILE_ADDR_W);
+
+      // row of the last read, for the output mux
+      always_ff @(posedge clk) begin
+        if (rd_en) begin
+          rd_row_q <= rd_row;
+        end
+      end
+
+      // rows past the last one cannot be addressed and read as zero
+      assign slot_rdata = (SLOTS * COLS * TILE_W)'(row_rdata);
+      assign rdata_wide = slot_rdata[rd_row_q];
     end else begin : g_one_row
       assign wr_row = '0;
       assign rd_row = '0;
+      assign rdata_wide = row_rdata[0];
     end
 
-    // row of the last read, for the output mux
-    always_ff @(posedge clk) begin
-      if (rd_en) begin
-        rd_row_q <= rd_row;
-      end
-    end
-
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Padding columns of the last macro column are never read.
-    logic [COLS*TILE_W-1:0] rdata_wide;
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign rdata_wide = row_rdata[rd_row_q];
-    assign rd_data    = rdata_wide[WIDTH-1:0];
+    assign rd_data = rdata_wide[WIDTH-1:0];
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_wr_en;
