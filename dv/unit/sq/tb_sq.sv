@@ -300,12 +300,6 @@ module tb_sq;
               $error("ring %0d: asleep %0d cycles after its deferral", r, cycle() - deferred_at[r]);
               errors++;
             end
-            // a ring whose pages are there goes back into the round soon
-            if (wake_seen[r] && cycle() - wake_at[r] > 40 && wake_at[r] - deferred_at[r] < 20) begin
-              $error("ring %0d: offered %0d cycles after its pages were there", r,
-                     cycle() - wake_at[r]);
-              errors++;
-            end
             if (wake_seen[r]) early_wakes++;
             else timed_wakes++;
             deferred[r] = 1'b0;
@@ -325,6 +319,12 @@ module tb_sq;
         if (deferred[r] && !wake_seen[r] && free_pages >= deferred_pages[r] && ctx_avail) begin
           wake_seen[r] = 1'b1;
           wake_at[r]   = cycle();
+        end
+        // once its pages are there a deferred ring is back in the round within two cycles
+        if (deferred[r] && wake_seen[r] && cycle() - wake_at[r] == 3 &&
+            u_dut.state_q[r] == 2'd2) begin
+          $error("ring %0d: still asleep three cycles after its pages were there", r);
+          errors++;
         end
       end
 
@@ -373,7 +373,7 @@ module tb_sq;
 
   task automatic configure(int unsigned r, int unsigned log2_size, int unsigned weight);
     @(negedge clk);
-    cfg[r].enable = 1'b0;
+    cfg[r].enable  = 1'b0;
     last_config[r] = cycle();
     repeat (2) @(negedge clk);
     cfg[r].base = {16'(r + 1), 16'($urandom), 26'($urandom), 6'd0};
@@ -537,7 +537,7 @@ module tb_sq;
       repeat ($urandom_range(20, 400)) @(posedge clk);
       r = $urandom_range(0, N_RINGS - 1);
       @(negedge clk);
-      cfg[r].enable = 1'b0;
+      cfg[r].enable  = 1'b0;
       last_config[r] = cycle();
       repeat (2) @(posedge clk);
       @(negedge clk);
