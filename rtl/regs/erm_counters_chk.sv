@@ -5,9 +5,12 @@ module erm_counters_chk
     input logic clk,
     input logic rst_n,
 
-    input erm_cnt_evt_t rx_cnt_evt,
-    input erm_cnt_evt_t uxp_cnt_evt,
-    input erm_cnt_evt_t seq_cnt_evt,
+    input logic     rx_cnt_valid,
+    input cnt_idx_e rx_cnt_idx,
+    input logic     uxp_cnt_valid,
+    input cnt_idx_e uxp_cnt_idx,
+    input logic     seq_cnt_valid,
+    input cnt_idx_e seq_cnt_idx,
 
     input logic     regs_cnt_rd_valid,
     input logic     cnt_regs_rd_ready,
@@ -44,13 +47,11 @@ module erm_counters_chk
 
   // events name a counter that exists
   a_rx_idx :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_cnt_evt.valid |-> rx_cnt_evt.idx <= LAST_IDX);
+  assert property (@(posedge clk) disable iff (!rst_n) rx_cnt_valid |-> rx_cnt_idx <= LAST_IDX);
   a_uxp_idx :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    uxp_cnt_evt.valid |-> uxp_cnt_evt.idx <= LAST_IDX);
+  assert property (@(posedge clk) disable iff (!rst_n) uxp_cnt_valid |-> uxp_cnt_idx <= LAST_IDX);
   a_seq_idx :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    seq_cnt_evt.valid |-> seq_cnt_evt.idx <= LAST_IDX);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_cnt_valid |-> seq_cnt_idx <= LAST_IDX);
 
   // read handshake
   a_rd_stable :

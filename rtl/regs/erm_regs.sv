@@ -63,25 +63,25 @@ module erm_regs
   typedef logic [AXIL_ADDR_W-1:0] reg_addr_t;
 
   // global register offsets
-  localparam reg_addr_t RegId = 16'h0000;
-  localparam reg_addr_t RegBuild = 16'h0004;
-  localparam reg_addr_t RegStatus = 16'h0008;
-  localparam reg_addr_t RegControl = 16'h000C;
-  localparam reg_addr_t RegWatchdogLimit = 16'h0010;
-  localparam reg_addr_t RegDrainQuiet = 16'h0014;
-  localparam reg_addr_t RegRetryHoldoff = 16'h0018;
-  localparam reg_addr_t RegCommId = 16'h0020;
-  localparam reg_addr_t RegCommCmd = 16'h0024;
-  localparam reg_addr_t RegCommStatus = 16'h0028;
-  localparam reg_addr_t RegStageNranks = 16'h0030;
-  localparam reg_addr_t RegStageRank = 16'h0034;
-  localparam reg_addr_t RegStageChunk = 16'h0038;
-  localparam reg_addr_t RegStageWindow = 16'h003C;
-  localparam reg_addr_t RegStageHdThresh = 16'h0040;
-  localparam reg_addr_t RegStageQuota = 16'h0044;
-  localparam reg_addr_t RegStageHandle = 16'h0048;
-  localparam reg_addr_t RegCntSel = 16'h0080;
-  localparam reg_addr_t RegCntData = 16'h0084;
+  localparam reg_addr_t REG_ID = 16'h0000;
+  localparam reg_addr_t REG_BUILD = 16'h0004;
+  localparam reg_addr_t REG_STATUS = 16'h0008;
+  localparam reg_addr_t REG_CONTROL = 16'h000C;
+  localparam reg_addr_t REG_WATCHDOG_LIMIT = 16'h0010;
+  localparam reg_addr_t REG_DRAIN_QUIET = 16'h0014;
+  localparam reg_addr_t REG_RETRY_HOLDOFF = 16'h0018;
+  localparam reg_addr_t REG_COMM_ID = 16'h0020;
+  localparam reg_addr_t REG_COMM_CMD = 16'h0024;
+  localparam reg_addr_t REG_COMM_STATUS = 16'h0028;
+  localparam reg_addr_t REG_STAGE_NRANKS = 16'h0030;
+  localparam reg_addr_t REG_STAGE_RANK = 16'h0034;
+  localparam reg_addr_t REG_STAGE_CHUNK = 16'h0038;
+  localparam reg_addr_t REG_STAGE_WINDOW = 16'h003C;
+  localparam reg_addr_t REG_STAGE_HD_THRESH = 16'h0040;
+  localparam reg_addr_t REG_STAGE_QUOTA = 16'h0044;
+  localparam reg_addr_t REG_STAGE_HANDLE = 16'h0048;
+  localparam reg_addr_t REG_CNT_SEL = 16'h0080;
+  localparam reg_addr_t REG_CNT_DATA = 16'h0084;
 
   localparam int unsigned HANDLE_REGS = (N_PARTNERS + 1) / 2;
   localparam word_t ID_VALUE = 32'h4552_4D01;
@@ -166,9 +166,9 @@ module erm_regs
   word_t wr_handle_old;
 
   assign wr_global = (aw_addr_q[AXIL_ADDR_W-1:8] == '0);
-  assign wr_comm_cmd = (aw_addr_q[7:2] == RegCommCmd[7:2]) && wr_global;
-  assign wr_stage = wr_global && (aw_addr_q[7:2] >= RegCommId[7:2]) &&
-      (aw_addr_q[7:2] < RegCntSel[7:2]) && !wr_comm_cmd;
+  assign wr_comm_cmd = (aw_addr_q[7:2] == REG_COMM_CMD[7:2]) && wr_global;
+  assign wr_stage = wr_global && (aw_addr_q[7:2] >= REG_COMM_ID[7:2]) &&
+      (aw_addr_q[7:2] < REG_CNT_SEL[7:2]) && !wr_comm_cmd;
   assign wr_queue = !wr_global;
 
   // COMM_CMD waits for the previous command, staging writes for the handshake
@@ -270,7 +270,7 @@ module erm_regs
   always_comb begin
     wr_handle_old = '0;
     for (int unsigned i = 0; i < HANDLE_REGS; i++) begin
-      if (aw_addr_q[7:2] == 6'(RegStageHandle[7:2] + i)) begin
+      if (aw_addr_q[7:2] == 6'(REG_STAGE_HANDLE[7:2] + i)) begin
         wr_handle_old[15:0] = stage_handle_q[2*i];
         if (2 * i + 1 < N_PARTNERS) begin
           wr_handle_old[31:16] = stage_handle_q[2*i+1];
@@ -281,21 +281,21 @@ module erm_regs
 
   always_comb begin
     unique case (aw_addr_q[7:2])
-      RegControl[7:2]:       wr_merged = merge_bytes(word_t'(quiesce_q), w_data_q, w_strb_q);
-      RegWatchdogLimit[7:2]: wr_merged = merge_bytes(watchdog_limit_q, w_data_q, w_strb_q);
-      RegDrainQuiet[7:2]:    wr_merged = merge_bytes(drain_quiet_q, w_data_q, w_strb_q);
-      RegRetryHoldoff[7:2]:  wr_merged = merge_bytes(word_t'(retry_holdoff_q), w_data_q, w_strb_q);
-      RegCommId[7:2]:        wr_merged = merge_bytes(word_t'(comm_id_q), w_data_q, w_strb_q);
-      RegStageNranks[7:2]:   wr_merged = merge_bytes(word_t'(stage_nranks_q), w_data_q, w_strb_q);
-      RegStageRank[7:2]:     wr_merged = merge_bytes(word_t'(stage_rank_q), w_data_q, w_strb_q);
-      RegStageChunk[7:2]:    wr_merged = merge_bytes(word_t'(stage_chunk_q), w_data_q, w_strb_q);
-      RegStageWindow[7:2]:   wr_merged = merge_bytes(word_t'(stage_window_q), w_data_q, w_strb_q);
-      RegStageHdThresh[7:2]: wr_merged = merge_bytes(stage_hd_thresh_q, w_data_q, w_strb_q);
-      RegStageQuota[7:2]:    wr_merged = merge_bytes(word_t'(stage_quota_q), w_data_q, w_strb_q);
-      RegCntSel[7:2]: begin
+      REG_CONTROL[7:2]: wr_merged = merge_bytes(word_t'(quiesce_q), w_data_q, w_strb_q);
+      REG_WATCHDOG_LIMIT[7:2]: wr_merged = merge_bytes(watchdog_limit_q, w_data_q, w_strb_q);
+      REG_DRAIN_QUIET[7:2]: wr_merged = merge_bytes(drain_quiet_q, w_data_q, w_strb_q);
+      REG_RETRY_HOLDOFF[7:2]: wr_merged = merge_bytes(word_t'(retry_holdoff_q), w_data_q, w_strb_q);
+      REG_COMM_ID[7:2]: wr_merged = merge_bytes(word_t'(comm_id_q), w_data_q, w_strb_q);
+      REG_STAGE_NRANKS[7:2]: wr_merged = merge_bytes(word_t'(stage_nranks_q), w_data_q, w_strb_q);
+      REG_STAGE_RANK[7:2]: wr_merged = merge_bytes(word_t'(stage_rank_q), w_data_q, w_strb_q);
+      REG_STAGE_CHUNK[7:2]: wr_merged = merge_bytes(word_t'(stage_chunk_q), w_data_q, w_strb_q);
+      REG_STAGE_WINDOW[7:2]: wr_merged = merge_bytes(word_t'(stage_window_q), w_data_q, w_strb_q);
+      REG_STAGE_HD_THRESH[7:2]: wr_merged = merge_bytes(stage_hd_thresh_q, w_data_q, w_strb_q);
+      REG_STAGE_QUOTA[7:2]: wr_merged = merge_bytes(word_t'(stage_quota_q), w_data_q, w_strb_q);
+      REG_CNT_SEL[7:2]: begin
         wr_merged = merge_bytes({12'd0, cnt_sel_idx_q, 6'd0, cnt_sel_comm_q}, w_data_q, w_strb_q);
       end
-      default:               wr_merged = merge_bytes(wr_handle_old, w_data_q, w_strb_q);
+      default: wr_merged = merge_bytes(wr_handle_old, w_data_q, w_strb_q);
     endcase
   end
 
@@ -317,24 +317,24 @@ module erm_regs
       cnt_sel_idx_q     <= '0;
     end else if (wr_fire && wr_global) begin
       unique case (aw_addr_q[7:2])
-        RegControl[7:2]:       quiesce_q <= wr_merged[0];
-        RegWatchdogLimit[7:2]: watchdog_limit_q <= wr_merged;
-        RegDrainQuiet[7:2]:    drain_quiet_q <= wr_merged;
-        RegRetryHoldoff[7:2]:  retry_holdoff_q <= wr_merged[15:0];
-        RegCommId[7:2]:        comm_id_q <= wr_merged[COMM_W-1:0];
-        RegStageNranks[7:2]:   stage_nranks_q <= wr_merged[NRANKS_W-1:0];
-        RegStageRank[7:2]:     stage_rank_q <= wr_merged[RANK_W-1:0];
-        RegStageChunk[7:2]:    stage_chunk_q <= wr_merged[2:0];
-        RegStageWindow[7:2]:   stage_window_q <= wr_merged[WINDOW_W-1:0];
-        RegStageHdThresh[7:2]: stage_hd_thresh_q <= wr_merged;
-        RegStageQuota[7:2]:    stage_quota_q <= wr_merged[QUOTA_W-1:0];
-        RegCntSel[7:2]: begin
+        REG_CONTROL[7:2]:         quiesce_q <= wr_merged[0];
+        REG_WATCHDOG_LIMIT[7:2]:  watchdog_limit_q <= wr_merged;
+        REG_DRAIN_QUIET[7:2]:     drain_quiet_q <= wr_merged;
+        REG_RETRY_HOLDOFF[7:2]:   retry_holdoff_q <= wr_merged[15:0];
+        REG_COMM_ID[7:2]:         comm_id_q <= wr_merged[COMM_W-1:0];
+        REG_STAGE_NRANKS[7:2]:    stage_nranks_q <= wr_merged[NRANKS_W-1:0];
+        REG_STAGE_RANK[7:2]:      stage_rank_q <= wr_merged[RANK_W-1:0];
+        REG_STAGE_CHUNK[7:2]:     stage_chunk_q <= wr_merged[2:0];
+        REG_STAGE_WINDOW[7:2]:    stage_window_q <= wr_merged[WINDOW_W-1:0];
+        REG_STAGE_HD_THRESH[7:2]: stage_hd_thresh_q <= wr_merged;
+        REG_STAGE_QUOTA[7:2]:     stage_quota_q <= wr_merged[QUOTA_W-1:0];
+        REG_CNT_SEL[7:2]: begin
           cnt_sel_comm_q <= wr_merged[COMM_W-1:0];
           cnt_sel_idx_q  <= wr_merged[19:16];
         end
         default: begin
           for (int unsigned i = 0; i < HANDLE_REGS; i++) begin
-            if (aw_addr_q[7:2] == 6'(RegStageHandle[7:2] + i)) begin
+            if (aw_addr_q[7:2] == 6'(REG_STAGE_HANDLE[7:2] + i)) begin
               stage_handle_q[2*i] <= wr_merged[15:0];
               if (2 * i + 1 < N_PARTNERS) begin
                 stage_handle_q[2*i+1] <= wr_merged[31:16];
@@ -376,31 +376,31 @@ module erm_regs
       rd_word = queue_rd_word;
     end else begin
       unique case (ar_addr_q[7:2])
-        RegId[7:2]: rd_word = ID_VALUE;
-        RegBuild[7:2]: rd_word = word_t'(ERM_BUILD == ERM_BUILD_AI);
-        RegStatus[7:2]: begin
+        REG_ID[7:2]: rd_word = ID_VALUE;
+        REG_BUILD[7:2]: rd_word = word_t'(ERM_BUILD == ERM_BUILD_AI);
+        REG_STATUS[7:2]: begin
           rd_word[0] = all_regs_init_done;
           rd_word[1] = seq_regs_idle;
           rd_word[2] = quiesce_q && seq_regs_idle;
           rd_word[3] = cmd_busy;
           rd_word[8+:CTX_W+1] = seq_regs_live_count;
         end
-        RegControl[7:2]: rd_word = word_t'(quiesce_q);
-        RegWatchdogLimit[7:2]: rd_word = watchdog_limit_q;
-        RegDrainQuiet[7:2]: rd_word = drain_quiet_q;
-        RegRetryHoldoff[7:2]: rd_word = word_t'(retry_holdoff_q);
-        RegCommId[7:2]: rd_word = word_t'(comm_id_q);
-        RegCommStatus[7:2]: rd_word = {30'd0, cmd_error_q, cmd_busy};
-        RegStageNranks[7:2]: rd_word = word_t'(stage_nranks_q);
-        RegStageRank[7:2]: rd_word = word_t'(stage_rank_q);
-        RegStageChunk[7:2]: rd_word = word_t'(stage_chunk_q);
-        RegStageWindow[7:2]: rd_word = word_t'(stage_window_q);
-        RegStageHdThresh[7:2]: rd_word = stage_hd_thresh_q;
-        RegStageQuota[7:2]: rd_word = word_t'(stage_quota_q);
-        RegCntSel[7:2]: rd_word = {12'd0, cnt_sel_idx_q, 6'd0, cnt_sel_comm_q};
+        REG_CONTROL[7:2]: rd_word = word_t'(quiesce_q);
+        REG_WATCHDOG_LIMIT[7:2]: rd_word = watchdog_limit_q;
+        REG_DRAIN_QUIET[7:2]: rd_word = drain_quiet_q;
+        REG_RETRY_HOLDOFF[7:2]: rd_word = word_t'(retry_holdoff_q);
+        REG_COMM_ID[7:2]: rd_word = word_t'(comm_id_q);
+        REG_COMM_STATUS[7:2]: rd_word = {30'd0, cmd_error_q, cmd_busy};
+        REG_STAGE_NRANKS[7:2]: rd_word = word_t'(stage_nranks_q);
+        REG_STAGE_RANK[7:2]: rd_word = word_t'(stage_rank_q);
+        REG_STAGE_CHUNK[7:2]: rd_word = word_t'(stage_chunk_q);
+        REG_STAGE_WINDOW[7:2]: rd_word = word_t'(stage_window_q);
+        REG_STAGE_HD_THRESH[7:2]: rd_word = stage_hd_thresh_q;
+        REG_STAGE_QUOTA[7:2]: rd_word = word_t'(stage_quota_q);
+        REG_CNT_SEL[7:2]: rd_word = {12'd0, cnt_sel_idx_q, 6'd0, cnt_sel_comm_q};
         default: begin
           for (int unsigned i = 0; i < HANDLE_REGS; i++) begin
-            if (ar_addr_q[7:2] == 6'(RegStageHandle[7:2] + i)) begin
+            if (ar_addr_q[7:2] == 6'(REG_STAGE_HANDLE[7:2] + i)) begin
               rd_word[15:0] = stage_handle_q[2*i];
               if (2 * i + 1 < N_PARTNERS) begin
                 rd_word[31:16] = stage_handle_q[2*i+1];
@@ -416,7 +416,7 @@ module erm_regs
   // same register, so that a write and a read arriving together see the write.
   assign rd_decode = ar_held_q && !cnt_req_q && !cnt_wait_q && !r_valid_q &&
       !(aw_held_q && w_held_q && (aw_addr_q == ar_addr_q));
-  assign rd_is_cnt = (ar_addr_q[AXIL_ADDR_W-1:2] == RegCntData[AXIL_ADDR_W-1:2]);
+  assign rd_is_cnt = (ar_addr_q[AXIL_ADDR_W-1:2] == REG_CNT_DATA[AXIL_ADDR_W-1:2]);
 
   assign s_axil_arready = rst_n && !ar_held_q;
   assign s_axil_rvalid = r_valid_q;

@@ -1,4 +1,14 @@
 // Completion writer test: host queues with a software model, full queues, moderation
+// verilator lint_off BLKSEQ
+// verilator lint_off PROCASSINIT
+// verilator lint_off SYNCASYNCNET
+// verilator lint_off MULTIDRIVENPROC
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+// verilator lint_off UNUSEDSIGNAL
+// The models keep their books in blocking int variables inside clocked
+// blocks, several of them count into one error total, and rst_n drives both
+// the design and the models, so these rules do not fit a testbench.
 module tb_cq;
   import erm_pkg::*;
 
@@ -73,7 +83,6 @@ module tb_cq;
   endfunction
 
   // The offer may name a queue that is not ready, and then nothing is taken.
-  int offer_q = -1;
 
   always @(posedge clk) begin
     if (rst_n) begin

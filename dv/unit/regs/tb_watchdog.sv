@@ -1,4 +1,14 @@
 // Watchdog test: expiry window, progress, stop, disabled limit, held expiries
+// verilator lint_off BLKSEQ
+// verilator lint_off PROCASSINIT
+// verilator lint_off SYNCASYNCNET
+// verilator lint_off MULTIDRIVENPROC
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+// verilator lint_off UNUSEDSIGNAL
+// The models keep their books in blocking int variables inside clocked
+// blocks, several of them count into one error total, and rst_n drives both
+// the design and the models, so these rules do not fit a testbench.
 module tb_watchdog;
   import erm_pkg::*;
 
