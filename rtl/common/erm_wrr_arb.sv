@@ -1,11 +1,11 @@
 // Weighted round-robin arbiter.
 //
-// Each requester holds a credit of grants for the current round, loaded from
-// its weight (0 counts as 1). Requesters with credit left are served in
-// round-robin order. A requester marked in hold keeps the round open while it
-// cannot be granted, so a short pause does not cost it its share. The round
-// ends, and every credit is reloaded, once no requester that requests or holds
-// has credit left. A refund gives back the credit of a grant that was not used.
+// Each requester gets a credit of grants per round, loaded from its weight (0
+// counts as 1), and requesters with credit left are served in round-robin
+// order. A requester in hold keeps the round open while it cannot be granted,
+// so a short pause does not cost it its share. The round ends and every credit
+// is reloaded once no requester that requests or holds has credit left, and a
+// refund gives back the credit of a grant that was not used.
 module erm_wrr_arb #(
     parameter  int unsigned N        = 16,
     parameter  int unsigned WEIGHT_W = 8,

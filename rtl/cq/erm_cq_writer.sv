@@ -1,12 +1,11 @@
-// Completion writer: 16 host queues of 16-byte entries.
+// Completion writer for the 16 host completion queues.
 //
-// An accepted completion takes the queue's next slot and phase at once, so the
-// full test counts entries still on their way to host memory. Entries then
-// pass a register stage (address add), a small FIFO and an output register to
-// the DMA engine. A FIFO of queue numbers follows the writes, and each
-// write-done pulse advances that queue's tail and feeds its moderation.
-// Disabling a queue marks its entries in flight as stale: they are dropped
-// before the DMA if still queued, and their write-done pulses are ignored.
+// An accepted completion takes its queue's next slot and phase at once, so the
+// full test counts entries still on their way to host memory. Entries pass an
+// address stage, a small FIFO and an output register to the DMA engine, and a
+// FIFO of queue numbers follows the writes so that each write-done pulse
+// advances the right tail. Disabling a queue makes its entries in flight stale,
+// so they are dropped before the DMA or their write-done pulses are ignored.
 module erm_cq_writer
   import erm_pkg::*;
 (

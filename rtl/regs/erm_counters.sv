@@ -1,12 +1,11 @@
-// Event counters: eight per communicator in a one-port RAM, four global ones in flops.
+// Event counters, eight per communicator in a one-port RAM and four global ones in flops.
 //
-// Events are registered, then merged into a 16-entry flop cache of per-counter
-// deltas. A serial engine owns the RAM port and runs one job at a time: a
-// clear (one write of zeros), a register read (one read, the cached delta is
-// added on the way out) or an eviction (read, then write back with the deltas
-// added). Entries are evicted once four or more are in use or one of their
-// deltas passes 64, so a few busy communicators stay cached and cost no RAM
-// traffic, and the RAM sees at most one read-modify-write every two cycles.
+// Events are registered and merged into a 16-entry flop cache of per-counter
+// deltas. One engine owns the RAM port and runs one job at a time: a clear, a
+// register read (the cached delta is added on the way out) or an eviction
+// (read, then write back with the deltas added). We evict only once four
+// entries are in use or a delta passes 64, so a few busy communicators stay
+// cached and the RAM sees at most one read-modify-write every two cycles.
 module erm_counters
   import erm_pkg::*;
 (
@@ -223,7 +222,7 @@ module erm_counters
       .fill_count(unused_clear_fill)
   );
 
-  // one job at a time: the write half of a read-modify-write, then clears, reads, evictions
+  // job order: write half of a read-modify-write, clear, read, eviction
   assign job_clear = !rmw_write_q && clear_pending;
   assign job_read  = !rmw_write_q && !clear_pending && rd_pending_q;
   assign job_evict = !rmw_write_q && !clear_pending && !rd_pending_q && evict_want;

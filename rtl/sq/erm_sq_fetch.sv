@@ -1,13 +1,12 @@
 // Submission ring fetch and admission offers.
 //
 // Each ring keeps its head, tail and fetch index and counts the commands
-// staged and in flight from host memory, at most eight together. A planning
-// stage sizes the next batch of every ring each cycle (contiguous, never
-// wrapping), and a round-robin pick sends one batch request per cycle to the
-// DMA engine. Staged head commands are offered one at a time in weighted
-// round-robin order, with at most one offer per ring between offer and result.
-// A deferred ring sleeps until its page need and a free context are there, or
-// for 64 cycles.
+// staged or in flight from host memory, eight at most. A planning stage sizes
+// every ring's next batch each cycle (contiguous, never wrapping), and one
+// batch request per cycle goes to the DMA engine. Staged head commands are
+// offered in weighted round-robin order with at most one offer per ring between
+// offer and result, and a deferred ring sleeps until its pages and a free
+// context are there, or for 64 cycles.
 module erm_sq_fetch
   import erm_pkg::*;
 (
@@ -148,7 +147,7 @@ module erm_sq_fetch
     end
   end
 
-  // batch size of every ring: what is posted, up to the ring end and the staging room
+  // batch size of every ring, limited by what is posted, the ring end and the staging room
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_want_q  <= '0;
@@ -176,7 +175,8 @@ module erm_sq_fetch
     end
   end
 
-  // one batch request per cycle; a ring waits a cycle after its request for a fresh plan
+  // One batch request goes out per cycle. A ring sits out the cycle after its
+  // request, until its plan has caught up.
   always_comb begin
     for (int unsigned r = 0; r < N_RINGS; r++) begin
       fetch_req[r] = fetch_want_q[r] && !fetch_blocked_q[r] && regs_sq_cfg[r].enable;
@@ -254,7 +254,7 @@ module erm_sq_fetch
       .out_data (sq_dma_fetch)
   );
 
-  // staging store; beats of a ring disabled since their request are dropped
+  // staging store, which drops the beats of a ring disabled since their request
   assign land_discard = (stale_q[land_ring] != '0);
 
   erm_sq_stage #(
@@ -281,7 +281,7 @@ module erm_sq_fetch
       .rd_cmd      (sq_seq_cmd)
   );
 
-  // offers in weighted round robin; a ring waiting for its result keeps its round open
+  // offers in weighted round robin, where a ring waiting for its result keeps the round open
   always_comb begin
     for (int unsigned r = 0; r < N_RINGS; r++) begin
       offer_req[r] = regs_sq_cfg[r].enable && running && (staged_q[r] != '0) &&
@@ -403,7 +403,7 @@ module erm_sq_fetch
           inflight_q[r] <= inflight_q[r] + (issue ? fetch_count_q[r] : '0) - land_cmds;
         end
 
-        // offer state; a result that belongs to a disabled ring is dropped
+        // offer state, dropping the result of a ring disabled since its offer
         unique case (state_q[r])
           RING_OFFERED: begin
             if (result) begin

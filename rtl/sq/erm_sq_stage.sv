@@ -1,4 +1,4 @@
-// Command staging store of the fetch unit: eight slots per ring in two RAM banks.
+// Command staging store of the fetch unit, eight slots per ring in two RAM banks.
 //
 // Slot i of a ring holds ring index i mod 8. A fetch beat carries two
 // consecutive commands, whose slots always differ in parity, so the even and
@@ -21,7 +21,7 @@ module erm_sq_stage
     input  logic     [COUNT_W-1:0] req_count,
     input  logic     [ SLOT_W-1:0] req_slot,
 
-    // fetch beats; the owner says whether the beat's ring still wants it
+    // fetch beats, and the owner's word on whether their ring still wants them
     input  logic                  beat_valid,
     output logic                  beat_ready,
     input  erm_fetch_beat_t       beat,
