@@ -5,3 +5,6 @@
 -f rtl/scratch/chk.f
 -f rtl/seq/chk.f
 -f rtl/pkt/chk.f
+-f rtl/sq/chk.f
+-f rtl/uxp/chk.f
+-f rtl/dma/chk.f

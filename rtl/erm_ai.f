@@ -1,6 +1,7 @@
 +define+ERM_BUILD_AI
 rtl/pkg/erm_pkg.sv
 rtl/dma/erm_dma_pkg.sv
+rtl/seq/erm_seq_pkg.sv
 rtl/common/erm_fifo.sv
 rtl/common/erm_lzc.sv
 rtl/common/erm_pipe_reg.sv
@@ -8,19 +9,20 @@ rtl/common/erm_ram_1p.sv
 rtl/common/erm_ram_1r1w.sv
 rtl/common/erm_rr_arb.sv
 rtl/common/erm_rst_sync.sv
+rtl/common/erm_wrr_arb.sv
 rtl/regs/erm_counters.sv
 rtl/regs/erm_counters_cache.sv
 rtl/regs/erm_regs.sv
 rtl/regs/erm_regs_queues.sv
 rtl/regs/erm_watchdog.sv
 rtl/sq/erm_sq_fetch.sv
+rtl/sq/erm_sq_stage.sv
 rtl/cq/erm_cq_moderation.sv
 rtl/cq/erm_cq_writer.sv
 rtl/comm/erm_comm_banks.sv
 rtl/comm/erm_comm_drain.sv
 rtl/comm/erm_comm_state.sv
 rtl/comm/erm_comm_table.sv
-rtl/seq/erm_seq_pkg.sv
 rtl/seq/erm_coll_seq.sv
 rtl/seq/erm_seq_abort.sv
 rtl/seq/erm_seq_admit.sv
@@ -57,6 +59,12 @@ rtl/scratch/erm_scratch_banks.sv
 rtl/scratch/erm_scratch_freelist.sv
 rtl/scratch/erm_scratch_xlate.sv
 rtl/uxp/erm_uxp.sv
+rtl/uxp/erm_uxp_match.sv
+rtl/uxp/erm_uxp_pairs.sv
+rtl/uxp/erm_uxp_pool.sv
+rtl/uxp/erm_uxp_replay.sv
+rtl/uxp/erm_uxp_retry.sv
+rtl/uxp/erm_uxp_steer.sv
 rtl/alu/erm_alu.sv
 rtl/alu/erm_alu_fadd.sv
 rtl/alu/erm_alu_int.sv
