@@ -10,6 +10,7 @@ class tb_env;
   tb_peer peer;
   int n;
   int unsigned init_cycles[MAX_ENGINES];
+  int bring_up_done;
 
   function new(tb_cfg cfg);
     this.cfg = cfg;
@@ -67,6 +68,7 @@ class tb_env;
   endtask
 
   task bring_up(int rings = 1, int ring_log2 = 6, int cq_log2 = 8);
+    bring_up_done = 0;
     for (int e = 0; e < n; e++) begin
       automatic int engine = e;
       fork
@@ -74,10 +76,11 @@ class tb_env;
           sw[engine].wait_init(init_cycles[engine]);
           for (int r = 0; r < rings; r++) sw[engine].ring_setup(r, ring_log2);
           sw[engine].cq_setup(0, cq_log2);
+          bring_up_done++;
         end
       join_none
     end
-    wait fork;
+    while (bring_up_done < n) @(posedge ctl.clk);
   endtask
 
   // the communicator on every member, then its creating commit

@@ -47,32 +47,32 @@ class tb_transport;
     for (int d = 0; d < MAX_ENGINES; d++) conn_q[e][d].delete();
   endfunction
 
-  // engine to transport
+  // Engine to transport. The ports are named through the arrays on purpose: a non-blocking
+  // write through a local virtual interface variable lands on the wrong port in Verilator 5.052.
   function void step_tx(int e);
-    virtual tb_axis_if vif = tx_vif[e];
-    if (!vif.rst_n) begin
+    if (!tx_vif[e].rst_n) begin
       flush(e);
-      vif.tready <= 1'b0;
+      tx_vif[e].tready <= 1'b0;
       return;
     end
-    if (vif.tvalid && vif.tready) begin
+    if (tx_vif[e].tvalid && tx_vif[e].tready) begin
       if (tx_partial[e] == null) begin
         tx_partial[e] = new();
         tx_partial[e].src = e;
-        tx_partial[e].handle = vif.tuser;
-        tx_partial[e].hdr = vif.tdata[HDR_W-1:0];
+        tx_partial[e].handle = tx_vif[e].tuser;
+        tx_partial[e].hdr = tx_vif[e].tdata[HDR_W-1:0];
         tx_partial[e].sent_cycle = tb_cycle;
-      end else if (vif.tuser != tx_partial[e].handle) begin
+      end else if (tx_vif[e].tuser != tx_partial[e].handle) begin
         tb_report::fail($sformatf("engine %0d changed tuser inside a packet", e));
       end
-      tx_partial[e].data.push_back(vif.tdata);
-      tx_partial[e].keep.push_back(vif.tkeep);
-      if (vif.tlast) begin
+      tx_partial[e].data.push_back(tx_vif[e].tdata);
+      tx_partial[e].keep.push_back(tx_vif[e].tkeep);
+      if (tx_vif[e].tlast) begin
         finish_tx(e, tx_partial[e]);
         tx_partial[e] = null;
       end
     end
-    vif.tready <= !tx_hold[e] && !cfg.stalled();
+    tx_vif[e].tready <= !tx_hold[e] && !cfg.stalled();
   endfunction
 
   function void finish_tx(int e, tb_packet pkt);
@@ -116,14 +116,13 @@ class tb_transport;
 
   // transport to engine
   function void step_rx(int e);
-    virtual tb_axis_if vif = rx_vif[e];
     tb_packet pkt;
-    if (!vif.rst_n) begin
-      vif.tvalid <= 1'b0;
+    if (!rx_vif[e].rst_n) begin
+      rx_vif[e].tvalid <= 1'b0;
       return;
     end
-    if (rx_current[e] != null && vif.tvalid) begin
-      if (!vif.tready) return;
+    if (rx_current[e] != null && rx_vif[e].tvalid) begin
+      if (!rx_vif[e].tready) return;
       rx_beat[e]++;
       if (rx_beat[e] == rx_current[e].data.size()) begin
         rx_current[e].delivered_cycle = tb_cycle;
@@ -138,14 +137,14 @@ class tb_transport;
     end
     pkt = rx_current[e];
     if (pkt == null || rx_hold[e] || cfg.stalled()) begin
-      vif.tvalid <= 1'b0;
+      rx_vif[e].tvalid <= 1'b0;
       return;
     end
-    vif.tvalid <= 1'b1;
-    vif.tdata  <= pkt.data[rx_beat[e]];
-    vif.tkeep  <= pkt.keep[rx_beat[e]];
-    vif.tlast  <= rx_beat[e] == pkt.data.size() - 1;
-    vif.tuser  <= make_handle(e, pkt.src);
+    rx_vif[e].tvalid <= 1'b1;
+    rx_vif[e].tdata  <= pkt.data[rx_beat[e]];
+    rx_vif[e].tkeep  <= pkt.keep[rx_beat[e]];
+    rx_vif[e].tlast  <= rx_beat[e] == pkt.data.size() - 1;
+    rx_vif[e].tuser  <= make_handle(e, pkt.src);
   endfunction
 
   function int unsigned in_flight();
