@@ -34,9 +34,10 @@ class tb_tests;
       "destroy_in_flight": destroy_in_flight();
       "watchdog_abort": watchdog_abort();
       "inflight64": inflight64();
-      "peer": peer();
-      "turnaround": turnaround();
-      default: tb_report::fail({"unknown test ", name});
+      default:
+      if (name.substr(0, 3) == "peer") peer();
+      else if (name.len() >= 10 && name.substr(0, 9) == "turnaround") turnaround();
+      else tb_report::fail({"unknown test ", name});
     endcase
   endtask
 
