@@ -1,8 +1,9 @@
 // Unexpected pool and matcher. The match pipeline decides every arrival, post
-// and resend in one ordered stream, the pair tracker reports a pair done once
-// its receive and its sends have finished, and the kill logic here drains a
-// context, waits for its sends and reports it killed. Arrivals that find no
-// post are refused with a retry.
+// and resend in one ordered stream, an arrival without a post goes to the pool
+// or is refused with a retry, and the pair tracker reports a pair done once its
+// receive and its sends have finished. The combine path is held by one receive
+// at a time, RX or pool replay, and the kill logic here drains a context,
+// waits for its sends and pool entries and reports it killed.
 module erm_uxp
   import erm_pkg::*;
 (
@@ -61,6 +62,14 @@ module erm_uxp
 );
 
   localparam int unsigned FLIGHT_W = 6;
+  localparam int unsigned CMB_DEPTH = 3;
+  localparam int unsigned POOL_ID_W = $clog2(POOL_BLOCKS);
+
+  typedef enum logic [1:0] {
+    OWNER_NONE,
+    OWNER_STEER,
+    OWNER_REPLAY
+  } cmb_owner_e;
 
   // kill state per context
   logic [N_CTX-1:0] killing_q;
@@ -86,6 +95,79 @@ module erm_uxp
   // match pipeline connections
   logic drain_sent_valid;
   ctx_id_t drain_sent_ctx;
+  ctx_id_t drain_pick;
+  logic header_pop;
+  logic kill_key_valid;
+  comm_id_t kill_comm;
+  gen_t kill_gen;
+  seq_t kill_seq;
+  logic steer_idle;
+  logic steer_start;
+  logic [1:0] steer_mode;
+  erm_recv_t steer_recv;
+  logic steer_pop;
+  logic lookup_valid;
+  comm_id_t lookup_comm;
+  gen_t lookup_gen;
+  seq_t lookup_seq;
+  step_t lookup_step;
+  chunk_t lookup_chunk;
+  logic pool_hit_m1;
+  logic [POOL_ID_W-1:0] pool_hit_id_m1;
+  dtype_e pool_hit_dtype_m1;
+  redop_e pool_hit_op_m1;
+  pkt_bytes_t pool_hit_bytes_m1;
+  logic [6:0] pool_comm_blocks_m1;
+  logic [6:0] pool_free_blocks;
+  logic pool_entry_free;
+  logic admit_valid;
+  logic [4:0] admit_blocks;
+  logic admit_payload;
+  logic [POOL_ID_W-1:0] admit_id;
+  logic claim_valid;
+  logic [POOL_ID_W-1:0] claim_id;
+  logic claim_release;
+  logic replay_room;
+  logic replay_job_push;
+  erm_recv_t replay_recv;
+  erm_hdr_t admit_hdr;
+  logic pool_write;
+  logic pool_write_last;
+  logic pool_write_broken;
+  line_t pool_write_data;
+  logic pool_read_valid;
+  logic [POOL_ID_W-1:0] pool_read_id;
+  logic [CHUNK_LINES_W-1:0] pool_read_line;
+  logic pool_read_ready;
+  line_t pool_read_data;
+  logic pool_read_broken;
+  logic replay_done_valid;
+  logic [POOL_ID_W-1:0] replay_done_id;
+  logic [N_CTX-1:0] ctx_pool_busy;
+
+  // combine path
+  cmb_owner_e owner_q;
+  logic prefer_replay_q;
+  logic steer_request;
+  logic steer_grant;
+  logic steer_push;
+  erm_cmb_beat_t steer_beat;
+  logic steer_release;
+  logic replay_request;
+  logic replay_grant;
+  logic replay_cmb_push;
+  erm_cmb_beat_t replay_beat;
+  logic replay_release;
+  logic drain_push;
+  logic cmb_push;
+  erm_cmb_beat_t cmb_push_beat;
+  logic cmb_room;
+  logic [$clog2(CMB_DEPTH+1)-1:0] cmb_fill;
+  logic [1:0] cmb_space;
+  logic steer_truncated_valid;
+  ctx_id_t steer_truncated_ctx;
+  logic replay_truncated_valid;
+  ctx_id_t replay_truncated_ctx;
   logic [N_CTX*N_PAIRS-1:0] pair_active;
   logic init_valid;
   ctx_id_t init_ctx;
@@ -101,8 +183,6 @@ module erm_uxp
   ctx_id_t release_ctx;
   logic mismatch_valid;
   ctx_id_t mismatch_ctx;
-  logic truncated_valid;
-  ctx_id_t truncated_ctx;
   logic unused_uxp;
 
   // a kill for a context already being killed changes nothing
@@ -111,50 +191,274 @@ module erm_uxp
   assign ctx_killing = killing_q | kill_hot;
 
   erm_uxp_match u_match (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .retry_holdoff     (regs_all_ctl.retry_holdoff),
-      .rx_valid          (rx_uxp_beat_valid),
-      .rx_ready          (uxp_rx_beat_ready),
-      .rx_beat           (rx_uxp_beat),
-      .post_valid        (seq_uxp_post_valid),
-      .post_ready        (uxp_seq_post_ready),
-      .post              (seq_uxp_post),
-      .ctx_killing       (ctx_killing),
-      .kill_valid        (kill_valid),
-      .kill_ctx          (seq_uxp_kill_ctx),
-      .drain_request     (drain_request_q),
-      .drain_sent_valid  (drain_sent_valid),
-      .drain_sent_ctx    (drain_sent_ctx),
-      .pair_active       (pair_active),
-      .init_valid        (init_valid),
-      .init_ctx          (init_ctx),
-      .init_pair         (init_pair),
-      .init_recv         (init_recv),
-      .init_send         (init_send),
-      .owe_valid         (owe_valid),
-      .owe_ctx           (owe_ctx),
-      .owe_pair          (owe_pair),
-      .match_done_valid  (match_done_valid),
-      .match_done        (match_done),
-      .release_valid     (release_valid),
-      .release_ctx       (release_ctx),
-      .ctx_resend_waiting(resend_waiting),
-      .mismatch_valid    (mismatch_valid),
-      .mismatch_ctx      (mismatch_ctx),
-      .truncated_valid   (truncated_valid),
-      .truncated_ctx     (truncated_ctx),
-      .cmb_valid         (uxp_cmb_beat_valid),
-      .cmb_ready         (cmb_uxp_beat_ready),
-      .cmb_beat          (uxp_cmb_beat),
-      .send_valid        (uxp_tx_send_valid),
-      .send_ready        (tx_uxp_send_ready),
-      .send              (uxp_tx_send),
-      .ctl_valid         (uxp_tx_ctl_valid),
-      .ctl_ready         (tx_uxp_ctl_ready),
-      .ctl               (uxp_tx_ctl),
-      .cnt_evt           (uxp_cnt_evt)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .retry_holdoff      (regs_all_ctl.retry_holdoff),
+      .rx_valid           (rx_uxp_beat_valid),
+      .header_pop         (header_pop),
+      .rx_first           (rx_uxp_beat.first),
+      .rx_last            (rx_uxp_beat.last),
+      .rx_hdr             (rx_uxp_beat.hdr),
+      .post_valid         (seq_uxp_post_valid),
+      .post_ready         (uxp_seq_post_ready),
+      .post               (seq_uxp_post),
+      .ctx_killing        (ctx_killing),
+      .kill_valid         (kill_valid),
+      .kill_ctx           (seq_uxp_kill_ctx),
+      .kill_key_valid     (kill_key_valid),
+      .kill_comm          (kill_comm),
+      .kill_gen           (kill_gen),
+      .kill_seq           (kill_seq),
+      .pair_active        (pair_active),
+      .init_valid         (init_valid),
+      .init_ctx           (init_ctx),
+      .init_pair          (init_pair),
+      .init_recv          (init_recv),
+      .init_send          (init_send),
+      .owe_valid          (owe_valid),
+      .owe_ctx            (owe_ctx),
+      .owe_pair           (owe_pair),
+      .match_done_valid   (match_done_valid),
+      .match_done         (match_done),
+      .release_valid      (release_valid),
+      .release_ctx        (release_ctx),
+      .ctx_resend_waiting (resend_waiting),
+      .mismatch_valid     (mismatch_valid),
+      .mismatch_ctx       (mismatch_ctx),
+      .steer_idle         (steer_idle),
+      .steer_start        (steer_start),
+      .steer_mode         (steer_mode),
+      .steer_recv         (steer_recv),
+      .lookup_valid       (lookup_valid),
+      .lookup_comm        (lookup_comm),
+      .lookup_gen         (lookup_gen),
+      .lookup_seq         (lookup_seq),
+      .lookup_step        (lookup_step),
+      .lookup_chunk       (lookup_chunk),
+      .pool_hit_m1        (pool_hit_m1),
+      .pool_hit_id_m1     (pool_hit_id_m1),
+      .pool_hit_dtype_m1  (pool_hit_dtype_m1),
+      .pool_hit_op_m1     (pool_hit_op_m1),
+      .pool_hit_bytes_m1  (pool_hit_bytes_m1),
+      .pool_comm_blocks_m1(pool_comm_blocks_m1),
+      .pool_free_blocks   (pool_free_blocks),
+      .pool_entry_free    (pool_entry_free),
+      .admit_valid        (admit_valid),
+      .admit_hdr          (admit_hdr),
+      .admit_blocks       (admit_blocks),
+      .admit_payload      (admit_payload),
+      .claim_valid        (claim_valid),
+      .claim_id           (claim_id),
+      .claim_release      (claim_release),
+      .replay_room        (replay_room),
+      .replay_push        (replay_job_push),
+      .replay_recv        (replay_recv),
+      .send_valid         (uxp_tx_send_valid),
+      .send_ready         (tx_uxp_send_ready),
+      .send               (uxp_tx_send),
+      .ctl_valid          (uxp_tx_ctl_valid),
+      .ctl_ready          (tx_uxp_ctl_ready),
+      .ctl                (uxp_tx_ctl),
+      .cnt_evt            (uxp_cnt_evt)
   );
+
+  assign uxp_rx_beat_ready = header_pop || steer_pop;
+
+  erm_uxp_steer u_steer (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (steer_start),
+      .start_mode       (steer_mode),
+      .start_recv       (steer_recv),
+      .ctx_killing      (ctx_killing),
+      .idle             (steer_idle),
+      .rx_valid         (rx_uxp_beat_valid),
+      .rx_first         (rx_uxp_beat.first),
+      .rx_last          (rx_uxp_beat.last),
+      .rx_keep          (rx_uxp_beat.keep),
+      .rx_data          (rx_uxp_beat.data),
+      .rx_pop           (steer_pop),
+      .cmb_request      (steer_request),
+      .cmb_grant        (steer_grant),
+      .cmb_room         (cmb_room),
+      .cmb_push         (steer_push),
+      .cmb_beat         (steer_beat),
+      .cmb_release      (steer_release),
+      .pool_write       (pool_write),
+      .pool_write_last  (pool_write_last),
+      .pool_write_broken(pool_write_broken),
+      .pool_write_data  (pool_write_data),
+      .truncated_valid  (steer_truncated_valid),
+      .truncated_ctx    (steer_truncated_ctx)
+  );
+
+  erm_uxp_pool u_pool (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lookup_valid     (lookup_valid),
+      .lookup_comm      (lookup_comm),
+      .lookup_gen       (lookup_gen),
+      .lookup_seq       (lookup_seq),
+      .lookup_step      (lookup_step),
+      .lookup_chunk     (lookup_chunk),
+      .hit_m1           (pool_hit_m1),
+      .hit_id_m1        (pool_hit_id_m1),
+      .hit_dtype_m1     (pool_hit_dtype_m1),
+      .hit_op_m1        (pool_hit_op_m1),
+      .hit_bytes_m1     (pool_hit_bytes_m1),
+      .comm_blocks_m1   (pool_comm_blocks_m1),
+      .free_blocks      (pool_free_blocks),
+      .entry_free       (pool_entry_free),
+      .admit_valid      (admit_valid),
+      .admit_comm       (admit_hdr.comm),
+      .admit_gen        (admit_hdr.gen),
+      .admit_seq        (admit_hdr.seq),
+      .admit_step       (admit_hdr.step),
+      .admit_chunk      (admit_hdr.chunk),
+      .admit_dtype      (admit_hdr.dtype),
+      .admit_op         (admit_hdr.op),
+      .admit_bytes      (pkt_bytes_t'(admit_hdr.payload_bytes)),
+      .admit_blocks     (admit_blocks),
+      .admit_payload    (admit_payload),
+      .admit_id         (admit_id),
+      .claim_valid      (claim_valid),
+      .claim_id         (claim_id),
+      .claim_release    (claim_release),
+      .write_valid      (pool_write),
+      .write_last       (pool_write_last),
+      .write_broken     (pool_write_broken),
+      .write_data       (pool_write_data),
+      .read_valid       (pool_read_valid),
+      .read_id          (pool_read_id),
+      .read_line        (pool_read_line),
+      .read_ready       (pool_read_ready),
+      .read_data        (pool_read_data),
+      .read_broken      (pool_read_broken),
+      .replay_done_valid(replay_done_valid),
+      .replay_done_id   (replay_done_id),
+      .destroy_valid    (comm_all_destroy_valid),
+      .destroy_comm     (comm_all_destroy_comm),
+      .kill_valid       (kill_valid),
+      .kill_ctx         (seq_uxp_kill_ctx),
+      .kill_key_valid   (kill_key_valid),
+      .kill_comm        (kill_comm),
+      .kill_gen         (kill_gen),
+      .kill_seq         (kill_seq),
+      .ctx_pool_busy    (ctx_pool_busy),
+      .comm_user_valid  (uxp_comm_user_valid),
+      .comm_user_inc    (uxp_comm_user_inc),
+      .comm_user_comm   (uxp_comm_user_comm),
+      .comm_user_gen    (uxp_comm_user_gen),
+      .init_done        (uxp_all_init_done)
+  );
+
+  erm_uxp_replay u_replay (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job_push       (replay_job_push),
+      .job_id         (claim_id),
+      .job_recv       (replay_recv),
+      .job_room       (replay_room),
+      .ctx_killing    (ctx_killing),
+      .read_valid     (pool_read_valid),
+      .read_id        (pool_read_id),
+      .read_line      (pool_read_line),
+      .read_ready     (pool_read_ready),
+      .read_data      (pool_read_data),
+      .read_broken    (pool_read_broken),
+      .done_valid     (replay_done_valid),
+      .done_id        (replay_done_id),
+      .cmb_request    (replay_request),
+      .cmb_grant      (replay_grant),
+      .cmb_space      (cmb_space),
+      .cmb_push       (replay_cmb_push),
+      .cmb_beat       (replay_beat),
+      .cmb_release    (replay_release),
+      .truncated_valid(replay_truncated_valid),
+      .truncated_ctx  (replay_truncated_ctx)
+  );
+
+  // combine path: one receive at a time, RX and replay taking turns
+  assign steer_grant = (owner_q == OWNER_STEER) ||
+      (owner_q == OWNER_NONE && steer_request && !(replay_request && prefer_replay_q));
+  assign replay_grant = (owner_q == OWNER_REPLAY) ||
+      (owner_q == OWNER_NONE && replay_request && !steer_grant);
+  assign drain_push = (owner_q == OWNER_NONE) && !steer_request && !replay_request && cmb_room &&
+      (drain_request_q != '0);
+
+  always_comb begin
+    drain_pick = '0;
+    for (int i = N_CTX - 1; i >= 0; i--) begin
+      if (drain_request_q[i]) begin
+        drain_pick = ctx_id_t'(i);
+      end
+    end
+  end
+
+  assign drain_sent_valid = drain_push;
+  assign drain_sent_ctx   = drain_pick;
+
+  always_comb begin
+    cmb_push = 1'b0;
+    cmb_push_beat = '0;
+    if (steer_grant && steer_push) begin
+      cmb_push = 1'b1;
+      cmb_push_beat = steer_beat;
+    end else if (replay_grant && replay_cmb_push) begin
+      cmb_push = 1'b1;
+      cmb_push_beat = replay_beat;
+    end else if (drain_push) begin
+      cmb_push = 1'b1;
+      cmb_push_beat.recv.ctx = drain_pick;
+      cmb_push_beat.drain = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_q <= OWNER_NONE;
+      prefer_replay_q <= 1'b0;
+    end else begin
+      case (owner_q)
+        OWNER_NONE: begin
+          if (steer_grant && steer_push && !steer_release) begin
+            owner_q <= OWNER_STEER;
+            prefer_replay_q <= 1'b1;
+          end else if (replay_grant && replay_cmb_push && !replay_release) begin
+            owner_q <= OWNER_REPLAY;
+            prefer_replay_q <= 1'b0;
+          end
+        end
+        OWNER_STEER: begin
+          if (steer_release || !steer_request) begin
+            owner_q <= OWNER_NONE;
+          end
+        end
+        default: begin
+          if (replay_release || !replay_request) begin
+            owner_q <= OWNER_NONE;
+          end
+        end
+      endcase
+    end
+  end
+
+  erm_fifo #(
+      .data_t(erm_cmb_beat_t),
+      .DEPTH (CMB_DEPTH)
+  ) u_cmb_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(cmb_push),
+      .push_ready(cmb_room),
+      .push_data (cmb_push_beat),
+      .pop_valid (uxp_cmb_beat_valid),
+      .pop_ready (cmb_uxp_beat_ready),
+      .pop_data  (uxp_cmb_beat),
+      .fill_count(cmb_fill)
+  );
+
+  assign cmb_space = 2'(CMB_DEPTH) - 2'(cmb_fill);
 
   erm_uxp_pairs u_pairs (
       .clk              (clk),
@@ -207,7 +511,7 @@ module erm_uxp
   always_comb begin
     for (int unsigned c = 0; c < N_CTX; c++) begin
       killed_ready[c] = killing_q[c] && drained_q[c] && !drain_request_q[c] &&
-          (in_flight_q[c] == '0) && !resend_waiting[c];
+          (in_flight_q[c] == '0) && !resend_waiting[c] && !ctx_pool_busy[c];
     end
   end
 
@@ -238,7 +542,8 @@ module erm_uxp
 
   // mismatch aborts, one a cycle
   assign mismatch_hot = mismatch_valid ? (N_CTX'(1) << mismatch_ctx) : '0;
-  assign truncated_hot = truncated_valid ? (N_CTX'(1) << truncated_ctx) : '0;
+  assign truncated_hot = (steer_truncated_valid ? (N_CTX'(1) << steer_truncated_ctx) : '0) |
+      (replay_truncated_valid ? (N_CTX'(1) << replay_truncated_ctx) : '0);
   assign abort_hot = (abort_ready != '0) ? (N_CTX'(1) << abort_pick) : '0;
 
   always_comb begin
@@ -263,19 +568,13 @@ module erm_uxp
     end
   end
 
-  // no pool yet: nothing to initialise and no pool users
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      uxp_all_init_done <= 1'b0;
-    end else begin
-      uxp_all_init_done <= 1'b1;
-    end
-  end
-
-  assign uxp_comm_user_valid = 1'b0;
-  assign uxp_comm_user_inc = 1'b0;
-  assign uxp_comm_user_comm = '0;
-  assign uxp_comm_user_gen = '0;
-  assign unused_uxp = ^{comm_all_destroy_valid, comm_all_destroy_comm, regs_all_ctl};
+  // The pool picks its own free entry, and admission takes only the key and size of a header.
+  assign unused_uxp = ^{
+    regs_all_ctl.quiesce,
+    regs_all_ctl.watchdog_limit,
+    regs_all_ctl.drain_quiet,
+    admit_id,
+    admit_hdr
+  };
 
 endmodule

@@ -21,6 +21,12 @@ module erm_uxp_chk
     input erm_dma_done_t             tx_uxp_send_done,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic          [N_CTX-1:0] killing_q,
+    input logic                      cmb_push,
+    input logic                      cmb_room,
+    input logic                      steer_grant,
+    input logic                      steer_push,
+    input logic                      replay_grant,
+    input logic                      replay_cmb_push,
     input logic          [      5:0] in_flight_q           [N_CTX]
 );
 
@@ -54,11 +60,11 @@ module erm_uxp_chk
 
   // queues never refuse a push
   a_cmb_room :
-  assert property (@(posedge clk) disable iff (!rst_n) u_match.cmb_push |-> u_match.cmb_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) cmb_push |-> cmb_room);
 
   a_cmb_one_pusher :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(u_match.cmb_push_m1 && u_match.steer_push));
+    !(steer_grant && steer_push && replay_grant && replay_cmb_push));
 
   a_send_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -66,7 +72,7 @@ module erm_uxp_chk
 
   a_ctl_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    u_match.ctl_push_m1 |-> u_match.ctl_push_ready);
+    u_match.refuse_m1 |-> u_match.ctl_push_ready);
 
   a_holdoff_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -90,6 +96,22 @@ module erm_uxp_chk
   a_killed_after_kill :
   assert property (@(posedge clk) disable iff (!rst_n)
     uxp_seq_killed_valid |-> killing_prev_q[uxp_seq_killed_ctx]);
+
+  // pool blocks and entries have one owner
+  a_block_free_on_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    u_pool.write_valid && (u_pool.fill_line_q[2:0] == '0) |->
+        u_pool.block_free_q[u_pool.alloc_block]);
+
+  a_pool_blocks_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) u_pool.free_avail_q <= 7'(POOL_BLOCKS));
+
+  a_admit_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    u_pool.admit_valid |-> !u_pool.valid_q[u_pool.admit_id]);
+
+  a_write_while_filling :
+  assert property (@(posedge clk) disable iff (!rst_n) u_pool.write_valid |-> u_pool.fill_active_q);
 
   /* verilator lint_on SYNCASYNCNET */
 

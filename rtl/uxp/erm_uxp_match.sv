@@ -1,26 +1,31 @@
 // Match pipeline. Every decision on a (context, pair) is taken here, one
-// operation a cycle: arrival headers, posts, resends after a retry and drain
-// beats of killed contexts. Stage 0 picks the operation and reads the tables,
-// stage 1 decides and writes, and payload beats behind a decided header are
-// steered to the combine path or dropped.
+// operation a cycle: arrival headers, posts and resends after a retry. Stage 0
+// picks the operation, reads the posted-receive and send tables and looks the
+// key up in the pool, and stage 1 decides, writes the tables and hands the
+// payload to the steering, a pool hit to the replay, a send to the builder.
 //
 // Ordering of an arrival and a post of the same key. A post writes its table
 // entry at stage 0 and sets the slot valid at stage 1. An arrival that enters
 // stage 0 while the post is in stage 1 reads the entry the post wrote a cycle
 // earlier and takes the valid bit forwarded from stage 1, so it sees the post.
-// An arrival that is one cycle ahead decides its retry before the post reaches
-// stage 1, and the post's send is stamped with that retry already counted.
+// An arrival one cycle ahead decides at stage 1 before the post gets there:
+// its pool entry is forwarded into the post's lookup, or its retry is counted
+// in the stamp of the post's send.
 module erm_uxp_match
   import erm_pkg::*;
-(
+#(
+    localparam int unsigned POOL_ID_W = $clog2(POOL_BLOCKS)
+) (
     input logic        clk,
     input logic        rst_n,
     input logic [15:0] retry_holdoff,
 
-    // received packets
-    input  logic         rx_valid,
-    output logic         rx_ready,
-    input  erm_rx_beat_t rx_beat,
+    // received headers
+    input  logic        rx_valid,
+    output logic        header_pop,
+    input  logic        rx_first,
+    input  logic        rx_last,
+    input  erm_rx_hdr_t rx_hdr,
 
     // posts
     input  logic      post_valid,
@@ -28,12 +33,13 @@ module erm_uxp_match
     input  erm_post_t post,
 
     // kill state: contexts being killed, this cycle's kill included
-    input  logic    [N_CTX-1:0] ctx_killing,
-    input  logic                kill_valid,
-    input  ctx_id_t             kill_ctx,
-    input  logic    [N_CTX-1:0] drain_request,
-    output logic                drain_sent_valid,
-    output ctx_id_t             drain_sent_ctx,
+    input  logic     [N_CTX-1:0] ctx_killing,
+    input  logic                 kill_valid,
+    input  ctx_id_t              kill_ctx,
+    output logic                 kill_key_valid,
+    output comm_id_t             kill_comm,
+    output gen_t                 kill_gen,
+    output seq_t                 kill_seq,
 
     // pair state
     input  logic          [N_CTX*N_PAIRS-1:0] pair_active,
@@ -50,17 +56,42 @@ module erm_uxp_match
     output logic                              release_valid,
     output ctx_id_t                           release_ctx,
     output logic          [        N_CTX-1:0] ctx_resend_waiting,
+    output logic                              mismatch_valid,
+    output ctx_id_t                           mismatch_ctx,
 
-    // aborts found here
-    output logic    mismatch_valid,
-    output ctx_id_t mismatch_ctx,
-    output logic    truncated_valid,
-    output ctx_id_t truncated_ctx,
+    // payload steering
+    input  logic            steer_idle,
+    output logic            steer_start,
+    output logic      [1:0] steer_mode,
+    output erm_recv_t       steer_recv,
 
-    // combine path
-    output logic          cmb_valid,
-    input  logic          cmb_ready,
-    output erm_cmb_beat_t cmb_beat,
+    // pool
+    output logic                       lookup_valid,
+    output comm_id_t                   lookup_comm,
+    output gen_t                       lookup_gen,
+    output seq_t                       lookup_seq,
+    output step_t                      lookup_step,
+    output chunk_t                     lookup_chunk,
+    input  logic                       pool_hit_m1,
+    input  logic       [POOL_ID_W-1:0] pool_hit_id_m1,
+    input  dtype_e                     pool_hit_dtype_m1,
+    input  redop_e                     pool_hit_op_m1,
+    input  pkt_bytes_t                 pool_hit_bytes_m1,
+    input  logic       [          6:0] pool_comm_blocks_m1,
+    input  logic       [          6:0] pool_free_blocks,
+    input  logic                       pool_entry_free,
+    output logic                       admit_valid,
+    output erm_hdr_t                   admit_hdr,
+    output logic       [          4:0] admit_blocks,
+    output logic                       admit_payload,
+    output logic                       claim_valid,
+    output logic       [POOL_ID_W-1:0] claim_id,
+    output logic                       claim_release,
+
+    // replay jobs
+    input  logic      replay_room,
+    output logic      replay_push,
+    output erm_recv_t replay_recv,
 
     // packets
     output logic         send_valid,
@@ -75,39 +106,46 @@ module erm_uxp_match
 
   localparam int unsigned N_SLOTS = N_CTX * N_PAIRS;
   localparam int unsigned SLOT_W = CTX_W + PAIR_W;
-  localparam int unsigned CMB_DEPTH = 2;
   localparam int unsigned SEND_DEPTH = 4;
   localparam int unsigned CTL_DEPTH = 4;
   localparam int unsigned HOLDOFF_DEPTH = 8;
+  localparam int unsigned CNT_DEPTH = 8;
+  localparam int unsigned CNT_PTR_W = $clog2(CNT_DEPTH);
   localparam int unsigned STAMP_W = 16;
+  localparam int unsigned BLOCK_SHIFT = 10;
+
+  // steering modes, shared with erm_uxp_steer
+  localparam logic [1:0] STEER_COMBINE = 2'd1;
+  localparam logic [1:0] STEER_DISCARD = 2'd2;
+  localparam logic [1:0] STEER_POOL = 2'd3;
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [N_SLOTS-1:0] slot_vec_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     OP_NONE,
     OP_ARRIVE,
     OP_POST,
-    OP_RESEND,
-    OP_DRAIN
+    OP_RESEND
   } match_op_e;
 
-  typedef enum logic [1:0] {
-    STEER_IDLE,
-    STEER_COMBINE,
-    STEER_DISCARD
-  } steer_e;
+  typedef struct packed {
+    comm_id_t comm;
+    gen_t     gen;
+    seq_t     seq;
+  } ctx_key_t;
+
+  // A context is reused by later collectives, so a posted receive keeps the
+  // key of its collective and an arrival of another collective never hits it.
+  typedef struct packed {
+    ctx_key_t  key;
+    erm_recv_t recv;
+  } recv_slot_t;
 
   // stage 0
-  logic arrive_request;
-  logic post_request;
-  logic resend_request;
-  logic drain_request_any;
-  ctx_id_t drain_pick;
   logic arrive_ok;
   logic post_ok;
   logic resend_ok;
-  logic drain_ok;
   logic prefer_post_q;
   match_op_e op_m0;
   slot_t rx_slot;
@@ -123,12 +161,14 @@ module erm_uxp_match
   logic rx_payload_m1;
   erm_post_t post_m1;
   slot_t slot_m1;
-  ctx_id_t drain_ctx_m1;
   logic recv_valid_m1;
   logic received_m1;
   logic send_valid_m1;
+  recv_slot_t recv_slot_entry_m1;
   erm_recv_t recv_entry_m1;
   erm_send_t send_entry_m1;
+  logic recv_key_hit_m1;
+  logic send_key_hit_m1;
   ctx_id_t post_ctx_m1;
   logic killed_m1;
   logic slot_hit_m1;
@@ -136,23 +176,32 @@ module erm_uxp_match
   logic mismatch_m1;
   logic accept_m1;
   logic duplicate_m1;
+  logic unmatched_m1;
+  logic pool_room_m1;
+  logic admit_m1;
   logic refuse_m1;
+  logic pool_full_m1;
   logic retry_ok_m1;
+  logic [4:0] blocks_m1;
+  logic [7:0] quota_need_m1;
+  logic claim_m1;
+  logic claim_mismatch_m1;
   logic set_received_m1;
+  slot_t received_slot_m1;
   logic set_recv_valid_m1;
   slot_t recv_slot_m1;
   logic set_send_valid_m1;
   slot_t send_slot_m1;
+  slot_vec_t recv_set_hot;
+  slot_vec_t received_set_hot;
+  slot_vec_t send_set_hot;
   erm_ctl_pkt_t retry_pkt_m1;
   erm_send_t send_push_beat_m1;
   logic send_push_m1;
-  logic ctl_push_m1;
-  logic cmb_push_m1;
-  erm_cmb_beat_t cmb_beat_m1;
   logic holdoff_push_m1;
   erm_send_t holdoff_send_m1;
-  steer_e steer_next_m1;
-  erm_cnt_evt_t cnt_m1;
+  erm_cnt_evt_t cnt_first_m1;
+  erm_cnt_evt_t cnt_second_m1;
 
   // tables
   slot_vec_t recv_valid_q;
@@ -160,26 +209,11 @@ module erm_uxp_match
   slot_vec_t send_valid_q;
   slot_vec_t kill_mask;
   rank_t [N_CTX-1:0] own_rank_q;
-  logic [N_CTX-1:0] own_rank_known_q;
+  ctx_key_t [N_CTX-1:0] ctx_key_q;
+  logic [N_CTX-1:0] ctx_known_q;
   logic [STAMP_W-1:0] retries_decided_q;
-  slot_vec_t recv_set_hot;
-  slot_vec_t received_set_hot;
-  slot_vec_t send_set_hot;
 
-  // steering
-  steer_e steer_q;
-  erm_recv_t steer_recv_q;
-  logic [CHUNK_LINES_W-1:0] steer_beat_q;
-  logic steer_pop;
-  logic steer_push;
-  logic steer_killed;
-  erm_cmb_beat_t steer_cmb_beat;
-
-  // output queues
-  logic cmb_push;
-  erm_cmb_beat_t cmb_push_beat;
-  logic cmb_push_ready;
-  logic [$clog2(CMB_DEPTH+1)-1:0] cmb_fill;
+  // queues
   logic send_push_ready;
   logic [$clog2(SEND_DEPTH+1)-1:0] send_fill;
   logic ctl_push_ready;
@@ -188,45 +222,32 @@ module erm_uxp_match
   logic [$clog2(HOLDOFF_DEPTH+1)-1:0] holdoff_fill;
   logic holdoff_due;
   erm_send_t holdoff_send;
+  erm_cnt_evt_t cnt_queue_q[CNT_DEPTH];
+  logic [CNT_PTR_W-1:0] cnt_write_q;
+  logic [CNT_PTR_W-1:0] cnt_read_q;
+  logic [CNT_PTR_W:0] cnt_fill_q;
+  logic [1:0] cnt_pushes;
   logic unused_match;
 
   function automatic slot_t slot_of(ctx_id_t ctx, logic [PAIR_W-1:0] chunk_low);
     return {ctx, chunk_low};
   endfunction
 
-  // operation requests and room for what stage 1 may push
+  // operation choice
   // Room is counted against what the operation now in stage 1 might push, not
   // what it will, to keep its decision off the stage 0 timing path.
-  assign arrive_request = rx_valid && rx_beat.first;
-  assign post_request = post_valid;
-  assign resend_request = holdoff_due;
-  assign drain_request_any = (drain_request != '0);
-
-  assign arrive_ok = arrive_request &&
+  assign arrive_ok = rx_valid && rx_first && steer_idle &&
       (32'(ctl_fill) + 32'(op_m1 == OP_ARRIVE) < CTL_DEPTH) &&
-      (32'(cmb_fill) + 32'(op_m1 == OP_ARRIVE || op_m1 == OP_DRAIN) < CMB_DEPTH) &&
-      (32'(holdoff_fill) + 32'(op_m1 == OP_ARRIVE) < HOLDOFF_DEPTH);
-  assign post_ok = post_request &&
+      (32'(holdoff_fill) + 32'(op_m1 == OP_ARRIVE) < HOLDOFF_DEPTH) &&
+      (32'(cnt_fill_q) + 4 <= CNT_DEPTH);
+  assign post_ok = post_valid && replay_room &&
       (32'(send_fill) + 32'(op_m1 == OP_POST || op_m1 == OP_RESEND) < SEND_DEPTH);
-  assign resend_ok = resend_request &&
+  assign resend_ok = holdoff_due &&
       (32'(send_fill) + 32'(op_m1 == OP_POST || op_m1 == OP_RESEND) < SEND_DEPTH);
-  assign drain_ok = drain_request_any && (steer_q == STEER_IDLE) && (op_m1 != OP_ARRIVE) &&
-      (32'(cmb_fill) + 32'(op_m1 == OP_DRAIN) < CMB_DEPTH);
-
-  always_comb begin
-    drain_pick = '0;
-    for (int i = N_CTX - 1; i >= 0; i--) begin
-      if (drain_request[i]) begin
-        drain_pick = ctx_id_t'(i);
-      end
-    end
-  end
 
   always_comb begin
     op_m0 = OP_NONE;
-    if (drain_ok) begin
-      op_m0 = OP_DRAIN;
-    end else if (resend_ok) begin
+    if (resend_ok) begin
       op_m0 = OP_RESEND;
     end else if (arrive_ok && (!post_ok || !prefer_post_q)) begin
       op_m0 = OP_ARRIVE;
@@ -236,6 +257,7 @@ module erm_uxp_match
   end
 
   assign post_ready = (op_m0 == OP_POST);
+  assign header_pop = (op_m0 == OP_ARRIVE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -245,8 +267,25 @@ module erm_uxp_match
     end
   end
 
-  // stage 0 reads, with the stage 1 write forwarded
-  assign rx_slot = slot_of(rx_beat.hdr.ctx, rx_beat.hdr.hdr.chunk[PAIR_W-1:0]);
+  // pool lookup
+  always_comb begin
+    lookup_valid = (op_m0 == OP_ARRIVE) || (op_m0 == OP_POST);
+    lookup_comm  = rx_hdr.hdr.comm;
+    lookup_gen   = rx_hdr.hdr.gen;
+    lookup_seq   = rx_hdr.hdr.seq;
+    lookup_step  = rx_hdr.hdr.step;
+    lookup_chunk = rx_hdr.hdr.chunk;
+    if (op_m0 == OP_POST) begin
+      lookup_comm  = post.send.comm;
+      lookup_gen   = post.send.gen;
+      lookup_seq   = post.send.seq;
+      lookup_step  = post.recv.step;
+      lookup_chunk = post.recv.chunk;
+    end
+  end
+
+  // stage 0 reads, with the stage 1 writes and this cycle's kill forwarded
+  assign rx_slot = slot_of(rx_hdr.ctx, rx_hdr.hdr.chunk[PAIR_W-1:0]);
   assign post_recv_slot = slot_of(post.recv.ctx, post.recv.chunk[PAIR_W-1:0]);
   assign post_send_slot = slot_of(post.send.ctx, post.send.chunk[PAIR_W-1:0]);
   assign kill_mask = kill_valid ? (slot_vec_t'({N_PAIRS{1'b1}}) << {kill_ctx, pair_id_t'(0)}) : '0;
@@ -259,7 +298,7 @@ module erm_uxp_match
       recv_valid_m0 = 1'b1;
       received_m0   = 1'b0;
     end
-    if (set_received_m1 && slot_m1 == rx_slot) begin
+    if (set_received_m1 && received_slot_m1 == rx_slot) begin
       received_m0 = 1'b1;
     end
     if (set_send_valid_m1 && send_slot_m1 == rx_slot) begin
@@ -272,17 +311,19 @@ module erm_uxp_match
   end
 
   erm_ram_1r1w #(
-      .WIDTH($bits(erm_recv_t)),
+      .WIDTH($bits(recv_slot_t)),
       .DEPTH(N_SLOTS)
   ) u_recv_table (
       .clk    (clk),
       .wr_en  (op_m0 == OP_POST && post.recv.valid),
       .wr_addr(post_recv_slot),
-      .wr_data(post.recv),
+      .wr_data({post.send.comm, post.send.gen, post.send.seq, post.recv}),
       .rd_en  (op_m0 == OP_ARRIVE),
       .rd_addr(rx_slot),
-      .rd_data(recv_entry_m1)
+      .rd_data(recv_slot_entry_m1)
   );
+
+  assign recv_entry_m1 = recv_slot_entry_m1.recv;
 
   erm_ram_1r1w #(
       .WIDTH($bits(erm_send_t)),
@@ -307,11 +348,10 @@ module erm_uxp_match
 
   always_ff @(posedge clk) begin
     if (op_m0 != OP_NONE) begin
-      rx_hdr_m1 <= rx_beat.hdr;
-      rx_payload_m1 <= !rx_beat.last;
+      rx_hdr_m1 <= rx_hdr;
+      rx_payload_m1 <= !rx_last;
       post_m1 <= post;
       slot_m1 <= rx_slot;
-      drain_ctx_m1 <= drain_pick;
       recv_valid_m1 <= recv_valid_m0;
       received_m1 <= received_m0;
       send_valid_m1 <= send_valid_m0;
@@ -321,7 +361,7 @@ module erm_uxp_match
     end
   end
 
-  // stage 1 decision
+  // stage 1: arrivals
   assign post_ctx_m1 = post_m1.recv.valid ? post_m1.recv.ctx : post_m1.send.ctx;
 
   always_comb begin
@@ -333,42 +373,94 @@ module erm_uxp_match
     endcase
   end
 
-  assign slot_hit_m1 = recv_valid_m1 && (recv_entry_m1.step == rx_hdr_m1.hdr.step) &&
-      (recv_entry_m1.chunk == rx_hdr_m1.hdr.chunk);
-  assign older_m1 = recv_valid_m1 && (recv_entry_m1.chunk == rx_hdr_m1.hdr.chunk) &&
-      (rx_hdr_m1.hdr.step < recv_entry_m1.step);
+  assign recv_key_hit_m1 = (recv_slot_entry_m1.key == ctx_key_t
+'{rx_hdr_m1.hdr.comm, rx_hdr_m1.hdr.gen, rx_hdr_m1.hdr.seq}
+      );
+  assign send_key_hit_m1 = (send_entry_m1.comm == rx_hdr_m1.hdr.comm) &&
+      (send_entry_m1.gen == rx_hdr_m1.hdr.gen) && (send_entry_m1.seq == rx_hdr_m1.hdr.seq);
+  assign slot_hit_m1 = recv_valid_m1 && recv_key_hit_m1 &&
+      (recv_entry_m1.step == rx_hdr_m1.hdr.step) && (recv_entry_m1.chunk == rx_hdr_m1.hdr.chunk);
+  assign older_m1 = recv_valid_m1 && recv_key_hit_m1 &&
+      (recv_entry_m1.chunk == rx_hdr_m1.hdr.chunk) && (rx_hdr_m1.hdr.step < recv_entry_m1.step);
   assign mismatch_m1 = (recv_entry_m1.dtype != rx_hdr_m1.hdr.dtype) ||
       (recv_entry_m1.op != rx_hdr_m1.hdr.op) ||
       (32'(recv_entry_m1.bytes) != rx_hdr_m1.hdr.payload_bytes);
-  assign retry_ok_m1 = send_valid_m1 && (send_entry_m1.step == rx_hdr_m1.hdr.step) &&
+  assign retry_ok_m1 = send_valid_m1 && send_key_hit_m1 && (send_entry_m1.step == rx_hdr_m1.hdr.step) &&
       (send_entry_m1.chunk == rx_hdr_m1.hdr.chunk) &&
       pair_active[{rx_hdr_m1.ctx, send_entry_m1.pair}];
+
+  // The pool takes the whole payload or nothing, within the quota and the free blocks.
+  assign blocks_m1 = 5'((rx_hdr_m1.hdr.payload_bytes + 32'((1 << BLOCK_SHIFT) - 1)) >> BLOCK_SHIFT);
+  assign quota_need_m1 = 8'(pool_comm_blocks_m1) + 8'(blocks_m1);
+  assign pool_room_m1 = (rx_hdr_m1.quota_blocks != '0) &&
+      (quota_need_m1 <= 8'(rx_hdr_m1.quota_blocks)) && (7'(blocks_m1) <= pool_free_blocks) &&
+      pool_entry_free;
 
   always_comb begin
     accept_m1 = 1'b0;
     duplicate_m1 = 1'b0;
+    unmatched_m1 = 1'b0;
     refuse_m1 = 1'b0;
-    mismatch_valid = 1'b0;
     if (op_m1 == OP_ARRIVE && !killed_m1) begin
       case (rx_hdr_m1.rx_class)
         RXC_CTX_DATA: begin
-          if (slot_hit_m1 && !received_m1 && mismatch_m1) begin
-            mismatch_valid = 1'b1;
-          end else if (slot_hit_m1 && !received_m1) begin
-            accept_m1 = 1'b1;
+          if (slot_hit_m1 && !received_m1) begin
+            accept_m1 = !mismatch_m1;
           end else if (slot_hit_m1 || older_m1) begin
             duplicate_m1 = 1'b1;
           end else begin
-            refuse_m1 = 1'b1;
+            unmatched_m1 = 1'b1;
           end
         end
-        RXC_UNEXPECTED, RXC_NACK_ONLY: refuse_m1 = 1'b1;
+        RXC_UNEXPECTED: unmatched_m1 = 1'b1;
+        RXC_NACK_ONLY: refuse_m1 = 1'b1;
         default: ;
       endcase
+      if (unmatched_m1) begin
+        if (pool_hit_m1) begin
+          duplicate_m1 = 1'b1;
+        end else if (!pool_room_m1) begin
+          refuse_m1 = 1'b1;
+        end
+      end
     end
   end
 
-  assign mismatch_ctx = rx_hdr_m1.ctx;
+  assign admit_m1 = unmatched_m1 && !pool_hit_m1 && pool_room_m1;
+  assign pool_full_m1 = unmatched_m1 && !pool_hit_m1 && !pool_room_m1;
+
+  assign admit_valid = admit_m1;
+  assign admit_hdr = rx_hdr_m1.hdr;
+  assign admit_blocks = blocks_m1;
+  assign admit_payload = rx_payload_m1;
+
+  // stage 1: posts that find their arrival in the pool
+  assign claim_m1 = (op_m1 == OP_POST) && !killed_m1 && post_m1.recv.valid && pool_hit_m1;
+  assign claim_mismatch_m1 = (pool_hit_dtype_m1 != post_m1.recv.dtype) ||
+      (pool_hit_op_m1 != post_m1.recv.op) || (pool_hit_bytes_m1 != post_m1.recv.bytes);
+  assign claim_valid = claim_m1;
+  assign claim_id = pool_hit_id_m1;
+  assign claim_release = claim_mismatch_m1 || (pool_hit_bytes_m1 == '0);
+  assign replay_push = claim_m1 && !claim_release;
+  assign replay_recv = post_m1.recv;
+
+  always_comb begin
+    mismatch_valid = 1'b0;
+    mismatch_ctx   = rx_hdr_m1.ctx;
+    if (op_m1 == OP_ARRIVE && !killed_m1 && rx_hdr_m1.rx_class == RXC_CTX_DATA && slot_hit_m1 &&
+        !received_m1 && mismatch_m1) begin
+      mismatch_valid = 1'b1;
+    end
+    if (claim_m1 && claim_mismatch_m1) begin
+      mismatch_valid = 1'b1;
+      mismatch_ctx   = post_ctx_m1;
+    end
+  end
+
+  // payload behind the header
+  assign steer_start = (op_m1 == OP_ARRIVE) && rx_payload_m1;
+  assign steer_mode  = accept_m1 ? STEER_COMBINE : admit_m1 ? STEER_POOL : STEER_DISCARD;
+  assign steer_recv  = recv_entry_m1;
 
   // retry for a refused arrival
   // The context's posts give the own rank. Before its first post the rank of
@@ -382,21 +474,20 @@ module erm_uxp_match
     retry_pkt_m1.hdr.reason = '0;
     retry_pkt_m1.hdr.payload_bytes = '0;
     retry_pkt_m1.hdr.src_rank = rx_hdr_m1.own_rank;
-    if (rx_hdr_m1.ctx_hit && own_rank_known_q[rx_hdr_m1.ctx]) begin
+    if (rx_hdr_m1.ctx_hit && ctx_known_q[rx_hdr_m1.ctx]) begin
       retry_pkt_m1.hdr.src_rank = own_rank_q[rx_hdr_m1.ctx];
     end
   end
 
-  assign ctl_push_m1 = refuse_m1;
-
   // table writes
-  assign set_received_m1 = accept_m1;
   assign set_recv_valid_m1 = (op_m1 == OP_POST) && !killed_m1 && post_m1.recv.valid;
   assign recv_slot_m1 = slot_of(post_m1.recv.ctx, post_m1.recv.chunk[PAIR_W-1:0]);
   assign set_send_valid_m1 = (op_m1 == OP_POST) && !killed_m1 && post_m1.send.valid;
   assign send_slot_m1 = slot_of(post_m1.send.ctx, post_m1.send.chunk[PAIR_W-1:0]);
+  assign set_received_m1 = accept_m1 || claim_m1;
+  assign received_slot_m1 = claim_m1 ? recv_slot_m1 : slot_m1;
   assign recv_set_hot = set_recv_valid_m1 ? (slot_vec_t'(1) << recv_slot_m1) : '0;
-  assign received_set_hot = set_received_m1 ? (slot_vec_t'(1) << slot_m1) : '0;
+  assign received_set_hot = set_received_m1 ? (slot_vec_t'(1) << received_slot_m1) : '0;
   assign send_set_hot = set_send_valid_m1 ? (slot_vec_t'(1) << send_slot_m1) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -404,17 +495,17 @@ module erm_uxp_match
       recv_valid_q <= '0;
       received_q <= '0;
       send_valid_q <= '0;
-      own_rank_known_q <= '0;
+      ctx_known_q <= '0;
       retries_decided_q <= '0;
     end else begin
       recv_valid_q <= (recv_valid_q | recv_set_hot) & ~kill_mask;
       received_q   <= (received_q & ~recv_set_hot) | received_set_hot;
       send_valid_q <= (send_valid_q | send_set_hot) & ~kill_mask;
       if (kill_valid) begin
-        own_rank_known_q[kill_ctx] <= 1'b0;
+        ctx_known_q[kill_ctx] <= 1'b0;
       end
-      if (op_m1 == OP_POST && !killed_m1 && post_m1.send.valid) begin
-        own_rank_known_q[post_ctx_m1] <= 1'b1;
+      if (op_m1 == OP_POST && !killed_m1) begin
+        ctx_known_q[post_ctx_m1] <= 1'b1;
       end
       if (refuse_m1) begin
         retries_decided_q <= retries_decided_q + 1'b1;
@@ -422,11 +513,18 @@ module erm_uxp_match
     end
   end
 
+  // Every post carries the collective's key and own rank in its send half, also without a send.
   always_ff @(posedge clk) begin
-    if (op_m1 == OP_POST && !killed_m1 && post_m1.send.valid) begin
+    if (op_m1 == OP_POST && !killed_m1) begin
       own_rank_q[post_ctx_m1] <= post_m1.send.src_rank;
+      ctx_key_q[post_ctx_m1]  <= '{post_m1.send.comm, post_m1.send.gen, post_m1.send.seq};
     end
   end
+
+  assign kill_key_valid = ctx_known_q[kill_ctx];
+  assign kill_comm = ctx_key_q[kill_ctx].comm;
+  assign kill_gen = ctx_key_q[kill_ctx].gen;
+  assign kill_seq = ctx_key_q[kill_ctx].seq;
 
   // pair events
   assign init_valid = (op_m1 == OP_POST) && !killed_m1;
@@ -440,9 +538,17 @@ module erm_uxp_match
   assign owe_ctx = rx_hdr_m1.ctx;
   assign owe_pair = send_entry_m1.pair;
 
-  assign match_done_valid = accept_m1 && !rx_payload_m1;
-  assign match_done.ctx = recv_entry_m1.ctx;
-  assign match_done.pair = recv_entry_m1.pair;
+  // a header-only receive is done at its match
+  always_comb begin
+    match_done_valid = accept_m1 && !rx_payload_m1;
+    match_done.ctx   = recv_entry_m1.ctx;
+    match_done.pair  = recv_entry_m1.pair;
+    if (claim_m1 && !claim_mismatch_m1 && pool_hit_bytes_m1 == '0) begin
+      match_done_valid = 1'b1;
+      match_done.ctx   = post_m1.recv.ctx;
+      match_done.pair  = post_m1.recv.pair;
+    end
+  end
 
   // sends released at commit, and resends
   assign send_push_m1 = ((op_m1 == OP_POST && post_m1.send.valid) || op_m1 == OP_RESEND) &&
@@ -480,122 +586,58 @@ module erm_uxp_match
       .ctx_waiting  (ctx_resend_waiting)
   );
 
-  // announce and drain beats
+  // counter events, up to two a cycle in, one a cycle out
   always_comb begin
-    cmb_push_m1 = 1'b0;
-    cmb_beat_m1 = '0;
-    if (accept_m1 && rx_payload_m1) begin
-      cmb_push_m1 = 1'b1;
-      cmb_beat_m1.recv = recv_entry_m1;
-      cmb_beat_m1.announce = 1'b1;
-    end else if (op_m1 == OP_DRAIN) begin
-      cmb_push_m1 = 1'b1;
-      cmb_beat_m1.recv.ctx = drain_ctx_m1;
-      cmb_beat_m1.drain = 1'b1;
-    end
-  end
-
-  assign drain_sent_valid = (op_m1 == OP_DRAIN);
-  assign drain_sent_ctx   = drain_ctx_m1;
-
-  // counter events
-  always_comb begin
-    cnt_m1 = '0;
-    cnt_m1.comm = rx_hdr_m1.hdr.comm;
+    cnt_first_m1 = '0;
+    cnt_second_m1 = '0;
+    cnt_first_m1.comm = rx_hdr_m1.hdr.comm;
+    cnt_second_m1.comm = rx_hdr_m1.hdr.comm;
     if (duplicate_m1) begin
-      cnt_m1.valid = 1'b1;
-      cnt_m1.idx   = CNT_DUPLICATE;
+      cnt_first_m1.valid = 1'b1;
+      cnt_first_m1.idx   = CNT_DUPLICATE;
+    end else if (admit_m1) begin
+      cnt_first_m1.valid = 1'b1;
+      cnt_first_m1.idx   = CNT_POOL_ADMIT;
     end else if (refuse_m1) begin
-      cnt_m1.valid = 1'b1;
-      cnt_m1.idx   = CNT_RETRY_SENT;
+      cnt_first_m1.valid = 1'b1;
+      cnt_first_m1.idx = CNT_RETRY_SENT;
+      cnt_second_m1.valid = pool_full_m1;
+      cnt_second_m1.idx = CNT_POOL_FULL;
     end else if (op_m1 == OP_ARRIVE && !killed_m1 && rx_hdr_m1.rx_class == RXC_RETRY) begin
-      cnt_m1.valid = 1'b1;
-      cnt_m1.idx   = CNT_RETRY_RCVD;
+      cnt_first_m1.valid = 1'b1;
+      cnt_first_m1.idx   = CNT_RETRY_RCVD;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cnt_evt <= '0;
-    end else begin
-      cnt_evt <= cnt_m1;
-    end
-  end
-
-  // payload steering
-  always_comb begin
-    steer_next_m1 = STEER_IDLE;
-    if (op_m1 == OP_ARRIVE && rx_payload_m1) begin
-      steer_next_m1 = accept_m1 ? STEER_COMBINE : STEER_DISCARD;
-    end
-  end
-
-  assign steer_killed = ctx_killing[steer_recv_q.ctx];
-  assign steer_pop = rx_valid && !rx_beat.first &&
-      ((steer_q == STEER_DISCARD) || (steer_q == STEER_COMBINE && cmb_push_ready));
-  assign steer_push = steer_pop && (steer_q == STEER_COMBINE) && !steer_killed &&
-      (rx_beat.keep != '0);
-  assign truncated_valid = steer_pop && (steer_q == STEER_COMBINE) && !steer_killed &&
-      (rx_beat.keep == '0);
-  assign truncated_ctx = steer_recv_q.ctx;
-  assign rx_ready = (op_m0 == OP_ARRIVE) || steer_pop;
-
-  always_comb begin
-    steer_cmb_beat = '0;
-    steer_cmb_beat.recv = steer_recv_q;
-    steer_cmb_beat.beat = steer_beat_q;
-    steer_cmb_beat.last = rx_beat.last;
-    steer_cmb_beat.keep = rx_beat.keep;
-    steer_cmb_beat.data = rx_beat.data;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      steer_q <= STEER_IDLE;
-      steer_beat_q <= '0;
-    end else begin
-      if (op_m1 == OP_ARRIVE) begin
-        steer_q <= steer_next_m1;
-        steer_beat_q <= '0;
-      end else if (steer_pop) begin
-        steer_beat_q <= steer_beat_q + 1'b1;
-        if (rx_beat.last) begin
-          steer_q <= STEER_IDLE;
-        end else if (steer_killed || rx_beat.keep == '0) begin
-          steer_q <= STEER_DISCARD;
-        end
-      end
-    end
-  end
+  assign cnt_pushes = 2'(cnt_first_m1.valid) + 2'(cnt_second_m1.valid);
 
   always_ff @(posedge clk) begin
-    if (op_m1 == OP_ARRIVE) begin
-      steer_recv_q <= recv_entry_m1;
+    if (cnt_first_m1.valid) begin
+      cnt_queue_q[cnt_write_q] <= cnt_first_m1;
+    end
+    if (cnt_second_m1.valid) begin
+      cnt_queue_q[cnt_write_q+CNT_PTR_W'(cnt_first_m1.valid)] <= cnt_second_m1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_write_q <= '0;
+      cnt_read_q <= '0;
+      cnt_fill_q <= '0;
+      cnt_evt <= '0;
+    end else begin
+      cnt_write_q <= cnt_write_q + CNT_PTR_W'(cnt_pushes);
+      cnt_evt <= '0;
+      if (cnt_fill_q != '0) begin
+        cnt_evt <= cnt_queue_q[cnt_read_q];
+        cnt_read_q <= cnt_read_q + 1'b1;
+      end
+      cnt_fill_q <= cnt_fill_q + (CNT_PTR_W + 1)'(cnt_pushes) - (CNT_PTR_W + 1)'(cnt_fill_q != '0);
     end
   end
 
   // output queues
-  // Stage 1 and the steering never push in the same cycle: an arrival starts
-  // only behind the previous packet's last beat, and a drain only when the
-  // steering is idle and no arrival is in stage 1.
-  assign cmb_push = cmb_push_m1 || steer_push;
-  assign cmb_push_beat = cmb_push_m1 ? cmb_beat_m1 : steer_cmb_beat;
-
-  erm_fifo #(
-      .data_t(erm_cmb_beat_t),
-      .DEPTH (CMB_DEPTH)
-  ) u_cmb_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(cmb_push),
-      .push_ready(cmb_push_ready),
-      .push_data (cmb_push_beat),
-      .pop_valid (cmb_valid),
-      .pop_ready (cmb_ready),
-      .pop_data  (cmb_beat),
-      .fill_count(cmb_fill)
-  );
-
   erm_fifo #(
       .data_t(erm_send_t),
       .DEPTH (SEND_DEPTH)
@@ -617,7 +659,7 @@ module erm_uxp_match
   ) u_ctl_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(ctl_push_m1),
+      .push_valid(refuse_m1),
       .push_ready(ctl_push_ready),
       .push_data (retry_pkt_m1),
       .pop_valid (ctl_valid),
@@ -626,8 +668,7 @@ module erm_uxp_match
       .fill_count(ctl_fill)
   );
 
-  // Room for every push is reserved in stage 0, so the push-side readies are
-  // never low. The quota in a received header is left for the pool.
-  assign unused_match = ^{send_push_ready, ctl_push_ready, holdoff_room, rx_hdr_m1.quota_blocks};
+  // Room for every push is reserved in stage 0, so the push-side readies are never low.
+  assign unused_match = ^{send_push_ready, ctl_push_ready, holdoff_room};
 
 endmodule

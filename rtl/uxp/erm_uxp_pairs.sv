@@ -96,7 +96,7 @@ module erm_uxp_pairs
       owed_high_q <= '0;
     end else begin
       active_q <= (active_q | init_hot) & ~kill_mask & ~done_hot;
-      recv_wait_q <= (recv_wait_q & ~recv_hot & ~init_hot) | (init_hot & {N_SLOTS{init_recv}});
+      recv_wait_q <= ((recv_wait_q & ~init_hot) | (init_hot & {N_SLOTS{init_recv}})) & ~recv_hot;
       owed_low_q <= ((owed_low_q ^ (up | down)) & ~init_hot) | (init_hot & {N_SLOTS{init_send}});
       owed_high_q <= (owed_high_q ^ ((up & owed_low_q) | (down & ~owed_low_q))) & ~init_hot;
     end

@@ -6,6 +6,9 @@ rtl/common/erm_rr_arb.sv
 rtl/uxp/erm_uxp_retry.sv
 rtl/uxp/erm_uxp_pairs.sv
 rtl/uxp/erm_uxp_match.sv
+rtl/uxp/erm_uxp_steer.sv
+rtl/uxp/erm_uxp_replay.sv
+rtl/uxp/erm_uxp_pool.sv
 rtl/uxp/erm_uxp.sv
 -f rtl/uxp/chk.f
 +incdir+dv/unit/uxp

@@ -69,6 +69,10 @@ module tb_uxp;
   int unsigned cmb_ready_percent = 100;
   int unsigned tx_ready_percent = 100;
   int unsigned tx_done_delay = 6;
+  int unsigned arrival_quota = 0;
+  int unsigned seq_offset = 0;
+  int unsigned users_up = 0;
+  int unsigned users_down = 0;
 
   // observations
   erm_cmb_beat_t cmb_seen[$];
@@ -115,6 +119,13 @@ module tb_uxp;
     // combine path model
     if (uxp_cmb_beat_valid && cmb_uxp_beat_ready) begin
       cmb_seen.push_back(uxp_cmb_beat);
+      if (!uxp_cmb_beat.announce && !uxp_cmb_beat.drain &&
+          uxp_cmb_beat.data != {32'(uxp_cmb_beat.recv.ctx), 32'(uxp_cmb_beat.recv.chunk),
+                                32'(uxp_cmb_beat.beat + 1), 32'hfeed_0001 + uxp_cmb_beat.beat}) begin
+        $error("uxp: combine beat %0d of ctx %0d chunk %0d carries wrong data", uxp_cmb_beat.beat,
+               uxp_cmb_beat.recv.ctx, uxp_cmb_beat.recv.chunk);
+        errors++;
+      end
       if (uxp_cmb_beat.drain) begin
         drained_pending.push_back(uxp_cmb_beat.recv.ctx);
         drained_due.push_back(cycle + 8);
@@ -174,6 +185,8 @@ module tb_uxp;
       if (uxp_seq_killed_valid) killed_seen.push_back(uxp_seq_killed_ctx);
       if (uxp_seq_abort.valid) abort_seen.push_back(uxp_seq_abort);
       if (uxp_cnt_evt.valid) cnt_seen.push_back(uxp_cnt_evt);
+      if (uxp_comm_user_valid && uxp_comm_user_inc) users_up++;
+      if (uxp_comm_user_valid && !uxp_comm_user_inc) users_down++;
     end
   end
 
@@ -199,7 +212,7 @@ module tb_uxp;
     post.send.handle = handle_t'(16'h100 + ctx);
     post.send.comm = comm_id_t'(ctx + 3);
     post.send.gen = 8'd5;
-    post.send.seq = seq_t'(ctx * 7);
+    post.send.seq = seq_t'(ctx * 7 + seq_offset);
     post.send.step = step_t'(step);
     post.send.chunk = chunk_t'(schunk);
     post.send.dtype = DT_FP32;
@@ -225,11 +238,11 @@ module tb_uxp;
     beat.hdr.ctx = ctx_id_t'(ctx);
     beat.hdr.handle = handle_t'(16'h200 + ctx);
     beat.hdr.own_rank = rank_t'(ctx + 100);
-    beat.hdr.quota_blocks = '0;
+    beat.hdr.quota_blocks = QUOTA_W'(arrival_quota);
     beat.hdr.hdr.pkt_type = (cls == RXC_RETRY) ? PKT_RETRY : PKT_DATA;
     beat.hdr.hdr.comm = comm_id_t'(ctx + 3);
     beat.hdr.hdr.gen = 8'd5;
-    beat.hdr.hdr.seq = seq_t'(ctx * 7);
+    beat.hdr.hdr.seq = seq_t'(ctx * 7 + seq_offset);
     beat.hdr.hdr.step = step_t'(step);
     beat.hdr.hdr.chunk = chunk_t'(chunk);
     beat.hdr.hdr.dtype = dtype;
@@ -306,6 +319,7 @@ module tb_uxp;
     header_accept_cycle.delete();
   endfunction
 
+  `include "tb_uxp_pool.svh"
   `include "tb_uxp_random.svh"
 
   initial begin
@@ -361,8 +375,8 @@ module tb_uxp;
     $display("uxp latency: header taken at %0d, announce offered at %0d (%0d cycles)",
              header_accept_cycle[0], announce_cycle, announce_cycle - header_accept_cycle[0]);
     check(release_cycle - post_accept_cycle == 2, "latency: post to send in two cycles");
-    check(announce_cycle - header_accept_cycle[0] == 2,
-          "latency: header to announce in two cycles");
+    check(announce_cycle - header_accept_cycle[0] == 3,
+          "latency: header to announce in three cycles");
     clear_seen();
 
     // arrival first: refused with a retry, payload dropped, send stamped behind it
@@ -497,7 +511,11 @@ module tb_uxp;
     check(count_announce(11, 1) == 0, "kill: posted receives cleared");
     clear_seen();
 
-    run_random();
+    run_pool();
+
+    run_random(120, 70);
+    seq_offset = 1000;
+    run_random(400, 100);
 
     $display("tb_uxp: %0d checks, %0d errors", checks, errors);
     $finish;

@@ -17,7 +17,14 @@ typedef struct {
   erm_post_t   post;
 } post_plan_t;
 
-task automatic run_random();
+function automatic bit send_seen(int ctx, int chunk);
+  foreach (sends_seen[s]) begin
+    if (sends_seen[s].send.ctx == ctx && sends_seen[s].send.chunk == chunk) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+task automatic run_random(int unsigned post_delay, int unsigned ready_percent);
   arrival_plan_t plans[$];
   post_plan_t post_plans[$];
   int posted[RANDOM_CTX];
@@ -31,8 +38,8 @@ task automatic run_random();
   int total;
   bit all_done;
 
-  cmb_ready_percent = 70;
-  tx_ready_percent = 70;
+  cmb_ready_percent = ready_percent;
+  tx_ready_percent = ready_percent;
   clear_seen();
   foreach (posted[c]) begin
     posted[c] = 0;
@@ -60,7 +67,7 @@ task automatic run_random();
           plans.push_back('{cycle + $urandom_range(0, 12), c, k});
         end else begin
           plans.push_back('{cycle, c, k});
-          post_plans.push_back('{cycle + $urandom_range(10, 120),
+          post_plans.push_back('{cycle + $urandom_range(post_delay / 10, post_delay),
                                  make_post(ctx, k % N_PAIRS, k, k + 64, 1, bytes_of[c][k], 1, 1)});
         end
         posted[c]++;
@@ -87,11 +94,12 @@ task automatic run_random();
         k = plans[i].k;
         ctx = RANDOM_CTX_BASE + c;
         bytes = bytes_of[c][k];
-        if (find_send(ctx, k % N_PAIRS, 0) >= 0 && retries_injected[c][k] < 2 &&
+        if (send_seen(ctx, k + 64) && retries_injected[c][k] < 2 &&
             $urandom_range(0, 3) == 0) begin
           add_arrival(RXC_RETRY, ctx, k + 64, 1, 0);
           retries_injected[c][k]++;
         end
+        arrival_quota = (c % 2 == 0) ? 0 : 3;
         add_arrival(RXC_CTX_DATA, ctx, k, 1, bytes);
         plans.delete(i);
       end
@@ -157,7 +165,9 @@ task automatic run_random();
     foreach (retries_injected[c, k]) injected += retries_injected[c][k];
     check(resends == injected, $sformatf("random: %0d resends for %0d retries", resends, injected));
     check(count_cnt(CNT_DUPLICATE) == 0, "random: no duplicates");
-    $display("uxp random: %0d pairs, %0d announces, %0d retries sent, %0d resends", total,
-             announces, retries_seen.size(), resends);
+    check(u_dut.u_pool.valid_q == '0 && u_dut.u_pool.free_avail_q == 7'd64,
+          "random: pool empty at the end");
+    $display("uxp random: %0d pairs, %0d announces, %0d retries sent, %0d resends, %0d pooled",
+             total, announces, retries_seen.size(), resends, count_cnt(CNT_POOL_ADMIT));
   end
 endtask

@@ -1,0 +1,460 @@
+// Unexpected pool. Entries are keyed by (comm, gen, seq, step, chunk) in a
+// 64-entry flop CAM, and their payload lives in 1 KiB blocks of two one-port
+// line banks, linked in arrival order and taken one at a time while the packet
+// streams in. Admission reserves the whole payload against the free blocks and
+// the communicator's quota, and a freed entry returns its blocks at once.
+module erm_uxp_pool
+  import erm_pkg::*;
+#(
+    localparam int unsigned POOL_ID_W = $clog2(POOL_BLOCKS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // lookup in stage 0, results in stage 1
+    input  logic                       lookup_valid,
+    input  comm_id_t                   lookup_comm,
+    input  gen_t                       lookup_gen,
+    input  seq_t                       lookup_seq,
+    input  step_t                      lookup_step,
+    input  chunk_t                     lookup_chunk,
+    output logic                       hit_m1,
+    output logic       [POOL_ID_W-1:0] hit_id_m1,
+    output dtype_e                     hit_dtype_m1,
+    output redop_e                     hit_op_m1,
+    output pkt_bytes_t                 hit_bytes_m1,
+    output logic       [          6:0] comm_blocks_m1,
+    output logic       [          6:0] free_blocks,
+    output logic                       entry_free,
+
+    // admission in stage 1
+    input logic             admit_valid,
+    input comm_id_t         admit_comm,
+    input gen_t             admit_gen,
+    input seq_t             admit_seq,
+    input step_t            admit_step,
+    input chunk_t           admit_chunk,
+    input dtype_e           admit_dtype,
+    input redop_e           admit_op,
+    input pkt_bytes_t       admit_bytes,
+    input logic       [4:0] admit_blocks,
+    input logic             admit_payload,
+
+    output logic [POOL_ID_W-1:0] admit_id,
+
+    // claim by a post in stage 1
+    input logic                 claim_valid,
+    input logic [POOL_ID_W-1:0] claim_id,
+    input logic                 claim_release,
+
+    // payload written by the steering
+    input logic  write_valid,
+    input logic  write_last,
+    input logic  write_broken,
+    input line_t write_data,
+
+    // replay reads
+    input  logic                      read_valid,
+    input  logic  [    POOL_ID_W-1:0] read_id,
+    input  logic  [CHUNK_LINES_W-1:0] read_line,
+    output logic                      read_ready,
+    output line_t                     read_data,
+    output logic                      read_broken,
+    input  logic                      replay_done_valid,
+    input  logic  [    POOL_ID_W-1:0] replay_done_id,
+
+    // frees by destroy and kill
+    input  logic                 destroy_valid,
+    input  comm_id_t             destroy_comm,
+    input  logic                 kill_valid,
+    input  ctx_id_t              kill_ctx,
+    input  logic                 kill_key_valid,
+    input  comm_id_t             kill_comm,
+    input  gen_t                 kill_gen,
+    input  seq_t                 kill_seq,
+    output logic     [N_CTX-1:0] ctx_pool_busy,
+
+    // generation users
+    output logic     comm_user_valid,
+    output logic     comm_user_inc,
+    output comm_id_t comm_user_comm,
+    output gen_t     comm_user_gen,
+
+    output logic init_done
+);
+
+  localparam int unsigned N_ENTRIES = POOL_BLOCKS;
+  localparam int unsigned BLOCK_W = $clog2(POOL_BLOCKS);
+  localparam int unsigned BLOCK_LINES = POOL_LINES / POOL_BLOCKS;
+  localparam int unsigned OFFSET_W = $clog2(BLOCK_LINES);
+  localparam int unsigned BANK_LINES = POOL_LINES / 2;
+  localparam int unsigned BANK_ADDR_W = $clog2(BANK_LINES);
+  localparam int unsigned KILL_CNT_W = $clog2(N_ENTRIES + 1);
+  localparam int unsigned POOL_LINES_W = $clog2(POOL_LINES);
+
+  typedef logic [POOL_ID_W-1:0] entry_id_t;
+  typedef logic [BLOCK_W-1:0] block_t;
+
+  typedef struct packed {
+    comm_id_t comm;
+    gen_t     gen;
+    seq_t     seq;
+    step_t    step;
+    chunk_t   chunk;
+  } pool_key_t;
+
+  typedef struct packed {
+    dtype_e     dtype;
+    redop_e     op;
+    pkt_bytes_t bytes;
+    logic [4:0] blocks;
+    block_t     first;
+  } pool_info_t;
+
+  // entries
+  pool_key_t key_q[N_ENTRIES];
+  pool_info_t info_q[N_ENTRIES];
+  logic [N_ENTRIES-1:0] valid_q;
+  logic [N_ENTRIES-1:0] filling_q;
+  logic [N_ENTRIES-1:0] replaying_q;
+  logic [N_ENTRIES-1:0] done_q;
+  logic [N_ENTRIES-1:0] doomed_q;
+  logic [N_ENTRIES-1:0] broken_q;
+  logic [N_ENTRIES-1:0] kill_tagged_q;
+  ctx_id_t kill_tag_q[N_ENTRIES];
+  logic [N_ENTRIES-1:0] free_pending;
+  logic [6:0] free_avail_q;
+
+  // blocks
+  logic [POOL_BLOCKS-1:0] block_free_q;
+  entry_id_t block_owner_q[POOL_BLOCKS];
+  block_t block_next_q[POOL_BLOCKS];
+
+  // lookup
+  pool_key_t lookup_key;
+  pool_key_t admit_key;
+  logic [N_ENTRIES-1:0] key_match;
+  logic [N_ENTRIES-1:0] comm_match;
+  logic [N_ENTRIES-1:0] key_match_m1;
+  logic [N_ENTRIES-1:0] comm_match_m1;
+  logic [N_ENTRIES-1:0] admit_hot;
+
+  // filling
+  logic fill_active_q;
+  entry_id_t fill_id_q;
+  logic [CHUNK_LINES_W-1:0] fill_line_q;
+  block_t fill_block_q;
+  block_t alloc_block;
+  block_t write_block;
+  logic [POOL_LINES_W-1:0] write_addr;
+
+  // replay
+  block_t read_block_q;
+  block_t read_block;
+  logic [POOL_LINES_W-1:0] read_addr;
+  logic read_written;
+  logic read_bank_q;
+
+  // banks
+  logic [1:0] bank_en;
+  logic [1:0] bank_we;
+  logic [BANK_ADDR_W-1:0] bank_addr[2];
+  line_t bank_rdata[2];
+
+  // frees
+  logic free_valid;
+  entry_id_t free_id;
+  logic [N_ENTRIES-1:0] free_hot;
+  logic [N_ENTRIES-1:0] destroy_match;
+  logic [N_ENTRIES-1:0] kill_match;
+  logic [N_ENTRIES-1:0] kill_match_q;
+  logic kill_count_valid_q;
+  ctx_id_t kill_count_ctx_q;
+  logic [KILL_CNT_W-1:0] kill_left_q[N_CTX];
+  logic [KILL_CNT_W-1:0] kill_count;
+
+  // lookup in stage 0, with an admission in stage 1 forwarded
+  assign lookup_key = '{lookup_comm, lookup_gen, lookup_seq, lookup_step, lookup_chunk};
+  assign admit_key  = '{admit_comm, admit_gen, admit_seq, admit_step, admit_chunk};
+  assign admit_hot  = admit_valid ? (N_ENTRIES'(1) << admit_id) : '0;
+
+  always_comb begin
+    for (int unsigned e = 0; e < N_ENTRIES; e++) begin
+      key_match[e]  = valid_q[e] && !doomed_q[e] && (key_q[e] == lookup_key);
+      comm_match[e] = valid_q[e] && (key_q[e].comm == lookup_comm);
+    end
+    if (admit_valid && admit_key == lookup_key) begin
+      key_match = key_match | admit_hot;
+    end
+    if (admit_valid && admit_comm == lookup_comm) begin
+      comm_match = comm_match | admit_hot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_valid) begin
+      key_match_m1  <= key_match;
+      comm_match_m1 <= comm_match;
+    end
+  end
+
+  // stage 1 results
+  always_comb begin
+    hit_id_m1 = '0;
+    for (int e = N_ENTRIES - 1; e >= 0; e--) begin
+      if (key_match_m1[e]) begin
+        hit_id_m1 = entry_id_t'(e);
+      end
+    end
+  end
+
+  assign hit_m1 = ((key_match_m1 & valid_q & ~doomed_q) != '0);
+  assign hit_dtype_m1 = info_q[hit_id_m1].dtype;
+  assign hit_op_m1 = info_q[hit_id_m1].op;
+  assign hit_bytes_m1 = info_q[hit_id_m1].bytes;
+
+  always_comb begin
+    comm_blocks_m1 = '0;
+    for (int unsigned e = 0; e < N_ENTRIES; e++) begin
+      if (comm_match_m1[e] && valid_q[e]) begin
+        comm_blocks_m1 = comm_blocks_m1 + 7'(info_q[e].blocks);
+      end
+    end
+  end
+
+  assign free_blocks = free_avail_q;
+
+  always_comb begin
+    admit_id = '0;
+    for (int e = N_ENTRIES - 1; e >= 0; e--) begin
+      if (!valid_q[e]) begin
+        admit_id = entry_id_t'(e);
+      end
+    end
+  end
+
+  assign entry_free = (valid_q != '1);
+
+  // block allocation for the entry being filled
+  always_comb begin
+    alloc_block = '0;
+    for (int b = POOL_BLOCKS - 1; b >= 0; b--) begin
+      if (block_free_q[b]) begin
+        alloc_block = block_t'(b);
+      end
+    end
+  end
+
+  assign write_block = (fill_line_q[OFFSET_W-1:0] == '0) ? alloc_block : fill_block_q;
+  assign write_addr = {write_block, fill_line_q[OFFSET_W-1:0]};
+
+  // replay follows the block chain and waits for lines still to be written
+  assign read_block = (read_line == '0) ? info_q[read_id].first :
+      (read_line[OFFSET_W-1:0] == '0) ? block_next_q[read_block_q] : read_block_q;
+  assign read_addr = {read_block, read_line[OFFSET_W-1:0]};
+  assign read_written = !(filling_q[read_id] && fill_active_q && fill_id_q == read_id &&
+                          read_line >= fill_line_q);
+  assign read_broken = broken_q[read_id];
+
+  // The received write wins a bank, so a replay read waits a cycle when both want it.
+  assign read_ready = read_written && !broken_q[read_id] &&
+      !(write_valid && write_addr[0] == read_addr[0]);
+
+  always_comb begin
+    for (int unsigned b = 0; b < 2; b++) begin
+      bank_en[b]   = 1'b0;
+      bank_we[b]   = 1'b0;
+      bank_addr[b] = read_addr[POOL_LINES_W-1:1];
+      if (write_valid && write_addr[0] == b[0]) begin
+        bank_en[b]   = 1'b1;
+        bank_we[b]   = 1'b1;
+        bank_addr[b] = write_addr[POOL_LINES_W-1:1];
+      end else if (read_valid && read_ready && read_addr[0] == b[0]) begin
+        bank_en[b] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    erm_ram_1p #(
+        .WIDTH(DATA_W),
+        .DEPTH(BANK_LINES)
+    ) u_bank (
+        .clk      (clk),
+        .req_en   (bank_en[b]),
+        .req_we   (bank_we[b]),
+        .req_addr (bank_addr[b]),
+        .req_wdata(write_data),
+        .rsp_rdata(bank_rdata[b])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid && read_ready) begin
+      read_bank_q  <= read_addr[0];
+      read_block_q <= read_block;
+    end
+  end
+
+  assign read_data = bank_rdata[read_bank_q];
+
+  // frees: one entry a cycle, none while an admission counts a user up
+  assign free_pending = valid_q & (done_q | (doomed_q & ~filling_q & ~replaying_q));
+
+  always_comb begin
+    free_id = '0;
+    for (int e = N_ENTRIES - 1; e >= 0; e--) begin
+      if (free_pending[e]) begin
+        free_id = entry_id_t'(e);
+      end
+    end
+  end
+
+  assign free_valid = (free_pending != '0) && !admit_valid;
+  assign free_hot   = free_valid ? (N_ENTRIES'(1) << free_id) : '0;
+
+  always_comb begin
+    for (int unsigned e = 0; e < N_ENTRIES; e++) begin
+      destroy_match[e] = destroy_valid && valid_q[e] && (key_q[e].comm == destroy_comm);
+      kill_match[e] = kill_valid && kill_key_valid && valid_q[e] && !free_hot[e] &&
+          (key_q[e].comm == kill_comm) && (key_q[e].gen == kill_gen) && (key_q[e].seq == kill_seq);
+    end
+  end
+
+  assign comm_user_valid = admit_valid || free_valid;
+  assign comm_user_inc   = admit_valid;
+  assign comm_user_comm  = admit_valid ? admit_comm : key_q[free_id].comm;
+  assign comm_user_gen   = admit_valid ? admit_gen : key_q[free_id].gen;
+
+  // entry state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      filling_q <= '0;
+      replaying_q <= '0;
+      done_q <= '0;
+      doomed_q <= '0;
+      broken_q <= '0;
+      kill_tagged_q <= '0;
+      free_avail_q <= 7'(POOL_BLOCKS);
+    end else begin
+      valid_q <= (valid_q | admit_hot) & ~free_hot;
+      filling_q <= (filling_q | (admit_payload ? admit_hot : '0)) &
+          ~((write_valid && write_last) ? (N_ENTRIES'(1) << fill_id_q) : '0);
+      replaying_q <= (replaying_q | ((claim_valid && !claim_release) ? (N_ENTRIES'(1) << claim_id) : '0)) &
+          ~(replay_done_valid ? (N_ENTRIES'(1) << replay_done_id) : '0);
+      done_q <= (done_q | ((claim_valid && claim_release) ? (N_ENTRIES'(1) << claim_id) : '0) |
+                 (replay_done_valid ? (N_ENTRIES'(1) << replay_done_id) : '0)) & ~admit_hot &
+          ~free_hot;
+      doomed_q <= (doomed_q | destroy_match | kill_match |
+                   ((write_valid && write_broken) ? (N_ENTRIES'(1) << fill_id_q) : '0)) &
+          ~admit_hot & ~free_hot;
+      broken_q <= (broken_q | ((write_valid && write_broken) ? (N_ENTRIES'(1) << fill_id_q) : '0)) &
+          ~admit_hot;
+      kill_tagged_q <= (kill_tagged_q | kill_match) & ~free_hot;
+      free_avail_q <= free_avail_q - (admit_valid ? 7'(admit_blocks) : '0) +
+          (free_valid ? 7'(info_q[free_id].blocks) : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (admit_valid) begin
+      key_q[admit_id] <= admit_key;
+      info_q[admit_id].dtype <= admit_dtype;
+      info_q[admit_id].op <= admit_op;
+      info_q[admit_id].bytes <= admit_bytes;
+      info_q[admit_id].blocks <= admit_blocks;
+    end
+    if (write_valid && fill_line_q == '0) begin
+      info_q[fill_id_q].first <= alloc_block;
+    end
+    for (int unsigned e = 0; e < N_ENTRIES; e++) begin
+      if (kill_match[e]) begin
+        kill_tag_q[e] <= kill_ctx;
+      end
+    end
+  end
+
+  // filling
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_active_q <= 1'b0;
+      fill_id_q <= '0;
+      fill_line_q <= '0;
+      fill_block_q <= '0;
+      block_free_q <= '1;
+    end else begin
+      if (admit_valid && admit_payload) begin
+        fill_active_q <= 1'b1;
+        fill_id_q <= admit_id;
+        fill_line_q <= '0;
+      end else if (write_valid) begin
+        fill_line_q  <= fill_line_q + 1'b1;
+        fill_block_q <= write_block;
+        if (write_last) begin
+          fill_active_q <= 1'b0;
+        end
+      end
+      for (int unsigned b = 0; b < POOL_BLOCKS; b++) begin
+        if (write_valid && fill_line_q[OFFSET_W-1:0] == '0 && alloc_block == block_t'(b)) begin
+          block_free_q[b] <= 1'b0;
+        end else if (free_valid && !block_free_q[b] && block_owner_q[b] == free_id) begin
+          block_free_q[b] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_valid && fill_line_q[OFFSET_W-1:0] == '0) begin
+      block_owner_q[alloc_block] <= fill_id_q;
+      if (fill_line_q != '0) begin
+        block_next_q[fill_block_q] <= alloc_block;
+      end
+    end
+  end
+
+  // kills wait for the entries that matched their key
+  always_comb begin
+    kill_count = '0;
+    for (int unsigned e = 0; e < N_ENTRIES; e++) begin
+      kill_count = kill_count + KILL_CNT_W'(kill_match_q[e]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_match_q <= '0;
+      kill_count_valid_q <= 1'b0;
+      kill_count_ctx_q <= '0;
+      for (int unsigned c = 0; c < N_CTX; c++) begin
+        kill_left_q[c] <= '0;
+      end
+    end else begin
+      kill_match_q <= kill_match & ~kill_tagged_q;
+      kill_count_valid_q <= kill_valid;
+      kill_count_ctx_q <= kill_ctx;
+      for (int unsigned c = 0; c < N_CTX; c++) begin
+        kill_left_q[c] <= kill_left_q[c] +
+            ((kill_count_valid_q && kill_count_ctx_q == ctx_id_t'(c)) ? kill_count : '0) -
+            KILL_CNT_W'(free_valid && kill_tagged_q[free_id] && kill_tag_q[free_id] == ctx_id_t'(c));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < N_CTX; c++) begin
+      ctx_pool_busy[c] = (kill_left_q[c] != '0) ||
+          (kill_count_valid_q && kill_count_ctx_q == ctx_id_t'(c));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done <= 1'b0;
+    end else begin
+      init_done <= 1'b1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,174 @@
+// Pool replay: a post that found its arrival in the pool gets an announce, then the stored lines
+module erm_uxp_replay
+  import erm_pkg::*;
+#(
+    localparam int unsigned POOL_ID_W = $clog2(POOL_BLOCKS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // jobs from the match pipeline
+    input  logic                      job_push,
+    input  logic      [POOL_ID_W-1:0] job_id,
+    input  erm_recv_t                 job_recv,
+    output logic                      job_room,
+
+    input logic [N_CTX-1:0] ctx_killing,
+
+    // pool reads
+    output logic                      read_valid,
+    output logic  [    POOL_ID_W-1:0] read_id,
+    output logic  [CHUNK_LINES_W-1:0] read_line,
+    input  logic                      read_ready,
+    input  line_t                     read_data,
+    input  logic                      read_broken,
+    output logic                      done_valid,
+    output logic  [    POOL_ID_W-1:0] done_id,
+
+    // combine path, held from the announce to the last beat
+    output logic                cmb_request,
+    input  logic                cmb_grant,
+    input  logic          [1:0] cmb_space,
+    output logic                cmb_push,
+    output erm_cmb_beat_t       cmb_beat,
+    output logic                cmb_release,
+
+    output logic    truncated_valid,
+    output ctx_id_t truncated_ctx
+);
+
+  localparam int unsigned JOB_DEPTH = 4;
+  localparam int unsigned BEATS_W = CHUNK_LINES_W + 1;
+
+  typedef struct packed {
+    logic [POOL_ID_W-1:0] id;
+    erm_recv_t            recv;
+  } replay_job_t;
+
+  typedef enum logic [1:0] {
+    STATE_IDLE,
+    STATE_ANNOUNCE,
+    STATE_READ
+  } replay_state_e;
+
+  replay_state_e state_q;
+  replay_job_t job_q;
+  replay_job_t job_head;
+  logic job_valid;
+  logic job_pop;
+  logic [$clog2(JOB_DEPTH+1)-1:0] job_fill;
+  logic [BEATS_W-1:0] beats;
+  logic [CHUNK_LINES_W-1:0] line_q;
+  logic read_fire;
+  logic data_valid_q;
+  logic [CHUNK_LINES_W-1:0] data_line_q;
+  logic killed;
+  logic finish;
+  keep_t tail_keep;
+  logic job_push_ready;
+  logic unused_replay;
+
+  erm_fifo #(
+      .data_t(replay_job_t),
+      .DEPTH (JOB_DEPTH)
+  ) u_jobs (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(job_push),
+      .push_ready(job_push_ready),
+      .push_data ('{job_id, job_recv}),
+      .pop_valid (job_valid),
+      .pop_ready (job_pop),
+      .pop_data  (job_head),
+      .fill_count(job_fill)
+  );
+
+  // Room is kept for a job pushed by the post now in stage 1.
+  assign job_room = (32'(job_fill) + 2 <= JOB_DEPTH);
+
+  assign job_pop = (state_q == STATE_IDLE) && job_valid;
+  assign beats = BEATS_W'((job_q.recv.bytes + pkt_bytes_t'(LINE_BYTES - 1)) >> BYTE_OFF_W);
+  assign tail_keep = (job_q.recv.bytes[BYTE_OFF_W-1:0] == '0) ? '1 :
+      ~('1 << job_q.recv.bytes[BYTE_OFF_W-1:0]);
+  assign killed = ctx_killing[job_q.recv.ctx];
+
+  // A read is issued only when its line has room behind the one still coming back.
+  assign read_valid = (state_q == STATE_READ) && !killed && !read_broken &&
+      (BEATS_W'(line_q) < beats) && (cmb_space > 2'(data_valid_q));
+  assign read_id = job_q.id;
+  assign read_line = line_q;
+  assign read_fire = read_valid && read_ready;
+
+  assign cmb_request = (state_q != STATE_IDLE);
+
+  always_comb begin
+    cmb_push = 1'b0;
+    cmb_beat = '0;
+    cmb_beat.recv = job_q.recv;
+    if (state_q == STATE_ANNOUNCE) begin
+      cmb_push = cmb_grant && (cmb_space != '0) && !killed;
+      cmb_beat.announce = 1'b1;
+    end else if (data_valid_q) begin
+      cmb_push = !killed;
+      cmb_beat.beat = data_line_q;
+      cmb_beat.last = (BEATS_W'(data_line_q) == beats - 1'b1);
+      cmb_beat.keep = cmb_beat.last ? tail_keep : '1;
+      cmb_beat.data = read_data;
+    end
+  end
+
+  // the job ends after its last line, on a kill, or on a packet that was cut short
+  assign finish = (state_q != STATE_IDLE) && (killed || (state_q == STATE_READ && read_broken) ||
+      (data_valid_q && BEATS_W'(data_line_q) == beats - 1'b1));
+  assign cmb_release = finish;
+  assign done_valid = finish;
+  assign done_id = job_q.id;
+  assign truncated_valid = (state_q == STATE_READ) && read_broken && !killed;
+  assign truncated_ctx = job_q.recv.ctx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= STATE_IDLE;
+      line_q <= '0;
+      data_valid_q <= 1'b0;
+      data_line_q <= '0;
+    end else begin
+      data_valid_q <= read_fire;
+      if (read_fire) begin
+        data_line_q <= line_q;
+        line_q <= line_q + 1'b1;
+      end
+      case (state_q)
+        STATE_IDLE: begin
+          line_q <= '0;
+          if (job_valid) begin
+            state_q <= STATE_ANNOUNCE;
+          end
+        end
+        STATE_ANNOUNCE: begin
+          if (finish) begin
+            state_q <= STATE_IDLE;
+          end else if (cmb_push) begin
+            state_q <= STATE_READ;
+          end
+        end
+        default: begin
+          if (finish) begin
+            state_q <= STATE_IDLE;
+            data_valid_q <= 1'b0;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_pop) begin
+      job_q <= job_head;
+    end
+  end
+
+  // room for a job is checked before its post enters the pipeline
+  assign unused_replay = job_push_ready;
+
+endmodule
