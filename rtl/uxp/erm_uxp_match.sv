@@ -8,9 +8,9 @@
 // entry at stage 0 and sets the slot valid at stage 1. An arrival that enters
 // stage 0 while the post is in stage 1 reads the entry the post wrote a cycle
 // earlier and takes the valid bit forwarded from stage 1, so it sees the post.
-// An arrival one cycle ahead decides at stage 1 before the post gets there:
-// its pool entry is forwarded into the post's lookup, or its retry is counted
-// in the stamp of the post's send.
+// An arrival one cycle ahead decides at stage 1 before the post gets there,
+// and either its new pool entry is forwarded into the post's lookup or its
+// retry is already counted in the stamp of the post's send.
 module erm_uxp_match
   import erm_pkg::*;
 #(

@@ -73,6 +73,7 @@ module tb_pkt_tx;
   bit measure = 1'b0;
   int unsigned idle_cycles = 0;
   int unsigned busy_cycles = 0;
+  int unsigned held_from = 0;
 
   // packet assembly
   bit in_packet = 1'b0;
@@ -427,6 +428,19 @@ module tb_pkt_tx;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
+    // latency from a released send to its header on the stream
+    begin
+      int unsigned accepted;
+      add_send(SRC_SCRATCH, 0);
+      while (!(uxp_tx_send_valid && tx_uxp_send_ready)) @(posedge clk);
+      accepted = cycle;
+      @(posedge clk);
+      while (!m_axis_tx_tvalid) @(posedge clk);
+      $display("tx latency: header-only send taken at %0d, header offered at %0d (%0d cycles)",
+               accepted, cycle, cycle - accepted);
+      wait_empty(100);
+    end
+
     // header fields, tkeep and both sources
     add_send(SRC_SCRATCH, 0);
     add_send(SRC_SCRATCH, 1);
@@ -438,7 +452,6 @@ module tb_pkt_tx;
     add_send(SRC_SCRATCH, 16383);
     wait_empty(2000);
 
-    $display("tx: fields done at %0t", $time);
 
     // control packets first at packet boundaries, with a free stream
     check_priority = 1'b1;
@@ -448,18 +461,18 @@ module tb_pkt_tx;
     end
     wait_empty(50000);
 
-    $display("tx: priority done at %0t", $time);
 
     // stamps: retries decided but held back, sends stamped behind them
     check_priority = 1'b0;
-    uxp_ctl_hold   = 1;
+    uxp_ctl_hold = 1;
+    held_from = data_packets;
     for (int i = 0; i < 20; i++) begin
       add_ctl(0);
       add_send(random_src(), random_bytes() % 400);
     end
     repeat (300) @(posedge clk);
-    if (data_packets != 208) begin
-      $error("tx: %0d data packets left before their retries", data_packets - 208);
+    if (data_packets != held_from) begin
+      $error("tx: %0d data packets left before their retries", data_packets - held_from);
       errors++;
     end
     uxp_ctl_hold = 0;

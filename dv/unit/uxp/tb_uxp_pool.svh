@@ -13,6 +13,8 @@ task automatic run_pool();
   check(cmb_seen.size() == 0, "pool: nothing combined before the post");
   post_queue.push_back(make_post(30, 1, 3, 4, 2, 300, 1, 1));
   wait_idle();
+  $display("uxp latency: pool hit, post taken at %0d, announce offered at %0d (%0d cycles)",
+           post_accept_cycle, announce_cycle, announce_cycle - post_accept_cycle);
   check(count_announce(30, 1) == 1 && cmb_seen.size() == 4 && cmb_seen[3].last &&
         cmb_seen[3].keep == ~('1 << 44), "pool: replay of three lines with the tail keep");
   check(count_done(30, 1) == 1, "pool: pair done after the replay");
