@@ -64,6 +64,10 @@ module erm_uxp
   localparam int unsigned FLIGHT_W = 6;
   localparam int unsigned CMB_DEPTH = 3;
   localparam int unsigned POOL_ID_W = $clog2(POOL_BLOCKS);
+  localparam int unsigned POOL_COUNT_W = $clog2(POOL_BLOCKS + 1);
+  localparam int unsigned ENTRY_BLOCKS_W = 5;
+  localparam int unsigned STEER_MODE_W = 2;
+  localparam int unsigned SPACE_W = 2;
 
   typedef enum logic [1:0] {
     OWNER_NONE,
@@ -103,7 +107,7 @@ module erm_uxp
   seq_t kill_seq;
   logic steer_idle;
   logic steer_start;
-  logic [1:0] steer_mode;
+  logic [STEER_MODE_W-1:0] steer_mode;
   erm_recv_t steer_recv;
   logic steer_pop;
   logic lookup_valid;
@@ -117,11 +121,11 @@ module erm_uxp
   dtype_e pool_hit_dtype_m1;
   redop_e pool_hit_op_m1;
   pkt_bytes_t pool_hit_bytes_m1;
-  logic [6:0] pool_comm_blocks_m1;
-  logic [6:0] pool_free_blocks;
+  logic [POOL_COUNT_W-1:0] pool_comm_blocks_m1;
+  logic [POOL_COUNT_W-1:0] pool_free_blocks;
   logic pool_entry_free;
   logic admit_valid;
-  logic [4:0] admit_blocks;
+  logic [ENTRY_BLOCKS_W-1:0] admit_blocks;
   logic admit_payload;
   logic [POOL_ID_W-1:0] admit_id;
   logic claim_valid;
@@ -163,7 +167,7 @@ module erm_uxp
   erm_cmb_beat_t cmb_push_beat;
   logic cmb_room;
   logic [$clog2(CMB_DEPTH+1)-1:0] cmb_fill;
-  logic [1:0] cmb_space;
+  logic [SPACE_W-1:0] cmb_space;
   logic steer_truncated_valid;
   ctx_id_t steer_truncated_ctx;
   logic replay_truncated_valid;
@@ -458,7 +462,7 @@ module erm_uxp
       .fill_count(cmb_fill)
   );
 
-  assign cmb_space = 2'(CMB_DEPTH) - 2'(cmb_fill);
+  assign cmb_space = SPACE_W'(CMB_DEPTH) - SPACE_W'(cmb_fill);
 
   erm_uxp_pairs u_pairs (
       .clk              (clk),

@@ -14,7 +14,10 @@
 module erm_uxp_match
   import erm_pkg::*;
 #(
-    localparam int unsigned POOL_ID_W = $clog2(POOL_BLOCKS)
+    localparam int unsigned POOL_ID_W = $clog2(POOL_BLOCKS),
+    localparam int unsigned POOL_COUNT_W = $clog2(POOL_BLOCKS + 1),
+    localparam int unsigned ENTRY_BLOCKS_W = 5,
+    localparam int unsigned STEER_MODE_W = 2
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -60,33 +63,33 @@ module erm_uxp_match
     output ctx_id_t                           mismatch_ctx,
 
     // payload steering
-    input  logic            steer_idle,
-    output logic            steer_start,
-    output logic      [1:0] steer_mode,
-    output erm_recv_t       steer_recv,
+    input  logic                         steer_idle,
+    output logic                         steer_start,
+    output logic      [STEER_MODE_W-1:0] steer_mode,
+    output erm_recv_t                    steer_recv,
 
     // pool
-    output logic                       lookup_valid,
-    output comm_id_t                   lookup_comm,
-    output gen_t                       lookup_gen,
-    output seq_t                       lookup_seq,
-    output step_t                      lookup_step,
-    output chunk_t                     lookup_chunk,
-    input  logic                       pool_hit_m1,
-    input  logic       [POOL_ID_W-1:0] pool_hit_id_m1,
-    input  dtype_e                     pool_hit_dtype_m1,
-    input  redop_e                     pool_hit_op_m1,
-    input  pkt_bytes_t                 pool_hit_bytes_m1,
-    input  logic       [          6:0] pool_comm_blocks_m1,
-    input  logic       [          6:0] pool_free_blocks,
-    input  logic                       pool_entry_free,
-    output logic                       admit_valid,
-    output erm_hdr_t                   admit_hdr,
-    output logic       [          4:0] admit_blocks,
-    output logic                       admit_payload,
-    output logic                       claim_valid,
-    output logic       [POOL_ID_W-1:0] claim_id,
-    output logic                       claim_release,
+    output logic                            lookup_valid,
+    output comm_id_t                        lookup_comm,
+    output gen_t                            lookup_gen,
+    output seq_t                            lookup_seq,
+    output step_t                           lookup_step,
+    output chunk_t                          lookup_chunk,
+    input  logic                            pool_hit_m1,
+    input  logic       [     POOL_ID_W-1:0] pool_hit_id_m1,
+    input  dtype_e                          pool_hit_dtype_m1,
+    input  redop_e                          pool_hit_op_m1,
+    input  pkt_bytes_t                      pool_hit_bytes_m1,
+    input  logic       [  POOL_COUNT_W-1:0] pool_comm_blocks_m1,
+    input  logic       [  POOL_COUNT_W-1:0] pool_free_blocks,
+    input  logic                            pool_entry_free,
+    output logic                            admit_valid,
+    output erm_hdr_t                        admit_hdr,
+    output logic       [ENTRY_BLOCKS_W-1:0] admit_blocks,
+    output logic                            admit_payload,
+    output logic                            claim_valid,
+    output logic       [     POOL_ID_W-1:0] claim_id,
+    output logic                            claim_release,
 
     // replay jobs
     input  logic      replay_room,
@@ -115,9 +118,9 @@ module erm_uxp_match
   localparam int unsigned BLOCK_SHIFT = 10;
 
   // steering modes, shared with erm_uxp_steer
-  localparam logic [1:0] STEER_COMBINE = 2'd1;
-  localparam logic [1:0] STEER_DISCARD = 2'd2;
-  localparam logic [1:0] STEER_POOL = 2'd3;
+  localparam logic [STEER_MODE_W-1:0] STEER_COMBINE = 2'd1;
+  localparam logic [STEER_MODE_W-1:0] STEER_DISCARD = 2'd2;
+  localparam logic [STEER_MODE_W-1:0] STEER_POOL = 2'd3;
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [N_SLOTS-1:0] slot_vec_t;
@@ -182,8 +185,8 @@ module erm_uxp_match
   logic refuse_m1;
   logic pool_full_m1;
   logic retry_ok_m1;
-  logic [4:0] blocks_m1;
-  logic [7:0] quota_need_m1;
+  logic [ENTRY_BLOCKS_W-1:0] blocks_m1;
+  logic [POOL_COUNT_W:0] quota_need_m1;
   logic claim_m1;
   logic claim_mismatch_m1;
   logic set_received_m1;
@@ -390,10 +393,10 @@ module erm_uxp_match
       pair_active[{rx_hdr_m1.ctx, send_entry_m1.pair}];
 
   // The pool takes the whole payload or nothing, within the quota and the free blocks.
-  assign blocks_m1 = 5'((rx_hdr_m1.hdr.payload_bytes + 32'((1 << BLOCK_SHIFT) - 1)) >> BLOCK_SHIFT);
-  assign quota_need_m1 = 8'(pool_comm_blocks_m1) + 8'(blocks_m1);
+  assign blocks_m1 = ENTRY_BLOCKS_W'((rx_hdr_m1.hdr.payload_bytes + 32'((1 << BLOCK_SHIFT) - 1)) >> BLOCK_SHIFT);
+  assign quota_need_m1 = (POOL_COUNT_W + 1)'(pool_comm_blocks_m1) + (POOL_COUNT_W + 1)'(blocks_m1);
   assign pool_room_m1 = (rx_hdr_m1.quota_blocks != '0) &&
-      (quota_need_m1 <= 8'(rx_hdr_m1.quota_blocks)) && (7'(blocks_m1) <= pool_free_blocks) &&
+      (quota_need_m1 <= (POOL_COUNT_W + 1)'(rx_hdr_m1.quota_blocks)) && (POOL_COUNT_W'(blocks_m1) <= pool_free_blocks) &&
       pool_entry_free;
 
   always_comb begin

@@ -6,39 +6,41 @@
 module erm_uxp_pool
   import erm_pkg::*;
 #(
-    localparam int unsigned POOL_ID_W = $clog2(POOL_BLOCKS)
+    localparam int unsigned POOL_ID_W = $clog2(POOL_BLOCKS),
+    localparam int unsigned POOL_COUNT_W = $clog2(POOL_BLOCKS + 1),
+    localparam int unsigned ENTRY_BLOCKS_W = 5
 ) (
     input logic clk,
     input logic rst_n,
 
     // lookup in stage 0, results in stage 1
-    input  logic                       lookup_valid,
-    input  comm_id_t                   lookup_comm,
-    input  gen_t                       lookup_gen,
-    input  seq_t                       lookup_seq,
-    input  step_t                      lookup_step,
-    input  chunk_t                     lookup_chunk,
-    output logic                       hit_m1,
-    output logic       [POOL_ID_W-1:0] hit_id_m1,
-    output dtype_e                     hit_dtype_m1,
-    output redop_e                     hit_op_m1,
-    output pkt_bytes_t                 hit_bytes_m1,
-    output logic       [          6:0] comm_blocks_m1,
-    output logic       [          6:0] free_blocks,
-    output logic                       entry_free,
+    input  logic                          lookup_valid,
+    input  comm_id_t                      lookup_comm,
+    input  gen_t                          lookup_gen,
+    input  seq_t                          lookup_seq,
+    input  step_t                         lookup_step,
+    input  chunk_t                        lookup_chunk,
+    output logic                          hit_m1,
+    output logic       [   POOL_ID_W-1:0] hit_id_m1,
+    output dtype_e                        hit_dtype_m1,
+    output redop_e                        hit_op_m1,
+    output pkt_bytes_t                    hit_bytes_m1,
+    output logic       [POOL_COUNT_W-1:0] comm_blocks_m1,
+    output logic       [POOL_COUNT_W-1:0] free_blocks,
+    output logic                          entry_free,
 
     // admission in stage 1
-    input logic             admit_valid,
-    input comm_id_t         admit_comm,
-    input gen_t             admit_gen,
-    input seq_t             admit_seq,
-    input step_t            admit_step,
-    input chunk_t           admit_chunk,
-    input dtype_e           admit_dtype,
-    input redop_e           admit_op,
-    input pkt_bytes_t       admit_bytes,
-    input logic       [4:0] admit_blocks,
-    input logic             admit_payload,
+    input logic                            admit_valid,
+    input comm_id_t                        admit_comm,
+    input gen_t                            admit_gen,
+    input seq_t                            admit_seq,
+    input step_t                           admit_step,
+    input chunk_t                          admit_chunk,
+    input dtype_e                          admit_dtype,
+    input redop_e                          admit_op,
+    input pkt_bytes_t                      admit_bytes,
+    input logic       [ENTRY_BLOCKS_W-1:0] admit_blocks,
+    input logic                            admit_payload,
 
     output logic [POOL_ID_W-1:0] admit_id,
 
@@ -104,11 +106,11 @@ module erm_uxp_pool
   } pool_key_t;
 
   typedef struct packed {
-    dtype_e     dtype;
-    redop_e     op;
-    pkt_bytes_t bytes;
-    logic [4:0] blocks;
-    block_t     first;
+    dtype_e                    dtype;
+    redop_e                    op;
+    pkt_bytes_t                bytes;
+    logic [ENTRY_BLOCKS_W-1:0] blocks;
+    block_t                    first;
   } pool_info_t;
 
   // entries
@@ -123,7 +125,7 @@ module erm_uxp_pool
   logic [N_ENTRIES-1:0] kill_tagged_q;
   ctx_id_t kill_tag_q[N_ENTRIES];
   logic [N_ENTRIES-1:0] free_pending;
-  logic [6:0] free_avail_q;
+  logic [POOL_COUNT_W-1:0] free_avail_q;
 
   // blocks
   logic [POOL_BLOCKS-1:0] block_free_q;
@@ -217,7 +219,7 @@ module erm_uxp_pool
     comm_blocks_m1 = '0;
     for (int unsigned e = 0; e < N_ENTRIES; e++) begin
       if (comm_match_m1[e] && valid_q[e]) begin
-        comm_blocks_m1 = comm_blocks_m1 + 7'(info_q[e].blocks);
+        comm_blocks_m1 = comm_blocks_m1 + POOL_COUNT_W'(info_q[e].blocks);
       end
     end
   end
@@ -336,7 +338,7 @@ module erm_uxp_pool
       doomed_q <= '0;
       broken_q <= '0;
       kill_tagged_q <= '0;
-      free_avail_q <= 7'(POOL_BLOCKS);
+      free_avail_q <= POOL_COUNT_W'(POOL_BLOCKS);
     end else begin
       valid_q <= (valid_q | admit_hot) & ~free_hot;
       filling_q <= (filling_q | (admit_payload ? admit_hot : '0)) &
@@ -352,8 +354,8 @@ module erm_uxp_pool
       broken_q <= (broken_q | ((write_valid && write_broken) ? (N_ENTRIES'(1) << fill_id_q) : '0)) &
           ~admit_hot;
       kill_tagged_q <= (kill_tagged_q | kill_match) & ~free_hot;
-      free_avail_q <= free_avail_q - (admit_valid ? 7'(admit_blocks) : '0) +
-          (free_valid ? 7'(info_q[free_id].blocks) : '0);
+      free_avail_q <= free_avail_q - (admit_valid ? POOL_COUNT_W'(admit_blocks) : '0) +
+          (free_valid ? POOL_COUNT_W'(info_q[free_id].blocks) : '0);
     end
   end
 

@@ -2,7 +2,8 @@
 module erm_uxp_replay
   import erm_pkg::*;
 #(
-    localparam int unsigned POOL_ID_W = $clog2(POOL_BLOCKS)
+    localparam int unsigned POOL_ID_W = $clog2(POOL_BLOCKS),
+    localparam int unsigned SPACE_W   = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,12 +27,12 @@ module erm_uxp_replay
     output logic  [    POOL_ID_W-1:0] done_id,
 
     // combine path, held from the announce to the last beat
-    output logic                cmb_request,
-    input  logic                cmb_grant,
-    input  logic          [1:0] cmb_space,
-    output logic                cmb_push,
-    output erm_cmb_beat_t       cmb_beat,
-    output logic                cmb_release,
+    output logic                        cmb_request,
+    input  logic                        cmb_grant,
+    input  logic          [SPACE_W-1:0] cmb_space,
+    output logic                        cmb_push,
+    output erm_cmb_beat_t               cmb_beat,
+    output logic                        cmb_release,
 
     output logic    truncated_valid,
     output ctx_id_t truncated_ctx
@@ -94,7 +95,7 @@ module erm_uxp_replay
 
   // A read is issued only when its line has room behind the one still coming back.
   assign read_valid = (state_q == STATE_READ) && !killed && !read_broken &&
-      (BEATS_W'(line_q) < beats) && (cmb_space > 2'(data_valid_q));
+      (BEATS_W'(line_q) < beats) && (cmb_space > SPACE_W'(data_valid_q));
   assign read_id = job_q.id;
   assign read_line = line_q;
   assign read_fire = read_valid && read_ready;

@@ -1,7 +1,9 @@
 // Payload steering: the beats behind a decided header go to the combine path, into the pool or nowhere
 module erm_uxp_steer
   import erm_pkg::*;
-(
+#(
+    localparam int unsigned STEER_MODE_W = 2
+) (
     input logic clk,
     input logic rst_n,
 
@@ -37,9 +39,9 @@ module erm_uxp_steer
     output ctx_id_t truncated_ctx
 );
 
-  localparam logic [1:0] STEER_COMBINE = 2'd1;
-  localparam logic [1:0] STEER_DISCARD = 2'd2;
-  localparam logic [1:0] STEER_POOL = 2'd3;
+  localparam logic [STEER_MODE_W-1:0] STEER_COMBINE = 2'd1;
+  localparam logic [STEER_MODE_W-1:0] STEER_DISCARD = 2'd2;
+  localparam logic [STEER_MODE_W-1:0] STEER_POOL = 2'd3;
 
   typedef enum logic [2:0] {
     STATE_IDLE,
