@@ -1,4 +1,8 @@
 // Host memory port of one engine
+// Every port is carried, the classes drive them through virtual interfaces, and a test may
+// leave some of them unread.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
 interface tb_axi_if
   import erm_pkg::*;
 (
@@ -35,3 +39,5 @@ interface tb_axi_if
   logic                  rvalid;
   logic                  rready;
 endinterface
+/* verilator lint_on UNDRIVEN */
+/* verilator lint_on UNUSEDSIGNAL */

@@ -1,4 +1,8 @@
 // Register port of one engine
+// Every port is carried, the classes drive them through virtual interfaces, and a test may
+// leave some of them unread.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
 interface tb_axil_if
   import erm_pkg::*;
 (
@@ -24,3 +28,5 @@ interface tb_axil_if
   logic                   rready;
   logic [       N_CQ-1:0] irq;
 endinterface
+/* verilator lint_on UNDRIVEN */
+/* verilator lint_on UNUSEDSIGNAL */

@@ -324,6 +324,7 @@ class tb_host_mem;
             $sformatf("engine %0d write at %0h: strobes below the start address", engine, burst.addr
             ));
       check_strobes(index, strobe);
+      unack_queue_entries(index, strobe);
       write_line(index, data, strobe);
       check_completion_entries(index, data, strobe);
       burst.lines.push_back(index);
@@ -353,6 +354,15 @@ class tb_host_mem;
                         "engine %0d wrote byte %0h outside every buffer", engine, first + i));
         return;
       end
+    end
+  endfunction
+
+  // a queue entry waits for the response of its newest write
+  function void unack_queue_entries(longint unsigned index, keep_t strobe);
+    longint unsigned first = index << 7;
+    foreach (regions[i]) begin
+      if (!regions[i].is_cq || !regions[i].overlaps(first, first + LINE_BYTES - 1)) continue;
+      for (int b = 0; b < KEEP_W; b++) if (strobe[b]) regions[i].unack(first + b, 1);
     end
   endfunction
 

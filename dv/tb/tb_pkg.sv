@@ -1,4 +1,15 @@
 // Testbench classes of the engine's top-level environment
+
+// The classes read only what each test needs, and other classes set their members.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNUSEDPARAM */
+/* verilator lint_off UNDRIVEN */
+// Constructor arguments take their members' names on purpose.
+/* verilator lint_off VARHIDDEN */
+// Enum fields and narrow header fields widen into int arguments of the model and the tests.
+/* verilator lint_off WIDTHEXPAND */
+// Each include file is named after its main class and holds its helper classes too.
+/* verilator lint_off DECLFILENAME */
 package tb_pkg;
   import erm_pkg::*;
 
@@ -172,7 +183,7 @@ package tb_pkg;
   localparam bit [31:0] ID_VALUE = 32'h45524D01;
 
   // cycles since time 0, advanced by tb_top
-  longint unsigned tb_cycle = 0;
+  longint unsigned tb_cycle;
 
   `include "tb_report.svh"
   `include "tb_cfg.svh"
@@ -187,3 +198,9 @@ package tb_pkg;
   `include "tb_tests.svh"
 
 endpackage
+/* verilator lint_on DECLFILENAME */
+/* verilator lint_on WIDTHEXPAND */
+/* verilator lint_on VARHIDDEN */
+/* verilator lint_on UNDRIVEN */
+/* verilator lint_on UNUSEDPARAM */
+/* verilator lint_on UNUSEDSIGNAL */

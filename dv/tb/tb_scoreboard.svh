@@ -242,7 +242,7 @@ class tb_scoreboard;
         int allowed_resends = 0;
         erm_dpi_plan_pkt(coll.model, i, hdr_bits, outgoing, peer, slot, pair);
         hdr = hdr_bits;
-        if (!outgoing) continue;
+        if (outgoing == 0) continue;
         k = tb_coll::pkt_key(e, int'(hdr.step), int'(hdr.chunk));
         if (coll.sent.exists(k)) copies = coll.sent[k].items;
         if (coll.retries.exists(k)) allowed_resends = coll.retries[k];

@@ -1,14 +1,18 @@
 // Testbench self-test without an engine: host memory and transport against stand-ins, DPI model
+// Stand-ins and checks read only what they need, and take their members' names as arguments.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off VARHIDDEN */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off DECLFILENAME */
 module tb_selftest;
-  timeunit 1ns; timeprecision 1ps;
-
   import erm_pkg::*;
   import tb_pkg::*;
 
   localparam int N_ENDPOINTS = 4;
 
-  logic clk = 1'b0;
-  always #1.25 clk = ~clk;
+  logic clk;
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
   always @(posedge clk) tb_cycle <= tb_cycle + 1;
 
   int senders_done = 0;
@@ -292,7 +296,7 @@ module tb_selftest;
     if (count != 2) tb_report::fail($sformatf("model plan of rank 1 has %0d packets", count));
     erm_dpi_plan_pkt(coll, 0, hdr_bits, outgoing, peer, slot, pair);
     hdr = hdr_bits;
-    if (!outgoing || peer != 0 || slot != 0 || hdr.step != STEP_FOLD || hdr.comm != 5 ||
+    if (outgoing == 0 || peer != 0 || slot != 0 || hdr.step != STEP_FOLD || hdr.comm != 5 ||
         hdr.gen != 6 || hdr.seq != 7 || hdr.payload_bytes != 4 || hdr.src_rank != 1)
       tb_report::fail($sformatf("model fold packet %s", hdr_string(hdr)));
     erm_dpi_plan_payload(coll, 0, 0, line);
@@ -399,3 +403,7 @@ module tb_selftest;
     $finish;
   end
 endmodule
+/* verilator lint_on DECLFILENAME */
+/* verilator lint_on WIDTHEXPAND */
+/* verilator lint_on VARHIDDEN */
+/* verilator lint_on UNUSEDSIGNAL */

@@ -72,6 +72,7 @@ class tb_sw;
   longint unsigned cq_base[N_CQ];
   int cq_log2[N_CQ];
   int cq_head[N_CQ];
+  int cq_tail_seen[N_CQ];
   bit cq_phase[N_CQ];
   bit cq_on[N_CQ];
   bit cq_paused[N_CQ];
@@ -138,7 +139,7 @@ class tb_sw;
     cycles = 0;
     repeat (200) begin
       reg_read(REG_STATUS, status);
-      if (status & STATUS_INIT_DONE) begin
+      if ((status & STATUS_INIT_DONE) != 0) begin
         cycles = int'(tb_cycle - start);
         return;
       end
@@ -181,6 +182,7 @@ class tb_sw;
     reg_write(regs + CQ_MOD, (32'(mod_timer) << 16) | 32'(mod_count));
     reg_write(regs + CQ_CTRL, {30'd0, irq_on, 1'b1});
     cq_head[cq] = 0;
+    cq_tail_seen[cq] = 0;
     cq_phase[cq] = 1'b1;
     cq_on[cq] = 1'b1;
     irq_enabled[cq] = irq_on;
@@ -309,7 +311,6 @@ class tb_sw;
       ) [CPL_BYTES*8-1:0];
       if (entry.phase != cq_phase[q]) break;
       sb.completion(engine, q, entry);
-      cq_region[q].unack(cq_base[q] + longint'(cq_head[q]) * CPL_BYTES, CPL_BYTES);
       cq_head[q] = (cq_head[q] + 1) & mask;
       if (cq_head[q] == 0) cq_phase[q] = !cq_phase[q];
       cq_consumed[q]++;
@@ -318,9 +319,9 @@ class tb_sw;
     if (consumed == 0) return;
     reg_write(REG_CQ_BASE + 16'(q) * RING_STRIDE + CQ_HEAD, 32'(cq_head[q]));
 
-    // every entry that CQ_TAIL shows has its write response
+    // every entry that CQ_TAIL newly shows has the write response of its latest write
     reg_read(REG_CQ_BASE + 16'(q) * RING_STRIDE + CQ_TAIL, tail);
-    for (int i = cq_head[q]; i != int'(tail[15:0]); i = (i + 1) & mask) begin
+    for (int i = cq_tail_seen[q]; i != int'(tail[15:0]); i = (i + 1) & mask) begin
       if (!cq_region[q].all_acked(cq_base[q] + longint'(i) * CPL_BYTES, CPL_BYTES)) begin
         tb_report::fail($sformatf(
                         "engine %0d queue %0d: CQ_TAIL %0d shows entry %0d before its write response",
@@ -332,6 +333,7 @@ class tb_sw;
         break;
       end
     end
+    cq_tail_seen[q] = int'(tail[15:0]) & mask;
   endtask
 
   task run_irq_monitor();

@@ -1,13 +1,17 @@
 // Top-level testbench: engine copies, host memories, transport and the selected test
+// Stand-ins and checks read only what they need, and take their members' names as arguments.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off VARHIDDEN */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off DECLFILENAME */
 module tb_top;
-  timeunit 1ns; timeprecision 1ps;
-
   import erm_pkg::*;
   import tb_pkg::*;
 
   parameter int N_ENGINES = 8;
 
-  logic clk = 1'b0;
+  logic clk;
+  initial clk = 1'b0;
   logic [N_ENGINES-1:0] engine_on;
   int unsigned reset_cycles;
 
@@ -18,7 +22,7 @@ module tb_top;
 
   tb_ctl_if ctl (.clk(clk));
 
-  always #1.25 clk = ~clk;
+  always #1 clk = ~clk;
 
   always @(posedge clk) tb_cycle <= tb_cycle + 1;
 
@@ -182,3 +186,7 @@ module tb_top;
     $finish;
   end
 endmodule
+/* verilator lint_on DECLFILENAME */
+/* verilator lint_on WIDTHEXPAND */
+/* verilator lint_on VARHIDDEN */
+/* verilator lint_on UNUSEDSIGNAL */
