@@ -202,3 +202,16 @@ The following rules come out of the unit designs and bind every client:
   the data event on every port. A read and a write of one line accepted in the
   same cycle return the old data, and a read accepted one cycle after the write
   returns the new data.
+* Every post fills ``send.comm``, ``gen``, ``seq`` and ``src_rank``, even a
+  post without a send, because the match pipeline keys its tables and its
+  refusals on them.
+* Sent chunks in flight in one context have distinct low five bits, as
+  received chunks do.
+* Barrier posts on every rank carry the same datatype and operation (the
+  sequencer sends 0 for both), or the match pipeline reports ``MISMATCH``.
+* A forwarded packet that turns out malformed in mid-payload is closed with an
+  empty last beat (``last`` set, no ``keep`` bit). If it was being combined,
+  the context is aborted with ``MISMATCH``. The combine path accepts a receive
+  cut short in this way or by a kill, followed by the drain beat.
+* ``tx_uxp_send_done`` pulses when the last beat of the packet is accepted on
+  the transmit stream.
