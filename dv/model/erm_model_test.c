@@ -482,6 +482,7 @@ static void test_engine(void)
     cmd.dtype_op = ERM_DT_FP16 | (ERM_OP_SUM << 4);
     erm_engine_command(&e, &cmd, &cpl, &coll);
     CHECK_EQ("unsupported", cpl.status, ERM_ST_UNSUPPORTED);
+    CHECK_EQ("unsupported gen and seq", cpl.gen | cpl.seq, 0);
     cmd.dtype_op = ERM_DT_FP32 | (ERM_OP_BAND << 4);
     erm_engine_command(&e, &cmd, &cpl, &coll);
     CHECK_EQ("unsupported op", cpl.status, ERM_ST_UNSUPPORTED);
