@@ -59,8 +59,9 @@ def top_tests():
             if word.startswith("+seed="):
                 seed = word.split("=", 1)[1]
         files = [ROOT / "rtl" / f"erm_{build}.f", ROOT / "dv" / "chk.f", ROOT / "dv" / "tb" / "tb.f"]
-        tests.append(dict(name=f"top/{name}", files=files, top="tb_top", seed=seed,
-                          args=[a for a in args if a != "+define+ERM_BUILD_AI"] +
+        tests.append(dict(name=f"top/{name}" + ("/ai" if build == "ai" else ""), files=files,
+                          top="tb_top", seed=seed,
+                          args=[f"+test={name}"] + [a for a in args if a != "+define+ERM_BUILD_AI"] +
                           (["+define+ERM_BUILD_AI"] if build == "ai" else []),
                           model=True))
     return tests
@@ -84,8 +85,8 @@ def run(test, sim, build_dir, timeout, model_sources):
     for flist in test["files"]:
         cmd += ["-f", str(flist)]
     if test.get("model"):
-        cmd += model_sources
-    cmd += ["+incdir+" + str(ROOT / "include"), "--top", test["top"], "--seed", test["seed"]]
+        cmd += model_sources + ["-I", str(ROOT / "include"), "-I", str(ROOT / "dv" / "model")]
+    cmd += ["--top", test["top"], "--seed", test["seed"]]
     cmd += test["args"]
     start = time.time()
     try:
@@ -110,8 +111,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--only", default="")
-    parser.add_argument("--model", nargs="*", default=[])
     args = parser.parse_args()
+    model_list = ROOT / "dv" / "model" / "model.f"
+    args.model = [str(ROOT / l.strip()) for l in model_list.read_text().splitlines()
+                  if l.strip()] if model_list.exists() else []
 
     tests = unit_tests() + top_tests()
     if args.only:
