@@ -79,6 +79,7 @@ class tb_sw;
   tb_region cq_region[N_CQ];
   int unsigned cq_consumed[N_CQ];
   int unsigned irq_count[N_CQ];
+  longint unsigned irq_cycles[N_CQ][$];
   bit irq_enabled[N_CQ];
   int unsigned polls;
 
@@ -108,6 +109,7 @@ class tb_sw;
       cq_paused[q] = 1'b0;
       cq_consumed[q] = 0;
       irq_count[q] = 0;
+      irq_cycles[q].delete();
       irq_enabled[q] = 1'b0;
     end
     erm_dpi_engine_reset(model);
@@ -343,6 +345,7 @@ class tb_sw;
       for (int q = 0; q < N_CQ; q++) begin
         if (axil.vif.irq[q] === 1'b1) begin
           irq_count[q]++;
+          irq_cycles[q].push_back(tb_cycle);
           if (!irq_enabled[q])
             tb_report::fail($sformatf("engine %0d irq %0d with its interrupt disabled", engine, q));
         end

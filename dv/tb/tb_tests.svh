@@ -26,6 +26,9 @@ class tb_tests;
       "backpressure": backpressure();
       "reset_mid_traffic": reset_mid_traffic();
       "errors": errors();
+      "irq_moderation": irq_moderation();
+      "quiesce": quiesce();
+      "malformed": malformed();
       "p3", "p4", "p5", "p7", "p8": pn(name.substr(1, name.len() - 1).atoi());
       "dtypes": dtypes();
       "hd": hd();
@@ -389,6 +392,142 @@ class tb_tests;
     env.wait_all(20000);
     // nothing above took a sequence number
     env.allreduce(cc, 128);
+  endtask
+
+  // count 4 and timer 1,000: ten entries give events after the 4th and 8th and 1,000 cycles
+  // after the 9th; count 0 counts as 1; a queue with its interrupt disabled never pulses
+  task irq_moderation();
+    tb_expect entries[$];
+    longint unsigned written;
+    longint unsigned delay;
+    standard_start();
+    env.sw[0].cq_setup(1, 5, 4, 1000);
+    env.sw[0].cq_setup(2, 5, 0, 0);
+    env.sw[0].cq_setup(3, 5, 1, 0, 1'b0);
+    for (int i = 0; i < 10; i++) begin
+      tb_expect ex;
+      env.sw[0].post(0, env.sw[0].make_cmd(OPC_NOP, 0, 1), ex);
+      entries.push_back(ex);
+    end
+    for (int i = 0; i < 5; i++) begin
+      tb_expect ex;
+      env.sw[0].post(0, env.sw[0].make_cmd(OPC_NOP, 0, 2), ex);
+      env.sw[0].post(0, env.sw[0].make_cmd(OPC_NOP, 0, 3), ex);
+    end
+    env.wait_all(20000);
+    repeat (3000) @(posedge env.ctl.clk);
+    if (env.sw[0].irq_count[1] != 3)
+      tb_report::fail($sformatf("queue 1: %0d interrupts, expected 3", env.sw[0].irq_count[1]));
+    if (env.sw[0].irq_count[2] != 5)
+      tb_report::fail($sformatf("queue 2: %0d interrupts, expected 5", env.sw[0].irq_count[2]));
+    if (env.sw[0].irq_count[3] != 0)
+      tb_report::fail(
+          $sformatf("queue 3: %0d interrupts with its interrupt disabled", env.sw[0].irq_count[3]));
+    if (env.sw[0].irq_count[1] == 3 && env.mem[0].cpl_write_cycle.exists(entries[8].tag)) begin
+      written = env.mem[0].cpl_write_cycle[entries[8].tag];
+      delay   = env.sw[0].irq_cycles[1][2] - written;
+      if (delay < 1000 || delay > 1000 + 2 * cfg.write_latency + 64)
+        tb_report::fail($sformatf("timer interrupt %0d cycles after the 9th entry's write", delay));
+    end
+  endtask
+
+  // no command is taken while quiesced, and the doorbell is kept
+  task quiesce();
+    tb_comm_cfg cc;
+    tb_coll coll;
+    bit [31:0] value;
+    standard_start();
+    cc = env.make_comm(1, 2);
+    env.create_comm(cc);
+    for (int e = 0; e < 2; e++) env.sw[e].reg_write(REG_CONTROL, 32'h1);
+    env.start_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, 2048, 1'b0, 0, 0, 1'b0, 0, coll);
+    repeat (3000) @(posedge env.ctl.clk);
+    for (int e = 0; e < 2; e++) begin
+      env.sw[e].reg_read(REG_STATUS, value);
+      if ((value & STATUS_QUIESCED) == 0 || value[14:8] != 0)
+        tb_report::fail($sformatf("engine %0d quiesced STATUS %08h", e, value));
+      env.sw[e].reg_read(REG_SQ_BASE + SQ_HEAD, value);
+      if (value[15:0] != 16'(env.sw[e].ring_tail[0] - 1))
+        tb_report::fail($sformatf(
+                        "engine %0d took a command while quiesced: head %0d", e, value[15:0]));
+      if (coll.expects[e].done)
+        tb_report::fail($sformatf("engine %0d completed while quiesced", e));
+    end
+    for (int e = 0; e < 2; e++) env.sw[e].reg_write(REG_CONTROL, 32'h0);
+    env.wait_all(100000);
+    env.sw[0].reg_read(REG_STATUS, value);
+    if ((value & STATUS_QUIESCED) != 0)
+      tb_report::fail($sformatf("STATUS %08h after quiesce", value));
+  endtask
+
+  // malformed packets are dropped and counted, and traffic goes on
+  task malformed();
+    tb_comm_cfg cc;
+    bit [31:0] before_count;
+    bit [31:0] after_count;
+    tb_packet pkt;
+    erm_hdr_t hdr;
+    standard_start();
+    cc = env.make_comm(1, 2);
+    env.create_comm(cc);
+    env.allreduce(cc, 512);
+    env.sw[1].read_counter(0, CNT_MALFORMED, before_count);
+    hdr = '0;
+    hdr.comm = 1;
+    hdr.gen = gen_t'(cc.gen);
+    hdr.seq = 1000;
+    hdr.step = 1;
+    hdr.dtype = DT_FP32;
+    hdr.src_rank = 0;
+
+    // unknown type
+    pkt = new();
+    pkt.src = 0;
+    hdr.pkt_type = pkt_type_e'(8'h07);
+    pkt.set_header(hdr);
+    env.transport.inject(pkt, 1, 10);
+
+    // header beat tkeep not all ones
+    pkt = new();
+    pkt.src = 0;
+    hdr.pkt_type = PKT_DATA;
+    hdr.payload_bytes = 0;
+    pkt.set_header(hdr);
+    pkt.keep[0] = keep_low(64);
+    env.transport.inject(pkt, 1, 20);
+
+    // tlast before the payload ends
+    pkt = new();
+    pkt.src = 0;
+    hdr.payload_bytes = 256;
+    hdr.chunk = 1;
+    pkt.set_header(hdr);
+    pkt.add_payload('1, LINE_BYTES);
+    env.transport.inject(pkt, 1, 30);
+
+    // payload over 16 KiB
+    pkt = new();
+    pkt.src = 0;
+    hdr.payload_bytes = 16384 + 128;
+    hdr.chunk = 2;
+    pkt.set_header(hdr);
+    for (int i = 0; i < 129; i++) pkt.add_payload('0, LINE_BYTES);
+    env.transport.inject(pkt, 1, 40);
+
+    // a retry with payload
+    pkt = new();
+    pkt.src = 0;
+    hdr.pkt_type = PKT_RETRY;
+    hdr.payload_bytes = 128;
+    pkt.set_header(hdr);
+    pkt.add_payload('0, LINE_BYTES);
+    env.transport.inject(pkt, 1, 50);
+
+    repeat (cfg.transport_latency + 2000) @(posedge env.ctl.clk);
+    env.sw[1].read_counter(0, CNT_MALFORMED, after_count);
+    if (after_count - before_count != 5)
+      tb_report::fail($sformatf("MALFORMED rose by %0d, expected 5", after_count - before_count));
+    env.allreduce(cc, 4096);
   endtask
 
   task pn(int nranks);
