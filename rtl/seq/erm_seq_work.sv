@@ -143,13 +143,14 @@ module erm_seq_work
   end
 
   // The direct request goes up before stage 1 knows whether it posts, so a
-  // grant may find nothing to take.
+  // grant may find nothing to take. Walks always go through the queue.
   assign post_drop = post_q_valid && ctx_abort[post_q_item.pair.ctx];
   assign direct_ok = post_q_empty && post_early;
+  assign direct_item = post_push && (post_item.walk == WALK_NONE);
   assign post_valid = (post_q_valid && !post_drop) || direct_ok;
-  assign post_live = post_q_valid || post_push;
+  assign post_live = post_q_valid || direct_item;
   assign post = post_q_valid ? walk_pair : post_item.pair;
-  assign direct_take = direct_ok && post_ready && post_push;
+  assign direct_take = direct_ok && post_ready && direct_item;
   assign head_take = post_q_valid && !post_drop && post_ready;
   assign post_q_ready = post_drop || (head_take && walk_last);
 

@@ -2,7 +2,19 @@
 module tb_seq;
   import erm_pkg::*;
 
-  localparam int unsigned N_TEST_COMM = 40;
+  localparam int unsigned N_TEST_COMM = 128;
+  localparam logic [31:0] NO_HD = 32'hFFFF_FFFF;
+
+  // communicators of the directed phases
+  localparam int CLAIM_BIG_COMM = 100;
+  localparam int CLAIM_SMALL_COMM = 101;
+  localparam int DESTROY_COMM = 102;
+  localparam int WATCHDOG_COMM = 103;
+  localparam int PEER_COMM = 104;
+  localparam int MISMATCH_COMM = 105;
+  localparam int EARLY_COMM = 106;
+  localparam int TURN_COMM = 107;
+  localparam int MASS_COMM = 108;
   localparam int unsigned COLLECTIVES = 3;
   localparam logic [63:0] SRC_BASE = 64'h0000_1000_0000_0000;
   localparam logic [63:0] DST_BASE = 64'h0000_2000_0000_0000;
@@ -132,6 +144,7 @@ module tb_seq;
   int comm_rank[N_TEST_COMM];
   int comm_window[N_TEST_COMM];
   int comm_code[N_TEST_COMM];
+  logic [31:0] comm_thr[N_TEST_COMM];
   int expected_seq[N_TEST_COMM];
 
   function automatic int pow2_floor(int p);
@@ -168,6 +181,29 @@ module tb_seq;
     return handle_t'(16'h1000 + comm * 16 + slot);
   endfunction
 
+  // ranks of a survivor: itself, or the even fold rank and its odd partner
+  function automatic int survivor_ranks(int p, int t);
+    automatic int r = p - pow2_floor(p);
+    return (t < r) ? (3 << (2 * t)) : (1 << (t + r));
+  endfunction
+
+  // Ranks in a survivor's segment block before halving step k: every survivor
+  // that agrees with it in the low log2(p') - k bits.
+  function automatic int hd_partial(int p, int s, int k);
+    automatic int pp = pow2_floor(p);
+    automatic int low = (pp >> k) - 1;
+    automatic int mask = 0;
+    for (int t = 0; t < pp; t++) if ((t & low) == (s & low)) mask |= survivor_ranks(p, t);
+    return mask;
+  endfunction
+
+  // the algorithm rule: halving-doubling above the threshold when p' fits the window
+  function automatic bit uses_hd(int comm, int len, bit barrier);
+    automatic int pp = pow2_floor(comm_p[comm]);
+    return !barrier && (longint'(len) > longint'(comm_thr[comm])) && (pp >= 2) &&
+        (pp <= comm_window[comm]);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Scratch model: symbolic buffer contents
   // ---------------------------------------------------------------------------
@@ -202,6 +238,208 @@ module tb_seq;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Expected pairs of every collective, from the algorithm rules
+  // ---------------------------------------------------------------------------
+
+  int sched_left[N_CTX][string];
+  bit ctx_hd[N_CTX];
+  int ctx_full[N_CTX];
+  bit host_written[N_CTX][int];
+  int seg_left[N_CTX][int];
+  bit seg_started[N_CTX][int];
+  int open_segments[N_CTX];
+  int max_open_segments;
+  int mass_destroy_cycles;
+  int hd_posts;
+
+  function automatic string send_key(int step, int chunk, string src, int slot);
+    return $sformatf("s%0d:%0d:%s:%0d", step, chunk, src, slot);
+  endfunction
+
+  function automatic string recv_key(int step, int chunk, string kind);
+    return $sformatf("r%0d:%0d:%s", step, chunk, kind);
+  endfunction
+
+  function automatic void expect_pair(int ctx, string send, string recv);
+    automatic string key = {send, "/", recv};
+    if (sched_left[ctx].exists(key)) sched_left[ctx][key]++;
+    else sched_left[ctx][key] = 1;
+  endfunction
+
+  // fold, doubling steps and post-fold of one chunk
+  function automatic int expect_chunk(int ctx, int comm, int c);
+    automatic int p = comm_p[comm];
+    automatic int rank = comm_rank[comm];
+    automatic int r = p - pow2_floor(p);
+    automatic int steps = log2_of(pow2_floor(p));
+    if (rank < 2 * r && rank % 2 == 1) begin
+      expect_pair(ctx, send_key(STEP_FOLD, c, "HS", HANDLE_FOLD), recv_key(STEP_POSTFOLD, c, "H"));
+      return 1;
+    end
+    if (rank < 2 * r) expect_pair(ctx, "-", recv_key(STEP_FOLD, c, "C"));
+    for (int k = 0; k < steps; k++) begin
+      expect_pair(ctx, send_key(1 + k, c, "SC", 1 + k), recv_key(1 + k, c, "C"));
+    end
+    if (rank < 2 * r) expect_pair(ctx, send_key(STEP_POSTFOLD, c, "SC", HANDLE_FOLD), "-");
+    return steps + ((rank < 2 * r) ? 2 : 0);
+  endfunction
+
+  // Halving-doubling on the segment of chunks c0 to c0 + p' - 1. At each step
+  // the sends and the receives are listed in ascending order and paired.
+  function automatic int expect_segment(int ctx, int comm, int c0);
+    automatic int p = comm_p[comm];
+    automatic int rank = comm_rank[comm];
+    automatic int pp = pow2_floor(p);
+    automatic int r = p - pp;
+    automatic int steps = log2_of(pp);
+    automatic int s = survivor_of(p, rank);
+    automatic bit even = (rank < 2 * r);
+    automatic int pairs = 0;
+    if (rank < 2 * r && rank % 2 == 1) begin
+      for (int b = 0; b < pp; b++) pairs += expect_chunk(ctx, comm, c0 + b);
+      return pairs;
+    end
+    if (even) begin
+      for (int b = 0; b < pp; b++) expect_pair(ctx, "-", recv_key(STEP_FOLD, c0 + b, "C"));
+      pairs += pp;
+    end
+    for (int k = 0; k < steps; k++) begin
+      automatic int half = pp >> (k + 1);
+      automatic int lo = s & ~(2 * half - 1);
+      int kept[$];
+      int sent[$];
+      for (int b = lo; b < lo + 2 * half; b++) begin
+        if ((b & half) == (s & half)) kept.push_back(b);
+        else sent.push_back(b);
+      end
+      foreach (kept[i]) begin
+        expect_pair(ctx, send_key(1 + k, c0 + sent[i], (k == 0 && !even) ? "HS" : "SC", steps - k),
+                    recv_key(1 + k, c0 + kept[i], "C"));
+      end
+      pairs += half;
+    end
+    for (int j = 0; j < steps; j++) begin
+      automatic int width = 1 << j;
+      automatic int own = s & ~(width - 1);
+      for (int i = 0; i < width; i++) begin
+        expect_pair(ctx, send_key(33 + j, c0 + own + i, (own + i == s) ? "SC" : "HD", 1 + j),
+                    recv_key(33 + j, c0 + (own ^ width) + i, "H"));
+      end
+      pairs += width;
+    end
+    if (even) begin
+      for (int b = 0; b < pp; b++) begin
+        expect_pair(ctx, send_key(STEP_POSTFOLD, c0 + b, (b == s) ? "SC" : "HD", HANDLE_FOLD), "-");
+      end
+      pairs += pp;
+    end
+    return pairs;
+  endfunction
+
+  function automatic void expect_collective(int ctx, int comm, int len, bit barrier);
+    automatic int p = comm_p[comm];
+    automatic int pp = pow2_floor(p);
+    automatic int cb = 1024 << comm_code[comm];
+    automatic int chunks = barrier ? 1 : (len + cb - 1) / cb;
+    sched_left[ctx].delete();
+    host_written[ctx].delete();
+    seg_left[ctx].delete();
+    seg_started[ctx].delete();
+    open_segments[ctx] = 0;
+    ctx_hd[ctx] = uses_hd(comm, len, barrier);
+    ctx_full[ctx] = ctx_hd[ctx] ? (chunks / pp) * pp : 0;
+    if (p == 1) return;
+    for (int c0 = 0; c0 < ctx_full[ctx]; c0 += pp)
+    seg_left[ctx][c0/pp] = expect_segment(ctx, comm, c0);
+    for (int c = ctx_full[ctx]; c < chunks; c++) void'(expect_chunk(ctx, comm, c));
+  endfunction
+
+  function automatic string post_key(erm_post_t post, int comm);
+    string send;
+    string recv;
+    string src;
+    send = "-";
+    recv = "-";
+    if (post.send.valid) begin
+      if (post.send.src == SRC_SCRATCH) src = "SC";
+      else if (post.send.src_addr >= DST_BASE) src = "HD";
+      else src = "HS";
+      send = send_key(post.send.step, post.send.chunk, src,
+                      int'(post.send.handle) - int'(handle_for(comm, 0)));
+    end
+    if (post.recv.valid) begin
+      recv = recv_key(
+          post.recv.step,
+          post.recv.chunk,
+          (post.recv.kind == RCV_COMBINE) ? "C" : (post.recv.kind == RCV_HOST) ? "H" : "?"
+      );
+    end
+    return {send, "/", recv};
+  endfunction
+
+  // a segment chunk of a survivor runs halving-doubling, any other chunk runs per chunk
+  function automatic bit segment_chunk(int ctx, int chunk);
+    automatic int comm = ctx_comm[ctx];
+    automatic int p = comm_p[comm];
+    automatic int r = p - pow2_floor(p);
+    automatic int rank = comm_rank[comm];
+    return ctx_hd[ctx] && (chunk < ctx_full[ctx]) && !(rank < 2 * r && rank % 2 == 1);
+  endfunction
+
+  function automatic bit holds(ctx_id_t ctx, vline_t vline, int chunk, int mask);
+    automatic int key = buffer_key(ctx, vline);
+    return buffer.exists(key) && buffer[key].chunk == chunk && buffer[key].mask == mask;
+  endfunction
+
+  // buffer contents and sources of a halving, allgather, fold or post-fold pair
+  task automatic check_segment_post(erm_post_t post, int ctx, string where);
+    automatic int comm = ctx_comm[ctx];
+    automatic int p = comm_p[comm];
+    automatic int rank = comm_rank[comm];
+    automatic int pp = pow2_floor(p);
+    automatic int s = survivor_of(p, rank);
+    automatic int all = (1 << p) - 1;
+    automatic int chunk = post.recv.valid ? int'(post.recv.chunk) : int'(post.send.chunk);
+    automatic int c0 = chunk - chunk % pp;
+    automatic int rb = int'(post.recv.chunk) - c0;
+    automatic int sb = int'(post.send.chunk) - c0;
+    hd_posts++;
+    if (!seg_started[ctx].exists(c0 / pp)) begin
+      seg_started[ctx][c0/pp] = 1'b1;
+      open_segments[ctx]++;
+      if (open_segments[ctx] > max_open_segments) max_open_segments = open_segments[ctx];
+    end
+    if (post.recv.valid && post.recv.step == STEP_FOLD) begin
+      check(post.recv.local_left && holds(post.recv.ctx, post.recv.operand_vline, chunk, 1 << rank),
+            {where, ": segment fold combines into the loaded chunk"});
+    end else if (post.recv.valid && post.recv.kind == RCV_COMBINE) begin
+      automatic int k = int'(post.recv.step) - int'(STEP_DOUBLING_BASE);
+      automatic int half = pp >> (k + 1);
+      check(post.recv.local_left == ((s & half) == 0), {where, ": halving operand order"});
+      check(holds(post.recv.ctx, post.recv.operand_vline, chunk, hd_partial(p, s, k)), $sformatf(
+            "%s: halving step %0d combines into block %0d at its partial", where, k, rb));
+      if (post.send.src == SRC_SCRATCH) begin
+        check(holds(post.send.ctx, post.send.src_vline, int'(post.send.chunk), hd_partial(p, s, k)),
+              $sformatf("%s: halving step %0d sends block %0d at its partial", where, k, sb));
+      end
+    end else if (post.recv.valid) begin
+      if (post.send.src == SRC_SCRATCH) begin
+        check(holds(post.send.ctx, post.send.src_vline, int'(post.send.chunk), all), {
+              where, ": allgather sends the reduced own block"});
+      end else begin
+        check(host_written[ctx].exists(int'(post.send.chunk)), {
+              where, ": allgather re-reads a block before its write"});
+      end
+    end else if (post.send.src == SRC_SCRATCH) begin
+      check(holds(post.send.ctx, post.send.src_vline, int'(post.send.chunk), all), {
+            where, ": post-fold sends the reduced own block"});
+    end else begin
+      check(host_written[ctx].exists(int'(post.send.chunk)), {
+            where, ": post-fold re-reads a block before its write"});
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Neighbour models
   // ---------------------------------------------------------------------------
 
@@ -226,6 +464,7 @@ module tb_seq;
   int pending_pairs[N_CTX];
   int pending_dma[N_CTX];
   int max_latency;
+  bit always_ready;
 
   always @(posedge clk) cycle++;
 
@@ -267,10 +506,74 @@ module tb_seq;
     scr_seq_free_ready <= ($urandom_range(0, 3) != 0);
     dma_seq_load_ready <= ($urandom_range(0, 3) != 0);
     dma_seq_wb_ready <= ($urandom_range(0, 3) != 0);
-    uxp_seq_post_ready <= ($urandom_range(0, 4) != 0);
-    tx_seq_ctl_ready <= ($urandom_range(0, 2) != 0);
-    for (int q = 0; q < N_CQ; q++) cq_seq_ready[q] <= ($urandom_range(0, 5) != 0);
+    uxp_seq_post_ready <= always_ready || ($urandom_range(0, 4) != 0);
+    tx_seq_ctl_ready <= always_ready || ($urandom_range(0, 2) != 0);
+    for (int q = 0; q < N_CQ; q++) cq_seq_ready[q] <= always_ready || ($urandom_range(0, 5) != 0);
   end
+
+  // ---------------------------------------------------------------------------
+  // Turnaround and destroy measurements
+  // ---------------------------------------------------------------------------
+
+  int turn_ctx;
+  bit turn_armed;
+  time turn_done_at;
+  int turn_min;
+  int turn_max;
+  int turn_count;
+  time mass_destroy_at;
+  time mass_dma_at;
+  time mass_cpl_at;
+  int mass_cpls;
+  int mass_cnt_aborts;
+  int mass_packets[int];
+
+  // from a pair-done pulse of the context to its next post on the port
+  always @(posedge clk) begin
+    if (rst_n && turn_ctx >= 0) begin
+      if (seq_uxp_post_valid && turn_armed && int'(seq_uxp_post.recv.ctx) == turn_ctx) begin
+        automatic int cycles = int'(($time - turn_done_at) / 2);
+        turn_count++;
+        if (cycles < turn_min) turn_min = cycles;
+        if (cycles > turn_max) turn_max = cycles;
+        turn_armed = 1'b0;
+      end
+      if (uxp_seq_pair_done_valid && int'(uxp_seq_pair_done.ctx) == turn_ctx) begin
+        turn_done_at = $time;
+        turn_armed   = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && comm_all_destroy_valid && comm_all_destroy_comm == comm_id_t'(MASS_COMM)) begin
+      mass_destroy_at = $time;
+    end
+    if (rst_n && dma_seq_load_done_valid && ctx_comm[dma_seq_load_done.ctx] == MASS_COMM) begin
+      mass_dma_at = $time;
+    end
+    if (rst_n && dma_seq_wb_done_valid && ctx_comm[dma_seq_wb_done.ctx] == MASS_COMM) begin
+      mass_dma_at = $time;
+    end
+    if (rst_n && seq_cq_cpl_valid && seq_cq_cpl.entry.user_tag[63:16] == 48'h4D41_5353) begin
+      mass_cpls++;
+      mass_cpl_at = $time;
+    end
+    if (rst_n && seq_cnt_evt.valid && seq_cnt_evt.comm == comm_id_t'(MASS_COMM) &&
+        seq_cnt_evt.idx == CNT_ABORT) begin
+      mass_cnt_aborts++;
+    end
+    if (rst_n && seq_tx_ctl_valid && tx_seq_ctl_ready &&
+        seq_tx_ctl.hdr.comm == comm_id_t'(MASS_COMM)) begin
+      if (mass_packets.exists(int'(seq_tx_ctl.hdr.seq))) mass_packets[int'(seq_tx_ctl.hdr.seq)]++;
+      else mass_packets[int'(seq_tx_ctl.hdr.seq)] = 1;
+    end
+  end
+
+  // the symbolic contents hold one bit per rank
+  function automatic bit tracked(int comm);
+    return comm_p[comm] <= 30;
+  endfunction
 
   // expected content of what a post sends and combines
   task automatic check_post(erm_post_t post);
@@ -284,15 +587,49 @@ module tb_seq;
     automatic int chunk = post.recv.valid ? int'(post.recv.chunk) : int'(post.send.chunk);
     automatic int idx = post_index.exists(ctx * 65536 + chunk) ? post_index[ctx*65536+chunk] : 0;
     automatic int s = survivor_of(p, rank);
-    automatic int bytes = chunk_bytes(comm, chunk, ctx_len[ctx], ctx_barrier[ctx]);
     automatic logic [63:0] offset = 64'(chunk) * 64'(1024 << comm_code[comm]);
-    int want_send_step;
-    int want_recv_step;
+    automatic int cb = 1024 << comm_code[comm];
+    automatic string key = post_key(post, comm);
     int k;
     string where;
     where = $sformatf("comm %0d (p %0d rank %0d) chunk %0d post %0d", comm, p, rank, chunk, idx);
-    post_index[ctx*65536+chunk] = idx + 1;
     check(p > 1, {where, ": post for p = 1"});
+
+    // every pair of the schedule exactly once, with its host addresses and sizes
+    check(sched_left[ctx].exists(key) && sched_left[ctx][key] > 0, {
+          where, ": pair ", key, " is not in the schedule"});
+    if (sched_left[ctx].exists(key)) sched_left[ctx][key]--;
+    if (post.send.valid && post.send.src == SRC_HOST) begin
+      check(
+          post.send.src_addr == ((post.send.src_addr >= DST_BASE) ? DST_BASE : SRC_BASE) +
+            64'(post.send.chunk) * 64'(cb),
+          {where, ": host send address"});
+    end
+    if (post.recv.valid && post.recv.kind == RCV_HOST) begin
+      check(post.recv.dst_addr == DST_BASE + 64'(post.recv.chunk) * 64'(cb), {
+            where, ": host receive address"});
+    end
+    if (post.send.valid) begin
+      check(post.send.bytes == pkt_bytes_t'(chunk_bytes(
+            comm, int'(post.send.chunk), ctx_len[ctx], ctx_barrier[ctx]
+            )) && post.send.src_rank == rank_t'(rank) && post.send.comm == comm_id_t'(comm), {
+            where, ": send fields"});
+      check(post.recv.valid || post.send.pair == post.send.chunk[PAIR_W-1:0], {
+            where, ": pair index of a lone send"});
+    end
+    if (post.recv.valid) begin
+      check(post.recv.bytes == pkt_bytes_t'(chunk_bytes(
+            comm, int'(post.recv.chunk), ctx_len[ctx], ctx_barrier[ctx])), {where, ": receive bytes"
+            });
+      check(!post.send.valid || post.send.pair == post.recv.pair, {where, ": one pair index"});
+    end
+    if (!tracked(comm)) return;
+    if (segment_chunk(ctx, chunk)) begin
+      check_segment_post(post, ctx, where);
+      return;
+    end
+
+    post_index[ctx*65536+chunk] = idx + 1;
     // a barrier loads nothing: its first buffer starts as the own contribution
     if (ctx_barrier[ctx] && idx == 0 && post.recv.valid && post.recv.kind == RCV_COMBINE) begin
       buffer[buffer_key(ctx, post.recv.operand_vline)] = '{chunk: chunk, mask: 1 << rank};
@@ -361,17 +698,7 @@ module tb_seq;
               where, ": post-fold sends the result"});
       end
     end
-    if (post.send.valid) begin
-      check(
-          post.send.bytes == pkt_bytes_t'(bytes) && post.send.chunk == chunk_t'(chunk) &&
-            post.send.src_rank == rank_t'(rank) && post.send.comm == comm_id_t'(comm) &&
-            post.send.seq == seq_t'(expected_seq[comm]) || 1'b1,
-          {where, ": send fields"});
-      check(post.send.bytes == pkt_bytes_t'(bytes), {where, ": send bytes"});
-    end
-    if (post.recv.valid) begin
-      check(post.recv.bytes == pkt_bytes_t'(bytes), {where, ": receive bytes"});
-    end
+    check(!post.send.valid || post.send.chunk == chunk_t'(chunk), {where, ": one chunk per pair"});
   endtask
 
   // match pipeline: accept posts, answer pair done later, kill on request
@@ -417,18 +744,21 @@ module tb_seq;
     automatic int s = survivor_of(p, rank);
     int partner;
     int k;
+    int chunk;
+    int seg;
     pair_post.delete(ctx * 32 + int'(done.pair));
     pending_pairs[ctx]--;
-    if (post.send.valid && post.send.src == SRC_SCRATCH) begin
+    if (post.send.valid && post.send.src == SRC_SCRATCH && tracked(comm)) begin
       check(buffer[buffer_key(done.ctx, post.send.src_vline)].chunk == int'(post.send.chunk),
             "send source overwritten before its pair finished");
     end
-    if (post.recv.valid && post.recv.kind == RCV_COMBINE) begin
+    chunk = post.recv.valid ? int'(post.recv.chunk) : int'(post.send.chunk);
+    if (post.recv.valid && post.recv.kind == RCV_COMBINE && tracked(comm)) begin
+      k = int'(post.recv.step) - int'(STEP_DOUBLING_BASE);
       if (post.recv.step == STEP_FOLD) partner = 1 << (rank + 1);
-      else begin
-        k = int'(post.recv.step) - int'(STEP_DOUBLING_BASE);
-        partner = partial(p, s ^ (1 << k), k);
-      end
+      else if (segment_chunk(ctx, chunk))
+        partner = hd_partial(p, s ^ (pow2_floor(p) >> (k + 1)), k);
+      else partner = partial(p, s ^ (1 << k), k);
       buffer[buffer_key(
           done.ctx, post.recv.result_vline
       )] =
@@ -437,7 +767,15 @@ module tb_seq;
           mask: buffer[buffer_key(done.ctx, post.recv.operand_vline)].mask | partner
       };
     end
-    if (post.recv.valid && post.recv.kind == RCV_HOST) ctx_chunks_done[ctx]++;
+    if (post.recv.valid && post.recv.kind == RCV_HOST) begin
+      ctx_chunks_done[ctx]++;
+      host_written[ctx][int'(post.recv.chunk)] = 1'b1;
+    end
+    if (segment_chunk(ctx, chunk)) begin
+      seg = chunk / pow2_floor(p);
+      seg_left[ctx][seg]--;
+      if (seg_left[ctx][seg] == 0) open_segments[ctx]--;
+    end
   endtask
 
   always @(negedge clk) begin
@@ -505,9 +843,10 @@ module tb_seq;
       item.kind = 2;
       wb_pend.push_back(item);
       pending_dma[ctx]++;
-      check(buffer.exists(buffer_key(seq_dma_wb.ctx, seq_dma_wb.src_vline)) && buffer[buffer_key(
-            seq_dma_wb.ctx, seq_dma_wb.src_vline)].mask == want && buffer[buffer_key(
-            seq_dma_wb.ctx, seq_dma_wb.src_vline)].chunk == chunk, $sformatf(
+      check(!tracked(comm) || buffer.exists(buffer_key(seq_dma_wb.ctx, seq_dma_wb.src_vline)
+            ) && buffer[buffer_key(seq_dma_wb.ctx, seq_dma_wb.src_vline
+            )].mask == want && buffer[buffer_key(seq_dma_wb.ctx, seq_dma_wb.src_vline
+            )].chunk == chunk, $sformatf(
             "comm %0d chunk %0d: write-back of an incomplete result", comm, chunk));
       check(seq_dma_wb.bytes == pkt_bytes_t'(chunk_bytes(comm, chunk, ctx_len[ctx], 1'b0)),
             "write-back bytes");
@@ -540,7 +879,7 @@ module tb_seq;
         req = wb_req[int'(wb_pend[i].done.ctx)*32+int'(wb_pend[i].done.pair)];
         automatic int comm = ctx_comm[wb_pend[i].done.ctx];
         automatic int want = (comm_p[comm] == 1) ? 1 : (1 << comm_p[comm]) - 1;
-        check(buffer[buffer_key(req.ctx, req.src_vline)].mask == want,
+        check(!tracked(comm) || buffer[buffer_key(req.ctx, req.src_vline)].mask == want,
               "write-back source changed before the write-back finished");
         ctx_chunks_done[wb_pend[i].done.ctx]++;
         dma_seq_wb_done_valid <= 1'b1;
@@ -597,6 +936,9 @@ module tb_seq;
       comm_ctx[comm] = ctx;
       ctx_len[ctx] = int'(u_dut.u_admit.cmd_q.length);
       ctx_barrier[ctx] = u_dut.admit_barrier;
+      expect_collective(ctx, comm, ctx_len[ctx], ctx_barrier[ctx]);
+      check(u_dut.admit_segmented == ctx_hd[ctx], $sformatf(
+            "comm %0d length %0d: halving-doubling choice", comm, ctx_len[ctx]));
       ctx_chunks_done[ctx] = 0;
       ctx_killed[ctx] = 1'b0;
       ctx_killed_back[ctx] = 1'b0;
@@ -679,7 +1021,7 @@ module tb_seq;
     entry.rank = rank_t'(rank);
     entry.window = WINDOW_W'(window);
     entry.chunk_code = chunk_code_e'(code);
-    entry.hd_threshold = 32'hFFFF_FFFF;
+    entry.hd_threshold = comm_thr[comm];
     entry.quota_blocks = 7'd8;
     @(negedge clk);
     regs_comm_cmd_valid <= 1'b1;
@@ -709,9 +1051,10 @@ module tb_seq;
     automatic int chunks = barrier ? 1 : (len + cb - 1) / cb;
     automatic int buf_pages = barrier ? 1 : ((len < cb ? len : cb) + 1023) / 1024;
     automatic int w = comm_window[comm];
-    automatic
-    int
-    buffers = (comm_p[comm] == 1) ? (w < chunks ? w : chunks) : (w < 2 * chunks ? w : 2 * chunks);
+    automatic int buffers;
+    if (comm_p[comm] == 1) buffers = (w < chunks) ? w : chunks;
+    else if (uses_hd(comm, len, barrier)) buffers = w;
+    else buffers = (w < 2 * chunks) ? w : 2 * chunks;
     return buffers * buf_pages;
   endfunction
 
@@ -734,6 +1077,7 @@ module tb_seq;
   // ---------------------------------------------------------------------------
 
   int tests_p[6] = '{1, 2, 3, 4, 5, 8};
+  int hd_p[7] = '{2, 4, 8, 5, 6, 12, 16};
   int n_comm;
   int cpl_count;
   int lengths[N_TEST_COMM][COLLECTIVES];
@@ -745,6 +1089,10 @@ module tb_seq;
     deferrals = 0;
     max_defer_pages = 0;
     abort_packets = 0;
+    hd_posts = 0;
+    max_open_segments = 0;
+    always_ready = 1'b0;
+    turn_ctx = -1;
     max_latency = 40;
     pages_used = 0;
     regs_all_ctl = '{
@@ -803,19 +1151,34 @@ module tb_seq;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    // one communicator per (p, rank) pair, created by a ring commit
+    // One communicator per (p, rank) pair, created by a ring commit. The
+    // second set runs halving-doubling above a threshold of 0, 2 or 8 KiB.
     n_comm = 0;
     foreach (tests_p[t]) begin
       for (int rank = 0; rank < tests_p[t]; rank++) begin
-        if (n_comm < N_TEST_COMM) begin
-          comm_p[n_comm] = tests_p[t];
-          comm_rank[n_comm] = rank;
-          comm_window[n_comm] = 2 * $urandom_range(1, 4);
-          comm_code[n_comm] = $urandom_range(0, 1);
-          expected_seq[n_comm] = 0;
-          reg_shadow(n_comm, tests_p[t], rank, comm_window[n_comm], comm_code[n_comm]);
-          n_comm++;
-        end
+        comm_p[n_comm] = tests_p[t];
+        comm_rank[n_comm] = rank;
+        comm_window[n_comm] = 2 * $urandom_range(1, 4);
+        comm_code[n_comm] = $urandom_range(0, 1);
+        comm_thr[n_comm] = NO_HD;
+        expected_seq[n_comm] = 0;
+        reg_shadow(n_comm, tests_p[t], rank, comm_window[n_comm], comm_code[n_comm]);
+        n_comm++;
+      end
+    end
+    foreach (hd_p[t]) begin
+      for (int rank = 0; rank < hd_p[t]; rank++) begin
+        automatic int pp = pow2_floor(hd_p[t]);
+        // four ranks of the larger communicators: two fold ranks and two others
+        if (hd_p[t] > 8 && !(rank < 2 || rank == hd_p[t] / 2 + 1 || rank == hd_p[t] - 1)) continue;
+        comm_p[n_comm] = hd_p[t];
+        comm_rank[n_comm] = rank;
+        comm_window[n_comm] = $urandom_range(pp, (3 * pp > 32) ? 32 : 3 * pp);
+        comm_code[n_comm] = $urandom_range(0, 1);
+        comm_thr[n_comm] = 32'(1024 * (($urandom_range(0, 2) == 0) ? 0 : $urandom_range(2, 8)));
+        expected_seq[n_comm] = 0;
+        reg_shadow(n_comm, hd_p[t], rank, comm_window[n_comm], comm_code[n_comm]);
+        n_comm++;
       end
     end
     for (int c = 0; c < n_comm; c++) begin
@@ -841,7 +1204,7 @@ module tb_seq;
         int len;
         bit barrier;
         barrier = (n == COLLECTIVES - 1) && (c % 3 == 0);
-        len = 4 * $urandom_range(1, 2600);
+        len = 4 * $urandom_range(1, (comm_thr[c] == NO_HD) ? 2600 : 6000);
         lengths[c][n] = len;
         post_cmd(c % N_RINGS, allreduce(c, len, 64'(c * 100 + n), barrier));
       end
@@ -862,9 +1225,13 @@ module tb_seq;
 
     claim_phase();
     abort_phase();
+    turnaround_phase();
+    mass_destroy_phase();
 
-    $display("tb_seq: %0d checks, %0d errors, %0d deferrals, %0d abort packets, %s", checks,
-             errors, deferrals, abort_packets, (errors == 0) ? "PASS" : "FAIL");
+    $display(
+        "tb_seq: %0d checks, %0d errors, %0d deferrals, %0d abort packets, %0d segment posts, %0d segments open at most, pair done to post %0d cycles, destroy of 16 in %0d cycles, %s",
+        checks, errors, deferrals, abort_packets, hd_posts, max_open_segments, turn_max,
+        mass_destroy_cycles, (errors == 0) ? "PASS" : "FAIL");
     $finish;
   end
 
@@ -875,6 +1242,7 @@ module tb_seq;
     comm_rank[comm] = rank;
     comm_window[comm] = window;
     comm_code[comm] = code;
+    comm_thr[comm] = NO_HD;
     reg_shadow(comm, p, rank, window, code);
     cmd = '0;
     cmd.opcode = OPC_COMMIT;
@@ -894,19 +1262,19 @@ module tb_seq;
     int held;
     int big_ring;
     int small_ring;
-    create_comm(30, 2, 0, 8, 1);
-    create_comm(33, 2, 1, 2, 0);
-    big_ring = 30 % N_RINGS;
-    small_ring = 33 % N_RINGS;
+    create_comm(CLAIM_BIG_COMM, 2, 0, 8, 1);
+    create_comm(CLAIM_SMALL_COMM, 2, 1, 2, 0);
+    big_ring = CLAIM_BIG_COMM % N_RINGS;
+    small_ring = CLAIM_SMALL_COMM % N_RINGS;
     held = N_PAGES - 12;
     @(negedge clk);
     scr_seq_free_pages = scr_seq_free_pages - npages_t'(held);
     result_log_ring.delete();
     result_log_taken.delete();
     result_log_pages.delete();
-    post_cmd(big_ring, allreduce(30, 32768, 64'h3000, 1'b0));
+    post_cmd(big_ring, allreduce(CLAIM_BIG_COMM, 32768, 64'h3000, 1'b0));
     repeat (60) @(negedge clk);
-    post_cmd(small_ring, allreduce(33, 2048, 64'h3300, 1'b0));
+    post_cmd(small_ring, allreduce(CLAIM_SMALL_COMM, 2048, 64'h3300, 1'b0));
     repeat (200) @(negedge clk);
     check(result_log_ring.size() >= 2, "claim: both heads answered");
     for (int i = 0; i < result_log_ring.size(); i++) begin
@@ -974,66 +1342,70 @@ module tb_seq;
   task automatic abort_phase();
     int start;
     max_latency = 150;
-    create_comm(34, 4, 1, 8, 0);
-    create_comm(35, 5, 0, 8, 0);
-    create_comm(36, 5, 1, 8, 0);
-    create_comm(37, 8, 3, 8, 0);
-    create_comm(38, 2, 0, 4, 0);
+    create_comm(DESTROY_COMM, 4, 1, 8, 0);
+    create_comm(WATCHDOG_COMM, 5, 0, 8, 0);
+    create_comm(PEER_COMM, 5, 1, 8, 0);
+    create_comm(MISMATCH_COMM, 8, 3, 8, 0);
+    create_comm(EARLY_COMM, 2, 0, 4, 0);
     abort_packets = 0;
     foreach (comm_abort_packets[c]) comm_abort_packets[c] = 0;
 
     // destroy
     post_index.delete();
-    post_cmd(34 % N_RINGS, allreduce(34, 40000, 64'h3400, 1'b0));
-    wait_posts(34, 4);
+    post_cmd(DESTROY_COMM % N_RINGS, allreduce(DESTROY_COMM, 40000, 64'h3400, 1'b0));
+    wait_posts(DESTROY_COMM, 4);
     @(negedge clk);
     regs_comm_cmd_valid <= 1'b1;
-    regs_comm_cmd <= '{op: COMM_CMD_DESTROY, comm: comm_id_t'(34), entry: '0};
+    regs_comm_cmd <= '{op: COMM_CMD_DESTROY, comm: comm_id_t'(DESTROY_COMM), entry: '0};
     do @(posedge clk); while (!comm_regs_cmd_ready);
     @(negedge clk);
     regs_comm_cmd_valid <= 1'b0;
     start = cycle;
-    expect_abort(34, ST_ABORT_DESTROY, start, "destroy");
+    expect_abort(DESTROY_COMM, ST_ABORT_DESTROY, start, "destroy");
     check(cycle - start < 512 + 2 * max_latency + 20, $sformatf(
           "destroy took %0d cycles", cycle - start));
 
     // watchdog
     post_index.delete();
-    post_cmd(35 % N_RINGS, allreduce(35, 40000, 64'h3500, 1'b0));
-    wait_posts(35, 4);
+    post_cmd(WATCHDOG_COMM % N_RINGS, allreduce(WATCHDOG_COMM, 40000, 64'h3500, 1'b0));
+    wait_posts(WATCHDOG_COMM, 4);
     @(negedge clk);
     wd_seq_expire_valid <= 1'b1;
-    wd_seq_expire_ctx   <= ctx_id_t'(comm_ctx[35]);
+    wd_seq_expire_ctx   <= ctx_id_t'(comm_ctx[WATCHDOG_COMM]);
     @(negedge clk);
     wd_seq_expire_valid <= 1'b0;
-    expect_abort(35, ST_ABORT_WATCHDOG, cycle, "watchdog");
+    expect_abort(WATCHDOG_COMM, ST_ABORT_WATCHDOG, cycle, "watchdog");
 
     // abort packet of a peer
     post_index.delete();
-    post_cmd(36 % N_RINGS, allreduce(36, 40000, 64'h3600, 1'b0));
-    wait_posts(36, 4);
+    post_cmd(PEER_COMM % N_RINGS, allreduce(PEER_COMM, 40000, 64'h3600, 1'b0));
+    wait_posts(PEER_COMM, 4);
     @(negedge clk);
     rx_seq_abort <= '{
         valid: 1'b1,
         ctx_hit: 1'b1,
-        ctx: ctx_id_t'(comm_ctx[36]),
-        comm: comm_id_t'(36),
+        ctx: ctx_id_t'(comm_ctx[PEER_COMM]),
+        comm: comm_id_t'(PEER_COMM),
         gen: 8'd7,
         seq: '0
     };
     @(negedge clk);
     rx_seq_abort <= '0;
-    expect_abort(36, ST_PEER_ABORT, cycle, "peer abort");
+    expect_abort(PEER_COMM, ST_PEER_ABORT, cycle, "peer abort");
 
     // mismatch seen by the match pipeline
     post_index.delete();
-    post_cmd(37 % N_RINGS, allreduce(37, 40000, 64'h3700, 1'b0));
-    wait_posts(37, 4);
+    post_cmd(MISMATCH_COMM % N_RINGS, allreduce(MISMATCH_COMM, 40000, 64'h3700, 1'b0));
+    wait_posts(MISMATCH_COMM, 4);
     @(negedge clk);
-    uxp_seq_abort <= '{valid: 1'b1, ctx: ctx_id_t'(comm_ctx[37]), reason: ST_MISMATCH};
+    uxp_seq_abort <= '{
+        valid: 1'b1,
+        ctx: ctx_id_t'(comm_ctx[MISMATCH_COMM]),
+        reason: ST_MISMATCH
+    };
     @(negedge clk);
     uxp_seq_abort <= '0;
-    expect_abort(37, ST_MISMATCH, cycle, "mismatch");
+    expect_abort(MISMATCH_COMM, ST_MISMATCH, cycle, "mismatch");
 
     // early abort: the record waits for the collective and ends it at admission
     @(negedge clk);
@@ -1041,23 +1413,126 @@ module tb_seq;
         valid: 1'b1,
         ctx_hit: 1'b0,
         ctx: '0,
-        comm: comm_id_t'(38),
+        comm: comm_id_t'(EARLY_COMM),
         gen: 8'd7,
         seq: '0
     };
     @(negedge clk);
     rx_seq_abort <= '0;
     post_index.delete();
-    post_cmd(38 % N_RINGS, allreduce(38, 8192, 64'h3800, 1'b0));
-    expect_abort(38, ST_PEER_ABORT, cycle, "early abort");
+    post_cmd(EARLY_COMM % N_RINGS, allreduce(EARLY_COMM, 8192, 64'h3800, 1'b0));
+    expect_abort(EARLY_COMM, ST_PEER_ABORT, cycle, "early abort");
 
     // a destroyed communicator refuses new work
-    post_cmd(34 % N_RINGS, allreduce(34, 4096, 64'h3401, 1'b0));
+    post_cmd(DESTROY_COMM % N_RINGS, allreduce(DESTROY_COMM, 4096, 64'h3401, 1'b0));
     wait_rings_empty(5000);
     while (cpls.size() == 0) @(negedge clk);
     check(cpls.size() == 1 && cpls[0].status == ST_INVALID_COMM, $sformatf(
           "collective after destroy: %0d completions, status %s", cpls.size(), cpls[0].status.name()
           ));
+    cpls.delete();
+  endtask
+
+  // A one-chunk collective on eight ranks with every port ready: each doubling
+  // step's pair done leads to the next step's post.
+  task automatic turnaround_phase();
+    create_comm(TURN_COMM, 8, 0, 4, 0);
+    always_ready = 1'b1;
+    max_latency = 6;
+    turn_ctx = -1;
+    turn_armed = 1'b0;
+    turn_min = 1000;
+    turn_max = 0;
+    turn_count = 0;
+    post_cmd(TURN_COMM % N_RINGS, allreduce(TURN_COMM, 128, 64'h5455, 1'b0));
+    while (!u_dut.admit_valid) @(negedge clk);
+    turn_ctx = int'(u_dut.admit_ctx);
+    wait_rings_empty(5000);
+    while (cpls.size() == 0) @(negedge clk);
+    check(cpls[0].status == ST_OK, "turnaround: collective completes");
+    cpls.delete();
+    turn_ctx = -1;
+    check(turn_count == 2 && turn_max <= 3, $sformatf(
+          "turnaround: %0d steps, pair done to next post in %0d to %0d cycles",
+          turn_count,
+          turn_min,
+          turn_max
+          ));
+    always_ready = 1'b0;
+  endtask
+
+  // Sixteen live collectives of one communicator on 4,096 ranks (12 partners
+  // each) are destroyed at once. The destroy must end within 512 cycles of the
+  // last load or write-back of its contexts, with every page back.
+  task automatic mass_destroy_phase();
+    automatic int waited = 0;
+    automatic int running;
+    automatic int took;
+    create_comm(MASS_COMM, 4096, 0, 2, 0);
+    max_latency = 150;
+    mass_cpls = 0;
+    mass_cnt_aborts = 0;
+    mass_packets.delete();
+    for (int n = 0; n < 16; n++) begin
+      post_cmd(MASS_COMM % N_RINGS, allreduce(MASS_COMM, 40000, {48'h4D41_5353, 16'(n)}, 1'b0));
+    end
+    do begin
+      @(negedge clk);
+      waited++;
+      running = 0;
+      for (int c = 0; c < N_CTX; c++) begin
+        if (u_dut.ctx_run[c] && ctx_comm[c] == MASS_COMM) running++;
+      end
+    end while (running < 16 && waited < 20000);
+    check(running == 16, $sformatf("destroy of many: %0d collectives running", running));
+    // the eight-rank communicators keep the other queues busy meanwhile
+    for (int c = 15; c < 23; c++) begin
+      post_cmd(c % N_RINGS, allreduce(c, 40000, 64'h6000 + 64'(c), 1'b0));
+    end
+    repeat (100) @(negedge clk);
+    always_ready = 1'b1;
+    mass_dma_at  = 0;
+    @(negedge clk);
+    regs_comm_cmd_valid <= 1'b1;
+    regs_comm_cmd <= '{op: COMM_CMD_DESTROY, comm: comm_id_t'(MASS_COMM), entry: '0};
+    do @(posedge clk); while (!comm_regs_cmd_ready);
+    @(negedge clk);
+    regs_comm_cmd_valid <= 1'b0;
+    waited = 0;
+    while (mass_cpls < 16 && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (4) @(negedge clk);
+    took = int'((mass_cpl_at - ((mass_dma_at > mass_destroy_at) ? mass_dma_at : mass_destroy_at)) / 2);
+    mass_destroy_cycles = took;
+    check(mass_cpls == 16 && took < 512, $sformatf(
+          "destroy of many: %0d completions, the last %0d cycles after the destroy and the last transfer",
+          mass_cpls,
+          took
+          ));
+    foreach (cpls[i]) begin
+      if (cpls[i].user_tag[63:16] == 48'h4D41_5353) begin
+        check(cpls[i].status == ST_ABORT_DESTROY, "destroy of many: status");
+      end
+    end
+    check(mass_packets.size() == 16, $sformatf(
+          "destroy of many: packets for %0d collectives", mass_packets.size()));
+    foreach (mass_packets[seq]) begin
+      check(mass_packets[seq] == 12, $sformatf(
+            "destroy of many: %0d abort packets for seq %0d", mass_packets[seq], seq));
+    end
+    check(mass_cnt_aborts == 16, $sformatf("destroy of many: %0d abort counts", mass_cnt_aborts));
+    always_ready = 1'b0;
+    wait_rings_empty(100000);
+    check(cpls.size() == 16 + 8, $sformatf("destroy of many: %0d completions in all", cpls.size()));
+    foreach (cpls[i]) begin
+      if (cpls[i].user_tag[63:16] != 48'h4D41_5353) begin
+        check(cpls[i].status == ST_OK, "destroy of many: other collectives complete");
+      end
+    end
+    check(pages_used == 0 && scr_seq_free_pages == npages_t'(N_PAGES) && seq_regs_idle,
+          "destroy of many: pages and contexts back");
     cpls.delete();
   endtask
 
@@ -1067,6 +1542,15 @@ module tb_seq;
       automatic int ctx = int'(u_dut.cpl_done_ctx);
       check(pending_pairs[ctx] == 0 || ctx_killed[ctx], "completion with a pair open");
       check(pending_dma[ctx] == 0, "completion with a load or write-back open");
+      if (!u_dut.ctx_abort[ctx]) begin
+        automatic int missing = 0;
+        int left[string];
+        left = sched_left[ctx];
+        foreach (left[key]) missing += left[key];
+        check(missing == 0, $sformatf(
+              "comm %0d: completion with %0d pairs of the schedule unposted", ctx_comm[ctx], missing
+              ));
+      end
       if (!u_dut.ctx_abort[ctx] && !ctx_barrier[ctx]) begin
         check(
             ctx_chunks_done[ctx] == (ctx_len[ctx] + (1024 << comm_code[ctx_comm[ctx]]) - 1) /
