@@ -70,6 +70,7 @@ module erm_seq_work
   logic                                  walk_last;
   pair_item_t                            walk_pair;
   logic                                  direct_ok;
+  logic                                  direct_item;
   logic                                  direct_take;
   logic                                  head_take;
 
