@@ -27,8 +27,14 @@ module erm_fifo #(
   assign pop_valid  = (count_q != '0);
   assign push_fire  = push_valid && push_ready;
   assign pop_fire   = pop_valid && pop_ready;
-  assign pop_data   = mem_q[rd_ptr_q];
   assign fill_count = count_q;
+
+  // read, guarded where the depth leaves pointer values unused
+  if (DEPTH == (1 << PTR_W)) begin : g_read_full
+    assign pop_data = mem_q[rd_ptr_q];
+  end else begin : g_read_guarded
+    assign pop_data = (rd_ptr_q < PTR_W'(DEPTH)) ? mem_q[rd_ptr_q] : mem_q[0];
+  end
 
   // storage
   always_ff @(posedge clk) begin
