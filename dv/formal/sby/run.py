@@ -1,0 +1,131 @@
+#!/usr/bin/env python3
+"""Run the SymbiYosys jobs and the simulations of the same properties."""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[3]
+HERE = ROOT / "dv" / "formal" / "sby"
+
+
+def job_tasks(path):
+    """Tasks of a job with their mode, engine and depth."""
+    sections = {}
+    name = None
+    for text in path.read_text().splitlines():
+        header = re.match(r"^\[(\w+)\]", text)
+        if header:
+            name = header.group(1)
+            sections[name] = []
+        elif name and text.strip():
+            sections[name].append(text.strip())
+    tasks = sections.get("tasks", [""])
+
+    def setting(task, section, key=None):
+        value = None
+        for text in sections.get(section, []):
+            scope, _, rest = text.rpartition(": ") if ": " in text else ("", "", text)
+            if scope and scope != task:
+                continue
+            if key is None:
+                value = rest
+            elif rest.split()[0] == key:
+                value = rest.split()[1]
+        return value
+
+    found = []
+    for task in tasks:
+        found.append(dict(task=task, mode=setting(task, "options", "mode") or "bmc",
+                          depth=setting(task, "options", "depth") or "20",
+                          engine=setting(task, "engines")))
+    return found
+
+
+def describe(task):
+    if task["mode"] == "prove" and task["engine"].startswith("abc pdr"):
+        return "unbounded (PDR)"
+    if task["mode"] == "prove":
+        return f"unbounded ({task['depth']}-induction)"
+    if task["mode"] == "cover":
+        return f"cover, depth {task['depth']}"
+    return f"bounded, depth {task['depth']}"
+
+
+def run_job(path, build, timeout):
+    prefix = build / path.stem
+    start = time.time()
+    log = build / f"{path.stem}.log"
+    try:
+        proc = subprocess.run(["sby", "-f", "--prefix", str(prefix), path.name], cwd=HERE,
+                              capture_output=True, text=True, timeout=timeout)
+        log.write_text(proc.stdout + proc.stderr)
+    except subprocess.TimeoutExpired:
+        log.write_text(f"wall-clock limit of {timeout} s reached\n")
+    results = []
+    for task in job_tasks(path):
+        folder = pathlib.Path(f"{prefix}_{task['task']}" if task["task"] else prefix)
+        status_file = folder / "status"
+        status = status_file.read_text().split()[0] if status_file.exists() else "NO ANSWER"
+        results.append((f"{path.stem}/{task['task']}", describe(task), status,
+                        time.time() - start))
+    return results
+
+
+def run_sim(sim, words, build, timeout):
+    top, seed, flist, extra = words[0], words[1], words[2], words[3:]
+    name = "/".join([top, seed] + [word.replace("+define+", "") for word in extra])
+    cmd = shlex.split(sim) + ["-f", str(ROOT / flist), "+incdir+" + str(ROOT / "include"),
+                              "--top", top, "--seed", seed] + extra
+    start = time.time()
+    log = build / (name.replace("/", "_") + ".log")
+    try:
+        proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+        log.write_text(" ".join(shlex.quote(c) for c in cmd) + "\n" + proc.stdout + proc.stderr)
+        status = "PASS" if proc.returncode == 0 else f"FAIL (exit {proc.returncode})"
+    except subprocess.TimeoutExpired:
+        status = "FAIL (time-out)"
+    return f"sim/{name}", "simulation", status, time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--build", default=str(ROOT / "build" / "formal"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=1800)
+    args = parser.parse_args()
+    build = pathlib.Path(args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+
+    sims = []
+    for text in (HERE / "tests.txt").read_text().splitlines():
+        words = text.split("#", 1)[0].split()
+        if words:
+            sims.append(words)
+
+    rows = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = [pool.submit(run_job, path, build, args.timeout)
+                for path in sorted(HERE.glob("*.sby"))]
+        runs = [pool.submit(run_sim, args.sim, words, build, args.timeout) for words in sims]
+        for job in jobs:
+            rows += job.result()
+        rows += [run.result() for run in runs]
+
+    failed = 0
+    for name, kind, status, seconds in rows:
+        failed += status != "PASS"
+        print(f"{name:40s} {kind:26s} {status:16s} {seconds:7.1f}s")
+    print(f"{len(rows) - failed} passed, {failed} failed")
+    return 1 if failed or not rows else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
