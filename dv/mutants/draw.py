@@ -77,8 +77,18 @@ def load_operators():
     return operators
 
 
+def declared_type(lines, base):
+    for text in lines:
+        found = re.match(rf"^\s*(?:input\s+|output\s+)?([\w:]+)(\s*\[[^\]]*\])*\s+{base}\b", text)
+        if found:
+            return found.group(1)
+    return None
+
+
 def reset_value(lines, target):
-    base = re.escape(re.split(r"[\[.]", target.strip())[0])
+    """The target's constant reset value, '0 if it has none, or None for an enum
+    without one, since '0 would not build there."""
+    base = re.match(r"\s*(?:assign\s+)?([A-Za-z_]\w*)", target).group(1)
     in_reset = False
     for text in lines:
         if re.search(r"\bif \(!rst_n\)", text):
@@ -88,6 +98,9 @@ def reset_value(lines, target):
         found = re.match(rf"^\s*{base}(\[[^\]]*\])* <= ([^;]+);", text)
         if in_reset and found and CONSTANT.match(found.group(2).strip()):
             return found.group(2).strip()
+    kind = declared_type(lines, base)
+    if kind and kind.endswith("_e"):
+        return None
     return "'0"
 
 
@@ -103,13 +116,19 @@ def mutate(text, lines, operator):
         if group:
             return found.group(int(group)) or ""
         if body == "reset":
-            return reset_value(lines, found.group(1))
+            value = reset_value(lines, found.group(1))
+            if value is None:
+                raise LookupError
+            return value
         if body.startswith("!"):
             return "0" if found.group(int(body[1:])) == "1" else "1"
         number, step = body.split("+")
         return str(int(found.group(int(number))) + int(step))
 
-    new = re.sub(r"\\(\d)|\{(reset|!\d|\d\+\d+)\}", expand, replacement)
+    try:
+        new = re.sub(r"\\(\d)|\{(reset|!\d|\d\+\d+)\}", expand, replacement)
+    except LookupError:
+        return None
     result = text[:found.start()] + new + text[found.end():]
     return result if result != text else None
 
@@ -174,12 +193,16 @@ def main():
     parser.add_argument("unit", choices=sorted(UNITS))
     parser.add_argument("--revision", default="HEAD")
     parser.add_argument("--dry-run", action="store_true")
+    parser.add_argument("--refill", action="store_true",
+                        help="draw again for rows of the unit that left the table")
     args = parser.parse_args()
 
     rows = read_table()
-    if any(row["unit"] == args.unit for row in rows):
+    own = [row for row in rows if row["unit"] == args.unit]
+    if own and not args.refill:
         sys.exit(f"draw: {args.unit} already has rows in the table, later draws only add units")
     unit = UNITS[args.unit]
+    taken = {(row["file"], row["old"]) for row in own}
     operators = load_operators()
 
     # every line with at least one applicable operator, split by class
@@ -193,13 +216,19 @@ def main():
                 continue
             if not any(mutate(text, lines, operator) for operator in operators):
                 continue
+            if (path, text.strip()) in taken:
+                continue
             kind = "control" if CONTROL_WORDS.search(code) else "datapath"
             pools[kind].append(f"{path}:{number}")
 
     first_id = max((int(row["id"]) for row in rows), default=0) + 1
     wanted = {"control": unit.control, "datapath": unit.share - unit.control}
+    for row in own:
+        wanted[row["class"]] -= 1
     drawn = []
     for offset, kind in enumerate(("control", "datapath")):
+        if wanted[kind] <= 0:
+            continue
         if len(pools[kind]) < wanted[kind]:
             sys.exit(f"draw: only {len(pools[kind])} {kind} lines in {args.unit}")
         picks = shuf(pools[kind], wanted[kind], LINE_SLICES + 2 * (first_id - 1) + offset)

@@ -78,26 +78,29 @@ def apply(work, row):
     return place
 
 
-def command(sim, test, work, model_sources):
+def command(sim, test, work):
+    """The test runner's command, with every repository path moved into the copy."""
     cmd = shlex.split(sim)
     for flist in test["files"]:
         cmd += ["-f", str(work / pathlib.Path(flist).relative_to(ROOT))]
     if test.get("model"):
-        cmd += [str(work / pathlib.Path(source).relative_to(ROOT)) if
-                pathlib.Path(source).resolve().is_relative_to(ROOT) else source
-                for source in model_sources]
-    cmd += ["+incdir+" + str(work / "include"), "--top", test["top"], "--seed", test["seed"]]
+        model_list = work / "dv" / "model" / "model.f"
+        if model_list.exists():
+            cmd += [str(work / line.strip()) for line in model_list.read_text().splitlines()
+                    if line.strip()]
+        cmd += ["-I", str(work / "include"), "-I", str(work / "dv" / "model")]
+    cmd += ["--top", test["top"], "--seed", test["seed"]]
     return cmd + test["args"]
 
 
 def simulate(args, test, work, log):
     """Build check, then the test, from the copy; returns build, timeout, pass or fail."""
-    check = subprocess.run(command(args.build_check, test, work, args.model), cwd=work,
+    check = subprocess.run(command(args.build_check, test, work), cwd=work,
                            capture_output=True, text=True)
     log.write_text(check.stdout + check.stderr)
     if check.returncode != 0:
         return "build error"
-    cmd = command(args.sim, test, work, args.model)
+    cmd = command(args.sim, test, work)
     try:
         proc = subprocess.run(cmd, cwd=work, capture_output=True, text=True,
                               timeout=args.timeout)
@@ -114,7 +117,7 @@ def simulate(args, test, work, log):
 
 
 def baseline(args, test):
-    work = args.build / "baseline" / test["name"].replace("/", "_")
+    work = args.build / "clean" / test["name"].replace("/", "_")
     copy_tree(work)
     return test["name"], simulate(args, test, work, work / "log.txt")
 
@@ -140,10 +143,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--only", default="", help="regular expression on id or unit")
-    parser.add_argument("--model", nargs="*", default=[])
     args = parser.parse_args()
     args.build = pathlib.Path(args.build).resolve()
-    args.model = [str((ROOT / source).resolve()) for source in args.model]
 
     rows = read_rows(HERE / "table.tsv", COLUMNS)
     if args.only:
