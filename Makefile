@@ -1,6 +1,7 @@
 # Erromango allreduce engine: lint, elaboration check and tests
 
 include tools/tools.mk
+include syn/asap7.mk
 
 BUILDS := hpc ai
 BUILD_DIR := build
@@ -39,6 +40,47 @@ test: $(VENV)/stamp
 # protocol models, outside CI
 model:
 	$(MAKE) -C dv/formal/murphi
+
+# units of erm_top, as instance:module
+UNITS := u_regs:erm_regs u_counters:erm_counters u_watchdog:erm_watchdog \
+  u_sq_fetch:erm_sq_fetch u_cq_writer:erm_cq_writer u_comm_table:erm_comm_table \
+  u_coll_seq:erm_coll_seq u_uxp:erm_uxp u_combine:erm_combine u_alu:erm_alu \
+  u_scratch:erm_scratch u_dma:erm_dma u_pkt_tx:erm_pkt_tx u_pkt_rx:erm_pkt_rx
+UNIT_MODULES := $(foreach unit,$(UNITS),$(lastword $(subst :, ,$(unit))))
+SYN_DIR := $(BUILD_DIR)/syn
+PNR_DIR := $(BUILD_DIR)/pnr
+PNR_BUILD ?= hpc
+PNR_UNITS ?= erm_pkt_rx
+
+.PHONY: synth pnr FORCE
+
+# Full-size synthesis of each build, whole and unit by unit, outside CI. A unit
+# that fails to build is reported and the others go on.
+synth:
+	@for b in $(BUILDS); do \
+	  for t in erm_top $(UNIT_MODULES); do \
+	    echo "synth $$b $$t"; \
+	    rm -rf $(SYN_DIR)/$$b/$$t; \
+	    $(call SYNTH_RUN,$$b,$$t,$(SYN_DIR)/$$b/$$t,$$([ $$t = erm_top ] && echo $(UNITS))); \
+	  done; \
+	done
+	@$(PYTHON) syn/report.py synth $(SYN_DIR) $(BUILDS) > $(SYN_DIR)/summary.rst; status=$$?; \
+	  cat $(SYN_DIR)/summary.rst; exit $$status
+
+# layout and equivalence of single units, outside CI
+pnr: $(PNR_UNITS:%=$(PNR_DIR)/%/equivalence.txt)
+	@$(PYTHON) syn/report.py pnr $(PNR_DIR) $(PNR_UNITS) > $(PNR_DIR)/summary.rst; status=$$?; \
+	  cat $(PNR_DIR)/summary.rst; exit $$status
+
+$(PNR_DIR)/%/equivalence.txt: FORCE
+	@echo "synth $(PNR_BUILD) $*"
+	@rm -rf $(PNR_DIR)/$* && $(call SYNTH_RUN,$(PNR_BUILD),$*,$(PNR_DIR)/$*/syn)
+	@echo "layout $*"
+	@$(call LAYOUT_RUN,$*,$(PNR_DIR)/$*/syn/netlist.v,$(PNR_DIR)/$*)
+	@echo "equivalence $*"
+	@$(call EQUIV_RUN,$(PNR_BUILD),$*,$(PNR_DIR)/$*)
+
+FORCE:
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,0 +1,37 @@
+# Erromango engine constraints, for the whole block and for each unit as a top
+
+set clock_period 2500
+
+# port budgets in ps
+set input_delay_max 600
+set input_delay_min 60
+set output_delay_max 600
+set output_delay_min 0
+set output_load 2.0
+
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 10 [get_clocks clk]
+
+set clock_port [get_ports clk]
+set reset_port [get_ports rst_n]
+set data_inputs [delete_from_list [all_inputs] [list $clock_port $reset_port]]
+
+set_input_delay -clock clk -max $input_delay_max $data_inputs
+set_input_delay -clock clk -min $input_delay_min $data_inputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+
+set_output_delay -clock clk -max $output_delay_max [all_outputs]
+set_output_delay -clock clk -min $output_delay_min [all_outputs]
+set_load $output_load [all_outputs]
+
+# reset
+if {[current_design] eq "erm_top"} {
+  # The block's rst_n is asynchronous and only clears the reset synchronizer,
+  # whose two flops release the core reset on clk, so no path from it is timed.
+  set_false_path -from $reset_port
+} else {
+  set_input_delay -clock clk -max $input_delay_max $reset_port
+  set_input_delay -clock clk -min $input_delay_min $reset_port
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $reset_port
+}

@@ -1,0 +1,159 @@
+#!/usr/bin/env python3
+"""Tabulate synthesis and layout results from the build folders."""
+
+import json
+import pathlib
+import re
+import sys
+
+
+def table(header, rows):
+    widths = [max(len(str(cell)) for cell in column) for column in zip(header, *rows)]
+    rule = " ".join("=" * width for width in widths)
+    lines = [rule, " ".join(str(cell).ljust(width) for cell, width in zip(header, widths)), rule]
+    lines += [" ".join(str(cell).ljust(width) for cell, width in zip(row, widths)) for row in rows]
+    lines.append(rule)
+    return "\n".join(lines) + "\n"
+
+
+def read_summary(path):
+    summary = {"paths": [], "units": {}}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "path":
+            summary["paths"].append((float(words[1]), words[2], words[3]))
+        elif words[0] == "unit":
+            summary["units"][words[1]] = (int(words[3]), float(words[4]))
+        else:
+            summary[words[0]] = words[1]
+    return summary
+
+
+def synth(root, builds):
+    failed = False
+    out = []
+    for build in builds:
+        build_dir = root / build
+        top = build_dir / "erm_top" / "summary.txt"
+        block = read_summary(top) if top.exists() else None
+        out.append(f"{build.upper()} build\n{'-' * (len(build) + 6)}\n")
+        if block is None:
+            out.append("The whole block did not synthesize.\n")
+            failed = True
+        else:
+            out.append(table(
+                ["cells", "registers", "macros", "area (um2)", "estimated slack (ps)",
+                 "ideal slack (ps)"],
+                [[block["cells"], block["registers"], block["macros"], block["area"],
+                  block["slack_estimate"], block["slack_ideal"]]]))
+        rows = []
+        worst = []
+        misses = []
+        for unit_dir in sorted(p for p in build_dir.iterdir() if p.is_dir() and p.name != "erm_top"):
+            unit = unit_dir.name
+            in_block = block["units"].get(unit, ("", "")) if block else ("", "")
+            path = unit_dir / "summary.txt"
+            if not path.exists():
+                rows.append([unit, "failed", "", "", "", "", in_block[0]])
+                failed = True
+                continue
+            alone = read_summary(path)
+            rows.append([unit, alone["cells"], alone["area"], alone["macros"],
+                         alone["slack_estimate"], alone["slack_ideal"], in_block[0]])
+            if alone["paths"]:
+                slack, start, end = alone["paths"][0]
+                worst.append([unit, start, end, f"{slack:.1f}"])
+            misses += [(unit, start, end, slack) for slack, start, end in alone["paths"] if slack < 0]
+        out.append("\n" + table(
+            ["unit", "cells", "area (um2)", "macros", "estimated slack (ps)", "ideal slack (ps)",
+             "cells in block"], rows))
+        out.append("\nWorst path of each unit alone, by the estimate:\n\n")
+        out.append(table(["unit", "start", "end", "slack (ps)"], worst))
+        if misses:
+            out.append("\nPaths that miss the clock by the estimate:\n\n")
+            out.append(table(["unit", "start", "end", "slack (ps)"],
+                             [[u, s, e, f"{v:.1f}"] for u, s, e, v in misses]))
+        out.append("\n")
+    return "".join(out), failed
+
+
+def worst_paths(report):
+    """Worst max and min path of the final timing report, with the corner."""
+    paths = {}
+    text = report.read_text() if report.exists() else ""
+    for kind in ("max", "min"):
+        section = re.search(r"finish report_checks -path_delay " + kind + r"\n-+\n(.*?)\n={10}",
+                            text, re.S)
+        if not section:
+            continue
+        found = []
+        for block in section.group(1).split("Startpoint: ")[1:]:
+            start = block.split()[0]
+            end = re.search(r"Endpoint: (\S+)", block).group(1)
+            corner = re.search(r"Corner: (\S+)", block)
+            slack = re.search(r"(-?[\d.]+)\s+slack", block)
+            if slack:
+                found.append((float(slack.group(1)), start, end, corner.group(1) if corner else ""))
+        if found:
+            paths[kind] = min(found)
+    return paths
+
+
+def pnr(root, units):
+    failed = False
+    rows = []
+    misses = []
+    for unit in units:
+        work = root / unit
+        logs = work / "logs" / "asap7" / unit / "base"
+        reports = work / "reports" / "asap7" / unit / "base"
+        final = logs / "6_report.json"
+        if not final.exists():
+            rows.append([unit, "layout did not finish"] + [""] * 8)
+            failed = True
+            continue
+        metrics = json.loads(final.read_text())
+        route = json.loads((logs / "5_2_route.json").read_text())
+        nets = dict(line.split() for line in (reports / "5_route_nets.rpt").read_text().splitlines())
+        equivalence = (work / "equivalence.txt").read_text().split()[-1] \
+            if (work / "equivalence.txt").exists() else "not run"
+        setup = metrics["finish__timing__setup__ws"]
+        hold = metrics["finish__timing__hold__ws"]
+        drc = route["detailedroute__route__drc_errors"]
+        paths = worst_paths(reports / "6_finish.rpt")
+        corner = {kind: paths[kind][3] if kind in paths else "" for kind in ("max", "min")}
+        rows.append([unit, metrics["finish__design__instance__count__stdcell"],
+                     metrics["finish__design__instance__count__macros"],
+                     f"{metrics['finish__design__die__area']:.0f}",
+                     f"{setup:.1f} ({corner['max']})", f"{hold:.1f} ({corner['min']})", drc,
+                     f"{nets['unrouted']} of {nets['signal_nets']}",
+                     "proved" if equivalence == "0" else f"failed (exit {equivalence})"])
+        if setup < 0 or hold < 0 or drc != 0 or nets["unrouted"] != "0" or equivalence != "0":
+            failed = True
+        for kind in ("max", "min"):
+            if kind in paths and paths[kind][0] < 0:
+                slack, start, end, where = paths[kind]
+                misses.append([unit, "setup" if kind == "max" else "hold", start, end, where,
+                               f"{slack:.1f}"])
+    out = table(["unit", "cells", "macros", "die (um2)", "setup slack (ps)", "hold slack (ps)",
+                 "DRC", "unrouted nets", "equivalence"], rows)
+    if misses:
+        out += "\nWorst failing paths:\n\n" + table(
+            ["unit", "check", "start", "end", "corner", "slack (ps)"], misses)
+    return out, failed
+
+
+def main():
+    mode, root = sys.argv[1], pathlib.Path(sys.argv[2])
+    if mode == "synth":
+        text, failed = synth(root, sys.argv[3:])
+    else:
+        text, failed = pnr(root, sys.argv[3:])
+    sys.stdout.write(text)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
