@@ -26,11 +26,13 @@ set_output_delay -clock clk -min $output_delay_min [all_outputs]
 set_load $output_load [all_outputs]
 
 # reset
-if {[current_design] eq "erm_top"} {
-  # The block's rst_n is asynchronous and only clears the reset synchronizer,
-  # whose two flops release the core reset on clk, so no path from it is timed.
+if {[llength [get_cells -quiet u_rst_sync*]] > 0} {
+  # At the block's top, rst_n is asynchronous and only clears the reset
+  # synchronizer, whose two flops release the core reset on clk, so no path
+  # from it is timed.
   set_false_path -from $reset_port
 } else {
+  # A unit's rst_n comes from the synchronizer's flop, so its release is timed.
   set_input_delay -clock clk -max $input_delay_max $reset_port
   set_input_delay -clock clk -min $input_delay_min $reset_port
   set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $reset_port
