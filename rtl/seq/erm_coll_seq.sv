@@ -528,6 +528,7 @@ module erm_coll_seq
       .wb_push          (wb_push),
       .wb_item          (wb_item),
       .start_pending    (start_pending),
+      .start_queued     (start_valid),
       .load_room        (load_room),
       .post_retire_valid(post_retire_valid),
       .post_retire_ctx  (post_retire_ctx),

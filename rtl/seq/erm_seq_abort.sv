@@ -68,8 +68,8 @@ module erm_seq_abort
   logic                        notify_last;
   logic            [N_CTX-1:0] notify_mask;
   ctx_id_t                     notify_ctx_q;
-  logic            [      3:0] notify_slot_q;
-  logic            [      3:0] notify_last_q;
+  logic            [      3:0] notify_sent_q;
+  logic            [      3:0] notify_slot;
   logic            [      3:0] first_slot;
   logic            [      3:0] last_slot;
 
@@ -167,17 +167,18 @@ module erm_seq_abort
       .gnt_valid (notify_any)
   );
 
-  assign notify_last = ctl_valid && ctl_ready && (notify_slot_q == notify_last_q);
+  // the partner slots come from the registered context, off the arbiter's path
+  assign first_slot  = ctx_fold[notify_ctx_q] ? 4'(HANDLE_FOLD) : 4'(HANDLE_DOUBLING_BASE);
+  assign last_slot   = ctx_doubling[notify_ctx_q] ? ctx_steps[notify_ctx_q] : 4'(HANDLE_FOLD);
+  assign notify_slot = first_slot + notify_sent_q;
+  assign notify_last = ctl_valid && ctl_ready && (notify_slot == last_slot);
   assign notify_take = notify_any && (!notify_busy_q || notify_last);
-  assign first_slot  = ctx_fold[notify_idx] ? 4'(HANDLE_FOLD) : 4'(HANDLE_DOUBLING_BASE);
-  assign last_slot   = ctx_doubling[notify_idx] ? ctx_steps[notify_idx] : 4'(HANDLE_FOLD);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       notify_busy_q     <= 1'b0;
       notify_ctx_q      <= '0;
-      notify_slot_q     <= '0;
-      notify_last_q     <= '0;
+      notify_sent_q     <= '0;
       notify_done_valid <= 1'b0;
       notify_done_ctx   <= '0;
     end else begin
@@ -186,19 +187,18 @@ module erm_seq_abort
       if (notify_take) begin
         notify_busy_q <= 1'b1;
         notify_ctx_q  <= notify_idx;
-        notify_slot_q <= first_slot;
-        notify_last_q <= last_slot;
+        notify_sent_q <= '0;
       end else if (notify_last) begin
         notify_busy_q <= 1'b0;
       end else if (ctl_valid && ctl_ready) begin
-        notify_slot_q <= notify_slot_q + 1'b1;
+        notify_sent_q <= notify_sent_q + 1'b1;
       end
     end
   end
 
   assign ctl_valid  = notify_busy_q;
   assign ctl_ctx    = notify_ctx_q;
-  assign ctl_slot   = notify_slot_q;
+  assign ctl_slot   = notify_slot;
   assign ctl_reason = ctx_reason[notify_ctx_q];
 
 endmodule

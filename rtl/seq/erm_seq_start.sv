@@ -70,6 +70,15 @@ module erm_seq_start
 
   typedef logic [N_PAIRS-1:0] mask_t;
 
+  // buffers of a unit: a segment takes p' or p'/2, a chunk one or two
+  function automatic logic [2:0] need_of(logic fold_even, logic [3:0] steps, logic one_buffer,
+                                         logic seg);
+    if (seg) begin
+      return fold_even ? 3'(steps) : 3'(steps - 4'd1);
+    end
+    return one_buffer ? 3'd0 : 3'd1;
+  endfunction
+
   ctx_cfg_t                  cfg_q          [N_CTX];
   chunk_t                    next_chunk_q   [N_CTX];
   logic     [     N_CTX-1:0] all_started_q;
@@ -82,11 +91,14 @@ module erm_seq_start
 
   // registered start check
   logic     [     N_CTX-1:0] want_q;
-  buf_t                      want_base_q    [N_CTX];
-  logic     [     N_CTX-1:0] want_seg_q;
+  logic     [     N_CTX-1:0] recent_q;
+  buf_t                      unit_base_q    [N_CTX];
+  logic     [     N_CTX-1:0] unit_seg_q;
   logic     [     N_CTX-1:0] start_req;
-  logic                      took_q;
-  ctx_id_t                   took_ctx_q;
+  logic                      start_any;
+  logic                      grant;
+  logic                      start_held_q;
+  ctx_id_t                   grant_ctx;
   // the arbiter's index output is used, not its one-hot grant
   /* verilator lint_off UNUSEDSIGNAL */
   logic     [     N_CTX-1:0] start_gnt;
@@ -121,11 +133,9 @@ module erm_seq_start
   // Start arbitration
   // ---------------------------------------------------------------------------
 
-  // A context granted in the last cycle has a stale check, so it sits out one cycle.
-  for (genvar c = 0; c < N_CTX; c++) begin : g_req
-    assign start_req[c] = want_q[c] && !(took_q && (took_ctx_q == ctx_id_t'(c))) && ctx_run[c] &&
-        !ctx_abort[c] && load_room;
-  end
+  // An abort in the grant cycle may still start one unit, which the scheduler
+  // then ignores.
+  assign start_req = want_q;
 
   erm_rr_arb #(
       .N(N_CTX)
@@ -133,23 +143,37 @@ module erm_seq_start
       .clk       (clk),
       .rst_n     (rst_n),
       .req       (start_req),
-      .gnt_accept(start_take),
+      .gnt_accept(grant),
       .gnt       (start_gnt),
-      .gnt_idx   (start_ctx),
-      .gnt_valid (start_valid)
+      .gnt_idx   (grant_ctx),
+      .gnt_valid (start_any)
   );
 
-  assign start_chunk = next_chunk_q[start_ctx];
-  assign start_base  = want_base_q[start_ctx];
-  assign start_seg   = want_seg_q[start_ctx];
+  // The granted unit waits in a register for the scheduler, which keeps the
+  // arbiter off the slot read path.
+  // A waiting start of a context that aborts is dropped, so it can never reach
+  // the next collective in that context.
+  assign start_valid = start_held_q && !ctx_abort[start_ctx];
+  assign grant = start_any && load_room && (!start_valid || start_take);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      took_q     <= 1'b0;
-      took_ctx_q <= '0;
+      start_held_q <= 1'b0;
     end else begin
-      took_q     <= start_take;
-      took_ctx_q <= start_ctx;
+      if (grant) begin
+        start_held_q <= 1'b1;
+      end else if (start_take || !start_valid) begin
+        start_held_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant) begin
+      start_ctx   <= grant_ctx;
+      start_chunk <= next_chunk_q[grant_ctx];
+      start_base  <= unit_base_q[grant_ctx];
+      start_seg   <= unit_seg_q[grant_ctx];
     end
   end
 
@@ -158,43 +182,41 @@ module erm_seq_start
   // ---------------------------------------------------------------------------
 
   for (genvar c = 0; c < N_CTX; c++) begin : g_ctx
-    logic                   admit_here;
-    logic                   start_here;
-    logic                   free_here;
-    logic                   seg_next;
-    logic   [    LOG_W-1:0] need_log;
-    logic   [    LOG_W-1:0] len_log;
-    count_t                 need;
-    logic   [    COUNT_W:0] need_end;
-    buf_t                   base;
-    mask_t                  buf_mask;
-    mask_t                  slot_mask;
-    logic                   fits;
-    logic   [PENDING_W-1:0] pending_add;
-    logic   [PENDING_W-1:0] pending_sub;
+    logic                  admit_here;
+    logic                  start_here;
+    logic                  free_here;
+    logic                  seg_next;
+    logic  [    LOG_W-1:0] next_need_log;
+    logic  [    COUNT_W:0] need_end;
+    buf_t                  base_next;
+    logic  [    LOG_W-1:0] need_log;
+    logic  [    LOG_W-1:0] len_log;
+    mask_t                 buf_mask;
+    mask_t                 slot_mask;
+    logic                  fits;
+    logic  [PENDING_W-1:0] pending_add;
+    logic  [PENDING_W-1:0] pending_sub;
 
     assign admit_here = admit_valid && (admit_ctx == ctx_id_t'(c));
-    assign start_here = start_take && (start_ctx == ctx_id_t'(c));
+    assign start_here = grant && (grant_ctx == ctx_id_t'(c));
     assign free_here = free_valid && (free_ctx == ctx_id_t'(c));
 
-    // next unit: a full segment, or a single chunk
+    // Next unit, a full segment or a single chunk, and its buffer base. Both
+    // are registered and change only with a start, so the context sits out two
+    // cycles after each start.
     assign seg_next = cfg_q[c].segmented &&
         ((next_chunk_q[c] | chunk_t'(cfg_q[c].seg_mask)) <= cfg_q[c].last_chunk);
-    always_comb begin
-      if (seg_next) begin
-        need_log = cfg_q[c].fold_even ? LOG_W'(cfg_q[c].steps) : LOG_W'(cfg_q[c].steps - 4'd1);
-        len_log  = LOG_W'(cfg_q[c].steps);
-      end else begin
-        need_log = cfg_q[c].one_buffer ? 3'd0 : 3'd1;
-        len_log  = 3'd0;
-      end
-    end
-    assign need = count_t'(1) << need_log;
+    assign next_need_log = need_of(
+        cfg_q[c].fold_even, cfg_q[c].steps, cfg_q[c].one_buffer, seg_next
+    );
+    assign need_end = {1'b0, next_buf_q[c]} + {1'b0, count_t'(1) << next_need_log};
+    assign base_next = (need_end > {1'b0, cfg_q[c].buffers}) ? '0 : buf_t'(next_buf_q[c]);
 
-    // the run wraps to buffer 0 when it would pass the end of the ring
-    assign need_end = {1'b0, next_buf_q[c]} + {1'b0, need};
-    assign base = (need_end > {1'b0, cfg_q[c].buffers}) ? '0 : buf_t'(next_buf_q[c]);
-    assign buf_mask = run_mask(need_log) << base;
+    assign need_log = need_of(
+        cfg_q[c].fold_even, cfg_q[c].steps, cfg_q[c].one_buffer, unit_seg_q[c]
+    );
+    assign len_log = unit_seg_q[c] ? LOG_W'(cfg_q[c].steps) : '0;
+    assign buf_mask = run_mask(need_log) << unit_base_q[c];
     assign slot_mask = run_mask(len_log) << next_chunk_q[c][PAIR_W-1:0];
     assign fits = ((buf_busy_q[c] & buf_mask) == '0) && ((slot_busy_q[c] & slot_mask) == '0);
 
@@ -216,8 +238,9 @@ module erm_seq_start
         inflight_q[c]     <= '0;
         pending_q[c]      <= '0;
         want_q[c]         <= 1'b0;
-        want_base_q[c]    <= '0;
-        want_seg_q[c]     <= 1'b0;
+        recent_q[c]       <= 1'b0;
+        unit_base_q[c]    <= '0;
+        unit_seg_q[c]     <= 1'b0;
       end else if (admit_here) begin
         cfg_q[c]          <= admit_cfg;
         next_chunk_q[c]   <= '0;
@@ -230,16 +253,18 @@ module erm_seq_start
         pending_q[c]      <= '0;
         want_q[c]         <= 1'b0;
       end else begin
-        want_q[c] <= ctx_run[c] && !ctx_abort[c] && !all_started_q[c] && fits;
-        want_base_q[c] <= base;
-        want_seg_q[c] <= seg_next;
+        want_q[c] <= ctx_run[c] && !ctx_abort[c] && !all_started_q[c] && fits && !start_here &&
+            !recent_q[c];
+        recent_q[c] <= start_here;
+        unit_base_q[c] <= base_next;
+        unit_seg_q[c] <= seg_next;
 
         if (start_here) begin
           next_chunk_q[c] <= next_chunk_q[c] + (chunk_t'(1) << len_log);
           all_started_q[c] <= ((next_chunk_q[c] | ((chunk_t'(1) << len_log) - 1'b1)) ==
                                cfg_q[c].last_chunk);
-          next_buf_q[c] <= count_t'(base) + need;
-          if (!seg_next) begin
+          next_buf_q[c] <= count_t'(unit_base_q[c]) + (count_t'(1) << need_log);
+          if (!unit_seg_q[c]) begin
             tail_started_q[c] <= 1'b1;
           end
         end

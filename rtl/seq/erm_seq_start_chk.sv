@@ -10,9 +10,10 @@ module erm_seq_start_chk
     input logic    [N_PAIRS-1:0] free_slot_mask,
     input logic    [N_PAIRS-1:0] buf_busy_q    [N_CTX],
     input logic    [N_PAIRS-1:0] slot_busy_q   [N_CTX],
-    input logic                  start_take,
-    input ctx_id_t               start_ctx,
-    input logic    [  N_CTX-1:0] ctx_run
+    input logic                  grant,
+    input ctx_id_t               grant_ctx,
+    input logic    [  N_CTX-1:0] ctx_run,
+    input logic    [  N_CTX-1:0] ctx_abort
 );
 
   // a unit gives back only buffers and slots it holds
@@ -23,7 +24,9 @@ module erm_seq_start_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     free_valid |-> (free_slot_mask & ~slot_busy_q[free_ctx]) == '0);
 
+  // a context that aborts in the grant cycle may still start one unit
   a_start_running :
-  assert property (@(posedge clk) disable iff (!rst_n) start_take |-> ctx_run[start_ctx]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant |-> ctx_run[grant_ctx] || ctx_abort[grant_ctx]);
 
 endmodule

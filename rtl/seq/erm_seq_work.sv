@@ -24,6 +24,7 @@ module erm_seq_work
     input  logic       wb_push,
     input  wb_item_t   wb_item,
     input  logic       start_pending,
+    input  logic       start_queued,
     output logic       load_room,
 
     // retired and dropped work
@@ -172,8 +173,9 @@ module erm_seq_work
   // Loads
   // ---------------------------------------------------------------------------
 
-  // A start pushes its load one cycle later, so room is kept for that one.
-  assign load_room = (32'(load_fill) + 32'(start_pending)) < (LOAD_DEPTH - 1);
+  // A granted start pushes its load two cycles later, so room is kept for the
+  // one waiting to start and the one in the scheduler's second stage.
+  assign load_room = (32'(load_fill) + 32'(start_pending) + 32'(start_queued)) < (LOAD_DEPTH - 1);
 
   erm_fifo #(
       .data_t(load_item_t),
