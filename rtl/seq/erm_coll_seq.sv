@@ -4,8 +4,9 @@
 // scheduler runs every context as units (single chunks, or halving-doubling
 // segments) through loads, fold, steps and write-back, one event per cycle,
 // and the issue pipeline turns its work into posts, loads and write-backs.
-// The context table ends each collective in order: kill on abort, pages
-// back, abort packets, completion.
+// The context table ends each collective with the kill on abort, the pages
+// back and the completion, and an aborted one sends its abort packets from
+// the kill on.
 module erm_coll_seq
   import erm_pkg::*;
   import erm_seq_pkg::*;

@@ -4,7 +4,7 @@
 // the slot of its first chunk. One event per cycle (load done, write-back
 // done, pair done or a unit start) reads the slot, advances it and pushes at
 // most one post, one load and one write-back. A chunk walks through load,
-// fold, doubling steps and write-back or post-fold; a segment counts the pairs
+// fold, doubling steps and write-back or post-fold. A segment counts the pairs
 // of each step and releases the next step as one walk once the count is zero.
 module erm_seq_sched
   import erm_pkg::*;

@@ -1152,7 +1152,7 @@ module tb_seq;
     repeat (2) @(negedge clk);
 
     // One communicator per (p, rank) pair, created by a ring commit. The
-    // second set runs halving-doubling above a threshold of 0, 2 or 8 KiB.
+    // second set runs halving-doubling above a threshold of 0 or 2 to 8 KiB.
     n_comm = 0;
     foreach (tests_p[t]) begin
       for (int rank = 0; rank < tests_p[t]; rank++) begin
@@ -1169,7 +1169,7 @@ module tb_seq;
     foreach (hd_p[t]) begin
       for (int rank = 0; rank < hd_p[t]; rank++) begin
         automatic int pp = pow2_floor(hd_p[t]);
-        // four ranks of the larger communicators: two fold ranks and two others
+        // ranks 0, 1, p / 2 + 1 and p - 1 of the larger communicators
         if (hd_p[t] > 8 && !(rank < 2 || rank == hd_p[t] / 2 + 1 || rank == hd_p[t] - 1)) continue;
         comm_p[n_comm] = hd_p[t];
         comm_rank[n_comm] = rank;
