@@ -7,9 +7,8 @@ BUILDS := hpc ai
 BUILD_DIR := build
 PYTHON ?= python3
 VENV := $(BUILD_DIR)/venv
-MODEL_SOURCES = $(wildcard dv/model/*.c)
 
-.PHONY: all lint elab test model clean
+.PHONY: all lint elab test model mutants coverage formal clean
 
 all: lint elab test
 
@@ -35,7 +34,17 @@ $(VENV)/stamp: dv/scripts/requirements.txt
 
 # unit and top-level tests, then the model's arithmetic against the Python references
 test: $(VENV)/stamp
-	$(PYTHON) dv/scripts/run_tests.py --sim "$(SIM)" --build $(BUILD_DIR)/test --model $(MODEL_SOURCES) $(if $(ONLY),--only '$(ONLY)')
+	$(PYTHON) dv/scripts/run_tests.py --sim "$(SIM)" --build $(BUILD_DIR)/test $(if $(ONLY),--only '$(ONLY)')
+
+# planted faults, each in its own copy of rtl/, against the test named in the table
+mutants:
+	$(PYTHON) dv/mutants/run.py --sim "$(SIM)" --build-check "$(SIM_BUILD_CHECK)" \
+	  --build $(BUILD_DIR)/mutants $(if $(ONLY),--only '$(ONLY)')
+
+# proofs of the common FIFO and arbiter and of the ALU's latency, and the same
+# properties as simulation assertions
+formal:
+	$(PYTHON) dv/formal/sby/run.py --sim "$(SIM)" --build $(BUILD_DIR)/formal
 
 # protocol models, outside CI
 model:
