@@ -514,9 +514,10 @@ module erm_seq_admit
   assign admit_survivor = survivor_q;
   assign admit_chunk_code = rsp_q.entry.chunk_code;
   assign admit_early_abort = early_hit;
-  assign admit_dtype = cmd_q.dtype;
-  assign admit_op = cmd_q.op;
-  assign admit_ftz = cmd_q.ftz;
+  // a barrier carries no data, so its headers show datatype, operation and flags as 0
+  assign admit_dtype = barrier ? DT_FP64 : cmd_q.dtype;
+  assign admit_op = barrier ? OP_SUM : cmd_q.op;
+  assign admit_ftz = barrier ? 1'b0 : cmd_q.ftz;
   assign admit_src_addr = cmd_q.src_addr;
   assign admit_dst_addr = cmd_q.dst_addr;
   assign admit_user_tag = cmd_q.user_tag;
