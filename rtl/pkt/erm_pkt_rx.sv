@@ -38,7 +38,8 @@ module erm_pkt_rx
     output erm_ctl_pkt_t    rx_tx_ctl,
     output erm_peer_abort_t rx_seq_abort,
 
-    output erm_cnt_evt_t rx_cnt_evt
+    output erm_cnt_evt_t rx_cnt_evt,
+    input  logic         cnt_rx_hold
 );
 
   localparam int unsigned BEAT_DEPTH = 4;
@@ -116,7 +117,7 @@ module erm_pkt_rx
   // Every beat in the two front stages is counted as if it needed a slot in
   // both queues, so a full queue never has to refuse a push.
   assign front_count = 3'(valid_q1) + 3'(valid_q2) + 3'd1;
-  assign s_axis_rx_tready = rx_enable_q &&
+  assign s_axis_rx_tready = rx_enable_q && !cnt_rx_hold &&
       (3'(beat_fill) + front_count <= 3'(BEAT_DEPTH)) &&
       (3'(ctl_fill) + front_count <= 3'(CTL_DEPTH));
   assign rx_fire = s_axis_rx_tvalid && s_axis_rx_tready;

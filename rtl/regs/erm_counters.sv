@@ -29,7 +29,10 @@ module erm_counters
     output logic                 cnt_regs_rd_rsp_valid,
     output logic     [CNT_W-1:0] cnt_regs_rd_rsp_data,
 
-    output logic cnt_all_init_done
+    output logic cnt_all_init_done,
+
+    // receive hold while the increment cache is nearly full
+    output logic cnt_rx_hold
 );
 
   localparam int unsigned SOURCES = 3;
@@ -38,6 +41,7 @@ module erm_counters
   localparam int unsigned DELTA_W = 8;
   localparam int unsigned HOT_BIT = 6;
   localparam int unsigned EVICT_LEVEL = 4;
+  localparam int unsigned HOLD_LEVEL = 8;
   localparam int unsigned SLOT_W = $clog2(N_COMM_CNT);
   localparam int unsigned N_GLOBAL = 4;
   localparam int unsigned ROW_W = N_COMM_CNT * CNT_W;
@@ -189,6 +193,17 @@ module erm_counters
       crowded_q <= 1'b0;
     end else begin
       crowded_q <= (occupancy >= (ENTRY_W + 1)'(EVICT_LEVEL));
+    end
+  end
+
+  // The RAM drains one entry every two cycles, slower than three sources can fill
+  // it with new communicators. We hold the receive port with room left for the
+  // events of packets already inside, so no increment is ever lost.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_rx_hold <= 1'b1;
+    end else begin
+      cnt_rx_hold <= (occupancy >= (ENTRY_W + 1)'(HOLD_LEVEL));
     end
   end
 

@@ -96,6 +96,7 @@ module erm_top
   logic scr_all_init_done;
   logic uxp_all_init_done;
   logic cnt_all_init_done;
+  logic cnt_rx_hold;
   logic seq_regs_idle;
   logic [CTX_W:0] seq_regs_live_count;
 
@@ -339,7 +340,8 @@ module erm_top
       .regs_cnt_rd_idx      (regs_cnt_rd_idx),
       .cnt_regs_rd_rsp_valid(cnt_regs_rd_rsp_valid),
       .cnt_regs_rd_rsp_data (cnt_regs_rd_rsp_data),
-      .cnt_all_init_done    (cnt_all_init_done)
+      .cnt_all_init_done    (cnt_all_init_done),
+      .cnt_rx_hold          (cnt_rx_hold)
   );
 
   erm_watchdog u_watchdog (
@@ -772,7 +774,8 @@ module erm_top
       .tx_rx_ctl_ready  (tx_rx_ctl_ready),
       .rx_tx_ctl        (rx_tx_ctl),
       .rx_seq_abort     (rx_seq_abort),
-      .rx_cnt_evt       (rx_cnt_evt)
+      .rx_cnt_evt       (rx_cnt_evt),
+      .cnt_rx_hold      (cnt_rx_hold)
   );
 
 endmodule

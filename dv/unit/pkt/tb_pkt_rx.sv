@@ -71,7 +71,8 @@ module tb_pkt_rx;
       .tx_rx_ctl_ready  (tx_rx_ctl_ready),
       .rx_tx_ctl        (rx_tx_ctl),
       .rx_seq_abort     (rx_seq_abort),
-      .rx_cnt_evt       (rx_cnt_evt)
+      .rx_cnt_evt       (rx_cnt_evt),
+      .cnt_rx_hold      (1'b0)
   );
 
   // communicator table model: answer one cycle after the request

@@ -28,6 +28,7 @@ module tb_counters;
   logic rsp_valid;
   logic [CNT_W-1:0] rsp_data;
   logic init_done;
+  logic rx_hold;
 
   int unsigned errors = 0;
   int unsigned events = 0;
@@ -59,7 +60,8 @@ module tb_counters;
       .regs_cnt_rd_idx      (rd_idx),
       .cnt_regs_rd_rsp_valid(rsp_valid),
       .cnt_regs_rd_rsp_data (rsp_data),
-      .cnt_all_init_done    (init_done)
+      .cnt_all_init_done    (init_done),
+      .cnt_rx_hold          (rx_hold)
   );
 
   // reference counts, and the events of the last few cycles for read bounds
