@@ -300,8 +300,9 @@ Transport (AXI4-Stream)
 A packet is a header beat followed by its payload beats (see Packets).
 ``tvalid`` may be low between beats of one packet in both directions.
 Once initialised, ``s_axis_rx_tready`` is low only while a local resource is
-busy or full (scratch port, host write queue or control packet queue). It never
-waits for a remote event.
+busy or full (scratch port, host write queue, control packet queue, or the
+counter unit's increment cache, which holds the port while it has fewer than
+eight free entries). It never waits for a remote event.
 The engine treats handles as opaque numbers. It sends data on the handle that
 the communicator entry gives for the partner, and it answers a packet (retry
 or abort) on the handle that packet arrived on.
