@@ -50,6 +50,20 @@ def find_test(name, tests):
     return None
 
 
+def formal_tests():
+    """The simulations of the formal properties, named formal/TOP/SEED[/DEFINE]."""
+    tests = []
+    listing = ROOT / "dv" / "formal" / "sby" / "tests.txt"
+    for text in listing.read_text().splitlines() if listing.exists() else []:
+        words = text.split("#", 1)[0].split()
+        if not words:
+            continue
+        top, seed, flist, extra = words[0], words[1], words[2], words[3:]
+        name = "/".join(["formal", top, seed] + [w.replace("+define+", "") for w in extra])
+        tests.append(dict(name=name, files=[ROOT / flist], top=top, seed=seed, args=extra))
+    return tests
+
+
 def copy_tree(work):
     if work.exists():
         shutil.rmtree(work)
@@ -112,7 +126,8 @@ def simulate(args, test, work, log):
     with log.open("a") as out:
         out.write(" ".join(shlex.quote(c) for c in cmd) + "\n" + output)
     passed = proc.returncode == 0 and not run_tests.FAIL_LINE.search(output) and (
-        run_tests.PASS_LINE.search(output) is not None or test["name"].startswith("unit/"))
+        run_tests.PASS_LINE.search(output) is not None or
+        test["name"].startswith(("unit/", "formal/")))
     return "pass" if passed else "fail"
 
 
@@ -122,16 +137,42 @@ def baseline(args, test):
     return test["name"], simulate(args, test, work, work / "log.txt")
 
 
-def mutant(args, row, test):
+def prove_equivalent(args, work, job):
+    """Run the row's equivalence job on the repository's rtl/ (gold) and the copy (gate)."""
+    shutil.copytree(ROOT / "rtl", work / "gold")
+    log = work / "equivalence.log"
+    try:
+        proc = subprocess.run(["eqy", "-f", "-j", str(args.eqy_jobs), "-d", "eqy",
+                               str(pathlib.Path(job))], cwd=work, capture_output=True,
+                              text=True, timeout=args.eqy_timeout)
+    except subprocess.TimeoutExpired:
+        log.write_text(f"wall-clock limit of {args.eqy_timeout} s reached\n")
+        return False
+    log.write_text(proc.stdout + proc.stderr)
+    return proc.returncode == 0
+
+
+def mutant(args, row, tests, equivalent):
     work = args.build / row["id"]
     copy_tree(work)
     start = time.time()
     place = apply(work, row)
     if place is None:
         return row["id"], "line gone", "", 0.0
-    outcome = simulate(args, test, work, work / "log.txt")
-    verdict = {"fail": "killed", "pass": "survived"}.get(outcome, outcome)
     moved = "" if place == int(row["line"]) else f"now line {place}"
+    verdict = "survived"
+    for index, test in enumerate(tests):
+        outcome = simulate(args, test, work, work / f"log{index}.txt")
+        if outcome == "pass":
+            continue
+        verdict = {"fail": "killed"}.get(outcome, outcome)
+        if outcome == "fail":
+            moved = " ".join(filter(None, [moved, f"by {test['name']}"]))
+        break
+    if verdict == "survived" and row["id"] in equivalent:
+        if prove_equivalent(args, work, equivalent[row["id"]][0]):
+            verdict = "equivalent"
+            moved = " ".join(filter(None, [moved, equivalent[row["id"]][1]]))
     return row["id"], verdict, moved, time.time() - start
 
 
@@ -143,6 +184,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--only", default="", help="regular expression on id or unit")
+    parser.add_argument("--eqy-jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--eqy-timeout", type=int, default=1800)
     args = parser.parse_args()
     args.build = pathlib.Path(args.build).resolve()
 
@@ -152,8 +195,8 @@ def main():
                 re.fullmatch(args.only, row["unit"])]
     waivers = {row["id"]: row["reason"] for row in
                read_rows(HERE / "waivers.txt", ["id", "reason"])}
-    equivalent = {row["id"]: row["proof"] for row in
-                  read_rows(HERE / "equivalent.txt", ["id", "proof"])}
+    equivalent = {row["id"]: (row["job"], row["reason"]) for row in
+                  read_rows(HERE / "equivalent.txt", ["id", "job", "reason"])}
     if len(waivers) > MAX_WAIVERS:
         print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
         return 1
@@ -161,16 +204,16 @@ def main():
         print("mutants: every waiver needs a reason")
         return 1
 
-    tests = run_tests.unit_tests() + run_tests.top_tests()
+    tests = run_tests.unit_tests() + run_tests.top_tests() + formal_tests()
     args.build.mkdir(parents=True, exist_ok=True)
     results = {}
     needed = {}
     for row in rows:
-        test = find_test(row["test"], tests)
-        if test is None:
+        found = [find_test(name, tests) for name in row["test"].split(",")]
+        if None in found:
             results[row["id"]] = ("no such test", "", 0.0)
         else:
-            needed[row["test"]] = test
+            needed.update({name: test for name, test in zip(row["test"].split(","), found)})
 
     # the unmutated copy must pass each test first
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -179,10 +222,11 @@ def main():
         for row in rows:
             if row["id"] in results:
                 continue
-            if clean[needed[row["test"]]["name"]] != "pass":
+            chosen = [needed[name] for name in row["test"].split(",")]
+            if any(clean[test["name"]] != "pass" for test in chosen):
                 results[row["id"]] = ("test fails unmutated", "", 0.0)
                 continue
-            jobs.append(pool.submit(mutant, args, row, needed[row["test"]]))
+            jobs.append(pool.submit(mutant, args, row, chosen, equivalent))
         for job in concurrent.futures.as_completed(jobs):
             mutant_id, verdict, moved, seconds = job.result()
             results[mutant_id] = (verdict, moved, seconds)
@@ -194,14 +238,11 @@ def main():
     with report.open("w") as out:
         out.write("id\tunit\tclass\ttest\tresult\tnote\n")
         for row in rows:
-            verdict, moved, seconds = results[row["id"]]
-            note = moved
+            verdict, note, seconds = results[row["id"]]
             state = verdict
-            if verdict == "survived" and row["id"] in equivalent:
-                state, note = "equivalent", equivalent[row["id"]]
-            elif verdict == "survived" and row["id"] in waivers:
+            if verdict == "survived" and row["id"] in waivers:
                 state, note = "waived", waivers[row["id"]]
-            elif verdict != "killed":
+            elif verdict not in ("killed", "equivalent"):
                 bad += 1
             counts[state] = counts.get(state, 0) + 1
             out.write("\t".join([row["id"], row["unit"], row["class"], row["test"], state,
