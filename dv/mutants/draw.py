@@ -67,6 +67,12 @@ STATEMENT_WORDS = {"assign", "if", "else", "return", "case", "unique", "priority
 CONSTANT = re.compile(r"^('[01]|\d+'[bdh][0-9a-fA-F_]+|[A-Z][A-Z0-9_]*|'\{.*\})$")
 
 
+def is_control(code):
+    """Conditions, one-bit flags and lines that name handshakes, states or counters."""
+    return bool(CONTROL_WORDS.search(code) or re.match(r"^(end else )?if \(", code) or
+                re.search(r"(<=|=) 1'b[01];", code))
+
+
 def load_operators():
     operators = []
     for text in OPERATORS.read_text().splitlines():
@@ -138,6 +144,9 @@ def candidate(text):
     if not code or SKIP_START.match(code) or "rst_n" in code:
         return None
     if code.startswith("for (") or re.match(r"^[A-Z][A-Z0-9_]*\s*=", code):
+        return None
+    # lint sinks for unused inputs
+    if re.match(r"^assign unused\w*\s*=", code):
         return None
     if re.search(r"\$(error|display|fatal|warning|info)", code):
         return None
@@ -218,7 +227,7 @@ def main():
                 continue
             if (path, text.strip()) in taken:
                 continue
-            kind = "control" if CONTROL_WORDS.search(code) else "datapath"
+            kind = "control" if is_control(code) else "datapath"
             pools[kind].append(f"{path}:{number}")
 
     first_id = max((int(row["id"]) for row in rows), default=0) + 1
