@@ -182,7 +182,7 @@ def main():
     parser.add_argument("--build-check", required=True)
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--timeout", type=int, default=120)
     parser.add_argument("--only", default="", help="regular expression on id or unit")
     parser.add_argument("--eqy-jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--eqy-timeout", type=int, default=1800)
