@@ -1,0 +1,234 @@
+#!/usr/bin/env python3
+"""Build the tests in Verilator with coverage, run them, merge and report per RTL file."""
+
+import argparse
+import collections
+import concurrent.futures
+import fnmatch
+import os
+import pathlib
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+HERE = ROOT / "dv" / "coverage"
+sys.path.insert(0, str(ROOT / "dv" / "scripts"))
+import run_tests  # noqa: E402
+
+TARGET = 90.0
+# Splitting the C++ keeps any one file small, as the compiler takes minutes on
+# the big testbenches otherwise.
+VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
+             "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--output-split", "5000",
+             "--output-split-cfuncs", "500", "-CFLAGS", "-O1"]
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+
+
+def read_exclusions():
+    rules = []
+    for number, text in enumerate((HERE / "exclusions.txt").read_text().splitlines(), 1):
+        if not text.strip() or text.startswith("#"):
+            continue
+        where, _, reason = text.partition(" ")
+        if not reason.strip():
+            sys.exit(f"coverage: exclusion on line {number} has no reason")
+        path, _, lines = where.partition(":")
+        first, _, last = lines.partition("-")
+        rules.append((path, int(first) if first else None,
+                      int(last or first) if first else None, reason.strip()))
+    return rules
+
+
+def file_excluded(rules, path):
+    return any(fnmatch.fnmatch(path, pattern) and first is None
+               for pattern, first, _, _ in rules)
+
+
+def excluded(rules, path, line):
+    for pattern, first, last, _ in rules:
+        if fnmatch.fnmatch(path, pattern) and (first is None or first <= line <= last):
+            return True
+    return False
+
+
+def shipped_files():
+    files = set()
+    for build in ("hpc", "ai"):
+        for text in (ROOT / "rtl" / f"erm_{build}.f").read_text().splitlines():
+            word = text.split("//", 1)[0].strip()
+            if word.endswith(".sv") and not word.startswith(("+", "-")):
+                files.add(word)
+    return sorted(files)
+
+
+def split_args(test):
+    compile_args = [a for a in test["args"] if a.startswith(("+define+", "+incdir+"))]
+    plusargs = [a for a in test["args"] if a not in compile_args]
+    return compile_args, plusargs
+
+
+def build(test, folder, threads):
+    compile_args, _ = split_args(test)
+    cmd = list(VERILATOR)
+    for flist in test["files"]:
+        cmd += ["-f", str(pathlib.Path(flist).relative_to(ROOT))]
+    if test.get("model"):
+        model_list = ROOT / "dv" / "model" / "model.f"
+        cmd += [line.strip() for line in model_list.read_text().splitlines() if line.strip()]
+        cmd += ["-CFLAGS", f"-I{ROOT / 'include'}", "-CFLAGS", f"-I{ROOT / 'dv' / 'model'}"]
+    cmd += compile_args + ["+incdir+include", "--top-module", test["top"],
+                           "-Mdir", str(folder), "-j", str(threads)]
+    log = folder.with_suffix(".build.log")
+    proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    log.write_text(" ".join(shlex.quote(c) for c in cmd) + "\n" + proc.stdout + proc.stderr)
+    return proc.returncode == 0
+
+
+def run(test, binary, data, timeout):
+    _, plusargs = split_args(test)
+    cmd = [str(binary), f"+verilator+seed+{test['seed']}",
+           f"+verilator+coverage+file+{data}"] + plusargs
+    log = data.with_suffix(".log")
+    try:
+        proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        log.write_text(f"wall-clock limit of {timeout} s reached\n")
+        return "time-out"
+    output = proc.stdout + proc.stderr
+    log.write_text(" ".join(shlex.quote(c) for c in cmd) + "\n" + output)
+    passed = proc.returncode == 0 and not run_tests.FAIL_LINE.search(output) and (
+        run_tests.PASS_LINE.search(output) is not None or test["name"].startswith("unit/"))
+    return "pass" if passed else f"fail (exit {proc.returncode})"
+
+
+def read_points(path):
+    points = collections.defaultdict(int)
+    for text in path.read_text(errors="replace").splitlines():
+        found = POINT.match(text)
+        if not found:
+            continue
+        fields = dict(item.split("\x02", 1) for item in found.group(1).split("\x01")[1:]
+                      if "\x02" in item)
+        # one point per place and kind, summed over instances and tests
+        key = (fields.get("f", ""), int(fields.get("l", 0)), fields.get("n", ""),
+               fields.get("t", ""), fields.get("o", ""))
+        points[key] += int(found.group(2))
+    return points
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default=str(ROOT / "build" / "coverage"))
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--only", default="")
+    args = parser.parse_args()
+    build_dir = pathlib.Path(args.build).resolve()
+    build_dir.mkdir(parents=True, exist_ok=True)
+    rules = read_exclusions()
+
+    tests = run_tests.unit_tests() + run_tests.top_tests()
+    if args.only:
+        tests = [t for t in tests if re.search(args.only, t["name"])]
+
+    # one build per file list, top and defines, shared by its seeds
+    builds = {}
+    for test in tests:
+        key = (tuple(str(f) for f in test["files"]), test["top"], tuple(split_args(test)[0]))
+        test["build"] = builds.setdefault(key, f"{test['top']}_{len(builds)}")
+    threads = max(1, (os.cpu_count() or 2) // args.jobs)
+    built = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {}
+        for key, name in builds.items():
+            sample = next(t for t in tests if t["build"] == name)
+            futures[name] = pool.submit(build, sample, build_dir / name, threads)
+        for name, future in futures.items():
+            built[name] = future.result()
+
+        outcomes = {}
+        runs = {}
+        for test in tests:
+            if not built[test["build"]]:
+                outcomes[test["name"]] = "build error"
+                continue
+            binary = build_dir / test["build"] / f"V{test['top']}"
+            data = build_dir / (test["name"].replace("/", "_") + ".dat")
+            if data.exists():
+                data.unlink()
+            runs[test["name"]] = (pool.submit(run, test, binary, data, args.timeout), data)
+        for name, (future, data) in runs.items():
+            outcomes[name] = future.result()
+
+    # merge what the passing tests measured
+    data_files = [str(runs[name][1]) for name in runs
+                  if outcomes[name] == "pass" and runs[name][1].exists()]
+    merged = build_dir / "merged.dat"
+    if data_files:
+        subprocess.run(["verilator_coverage", "--write", str(merged)] + data_files, check=True,
+                       capture_output=True)
+        subprocess.run(["verilator_coverage", "--write-info", str(build_dir / "merged.info"),
+                        str(merged)], check=True, capture_output=True)
+        points = read_points(merged)
+    else:
+        points = {}
+
+    failed = 0
+    print("Tests")
+    for test in tests:
+        state = outcomes[test["name"]]
+        failed += state != "pass"
+        print(f"  {test['name']:52s} {state}")
+
+    # per shipped RTL file
+    totals = collections.defaultdict(lambda: [0, 0, 0, 0])
+    for (path, line, _, kind, _), count in points.items():
+        if kind not in ("line", "branch") or excluded(rules, path, line):
+            continue
+        slot = 0 if kind == "line" else 2
+        totals[path][slot] += int(count > 0)
+        totals[path][slot + 1] += 1
+    print(f"\n{'RTL file':44s} {'lines':>16s} {'branches':>16s}")
+    below = 0
+    sums = [0, 0, 0, 0]
+    for path in shipped_files():
+        if file_excluded(rules, path):
+            print(f"{path:44s} {'excluded':>16s}")
+            continue
+        line_hit, line_all, branch_hit, branch_all = totals.get(path, [0, 0, 0, 0])
+        sums = [a + b for a, b in zip(sums, [line_hit, line_all, branch_hit, branch_all])]
+        line_pct = percent(line_hit, line_all) if line_all else 100.0
+        branch_pct = percent(branch_hit, branch_all) if branch_all else 100.0
+        measured = line_all + branch_all > 0
+        short = not measured or line_pct < TARGET or branch_pct < TARGET
+        below += short
+        mark = "  below target" if short else ""
+        if not measured:
+            print(f"{path:44s} {'not measured':>16s} {'':>16s}{mark}")
+            continue
+        print(f"{path:44s} {line_hit:5d}/{line_all:<5d}{line_pct:5.1f}% "
+              f"{branch_hit:5d}/{branch_all:<5d}{branch_pct:5.1f}%{mark}")
+    print(f"{'all shipped RTL':44s} {sums[0]:5d}/{sums[1]:<5d}{percent(sums[0], sums[1]):5.1f}% "
+          f"{sums[2]:5d}/{sums[3]:<5d}{percent(sums[2], sums[3]):5.1f}%")
+
+    # cover points of the testbenches and checkers
+    user = [(key, count) for key, count in points.items() if key[3] == "user"]
+    missed = sorted(f"{key[0]}:{key[1]} {key[4]}" for key, count in user if count == 0)
+    print(f"\nCover points: {len(user) - len(missed)} of {len(user)} hit")
+    for name in missed:
+        print(f"  never hit: {name}")
+
+    print(f"\ncoverage: target {TARGET:.0f}% of lines and branches in every shipped RTL file, "
+          f"{below} files below it, {len(missed)} cover points missed, {failed} tests not passing")
+    return 1 if below or missed or failed or not tests else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
