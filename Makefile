@@ -41,6 +41,10 @@ mutants:
 	$(PYTHON) dv/mutants/run.py --sim "$(SIM)" --build-check "$(SIM_BUILD_CHECK)" \
 	  --build $(BUILD_DIR)/mutants $(if $(ONLY),--only '$(ONLY)')
 
+# line and branch coverage of the unit and top-level tests, built in Verilator
+coverage:
+	$(PYTHON) dv/coverage/run.py --build $(BUILD_DIR)/coverage $(if $(ONLY),--only '$(ONLY)')
+
 # proofs of the common FIFO and arbiter and of the ALU's latency, and the same
 # properties as simulation assertions
 formal:
