@@ -90,6 +90,11 @@ class tb_host_mem;
   tb_axi_burst b_shown;
   longint unsigned write_due_last[64];
 
+  // read bursts in AR order, while log_reads is set
+  bit log_reads;
+  longint unsigned read_log_addr[$];
+  longint unsigned read_log_cycle[$];
+
   // statistics
   int unsigned read_bursts;
   int unsigned write_bursts;
@@ -217,10 +222,14 @@ class tb_host_mem;
       string reason = burst_error(vif.araddr, int'(vif.arlen), int'(vif.arsize), int'(vif.arburst));
       longint unsigned due;
       if (reason != "") tb_report::fail($sformatf("engine %0d read: %s", engine, reason));
-      burst.id = int'(vif.arid);
+      burst.id   = int'(vif.arid);
       burst.addr = vif.araddr;
-      burst.len = int'(vif.arlen);
+      burst.len  = int'(vif.arlen);
       burst.beat = 0;
+      if (log_reads) begin
+        read_log_addr.push_back(vif.araddr);
+        read_log_cycle.push_back(tb_cycle);
+      end
       due = tb_cycle + cfg.read_latency + (cfg.reorder ? $urandom_range(cfg.read_jitter) : 0);
       if (!cfg.reorder) begin
         foreach (read_due_last[i]) if (read_due_last[i] > due) due = read_due_last[i];

@@ -49,7 +49,9 @@ class tb_packet;
   line_t data[$];
   keep_t keep[$];
   longint unsigned sent_cycle;
+  longint unsigned last_tx_cycle;
   longint unsigned ready_cycle;
+  longint unsigned header_cycle;
   longint unsigned delivered_cycle;
 
   function void set_header(erm_hdr_t header);

@@ -21,6 +21,18 @@ class tb_transport;
   bit tx_hold[MAX_ENGINES];
   bit rx_hold[MAX_ENGINES];
 
+  // more test knobs: percent of TX cycles with ready low, idle cycles after every RX beat
+  int unsigned tx_stall[MAX_ENGINES];
+  int unsigned rx_gap[MAX_ENGINES];
+  int unsigned rx_wait[MAX_ENGINES];
+
+  // every packet the engines send, in TX order, while log_tx is set
+  bit log_tx;
+  tb_packet tx_log[$];
+
+  // cycles with RX valid held against a low ready
+  int unsigned rx_stall_cycles[MAX_ENGINES];
+
   int unsigned packets_sent;
   int unsigned packets_delivered;
 
@@ -43,6 +55,7 @@ class tb_transport;
     tx_partial[e] = null;
     rx_current[e] = null;
     rx_beat[e] = 0;
+    rx_wait[e] = 0;
     for (int s = 0; s < PEER_BASE + 16; s++) conn_q[s][e].delete();
     for (int d = 0; d < MAX_ENGINES; d++) conn_q[e][d].delete();
   endfunction
@@ -68,17 +81,23 @@ class tb_transport;
       tx_partial[e].data.push_back(tx_vif[e].tdata);
       tx_partial[e].keep.push_back(tx_vif[e].tkeep);
       if (tx_vif[e].tlast) begin
+        tx_partial[e].last_tx_cycle = tb_cycle;
         finish_tx(e, tx_partial[e]);
         tx_partial[e] = null;
       end
     end
-    tx_vif[e].tready <= !tx_hold[e] && !cfg.stalled();
+    tx_vif[e].tready <= !tx_hold[e] && !cfg.stalled() && !tx_stalled(e);
+  endfunction
+
+  function bit tx_stalled(int e);
+    return tx_stall[e] != 0 && $urandom_range(99) < tx_stall[e];
   endfunction
 
   function void finish_tx(int e, tb_packet pkt);
     string reason = pkt.format_error();
     int dst = handle_other(pkt.handle, e);
     packets_sent++;
+    if (log_tx) tx_log.push_back(pkt);
     if (reason != "") begin
       tb_report::fail($sformatf(
                       "engine %0d sent a bad packet (%s): %s", e, reason, hdr_string(pkt.hdr)));
@@ -122,8 +141,13 @@ class tb_transport;
       return;
     end
     if (rx_current[e] != null && rx_vif[e].tvalid) begin
-      if (!rx_vif[e].tready) return;
+      if (!rx_vif[e].tready) begin
+        rx_stall_cycles[e]++;
+        return;
+      end
+      if (rx_beat[e] == 0) rx_current[e].header_cycle = tb_cycle;
       rx_beat[e]++;
+      rx_wait[e] = rx_gap[e];
       if (rx_beat[e] == rx_current[e].data.size()) begin
         rx_current[e].delivered_cycle = tb_cycle;
         packets_delivered++;
@@ -136,6 +160,11 @@ class tb_transport;
       rx_beat[e] = 0;
     end
     pkt = rx_current[e];
+    if (pkt != null && rx_wait[e] != 0) begin
+      rx_wait[e]--;
+      rx_vif[e].tvalid <= 1'b0;
+      return;
+    end
     if (pkt == null || rx_hold[e] || cfg.stalled()) begin
       rx_vif[e].tvalid <= 1'b0;
       return;
