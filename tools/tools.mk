@@ -22,7 +22,8 @@ SYNTH_RUN = mkdir -p $(3) && SYNTH_LIBS="$(ERM_WC_LIBS) $(ERM_MACRO_LIBS)" \
 LAYOUT_RUN = rm -rf $(addprefix $(3)/,logs objects reports results) && mkdir -p $(3) && \
   $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   DESIGN_NAME=$(1) SYNTH_NETLIST_FILES=$(abspath $(2)) WORK_HOME=$(abspath $(3)) \
-  OPENROAD_EXE=/usr/local/bin/laypnr NUM_CORES=$(TOOL_THREADS) > $(3)/layout.log 2>&1
+  OPENROAD_EXE=/usr/local/bin/laypnr NUM_CORES=$(TOOL_THREADS) \
+  POST_FLOORPLAN_TCL=$(abspath tools/align_clocks.tcl) > $(3)/layout.log 2>&1
 
 # Equivalence of the routed netlist with the RTL: $(call EQUIV_RUN,build,top,work_dir).
 # The checker refuses inputs in its own folder, so they sit one folder below.
