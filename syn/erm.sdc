@@ -10,19 +10,25 @@ set output_delay_min 0
 set output_load 2.0
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty -setup 50 [get_clocks clk]
-set_clock_uncertainty -hold 10 [get_clocks clk]
+
+# Ports are timed against clk_io, a virtual copy of clk that stands for the
+# flops of the neighbouring units, which hang on the same clock tree. Layout
+# gives clk_io the latency of the tree, so port paths are not padded for hold
+# against an ideal edge that no real neighbour has.
+create_clock -name clk_io -period $clock_period
+set_clock_uncertainty -setup 50 [get_clocks {clk clk_io}]
+set_clock_uncertainty -hold 10 [get_clocks {clk clk_io}]
 
 set clock_port [get_ports clk]
 set reset_port [get_ports rst_n]
 set data_inputs [delete_from_list [all_inputs] [list $clock_port $reset_port]]
 
-set_input_delay -clock clk -max $input_delay_max $data_inputs
-set_input_delay -clock clk -min $input_delay_min $data_inputs
+set_input_delay -clock clk_io -max $input_delay_max $data_inputs
+set_input_delay -clock clk_io -min $input_delay_min $data_inputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 
-set_output_delay -clock clk -max $output_delay_max [all_outputs]
-set_output_delay -clock clk -min $output_delay_min [all_outputs]
+set_output_delay -clock clk_io -max $output_delay_max [all_outputs]
+set_output_delay -clock clk_io -min $output_delay_min [all_outputs]
 set_load $output_load [all_outputs]
 
 # reset
@@ -33,7 +39,7 @@ if {[llength [get_cells -quiet u_rst_sync*]] > 0} {
   set_false_path -from $reset_port
 } else {
   # A unit's rst_n comes from the synchronizer's flop, so its release is timed.
-  set_input_delay -clock clk -max $input_delay_max $reset_port
-  set_input_delay -clock clk -min $input_delay_min $reset_port
+  set_input_delay -clock clk_io -max $input_delay_max $reset_port
+  set_input_delay -clock clk_io -min $input_delay_min $reset_port
   set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $reset_port
 }
