@@ -120,9 +120,31 @@ module erm_combine
   assign beat_fire = uxp_cmb_beat_valid && beat_ready;
 
   // own operand
-  logic take;
+  localparam int unsigned PENDING = ALU_STAGES - 1;
+
+  logic                        take;
+  logic                        store_push;
+  logic          [PENDING-1:0] pending_valid_q;
+  erm_scr_addr_t               pending_addr_q  [PENDING];
 
   assign take = beat_fire && payload && (beat.recv.kind == RCV_COMBINE);
+  assign store_push = beat_fire && payload && (beat.recv.kind == RCV_STORE);
+
+  // lines on their way to the write port, youngest first
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid_q <= '0;
+    end else begin
+      pending_valid_q <= {pending_valid_q[PENDING-2:0], take || store_push};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pending_addr_q[0] <= '{ctx: beat.recv.ctx, vline: result_vline};
+    for (int unsigned i = 1; i < PENDING; i++) begin
+      pending_addr_q[i] <= pending_addr_q[i-1];
+    end
+  end
 
   erm_combine_operand u_operand (
       .clk                  (clk),
@@ -135,6 +157,10 @@ module erm_combine
       .operand_valid        (operand_valid),
       .operand              (operand),
       .take                 (take),
+      .pending_valid        (pending_valid_q),
+      .pending_addr         (pending_addr_q),
+      .write_valid          (cmb_scr_wr_valid),
+      .write                (cmb_scr_wr),
       .cmb_scr_rd_valid     (cmb_scr_rd_valid),
       .scr_cmb_rd_ready     (scr_cmb_rd_ready),
       .cmb_scr_rd_addr      (cmb_scr_rd_addr),
@@ -160,14 +186,12 @@ module erm_combine
 
   // side pipeline
   logic                   side_push;
-  logic                   store_push;
   side_t                  side_in;
   logic  [ALU_STAGES-1:0] side_valid_q;
   side_t                  side_q       [ALU_STAGES];
   logic  [    SLOT_W-1:0] store_slot_q;
   line_t                  store_data;
 
-  assign store_push = beat_fire && payload && (beat.recv.kind == RCV_STORE);
   assign side_push = store_push || (beat_fire && beat.drain) ||
       (beat_fire && beat.announce && (beat.recv.bytes == '0) && (beat.recv.kind != RCV_NONE));
 

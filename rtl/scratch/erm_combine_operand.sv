@@ -1,11 +1,14 @@
 // Own-operand fetch for the combine path. An announce of a combining receive starts reading its
 // operand lines on scratch port A in the same cycle, and up to OPERAND_LINES lines are read ahead
 // of the payload beats that take them, never past the receive's last beat. A new announce or a
-// drain ends the receive, and lines still owed to it are dropped as they come back.
+// drain ends the receive, and lines still owed to it are dropped as they come back. A read of a
+// line that an earlier combine is still computing waits for its write, and a read in the cycle
+// of that write takes the written line instead of the old one that scratch returns.
 module erm_combine_operand
   import erm_pkg::*;
 #(
-    parameter int unsigned OPERAND_LINES = 4
+    parameter int unsigned OPERAND_LINES = 4,
+    localparam int unsigned PENDING = ALU_STAGES - 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,6 +24,12 @@ module erm_combine_operand
     output logic  operand_valid,
     output line_t operand,
     input  logic  take,
+
+    // lines still in the ALU, and the line written in this cycle
+    input logic          [PENDING-1:0] pending_valid,
+    input erm_scr_addr_t               pending_addr [PENDING],
+    input logic                        write_valid,
+    input erm_scr_wr_t                 write,
 
     // scratch read port A
     output logic          cmb_scr_rd_valid,
@@ -58,21 +67,40 @@ module erm_combine_operand
   assign open_beats = beats_t'(({1'b0, open_bytes} + (BEATS_W + BYTE_OFF_W)'(LINE_BYTES - 1))
                                >> BYTE_OFF_W);
 
+  // write hazards of the next request
+  erm_scr_addr_t next_addr;
+  logic          next_pending;
+  logic          next_written;
+  logic          forward_busy_q;
+
+  assign next_addr = open ?
+      '{ctx: open_ctx, vline: open_vline} :
+      '{ctx: issue_ctx_q, vline: issue_vline_q};
+
+  always_comb begin
+    next_pending = 1'b0;
+    for (int unsigned i = 0; i < PENDING; i++) begin
+      if (pending_valid[i] && (pending_addr[i] == next_addr)) begin
+        next_pending = 1'b1;
+      end
+    end
+  end
+
+  assign next_written = write_valid && (write.addr == next_addr);
+
   // A request that was not taken is offered again unchanged, even when a new receive has begun
-  // meanwhile. Its line then counts as stale.
+  // meanwhile. Its line then counts as stale. A new request is raised only once no line in the
+  // ALU is going to its address, and at most one read at a time waits for a forwarded line.
   always_comb begin
     if (hold_q) begin
       cmb_scr_rd_valid = 1'b1;
       cmb_scr_rd_addr  = hold_addr_q;
       req_current      = hold_current_q && !open;
-    end else if (open) begin
-      cmb_scr_rd_valid = open_reads && (open_beats != '0) && credit;
-      cmb_scr_rd_addr  = '{ctx: open_ctx, vline: open_vline};
-      req_current      = 1'b1;
     end else begin
-      cmb_scr_rd_valid = (issue_left_q != '0) && credit;
-      cmb_scr_rd_addr  = '{ctx: issue_ctx_q, vline: issue_vline_q};
-      req_current      = 1'b1;
+      cmb_scr_rd_valid = (open ? (open_reads && (open_beats != '0)) : (issue_left_q != '0)) &&
+          credit && !next_pending && !(next_written && forward_busy_q);
+      cmb_scr_rd_addr = next_addr;
+      req_current = 1'b1;
     end
   end
 
@@ -107,6 +135,49 @@ module erm_combine_operand
     end
   end
 
+  // forwarded lines
+  localparam int unsigned FLAG_W = $clog2(OPERAND_LINES);
+
+  logic                      forward_fire;
+  line_t                     forward_line_q;
+  logic  [OPERAND_LINES-1:0] forward_flag_q;
+  logic  [       FLAG_W-1:0] flag_write_q;
+  logic  [       FLAG_W-1:0] flag_read_q;
+  logic                      return_forwarded;
+  line_t                     return_line;
+
+  assign forward_fire = rd_fire && !hold_q && next_written;
+  assign return_forwarded = forward_flag_q[flag_read_q];
+  assign return_line = return_forwarded ? forward_line_q : scr_cmb_rd_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_busy_q <= 1'b0;
+      forward_flag_q <= '0;
+      flag_write_q   <= '0;
+      flag_read_q    <= '0;
+    end else begin
+      if (rd_fire) begin
+        forward_flag_q[flag_write_q] <= forward_fire;
+        flag_write_q <= flag_write_q + 1'b1;
+      end
+      if (scr_cmb_rd_data_valid) begin
+        flag_read_q <= flag_read_q + 1'b1;
+      end
+      if (forward_fire) begin
+        forward_busy_q <= 1'b1;
+      end else if (scr_cmb_rd_data_valid && return_forwarded) begin
+        forward_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (forward_fire) begin
+      forward_line_q <= write.data;
+    end
+  end
+
   // Returned lines queue in request order. The oldest stale_q of the lines owed belong to ended
   // receives and leave from the front without being taken.
   logic   line_push;
@@ -130,7 +201,7 @@ module erm_combine_operand
   assign line_pop      = line_present && front_leave;
   assign line_push     = scr_cmb_rd_data_valid && (line_present || !front_leave);
   assign operand_valid = front_valid && !front_stale;
-  assign operand       = line_present ? line_head : scr_cmb_rd_data;
+  assign operand       = line_present ? line_head : return_line;
   assign used_next     = used_q + count_t'(rd_fire) - count_t'(front_leave);
 
   erm_fifo #(
@@ -141,7 +212,7 @@ module erm_combine_operand
       .rst_n     (rst_n),
       .push_valid(line_push),
       .push_ready(line_push_ready),
-      .push_data (scr_cmb_rd_data),
+      .push_data (return_line),
       .pop_valid (line_present),
       .pop_ready (line_pop),
       .pop_data  (line_head),

@@ -105,7 +105,27 @@ module tb_combine;
       .alu_cmb_tag   (alu_cmb_tag)
   );
 
-  // scratch read port model: data two cycles after the read is taken
+  // Scratch holds what was written, in write order (written), while the expected operands follow
+  // the order in which results were formed (formed). Lines never written read as operand_line.
+  line_t written[int];
+  line_t formed [int];
+
+  function automatic int line_key(ctx_id_t ctx, vline_t vline);
+    return (int'(ctx) << LINE_W) | int'(vline);
+  endfunction
+
+  function automatic line_t written_line(ctx_id_t ctx, vline_t vline);
+    return written.exists(line_key(ctx, vline)) ? written[line_key(ctx, vline)] :
+        operand_line(int'(ctx), int'(vline));
+  endfunction
+
+  function automatic line_t formed_line(ctx_id_t ctx, vline_t vline);
+    return formed.exists(line_key(ctx, vline)) ? formed[line_key(ctx, vline)] :
+        operand_line(int'(ctx), int'(vline));
+  endfunction
+
+  // scratch read port model: data two cycles after the read is taken, old data for a read taken
+  // in the cycle of a write to its line
   int    read_ready_pct;
   logic  read_pipe_valid_q;
   line_t read_pipe_data_q;
@@ -117,7 +137,9 @@ module tb_combine;
       scr_cmb_rd_ready      <= 1'b0;
     end else begin
       read_pipe_valid_q <= cmb_scr_rd_valid && scr_cmb_rd_ready;
-      read_pipe_data_q <= operand_line(int'(cmb_scr_rd_addr.ctx), int'(cmb_scr_rd_addr.vline));
+      read_pipe_data_q  <= written_line(cmb_scr_rd_addr.ctx, cmb_scr_rd_addr.vline);
+      if (cmb_scr_wr_valid)
+        written[line_key(cmb_scr_wr.addr.ctx, cmb_scr_wr.addr.vline)] = cmb_scr_wr.data;
       scr_cmb_rd_data_valid <= read_pipe_valid_q;
       scr_cmb_rd_data <= read_pipe_data_q;
       scr_cmb_rd_ready <= $urandom_range(0, 99) < read_ready_pct;
@@ -153,6 +175,10 @@ module tb_combine;
     recv.result_vline = vline_t'($urandom);
     recv.dst_addr = {$urandom, $urandom};
     count = (bytes + LINE_BYTES - 1) / LINE_BYTES;
+    // the own operand and the result are the same lines or apart
+    if (vline_t'(recv.result_vline - recv.operand_vline) < vline_t'(count) ||
+        vline_t'(recv.operand_vline - recv.result_vline) < vline_t'(count))
+      recv.result_vline = recv.operand_vline;
     if (cut >= 0 && cut < count) count = cut;
     beat = '0;
     beat.recv = recv;
@@ -172,6 +198,20 @@ module tb_combine;
       beat.recv = recv;
       beat.drain = 1'b1;
       beats.push_back(beat);
+    end
+  endtask
+
+  // the next receive combines onto the result lines of the last one
+  task automatic add_chained(int bytes);
+    erm_recv_t previous;
+    int first;
+    previous = beats[$].recv;
+    first = beats.size();
+    add_receive(RCV_COMBINE, bytes, -1);
+    for (int i = first; i < beats.size(); i++) begin
+      beats[i].recv.ctx = previous.ctx;
+      beats[i].recv.operand_vline = previous.result_vline;
+      beats[i].recv.result_vline = previous.result_vline + vline_t'(64);
     end
   endtask
 
@@ -246,7 +286,7 @@ module tb_combine;
               line_t  left;
               line_t  right;
               own_vline = beat.recv.operand_vline + vline_t'(beat.beat);
-              own = operand_line(int'(beat.recv.ctx), int'(own_vline));
+              own = formed_line(beat.recv.ctx, own_vline);
               left = beat.recv.local_left ? own : beat.data;
               right = beat.recv.local_left ? beat.data : own;
               if (!cmb_alu_valid || cmb_alu_left != left || cmb_alu_right != right)
@@ -256,11 +296,13 @@ module tb_combine;
               result.kind = WRITE;
               result.data = u_alu.lane_sum(left, right);
               results.push_back(result);
+              formed[line_key(result.ctx, result.vline)] = result.data;
             end
             RCV_STORE: begin
               result.kind = WRITE;
               result.data = beat.data;
               results.push_back(result);
+              formed[line_key(result.ctx, result.vline)] = result.data;
             end
             RCV_HOST: begin
               host_queued++;
@@ -346,6 +388,12 @@ module tb_combine;
     endcase
   endtask
 
+  int forwards;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_operand.forward_fire) forwards++;
+  end
+
   // a hang fails the test instead of running out the clock
   int idle_cycles;
 
@@ -376,6 +424,7 @@ module tb_combine;
     uxp_cmb_beat_valid = 1'b0;
     beats.delete();
     results.delete();
+    formed = written;
     host_beats.delete();
     host_queued = host_count;
     resets++;
@@ -426,6 +475,18 @@ module tb_combine;
     run_until_idle();
     if (last_cycle[3] - first_cycle[3] + 1 != 32)
       $error("combine: 32 host beats took %0d cycles", last_cycle[3] - first_cycle[3] + 1);
+
+    // Results feed the next receive's operand. Its reads wait while the lines are in the ALU and
+    // take each line from the write port in the cycle it is written.
+    add_receive(RCV_COMBINE, 128, -1);
+    add_chained(128);
+    add_chained(512);
+    add_chained(512);
+    add_chained(128);
+    run_until_idle();
+    $display("tb_combine: chained receives: %0d operand lines forwarded from the write port",
+             forwards);
+    if (forwards < 4) $error("combine: only %0d operand lines forwarded", forwards);
 
     // random receives with backpressure everywhere
     read_ready_pct = 70;
