@@ -70,6 +70,10 @@ the oldest undrained one; nothing changed and the command is deferred) or
 destroy). A commit to an invalid communicator with a written shadow entry
 creates it and takes any generation. ``seq_comm_release`` and
 ``uxp_comm_user`` count live users of a generation down and up.
+``comm_uxp_commit_valid`` pulses with ``comm_uxp_commit_comm`` and the new
+generation in ``comm_uxp_commit_gen`` in the cycle that an ``OK`` commit
+(creation included) answers the sequencer, so the pool can free the entries of
+the generations it retired.
 
 The receive parser reads the classification copy with ``rx_comm_rd`` and gets
 ``comm_rx_rsp`` in the next cycle. This port never stalls.
@@ -139,6 +143,13 @@ boundaries. ``tx_uxp_send_done`` pulses when the last beat of a send has left.
 combined and written (``cmb_uxp_done``) or written to host
 (``dma_uxp_hostwr_done``), its send and every resend owed have left, and no
 retry for it is open. Only then may the sequencer reuse the pair's source.
+A pair with a combining receive and no send (the fold receive of an even
+rank) is reported done earlier, in the cycle after the last beat of its
+receive is taken by the combine path. Its result is then still in the ALU, so
+the sequencer may answer such a pair only with posts, never with a write-back
+or a free. A later receive that combines onto that result gets it from the
+combine path (see the rules below), and a send from scratch of the same
+context waits in the match pipeline until the result has been written.
 
 The receive parser forwards each classified packet as ``erm_rx_beat_t``
 beats. The first beat carries the decoded header and no payload. Payload
@@ -158,7 +169,14 @@ earlier beat has been written.
 ``seq_uxp_kill`` starts the abort of a context in the match pipeline: its
 posted receives are cleared, its beats are discarded from that cycle, a drain
 beat follows its last combine, and ``uxp_seq_killed`` pulses once the drain is
-back, no send of the context is in flight and its pool entries are free.
+back, no send of the context is in flight and its pool entries are free. The
+pool entries are found by the context's key in ``seq_uxp_ctx_keys`` (the
+same keys as ``seq_rx_ctx_keys``), so a context that never posted loses its
+entries too. After an ``OK`` commit the pool compares each entry of a retired
+generation with every valid context key, one key a cycle, and frees and counts
+(``STALE_DROP``) those that no key matches. Entries that the receive parser
+classified before the commit and that reach the pool after it are treated
+the same way when they belong to the last committed communicator.
 
 The ALU has a fixed latency of ``ALU_STAGES`` cycles and no stall. The tag
 travels with the data.
@@ -184,11 +202,16 @@ The following rules come out of the unit designs and bind every client:
   ``RCV_HOST``. The DMA engine never sees a 0-byte transfer.
 * ``cmb_uxp_drained`` means every earlier scratch write has been accepted and
   every earlier host beat has been handed to the DMA engine.
-* The combine path reads its operand at the announce and does not forward from
-  its own ALU pipeline, so a receive whose operand is the result of an earlier
-  combine is announced only after that combine's ``cmb_uxp_done``. The
-  sequencer posts step k + 1 only after step k's pair is done, which keeps
-  this.
+* The combine path starts its operand reads at the announce. A read of a line
+  that an earlier beat in the ALU will write waits until that write, and a
+  read taken in the cycle of the write gets the written line instead of the
+  old one. So a receive whose operand is the result of an earlier combine may
+  be announced as soon as the last beat of that combine has been taken.
+* The own operand lines and the result lines of one receive are either the
+  same lines (in place) or do not overlap at all.
+* ``cmb_uxp_done`` pulses once for every receive of kind ``RCV_COMBINE`` or
+  ``RCV_STORE`` whose beat marked ``last`` was taken, in the order of those
+  beats.
 * A scratch client touches only lines inside its context's allocation, between
   ``scr_seq_alloc_done`` and the free.
 * ``comm_seq_rsp_valid`` also pulses together with ``comm_seq_commit_done`` and

@@ -44,6 +44,8 @@ module erm_comm_state
     output erm_comm_rsp_t rsp,
     output logic          commit_done,
     output commit_res_e   commit_res,
+    output comm_id_t      commit_comm,
+    output gen_t          commit_gen,
     output logic          cmd_done,
     output logic          destroy_valid,
     output comm_id_t      destroy_comm,
@@ -150,6 +152,7 @@ module erm_comm_state
   logic                           s2_valid_q;
   op_kind_e                       s2_kind_q;
   comm_id_t                       s2_comm_q;
+  gen_t                           s2_new_gen_q;
   comm_cmd_op_e                   s2_cmd_op_q;
   logic                           s2_comm_valid_q;
   gen_t                           s2_gen_q;
@@ -554,6 +557,7 @@ module erm_comm_state
     if (s1_valid_q) begin
       s2_kind_q       <= s1_op_q.kind;
       s2_comm_q       <= s1_op_q.comm;
+      s2_new_gen_q    <= s1_op_q.gen;
       s2_cmd_op_q     <= s1_op_q.cmd_op;
       s2_comm_valid_q <= base_flags.valid;
       s2_gen_q        <= base_state.gen;
@@ -573,6 +577,8 @@ module erm_comm_state
       };
   assign commit_done = s2_valid_q && (s2_kind_q == OP_COMMIT);
   assign commit_res = s2_commit_res_q;
+  assign commit_comm = s2_comm_q;
+  assign commit_gen = s2_new_gen_q;
   assign cmd_done = s2_valid_q && (s2_kind_q == OP_CMD);
   assign destroy_valid = cmd_done && (s2_cmd_op_q == COMM_CMD_DESTROY);
   assign destroy_comm = s2_comm_q;

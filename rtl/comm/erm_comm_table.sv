@@ -51,6 +51,9 @@ module erm_comm_table
     // destroy broadcast
     output logic     comm_all_destroy_valid,
     output comm_id_t comm_all_destroy_comm,
+    output logic     comm_uxp_commit_valid,
+    output comm_id_t comm_uxp_commit_comm,
+    output gen_t     comm_uxp_commit_gen,
 
     // receive classification, answer one cycle after the request
     input  logic         rx_comm_rd_valid,
@@ -177,6 +180,8 @@ module erm_comm_table
       .rsp             (comm_seq_rsp),
       .commit_done     (comm_seq_commit_done),
       .commit_res      (comm_seq_commit_res),
+      .commit_comm     (comm_uxp_commit_comm),
+      .commit_gen      (comm_uxp_commit_gen),
       .cmd_done        (comm_regs_cmd_done),
       .destroy_valid   (comm_all_destroy_valid),
       .destroy_comm    (comm_all_destroy_comm),
@@ -188,6 +193,9 @@ module erm_comm_table
       .rx_rd_comm      (rx_comm_rd_comm),
       .rx_rsp          (comm_rx_rsp)
   );
+
+  // the pool frees entries of the generations an OK commit retired
+  assign comm_uxp_commit_valid = comm_seq_commit_done && (comm_seq_commit_res == COMMIT_OK);
 
   erm_comm_drain u_drain (
       .clk         (clk),

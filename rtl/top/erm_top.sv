@@ -159,6 +159,9 @@ module erm_top
   gen_t uxp_comm_user_gen;
   logic comm_all_destroy_valid;
   comm_id_t comm_all_destroy_comm;
+  logic comm_uxp_commit_valid;
+  comm_id_t comm_uxp_commit_comm;
+  gen_t comm_uxp_commit_gen;
   logic rx_comm_rd_valid;
   comm_id_t rx_comm_rd_comm;
   erm_comm_rx_t comm_rx_rsp;
@@ -433,6 +436,9 @@ module erm_top
       .uxp_comm_user_gen     (uxp_comm_user_gen),
       .comm_all_destroy_valid(comm_all_destroy_valid),
       .comm_all_destroy_comm (comm_all_destroy_comm),
+      .comm_uxp_commit_valid (comm_uxp_commit_valid),
+      .comm_uxp_commit_comm  (comm_uxp_commit_comm),
+      .comm_uxp_commit_gen   (comm_uxp_commit_gen),
       .rx_comm_rd_valid      (rx_comm_rd_valid),
       .rx_comm_rd_comm       (rx_comm_rd_comm),
       .comm_rx_rsp           (comm_rx_rsp)
@@ -557,6 +563,10 @@ module erm_top
       .uxp_tx_ctl               (uxp_tx_ctl),
       .comm_all_destroy_valid   (comm_all_destroy_valid),
       .comm_all_destroy_comm    (comm_all_destroy_comm),
+      .comm_uxp_commit_valid    (comm_uxp_commit_valid),
+      .comm_uxp_commit_comm     (comm_uxp_commit_comm),
+      .comm_uxp_commit_gen      (comm_uxp_commit_gen),
+      .seq_uxp_ctx_keys         (seq_rx_ctx_keys),
       .uxp_comm_user_valid      (uxp_comm_user_valid),
       .uxp_comm_user_inc        (uxp_comm_user_inc),
       .uxp_comm_user_comm       (uxp_comm_user_comm),

@@ -49,13 +49,17 @@ module erm_uxp
     input  logic          tx_uxp_ctl_ready,
     output erm_ctl_pkt_t  uxp_tx_ctl,
 
-    // communicator events
-    input  logic     comm_all_destroy_valid,
-    input  comm_id_t comm_all_destroy_comm,
-    output logic     uxp_comm_user_valid,
-    output logic     uxp_comm_user_inc,
-    output comm_id_t uxp_comm_user_comm,
-    output gen_t     uxp_comm_user_gen,
+    // communicator events and live context keys
+    input  logic                     comm_all_destroy_valid,
+    input  comm_id_t                 comm_all_destroy_comm,
+    input  logic                     comm_uxp_commit_valid,
+    input  comm_id_t                 comm_uxp_commit_comm,
+    input  gen_t                     comm_uxp_commit_gen,
+    input  erm_ctx_key_t [N_CTX-1:0] seq_uxp_ctx_keys,
+    output logic                     uxp_comm_user_valid,
+    output logic                     uxp_comm_user_inc,
+    output comm_id_t                 uxp_comm_user_comm,
+    output gen_t                     uxp_comm_user_gen,
 
     output erm_cnt_evt_t uxp_cnt_evt,
     output logic         uxp_all_init_done
@@ -68,6 +72,8 @@ module erm_uxp
   localparam int unsigned ENTRY_BLOCKS_W = 5;
   localparam int unsigned STEER_MODE_W = 2;
   localparam int unsigned SPACE_W = 2;
+  localparam int unsigned TRACK_DEPTH = 8;
+  localparam int unsigned TRACK_CNT_W = $clog2(TRACK_DEPTH + 1);
 
   typedef enum logic [1:0] {
     OWNER_NONE,
@@ -101,10 +107,9 @@ module erm_uxp
   ctx_id_t drain_sent_ctx;
   ctx_id_t drain_pick;
   logic header_pop;
-  logic kill_key_valid;
-  comm_id_t kill_comm;
-  gen_t kill_gen;
-  seq_t kill_seq;
+  logic stale_valid;
+  comm_id_t stale_comm;
+  logic stale_ready;
   logic steer_idle;
   logic steer_start;
   logic [STEER_MODE_W-1:0] steer_mode;
@@ -189,6 +194,23 @@ module erm_uxp
   ctx_id_t mismatch_ctx;
   logic unused_uxp;
 
+  // receives between their last beat into the combine path and their write
+  logic cmb_fire;
+  logic cmb_last_fire;
+  logic early_valid;
+  logic early_taken;
+  logic track_head_early;
+  ctx_id_t track_head_ctx;
+  logic track_valid;
+  logic [TRACK_CNT_W-1:0] track_fill;
+  logic track_push_ready;
+  logic [TRACK_DEPTH-1:0] track_early_q;
+  ctx_id_t track_ctx_q[TRACK_DEPTH];
+  logic [$clog2(TRACK_DEPTH)-1:0] track_write_q;
+  logic [$clog2(TRACK_DEPTH)-1:0] track_read_q;
+  logic [N_CTX-1:0] ctx_writing;
+  logic cmb_done_pair;
+
   // a kill for a context already being killed changes nothing
   assign kill_valid = seq_uxp_kill_valid && !killing_q[seq_uxp_kill_ctx];
   assign kill_hot = kill_valid ? (N_CTX'(1) << seq_uxp_kill_ctx) : '0;
@@ -209,10 +231,6 @@ module erm_uxp
       .ctx_killing        (ctx_killing),
       .kill_valid         (kill_valid),
       .kill_ctx           (seq_uxp_kill_ctx),
-      .kill_key_valid     (kill_key_valid),
-      .kill_comm          (kill_comm),
-      .kill_gen           (kill_gen),
-      .kill_seq           (kill_seq),
       .pair_active        (pair_active),
       .init_valid         (init_valid),
       .init_ctx           (init_ctx),
@@ -227,6 +245,7 @@ module erm_uxp
       .release_valid      (release_valid),
       .release_ctx        (release_ctx),
       .ctx_resend_waiting (resend_waiting),
+      .ctx_writing        (ctx_writing),
       .mismatch_valid     (mismatch_valid),
       .mismatch_ctx       (mismatch_ctx),
       .steer_idle         (steer_idle),
@@ -263,6 +282,9 @@ module erm_uxp
       .ctl_valid          (uxp_tx_ctl_valid),
       .ctl_ready          (tx_uxp_ctl_ready),
       .ctl                (uxp_tx_ctl),
+      .stale_valid        (stale_valid),
+      .stale_comm         (stale_comm),
+      .stale_ready        (stale_ready),
       .cnt_evt            (uxp_cnt_evt)
   );
 
@@ -344,11 +366,14 @@ module erm_uxp
       .destroy_comm     (comm_all_destroy_comm),
       .kill_valid       (kill_valid),
       .kill_ctx         (seq_uxp_kill_ctx),
-      .kill_key_valid   (kill_key_valid),
-      .kill_comm        (kill_comm),
-      .kill_gen         (kill_gen),
-      .kill_seq         (kill_seq),
+      .ctx_keys         (seq_uxp_ctx_keys),
       .ctx_pool_busy    (ctx_pool_busy),
+      .commit_valid     (comm_uxp_commit_valid),
+      .commit_comm      (comm_uxp_commit_comm),
+      .commit_gen       (comm_uxp_commit_gen),
+      .stale_valid      (stale_valid),
+      .stale_comm       (stale_comm),
+      .stale_ready      (stale_ready),
       .comm_user_valid  (uxp_comm_user_valid),
       .comm_user_inc    (uxp_comm_user_inc),
       .comm_user_comm   (uxp_comm_user_comm),
@@ -475,9 +500,13 @@ module erm_uxp
       .owe_valid        (owe_valid),
       .owe_ctx          (owe_ctx),
       .owe_pair         (owe_pair),
+      .early_valid      (early_valid),
+      .early_ctx        (uxp_cmb_beat.recv.ctx),
+      .early_pair       (uxp_cmb_beat.recv.pair),
+      .early_taken      (early_taken),
       .match_done_valid (match_done_valid),
       .match_done       (match_done),
-      .cmb_done_valid   (cmb_uxp_done_valid),
+      .cmb_done_valid   (cmb_done_pair),
       .cmb_done         (cmb_uxp_done),
       .hostwr_done_valid(dma_uxp_hostwr_done_valid),
       .hostwr_done      (dma_uxp_hostwr_done),
@@ -489,6 +518,62 @@ module erm_uxp
       .done_valid       (uxp_seq_pair_done_valid),
       .done             (uxp_seq_pair_done)
   );
+
+  // A pair whose receive was reported done when its last beat entered the ALU must not see the
+  // done of that write, because its slot may already hold the next pair. Results leave the
+  // combine path in the order their last beats went in, so a small queue matches them up.
+  assign cmb_fire = uxp_cmb_beat_valid && cmb_uxp_beat_ready;
+  assign cmb_last_fire = cmb_fire && !uxp_cmb_beat.announce && !uxp_cmb_beat.drain &&
+      uxp_cmb_beat.last &&
+      ((uxp_cmb_beat.recv.kind == RCV_COMBINE) || (uxp_cmb_beat.recv.kind == RCV_STORE));
+  assign early_valid = cmb_last_fire && (uxp_cmb_beat.recv.kind == RCV_COMBINE);
+  assign track_valid = (track_fill != '0);
+  assign track_push_ready = (32'(track_fill) < TRACK_DEPTH);
+  assign track_head_early = track_early_q[track_read_q];
+  assign track_head_ctx = track_ctx_q[track_read_q];
+  assign cmb_done_pair = cmb_uxp_done_valid && !(track_valid && track_head_early);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_write_q <= '0;
+      track_read_q  <= '0;
+      track_fill    <= '0;
+      track_early_q <= '0;
+    end else begin
+      if (cmb_last_fire) begin
+        track_write_q <= track_write_q + 1'b1;
+        track_early_q[track_write_q] <= early_taken;
+      end
+      if (cmb_uxp_done_valid && track_valid) begin
+        track_read_q <= track_read_q + 1'b1;
+        if (!(cmb_last_fire && track_write_q == track_read_q)) begin
+          track_early_q[track_read_q] <= 1'b0;
+        end
+      end
+      track_fill <= track_fill + TRACK_CNT_W'(cmb_last_fire) -
+          TRACK_CNT_W'(cmb_uxp_done_valid && track_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmb_last_fire) begin
+      track_ctx_q[track_write_q] <= uxp_cmb_beat.recv.ctx;
+    end
+  end
+
+  // Scratch sends of a context wait while one of its early results is still on its way. The
+  // packet builder reads a send's payload at the earliest one cycle after taking it, so the send
+  // may go in the cycle of the write.
+  always_comb begin
+    ctx_writing = '0;
+    for (int unsigned i = 0; i < TRACK_DEPTH; i++) begin
+      if (track_early_q[i] && !(cmb_uxp_done_valid && track_read_q == $clog2(
+              TRACK_DEPTH
+          )'(i))) begin
+        ctx_writing[track_ctx_q[i]] = 1'b1;
+      end
+    end
+  end
 
   // sends between release and their last beat, per context
   always_ff @(posedge clk or negedge rst_n) begin
@@ -578,7 +663,9 @@ module erm_uxp
     regs_all_ctl.watchdog_limit,
     regs_all_ctl.drain_quiet,
     admit_id,
-    admit_hdr
+    admit_hdr,
+    track_push_ready,
+    track_head_ctx
   };
 
 endmodule

@@ -27,7 +27,13 @@ module erm_uxp_chk
     input logic                      steer_push,
     input logic                      replay_grant,
     input logic                      replay_cmb_push,
-    input logic          [      5:0] in_flight_q           [N_CTX]
+    input logic          [      5:0] in_flight_q           [N_CTX],
+    input logic                      cmb_last_fire,
+    input logic                      track_valid,
+    input logic                      track_push_ready,
+    input ctx_id_t                   track_head_ctx,
+    input logic                      cmb_uxp_done_valid,
+    input erm_dma_done_t             cmb_uxp_done
 );
 
   logic [N_CTX-1:0] killing_prev_q;
@@ -96,6 +102,14 @@ module erm_uxp_chk
   a_killed_after_kill :
   assert property (@(posedge clk) disable iff (!rst_n)
     uxp_seq_killed_valid |-> killing_prev_q[uxp_seq_killed_ctx]);
+
+  // every combine done belongs to a receive whose last beat was taken, in order
+  a_track_room :
+  assert property (@(posedge clk) disable iff (!rst_n) cmb_last_fire |-> track_push_ready);
+
+  a_track_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmb_uxp_done_valid |-> track_valid && (cmb_uxp_done.ctx == track_head_ctx));
 
   // pool blocks and entries have one owner
   a_block_free_on_alloc :

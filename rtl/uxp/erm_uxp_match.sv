@@ -36,13 +36,9 @@ module erm_uxp_match
     input  erm_post_t post,
 
     // kill state: contexts being killed, this cycle's kill included
-    input  logic     [N_CTX-1:0] ctx_killing,
-    input  logic                 kill_valid,
-    input  ctx_id_t              kill_ctx,
-    output logic                 kill_key_valid,
-    output comm_id_t             kill_comm,
-    output gen_t                 kill_gen,
-    output seq_t                 kill_seq,
+    input logic    [N_CTX-1:0] ctx_killing,
+    input logic                kill_valid,
+    input ctx_id_t             kill_ctx,
 
     // pair state
     input  logic          [N_CTX*N_PAIRS-1:0] pair_active,
@@ -59,6 +55,7 @@ module erm_uxp_match
     output logic                              release_valid,
     output ctx_id_t                           release_ctx,
     output logic          [        N_CTX-1:0] ctx_resend_waiting,
+    input  logic          [        N_CTX-1:0] ctx_writing,
     output logic                              mismatch_valid,
     output ctx_id_t                           mismatch_ctx,
 
@@ -103,6 +100,11 @@ module erm_uxp_match
     output logic         ctl_valid,
     input  logic         ctl_ready,
     output erm_ctl_pkt_t ctl,
+
+    // stale drops freed by the pool, merged into the counter events
+    input  logic     stale_valid,
+    input  comm_id_t stale_comm,
+    output logic     stale_ready,
 
     output erm_cnt_evt_t cnt_evt
 );
@@ -212,7 +214,6 @@ module erm_uxp_match
   slot_vec_t send_valid_q;
   slot_vec_t kill_mask;
   rank_t [N_CTX-1:0] own_rank_q;
-  ctx_key_t [N_CTX-1:0] ctx_key_q;
   logic [N_CTX-1:0] ctx_known_q;
   logic [STAMP_W-1:0] retries_decided_q;
 
@@ -230,6 +231,13 @@ module erm_uxp_match
   logic [CNT_PTR_W-1:0] cnt_read_q;
   logic [CNT_PTR_W:0] cnt_fill_q;
   logic [1:0] cnt_pushes;
+  logic cnt_pop;
+  logic stale_turn_q;
+  logic send_head_valid;
+  logic send_pass;
+  logic send_hold;
+  logic send_shown_q;
+  erm_send_t send_offer;
   logic unused_match;
 
   function automatic slot_t slot_of(ctx_id_t ctx, logic [PAIR_W-1:0] chunk_low);
@@ -516,18 +524,12 @@ module erm_uxp_match
     end
   end
 
-  // Every post carries the collective's key and own rank in its send half, also without a send.
+  // Every post carries the own rank in its send half, also without a send.
   always_ff @(posedge clk) begin
     if (op_m1 == OP_POST && !killed_m1) begin
       own_rank_q[post_ctx_m1] <= post_m1.send.src_rank;
-      ctx_key_q[post_ctx_m1]  <= '{post_m1.send.comm, post_m1.send.gen, post_m1.send.seq};
     end
   end
-
-  assign kill_key_valid = ctx_known_q[kill_ctx];
-  assign kill_comm = ctx_key_q[kill_ctx].comm;
-  assign kill_gen = ctx_key_q[kill_ctx].gen;
-  assign kill_seq = ctx_key_q[kill_ctx].seq;
 
   // pair events
   assign init_valid = (op_m1 == OP_POST) && !killed_m1;
@@ -623,38 +625,66 @@ module erm_uxp_match
     end
   end
 
+  // Queued events and stale drops take turns on the output when both wait.
+  assign stale_ready = stale_valid && ((cnt_fill_q == '0) || stale_turn_q);
+  assign cnt_pop = (cnt_fill_q != '0) && !stale_ready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_write_q <= '0;
       cnt_read_q <= '0;
       cnt_fill_q <= '0;
       cnt_evt <= '0;
+      stale_turn_q <= 1'b0;
     end else begin
       cnt_write_q <= cnt_write_q + CNT_PTR_W'(cnt_pushes);
       cnt_evt <= '0;
-      if (cnt_fill_q != '0) begin
+      if (cnt_pop) begin
         cnt_evt <= cnt_queue_q[cnt_read_q];
         cnt_read_q <= cnt_read_q + 1'b1;
+      end else if (stale_ready) begin
+        cnt_evt <= '{valid: 1'b1, comm: stale_comm, idx: CNT_STALE_DROP};
       end
-      cnt_fill_q <= cnt_fill_q + (CNT_PTR_W + 1)'(cnt_pushes) - (CNT_PTR_W + 1)'(cnt_fill_q != '0);
+      if (cnt_pop || stale_ready) begin
+        stale_turn_q <= cnt_pop;
+      end
+      cnt_fill_q <= cnt_fill_q + (CNT_PTR_W + 1)'(cnt_pushes) - (CNT_PTR_W + 1)'(cnt_pop);
     end
   end
 
   // output queues
+  // A send released into an empty queue is offered in the same cycle and queued only if the
+  // packet builder does not take it.
+  assign send_pass = send_push_m1 && !send_head_valid;
+
   erm_fifo #(
       .data_t(erm_send_t),
       .DEPTH (SEND_DEPTH)
   ) u_send_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(send_push_m1),
+      .push_valid(send_push_m1 && !(send_pass && send_valid && send_ready)),
       .push_ready(send_push_ready),
       .push_data (send_push_beat_m1),
-      .pop_valid (send_valid),
-      .pop_ready (send_ready),
-      .pop_data  (send),
+      .pop_valid (send_head_valid),
+      .pop_ready (send_head_valid && send_valid && send_ready),
+      .pop_data  (send_offer),
       .fill_count(send_fill)
   );
+
+  // A scratch send waits while its context has a result reported early and not yet written, as
+  // its payload may be that result. Once offered, it stays offered.
+  assign send = send_head_valid ? send_offer : send_push_beat_m1;
+  assign send_hold = (send.src == SRC_SCRATCH) && ctx_writing[send.ctx] && !send_shown_q;
+  assign send_valid = (send_head_valid || send_pass) && !send_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      send_shown_q <= 1'b0;
+    end else begin
+      send_shown_q <= send_valid && !send_ready;
+    end
+  end
 
   erm_fifo #(
       .data_t(erm_ctl_pkt_t),

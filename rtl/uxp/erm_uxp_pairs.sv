@@ -1,4 +1,7 @@
-// Pair state: each live pair waits for its receive and for every send it owes, then is reported done
+// Pair state. Each live pair waits for its receive and for every send it owes, then is reported
+// done. A pair finished by an event in this cycle is reported in the next one, when the picker
+// has nothing to report; the picker finds every other finished pair a few cycles later. A pair
+// with a combining receive and no send is done as soon as its last beat enters the ALU.
 module erm_uxp_pairs
   import erm_pkg::*;
 (
@@ -16,6 +19,12 @@ module erm_uxp_pairs
     input logic     owe_valid,
     input ctx_id_t  owe_ctx,
     input pair_id_t owe_pair,
+
+    // last beat of a combining receive entered the ALU
+    input  logic     early_valid,
+    input  ctx_id_t  early_ctx,
+    input  pair_id_t early_pair,
+    output logic     early_taken,
 
     // receive finished: header-only match, combine path, host write
     input logic          match_done_valid,
@@ -39,22 +48,31 @@ module erm_uxp_pairs
 );
 
   localparam int unsigned N_SLOTS = N_CTX * N_PAIRS;
+  localparam int unsigned N_EVENTS = 5;
 
   typedef logic [N_SLOTS-1:0] slot_vec_t;
 
   slot_vec_t active_q;
   slot_vec_t recv_wait_q;
+  slot_vec_t recv_only_q;
   slot_vec_t owed_low_q;
   slot_vec_t owed_high_q;
   slot_vec_t init_hot;
   slot_vec_t owe_hot;
+  slot_vec_t early_hot;
   slot_vec_t recv_hot;
   slot_vec_t sent_hot;
   slot_vec_t kill_mask;
   slot_vec_t done_hot;
+  slot_vec_t fast_hot;
   slot_vec_t up;
   slot_vec_t down;
   slot_vec_t finished;
+  slot_vec_t active_next;
+  slot_vec_t recv_wait_next;
+  slot_vec_t owed_low_next;
+  slot_vec_t owed_high_next;
+  slot_vec_t newly_finished;
   logic [N_CTX-1:0] summary_q;
   logic [N_CTX-1:0] grant;
   ctx_id_t grant_ctx;
@@ -63,6 +81,10 @@ module erm_uxp_pairs
   ctx_id_t pick_ctx_q;
   logic [N_PAIRS-1:0] pick_row;
   pair_id_t pick_pair;
+  logic [N_EVENTS-1:0] event_valid;
+  erm_dma_done_t event_slot[N_EVENTS];
+  logic fast_valid;
+  erm_dma_done_t fast_slot;
   logic unused_grant;
 
   function automatic slot_vec_t slot_hot(logic valid, ctx_id_t ctx, pair_id_t pair);
@@ -72,7 +94,10 @@ module erm_uxp_pairs
   // event decode
   assign init_hot = slot_hot(init_valid, init_ctx, init_pair);
   assign owe_hot = slot_hot(owe_valid, owe_ctx, owe_pair);
-  assign recv_hot = slot_hot(
+  assign early_taken = early_valid && active_q[{early_ctx, early_pair}] &&
+      recv_only_q[{early_ctx, early_pair}] && recv_wait_q[{early_ctx, early_pair}];
+  assign early_hot = slot_hot(early_taken, early_ctx, early_pair);
+  assign recv_hot = early_hot | slot_hot(
       match_done_valid, match_done.ctx, match_done.pair
   ) | slot_hot(
       cmb_done_valid, cmb_done.ctx, cmb_done.pair
@@ -88,19 +113,56 @@ module erm_uxp_pairs
   assign finished = active_q & ~recv_wait_q & ~owed_low_q & ~owed_high_q;
   assign pair_active = active_q;
 
+  assign active_next = (active_q | init_hot) & ~kill_mask & ~done_hot;
+  assign recv_wait_next = ((recv_wait_q & ~init_hot) | (init_hot & {N_SLOTS{init_recv}})) &
+      ~recv_hot;
+  assign owed_low_next = ((owed_low_q ^ (up | down)) & ~init_hot) |
+      (init_hot & {N_SLOTS{init_send}});
+  assign owed_high_next = (owed_high_q ^ ((up & owed_low_q) | (down & ~owed_low_q))) & ~init_hot;
+  assign newly_finished = active_next & ~recv_wait_next & ~owed_low_next & ~owed_high_next &
+      ~finished;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= '0;
       recv_wait_q <= '0;
+      recv_only_q <= '0;
       owed_low_q <= '0;
       owed_high_q <= '0;
     end else begin
-      active_q <= (active_q | init_hot) & ~kill_mask & ~done_hot;
-      recv_wait_q <= ((recv_wait_q & ~init_hot) | (init_hot & {N_SLOTS{init_recv}})) & ~recv_hot;
-      owed_low_q <= ((owed_low_q ^ (up | down)) & ~init_hot) | (init_hot & {N_SLOTS{init_send}});
-      owed_high_q <= (owed_high_q ^ ((up & owed_low_q) | (down & ~owed_low_q))) & ~init_hot;
+      active_q <= active_next & ~fast_hot;
+      recv_wait_q <= recv_wait_next;
+      recv_only_q <= (recv_only_q & ~init_hot) | (init_hot & {N_SLOTS{init_recv && !init_send}});
+      owed_low_q <= owed_low_next;
+      owed_high_q <= owed_high_next;
     end
   end
+
+  // fast report: the first event that finishes its pair, in a cycle the picker leaves free
+  assign event_valid = {
+    sent_valid, hostwr_done_valid, cmb_done_valid, match_done_valid, early_taken
+  };
+  assign event_slot[0] = '{ctx: early_ctx, pair: early_pair};
+  assign event_slot[1] = match_done;
+  assign event_slot[2] = cmb_done;
+  assign event_slot[3] = hostwr_done;
+  assign event_slot[4] = sent;
+
+  always_comb begin
+    fast_valid = 1'b0;
+    fast_slot  = event_slot[0];
+    for (int i = N_EVENTS - 1; i >= 0; i--) begin
+      if (event_valid[i] && newly_finished[{event_slot[i].ctx, event_slot[i].pair}]) begin
+        fast_valid = 1'b1;
+        fast_slot  = event_slot[i];
+      end
+    end
+    if (pick_row != '0) begin
+      fast_valid = 1'b0;
+    end
+  end
+
+  assign fast_hot = slot_hot(fast_valid, fast_slot.ctx, fast_slot.pair);
 
   // done picker: a context with a finished pair is chosen, then its lowest finished pair
   always_ff @(posedge clk or negedge rst_n) begin
@@ -153,9 +215,8 @@ module erm_uxp_pairs
       done_valid <= 1'b0;
       done <= '0;
     end else begin
-      done_valid <= (pick_row != '0);
-      done.ctx   <= pick_ctx_q;
-      done.pair  <= pick_pair;
+      done_valid <= (pick_row != '0) || fast_valid;
+      done <= (pick_row != '0) ? '{ctx: pick_ctx_q, pair: pick_pair} : fast_slot;
     end
   end
 

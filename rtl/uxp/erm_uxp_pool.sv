@@ -3,6 +3,9 @@
 // line banks, linked in arrival order and taken one at a time while the packet
 // streams in. Admission reserves the whole payload against the free blocks and
 // the communicator's quota, and a freed entry returns its blocks at once.
+// After a commit, entries of generations the commit retired are checked against
+// every live context key, one key a cycle, and those no context claims are freed
+// and counted as stale drops.
 module erm_uxp_pool
   import erm_pkg::*;
 #(
@@ -65,16 +68,19 @@ module erm_uxp_pool
     input  logic                      replay_done_valid,
     input  logic  [    POOL_ID_W-1:0] replay_done_id,
 
-    // frees by destroy and kill
-    input  logic                 destroy_valid,
-    input  comm_id_t             destroy_comm,
-    input  logic                 kill_valid,
-    input  ctx_id_t              kill_ctx,
-    input  logic                 kill_key_valid,
-    input  comm_id_t             kill_comm,
-    input  gen_t                 kill_gen,
-    input  seq_t                 kill_seq,
-    output logic     [N_CTX-1:0] ctx_pool_busy,
+    // frees by destroy, kill and commit
+    input  logic                     destroy_valid,
+    input  comm_id_t                 destroy_comm,
+    input  logic                     kill_valid,
+    input  ctx_id_t                  kill_ctx,
+    input  erm_ctx_key_t [N_CTX-1:0] ctx_keys,
+    output logic         [N_CTX-1:0] ctx_pool_busy,
+    input  logic                     commit_valid,
+    input  comm_id_t                 commit_comm,
+    input  gen_t                     commit_gen,
+    output logic                     stale_valid,
+    output comm_id_t                 stale_comm,
+    input  logic                     stale_ready,
 
     // generation users
     output logic     comm_user_valid,
@@ -93,6 +99,7 @@ module erm_uxp_pool
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_LINES);
   localparam int unsigned KILL_CNT_W = $clog2(N_ENTRIES + 1);
   localparam int unsigned POOL_LINES_W = $clog2(POOL_LINES);
+  localparam int unsigned STALE_DEPTH = 4;
 
   typedef logic [POOL_ID_W-1:0] entry_id_t;
   typedef logic [BLOCK_W-1:0] block_t;
@@ -174,6 +181,41 @@ module erm_uxp_pool
   ctx_id_t kill_count_ctx_q;
   logic [KILL_CNT_W-1:0] kill_left_q[N_CTX];
   logic [KILL_CNT_W-1:0] kill_count;
+
+  // context key compare, shared by the kill and the stale scan
+  erm_ctx_key_t check_key;
+  logic check_valid;
+  logic [N_ENTRIES-1:0] check_hit;
+  logic admit_check_hit;
+  logic unused_pool;
+
+  // stale scan after a commit
+  logic last_commit_q;
+  comm_id_t last_commit_comm_q;
+  gen_t last_commit_gen_q;
+  logic [N_ENTRIES-1:0] commit_match;
+  logic admit_retired;
+  logic [N_ENTRIES-1:0] candidate_q;
+  ctx_id_t candidate_start_q[N_ENTRIES];
+  logic [N_ENTRIES-1:0] candidate_add;
+  logic [N_ENTRIES-1:0] candidate_kept;
+  logic [N_ENTRIES-1:0] candidate_stale;
+  logic scan_step;
+  ctx_id_t scan_ptr_q;
+  ctx_id_t scan_ptr_next;
+  logic [N_ENTRIES-1:0] stale_tag_q;
+  logic [N_ENTRIES-1:0] free_allowed;
+  logic stale_push;
+  logic stale_room;
+  // the count queue's room is all the free path needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(STALE_DEPTH+1)-1:0] stale_fill;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A commit to generation g keeps g and the generations ahead of it.
+  function automatic logic retired(gen_t new_gen, gen_t gen);
+    return (gen != new_gen) && !gen_ahead(new_gen, gen);
+  endfunction
 
   // lookup in stage 0, with an admission in stage 1 forwarded
   assign lookup_key = '{lookup_comm, lookup_gen, lookup_seq, lookup_step, lookup_chunk};
@@ -300,8 +342,10 @@ module erm_uxp_pool
 
   assign read_data = bank_rdata[read_bank_q];
 
-  // frees: one entry a cycle, none while an admission counts a user up
-  assign free_pending = valid_q & (done_q | (doomed_q & ~filling_q & ~replaying_q));
+  // frees: one entry a cycle, none while an admission counts a user up, and a stale entry only
+  // when its count has room
+  assign free_allowed = stale_room ? '1 : ~stale_tag_q;
+  assign free_pending = valid_q & (done_q | (doomed_q & ~filling_q & ~replaying_q)) & free_allowed;
 
   always_comb begin
     free_id = '0;
@@ -313,15 +357,117 @@ module erm_uxp_pool
   end
 
   assign free_valid = (free_pending != '0) && !admit_valid;
-  assign free_hot   = free_valid ? (N_ENTRIES'(1) << free_id) : '0;
+  assign free_hot = free_valid ? (N_ENTRIES'(1) << free_id) : '0;
+
+  // The kill takes the comparators in its cycle and the scan waits. A kill uses the sequencer's
+  // key of the context, which is there from admission, so entries of a context that never
+  // posted are freed too. An entry admitted in the same cycle is compared as well.
+  assign check_key = kill_valid ? ctx_keys[kill_ctx] : ctx_keys[scan_ptr_q];
+  assign check_valid = check_key.valid && (kill_valid || scan_step);
+  assign admit_check_hit = admit_valid && check_valid && (admit_comm == check_key.comm) &&
+      (admit_gen == check_key.gen) && (admit_seq == check_key.seq);
+
+  // An aborting context's key keeps its entries from the scan, since its kill frees them.
+  assign unused_pool = check_key.aborting;
 
   always_comb begin
     for (int unsigned e = 0; e < N_ENTRIES; e++) begin
-      destroy_match[e] = destroy_valid && valid_q[e] && (key_q[e].comm == destroy_comm);
-      kill_match[e] = kill_valid && kill_key_valid && valid_q[e] && !free_hot[e] &&
-          (key_q[e].comm == kill_comm) && (key_q[e].gen == kill_gen) && (key_q[e].seq == kill_seq);
+      check_hit[e] = check_valid && valid_q[e] && (key_q[e].comm == check_key.comm) &&
+          (key_q[e].gen == check_key.gen) && (key_q[e].seq == check_key.seq);
+    end
+    check_hit = check_hit | (admit_check_hit ? admit_hot : '0);
+  end
+
+  always_comb begin
+    for (int unsigned e = 0; e < N_ENTRIES; e++) begin
+      destroy_match[e] = destroy_valid && (key_q[e].comm == destroy_comm) && valid_q[e];
+    end
+    if (destroy_valid && admit_valid && admit_comm == destroy_comm) begin
+      destroy_match = destroy_match | admit_hot;
+    end
+    kill_match = kill_valid ? (check_hit & ~free_hot) : '0;
+  end
+
+  // Candidates: entries of the committed communicator whose generation the commit retired, and
+  // later admissions of such a generation to the last committed communicator, which the
+  // receive parser classified before the commit or which belong to a live context. Each
+  // candidate meets every context key once, from the scan position after it was added, and is
+  // kept if one of them matches.
+  always_comb begin
+    for (int unsigned e = 0; e < N_ENTRIES; e++) begin
+      commit_match[e] = commit_valid && valid_q[e] && !doomed_q[e] &&
+          (key_q[e].comm == commit_comm) && retired(commit_gen, key_q[e].gen);
     end
   end
+
+  assign admit_retired = admit_valid && ((commit_valid && (admit_comm == commit_comm) && retired(
+      commit_gen, admit_gen
+  )) || (last_commit_q && (admit_comm == last_commit_comm_q) && retired(
+      last_commit_gen_q, admit_gen
+  )));
+  assign candidate_add = commit_match | (admit_retired ? admit_hot : '0);
+
+  assign scan_step = (candidate_q != '0) && !kill_valid;
+  assign scan_ptr_next = scan_ptr_q + ctx_id_t'(scan_step);
+  assign candidate_kept = scan_step ? (candidate_q & check_hit) : '0;
+
+  always_comb begin
+    for (int unsigned e = 0; e < N_ENTRIES; e++) begin
+      candidate_stale[e] = scan_step && candidate_q[e] && !check_hit[e] && !doomed_q[e] &&
+          (candidate_start_q[e] == scan_ptr_q + 1'b1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_commit_q <= 1'b0;
+      last_commit_comm_q <= '0;
+      last_commit_gen_q <= '0;
+      candidate_q <= '0;
+      scan_ptr_q <= '0;
+      stale_tag_q <= '0;
+    end else begin
+      if (commit_valid) begin
+        last_commit_q <= 1'b1;
+        last_commit_comm_q <= commit_comm;
+        last_commit_gen_q <= commit_gen;
+      end
+      if (destroy_valid && destroy_comm == last_commit_comm_q) begin
+        last_commit_q <= 1'b0;
+      end
+      candidate_q <= ((candidate_q & ~candidate_kept & ~candidate_stale & ~doomed_q) |
+                      candidate_add) & ~free_hot & ~destroy_match & ~kill_match &
+          ~((claim_valid) ? (N_ENTRIES'(1) << claim_id) : '0);
+      scan_ptr_q <= scan_ptr_next;
+      stale_tag_q <= (stale_tag_q & ~admit_hot & ~free_hot) | candidate_stale;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned e = 0; e < N_ENTRIES; e++) begin
+      if (candidate_add[e]) begin
+        candidate_start_q[e] <= scan_ptr_next;
+      end
+    end
+  end
+
+  // stale drop counts, one per freed stale entry
+  assign stale_push = free_valid && stale_tag_q[free_id];
+
+  erm_fifo #(
+      .data_t(comm_id_t),
+      .DEPTH (STALE_DEPTH)
+  ) u_stale (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(stale_push),
+      .push_ready(stale_room),
+      .push_data (key_q[free_id].comm),
+      .pop_valid (stale_valid),
+      .pop_ready (stale_ready),
+      .pop_data  (stale_comm),
+      .fill_count(stale_fill)
+  );
 
   assign comm_user_valid = admit_valid || free_valid;
   assign comm_user_inc   = admit_valid;
@@ -348,12 +494,12 @@ module erm_uxp_pool
       done_q <= (done_q | ((claim_valid && claim_release) ? (N_ENTRIES'(1) << claim_id) : '0) |
                  (replay_done_valid ? (N_ENTRIES'(1) << replay_done_id) : '0)) & ~admit_hot &
           ~free_hot;
-      doomed_q <= (doomed_q | destroy_match | kill_match |
+      doomed_q <= ((doomed_q & ~admit_hot) | destroy_match | kill_match | candidate_stale |
                    ((write_valid && write_broken) ? (N_ENTRIES'(1) << fill_id_q) : '0)) &
-          ~admit_hot & ~free_hot;
+          ~free_hot;
       broken_q <= (broken_q | ((write_valid && write_broken) ? (N_ENTRIES'(1) << fill_id_q) : '0)) &
           ~admit_hot;
-      kill_tagged_q <= (kill_tagged_q | kill_match) & ~free_hot;
+      kill_tagged_q <= ((kill_tagged_q & ~admit_hot) | kill_match) & ~free_hot;
       free_avail_q <= free_avail_q - (admit_valid ? POOL_COUNT_W'(admit_blocks) : '0) +
           (free_valid ? POOL_COUNT_W'(info_q[free_id].blocks) : '0);
     end

@@ -1,4 +1,6 @@
-// Pool replay: a post that found its arrival in the pool gets an announce, then the stored lines
+// Pool replay: a post that found its arrival in the pool gets an announce, then the stored lines.
+// A job that finds the replay idle announces in the cycle of its claim and reads its first line
+// in the next one.
 module erm_uxp_replay
   import erm_pkg::*;
 #(
@@ -67,7 +69,13 @@ module erm_uxp_replay
   logic finish;
   keep_t tail_keep;
   logic job_push_ready;
+  logic start_now;
+  erm_recv_t announce_recv;
   logic unused_replay;
+
+  assign start_now = job_push && (state_q == STATE_IDLE) && !job_valid &&
+      !ctx_killing[job_recv.ctx];
+  assign announce_recv = start_now ? job_recv : job_q.recv;
 
   erm_fifo #(
       .data_t(replay_job_t),
@@ -75,7 +83,7 @@ module erm_uxp_replay
   ) u_jobs (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(job_push),
+      .push_valid(job_push && !start_now),
       .push_ready(job_push_ready),
       .push_data ('{job_id, job_recv}),
       .pop_valid (job_valid),
@@ -100,13 +108,16 @@ module erm_uxp_replay
   assign read_line = line_q;
   assign read_fire = read_valid && read_ready;
 
-  assign cmb_request = (state_q != STATE_IDLE);
+  assign cmb_request = (state_q != STATE_IDLE) || start_now;
 
   always_comb begin
     cmb_push = 1'b0;
     cmb_beat = '0;
-    cmb_beat.recv = job_q.recv;
-    if (state_q == STATE_ANNOUNCE) begin
+    cmb_beat.recv = announce_recv;
+    if (start_now) begin
+      cmb_push = cmb_grant && (cmb_space != '0);
+      cmb_beat.announce = 1'b1;
+    end else if (state_q == STATE_ANNOUNCE) begin
       cmb_push = cmb_grant && (cmb_space != '0) && !killed;
       cmb_beat.announce = 1'b1;
     end else if (data_valid_q) begin
@@ -142,7 +153,9 @@ module erm_uxp_replay
       case (state_q)
         STATE_IDLE: begin
           line_q <= '0;
-          if (job_valid) begin
+          if (start_now) begin
+            state_q <= cmb_push ? STATE_READ : STATE_ANNOUNCE;
+          end else if (job_valid) begin
             state_q <= STATE_ANNOUNCE;
           end
         end
@@ -166,6 +179,8 @@ module erm_uxp_replay
   always_ff @(posedge clk) begin
     if (job_pop) begin
       job_q <= job_head;
+    end else if (start_now) begin
+      job_q <= '{job_id, job_recv};
     end
   end
 

@@ -36,6 +36,9 @@ module tb_comm;
   gen_t uxp_comm_user_gen;
   logic comm_all_destroy_valid;
   comm_id_t comm_all_destroy_comm;
+  logic comm_uxp_commit_valid;
+  comm_id_t comm_uxp_commit_comm;
+  gen_t comm_uxp_commit_gen;
   logic rx_comm_rd_valid;
   comm_id_t rx_comm_rd_comm;
   erm_comm_rx_t comm_rx_rsp;
@@ -59,6 +62,9 @@ module tb_comm;
   int checks;
   int destroys_seen;
   int clears_seen;
+  int commits_seen;
+  comm_id_t commit_seen_comm;
+  gen_t commit_seen_gen;
   bit flood;
   int unsigned cmd_worst;
 
@@ -70,6 +76,11 @@ module tb_comm;
   always @(posedge clk) begin
     if (comm_all_destroy_valid) destroys_seen++;
     if (comm_cnt_clear_valid) clears_seen++;
+    if (comm_uxp_commit_valid) begin
+      commits_seen++;
+      commit_seen_comm = comm_uxp_commit_comm;
+      commit_seen_gen  = comm_uxp_commit_gen;
+    end
   end
 
   // Pool-user noise on an unrelated communicator, four events in five cycles.
@@ -229,9 +240,15 @@ module tb_comm;
     commit_res_e res;
     erm_comm_rsp_t rsp;
     int clears_before;
-    clears_before = clears_seen;
+    int commits_before;
+    clears_before  = clears_seen;
+    commits_before = commits_seen;
     commit(idx, new_gen, res, rsp);
     idle(2);
+    check(
+        commits_seen - commits_before == ((res == COMMIT_OK) ? 1 : 0) &&
+          (res != COMMIT_OK || (commit_seen_comm == comm_id_t'(idx) && commit_seen_gen == new_gen)),
+        $sformatf("%s: commit event to the pool only for an OK commit", where));
     check(
         res == want, $sformatf(
         "%s: commit comm %0d gen %0d gave %s, want %s", where, idx, new_gen, res.name(), want.name()

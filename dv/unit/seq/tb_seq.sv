@@ -52,6 +52,12 @@ module tb_seq;
   gen_t seq_comm_release_gen;
   logic comm_all_destroy_valid;
   comm_id_t comm_all_destroy_comm;
+  // the pool's commit event has no listener here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic comm_uxp_commit_valid;
+  comm_id_t comm_uxp_commit_comm;
+  gen_t comm_uxp_commit_gen;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic seq_scr_alloc_valid;
   logic scr_seq_alloc_ready;
   erm_page_req_t seq_scr_alloc;

@@ -1,4 +1,4 @@
-// Matcher test: posts and arrivals in both orders, retries, resends, duplicates, mismatch, kill, pair done
+// Matcher test: posts and arrivals in both orders, retries, resends, duplicates, mismatch, kill, pair done, pool frees
 module tb_uxp;
   import erm_pkg::*;
 
@@ -54,6 +54,10 @@ module tb_uxp;
   logic tx_uxp_ctl_ready;
   erm_ctl_pkt_t uxp_tx_ctl;
   logic comm_all_destroy_valid;
+  logic comm_uxp_commit_valid;
+  comm_id_t comm_uxp_commit_comm;
+  gen_t comm_uxp_commit_gen;
+  erm_ctx_key_t [N_CTX-1:0] seq_uxp_ctx_keys;
   comm_id_t comm_all_destroy_comm;
   logic uxp_comm_user_valid;
   logic uxp_comm_user_inc;
@@ -100,6 +104,19 @@ module tb_uxp;
   always #1 clk = ~clk;
 
   erm_uxp u_dut (.*);
+
+  // every context is live, keyed as the posts and arrivals below key it
+  always_comb begin
+    for (int c = 0; c < N_CTX; c++) begin
+      seq_uxp_ctx_keys[c] = '{
+          valid: 1'b1,
+          aborting: 1'b0,
+          comm: comm_id_t'(c + 3),
+          gen: 8'd5,
+          seq: seq_t'(c * 7 + seq_offset)
+      };
+    end
+  end
 
   // drivers and models, all from one block so that data changes after the edge
   always @(posedge clk) begin
@@ -321,6 +338,7 @@ module tb_uxp;
 
   `include "tb_uxp_pool.svh"
   `include "tb_uxp_random.svh"
+  `include "tb_uxp_frees.svh"
 
   initial begin
     int index;
@@ -331,6 +349,9 @@ module tb_uxp;
     seq_uxp_kill_ctx = '0;
     comm_all_destroy_valid = 1'b0;
     comm_all_destroy_comm = '0;
+    comm_uxp_commit_valid = 1'b0;
+    comm_uxp_commit_comm = '0;
+    comm_uxp_commit_gen = '0;
     seq_uxp_post_valid = 1'b0;
     rx_uxp_beat_valid = 1'b0;
     cmb_uxp_done_valid = 1'b0;
@@ -374,7 +395,7 @@ module tb_uxp;
     wait_idle();
     $display("uxp latency: header taken at %0d, announce offered at %0d (%0d cycles)",
              header_accept_cycle[0], announce_cycle, announce_cycle - header_accept_cycle[0]);
-    check(release_cycle - post_accept_cycle == 2, "latency: post to send in two cycles");
+    check(release_cycle - post_accept_cycle == 1, "latency: post to send in one cycle");
     check(announce_cycle - header_accept_cycle[0] == 3,
           "latency: header to announce in three cycles");
     clear_seen();
@@ -512,6 +533,7 @@ module tb_uxp;
     clear_seen();
 
     run_pool();
+    run_frees();
 
     run_random(120, 70);
     seq_offset = 1000;

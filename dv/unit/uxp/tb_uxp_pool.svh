@@ -15,6 +15,7 @@ task automatic run_pool();
   wait_idle();
   $display("uxp latency: pool hit, post taken at %0d, announce offered at %0d (%0d cycles)",
            post_accept_cycle, announce_cycle, announce_cycle - post_accept_cycle);
+  check(announce_cycle - post_accept_cycle == 2, "pool: announce two cycles after the post");
   check(count_announce(30, 1) == 1 && cmb_seen.size() == 4 && cmb_seen[3].last &&
         cmb_seen[3].keep == ~('1 << 44), "pool: replay of three lines with the tail keep");
   check(count_done(30, 1) == 1, "pool: pair done after the replay");
