@@ -8,6 +8,11 @@ class tb_peer;
   int count;
   int unsigned resend_delay = 100;
 
+  // Nothing is released before hold_until, and receives of an early step go then without
+  // waiting for their pair, as from a rank that runs ahead of the engine.
+  longint unsigned hold_until;
+  bit early_step[int];
+
   erm_hdr_t hdr[$];
   int outgoing[$];
   int slot[$];
@@ -76,6 +81,8 @@ class tb_peer;
   // A receive of ours is released once the engine sent its half of the same pair.
   function bit ready_to_release(int index);
     longint unsigned same_pair = step_key(int'(hdr[index].step), pair[index]);
+    if (tb_cycle < hold_until) return 1'b0;
+    if (early_step.exists(int'(hdr[index].step))) return 1'b1;
     if (out_index.exists(same_pair)) return seen[out_index[same_pair]] != 0;
     if (hdr[index].step == STEP_POSTFOLD && out_index.exists(step_key(0, pair[index])))
       return seen[out_index[step_key(0, pair[index])]] != 0;

@@ -195,6 +195,8 @@ package tb_pkg;
   `include "tb_sw.svh"
   `include "tb_peer.svh"
   `include "tb_env.svh"
+  `include "tb_port_monitor.svh"
+  `include "tb_tests_perf.svh"
   `include "tb_tests.svh"
 
 endpackage

@@ -72,12 +72,6 @@ class tb_scoreboard;
   bit allow_unknown_packets;
   bit check_packets = 1'b1;
 
-  // turnaround samples
-  int unsigned turn_direct_max;
-  int unsigned turn_pool_max;
-  int unsigned turn_samples;
-  int unsigned turn_cpl_max;
-
   function new(tb_cfg cfg);
     this.cfg = cfg;
   endfunction
@@ -272,7 +266,6 @@ class tb_scoreboard;
                           allowed_resends
                           ));
         matched += copies.size();
-        measure_turnaround(coll, rank, hdr, copies);
       end
     end
     if (matched != coll.data_packets)
@@ -322,65 +315,6 @@ class tb_scoreboard;
                         ));
         return;
       end
-    end
-  endfunction
-
-  // From the partner's last beat of the previous step into this rank to its next header out
-  function void measure_turnaround(tb_coll coll, int rank, erm_hdr_t hdr, tb_packet copies[$]);
-    int e = coll.engines[rank];
-    tb_packet out_pkt;
-    tb_packet in_pkt;
-    int best_step = -1;
-    longint unsigned cycles;
-    string path;
-    if (copies.size() == 0 || hdr.payload_bytes > LINE_BYTES || hdr.step == STEP_FOLD) return;
-    out_pkt = copies[0];
-    foreach (copies[c]) if (copies[c].sent_cycle < out_pkt.sent_cycle) out_pkt = copies[c];
-    // previous receive of the same chunk into this engine
-    foreach (coll.sent[k]) begin
-      foreach (coll.sent[k].items[c]) begin
-        tb_packet p = coll.sent[k].items[c];
-        if (p.dst != e || p.hdr.chunk != hdr.chunk || p.hdr.step >= hdr.step) continue;
-        if (p.delivered_cycle == 0) continue;
-        if (int'(p.hdr.step) > best_step || (int'(p.hdr.step) == best_step &&
-                                             p.delivered_cycle < in_pkt.delivered_cycle)) begin
-          best_step = int'(p.hdr.step);
-          in_pkt = p;
-        end
-      end
-    end
-    if (in_pkt == null || in_pkt.delivered_cycle > out_pkt.sent_cycle) return;
-    cycles = out_pkt.sent_cycle - in_pkt.delivered_cycle;
-    path   = "direct";
-    if (coll.sent.exists(tb_coll::pkt_key(e, best_step, int'(hdr.chunk)))) begin
-      tb_packet own = coll.sent[tb_coll::pkt_key(e, best_step, int'(hdr.chunk))].items[0];
-      if (in_pkt.delivered_cycle < own.sent_cycle) path = "pool";
-    end
-    turn_samples++;
-    if (path == "pool" && cycles > turn_pool_max) turn_pool_max = int'(cycles);
-    if (path == "direct" && cycles > turn_direct_max) turn_direct_max = int'(cycles);
-    $display("TURNAROUND p=%0d rank %0d step %0d->%0d chunk %0d path %s cycles %0d target 32",
-             coll.nranks, rank, best_step, hdr.step, hdr.chunk, path, cycles);
-  endfunction
-
-  // p = 2 has one step: the partner's last beat in to the completion write
-  function void measure_completion_turnaround(tb_coll coll);
-    for (int rank = 0; rank < coll.nranks; rank++) begin
-      int e = coll.engines[rank];
-      tb_expect ex = coll.expects[rank];
-      longint unsigned last_in = 0;
-      longint unsigned cycles;
-      foreach (coll.sent[k]) begin
-        foreach (coll.sent[k].items[c]) begin
-          tb_packet p = coll.sent[k].items[c];
-          if (p.dst == e && p.delivered_cycle > last_in) last_in = p.delivered_cycle;
-        end
-      end
-      if (last_in == 0 || !mem[e].cpl_write_cycle.exists(ex.tag)) continue;
-      cycles = mem[e].cpl_write_cycle[ex.tag] - last_in;
-      if (cycles > turn_cpl_max) turn_cpl_max = int'(cycles);
-      $display("TURNAROUND p=%0d rank %0d last beat in to completion write cycles %0d target 32",
-               coll.nranks, rank, cycles);
     end
   endfunction
 

@@ -39,7 +39,7 @@ class tb_tests;
       "inflight64": inflight64();
       default:
       if (name.substr(0, 3) == "peer") peer();
-      else if (name.len() >= 10 && name.substr(0, 9) == "turnaround") turnaround();
+      else if (tb_tests_perf::owns(name)) tb_tests_perf::run_named(env, name);
       else tb_report::fail({"unknown test ", name});
     endcase
   endtask
@@ -801,40 +801,5 @@ class tb_tests;
     if (env.peer.missing_sends() != 0)
       tb_report::fail($sformatf("%0d sends of rank %0d never seen", env.peer.missing_sends(), rank
                       ));
-  endtask
-
-  // +ranks=P, 250-cycle transport, 128-byte vectors
-  task turnaround();
-    tb_comm_cfg cc;
-    int nranks = plusarg_int("ranks", 2);
-    if (env.n < nranks) begin
-      tb_report::fail($sformatf("test needs +engines=%0d", nranks));
-      return;
-    end
-    standard_start();
-    cc = env.make_comm(1, nranks);
-    env.create_comm(cc);
-    repeat (3) begin
-      tb_coll coll;
-      env.start_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, 128, 1'b0, 0, 0, 1'b0, 0, coll);
-      env.wait_expects(coll.expects, 50000);
-      if (nranks == 2) env.sb.measure_completion_turnaround(coll);
-    end
-    if (nranks == 2) begin
-      $display("TURNAROUND p=2 max %0d cycles to the completion write, target 32",
-               env.sb.turn_cpl_max);
-      if (env.sb.turn_cpl_max > 32 || env.sb.turn_cpl_max == 0)
-        tb_report::fail($sformatf("turnaround %0d cycles, target 32", env.sb.turn_cpl_max));
-    end else begin
-      $display("TURNAROUND p=%0d max direct %0d pool %0d over %0d samples, target 32", nranks,
-               env.sb.turn_direct_max, env.sb.turn_pool_max, env.sb.turn_samples);
-      if (env.sb.turn_samples == 0) tb_report::fail("no turnaround sample");
-      if (env.sb.turn_direct_max > 32 || env.sb.turn_pool_max > 32)
-        tb_report::fail($sformatf(
-                        "turnaround direct %0d pool %0d, target 32",
-                        env.sb.turn_direct_max,
-                        env.sb.turn_pool_max
-                        ));
-    end
   endtask
 endclass
