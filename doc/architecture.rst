@@ -183,7 +183,8 @@ meets its traffic with the ports it has.
      - 3,584 bits
      - 64 x 56 bits (comm, gen, seq, step, chunk), flops
      - compared in parallel, with the match vector registered before the
-       pick
+       pick. A second set of comparators takes one context key a cycle,
+       for a kill or for the check after a commit.
    * - posted receives
      - about 300,000 bits
      - 2,048 entries (64 contexts x 32) of ``erm_recv_t``, fakeregfile
@@ -251,7 +252,10 @@ The match pipeline sends an ``announce`` beat to ``erm_combine`` when a
 receive begins, so the own operand can be read from scratch port A while the
 first payload beat is still in flight. Each payload beat then meets its
 operand, goes through the six ALU stages with the lower rank on the left and
-is written back through the write port. The write port has no ready, so
+is written back through the write port. An operand read of a line that is
+still in the ALU waits for its write, and a read in the cycle of that write
+takes the written line, so a combine may follow the one that produces its
+operand without a gap. The write port has no ready, so
 combine results always get it. Beats for steps that only gather go to the
 DMA engine as host writes instead.
 
@@ -301,7 +305,8 @@ posted-receive table and the pool keys. Each cycle one request goes through.
   is made on the header beat from ``payload_bytes``.
 * A post writes its receive into the table or, when a pool entry matches,
   starts the replay at once. Its send, if any, is released in the same
-  decide stage.
+  decide stage, and goes straight to the packet builder when no earlier send
+  is waiting.
 * The decide stage forwards to the read stage behind it, so an arrival and a
   post of the same key in neighbouring cycles always see each other, and a
   post finds a pool entry that is still being written.
@@ -318,11 +323,29 @@ the post after a load) were each shown necessary by a cycle-level model of
 this pipeline. *Protocol models* describes the models and their
 counterexamples.
 
+A pair with a combining receive and no send (the fold receive of an even
+rank) is reported done when its last beat enters the ALU, six cycles before
+the result is written. The sequencer answers such a pair only with a post,
+whose combine finds the result through the combine path and whose scratch
+send is held in the match pipeline until the write. Every other pair is
+reported done after its write, host write or send has finished.
+
 An aborting context is killed in the same pipeline. Its posted receives are
 cleared, its later beats are discarded, and a drain beat follows its last
-combine. When the drain beat has been written and no send of the context is
-in flight, the sequencer frees its pages and pool entries and posts the abort
-completion.
+combine. Its pool entries are found by the sequencer's key of the context, so
+they go even if the context never posted. When the drain beat has been
+written, no send of the context is in flight and its pool entries are free,
+the sequencer frees its pages and posts the abort completion.
+
+An ``OK`` commit tells the pool its communicator and new generation. The pool
+marks the communicator's entries of the generations the commit retired, and
+then compares the 64 context keys with them, one key a cycle. A marked entry
+that has met every key without a match belongs to no live collective, so it is
+freed and counted as a stale drop, which also counts it out of its
+generation's users and lets the drain end. An entry of a retired generation
+that reaches the pool after the commit, because the receive parser
+classified it before, is marked in the same way when it belongs to the last
+committed communicator.
 
 Budgets
 -------
@@ -332,9 +355,8 @@ Per-step turnaround
 
 The turnaround target counts from the partner's last beat in to our next
 step's header beat out, for a vector of one payload beat. On the direct path
-our receive is already posted when the partner's chunk arrives. The table is
-the allocation each unit must meet. The exact stage counts are in each
-unit's source.
+our receive is already posted when the partner's chunk arrives. The table
+gives the cycles that the turnaround tests measure, stage by stage.
 
 .. list-table::
    :header-rows: 1
@@ -342,32 +364,37 @@ unit's source.
 
    * - Stage on the direct path
      - Cycles
-   * - RX register and steering (context match done on the header beat)
-     - 2
-   * - own operand (read started from the announce beat)
-     - 0
-   * - ALU
-     - 6
-   * - scratch write and completion event
+   * - receive parser and match decision
      - 3
+   * - announce, and the own operand read that it starts
+     - 3
+   * - ALU, with the result written in its last cycle
+     - 6
+   * - pair done reported
+     - 1
    * - sequencer updates the slot and hands over the next pair
      - 3
    * - match pipeline commits the post and releases the send
-     - 2
-   * - packet builder arbitration and header
-     - 3
-   * - output register
      - 1
+   * - packet builder to the header beat
+     - 5
    * - total
-     - 20
-   * - margin to 32
-     - 12
+     - 22
+
+After the last step of a collective the write-back reads the same line as the
+post-fold send, and its read port wins the bank, which costs the packet
+builder one more cycle (23).
 
 The pool-hit path is the common case right after a fold (p = 3 is the
-simplest example). The survivor posts doubling step 0 only after its fold
-combine, so the partner's step-0 chunk has usually arrived and sits in the
-pool. Counted from that chunk's last beat, which can land in the same cycle
-as the fold chunk's last beat, the path is:
+simplest example). The survivor posts doubling step 0 only after its fold, so
+the partner's step-0 chunk has often arrived and waits in the pool. Two
+things keep this path short. The fold pair has no send, so it is reported
+done when its beat enters the ALU, and the step-0 post reaches the pool while
+the fold result is still being computed. The replay then starts in the cycle
+of the pool hit, and its operand read, which lands in the cycle the fold
+result is written, takes that line from the write port. The survivor's own
+step-0 send waits in the match pipeline until the fold result is written. In
+the table the fold chunk's last beat lands at cycle 0.
 
 .. list-table::
    :header-rows: 1
@@ -375,29 +402,34 @@ as the fold chunk's last beat, the path is:
 
    * - Stage on the pool-hit path
      - Cycles
-   * - fold chunk: RX register, ALU, scratch write and event
-     - 11
+   * - fold chunk: receive parser, match decision, announce and operand
+     - 6
+   * - fold pair reported done as its beat enters the ALU
+     - 1
    * - sequencer hands over the step-0 pair
      - 3
-   * - post commits and finds the pool entry
-     - 2
-   * - pool read (own operand forwarded from the fold result)
+   * - post commits and hits the pool
      - 1
-   * - ALU, scratch write and event
-     - 9
-   * - sequencer hands over the step-1 pair
+   * - replay announce, pool read and forwarded fold result
      - 3
-   * - post commits and releases the send
-     - 2
-   * - packet builder and output register
-     - 4
+   * - ALU
+     - 6
+   * - pair done reported
+     - 1
+   * - sequencer hands over the post-fold pair
+     - 3
+   * - match pipeline commits the post and releases the send
+     - 1
+   * - packet builder, one cycle lost to the write-back read
+     - 6
    * - total
-     - 35
+     - 31
 
-That is three cycles over the target. The planned fix starts the step-0 post
-when the one-beat fold combine enters the ALU and forwards the ALU result as
-the replay's own operand, which takes the fold's ALU and write stages off the
-path. It is not built yet, and the turnaround test measures this path.
+When the step-0 chunk lands after the fold chunk, the step-0 pair is usually
+posted before it arrives and the direct path applies. When it lands earlier,
+the count from its own last beat grows by the difference. The turnaround
+tests give both figures, and the target is met from the later of the two
+beats, since no design can start the step before its own fold data is in.
 
 Bandwidth
 ~~~~~~~~~

@@ -1,4 +1,6 @@
-// Payload steering: the beats behind a decided header go to the combine path, into the pool or nowhere
+// Payload steering: the beats behind a decided header go to the combine path, into the pool or
+// nowhere. A combining receive sends its announce in the cycle of the decision when the combine
+// path is free.
 module erm_uxp_steer
   import erm_pkg::*;
 #(
@@ -57,8 +59,10 @@ module erm_uxp_steer
   logic killed;
   logic payload_valid;
   logic marker;
+  logic start_combine;
 
   assign idle = (state_q == STATE_IDLE);
+  assign start_combine = start && (start_mode == STEER_COMBINE);
   assign killed = ctx_killing[recv_q.ctx];
   assign payload_valid = rx_valid && !rx_first;
 
@@ -75,6 +79,12 @@ module erm_uxp_steer
     pool_write = 1'b0;
     truncated_valid = 1'b0;
     case (state_q)
+      STATE_IDLE: begin
+        cmb_beat.recv = start_recv;
+        cmb_request = start_combine;
+        cmb_push = start_combine && cmb_grant && cmb_room;
+        cmb_beat.announce = 1'b1;
+      end
       STATE_ANNOUNCE: begin
         cmb_request = !killed;
         cmb_push = cmb_grant && cmb_room && !killed;
@@ -117,7 +127,7 @@ module erm_uxp_steer
           beat_q <= '0;
           if (start) begin
             case (start_mode)
-              STEER_COMBINE: state_q <= STATE_ANNOUNCE;
+              STEER_COMBINE: state_q <= cmb_push ? STATE_COMBINE : STATE_ANNOUNCE;
               STEER_POOL: state_q <= STATE_POOL;
               STEER_DISCARD: state_q <= STATE_DISCARD;
               default: state_q <= STATE_DISCARD;

@@ -396,8 +396,8 @@ module tb_uxp;
     $display("uxp latency: header taken at %0d, announce offered at %0d (%0d cycles)",
              header_accept_cycle[0], announce_cycle, announce_cycle - header_accept_cycle[0]);
     check(release_cycle - post_accept_cycle == 1, "latency: post to send in one cycle");
-    check(announce_cycle - header_accept_cycle[0] == 3,
-          "latency: header to announce in three cycles");
+    check(announce_cycle - header_accept_cycle[0] == 2,
+          "latency: header to announce in two cycles");
     clear_seen();
 
     // arrival first: refused with a retry, payload dropped, send stamped behind it
