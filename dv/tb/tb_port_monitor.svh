@@ -7,10 +7,11 @@ class tb_port_packet;
   longint unsigned last_cycle;
 endclass
 
-// a host memory range and the latest AXI response that touched it
+// a host memory range and the first and latest AXI responses that touched it
 class tb_port_watch;
   longint unsigned first_line;
   longint unsigned last_line;
+  longint unsigned first_response;
   longint unsigned last_response;
   int unsigned bursts;
 endclass
@@ -30,11 +31,16 @@ class tb_port_monitor;
   tb_port_packet tx_packets[$];
   tb_port_packet rx_packets[$];
 
-  // TX beats, counted from the first payload beat on
+  // TX beats: payload of first sends, payload of resends, headers and control packets
   longint unsigned tx_first_payload;
   longint unsigned tx_last_payload;
   int unsigned tx_payload_beats;
+  int unsigned tx_resend_beats;
   int unsigned tx_other_beats;
+
+  // AXI data beats
+  int unsigned read_beats;
+  int unsigned write_beats;
 
   // RX runs of tvalid without tready, and TX runs without a handshake
   tb_port_run rx_stalls[$];
@@ -129,10 +135,12 @@ class tb_port_monitor;
       tx_open.hdr = tx_vif.tdata[HDR_W-1:0];
       tx_open.first_cycle = tb_cycle;
       tx_other_beats++;
-    end else if (tx_open.hdr.pkt_type == PKT_DATA) begin
+    end else if (tx_open.hdr.pkt_type == PKT_DATA && !tx_open.hdr.flags[HDR_FLAG_RESEND]) begin
       if (tx_payload_beats == 0) tx_first_payload = tb_cycle;
       tx_last_payload = tb_cycle;
       tx_payload_beats++;
+    end else if (tx_open.hdr.pkt_type == PKT_DATA) begin
+      tx_resend_beats++;
     end else begin
       tx_other_beats++;
     end
@@ -180,6 +188,7 @@ class tb_port_monitor;
       read_first[id] = axi_vif.araddr >> 7;
       read_last[id] = (axi_vif.araddr >> 7) + longint'(axi_vif.arlen);
     end
+    if (axi_vif.rvalid === 1'b1 && axi_vif.rready === 1'b1) read_beats++;
     if (axi_vif.rvalid === 1'b1 && axi_vif.rready === 1'b1 && axi_vif.rlast === 1'b1) begin
       id = int'(axi_vif.rid);
       if (read_first.exists(id)) begin
@@ -201,6 +210,7 @@ class tb_port_monitor;
       b_last[id].push_back((axi_vif.awaddr >> 7) + longint'(axi_vif.awlen));
     end
     if (axi_vif.wvalid === 1'b1 && axi_vif.wready === 1'b1) begin
+      write_beats++;
       w_strobed.push_back(axi_vif.wstrb != '0);
       w_cycle_pending.push_back(tb_cycle);
     end
@@ -225,6 +235,7 @@ class tb_port_monitor;
   function void retire(longint unsigned first_line, longint unsigned last_line);
     foreach (watches[i]) begin
       if (first_line <= watches[i].last_line && last_line >= watches[i].first_line) begin
+        if (watches[i].first_response == 0) watches[i].first_response = tb_cycle;
         watches[i].last_response = tb_cycle;
         watches[i].bursts++;
       end

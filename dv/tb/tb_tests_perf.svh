@@ -1,4 +1,35 @@
 // Performance tests: per-step turnaround, bandwidth and reconfiguration under load
+
+// one commit on one engine, and the collectives of its communicator posted before it
+class tb_perf_commit;
+  int engine;
+  int rank;
+  tb_expect ex;
+  tb_port_watch slot;
+  longint unsigned fetched;
+  tb_coll earlier[$];
+  bit settled;
+endclass
+
+// one context that a destroy may abort, and the AXI responses for its buffers
+class tb_perf_abort;
+  int event_index;
+  int engine;
+  tb_expect ex;
+  longint unsigned destroyed;
+  tb_port_watch src;
+  tb_port_watch dst;
+  longint unsigned last_response;
+  bit settled;
+endclass
+
+// a communicator that commits and destroys hit, with its collectives not yet done
+class tb_perf_busy;
+  tb_comm_cfg cc;
+  tb_coll live[$];
+  tb_expect commits[$];
+endclass
+
 class tb_tests_perf;
   tb_env env;
   tb_cfg cfg;
@@ -6,6 +37,8 @@ class tb_tests_perf;
 
   localparam int unsigned TURNAROUND_TARGET = 32;
   localparam int unsigned PAYLOAD_TARGET_PERCENT = 90;
+  localparam int unsigned COMMIT_STALL_TARGET = 16;
+  localparam int unsigned DESTROY_TARGET = 512;
 
   // turnaround samples
   int unsigned direct_max;
@@ -47,6 +80,7 @@ class tb_tests_perf;
     end
     if (has_prefix(name, "turnaround")) turnaround();
     else if (has_prefix(name, "bandwidth")) bandwidth();
+    else reconfig();
   endtask
 
   function int plusarg_int(string name, int fallback);
@@ -234,6 +268,7 @@ class tb_tests_perf;
     cc.chunk_code = CHUNK_16K;
     cc.window = 12;
     cc.hd_threshold = 64 * 1024;
+    cc.quota = plusarg_int("quota", cc.quota);
     env.create_comm(cc);
     for (int e = 0; e < env.n; e++) monitor[e].clear();
     env.start_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, length, 1'b0, 0, 0, 1'b0, 0, coll);
@@ -247,8 +282,13 @@ class tb_tests_perf;
       int permille = int'((longint'(m.tx_payload_beats) * 1000) / span);
       if (m.tx_payload_beats == 0) permille = 0;
       if (permille < worst) worst = permille;
-      $display("BANDWIDTH rank %0d payload on %0d of %0d cycles (%0d.%0d%%), %0d other beats",
-               rank, m.tx_payload_beats, span, permille / 10, permille % 10, m.tx_other_beats);
+      $display(
+          "BANDWIDTH rank %0d payload on %0d of %0d cycles (%0d.%0d%%), %0d resent and %0d header or control beats",
+          rank, m.tx_payload_beats, span, permille / 10, permille % 10, m.tx_resend_beats,
+          m.tx_other_beats);
+      $display(
+          "BANDWIDTH rank %0d host reads %0d beats, writes %0d beats, most reads outstanding %0d (information)",
+          rank, m.read_beats, m.write_beats, env.mem[coll.engines[rank]].max_reads_outstanding);
     end
     $display("BANDWIDTH %0d bytes, lowest rank %0d.%0d%% of cycles carry payload, target %0d%%",
              length, worst / 10, worst % 10, PAYLOAD_TARGET_PERCENT);
@@ -260,4 +300,372 @@ class tb_tests_perf;
                       PAYLOAD_TARGET_PERCENT
                       ));
   endtask
+
+  // +commits=N communicator commits and +destroys=M communicator destroys, each on both
+  // engines, hit busy communicators while +streams=S contexts stream on other communicators.
+  task reconfig();
+    int commits = plusarg_int("commits", 200);
+    int destroys = plusarg_int("destroys", 20);
+    int streams = plusarg_int("streams", 32);
+    tb_comm_cfg stream_comms[$];
+    tb_coll stream_live[$];
+    tb_perf_busy busy[$];
+    tb_perf_commit commit_log[$];
+    tb_perf_abort abort_log[$];
+    tb_comm_cfg full;
+    int commits_done = 0;
+    int destroys_done = 0;
+    int next = 0;
+    longint unsigned baseline_first;
+    longint unsigned baseline_last;
+    if (env.n < 2) begin
+      tb_report::fail("test needs +engines=2");
+      return;
+    end
+    env.reset();
+    env.bring_up(1, 8, 8);
+
+    // four streaming communicators, eight busy ones and one for a full-window collective
+    for (int i = 0; i < 4; i++) begin
+      tb_comm_cfg cc = env.make_comm(100 + i, 2);
+      cc.window = 4;
+      env.create_comm(cc);
+      stream_comms.push_back(cc);
+    end
+    for (int i = 0; i < 8; i++) begin
+      tb_perf_busy b = new();
+      b.cc = env.make_comm(200 + i, 2);
+      b.cc.window = 4;
+      env.create_comm(b.cc);
+      busy.push_back(b);
+    end
+    full = env.make_comm(300, 2);
+    full.chunk_code = CHUNK_16K;
+    full.window = 16;
+    env.create_comm(full);
+
+    // streaming load, then a stretch without commits as the baseline
+    repeat (200) begin
+      refill(stream_comms, stream_live, streams);
+      repeat (16) @(posedge env.ctl.clk);
+    end
+    baseline_first = tb_cycle;
+    repeat (200) begin
+      refill(stream_comms, stream_live, streams);
+      repeat (16) @(posedge env.ctl.clk);
+    end
+    baseline_last = tb_cycle;
+
+    while (commits_done < commits || destroys_done < destroys - 1) begin
+      tb_perf_busy b = null;
+      refill(stream_comms, stream_live, streams);
+      settle(commit_log, abort_log);
+      for (int i = 0; i < busy.size() && b == null; i++) begin
+        tb_perf_busy candidate = busy[(next+i)%busy.size()];
+        prune(candidate.live);
+        if (all_done(candidate.commits) && candidate.live.size() <= 1) begin
+          b = candidate;
+          next = (next + i + 1) % busy.size();
+        end
+      end
+      if (b == null) begin
+        repeat (16) @(posedge env.ctl.clk);
+        continue;
+      end
+      if (destroys_done < destroys - 1 &&
+          (commits_done >= commits || commits_done * destroys >= (destroys_done + 1) * commits)) begin
+        destroy_busy(b, destroys_done, abort_log, 1'b1);
+        destroys_done++;
+      end else begin
+        commit_busy(b, commit_log);
+        commits_done++;
+      end
+    end
+
+    // the last destroy with nothing else live, then a collective that needs every page
+    env.wait_all(400000);
+    settle(commit_log, abort_log);
+    if (destroys > 0) begin
+      destroy_busy(busy[next], destroys_done, abort_log, 1'b0);
+      destroys_done++;
+      full_window_after_destroy(full, abort_log);
+      env.wait_all(50000);
+      settle(commit_log, abort_log);
+    end
+    for (int e = 0; e < 2; e++) env.check_idle(e);
+    reconfig_report(commit_log, abort_log, commits_done, destroys_done, baseline_first,
+                    baseline_last);
+  endtask
+
+  static function bit all_done(tb_expect list[$]);
+    foreach (list[i]) if (list[i] != null && !list[i].done) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // drop the collectives that every member has completed
+  static function void prune(ref tb_coll list[$]);
+    for (int i = list.size() - 1; i >= 0; i--) if (all_done(list[i].expects)) list.delete(i);
+  endfunction
+
+  task refill(tb_comm_cfg comms[$], ref tb_coll live[$], input int streams);
+    prune(live);
+    while (live.size() < streams) begin
+      tb_coll coll;
+      env.start_coll(comms[live.size()%comms.size()], OPC_ALLREDUCE, DT_FP32, OP_SUM, 32 * 1024,
+                     1'b0, 0, 0, 1'b0, 0, coll);
+      live.push_back(coll);
+    end
+  endtask
+
+  // A collective keeps the communicator busy, then the shadow and the commit on each member.
+  task commit_busy(tb_perf_busy b, ref tb_perf_commit commit_log[$]);
+    tb_coll coll;
+    env.start_coll(b.cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, 8192, 1'b0, 0, 0, 1'b0, 0, coll);
+    b.live.push_back(coll);
+    b.cc.gen = (b.cc.gen + 1) % 256;
+    b.commits.delete();
+    foreach (b.cc.engines[rank]) begin
+      bit refused;
+      env.sw[b.cc.engines[rank]].shadow(b.cc, rank, refused);
+    end
+    foreach (b.cc.engines[rank]) begin
+      int e = b.cc.engines[rank];
+      tb_perf_commit record = new();
+      record.engine = e;
+      record.rank = rank;
+      record.slot = monitor[e].watch(
+          env.sw[e].ring_base[0] + longint'(env.sw[e].ring_tail[0]) * CMD_BYTES, CMD_BYTES);
+      record.earlier = b.live;
+      env.sw[e].commit(0, b.cc.comm, 0, b.cc.gen, record.ex);
+      b.commits.push_back(record.ex);
+      commit_log.push_back(record);
+    end
+  endtask
+
+  // Under load both members hold a collective of the communicator when it is destroyed, first
+  // on engine 0 and then on engine 1. The last destroy holds one on engine 0 alone, which
+  // waits for its partner and so is surely live.
+  task destroy_busy(tb_perf_busy b, int event_index, ref tb_perf_abort abort_log[$],
+                    input bit both);
+    tb_coll coll;
+    tb_port_watch loaded[2];
+    longint unsigned start = tb_cycle;
+    coll = env.prepare_coll(b.cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, both ? 16384 : 4096);
+    for (int rank = 0; rank < (both ? 2 : 1); rank++) begin
+      loaded[rank] = monitor[b.cc.engines[rank]].watch(coll.src[rank], coll.length);
+      env.post_member(b.cc, coll, rank);
+    end
+    b.live.push_back(coll);
+    while (loaded[0].bursts == 0 || (both && loaded[1].bursts == 0)) begin
+      if (tb_cycle - start > 20000) begin
+        tb_report::fail($sformatf("comm %0d: collective not started before its destroy", b.cc.comm
+                        ));
+        break;
+      end
+      @(posedge env.ctl.clk);
+    end
+    for (int rank = 0; rank < (both ? 2 : 1); rank++)
+      monitor[b.cc.engines[rank]].unwatch(loaded[rank]);
+
+    // Every collective of the communicator not done yet may now end in an abort. One not yet
+    // taken at the destroy gets INVALID_COMM.
+    foreach (b.live[i]) begin
+      foreach (b.live[i].expects[rank]) begin
+        tb_expect ex = b.live[i].expects[rank];
+        if (ex == null || ex.done) continue;
+        if (both) ex.allowed.push_back(ST_INVALID_COMM);
+        ex.allowed.push_back(ST_ABORT_DESTROY);
+        if (rank == 1) ex.allowed.push_back(ST_PEER_ABORT);
+        if (!both) ex.allowed = '{ST_ABORT_DESTROY};
+      end
+    end
+    foreach (b.cc.engines[rank]) begin
+      destroy_engine(b, rank, event_index, abort_log);
+      if (rank == 0) repeat (100) @(posedge env.ctl.clk);
+    end
+
+    // create it again on a new generation
+    b.cc.gen = (b.cc.gen + 40) % 256;
+    b.commits.delete();
+    foreach (b.cc.engines[rank]) begin
+      bit refused;
+      tb_expect ex;
+      env.sw[b.cc.engines[rank]].shadow(b.cc, rank, refused);
+      env.sw[b.cc.engines[rank]].commit(0, b.cc.comm, 0, b.cc.gen, ex);
+      b.commits.push_back(ex);
+    end
+  endtask
+
+  task destroy_engine(tb_perf_busy b, int rank, int event_index, ref tb_perf_abort abort_log[$]);
+    int e = b.cc.engines[rank];
+    bit [31:0] status;
+    tb_perf_abort records[$];
+    foreach (b.live[i]) begin
+      tb_perf_abort record;
+      tb_expect ex = b.live[i].expects.size() > rank ? b.live[i].expects[rank] : null;
+      if (ex == null || ex.done) continue;
+      record = new();
+      record.event_index = event_index;
+      record.engine = e;
+      record.ex = ex;
+      record.src = monitor[e].watch(b.live[i].src[rank], b.live[i].length);
+      record.dst = monitor[e].watch(b.live[i].dst[rank], b.live[i].length);
+      records.push_back(record);
+    end
+    env.sw[e].reg_write(REG_COMM_ID, 32'(b.cc.comm));
+    env.sw[e].reg_write(REG_COMM_CMD, 32'(COMM_CMD_DESTROY));
+    foreach (records[i]) begin
+      records[i].destroyed = tb_cycle;
+      abort_log.push_back(records[i]);
+    end
+    env.sw[e].wait_comm_idle(status);
+    erm_dpi_destroy(env.sw[e].model, b.cc.comm);
+  endtask
+
+  // Keep what the watches saw once their commit or context is done, and drop the watches.
+  function void settle(tb_perf_commit commit_log[$], tb_perf_abort abort_log[$]);
+    foreach (commit_log[i]) begin
+      tb_perf_commit record = commit_log[i];
+      if (record.settled || !record.ex.done) continue;
+      record.fetched = record.slot.first_response;
+      monitor[record.engine].unwatch(record.slot);
+      record.settled = 1'b1;
+    end
+    foreach (abort_log[i]) begin
+      tb_perf_abort record = abort_log[i];
+      if (record.settled || !record.ex.done) continue;
+      record.last_response = record.src.last_response > record.dst.last_response ?
+          record.src.last_response : record.dst.last_response;
+      monitor[record.engine].unwatch(record.src);
+      monitor[record.engine].unwatch(record.dst);
+      record.settled = 1'b1;
+    end
+  endfunction
+
+  // Admission of a collective that reserves all 256 pages shows that the destroy gave back
+  // every page of its contexts.
+  task full_window_after_destroy(tb_comm_cfg full, tb_perf_abort abort_log[$]);
+    tb_coll coll;
+    tb_port_watch loaded;
+    longint unsigned destroyed = 0;
+    longint unsigned posted;
+    foreach (abort_log[i])
+      if (abort_log[i].destroyed > destroyed) destroyed = abort_log[i].destroyed;
+
+    // STATUS shows every context gone
+    for (int rank = 0; rank < 2; rank++) begin
+      bit [31:0] status;
+      int e = full.engines[rank];
+      do begin
+        env.sw[e].reg_read(REG_STATUS, status);
+        if (tb_cycle - destroyed > 20000) break;
+      end while (!status[1] || status[14:8] != 0);
+      $display("RECONFIG engine %0d STATUS idle %0d cycles after the last destroy (information)",
+               e, tb_cycle - destroyed);
+    end
+    coll = env.prepare_coll(full, OPC_ALLREDUCE, DT_FP32, OP_SUM, 256 * 1024);
+    if (erm_dpi_coll_info(coll.model, INFO_PAGES) != N_PAGES)
+      tb_report::fail(
+          $sformatf(
+          "full-window collective reserves %0d pages", erm_dpi_coll_info(coll.model, INFO_PAGES)));
+    loaded = monitor[full.engines[0]].watch(coll.src[0], coll.length);
+    posted = tb_cycle;
+    for (int rank = 0; rank < 2; rank++) env.post_member(full, coll, rank);
+    env.wait_expects(coll.expects, 400000);
+    $display(
+        "RECONFIG full-window collective posted %0d cycles after the last destroy, first source read %0d cycles after its post",
+        posted - destroyed, loaded.first_response - posted);
+    monitor[full.engines[0]].unwatch(loaded);
+  endtask
+
+  function void reconfig_report(tb_perf_commit commit_log[$], tb_perf_abort abort_log[$],
+                                int commits_done, int destroys_done,
+                                longint unsigned baseline_first, longint unsigned baseline_last);
+    int unsigned rx_stall_max = 0;
+    int unsigned tx_gap_max = 0;
+    int unsigned idle_commits = 0;
+    int unsigned baseline_rx = 0;
+    int unsigned baseline_tx = 0;
+    int unsigned destroy_max = 0;
+    int unsigned destroy_aborts = 0;
+    int unsigned peer_aborts = 0;
+    int unsigned invalid = 0;
+    bit hit[int];
+
+    // commits: busy communicator, RX stalls and TX gaps between the slot fetch and the entry
+    foreach (commit_log[i]) begin
+      tb_perf_commit record = commit_log[i];
+      int e = record.engine;
+      bit busy_then = 1'b0;
+      longint unsigned first = record.fetched != 0 ? record.fetched : record.ex.post_cycle;
+      longint unsigned last;
+      int unsigned rx_stall;
+      int unsigned tx_gap;
+      if (!record.ex.done || !env.mem[e].cpl_write_cycle.exists(record.ex.tag)) continue;
+      last = env.mem[e].cpl_write_cycle[record.ex.tag];
+      foreach (record.earlier[c]) begin
+        tb_expect ex = record.earlier[c].expects[record.rank];
+        if (ex != null && ex.done && ex.done_cycle > record.ex.done_cycle) busy_then = 1'b1;
+      end
+      if (!busy_then) idle_commits++;
+      rx_stall = monitor[e].longest_run(1'b0, first, last);
+      tx_gap   = monitor[e].longest_run(1'b1, first, last);
+      if (rx_stall > rx_stall_max) rx_stall_max = rx_stall;
+      if (tx_gap > tx_gap_max) tx_gap_max = tx_gap;
+    end
+    for (int e = 0; e < 2; e++) begin
+      int unsigned value = monitor[e].longest_run(1'b0, baseline_first, baseline_last);
+      if (value > baseline_rx) baseline_rx = value;
+      value = monitor[e].longest_run(1'b1, baseline_first, baseline_last);
+      if (value > baseline_tx) baseline_tx = value;
+    end
+
+    // destroys: the abort completion against the destroy and the last AXI response
+    foreach (abort_log[i]) begin
+      tb_perf_abort record = abort_log[i];
+      int e = record.engine;
+      longint unsigned start;
+      longint unsigned written;
+      if (!record.ex.done) continue;
+      if (record.ex.seen.status == ST_PEER_ABORT) peer_aborts++;
+      if (record.ex.seen.status == ST_INVALID_COMM) invalid++;
+      if (record.ex.seen.status != ST_ABORT_DESTROY) continue;
+      destroy_aborts++;
+      hit[record.event_index] = 1'b1;
+      if (!env.mem[e].cpl_write_cycle.exists(record.ex.tag)) continue;
+      written = env.mem[e].cpl_write_cycle[record.ex.tag];
+      start   = record.last_response > record.destroyed ? record.last_response : record.destroyed;
+      if (written > start && written - start > destroy_max) destroy_max = int'(written - start);
+    end
+
+    $display(
+        "RECONFIG %0d commits and %0d destroys, each on both engines, %0d commits found their communicator idle",
+        commits_done, destroys_done, idle_commits);
+    $display(
+        "RECONFIG commit windows: longest RX stall %0d cycles, target %0d; longest TX gap %0d cycles (information)",
+        rx_stall_max, COMMIT_STALL_TARGET, tx_gap_max);
+    $display(
+        "RECONFIG baseline without commits: longest RX stall %0d cycles, longest TX gap %0d cycles (information)",
+        baseline_rx, baseline_tx);
+    $display(
+        "RECONFIG destroys: %0d ABORT_DESTROY, %0d PEER_ABORT and %0d INVALID_COMM completions, abort entry at most %0d cycles after the destroy and its last AXI response, target %0d",
+        destroy_aborts, peer_aborts, invalid, destroy_max, DESTROY_TARGET);
+    if (idle_commits != 0)
+      tb_report::fail($sformatf("%0d commits found their communicator idle", idle_commits));
+    if (hit.size() < destroys_done)
+      tb_report::fail(
+          $sformatf(
+          "%0d of %0d destroys aborted no context", destroys_done - hit.size(), destroys_done));
+    if (rx_stall_max > COMMIT_STALL_TARGET)
+      tb_report::fail(
+          $sformatf(
+          "RX stalled %0d cycles in a commit window, target %0d", rx_stall_max, COMMIT_STALL_TARGET
+          ));
+    if (destroy_max > DESTROY_TARGET)
+      tb_report::fail($sformatf(
+                      "abort entry %0d cycles after the destroy and its last AXI response, target %0d",
+                      destroy_max,
+                      DESTROY_TARGET
+                      ));
+  endfunction
 endclass
