@@ -197,6 +197,7 @@ package tb_pkg;
   `include "tb_env.svh"
   `include "tb_port_monitor.svh"
   `include "tb_tests_perf.svh"
+  `include "tb_tests_review.svh"
   `include "tb_tests.svh"
 
 endpackage

@@ -21,7 +21,9 @@ class tb_transport;
   bit tx_hold[MAX_ENGINES];
   bit rx_hold[MAX_ENGINES];
 
-  // more test knobs: percent of TX cycles with ready low, idle cycles after every RX beat
+  // more test knobs: RX held from the next header on, percent of TX cycles with ready low,
+  // idle cycles after every RX beat
+  bit rx_hold_header[MAX_ENGINES];
   int unsigned tx_stall[MAX_ENGINES];
   int unsigned rx_gap[MAX_ENGINES];
   int unsigned rx_wait[MAX_ENGINES];
@@ -165,7 +167,7 @@ class tb_transport;
       rx_vif[e].tvalid <= 1'b0;
       return;
     end
-    if (pkt == null || rx_hold[e] || cfg.stalled()) begin
+    if (pkt == null || rx_hold[e] || (rx_hold_header[e] && rx_beat[e] == 0) || cfg.stalled()) begin
       rx_vif[e].tvalid <= 1'b0;
       return;
     end
