@@ -1,9 +1,10 @@
 // Unexpected pool and matcher. The match pipeline decides every arrival, post
 // and resend in one ordered stream, an arrival without a post goes to the pool
 // or is refused with a retry, and the pair tracker reports a pair done once its
-// receive and its sends have finished. The combine path is held by one receive
-// at a time, RX or pool replay, and the kill logic here drains a context,
-// waits for its sends and pool entries and reports it killed.
+// receive and its sends have finished, a fold receive as soon as its last beat
+// enters the ALU. The combine path is held by one receive at a time, RX or pool
+// replay, and the kill logic here drains a context, waits for its sends and
+// pool entries and reports it killed.
 module erm_uxp
   import erm_pkg::*;
 (
@@ -74,6 +75,7 @@ module erm_uxp
   localparam int unsigned SPACE_W = 2;
   localparam int unsigned TRACK_DEPTH = 8;
   localparam int unsigned TRACK_CNT_W = $clog2(TRACK_DEPTH + 1);
+  localparam int unsigned TRACK_PTR_W = $clog2(TRACK_DEPTH);
 
   typedef enum logic [1:0] {
     OWNER_NONE,
@@ -206,8 +208,9 @@ module erm_uxp
   logic track_push_ready;
   logic [TRACK_DEPTH-1:0] track_early_q;
   ctx_id_t track_ctx_q[TRACK_DEPTH];
-  logic [$clog2(TRACK_DEPTH)-1:0] track_write_q;
-  logic [$clog2(TRACK_DEPTH)-1:0] track_read_q;
+  logic [TRACK_PTR_W-1:0] track_write_q;
+  logic [TRACK_PTR_W-1:0] track_read_q;
+  logic [TRACK_DEPTH-1:0] track_leaving;
   logic [N_CTX-1:0] ctx_writing;
   logic cmb_done_pair;
 
@@ -564,12 +567,13 @@ module erm_uxp
   // Scratch sends of a context wait while one of its early results is still on its way. The
   // packet builder reads a send's payload at the earliest one cycle after taking it, so the send
   // may go in the cycle of the write.
+  assign track_leaving = (cmb_uxp_done_valid && track_valid) ?
+      (TRACK_DEPTH'(1) << track_read_q) : '0;
+
   always_comb begin
     ctx_writing = '0;
     for (int unsigned i = 0; i < TRACK_DEPTH; i++) begin
-      if (track_early_q[i] && !(cmb_uxp_done_valid && track_read_q == $clog2(
-              TRACK_DEPTH
-          )'(i))) begin
+      if (track_early_q[i] && !track_leaving[i]) begin
         ctx_writing[track_ctx_q[i]] = 1'b1;
       end
     end

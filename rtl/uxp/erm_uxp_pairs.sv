@@ -1,7 +1,7 @@
 // Pair state. Each live pair waits for its receive and for every send it owes, then is reported
 // done. A pair finished by an event in this cycle is reported in the next one, when the picker
-// has nothing to report; the picker finds every other finished pair a few cycles later. A pair
-// with a combining receive and no send is done as soon as its last beat enters the ALU.
+// has nothing to report, and the picker finds every other finished pair a few cycles later. A
+// pair with a combining receive and no send is done as soon as its last beat enters the ALU.
 module erm_uxp_pairs
   import erm_pkg::*;
 (
@@ -64,11 +64,15 @@ module erm_uxp_pairs
   slot_vec_t sent_hot;
   slot_vec_t kill_mask;
   slot_vec_t done_hot;
-  slot_vec_t fast_hot;
+  slot_vec_t fast_hot_q;
+  slot_vec_t finished_pick;
   slot_vec_t up;
   slot_vec_t down;
   slot_vec_t finished;
   slot_vec_t active_next;
+  slot_vec_t recv_wait_left;
+  slot_vec_t owed_low_left;
+  slot_vec_t owed_high_left;
   slot_vec_t recv_wait_next;
   slot_vec_t owed_low_next;
   slot_vec_t owed_high_next;
@@ -85,6 +89,8 @@ module erm_uxp_pairs
   erm_dma_done_t event_slot[N_EVENTS];
   logic fast_valid;
   erm_dma_done_t fast_slot;
+  logic fast_valid_q;
+  erm_dma_done_t fast_slot_q;
   logic unused_grant;
 
   function automatic slot_vec_t slot_hot(logic valid, ctx_id_t ctx, pair_id_t pair);
@@ -113,14 +119,23 @@ module erm_uxp_pairs
   assign finished = active_q & ~recv_wait_q & ~owed_low_q & ~owed_high_q;
   assign pair_active = active_q;
 
-  assign active_next = (active_q | init_hot) & ~kill_mask & ~done_hot;
+  // A pair reported by the fast path leaves the active set a cycle later, and the picker does not
+  // see it in that cycle. Leaving the kill out of the fast path's decision is safe because the
+  // sequencer drops a killed context's events.
+  assign fast_hot_q = slot_hot(fast_valid_q, fast_slot_q.ctx, fast_slot_q.pair);
+  assign finished_pick = finished & ~fast_hot_q;
+  assign active_next = ((active_q & ~fast_hot_q) | init_hot) & ~kill_mask & ~done_hot;
+  assign recv_wait_left = recv_wait_q & ~recv_hot;
+  assign owed_low_left = owed_low_q ^ (up | down);
+  assign owed_high_left = owed_high_q ^ ((up & owed_low_q) | (down & ~owed_low_q));
   assign recv_wait_next = ((recv_wait_q & ~init_hot) | (init_hot & {N_SLOTS{init_recv}})) &
       ~recv_hot;
-  assign owed_low_next = ((owed_low_q ^ (up | down)) & ~init_hot) |
-      (init_hot & {N_SLOTS{init_send}});
-  assign owed_high_next = (owed_high_q ^ ((up & owed_low_q) | (down & ~owed_low_q))) & ~init_hot;
-  assign newly_finished = active_next & ~recv_wait_next & ~owed_low_next & ~owed_high_next &
-      ~finished;
+  assign owed_low_next = (owed_low_left & ~init_hot) | (init_hot & {N_SLOTS{init_send}});
+  assign owed_high_next = owed_high_left & ~init_hot;
+
+  // A post that hits a header-only pool entry finishes its pair in its own cycle, and the picker
+  // reports that pair, which keeps the match decision off the fast path.
+  assign newly_finished = active_q & ~recv_wait_left & ~owed_low_left & ~owed_high_left & ~finished;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,7 +145,7 @@ module erm_uxp_pairs
       owed_low_q <= '0;
       owed_high_q <= '0;
     end else begin
-      active_q <= active_next & ~fast_hot;
+      active_q <= active_next;
       recv_wait_q <= recv_wait_next;
       recv_only_q <= (recv_only_q & ~init_hot) | (init_hot & {N_SLOTS{init_recv && !init_send}});
       owed_low_q <= owed_low_next;
@@ -162,7 +177,15 @@ module erm_uxp_pairs
     end
   end
 
-  assign fast_hot = slot_hot(fast_valid, fast_slot.ctx, fast_slot.pair);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fast_valid_q <= 1'b0;
+      fast_slot_q  <= '0;
+    end else begin
+      fast_valid_q <= fast_valid;
+      fast_slot_q  <= fast_slot;
+    end
+  end
 
   // done picker: a context with a finished pair is chosen, then its lowest finished pair
   always_ff @(posedge clk or negedge rst_n) begin
@@ -170,7 +193,7 @@ module erm_uxp_pairs
       summary_q <= '0;
     end else begin
       for (int unsigned c = 0; c < N_CTX; c++) begin
-        summary_q[c] <= (finished[c*N_PAIRS+:N_PAIRS] & ~done_hot[c*N_PAIRS+:N_PAIRS]) != '0;
+        summary_q[c] <= (finished_pick[c*N_PAIRS+:N_PAIRS] & ~done_hot[c*N_PAIRS+:N_PAIRS]) != '0;
       end
     end
   end
@@ -197,7 +220,7 @@ module erm_uxp_pairs
     end
   end
 
-  assign pick_row = pick_valid_q ? finished[pick_ctx_q*N_PAIRS+:N_PAIRS] : '0;
+  assign pick_row = pick_valid_q ? finished_pick[pick_ctx_q*N_PAIRS+:N_PAIRS] : '0;
 
   always_comb begin
     pick_pair = '0;

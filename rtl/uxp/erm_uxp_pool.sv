@@ -187,13 +187,14 @@ module erm_uxp_pool
   logic check_valid;
   logic [N_ENTRIES-1:0] check_hit;
   logic admit_check_hit;
-  logic unused_pool;
 
   // stale scan after a commit
   logic last_commit_q;
   comm_id_t last_commit_comm_q;
   gen_t last_commit_gen_q;
   logic [N_ENTRIES-1:0] commit_match;
+  logic retired_now;
+  logic retired_last;
   logic admit_retired;
   logic [N_ENTRIES-1:0] candidate_q;
   ctx_id_t candidate_start_q[N_ENTRIES];
@@ -204,7 +205,6 @@ module erm_uxp_pool
   ctx_id_t scan_ptr_q;
   ctx_id_t scan_ptr_next;
   logic [N_ENTRIES-1:0] stale_tag_q;
-  logic [N_ENTRIES-1:0] free_allowed;
   logic stale_push;
   logic stale_room;
   // the count queue's room is all the free path needs
@@ -344,8 +344,7 @@ module erm_uxp_pool
 
   // frees: one entry a cycle, none while an admission counts a user up, and a stale entry only
   // when its count has room
-  assign free_allowed = stale_room ? '1 : ~stale_tag_q;
-  assign free_pending = valid_q & (done_q | (doomed_q & ~filling_q & ~replaying_q)) & free_allowed;
+  assign free_pending = valid_q & (done_q | (doomed_q & ~filling_q & ~replaying_q));
 
   always_comb begin
     free_id = '0;
@@ -356,19 +355,17 @@ module erm_uxp_pool
     end
   end
 
-  assign free_valid = (free_pending != '0) && !admit_valid;
+  assign free_valid = (free_pending != '0) && !admit_valid && (stale_room || !stale_tag_q[free_id]);
   assign free_hot = free_valid ? (N_ENTRIES'(1) << free_id) : '0;
 
   // The kill takes the comparators in its cycle and the scan waits. A kill uses the sequencer's
   // key of the context, which is there from admission, so entries of a context that never
-  // posted are freed too. An entry admitted in the same cycle is compared as well.
+  // posted are freed too. An entry admitted in the same cycle is compared as well. The scan
+  // skips aborting contexts, which claim nothing more.
   assign check_key = kill_valid ? ctx_keys[kill_ctx] : ctx_keys[scan_ptr_q];
-  assign check_valid = check_key.valid && (kill_valid || scan_step);
+  assign check_valid = check_key.valid && (kill_valid || (scan_step && !check_key.aborting));
   assign admit_check_hit = admit_valid && check_valid && (admit_comm == check_key.comm) &&
       (admit_gen == check_key.gen) && (admit_seq == check_key.seq);
-
-  // An aborting context's key keeps its entries from the scan, since its kill frees them.
-  assign unused_pool = check_key.aborting;
 
   always_comb begin
     for (int unsigned e = 0; e < N_ENTRIES; e++) begin
@@ -400,11 +397,13 @@ module erm_uxp_pool
     end
   end
 
-  assign admit_retired = admit_valid && ((commit_valid && (admit_comm == commit_comm) && retired(
+  assign retired_now = commit_valid && (admit_comm == commit_comm) && retired(
       commit_gen, admit_gen
-  )) || (last_commit_q && (admit_comm == last_commit_comm_q) && retired(
+  );
+  assign retired_last = last_commit_q && (admit_comm == last_commit_comm_q) && retired(
       last_commit_gen_q, admit_gen
-  )));
+  );
+  assign admit_retired = admit_valid && (retired_now || retired_last);
   assign candidate_add = commit_match | (admit_retired ? admit_hot : '0);
 
   assign scan_step = (candidate_q != '0) && !kill_valid;
