@@ -24,8 +24,8 @@ name.
      - high
      - A buffer is min(chunk, vector) in pages. Fold and doubling reserve
        min(W, 2 x chunks) buffers and keep at most W/2 chunks in flight.
-     - top-level tests ``retry_first_step`` and ``small_many`` (not yet
-       written)
+     - top-level tests ``retry_first_step``, ``small_many`` (128-byte
+       vectors on 16 KiB chunks) and ``inflight64``
    * - 2
      - p = 5 with halving-doubling. The even survivor streamed halving
        step 0 from host, so rank 1's folded data dropped out of every
@@ -34,8 +34,8 @@ name.
      - A fold survivor sends halving step 0 from its fold buffers. Post-fold
        re-reads allgathered chunks from the destination after their write
        response.
-     - top-level test ``hd_fold`` for p = 5, 9 and 17 against the model (not
-       yet written)
+     - top-level tests ``hd_fold_p5``, ``hd_fold_p9`` and ``hd_fold_p17``
+       against the model, which plays the other ranks for p = 9 and 17
    * - 3
      - The partner's chunk enters our match pipeline one cycle before we
        post the same pair. The retry is decided after our send was queued
@@ -46,7 +46,7 @@ name.
        retries decided so far. The packet builder starts a data packet only
        after those retries have left.
      - match-pipeline model under ``make model``, top-level test
-       ``retry_cross_post`` (not yet written)
+       ``retry_cross_post``
    * - 4
      - Partner starts 1,200 cycles early. Its halving step-0 chunk is pooled,
        and our post replays it before the 400-cycle load of our kept half
@@ -56,7 +56,7 @@ name.
      - A pair that combines into a loaded buffer is posted only after its
        load is done. A matching pool entry waits.
      - match-pipeline model under ``make model``, top-level test
-       ``skew_start`` (not yet written)
+       ``skew_start``
    * - 5
      - Ranks A and B share communicators C1 and C2, each needing most of
        scratch. A admits C1 first and B admits C2 first, and each waits for
@@ -66,8 +66,7 @@ name.
      - The longest-waiting head places a page claim that later admissions
        may not break. The posting-order rule is specified, and a violation
        ends by the watchdog.
-     - top-level tests ``claim_starvation`` and ``order_violation`` (not yet
-       written)
+     - top-level tests ``claim_starvation`` and ``order_violation``
    * - 6
      - Both ranks commit between two posts on one ring, but rank A admitted
        the first collective before the commit and rank B after it. A's
@@ -76,7 +75,7 @@ name.
      - high
      - ``COMMIT`` is a ring command executed at admission in ring order.
        Destroy stays an immediate register command.
-     - top-level tests ``commit_skew`` and ``reconfig_load`` (not yet
+     - top-level test ``commit_skew``, and ``reconfig_load`` (not yet
        written)
    * - 7
      - A destroy lands while a 16 KiB packet for the context is still
@@ -87,7 +86,7 @@ name.
        freed only after a drain token behind its last combine has been
        written.
      - top-level test ``destroy_mid_packet`` with the buffer-ownership
-       checker (not yet written)
+       checker
    * - 8
      - After an abort, a peer keeps sending data of the same collective. It
        is pooled for ever, leaks quota and blocks the drain, so later commits
@@ -96,8 +95,8 @@ name.
      - Data of a finished sequence in the active generation is dropped,
        counted and answered with an abort. Early aborts are kept in a small
        table. Orphaned pool entries are freed at a commit.
-     - top-level tests ``abort_in_flight`` and ``early_abort`` (not yet
-       written)
+     - top-level tests ``abort_in_flight`` and ``early_abort``
+       (``early_abort`` fails, listed as a known issue)
    * - 9
      - A 64 KiB reorder buffer holds only 16 reads of 4 KiB. Host-sourced
        sends waiting to be whole can fill it with partial packets and hang.
@@ -115,8 +114,8 @@ name.
      - Each memory's port organisation is stated, with a state copy for the
        receive parser, 1R1W macros for state, and a flop cache in front of
        the counter RAM.
-     - top-level test ``stale_flood`` with exact counter values (not yet
-       written), full-design synthesis mapping every array to a macro (not
+     - top-level test ``stale_flood`` with exact counter values,
+       full-design synthesis mapping every array to a macro (not
        yet run)
    * - 11
      - p = 3. The survivor posts step 0 after its fold combine, so the
@@ -134,8 +133,7 @@ name.
      - low
      - None in the engine. Control packets go first and drain at line rate,
        and the transport requirement is specified.
-     - top-level test ``retry_flood`` with both engines backpressured (not
-       yet written)
+     - top-level test ``retry_flood`` with both engines backpressured
    * - 13
      - A send's source in scratch or host memory is overwritten or freed
        before the send has been read out, for example when TX is
@@ -143,7 +141,7 @@ name.
      - high
      - Every source is held until its send and every resend it owes have
        been read out, and the completion is posted only after that.
-     - top-level test ``source_reuse`` (not yet written)
+     - top-level test ``source_reuse``
    * - 14
      - A peer sends first data on a new communicator that this rank has not
        created yet. The data was dropped and the collective hung.
@@ -151,7 +149,7 @@ name.
      - Data for an invalid communicator is answered with a retry. Resends
        do not count as watchdog progress, so a peer that never creates it
        still ends by the watchdog.
-     - top-level test ``late_create`` (not yet written)
+     - top-level test ``late_create``
    * - 15
      - A commit is refused with ``GEN_BUSY`` on one rank only, because its
        drain had not ended there yet. Later collectives split across two
@@ -159,7 +157,8 @@ name.
      - high
      - Such a commit waits at its ring head until the drain ends. Only
        generation steps that are illegal on every rank are refused.
-     - top-level test ``commit_during_drain`` (not yet written)
+     - top-level test ``commit_during_drain`` (fails, listed as a known
+       issue)
    * - 16
      - Two ranks that both aborted answer each other's abort packets for
        ever.
@@ -167,7 +166,6 @@ name.
      - Only data packets of finished sequences are answered. Retry and abort
        packets never are.
      - message model under ``make model``, top-level test ``mutual_abort``
-       (not yet written)
    * - 17
      - Three communicators X = {A, B}, Y = {B, C} and Z = {C, A} each share
        one rank with the next. Admitted in different orders on the three
@@ -176,11 +174,13 @@ name.
      - The posting-order rule covers communicators linked through chains of
        shared ranks. It is a software rule, and a violation ends by the
        watchdog.
-     - top-level test ``linked_order`` (not yet written)
+     - top-level test ``linked_order``
    * - 18
      - The pool-hit turnaround after a fold adds up to about 35 cycles
        against the 32-cycle target.
      - medium
      - Planned: start the next post when a one-beat combine enters the ALU
        and forward its result. Not built yet, so it stays a known issue.
-     - top-level test ``turnaround`` measures the path (not yet written)
+     - top-level tests ``turnaround_p3`` to ``turnaround_p17`` measure the
+       path (``turnaround_p6`` and ``turnaround_p7`` fail, listed as a known
+       issue)

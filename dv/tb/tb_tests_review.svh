@@ -212,9 +212,8 @@ class tb_tests_review;
 
   task wait_sent(int step, int chunk, int unsigned limit);
     longint unsigned start_cycle = tb_cycle;
-    while (!engine_sent(
-        step, chunk
-    )) begin
+    forever begin
+      if (engine_sent(step, chunk)) return;
       if (tb_cycle - start_cycle > limit) begin
         tb_report::fail($sformatf(
                         "engine sent no step %0d chunk %0d within %0d cycles", step, chunk, limit));
@@ -241,10 +240,8 @@ class tb_tests_review;
     int total = 0;
     foreach (env.transport.tx_log[i]) begin
       tb_packet pkt = env.transport.tx_log[i];
-      if (pkt.src == src && pkt.dst == dst && pkt.hdr.pkt_type == PKT_DATA && same_coll(
-              pkt.hdr, coll
-          ) && pkt.delivered_cycle != 0)
-        total++;
+      if (pkt.src != src || pkt.dst != dst || pkt.delivered_cycle == 0) continue;
+      if (pkt.hdr.pkt_type == PKT_DATA && same_coll(pkt.hdr, coll)) total++;
     end
     return total;
   endfunction
@@ -280,14 +277,11 @@ class tb_tests_review;
       if (step == STEP_POSTFOLD && !our_chunk.exists(tb_peer::step_key(step, their_pair[key])))
         step = STEP_FOLD;
       key = tb_peer::step_key(step, their_pair[key]);
-      if (our_chunk.exists(key) && sent.exists(tb_peer::step_key(step, our_chunk[key])))
+      if (our_chunk.exists(key) && sent.exists(tb_peer::step_key(step, our_chunk[key]))) begin
+        string text = hdr_string(pkt.hdr);
         tb_report::fail($sformatf(
-                        "engine %0d sent a retry after its own data of the same pair: %s",
-                        e,
-                        hdr_string(
-                            pkt.hdr
-                        )
-                        ));
+                        "engine %0d sent a retry after its own data of the pair: %s", e, text));
+      end
     end
   endfunction
 
@@ -310,13 +304,12 @@ class tb_tests_review;
       end
     end
     foreach (retries[key]) begin
-      if (!resends.exists(key) || resends[key] != retries[key])
+      int resent = resends.exists(key) ? resends[key] : 0;
+      if (resent != retries[key])
         tb_report::fail($sformatf(
                         "engine %0d: %0d resends of step %0d chunk %0d after %0d retries",
                         e,
-                        resends.exists(
-                            key
-                        ) ? resends[key] : 0,
+                        resent,
                         key >> 32,
                         key[31:0],
                         retries[key]
@@ -412,10 +405,10 @@ class tb_tests_review;
     coll = env.prepare_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, 4 * 16384);
     env.post_member(cc, coll, 0);
     start_cycle = tb_cycle;
-    while (delivered_data(
-        coll, early, late
-    ) < 4 && tb_cycle - start_cycle < 20000)
+    while (tb_cycle - start_cycle < 20000) begin
+      if (delivered_data(coll, early, late) == 4) break;
       @(posedge env.ctl.clk);
+    end
     idle(100);
     count(late, comm, CNT_POOL_ADMIT, admitted);
     count(late, comm, CNT_POOL_FULL, full_after);
@@ -436,7 +429,7 @@ class tb_tests_review;
     pool_probe(comm + 2, second, first);
   endtask
 
-  // review row 1
+  // retries on the first step
 
   task retry_first_step();
     tb_comm_cfg cc;
@@ -531,7 +524,7 @@ class tb_tests_review;
     env.wait_all(100000);
   endtask
 
-  // review row 2
+  // halving-doubling with a fold
 
   task hd_fold_engines();
     tb_comm_cfg cc;
@@ -568,7 +561,7 @@ class tb_tests_review;
     end
   endtask
 
-  // review row 3
+  // arrival and post of one pair
 
   task retry_cross_post();
     tb_comm_cfg pair;
@@ -649,9 +642,8 @@ class tb_tests_review;
     check_release(coll, rank);
     foreach (env.transport.tx_log[i]) begin
       tb_packet pkt = env.transport.tx_log[i];
-      if (pkt.src == 0 && pkt.hdr.pkt_type == PKT_DATA && same_coll(
-              pkt.hdr, coll
-          ) && int'(pkt.hdr.step) == step && !pkt.hdr.flags[HDR_FLAG_RESEND])
+      if (pkt.src != 0 || pkt.hdr.pkt_type != PKT_DATA || !same_coll(pkt.hdr, coll)) continue;
+      if (int'(pkt.hdr.step) == step && !pkt.hdr.flags[HDR_FLAG_RESEND])
         own_header = pkt.sent_cycle;
     end
     $display("CROSS p=%0d step %0d offset %0d: partner header in %0d cycles from ours out, %s",
@@ -659,7 +651,7 @@ class tb_tests_review;
              retried ? "refused" : "taken");
   endtask
 
-  // review row 4
+  // skewed starts
 
   task skew_start();
     start();
@@ -697,7 +689,7 @@ class tb_tests_review;
     if (admitted == 0) tb_report::fail($sformatf("p=%0d: no early chunk was stored", nranks));
   endtask
 
-  // review row 5
+  // page claim and posting order
 
   // The bulk collective needs 200 of the 256 pages, and the stream of small ones on the
   // other ring always holds more than 56 unless the bulk one's claim holds them back.
@@ -706,7 +698,7 @@ class tb_tests_review;
     tb_comm_cfg bulk_comm;
     tb_coll stream[$];
     tb_coll big;
-    bit large_done = 1'b0;
+    bit bulk_done = 1'b0;
     int after_bulk = 0;
     start(2);
     stream_comm = env.make_comm(1, 2);
@@ -721,7 +713,7 @@ class tb_tests_review;
     env.create_comm(bulk_comm);
     fork
       begin
-        while (!large_done && stream.size() < 150) begin
+        while (!bulk_done && stream.size() < 150) begin
           if (pending(stream) < 10) begin
             tb_coll coll;
             env.start_coll(stream_comm, OPC_ALLREDUCE, DT_FP32, OP_SUM, 4096, 1'b0, 0, 0, 1'b0, 0,
@@ -738,14 +730,13 @@ class tb_tests_review;
         env.start_coll(bulk_comm, OPC_ALLREDUCE, DT_FP32, OP_SUM, 4 * 8192, 1'b0, 0, 0, 1'b0, 0,
                        big);
         env.wait_expects(big.expects, 100000);
-        large_done = 1'b1;
+        bulk_done = 1'b1;
       end
     join
     env.wait_all(40000);
     $display("CLAIM bulk collective done with %0d small ones posted behind it", after_bulk);
     if (stream.size() >= 150)
-      tb_report::fail(
-          "the bulk_comm collective finished only after the stream of small ones ended");
+      tb_report::fail("the bulk collective finished only after the stream of small ones ended");
   endtask
 
   function int pending(tb_coll colls[$]);
@@ -797,8 +788,9 @@ class tb_tests_review;
     join
     both = '{one, two};
     foreach (both[c]) begin
-      foreach (both[c].expects[r])
-      both[c].expects[r].allowed = '{ST_OK, ST_ABORT_WATCHDOG, ST_PEER_ABORT};
+      foreach (both[c].expects[r]) begin
+        both[c].expects[r].allowed = '{ST_OK, ST_ABORT_WATCHDOG, ST_PEER_ABORT};
+      end
     end
     env.wait_all(60000);
     foreach (both[c]) begin
@@ -817,7 +809,7 @@ class tb_tests_review;
     check_returned(100, 0, 1);
   endtask
 
-  // review row 6
+  // commit between two posts
 
   // Rank 1's first collective waits for pages held by a copy of 256 KiB on another ring,
   // so rank 1 reaches the commit between the two collectives long after rank 0.
@@ -871,7 +863,7 @@ class tb_tests_review;
     end
   endtask
 
-  // review row 7
+  // aborts in mid-packet
 
   task destroy_mid_packet();
     start();
@@ -937,8 +929,16 @@ class tb_tests_review;
     crawling = env.transport.rx_current[0];
     reads_before = env.mem[0].read_log_addr.size();
     if (by_destroy) begin
+      tb_expect ex;
+      bit refused;
       abort_cycle = tb_cycle;
       env.sw[0].destroy(cc.comm);
+
+      // a new generation of the communicator at once, behind the follower
+      cc.gen = 2;
+      create_member(cc, 0, ex);
+      env.sw[1].shadow(cc, 1, refused);
+      env.sw[1].commit(cc.ring, cc.comm, cc.cq, cc.gen, ex);
     end else begin
       env.wait_expects('{victim.expects[0]}, 20000);
       env.sw[0].reg_write(REG_WATCHDOG_LIMIT, WATCHDOG_DEFAULT);
@@ -982,15 +982,6 @@ class tb_tests_review;
                       bound
                       ));
 
-    // at once a new generation of the communicator
-    if (by_destroy) begin
-      tb_expect ex;
-      bit refused;
-      cc.gen = 2;
-      create_member(cc, 0, ex);
-      env.sw[1].shadow(cc, 1, refused);
-      env.sw[1].commit(cc.ring, cc.comm, cc.cq, cc.gen, ex);
-    end
     begin
       tb_coll after;
       env.start_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, 6000, 1'b0, 0, 0, 1'b0, 0, after);
@@ -999,7 +990,7 @@ class tb_tests_review;
     env.sw[0].reg_write(REG_WATCHDOG_LIMIT, WATCHDOG_DEFAULT);
   endtask
 
-  // review row 8
+  // aborts with traffic in flight
 
   // Rank 3 stops taking packets part way in, its watchdog ends its context, and the others
   // follow by abort packets or finish. No pool block is left behind anywhere.
@@ -1017,12 +1008,11 @@ class tb_tests_review;
     coll.expects[3].allowed = '{ST_ABORT_WATCHDOG};
 
     start_cycle = tb_cycle;
-    while (delivered_data(
-        coll, 2, 3
-    ) + delivered_data(
-        coll, 1, 3
-    ) < 3 && tb_cycle - start_cycle < 20000)
+    while (tb_cycle - start_cycle < 20000) begin
+      int taken = delivered_data(coll, 2, 3) + delivered_data(coll, 1, 3);
+      if (taken >= 3) break;
       @(posedge env.ctl.clk);
+    end
     env.transport.rx_hold_header[3] = 1'b1;
     env.wait_expects('{coll.expects[3]}, 20000);
     $display("ABORT rank 3 aborted with %0d packets in flight", env.transport.in_flight());
@@ -1143,9 +1133,8 @@ class tb_tests_review;
   endtask
 
   task inject_abort(int comm, int gen, int seq);
-    tb_packet pkt = header_packet(
-        PEER_BASE + 1, PKT_ABORT, comm, gen, seq, 0, 0, 1, int'(ST_ABORT_DESTROY)
-    );
+    int reason = int'(ST_ABORT_DESTROY);
+    tb_packet pkt = header_packet(PEER_BASE + 1, PKT_ABORT, comm, gen, seq, 0, 0, 1, reason);
     env.transport.inject(pkt, 0, 20);
   endtask
 
@@ -1172,7 +1161,7 @@ class tb_tests_review;
                       "seq %0d: %0d abort packets for %0d partners", coll.seq, aborts, partners));
   endfunction
 
-  // review row 10
+  // stale floods
 
   // Header-only packets that only count, back to back at one a cycle, then ones that are
   // answered. Counters must match exactly.
@@ -1317,7 +1306,7 @@ class tb_tests_review;
                       ));
   endtask
 
-  // review row 12
+  // retry flood
 
   // Both ranks start collectives on their own communicator that the other refuses (quota 0)
   // until it posts them too. Mostly header-only barriers, so retries come at line rate while
@@ -1380,7 +1369,7 @@ class tb_tests_review;
     end
   endtask
 
-  // review row 13
+  // source hold
 
   task source_reuse();
     start();
@@ -1456,7 +1445,7 @@ class tb_tests_review;
     for (int rank = 0; rank < 2; rank++) check_release(coll, rank);
   endtask
 
-  // review row 14
+  // late creation
 
   // Rank 0's first data on a new communicator reaches rank 1 before rank 1 created it.
   task late_create();
@@ -1507,7 +1496,7 @@ class tb_tests_review;
     check_stamp(coll, 1);
   endtask
 
-  // review row 15
+  // commit during a drain
 
   // Rank 0 drains generation 200 for 6,000 cycles and rank 1 for 64, so only rank 0's commit
   // to 80 waits. Both run the next collective on 80.
@@ -1539,7 +1528,7 @@ class tb_tests_review;
       tb_report::fail($sformatf("next collective on gen %0d seq %0d", coll.gen, coll.seq));
   endtask
 
-  // review row 16
+  // mutual aborts
 
   // Both ranks abort by their watchdogs with RX held, then take everything in flight.
   task mutual_abort();
@@ -1591,7 +1580,7 @@ class tb_tests_review;
     env.allreduce(cc, 1024);
   endtask
 
-  // review row 17
+  // linked communicators
 
   // X = {0, 1}, Y = {1, 2} and Z = {2, 0}, each needing more than half of scratch, posted
   // in the order X, Y, Z on every engine at its own pace.
@@ -1630,7 +1619,7 @@ class tb_tests_review;
     env.wait_all(100000);
   endtask
 
-  // data checks
+  // data checks and ring weights
 
   task mismatch();
     tb_comm_cfg cc;
