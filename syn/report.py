@@ -101,6 +101,11 @@ def worst_paths(report):
     return paths
 
 
+def last_stage(logs):
+    stages = sorted(path.stem for path in logs.glob("[0-9]_*.log"))
+    return stages[-1] if stages else "none"
+
+
 def pnr(root, units):
     failed = False
     rows = []
@@ -109,28 +114,36 @@ def pnr(root, units):
         work = root / unit
         logs = work / "logs" / "asap7" / unit / "base"
         reports = work / "reports" / "asap7" / unit / "base"
+        route_json = logs / "5_2_route.json"
+        nets_report = reports / "5_route_nets.rpt"
+        drc = json.loads(route_json.read_text())["detailedroute__route__drc_errors"] \
+            if route_json.exists() else "not run"
+        nets = dict(line.split() for line in nets_report.read_text().splitlines()) \
+            if nets_report.exists() else {}
+        if nets:
+            routing = f"all {nets['signal_nets']}" if nets["unrouted"] == "0" and nets.get("routed") == "1" else \
+                f"{nets['unrouted']} without wire" + ("" if nets.get("routed") == "1" else ", opens")
+        else:
+            routing = "not run"
+        equivalence = (work / "equivalence.txt").read_text().split()[-1] \
+            if (work / "equivalence.txt").exists() else "not run"
         final = logs / "6_report.json"
         if not final.exists():
-            rows.append([unit, "layout did not finish"] + [""] * 8)
+            rows.append([unit, "", "", "", f"stopped in {last_stage(logs)}", "", drc, routing,
+                         "not run"])
             failed = True
             continue
         metrics = json.loads(final.read_text())
-        route = json.loads((logs / "5_2_route.json").read_text())
-        nets = dict(line.split() for line in (reports / "5_route_nets.rpt").read_text().splitlines())
-        equivalence = (work / "equivalence.txt").read_text().split()[-1] \
-            if (work / "equivalence.txt").exists() else "not run"
         setup = metrics["finish__timing__setup__ws"]
         hold = metrics["finish__timing__hold__ws"]
-        drc = route["detailedroute__route__drc_errors"]
         paths = worst_paths(reports / "6_finish.rpt")
         corner = {kind: paths[kind][3] if kind in paths else "" for kind in ("max", "min")}
         rows.append([unit, metrics["finish__design__instance__count__stdcell"],
                      metrics["finish__design__instance__count__macros"],
                      f"{metrics['finish__design__die__area']:.0f}",
                      f"{setup:.1f} ({corner['max']})", f"{hold:.1f} ({corner['min']})", drc,
-                     f"{nets['unrouted']} of {nets['signal_nets']}",
-                     "proved" if equivalence == "0" else f"failed (exit {equivalence})"])
-        if setup < 0 or hold < 0 or drc != 0 or nets["unrouted"] != "0" or equivalence != "0":
+                     routing, "proved" if equivalence == "0" else f"failed (exit {equivalence})"])
+        if setup < 0 or hold < 0 or drc != 0 or not routing.startswith("all") or equivalence != "0":
             failed = True
         for kind in ("max", "min"):
             if kind in paths and paths[kind][0] < 0:
@@ -138,7 +151,7 @@ def pnr(root, units):
                 misses.append([unit, "setup" if kind == "max" else "hold", start, end, where,
                                f"{slack:.1f}"])
     out = table(["unit", "cells", "macros", "die (um2)", "setup slack (ps)", "hold slack (ps)",
-                 "DRC", "unrouted nets", "equivalence"], rows)
+                 "DRC", "nets routed", "equivalence"], rows)
     if misses:
         out += "\nWorst failing paths:\n\n" + table(
             ["unit", "check", "start", "end", "corner", "slack (ps)"], misses)

@@ -1,4 +1,4 @@
-# Count signal nets that the router left without wire
+# Count signal nets that the router left without wire, and check for opens
 set signal_nets 0
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
@@ -19,4 +19,5 @@ foreach net [[ord::get_db_block] getNets] {
 set report [open $::env(REPORTS_DIR)/5_route_nets.rpt w]
 puts $report "signal_nets $signal_nets"
 puts $report "unrouted $unrouted"
+puts $report "routed [design_is_routed -verbose]"
 close $report
