@@ -63,7 +63,7 @@ UNIT_MODULES := $(foreach unit,$(UNITS),$(lastword $(subst :, ,$(unit))))
 SYN_DIR := $(BUILD_DIR)/syn
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_BUILD ?= hpc
-PNR_UNITS ?= erm_pkt_rx
+PNR_UNITS ?= $(UNIT_MODULES)
 
 .PHONY: synth pnr FORCE
 
