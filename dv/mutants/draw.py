@@ -32,8 +32,8 @@ class Unit:
     tests: dict
 
 
-# 30 mutants: 4 each in the sequencer, DMA and matcher, 3 in the ALU and the
-# communicator table, 2 in each other unit; 15 of them on control lines.
+# The 30 mutants go 4 each to the sequencer, DMA and matcher, 3 each to the ALU
+# and the communicator table and 2 to every other unit, 15 of them on control lines.
 UNITS = {
     "sq": Unit(["rtl/sq/*.sv"], 2, 1, {"": "unit/sq/tb_sq/1"}),
     "cq": Unit(["rtl/cq/*.sv"], 2, 1, {"": "unit/cq/tb_cq/1"}),
