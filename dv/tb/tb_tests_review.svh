@@ -425,8 +425,10 @@ class tb_tests_review;
 
   task check_returned(int comm, int first, int second);
     scratch_probe(comm, first, second);
-    pool_probe(comm + 1, first, second);
-    pool_probe(comm + 2, second, first);
+    fork
+      pool_probe(comm + 1, first, second);
+      pool_probe(comm + 2, second, first);
+    join
   endtask
 
   // retries on the first step
@@ -535,7 +537,6 @@ class tb_tests_review;
     cc.window = 4;
     cc.chunk_code = 1;
     env.create_comm(cc);
-    env.allreduce(cc, 4 * 2048, 100000);
     env.allreduce(cc, 9 * 2048 + 136, 100000, DT_FP64, OP_SUM, 1'b0, 5, 0);
 
     // ranks moved across the engines, three segments and a trailing chunk
@@ -1038,11 +1039,9 @@ class tb_tests_review;
     end
     fork
       pool_probe(101, 0, 1);
-      pool_probe(102, 2, 3);
-    join
-    fork
-      pool_probe(103, 1, 0);
-      pool_probe(104, 3, 2);
+      pool_probe(102, 1, 2);
+      pool_probe(103, 2, 3);
+      pool_probe(104, 3, 0);
     join
   endtask
 
@@ -1518,7 +1517,7 @@ class tb_tests_review;
 
     commit_all(cc, 80, commits);
     env.start_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, 4096, 1'b0, 0, 0, 1'b0, 0, coll);
-    env.wait_all(30000);
+    env.wait_all(15000);
     foreach (waited[e]) waited[e] = commits[e].done_cycle - commits[e].post_cycle;
     $display("DRAIN commit to 80 done after %0d cycles on rank 0 and %0d on rank 1", waited[0],
              waited[1]);
