@@ -323,12 +323,14 @@ the post after a load) were each shown necessary by a cycle-level model of
 this pipeline. *Protocol models* describes the models and their
 counterexamples.
 
-A pair with a combining receive and no send (the fold receive of an even
-rank) is reported done when its last beat enters the ALU, six cycles before
-the result is written. The sequencer answers such a pair only with a post,
-whose combine finds the result through the combine path and whose scratch
-send is held in the match pipeline until the write. Every other pair is
-reported done after its write, host write or send has finished.
+The sequencer marks the posts whose done it answers only with a post: the
+fold pair and every doubling or halving step but the last. Such a pair counts
+its receive done when the last beat enters the ALU, six cycles before the
+result is written, and is reported done once its sends have left as well.
+The next post's combine finds the result through the combine path, and its
+scratch send is held in the match pipeline until the write. Every other pair
+is reported done after its write, host write or send has finished, because
+the write-back of the last step reads the result from scratch.
 
 An aborting context is killed in the same pipeline. Its posted receives are
 cleared, its later beats are discarded, and a drain beat follows its last
@@ -381,9 +383,12 @@ gives the cycles that the turnaround tests measure, stage by stage.
    * - total
      - 22
 
-After the last step of a collective the write-back reads the same line as the
-post-fold send, and its read port wins the bank, which costs the packet
-builder one more cycle (23).
+The table is the last doubling step, whose pair is done only after the
+write. Between two doubling steps the pair is reported done when its beat
+enters the ALU and its send has left, which takes the ALU off the path (17
+cycles with p = 8). After the last step of a collective the write-back reads
+the same line as the post-fold send, and its read port wins the bank, which
+costs the packet builder one more cycle (23).
 
 The pool-hit path is the common case right after a fold (p = 3 is the
 simplest example). The survivor posts doubling step 0 only after its fold, so

@@ -143,13 +143,15 @@ boundaries. ``tx_uxp_send_done`` pulses when the last beat of a send has left.
 combined and written (``cmb_uxp_done``) or written to host
 (``dma_uxp_hostwr_done``), its send and every resend owed have left, and no
 retry for it is open. Only then may the sequencer reuse the pair's source.
-A pair with a combining receive and no send (the fold receive of an even
-rank) is reported done earlier, in the cycle after the last beat of its
-receive is taken by the combine path. Its result is then still in the ALU, so
-the sequencer may answer such a pair only with posts, never with a write-back
-or a free. A later receive that combines onto that result gets it from the
-combine path (see the rules below), and a send from scratch of the same
-context waits in the match pipeline until the result has been written.
+The sequencer marks a post with ``seq_uxp_post_early`` when it will answer
+the pair's done only with posts, never with a write-back or a free: a fold
+pair, a doubling step before the last and a halving step before the last.
+For such a pair the receive counts as done in the cycle its last beat is
+taken by the combine path, so the pair is reported done as soon as its sends
+have left too, while the result may still be in the ALU. A later receive that
+combines onto that result gets it from the combine path (see the rules
+below), and a send from scratch of the same context waits in the match
+pipeline until the result has been written.
 
 The receive parser forwards each classified packet as ``erm_rx_beat_t``
 beats. The first beat carries the decoded header and no payload. Payload

@@ -61,6 +61,7 @@ module erm_seq_issue
     output logic                      seq_uxp_post_valid,
     input  logic                      uxp_seq_post_ready,
     output erm_post_t                 seq_uxp_post,
+    output logic                      seq_uxp_post_early,
     output logic          [N_CTX-1:0] post_hold,
     output logic                      seq_dma_load_valid,
     input  logic                      dma_seq_load_ready,
@@ -118,6 +119,11 @@ module erm_seq_issue
   } item_t;
 
   localparam int unsigned SNAP_W = $bits(snap_t);
+
+  typedef struct packed {
+    erm_post_t post;
+    logic      early;
+  } post_out_t;
 
   logic          [               N_REQ-1:0] req;
   // the arbiter's index output is used, not its one-hot grant
@@ -422,17 +428,17 @@ module erm_seq_issue
 
   // output queues
   erm_fifo #(
-      .data_t(erm_post_t),
+      .data_t(post_out_t),
       .DEPTH (POST_DEPTH)
   ) u_post_out (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(i1_valid_q && (i1_q.kind == REQ_POST)),
       .push_ready(post_room),
-      .push_data (post_desc),
+      .push_data ('{post: post_desc, early: i1_q.pair.early_done}),
       .pop_valid (seq_uxp_post_valid),
       .pop_ready (uxp_seq_post_ready),
-      .pop_data  (seq_uxp_post),
+      .pop_data  ({seq_uxp_post, seq_uxp_post_early}),
       .fill_count(post_fill)
   );
 

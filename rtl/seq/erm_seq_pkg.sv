@@ -36,7 +36,9 @@ package erm_seq_pkg;
     block_t     tail_block;
   } ctx_cfg_t;
 
-  // one pair, before addresses and handles are looked up
+  // One pair, before addresses and handles are looked up. early_done marks a combining pair
+  // whose done is answered only with a post, so the match pipeline may report it done before
+  // its result is written.
   typedef struct packed {
     ctx_id_t               ctx;
     chunk_t                send_chunk;
@@ -51,6 +53,7 @@ package erm_seq_pkg;
     logic                  local_left;
     buf_t                  operand_buf;
     buf_t                  result_buf;
+    logic                  early_done;
   } pair_item_t;
 
   // post queue entry: one pair, or a walk that expands into every pair of a
@@ -99,9 +102,9 @@ package erm_seq_pkg;
     endcase
   endfunction
 
-  // doubling step k from the partial in buffer base + cur
+  // doubling step k of steps from the partial in buffer base + cur
   function automatic pair_item_t step_pair(ctx_id_t ctx, rank_t survivor, chunk_t chunk, buf_t base,
-                                           logic [3:0] step, logic cur);
+                                           logic [3:0] step, logic [3:0] steps, logic cur);
     pair_item_t item;
     logic [15:0] survivor_bits;
     survivor_bits = 16'(survivor);
@@ -118,6 +121,7 @@ package erm_seq_pkg;
     item.local_left = !survivor_bits[step];
     item.operand_buf = base + buf_t'(cur);
     item.result_buf = base + buf_t'(!cur);
+    item.early_done = (5'(step) + 5'd1) < 5'(steps);
     return item;
   endfunction
 
@@ -135,6 +139,7 @@ package erm_seq_pkg;
     item.local_left = 1'b1;
     item.operand_buf = operand;
     item.result_buf = result;
+    item.early_done = 1'b1;
     return item;
   endfunction
 
@@ -200,6 +205,7 @@ package erm_seq_pkg;
         item.result_buf = item.operand_buf;
         item.send_buf = block_buf(fold_even, seg_mask, base, send_block);
         item.send_src = ((step == '0) && !fold_even) ? SRC_HOST : SRC_SCRATCH;
+        item.early_done = (4'(step) + 4'd1) < steps;
       end
       WALK_GATHER: begin
         distance = block_t'(1) << step;

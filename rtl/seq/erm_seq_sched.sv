@@ -401,8 +401,15 @@ module erm_seq_sched
                   fold_pair(e1_evt_q.ctx, e1_evt_q.chunk, e1_evt_q.base, e1_evt_q.base + 1'b1);
             end else begin
               new_slot.phase = PH_STEP;
-              post_item.pair = step_pair(e1_evt_q.ctx, e1_cfg_q.survivor, e1_evt_q.chunk,
-                                         e1_evt_q.base, '0, 1'b0);
+              post_item.pair = step_pair(
+                e1_evt_q.ctx,
+                e1_cfg_q.survivor,
+                e1_evt_q.chunk,
+                e1_evt_q.base,
+                '0,
+                e1_cfg_q.steps,
+                1'b0
+              );
             end
           end else begin
             load_push = 1'b1;
@@ -449,8 +456,15 @@ module erm_seq_sched
                 fold_pair(e1_evt_q.ctx, base_slot.chunk, base_slot.base, base_slot.base + 1'b1);
           end else begin
             new_slot.phase = PH_STEP;
-            post_item.pair = step_pair(e1_evt_q.ctx, e1_cfg_q.survivor, base_slot.chunk,
-                                       base_slot.base, '0, 1'b0);
+            post_item.pair = step_pair(
+              e1_evt_q.ctx,
+              e1_cfg_q.survivor,
+              base_slot.chunk,
+              base_slot.base,
+              '0,
+              e1_cfg_q.steps,
+              1'b0
+            );
           end
         end
 
@@ -475,8 +489,15 @@ module erm_seq_sched
               new_slot.phase = PH_STEP;
               new_slot.cur = 1'b1;
               post_push = 1'b1;
-              post_item.pair = step_pair(e1_evt_q.ctx, e1_cfg_q.survivor, base_slot.chunk,
-                                         base_slot.base, '0, 1'b1);
+              post_item.pair = step_pair(
+                e1_evt_q.ctx,
+                e1_cfg_q.survivor,
+                base_slot.chunk,
+                base_slot.base,
+                '0,
+                e1_cfg_q.steps,
+                1'b1
+              );
             end
             PH_STEP: begin
               new_slot.cur = !base_slot.cur;
@@ -489,6 +510,7 @@ module erm_seq_sched
                   base_slot.chunk,
                   base_slot.base,
                   base_slot.step + 1'b1,
+                  e1_cfg_q.steps,
                   !base_slot.cur
                 );
               end else begin

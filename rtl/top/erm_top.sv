@@ -213,6 +213,7 @@ module erm_top
   logic seq_uxp_post_valid;
   logic uxp_seq_post_ready;
   erm_post_t seq_uxp_post;
+  logic seq_uxp_post_early;
   logic uxp_seq_pair_done_valid;
   erm_dma_done_t uxp_seq_pair_done;
   logic seq_uxp_kill_valid;
@@ -498,6 +499,7 @@ module erm_top
       .seq_uxp_post_valid     (seq_uxp_post_valid),
       .uxp_seq_post_ready     (uxp_seq_post_ready),
       .seq_uxp_post           (seq_uxp_post),
+      .seq_uxp_post_early     (seq_uxp_post_early),
       .uxp_seq_pair_done_valid(uxp_seq_pair_done_valid),
       .uxp_seq_pair_done      (uxp_seq_pair_done),
       .seq_uxp_kill_valid     (seq_uxp_kill_valid),
@@ -534,6 +536,7 @@ module erm_top
       .seq_uxp_post_valid       (seq_uxp_post_valid),
       .uxp_seq_post_ready       (uxp_seq_post_ready),
       .seq_uxp_post             (seq_uxp_post),
+      .seq_uxp_post_early       (seq_uxp_post_early),
       .uxp_seq_pair_done_valid  (uxp_seq_pair_done_valid),
       .uxp_seq_pair_done        (uxp_seq_pair_done),
       .seq_uxp_kill_valid       (seq_uxp_kill_valid),

@@ -1,10 +1,11 @@
 // Unexpected pool and matcher. The match pipeline decides every arrival, post
 // and resend in one ordered stream, an arrival without a post goes to the pool
 // or is refused with a retry, and the pair tracker reports a pair done once its
-// receive and its sends have finished, a fold receive as soon as its last beat
-// enters the ALU. The combine path is held by one receive at a time, RX or pool
-// replay, and the kill logic here drains a context, waits for its sends and
-// pool entries and reports it killed.
+// receive and its sends have finished. The receive of a pair that the sequencer
+// posts as early counts as done when its last beat enters the ALU. The combine
+// path is held by one receive at a time, RX or pool replay, and the kill logic
+// here drains a context, waits for its sends and pool entries and reports it
+// killed.
 module erm_uxp
   import erm_pkg::*;
 (
@@ -16,6 +17,7 @@ module erm_uxp
     input  logic          seq_uxp_post_valid,
     output logic          uxp_seq_post_ready,
     input  erm_post_t     seq_uxp_post,
+    input  logic          seq_uxp_post_early,
     output logic          uxp_seq_pair_done_valid,
     output erm_dma_done_t uxp_seq_pair_done,
     input  logic          seq_uxp_kill_valid,
@@ -185,6 +187,7 @@ module erm_uxp
   pair_id_t init_pair;
   logic init_recv;
   logic init_send;
+  logic init_early;
   logic owe_valid;
   ctx_id_t owe_ctx;
   pair_id_t owe_pair;
@@ -231,6 +234,7 @@ module erm_uxp
       .post_valid         (seq_uxp_post_valid),
       .post_ready         (uxp_seq_post_ready),
       .post               (seq_uxp_post),
+      .post_early         (seq_uxp_post_early),
       .ctx_killing        (ctx_killing),
       .kill_valid         (kill_valid),
       .kill_ctx           (seq_uxp_kill_ctx),
@@ -240,6 +244,7 @@ module erm_uxp
       .init_pair          (init_pair),
       .init_recv          (init_recv),
       .init_send          (init_send),
+      .init_early         (init_early),
       .owe_valid          (owe_valid),
       .owe_ctx            (owe_ctx),
       .owe_pair           (owe_pair),
@@ -500,6 +505,7 @@ module erm_uxp
       .init_pair        (init_pair),
       .init_recv        (init_recv),
       .init_send        (init_send),
+      .init_early       (init_early),
       .owe_valid        (owe_valid),
       .owe_ctx          (owe_ctx),
       .owe_pair         (owe_pair),

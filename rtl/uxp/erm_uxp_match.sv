@@ -34,6 +34,7 @@ module erm_uxp_match
     input  logic      post_valid,
     output logic      post_ready,
     input  erm_post_t post,
+    input  logic      post_early,
 
     // kill state: contexts being killed, this cycle's kill included
     input logic    [N_CTX-1:0] ctx_killing,
@@ -47,6 +48,7 @@ module erm_uxp_match
     output pair_id_t                          init_pair,
     output logic                              init_recv,
     output logic                              init_send,
+    output logic                              init_early,
     output logic                              owe_valid,
     output ctx_id_t                           owe_ctx,
     output pair_id_t                          owe_pair,
@@ -165,6 +167,7 @@ module erm_uxp_match
   erm_rx_hdr_t rx_hdr_m1;
   logic rx_payload_m1;
   erm_post_t post_m1;
+  logic post_early_m1;
   slot_t slot_m1;
   logic recv_valid_m1;
   logic received_m1;
@@ -362,6 +365,7 @@ module erm_uxp_match
       rx_hdr_m1 <= rx_hdr;
       rx_payload_m1 <= !rx_last;
       post_m1 <= post;
+      post_early_m1 <= post_early;
       slot_m1 <= rx_slot;
       recv_valid_m1 <= recv_valid_m0;
       received_m1 <= received_m0;
@@ -537,6 +541,7 @@ module erm_uxp_match
   assign init_pair = post_m1.recv.valid ? post_m1.recv.pair : post_m1.send.pair;
   assign init_recv = post_m1.recv.valid;
   assign init_send = post_m1.send.valid;
+  assign init_early = post_early_m1;
 
   assign owe_valid = (op_m1 == OP_ARRIVE) && !killed_m1 && (rx_hdr_m1.rx_class == RXC_RETRY) &&
       retry_ok_m1;

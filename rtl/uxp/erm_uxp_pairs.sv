@@ -1,7 +1,7 @@
 // Pair state. Each live pair waits for its receive and for every send it owes, then is reported
 // done. A pair finished by an event in this cycle is reported in the next one, when the picker
 // has nothing to report, and the picker finds every other finished pair a few cycles later. A
-// pair with a combining receive and no send is done as soon as its last beat enters the ALU.
+// pair posted as early counts its receive done when the last beat enters the ALU.
 module erm_uxp_pairs
   import erm_pkg::*;
 (
@@ -14,6 +14,7 @@ module erm_uxp_pairs
     input pair_id_t init_pair,
     input logic     init_recv,
     input logic     init_send,
+    input logic     init_early,
 
     // retry accepted: one more send owed
     input logic     owe_valid,
@@ -54,7 +55,7 @@ module erm_uxp_pairs
 
   slot_vec_t active_q;
   slot_vec_t recv_wait_q;
-  slot_vec_t recv_only_q;
+  slot_vec_t early_ok_q;
   slot_vec_t owed_low_q;
   slot_vec_t owed_high_q;
   slot_vec_t init_hot;
@@ -101,7 +102,7 @@ module erm_uxp_pairs
   assign init_hot = slot_hot(init_valid, init_ctx, init_pair);
   assign owe_hot = slot_hot(owe_valid, owe_ctx, owe_pair);
   assign early_taken = early_valid && active_q[{early_ctx, early_pair}] &&
-      recv_only_q[{early_ctx, early_pair}] && recv_wait_q[{early_ctx, early_pair}];
+      early_ok_q[{early_ctx, early_pair}] && recv_wait_q[{early_ctx, early_pair}];
   assign early_hot = slot_hot(early_taken, early_ctx, early_pair);
   assign recv_hot = early_hot | slot_hot(
       match_done_valid, match_done.ctx, match_done.pair
@@ -141,13 +142,13 @@ module erm_uxp_pairs
     if (!rst_n) begin
       active_q <= '0;
       recv_wait_q <= '0;
-      recv_only_q <= '0;
+      early_ok_q <= '0;
       owed_low_q <= '0;
       owed_high_q <= '0;
     end else begin
       active_q <= active_next;
       recv_wait_q <= recv_wait_next;
-      recv_only_q <= (recv_only_q & ~init_hot) | (init_hot & {N_SLOTS{init_recv && !init_send}});
+      early_ok_q <= (early_ok_q & ~init_hot) | (init_hot & {N_SLOTS{init_early}});
       owed_low_q <= owed_low_next;
       owed_high_q <= owed_high_next;
     end

@@ -80,6 +80,10 @@ module tb_seq;
   logic seq_uxp_post_valid;
   logic uxp_seq_post_ready;
   erm_post_t seq_uxp_post;
+  // the early flag is the match pipeline's business
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic seq_uxp_post_early;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic uxp_seq_pair_done_valid;
   erm_dma_done_t uxp_seq_pair_done;
   logic seq_uxp_kill_valid;

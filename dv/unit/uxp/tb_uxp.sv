@@ -26,6 +26,7 @@ module tb_uxp;
   logic seq_uxp_post_valid;
   logic uxp_seq_post_ready;
   erm_post_t seq_uxp_post;
+  logic seq_uxp_post_early;
   logic uxp_seq_pair_done_valid;
   erm_dma_done_t uxp_seq_pair_done;
   logic seq_uxp_kill_valid;
@@ -130,6 +131,9 @@ module tb_uxp;
     end
     seq_uxp_post_valid <= (post_queue.size() != 0);
     seq_uxp_post <= (post_queue.size() != 0) ? post_queue[0] : '0;
+    // a receive without a send stands for a fold, which the sequencer posts as early
+    seq_uxp_post_early <= (post_queue.size() != 0) && post_queue[0].recv.valid &&
+        !post_queue[0].send.valid;
     rx_uxp_beat_valid <= (rx_queue.size() != 0);
     rx_uxp_beat <= (rx_queue.size() != 0) ? rx_queue[0] : '0;
 
