@@ -28,6 +28,11 @@ class tb_perf_busy;
   tb_comm_cfg cc;
   tb_coll live[$];
   tb_expect commits[$];
+
+  // a destroy waits until its collective has read its source on the members that hold it
+  int destroy_event = -1;
+  tb_port_watch loaded[$];
+  longint unsigned destroy_start;
 endclass
 
 class tb_tests_perf;
@@ -314,6 +319,7 @@ class tb_tests_perf;
     tb_perf_abort abort_log[$];
     tb_comm_cfg full;
     int commits_done = 0;
+    int destroys_started = 0;
     int destroys_done = 0;
     int next = 0;
     longint unsigned baseline_first;
@@ -356,26 +362,35 @@ class tb_tests_perf;
     end
     baseline_last = tb_cycle;
 
-    while (commits_done < commits || destroys_done < destroys - 1) begin
+    while (commits_done < commits || destroys_started < destroys - 1 || destroys_done < destroys_started)
+    begin
       tb_perf_busy b = null;
       refill(stream_comms, stream_live, streams);
       settle(commit_log, abort_log);
+      foreach (busy[i]) begin
+        if (busy[i].destroy_event >= 0 && destroy_ready(busy[i])) begin
+          destroy_finish(busy[i], abort_log, 1'b1);
+          destroys_done++;
+        end
+      end
       for (int i = 0; i < busy.size() && b == null; i++) begin
         tb_perf_busy candidate = busy[(next+i)%busy.size()];
         prune(candidate.live);
-        if (all_done(candidate.commits) && candidate.live.size() <= 1) begin
+        if (candidate.destroy_event < 0 && all_done(
+                candidate.commits
+            ) && candidate.live.size() <= 2) begin
           b = candidate;
           next = (next + i + 1) % busy.size();
         end
       end
-      if (b == null) begin
+      if (b == null || commits_done >= commits && destroys_started >= destroys - 1) begin
         repeat (16) @(posedge env.ctl.clk);
         continue;
       end
-      if (destroys_done < destroys - 1 &&
-          (commits_done >= commits || commits_done * destroys >= (destroys_done + 1) * commits)) begin
-        destroy_busy(b, destroys_done, abort_log, 1'b1);
-        destroys_done++;
+      if (destroys_started < destroys - 1 && (commits_done >= commits ||
+                                               commits_done * destroys >= (destroys_started + 1) * commits)) begin
+        destroy_start(b, destroys_started, 1'b1);
+        destroys_started++;
       end else begin
         commit_busy(b, commit_log);
         commits_done++;
@@ -386,7 +401,9 @@ class tb_tests_perf;
     env.wait_all(400000);
     settle(commit_log, abort_log);
     if (destroys > 0) begin
-      destroy_busy(busy[next], destroys_done, abort_log, 1'b0);
+      destroy_start(busy[next], destroys_done, 1'b0);
+      while (!destroy_ready(busy[next])) @(posedge env.ctl.clk);
+      destroy_finish(busy[next], abort_log, 1'b0);
       destroys_done++;
       full_window_after_destroy(full, abort_log);
       env.wait_all(50000);
@@ -420,14 +437,11 @@ class tb_tests_perf;
   // A collective keeps the communicator busy, then the shadow and the commit on each member.
   task commit_busy(tb_perf_busy b, ref tb_perf_commit commit_log[$]);
     tb_coll coll;
-    env.start_coll(b.cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, 8192, 1'b0, 0, 0, 1'b0, 0, coll);
+    env.start_coll(b.cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, 2048, 1'b0, 0, 0, 1'b0, 0, coll);
     b.live.push_back(coll);
     b.cc.gen = (b.cc.gen + 1) % 256;
     b.commits.delete();
-    foreach (b.cc.engines[rank]) begin
-      bit refused;
-      env.sw[b.cc.engines[rank]].shadow(b.cc, rank, refused);
-    end
+    shadow_all(b.cc);
     foreach (b.cc.engines[rank]) begin
       int e = b.cc.engines[rank];
       tb_perf_commit record = new();
@@ -442,30 +456,50 @@ class tb_tests_perf;
     end
   endtask
 
+  // Both members take their shadow at once. The outer fork keeps the wait to these writes.
+  task shadow_all(tb_comm_cfg cc);
+    fork
+      begin
+        foreach (cc.engines[rank]) begin
+          automatic int member = rank;
+          fork
+            begin
+              bit refused;
+              env.sw[cc.engines[member]].shadow(cc, member, refused);
+            end
+          join_none
+        end
+        wait fork;
+      end
+    join
+  endtask
+
   // Under load both members hold a collective of the communicator when it is destroyed, first
   // on engine 0 and then on engine 1. The last destroy holds one on engine 0 alone, which
   // waits for its partner and so is surely live.
-  task destroy_busy(tb_perf_busy b, int event_index, ref tb_perf_abort abort_log[$],
-                    input bit both);
-    tb_coll coll;
-    tb_port_watch loaded[2];
-    longint unsigned start = tb_cycle;
-    coll = env.prepare_coll(b.cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, both ? 16384 : 4096);
+  task destroy_start(tb_perf_busy b, int event_index, bit both);
+    tb_coll coll = env.prepare_coll(b.cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, both ? 16384 : 4096);
+    b.loaded.delete();
     for (int rank = 0; rank < (both ? 2 : 1); rank++) begin
-      loaded[rank] = monitor[b.cc.engines[rank]].watch(coll.src[rank], coll.length);
+      b.loaded.push_back(monitor[b.cc.engines[rank]].watch(coll.src[rank], coll.length));
       env.post_member(b.cc, coll, rank);
     end
     b.live.push_back(coll);
-    while (loaded[0].bursts == 0 || (both && loaded[1].bursts == 0)) begin
-      if (tb_cycle - start > 20000) begin
-        tb_report::fail($sformatf("comm %0d: collective not started before its destroy", b.cc.comm
-                        ));
-        break;
-      end
-      @(posedge env.ctl.clk);
+    b.destroy_event = event_index;
+    b.destroy_start = tb_cycle;
+  endtask
+
+  function bit destroy_ready(tb_perf_busy b);
+    if (tb_cycle - b.destroy_start > 20000) begin
+      tb_report::fail($sformatf("comm %0d: collective not started before its destroy", b.cc.comm));
+      return 1'b1;
     end
-    for (int rank = 0; rank < (both ? 2 : 1); rank++)
-      monitor[b.cc.engines[rank]].unwatch(loaded[rank]);
+    foreach (b.loaded[i]) if (b.loaded[i].bursts == 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task destroy_finish(tb_perf_busy b, ref tb_perf_abort abort_log[$], input bit both);
+    foreach (b.loaded[rank]) monitor[b.cc.engines[rank]].unwatch(b.loaded[rank]);
 
     // Every collective of the communicator not done yet may now end in an abort. One not yet
     // taken at the destroy gets INVALID_COMM.
@@ -480,17 +514,17 @@ class tb_tests_perf;
       end
     end
     foreach (b.cc.engines[rank]) begin
-      destroy_engine(b, rank, event_index, abort_log);
+      destroy_engine(b, rank, b.destroy_event, abort_log);
       if (rank == 0) repeat (100) @(posedge env.ctl.clk);
     end
+    b.destroy_event = -1;
 
     // create it again on a new generation
     b.cc.gen = (b.cc.gen + 40) % 256;
     b.commits.delete();
+    shadow_all(b.cc);
     foreach (b.cc.engines[rank]) begin
-      bit refused;
       tb_expect ex;
-      env.sw[b.cc.engines[rank]].shadow(b.cc, rank, refused);
       env.sw[b.cc.engines[rank]].commit(0, b.cc.comm, 0, b.cc.gen, ex);
       b.commits.push_back(ex);
     end
@@ -636,6 +670,10 @@ class tb_tests_perf;
       written = env.mem[e].cpl_write_cycle[record.ex.tag];
       start   = record.last_response > record.destroyed ? record.last_response : record.destroyed;
       if (written > start && written - start > destroy_max) destroy_max = int'(written - start);
+      $display(
+          "RECONFIG destroy %0d engine %0d: DESTROY at %0d, last AXI response %0d, abort entry at %0d, %0d cycles",
+          record.event_index, e, record.destroyed, record.last_response, written,
+          written > start ? written - start : 0);
     end
 
     $display(
