@@ -60,7 +60,7 @@ def top_tests():
                 seed = word.split("=", 1)[1]
         files = [ROOT / "rtl" / f"erm_{build}.f", ROOT / "dv" / "chk.f", ROOT / "dv" / "tb" / "tb.f"]
         tests.append(dict(name=f"top/{name}" + ("/ai" if build == "ai" else ""), files=files,
-                          top="tb_top", seed=seed, perf="+perf" in args,
+                          top="tb_top", seed=seed,
                           args=[f"+test={name}"] + [a for a in args if a != "+define+ERM_BUILD_AI"] +
                           (["+define+ERM_BUILD_AI"] if build == "ai" else []),
                           model=True))
@@ -112,16 +112,12 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--only", default="")
-    parser.add_argument("--perf", action="store_true",
-                        help="also run the full-size performance lines marked +perf")
     args = parser.parse_args()
     model_list = ROOT / "dv" / "model" / "model.f"
     args.model = [str(ROOT / l.strip()) for l in model_list.read_text().splitlines()
                   if l.strip()] if model_list.exists() else []
 
     tests = unit_tests() + top_tests()
-    if not args.perf:
-        tests = [t for t in tests if not t.get("perf")]
     if args.only:
         tests = [t for t in tests if re.search(args.only, t["name"])]
     known = known_issues()
