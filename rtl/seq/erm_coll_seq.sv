@@ -327,12 +327,29 @@ module erm_coll_seq
       .imm_entry             (imm_entry)
   );
 
+  // commit seen by the early-abort table
+  logic early_commit_valid;
+  comm_id_t early_commit_comm_q;
+  gen_t early_commit_gen_q;
+
+  assign early_commit_valid = comm_seq_commit_done && (comm_seq_commit_res == COMMIT_OK);
+
+  always_ff @(posedge clk) begin
+    if (seq_comm_commit_valid && comm_seq_commit_ready) begin
+      early_commit_comm_q <= seq_comm_commit.comm;
+      early_commit_gen_q  <= seq_comm_commit.new_gen;
+    end
+  end
+
   erm_seq_early u_early (
       .clk          (clk),
       .rst_n        (rst_n),
       .rx_seq_abort (rx_seq_abort),
       .destroy_valid(comm_all_destroy_valid),
       .destroy_comm (comm_all_destroy_comm),
+      .commit_valid (early_commit_valid),
+      .commit_comm  (early_commit_comm_q),
+      .commit_gen   (early_commit_gen_q),
       .lookup_comm  (early_comm),
       .lookup_gen   (early_gen),
       .lookup_seq   (early_seq),

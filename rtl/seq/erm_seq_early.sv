@@ -1,7 +1,8 @@
 // Early-abort table: abort packets for collectives that are not admitted yet
 //
 // The entries form a compacting queue with the oldest at index 0. A new record
-// for a full table pushes the oldest one out and counts the drop.
+// for a full table pushes the oldest one out and counts the drop. A commit
+// removes the communicator's records of every generation but the new one.
 module erm_seq_early
   import erm_pkg::*;
 (
@@ -14,6 +15,9 @@ module erm_seq_early
     /* verilator lint_on UNUSEDSIGNAL */
     input logic            destroy_valid,
     input comm_id_t        destroy_comm,
+    input logic            commit_valid,
+    input comm_id_t        commit_comm,
+    input gen_t            commit_gen,
 
     // lookup at admission, removal when the collective is admitted
     input  comm_id_t lookup_comm,
@@ -53,7 +57,8 @@ module erm_seq_early
         (entry_q[i].gen == lookup_gen) && (entry_q[i].seq == lookup_seq);
     assign known[i] = valid_q[i] && (entry_q[i] == incoming);
     assign keep[i] = valid_q[i] && !(take_valid && hit[i]) &&
-        !(destroy_valid && (entry_q[i].comm == destroy_comm));
+        !(destroy_valid && (entry_q[i].comm == destroy_comm)) &&
+        !(commit_valid && (entry_q[i].comm == commit_comm) && (entry_q[i].gen != commit_gen));
   end
 
   assign lookup_hit = |hit;
