@@ -2,7 +2,7 @@
 //
 // Each requester gets a credit of grants per round, loaded from its weight (0
 // counts as 1), and requesters with credit left are served in round-robin
-// order. A requester in hold keeps the round open while it cannot be granted,
+// order, each for its whole credit in a row. A requester in hold keeps the round open while it cannot be granted,
 // so a short pause does not cost it its share. The round ends and every credit
 // is reloaded once no requester that requests or holds has credit left, and a
 // refund gives back the credit of a grant that was not used.
@@ -43,17 +43,40 @@ module erm_wrr_arb #(
   assign eligible  = req & has_credit;
   assign round_end = (((req | hold) & has_credit) == '0) && (req != '0);
 
-  erm_rr_arb #(
-      .N(N)
-  ) u_rr (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (eligible),
-      .gnt_accept(gnt_accept),
-      .gnt       (gnt),
-      .gnt_idx   (gnt_idx),
-      .gnt_valid (gnt_valid)
-  );
+  // The pointer stays on a requester until its credit is spent, and a refunded
+  // grant leaves it there, so an offer that was deferred does not hand the turn
+  // to the next ring.
+  logic [IDX_W-1:0] ptr_q;
+  logic [N-1:0] at_or_above;
+  logic [N-1:0] eligible_above;
+  logic [N-1:0] pick;
+
+  assign at_or_above = ~((N'(1) << ptr_q) - 1'b1);
+  assign eligible_above = eligible & at_or_above;
+  assign pick = (eligible_above != '0) ? eligible_above : eligible;
+  assign gnt = pick & ~(pick - 1'b1);
+  assign gnt_valid = (eligible != '0);
+
+  always_comb begin
+    gnt_idx = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      if (gnt[i]) begin
+        gnt_idx = IDX_W'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ptr_q <= '0;
+    end else if (gnt_accept && gnt_valid) begin
+      if (credit_q[gnt_idx] == credit_t'(1)) begin
+        ptr_q <= (gnt_idx == IDX_W'(N - 1)) ? '0 : gnt_idx + 1'b1;
+      end else begin
+        ptr_q <= gnt_idx;
+      end
+    end
+  end
 
   // credits, reloaded one cycle after the round ends
   always_ff @(posedge clk or negedge rst_n) begin
