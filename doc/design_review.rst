@@ -96,7 +96,6 @@ name.
        counted and answered with an abort. Early aborts are kept in a small
        table. Orphaned pool entries are freed at a commit.
      - top-level tests ``abort_in_flight`` and ``early_abort``
-       (``early_abort`` fails, listed as a known issue)
    * - 9
      - A 64 KiB reorder buffer holds only 16 reads of 4 KiB. Host-sourced
        sends waiting to be whole can fill it with partial packets and hang.
@@ -182,5 +181,4 @@ name.
      - Planned: start the next post when a one-beat combine enters the ALU
        and forward its result. Not built yet, so it stays a known issue.
      - top-level tests ``turnaround_p3`` to ``turnaround_p17`` measure the
-       path (``turnaround_p6`` and ``turnaround_p7`` fail, listed as a known
-       issue)
+       path

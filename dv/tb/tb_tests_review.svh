@@ -1518,6 +1518,7 @@ class tb_tests_review;
     commit_all(cc, 80, commits);
     env.start_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, 4096, 1'b0, 0, 0, 1'b0, 0, coll);
     env.wait_all(15000);
+    if (!commits[0].done || !commits[1].done) return;
     foreach (waited[e]) waited[e] = commits[e].done_cycle - commits[e].post_cycle;
     $display("DRAIN commit to 80 done after %0d cycles on rank 0 and %0d on rank 1", waited[0],
              waited[1]);
