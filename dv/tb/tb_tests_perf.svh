@@ -670,10 +670,18 @@ class tb_tests_perf;
       written = env.mem[e].cpl_write_cycle[record.ex.tag];
       start   = record.last_response > record.destroyed ? record.last_response : record.destroyed;
       if (written > start && written - start > destroy_max) destroy_max = int'(written - start);
-      $display(
-          "RECONFIG destroy %0d engine %0d: DESTROY at %0d, last AXI response %0d, abort entry at %0d, %0d cycles",
-          record.event_index, e, record.destroyed, record.last_response, written,
-          written > start ? written - start : 0);
+      if (written > start && written - start > DESTROY_TARGET)
+        $display(
+            "RECONFIG destroy %0d engine %0d comm %0d seq %0d: DESTROY at %0d, last AXI response %0d, abort entry at %0d, %0d cycles",
+            record.event_index,
+            e,
+            record.ex.coll != null ? record.ex.coll.comm : -1,
+            record.ex.coll != null ? record.ex.coll.seq : -1,
+            record.destroyed,
+            record.last_response,
+            written,
+            written - start
+        );
     end
 
     $display(
