@@ -274,15 +274,16 @@ class tb_port_monitor;
     return int'(hdr.comm) == comm && int'(hdr.gen) == gen && int'(hdr.seq) == seq;
   endfunction
 
-  // longest RX stall or TX gap that overlaps the window, 0 when none
-  function int unsigned longest_run(bit of_tx, longint unsigned first, longint unsigned last);
+  // longest RX stall or TX gap that overlaps the window, or that starts in it, 0 when none
+  function int unsigned longest_run(bit of_tx, longint unsigned first, longint unsigned last,
+                                    bit starts_inside = 1'b0);
     int unsigned longest = 0;
     int count = of_tx ? tx_gaps.size() : rx_stalls.size();
     for (int i = 0; i < count; i++) begin
       tb_port_run item = of_tx ? tx_gaps[i] : rx_stalls[i];
       longint unsigned item_last = item.first_cycle + item.length - 1;
-      if (item.first_cycle <= last && item_last >= first && item.length > longest)
-        longest = item.length;
+      if (item.first_cycle > last || item_last < first || item.length <= longest) continue;
+      if (!starts_inside || item.first_cycle >= first) longest = item.length;
     end
     return longest;
   endfunction

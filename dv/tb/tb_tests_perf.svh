@@ -643,7 +643,7 @@ class tb_tests_perf;
       end
       if (!busy_then) idle_commits++;
       rx_stall = monitor[e].longest_run(1'b0, first, last);
-      tx_gap   = monitor[e].longest_run(1'b1, first, last);
+      tx_gap   = monitor[e].longest_run(1'b1, first, last, 1'b1);
       if (rx_stall > rx_stall_max) rx_stall_max = rx_stall;
       if (tx_gap > tx_gap_max) tx_gap_max = tx_gap;
     end
@@ -688,7 +688,7 @@ class tb_tests_perf;
         "RECONFIG %0d commits and %0d destroys, each on both engines, %0d commits found their communicator idle",
         commits_done, destroys_done, idle_commits);
     $display(
-        "RECONFIG commit windows: longest RX stall %0d cycles, target %0d; longest TX gap %0d cycles (information)",
+        "RECONFIG commit windows: longest RX stall %0d cycles, target %0d; longest TX gap starting in one %0d cycles (information)",
         rx_stall_max, COMMIT_STALL_TARGET, tx_gap_max);
     $display(
         "RECONFIG baseline without commits: longest RX stall %0d cycles, longest TX gap %0d cycles (information)",
