@@ -75,8 +75,8 @@ name.
      - high
      - ``COMMIT`` is a ring command executed at admission in ring order.
        Destroy stays an immediate register command.
-     - top-level test ``commit_skew``, and ``reconfig_load`` (not yet
-       written)
+     - top-level test ``commit_skew``, and ``reconfig`` (200 commits and 20
+       destroys under load)
    * - 7
      - A destroy lands while a 16 KiB packet for the context is still
        arriving. Its pages are freed and given to a new context, and the tail
@@ -103,8 +103,9 @@ name.
      - The buffer is 128 KiB. A host-sourced packet reserves its whole
        payload before its first read, and a share is kept for loads and
        command fetch.
-     - DMA unit test ``rob_full`` (32 reads of 4 KiB at 400 cycles), top-level
-       bandwidth test (not yet written)
+     - DMA unit tests ``tb_dma_bw`` (32 reads of 4 KiB at 400 cycles) and
+       ``tb_dma_txflood``, top-level test ``bandwidth`` (fails its 90%
+       target, listed as a known issue)
    * - 10
      - Page map, communicator state, slot state and counters needed two
        ports on one-port macros. Back-to-back stale barrier packets would
@@ -123,8 +124,8 @@ name.
      - medium
      - The budget includes the lookups. Replay starts in the cycle the post
        hits the pool, and the just-written result is forwarded.
-     - top-level test ``turnaround`` for p = 1 to 17 on both paths (not yet
-       written)
+     - top-level tests ``turnaround_p1`` to ``turnaround_p17`` on both
+       paths
    * - 12
      - Under a retry flood RX stalls on a full control queue that drains only
        through TX. If the transport made TX wait on RX, two engines could
@@ -178,7 +179,11 @@ name.
      - The pool-hit turnaround after a fold adds up to about 35 cycles
        against the 32-cycle target.
      - medium
-     - Planned: start the next post when a one-beat combine enters the ALU
-       and forward its result. Not built yet, so it stays a known issue.
+     - A pair that feeds the next step is done when its last beat enters the
+       ALU, the operand read takes a line still in the ALU, and replay and
+       send release skip their queues. Counted from the later of the two
+       receives that feed a step the path takes at most 31 cycles. Counted
+       from the step partner's beat alone it still takes up to 50 cycles
+       (p = 6), which stays a known issue.
      - top-level tests ``turnaround_p3`` to ``turnaround_p17`` measure the
        path
