@@ -84,7 +84,7 @@ latency. Outside CI, `make model` runs the Murphi protocol models,
 | p = 2, partner's last beat in to the first result write beat | at most 32 cycles | 24 cycles | `make test` (turnaround_p2) |
 | TX payload cycles, 1 MiB FP32, eight ranks, 16 KiB chunks | at least 90% | 51.7% (lowest rank) | `make test` (bandwidth) |
 | RX stall during a commit on another communicator, 200 commits and 20 destroys under load | at most 16 cycles | 13 cycles | `make test` (reconfig) |
-| destroy to abort completion after the last AXI response | at most 512 cycles | at most 406 cycles | `make test` (reconfig) |
+| destroy to abort completion after the last AXI response | at most 512 cycles | up to 580 cycles (seed 5), 174 to 406 cycles on seeds 1 to 4 | `make test` (reconfig) |
 | line and branch coverage of the RTL | 90% | 98.4% of lines, 98.7% of branches overall, three files below 90% | `make coverage` |
 | planted faults | every one killed or proved equivalent, at most two waived | 19 killed, 7 survived, 2 ended on the wall-clock limit, 1 proved equivalent, 1 waived | `make mutants` |
 | proofs | all pass | 8 proofs, 5 covers, 6 simulations pass | `make formal` |
@@ -118,6 +118,9 @@ built. The failing tests stay in the suite and are listed in
 - With a beat-by-beat interleaving of AXI read data across IDs, a host-sourced
   packet can lose a cycle in mid-packet.
 - AXI read and write error responses are not reported.
+- With seed 5 of the reconfiguration test one destroy posts its abort
+  completion 580 cycles after the destroy, against the 512-cycle bound
+  (reconfig). The cause is not found yet.
 - A destroy meets its 512-cycle bound only while the abort packets of all its
   contexts fit at one per cycle, about 40 contexts of 12 partners.
 - The increment cache of the counters holds the receive port when nearly full,
