@@ -156,9 +156,9 @@ name.
        generations.
      - high
      - Such a commit waits at its ring head until the drain ends. Only
-       generation steps that are illegal on every rank are refused.
-     - top-level test ``commit_during_drain`` (fails, listed as a known
-       issue)
+       generation steps that are illegal on every rank are refused. Pool
+       entries of a generation ahead do not hold the drain open.
+     - top-level test ``commit_during_drain``
    * - 16
      - Two ranks that both aborted answer each other's abort packets for
        ever.

@@ -91,6 +91,7 @@ module erm_comm_state
     logic               drain_restart;
     logic [USER_W-1:0]  active_users;
     logic [USER_W-1:0]  other_users;
+    logic [USER_W-1:0]  future_users;
     logic [QUOTA_W-1:0] active_quota;
     logic [QUOTA_W-1:0] shadow_quota;
     rank_t              active_rank;
@@ -147,6 +148,7 @@ module erm_comm_state
   commit_res_e                    s1_commit_res;
   logic            [  USER_W-1:0] other_sum;
   logic                           user_active;
+  logic                           user_future;
 
   // stage 2: answer
   logic                           s2_valid_q;
@@ -301,6 +303,7 @@ module erm_comm_state
 
   assign other_sum   = base_state.other_users + base_state.active_users;
   assign user_active = base_flags.valid && (s1_op_q.gen == base_state.gen);
+  assign user_future = base_flags.valid && gen_ahead(base_state.gen, s1_op_q.gen);
 
   // commit result
   always_comb begin
@@ -352,7 +355,12 @@ module erm_comm_state
             new_state.next_seq = '0;
             new_state.active_quota = base_state.shadow_quota;
             new_state.active_rank = base_state.shadow_rank;
-            new_state.active_users = '0;
+            // Users of a generation ahead, such as pool entries of a peer
+            // that committed first, become users of the new generation.
+            // Counting them as older users would hold a drain open that the
+            // commit waits for, and nothing could free them before it.
+            new_state.active_users = base_flags.valid ? base_state.future_users : '0;
+            new_state.future_users = '0;
             new_state.other_users = other_sum;
             state_write = 1'b1;
             rx_write = 1'b1;
@@ -401,9 +409,13 @@ module erm_comm_state
             if (s1_op_q.inc) begin
               if (user_active) begin
                 new_state.active_users = base_state.active_users + 1'b1;
+              end else if (user_future) begin
+                new_state.future_users = base_state.future_users + 1'b1;
               end else begin
                 new_state.other_users = base_state.other_users + 1'b1;
               end
+            end else if (user_future && (base_state.future_users != '0)) begin
+              new_state.future_users = base_state.future_users - 1'b1;
             end else if ((user_active && (base_state.active_users != '0)) ||
                          (base_state.other_users == '0)) begin
               new_state.active_users = base_state.active_users - 1'b1;

@@ -103,9 +103,6 @@ built. The failing tests stay in the suite and are listed in
 - The pool-hit turnaround, counted from the step partner's beat alone, takes up
   to 50 cycles (p = 6) against 32. Counted from the later of the two receives
   that feed the step, it meets the target.
-- A commit that waits for a drain never executes while the peer's data of the
-  next generation sits in the pool, because pool entries of a future
-  generation count as users of the draining ones (commit_during_drain).
 - While every context is busy and rings are re-offered on their 64-cycle
   timer, admissions do not follow the ring weights (wrr_shares).
 - `make mutants` leaves seven planted faults alive and two on the wall-clock
