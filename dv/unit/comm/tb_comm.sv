@@ -2,6 +2,7 @@
 module tb_comm;
   import erm_pkg::*;
 
+  localparam int unsigned CYCLE_LIMIT = 2_000_000;
   localparam int unsigned CMD_BOUND = 16;
   localparam int unsigned QUIET = 40;
   localparam int unsigned N_TRACKED = 8;
@@ -507,6 +508,13 @@ module tb_comm;
         checks, errors, result_count[COMMIT_OK], result_count[COMMIT_BUSY],
         result_count[COMMIT_WAIT], result_count[COMMIT_INVALID], cmd_worst,
         (errors == 0) ? "PASS" : "FAIL");
+    $finish;
+  end
+
+  // cycle watchdog: a hang fails the test instead of running into the wall clock
+  initial begin
+    repeat (CYCLE_LIMIT) @(posedge clk);
+    $error("tb_comm: cycle watchdog after %0d cycles", CYCLE_LIMIT);
     $finish;
   end
 

@@ -2,6 +2,7 @@
 module tb_seq;
   import erm_pkg::*;
 
+  localparam int unsigned CYCLE_LIMIT = 2_000_000;
   localparam int unsigned N_TEST_COMM = 128;
   localparam logic [31:0] NO_HD = 32'hFFFF_FFFF;
 
@@ -1569,6 +1570,13 @@ module tb_seq;
             ));
       end
     end
+  end
+
+  // cycle watchdog: a hang fails the test instead of running into the wall clock
+  initial begin
+    repeat (CYCLE_LIMIT) @(posedge clk);
+    $error("tb_seq: cycle watchdog after %0d cycles", CYCLE_LIMIT);
+    $finish;
   end
 
 endmodule
