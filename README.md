@@ -86,7 +86,7 @@ latency. Outside CI, `make model` runs the Murphi protocol models,
 | RX stall during a commit on another communicator, 200 commits and 20 destroys under load | at most 16 cycles | 13 cycles | `make test` (reconfig) |
 | destroy to abort completion after the last AXI response | at most 512 cycles | up to 580 cycles (seed 5), 174 to 406 cycles on seeds 1 to 4 | `make test` (reconfig) |
 | line and branch coverage of the RTL | 90% | 98.4% of lines, 98.7% of branches overall, three files below 90% | `make coverage` |
-| planted faults | every one killed or proved equivalent, at most two waived | 19 killed, 7 survived, 2 ended on the wall-clock limit, 1 proved equivalent, 1 waived | `make mutants` |
+| planted faults | every one killed or proved equivalent, at most two waived | 25 killed, 3 survived, 1 proved equivalent, 1 waived | `make mutants` |
 | proofs | all pass | 8 proofs, 5 covers, 6 simulations pass | `make formal` |
 | synthesis, HPC build, ASAP7 slow corner at 2.5 ns | no negative slack | about 914,000 cells and 380 macros, estimated worst slack +80 ps | `make synth` |
 
@@ -105,10 +105,10 @@ built. The failing tests stay in the suite and are listed in
   that feed the step, it meets the target.
 - While every context is busy and rings are re-offered on their 64-cycle
   timer, admissions do not follow the ring weights (wrr_shares).
-- `make mutants` leaves seven planted faults alive and two on the wall-clock
-  limit (the unit tests of the communicator table and the sequencer have no
-  cycle watchdog), and `make coverage` finds three files below 90%. Neither
-  target runs in CI until they pass.
+- `make mutants` leaves three planted faults alive (rows 17, 22 and 25: a DMA
+  read request in the cycle after reset, a replay's truncation report and a
+  broken pool chain), and `make coverage` finds three files below 90%.
+  Neither target runs in CI until it passes.
 - After a commit, a pool entry of a retired generation is freed only for the
   most recently committed communicator. An older one waits for its
   communicator's next commit or destroy.
