@@ -1787,7 +1787,12 @@ reported in the README.
    * - per-step turnaround
      - At most 32 cycles from the partner's last beat accepted on RX to our
        next step's header beat on TX, for vectors up to 128 bytes, measured
-       for p = 1 to 17 with 250 cycles of transport latency.
+       for p = 1 to 17 with 250 cycles of transport latency. With p = 1
+       there is no step. With p = 2 there is no next step, so the figure runs
+       to the first AXI write data beat of the result. When two receives
+       feed a step (the fold and the step partner's chunk), the tests count
+       from the later of the two, and they print the figure counted from the
+       step partner's beat alone as well.
    * - reconfiguration under load
      - While 32 contexts stream on other communicators, 200 commits and 20
        destroys hit busy communicators. No result anywhere is wrong, no
