@@ -117,7 +117,9 @@ built. The failing tests stay in the suite and are listed in
 - AXI read and write error responses are not reported.
 - With seed 5 of the reconfiguration test one destroy posts its abort
   completion 580 cycles after the destroy, against the 512-cycle bound
-  (reconfig). The cause is not found yet.
+  (reconfig). The aborting context waits about 540 cycles for loads and
+  write-backs that the DMA engine had accepted but not yet issued, because the
+  DMA engine has no way to drop a queued request of an aborted context.
 - A destroy meets its 512-cycle bound only while the abort packets of all its
   contexts fit at one per cycle, about 40 contexts of 12 partners.
 - The increment cache of the counters holds the receive port when nearly full,
