@@ -128,7 +128,7 @@ def pnr(root, units):
         equivalence = (work / "equivalence.txt").read_text().split()[-1] \
             if (work / "equivalence.txt").exists() else "not run"
         final = logs / "6_report.json"
-        if not final.exists():
+        if not (reports / "6_finish.rpt").exists():
             rows.append([unit, "", "", "", f"stopped in {last_stage(logs)}", "", drc, routing,
                          "not run"])
             failed = True
