@@ -88,7 +88,7 @@ latency. Outside CI, `make model` runs the Murphi protocol models,
 | line and branch coverage of the RTL | 90% | 98.4% of lines, 98.7% of branches overall, three files below 90% | `make coverage` |
 | planted faults | every one killed or proved equivalent, at most two waived | 25 killed, 3 survived, 1 proved equivalent, 1 waived | `make mutants` |
 | proofs | all pass | 8 proofs, 5 covers, 6 simulations pass | `make formal` |
-| synthesis, HPC build, ASAP7 slow corner at 2.5 ns | no negative slack | about 914,000 cells and 380 macros, worst slack +80 ps by synthesis's estimate with buffered nets and a clock tree (not a layout result) | `make synth` |
+| synthesis, HPC build, ASAP7 slow corner at 2.5 ns | no negative slack | about 948,000 cells and 380 macros, worst setup slack +5.5 ps by synthesis's estimate with buffered nets and a clock tree (not a layout result) | `make synth` |
 
 Layout has been run unit by unit only; `doc/physical.rst` gives what passed.
 
