@@ -80,12 +80,12 @@ def synth(root, builds):
 
 
 def worst_paths(report):
-    """Worst max and min path of the final timing report, with the corner."""
+    """Worst max and min path of a step's timing report, with the corner."""
     paths = {}
     text = report.read_text() if report.exists() else ""
     for kind in ("max", "min"):
-        section = re.search(r"finish report_checks -path_delay " + kind + r"\n-+\n(.*?)\n={10}",
-                            text, re.S)
+        section = re.search(r"report_checks -path_delay " + kind + r"\n-+\n(.*?)\n={10}", text,
+                            re.S)
         if not section:
             continue
         found = []
@@ -129,9 +129,21 @@ def pnr(root, units):
             if (work / "equivalence.txt").exists() else "not run"
         final = logs / "6_report.json"
         if not (reports / "6_finish.rpt").exists():
-            rows.append([unit, "", "", "", f"stopped in {last_stage(logs)}", "", drc, routing,
+            # slacks after global routing, where the layout got that far
+            grt = logs / "5_1_grt.json"
+            slacks = ["", ""]
+            if grt.exists():
+                metrics = json.loads(grt.read_text())
+                slacks = [f"{metrics['globalroute__timing__setup__ws']:.1f} (global route)",
+                          f"{metrics['globalroute__timing__hold__ws']:.1f} (global route)"]
+            rows.append([unit, f"stopped in {last_stage(logs)}", "", "", *slacks, drc, routing,
                          "not run"])
             failed = True
+            for kind, (slack, start, end, where) in worst_paths(
+                    reports / "5_global_route.rpt").items():
+                if slack < 0:
+                    misses.append([unit, ("setup" if kind == "max" else "hold") + " (global route)",
+                                   start, end, where, f"{slack:.1f}"])
             continue
         metrics = json.loads(final.read_text())
         setup = metrics["finish__timing__setup__ws"]
