@@ -1,0 +1,311 @@
+Physical design
+===============
+
+The engine is built for ASAP7 at 400 MHz, with one clock ``clk`` for the core
+and both interfaces. Synthesis maps every RAM over 4,096 bits to the
+platform's fakeram macros, so the netlist that layout sees holds standard
+cells and macros only. Neither step runs in CI. The tools behind each make
+target, and their versions, are listed in ``tools/README.rst``.
+
+Running
+-------
+
+``make synth`` synthesizes both builds against the slow-corner libraries, the
+whole block first and then each unit alone as a top. The block keeps every
+unit as its own module, so a unit that is still a stub, or whose outputs no
+neighbour reads yet, shows no cells there. The results land in
+``build/syn/<build>/<top>/`` and the tables in ``build/syn/summary.rst``.
+
+``make pnr`` takes the units named in ``PNR_UNITS`` (every unit unless
+given) from the build in ``PNR_BUILD`` (``hpc`` unless given). Each unit is
+synthesized, placed and routed by OpenROAD-flow-scripts from
+``syn/config.mk`` and ``syn/erm.sdc``, timed at both corners, and its routed
+netlist is proved equal to its RTL. For example::
+
+    make pnr PNR_UNITS="erm_pkt_rx erm_scratch"
+
+The whole block is about 900,000 cells, far past the 40,000 at which a
+single layout stays practical, so layout runs unit by unit from the one
+configuration and constraint file. The tables land in
+``build/pnr/summary.rst``. A unit passes when every signal net is routed, the
+router reports no DRC violation, setup and hold slack are not negative at
+either corner, and the equivalence check passes. ``make pnr`` fails
+otherwise.
+
+Memory mapping
+--------------
+
+``erm_ram_1p`` and ``erm_ram_1r1w`` pick the macro under ``ERM_MACROS``,
+which only synthesis and layout define. Simulation and lint keep the
+behavioural array. The wrapper takes the macro kind that covers the array
+with the least area (Liberty area plus 50 um2 per instance for halo and pin
+escape) and tiles it in width and depth. Columns share the address, and the
+upper address bits pick the row. The macros give read data about 0.2 ns
+after the clock edge, so the row mux follows them combinationally on a
+registered select and the read latency stays one cycle. Unused columns of the
+last macro are written as zero and never read.
+
+The one-port kinds are ``fakeram7_256x256``, ``fakeram_256x64`` and
+``fakeram_512x8``. The two-port kinds are ``fakeregfile_128x64``,
+``fakeregfile_64x64`` and ``fakeregfile_32x46``, with the write mask tied
+high. Their simulation models are ``rtl/common/erm_fakeram_*.sv``. A model
+gives X as read data in every cycle after one without a read, so a caller
+that counts on the last read data holding fails in simulation. The wrapper
+test ``dv/unit/ram`` runs both wrappers on the models against plain arrays at
+the sizes below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 16 20 12 12
+
+   * - Memory
+     - Port
+     - Words x bits
+     - Macro
+     - Tiles (columns x rows)
+     - Macros
+   * - scratch data (8 banks)
+     - 1P
+     - 256 x 1,024
+     - fakeram7_256x256
+     - 4 x 1
+     - 32
+   * - scratch page map
+     - 1P
+     - 16,384 x 8
+     - fakeram_512x8
+     - 1 x 32
+     - 32
+   * - read reorder buffer (2 banks)
+     - 1P
+     - 512 x 1,024
+     - fakeram7_256x256
+     - 4 x 2
+     - 16
+   * - unexpected pool (2 banks)
+     - 1P
+     - 256 x 1,024
+     - fakeram7_256x256
+     - 4 x 1
+     - 8
+   * - communicator entries (2 banks)
+     - 1P
+     - 1,024 x 281
+     - fakeram_256x64
+     - 5 x 4
+     - 40
+   * - per-communicator counters
+     - 1P
+     - 1,024 x 256
+     - fakeram7_256x256
+     - 1 x 4
+     - 4
+   * - posted receives
+     - 1R1W
+     - 2,048 x 182
+     - fakeregfile_128x64
+     - 3 x 16
+     - 48
+   * - released sends
+     - 1R1W
+     - 2,048 x 215
+     - fakeregfile_128x64
+     - 4 x 16
+     - 64
+   * - pair slots
+     - 1R1W
+     - 2,048 x 39
+     - fakeregfile_128x64
+     - 1 x 16
+     - 16
+   * - communicator state
+     - 1R1W
+     - 1,024 x 91
+     - fakeregfile_128x64
+     - 2 x 8
+     - 16
+   * - receive classification copy
+     - 1R1W
+     - 1,024 x 53
+     - fakeregfile_128x64
+     - 1 x 8
+     - 8
+   * - drain timers
+     - 1R1W
+     - 1,024 x 42
+     - fakeregfile_128x64
+     - 1 x 8
+     - 8
+   * - post queue
+     - 1R1W
+     - 256 x 101
+     - fakeregfile_128x64
+     - 2 x 2
+     - 4
+   * - write-back queue
+     - 1R1W
+     - 256 x 27
+     - fakeregfile_128x64
+     - 1 x 2
+     - 2
+   * - context snapshots
+     - 1R1W
+     - 64 x 485
+     - fakeregfile_64x64
+     - 8 x 1
+     - 8
+   * - command staging (2 banks)
+     - 1R1W
+     - 64 x 512
+     - fakeregfile_64x64
+     - 8 x 1
+     - 16
+   * - host write buffer
+     - 1R1W
+     - 64 x 1,152
+     - fakeregfile_64x64
+     - 18 x 1
+     - 18
+   * - combine store
+     - 1R1W
+     - 8 x 1,024
+     - fakeregfile_32x46
+     - 23 x 1
+     - 23
+   * - write-back line buffer
+     - 1R1W
+     - 16 x 1,024
+     - fakeregfile_32x46
+     - 23 x 1
+     - 23
+
+That is 386 macros when every unit is synthesized alone. In the whole block
+six of the command staging macros go, because no unit reads the command bits
+they hold. Every other array is 4,096 bits or less and stays in flops.
+
+Constraints
+-----------
+
+``syn/erm.sdc`` serves the whole block and every unit, in picoseconds. Port
+delays are budgets for the logic on the other side, whether that is another
+unit or the NIC. They refer to ``clk_io``, a virtual copy of ``clk`` that
+stands for the neighbours' flops. Those flops hang on the same clock tree, so
+layout gives ``clk_io`` the tree's latency at every step after the
+floorplan. Against an ideal edge, hold repair would pad every input path by
+the depth of the tree.
+
+=============================== =====================================
+Constraint                      Value
+=============================== =====================================
+clock ``clk``                   2,500 ps (400 MHz)
+clock uncertainty               50 ps setup, 10 ps hold
+input delay, data inputs        600 ps max, 60 ps min, on ``clk_io``
+output delay, all outputs       600 ps max, 0 ps min, on ``clk_io``
+input drive                     ``BUFx2_ASAP7_75t_R``
+output load                     2 fF
+=============================== =====================================
+
+The block's ``rst_n`` is asynchronous and only clears the reset synchronizer,
+whose two flops release the core reset on ``clk``. The one timing exception
+is a false path from ``rst_n`` at the block's top. A unit's ``rst_n`` comes
+from that synchronizer, so in unit runs it carries the delays of a data
+input, and its release is timed at every flop.
+
+Synthesis leaves the asynchronous reset pins untimed, because the core reset
+is one unbuffered net until placement. Layout buffers it and times recovery
+and removal at both corners.
+
+Results
+-------
+
+Synthesis figures come from ``make synth`` against the slow corner (SS,
+0.63 V, 100 C). The estimated slack times the netlist as layout will see it,
+with buffered nets and a clock tree. The ideal slack in
+``build/syn/summary.rst`` takes wires by fan-out before any repair and is far
+more pessimistic on nets of high fan-out, so it is only a pointer to paths.
+The whole block needs about 7 GB of memory in synthesis.
+
+=================================== ============ ============ ===============
+Figure                              HPC build    AI build     Measured by
+=================================== ============ ============ ===============
+cells in the block                  948,162      930,616      ``make synth``
+registers in the block              187,796      185,334      ``make synth``
+macros in the block                 380          380          ``make synth``
+area in the block (um2)             391,908      389,517      ``make synth``
+estimated setup slack of the block  5.5 ps       6.7 ps       ``make synth``
+layout of the whole block           not run      not run
+gate-level test of the netlist      not run      not run
+netlist reset from X                not run      not run
+=================================== ============ ============ ===============
+
+Each unit synthesized alone as a top gives the next table. Only the ALU,
+the sequencer and the register block differ between the builds. Every unit meets the clock by the estimate in both builds.
+
+============== ========== ========== =========== ============= =============
+Unit           Cells HPC  Cells AI   Area (um2)  Slack HPC     Slack AI
+============== ========== ========== =========== ============= =============
+erm_alu        159,144    145,951    21,995      12.9 ps       3.8 ps
+erm_coll_seq   125,491    126,667    26,149      0.1 ps        18.9 ps
+erm_combine    32,898     32,898     6,536       34.8 ps       34.8 ps
+erm_comm_table 23,809     23,809     39,982      3.7 ps        3.7 ps
+erm_counters   11,093     11,093     12,495      208.1 ps      208.1 ps
+erm_cq_writer  14,837     14,837     2,146       24.6 ps       24.6 ps
+erm_dma        237,383    237,383    84,725      91.8 ps       91.8 ps
+erm_pkt_rx     31,605     31,605     4,645       66.3 ps       66.3 ps
+erm_pkt_tx     32,380     32,380     4,822       97.4 ps       97.4 ps
+erm_regs       16,884     16,827     2,671       459.7 ps      474.5 ps
+erm_scratch    32,082     32,082     98,128      32.0 ps       32.0 ps
+erm_sq_fetch   14,440     14,440     5,703       8.3 ps        8.3 ps
+erm_uxp        218,011    218,011    82,755      42.8 ps       42.8 ps
+erm_watchdog   7,136      7,136      1,225       137.4 ps      137.4 ps
+============== ========== ========== =========== ============= =============
+
+Layout figures come from ``make pnr`` on the HPC build. Cells count the
+standard cells after repair, without fillers. Setup slack is the worst at
+either corner and was found at the slow corner, hold slack likewise at the
+fast corner unless noted.
+
+=============== ======== ====== =========== ============ =========== ====== ============
+Unit            Cells    Macros Die (um2)   Setup slack  Hold slack  DRC    Equivalence
+=============== ======== ====== =========== ============ =========== ====== ============
+erm_alu         189,626  0      50,662      184.2 ps     17.4 ps     0      proved
+erm_combine     56,648   23     16,545      180.3 ps     8.0 ps      0      proved
+erm_counters    14,912   4      29,490      777.0 ps     24.7 ps     0      proved
+erm_cq_writer   19,780   0      5,336       690.8 ps     16.0 ps     0      proved
+erm_dma         375,760  57     194,449     45.6 ps      -5.7 ps     0      proved
+erm_pkt_rx      44,905   0      11,152      847.7 ps     10.9 ps     0      proved
+erm_pkt_tx      45,028   0      11,559      767.8 ps     15.1 ps     0      proved
+erm_regs        28,717   0      6,567       969.6 ps     13.3 ps     0      proved
+erm_scratch     98,252   64     225,018     144.1 ps     8.6 ps      0      proved
+erm_sq_fetch    24,006   16     13,791      197.2 ps     13.7 ps     0      proved
+erm_watchdog    8,461    0      3,155       1,053.3 ps   15.0 ps     0      proved
+erm_comm_table  not run  72     not run     188.0 ps *   14.7 ps *   3,543  not run
+erm_coll_seq    not run  30     not run     38.1 ps *    10.3 ps *   1,277  not run
+erm_uxp         not run  120    not run     -50.6 ps *   0.2 ps *    13,852 not run
+=============== ======== ====== =========== ============ =========== ====== ============
+
+Ten units pass. A star marks a slack after global routing, because those
+three layouts stopped before their final timing. Their router left DRC violations, nearly all of them within
+5 um of a macro edge, where rows of fakeregfile pins face each other across
+the 2 um halos. The router finished ``erm_coll_seq`` and ``erm_uxp`` with the
+violations, and extraction then refused the shorts. ``erm_comm_table``
+stopped in detailed routing with nets left open. Every signal net of the
+other units is routed. The failing paths are these.
+
+============== ======================= ======================================= ======= ========
+Unit           Start                   End                                     Corner  Slack
+============== ======================= ======================================= ======= ========
+erm_dma        ``u_rd_resp``           ``u_rob`` bank 0, row 0, column 3        fast    -5.7 ps
+               ``w_data_q2[820]``      macro, write data (hold)
+erm_uxp        ``seq_uxp_kill_ctx[5]`` ``uxp_rx_beat_ready`` (setup, after     slow    -50.6 ps
+                                       global routing)
+============== ======================= ======================================= ======= ========
+
+The ``erm_uxp`` path runs straight from an input to an output, so it has
+1,300 ps between the two port budgets. The ``erm_dma`` path is a hold miss
+at the 50 ps hold time of the macro's write data pins.
+
+On 8 threads ``erm_coll_seq``, ``erm_uxp`` and ``erm_dma`` took 21 minutes
+of synthesis, layout and equivalence together, and the other eleven units
+25 minutes.
+``make synth`` takes about 25 minutes for both builds.
