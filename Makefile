@@ -85,13 +85,16 @@ pnr: $(PNR_UNITS:%=$(PNR_DIR)/%/equivalence.txt)
 	@$(PYTHON) syn/report.py pnr $(PNR_DIR) $(PNR_UNITS) > $(PNR_DIR)/summary.rst; status=$$?; \
 	  cat $(PNR_DIR)/summary.rst; exit $$status
 
+# A unit whose layout stops is reported as such, and the next unit goes on.
 $(PNR_DIR)/%/equivalence.txt: FORCE
 	@echo "synth $(PNR_BUILD) $*"
-	@rm -rf $(PNR_DIR)/$* && $(call SYNTH_RUN,$(PNR_BUILD),$*,$(PNR_DIR)/$*/syn)
+	@rm -rf $(PNR_DIR)/$* && $(call SYNTH_RUN,$(PNR_BUILD),$*,$(PNR_DIR)/$*/syn) || true
 	@echo "layout $*"
-	@$(call LAYOUT_RUN,$*,$(PNR_DIR)/$*/syn/netlist.v,$(PNR_DIR)/$*)
-	@echo "equivalence $*"
-	@$(call EQUIV_RUN,$(PNR_BUILD),$*,$(PNR_DIR)/$*)
+	@$(call LAYOUT_RUN,$*,$(PNR_DIR)/$*/syn/netlist.v,$(PNR_DIR)/$*) || true
+	@if [ -f $(PNR_DIR)/$*/reports/asap7/$*/base/6_finish.rpt ]; then \
+	  echo "equivalence $*"; \
+	  $(call EQUIV_RUN,$(PNR_BUILD),$*,$(PNR_DIR)/$*); \
+	fi
 
 FORCE:
 
