@@ -90,7 +90,11 @@ latency. Outside CI, `make model` runs the Murphi protocol models,
 | proofs | all pass | 8 proofs, 5 covers, 6 simulations pass | `make formal` |
 | synthesis, HPC build, ASAP7 slow corner at 2.5 ns | no negative slack | about 948,000 cells and 380 macros, worst setup slack +5.5 ps by synthesis's estimate with buffered nets and a clock tree (not a layout result) | `make synth` |
 
-Layout has been run unit by unit only; `doc/physical.rst` gives what passed.
+| layout unit by unit, HPC build, both corners | every net routed, no DRC violation, no negative slack, routed netlist equal to its RTL | 10 of 14 units pass; erm_dma misses hold by 5.7 ps; erm_comm_table, erm_coll_seq and erm_uxp end with router DRC violations at their register-file macros | `make pnr` |
+
+The whole block is too large for one layout, so `make pnr` takes it unit by
+unit from one configuration and constraint file; `doc/physical.rst` gives the
+tables.
 
 ## Known issues
 
@@ -114,6 +118,12 @@ built. The failing tests stay in the suite and are listed in
   communicator's next commit or destroy.
 - With a beat-by-beat interleaving of AXI read data across IDs, a host-sourced
   packet can lose a cycle in mid-packet.
+- Layout: erm_dma misses hold by 5.7 ps at a reorder-buffer macro pin, and
+  erm_comm_table, erm_coll_seq and erm_uxp do not route cleanly next to their
+  register-file macros. erm_uxp also has an unregistered path from
+  `seq_uxp_kill_ctx` to `uxp_rx_beat_ready` that misses setup by 50.6 ps
+  after global routing. Layout of the whole block, a gate-level test of the
+  netlist and its reset from X have not been run.
 - AXI read and write error responses are not reported.
 - With seed 5 of the reconfiguration test one destroy posts its abort
   completion 580 cycles after the destroy, against the 512-cycle bound
