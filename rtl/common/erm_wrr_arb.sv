@@ -2,10 +2,11 @@
 //
 // Each requester gets a credit of grants per round, loaded from its weight (0
 // counts as 1), and requesters with credit left are served in round-robin
-// order, each for its whole credit in a row. A requester in hold keeps the round open while it cannot be granted,
-// so a short pause does not cost it its share. The round ends and every credit
-// is reloaded once no requester that requests or holds has credit left, and a
-// refund gives back the credit of a grant that was not used.
+// order, each for its whole credit in a row. A requester in hold keeps the
+// round open while it cannot be granted, so a short pause does not cost it its
+// share. The round ends and every credit is reloaded once no requester that
+// requests or holds has credit left, and a refund gives back the credit of a
+// grant that was not used.
 module erm_wrr_arb #(
     parameter  int unsigned N        = 16,
     parameter  int unsigned WEIGHT_W = 8,
@@ -43,9 +44,9 @@ module erm_wrr_arb #(
   assign eligible  = req & has_credit;
   assign round_end = (((req | hold) & has_credit) == '0) && (req != '0);
 
-  // The pointer stays on a requester until its credit is spent, and a refunded
-  // grant leaves it there, so an offer that was deferred does not hand the turn
-  // to the next ring.
+  // The pointer stays on a requester until its last credit is granted, so an
+  // offer that is deferred and refunded before then keeps the turn. A refund of
+  // the last credit does not bring the pointer back.
   logic [IDX_W-1:0] ptr_q;
   logic [N-1:0] at_or_above;
   logic [N-1:0] eligible_above;
