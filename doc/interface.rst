@@ -113,7 +113,7 @@ Host memory (AXI4 master)
    * - ``m_axi_bresp``
      - in
      - 2
-     - not checked
+     - write response, SLVERR and DECERR are errors (see Host memory errors)
    * - ``m_axi_bvalid``, ``m_axi_bready``
      - in, out
      - 1
@@ -153,7 +153,7 @@ Host memory (AXI4 master)
    * - ``m_axi_rresp``
      - in
      - 2
-     - not checked
+     - read response, SLVERR and DECERR are errors (see Host memory errors)
    * - ``m_axi_rlast``
      - in
      - 1
@@ -166,8 +166,8 @@ Host memory (AXI4 master)
 The master follows AXI4. A burst never crosses a 4 KiB boundary. At most 32
 reads and 16 writes are outstanding, and every outstanding read carries its
 own ID, so read data of different bursts may come back in any order and
-interleaved. The engine does not check ``bresp`` or ``rresp``, so the host
-memory system must always answer OKAY.
+interleaved. OKAY and EXOKAY are taken as success, and SLVERR and DECERR as
+errors, which are handled as described under Host memory errors.
 
 The engine reads only ring slots between head and tail, the source vectors and
 the destination vectors of live collectives. A read may cover the whole
@@ -213,7 +213,7 @@ Registers (AXI4-Lite slave)
    * - ``s_axil_bresp``
      - out
      - 2
-     - always OKAY
+     - OKAY, SLVERR or DECERR (see Register map)
    * - ``s_axil_bvalid``, ``s_axil_bready``
      - out, in
      - 1
@@ -233,7 +233,7 @@ Registers (AXI4-Lite slave)
    * - ``s_axil_rresp``
      - out
      - 2
-     - always OKAY
+     - OKAY or DECERR (see Register map)
    * - ``s_axil_rvalid``, ``s_axil_rready``
      - out, in
      - 1
@@ -313,9 +313,17 @@ Registers
 Register map
 ~~~~~~~~~~~~
 
-Every register is 32 bits wide. Unused bits and unmapped addresses read 0 and
-ignore writes. Writes to read-only registers are ignored, and the write-only
-``COMM_CMD`` reads 0.
+Every register is 32 bits wide. Unused bits read 0 and ignore writes. An
+access to an address that is not in the map gets DECERR: a read returns 0 and
+a write changes nothing. A write to a read-only register gets SLVERR and
+changes nothing. Every other access gets OKAY, including a read of the
+write-only ``COMM_CMD``, which returns 0. Earlier versions of this page
+answered OKAY to every access, with unmapped reads returning 0.
+
+The mapped addresses are exactly those in the tables below: 0x0000 to 0x0018,
+0x0020 to 0x0028, 0x0030 to 0x0060, 0x0080 to 0x0084, 0x0090, 0x00A0 to
+0x00B0, and 0x1000 to 0x11FC and 0x2000 to 0x21FC for the rings and queues.
+For example, 0x001C, 0x0064, 0x0088, 0x1200 and 0x8000 are unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -423,6 +431,38 @@ ignore writes. Writes to read-only registers are ignored, and the write-only
      - RO
      - none
      - value of the counter selected by ``CNT_SEL``
+   * - 0x0090
+     - ``FREE_COUNT``
+     - RO
+     - none
+     - free scratch pages (0 to 256) in bits 8:0, free unexpected-pool
+       blocks (0 to 64) in bits 22:16
+   * - 0x00A0
+     - ``HOST_ERR_STATUS``
+     - RW
+     - 0
+     - first host memory error (fields below). Any write clears it and
+       ``HOST_ERR_ADDR_LO`` and ``HOST_ERR_ADDR_HI``.
+   * - 0x00A4
+     - ``HOST_ERR_ADDR_LO``
+     - RO
+     - 0
+     - bits 31:0 of the first error's burst address
+   * - 0x00A8
+     - ``HOST_ERR_ADDR_HI``
+     - RO
+     - 0
+     - bits 63:32 of the first error's burst address
+   * - 0x00AC
+     - ``HOST_ERR_COUNT``
+     - RO
+     - 0
+     - AXI bursts answered with an error, 32 bits, wraps
+   * - 0x00B0
+     - ``CPL_DROP_COUNT``
+     - RO
+     - 0
+     - completions dropped by queues in error state, 32 bits, wraps
    * - 0x1000 + 0x20r
      - ring r registers
      - 
@@ -455,12 +495,49 @@ ignore writes. Writes to read-only registers are ignored, and the write-only
    * - 3
      - ``COMM_BUSY``
      - copy of ``COMM_STATUS.BUSY``
+   * - 4
+     - ``HOST_ERROR``
+     - copy of ``HOST_ERR_STATUS.VALID``
    * - 14:8
      - live count
      - number of live contexts, 0 to 64
 
 A context is live from its admission until its completion has been accepted
 for writing, including any time it waits for room in its completion queue.
+
+``FREE_COUNT`` shows the free-page list and the pool's free-block list as they
+stand. Once ``INIT_DONE`` is set, no context is live and the pool holds no
+entry, it reads 256 pages and 64 blocks (0x00400100), so a test can check that
+a destroy or an abort returned every buffer.
+
+``HOST_ERR_STATUS`` fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Bits
+     - Name
+     - Meaning
+   * - 0
+     - ``VALID``
+     - an error has been recorded since reset or the last write
+   * - 1
+     - ``WRITE``
+     - 1 for a write response (``bresp``), 0 for a read response (``rresp``)
+   * - 2
+     - ``DECERR``
+     - 1 for DECERR, 0 for SLVERR
+   * - 3
+     - ``MORE``
+     - a later error arrived while ``VALID`` was set
+   * - 6:4
+     - ``CLIENT``
+     - 0 command fetch, 1 load, 2 host-sourced send payload, 3 write-back,
+       4 received payload written to host, 5 completion entry
+   * - 11:8
+     - ``INDEX``
+     - ring for a command fetch, queue for a completion entry, 0 otherwise
 
 Ring and queue registers, at offsets from the ring or queue base:
 
@@ -491,7 +568,8 @@ Ring and queue registers, at offsets from the ring or queue base:
    * - 0x10
      - ``SQ_CTRL``
      - RW
-     - bit 0 enable. Writing 0 sets head and tail to 0.
+     - bit 0 enable. Writing 0 sets head and tail to 0. Writing 1 clears
+       ``SQ_STATUS.ERROR``.
    * - 0x14
      - ``SQ_TAIL``
      - RW
@@ -501,6 +579,11 @@ Ring and queue registers, at offsets from the ring or queue base:
      - ``SQ_HEAD``
      - RO
      - bits 15:0, slot of the oldest command not yet taken
+   * - 0x1C
+     - ``SQ_STATUS``
+     - RO
+     - bit 0 ``ERROR``, a command fetch of the ring failed (see Host memory
+       errors)
    * - 0x00
      - ``CQ_BASE_LO``
      - RW
@@ -522,7 +605,7 @@ Ring and queue registers, at offsets from the ring or queue base:
      - ``CQ_CTRL``
      - RW
      - bit 0 enable, bit 1 interrupt enable. Writing enable = 0 sets head and
-       tail to 0.
+       tail to 0 and clears ``CQ_STATUS.ERROR``.
    * - 0x14
      - ``CQ_HEAD``
      - RW
@@ -531,6 +614,11 @@ Ring and queue registers, at offsets from the ring or queue base:
      - ``CQ_TAIL``
      - RO
      - bits 15:0, slot the next entry goes to
+   * - 0x1C
+     - ``CQ_STATUS``
+     - RO
+     - bit 0 ``ERROR``, a completion entry write of the queue failed (see
+       Host memory errors)
 
 Every register of a ring or queue resets to 0. Base and size must be written
 while the ring or queue is disabled, and a size outside 1 to 16 gives
@@ -776,6 +864,10 @@ Statuses
      - ``MISMATCH``
      - a data packet for the context had a different datatype, operation or
        length
+   * - 0x09
+     - ``HOST_ERROR``
+     - a read or write of host memory for the collective was answered with
+       SLVERR or DECERR
 
 A context that is aborted keeps the first reason that reached it. Later
 reasons are ignored.
@@ -1520,10 +1612,11 @@ Abort, destroy and watchdog
 Abort
 ~~~~~
 
-A context aborts for one of four reasons: ``ABORT_DESTROY``,
-``ABORT_WATCHDOG``, ``PEER_ABORT`` or ``MISMATCH``. From the abort on it sends
+A context aborts for one of five reasons: ``ABORT_DESTROY``,
+``ABORT_WATCHDOG``, ``PEER_ABORT``, ``MISMATCH`` or ``HOST_ERROR``. From the abort on it sends
 no new data packet, but a packet already started is sent to its end and issued
-AXI bursts complete. Data packets steered to it are discarded. It sends one
+AXI bursts complete. Loads, write-backs and payload reads of the context that
+have not gone out on AXI yet are dropped and never issued. Data packets steered to it are discarded. It sends one
 abort packet to each distinct partner of its schedule (the handles its
 schedule uses), frees its pages once its last combine has drained and frees
 its pool entries. It then posts a completion with its reason, its sequence
@@ -1564,6 +1657,85 @@ record is dropped and counted (``EARLY_ABORT_DROP``). A collective admitted
 with a matching record takes its sequence number, sends no data, sends abort
 packets to its partners and completes with ``PEER_ABORT``. The record is then
 removed.
+
+Host memory errors
+------------------
+
+The engine checks ``rresp`` on every read beat and ``bresp`` on every write
+response. A burst is in error when any of its read beats or its write response
+is SLVERR or DECERR, and each such burst adds one to ``HOST_ERR_COUNT``. The
+first burst in error after reset, or after a write to ``HOST_ERR_STATUS``, is
+recorded there with its kind and client, and its ``araddr`` or ``awaddr`` goes
+to ``HOST_ERR_ADDR_LO`` and ``HOST_ERR_ADDR_HI``. A later burst in error only
+sets ``MORE`` until software writes ``HOST_ERR_STATUS``. Note that two
+requests may read the same 128-byte line (for example the chunks on either
+side of an unaligned chunk boundary), so a test that needs an exact count puts
+its fault on a line that only one request covers.
+
+What happens next depends on the client of the burst:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Client
+     - Effect
+   * - command fetch
+     - The ring enters its error state and ``SQ_STATUS.ERROR`` is set. A
+       command whose bytes came back with an error is never taken. The ring
+       takes no further command, the commands fetched but not taken are
+       discarded, and ``SQ_HEAD`` stays at the oldest command not taken. A
+       command already offered for admission when the error reaches the ring
+       may still be taken. Doorbells are still recorded.
+       Writing ``SQ_CTRL`` with bit 0 set clears ``ERROR``, and the ring then
+       fetches again from ``SQ_HEAD``.
+   * - load, host-sourced send payload (a resend and a post-fold or
+       allgather forward included), write-back, received payload written to
+       host
+     - The collective's context aborts with ``HOST_ERROR`` exactly as under
+       Abort: abort packets to its partners, every page and pool block freed,
+       and a completion with ``HOST_ERROR``. This holds even when every pair
+       has finished and only the last write was outstanding. A partner that
+       has already finished drops the abort packet and counts
+       ``STALE_DROP``. A context that is already aborting keeps its first
+       reason.
+   * - completion entry
+     - The queue enters its error state and ``CQ_STATUS.ERROR`` is set.
+       ``CQ_TAIL`` stays at the slot of the failed entry. From the failed
+       entry on, every completion for the queue is dropped and counted in
+       ``CPL_DROP_COUNT``, the failed one included, until the queue is
+       disabled. Dropped completions end their contexts and free their ring
+       heads as written ones do, so nothing waits on the queue. Entries that
+       were already on their way behind the failed one may still land in the
+       slots after ``CQ_TAIL``, so software must not consume entries past
+       ``CQ_TAIL`` while ``ERROR`` is set. Writing ``CQ_CTRL`` with enable = 0
+       clears ``ERROR`` and, as usual, head and tail.
+
+No data packet ever carries bytes from a read that was answered with an error.
+The payload of a host-sourced data packet is read whole before its header
+beat is sent, and a packet whose payload read failed is not sent at all. Data
+loaded into scratch from a failed read is never sent, because the load's
+error aborts the context before its send can be posted. The bytes that a
+failed write burst covers are unspecified in host memory.
+
+When a ring or a queue enters its error state, ``irq[0]`` pulses for one
+cycle if queue 0 has interrupt enable (``CQ_CTRL`` bit 1) set. This pulse is
+in addition to queue 0's own moderation events and does not change its count,
+and when both fall in the same cycle they give one pulse. Software finds the
+ring or queue from ``HOST_ERR_STATUS`` or from ``SQ_STATUS`` and
+``CQ_STATUS``.
+
+A read of a collective's source or destination bytes is client 1 when the
+bytes go into the engine's scratch and client 2 when they go straight into a
+data packet. Which of the two reads a given chunk depends on the schedule, so
+a model accepts either for such a read.
+
+For example, take a p = 1 collective of 1 KiB from source 0x10800, where the
+read of the source (one burst of eight lines at 0x10800) gets SLVERR.
+``HOST_ERR_STATUS`` reads 0x11 (``VALID``, a read, SLVERR, client 1),
+``HOST_ERR_ADDR_LO`` reads 0x10800, ``HOST_ERR_COUNT`` reads 1, nothing is
+written to the destination and the collective completes with ``HOST_ERROR``.
+With p = 2 instead, the partner completes with ``PEER_ABORT``.
 
 Counters
 --------
@@ -1715,6 +1887,10 @@ Where requests meet
    * - destroy and an abort of the same context
      - One completion is posted, with the first reason that reached the
        context. When both arrive together, either reason may be reported.
+       A host memory error counts as an abort here.
+   * - doorbell and a fetch error of the same ring
+     - The tail is recorded. The ring fetches nothing until ``SQ_CTRL`` is
+       written with bit 0 set.
    * - abort packet and admission of the same collective
      - The abort is either recorded and found at admission or hits the live
        context. The collective completes with ``PEER_ABORT`` either way.

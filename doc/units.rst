@@ -43,7 +43,13 @@ answers each accepted offer later with one ``seq_sq_result`` pulse:
 
 Fetch reads go to the DMA engine as ``erm_fetch_req_t`` (64-byte aligned
 address, 64 to 512 bytes). The beats come back in order with the first
-requested byte at line byte 0.
+requested byte at line byte 0. A beat with ``err`` set holds bytes from a
+burst answered with an error. The ring then enters its error state: the
+commands of that beat are not staged, the ring's staged commands are dropped,
+its fetch index goes back to its head, and the beats of its other batches in
+flight are discarded as for a disabled ring. ``regs_sq_restart`` (a doorbell
+pulse, raised by a write of 1 to ``SQ_CTRL``) clears the error, and
+``sq_regs_error`` shows it per ring.
 
 Communicator table
 ------------------
@@ -121,7 +127,42 @@ beat names the host address of its line byte 0 and the bytes to write
 ``last`` and all before it have their write responses.
 
 ``cq_dma_wr`` writes one 16-byte completion entry. ``dma_cq_wr_done`` pulses
-once per entry, in request order, after its write response.
+once per entry, in request order, after its write response, with
+``dma_cq_wr_err`` set when that response was an error.
+
+Aborted contexts. ``seq_dma_ctx_abort`` has one bit per context, set while
+the context's key is valid and aborting (it is taken from
+``seq_rx_ctx_keys``). A load or payload read of such a context is dropped when
+it reaches the head of its intake queue, before it reserves reorder-buffer
+space, and a write-back is dropped before its next burst, so a write-back cut
+short in mid-request writes only the bursts it had issued. A dropped load or
+write-back still pulses its done event in its place in request order, so the
+sequencer waits for nothing. A dropped payload read returns one beat with
+``last`` and ``err`` set, and the packet builder consumes it without sending
+anything. Bursts already issued complete, and the data they return for a
+dropped request is discarded. Every request names its context for this
+(``erm_txrd_req_t`` carries ``ctx``).
+
+Host memory errors. Every read ID and every write burst remembers its client,
+its context and its address. A read burst in error is noted on the first beat
+that carries SLVERR or DECERR, and a write burst on its response. For a
+context's load, payload read, write-back or host write, ``dma_seq_abort``
+raises an abort with ``ST_HOST_ERROR`` for that context, at most one per
+cycle, with no event lost when several contexts fail at once. It is raised
+before the request's done event, so the sequencer never posts a send from a
+failed load. Each burst in error also gives one ``dma_regs_err`` event with
+its address, kind, client and ring or queue. The reorder buffer keeps an
+error bit per block. A payload read whose blocks hold an error returns its
+first beat with ``err`` set, and the packet builder, which looks at the first
+beat before it sends the header, consumes the payload without sending the
+packet. ``dma_tx_beat`` carries ``err`` on every beat of such a payload.
+
+Host payloads. The first beat of a payload is offered only once all of its
+beats are in the reorder buffer, and from then on the DMA engine offers one
+beat every cycle until the last, whatever the interleaving of read data on
+AXI. The packet builder, once it has sent the header of a data packet, sends
+its payload beats on consecutive cycles while ``m_axis_tx_tready`` is high,
+and its checker asserts exactly that.
 
 Match pipeline, combine path and packets
 ----------------------------------------
@@ -182,6 +223,22 @@ the same way when they belong to the last committed communicator.
 
 The ALU has a fixed latency of ``ALU_STAGES`` cycles and no stall. The tag
 travels with the data.
+
+Completion queues and registers
+-------------------------------
+
+``erm_cq_writer`` accepts a completion whenever ``cq_seq_ready`` is set for
+its queue. When ``dma_cq_wr_done`` comes with ``dma_cq_wr_err``, the queue
+enters its error state (``cq_regs_error``): its tail stays, the entries
+behind the failed one are dropped before the DMA engine or have their done
+pulses ignored, and every later completion for the queue is accepted at once
+and dropped. Each dropped completion, the failed one included, gives one
+``cq_regs_drop`` pulse. Disabling the queue clears the state.
+
+The register file counts ``dma_regs_err`` events in ``HOST_ERR_COUNT`` and
+records the first one. ``irq[0]`` also pulses when a ring or a queue enters
+its error state and queue 0 has interrupt enable set. ``FREE_COUNT`` reads
+``scr_seq_free_pages`` and the pool's ``uxp_regs_free_blocks`` directly.
 
 Events and counters
 -------------------

@@ -24,14 +24,45 @@
 #define ERM_REG_STAGE_HANDLE(i) (0x0048u + 4u * ((i) >> 1)) /* handle 2k in 15:0, 2k+1 in 31:16 */
 #define ERM_REG_CNT_SEL         0x0080u /* RW, communicator in 9:0, counter in 19:16 */
 #define ERM_REG_CNT_DATA        0x0084u /* RO, value of the selected counter */
+#define ERM_REG_FREE_COUNT      0x0090u /* RO, free pages in 8:0, free pool blocks in 22:16 */
+#define ERM_REG_HOST_ERR_STATUS 0x00A0u /* RW, first host memory error, any write clears */
+#define ERM_REG_HOST_ERR_ADDR_LO 0x00A4u /* RO, burst address bits 31:0 */
+#define ERM_REG_HOST_ERR_ADDR_HI 0x00A8u /* RO, burst address bits 63:32 */
+#define ERM_REG_HOST_ERR_COUNT  0x00ACu /* RO, bursts answered with an error */
+#define ERM_REG_CPL_DROP_COUNT  0x00B0u /* RO, completions dropped by queues in error */
 
 /* ERM_REG_STATUS fields */
 #define ERM_STATUS_INIT_DONE    (1u << 0)
 #define ERM_STATUS_IDLE         (1u << 1)
 #define ERM_STATUS_QUIESCED     (1u << 2)
 #define ERM_STATUS_COMM_BUSY    (1u << 3)
+#define ERM_STATUS_HOST_ERROR   (1u << 4)
 #define ERM_STATUS_LIVE_SHIFT   8u
 #define ERM_STATUS_LIVE_MASK    0x7Fu
+
+/* ERM_REG_FREE_COUNT fields */
+#define ERM_FREE_PAGES_SHIFT    0u
+#define ERM_FREE_PAGES_MASK     0x1FFu
+#define ERM_FREE_BLOCKS_SHIFT   16u
+#define ERM_FREE_BLOCKS_MASK    0x7Fu
+
+/* ERM_REG_HOST_ERR_STATUS fields */
+#define ERM_HOST_ERR_VALID      (1u << 0)
+#define ERM_HOST_ERR_WRITE      (1u << 1)
+#define ERM_HOST_ERR_DECERR     (1u << 2)
+#define ERM_HOST_ERR_MORE       (1u << 3)
+#define ERM_HOST_ERR_CLIENT_SHIFT 4u
+#define ERM_HOST_ERR_CLIENT_MASK  0x7u
+#define ERM_HOST_ERR_INDEX_SHIFT  8u
+#define ERM_HOST_ERR_INDEX_MASK   0xFu
+
+/* HOST_ERR_STATUS clients */
+#define ERM_ERR_CLIENT_FETCH    0u
+#define ERM_ERR_CLIENT_LOAD     1u
+#define ERM_ERR_CLIENT_SEND     2u
+#define ERM_ERR_CLIENT_WB       3u
+#define ERM_ERR_CLIENT_HOSTWR   4u
+#define ERM_ERR_CLIENT_CPL      5u
 
 /* ERM_REG_CONTROL fields */
 #define ERM_CONTROL_QUIESCE     (1u << 0)
@@ -53,6 +84,7 @@
 #define ERM_SQ_CTRL             0x10u /* RW, bit 0 enable */
 #define ERM_SQ_TAIL             0x14u /* RW doorbell, bits 15:0 */
 #define ERM_SQ_HEAD             0x18u /* RO, bits 15:0 */
+#define ERM_SQ_STATUS           0x1Cu /* RO, bit 0 error, cleared by writing 1 to SQ_CTRL */
 
 /* completion queues, 16 of them */
 #define ERM_CQ_BASE(q)          (0x2000u + 0x20u * (q))
@@ -63,9 +95,12 @@
 #define ERM_CQ_CTRL             0x10u /* RW, bit 0 enable, bit 1 interrupt enable */
 #define ERM_CQ_HEAD             0x14u /* RW doorbell, bits 15:0 */
 #define ERM_CQ_TAIL             0x18u /* RO, bits 15:0 */
+#define ERM_CQ_STATUS           0x1Cu /* RO, bit 0 error, cleared by disabling the queue */
 
 #define ERM_RING_CTRL_ENABLE    (1u << 0)
 #define ERM_CQ_CTRL_IRQ_ENABLE  (1u << 1)
+#define ERM_SQ_STATUS_ERROR     (1u << 0)
+#define ERM_CQ_STATUS_ERROR     (1u << 0)
 
 #define ERM_ID_VALUE            0x45524D01u
 
@@ -108,6 +143,7 @@
 #define ERM_ST_ABORT_WATCHDOG   0x06u
 #define ERM_ST_PEER_ABORT       0x07u
 #define ERM_ST_MISMATCH         0x08u
+#define ERM_ST_HOST_ERROR       0x09u
 
 /* counters: 0 to 7 per communicator, 8 to 11 global */
 #define ERM_CNT_STALE_DROP      0u
