@@ -165,7 +165,8 @@ package erm_pkg;
     ST_ABORT_DESTROY  = 8'h05,
     ST_ABORT_WATCHDOG = 8'h06,
     ST_PEER_ABORT     = 8'h07,
-    ST_MISMATCH       = 8'h08
+    ST_MISMATCH       = 8'h08,
+    ST_HOST_ERROR     = 8'h09
   } status_e;
 
   // packet types
@@ -508,6 +509,7 @@ package erm_pkg;
 
   typedef struct packed {
     ring_id_t ring;
+    logic     err;
     logic     last;
     line_t    data;
   } erm_fetch_beat_t;
@@ -538,11 +540,14 @@ package erm_pkg;
 
   // DMA: host-sourced packet payload
   typedef struct packed {
+    ctx_id_t    ctx;
     addr_t      src_addr;
     pkt_bytes_t bytes;
   } erm_txrd_req_t;
 
+  // err: the payload holds bytes of a failed read, or its context aborted
   typedef struct packed {
+    logic  err;
     logic  last;
     line_t data;
   } erm_txrd_beat_t;
@@ -559,9 +564,30 @@ package erm_pkg;
 
   // DMA: completion entry write
   typedef struct packed {
+    cq_id_t   cq;
     addr_t    addr;
     erm_cpl_t entry;
   } erm_cplwr_req_t;
+
+  // host memory error clients, as HOST_ERR_STATUS shows them
+  typedef enum logic [2:0] {
+    ERR_CLIENT_FETCH  = 3'd0,
+    ERR_CLIENT_LOAD   = 3'd1,
+    ERR_CLIENT_SEND   = 3'd2,
+    ERR_CLIENT_WB     = 3'd3,
+    ERR_CLIENT_HOSTWR = 3'd4,
+    ERR_CLIENT_CPL    = 3'd5
+  } err_client_e;
+
+  // DMA: bursts answered with an error in one cycle, the fields describe one of them
+  typedef struct packed {
+    logic [1:0]  count;
+    logic        write;
+    logic        decerr;
+    err_client_e client;
+    logic [3:0]  index;
+    addr_t       addr;
+  } erm_host_err_t;
 
   // completion from the sequencer
   typedef struct packed {
