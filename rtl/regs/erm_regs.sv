@@ -4,7 +4,8 @@
 // executes the write once both are there and the previous B has been taken.
 // Reads are decoded one cycle after AR and answered from a registered mux, or
 // from the counter unit for CNT_DATA. Ring and queue registers live in
-// erm_regs_queues, which also raises the doorbell pulses.
+// erm_regs_queues, which also raises the doorbell pulses. Unmapped addresses
+// answer DECERR and writes to read-only registers SLVERR, with no effect.
 module erm_regs
   import erm_pkg::*;
 (
@@ -34,10 +35,18 @@ module erm_regs
     output erm_ctl_t                  regs_all_ctl,
     output erm_sq_cfg_t [N_RINGS-1:0] regs_sq_cfg,
     output erm_db_t                   regs_sq_db,
+    output logic        [N_RINGS-1:0] regs_sq_restart,
     input  ring_idx_t   [N_RINGS-1:0] sq_regs_head,
+    input  logic        [N_RINGS-1:0] sq_regs_error,
     output erm_cq_cfg_t [   N_CQ-1:0] regs_cq_cfg,
     output erm_db_t                   regs_cq_db,
     input  ring_idx_t   [   N_CQ-1:0] cq_regs_tail,
+    input  logic        [   N_CQ-1:0] cq_regs_error,
+    input  logic        [        1:0] cq_regs_drop_count,
+
+    // host memory errors and their interrupt on queue 0's line
+    input  erm_host_err_t dma_regs_err,
+    output logic          regs_top_err_irq,
 
     // communicator register commands
     output logic          regs_comm_cmd_valid,
@@ -54,9 +63,11 @@ module erm_regs
     input  logic     [CNT_W-1:0] cnt_regs_rd_rsp_data,
 
     // status
-    input logic           all_regs_init_done,
-    input logic           seq_regs_idle,
-    input logic [CTX_W:0] seq_regs_live_count
+    input logic                  all_regs_init_done,
+    input logic                  seq_regs_idle,
+    input logic    [    CTX_W:0] seq_regs_live_count,
+    input npages_t               scr_regs_free_pages,
+    input logic    [QUOTA_W-1:0] uxp_regs_free_blocks
 );
 
   typedef logic [AXIL_DATA_W-1:0] word_t;
@@ -82,6 +93,12 @@ module erm_regs
   localparam reg_addr_t REG_STAGE_HANDLE = 16'h0048;
   localparam reg_addr_t REG_CNT_SEL = 16'h0080;
   localparam reg_addr_t REG_CNT_DATA = 16'h0084;
+  localparam reg_addr_t REG_FREE_COUNT = 16'h0090;
+  localparam reg_addr_t REG_HOST_ERR_STATUS = 16'h00A0;
+  localparam reg_addr_t REG_HOST_ERR_ADDR_LO = 16'h00A4;
+  localparam reg_addr_t REG_HOST_ERR_ADDR_HI = 16'h00A8;
+  localparam reg_addr_t REG_HOST_ERR_COUNT = 16'h00AC;
+  localparam reg_addr_t REG_CPL_DROP_COUNT = 16'h00B0;
 
   localparam int unsigned HANDLE_REGS = (N_PARTNERS + 1) / 2;
   localparam word_t ID_VALUE = 32'h4552_4D01;
@@ -89,6 +106,8 @@ module erm_regs
   localparam word_t DRAIN_QUIET_RESET = 32'd4096;
   localparam logic [15:0] RETRY_HOLDOFF_RESET = 16'd64;
   localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
 
   // staged entry limits
   localparam nranks_t STAGE_NRANKS_MAX = nranks_t'(MAX_RANKS);
@@ -107,6 +126,23 @@ module erm_regs
     return merged;
   endfunction
 
+  // global map, by word index below 0x100
+  function automatic logic global_mapped(logic [7:2] word);
+    return (word <= REG_RETRY_HOLDOFF[7:2]) ||
+        ((word >= REG_COMM_ID[7:2]) && (word <= REG_COMM_STATUS[7:2])) ||
+        ((word >= REG_STAGE_NRANKS[7:2]) && (word < 6'(REG_STAGE_HANDLE[7:2] + HANDLE_REGS))) ||
+        (word == REG_CNT_SEL[7:2]) || (word == REG_CNT_DATA[7:2]) ||
+        (word == REG_FREE_COUNT[7:2]) ||
+        ((word >= REG_HOST_ERR_STATUS[7:2]) && (word <= REG_CPL_DROP_COUNT[7:2]));
+  endfunction
+
+  function automatic logic global_readonly(logic [7:2] word);
+    return (word == REG_ID[7:2]) || (word == REG_BUILD[7:2]) || (word == REG_STATUS[7:2]) ||
+        (word == REG_COMM_STATUS[7:2]) || (word == REG_CNT_DATA[7:2]) ||
+        (word == REG_FREE_COUNT[7:2]) ||
+        ((word >= REG_HOST_ERR_ADDR_LO[7:2]) && (word <= REG_CPL_DROP_COUNT[7:2]));
+  endfunction
+
   // write channel
   logic aw_held_q;
   logic [AXIL_ADDR_W-1:2] aw_addr_q;
@@ -114,6 +150,8 @@ module erm_regs
   word_t w_data_q;
   logic [3:0] w_strb_q;
   logic b_valid_q;
+  logic [1:0] b_resp_q;
+  logic [1:0] wr_resp;
   logic wr_stall;
   logic wr_fire;
 
@@ -128,8 +166,30 @@ module erm_regs
   cnt_idx_e cnt_idx_q;
   logic rd_decode;
   logic rd_is_cnt;
+  logic rd_mapped;
+  logic [1:0] r_resp_q;
   word_t rd_word;
   word_t queue_rd_word;
+  logic queue_wr_mapped;
+  logic queue_wr_readonly;
+  logic queue_rd_mapped;
+
+  // host memory errors, free counts and the error interrupt
+  logic err_valid_q;
+  logic err_write_q;
+  logic err_decerr_q;
+  logic err_more_q;
+  err_client_e err_client_q;
+  logic [3:0] err_index_q;
+  addr_t err_addr_q;
+  word_t err_count_q;
+  word_t drop_count_q;
+  logic err_clear;
+  npages_t free_pages_q;
+  logic [QUOTA_W-1:0] free_blocks_q;
+  logic [N_RINGS-1:0] sq_error_q;
+  logic [N_CQ-1:0] cq_error_q;
+  logic err_irq_q;
 
   // global registers
   logic quiesce_q;
@@ -171,10 +231,20 @@ module erm_regs
       (aw_addr_q[7:2] < REG_CNT_SEL[7:2]) && !wr_comm_cmd;
   assign wr_queue = !wr_global;
 
+  // only mapped, writable registers take a write
+  always_comb begin
+    if (wr_global) begin
+      wr_resp = !global_mapped(aw_addr_q[7:2]) ? RESP_DECERR :
+          global_readonly(aw_addr_q[7:2]) ? RESP_SLVERR : RESP_OKAY;
+    end else begin
+      wr_resp = !queue_wr_mapped ? RESP_DECERR : queue_wr_readonly ? RESP_SLVERR : RESP_OKAY;
+    end
+  end
+
   // COMM_CMD waits for the previous command, staging writes for the handshake
   assign cmd_busy = cmd_valid_q || cmd_wait_q;
   assign wr_stall = (wr_comm_cmd && cmd_busy) || (wr_stage && cmd_valid_q);
-  assign wr_fire = aw_held_q && w_held_q && !b_valid_q && !wr_stall;
+  assign wr_fire  = aw_held_q && w_held_q && !b_valid_q && !wr_stall;
 
   // byte offsets within a word are ignored
   logic [1:0] unused_addr_bits;
@@ -184,7 +254,7 @@ module erm_regs
   assign s_axil_awready = rst_n && !aw_held_q;
   assign s_axil_wready = rst_n && !w_held_q;
   assign s_axil_bvalid = b_valid_q;
-  assign s_axil_bresp = RESP_OKAY;
+  assign s_axil_bresp = b_resp_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,6 +277,14 @@ module erm_regs
       end else if (s_axil_bready) begin
         b_valid_q <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_resp_q <= RESP_OKAY;
+    end else if (wr_fire) begin
+      b_resp_q <= wr_resp;
     end
   end
 
@@ -353,21 +431,90 @@ module erm_regs
 
   // rings and queues
   erm_regs_queues u_queues (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .wr_valid    (wr_fire && wr_queue),
-      .wr_addr     (aw_addr_q),
-      .wr_data     (w_data_q),
-      .wr_strb     (w_strb_q),
-      .rd_addr     (ar_addr_q),
-      .rd_data     (queue_rd_word),
-      .regs_sq_cfg (regs_sq_cfg),
-      .regs_sq_db  (regs_sq_db),
-      .sq_regs_head(sq_regs_head),
-      .regs_cq_cfg (regs_cq_cfg),
-      .regs_cq_db  (regs_cq_db),
-      .cq_regs_tail(cq_regs_tail)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .wr_valid       (wr_fire && wr_queue),
+      .wr_addr        (aw_addr_q),
+      .wr_data        (w_data_q),
+      .wr_strb        (w_strb_q),
+      .wr_mapped      (queue_wr_mapped),
+      .wr_readonly    (queue_wr_readonly),
+      .rd_addr        (ar_addr_q),
+      .rd_data        (queue_rd_word),
+      .rd_mapped      (queue_rd_mapped),
+      .regs_sq_cfg    (regs_sq_cfg),
+      .regs_sq_db     (regs_sq_db),
+      .regs_sq_restart(regs_sq_restart),
+      .sq_regs_head   (sq_regs_head),
+      .sq_regs_error  (sq_regs_error),
+      .regs_cq_cfg    (regs_cq_cfg),
+      .regs_cq_db     (regs_cq_db),
+      .cq_regs_tail   (cq_regs_tail),
+      .cq_regs_error  (cq_regs_error)
   );
+
+  // first host memory error, held until software writes HOST_ERR_STATUS
+  assign err_clear = wr_fire && wr_global && (aw_addr_q[7:2] == REG_HOST_ERR_STATUS[7:2]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q  <= 1'b0;
+      err_write_q  <= 1'b0;
+      err_decerr_q <= 1'b0;
+      err_more_q   <= 1'b0;
+      err_client_q <= ERR_CLIENT_FETCH;
+      err_index_q  <= '0;
+      err_addr_q   <= '0;
+      err_count_q  <= '0;
+      drop_count_q <= '0;
+    end else begin
+      if (dma_regs_err.count != '0) begin
+        err_count_q <= err_count_q + word_t'(dma_regs_err.count);
+      end
+      if (cq_regs_drop_count != '0) begin
+        drop_count_q <= drop_count_q + word_t'(cq_regs_drop_count);
+      end
+      if ((dma_regs_err.count != '0) && (!err_valid_q || err_clear)) begin
+        err_valid_q  <= 1'b1;
+        err_write_q  <= dma_regs_err.write;
+        err_decerr_q <= dma_regs_err.decerr;
+        err_more_q   <= (dma_regs_err.count > 2'd1);
+        err_client_q <= dma_regs_err.client;
+        err_index_q  <= dma_regs_err.index;
+        err_addr_q   <= dma_regs_err.addr;
+      end else if (dma_regs_err.count != '0) begin
+        err_more_q <= 1'b1;
+      end else if (err_clear) begin
+        err_valid_q  <= 1'b0;
+        err_write_q  <= 1'b0;
+        err_decerr_q <= 1'b0;
+        err_more_q   <= 1'b0;
+        err_client_q <= ERR_CLIENT_FETCH;
+        err_index_q  <= '0;
+        err_addr_q   <= '0;
+      end
+    end
+  end
+
+  // free counts and the error interrupt, registered off the other units' paths
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_pages_q  <= '0;
+      free_blocks_q <= '0;
+      sq_error_q    <= '0;
+      cq_error_q    <= '0;
+      err_irq_q     <= 1'b0;
+    end else begin
+      free_pages_q <= scr_regs_free_pages;
+      free_blocks_q <= uxp_regs_free_blocks;
+      sq_error_q <= sq_regs_error;
+      cq_error_q <= cq_regs_error;
+      err_irq_q     <= regs_cq_cfg[0].irq_enable &&
+          (((sq_regs_error & ~sq_error_q) != '0) || ((cq_regs_error & ~cq_error_q) != '0));
+    end
+  end
+
+  assign regs_top_err_irq = err_irq_q;
 
   // read decode
   always_comb begin
@@ -383,6 +530,7 @@ module erm_regs
           rd_word[1] = seq_regs_idle;
           rd_word[2] = quiesce_q && seq_regs_idle;
           rd_word[3] = cmd_busy;
+          rd_word[4] = err_valid_q;
           rd_word[8+:CTX_W+1] = seq_regs_live_count;
         end
         REG_CONTROL[7:2]: rd_word = word_t'(quiesce_q);
@@ -398,6 +546,22 @@ module erm_regs
         REG_STAGE_HD_THRESH[7:2]: rd_word = stage_hd_thresh_q;
         REG_STAGE_QUOTA[7:2]: rd_word = word_t'(stage_quota_q);
         REG_CNT_SEL[7:2]: rd_word = {12'd0, cnt_sel_idx_q, 6'd0, cnt_sel_comm_q};
+        REG_FREE_COUNT[7:2]: begin
+          rd_word[NPAGES_W-1:0] = free_pages_q;
+          rd_word[16+:QUOTA_W]  = free_blocks_q;
+        end
+        REG_HOST_ERR_STATUS[7:2]: begin
+          rd_word[0]    = err_valid_q;
+          rd_word[1]    = err_write_q;
+          rd_word[2]    = err_decerr_q;
+          rd_word[3]    = err_more_q;
+          rd_word[6:4]  = err_client_q;
+          rd_word[11:8] = err_index_q;
+        end
+        REG_HOST_ERR_ADDR_LO[7:2]: rd_word = err_addr_q[31:0];
+        REG_HOST_ERR_ADDR_HI[7:2]: rd_word = err_addr_q[63:32];
+        REG_HOST_ERR_COUNT[7:2]: rd_word = err_count_q;
+        REG_CPL_DROP_COUNT[7:2]: rd_word = drop_count_q;
         default: begin
           for (int unsigned i = 0; i < HANDLE_REGS; i++) begin
             if (ar_addr_q[7:2] == 6'(REG_STAGE_HANDLE[7:2] + i)) begin
@@ -417,15 +581,19 @@ module erm_regs
   assign rd_decode = ar_held_q && !cnt_req_q && !cnt_wait_q && !r_valid_q &&
       !(aw_held_q && w_held_q && (aw_addr_q == ar_addr_q));
   assign rd_is_cnt = (ar_addr_q[AXIL_ADDR_W-1:2] == REG_CNT_DATA[AXIL_ADDR_W-1:2]);
+  assign rd_mapped = (ar_addr_q[AXIL_ADDR_W-1:8] == '0) ? global_mapped(
+      ar_addr_q[7:2]
+  ) : queue_rd_mapped;
 
   assign s_axil_arready = rst_n && !ar_held_q;
   assign s_axil_rvalid = r_valid_q;
   assign s_axil_rdata = r_data_q;
-  assign s_axil_rresp = RESP_OKAY;
+  assign s_axil_rresp = r_resp_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_held_q  <= 1'b0;
+      r_resp_q   <= RESP_OKAY;
       cnt_req_q  <= 1'b0;
       cnt_wait_q <= 1'b0;
       r_valid_q  <= 1'b0;
@@ -434,6 +602,9 @@ module erm_regs
         ar_held_q <= 1'b1;
       end else if (r_valid_q && s_axil_rready) begin
         ar_held_q <= 1'b0;
+      end
+      if (rd_decode) begin
+        r_resp_q <= rd_mapped ? RESP_OKAY : RESP_DECERR;
       end
       if (rd_decode && rd_is_cnt) begin
         cnt_req_q <= 1'b1;

@@ -5,20 +5,26 @@ module erm_regs_queues
     input logic clk,
     input logic rst_n,
 
-    input logic                   wr_valid,
-    input logic [AXIL_ADDR_W-1:2] wr_addr,
-    input logic [AXIL_DATA_W-1:0] wr_data,
-    input logic [            3:0] wr_strb,
+    input  logic                   wr_valid,
+    input  logic [AXIL_ADDR_W-1:2] wr_addr,
+    input  logic [AXIL_DATA_W-1:0] wr_data,
+    input  logic [            3:0] wr_strb,
+    output logic                   wr_mapped,
+    output logic                   wr_readonly,
 
     input  logic [AXIL_ADDR_W-1:2] rd_addr,
     output logic [AXIL_DATA_W-1:0] rd_data,
+    output logic                   rd_mapped,
 
     output erm_sq_cfg_t [N_RINGS-1:0] regs_sq_cfg,
     output erm_db_t                   regs_sq_db,
+    output logic        [N_RINGS-1:0] regs_sq_restart,
     input  ring_idx_t   [N_RINGS-1:0] sq_regs_head,
+    input  logic        [N_RINGS-1:0] sq_regs_error,
     output erm_cq_cfg_t [   N_CQ-1:0] regs_cq_cfg,
     output erm_db_t                   regs_cq_db,
-    input  ring_idx_t   [   N_CQ-1:0] cq_regs_tail
+    input  ring_idx_t   [   N_CQ-1:0] cq_regs_tail,
+    input  logic        [   N_CQ-1:0] cq_regs_error
 );
 
   typedef logic [AXIL_DATA_W-1:0] word_t;
@@ -37,6 +43,7 @@ module erm_regs_queues
   localparam logic [2:0] SLOT_SQ_HEAD = 3'd6;
   localparam logic [2:0] SLOT_CQ_HEAD = 3'd5;
   localparam logic [2:0] SLOT_CQ_TAIL = 3'd6;
+  localparam logic [2:0] SLOT_STATUS = 3'd7;
 
   localparam int unsigned SQ_ALIGN_W = $clog2(CMD_BYTES);
   localparam int unsigned CQ_ALIGN_W = $clog2(CPL_BYTES);
@@ -64,6 +71,7 @@ module erm_regs_queues
   logic [N_RINGS-1:0] sq_enable_q;
   ring_idx_t [N_RINGS-1:0] sq_tail_q;
   erm_db_t sq_db_q;
+  logic [N_RINGS-1:0] sq_restart_q;
 
   logic [N_CQ-1:0][ADDR_W-1:CQ_ALIGN_W] cq_base_q;
   log2_t [N_CQ-1:0] cq_log2_q;
@@ -95,6 +103,11 @@ module erm_regs_queues
   assign wr_cq = wr_valid && wr_in_range && (wr_addr[15:12] == REGION_CQ);
   assign wr_ring = wr_addr[8:5];
   assign wr_slot = wr_addr[4:2];
+
+  // every slot of a ring or queue is mapped, and head, tail and status are read-only
+  assign wr_mapped = wr_in_range &&
+      ((wr_addr[15:12] == REGION_SQ) || (wr_addr[15:12] == REGION_CQ));
+  assign wr_readonly = (wr_slot == SLOT_SQ_HEAD) || (wr_slot == SLOT_STATUS);
 
   // current contents under the write, for byte strobes
   always_comb begin
@@ -132,14 +145,16 @@ module erm_regs_queues
   // write logic never sees them move under an enabled ring.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sq_base_q   <= '0;
-      sq_log2_q   <= '0;
-      sq_weight_q <= '0;
-      sq_enable_q <= '0;
-      sq_tail_q   <= '0;
-      sq_db_q     <= '0;
+      sq_base_q    <= '0;
+      sq_log2_q    <= '0;
+      sq_weight_q  <= '0;
+      sq_enable_q  <= '0;
+      sq_tail_q    <= '0;
+      sq_db_q      <= '0;
+      sq_restart_q <= '0;
     end else begin
       sq_db_q.valid <= 1'b0;
+      sq_restart_q  <= '0;
       if (wr_sq) begin
         unique case (wr_slot)
           SLOT_BASE_LO: begin
@@ -159,7 +174,8 @@ module erm_regs_queues
           end
           SLOT_WEIGHT: sq_weight_q[wr_ring] <= sq_merged[WEIGHT_W-1:0];
           SLOT_CTRL: begin
-            sq_enable_q[wr_ring] <= sq_merged[0];
+            sq_enable_q[wr_ring]  <= sq_merged[0];
+            sq_restart_q[wr_ring] <= 1'b1;
             if (!sq_merged[0]) begin
               sq_tail_q[wr_ring] <= '0;
             end
@@ -233,6 +249,7 @@ module erm_regs_queues
   end
 
   assign regs_sq_db = sq_db_q;
+  assign regs_sq_restart = sq_restart_q;
   assign regs_cq_db = cq_db_q;
 
   always_comb begin
@@ -256,6 +273,8 @@ module erm_regs_queues
   assign rd_in_range = (rd_addr[11:9] == '0);
   assign rd_ring = rd_addr[8:5];
   assign rd_slot = rd_addr[4:2];
+  assign rd_mapped = rd_in_range &&
+      ((rd_addr[15:12] == REGION_SQ) || (rd_addr[15:12] == REGION_CQ));
 
   always_comb begin
     rd_data = '0;
@@ -268,6 +287,7 @@ module erm_regs_queues
         SLOT_CTRL:    rd_data = word_t'(sq_enable_q[rd_ring]);
         SLOT_SQ_TAIL: rd_data = word_t'(sq_tail_q[rd_ring]);
         SLOT_SQ_HEAD: rd_data = word_t'(sq_regs_head[rd_ring]);
+        SLOT_STATUS:  rd_data = word_t'(sq_regs_error[rd_ring]);
         default:      rd_data = '0;
       endcase
     end else if (rd_in_range && (rd_addr[15:12] == REGION_CQ)) begin
@@ -279,6 +299,7 @@ module erm_regs_queues
         SLOT_CTRL:    rd_data = {30'd0, cq_irq_enable_q[rd_ring], cq_enable_q[rd_ring]};
         SLOT_CQ_HEAD: rd_data = word_t'(cq_head_q[rd_ring]);
         SLOT_CQ_TAIL: rd_data = word_t'(cq_regs_tail[rd_ring]);
+        SLOT_STATUS:  rd_data = word_t'(cq_regs_error[rd_ring]);
         default:      rd_data = '0;
       endcase
     end

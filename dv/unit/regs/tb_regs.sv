@@ -1,4 +1,5 @@
-// Register file test: bus handshakes, register map, commands, counter window, reset
+// Register file test: bus handshakes, register map and responses, commands, counter window,
+// host memory errors, reset
 // verilator lint_off BLKSEQ
 // verilator lint_off PROCASSINIT
 // verilator lint_off SYNCASYNCNET
@@ -59,6 +60,15 @@ module tb_regs;
   logic idle;
   logic [CTX_W:0] live_count;
 
+  logic [N_RINGS-1:0] sq_restart;
+  logic [N_RINGS-1:0] sq_error;
+  logic [N_CQ-1:0] cq_error;
+  logic [1:0] drop_count;
+  erm_host_err_t dma_err;
+  logic err_irq;
+  npages_t free_pages;
+  logic [QUOTA_W-1:0] free_blocks;
+
   // bus pressure, set per phase
   int unsigned b_ready_pct = 50;
   int unsigned r_ready_pct = 50;
@@ -103,10 +113,16 @@ module tb_regs;
       .regs_all_ctl         (all_ctl),
       .regs_sq_cfg          (sq_cfg),
       .regs_sq_db           (sq_db),
+      .regs_sq_restart      (sq_restart),
       .sq_regs_head         (sq_head),
+      .sq_regs_error        (sq_error),
       .regs_cq_cfg          (cq_cfg),
       .regs_cq_db           (cq_db),
       .cq_regs_tail         (cq_tail),
+      .cq_regs_error        (cq_error),
+      .cq_regs_drop_count   (drop_count),
+      .dma_regs_err         (dma_err),
+      .regs_top_err_irq     (err_irq),
       .regs_comm_cmd_valid  (comm_cmd_valid),
       .comm_regs_cmd_ready  (comm_cmd_ready),
       .regs_comm_cmd        (comm_cmd),
@@ -119,7 +135,9 @@ module tb_regs;
       .cnt_regs_rd_rsp_data (cnt_rsp_data),
       .all_regs_init_done   (init_done),
       .seq_regs_idle        (idle),
-      .seq_regs_live_count  (live_count)
+      .seq_regs_live_count  (live_count),
+      .scr_regs_free_pages  (free_pages),
+      .uxp_regs_free_blocks (free_blocks)
   );
 
   // ---------------------------------------------------------------------------
@@ -144,6 +162,12 @@ module tb_regs;
   localparam logic [15:0] A_HANDLE = 16'h0048;
   localparam logic [15:0] A_CNT_SEL = 16'h0080;
   localparam logic [15:0] A_CNT_DATA = 16'h0084;
+  localparam logic [15:0] A_FREE = 16'h0090;
+  localparam logic [15:0] A_ERR_STATUS = 16'h00A0;
+  localparam logic [15:0] A_ERR_ADDR_LO = 16'h00A4;
+  localparam logic [15:0] A_ERR_ADDR_HI = 16'h00A8;
+  localparam logic [15:0] A_ERR_COUNT = 16'h00AC;
+  localparam logic [15:0] A_DROP_COUNT = 16'h00B0;
 
   typedef enum int {
     K_UNMAPPED,
@@ -162,7 +186,12 @@ module tb_regs;
     K_CQ_FIXED,
     K_CQ_CTRL,
     K_CQ_HEAD,
-    K_CQ_TAIL
+    K_CQ_TAIL,
+    K_FREE,
+    K_ERR_STATUS,
+    K_ERR_RO,
+    K_SQ_STATUS,
+    K_CQ_STATUS
   } kind_e;
 
   typedef struct {
@@ -220,6 +249,9 @@ module tb_regs;
         16'h0060: r.mask = 32'hFFFF;
         A_CNT_SEL: r.mask = 32'h000F_03FF;
         A_CNT_DATA: r.kind = K_CNT_DATA;
+        A_FREE: r.kind = K_FREE;
+        A_ERR_STATUS: r.kind = K_ERR_STATUS;
+        A_ERR_ADDR_LO, A_ERR_ADDR_HI, A_ERR_COUNT, A_DROP_COUNT: r.kind = K_ERR_RO;
         default: r.kind = K_UNMAPPED;
       endcase
     end else if ((word[15:12] == 4'h1 || word[15:12] == 4'h2) && word[11:9] == 3'd0) begin
@@ -252,7 +284,7 @@ module tb_regs;
           r.mask = 32'hFFFF;
         end
         3'd6: r.kind = sq ? K_SQ_HEAD : K_CQ_TAIL;
-        default: r.kind = K_UNMAPPED;
+        default: r.kind = sq ? K_SQ_STATUS : K_CQ_STATUS;
       endcase
     end
     return r;
@@ -276,9 +308,21 @@ module tb_regs;
     return model.exists(word) ? model[word] : 32'h0;
   endfunction
 
+  // host memory error model
+  logic err_valid = 1'b0;
+  logic [31:0] err_status = '0;
+  logic [63:0] err_addr = '0;
+  logic [31:0] err_count = '0;
+  logic [31:0] drop_total = '0;
+
   function automatic void model_reset();
     model.delete();
-    cmd_error = 1'b0;
+    cmd_error  = 1'b0;
+    err_valid  = 1'b0;
+    err_status = '0;
+    err_addr   = '0;
+    err_count  = '0;
+    drop_total = '0;
     foreach (mapped[i]) begin
       reg_info_t r;
       r = info(mapped[i]);
@@ -301,6 +345,23 @@ module tb_regs;
         window <= 32 && (window << chunk) <= 256 && quota <= 64;
   endfunction
 
+  // expected responses: DECERR for unmapped, SLVERR for a write to a read-only register
+  function automatic logic [1:0] read_resp(logic [15:0] addr);
+    return (info(addr).kind == K_UNMAPPED) ? 2'b11 : 2'b00;
+  endfunction
+
+  function automatic logic [1:0] write_resp(logic [15:0] addr);
+    case (info(
+        addr
+    ).kind)
+      K_UNMAPPED: return 2'b11;
+      K_CONST, K_STATUS, K_COMM_STATUS, K_CNT_DATA, K_SQ_HEAD, K_CQ_TAIL, K_FREE, K_ERR_RO,
+          K_SQ_STATUS, K_CQ_STATUS:
+      return 2'b10;
+      default: return 2'b00;
+    endcase
+  endfunction
+
   // expected read value, for registers the model can predict
   function automatic logic [31:0] expected(logic [15:0] addr);
     reg_info_t r;
@@ -314,12 +375,27 @@ module tb_regs;
         v[1] = idle;
         v[2] = model_value(A_CONTROL) != 0 && idle;
         v[3] = comm_busy;
+        v[4] = err_valid;
         v[14:8] = live_count;
         return v;
       end
       K_COMM_STATUS: return {30'd0, cmd_error, comm_busy};
       K_SQ_HEAD: return 32'(sq_head[r.queue]);
       K_CQ_TAIL: return 32'(cq_tail[r.queue]);
+      K_SQ_STATUS: return 32'(sq_error[r.queue]);
+      K_CQ_STATUS: return 32'(cq_error[r.queue]);
+      K_FREE: return {9'd0, free_blocks, 7'd0, free_pages};
+      K_ERR_STATUS: return err_status;
+      K_ERR_RO: begin
+        case ({
+          addr[15:2], 2'b00
+        })
+          A_ERR_ADDR_LO: return err_addr[31:0];
+          A_ERR_ADDR_HI: return err_addr[63:32];
+          A_ERR_COUNT: return err_count;
+          default: return drop_total;
+        endcase
+      end
       default: return model_value(addr);
     endcase
   endfunction
@@ -386,9 +462,14 @@ module tb_regs;
   erm_db_t sq_db_seen[$];
   erm_db_t cq_db_seen[$];
 
+  int unsigned restart_seen[$];
+
   always @(negedge clk) begin
     if (sq_db.valid) sq_db_seen.push_back(sq_db);
     if (cq_db.valid) cq_db_seen.push_back(cq_db);
+    for (int unsigned r = 0; r < N_RINGS; r++) begin
+      if (sq_restart[r]) restart_seen.push_back(r);
+    end
   end
 
   // bus ready pressure
@@ -427,8 +508,8 @@ module tb_regs;
       end
     join
     do @(posedge clk); while (!(bvalid && bready));
-    if (bresp != 2'b00) begin
-      $error("write %h: response %0d", addr, bresp);
+    if (bresp != write_resp(addr)) begin
+      $error("write %h: response %0d, expected %0d", addr, bresp, write_resp(addr));
       errors++;
     end
     writes++;
@@ -442,8 +523,8 @@ module tb_regs;
     araddr  <= 'x;
     do @(posedge clk); while (!(rvalid && rready));
     data = rdata;
-    if (rresp != 2'b00) begin
-      $error("read %h: response %0d", addr, rresp);
+    if (rresp != read_resp(addr)) begin
+      $error("read %h: response %0d, expected %0d", addr, rresp, read_resp(addr));
       errors++;
     end
     reads++;
@@ -461,7 +542,13 @@ module tb_regs;
     merged &= r.mask;
     sq_before = sq_db_seen.size();
     cq_before = cq_db_seen.size();
+    restart_seen.delete();
     bus_write(addr, data, strb);
+    if (restart_seen.size() != ((r.kind == K_SQ_CTRL) ? 1 : 0) ||
+        (restart_seen.size() == 1 && restart_seen[0] != r.queue)) begin
+      $error("write %h: %0d restart pulses", addr, restart_seen.size());
+      errors++;
+    end
     case (r.kind)
       K_STORE, K_SQ_STORE, K_CQ_STORE: model[{addr[15:2], 2'b00}] = merged;
       K_SQ_FIXED: begin
@@ -469,6 +556,11 @@ module tb_regs;
       end
       K_CQ_FIXED: begin
         if (model_value(queue_reg(0, r.queue, 4)) % 2 == 0) model[{addr[15:2], 2'b00}] = merged;
+      end
+      K_ERR_STATUS: begin
+        err_valid  = 1'b0;
+        err_status = '0;
+        err_addr   = '0;
       end
       K_SQ_CTRL: begin
         model[{addr[15:2], 2'b00}] = merged;
@@ -739,6 +831,100 @@ module tb_regs;
     end
   endtask
 
+  // host memory error record, counts and the error interrupt
+  int unsigned irq_pulses = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && err_irq) irq_pulses++;
+  end
+
+  task automatic error_event(logic [1:0] count, logic write, logic decerr, err_client_e client,
+                             logic [3:0] index, logic [63:0] addr);
+    @(negedge clk);
+    dma_err.count  = count;
+    dma_err.write  = write;
+    dma_err.decerr = decerr;
+    dma_err.client = client;
+    dma_err.index  = index;
+    dma_err.addr   = addr;
+    @(negedge clk);
+    dma_err = '0;
+    err_count += 32'(count);
+    if (!err_valid) begin
+      err_valid  = 1'b1;
+      err_status = {20'd0, index, 1'b0, 3'(client), count > 1, decerr, write, 1'b1};
+      err_addr   = addr;
+    end else begin
+      err_status[3] = 1'b1;
+    end
+  endtask
+
+  task automatic check_errors();
+    check_read(A_ERR_STATUS);
+    check_read(A_ERR_ADDR_LO);
+    check_read(A_ERR_ADDR_HI);
+    check_read(A_ERR_COUNT);
+    check_read(A_DROP_COUNT);
+    check_read(A_STATUS);
+  endtask
+
+  task automatic host_errors();
+    int unsigned irq_before;
+    check_errors();
+    error_event(2'd1, 1'b0, 1'b0, ERR_CLIENT_LOAD, 4'd0, 64'h0000_0001_0001_0800);
+    check_errors();
+    error_event(2'd1, 1'b1, 1'b1, ERR_CLIENT_CPL, 4'd9, 64'h0000_0000_0000_2000);
+    check_errors();
+    model_write(A_ERR_STATUS, 32'd0);
+    check_errors();
+    error_event(2'd2, 1'b1, 1'b1, ERR_CLIENT_HOSTWR, 4'd0, 64'hFFFF_0000_1234_5680);
+    check_errors();
+    model_write(A_ERR_STATUS, 32'hFFFF_FFFF);
+    error_event(2'd1, 1'b0, 1'b1, ERR_CLIENT_FETCH, 4'd15, 64'h40);
+    check_errors();
+
+    // completion drops, one or two a cycle
+    repeat (5) begin
+      @(negedge clk);
+      drop_count = 2'($urandom_range(1, 2));
+      drop_total += 32'(drop_count);
+      @(negedge clk);
+      drop_count = '0;
+    end
+    check_errors();
+
+    // a ring or queue entering its error state pulses the line only with queue 0's enable
+    sq_error <= '0;
+    cq_error <= '0;
+    repeat (3) @(posedge clk);
+    model_write(queue_reg(0, 0, 4), 32'h0);
+    irq_before = irq_pulses;
+    sq_error <= 16'h0010;
+    repeat (4) @(posedge clk);
+    if (irq_pulses != irq_before) begin
+      $error("error interrupt with queue 0's interrupt enable clear");
+      errors++;
+    end
+    model_write(queue_reg(0, 0, 4), 32'h2);
+    irq_before = irq_pulses;
+    cq_error <= 16'h0100;
+    repeat (4) @(posedge clk);
+    sq_error <= 16'h0011;
+    cq_error <= 16'h0101;
+    repeat (4) @(posedge clk);
+    sq_error <= 16'h0001;
+    repeat (4) @(posedge clk);
+    if (irq_pulses != irq_before + 2) begin
+      $error("%0d error interrupts, expected 2", irq_pulses - irq_before);
+      errors++;
+    end
+    check_read(queue_reg(1, 4, 7));
+    check_read(queue_reg(0, 8, 7));
+    sq_error <= '0;
+    cq_error <= '0;
+    @(posedge clk);
+  endtask
+
   // ---------------------------------------------------------------------------
   // random traffic
 
@@ -762,6 +948,11 @@ module tb_regs;
     init_done <= $urandom_range(0, 1);
     idle <= $urandom_range(0, 1);
     live_count <= 7'($urandom_range(0, 64));
+    free_pages <= npages_t'($urandom_range(0, 256));
+    free_blocks <= 7'($urandom_range(0, 64));
+    sq_error <= 16'($urandom);
+    cq_error <= 16'($urandom);
+    @(posedge clk);
     @(posedge clk);
     if (pick >= 90) begin
       // a legal staged entry and its shadow write
@@ -812,7 +1003,7 @@ module tb_regs;
       if (info(16'(a)).kind != K_UNMAPPED) mapped.push_back(16'(a));
     end
     for (int q = 0; q < 16; q++) begin
-      for (int s = 0; s < 7; s++) begin
+      for (int s = 0; s < 8; s++) begin
         mapped.push_back(queue_reg(1, q, s));
         mapped.push_back(queue_reg(0, q, s));
       end
@@ -826,6 +1017,12 @@ module tb_regs;
     init_done = 1'b0;
     idle = 1'b1;
     live_count = '0;
+    free_pages = '0;
+    free_blocks = '0;
+    sq_error = '0;
+    cq_error = '0;
+    drop_count = '0;
+    dma_err = '0;
     awvalid = 1'b0;
     wvalid = 1'b0;
     arvalid = 1'b0;
@@ -893,6 +1090,7 @@ module tb_regs;
     range_checks();
     same_cycle();
     busy_hold();
+    host_errors();
     repeat (RANDOM_OPS) random_op();
     check_all_registers();
 
