@@ -5,7 +5,9 @@
 // address stage, a small FIFO and an output register to the DMA engine, and a
 // FIFO of queue numbers follows the writes so that each write-done pulse
 // advances the right tail. Disabling a queue makes its entries in flight stale,
-// so they are dropped before the DMA or their write-done pulses are ignored.
+// so they are dropped before the DMA or their write-done pulses are ignored. A
+// failed entry write does the same and leaves the queue in its error state,
+// where completions are taken at once and dropped until the queue is disabled.
 module erm_cq_writer
   import erm_pkg::*;
 (
@@ -16,6 +18,8 @@ module erm_cq_writer
     input  erm_cq_cfg_t [N_CQ-1:0] regs_cq_cfg,
     input  erm_db_t                regs_cq_db,
     output ring_idx_t   [N_CQ-1:0] cq_regs_tail,
+    output logic        [N_CQ-1:0] cq_regs_error,
+    output logic        [     1:0] cq_regs_drop_count,
 
     // completions, accepted whenever the queue's ready bit is set
     input  logic                    seq_cq_cpl_valid,
@@ -27,6 +31,7 @@ module erm_cq_writer
     input  logic           dma_cq_wr_ready,
     output erm_cplwr_req_t cq_dma_wr,
     input  logic           dma_cq_wr_done,
+    input  logic           dma_cq_wr_err,
 
     output logic [N_CQ-1:0] irq
 );
@@ -62,9 +67,12 @@ module erm_cq_writer
   flight_t [N_CQ-1:0] issued_q;
   flight_t [N_CQ-1:0] stale_queued_q;
   flight_t [N_CQ-1:0] stale_issued_q;
+  logic [N_CQ-1:0] error_q;
+  logic [1:0] drop_count_q;
 
   // entry path
   logic accept;
+  logic accept_write;
   erm_cpl_t accept_entry;
   logic q1_valid_q;
   cq_id_t q1_cq_q;
@@ -98,11 +106,12 @@ module erm_cq_writer
 
   // accept into the queue's next slot
   assign accept = seq_cq_cpl_valid && cq_seq_ready[seq_cq_cpl.cq];
+  assign accept_write = accept && !error_q[seq_cq_cpl.cq];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       q1_valid_q <= 1'b0;
-    end else if (accept) begin
+    end else if (accept_write) begin
       q1_valid_q <= 1'b1;
     end else if (q1_push) begin
       q1_valid_q <= 1'b0;
@@ -115,7 +124,7 @@ module erm_cq_writer
   end
 
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (accept_write) begin
       q1_cq_q <= seq_cq_cpl.cq;
       q1_slot_q <= alloc_q[seq_cq_cpl.cq];
       q1_base_q <= regs_cq_cfg[seq_cq_cpl.cq].base[ADDR_W-1:CQ_ALIGN_W];
@@ -125,6 +134,7 @@ module erm_cq_writer
 
   // entry address, then the FIFO
   assign q1_pending.cq = q1_cq_q;
+  assign q1_pending.wr.cq = q1_cq_q;
   assign q1_pending.wr.entry = q1_entry_q;
   assign q1_pending.wr.addr = {q1_base_q + (ADDR_W - CQ_ALIGN_W)'(q1_slot_q), CQ_ALIGN_W'(0)};
   assign q1_push = q1_valid_q && fifo_push_ready;
@@ -204,8 +214,12 @@ module erm_cq_writer
       issued_q       <= '0;
       stale_queued_q <= '0;
       stale_issued_q <= '0;
+      error_q        <= '0;
+      drop_count_q   <= '0;
       written        <= '0;
     end else begin
+      logic [1:0] drops;
+      drops = '0;
       for (int unsigned q = 0; q < N_CQ; q++) begin
         ring_idx_t mask;
         ring_idx_t alloc_next;
@@ -217,23 +231,36 @@ module erm_cq_writer
         logic loaded;
         logic done;
         logic done_stale;
+        logic failed;
         flight_t queued_next;
         flight_t issued_next;
         flight_t stale_queued_next;
         flight_t stale_issued_next;
 
         mask = size_mask(regs_cq_cfg[q].log2_size);
-        take = accept && (seq_cq_cpl.cq == cq_id_t'(q));
+        take = accept_write && (seq_cq_cpl.cq == cq_id_t'(q));
         dropped = fifo_pop && head_stale && (fifo_head.cq == cq_id_t'(q));
         loaded = out_load && (fifo_head.cq == cq_id_t'(q));
         done = dma_cq_wr_done && (done_cq == cq_id_t'(q));
         done_stale = done && (stale_issued_q[q] != '0);
+        failed = done && !done_stale && dma_cq_wr_err;
+
+        // from the failed entry on, every completion of a queue in error is counted as dropped
+        if (error_q[q] && accept && (seq_cq_cpl.cq == cq_id_t'(q))) begin
+          drops = drops + 2'd1;
+        end
+        if (error_q[q] && dropped) begin
+          drops = drops + 2'd1;
+        end
+        if ((error_q[q] && done_stale) || failed) begin
+          drops = drops + 2'd1;
+        end
 
         alloc_next = take ? (alloc_q[q] + 1'b1) & mask : alloc_q[q];
         phase_next = (take && (alloc_next == '0)) ? !phase_q[q] : phase_q[q];
         head_next = (regs_cq_db.valid && (regs_cq_db.index == 5'(q))) ?
             regs_cq_db.value & mask : head_q[q];
-        tail_next = (done && !done_stale) ? (tail_q[q] + 1'b1) & mask : tail_q[q];
+        tail_next = (done && !done_stale && !failed) ? (tail_q[q] + 1'b1) & mask : tail_q[q];
 
         queued_next = queued_q[q] + flight_t'(take) - flight_t'(dropped) - flight_t'(loaded);
         issued_next = issued_q[q] + flight_t'(loaded) - flight_t'(done);
@@ -243,7 +270,7 @@ module erm_cq_writer
         enable_q[q] <= regs_cq_cfg[q].enable;
         queued_q[q] <= queued_next;
         issued_q[q] <= issued_next;
-        written[q]  <= done && !done_stale;
+        written[q]  <= done && !done_stale && !failed;
 
         // a disabled queue sits at slot 0 with phase 1, and what it had in flight is stale
         if (!regs_cq_cfg[q].enable) begin
@@ -252,18 +279,22 @@ module erm_cq_writer
           phase_q[q] <= 1'b1;
           tail_q[q]  <= '0;
           ready_q[q] <= 1'b0;
+          error_q[q] <= 1'b0;
         end else begin
+          if (failed) begin
+            error_q[q] <= 1'b1;
+          end
           head_q[q] <= head_next;
           alloc_q[q] <= alloc_next;
           phase_q[q] <= phase_next;
           tail_q[q] <= tail_next;
           ready_q[q] <= (((alloc_next + 1'b1) & mask) != head_next) && (buffered + ($bits(
               buffered
-          ))'(accept) <= ($bits(
+          ))'(accept_write) <= ($bits(
               buffered
           ))'(ENTRY_FIFO_DEPTH));
         end
-        if (enable_q[q] && !regs_cq_cfg[q].enable) begin
+        if ((enable_q[q] && !regs_cq_cfg[q].enable) || failed) begin
           stale_queued_q[q] <= queued_next;
           stale_issued_q[q] <= issued_next;
         end else begin
@@ -271,17 +302,20 @@ module erm_cq_writer
           stale_issued_q[q] <= stale_issued_next;
         end
       end
+      drop_count_q <= drops;
     end
   end
 
   // a queue disabled in the cycle before its ready bit falls still refuses
   always_comb begin
     for (int unsigned q = 0; q < N_CQ; q++) begin
-      cq_seq_ready[q] = ready_q[q] && regs_cq_cfg[q].enable;
+      cq_seq_ready[q] = (ready_q[q] || error_q[q]) && regs_cq_cfg[q].enable;
     end
   end
 
   assign cq_regs_tail = tail_q;
+  assign cq_regs_error = error_q;
+  assign cq_regs_drop_count = drop_count_q;
 
   // interrupt moderation
   for (genvar q = 0; q < N_CQ; q++) begin : g_moderation

@@ -10,7 +10,7 @@ bind erm_cq_writer erm_cq_writer_chk u_cq_writer_chk (
     .cq_dma_wr      (cq_dma_wr),
     .dma_cq_wr_done (dma_cq_wr_done),
     .irq            (irq),
-    .accept         (accept),
+    .accept         (accept_write),
     .q1_valid_q     (q1_valid_q),
     .q1_push        (q1_push),
     .out_fire       (out_fire),

@@ -1,4 +1,5 @@
-// Completion writer test: host queues with a software model, full queues, moderation
+// Completion writer test: host queues with a software model, full queues, moderation, failed
+// entry writes
 // verilator lint_off BLKSEQ
 // verilator lint_off PROCASSINIT
 // verilator lint_off SYNCASYNCNET
@@ -25,7 +26,11 @@ module tb_cq;
   logic wr_ready;
   erm_cplwr_req_t wr;
   logic wr_done;
+  logic wr_err;
   logic [N_CQ-1:0] irq;
+  logic [N_CQ-1:0] cq_error;
+  logic [1:0] drop_count;
+  int unsigned drops_seen = 0;
 
   int unsigned errors = 0;
   int unsigned produced = 0;
@@ -45,19 +50,22 @@ module tb_cq;
   end
 
   erm_cq_writer u_dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .regs_cq_cfg     (cfg),
-      .regs_cq_db      (db),
-      .cq_regs_tail    (tail),
-      .seq_cq_cpl_valid(cpl_valid),
-      .seq_cq_cpl      (cpl),
-      .cq_seq_ready    (ready),
-      .cq_dma_wr_valid (wr_valid),
-      .dma_cq_wr_ready (wr_ready),
-      .cq_dma_wr       (wr),
-      .dma_cq_wr_done  (wr_done),
-      .irq             (irq)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .regs_cq_cfg       (cfg),
+      .regs_cq_db        (db),
+      .cq_regs_tail      (tail),
+      .cq_regs_error     (cq_error),
+      .cq_regs_drop_count(drop_count),
+      .seq_cq_cpl_valid  (cpl_valid),
+      .seq_cq_cpl        (cpl),
+      .cq_seq_ready      (ready),
+      .cq_dma_wr_valid   (wr_valid),
+      .dma_cq_wr_ready   (wr_ready),
+      .cq_dma_wr         (wr),
+      .dma_cq_wr_done    (wr_done),
+      .dma_cq_wr_err     (wr_err),
+      .irq               (irq)
   );
 
   // ---------------------------------------------------------------------------
@@ -116,6 +124,7 @@ module tb_cq;
   erm_cplwr_req_t flight[$];
   longint unsigned flight_due[$];
   erm_cpl_t memory[longint unsigned];
+  bit fail_addr[longint unsigned];
   int unsigned wr_ready_pct = 70;
   int unsigned latency_max = 40;
   // one clock is four time units
@@ -126,11 +135,17 @@ module tb_cq;
   always @(posedge clk) begin
     if (rst_n) begin
       wr_done <= 1'b0;
+      wr_err  <= 1'b0;
+      drops_seen += drop_count;
       if (flight.size() > 0 && flight_due[0] <= cycle()) begin
         erm_cplwr_req_t w;
         w = flight.pop_front();
         void'(flight_due.pop_front());
-        memory[w.addr] = w.entry;
+        if (fail_addr.exists(w.addr)) begin
+          wr_err <= 1'b1;
+        end else begin
+          memory[w.addr] = w.entry;
+        end
         wr_done <= 1'b1;
       end
       if (wr_valid && wr_ready) begin
@@ -222,7 +237,8 @@ module tb_cq;
       for (int q = 0; q < N_CQ; q++) begin
         int unsigned size;
         size = 1 << cfg[q].log2_size;
-        if (cfg[q].enable && consumer_stalled[q] && (u_dut.alloc_q[q] + 1) % size == u_dut.head_q[q])
+        if (cfg[q].enable && !cq_error[q] && consumer_stalled[q] &&
+            (u_dut.alloc_q[q] + 1) % size == u_dut.head_q[q])
         begin
           full_cycles++;
           if (ready[q]) begin
@@ -389,9 +405,61 @@ module tb_cq;
     produce_mask = 16'hFFFF;
   endtask
 
+  // A failed entry write stops the queue at that slot, and every completion from it on is
+  // taken and dropped until the queue is disabled. The other queues go on.
+  task automatic failed_entry();
+    int unsigned drops_before;
+    longint unsigned fail;
+    configure(5, 3, 8'd1, 16'd0, 1'b0);
+    produce_mask = 16'h0020;
+    produce_pct  = 0;
+    consume_pct  = 100;
+    @(negedge clk);
+    repeat (3) waiting[5].push_back(new_completion(5));
+    produced += 3;
+    repeat (300) @(posedge clk);
+    if (tail[5] != 3 || in_queue[5].size() != 0) begin
+      $error("failed entry: tail %0d after three entries, %0d not consumed", tail[5],
+             in_queue[5].size());
+      errors++;
+    end
+    consumer_stalled[5] = 1'b1;
+    fail = slot_addr(5, 3);
+    fail_addr[fail] = 1'b1;
+    drops_before = drops_seen;
+    @(negedge clk);
+    repeat (10) waiting[5].push_back(new_completion(5));
+    produced += 10;
+    repeat (600) @(posedge clk);
+    if (!cq_error[5] || cq_error != 16'h0020 || tail[5] != 3 || waiting[5].size() != 0 ||
+        drops_seen - drops_before != 10) begin
+      $error("failed entry: error %h, tail %0d, %0d held, %0d dropped, expected 0020 3 0 10",
+             cq_error, tail[5], waiting[5].size(), drops_seen - drops_before);
+      errors++;
+    end
+    fail_addr.delete();
+    configure(5, 3, 8'd1, 16'd0, 1'b0);
+    consumer_stalled[5] = 1'b0;
+    @(posedge clk);
+    if (cq_error != '0) begin
+      $error("failed entry: error %h after the disable", cq_error);
+      errors++;
+    end
+    @(negedge clk);
+    repeat (12) waiting[5].push_back(new_completion(5));
+    produced += 12;
+    drain();
+    if (drops_seen - drops_before != 10) begin
+      $error("failed entry: %0d drops after the restart", drops_seen - drops_before - 10);
+      errors++;
+    end
+    produce_mask = 16'hFFFF;
+  endtask
+
   initial begin
     cfg = '0;
     db = '0;
+    wr_err = 1'b0;
     cpl_valid = 1'b0;
     cpl = '0;
     wr_ready = 1'b0;
@@ -462,6 +530,7 @@ module tb_cq;
     drain();
 
     moderation_example();
+    failed_entry();
 
     $display(
         "TEST tb_cq %s: %0d completions, %0d accepted, %0d consumed, %0d interrupts, %0d full cycles with %0d others passing, %0d errors",
