@@ -6,7 +6,8 @@
 // batch request per cycle goes to the DMA engine. Staged head commands are
 // offered in weighted round-robin order with at most one offer per ring between
 // offer and result, and a deferred ring sleeps until its pages and a free
-// context are there, or for 64 cycles.
+// context are there, or for 64 cycles. A fetch beat with an error stops its
+// ring like a disable that keeps head and tail, until SQ_CTRL is written.
 module erm_sq_fetch
   import erm_pkg::*;
 (
@@ -17,7 +18,9 @@ module erm_sq_fetch
     input  erm_ctl_t                  regs_all_ctl,
     input  erm_sq_cfg_t [N_RINGS-1:0] regs_sq_cfg,
     input  erm_db_t                   regs_sq_db,
+    input  logic        [N_RINGS-1:0] regs_sq_restart,
     output ring_idx_t   [N_RINGS-1:0] sq_regs_head,
+    output logic        [N_RINGS-1:0] sq_regs_error,
     input  logic                      all_sq_init_done,
 
     // command fetch reads
@@ -85,6 +88,7 @@ module erm_sq_fetch
   npages_t [N_RINGS-1:0] need_pages_q;
   logic [N_RINGS-1:0][WAIT_W-1:0] wait_q;
   logic [N_RINGS-1:0] enable_q;
+  logic [N_RINGS-1:0] error_q;
   npages_t free_pages_q;
   logic ctx_avail_q;
   logic running;
@@ -115,6 +119,7 @@ module erm_sq_fetch
   logic [1:0] land_count;
   logic land_last;
   logic land_discard;
+  logic land_fail;
 
   // offers
   logic [N_RINGS-1:0] offer_req;
@@ -169,7 +174,7 @@ module erm_sq_fetch
         room = count_t'(SQ_BATCH_CMDS) - staged_q[r] - inflight_q[r];
         batch = (contiguous < span_t'(room)) ? count_t'(contiguous) : room;
         fetch_count_q[r] <= batch;
-        fetch_want_q[r] <= regs_sq_cfg[r].enable && running && (batch != '0) &&
+        fetch_want_q[r] <= regs_sq_cfg[r].enable && !error_q[r] && running && (batch != '0) &&
             ((span_t'(batch) == contiguous) || (room >= count_t'(FETCH_MIN)));
       end
     end
@@ -179,7 +184,7 @@ module erm_sq_fetch
   // request, until its plan has caught up.
   always_comb begin
     for (int unsigned r = 0; r < N_RINGS; r++) begin
-      fetch_req[r] = fetch_want_q[r] && !fetch_blocked_q[r] && regs_sq_cfg[r].enable;
+      fetch_req[r] = fetch_want_q[r] && !fetch_blocked_q[r] && regs_sq_cfg[r].enable && !error_q[r];
     end
   end
 
@@ -254,8 +259,10 @@ module erm_sq_fetch
       .out_data (sq_dma_fetch)
   );
 
-  // staging store, which drops the beats of a ring disabled since their request
-  assign land_discard = (stale_q[land_ring] != '0);
+  // staging store, which drops the beats of a ring disabled or failed since their request
+  assign land_discard = (stale_q[land_ring] != '0) || error_q[land_ring] || dma_sq_beat.err;
+  assign land_fail = land_valid && dma_sq_beat.err && (stale_q[land_ring] == '0) &&
+      !error_q[land_ring];
 
   erm_sq_stage #(
       .REQ_DEPTH(REQ_DEPTH)
@@ -284,7 +291,7 @@ module erm_sq_fetch
   // offers in weighted round robin, where a ring waiting for its result keeps the round open
   always_comb begin
     for (int unsigned r = 0; r < N_RINGS; r++) begin
-      offer_req[r] = regs_sq_cfg[r].enable && running && (staged_q[r] != '0) &&
+      offer_req[r] = regs_sq_cfg[r].enable && !error_q[r] && running && (staged_q[r] != '0) &&
           (state_q[r] == RING_IDLE);
       offer_hold[r] = regs_sq_cfg[r].enable && (state_q[r] == RING_OFFERED);
       weights[r] = regs_sq_cfg[r].weight;
@@ -346,6 +353,7 @@ module erm_sq_fetch
       need_pages_q <= '0;
       wait_q       <= '0;
       enable_q     <= '0;
+      error_q      <= '0;
     end else begin
       for (int unsigned r = 0; r < N_RINGS; r++) begin
         ring_idx_t mask;
@@ -356,6 +364,8 @@ module erm_sq_fetch
         logic result;
         logic taken;
         logic wake;
+        logic fail;
+        ring_idx_t head_next;
         count_t land_cmds;
         reqs_t requests_next;
         reqs_t stale_next;
@@ -368,6 +378,8 @@ module erm_sq_fetch
         land_cmds = landed ? count_t'(land_count) : '0;
         result = seq_sq_result_valid && (seq_sq_result_ring == ring_id_t'(r));
         taken = result && seq_sq_result_taken && !flush_q[r];
+        fail = land_fail && (land_ring == ring_id_t'(r));
+        head_next = taken ? (head_q[r] + 1'b1) & mask : head_q[r];
         wake = ((free_pages_q >= need_pages_q[r]) && ctx_avail_q) ||
             (wait_q[r] == WAIT_W'(WAKE_CYCLES - 1));
 
@@ -376,8 +388,8 @@ module erm_sq_fetch
         requests_q[r] <= requests_next;
         enable_q[r]   <= regs_sq_cfg[r].enable;
 
-        // a disabled ring stays empty, and the requests it had out become stale
-        if (enable_q[r] && !regs_sq_cfg[r].enable) begin
+        // a disabled or failed ring stays empty, and the requests it had out become stale
+        if ((enable_q[r] && !regs_sq_cfg[r].enable) || fail) begin
           stale_q[r] <= requests_next;
         end else begin
           stale_q[r] <= stale_next;
@@ -389,6 +401,17 @@ module erm_sq_fetch
           fetch_q[r]    <= '0;
           staged_q[r]   <= '0;
           inflight_q[r] <= '0;
+          error_q[r]    <= 1'b0;
+        end else if (fail || error_q[r]) begin
+          // the ring refetches from its head once restarted, and an offer out may still be taken
+          if (doorbell) begin
+            tail_q[r] <= regs_sq_db.value & mask;
+          end
+          head_q[r]     <= head_next;
+          fetch_q[r]    <= head_next;
+          staged_q[r]   <= '0;
+          inflight_q[r] <= '0;
+          error_q[r]    <= !regs_sq_restart[r] || fail;
         end else begin
           if (doorbell) begin
             tail_q[r] <= regs_sq_db.value & mask;
@@ -396,10 +419,8 @@ module erm_sq_fetch
           if (issue) begin
             fetch_q[r] <= (fetch_q[r] + ring_idx_t'(fetch_count_q[r])) & mask;
           end
-          if (taken) begin
-            head_q[r] <= (head_q[r] + 1'b1) & mask;
-          end
-          staged_q[r]   <= staged_q[r] + land_cmds - count_t'(taken);
+          head_q[r] <= head_next;
+          staged_q[r] <= staged_q[r] + land_cmds - count_t'(taken);
           inflight_q[r] <= inflight_q[r] + (issue ? fetch_count_q[r] : '0) - land_cmds;
         end
 
@@ -435,6 +456,7 @@ module erm_sq_fetch
     end
   end
 
-  assign sq_regs_head = head_q;
+  assign sq_regs_head  = head_q;
+  assign sq_regs_error = error_q;
 
 endmodule

@@ -94,8 +94,8 @@ module erm_sq_stage
   );
 
   // the checker compares the beat's ring and last flag with the request
-  logic [$bits(ring_id_t):0] unused_beat_tag;
-  assign unused_beat_tag = {beat.ring, beat.last};
+  logic [$bits(ring_id_t)+1:0] unused_beat_tag;
+  assign unused_beat_tag = {beat.ring, beat.err, beat.last};
 
   // beats are always taken once out of reset
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,4 +1,4 @@
-// Command fetch test: host rings in a memory model, DMA and admission models
+// Command fetch test: host rings in a memory model, DMA and admission models, fetch errors
 // verilator lint_off BLKSEQ
 // verilator lint_off PROCASSINIT
 // verilator lint_off SYNCASYNCNET
@@ -19,6 +19,8 @@ module tb_sq;
   erm_sq_cfg_t [N_RINGS-1:0] cfg;
   erm_db_t db;
   ring_idx_t [N_RINGS-1:0] head;
+  logic [N_RINGS-1:0] restart;
+  logic [N_RINGS-1:0] ring_error;
   logic init_done;
   logic fetch_valid;
   logic fetch_ready;
@@ -61,7 +63,9 @@ module tb_sq;
       .regs_all_ctl       (ctl),
       .regs_sq_cfg        (cfg),
       .regs_sq_db         (db),
+      .regs_sq_restart    (restart),
       .sq_regs_head       (head),
+      .sq_regs_error      (ring_error),
       .all_sq_init_done   (init_done),
       .sq_dma_fetch_valid (fetch_valid),
       .dma_sq_fetch_ready (fetch_ready),
@@ -94,6 +98,7 @@ module tb_sq;
   // software: commands in host memory, tail doorbells
 
   erm_cmd_t memory[N_RINGS][int unsigned];
+  bit fail_slot[N_RINGS][int unsigned];
   longint unsigned last_config[N_RINGS];
   int unsigned sw_tail[N_RINGS];
   int unsigned epoch[N_RINGS];
@@ -225,10 +230,14 @@ module tb_sq;
         beat_valid <= 1'b1;
         beat.ring  <= ring_id_t'(q.ring);
         beat.last  <= (2 * beat_sent + 2 >= q.count);
+        beat.err   <= 1'b0;
         for (int unsigned h = 0; h < 2; h++) begin
           int unsigned slot;
           slot = q.index + 2 * beat_sent + h;
-          if (2 * beat_sent + h < q.count && memory[q.ring].exists(slot)) begin
+          if (fail_slot[q.ring].exists(slot)) begin
+            beat.err <= 1'b1;
+            beat.data[512*h+:512] <= {16{$urandom}};
+          end else if (2 * beat_sent + h < q.count && memory[q.ring].exists(slot)) begin
             beat.data[512*h+:512] <= memory[q.ring][slot];
           end else begin
             beat.data[512*h+:512] <= {16{$urandom}};
@@ -467,7 +476,59 @@ module tb_sq;
     drain(60000);
   endtask
 
+  // A failed fetch stops its ring before the command whose bytes failed, doorbells are still
+  // recorded, and a write of SQ_CTRL makes the ring fetch again from its head.
+  task automatic post_now(int unsigned r, int unsigned count);
+    int unsigned size;
+    size = ring_size(r);
+    @(negedge clk);
+    for (int unsigned i = 0; i < count; i++) begin
+      erm_cmd_t c;
+      c = new_command(r);
+      memory[r][sw_tail[r]] = c;
+      expected[r].push_back(c);
+      sw_tail[r] = (sw_tail[r] + 1) % size;
+      posted_total++;
+    end
+    db.valid = 1'b1;
+    db.index = 5'(r);
+    db.value = 16'(sw_tail[r]);
+  endtask
+
+  task automatic fetch_error();
+    int unsigned taken_before;
+    post_pct = 0;
+    configure(2, 6, 1);
+    taken_before = taken_count[2];
+    fail_slot[2][9] = 1'b1;
+    post_now(2, 20);
+    repeat (600) @(posedge clk);
+    if (ring_error != 16'h0004 || head[2] > 9 || taken_count[2] - taken_before != head[2]) begin
+      $error("fetch error: error %h, head %0d, %0d taken, expected 0004 and at most 9", ring_error,
+             head[2], taken_count[2] - taken_before);
+      errors++;
+    end
+    post_now(2, 5);
+    repeat (300) @(posedge clk);
+    if (ring_error != 16'h0004 || head[2] > 9) begin
+      $error("fetch error: the ring went on after a doorbell, head %0d", head[2]);
+      errors++;
+    end
+    fail_slot[2].delete();
+    @(negedge clk);
+    restart = 16'h0004;
+    @(negedge clk);
+    restart = '0;
+    drain(20000);
+    if (ring_error != '0 || taken_count[2] - taken_before != 25) begin
+      $error("fetch error: error %h, %0d taken after the restart, expected 25", ring_error,
+             taken_count[2] - taken_before);
+      errors++;
+    end
+  endtask
+
   initial begin
+    restart = '0;
     ctl = '0;
     cfg = '0;
     db = '0;
@@ -558,6 +619,7 @@ module tb_sq;
     end
     drain(20000);
 
+    fetch_error();
     measure_weights();
 
     $display(
