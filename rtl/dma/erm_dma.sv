@@ -2,7 +2,9 @@
 // host-packet payloads reserve reorder-buffer space before their AR goes out, use one ID per
 // burst and are returned to each client in its own request order, realigned to line byte 0.
 // Write-backs, received payload and completion entries share the write channels, with bursts
-// cut at 4 KiB pages and done events that wait for the write responses.
+// cut at 4 KiB pages and done events that wait for the write responses. Requests of aborting
+// contexts that have not gone out on AXI are answered without a burst, and bursts answered
+// with an error are reported to the registers and abort their context.
 module erm_dma
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -90,71 +92,101 @@ module erm_dma
     input  logic           cq_dma_wr_valid,
     output logic           dma_cq_wr_ready,
     input  erm_cplwr_req_t cq_dma_wr,
-    output logic           dma_cq_wr_done
+    output logic           dma_cq_wr_done,
+    output logic           dma_cq_wr_err,
+
+    // aborting contexts, and the errors of host memory
+    input  logic          [N_CTX-1:0] seq_dma_ctx_abort,
+    output erm_abort_t                dma_seq_abort,
+    output erm_host_err_t             dma_regs_err
 );
 
-  logic                                         active_q;
+  logic                                          active_q;
 
   // read path
-  logic                                         request_issue_item_valid;
-  logic                                         issue_request_item_ready;
-  rd_item_t                                     request_issue_item;
-  logic         [RD_CLIENTS-1:0]                request_reader_grant;
-  rd_walk_t                                     request_reader_walk;
-  realign_t                                     request_path_realign;
-  ring_id_t                                     request_path_ring;
-  load_tag_t                                    request_path_load;
-  logic         [RD_CLIENTS-1:0]                reader_request_space;
-  logic         [RD_CLIENTS-1:0]                path_request_space;
-  tx_slot_t                                     reader_request_slot;
+  logic                                          request_issue_item_valid;
+  logic                                          issue_request_item_ready;
+  rd_item_t                                      request_issue_item;
+  logic          [RD_CLIENTS-1:0]                request_reader_grant;
+  rd_walk_t                                      request_reader_walk;
+  realign_t                                      request_path_realign;
+  ring_id_t                                      request_path_ring;
+  load_tag_t                                     request_path_load;
+  ctx_id_t                                       request_path_tx_ctx;
+  logic                                          request_all_drop_valid;
+  erm_dma_done_t                                 request_all_drop;
+  logic                                          path_request_load_busy;
+  logic                                          path_all_load_done_valid;
+  erm_dma_done_t                                 path_all_load_done;
+  logic                                          issue_response_synth_valid;
+  logic                                          response_issue_synth_ready;
+  synth_burst_t                                  issue_response_synth;
+  logic                                          response_reader_fill_err;
+  logic                                          response_reader_arrive_err;
+  logic          [RD_CLIENTS-1:0]                reader_path_err;
+  logic                                          response_err_valid;
+  rd_client_e                                    response_err_client;
+  ctx_id_t                                       response_err_owner;
+  line_addr_t                                    response_err_line;
+  logic                                          response_err_decerr;
+  logic          [RD_CLIENTS-1:0]                reader_request_space;
+  logic          [RD_CLIENTS-1:0]                path_request_space;
+  tx_slot_t                                      reader_request_slot;
   // only the host-packet reader's request slot travels with the reads
   /* verilator lint_off UNUSEDSIGNAL */
-  tx_slot_t                                     fetch_reader_slot;
-  tx_slot_t                                     load_reader_slot;
+  tx_slot_t                                      fetch_reader_slot;
+  tx_slot_t                                      load_reader_slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  qpos_t        [RD_CLIENTS-1:0]                reader_issue_block_tail;
-  logic         [RD_CLIENTS-1:0]                issue_reader_block_push;
-  rob_block_t                                   issue_reader_block;
-  logic         [RD_CLIENTS-1:0]                reader_all_release_valid;
-  rob_block_t   [RD_CLIENTS-1:0]                reader_issue_release_block;
+  qpos_t         [RD_CLIENTS-1:0]                reader_issue_block_tail;
+  logic          [RD_CLIENTS-1:0]                issue_reader_block_push;
+  rob_block_t                                    issue_reader_block;
+  logic          [RD_CLIENTS-1:0]                reader_all_release_valid;
+  rob_block_t    [RD_CLIENTS-1:0]                reader_issue_release_block;
 
-  logic                                         response_issue_id_release_valid;
-  logic         [   RD_ID_W-1:0]                response_issue_id_release_id;
-  logic                                         issue_response_id_write_valid;
-  logic         [   RD_ID_W-1:0]                issue_response_id_write_id;
-  rd_id_entry_t                                 issue_response_id_write_entry;
+  logic                                          response_issue_id_release_valid;
+  logic          [   RD_ID_W-1:0]                response_issue_id_release_id;
+  logic                                          issue_response_id_write_valid;
+  logic          [   RD_ID_W-1:0]                issue_response_id_write_id;
+  rd_id_entry_t                                  issue_response_id_write_entry;
 
-  logic                                         response_rob_wr_valid;
-  logic                                         response_rob_wr_bank;
-  rob_addr_t                                    response_rob_wr_addr;
-  line_t                                        response_rob_wr_data;
-  logic         [RD_CLIENTS-1:0]                response_reader_fill_valid;
-  qpos_t                                        response_reader_fill_qpos;
-  logic         [  ROB_SLOT_W:0]                response_reader_fill_level;
-  logic                                         response_reader_arrive_valid;
-  tx_slot_t                                     response_reader_arrive_slot;
+  logic                                          response_rob_wr_valid;
+  logic                                          response_rob_wr_bank;
+  rob_addr_t                                     response_rob_wr_addr;
+  line_t                                         response_rob_wr_data;
+  logic          [RD_CLIENTS-1:0]                response_reader_fill_valid;
+  qpos_t                                         response_reader_fill_qpos;
+  logic          [  ROB_SLOT_W:0]                response_reader_fill_level;
+  logic                                          response_reader_arrive_valid;
+  tx_slot_t                                      response_reader_arrive_slot;
 
-  logic         [RD_CLIENTS-1:0][ROB_BANKS-1:0] reader_rob_req;
-  rob_addr_t    [RD_CLIENTS-1:0][ROB_BANKS-1:0] reader_rob_addr;
-  logic         [RD_CLIENTS-1:0][ROB_BANKS-1:0] rob_reader_gnt;
-  line_t        [ ROB_BANKS-1:0]                rob_reader_data;
+  logic          [RD_CLIENTS-1:0][ROB_BANKS-1:0] reader_rob_req;
+  rob_addr_t     [RD_CLIENTS-1:0][ROB_BANKS-1:0] reader_rob_addr;
+  logic          [RD_CLIENTS-1:0][ROB_BANKS-1:0] rob_reader_gnt;
+  line_t         [ ROB_BANKS-1:0]                rob_reader_data;
 
-  logic         [RD_CLIENTS-1:0]                reader_path_valid;
-  logic         [RD_CLIENTS-1:0]                path_reader_ready;
-  line_t        [RD_CLIENTS-1:0]                reader_path_data;
-  logic         [RD_CLIENTS-1:0]                reader_path_last;
+  logic          [RD_CLIENTS-1:0]                reader_path_valid;
+  logic          [RD_CLIENTS-1:0]                path_reader_ready;
+  line_t         [RD_CLIENTS-1:0]                reader_path_data;
+  logic          [RD_CLIENTS-1:0]                reader_path_last;
 
   // write path
-  logic         [WR_CLIENTS-1:0]                client_wr_aw_valid;
-  wr_burst_t    [WR_CLIENTS-1:0]                client_wr_aw_burst;
-  retire_idx_t  [WR_CLIENTS-1:0]                client_wr_aw_idx;
-  logic         [WR_CLIENTS-1:0]                wr_client_aw_ready;
-  logic         [WR_CLIENTS-1:0]                client_wr_w_valid;
-  wr_beat_t     [WR_CLIENTS-1:0]                client_wr_w_beat;
-  logic         [WR_CLIENTS-1:0]                wr_client_w_ready;
-  logic         [WR_CLIENTS-1:0]                wr_client_b_valid;
-  retire_idx_t                                  wr_client_b_idx;
+  logic          [WR_CLIENTS-1:0]                client_wr_aw_valid;
+  wr_burst_t     [WR_CLIENTS-1:0]                client_wr_aw_burst;
+  retire_idx_t   [WR_CLIENTS-1:0]                client_wr_aw_idx;
+  logic          [WR_CLIENTS-1:0]                wr_client_aw_ready;
+  logic          [WR_CLIENTS-1:0]                client_wr_w_valid;
+  wr_beat_t      [WR_CLIENTS-1:0]                client_wr_w_beat;
+  logic          [WR_CLIENTS-1:0]                wr_client_w_ready;
+  logic          [WR_CLIENTS-1:0]                wr_client_b_valid;
+  retire_idx_t                                   wr_client_b_idx;
+  wr_resp_t                                      wr_client_b_resp;
+  ctx_id_t                                       wb_err_ctx;
+  ctx_id_t                                       hostwr_err_ctx;
+  ctx_id_t                                       cq_err_queue;
+  logic                                          wr_err_valid;
+  wr_client_e                                    wr_err_client;
+  ctx_id_t                                       wr_err_owner;
 
   // ports take nothing while in reset and open one cycle after it
   always_ff @(posedge clk or negedge rst_n) begin
@@ -179,6 +211,10 @@ module erm_dma
       .tx_dma_rd_valid   (tx_dma_rd_valid),
       .dma_tx_rd_ready   (dma_tx_rd_ready),
       .tx_dma_rd         (tx_dma_rd),
+      .ctx_abort         (seq_dma_ctx_abort),
+      .load_done_busy    (path_request_load_busy),
+      .drop_done_valid   (request_all_drop_valid),
+      .drop_done         (request_all_drop),
       .item_valid        (request_issue_item_valid),
       .item_ready        (issue_request_item_ready),
       .item              (request_issue_item),
@@ -187,6 +223,7 @@ module erm_dma
       .grant_realign     (request_path_realign),
       .grant_ring        (request_path_ring),
       .grant_load        (request_path_load),
+      .grant_tx_ctx      (request_path_tx_ctx),
       .walk_space        (reader_request_space),
       .path_space        (path_request_space),
       .tx_slot           (reader_request_slot),
@@ -199,6 +236,7 @@ module erm_dma
       .item_valid      (request_issue_item_valid),
       .item_ready      (issue_request_item_ready),
       .item            (request_issue_item),
+      .ctx_abort       (seq_dma_ctx_abort),
       .block_tail      (reader_issue_block_tail),
       .block_push      (issue_reader_block_push),
       .block_pushed    (issue_reader_block),
@@ -209,6 +247,9 @@ module erm_dma
       .id_write_valid  (issue_response_id_write_valid),
       .id_write_id     (issue_response_id_write_id),
       .id_write_entry  (issue_response_id_write_entry),
+      .synth_valid     (issue_response_synth_valid),
+      .synth_ready     (response_issue_synth_ready),
+      .synth_burst     (issue_response_synth),
       .m_axi_arid      (m_axi_arid),
       .m_axi_araddr    (m_axi_araddr),
       .m_axi_arlen     (m_axi_arlen),
@@ -231,6 +272,10 @@ module erm_dma
       .id_write_valid  (issue_response_id_write_valid),
       .id_write_id     (issue_response_id_write_id),
       .id_write_entry  (issue_response_id_write_entry),
+      .synth_valid     (issue_response_synth_valid),
+      .synth_ready     (response_issue_synth_ready),
+      .synth_burst     (issue_response_synth),
+      .tx_bank_req     (reader_rob_req[RDC_TX]),
       .rob_wr_valid    (response_rob_wr_valid),
       .rob_wr_bank     (response_rob_wr_bank),
       .rob_wr_addr     (response_rob_wr_addr),
@@ -238,10 +283,17 @@ module erm_dma
       .fill_valid      (response_reader_fill_valid),
       .fill_qpos       (response_reader_fill_qpos),
       .fill_level      (response_reader_fill_level),
+      .fill_err        (response_reader_fill_err),
       .arrive_valid    (response_reader_arrive_valid),
       .arrive_slot     (response_reader_arrive_slot),
+      .arrive_err      (response_reader_arrive_err),
       .id_release_valid(response_issue_id_release_valid),
-      .id_release_id   (response_issue_id_release_id)
+      .id_release_id   (response_issue_id_release_id),
+      .err_valid       (response_err_valid),
+      .err_client      (response_err_client),
+      .err_owner       (response_err_owner),
+      .err_line        (response_err_line),
+      .err_decerr      (response_err_decerr)
   );
 
   erm_dma_rob u_rob (
@@ -276,8 +328,10 @@ module erm_dma
       .fill_valid   (response_reader_fill_valid[RDC_FETCH]),
       .fill_qpos    (response_reader_fill_qpos),
       .fill_level   (response_reader_fill_level),
+      .fill_err     (response_reader_fill_err),
       .arrive_valid (1'b0),
       .arrive_slot  ('0),
+      .arrive_err   (1'b0),
       .bank_req     (reader_rob_req[RDC_FETCH]),
       .bank_addr    (reader_rob_addr[RDC_FETCH]),
       .bank_gnt     (rob_reader_gnt[RDC_FETCH]),
@@ -286,6 +340,7 @@ module erm_dma
       .out_ready    (path_reader_ready[RDC_FETCH]),
       .out_data     (reader_path_data[RDC_FETCH]),
       .out_last     (reader_path_last[RDC_FETCH]),
+      .out_err      (reader_path_err[RDC_FETCH]),
       .release_valid(reader_all_release_valid[RDC_FETCH]),
       .release_block(reader_issue_release_block[RDC_FETCH])
   );
@@ -308,8 +363,10 @@ module erm_dma
       .fill_valid   (response_reader_fill_valid[RDC_LOAD]),
       .fill_qpos    (response_reader_fill_qpos),
       .fill_level   (response_reader_fill_level),
+      .fill_err     (response_reader_fill_err),
       .arrive_valid (1'b0),
       .arrive_slot  ('0),
+      .arrive_err   (1'b0),
       .bank_req     (reader_rob_req[RDC_LOAD]),
       .bank_addr    (reader_rob_addr[RDC_LOAD]),
       .bank_gnt     (rob_reader_gnt[RDC_LOAD]),
@@ -318,6 +375,7 @@ module erm_dma
       .out_ready    (path_reader_ready[RDC_LOAD]),
       .out_data     (reader_path_data[RDC_LOAD]),
       .out_last     (reader_path_last[RDC_LOAD]),
+      .out_err      (reader_path_err[RDC_LOAD]),
       .release_valid(reader_all_release_valid[RDC_LOAD]),
       .release_block(reader_issue_release_block[RDC_LOAD])
   );
@@ -341,8 +399,10 @@ module erm_dma
       .fill_valid   (response_reader_fill_valid[RDC_TX]),
       .fill_qpos    (response_reader_fill_qpos),
       .fill_level   (response_reader_fill_level),
+      .fill_err     (response_reader_fill_err),
       .arrive_valid (response_reader_arrive_valid),
       .arrive_slot  (response_reader_arrive_slot),
+      .arrive_err   (response_reader_arrive_err),
       .bank_req     (reader_rob_req[RDC_TX]),
       .bank_addr    (reader_rob_addr[RDC_TX]),
       .bank_gnt     (rob_reader_gnt[RDC_TX]),
@@ -351,6 +411,7 @@ module erm_dma
       .out_ready    (path_reader_ready[RDC_TX]),
       .out_data     (reader_path_data[RDC_TX]),
       .out_last     (reader_path_last[RDC_TX]),
+      .out_err      (reader_path_err[RDC_TX]),
       .release_valid(reader_all_release_valid[RDC_TX]),
       .release_block(reader_issue_release_block[RDC_TX])
   );
@@ -367,6 +428,7 @@ module erm_dma
       .raw_ready        (path_reader_ready[RDC_FETCH]),
       .raw_data         (reader_path_data[RDC_FETCH]),
       .raw_last         (reader_path_last[RDC_FETCH]),
+      .raw_err          (reader_path_err[RDC_FETCH]),
       .dma_sq_beat_valid(dma_sq_beat_valid),
       .sq_dma_beat_ready(sq_dma_beat_ready),
       .dma_sq_beat      (dma_sq_beat)
@@ -383,23 +445,33 @@ module erm_dma
       .raw_ready              (path_reader_ready[RDC_LOAD]),
       .raw_data               (reader_path_data[RDC_LOAD]),
       .raw_last               (reader_path_last[RDC_LOAD]),
+      .raw_err                (reader_path_err[RDC_LOAD]),
+      .ctx_abort              (seq_dma_ctx_abort),
       .dma_scr_wr_valid       (dma_scr_wr_valid),
       .scr_dma_wr_ready       (scr_dma_wr_ready),
       .dma_scr_wr             (dma_scr_wr),
-      .dma_seq_load_done_valid(dma_seq_load_done_valid),
-      .dma_seq_load_done      (dma_seq_load_done)
+      .dma_seq_load_done_valid(path_all_load_done_valid),
+      .dma_seq_load_done      (path_all_load_done),
+      .done_next              (path_request_load_busy)
   );
+
+  // a load dropped at intake takes a cycle without a path done
+  assign dma_seq_load_done_valid = path_all_load_done_valid || request_all_drop_valid;
+  assign dma_seq_load_done = path_all_load_done_valid ? path_all_load_done : request_all_drop;
 
   erm_dma_tx_path u_tx_path (
       .clk              (clk),
       .rst_n            (rst_n),
       .info_push        (request_reader_grant[RDC_TX]),
       .info_realign     (request_path_realign),
+      .info_ctx         (request_path_tx_ctx),
       .info_space       (path_request_space[RDC_TX]),
+      .ctx_abort        (seq_dma_ctx_abort),
       .raw_valid        (reader_path_valid[RDC_TX]),
       .raw_ready        (path_reader_ready[RDC_TX]),
       .raw_data         (reader_path_data[RDC_TX]),
       .raw_last         (reader_path_last[RDC_TX]),
+      .raw_err          (reader_path_err[RDC_TX]),
       .dma_tx_beat_valid(dma_tx_beat_valid),
       .tx_dma_beat_ready(tx_dma_beat_ready),
       .dma_tx_beat      (dma_tx_beat)
@@ -428,7 +500,10 @@ module erm_dma
       .w_beat               (client_wr_w_beat[WRC_WB]),
       .w_ready              (wr_client_w_ready[WRC_WB]),
       .b_valid              (wr_client_b_valid[WRC_WB]),
-      .b_idx                (wr_client_b_idx)
+      .b_idx                (wr_client_b_idx),
+      .b_err                (wr_client_b_resp.err),
+      .b_ctx                (wb_err_ctx),
+      .ctx_abort            (seq_dma_ctx_abort)
   );
 
   erm_dma_hostwr u_hostwr (
@@ -448,7 +523,10 @@ module erm_dma
       .w_beat                   (client_wr_w_beat[WRC_HOST]),
       .w_ready                  (wr_client_w_ready[WRC_HOST]),
       .b_valid                  (wr_client_b_valid[WRC_HOST]),
-      .b_idx                    (wr_client_b_idx)
+      .b_idx                    (wr_client_b_idx),
+      .b_err                    (wr_client_b_resp.err),
+      .b_ctx                    (hostwr_err_ctx),
+      .ctx_abort                (seq_dma_ctx_abort)
   );
 
   erm_dma_cq u_cq (
@@ -459,6 +537,7 @@ module erm_dma
       .dma_cq_wr_ready(dma_cq_wr_ready),
       .cq_dma_wr      (cq_dma_wr),
       .dma_cq_wr_done (dma_cq_wr_done),
+      .dma_cq_wr_err  (dma_cq_wr_err),
       .aw_valid       (client_wr_aw_valid[WRC_CQ]),
       .aw_burst       (client_wr_aw_burst[WRC_CQ]),
       .aw_idx         (client_wr_aw_idx[WRC_CQ]),
@@ -467,7 +546,9 @@ module erm_dma
       .w_beat         (client_wr_w_beat[WRC_CQ]),
       .w_ready        (wr_client_w_ready[WRC_CQ]),
       .b_valid        (wr_client_b_valid[WRC_CQ]),
-      .b_idx          (wr_client_b_idx)
+      .b_idx          (wr_client_b_idx),
+      .b_err          (wr_client_b_resp.err),
+      .b_owner        (cq_err_queue)
   );
 
   erm_dma_wr u_wr (
@@ -497,7 +578,32 @@ module erm_dma
       .w_beat       (client_wr_w_beat),
       .w_ready      (wr_client_w_ready),
       .b_valid      (wr_client_b_valid),
-      .b_idx        (wr_client_b_idx)
+      .b_idx        (wr_client_b_idx),
+      .b_resp       (wr_client_b_resp)
+  );
+
+  // error reports
+  assign wr_err_valid = (wr_client_b_valid != '0) && wr_client_b_resp.err;
+  assign wr_err_client = wr_client_b_valid[WRC_HOST] ? WRC_HOST :
+      wr_client_b_valid[WRC_CQ] ? WRC_CQ : WRC_WB;
+  assign wr_err_owner = wr_client_b_valid[WRC_HOST] ? hostwr_err_ctx :
+      wr_client_b_valid[WRC_CQ] ? cq_err_queue : wb_err_ctx;
+
+  erm_dma_err u_err (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_valid     (response_err_valid),
+      .rd_client    (response_err_client),
+      .rd_owner     (response_err_owner),
+      .rd_line      (response_err_line),
+      .rd_decerr    (response_err_decerr),
+      .wr_valid     (wr_err_valid),
+      .wr_client    (wr_err_client),
+      .wr_owner     (wr_err_owner),
+      .wr_line      (wr_client_b_resp.line),
+      .wr_decerr    (wr_client_b_resp.decerr),
+      .dma_regs_err (dma_regs_err),
+      .dma_seq_abort(dma_seq_abort)
   );
 
 endmodule

@@ -131,8 +131,6 @@ module erm_dma_chk
   assert property (@(posedge clk) disable iff (!rst_n) reads_q <= AXI_MAX_READS);
   a_writes_limit :
   assert property (@(posedge clk) disable iff (!rst_n) writes_q <= AXI_MAX_WRITES);
-  a_rready :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_rready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,5 +1,6 @@
 // Completion entry writes, one single-beat burst with 16 strobes per entry and a done pulse
-// per entry in request order once its write response is back
+// per entry in request order once its write response is back, flagged when that response
+// was an error
 module erm_dma_cq
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -12,6 +13,7 @@ module erm_dma_cq
     output logic           dma_cq_wr_ready,
     input  erm_cplwr_req_t cq_dma_wr,
     output logic           dma_cq_wr_done,
+    output logic           dma_cq_wr_err,
 
     output logic        aw_valid,
     output wr_burst_t   aw_burst,
@@ -22,8 +24,10 @@ module erm_dma_cq
     output wr_beat_t w_beat,
     input  logic     w_ready,
 
-    input logic        b_valid,
-    input retire_idx_t b_idx
+    input  logic        b_valid,
+    input  retire_idx_t b_idx,
+    input  logic        b_err,
+    output ctx_id_t     b_owner
 );
 
   localparam int unsigned LANES = LINE_BYTES / CPL_BYTES;
@@ -42,7 +46,10 @@ module erm_dma_cq
   logic           wq_valid;
   wdata_t         wq;
   logic           retire_valid;
+  logic           retire_err;
+  retire_tag_t    push_tag;
   logic           done_q;
+  logic           err_q;
 
   // unused FIFO counts and outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
@@ -98,27 +105,41 @@ module erm_dma_cq
     end
   end
 
+  // the queue rides in the context field of the tag, for the error record
+  always_comb begin
+    push_tag = '0;
+    push_tag.done.ctx = ctx_id_t'(req.cq);
+  end
+
   erm_dma_retire u_retire (
       .clk         (clk),
       .rst_n       (rst_n),
       .push        (aw_valid && aw_ready),
-      .push_tag    ('0),
+      .push_tag    (push_tag),
+      .push_done   (1'b0),
       .space       (retire_space),
       .push_idx    (aw_idx),
       .mark_valid  (b_valid),
       .mark_idx    (b_idx),
+      .mark_err    (b_err),
+      .mark_ctx    (b_owner),
+      .retire_hold (1'b0),
       .retire_valid(retire_valid),
-      .retire_tag  ()
+      .retire_tag  (),
+      .retire_err  (retire_err)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_q <= 1'b0;
+      err_q  <= 1'b0;
     end else begin
       done_q <= retire_valid;
+      err_q  <= retire_valid && retire_err;
     end
   end
 
   assign dma_cq_wr_done = done_q;
+  assign dma_cq_wr_err  = err_q;
 
 endmodule

@@ -1,4 +1,5 @@
-// Command fetch return, realigned to line byte 0 with the last beat flagged
+// Command fetch return, realigned to line byte 0 with the last beat flagged. A beat is flagged
+// as failed from the first line of its request that holds failed data on.
 module erm_dma_fetch_path
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -15,6 +16,7 @@ module erm_dma_fetch_path
     output logic  raw_ready,
     input  line_t raw_data,
     input  logic  raw_last,
+    input  logic  raw_err,
 
     output logic            dma_sq_beat_valid,
     input  logic            sq_dma_beat_ready,
@@ -32,6 +34,8 @@ module erm_dma_fetch_path
   logic            beat_valid;
   logic            beat_ready;
   erm_fetch_beat_t beat;
+  logic            out_cur;
+  logic            err_q;
 
   // unused FIFO counts and outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
@@ -64,10 +68,22 @@ module erm_dma_fetch_path
       .out_valid  (beat_valid),
       .out_ready  (beat_ready),
       .out_data   (beat.data),
-      .out_last   (beat.last)
+      .out_last   (beat.last),
+      .out_cur    (out_cur)
   );
 
   assign beat.ring = info.ring;
+  assign beat.err  = err_q || (out_cur && raw_err);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_q <= 1'b0;
+    end else if (beat_valid && beat_ready && beat.last) begin
+      err_q <= 1'b0;
+    end else if (raw_valid && raw_ready && raw_err) begin
+      err_q <= 1'b1;
+    end
+  end
 
   erm_pipe_reg #(
       .data_t(erm_fetch_beat_t)

@@ -3,7 +3,8 @@
 // and merges with the next beat when that beat starts on the same host line. Lines then
 // gather into bursts that end at a 4 KiB page, at a gap, at the pair's last line or after
 // IDLE_CYCLES without input, and a burst goes out once it is closed. The done event of a
-// pair follows the write response of the burst that holds its last line.
+// pair follows the write response of the burst that holds its last line. After an error
+// response for a context, its done events wait until the context shows as aborting.
 module erm_dma_hostwr
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -27,8 +28,12 @@ module erm_dma_hostwr
     output wr_beat_t w_beat,
     input  logic     w_ready,
 
-    input logic        b_valid,
-    input retire_idx_t b_idx
+    input  logic        b_valid,
+    input  retire_idx_t b_idx,
+    input  logic        b_err,
+    output ctx_id_t     b_ctx,
+
+    input logic [N_CTX-1:0] ctx_abort
 );
 
   localparam int unsigned BUF_DEPTH = 64;
@@ -111,6 +116,8 @@ module erm_dma_hostwr
 
   logic                                 retire_valid;
   retire_tag_t                          retire_tag;
+  logic                                 retire_hold;
+  logic             [        N_CTX-1:0] err_ctx_q;
   logic                                 done_valid_q;
   erm_dma_done_t                        done_q;
 
@@ -294,13 +301,30 @@ module erm_dma_hostwr
       .rst_n       (rst_n),
       .push        (aw_valid && aw_ready),
       .push_tag    ({burst.mark, burst.done}),
+      .push_done   (1'b0),
       .space       (retire_space),
       .push_idx    (aw_idx),
       .mark_valid  (b_valid),
       .mark_idx    (b_idx),
+      .mark_err    (b_err),
+      .mark_ctx    (b_ctx),
+      .retire_hold (retire_hold),
       .retire_valid(retire_valid),
-      .retire_tag  (retire_tag)
+      .retire_tag  (retire_tag),
+      .retire_err  ()
   );
+
+  // contexts with a failed write, until the sequencer shows them aborting
+  assign retire_hold = retire_tag.mark && err_ctx_q[retire_tag.done.ctx] &&
+      !ctx_abort[retire_tag.done.ctx];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_ctx_q <= '0;
+    end else begin
+      err_ctx_q <= (err_ctx_q & ~ctx_abort) | ((b_valid && b_err) ? (N_CTX'(1) << b_ctx) : '0);
+    end
+  end
 
   // W beats of bursts whose AW has gone
   erm_fifo #(

@@ -1,5 +1,6 @@
 // Load return, writing realigned lines to consecutive scratch lines with a done event after
-// the last one
+// the last one. The last line of a load with failed data waits until its context shows as
+// aborting, so the sequencer never sees that done before the abort.
 module erm_dma_load_path
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -16,13 +17,17 @@ module erm_dma_load_path
     output logic  raw_ready,
     input  line_t raw_data,
     input  logic  raw_last,
+    input  logic  raw_err,
+
+    input logic [N_CTX-1:0] ctx_abort,
 
     output logic        dma_scr_wr_valid,
     input  logic        scr_dma_wr_ready,
     output erm_scr_wr_t dma_scr_wr,
 
     output logic          dma_seq_load_done_valid,
-    output erm_dma_done_t dma_seq_load_done
+    output erm_dma_done_t dma_seq_load_done,
+    output logic          done_next
 );
 
   typedef struct packed {
@@ -54,6 +59,11 @@ module erm_dma_load_path
   out_t out_q;
   logic done_valid_q;
   erm_dma_done_t done_q;
+  logic line_cur;
+  logic line_err;
+  logic line_hold;
+  logic out_ready;
+  logic err_q;
 
   // unused FIFO counts and outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
@@ -100,8 +110,24 @@ module erm_dma_load_path
       .out_valid  (line_valid),
       .out_ready  (line_ready),
       .out_data   (line_data),
-      .out_last   (line_last)
+      .out_last   (line_last),
+      .out_cur    (line_cur)
   );
+
+  // failed data of the request so far
+  assign line_err   = err_q || (line_cur && raw_err);
+  assign line_hold  = line_valid && line_last && line_err && !ctx_abort[info.load.ctx];
+  assign line_ready = out_ready && !line_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_q <= 1'b0;
+    end else if (line_valid && line_ready && line_last) begin
+      err_q <= 1'b0;
+    end else if (raw_valid && raw_ready && raw_err) begin
+      err_q <= 1'b1;
+    end
+  end
 
   // scratch line
   assign out_in.last = line_last;
@@ -124,8 +150,8 @@ module erm_dma_load_path
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (line_valid),
-      .in_ready (line_ready),
+      .in_valid (line_valid && !line_hold),
+      .in_ready (out_ready),
       .in_data  (out_in),
       .out_valid(dma_scr_wr_valid),
       .out_ready(scr_dma_wr_ready),
@@ -149,6 +175,7 @@ module erm_dma_load_path
     end
   end
 
+  assign done_next = dma_scr_wr_valid && scr_dma_wr_ready && out_q.last;
   assign dma_seq_load_done_valid = done_valid_q;
   assign dma_seq_load_done = done_q;
 

@@ -69,9 +69,11 @@ package erm_dma_pkg;
   // rotate amount of 1 to 128 bytes, where 128 selects the current input
   typedef logic [BYTE_OFF_W:0] shift_t;
 
-  // reserved read request on its way to the AR issuer
+  // reserved read request on its way to the AR issuer, owner is the ring of a fetch and the
+  // context of a load or host packet
   typedef struct packed {
     rd_client_e client;
+    ctx_id_t    owner;
     tx_slot_t   tx_slot;
     req_lines_t lines;
     line_addr_t line;
@@ -93,6 +95,8 @@ package erm_dma_pkg;
   // what the R path needs for an outstanding read ID
   typedef struct packed {
     rd_client_e                        client;
+    ctx_id_t                           owner;
+    line_addr_t                        line;
     qpos_t                             qpos;
     rob_slot_t                         first_slot;
     tx_slot_t                          tx_slot;
@@ -123,5 +127,18 @@ package erm_dma_pkg;
     logic          mark;
     erm_dma_done_t done;
   } retire_tag_t;
+
+  // burst of an aborted context that the AR issuer answers itself, without a read
+  typedef struct packed {
+    logic [RD_ID_W-1:0]   id;
+    logic [AXI_LEN_W-1:0] len;
+  } synth_burst_t;
+
+  // write response as the write hub hands it to the owner of the burst
+  typedef struct packed {
+    logic       err;
+    logic       decerr;
+    line_addr_t line;
+  } wr_resp_t;
 
 endpackage

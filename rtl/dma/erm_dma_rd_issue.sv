@@ -1,6 +1,8 @@
 // AR issuer. Reserved requests are cut into bursts of at most 32 lines that stay inside a
 // 4 KiB page. Each burst takes its buffer blocks from the free map, one block a cycle, pushes
-// them to its client's block queue and then goes out with the lowest free read ID.
+// them to its client's block queue and then goes out with the lowest free read ID. A burst of
+// an aborting context takes its ID and blocks all the same but goes to the R path as a
+// synthetic burst instead of AR, so the reader and the done events run as for a real one.
 module erm_dma_rd_issue
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -11,6 +13,8 @@ module erm_dma_rd_issue
     input  logic     item_valid,
     output logic     item_ready,
     input  rd_item_t item,
+
+    input logic [N_CTX-1:0] ctx_abort,
 
     // client block queues
     input  qpos_t      [RD_CLIENTS-1:0] block_tail,
@@ -25,6 +29,9 @@ module erm_dma_rd_issue
     output logic                       id_write_valid,
     output logic         [RD_ID_W-1:0] id_write_id,
     output rd_id_entry_t               id_write_entry,
+    output logic                       synth_valid,
+    input  logic                       synth_ready,
+    output synth_burst_t               synth_burst,
 
     output logic  [ AXI_ID_W-1:0] m_axi_arid,
     output addr_t                 m_axi_araddr,
@@ -48,6 +55,8 @@ module erm_dma_rd_issue
   // request being cut
   logic                                cur_valid_q;
   rd_client_e                          cur_client_q;
+  ctx_id_t                             cur_owner_q;
+  logic                                drop;
   tx_slot_t                            cur_tx_slot_q;
   line_addr_t                          cur_line_q;
   req_lines_t                          cur_left_q;
@@ -115,7 +124,9 @@ module erm_dma_rd_issue
 
   // block picking and issue
   assign take = cur_valid_q && (picked_q != burst_blocks) && next_valid_q;
-  assign issue = cur_valid_q && (picked_q == burst_blocks) && id_found && ar_ready;
+  assign drop = (cur_client_q != RDC_FETCH) && ctx_abort[cur_owner_q];
+  assign issue = cur_valid_q && (picked_q == burst_blocks) && id_found &&
+      (drop ? synth_ready : ar_ready);
   assign fifo_ready = !cur_valid_q || (issue && burst_last);
 
   assign block_push[RDC_FETCH] = take && (cur_client_q == RDC_FETCH);
@@ -167,6 +178,8 @@ module erm_dma_rd_issue
   assign id_write_valid = issue;
   assign id_write_id = id_index;
   assign id_write_entry.client = cur_client_q;
+  assign id_write_entry.owner = cur_owner_q;
+  assign id_write_entry.line = cur_line_q;
   assign id_write_entry.qpos = qpos_q;
   assign id_write_entry.first_slot = cur_line_q[ROB_SLOT_W-1:0];
   assign id_write_entry.tx_slot = cur_tx_slot_q;
@@ -194,6 +207,7 @@ module erm_dma_rd_issue
   always_ff @(posedge clk) begin
     if (fifo_valid && fifo_ready) begin
       cur_client_q  <= fifo_item.client;
+      cur_owner_q   <= fifo_item.owner;
       cur_tx_slot_q <= fifo_item.tx_slot;
       cur_line_q    <= fifo_item.line;
       cur_left_q    <= fifo_item.lines;
@@ -248,7 +262,7 @@ module erm_dma_rd_issue
   ) u_ar_reg (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (issue),
+      .in_valid (issue && !drop),
       .in_ready (ar_ready),
       .in_data  (ar_in),
       .out_valid(m_axi_arvalid),
@@ -256,10 +270,14 @@ module erm_dma_rd_issue
       .out_data (ar_out)
   );
 
-  assign m_axi_arid    = AXI_ID_W'(ar_out.id);
-  assign m_axi_araddr  = {ar_out.line, BYTE_OFF_W'(0)};
-  assign m_axi_arlen   = ar_out.len;
-  assign m_axi_arsize  = AXI_SIZE_LINE;
-  assign m_axi_arburst = AXI_BURST_INCR;
+  assign synth_valid     = issue && drop;
+  assign synth_burst.id  = id_index;
+  assign synth_burst.len = ar_in.len;
+
+  assign m_axi_arid      = AXI_ID_W'(ar_out.id);
+  assign m_axi_araddr    = {ar_out.line, BYTE_OFF_W'(0)};
+  assign m_axi_arlen     = ar_out.len;
+  assign m_axi_arsize    = AXI_SIZE_LINE;
+  assign m_axi_arburst   = AXI_BURST_INCR;
 
 endmodule

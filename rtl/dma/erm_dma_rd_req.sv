@@ -2,7 +2,8 @@
 // is sized in buffer blocks when it is taken and reserved whole before any of its reads goes
 // out. Requests are granted round robin across the three clients. One that does not fit holds
 // a claim, so no later request takes the blocks it waits for. Host packets may hold at most
-// ROB_TX_MAX_BLOCKS, which keeps the rest of the buffer for loads and command fetch.
+// ROB_TX_MAX_BLOCKS, which keeps the rest of the buffer for loads and command fetch. A load of
+// an aborting context leaves the intake without a reservation and gets its done event here.
 module erm_dma_rd_req
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -21,6 +22,12 @@ module erm_dma_rd_req
     output logic           dma_tx_rd_ready,
     input  erm_txrd_req_t  tx_dma_rd,
 
+    // loads of aborting contexts, dropped with a done event that waits for a free cycle
+    input  logic          [N_CTX-1:0] ctx_abort,
+    input  logic                      load_done_busy,
+    output logic                      drop_done_valid,
+    output erm_dma_done_t             drop_done,
+
     output logic     item_valid,
     input  logic     item_ready,
     output rd_item_t item,
@@ -30,6 +37,7 @@ module erm_dma_rd_req
     output realign_t                   grant_realign,
     output ring_id_t                   grant_ring,
     output load_tag_t                  grant_load,
+    output ctx_id_t                    grant_tx_ctx,
     input  logic      [RD_CLIENTS-1:0] walk_space,
     input  logic      [RD_CLIENTS-1:0] path_space,
     input  tx_slot_t                   tx_slot,
@@ -55,6 +63,11 @@ module erm_dma_rd_req
     load_tag_t load;
   } load_entry_t;
 
+  typedef struct packed {
+    sizing_t size;
+    ctx_id_t ctx;
+  } tx_entry_t;
+
   // lines, blocks and realignment of a request of 1 to 16,384 bytes
   function automatic sizing_t size_request(addr_t addr, pkt_bytes_t bytes);
     sizing_t                     s;
@@ -76,42 +89,45 @@ module erm_dma_rd_req
     return s;
   endfunction
 
-  logic                                  fetch_valid;
-  logic                                  fetch_pop;
-  fetch_entry_t                          fetch_head;
-  logic                                  load_valid;
-  logic                                  load_pop;
-  load_entry_t                           load_head;
-  logic                                  tx_valid;
-  logic                                  tx_pop;
-  sizing_t                               tx_head;
-  logic                                  fetch_push_ready;
-  logic                                  load_push_ready;
-  logic                                  tx_push_ready;
+  logic                                   fetch_valid;
+  logic                                   fetch_pop;
+  fetch_entry_t                           fetch_head;
+  logic                                   load_valid;
+  logic                                   load_pop;
+  load_entry_t                            load_head;
+  logic                                   tx_valid;
+  logic                                   tx_pop;
+  tx_entry_t                              tx_head;
+  logic                                   load_drop;
+  logic                                   drop_valid_q;
+  erm_dma_done_t                          drop_q;
+  logic                                   fetch_push_ready;
+  logic                                   load_push_ready;
+  logic                                   tx_push_ready;
 
-  sizing_t      [        RD_CLIENTS-1:0] size;
-  logic         [        RD_CLIENTS-1:0] pending;
-  logic         [        RD_CLIENTS-1:0] eligible;
-  logic         [        RD_CLIENTS-1:0] fits;
+  sizing_t       [        RD_CLIENTS-1:0] size;
+  logic          [        RD_CLIENTS-1:0] pending;
+  logic          [        RD_CLIENTS-1:0] eligible;
+  logic          [        RD_CLIENTS-1:0] fits;
 
-  logic         [       ROB_COUNT_W-1:0] free_blocks_q;
-  logic         [       ROB_COUNT_W-1:0] tx_blocks_q;
-  logic         [       ROB_COUNT_W-1:0] fetch_blocks_q;
-  logic                                  claim_q;
-  rd_client_e                            claim_client_q;
+  logic          [       ROB_COUNT_W-1:0] free_blocks_q;
+  logic          [       ROB_COUNT_W-1:0] tx_blocks_q;
+  logic          [       ROB_COUNT_W-1:0] fetch_blocks_q;
+  logic                                   claim_q;
+  rd_client_e                             claim_client_q;
 
-  logic         [$clog2(RD_CLIENTS)-1:0] arb_idx;
-  logic                                  arb_valid;
-  logic                                  arb_accept;
-  rd_client_e                            cand;
-  sizing_t                               cand_size;
-  logic                                  cand_eligible;
-  logic                                  cand_fits;
-  logic                                  cand_valid;
-  logic                                  grant_fire;
-  logic                                  claim_start;
-  req_blocks_t                           need;
-  logic         [                   1:0] released;
+  logic          [$clog2(RD_CLIENTS)-1:0] arb_idx;
+  logic                                   arb_valid;
+  logic                                   arb_accept;
+  rd_client_e                             cand;
+  sizing_t                                cand_size;
+  logic                                   cand_eligible;
+  logic                                   cand_fits;
+  logic                                   cand_valid;
+  logic                                   grant_fire;
+  logic                                   claim_start;
+  req_blocks_t                            need;
+  logic          [                   1:0] released;
 
   // unused FIFO counts and the one-hot grant are left open
   /* verilator lint_off PINCONNECTEMPTY */
@@ -155,14 +171,14 @@ module erm_dma_rd_req
   );
 
   erm_fifo #(
-      .data_t(sizing_t),
+      .data_t(tx_entry_t),
       .DEPTH (2)
   ) u_tx_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(tx_dma_rd_valid && active),
       .push_ready(tx_push_ready),
-      .push_data (size_request(tx_dma_rd.src_addr, tx_dma_rd.bytes)),
+      .push_data ({size_request(tx_dma_rd.src_addr, tx_dma_rd.bytes), tx_dma_rd.ctx}),
       .pop_valid (tx_valid),
       .pop_ready (tx_pop),
       .pop_data  (tx_head),
@@ -176,7 +192,7 @@ module erm_dma_rd_req
   // eligibility
   assign size[RDC_FETCH] = fetch_head.size;
   assign size[RDC_LOAD] = load_head.size;
-  assign size[RDC_TX] = tx_head;
+  assign size[RDC_TX] = tx_head.size;
   assign pending[RDC_FETCH] = fetch_valid;
   assign pending[RDC_LOAD] = load_valid;
   assign pending[RDC_TX] = tx_valid;
@@ -193,7 +209,31 @@ module erm_dma_rd_req
     if (tx_blocks_q + ROB_COUNT_W'(size[RDC_TX].blocks) > ROB_COUNT_W'(ROB_TX_MAX_BLOCKS)) begin
       eligible[RDC_TX] = 1'b0;
     end
+    if (ctx_abort[load_head.load.ctx]) begin
+      eligible[RDC_LOAD] = 1'b0;
+    end
   end
+
+  // a dropped load skips the reservation, and its done waits for a cycle without a path done
+  assign load_drop = load_valid && ctx_abort[load_head.load.ctx] && !load_done_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_valid_q <= 1'b0;
+    end else begin
+      drop_valid_q <= load_drop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_drop) begin
+      drop_q.ctx  <= load_head.load.ctx;
+      drop_q.pair <= load_head.load.pair;
+    end
+  end
+
+  assign drop_done_valid = drop_valid_q;
+  assign drop_done = drop_q;
 
   // round robin with a claim
   erm_rr_arb #(
@@ -232,12 +272,12 @@ module erm_dma_rd_req
   assign arb_accept = !claim_q && arb_valid && (grant_fire || claim_start);
 
   assign fetch_pop = grant_fire && (cand == RDC_FETCH);
-  assign load_pop = grant_fire && (cand == RDC_LOAD);
+  assign load_pop = (grant_fire && (cand == RDC_LOAD)) || load_drop;
   assign tx_pop = grant_fire && (cand == RDC_TX);
 
   // grant outputs
   assign grant[RDC_FETCH] = fetch_pop;
-  assign grant[RDC_LOAD] = load_pop;
+  assign grant[RDC_LOAD] = grant_fire && (cand == RDC_LOAD);
   assign grant[RDC_TX] = tx_pop;
 
   assign grant_walk.first_slot = cand_size.first_slot;
@@ -245,9 +285,12 @@ module erm_dma_rd_req
   assign grant_realign = cand_size.realign;
   assign grant_ring = fetch_head.ring;
   assign grant_load = load_head.load;
+  assign grant_tx_ctx = tx_head.ctx;
 
   assign item_valid = grant_fire;
   assign item.client = cand;
+  assign item.owner = (cand == RDC_LOAD) ? load_head.load.ctx :
+      (cand == RDC_TX) ? tx_head.ctx : ctx_id_t'(fetch_head.ring);
   assign item.tx_slot = tx_slot;
   assign item.lines = cand_size.lines;
   assign item.line = cand_size.line;
@@ -265,14 +308,14 @@ module erm_dma_rd_req
     end else begin
       free_blocks_q <= free_blocks_q + ROB_COUNT_W'(released) -
           (grant_fire ? ROB_COUNT_W'(need) : '0);
-      tx_blocks_q <= tx_blocks_q + ((tx_pop) ? ROB_COUNT_W'(need) : '0) -
+      tx_blocks_q <= tx_blocks_q + (tx_pop ? ROB_COUNT_W'(need) : '0) -
           ROB_COUNT_W'(release_valid[RDC_TX]);
       fetch_blocks_q <= fetch_blocks_q + ((fetch_pop) ? ROB_COUNT_W'(need) : '0) -
           ROB_COUNT_W'(release_valid[RDC_FETCH]);
       if (claim_start) begin
         claim_q        <= 1'b1;
         claim_client_q <= cand;
-      end else if (grant_fire) begin
+      end else if (grant_fire || (load_drop && (claim_client_q == RDC_LOAD))) begin
         claim_q <= 1'b0;
       end
     end

@@ -9,6 +9,7 @@ module erm_dma_rd_req_chk
     input rd_client_e                    cand,
     input req_blocks_t                   need,
     input logic                          claim_q,
+    input logic                          load_drop,
     input rd_client_e                    claim_client_q,
     input logic        [ RD_CLIENTS-1:0] release_valid,
     input logic        [ROB_COUNT_W-1:0] free_blocks_q,
@@ -33,10 +34,11 @@ module erm_dma_rd_req_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     release_valid[RDC_FETCH] |-> fetch_blocks_q != '0);
 
-  // a claim holds until its request is granted
+  // a claim holds until its request is granted or, for loads, dropped
   a_claim_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-    claim_q && !grant_fire |=> claim_q && claim_client_q == $past(
+    claim_q && !grant_fire && !(load_drop && claim_client_q == RDC_LOAD) |=>
+      claim_q && claim_client_q == $past(
       claim_client_q
   ));
   a_claim_granted :

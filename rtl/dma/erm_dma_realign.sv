@@ -21,7 +21,8 @@ module erm_dma_realign
     output logic  out_valid,
     input  logic  out_ready,
     output line_t out_data,
-    output logic  out_last
+    output logic  out_last,
+    output logic  out_cur
 );
 
   logic  have_prev_q;
@@ -46,6 +47,7 @@ module erm_dma_realign
 
   assign out_valid = param_valid && (flush_q || (in_valid && !hold_first));
   assign out_last = flush_q || (in_last && !param.flush);
+  assign out_cur = !flush_q;
   assign in_ready = param_valid && !flush_q && (hold_first || out_ready);
   assign in_fire = in_valid && in_ready;
   assign out_fire = out_valid && out_ready;

@@ -4,7 +4,8 @@
 // most one per bank and cycle and out of order across the banks, so a bank busy with R data
 // does not stall the other. Lines leave in order, and the last line of a block frees it.
 // With PRIME set, a request's first line waits until the window is full or holds the whole
-// request, which gives a started packet its margin against R writes.
+// request, which gives a started packet its margin against R writes. A line is flagged when
+// its block, or for host packets its request, holds data of a failed or synthetic burst.
 module erm_dma_rob_rd
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -43,8 +44,10 @@ module erm_dma_rob_rd
     input logic                    fill_valid,
     input qpos_t                   fill_qpos,
     input logic     [ROB_SLOT_W:0] fill_level,
+    input logic                    fill_err,
     input logic                    arrive_valid,
     input tx_slot_t                arrive_slot,
+    input logic                    arrive_err,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // bank reads
@@ -58,6 +61,7 @@ module erm_dma_rob_rd
     input  logic  out_ready,
     output line_t out_data,
     output logic  out_last,
+    output logic  out_err,
 
     output logic       release_valid,
     output rob_block_t release_block
@@ -68,51 +72,54 @@ module erm_dma_rob_rd
     rob_addr_t  addr;
     logic       last;
     logic       frees;
+    logic       err;
     rob_block_t block;
   } desc_t;
 
   // request queue
-  rd_walk_t                                    req_q          [  REQ_DEPTH];
-  logic       [       REQ_W:0]                 req_head_q;
-  logic       [       REQ_W:0]                 req_tail_q;
-  req_lines_t                                  line_index_q;
+  rd_walk_t                                     req_q          [  REQ_DEPTH];
+  logic       [        REQ_W:0]                 req_head_q;
+  logic       [        REQ_W:0]                 req_tail_q;
+  req_lines_t                                   line_index_q;
 
   // block queue
-  rob_block_t                                  block_q        [QUEUE_DEPTH];
-  logic       [  ROB_SLOT_W:0]                 fill_q         [QUEUE_DEPTH];
-  logic       [     QUEUE_W:0]                 queue_head_q;
-  logic       [     QUEUE_W:0]                 queue_tail_q;
+  rob_block_t                                   block_q        [QUEUE_DEPTH];
+  logic       [   ROB_SLOT_W:0]                 fill_q         [QUEUE_DEPTH];
+  logic       [QUEUE_DEPTH-1:0]                 block_err_q;
+  logic                                         req_err;
+  logic       [      QUEUE_W:0]                 queue_head_q;
+  logic       [      QUEUE_W:0]                 queue_tail_q;
 
   // read window
-  desc_t                                       desc_q         [ DESC_DEPTH];
-  logic       [DESC_DEPTH-1:0]                 issued_q;
-  logic       [      DESC_W:0]                 desc_head_q;
-  logic       [      DESC_W:0]                 desc_tail_q;
-  logic       [      DESC_W:0]                 desc_count;
+  desc_t                                        desc_q         [ DESC_DEPTH];
+  logic       [ DESC_DEPTH-1:0]                 issued_q;
+  logic       [       DESC_W:0]                 desc_head_q;
+  logic       [       DESC_W:0]                 desc_tail_q;
+  logic       [       DESC_W:0]                 desc_count;
   // window data in two flop arrays of half the window each
-  line_t                                       data_low_q     [       HALF];
-  line_t                                       data_high_q    [       HALF];
-  logic                                        streaming_q;
-  logic                                        primed;
-  logic       [    WINDOW-1:0]                 data_valid_q;
-  logic       [ ROB_BANKS-1:0]                 pend_q;
-  logic       [ ROB_BANKS-1:0][SLOT_IDX_W-1:0] pend_slot_q;
-  logic       [ ROB_BANKS-1:0][    DESC_W-1:0] pick_pos;
+  line_t                                        data_low_q     [       HALF];
+  line_t                                        data_high_q    [       HALF];
+  logic                                         streaming_q;
+  logic                                         primed;
+  logic       [     WINDOW-1:0]                 data_valid_q;
+  logic       [  ROB_BANKS-1:0]                 pend_q;
+  logic       [  ROB_BANKS-1:0][SLOT_IDX_W-1:0] pend_slot_q;
+  logic       [  ROB_BANKS-1:0][    DESC_W-1:0] pick_pos;
 
-  rd_walk_t                                    head_walk;
-  logic                                        req_avail;
-  rob_slot_t                                   walk_slot;
-  logic                                        queue_avail;
-  logic       [  ROB_SLOT_W:0]                 walk_fill;
-  logic                                        line_arrived;
-  logic                                        gate_open;
-  logic                                        walk_last;
-  logic                                        walk_block_end;
-  logic                                        walk_fire;
-  desc_t                                       walk_desc;
-  logic       [    DESC_W-1:0]                 head_pos;
-  logic       [SLOT_IDX_W-1:0]                 head_slot;
-  logic                                        out_fire;
+  rd_walk_t                                     head_walk;
+  logic                                         req_avail;
+  rob_slot_t                                    walk_slot;
+  logic                                         queue_avail;
+  logic       [   ROB_SLOT_W:0]                 walk_fill;
+  logic                                         line_arrived;
+  logic                                         gate_open;
+  logic                                         walk_last;
+  logic                                         walk_block_end;
+  logic                                         walk_fire;
+  desc_t                                        walk_desc;
+  logic       [     DESC_W-1:0]                 head_pos;
+  logic       [ SLOT_IDX_W-1:0]                 head_slot;
+  logic                                         out_fire;
 
   function automatic logic [HALF_W-1:0] half_index(logic [SLOT_IDX_W-1:0] slot);
     return HALF_W'(slot & SLOT_IDX_W'(HALF - 1));
@@ -139,24 +146,32 @@ module erm_dma_rob_rd
   assign walk_desc.addr = {block_q[queue_head_q[QUEUE_W-1:0]], walk_slot[ROB_SLOT_W-1:1]};
   assign walk_desc.last = walk_last;
   assign walk_desc.frees = walk_block_end;
+  assign walk_desc.err = block_err_q[queue_head_q[QUEUE_W-1:0]] || req_err;
   assign walk_desc.block = block_q[queue_head_q[QUEUE_W-1:0]];
 
   if (WHOLE_REQUEST) begin : g_whole
-    req_lines_t arrived_q[REQ_DEPTH];
+    req_lines_t                 arrived_q     [REQ_DEPTH];
+    logic       [REQ_DEPTH-1:0] arrived_err_q;
 
     // lines in per request
     always_ff @(posedge clk) begin
       if (arrive_valid) begin
         arrived_q[arrive_slot[REQ_W-1:0]] <= arrived_q[arrive_slot[REQ_W-1:0]] + 1'b1;
+        if (arrive_err) begin
+          arrived_err_q[arrive_slot[REQ_W-1:0]] <= 1'b1;
+        end
       end
       if (req_push) begin
         arrived_q[req_tail_q[REQ_W-1:0]] <= '0;
+        arrived_err_q[req_tail_q[REQ_W-1:0]] <= 1'b0;
       end
     end
 
     assign gate_open = (arrived_q[req_head_q[REQ_W-1:0]] == head_walk.lines);
+    assign req_err   = arrived_err_q[req_head_q[REQ_W-1:0]];
   end else begin : g_stream
     assign gate_open = 1'b1;
+    assign req_err   = 1'b0;
   end
 
   // oldest unread line of each bank within the window
@@ -211,6 +226,7 @@ module erm_dma_rob_rd
     assign primed = 1'b1;
   end
   assign out_last = desc_q[head_pos].last;
+  assign out_err = desc_q[head_pos].err;
   assign out_fire = out_valid && out_ready;
   assign release_valid = out_fire && desc_q[head_pos].frees;
   assign release_block = desc_q[head_pos].block;
@@ -222,10 +238,14 @@ module erm_dma_rob_rd
     end
     if (fill_valid) begin
       fill_q[fill_qpos[QUEUE_W-1:0]] <= fill_level;
+      if (fill_err) begin
+        block_err_q[fill_qpos[QUEUE_W-1:0]] <= 1'b1;
+      end
     end
     if (block_push) begin
-      block_q[queue_tail_q[QUEUE_W-1:0]] <= block_pushed;
-      fill_q[queue_tail_q[QUEUE_W-1:0]]  <= '0;
+      block_q[queue_tail_q[QUEUE_W-1:0]]     <= block_pushed;
+      fill_q[queue_tail_q[QUEUE_W-1:0]]      <= '0;
+      block_err_q[queue_tail_q[QUEUE_W-1:0]] <= 1'b0;
     end
     if (walk_fire) begin
       desc_q[desc_tail_q[DESC_W-1:0]] <= walk_desc;

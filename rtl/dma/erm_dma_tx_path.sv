@@ -1,5 +1,7 @@
 // Host-packet return, realigned to line byte 0 with the last beat flagged. The reader holds a
-// packet back until its window is primed, so beats follow back to back.
+// packet back until its window is primed, so beats follow back to back. Every beat of a
+// request with failed or synthetic data is flagged, and its first beat waits until the
+// context shows as aborting, so the sequencer never sees the send end before the abort.
 module erm_dma_tx_path
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -9,27 +11,38 @@ module erm_dma_tx_path
 
     input  logic     info_push,
     input  realign_t info_realign,
+    input  ctx_id_t  info_ctx,
     output logic     info_space,
+
+    input logic [N_CTX-1:0] ctx_abort,
 
     input  logic  raw_valid,
     output logic  raw_ready,
     input  line_t raw_data,
     input  logic  raw_last,
+    input  logic  raw_err,
 
     output logic           dma_tx_beat_valid,
     input  logic           tx_dma_beat_ready,
     output erm_txrd_beat_t dma_tx_beat
 );
 
+  typedef struct packed {
+    ctx_id_t  ctx;
+    realign_t realign;
+  } info_t;
+
   logic           queue_valid;
-
   logic           queue_ready;
-
-  realign_t       queue_head;
-
+  info_t          queue_head;
   logic           info_valid;
   logic           info_ready;
-  realign_t       info;
+  info_t          info;
+  logic           beat_cur;
+  logic           beat_err;
+  logic           beat_hold;
+  logic           out_ready;
+  logic           err_q;
   logic           beat_valid;
   logic           beat_ready;
   line_t          beat_data;
@@ -40,14 +53,14 @@ module erm_dma_tx_path
   /* verilator lint_off PINCONNECTEMPTY */
 
   erm_fifo #(
-      .data_t(realign_t),
+      .data_t(info_t),
       .DEPTH (32)
   ) u_info (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(info_push),
       .push_ready(info_space),
-      .push_data (info_realign),
+      .push_data ({info_ctx, info_realign}),
       .pop_valid (queue_valid),
       .pop_ready (queue_ready),
       .pop_data  (queue_head),
@@ -56,7 +69,7 @@ module erm_dma_tx_path
 
   // the settings come from a register, off the rotator's select path
   erm_pipe_reg #(
-      .data_t(realign_t)
+      .data_t(info_t)
   ) u_info_reg (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -73,7 +86,7 @@ module erm_dma_tx_path
       .rst_n      (rst_n),
       .param_valid(info_valid),
       .param_ready(info_ready),
-      .param      (info),
+      .param      (info.realign),
       .in_valid   (raw_valid),
       .in_ready   (raw_ready),
       .in_data    (raw_data),
@@ -81,19 +94,35 @@ module erm_dma_tx_path
       .out_valid  (beat_valid),
       .out_ready  (beat_ready),
       .out_data   (beat_data),
-      .out_last   (beat_last)
+      .out_last   (beat_last),
+      .out_cur    (beat_cur)
   );
+
+  assign beat_err   = err_q || (beat_cur && raw_err);
+  assign beat_hold  = beat_valid && beat_err && !ctx_abort[info.ctx];
+  assign beat_ready = out_ready && !beat_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_q <= 1'b0;
+    end else if (beat_valid && beat_ready && beat_last) begin
+      err_q <= 1'b0;
+    end else if (raw_valid && raw_ready && raw_err) begin
+      err_q <= 1'b1;
+    end
+  end
 
   assign beat.data = beat_data;
   assign beat.last = beat_last;
+  assign beat.err  = beat_err;
 
   erm_pipe_reg #(
       .data_t(erm_txrd_beat_t)
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (beat_valid),
-      .in_ready (beat_ready),
+      .in_valid (beat_valid && !beat_hold),
+      .in_ready (out_ready),
       .in_data  (beat),
       .out_valid(dma_tx_beat_valid),
       .out_ready(tx_dma_beat_ready),

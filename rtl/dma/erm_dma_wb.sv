@@ -3,6 +3,9 @@
 // lines with one credit per slot of the return buffer, and the realigner shifts the lines to
 // the host offset, with strobes on the partial first and last lines. The done event follows
 // the write response of the request's last burst once every earlier burst has retired.
+// Bursts of an aborting context that have not gone out are dropped: they retire at once and
+// the W side consumes their lines without writing. After an error response for a context,
+// its done events wait until the context shows as aborting.
 module erm_dma_wb
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -32,8 +35,12 @@ module erm_dma_wb
     output wr_beat_t w_beat,
     input  logic     w_ready,
 
-    input logic        b_valid,
-    input retire_idx_t b_idx
+    input  logic        b_valid,
+    input  retire_idx_t b_idx,
+    input  logic        b_err,
+    output ctx_id_t     b_ctx,
+
+    input logic [N_CTX-1:0] ctx_abort
 );
 
   localparam int unsigned BUF_DEPTH = 16;
@@ -87,6 +94,14 @@ module erm_dma_wb
   logic                                burst_last;
   logic                                retire_space;
   logic                                aw_fire;
+  logic                                aw_drop;
+  logic                                aw_step;
+  logic                                aw_abort;
+
+  // real or dropped, per burst in AW order
+  logic                                kind_ready;
+  logic                                kind_valid;
+  logic                                kind_drop;
 
   // read walker
   logic                                rd_plan_valid;
@@ -114,6 +129,8 @@ module erm_dma_wb
 
   logic                                retire_valid;
   retire_tag_t                         retire_tag;
+  logic                                retire_hold;
+  logic          [          N_CTX-1:0] err_ctx_q;
   logic                                done_valid_q;
   erm_dma_done_t                       done_q;
 
@@ -159,7 +176,7 @@ module erm_dma_wb
       .push_ready(aw_plan_ready),
       .push_data (aw_plan_in),
       .pop_valid (aw_plan_valid),
-      .pop_ready (aw_fire && burst_last),
+      .pop_ready (aw_step && burst_last),
       .pop_data  (aw_plan),
       .fill_count()
   );
@@ -202,21 +219,24 @@ module erm_dma_wb
       burst_lines_t'(page_room);
   assign burst_last = (aw_left == REQ_LINES_W'(burst_lines));
 
-  assign aw_valid = aw_plan_valid && retire_space;
+  assign aw_abort = ctx_abort[aw_plan.done.ctx];
+  assign aw_valid = aw_plan_valid && retire_space && kind_ready && !aw_abort;
   assign aw_burst.line = aw_line;
   assign aw_burst.len = AXI_LEN_W'(burst_lines - 1'b1);
   assign aw_fire = aw_valid && aw_ready;
+  assign aw_drop = aw_plan_valid && retire_space && kind_ready && aw_abort;
+  assign aw_step = aw_fire || aw_drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_started_q <= 1'b0;
-    end else if (aw_fire) begin
+    end else if (aw_step) begin
       aw_started_q <= !burst_last;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (aw_fire) begin
+    if (aw_step) begin
       if (page_room == (HOST_PAGE_OFF_W + 1)'(burst_lines)) begin
         aw_line_q <= {aw_line[LINE_ADDR_W-1:HOST_PAGE_OFF_W] + 1'b1, HOST_PAGE_OFF_W'(0)};
       end else begin
@@ -232,15 +252,47 @@ module erm_dma_wb
   erm_dma_retire u_retire (
       .clk         (clk),
       .rst_n       (rst_n),
-      .push        (aw_fire),
+      .push        (aw_step),
       .push_tag    ({burst_last, aw_plan.done}),
+      .push_done   (aw_drop),
       .space       (retire_space),
       .push_idx    (aw_idx),
       .mark_valid  (b_valid),
       .mark_idx    (b_idx),
+      .mark_err    (b_err),
+      .mark_ctx    (b_ctx),
+      .retire_hold (retire_hold),
       .retire_valid(retire_valid),
-      .retire_tag  (retire_tag)
+      .retire_tag  (retire_tag),
+      .retire_err  ()
   );
+
+  erm_fifo #(
+      .data_t(logic),
+      .DEPTH (RETIRE_DEPTH)
+  ) u_kind (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(aw_step),
+      .push_ready(kind_ready),
+      .push_data (aw_drop),
+      .pop_valid (kind_valid),
+      .pop_ready (line_valid && line_ready && w_beat.last),
+      .pop_data  (kind_drop),
+      .fill_count()
+  );
+
+  // contexts with a failed write, until the sequencer shows them aborting
+  assign retire_hold = retire_tag.mark && err_ctx_q[retire_tag.done.ctx] &&
+      !ctx_abort[retire_tag.done.ctx];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_ctx_q <= '0;
+    end else begin
+      err_ctx_q <= (err_ctx_q & ~ctx_abort) | ((b_valid && b_err) ? (N_CTX'(1) << b_ctx) : '0);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -316,13 +368,14 @@ module erm_dma_wb
       .out_valid  (line_valid),
       .out_ready  (line_ready),
       .out_data   (line_data),
-      .out_last   (line_last)
+      .out_last   (line_last),
+      .out_cur    ()
   );
 
   // W beats with strobes, last at the page end or at the request end
   assign w_page_offset = w_plan.page_offset + HOST_PAGE_OFF_W'(w_index_q);
-  assign w_valid = line_valid;
-  assign line_ready = w_ready;
+  assign w_valid = line_valid && kind_valid && !kind_drop;
+  assign line_ready = kind_valid && (kind_drop || w_ready);
   assign w_beat.data = line_data;
   assign w_beat.strb = ((w_index_q == '0) ? w_plan.first_strb : '1) &
       (line_last ? w_plan.last_strb : '1);

@@ -1,6 +1,7 @@
 // Write channel hub. The three write clients get AW bursts round robin, each with the lowest
 // free write ID, and W beats then follow the AW order. A write response goes back to the
-// client that owns the ID, with the retire slot the client gave for that burst.
+// client that owns the ID, with the retire slot the client gave for that burst and the
+// burst's address and response.
 module erm_dma_wr
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -24,10 +25,7 @@ module erm_dma_wr
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic  [ AXI_ID_W-1:0] m_axi_bid,
     /* verilator lint_on UNUSEDSIGNAL */
-    // Write errors have no report path, so the burst retires as if it had succeeded.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic  [          1:0] m_axi_bresp,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                  m_axi_bvalid,
     output logic                  m_axi_bready,
 
@@ -41,7 +39,8 @@ module erm_dma_wr
     output logic     [WR_CLIENTS-1:0] w_ready,
 
     output logic        [WR_CLIENTS-1:0] b_valid,
-    output retire_idx_t                  b_idx
+    output retire_idx_t                  b_idx,
+    output wr_resp_t                     b_resp
 );
 
   typedef struct packed {
@@ -52,6 +51,7 @@ module erm_dma_wr
 
   wr_client_e                           owner_q      [AXI_MAX_WRITES];
   retire_idx_t                          slot_q       [AXI_MAX_WRITES];
+  line_addr_t                           line_q       [AXI_MAX_WRITES];
   logic        [    AXI_MAX_WRITES-1:0] id_free_q;
   logic                                 ready_q;
 
@@ -82,6 +82,7 @@ module erm_dma_wr
 
   logic                                 b_valid_q1;
   logic        [           WR_ID_W-1:0] b_id_q1;
+  logic        [                   1:0] b_resp_q1;
 
   // AW arbitration
   // unused FIFO counts and outputs are left open
@@ -145,6 +146,7 @@ module erm_dma_wr
     if (issue) begin
       owner_q[id_index] <= arb_client;
       slot_q[id_index]  <= arb_slot;
+      line_q[id_index]  <= arb_burst.line;
     end
   end
 
@@ -212,7 +214,8 @@ module erm_dma_wr
 
   always_ff @(posedge clk) begin
     if (m_axi_bvalid && m_axi_bready) begin
-      b_id_q1 <= m_axi_bid[WR_ID_W-1:0];
+      b_id_q1   <= m_axi_bid[WR_ID_W-1:0];
+      b_resp_q1 <= m_axi_bresp;
     end
   end
 
@@ -221,6 +224,9 @@ module erm_dma_wr
     b_valid[owner_q[b_id_q1]] = b_valid_q1;
   end
   assign b_idx = slot_q[b_id_q1];
+  assign b_resp.err = b_resp_q1[1];
+  assign b_resp.decerr = b_resp_q1[0];
+  assign b_resp.line = line_q[b_id_q1];
 
   always_comb begin
     id_set = '0;

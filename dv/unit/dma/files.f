@@ -21,6 +21,7 @@ rtl/dma/erm_dma_tx_path.sv
 rtl/dma/erm_dma_wb.sv
 rtl/dma/erm_dma_hostwr.sv
 rtl/dma/erm_dma_cq.sv
+rtl/dma/erm_dma_err.sv
 rtl/dma/erm_dma_wr.sv
 rtl/dma/erm_dma.sv
 rtl/dma/erm_dma_chk.sv

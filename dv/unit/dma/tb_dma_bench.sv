@@ -19,6 +19,7 @@ module tb_dma_bench
   } load_t;
 
   typedef struct {
+    int unsigned     ctx;
     longint unsigned src;
     int unsigned     bytes;
   } tx_t;
@@ -117,6 +118,10 @@ module tb_dma_bench
   logic dma_cq_wr_ready;
   erm_cplwr_req_t cq_dma_wr;
   logic dma_cq_wr_done;
+  logic dma_cq_wr_err;
+  logic [N_CTX-1:0] ctx_abort = '0;
+  erm_abort_t dma_seq_abort;
+  erm_host_err_t dma_regs_err;
 
   // settings, changed by the test
   int unsigned sq_ready_pct = 100;
@@ -229,7 +234,11 @@ module tb_dma_bench
       .cq_dma_wr_valid          (cq_dma_wr_valid),
       .dma_cq_wr_ready          (dma_cq_wr_ready),
       .cq_dma_wr                (cq_dma_wr),
-      .dma_cq_wr_done           (dma_cq_wr_done)
+      .dma_cq_wr_done           (dma_cq_wr_done),
+      .dma_cq_wr_err            (dma_cq_wr_err),
+      .seq_dma_ctx_abort        (ctx_abort),
+      .dma_seq_abort            (dma_seq_abort),
+      .dma_regs_err             (dma_regs_err)
   );
 
   tb_dma_host_mem u_mem (
@@ -332,6 +341,7 @@ module tb_dma_bench
 
   function automatic void add_tx(longint unsigned src, int unsigned bytes);
     tx_t t;
+    t.ctx   = $urandom_range(0, 31);
     t.src   = src;
     t.bytes = bytes;
     tx_q.push_back(t);
@@ -482,6 +492,7 @@ module tb_dma_bench
       if (tx_dma_rd_valid && dma_tx_rd_ready) void'(tx_q.pop_front());
       if (tx_q.size() != 0) begin
         tx_dma_rd_valid <= 1'b1;
+        tx_dma_rd.ctx <= ctx_id_t'(tx_q[0].ctx);
         tx_dma_rd.src_addr <= tx_q[0].src;
         tx_dma_rd.bytes <= pkt_bytes_t'(tx_q[0].bytes);
       end else begin

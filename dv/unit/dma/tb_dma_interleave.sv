@@ -21,7 +21,7 @@ module tb_dma_interleave;
     u_bench.u_scr.rd_ready_pct = 75;
     u_bench.u_scr.rd_latency = 5;
     u_bench.sq_ready_pct = 70;
-    u_bench.check_tx_bubbles = 1'b0;
+    u_bench.check_tx_bubbles = 1'b1;
 
     for (int unsigned i = 0; i < 40; i++) begin
       int unsigned bytes;
