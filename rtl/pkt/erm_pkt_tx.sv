@@ -2,7 +2,9 @@
 // of the builder, one reading scratch lines into a small payload queue and one
 // asking the DMA engine for host payloads. At every packet boundary a queued
 // control packet goes first, otherwise the oldest send starts once its payload
-// is at hand and the retries it was stamped with have been sent.
+// is at hand and the retries it was stamped with have been sent. A host payload
+// flagged as failed is consumed without a packet, and its send still reports
+// done, so the match pipeline does not wait for it.
 module erm_pkt_tx
   import erm_pkg::*;
 (
@@ -58,6 +60,7 @@ module erm_pkt_tx
   localparam int unsigned START_BEATS = 2;
   localparam int unsigned BEATS_W = CHUNK_LINES_W + 1;
   localparam int unsigned STAMP_W = 16;
+  localparam int unsigned SKIP_DEPTH = 4;
 
   typedef struct packed {
     line_t         data;
@@ -118,6 +121,19 @@ module erm_pkt_tx
   erm_hdr_t data_hdr;
   logic unused_tx;
 
+  // host payloads consumed without a packet
+  logic skip_start;
+  logic skip_beat;
+  logic skipping_q;
+  logic skip_push_ready;
+  logic skip_valid;
+  logic skip_pop;
+  erm_dma_done_t skip_done;
+  erm_dma_done_t skip_done_head;
+  logic [$clog2(SKIP_DEPTH+1)-1:0] skip_fill;
+  erm_dma_done_t head_done;
+  logic out_done;
+
   function automatic logic [BEATS_W-1:0] beats_of(pkt_bytes_t bytes);
     return BEATS_W'((bytes + pkt_bytes_t'(LINE_BYTES - 1)) >> BYTE_OFF_W);
   endfunction
@@ -167,6 +183,7 @@ module erm_pkt_tx
 
   // host payload requests, early and in send order
   assign tx_dma_rd_valid = host_valid && (host_send.src == SRC_HOST) && (host_send.bytes != '0);
+  assign tx_dma_rd.ctx = host_send.ctx;
   assign tx_dma_rd.src_addr = host_send.src_addr;
   assign tx_dma_rd.bytes = host_send.bytes;
   assign host_next = !tx_dma_rd_valid || dma_tx_rd_ready;
@@ -217,7 +234,7 @@ module erm_pkt_tx
 
   // The builder counts beats itself, credits keep the payload queue from
   // overflowing, and each reader of the send queue uses its own fields.
-  assign unused_tx  = ^{dma_tx_beat.last, payload_push_ready, head_send, scratch_send, host_send};
+  assign unused_tx  = ^{payload_push_ready, head_send, scratch_send, host_send, skip_fill};
 
   // start rules at a packet boundary
   assign stamp_diff = retries_sent_q - head_send.stamp;
@@ -229,7 +246,7 @@ module erm_pkt_tx
     if (head_send.bytes == '0) begin
       head_ready = 1'b1;
     end else if (head_send.src == SRC_HOST) begin
-      head_ready = dma_tx_beat_valid;
+      head_ready = dma_tx_beat_valid && !dma_tx_beat.err;
     end else begin
       head_ready = (BEATS_W'(payload_fill) >= head_beats) ||
           (payload_fill >= PAYLOAD_CNT_W'(START_BEATS));
@@ -242,10 +259,16 @@ module erm_pkt_tx
   assign payload_beat = out_ready && in_packet_q &&
       ((packet_src_q == SRC_HOST) ? dma_tx_beat_valid : payload_valid);
 
+  // a failed host payload is seen on its first beat, before any header
+  assign skip_start = !in_packet_q && !skipping_q && !ctl_valid && head_valid &&
+      (head_send.src == SRC_HOST) && (head_send.bytes != '0) && dma_tx_beat_valid &&
+      dma_tx_beat.err && skip_push_ready;
+  assign skip_beat = (skip_start || skipping_q) && dma_tx_beat_valid;
+
   assign ctl_pop = start_ctl;
-  assign head_pop = start_send;
+  assign head_pop = start_send || skip_start;
   assign payload_pop = payload_beat && (packet_src_q != SRC_HOST);
-  assign tx_dma_beat_ready = payload_beat && (packet_src_q == SRC_HOST);
+  assign tx_dma_beat_ready = (payload_beat && (packet_src_q == SRC_HOST)) || skip_beat;
 
   // data header
   always_comb begin
@@ -310,6 +333,39 @@ module erm_pkt_tx
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skipping_q <= 1'b0;
+    end else if (skip_beat) begin
+      skipping_q <= !dma_tx_beat.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (skip_start) begin
+      skip_done <= head_done;
+    end
+  end
+
+  assign head_done.ctx  = head_send.ctx;
+  assign head_done.pair = head_send.pair;
+
+  // done events of skipped sends wait for a cycle without a packet's own
+  erm_fifo #(
+      .data_t(erm_dma_done_t),
+      .DEPTH (SKIP_DEPTH)
+  ) u_skip_done (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(skip_beat && dma_tx_beat.last),
+      .push_ready(skip_push_ready),
+      .push_data (skip_start ? head_done : skip_done),
+      .pop_valid (skip_valid),
+      .pop_ready (skip_pop),
+      .pop_data  (skip_done_head),
+      .fill_count(skip_fill)
+  );
+
   always_ff @(posedge clk) begin
     if (start_send) begin
       packet_src_q <= head_send.src;
@@ -335,22 +391,27 @@ module erm_pkt_tx
   );
 
   assign m_axis_tx_tvalid = out_valid;
-  assign m_axis_tx_tdata  = out_data.data;
-  assign m_axis_tx_tkeep  = out_data.keep;
-  assign m_axis_tx_tlast  = out_data.last;
-  assign m_axis_tx_tuser  = out_data.user;
+  assign m_axis_tx_tdata = out_data.data;
+  assign m_axis_tx_tkeep = out_data.keep;
+  assign m_axis_tx_tlast = out_data.last;
+  assign m_axis_tx_tuser = out_data.user;
+
+  assign out_done = out_valid && m_axis_tx_tready && out_data.send_done;
+  assign skip_pop = skip_valid && !out_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_uxp_send_done_valid <= 1'b0;
     end else begin
-      tx_uxp_send_done_valid <= out_valid && m_axis_tx_tready && out_data.send_done;
+      tx_uxp_send_done_valid <= out_done || skip_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (out_valid && m_axis_tx_tready) begin
+    if (out_done) begin
       tx_uxp_send_done <= out_data.done;
+    end else if (skip_valid) begin
+      tx_uxp_send_done <= skip_done_head;
     end
   end
 

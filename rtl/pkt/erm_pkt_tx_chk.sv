@@ -24,9 +24,14 @@ module erm_pkt_tx_chk
     input logic          head_valid,
     // only the size and source of the head send are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input erm_send_t     head_send
+    input erm_send_t     head_send,
     /* verilator lint_on UNUSEDSIGNAL */
+    input send_src_e     packet_src_q
 );
+
+  logic      first_q;
+  logic      data_open_q;
+  send_src_e data_src_q;
 
   // Assertions sample the reset synchronously, which lint would read as a mixed reset net.
   /* verilator lint_off SYNCASYNCNET */
@@ -65,6 +70,28 @@ module erm_pkt_tx_chk
   a_payload_source :
   assert property (@(posedge clk) disable iff (!rst_n)
     head_valid && (head_send.bytes != '0) |-> head_send.src != SRC_NONE);
+
+  // Once the header of a data packet is out, its payload beats follow on consecutive cycles
+  // while the transport is ready, so tvalid never drops inside the packet.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_q     <= 1'b1;
+      data_open_q <= 1'b0;
+      data_src_q  <= SRC_NONE;
+    end else if (m_axis_tx_tvalid && m_axis_tx_tready) begin
+      first_q <= m_axis_tx_tlast;
+      if (first_q) begin
+        data_open_q <= !m_axis_tx_tlast && (m_axis_tx_tdata[7:0] == 8'(PKT_DATA));
+        data_src_q  <= packet_src_q;
+      end else if (m_axis_tx_tlast) begin
+        data_open_q <= 1'b0;
+      end
+    end
+  end
+
+  a_payload_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    data_open_q && (data_src_q == SRC_HOST) |-> m_axis_tx_tvalid);
 
   // no transfer in reset
   a_quiet_in_reset :

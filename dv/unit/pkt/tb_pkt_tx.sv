@@ -1,4 +1,5 @@
-// Packet builder test: header fields, tkeep, scratch and host payload, control priority, stamps, line rate
+// Packet builder test: header fields, tkeep, scratch and host payload, control priority, stamps,
+// line rate, failed host payloads
 module tb_pkt_tx;
   import erm_pkg::*;
 
@@ -52,6 +53,9 @@ module tb_pkt_tx;
   erm_scr_addr_t expect_reads[$];
   erm_send_t expect_host[$];
   erm_dma_done_t expect_done[$];
+  erm_dma_done_t expect_skip[$];
+  bit host_fail[addr_t];
+  int unsigned skipped = 0;
   read_t reads[$];
   host_t host_reqs[$];
   int unsigned host_beat = 0;
@@ -202,7 +206,7 @@ module tb_pkt_tx;
       req.due = cycle + $urandom_range(3, 30);
       host_reqs.push_back(req);
       if (expect_host.size() == 0 || tx_dma_rd.src_addr !== expect_host[0].src_addr ||
-          tx_dma_rd.bytes !== expect_host[0].bytes) begin
+          tx_dma_rd.bytes !== expect_host[0].bytes || tx_dma_rd.ctx !== expect_host[0].ctx) begin
         $error("tx: host read out of order");
         errors++;
       end
@@ -221,6 +225,7 @@ module tb_pkt_tx;
     if (host_reqs.size() != 0) begin
       dma_tx_beat.data <= host_line(host_reqs[0].req.src_addr, host_beat);
       dma_tx_beat.last <= (host_beat + 1 == beats_of(host_reqs[0].req.bytes));
+      dma_tx_beat.err  <= host_fail.exists(host_reqs[0].req.src_addr);
     end
   end
 
@@ -329,15 +334,25 @@ module tb_pkt_tx;
 
   always @(posedge clk) begin
     if (rst_n && tx_uxp_send_done_valid) begin
-      if (expect_done.size() == 0 || tx_uxp_send_done !== expect_done[0]) begin
+      int found;
+      found = -1;
+      foreach (expect_skip[i]) begin
+        if (found < 0 && tx_uxp_send_done === expect_skip[i]) found = i;
+      end
+      // a skipped send reports done without a packet, so it may pass sends still on the stream
+      if (expect_done.size() != 0 && tx_uxp_send_done === expect_done[0]) begin
+        void'(expect_done.pop_front());
+      end else if (found >= 0) begin
+        expect_skip.delete(found);
+        skipped++;
+      end else begin
         $error("tx: send done %p not expected", tx_uxp_send_done);
         errors++;
       end
-      if (expect_done.size() != 0) void'(expect_done.pop_front());
     end
   end
 
-  task automatic add_send(send_src_e src, int unsigned bytes);
+  task automatic add_send(send_src_e src, int unsigned bytes, bit fail = 1'b0);
     erm_send_t send;
     send = '0;
     send.valid = 1'b1;
@@ -360,7 +375,12 @@ module tb_pkt_tx;
     send.stamp = 16'(retries_decided);
     send.resend = 1'($urandom);
     send_queue.push_back(send);
-    expect_data.push_back(send);
+    if (src == SRC_HOST && bytes != 0 && fail) begin
+      host_fail[send.src_addr] = 1'b1;
+      expect_skip.push_back('{ctx: send.ctx, pair: send.pair});
+    end else begin
+      expect_data.push_back(send);
+    end
     if (src == SRC_HOST && bytes != 0) expect_host.push_back(send);
     if (src == SRC_SCRATCH) begin
       for (int unsigned i = 0; i < beats_of(bytes); i++) begin
@@ -401,7 +421,8 @@ module tb_pkt_tx;
   task automatic wait_empty(int unsigned limit);
     int unsigned cycles;
     cycles = 0;
-    while ((send_queue.size() != 0 || expect_data.size() != 0 || expect_done.size() != 0 || in_packet ||
+    while ((send_queue.size() != 0 || expect_data.size() != 0 || expect_done.size() != 0 ||
+            expect_skip.size() != 0 || in_packet ||
             expect_ctl[0].size() != 0 || expect_ctl[1].size() != 0 || expect_ctl[2].size() != 0) &&
            cycles < limit) begin
       @(posedge clk);
@@ -409,9 +430,11 @@ module tb_pkt_tx;
     end
     repeat (4) @(posedge clk);
     if (send_queue.size() != 0 || expect_data.size() != 0 || expect_done.size() != 0 ||
-        expect_ctl[0].size() != 0 || expect_ctl[1].size() != 0 || expect_ctl[2].size() != 0) begin
-      $error("tx: packets missing (data %0d, control %0d %0d %0d, done %0d)", expect_data.size(),
-             expect_ctl[0].size(), expect_ctl[1].size(), expect_ctl[2].size(), expect_done.size());
+        expect_skip.size() != 0 || expect_ctl[0].size() != 0 || expect_ctl[1].size() != 0 ||
+        expect_ctl[2].size() != 0) begin
+      $error("tx: packets missing (data %0d, control %0d %0d %0d, done %0d, skipped %0d)",
+             expect_data.size(), expect_ctl[0].size(), expect_ctl[1].size(), expect_ctl[2].size(),
+             expect_done.size(), expect_skip.size());
       errors++;
     end
   endtask
@@ -503,14 +526,22 @@ module tb_pkt_tx;
     send_valid_percent = 50;
     ctl_valid_percent = 50;
     for (int i = 0; i < 600; i++) begin
-      add_send(random_src(), random_bytes());
+      add_send(random_src(), random_bytes(), $urandom_range(0, 9) == 0);
       if ($urandom_range(0, 1) == 0) add_ctl($urandom_range(0, 2));
       if (send_queue.size() > 16) while (send_queue.size() > 4) @(posedge clk);
     end
     wait_empty(400000);
 
-    $display("tb_pkt_tx: %0d data packets, %0d control packets, %0d errors", data_packets,
-             ctl_packets, errors);
+    // failed host payloads leave no packet, and the sends around them are untouched
+    tready_percent = 100;
+    for (int i = 0; i < 100; i++) begin
+      add_send(random_src(), random_bytes() % 2000, $urandom_range(0, 2) == 0);
+      if ($urandom_range(0, 3) == 0) add_ctl($urandom_range(0, 2));
+    end
+    wait_empty(100000);
+
+    $display("tb_pkt_tx: %0d data packets, %0d control packets, %0d sends skipped, %0d errors",
+             data_packets, ctl_packets, skipped, errors);
     $finish;
   end
 
