@@ -85,6 +85,7 @@ module erm_coll_seq
     input  logic          uxp_seq_killed_valid,
     input  ctx_id_t       uxp_seq_killed_ctx,
     input  erm_abort_t    uxp_seq_abort,
+    input  erm_abort_t    dma_seq_abort,
 
     // abort packets to partners
     output logic         seq_tx_ctl_valid,
@@ -435,6 +436,7 @@ module erm_coll_seq
       .seq_wd_expire_ready   (seq_wd_expire_ready),
       .rx_seq_abort          (rx_seq_abort),
       .uxp_seq_abort         (uxp_seq_abort),
+      .dma_seq_abort         (dma_seq_abort),
       .abort_req             (abort_req),
       .abort_reason          (abort_reason),
       .kill_want             (kill_want),

@@ -1,6 +1,6 @@
 // Abort triggers, kills and abort packets of the sequencer
 //
-// Destroys, watchdog expiries, peer abort packets and mismatches are
+// Destroys, watchdog expiries, peer abort packets, mismatches and host memory errors are
 // registered and turned into one abort request per context. Kills go to the
 // match pipeline one per cycle. From its kill on, an aborting context hands
 // one abort packet per schedule partner to the issue pipeline, the fold
@@ -28,6 +28,7 @@ module erm_seq_abort
     output logic            seq_wd_expire_ready,
     input  erm_peer_abort_t rx_seq_abort,
     input  erm_abort_t      uxp_seq_abort,
+    input  erm_abort_t      dma_seq_abort,
 
     output logic    [N_CTX-1:0] abort_req,
     output status_e             abort_reason[N_CTX],
@@ -54,6 +55,7 @@ module erm_seq_abort
   ctx_id_t                     expire_ctx_q;
   erm_peer_abort_t             peer_q;
   erm_abort_t                  mismatch_q;
+  erm_abort_t                  host_err_q;
   // the arbiters' index outputs are used, not their one-hot grants
   /* verilator lint_off UNUSEDSIGNAL */
   logic            [N_CTX-1:0] kill_gnt;
@@ -89,6 +91,7 @@ module erm_seq_abort
       expire_ctx_q   <= '0;
       peer_q         <= '0;
       mismatch_q     <= '0;
+      host_err_q     <= '0;
     end else begin
       destroy_q      <= comm_all_destroy_valid;
       destroy_comm_q <= comm_all_destroy_comm;
@@ -96,6 +99,7 @@ module erm_seq_abort
       expire_ctx_q   <= wd_seq_expire_ctx;
       peer_q         <= rx_seq_abort;
       mismatch_q     <= uxp_seq_abort;
+      host_err_q     <= dma_seq_abort;
     end
   end
 
@@ -104,6 +108,7 @@ module erm_seq_abort
     logic expire_hit;
     logic peer_hit;
     logic mismatch_hit;
+    logic host_err_hit;
 
     assign destroy_hit = destroy_q && (ctx_keys[c].comm == destroy_comm_q);
     assign expire_hit = expire_q && (expire_ctx_q == ctx_id_t'(c));
@@ -111,15 +116,18 @@ module erm_seq_abort
         (ctx_keys[c].comm == peer_q.comm) && (ctx_keys[c].gen == peer_q.gen) &&
         (ctx_keys[c].seq == peer_q.seq);
     assign mismatch_hit = mismatch_q.valid && (mismatch_q.ctx == ctx_id_t'(c));
+    assign host_err_hit = host_err_q.valid && (host_err_q.ctx == ctx_id_t'(c));
 
     assign abort_req[c] = ctx_abortable[c] && (destroy_hit || expire_hit || peer_hit ||
-                                               mismatch_hit);
+                                               mismatch_hit || host_err_hit);
 
     always_comb begin
       if (destroy_hit) begin
         abort_reason[c] = ST_ABORT_DESTROY;
       end else if (mismatch_hit) begin
         abort_reason[c] = mismatch_q.reason;
+      end else if (host_err_hit) begin
+        abort_reason[c] = host_err_q.reason;
       end else if (peer_hit) begin
         abort_reason[c] = ST_PEER_ABORT;
       end else begin

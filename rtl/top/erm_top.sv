@@ -279,6 +279,19 @@ module erm_top
   logic dma_cq_wr_ready;
   erm_cplwr_req_t cq_dma_wr;
   logic dma_cq_wr_done;
+  logic dma_cq_wr_err;
+
+  // host memory errors, aborting contexts and free counts
+  logic [N_RINGS-1:0] regs_sq_restart;
+  logic [N_RINGS-1:0] sq_regs_error;
+  logic [N_CQ-1:0] cq_regs_error;
+  logic [1:0] cq_regs_drop_count;
+  erm_host_err_t dma_regs_err;
+  erm_abort_t dma_seq_abort;
+  logic [N_CTX-1:0] seq_dma_ctx_abort;
+  logic regs_top_err_irq;
+  logic [N_CQ-1:0] cq_top_irq;
+  logic [QUOTA_W-1:0] uxp_regs_free_blocks;
 
   assign all_init_done = scr_all_init_done && uxp_all_init_done && cnt_all_init_done;
 
@@ -311,10 +324,16 @@ module erm_top
       .regs_all_ctl         (regs_all_ctl),
       .regs_sq_cfg          (regs_sq_cfg),
       .regs_sq_db           (regs_sq_db),
+      .regs_sq_restart      (regs_sq_restart),
       .sq_regs_head         (sq_regs_head),
+      .sq_regs_error        (sq_regs_error),
       .regs_cq_cfg          (regs_cq_cfg),
       .regs_cq_db           (regs_cq_db),
       .cq_regs_tail         (cq_regs_tail),
+      .cq_regs_error        (cq_regs_error),
+      .cq_regs_drop_count   (cq_regs_drop_count),
+      .dma_regs_err         (dma_regs_err),
+      .regs_top_err_irq     (regs_top_err_irq),
       .regs_comm_cmd_valid  (regs_comm_cmd_valid),
       .comm_regs_cmd_ready  (comm_regs_cmd_ready),
       .regs_comm_cmd        (regs_comm_cmd),
@@ -327,7 +346,9 @@ module erm_top
       .cnt_regs_rd_rsp_data (cnt_regs_rd_rsp_data),
       .all_regs_init_done   (all_init_done),
       .seq_regs_idle        (seq_regs_idle),
-      .seq_regs_live_count  (seq_regs_live_count)
+      .seq_regs_live_count  (seq_regs_live_count),
+      .scr_regs_free_pages  (scr_seq_free_pages),
+      .uxp_regs_free_blocks (uxp_regs_free_blocks)
   );
 
   erm_counters u_counters (
@@ -369,7 +390,9 @@ module erm_top
       .regs_all_ctl       (regs_all_ctl),
       .regs_sq_cfg        (regs_sq_cfg),
       .regs_sq_db         (regs_sq_db),
+      .regs_sq_restart    (regs_sq_restart),
       .sq_regs_head       (sq_regs_head),
+      .sq_regs_error      (sq_regs_error),
       .all_sq_init_done   (all_init_done),
       .sq_dma_fetch_valid (sq_dma_fetch_valid),
       .dma_sq_fetch_ready (dma_sq_fetch_ready),
@@ -391,20 +414,26 @@ module erm_top
   );
 
   erm_cq_writer u_cq_writer (
-      .clk             (clk),
-      .rst_n           (core_rst_n),
-      .regs_cq_cfg     (regs_cq_cfg),
-      .regs_cq_db      (regs_cq_db),
-      .cq_regs_tail    (cq_regs_tail),
-      .seq_cq_cpl_valid(seq_cq_cpl_valid),
-      .seq_cq_cpl      (seq_cq_cpl),
-      .cq_seq_ready    (cq_seq_ready),
-      .cq_dma_wr_valid (cq_dma_wr_valid),
-      .dma_cq_wr_ready (dma_cq_wr_ready),
-      .cq_dma_wr       (cq_dma_wr),
-      .dma_cq_wr_done  (dma_cq_wr_done),
-      .irq             (irq)
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .regs_cq_cfg       (regs_cq_cfg),
+      .regs_cq_db        (regs_cq_db),
+      .cq_regs_tail      (cq_regs_tail),
+      .cq_regs_error     (cq_regs_error),
+      .cq_regs_drop_count(cq_regs_drop_count),
+      .seq_cq_cpl_valid  (seq_cq_cpl_valid),
+      .seq_cq_cpl        (seq_cq_cpl),
+      .cq_seq_ready      (cq_seq_ready),
+      .cq_dma_wr_valid   (cq_dma_wr_valid),
+      .dma_cq_wr_ready   (dma_cq_wr_ready),
+      .cq_dma_wr         (cq_dma_wr),
+      .dma_cq_wr_done    (dma_cq_wr_done),
+      .dma_cq_wr_err     (dma_cq_wr_err),
+      .irq               (cq_top_irq)
   );
+
+  // ring and queue errors pulse queue 0's line
+  assign irq = cq_top_irq | N_CQ'(regs_top_err_irq);
 
   erm_comm_table u_comm_table (
       .clk                   (clk),
@@ -507,6 +536,7 @@ module erm_top
       .uxp_seq_killed_valid   (uxp_seq_killed_valid),
       .uxp_seq_killed_ctx     (uxp_seq_killed_ctx),
       .uxp_seq_abort          (uxp_seq_abort),
+      .dma_seq_abort          (dma_seq_abort),
       .seq_tx_ctl_valid       (seq_tx_ctl_valid),
       .tx_seq_ctl_ready       (tx_seq_ctl_ready),
       .seq_tx_ctl             (seq_tx_ctl),
@@ -575,7 +605,8 @@ module erm_top
       .uxp_comm_user_comm       (uxp_comm_user_comm),
       .uxp_comm_user_gen        (uxp_comm_user_gen),
       .uxp_cnt_evt              (uxp_cnt_evt),
-      .uxp_all_init_done        (uxp_all_init_done)
+      .uxp_all_init_done        (uxp_all_init_done),
+      .uxp_regs_free_blocks     (uxp_regs_free_blocks)
   );
 
   erm_combine u_combine (
@@ -726,8 +757,19 @@ module erm_top
       .cq_dma_wr_valid          (cq_dma_wr_valid),
       .dma_cq_wr_ready          (dma_cq_wr_ready),
       .cq_dma_wr                (cq_dma_wr),
-      .dma_cq_wr_done           (dma_cq_wr_done)
+      .dma_cq_wr_done           (dma_cq_wr_done),
+      .dma_cq_wr_err            (dma_cq_wr_err),
+      .seq_dma_ctx_abort        (seq_dma_ctx_abort),
+      .dma_seq_abort            (dma_seq_abort),
+      .dma_regs_err             (dma_regs_err)
   );
+
+  // the DMA engine drops the queued requests of aborting contexts
+  always_comb begin
+    for (int unsigned c = 0; c < N_CTX; c++) begin
+      seq_dma_ctx_abort[c] = seq_rx_ctx_keys[c].valid && seq_rx_ctx_keys[c].aborting;
+    end
+  end
 
   erm_pkt_tx u_pkt_tx (
       .clk                   (clk),

@@ -65,7 +65,10 @@ module erm_uxp
     output gen_t                     uxp_comm_user_gen,
 
     output erm_cnt_evt_t uxp_cnt_evt,
-    output logic         uxp_all_init_done
+    output logic         uxp_all_init_done,
+
+    // free pool blocks, for FREE_COUNT
+    output logic [QUOTA_W-1:0] uxp_regs_free_blocks
 );
 
   localparam int unsigned FLIGHT_W = 6;
@@ -132,6 +135,7 @@ module erm_uxp
   pkt_bytes_t pool_hit_bytes_m1;
   logic [POOL_COUNT_W-1:0] pool_comm_blocks_m1;
   logic [POOL_COUNT_W-1:0] pool_free_blocks;
+  assign uxp_regs_free_blocks = QUOTA_W'(pool_free_blocks);
   logic pool_entry_free;
   logic admit_valid;
   logic [ENTRY_BLOCKS_W-1:0] admit_blocks;

@@ -16,6 +16,7 @@ module tb_seq;
   localparam int EARLY_COMM = 106;
   localparam int TURN_COMM = 107;
   localparam int MASS_COMM = 108;
+  localparam int HOST_ERR_COMM = 109;
   localparam int unsigned COLLECTIVES = 3;
   localparam logic [63:0] SRC_BASE = 64'h0000_1000_0000_0000;
   localparam logic [63:0] DST_BASE = 64'h0000_2000_0000_0000;
@@ -92,6 +93,7 @@ module tb_seq;
   logic uxp_seq_killed_valid;
   ctx_id_t uxp_seq_killed_ctx;
   erm_abort_t uxp_seq_abort;
+  erm_abort_t dma_seq_abort;
   logic seq_tx_ctl_valid;
   logic tx_seq_ctl_ready;
   erm_ctl_pkt_t seq_tx_ctl;
@@ -1141,6 +1143,7 @@ module tb_seq;
     uxp_seq_killed_valid = 1'b0;
     uxp_seq_killed_ctx = '0;
     uxp_seq_abort = '0;
+    dma_seq_abort = '0;
     tx_seq_ctl_ready = 1'b0;
     rx_seq_abort = '0;
     cq_seq_ready = '0;
@@ -1357,6 +1360,7 @@ module tb_seq;
     create_comm(WATCHDOG_COMM, 5, 0, 8, 0);
     create_comm(PEER_COMM, 5, 1, 8, 0);
     create_comm(MISMATCH_COMM, 8, 3, 8, 0);
+    create_comm(HOST_ERR_COMM, 8, 2, 8, 0);
     create_comm(EARLY_COMM, 2, 0, 4, 0);
     abort_packets = 0;
     foreach (comm_abort_packets[c]) comm_abort_packets[c] = 0;
@@ -1417,6 +1421,20 @@ module tb_seq;
     @(negedge clk);
     uxp_seq_abort <= '0;
     expect_abort(MISMATCH_COMM, ST_MISMATCH, cycle, "mismatch");
+
+    // host memory error reported by the DMA engine
+    post_index.delete();
+    post_cmd(HOST_ERR_COMM % N_RINGS, allreduce(HOST_ERR_COMM, 40000, 64'h3780, 1'b0));
+    wait_posts(HOST_ERR_COMM, 4);
+    @(negedge clk);
+    dma_seq_abort <= '{
+        valid: 1'b1,
+        ctx: ctx_id_t'(comm_ctx[HOST_ERR_COMM]),
+        reason: ST_HOST_ERROR
+    };
+    @(negedge clk);
+    dma_seq_abort <= '0;
+    expect_abort(HOST_ERR_COMM, ST_HOST_ERROR, cycle, "host error");
 
     // early abort: the record waits for the collective and ends it at admission
     @(negedge clk);

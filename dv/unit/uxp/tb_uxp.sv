@@ -66,6 +66,7 @@ module tb_uxp;
   gen_t uxp_comm_user_gen;
   erm_cnt_evt_t uxp_cnt_evt;
   logic uxp_all_init_done;
+  logic [QUOTA_W-1:0] uxp_regs_free_blocks;
 
   // stimulus
   erm_post_t post_queue[$];
@@ -373,6 +374,7 @@ module tb_uxp;
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
     check(uxp_all_init_done, "init done after reset");
+    check(uxp_regs_free_blocks == QUOTA_W'(POOL_BLOCKS), "every pool block free after reset");
 
     // post, then the partner's chunk: combined, send released at once
     post_queue.push_back(make_post(1, 2, 34, 35, 3, 300, 1, 1));
