@@ -568,7 +568,7 @@ Ring and queue registers, at offsets from the ring or queue base:
    * - 0x10
      - ``SQ_CTRL``
      - RW
-     - bit 0 enable. Writing 0 sets head and tail to 0. Writing 1 clears
+     - bit 0 enable. Writing 0 sets head and tail to 0. Every write clears
        ``SQ_STATUS.ERROR``.
    * - 0x14
      - ``SQ_TAIL``
