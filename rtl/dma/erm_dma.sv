@@ -115,7 +115,9 @@ module erm_dma
   ctx_id_t                                       request_path_tx_ctx;
   logic                                          request_all_drop_valid;
   erm_dma_done_t                                 request_all_drop;
-  logic                                          path_request_load_busy;
+  logic                                          drop_request_space;
+  logic                                          drop_all_done_valid;
+  erm_dma_done_t                                 drop_all_done;
   logic                                          path_all_load_done_valid;
   erm_dma_done_t                                 path_all_load_done;
   logic                                          issue_response_synth_valid;
@@ -212,7 +214,7 @@ module erm_dma
       .dma_tx_rd_ready   (dma_tx_rd_ready),
       .tx_dma_rd         (tx_dma_rd),
       .ctx_abort         (seq_dma_ctx_abort),
-      .load_done_busy    (path_request_load_busy),
+      .drop_space        (drop_request_space),
       .drop_done_valid   (request_all_drop_valid),
       .drop_done         (request_all_drop),
       .item_valid        (request_issue_item_valid),
@@ -451,13 +453,30 @@ module erm_dma
       .scr_dma_wr_ready       (scr_dma_wr_ready),
       .dma_scr_wr             (dma_scr_wr),
       .dma_seq_load_done_valid(path_all_load_done_valid),
-      .dma_seq_load_done      (path_all_load_done),
-      .done_next              (path_request_load_busy)
+      .dma_seq_load_done      (path_all_load_done)
   );
 
-  // a load dropped at intake takes a cycle without a path done
-  assign dma_seq_load_done_valid = path_all_load_done_valid || request_all_drop_valid;
-  assign dma_seq_load_done = path_all_load_done_valid ? path_all_load_done : request_all_drop;
+  // done events of loads dropped at intake take the cycles without a path done, and the fill
+  // count is not needed
+  /* verilator lint_off PINCONNECTEMPTY */
+  erm_fifo #(
+      .data_t(erm_dma_done_t),
+      .DEPTH (4)
+  ) u_drop_done (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(request_all_drop_valid),
+      .push_ready(drop_request_space),
+      .push_data (request_all_drop),
+      .pop_valid (drop_all_done_valid),
+      .pop_ready (!path_all_load_done_valid),
+      .pop_data  (drop_all_done),
+      .fill_count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign dma_seq_load_done_valid = path_all_load_done_valid || drop_all_done_valid;
+  assign dma_seq_load_done = path_all_load_done_valid ? path_all_load_done : drop_all_done;
 
   erm_dma_tx_path u_tx_path (
       .clk              (clk),

@@ -1,6 +1,8 @@
 // Load return, writing realigned lines to consecutive scratch lines with a done event after
 // the last one. The last line of a load with failed data waits until its context shows as
-// aborting, so the sequencer never sees that done before the abort.
+// aborting, so the sequencer never sees that done before the abort. Lines of an aborting
+// context are thrown away once the output register is empty, and the last one still gives
+// the done event.
 module erm_dma_load_path
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -26,8 +28,7 @@ module erm_dma_load_path
     output erm_scr_wr_t dma_scr_wr,
 
     output logic          dma_seq_load_done_valid,
-    output erm_dma_done_t dma_seq_load_done,
-    output logic          done_next
+    output erm_dma_done_t dma_seq_load_done
 );
 
   typedef struct packed {
@@ -62,6 +63,7 @@ module erm_dma_load_path
   logic line_cur;
   logic line_err;
   logic line_hold;
+  logic line_discard;
   logic out_ready;
   logic err_q;
 
@@ -115,9 +117,10 @@ module erm_dma_load_path
   );
 
   // failed data of the request so far
-  assign line_err   = err_q || (line_cur && raw_err);
-  assign line_hold  = line_valid && line_last && line_err && !ctx_abort[info.load.ctx];
-  assign line_ready = out_ready && !line_hold;
+  assign line_err = err_q || (line_cur && raw_err);
+  assign line_hold = line_valid && line_last && line_err && !ctx_abort[info.load.ctx];
+  assign line_discard = ctx_abort[info.load.ctx] && !dma_scr_wr_valid;
+  assign line_ready = line_discard || (out_ready && !line_hold);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,7 +153,7 @@ module erm_dma_load_path
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (line_valid && !line_hold),
+      .in_valid (line_valid && !line_hold && !line_discard),
       .in_ready (out_ready),
       .in_data  (out_in),
       .out_valid(dma_scr_wr_valid),
@@ -165,17 +168,19 @@ module erm_dma_load_path
     if (!rst_n) begin
       done_valid_q <= 1'b0;
     end else begin
-      done_valid_q <= dma_scr_wr_valid && scr_dma_wr_ready && out_q.last;
+      done_valid_q <= (dma_scr_wr_valid && scr_dma_wr_ready && out_q.last) ||
+          (line_valid && line_discard && line_last);
     end
   end
 
   always_ff @(posedge clk) begin
     if (dma_scr_wr_valid && scr_dma_wr_ready && out_q.last) begin
       done_q <= out_q.done;
+    end else if (line_valid && line_discard && line_last) begin
+      done_q <= out_in.done;
     end
   end
 
-  assign done_next = dma_scr_wr_valid && scr_dma_wr_ready && out_q.last;
   assign dma_seq_load_done_valid = done_valid_q;
   assign dma_seq_load_done = done_q;
 

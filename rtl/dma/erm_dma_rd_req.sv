@@ -3,7 +3,8 @@
 // out. Requests are granted round robin across the three clients. One that does not fit holds
 // a claim, so no later request takes the blocks it waits for. Host packets may hold at most
 // ROB_TX_MAX_BLOCKS, which keeps the rest of the buffer for loads and command fetch. A load of
-// an aborting context leaves the intake without a reservation and gets its done event here.
+// an aborting context is taken at the port even while the intake is full, or leaves the intake
+// head, without a reservation, and its done event goes out here.
 module erm_dma_rd_req
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -22,9 +23,9 @@ module erm_dma_rd_req
     output logic           dma_tx_rd_ready,
     input  erm_txrd_req_t  tx_dma_rd,
 
-    // loads of aborting contexts, dropped with a done event that waits for a free cycle
+    // loads of aborting contexts, dropped while the done queue has room
     input  logic          [N_CTX-1:0] ctx_abort,
-    input  logic                      load_done_busy,
+    input  logic                      drop_space,
     output logic                      drop_done_valid,
     output erm_dma_done_t             drop_done,
 
@@ -89,45 +90,44 @@ module erm_dma_rd_req
     return s;
   endfunction
 
-  logic                                   fetch_valid;
-  logic                                   fetch_pop;
-  fetch_entry_t                           fetch_head;
-  logic                                   load_valid;
-  logic                                   load_pop;
-  load_entry_t                            load_head;
-  logic                                   tx_valid;
-  logic                                   tx_pop;
-  tx_entry_t                              tx_head;
-  logic                                   load_drop;
-  logic                                   drop_valid_q;
-  erm_dma_done_t                          drop_q;
-  logic                                   fetch_push_ready;
-  logic                                   load_push_ready;
-  logic                                   tx_push_ready;
+  logic                                  fetch_valid;
+  logic                                  fetch_pop;
+  fetch_entry_t                          fetch_head;
+  logic                                  load_valid;
+  logic                                  load_pop;
+  load_entry_t                           load_head;
+  logic                                  tx_valid;
+  logic                                  tx_pop;
+  tx_entry_t                             tx_head;
+  logic                                  load_drop;
+  logic                                  port_drop;
+  logic                                  fetch_push_ready;
+  logic                                  load_push_ready;
+  logic                                  tx_push_ready;
 
-  sizing_t       [        RD_CLIENTS-1:0] size;
-  logic          [        RD_CLIENTS-1:0] pending;
-  logic          [        RD_CLIENTS-1:0] eligible;
-  logic          [        RD_CLIENTS-1:0] fits;
+  sizing_t      [        RD_CLIENTS-1:0] size;
+  logic         [        RD_CLIENTS-1:0] pending;
+  logic         [        RD_CLIENTS-1:0] eligible;
+  logic         [        RD_CLIENTS-1:0] fits;
 
-  logic          [       ROB_COUNT_W-1:0] free_blocks_q;
-  logic          [       ROB_COUNT_W-1:0] tx_blocks_q;
-  logic          [       ROB_COUNT_W-1:0] fetch_blocks_q;
-  logic                                   claim_q;
-  rd_client_e                             claim_client_q;
+  logic         [       ROB_COUNT_W-1:0] free_blocks_q;
+  logic         [       ROB_COUNT_W-1:0] tx_blocks_q;
+  logic         [       ROB_COUNT_W-1:0] fetch_blocks_q;
+  logic                                  claim_q;
+  rd_client_e                            claim_client_q;
 
-  logic          [$clog2(RD_CLIENTS)-1:0] arb_idx;
-  logic                                   arb_valid;
-  logic                                   arb_accept;
-  rd_client_e                             cand;
-  sizing_t                                cand_size;
-  logic                                   cand_eligible;
-  logic                                   cand_fits;
-  logic                                   cand_valid;
-  logic                                   grant_fire;
-  logic                                   claim_start;
-  req_blocks_t                            need;
-  logic          [                   1:0] released;
+  logic         [$clog2(RD_CLIENTS)-1:0] arb_idx;
+  logic                                  arb_valid;
+  logic                                  arb_accept;
+  rd_client_e                            cand;
+  sizing_t                               cand_size;
+  logic                                  cand_eligible;
+  logic                                  cand_fits;
+  logic                                  cand_valid;
+  logic                                  grant_fire;
+  logic                                  claim_start;
+  req_blocks_t                           need;
+  logic         [                   1:0] released;
 
   // unused FIFO counts and the one-hot grant are left open
   /* verilator lint_off PINCONNECTEMPTY */
@@ -156,7 +156,7 @@ module erm_dma_rd_req
   ) u_load_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(seq_dma_load_valid && active),
+      .push_valid(seq_dma_load_valid && active && !port_drop),
       .push_ready(load_push_ready),
       .push_data({
         size_request(seq_dma_load.src_addr, seq_dma_load.bytes),
@@ -186,7 +186,7 @@ module erm_dma_rd_req
   );
 
   assign dma_sq_fetch_ready = active && fetch_push_ready;
-  assign dma_seq_load_ready = active && load_push_ready;
+  assign dma_seq_load_ready = active && (load_push_ready || port_drop);
   assign dma_tx_rd_ready    = active && tx_push_ready;
 
   // eligibility
@@ -214,26 +214,14 @@ module erm_dma_rd_req
     end
   end
 
-  // a dropped load skips the reservation, and its done waits for a cycle without a path done
-  assign load_drop = load_valid && ctx_abort[load_head.load.ctx] && !load_done_busy;
+  // a dropped load skips the reservation, the older one at the intake head first
+  assign load_drop = load_valid && ctx_abort[load_head.load.ctx] && drop_space;
+  assign port_drop = seq_dma_load_valid && active && ctx_abort[seq_dma_load.ctx] && drop_space &&
+      !load_drop;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drop_valid_q <= 1'b0;
-    end else begin
-      drop_valid_q <= load_drop;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (load_drop) begin
-      drop_q.ctx  <= load_head.load.ctx;
-      drop_q.pair <= load_head.load.pair;
-    end
-  end
-
-  assign drop_done_valid = drop_valid_q;
-  assign drop_done = drop_q;
+  assign drop_done_valid = load_drop || port_drop;
+  assign drop_done.ctx = load_drop ? load_head.load.ctx : seq_dma_load.ctx;
+  assign drop_done.pair = load_drop ? load_head.load.pair : seq_dma_load.pair;
 
   // round robin with a claim
   erm_rr_arb #(

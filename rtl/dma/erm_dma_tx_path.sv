@@ -1,7 +1,9 @@
 // Host-packet return, realigned to line byte 0 with the last beat flagged. The reader holds a
 // packet back until its window is primed, so beats follow back to back. Every beat of a
 // request with failed or synthetic data is flagged, and its first beat waits until the
-// context shows as aborting, so the sequencer never sees the send end before the abort.
+// context shows as aborting, so the sequencer never sees the send end before the abort. A
+// payload whose context is aborting at its first beat is flagged whole, so no new packet of
+// an aborting context starts.
 module erm_dma_tx_path
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -43,6 +45,8 @@ module erm_dma_tx_path
   logic           beat_hold;
   logic           out_ready;
   logic           err_q;
+  logic           first_q;
+  logic           abort_first;
   logic           beat_valid;
   logic           beat_ready;
   line_t          beat_data;
@@ -98,17 +102,25 @@ module erm_dma_tx_path
       .out_cur    (beat_cur)
   );
 
-  assign beat_err   = err_q || (beat_cur && raw_err);
-  assign beat_hold  = beat_valid && beat_err && !ctx_abort[info.ctx];
+  assign abort_first = first_q && ctx_abort[info.ctx];
+  assign beat_err = err_q || (beat_cur && raw_err) || abort_first;
+  assign beat_hold = beat_valid && beat_err && !ctx_abort[info.ctx];
   assign beat_ready = out_ready && !beat_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_q <= 1'b0;
-    end else if (beat_valid && beat_ready && beat_last) begin
-      err_q <= 1'b0;
-    end else if (raw_valid && raw_ready && raw_err) begin
-      err_q <= 1'b1;
+      err_q   <= 1'b0;
+      first_q <= 1'b1;
+    end else begin
+      if (beat_valid && beat_ready && beat_last) begin
+        err_q <= 1'b0;
+      end else if ((raw_valid && raw_ready && raw_err) ||
+                   (beat_valid && beat_ready && abort_first)) begin
+        err_q <= 1'b1;
+      end
+      if (beat_valid && beat_ready) begin
+        first_q <= beat_last;
+      end
     end
   end
 

@@ -3,9 +3,11 @@
 // lines with one credit per slot of the return buffer, and the realigner shifts the lines to
 // the host offset, with strobes on the partial first and last lines. The done event follows
 // the write response of the request's last burst once every earlier burst has retired.
-// Bursts of an aborting context that have not gone out are dropped: they retire at once and
-// the W side consumes their lines without writing. After an error response for a context,
-// its done events wait until the context shows as aborting.
+// A write-back of an aborting context is taken at the port with its done event at once, even
+// while the plans are full. One already planned stops at its next burst. Its remaining bursts
+// retire at once, its lines enter the return buffer without a scratch read, and the W side
+// consumes them without writing. After an error response for a context, its done events wait
+// until the context shows as aborting.
 module erm_dma_wb
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -110,6 +112,17 @@ module erm_dma_wb
   logic          [      BUF_CNT_W-1:0] inflight_q;
   logic          [      BUF_CNT_W-1:0] buf_count;
   logic                                rd_fire;
+  logic                                rd_abort;
+  logic                                rd_credit;
+  logic                                rd_skip;
+  logic                                rd_step;
+  logic                                rd_offered_q;
+
+  // write-backs dropped at the port
+  logic                                port_drop;
+  logic                                drop_space;
+  logic                                drop_valid;
+  erm_dma_done_t                       drop_done;
 
   // return buffer, realigner and W
   logic                                buf_valid;
@@ -160,8 +173,10 @@ module erm_dma_wb
   assign w_plan_in.realign.skip_first = 1'b0;
   assign w_plan_in.realign.flush = (offset != '0) && (host_lines != scratch_lines);
 
-  assign dma_seq_wb_ready = active && aw_plan_ready && rd_plan_ready && w_plan_ready;
-  assign plan_push = seq_dma_wb_valid && dma_seq_wb_ready;
+  assign port_drop = seq_dma_wb_valid && active && ctx_abort[seq_dma_wb.ctx] && drop_space;
+  assign dma_seq_wb_ready = active && ((aw_plan_ready && rd_plan_ready && w_plan_ready) ||
+                                       port_drop);
+  assign plan_push = seq_dma_wb_valid && dma_seq_wb_ready && !port_drop;
 
   // unused FIFO counts and outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
@@ -191,7 +206,7 @@ module erm_dma_wb
       .push_ready(rd_plan_ready),
       .push_data (rd_plan_in),
       .pop_valid (rd_plan_valid),
-      .pop_ready (rd_fire && (rd_index_q == rd_plan.lines - 1'b1)),
+      .pop_ready (rd_step && (rd_index_q == rd_plan.lines - 1'b1)),
       .pop_data  (rd_plan),
       .fill_count()
   );
@@ -308,24 +323,48 @@ module erm_dma_wb
     end
   end
 
-  assign dma_seq_wb_done_valid = done_valid_q;
-  assign dma_seq_wb_done = done_q;
+  // done events of write-backs dropped at the port take the cycles without a retire done
+  erm_fifo #(
+      .data_t(erm_dma_done_t),
+      .DEPTH (PLAN_DEPTH)
+  ) u_drop_done (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(port_drop),
+      .push_ready(drop_space),
+      .push_data ({seq_dma_wb.ctx, seq_dma_wb.pair}),
+      .pop_valid (drop_valid),
+      .pop_ready (!done_valid_q),
+      .pop_data  (drop_done),
+      .fill_count()
+  );
 
-  // scratch reads, one credit per free slot of the return buffer
-  assign dma_scr_rd_valid = rd_plan_valid && ((inflight_q + buf_count) != BUF_CNT_W'(BUF_DEPTH));
+  assign dma_seq_wb_done_valid = done_valid_q || drop_valid;
+  assign dma_seq_wb_done = done_valid_q ? done_q : drop_done;
+
+  // Scratch reads, one credit per free slot of the return buffer. Lines of an aborting
+  // context go into the buffer unread once no read is in flight, so they keep their order,
+  // and a read already offered stays offered.
+  assign rd_abort = ctx_abort[rd_plan.ctx] && !rd_offered_q;
+  assign rd_credit = ((inflight_q + buf_count) != BUF_CNT_W'(BUF_DEPTH));
+  assign dma_scr_rd_valid = rd_plan_valid && rd_credit && !rd_abort;
   assign dma_scr_rd_addr.ctx = rd_plan.ctx;
   assign dma_scr_rd_addr.vline = rd_plan.vline + vline_t'(rd_index_q);
   assign rd_fire = dma_scr_rd_valid && scr_dma_rd_ready;
+  assign rd_skip = rd_plan_valid && rd_credit && rd_abort && (inflight_q == '0);
+  assign rd_step = rd_fire || rd_skip;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_index_q <= '0;
-      inflight_q <= '0;
+      rd_index_q   <= '0;
+      inflight_q   <= '0;
+      rd_offered_q <= 1'b0;
     end else begin
-      if (rd_fire) begin
+      if (rd_step) begin
         rd_index_q <= (rd_index_q == rd_plan.lines - 1'b1) ? '0 : rd_index_q + 1'b1;
       end
-      inflight_q <= inflight_q + BUF_CNT_W'(rd_fire) - BUF_CNT_W'(scr_dma_rd_data_valid);
+      inflight_q   <= inflight_q + BUF_CNT_W'(rd_fire) - BUF_CNT_W'(scr_dma_rd_data_valid);
+      rd_offered_q <= dma_scr_rd_valid && !scr_dma_rd_ready;
     end
   end
 
@@ -335,7 +374,7 @@ module erm_dma_wb
   ) u_buf (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(scr_dma_rd_data_valid),
+      .push_valid(scr_dma_rd_data_valid || rd_skip),
       .push_ready(),
       .push_data (scr_dma_rd_data),
       .pop_valid (buf_valid),

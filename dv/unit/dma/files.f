@@ -34,3 +34,4 @@ dv/unit/dma/tb_dma.sv
 dv/unit/dma/tb_dma_bw.sv
 dv/unit/dma/tb_dma_txflood.sv
 dv/unit/dma/tb_dma_interleave.sv
+dv/unit/dma/tb_dma_errors.sv

@@ -1,5 +1,6 @@
 // DMA test bench: the engine between the host memory and scratch models, with a driver and a
-// byte-exact checker for every client. The test tops queue requests and set the models.
+// byte-exact checker for every client. The test tops queue requests and set the models. A
+// request marked failed or dropped is checked for its flags and done event, not its bytes.
 module tb_dma_bench
   import erm_pkg::*;
 ();
@@ -8,6 +9,7 @@ module tb_dma_bench
     longint unsigned addr;
     int unsigned     bytes;
     int unsigned     ring;
+    bit              fail;
   } fetch_t;
 
   typedef struct {
@@ -16,12 +18,14 @@ module tb_dma_bench
     longint unsigned src;
     int unsigned     bytes;
     int unsigned     vline;
+    bit              fail;
   } load_t;
 
   typedef struct {
     int unsigned     ctx;
     longint unsigned src;
     int unsigned     bytes;
+    bit              fail;
   } tx_t;
 
   typedef struct {
@@ -30,17 +34,21 @@ module tb_dma_bench
     int unsigned     vline;
     longint unsigned dst;
     int unsigned     bytes;
+    bit              fail;
   } wb_t;
 
   typedef struct {
     longint unsigned dst;
     int unsigned     bytes;
     logic [7:0]      data[$];
+    bit              fail;
   } pair_t;
 
   typedef struct {
     longint unsigned addr;
+    int unsigned     cq;
     erm_cpl_t        entry;
+    bit              fail;
   } cq_t;
 
   logic clk = 1'b0;
@@ -136,6 +144,9 @@ module tb_dma_bench
   load_t load_q[$];
   load_t load_exp[$];
   load_t load_done_exp[$];
+  load_t load_drop_exp[$];
+  // contexts whose loads may be dropped: their lines are not checked
+  bit loose_ctx[N_CTX];
   tx_t tx_q[$];
   tx_t tx_exp[$];
   wb_t wb_q[$];
@@ -163,6 +174,17 @@ module tb_dma_bench
   longint unsigned write_next = 64'h2_0000_0000;
   int unsigned wb_count = 0;
   int unsigned pair_count = 0;
+
+  // done events of failed requests must wait for their context's abort
+  longint unsigned abort_cycle[int unsigned];
+  int unsigned early_dones = 0;
+
+  function automatic void check_held(int unsigned ctx, string what);
+    if (!ctx_abort[ctx]) begin
+      early_dones++;
+      fail($sformatf("%s of context %0d before its abort", what, ctx));
+    end
+  endfunction
 
   erm_dma u_dut (
       .clk                      (clk),
@@ -318,41 +340,53 @@ module tb_dma_bench
   endfunction
 
   // requests
-  function automatic void add_fetch(longint unsigned addr, int unsigned bytes);
+  function automatic void add_fetch(longint unsigned addr, int unsigned bytes, bit fail = 1'b0);
     fetch_t f;
     f.addr  = addr;
     f.bytes = bytes;
     f.ring  = $urandom_range(0, N_RINGS - 1);
+    f.fail  = fail;
     fetch_q.push_back(f);
     fetch_exp.push_back(f);
   endfunction
 
-  function automatic void add_load(longint unsigned src, int unsigned bytes);
+  // a dropped load may or may not write its lines, so only its done event is checked
+  function automatic void add_load(longint unsigned src, int unsigned bytes, int ctx = -1,
+                                   bit fail = 1'b0, bit drop = 1'b0);
     load_t l;
-    l.ctx   = $urandom_range(0, 31);
+    l.ctx   = (ctx < 0) ? $urandom_range(0, 31) : ctx;
+    l.fail  = fail;
     l.pair  = $urandom_range(0, N_PAIRS - 1);
     l.src   = src;
     l.bytes = bytes;
     l.vline = $urandom_range(0, SCRATCH_LINES - 1);
     load_q.push_back(l);
-    load_exp.push_back(l);
-    load_done_exp.push_back(l);
+    if (drop) begin
+      load_drop_exp.push_back(l);
+    end else begin
+      load_exp.push_back(l);
+      load_done_exp.push_back(l);
+    end
   endfunction
 
-  function automatic void add_tx(longint unsigned src, int unsigned bytes);
+  function automatic void add_tx(longint unsigned src, int unsigned bytes, int ctx = -1,
+                                 bit fail = 1'b0);
     tx_t t;
-    t.ctx   = $urandom_range(0, 31);
+    t.ctx   = (ctx < 0) ? $urandom_range(0, 31) : ctx;
+    t.fail  = fail;
     t.src   = src;
     t.bytes = bytes;
     tx_q.push_back(t);
     tx_exp.push_back(t);
   endfunction
 
-  function automatic void add_wb(longint unsigned dst, int unsigned bytes);
+  function automatic void add_wb(longint unsigned dst, int unsigned bytes, int ctx = -1,
+                                 bit fail = 1'b0);
     wb_t w;
     int unsigned lines;
-    w.ctx   = 32 + (wb_count % 32);
-    w.pair  = (wb_count / 32) % N_PAIRS;
+    w.ctx   = (ctx < 0) ? 32 + (wb_count % 32) : ctx;
+    w.fail  = fail;
+    w.pair  = (ctx < 0) ? (wb_count / 32) % N_PAIRS : wb_count % N_PAIRS;
     w.vline = $urandom_range(0, SCRATCH_LINES - 1);
     w.dst   = dst;
     w.bytes = bytes;
@@ -369,12 +403,13 @@ module tb_dma_bench
   endfunction
 
   // beats of one received pair, line-aligned in the vector
-  function automatic void add_pair(longint unsigned dst, int unsigned bytes);
+  function automatic void add_pair(longint unsigned dst, int unsigned bytes, bit fail = 1'b0);
     pair_t p;
     int unsigned beats;
     int unsigned tag;
     tag = pair_count;
     pair_count++;
+    p.fail  = fail;
     p.dst   = dst;
     p.bytes = bytes;
     beats   = (bytes + LINE_BYTES - 1) / LINE_BYTES;
@@ -413,9 +448,11 @@ module tb_dma_bench
     end
   endfunction
 
-  function automatic void add_cq(longint unsigned addr);
+  function automatic void add_cq(longint unsigned addr, bit fail = 1'b0);
     cq_t c;
     c.addr = addr;
+    c.cq   = $urandom_range(0, N_CQ - 1);
+    c.fail = fail;
     for (int unsigned j = 0; j < 4; j++) c.entry[j*32+:32] = $urandom;
     u_mem.allow(addr, CPL_BYTES);
     cq_q.push_back(c);
@@ -423,8 +460,8 @@ module tb_dma_bench
   endfunction
 
   function automatic int unsigned outstanding();
-    return fetch_exp.size() + load_exp.size() + load_done_exp.size() + tx_exp.size() +
-        wb_exp.size() + pair_exp.size() + cq_exp.size();
+    return fetch_exp.size() + load_exp.size() + load_done_exp.size() + load_drop_exp.size() +
+        tx_exp.size() + wb_exp.size() + pair_exp.size() + cq_exp.size();
   endfunction
 
   task automatic reset();
@@ -514,6 +551,7 @@ module tb_dma_bench
       if (cq_dma_wr_valid && dma_cq_wr_ready) void'(cq_q.pop_front());
       if (cq_q.size() != 0) begin
         cq_dma_wr_valid <= 1'b1;
+        cq_dma_wr.cq    <= cq_id_t'(cq_q[0].cq);
         cq_dma_wr.addr  <= cq_q[0].addr;
         cq_dma_wr.entry <= cq_q[0].entry;
       end else begin
@@ -560,11 +598,16 @@ module tb_dma_bench
         f = fetch_exp[0];
         beats = (f.bytes + LINE_BYTES - 1) / LINE_BYTES;
         if (dma_sq_beat.ring != ring_id_t'(f.ring)) fail("fetch ring");
+        if (!f.fail && dma_sq_beat.err)
+          fail($sformatf("fetch %h beat %0d flagged", f.addr, fetch_beat));
+        if (f.fail && dma_sq_beat.last && !dma_sq_beat.err) begin
+          fail($sformatf("failed fetch %h without a flag on its last beat", f.addr));
+        end
         if (dma_sq_beat.last != (fetch_beat == beats - 1)) begin
           fail($sformatf("fetch last %0d on beat %0d of %0d", dma_sq_beat.last, fetch_beat, beats));
         end
         for (int unsigned i = 0; i < LINE_BYTES; i++) begin
-          if (fetch_beat * LINE_BYTES + i < f.bytes && dma_sq_beat.data[i*8+:8] != u_mem.read_byte(
+          if (!f.fail && fetch_beat * LINE_BYTES + i < f.bytes && dma_sq_beat.data[i*8+:8] != u_mem.read_byte(
                   f.addr + fetch_beat * LINE_BYTES + i
               )) begin
             fail($sformatf("fetch %h beat %0d byte %0d", f.addr, fetch_beat, i));
@@ -583,7 +626,9 @@ module tb_dma_bench
 
   // load lines into scratch, then the done event
   always @(posedge clk) begin
-    if (rst_n && dma_scr_wr_valid && scr_dma_wr_ready) begin
+    // lines of a dropped load are written or not, as the drop found them
+    if (rst_n && dma_scr_wr_valid && scr_dma_wr_ready && loose_ctx[dma_scr_wr.addr.ctx]) begin
+    end else if (rst_n && dma_scr_wr_valid && scr_dma_wr_ready) begin
       if (load_exp.size() == 0) begin
         fail("scratch write with no load open");
       end else begin
@@ -597,7 +642,7 @@ module tb_dma_bench
                "load line %0d to %0d:%0d", load_beat, dma_scr_wr.addr.ctx, dma_scr_wr.addr.vline));
         end
         for (int unsigned i = 0; i < LINE_BYTES; i++) begin
-          if (load_beat * LINE_BYTES + i < l.bytes && dma_scr_wr.data[i*8+:8] != u_mem.read_byte(
+          if (!l.fail && load_beat * LINE_BYTES + i < l.bytes && dma_scr_wr.data[i*8+:8] != u_mem.read_byte(
                   l.src + load_beat * LINE_BYTES + i
               )) begin
             fail($sformatf("load %h (%0d bytes) line %0d byte %0d", l.src, l.bytes, load_beat, i));
@@ -611,7 +656,21 @@ module tb_dma_bench
         end
       end
     end
-    if (rst_n && dma_seq_load_done_valid) begin
+    if (rst_n && dma_seq_load_done_valid && loose_ctx[dma_seq_load_done.ctx]) begin
+      int found;
+      found = -1;
+      foreach (load_drop_exp[i]) begin
+        if (found < 0 && dma_seq_load_done.ctx == ctx_id_t'(load_drop_exp[i].ctx) &&
+            dma_seq_load_done.pair == pair_id_t'(load_drop_exp[i].pair))
+          found = i;
+      end
+      if (found < 0) begin
+        fail("done of a dropped load not expected");
+      end else begin
+        if (load_drop_exp[found].fail) check_held(load_drop_exp[found].ctx, "load done");
+        load_drop_exp.delete(found);
+      end
+    end else if (rst_n && dma_seq_load_done_valid) begin
       if (load_done_exp.size() == 0) begin
         fail("load done with no load open");
       end else if (load_done_exp.size() == load_exp.size()) begin
@@ -620,6 +679,7 @@ module tb_dma_bench
                    dma_seq_load_done.pair != pair_id_t'(load_done_exp[0].pair)) begin
         fail("load done out of order");
       end else begin
+        if (load_done_exp[0].fail) check_held(load_done_exp[0].ctx, "load done");
         void'(load_done_exp.pop_front());
         done_load++;
       end
@@ -631,6 +691,11 @@ module tb_dma_bench
     if (rst_n && dma_tx_beat_valid && tx_beat == 0 && !tx_streaming) begin
       if (tx_exp.size() == 0) begin
         fail("host-packet beat with no read open");
+      end else if (tx_exp[0].fail) begin
+        if (!dma_tx_beat.err)
+          fail($sformatf("failed host packet %h offered unflagged", tx_exp[0].src));
+        check_held(tx_exp[0].ctx, "failed host packet");
+        tx_streaming = 1'b1;
       end else begin
         longint unsigned first;
         longint unsigned last;
@@ -654,12 +719,15 @@ module tb_dma_bench
       int unsigned beats;
       t = tx_exp[0];
       beats = (t.bytes + LINE_BYTES - 1) / LINE_BYTES;
+      if (dma_tx_beat.err != t.fail) begin
+        fail($sformatf("host packet %h beat %0d flag %0d", t.src, tx_beat, dma_tx_beat.err));
+      end
       if (dma_tx_beat.last != (tx_beat == beats - 1)) begin
         fail($sformatf("host packet last %0d on beat %0d of %0d", dma_tx_beat.last, tx_beat, beats
              ));
       end
       for (int unsigned i = 0; i < LINE_BYTES; i++) begin
-        if (tx_beat * LINE_BYTES + i < t.bytes && dma_tx_beat.data[i*8+:8] != u_mem.read_byte(
+        if (!t.fail && tx_beat * LINE_BYTES + i < t.bytes && dma_tx_beat.data[i*8+:8] != u_mem.read_byte(
                 t.src + tx_beat * LINE_BYTES + i
             )) begin
           fail($sformatf("host packet %h (%0d bytes) beat %0d byte %0d", t.src, t.bytes, tx_beat, i
@@ -689,7 +757,8 @@ module tb_dma_bench
         w = wb_exp[tag];
         if (u_mem.write_pending(w.dst, w.dst + w.bytes))
           fail("write-back done ahead of its responses");
-        for (int unsigned i = 0; i < w.bytes; i++) begin
+        if (w.fail) check_held(w.ctx, "write-back done");
+        for (int unsigned i = 0; i < w.bytes && !w.fail; i++) begin
           line_t s;
           s = u_scr.mem[{6'(w.ctx), 11'(w.vline+i/LINE_BYTES)}];
           if (u_mem.read_byte(w.dst + i) != s[(i%LINE_BYTES)*8+:8]) begin
@@ -711,7 +780,8 @@ module tb_dma_bench
         p = pair_exp[tag];
         if (u_mem.write_pending(p.dst, p.dst + p.bytes))
           fail("host write done ahead of its responses");
-        for (int unsigned i = 0; i < p.bytes; i++) begin
+        if (p.fail) check_held(dma_uxp_hostwr_done.ctx, "host write done");
+        for (int unsigned i = 0; i < p.bytes && !p.fail; i++) begin
           if (u_mem.read_byte(p.dst + i) != p.data[i]) begin
             fail($sformatf("host write to %h (%0d bytes) byte %0d", p.dst, p.bytes, i));
             break;
@@ -729,7 +799,9 @@ module tb_dma_bench
         c = cq_exp.pop_front();
         if (u_mem.write_pending(c.addr, c.addr + CPL_BYTES))
           fail("completion done ahead of its response");
-        for (int unsigned i = 0; i < CPL_BYTES; i++) begin
+        if (dma_cq_wr_err != c.fail)
+          fail($sformatf("completion at %h error flag %0d", c.addr, dma_cq_wr_err));
+        for (int unsigned i = 0; i < CPL_BYTES && !c.fail; i++) begin
           if (u_mem.read_byte(c.addr + i) != c.entry[i*8+:8]) begin
             fail($sformatf("completion at %h byte %0d", c.addr, i));
             break;

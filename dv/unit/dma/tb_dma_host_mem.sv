@@ -1,5 +1,5 @@
-// Host memory for the DMA testbenches: an AXI4 slave with latency, reordering, backpressure and
-// protocol checks
+// Host memory for the DMA testbenches: an AXI4 slave with latency, reordering, backpressure,
+// protocol checks and error responses on chosen lines
 module tb_dma_host_mem
   import erm_pkg::*;
 (
@@ -43,6 +43,7 @@ module tb_dma_host_mem
     int unsigned     len;
     int unsigned     beat;
     longint unsigned due;
+    logic [1:0]      resp;
   } burst_t;
 
   typedef struct {
@@ -52,44 +53,48 @@ module tb_dma_host_mem
   } wbeat_t;
 
   // settings, changed by the test
-  int unsigned     read_latency = 400;
-  int unsigned     read_jitter = 0;
-  int unsigned     write_latency = 100;
-  int unsigned     write_jitter = 0;
-  int unsigned     ar_ready_pct = 100;
-  int unsigned     aw_ready_pct = 100;
-  int unsigned     w_ready_pct = 100;
-  int unsigned     r_valid_pct = 100;
-  int unsigned     b_valid_pct = 100;
-  bit              r_interleave = 1'b0;
-  bit              check_strobes = 1'b1;
+  int unsigned           read_latency = 400;
+  int unsigned           read_jitter = 0;
+  int unsigned           write_latency = 100;
+  int unsigned           write_jitter = 0;
+  int unsigned           ar_ready_pct = 100;
+  int unsigned           aw_ready_pct = 100;
+  int unsigned           w_ready_pct = 100;
+  int unsigned           r_valid_pct = 100;
+  int unsigned           b_valid_pct = 100;
+  bit                    r_interleave = 1'b0;
+  bit                    check_strobes = 1'b1;
+
+  // response code of a read beat of the line, or of a write burst that covers the line
+  logic            [1:0] read_resp_of         [longint unsigned];
+  logic            [1:0] write_resp_of        [longint unsigned];
 
   // measurements
-  longint unsigned cycle = 0;
-  longint unsigned r_beats = 0;
-  longint unsigned w_beats = 0;
-  longint unsigned first_ar_cycle = 0;
-  longint unsigned first_r_cycle = 0;
-  longint unsigned last_r_cycle = 0;
-  int unsigned     reads_out = 0;
-  int unsigned     writes_out = 0;
-  int unsigned     max_reads_out = 0;
-  int unsigned     max_writes_out = 0;
-  int unsigned     errors = 0;
+  longint unsigned       cycle = 0;
+  longint unsigned       r_beats = 0;
+  longint unsigned       w_beats = 0;
+  longint unsigned       first_ar_cycle = 0;
+  longint unsigned       first_r_cycle = 0;
+  longint unsigned       last_r_cycle = 0;
+  int unsigned           reads_out = 0;
+  int unsigned           writes_out = 0;
+  int unsigned           max_reads_out = 0;
+  int unsigned           max_writes_out = 0;
+  int unsigned           errors = 0;
 
   // contents: unwritten bytes follow a pattern of their address
-  line_t           wmem                 [longint unsigned];
-  keep_t           wmask                [longint unsigned];
-  keep_t           allowed              [longint unsigned];
-  longint unsigned rtime                [longint unsigned];
+  line_t                 wmem                 [longint unsigned];
+  keep_t                 wmask                [longint unsigned];
+  keep_t                 allowed              [longint unsigned];
+  longint unsigned       rtime                [longint unsigned];
 
-  burst_t          reads                [$];
-  burst_t          aws                  [$];
-  burst_t          bq                   [$];
-  wbeat_t          wq                   [$];
-  bit              read_id_busy         [int unsigned];
-  bit              write_id_busy        [int unsigned];
-  int              cur_read = -1;
+  burst_t                reads                [$];
+  burst_t                aws                  [$];
+  burst_t                bq                   [$];
+  wbeat_t                wq                   [$];
+  bit                    read_id_busy         [int unsigned];
+  bit                    write_id_busy        [int unsigned];
+  int                    cur_read = -1;
 
   function automatic logic [7:0] pattern(longint unsigned a);
     logic [31:0] h;
@@ -207,9 +212,12 @@ module tb_dma_host_mem
         end
         if (cur_read >= 0 && ($urandom_range(1, 100) <= r_valid_pct)) begin
           m_axi_rvalid <= 1'b1;
-          m_axi_rid    <= AXI_ID_W'(reads[cur_read].id);
-          m_axi_rdata  <= line_data((reads[cur_read].addr >> 7) + reads[cur_read].beat);
-          m_axi_rlast  <= (reads[cur_read].beat == reads[cur_read].len);
+          m_axi_rid <= AXI_ID_W'(reads[cur_read].id);
+          m_axi_rdata <= line_data((reads[cur_read].addr >> 7) + reads[cur_read].beat);
+          m_axi_rresp <= read_resp_of.exists(
+              (reads[cur_read].addr >> 7) + reads[cur_read].beat
+          ) ? read_resp_of[(reads[cur_read].addr>>7)+reads[cur_read].beat] : 2'b00;
+          m_axi_rlast <= (reads[cur_read].beat == reads[cur_read].len);
         end else begin
           m_axi_rvalid <= 1'b0;
           if (r_interleave) cur_read = -1;
@@ -227,6 +235,10 @@ module tb_dma_host_mem
         b.len = m_axi_awlen;
         b.beat = 0;
         b.due = 0;
+        b.resp = 2'b00;
+        for (longint unsigned l = b.addr >> 7; l <= (b.addr >> 7) + b.len; l++) begin
+          if (write_resp_of.exists(l) && b.resp == 2'b00) b.resp = write_resp_of[l];
+        end
         aws.push_back(b);
         writes_out++;
         if (writes_out > AXI_MAX_WRITES) fail($sformatf("%0d writes outstanding", writes_out));
@@ -291,8 +303,11 @@ module tb_dma_host_mem
           if (bq[i].due <= cycle) due.push_back(i);
         end
         if (due.size() != 0 && ($urandom_range(1, 100) <= b_valid_pct)) begin
+          int pick;
+          pick = due[$urandom_range(0, due.size()-1)];
           m_axi_bvalid <= 1'b1;
-          m_axi_bid    <= AXI_ID_W'(bq[due[$urandom_range(0, due.size()-1)]].id);
+          m_axi_bid    <= AXI_ID_W'(bq[pick].id);
+          m_axi_bresp  <= bq[pick].resp;
         end else begin
           m_axi_bvalid <= 1'b0;
         end
