@@ -266,10 +266,21 @@ The match pipeline releases a send to ``erm_pkt_tx`` when its post commits.
 The packet builder queues released sends, and two fetchers run ahead of it.
 One reads scratch lines through port B into a small payload queue. The other
 asks the DMA engine for a host payload, which is offered only when all of it
-is in the reorder buffer, so a host-sourced packet never has a bubble. At
-each packet boundary a queued control packet goes first. Otherwise the oldest
-send starts once its payload is at hand and every retry it was stamped with
-has left.
+is in the reorder buffer. At each packet boundary a queued control packet goes
+first. Otherwise the oldest send starts once its payload is at hand and every
+retry it was stamped with has left.
+
+A host-sourced packet never has a bubble once its header is out. The reorder
+buffer has two one-port banks, and R data used to take a bank ahead of the
+packet's reads, so beat-by-beat interleaving of read data across IDs could
+starve the packet's next line. We now give the packet's reads the banks first.
+An R beat whose bank is taken waits in an eight-entry queue in the R path, and
+``rready`` drops before that queue can fill, so no beat is lost. The price is
+a slower R stream while a packet and R data want the same bank, which the DMA
+unit tests (``make test``, tb_dma_interleave) show as a longer run with no
+change to the read bandwidth of tb_dma_bw. The packet builder's checker
+asserts that ``tvalid`` stays high from the header of a host-sourced data
+packet to its last beat.
 
 Loads
 ~~~~~
@@ -290,6 +301,37 @@ network skip scratch. The DMA engine reports a write-back or host write done
 only after every write response, and the sequencer posts the completion only
 after that and after every send and resend of the collective has been read
 out.
+
+Aborted contexts
+~~~~~~~~~~~~~~~~
+
+The DMA engine sees which contexts are aborting from the sequencer's context
+keys. It answers their queued work without touching host memory, so an abort
+waits only for bursts that are already out. A load at the head of the load
+intake is popped without a reorder-buffer reservation and gets its done event
+in the next cycle that the load path leaves free. A read that already holds
+its reservation still takes a read ID for each of its bursts, but the burst
+goes to the R path as a synthetic burst instead of AR. Its beats run through
+the reader and the realigner like real ones, without a buffer write, so every
+count and done event stays as it was. A write-back stops issuing AW at its
+next burst, and its remaining bursts retire at once while their lines are read
+from scratch and thrown away. Host payload reads come back with every beat
+flagged, and the packet builder consumes them without sending a packet.
+
+Host memory errors
+~~~~~~~~~~~~~~~~~~
+
+The R path notes the first beat of each burst that carries SLVERR or DECERR,
+and the write hub passes ``bresp`` to the owner of the burst with its address.
+Each burst in error becomes one event for the registers and, when it belongs
+to a context, one abort request with ``HOST_ERROR``. A mask of pending contexts
+feeds the sequencer one request a cycle, so no error is lost when several come
+together. The sequencer must see the abort before the request's done event,
+or a context whose last write failed could complete with ``OK``. So the done
+event of a failed load, write-back or host write, and the first beat of a
+failed host payload, wait until the context shows as aborting in the keys.
+A fetch beat with failed data is flagged and stops its ring. A failed
+completion entry is flagged on its done pulse and stops its queue.
 
 Match pipeline
 --------------

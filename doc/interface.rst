@@ -1616,7 +1616,8 @@ A context aborts for one of five reasons: ``ABORT_DESTROY``,
 ``ABORT_WATCHDOG``, ``PEER_ABORT``, ``MISMATCH`` or ``HOST_ERROR``. From the abort on it sends
 no new data packet, but a packet already started is sent to its end and issued
 AXI bursts complete. Loads, write-backs and payload reads of the context that
-have not gone out on AXI yet are dropped and never issued. Data packets steered to it are discarded. It sends one
+have not gone out on AXI yet are dropped and never issued, so the destination
+of an aborted collective holds unspecified bytes. Data packets steered to it are discarded. It sends one
 abort packet to each distinct partner of its schedule (the handles its
 schedule uses), frees its pages once its last combine has drained and frees
 its pool entries. It then posts a completion with its reason, its sequence

@@ -44,12 +44,13 @@ answers each accepted offer later with one ``seq_sq_result`` pulse:
 Fetch reads go to the DMA engine as ``erm_fetch_req_t`` (64-byte aligned
 address, 64 to 512 bytes). The beats come back in order with the first
 requested byte at line byte 0. A beat with ``err`` set holds bytes from a
-burst answered with an error. The ring then enters its error state: the
-commands of that beat are not staged, the ring's staged commands are dropped,
-its fetch index goes back to its head, and the beats of its other batches in
-flight are discarded as for a disabled ring. ``regs_sq_restart`` (a doorbell
-pulse, raised by a write of 1 to ``SQ_CTRL``) clears the error, and
-``sq_regs_error`` shows it per ring.
+burst answered with an error, or with bytes after such a burst in the same
+request. The ring then enters its error state. The commands of that beat are
+not staged, the ring's staged commands are dropped, its fetch index follows
+its head, and the beats of its other batches in flight are discarded as for a
+disabled ring. ``regs_sq_restart`` has one bit per ring and pulses for every
+write of ``SQ_CTRL``. It clears the error, and ``sq_regs_error`` shows the
+error per ring.
 
 Communicator table
 ------------------
@@ -132,37 +133,46 @@ once per entry, in request order, after its write response, with
 
 Aborted contexts. ``seq_dma_ctx_abort`` has one bit per context, set while
 the context's key is valid and aborting (it is taken from
-``seq_rx_ctx_keys``). A load or payload read of such a context is dropped when
-it reaches the head of its intake queue, before it reserves reorder-buffer
-space, and a write-back is dropped before its next burst, so a write-back cut
-short in mid-request writes only the bursts it had issued. A dropped load or
-write-back still pulses its done event in its place in request order, so the
-sequencer waits for nothing. A dropped payload read returns one beat with
-``last`` and ``err`` set, and the packet builder consumes it without sending
-anything. Bursts already issued complete, and the data they return for a
-dropped request is discarded. Every request names its context for this
-(``erm_txrd_req_t`` carries ``ctx``).
+``seq_rx_ctx_keys``). A load or write-back of such a context is taken at the
+port even while the intake is full, and one already in the intake is dropped
+when it reaches the head, with no reorder-buffer reservation and no burst. Its
+done event may then come ahead of the done of an earlier request. A read that
+already holds its reservation issues no further AR, and its remaining bursts
+pass the R path as synthetic bursts, so its done event comes as usual. Load
+lines of an aborting context are not written to scratch. A write-back already
+planned issues no further AW, and its remaining bursts retire at once. Its
+lines enter the return buffer without a scratch read, so a burst issued just
+before the abort may write unspecified bytes. A payload read whose context is
+aborting at its first beat, or that was dropped, has ``err`` on every beat, and
+the packet builder consumes it without sending anything. Bursts already issued
+complete. Every request names its context for this (``erm_txrd_req_t``
+carries ``ctx``).
 
 Host memory errors. Every read ID and every write burst remembers its client,
 its context and its address. A read burst in error is noted on the first beat
 that carries SLVERR or DECERR, and a write burst on its response. For a
 context's load, payload read, write-back or host write, ``dma_seq_abort``
 raises an abort with ``ST_HOST_ERROR`` for that context, at most one per
-cycle, with no event lost when several contexts fail at once. It is raised
-before the request's done event, so the sequencer never posts a send from a
-failed load. Each burst in error also gives one ``dma_regs_err`` event with
+cycle, with no event lost when several contexts fail at once. The done event
+of a failed load, write-back or host write waits until ``seq_dma_ctx_abort``
+shows the context, so the sequencer never sees it first, and never posts a
+send from a failed load. Each burst in error also gives one ``dma_regs_err`` event with
 its address, kind, client and ring or queue. The reorder buffer keeps an
 error bit per block. A payload read whose blocks hold an error returns its
-first beat with ``err`` set, and the packet builder, which looks at the first
-beat before it sends the header, consumes the payload without sending the
-packet. ``dma_tx_beat`` carries ``err`` on every beat of such a payload.
+first beat with ``err`` set once the context shows as aborting, and the packet
+builder, which looks at the first beat before it sends the header, consumes
+the payload without sending the packet. ``dma_tx_beat`` carries ``err`` on
+every beat of such a payload. The send still pulses ``tx_uxp_send_done``,
+possibly ahead of the done of a packet still on the stream.
 
 Host payloads. The first beat of a payload is offered only once all of its
 beats are in the reorder buffer, and from then on the DMA engine offers one
 beat every cycle until the last, whatever the interleaving of read data on
-AXI. The packet builder, once it has sent the header of a data packet, sends
-its payload beats on consecutive cycles while ``m_axis_tx_tready`` is high,
-and its checker asserts exactly that.
+AXI. The packet builder, once it has sent the header of a host-sourced data
+packet, sends its payload beats on consecutive cycles while
+``m_axis_tx_tready`` is high, and its checker asserts exactly that. Packets
+from scratch have no such assertion, because scratch port B may be slower
+than the stream.
 
 Match pipeline, combine path and packets
 ----------------------------------------
@@ -236,9 +246,10 @@ and dropped. Each dropped completion, the failed one included, gives one
 ``cq_regs_drop`` pulse. Disabling the queue clears the state.
 
 The register file counts ``dma_regs_err`` events in ``HOST_ERR_COUNT`` and
-records the first one. ``irq[0]`` also pulses when a ring or a queue enters
-its error state and queue 0 has interrupt enable set. ``FREE_COUNT`` reads
-``scr_seq_free_pages`` and the pool's ``uxp_regs_free_blocks`` directly.
+records the first one. ``regs_top_err_irq`` pulses when a ring or a queue
+enters its error state and queue 0 has interrupt enable set, and ``erm_top``
+ORs it into ``irq[0]``. ``FREE_COUNT`` reads ``scr_seq_free_pages`` and the
+pool's ``uxp_regs_free_blocks``, each through one register stage.
 
 Events and counters
 -------------------
