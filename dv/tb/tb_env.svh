@@ -5,6 +5,7 @@ class tb_env;
   tb_host_mem mem[MAX_ENGINES];
   tb_axil_drv axil[MAX_ENGINES];
   tb_sw sw[MAX_ENGINES];
+  virtual tb_probe_if probe[MAX_ENGINES];
   tb_transport transport;
   tb_scoreboard sb;
   tb_peer peer;

@@ -45,6 +45,9 @@ class tb_tests_perf;
   localparam int unsigned COMMIT_STALL_TARGET = 16;
   localparam int unsigned DESTROY_TARGET = 512;
 
+  // twice one segment's 1,810 TX cycles, from Architecture, Budgets, Bandwidth
+  localparam int unsigned SEGMENT_ESTIMATE = 3620;
+
   // turnaround samples
   int unsigned direct_max;
   int unsigned direct_count;
@@ -84,7 +87,7 @@ class tb_tests_perf;
       join_none
     end
     if (has_prefix(name, "turnaround")) turnaround();
-    else if (has_prefix(name, "bandwidth")) bandwidth();
+    else if (has_prefix(name, "bandwidth")) bandwidth(name);
     else reconfig();
   endtask
 
@@ -258,30 +261,45 @@ class tb_tests_perf;
         coll.nranks, rank, write_back - last_in, cycles);
   endfunction
 
-  // +length=L bytes, FP32 sum among eight engines, halving-doubling on 16 KiB chunks
-  task bandwidth();
+  // +length=L bytes, FP32 sum, 16 KiB chunks. The target is set for eight ranks with
+  // halving-doubling. bandwidth_p2 and bandwidth_p4 take two and four ranks, bandwidth_rd
+  // runs recursive doubling, and those print the figures only.
+  task bandwidth(string name);
     int length = plusarg_int("length", 1 << 20);
+    int nranks = plusarg_int("ranks", 8);
+    bit graded = name == "bandwidth";
+    bit doubling = name == "bandwidth_rd";
     int worst = 1000;
     tb_comm_cfg cc;
     tb_coll coll;
-    if (env.n < 8) begin
-      tb_report::fail("test needs +engines=8");
+    tb_tx_account account[MAX_ENGINES];
+    if (env.n < nranks) begin
+      tb_report::fail($sformatf("test needs +engines=%0d", nranks));
       return;
     end
     standard_start();
-    cc = env.make_comm(1, 8);
+    cc = env.make_comm(1, nranks);
     cc.chunk_code = CHUNK_16K;
-    cc.window = 12;
-    cc.hd_threshold = 64 * 1024;
+    cc.window = plusarg_int("window", 12);
+    cc.hd_threshold = doubling ? length : 64 * 1024;
     cc.quota = plusarg_int("quota", cc.quota);
     env.create_comm(cc);
     for (int e = 0; e < env.n; e++) monitor[e].clear();
+    for (int e = 0; e < env.n; e++) begin
+      automatic int engine = e;
+      account[e] = new(e, env.transport.tx_vif[e], env.probe[e]);
+      fork
+        account[engine].run();
+      join_none
+    end
     env.start_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, length, 1'b0, 0, 0, 1'b0, 0, coll);
-    if (erm_dpi_coll_info(coll.model, INFO_HD) == 0)
-      tb_report::fail("the collective does not run halving-doubling");
+    if ((erm_dpi_coll_info(coll.model, INFO_HD) == 0) != doubling)
+      tb_report::fail(
+          doubling ? "the collective runs halving-doubling" :
+                                 "the collective does not run halving-doubling");
     env.wait_expects(coll.expects, cfg.timeout_cycles);
 
-    for (int rank = 0; rank < 8; rank++) begin
+    for (int rank = 0; rank < nranks; rank++) begin
       tb_port_monitor m = monitor[coll.engines[rank]];
       longint unsigned span = m.tx_last_payload - m.tx_first_payload + 1;
       int permille = int'((longint'(m.tx_payload_beats) * 1000) / span);
@@ -294,10 +312,26 @@ class tb_tests_perf;
       $display(
           "BANDWIDTH rank %0d host reads %0d beats, writes %0d beats, most reads outstanding %0d (information)",
           rank, m.read_beats, m.write_beats, env.mem[coll.engines[rank]].max_reads_outstanding);
+      if (!account[coll.engines[rank]].report("BANDWIDTH", rank))
+        tb_report::fail($sformatf("rank %0d TX cycle classes do not add up to the span", rank));
+      if (account[coll.engines[rank]].span() != span)
+        tb_report::fail($sformatf(
+                        "rank %0d accounting span %0d, monitor span %0d",
+                        rank,
+                        account[coll.engines[rank]].span(),
+                        span
+                        ));
     end
-    $display("BANDWIDTH %0d bytes, lowest rank %0d.%0d%% of cycles carry payload, target %0d%%",
-             length, worst / 10, worst % 10, PAYLOAD_TARGET_PERCENT);
-    if (worst < int'(PAYLOAD_TARGET_PERCENT) * 10)
+    if (!doubling)
+      $display(
+          "BANDWIDTH a segment's chain from start to its last write response is estimated at about %0d cycles",
+          SEGMENT_ESTIMATE
+      );
+    $display(
+        "BANDWIDTH %0d bytes, %0d ranks, %s, lowest rank %0d.%0d%% of cycles carry payload, target %0d%%%s",
+        length, nranks, doubling ? "recursive doubling" : "halving-doubling", worst / 10,
+        worst % 10, PAYLOAD_TARGET_PERCENT, graded ? "" : " (information)");
+    if (graded && worst < int'(PAYLOAD_TARGET_PERCENT) * 10)
       tb_report::fail($sformatf(
                       "TX payload on %0d.%0d%% of cycles, target %0d%%",
                       worst / 10,

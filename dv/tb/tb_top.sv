@@ -18,6 +18,7 @@ module tb_top;
   virtual tb_axi_if axi_vifs[N_ENGINES];
   virtual tb_axil_if axil_vifs[N_ENGINES];
   virtual tb_axis_if tx_vifs[N_ENGINES];
+  virtual tb_probe_if probe_vifs[N_ENGINES];
   virtual tb_axis_if rx_vifs[N_ENGINES];
 
   tb_ctl_if ctl (.clk(clk));
@@ -49,11 +50,63 @@ module tb_top;
         .rst_n(ctl.rst_n)
     );
 
+    tb_probe_if u_probe (
+        .clk  (clk),
+        .rst_n(ctl.rst_n)
+    );
+
     initial begin
-      axi_vifs[e]  = u_axi;
-      axil_vifs[e] = u_axil;
-      tx_vifs[e]   = u_tx;
-      rx_vifs[e]   = u_rx;
+      axi_vifs[e]   = u_axi;
+      axil_vifs[e]  = u_axil;
+      tx_vifs[e]    = u_tx;
+      rx_vifs[e]    = u_rx;
+      probe_vifs[e] = u_probe;
+    end
+
+    // Internals for the bandwidth accounting only. No check depends on them.
+    assign u_probe.tx_in_packet = u_dut.u_pkt_tx.in_packet_q;
+    assign u_probe.tx_packet_host = u_dut.u_pkt_tx.packet_src_q == SRC_HOST;
+    assign u_probe.tx_payload_valid = u_dut.u_pkt_tx.payload_valid;
+    assign u_probe.tx_host_beat_valid = u_dut.u_pkt_tx.dma_tx_beat_valid;
+    assign u_probe.tx_head_valid = u_dut.u_pkt_tx.head_valid;
+    assign u_probe.tx_head_host = u_dut.u_pkt_tx.head_send.src == SRC_HOST;
+    assign u_probe.tx_head_empty = u_dut.u_pkt_tx.head_send.bytes == '0;
+    assign u_probe.tx_stamp_ok = u_dut.u_pkt_tx.stamp_ok;
+    assign u_probe.tx_head_ready = u_dut.u_pkt_tx.head_ready;
+    assign u_probe.tx_ctl_valid = u_dut.u_pkt_tx.ctl_valid;
+    assign u_probe.tx_out_push = u_dut.u_pkt_tx.out_push;
+    assign u_probe.tx_start_send = u_dut.u_pkt_tx.start_send;
+    assign u_probe.tx_queued = u_dut.u_pkt_tx.u_sendq.head_count;
+    assign u_probe.dma_tx_grant = u_dut.u_dma.u_rd_req.tx_pop;
+    assign u_probe.uxp_resend_waiting = u_dut.u_uxp.u_match.holdoff_fill != '0;
+
+    assign u_probe.seq_start = u_dut.u_coll_seq.u_start.start_valid &&
+        u_dut.u_coll_seq.u_start.start_take;
+    assign u_probe.seq_start_seg = u_dut.u_coll_seq.u_start.start_seg;
+    assign u_probe.seq_start_ctx = u_dut.u_coll_seq.u_start.start_ctx;
+    assign u_probe.seq_start_base = u_dut.u_coll_seq.u_start.start_base;
+    assign u_probe.seq_start_chunk = u_dut.u_coll_seq.u_start.start_chunk;
+    assign u_probe.seq_free = u_dut.u_coll_seq.u_start.free_valid;
+    assign u_probe.seq_free_ctx = u_dut.u_coll_seq.u_start.free_ctx;
+    assign u_probe.seq_free_buf_mask = 32'(u_dut.u_coll_seq.u_start.free_buf_mask);
+
+    assign u_probe.seq_event = u_dut.u_coll_seq.u_sched.e1_valid_q;
+    assign u_probe.seq_event_kind = u_dut.u_coll_seq.u_sched.e1_evt_q.kind;
+    assign u_probe.seq_event_ctx = u_dut.u_coll_seq.u_sched.e1_evt_q.ctx;
+    assign u_probe.seq_event_chunk = u_dut.u_coll_seq.u_sched.base_slot.chunk;
+    assign u_probe.seq_slot_seg = u_dut.u_coll_seq.u_sched.base_slot.seg;
+    assign u_probe.seq_phase_old = u_dut.u_coll_seq.u_sched.base_slot.phase;
+    assign u_probe.seq_phase_new = u_dut.u_coll_seq.u_sched.new_slot.phase;
+    assign u_probe.seq_step_old = u_dut.u_coll_seq.u_sched.base_slot.step;
+    assign u_probe.seq_step_new = u_dut.u_coll_seq.u_sched.new_slot.step;
+
+    always_comb begin
+      u_probe.seq_units   = 0;
+      u_probe.seq_buffers = 0;
+      for (int c = 0; c < N_CTX; c++) begin
+        u_probe.seq_units += u_dut.u_coll_seq.u_start.inflight_q[c];
+        u_probe.seq_buffers += $countones(u_dut.u_coll_seq.u_start.buf_busy_q[c]);
+      end
     end
 
     erm_top u_dut (
@@ -162,6 +215,7 @@ module tb_top;
     env.ctl = ctl;
     for (int e = 0; e < N_ENGINES; e++)
     env.connect(e, axi_vifs[e], axil_vifs[e], tx_vifs[e], rx_vifs[e]);
+    for (int e = 0; e < N_ENGINES; e++) env.probe[e] = probe_vifs[e];
     tests = new(env);
     env.start();
     $display("test %s seed %0d engines %0d build %s", cfg.test_name, cfg.seed, cfg.n_engines,

@@ -1,0 +1,324 @@
+// Where one engine's TX cycles go, and how its halving-doubling segments overlap
+
+// one halving-doubling segment, from its start to the release of its buffers
+class tb_tx_segment;
+  int unsigned ctx;
+  int unsigned base;
+  int unsigned chunk;
+  longint unsigned started;
+  longint unsigned last_load;
+  longint unsigned ended;
+  int unsigned loads;
+  string milestones;
+endclass
+
+class tb_tx_account;
+  typedef enum int {
+    TX_PAYLOAD,
+    TX_RESEND,
+    TX_HEADER,
+    TX_NO_SEND,
+    TX_HOST_DATA,
+    TX_HOST_BLOCKING,
+    TX_HOST_BYPASS,
+    TX_ROB_REFUSED,
+    TX_HOLDOFF,
+    TX_SCRATCH,
+    TX_BUILDER,
+    TX_TREADY_LOW,
+    TX_UNKNOWN,
+    TX_CLASSES
+  } tx_class_e;
+
+  localparam int unsigned HIST_BINS = 33;
+
+  // scheduler phases and events, as numbered in the sequencer
+  localparam int unsigned PHASE_FINAL = 3;
+  localparam int unsigned PHASE_HALVE = 6;
+  localparam int unsigned PHASE_GATHER = 7;
+  localparam int unsigned PHASE_POSTFOLD = 8;
+  localparam int unsigned EVENT_LOAD = 0;
+  localparam int unsigned EVENT_PAIR = 2;
+  localparam int unsigned EVENT_START = 3;
+
+  int engine;
+  virtual tb_axis_if tx_vif;
+  virtual tb_probe_if probe;
+
+  // running counts from the first payload beat, and their copy at the latest payload beat
+  longint unsigned first_payload;
+  longint unsigned last_payload;
+  bit seen_payload;
+  int unsigned running[TX_CLASSES];
+  int unsigned counts[TX_CLASSES];
+  int unsigned units_running[HIST_BINS];
+  int unsigned units_hist[HIST_BINS];
+  int unsigned buffers_running[HIST_BINS];
+  int unsigned buffers_hist[HIST_BINS];
+
+  // packet builder state seen at the previous edge
+  tx_class_e idle_next;
+  bit packet_open;
+  bit packet_data;
+  bit packet_resend;
+  longint unsigned host_grants;
+  longint unsigned host_starts;
+
+  tb_tx_segment open_segments[$];
+  tb_tx_segment segments[$];
+
+  function new(int engine, virtual tb_axis_if tx_vif, virtual tb_probe_if probe);
+    this.engine = engine;
+    this.tx_vif = tx_vif;
+    this.probe  = probe;
+    clear();
+  endfunction
+
+  function void clear();
+    seen_payload  = 1'b0;
+    first_payload = 0;
+    last_payload  = 0;
+    foreach (running[i]) begin
+      running[i] = 0;
+      counts[i]  = 0;
+    end
+    foreach (units_running[i]) begin
+      units_running[i] = 0;
+      units_hist[i] = 0;
+      buffers_running[i] = 0;
+      buffers_hist[i] = 0;
+    end
+    idle_next   = TX_NO_SEND;
+    packet_open = 1'b0;
+    host_grants = 0;
+    host_starts = 0;
+    open_segments.delete();
+    segments.delete();
+  endfunction
+
+  static function string class_name(tx_class_e c);
+    case (c)
+      TX_PAYLOAD: return "payload";
+      TX_RESEND: return "resent payload";
+      TX_HEADER: return "header or control beat";
+      TX_NO_SEND: return "idle, no send released";
+      TX_HOST_DATA: return "idle, host send waits for read data";
+      TX_HOST_BLOCKING: return "idle, host send waits, later sends queued";
+      TX_HOST_BYPASS: return "idle, host send waits, scratch data queued";
+      TX_ROB_REFUSED: return "idle, reorder-buffer reservation refused";
+      TX_HOLDOFF: return "idle, retry or resend holdoff";
+      TX_SCRATCH: return "idle, send waits for scratch data";
+      TX_BUILDER: return "idle, arbitration or builder gap";
+      TX_TREADY_LOW: return "tready low";
+      default: return "unclassified";
+    endcase
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge tx_vif.clk);
+      if (!tx_vif.rst_n) begin
+        packet_open = 1'b0;
+        idle_next   = TX_NO_SEND;
+        continue;
+      end
+      sample_tx();
+      sample_segments();
+    end
+  endtask
+
+  function void sample_tx();
+    tx_class_e now;
+    bit beat = tx_vif.tvalid === 1'b1 && tx_vif.tready === 1'b1;
+    erm_hdr_t hdr;
+
+    // this cycle on the port
+    if (tx_vif.tvalid === 1'b1 && tx_vif.tready !== 1'b1) begin
+      now = TX_TREADY_LOW;
+    end else if (beat && !packet_open) begin
+      now = TX_HEADER;
+      hdr = tx_vif.tdata[HDR_W-1:0];
+      packet_data = hdr.pkt_type == PKT_DATA;
+      packet_resend = hdr.flags[HDR_FLAG_RESEND];
+      packet_open = tx_vif.tlast !== 1'b1;
+    end else if (beat) begin
+      if (!packet_data) now = TX_HEADER;
+      else if (packet_resend) now = TX_RESEND;
+      else now = TX_PAYLOAD;
+      packet_open = tx_vif.tlast !== 1'b1;
+    end else if (tx_vif.tvalid === 1'b0) begin
+      now = idle_next;
+    end else begin
+      now = TX_UNKNOWN;
+    end
+
+    if (now == TX_PAYLOAD && !seen_payload) begin
+      seen_payload  = 1'b1;
+      first_payload = tb_cycle;
+    end
+    if (seen_payload) begin
+      running[now]++;
+      units_running[bin(probe.seq_units)]++;
+      buffers_running[bin(probe.seq_buffers)]++;
+    end
+    if (now == TX_PAYLOAD) begin
+      last_payload = tb_cycle;
+      counts = running;
+      units_hist = units_running;
+      buffers_hist = buffers_running;
+    end
+
+    // The output register delays every beat by one cycle, so the builder's state
+    // now explains an idle port in the next cycle.
+    if (probe.dma_tx_grant === 1'b1) host_grants++;
+    if (probe.tx_start_send === 1'b1 && probe.tx_head_host === 1'b1 && probe.tx_head_empty === 1'b0)
+      host_starts++;
+    idle_next = builder_cause();
+  endfunction
+
+  function tx_class_e builder_cause();
+    if ($isunknown(
+            {
+              probe.tx_out_push,
+              probe.tx_in_packet,
+              probe.tx_ctl_valid,
+              probe.tx_head_valid,
+              probe.uxp_resend_waiting
+            }
+        ))
+      return TX_UNKNOWN;
+    if (probe.tx_out_push || probe.tx_ctl_valid) return TX_BUILDER;
+    if (probe.tx_in_packet) return probe.tx_packet_host ? TX_HOST_DATA : TX_SCRATCH;
+    if (!probe.tx_head_valid) return probe.uxp_resend_waiting ? TX_HOLDOFF : TX_NO_SEND;
+    if (!probe.tx_stamp_ok) return TX_HOLDOFF;
+    if (probe.tx_head_empty) return TX_BUILDER;
+    if (probe.tx_head_host && host_grants <= host_starts) return TX_ROB_REFUSED;
+    if (probe.tx_head_host && probe.tx_queued > 1)
+      return probe.tx_payload_valid ? TX_HOST_BYPASS : TX_HOST_BLOCKING;
+    if (probe.tx_head_host) return TX_HOST_DATA;
+    return probe.tx_head_ready ? TX_BUILDER : TX_SCRATCH;
+  endfunction
+
+  static function int unsigned bin(int unsigned value);
+    return (value < HIST_BINS) ? value : HIST_BINS - 1;
+  endfunction
+
+  // segment starts, scheduler milestones and the release of the segment's buffers
+  function void sample_segments();
+    tb_tx_segment seg;
+    if (probe.seq_start === 1'b1 && probe.seq_start_seg === 1'b1) begin
+      seg = new();
+      seg.ctx = probe.seq_start_ctx;
+      seg.base = probe.seq_start_base;
+      seg.chunk = probe.seq_start_chunk;
+      seg.started = tb_cycle;
+      seg.milestones = "";
+      open_segments.push_back(seg);
+      segments.push_back(seg);
+    end
+
+    if (probe.seq_event === 1'b1 && probe.seq_slot_seg === 1'b1 &&
+        probe.seq_event_kind != EVENT_START) begin
+      foreach (open_segments[i]) begin
+        seg = open_segments[i];
+        if (seg.ctx != probe.seq_event_ctx || seg.chunk != probe.seq_event_chunk) continue;
+        if (probe.seq_event_kind == EVENT_LOAD) begin
+          seg.loads++;
+          seg.last_load = tb_cycle;
+        end else if (probe.seq_event_kind == EVENT_PAIR &&
+                     (probe.seq_phase_new != probe.seq_phase_old ||
+                      probe.seq_step_new != probe.seq_step_old)) begin
+          seg.milestones = {
+            seg.milestones,
+            $sformatf(
+                " %s%0d %0d",
+                phase_name(
+                    probe.seq_phase_old
+                ),
+                probe.seq_step_old,
+                tb_cycle - seg.started
+            )
+          };
+        end
+        break;
+      end
+    end
+
+    if (probe.seq_free === 1'b1) begin
+      foreach (open_segments[i]) begin
+        seg = open_segments[i];
+        if (seg.ctx == probe.seq_free_ctx && probe.seq_free_buf_mask[seg.base] &&
+            (probe.seq_free_buf_mask & ((32'd1 << seg.base) - 1)) == 0) begin
+          seg.ended = tb_cycle;
+          open_segments.delete(i);
+          break;
+        end
+      end
+    end
+  endfunction
+
+  static function string phase_name(int unsigned phase);
+    case (phase)
+      PHASE_HALVE: return "halve";
+      PHASE_GATHER: return "gather";
+      PHASE_POSTFOLD: return "postfold";
+      PHASE_FINAL: return "final";
+      default: return $sformatf("phase%0d_", phase);
+    endcase
+  endfunction
+
+  function longint unsigned span();
+    return seen_payload ? last_payload - first_payload + 1 : 0;
+  endfunction
+
+  // Prints the table and returns 0 when the classes do not add up to the span.
+  function bit report(string tag, int rank);
+    longint unsigned total = 0;
+    longint unsigned cycles = span();
+    string line;
+    real mean;
+    int unsigned samples;
+    foreach (counts[i]) total += counts[i];
+    for (int c = 0; c < TX_CLASSES; c++) begin
+      if (c == TX_UNKNOWN && counts[c] == 0) continue;
+      $display("%s rank %0d %-42s %6d cycles %5.1f%%", tag, rank, class_name(tx_class_e'(c)),
+               counts[c], cycles == 0 ? 0.0 : 100.0 * counts[c] / cycles);
+    end
+    $display("%s rank %0d %-42s %6d cycles, span %0d", tag, rank, "sum of the classes", total,
+             cycles);
+
+    line = "";
+    mean = 0.0;
+    samples = 0;
+    foreach (units_hist[i]) begin
+      samples += units_hist[i];
+      mean += i * units_hist[i];
+      if (units_hist[i] != 0) line = {line, $sformatf(" %0d:%0d", i, units_hist[i])};
+    end
+    $display("%s rank %0d units in flight, cycles at each count:%s (mean %0.2f)", tag, rank, line,
+             samples == 0 ? 0.0 : mean / samples);
+    line = "";
+    mean = 0.0;
+    foreach (buffers_hist[i]) begin
+      mean += i * buffers_hist[i];
+      if (buffers_hist[i] != 0) line = {line, $sformatf(" %0d:%0d", i, buffers_hist[i])};
+    end
+    $display("%s rank %0d buffers held, cycles at each count:%s (mean %0.2f)", tag, rank, line,
+             samples == 0 ? 0.0 : mean / samples);
+
+    foreach (segments[i]) begin
+      tb_tx_segment seg = segments[i];
+      $display(
+          "%s rank %0d segment at chunk %0d buffer %0d starts %0d, loads done +%0d, step ends%s, buffers freed +%0d",
+          tag, rank, seg.chunk, seg.base, longint'(seg.started) - longint'(first_payload),
+          seg.last_load - seg.started, seg.milestones,
+          seg.ended == 0 ? 0 : seg.ended - seg.started);
+    end
+    return total == cycles && counts[TX_UNKNOWN] == 0;
+  endfunction
+
+  function int unsigned payload_permille();
+    longint unsigned cycles = span();
+    return cycles == 0 ? 0 : int'((longint'(counts[TX_PAYLOAD]) * 1000) / cycles);
+  endfunction
+endclass
