@@ -199,6 +199,12 @@ class tb_tx_account;
     return probe.tx_head_ready ? TX_BUILDER : TX_SCRATCH;
   endfunction
 
+  static function string padded(string text);
+    string result = text;
+    while (result.len() < 42) result = {result, " "};
+    return result;
+  endfunction
+
   static function int unsigned bin(int unsigned value);
     return (value < HIST_BINS) ? value : HIST_BINS - 1;
   endfunction
@@ -281,10 +287,10 @@ class tb_tx_account;
     foreach (counts[i]) total += counts[i];
     for (int c = 0; c < TX_CLASSES; c++) begin
       if (c == TX_UNKNOWN && counts[c] == 0) continue;
-      $display("%s rank %0d %-42s %6d cycles %5.1f%%", tag, rank, class_name(tx_class_e'(c)),
+      $display("%s rank %0d %s %6d cycles %5.1f%%", tag, rank, padded(class_name(tx_class_e'(c))),
                counts[c], cycles == 0 ? 0.0 : 100.0 * counts[c] / cycles);
     end
-    $display("%s rank %0d %-42s %6d cycles, span %0d", tag, rank, "sum of the classes", total,
+    $display("%s rank %0d %s %6d cycles, span %0d", tag, rank, padded("sum of the classes"), total,
              cycles);
 
     line = "";
