@@ -315,7 +315,7 @@ class tb_tx_account;
     foreach (segments[i]) begin
       tb_tx_segment seg = segments[i];
       $display(
-          "%s rank %0d segment at chunk %0d buffer %0d starts %0d, loads done +%0d, step ends%s, buffers freed +%0d",
+          "SEGMENT %s rank %0d at chunk %0d buffer %0d starts %0d, loads done +%0d, step ends%s, buffers freed +%0d",
           tag, rank, seg.chunk, seg.base, longint'(seg.started) - longint'(first_payload),
           seg.last_load - seg.started, seg.milestones,
           seg.ended == 0 ? 0 : seg.ended - seg.started);
