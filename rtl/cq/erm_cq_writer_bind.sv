@@ -15,5 +15,7 @@ bind erm_cq_writer erm_cq_writer_chk u_cq_writer_chk (
     .q1_push        (q1_push),
     .out_fire       (out_fire),
     .done_push_ready(done_push_ready),
-    .done_valid     (done_valid)
+    .done_valid     (done_valid),
+    .error_q        (error_q),
+    .cq_regs_tail   (cq_regs_tail)
 );

@@ -21,7 +21,10 @@ module erm_cq_writer_chk
     input logic q1_push,
     input logic out_fire,
     input logic done_push_ready,
-    input logic done_valid
+    input logic done_valid,
+
+    input logic      [N_CQ-1:0] error_q,
+    input ring_idx_t [N_CQ-1:0] cq_regs_tail
 );
 
   a_wr_stable :
@@ -41,6 +44,15 @@ module erm_cq_writer_chk
   assert property (@(posedge clk) disable iff (!rst_n) out_fire |-> done_push_ready);
   a_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) dma_cq_wr_done |-> done_valid);
+
+  // the tail of a queue in error stays at the failed entry until the queue is disabled
+  for (genvar q = 0; q < N_CQ; q++) begin : g_error
+    a_error_tail :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      error_q[q] && regs_cq_cfg[q].enable |=> !regs_cq_cfg[q].enable || $stable(
+        cq_regs_tail[q]
+    ));
+  end
 
   // entries are 16-byte aligned
   a_wr_aligned :

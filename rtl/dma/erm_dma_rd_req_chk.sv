@@ -10,6 +10,8 @@ module erm_dma_rd_req_chk
     input req_blocks_t                   need,
     input logic                          claim_q,
     input logic                          load_drop,
+    input logic                          port_drop,
+    input logic        [ RD_CLIENTS-1:0] grant,
     input rd_client_e                    claim_client_q,
     input logic        [ RD_CLIENTS-1:0] release_valid,
     input logic        [ROB_COUNT_W-1:0] free_blocks_q,
@@ -43,6 +45,12 @@ module erm_dma_rd_req_chk
   ));
   a_claim_granted :
   assert property (@(posedge clk) disable iff (!rst_n) claim_q && grant_fire |-> cand == claim_client_q);
+
+  // a dropped load takes no reservation, and one drop a cycle fits the done queue
+  a_drop_no_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) load_drop |-> !grant[RDC_LOAD]);
+  a_drop_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(load_drop && port_drop));
 
   // every block is free or held by exactly one client share
   always_ff @(posedge clk or negedge rst_n) begin
