@@ -48,6 +48,8 @@ in an HPC build and an AI build.
 - Communicator commit as a ring command with 8-bit generations, drain
   tracking, destroy with abort completions, a per-context watchdog, and
   per-communicator counters.
+- AXI error responses end the collective with `HOST_ERROR`, or stop the ring
+  or completion queue they hit, and the first one is held in registers.
 
 The specification is `doc/interface.rst`, the microarchitecture
 `doc/architecture.rst`, the unit interfaces `doc/units.rst`, the design review
@@ -84,7 +86,7 @@ latency. Outside CI, `make model` runs the Murphi protocol models,
 | p = 2, partner's last beat in to the first result write beat | at most 32 cycles | 24 cycles | `make test` (turnaround_p2) |
 | TX payload cycles, 1 MiB FP32, eight ranks, 16 KiB chunks | at least 90% | 51.0% (lowest rank) | `make test` (bandwidth) |
 | RX stall during a commit on another communicator, 200 commits and 20 destroys under load | at most 16 cycles | 13 cycles | `make test` (reconfig) |
-| destroy to abort completion after the last AXI response | at most 512 cycles | up to 580 cycles (seed 5), 174 to 406 cycles on seeds 1 to 4 | `make test` (reconfig) |
+| destroy to abort completion after the last AXI response | at most 512 cycles | up to 572 cycles (seed 5) | `make test` (reconfig) |
 | line and branch coverage of the RTL | 90% | 98.4% of lines, 98.7% of branches overall, three files below 90% | `make coverage` |
 | planted faults | every one killed or proved equivalent, at most two waived | 25 killed, 3 survived, 1 proved equivalent, 1 waived | `make mutants` |
 | proofs | all pass | 8 proofs, 5 covers, 6 simulations pass | `make formal` |
@@ -119,20 +121,26 @@ built. The failing tests stay in the suite and are listed in
 - After a commit, a pool entry of a retired generation is freed only for the
   most recently committed communicator. An older one waits for its
   communicator's next commit or destroy.
-- With a beat-by-beat interleaving of AXI read data across IDs, a host-sourced
-  packet can lose a cycle in mid-packet.
 - Layout: erm_dma misses hold by 5.7 ps at a reorder-buffer macro pin, and
   erm_comm_table, erm_coll_seq and erm_uxp do not route cleanly next to their
   register-file macros. erm_uxp also has an unregistered path from
   `seq_uxp_kill_ctx` to `uxp_rx_beat_ready` that misses setup by 50.6 ps
   after global routing. Layout of the whole block, a gate-level test of the
   netlist and its reset from X have not been run.
-- AXI read and write error responses are not reported.
 - With seed 5 of the reconfiguration test one destroy posts its abort
-  completion 580 cycles after the destroy, against the 512-cycle bound
-  (reconfig). The aborting context waits about 540 cycles for loads and
-  write-backs that the DMA engine had accepted but not yet issued, because the
-  DMA engine has no way to drop a queued request of an aborted context.
+  completion 572 cycles after the destroy, against the 512-cycle bound
+  (reconfig). The aborting context had no request in the DMA engine. Its two
+  write-backs waited about 520 cycles in the sequencer's work queue, behind
+  loads of other contexts that the DMA engine takes only as reorder-buffer
+  space frees, and were dropped only at the queue head.
+- The register test expects OKAY and a read of 0 at unmapped addresses, but
+  the interface now answers DECERR there and SLVERR to a write of a read-only
+  register (reg_reset).
+- The error path is tested in the DMA, register, fetch, completion and packet
+  unit tests only. No top-level test injects an AXI error response yet.
+- A write-back burst issued just before its context aborts may write
+  unspecified bytes to the destination, because lines of an aborting context
+  are no longer read from scratch.
 - A destroy meets its 512-cycle bound only while the abort packets of all its
   contexts fit at one per cycle, about 40 contexts of 12 partners.
 - The increment cache of the counters holds the receive port when nearly full,
