@@ -4,3 +4,5 @@ rtl/seq/erm_seq_start_chk.sv
 rtl/seq/erm_seq_work_chk.sv
 rtl/seq/erm_seq_queue_chk.sv
 rtl/seq/erm_coll_seq_bind.sv
+rtl/seq/erm_seq_ctx_chk.sv
+rtl/seq/erm_seq_ctx_bind.sv
