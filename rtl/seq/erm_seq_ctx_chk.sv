@@ -6,6 +6,7 @@ module erm_seq_ctx_chk
     input logic                        rst_n,
     input logic                        admit_valid,
     input ctx_id_t                     admit_ctx,
+    input npages_t                     admit_pages,
     input logic         [N_CTX-1:0]    is_free,
     input logic                        free_ctx_valid,
     input erm_ctx_key_t [N_CTX-1:0]    keys_q,
@@ -75,7 +76,10 @@ module erm_seq_ctx_chk
   a_live_count :
   assert property (1'b1 |=> seq_regs_live_count == (CTX_W + 1)'(N_CTX - $countones($past(is_free))));
 
-  // pages
+  // pages, never 0 because a collective takes at least two chunk buffers
+  a_some_pages :
+  assert property (admit_valid |-> admit_pages != '0);
+
   a_free_holds_pages :
   assert property (free_fire |-> pages_held_q[seq_scr_free.ctx] && !free_sent_q[seq_scr_free.ctx]);
 
