@@ -1,0 +1,314 @@
+// Proof harness for the scratch free list and page map: page ownership
+module erm_scratch_pages_prop
+  import erm_pkg::*;
+#(
+    localparam int unsigned MAP_INDEX_W = CTX_W + LINE_W - PAGE_OFF_W,
+    localparam int unsigned COUNT_W = $clog2(N_PAGES + 1)
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          alloc_valid,
+    input erm_page_req_t alloc,
+    input logic          free_valid,
+    input erm_page_req_t free,
+    input logic          rd_valid,
+    input erm_scr_addr_t rd_addr,
+    input logic          rd_fire,
+    input logic          wr_valid,
+    input logic          wr_source,
+    input erm_scr_addr_t wr_addr
+);
+
+  typedef enum logic [1:0] {
+    CTX_IDLE,
+    CTX_ALLOCATING,
+    CTX_HELD,
+    CTX_FREEING
+  } ctx_state_e;
+
+  // translations are only there to take the page map port
+  // verilator lint_off UNUSEDSIGNAL
+  logic                   rd_hit;
+  page_t                  rd_ppage;
+  page_t                  wr_ppage_s1;
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic                   alloc_ready;
+  logic                   alloc_done;
+  logic                   free_ready;
+  logic                   free_done;
+  npages_t                free_pages;
+  logic                   init_done;
+  logic                   map_valid;
+  logic                   map_write;
+  logic [MAP_INDEX_W-1:0] map_index;
+  page_t                  map_wdata;
+  logic                   map_grant;
+  logic                   map_rsp_valid;
+  page_t                  map_rsp_page;
+  logic                   inv_valid;
+  ctx_id_t                inv_ctx;
+
+  erm_scratch_freelist u_freelist (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc_valid  (alloc_valid),
+      .alloc_ready  (alloc_ready),
+      .alloc        (alloc),
+      .alloc_done   (alloc_done),
+      .free_valid   (free_valid),
+      .free_ready   (free_ready),
+      .free         (free),
+      .free_done    (free_done),
+      .free_pages   (free_pages),
+      .init_done    (init_done),
+      .map_valid    (map_valid),
+      .map_write    (map_write),
+      .map_index    (map_index),
+      .map_wdata    (map_wdata),
+      .map_grant    (map_grant),
+      .map_rsp_valid(map_rsp_valid),
+      .map_rsp_page (map_rsp_page),
+      .inv_valid    (inv_valid),
+      .inv_ctx      (inv_ctx)
+  );
+
+  erm_scratch_xlate #(
+      .READERS(1)
+  ) u_xlate (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_valid     (rd_valid),
+      .rd_addr      (rd_addr),
+      .rd_fire      (rd_fire),
+      .rd_hit       (rd_hit),
+      .rd_ppage     (rd_ppage),
+      .wr_valid     (wr_valid),
+      .wr_source    (wr_source),
+      .wr_addr      (wr_addr),
+      .wr_ppage_s1  (wr_ppage_s1),
+      .job_valid    (map_valid),
+      .job_write    (map_write),
+      .job_index    (map_index),
+      .job_wdata    (map_wdata),
+      .job_grant    (map_grant),
+      .job_rsp_valid(map_rsp_valid),
+      .job_rsp_page (map_rsp_page),
+      .inv_valid    (inv_valid),
+      .inv_ctx      (inv_ctx)
+  );
+
+  // The proof starts from this flag's initial value, and disable iff samples
+  // the asynchronous reset of the design.
+  // verilator lint_off PROCASSINIT
+  // verilator lint_off SYNCASYNCNET
+
+  // reset in the first cycle, free afterwards
+  logic first_q = 1'b1;
+  always_ff @(posedge clk) first_q <= 1'b0;
+  always_comb if (first_q) assume (!rst_n);
+
+  // NO_TRANSLATIONS leaves the page map port to the free list alone
+`ifdef NO_TRANSLATIONS
+  always_comb assume (!rd_valid && !rd_fire && !wr_valid);
+`endif
+
+  logic alloc_fire;
+  logic free_fire;
+  logic pop;
+  logic read_step;
+  assign alloc_fire = alloc_valid && alloc_ready;
+  assign free_fire  = free_valid && free_ready;
+  assign pop        = map_valid && map_write && map_grant;
+  assign read_step  = map_valid && !map_write && map_grant;
+
+  // requests hold until taken
+  logic          alloc_wait_q;
+  logic          free_wait_q;
+  erm_page_req_t alloc_held_q;
+  erm_page_req_t free_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_wait_q <= 1'b0;
+      free_wait_q  <= 1'b0;
+    end else begin
+      alloc_wait_q <= alloc_valid && !alloc_ready;
+      free_wait_q  <= free_valid && !free_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    alloc_held_q <= alloc;
+    free_held_q  <= free;
+  end
+
+  always_comb begin
+    if (rst_n && alloc_wait_q) assume (alloc_valid && alloc == alloc_held_q);
+    if (rst_n && free_wait_q) assume (free_valid && free == free_held_q);
+  end
+
+  // The list is filled with every page before the first request is taken, so
+  // the shadow starts with all pages free.
+  logic       [N_PAGES-1:0] in_list_q;
+  ctx_id_t    [N_PAGES-1:0] owner_q;
+  ctx_state_e [  N_CTX-1:0] ctx_state_q;
+  npages_t    [  N_CTX-1:0] held_q;
+  npages_t                  reserve_q;
+  ctx_id_t                  read_ctx_q;
+
+  // open jobs in order of acceptance, at most two of each kind
+  ctx_id_t    [        1:0] alloc_open_q;
+  logic       [        1:0] alloc_open_count_q;
+  ctx_id_t    [        1:0] free_open_q;
+  logic       [        1:0] free_open_count_q;
+  logic       [        1:0] alloc_idle_q;
+  logic       [        1:0] free_idle_q;
+
+  // Sequencer contract. Every collective takes at least two chunk buffers
+  // (window 2 to 32), so the sequencer never asks for 0 pages. ANY_PAGES drops
+  // that rule to check the unit's own interface, where 0 is allowed.
+  always_comb begin
+    if (rst_n && alloc_valid) begin
+      assume (ctx_state_q[alloc.ctx] == CTX_IDLE);
+`ifndef ANY_PAGES
+      assume (alloc.pages != '0);
+`endif
+      assume (alloc.pages <= free_pages);
+      assume (!(free_valid && free.ctx == alloc.ctx));
+    end
+    if (rst_n && free_valid) begin
+      assume (ctx_state_q[free.ctx] == CTX_HELD);
+      assume (free.pages == held_q[free.ctx]);
+    end
+  end
+
+  ctx_id_t pop_ctx;
+  assign pop_ctx = map_index[MAP_INDEX_W-1-:CTX_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_list_q          <= '1;
+      reserve_q          <= '0;
+      alloc_open_count_q <= '0;
+      free_open_count_q  <= '0;
+      alloc_idle_q       <= '0;
+      free_idle_q        <= '0;
+      for (int c = 0; c < N_CTX; c++) begin
+        ctx_state_q[c] <= CTX_IDLE;
+        held_q[c]      <= '0;
+      end
+    end else begin
+      if (pop) begin
+        in_list_q[map_wdata] <= 1'b0;
+        owner_q[map_wdata]   <= pop_ctx;
+      end
+      if (map_rsp_valid) begin
+        in_list_q[map_rsp_page] <= 1'b1;
+      end
+      reserve_q <= reserve_q + (alloc_fire ? alloc.pages : '0) - npages_t'(pop);
+
+      // allocations
+      if (alloc_done) begin
+        ctx_state_q[alloc_open_q[0]] <= CTX_HELD;
+        alloc_open_q[0] <= alloc_open_q[1];
+      end
+      if (alloc_fire) begin
+        ctx_state_q[alloc.ctx] <= CTX_ALLOCATING;
+        held_q[alloc.ctx] <= alloc.pages;
+        alloc_open_q[alloc_open_count_q-2'(alloc_done)] <= alloc.ctx;
+      end
+      alloc_open_count_q <= alloc_open_count_q + 2'(alloc_fire) - 2'(alloc_done);
+
+      // frees
+      if (free_done) begin
+        ctx_state_q[free_open_q[0]] <= CTX_IDLE;
+        free_open_q[0] <= free_open_q[1];
+      end
+      if (free_fire) begin
+        ctx_state_q[free.ctx] <= CTX_FREEING;
+        free_open_q[free_open_count_q-2'(free_done)] <= free.ctx;
+      end
+      free_open_count_q <= free_open_count_q + 2'(free_fire) - 2'(free_done);
+
+      // cycles a job is open while the unit takes new requests
+      alloc_idle_q <= (alloc_ready && alloc_open_count_q != '0 && !alloc_done) ?
+          alloc_idle_q + 1'b1 : '0;
+      free_idle_q <= (free_ready && free_open_count_q != '0 && !free_done) ?
+          free_idle_q + 1'b1 : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_step) begin
+      read_ctx_q <= pop_ctx;
+    end
+  end
+
+  // shadow counts
+  logic [COUNT_W-1:0] list_count;
+  logic [COUNT_W-1:0] alloc_owned;
+  logic [COUNT_W-1:0] free_owned;
+
+  // pages held by the contexts whose allocation or free reports done
+  always_comb begin
+    list_count  = '0;
+    alloc_owned = '0;
+    free_owned  = '0;
+    for (int p = 0; p < N_PAGES; p++) begin
+      list_count  = list_count + COUNT_W'(in_list_q[p]);
+      alloc_owned = alloc_owned + COUNT_W'(!in_list_q[p] && owner_q[p] == alloc_open_q[0]);
+      free_owned  = free_owned + COUNT_W'(!in_list_q[p] && owner_q[p] == free_open_q[0]);
+    end
+  end
+
+  logic freed_once_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freed_once_q <= 1'b0;
+    end else if (free_done) begin
+      freed_once_q <= 1'b1;
+    end
+  end
+
+  // ownership
+  a_pop_free_page :
+  assert property (@(posedge clk) disable iff (!rst_n) !pop || in_list_q[map_wdata]);
+
+  a_pop_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) !pop || reserve_q != '0);
+
+  a_push_owned_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !map_rsp_valid || (!in_list_q[map_rsp_page] && owner_q[map_rsp_page] == read_ctx_q));
+
+  a_alloc_done_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !alloc_done || (alloc_open_count_q != '0 &&
+      alloc_owned == COUNT_W'(held_q[alloc_open_q[0]])));
+
+  a_free_done_all_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !free_done || (free_open_count_q != '0 && free_owned == '0));
+
+  // counts
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !init_done || free_pages == npages_t'(list_count) - reserve_q);
+
+  // no done is lost
+  a_alloc_done_comes :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_idle_q < 2'd3);
+
+  a_free_done_comes :
+  assert property (@(posedge clk) disable iff (!rst_n) free_idle_q < 2'd3);
+
+  // reachability
+  c_all_held :
+  cover property (@(posedge clk) disable iff (!rst_n) init_done && list_count == '0);
+
+  c_reuse :
+  cover property (@(posedge clk) disable iff (!rst_n) pop && freed_once_q && list_count == COUNT_W'(1));
+
+endmodule
