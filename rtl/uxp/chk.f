@@ -1,2 +1,4 @@
 rtl/uxp/erm_uxp_chk.sv
 rtl/uxp/erm_uxp_bind.sv
+rtl/uxp/erm_uxp_pool_chk.sv
+rtl/uxp/erm_uxp_pool_bind.sv

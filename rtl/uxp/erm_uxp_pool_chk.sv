@@ -1,0 +1,62 @@
+// Assertions of the unexpected pool: every block free or held by one live entry
+module erm_uxp_pool_chk
+  import erm_pkg::*;
+#(
+    localparam int unsigned POOL_ID_W = $clog2(POOL_BLOCKS),
+    localparam int unsigned POOL_COUNT_W = $clog2(POOL_BLOCKS + 1),
+    localparam int unsigned BLOCK_W = $clog2(POOL_BLOCKS),
+    localparam int unsigned OFFSET_W = $clog2(POOL_LINES / POOL_BLOCKS)
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic     [  POOL_BLOCKS-1:0]   valid_q,
+    input logic     [  POOL_BLOCKS-1:0]   filling_q,
+    input logic     [  POOL_BLOCKS-1:0]   block_free_q,
+    input logic     [    POOL_ID_W-1:0]   block_owner_q[POOL_BLOCKS],
+    input logic     [POOL_COUNT_W-1:0]    free_avail_q,
+    input logic                           fill_active_q,
+    input logic     [    POOL_ID_W-1:0]   fill_id_q,
+    input logic     [CHUNK_LINES_W-1:0]   fill_line_q,
+    input logic                           write_valid,
+    input logic     [      BLOCK_W-1:0]   alloc_block,
+    input logic                           free_valid,
+    input logic     [    POOL_ID_W-1:0]   free_id
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // The assertions are disabled by the asynchronous reset that the design flops use.
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  logic take;
+  int   free_count;
+  assign take = write_valid && (fill_line_q[OFFSET_W-1:0] == '0);
+
+  always_comb begin
+    free_count = 0;
+    for (int b = 0; b < POOL_BLOCKS; b++) begin
+      free_count += int'(block_free_q[b]);
+    end
+  end
+
+  // blocks
+  a_take_free_block :
+  assert property (take |-> block_free_q[alloc_block]);
+
+  for (genvar b = 0; b < POOL_BLOCKS; b++) begin : g_block
+    a_held_by_live_entry :
+    assert property (!block_free_q[b] |-> valid_q[block_owner_q[b]]);
+  end
+
+  a_reservations_covered :
+  assert property (free_count >= int'(free_avail_q));
+
+  // An entry freed while its payload still streams in leaves the blocks taken
+  // after the free with no owner.
+  a_no_free_while_filling :
+  assert property (free_valid |-> !(fill_active_q && fill_id_q == free_id && filling_q[free_id]));
+
+endmodule
