@@ -26,6 +26,8 @@ rtl/dma/erm_dma.sv
 rtl/dma/erm_dma_chk.sv
 rtl/dma/erm_dma_rd_req_chk.sv
 rtl/dma/erm_dma_bind.sv
+rtl/dma/erm_dma_rd_issue_chk.sv
+rtl/dma/erm_dma_rd_issue_bind.sv
 dv/unit/dma/tb_dma_host_mem.sv
 dv/unit/dma/tb_dma_scratch.sv
 dv/unit/dma/tb_dma_bench.sv
