@@ -78,6 +78,18 @@ def run_job(path, build, timeout):
     return results
 
 
+def known_failures():
+    """Tasks that fail today with a counterexample, each with its reason."""
+    known = {}
+    path = HERE / "known_failures.txt"
+    if path.exists():
+        for text in path.read_text().splitlines():
+            words = text.split("#", 1)[0].split(None, 1)
+            if words:
+                known[words[0]] = words[1] if len(words) > 1 else ""
+    return known
+
+
 def run_sim(sim, words, build, timeout):
     top, seed, flist, extra = words[0], words[1], words[2], words[3:]
     name = "/".join([top, seed] + [word.replace("+define+", "") for word in extra])
@@ -119,11 +131,26 @@ def main():
             rows += job.result()
         rows += [run.result() for run in runs]
 
+    # A listed task counts only when it fails with a counterexample. One that
+    # passes must leave the list, and one without an answer fails as usual.
+    known = known_failures()
     failed = 0
+    listed = 0
     for name, kind, status, seconds in rows:
-        failed += status != "PASS"
+        if name in known:
+            if status == "FAIL":
+                status = "FAIL (known)"
+                listed += 1
+            elif status == "PASS":
+                status = "PASS (listed)"
+        failed += status not in ("PASS", "FAIL (known)")
         print(f"{name:40s} {kind:26s} {status:16s} {seconds:7.1f}s")
-    print(f"{len(rows) - failed} passed, {failed} failed")
+    missing = sorted(set(known) - {row[0] for row in rows})
+    for name in missing:
+        print(f"{name:40s} listed as a known failure but not run")
+    failed += len(missing)
+    print(f"known failures failing as listed: {listed}")
+    print(f"{len(rows) - failed - listed} passed, {failed} failed")
     return 1 if failed or not rows else 0
 
 
