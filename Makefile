@@ -45,8 +45,8 @@ mutants:
 coverage:
 	$(PYTHON) dv/coverage/run.py --build $(BUILD_DIR)/coverage $(if $(ONLY),--only '$(ONLY)')
 
-# proofs of the common FIFO and arbiter and of the ALU's latency, and the same
-# properties as simulation assertions
+# proofs of the common blocks and of the engine's own units at small sizes,
+# and the simulations that check the same properties
 formal:
 	$(PYTHON) dv/formal/sby/run.py --sim "$(SIM)" --build $(BUILD_DIR)/formal
 

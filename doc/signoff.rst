@@ -117,9 +117,9 @@ must leave with its own data when that count reaches zero. That covers order,
 loss and duplication for every entry at once. The arbiter's watched input is
 picked the same way, by a free value latched in the first cycle.
 
-Every proof uses PDR and is unbounded. A cover job per size shows that the
-interesting states are reachable, so no proof passes on an empty set of
-traces. A job that ends without an answer counts as failed.
+A cover job per size shows that the interesting states are reachable, so no
+proof passes on an empty set of traces. A job that ends without an answer
+counts as failed.
 
 ============== ================================================== ============ ===============
 Block          Property                                           Sizes        Proof
@@ -142,20 +142,123 @@ their runs. The ALU checker also asserts that only the lane array of the
 line's format is enabled, and only for a valid line. The ports cannot show
 that, because idle lanes keep stale values, so it has no proof.
 
+Proofs of the engine's own units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units take their sizes from ``erm_pkg`` rather than from parameters, so
+none of them can be made smaller by a parameter. Each job therefore starts by
+writing a copy of the package with a few sizes changed
+(``shrink_pkg.py``, called from the job's script), and the RTL itself is read
+unchanged. The RAM wrappers become flop arrays of the smaller size.
+
+Every harness plays the units around the block under proof. Its assumptions
+are the rules of the unit interfaces, for example that the sequencer frees a
+context's pages only after their allocation is done and with the same page
+count, or that an ID comes back from the R path only after its burst went
+out. A harness reads the block's internal signals only where the ports do
+not show an event (the pool's frees and the block it takes), and to state the
+invariants that make an induction close, which are proved with the rest. The
+same properties are bound as concurrent assertions into the units (``*_chk.sv`` in the unit's ``chk.f``), so every unit test and
+top-level test checks them too, and ``make formal`` runs ``tb_seq``,
+``tb_uxp``, ``tb_dma`` and ``tb_scratch`` once more for that reason.
+
+Some proofs are bounded, because neither PDR nor induction closed within the
+time that CI allows. A bounded proof shows that no trace from reset of the
+given number of cycles breaks a property, and nothing beyond. The table gives
+the depth of each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 20 20
+
+   * - Block
+     - Property
+     - Sizes
+     - Proof
+   * - free list and page map
+     - a page is popped only from the list and given back only by its owner,
+       an allocation done owns its pages and a free done owns none, the free
+       count equals the list less the pages reserved, and every job gets its
+       done
+     - 2 contexts, 4 pages, one read client
+     - bounded, 20 cycles with the page map port free of translations, and 16
+       cycles with free translations
+   * - context table
+     - an admission takes a free context, a completion ends a live one, and
+       the live count agrees
+     - 4 contexts
+     - unbounded (3-induction)
+   * - context table
+     - pages are freed once, only after their allocation, and are back before
+       the context ends
+     - 4 contexts
+     - bounded, 18 cycles
+   * - unexpected pool
+     - a block is taken only when free, the free map equals the blocks held by
+       live entries, an entry takes no more blocks than it reserved, and the
+       free blocks equal the total less the reservations and cover what is
+       still owed
+     - 4 entries, 4 blocks of 8 lines, 2 contexts, 4 communicators
+     - unbounded (2-induction), with no releasing claim on an entry still
+       being filled
+   * - AR issuer
+     - a read ID is taken only when free and is on the bus for one burst at a
+       time, and a buffer block goes to one client and only when free
+     - 4 IDs, 4 blocks
+     - unbounded (PDR)
+   * - pair state
+     - every posted pair is reported done once, only when its receive is done
+       and no send is owed, and within ``4 * N_SLOTS + 4`` cycles of finishing
+     - 2 contexts, 2 pairs
+     - unbounded (PDR), with no retry in the cycle the picker takes its pair
+
+Three jobs fail with a counterexample, and ``dv/formal/sby/known_failures.txt``
+lists them with their reasons. ``make formal`` counts such a task only while it
+fails as listed, and a listed task that passes fails the target until it leaves
+the list. Each is a fault of the RTL, and the table above also gives the proof
+of the remaining properties under the assumption that avoids it.
+
+===================================== ===================================================================
+Task                                  Counterexample
+===================================== ===================================================================
+``erm_scratch_pages/any_pages``       A free of 0 pages is taken in the cycle the last page of the
+                                      previous free comes back, and both frees share one done pulse.
+                                      The sequencer never frees 0 pages, because every collective takes
+                                      at least two chunk buffers, and the context table's checker
+                                      asserts that. ``tb_scratch`` does free 0 pages and meets this case.
+``erm_uxp_pool/prove``                A post claims an entry whose payload is still arriving and
+                                      releases it (a mismatch), so the entry is freed at once. The
+                                      blocks it takes for the rest of the payload have no owner and are
+                                      never freed, while the free count has already taken them back.
+``erm_uxp_pairs/prove``               A retry is accepted for a pair in the cycle the done picker takes
+                                      that pair. The pair is reported done with one resend still owed,
+                                      so the sequencer may reuse its source before the resend is read.
+===================================== ===================================================================
+
+The pool's and the pair state's checkers assert the conditions that avoid the
+last two cases (``a_no_free_while_filling`` and ``a_retry_not_at_pick``), so a
+test that meets either one fails. No unit or top-level test met them in the
+runs listed under Results.
+
+Not yet proved are the order of each client's data through the read reorder
+buffer (the R path and the buffer readers, ``erm_dma_rd_resp`` and
+``erm_dma_rob_rd``), and that the match pipeline never lets an arrival and a
+post of the same key both miss each other (``erm_uxp_match``).
+
 Results
 -------
 
 These results were measured on the committed tree of this landing. All three
 targets run outside CI until every unit runs at the top level.
 
-=================================== ================= ===================================
+=================================== ================= ===============================================
 Check                               Target            Result
-=================================== ================= ===================================
-8 proofs and 5 cover jobs           ``make formal``   all pass
-6 assertion simulations             ``make formal``   all pass
+=================================== ================= ===============================================
+18 proofs and 10 cover jobs         ``make formal``   15 proofs and all covers pass, 3 fail as listed
+10 assertion simulations            ``make formal``   all pass
 30 planted faults                   ``make mutants``  fails, 7 survivors and 2 time-outs
 Line and branch coverage            ``make coverage`` fails, 3 files below 90%
-=================================== ================= ===================================
+=================================== ================= ===============================================
 
 Fault results
 ~~~~~~~~~~~~~

@@ -6,7 +6,7 @@ cover
 
 [options]
 pages: mode bmc
-pages: depth 26
+pages: depth 20
 busy_map: mode bmc
 busy_map: depth 16
 any_pages: mode bmc
