@@ -3,19 +3,19 @@ module erm_dma_rd_issue_chk
   import erm_pkg::*;
   import erm_dma_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 id_write_valid,
-    input logic       [       RD_ID_W-1:0]      id_write_id,
-    input logic                                 id_release_valid,
-    input logic       [       RD_ID_W-1:0]      id_release_id,
-    input logic                                 m_axi_arvalid,
-    input logic                                 m_axi_arready,
-    input logic       [      AXI_ID_W-1:0]      m_axi_arid,
-    input logic       [    RD_CLIENTS-1:0]      block_push,
-    input rob_block_t                           block_pushed,
-    input logic       [    RD_CLIENTS-1:0]      release_valid,
-    input rob_block_t [    RD_CLIENTS-1:0]      release_block
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        id_write_valid,
+    input logic       [   RD_ID_W-1:0] id_write_id,
+    input logic                        id_release_valid,
+    input logic       [   RD_ID_W-1:0] id_release_id,
+    input logic                        m_axi_arvalid,
+    input logic                        m_axi_arready,
+    input logic       [  AXI_ID_W-1:0] m_axi_arid,
+    input logic       [RD_CLIENTS-1:0] block_push,
+    input rob_block_t                  block_pushed,
+    input logic       [RD_CLIENTS-1:0] release_valid,
+    input rob_block_t [RD_CLIENTS-1:0] release_block
 );
 
   default clocking cb @(posedge clk);
@@ -68,6 +68,9 @@ module erm_dma_rd_issue_chk
   a_id_once_on_bus :
   assert property (ar_fire |-> id_issued_q[m_axi_arid[RD_ID_W-1:0]] &&
       !id_on_bus_q[m_axi_arid[RD_ID_W-1:0]]);
+
+  a_id_width :
+  assert property (m_axi_arvalid |-> m_axi_arid[AXI_ID_W-1:RD_ID_W] == '0);
 
   a_release_on_bus :
   assert property (id_release_valid |-> id_on_bus_q[id_release_id]);

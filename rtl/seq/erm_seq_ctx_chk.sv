@@ -2,26 +2,29 @@
 module erm_seq_ctx_chk
   import erm_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        admit_valid,
-    input ctx_id_t                     admit_ctx,
-    input npages_t                     admit_pages,
-    input logic         [N_CTX-1:0]    is_free,
-    input logic                        free_ctx_valid,
-    input erm_ctx_key_t [N_CTX-1:0]    keys_q,
-    input logic                        alloc_done_valid,
-    input ctx_id_t                     alloc_done_ctx,
-    input logic                        scr_seq_alloc_done,
-    input logic                        seq_scr_free_valid,
-    input logic                        scr_seq_free_ready,
-    input erm_page_req_t               seq_scr_free,
-    input logic                        free_done_valid,
-    input ctx_id_t                     free_done_ctx,
-    input logic                        scr_seq_free_done,
-    input logic                        cpl_done_valid,
-    input ctx_id_t                     cpl_done_ctx,
-    input logic         [  CTX_W:0]    seq_regs_live_count
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      admit_valid,
+    input ctx_id_t                   admit_ctx,
+    input npages_t                   admit_pages,
+    input logic          [N_CTX-1:0] is_free,
+    input logic                      free_ctx_valid,
+    input erm_ctx_key_t  [N_CTX-1:0] keys_q,
+    input logic                      alloc_done_valid,
+    input ctx_id_t                   alloc_done_ctx,
+    input logic                      scr_seq_alloc_done,
+    input logic                      seq_scr_free_valid,
+    input logic                      scr_seq_free_ready,
+    // only the context of a release is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input erm_page_req_t             seq_scr_free,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                      free_done_valid,
+    input ctx_id_t                   free_done_ctx,
+    input logic                      scr_seq_free_done,
+    input logic                      cpl_done_valid,
+    input ctx_id_t                   cpl_done_ctx,
+    input logic          [  CTX_W:0] seq_regs_live_count
 );
 
   default clocking cb @(posedge clk);
@@ -74,7 +77,9 @@ module erm_seq_ctx_chk
   assert property (cpl_done_valid |-> keys_q[cpl_done_ctx].valid);
 
   a_live_count :
-  assert property (1'b1 |=> seq_regs_live_count == (CTX_W + 1)'(N_CTX - $countones($past(is_free))));
+  assert property (1'b1 |=> seq_regs_live_count == (CTX_W + 1)'(N_CTX - $countones(
+      $past(is_free)
+  )));
 
   // pages, never 0 because a collective takes at least two chunk buffers
   a_some_pages :

@@ -4,22 +4,22 @@ module erm_uxp_pairs_chk
 #(
     localparam int unsigned N_SLOTS = N_CTX * N_PAIRS
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      init_valid,
-    input ctx_id_t                   init_ctx,
-    input pair_id_t                  init_pair,
-    input logic                      owe_valid,
-    input ctx_id_t                   owe_ctx,
-    input pair_id_t                  owe_pair,
-    input logic                      kill_valid,
-    input ctx_id_t                   kill_ctx,
-    input logic     [N_SLOTS-1:0]    done_hot,
-    input logic     [N_SLOTS-1:0]    recv_wait_q,
-    input logic     [N_SLOTS-1:0]    owed_low_q,
-    input logic     [N_SLOTS-1:0]    owed_high_q,
-    input logic                      done_valid,
-    input erm_dma_done_t             done
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        init_valid,
+    input ctx_id_t                     init_ctx,
+    input pair_id_t                    init_pair,
+    input logic                        owe_valid,
+    input ctx_id_t                     owe_ctx,
+    input pair_id_t                    owe_pair,
+    input logic                        kill_valid,
+    input ctx_id_t                     kill_ctx,
+    input logic          [N_SLOTS-1:0] done_hot,
+    input logic          [N_SLOTS-1:0] recv_wait_q,
+    input logic          [N_SLOTS-1:0] owed_low_q,
+    input logic          [N_SLOTS-1:0] owed_high_q,
+    input logic                        done_valid,
+    input erm_dma_done_t               done
 );
 
   default clocking cb @(posedge clk);

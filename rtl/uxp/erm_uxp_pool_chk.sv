@@ -7,20 +7,23 @@ module erm_uxp_pool_chk
     localparam int unsigned BLOCK_W = $clog2(POOL_BLOCKS),
     localparam int unsigned OFFSET_W = $clog2(POOL_LINES / POOL_BLOCKS)
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic     [  POOL_BLOCKS-1:0]   valid_q,
-    input logic     [  POOL_BLOCKS-1:0]   filling_q,
-    input logic     [  POOL_BLOCKS-1:0]   block_free_q,
-    input logic     [    POOL_ID_W-1:0]   block_owner_q[POOL_BLOCKS],
-    input logic     [POOL_COUNT_W-1:0]    free_avail_q,
-    input logic                           fill_active_q,
-    input logic     [    POOL_ID_W-1:0]   fill_id_q,
-    input logic     [CHUNK_LINES_W-1:0]   fill_line_q,
-    input logic                           write_valid,
-    input logic     [      BLOCK_W-1:0]   alloc_block,
-    input logic                           free_valid,
-    input logic     [    POOL_ID_W-1:0]   free_id
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [  POOL_BLOCKS-1:0] valid_q,
+    input logic [  POOL_BLOCKS-1:0] filling_q,
+    input logic [  POOL_BLOCKS-1:0] block_free_q,
+    input logic [    POOL_ID_W-1:0] block_owner_q[POOL_BLOCKS],
+    input logic [ POOL_COUNT_W-1:0] free_avail_q,
+    input logic                     fill_active_q,
+    input logic [    POOL_ID_W-1:0] fill_id_q,
+    // only the line within a block is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [CHUNK_LINES_W-1:0] fill_line_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                     write_valid,
+    input logic [      BLOCK_W-1:0] alloc_block,
+    input logic                     free_valid,
+    input logic [    POOL_ID_W-1:0] free_id
 );
 
   default clocking cb @(posedge clk);

@@ -3,16 +3,16 @@ module erm_dma_rd_issue_prop
   import erm_pkg::*;
   import erm_dma_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 item_valid,
-    input rd_item_t                             item,
-    input qpos_t      [RD_CLIENTS-1:0]          block_tail,
-    input logic       [RD_CLIENTS-1:0]          release_valid,
-    input rob_block_t [RD_CLIENTS-1:0]          release_block,
-    input logic                                 id_release_valid,
-    input logic       [   RD_ID_W-1:0]          id_release_id,
-    input logic                                 m_axi_arready
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        item_valid,
+    input rd_item_t                    item,
+    input qpos_t      [RD_CLIENTS-1:0] block_tail,
+    input logic       [RD_CLIENTS-1:0] release_valid,
+    input rob_block_t [RD_CLIENTS-1:0] release_block,
+    input logic                        id_release_valid,
+    input logic       [   RD_ID_W-1:0] id_release_id,
+    input logic                        m_axi_arready
 );
 
   // only IDs and blocks are checked here
@@ -70,11 +70,11 @@ module erm_dma_rd_issue_prop
   assign ar_fire = m_axi_arvalid && m_axi_arready;
 
   // shadow of IDs and blocks in use
-  logic [AXI_MAX_READS-1:0] id_issued_q;
-  logic [AXI_MAX_READS-1:0] id_on_bus_q;
-  logic [   ROB_BLOCKS-1:0] block_held_q;
-  logic                     item_wait_q;
-  rd_item_t                 item_held_q;
+  logic     [AXI_MAX_READS-1:0] id_issued_q;
+  logic     [AXI_MAX_READS-1:0] id_on_bus_q;
+  logic     [   ROB_BLOCKS-1:0] block_held_q;
+  logic                         item_wait_q;
+  rd_item_t                     item_held_q;
 
   // Requester and R path contract. An item holds until taken and asks for at
   // least one line. A client gives back only a block it holds, never one that

@@ -28,26 +28,26 @@ module erm_scratch_pages_prop
 
   // translations are only there to take the page map port
   // verilator lint_off UNUSEDSIGNAL
-  logic                   rd_hit;
-  page_t                  rd_ppage;
-  page_t                  wr_ppage_s1;
+  logic                      rd_hit;
+  page_t                     rd_ppage;
+  page_t                     wr_ppage_s1;
   // verilator lint_on UNUSEDSIGNAL
 
-  logic                   alloc_ready;
-  logic                   alloc_done;
-  logic                   free_ready;
-  logic                   free_done;
-  npages_t                free_pages;
-  logic                   init_done;
-  logic                   map_valid;
-  logic                   map_write;
-  logic [MAP_INDEX_W-1:0] map_index;
-  page_t                  map_wdata;
-  logic                   map_grant;
-  logic                   map_rsp_valid;
-  page_t                  map_rsp_page;
-  logic                   inv_valid;
-  ctx_id_t                inv_ctx;
+  logic                      alloc_ready;
+  logic                      alloc_done;
+  logic                      free_ready;
+  logic                      free_done;
+  npages_t                   free_pages;
+  logic                      init_done;
+  logic                      map_valid;
+  logic                      map_write;
+  logic    [MAP_INDEX_W-1:0] map_index;
+  page_t                     map_wdata;
+  logic                      map_grant;
+  logic                      map_rsp_valid;
+  page_t                     map_rsp_page;
+  logic                      inv_valid;
+  ctx_id_t                   inv_ctx;
 
   erm_scratch_freelist u_freelist (
       .clk          (clk),

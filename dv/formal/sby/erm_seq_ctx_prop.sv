@@ -35,34 +35,34 @@ module erm_seq_ctx_prop
 
   // only the context life is checked here
   // verilator lint_off UNUSEDSIGNAL
-  logic                         free_ctx_valid;
-  ctx_id_t                      free_ctx;
-  logic         [    N_CTX-1:0] ctx_run;
-  logic         [    N_CTX-1:0] ctx_abort;
-  erm_ctx_key_t [    N_CTX-1:0] ctx_keys;
-  logic         [    N_CTX-1:0] ctx_abortable;
-  logic         [    N_CTX-1:0] ctx_fold;
-  logic         [    N_CTX-1:0] ctx_doubling;
-  logic         [          3:0] ctx_steps              [N_CTX];
-  status_e                      ctx_reason             [N_CTX];
-  logic         [    N_CTX-1:0] kill_want;
-  logic         [    N_CTX-1:0] notify_want;
-  logic                         seq_scr_free_valid;
-  erm_page_req_t                seq_scr_free;
-  logic                         cpl_valid;
-  ctx_id_t                      cpl_ctx;
-  status_e                      cpl_status;
-  logic                         seq_comm_release_valid;
-  comm_id_t                     seq_comm_release_comm;
-  gen_t                         seq_comm_release_gen;
-  logic                         seq_wd_stop_valid;
-  ctx_id_t                      seq_wd_stop_ctx;
-  logic                         seq_regs_idle;
-  logic         [      CTX_W:0] seq_regs_live_count;
+  logic                      free_ctx_valid;
+  ctx_id_t                   free_ctx;
+  logic          [N_CTX-1:0] ctx_run;
+  logic          [N_CTX-1:0] ctx_abort;
+  erm_ctx_key_t  [N_CTX-1:0] ctx_keys;
+  logic          [N_CTX-1:0] ctx_abortable;
+  logic          [N_CTX-1:0] ctx_fold;
+  logic          [N_CTX-1:0] ctx_doubling;
+  logic          [      3:0] ctx_steps              [N_CTX];
+  status_e                   ctx_reason             [N_CTX];
+  logic          [N_CTX-1:0] kill_want;
+  logic          [N_CTX-1:0] notify_want;
+  logic                      seq_scr_free_valid;
+  erm_page_req_t             seq_scr_free;
+  logic                      cpl_valid;
+  ctx_id_t                   cpl_ctx;
+  status_e                   cpl_status;
+  logic                      seq_comm_release_valid;
+  comm_id_t                  seq_comm_release_comm;
+  gen_t                      seq_comm_release_gen;
+  logic                      seq_wd_stop_valid;
+  ctx_id_t                   seq_wd_stop_ctx;
+  logic                      seq_regs_idle;
+  logic          [  CTX_W:0] seq_regs_live_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  status_e                      abort_reason           [N_CTX];
-  ctx_id_t                      alloc_accept_ctx;
+  status_e                   abort_reason           [N_CTX];
+  ctx_id_t                   alloc_accept_ctx;
 
   always_comb begin
     for (int c = 0; c < N_CTX; c++) begin
@@ -142,22 +142,22 @@ module erm_seq_ctx_prop
   always_comb if (first_q) assume (!rst_n);
 
   // shadow of the other units
-  logic [N_CTX-1:0] live_q;
-  logic [N_CTX-1:0] pages_held_q;
-  logic [N_CTX-1:0] kill_sent_q;
-  logic [N_CTX-1:0] cpl_out_q;
-  logic             admit_last_q;
-  logic             alloc_wanted_q;
-  logic [PEND_W-1:0] allocs_open_q;
-  logic [PEND_W-1:0] frees_open_q;
-  ctx_id_t          alloc_order_q[4];
-  ctx_id_t          free_order_q[4];
-  logic [N_CTX-1:0] free_sent_q;
-  logic [N_CTX-1:0] ended_q;
-  logic             counted_q;
-  logic [CTX_W:0]   live_count_q;
-  logic             free_fire;
-  logic             cpl_fire;
+  logic    [ N_CTX-1:0] live_q;
+  logic    [ N_CTX-1:0] pages_held_q;
+  logic    [ N_CTX-1:0] kill_sent_q;
+  logic    [ N_CTX-1:0] cpl_out_q;
+  logic                 admit_last_q;
+  logic                 alloc_wanted_q;
+  logic    [PEND_W-1:0] allocs_open_q;
+  logic    [PEND_W-1:0] frees_open_q;
+  ctx_id_t              alloc_order_q  [4];
+  ctx_id_t              free_order_q   [4];
+  logic    [ N_CTX-1:0] free_sent_q;
+  logic    [ N_CTX-1:0] ended_q;
+  logic                 counted_q;
+  logic    [   CTX_W:0] live_count_q;
+  logic                 free_fire;
+  logic                 cpl_fire;
 
   assign free_fire = seq_scr_free_valid && scr_seq_free_ready;
   assign cpl_fire  = cpl_valid && cpl_ready;
@@ -214,7 +214,7 @@ module erm_seq_ctx_prop
 
       if (scr_seq_free_done) begin
         pages_held_q[free_order_q[0]] <= 1'b0;
-        free_sent_q[free_order_q[0]]  <= 1'b0;
+        free_sent_q[free_order_q[0]] <= 1'b0;
         free_order_q[0] <= free_order_q[1];
         free_order_q[1] <= free_order_q[2];
         free_order_q[2] <= free_order_q[3];

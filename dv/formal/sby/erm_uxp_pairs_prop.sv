@@ -7,37 +7,37 @@ module erm_uxp_pairs_prop
     localparam int unsigned AGE_W = 6,
     localparam int unsigned REPORT_CYCLES = 4 * N_SLOTS + 4
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                init_valid,
-    input erm_dma_done_t       init_slot,
-    input logic                init_recv,
-    input logic                init_send,
-    input logic                init_early,
-    input logic                owe_valid,
-    input erm_dma_done_t       owe_slot,
-    input logic                early_valid,
-    input erm_dma_done_t       early_slot,
-    input logic                match_done_valid,
-    input erm_dma_done_t       match_done,
-    input logic                cmb_done_valid,
-    input erm_dma_done_t       cmb_done,
-    input logic                hostwr_done_valid,
-    input erm_dma_done_t       hostwr_done,
-    input logic                sent_valid,
-    input erm_dma_done_t       sent,
-    input logic                kill_valid,
-    input ctx_id_t             kill_ctx,
-    input logic   [SLOT_W-1:0] watch
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       init_valid,
+    input erm_dma_done_t              init_slot,
+    input logic                       init_recv,
+    input logic                       init_send,
+    input logic                       init_early,
+    input logic                       owe_valid,
+    input erm_dma_done_t              owe_slot,
+    input logic                       early_valid,
+    input erm_dma_done_t              early_slot,
+    input logic                       match_done_valid,
+    input erm_dma_done_t              match_done,
+    input logic                       cmb_done_valid,
+    input erm_dma_done_t              cmb_done,
+    input logic                       hostwr_done_valid,
+    input erm_dma_done_t              hostwr_done,
+    input logic                       sent_valid,
+    input erm_dma_done_t              sent,
+    input logic                       kill_valid,
+    input ctx_id_t                    kill_ctx,
+    input logic          [SLOT_W-1:0] watch
 );
 
   // only the reports are checked here
   // verilator lint_off UNUSEDSIGNAL
-  logic                early_taken;
-  logic [N_SLOTS-1:0]  pair_active;
+  logic                        early_taken;
+  logic          [N_SLOTS-1:0] pair_active;
   // verilator lint_on UNUSEDSIGNAL
-  logic                done_valid;
-  erm_dma_done_t       done;
+  logic                        done_valid;
+  erm_dma_done_t               done;
 
   erm_uxp_pairs u_pairs (
       .clk              (clk),
@@ -91,9 +91,9 @@ module erm_uxp_pairs_prop
   logic [N_SLOTS-1:0]      killed_q;
   logic [  AGE_W-1:0]      age_q;
 
-  logic [N_SLOTS-1:0] recv_hot;
-  logic [N_SLOTS-1:0] kill_hot;
-  logic [N_SLOTS-1:0] finished;
+  logic [N_SLOTS-1:0]      recv_hot;
+  logic [N_SLOTS-1:0]      kill_hot;
+  logic [N_SLOTS-1:0]      finished;
 
   function automatic logic [N_SLOTS-1:0] hot(logic valid, erm_dma_done_t slot);
     return valid ? (N_SLOTS'(1) << {slot.ctx, slot.pair}) : '0;
@@ -118,12 +118,18 @@ module erm_uxp_pairs_prop
   // NO_RETRY_RACE also keeps a retry away from the cycle its pair is picked.
   always_comb begin
     if (rst_n) begin
-      if (init_valid) assume (!live_q[{init_slot.ctx, init_slot.pair}] && !(kill_valid && kill_ctx == init_slot.ctx));
-      if (owe_valid) assume (live_q[{owe_slot.ctx, owe_slot.pair}] && owed_q[{owe_slot.ctx, owe_slot.pair}] != 2'd3);
-      if (sent_valid) assume (live_q[{sent.ctx, sent.pair}] && owed_q[{sent.ctx, sent.pair}] != 2'd0);
-      if (match_done_valid) assume (live_q[{match_done.ctx, match_done.pair}] && recv_wait_q[{match_done.ctx, match_done.pair}]);
-      if (cmb_done_valid) assume (live_q[{cmb_done.ctx, cmb_done.pair}] && recv_wait_q[{cmb_done.ctx, cmb_done.pair}]);
-      if (hostwr_done_valid) assume (live_q[{hostwr_done.ctx, hostwr_done.pair}] && recv_wait_q[{hostwr_done.ctx, hostwr_done.pair}]);
+      if (init_valid)
+        assume (!live_q[{init_slot.ctx, init_slot.pair}] && !(kill_valid && kill_ctx == init_slot.ctx));
+      if (owe_valid)
+        assume (live_q[{owe_slot.ctx, owe_slot.pair}] && owed_q[{owe_slot.ctx, owe_slot.pair}] != 2'd3);
+      if (sent_valid)
+        assume (live_q[{sent.ctx, sent.pair}] && owed_q[{sent.ctx, sent.pair}] != 2'd0);
+      if (match_done_valid)
+        assume (live_q[{match_done.ctx, match_done.pair}] && recv_wait_q[{match_done.ctx, match_done.pair}]);
+      if (cmb_done_valid)
+        assume (live_q[{cmb_done.ctx, cmb_done.pair}] && recv_wait_q[{cmb_done.ctx, cmb_done.pair}]);
+      if (hostwr_done_valid)
+        assume (live_q[{hostwr_done.ctx, hostwr_done.pair}] && recv_wait_q[{hostwr_done.ctx, hostwr_done.pair}]);
       if (early_valid) assume (live_q[{early_slot.ctx, early_slot.pair}]);
 `ifdef NO_RETRY_RACE
       if (owe_valid) assume (!u_pairs.done_hot[{owe_slot.ctx, owe_slot.pair}]);
@@ -131,8 +137,15 @@ module erm_uxp_pairs_prop
       assume ((hot(match_done_valid, match_done) & hot(cmb_done_valid, cmb_done)) == '0);
       assume ((hot(match_done_valid, match_done) & hot(hostwr_done_valid, hostwr_done)) == '0);
       assume ((hot(cmb_done_valid, cmb_done) & hot(hostwr_done_valid, hostwr_done)) == '0);
-      assume ((hot(early_taken, early_slot) & (hot(match_done_valid, match_done) |
-          hot(cmb_done_valid, cmb_done) | hot(hostwr_done_valid, hostwr_done))) == '0);
+      assume ((hot(
+          early_taken, early_slot
+      ) & (hot(
+          match_done_valid, match_done
+      ) | hot(
+          cmb_done_valid, cmb_done
+      ) | hot(
+          hostwr_done_valid, hostwr_done
+      ))) == '0);
     end
   end
 
@@ -148,9 +161,9 @@ module erm_uxp_pairs_prop
       age_q       <= '0;
     end else begin
       for (int s = 0; s < N_SLOTS; s++) begin
-        if (hot(owe_valid, owe_slot)[s] && !hot(sent_valid, sent)[s]) begin
+        if (hot(owe_valid, owe_slot) [s] && !hot(sent_valid, sent) [s]) begin
           owed_q[s] <= owed_q[s] + 1'b1;
-        end else if (!hot(owe_valid, owe_slot)[s] && hot(sent_valid, sent)[s]) begin
+        end else if (!hot(owe_valid, owe_slot) [s] && hot(sent_valid, sent) [s]) begin
           owed_q[s] <= owed_q[s] - 1'b1;
         end
       end

@@ -7,43 +7,43 @@ module erm_uxp_pool_prop
     localparam int unsigned ENTRY_BLOCKS_W = 5,
     localparam int unsigned BLOCK_LINES = POOL_LINES / POOL_BLOCKS
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             lookup_valid,
-    input comm_id_t                         lookup_comm,
-    input logic        [               1:0] lookup_gen,
-    input logic        [               1:0] lookup_seq,
-    input logic        [               1:0] lookup_chunk,
-    input logic                             admit_valid,
-    input comm_id_t                         admit_comm,
-    input logic        [               1:0] admit_gen,
-    input logic        [               1:0] admit_seq,
-    input logic        [               1:0] admit_chunk,
-    input logic                             admit_empty,
-    input logic        [ENTRY_BLOCKS_W-1:0] admit_blocks,
-    input logic        [ CHUNK_LINES_W-1:0] admit_lines,
-    input logic                             claim_valid,
-    input logic                             claim_release,
-    input logic                             write_valid,
-    input logic                             write_broken,
-    input logic                             read_valid,
-    input logic        [     POOL_ID_W-1:0] read_id,
-    input logic        [ CHUNK_LINES_W-1:0] read_line,
-    input logic                             replay_done_valid,
-    input logic        [     POOL_ID_W-1:0] replay_done_id,
-    input logic                             destroy_valid,
-    input comm_id_t                         destroy_comm,
-    input logic                             kill_valid,
-    input ctx_id_t                          kill_ctx,
-    input logic        [         N_CTX-1:0] key_valid,
-    input logic        [         N_CTX-1:0] key_aborting,
-    input comm_id_t    [         N_CTX-1:0] key_comm,
-    input logic        [N_CTX-1:0][    1:0] key_gen,
-    input logic        [N_CTX-1:0][    1:0] key_seq,
-    input logic                             commit_valid,
-    input comm_id_t                         commit_comm,
-    input logic        [               1:0] commit_gen,
-    input logic                             stale_ready
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               lookup_valid,
+    input comm_id_t                           lookup_comm,
+    input logic     [               1:0]      lookup_gen,
+    input logic     [               1:0]      lookup_seq,
+    input logic     [               1:0]      lookup_chunk,
+    input logic                               admit_valid,
+    input comm_id_t                           admit_comm,
+    input logic     [               1:0]      admit_gen,
+    input logic     [               1:0]      admit_seq,
+    input logic     [               1:0]      admit_chunk,
+    input logic                               admit_empty,
+    input logic     [ENTRY_BLOCKS_W-1:0]      admit_blocks,
+    input logic     [ CHUNK_LINES_W-1:0]      admit_lines,
+    input logic                               claim_valid,
+    input logic                               claim_release,
+    input logic                               write_valid,
+    input logic                               write_broken,
+    input logic                               read_valid,
+    input logic     [     POOL_ID_W-1:0]      read_id,
+    input logic     [ CHUNK_LINES_W-1:0]      read_line,
+    input logic                               replay_done_valid,
+    input logic     [     POOL_ID_W-1:0]      replay_done_id,
+    input logic                               destroy_valid,
+    input comm_id_t                           destroy_comm,
+    input logic                               kill_valid,
+    input ctx_id_t                            kill_ctx,
+    input logic     [         N_CTX-1:0]      key_valid,
+    input logic     [         N_CTX-1:0]      key_aborting,
+    input comm_id_t [         N_CTX-1:0]      key_comm,
+    input logic     [         N_CTX-1:0][1:0] key_gen,
+    input logic     [         N_CTX-1:0][1:0] key_seq,
+    input logic                               commit_valid,
+    input comm_id_t                           commit_comm,
+    input logic     [               1:0]      commit_gen,
+    input logic                               stale_ready
 );
 
   typedef logic [POOL_ID_W-1:0] entry_id_t;
@@ -51,30 +51,30 @@ module erm_uxp_pool_prop
 
   // only ownership is checked here
   // verilator lint_off UNUSEDSIGNAL
-  logic                         hit_m1;
-  entry_id_t                    hit_id_m1;
-  dtype_e                       hit_dtype_m1;
-  redop_e                       hit_op_m1;
-  pkt_bytes_t                   hit_bytes_m1;
-  count_t                       comm_blocks_m1;
-  count_t                       free_blocks;
-  logic                         entry_free;
-  entry_id_t                    admit_id;
-  logic                         read_ready;
-  line_t                        read_data;
-  logic                         read_broken;
-  logic         [N_CTX-1:0]     ctx_pool_busy;
-  logic                         stale_valid;
-  comm_id_t                     stale_comm;
-  logic                         comm_user_valid;
-  logic                         comm_user_inc;
-  comm_id_t                     comm_user_comm;
-  gen_t                         comm_user_gen;
-  logic                         init_done;
+  logic                     hit_m1;
+  entry_id_t                hit_id_m1;
+  dtype_e                   hit_dtype_m1;
+  redop_e                   hit_op_m1;
+  pkt_bytes_t               hit_bytes_m1;
+  count_t                   comm_blocks_m1;
+  count_t                   free_blocks;
+  logic                     entry_free;
+  entry_id_t                admit_id;
+  logic                     read_ready;
+  line_t                    read_data;
+  logic                     read_broken;
+  logic         [N_CTX-1:0] ctx_pool_busy;
+  logic                     stale_valid;
+  comm_id_t                 stale_comm;
+  logic                     comm_user_valid;
+  logic                     comm_user_inc;
+  comm_id_t                 comm_user_comm;
+  gen_t                     comm_user_gen;
+  logic                     init_done;
   // verilator lint_on UNUSEDSIGNAL
 
-  logic                         admit_payload;
-  erm_ctx_key_t [N_CTX-1:0]     ctx_keys;
+  logic                     admit_payload;
+  erm_ctx_key_t [N_CTX-1:0] ctx_keys;
 
   // keys and headers take few values, so that they often collide
   always_comb begin
@@ -88,8 +88,8 @@ module erm_uxp_pool_prop
       };
     end
   end
-  logic                         write_last;
-  entry_id_t                    claim_id;
+  logic      write_last;
+  entry_id_t claim_id;
 
   erm_uxp_pool u_pool (
       .clk              (clk),
@@ -182,30 +182,32 @@ module erm_uxp_pool_prop
       design_key[e] = u_pool.key_q[e];
     end
   end
-  assign admit_key = {admit_comm, gen_t'(admit_gen), seq_t'(admit_seq), step_t'(0), chunk_t'(admit_chunk)};
+  assign admit_key = {
+    admit_comm, gen_t'(admit_gen), seq_t'(admit_seq), step_t'(0), chunk_t'(admit_chunk)
+  };
 
   // shadow entries and blocks
-  logic      [POOL_BLOCKS-1:0] valid_q;
-  logic      [POOL_BLOCKS-1:0] claimed_q;
-  logic      [POOL_BLOCKS-1:0] replaying_q;
-  logic      [POOL_BLOCKS-1:0][ENTRY_BLOCKS_W-1:0] reserved_q;
-  logic      [POOL_BLOCKS-1:0][ENTRY_BLOCKS_W-1:0] taken_q;
-  logic      [POOL_BLOCKS-1:0] held_q;
-  entry_id_t [POOL_BLOCKS-1:0] holder_q;
-  logic                         fill_open_q;
-  entry_id_t                    fill_id_q;
-  logic      [ CHUNK_LINES_W-1:0] lines_left_q;
-  logic      [ CHUNK_LINES_W-1:0] line_q;
+  logic      [  POOL_BLOCKS-1:0]                     valid_q;
+  logic      [  POOL_BLOCKS-1:0]                     claimed_q;
+  logic      [  POOL_BLOCKS-1:0]                     replaying_q;
+  logic      [  POOL_BLOCKS-1:0][ENTRY_BLOCKS_W-1:0] reserved_q;
+  logic      [  POOL_BLOCKS-1:0][ENTRY_BLOCKS_W-1:0] taken_q;
+  logic      [  POOL_BLOCKS-1:0]                     held_q;
+  entry_id_t [  POOL_BLOCKS-1:0]                     holder_q;
+  logic                                              fill_open_q;
+  entry_id_t                                         fill_id_q;
+  logic      [CHUNK_LINES_W-1:0]                     lines_left_q;
+  logic      [CHUNK_LINES_W-1:0]                     line_q;
 
   // pool events, read from inside the pool
-  logic                         free_valid;
-  entry_id_t                    free_id;
-  logic                         take;
-  logic      [POOL_ID_W-1:0]    take_block;
-  assign free_valid = u_pool.free_valid;
-  assign free_id    = u_pool.free_id;
-  assign take       = write_valid && (line_q % BLOCK_LINES == 0);
-  assign take_block = u_pool.alloc_block;
+  logic                                              free_valid;
+  entry_id_t                                         free_id;
+  logic                                              take;
+  logic      [    POOL_ID_W-1:0]                     take_block;
+  assign free_valid    = u_pool.free_valid;
+  assign free_id       = u_pool.free_id;
+  assign take          = write_valid && (line_q % BLOCK_LINES == 0);
+  assign take_block    = u_pool.alloc_block;
 
   // Matcher contract. An admission fits the free blocks and names as many
   // blocks as its lines need. Payload lines follow their admission, the last
