@@ -183,6 +183,12 @@ the depth of each.
      - 2 contexts, 4 pages, one read client
      - bounded, 20 cycles with the page map port free of translations, and 16
        cycles with free translations
+   * - admission
+     - no two admissions in adjacent cycles, and one allocation request for
+       each admission, taken before the next (the context table's proofs
+       assume these)
+     - 4 contexts
+     - unbounded (PDR)
    * - context table
      - an admission takes a free context, a completion ends a live one, and
        the live count agrees
@@ -254,7 +260,7 @@ targets run outside CI until every unit runs at the top level.
 =================================== ================= ===============================================
 Check                               Target            Result
 =================================== ================= ===============================================
-18 proofs and 10 cover jobs         ``make formal``   15 proofs and all covers pass, 3 fail as listed
+19 proofs and 11 cover jobs         ``make formal``   16 proofs and all covers pass, 3 fail as listed
 10 assertion simulations            ``make formal``   all pass
 30 planted faults                   ``make mutants``  fails, 7 survivors and 2 time-outs
 Line and branch coverage            ``make coverage`` fails, 3 files below 90%
