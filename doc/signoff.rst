@@ -212,6 +212,12 @@ the depth of each.
        time, and a buffer block goes to one client and only when free
      - 4 IDs, 4 blocks
      - unbounded (PDR)
+   * - match pipeline
+     - an arrival and a post of one key never both miss: an arrival sees a
+       post committed before it, a post claims an arrival already in the
+       pool, and the two are never left waiting for each other
+     - 2 contexts, 2 pairs, a shadow pool for the watched key
+     - bounded, 24 cycles
    * - pair state
      - every posted pair is reported done once, only when its receive is done
        and no send is owed, and within ``4 * N_SLOTS + 4`` cycles of finishing
@@ -246,10 +252,15 @@ last two cases (``a_no_free_while_filling`` and ``a_retry_not_at_pick``), so a
 test that meets either one fails. No unit or top-level test met them in the
 runs listed under Results.
 
-Not yet proved are the order of each client's data through the read reorder
+The match pipeline's harness watches one key, picked by free values in the
+first cycle, and stands in for the pool for that key, so an admission is seen
+by a lookup in its own cycle as the pool forwards it. With the stage 1
+forwarding of the posted-receive valid bit removed from a copy of the RTL, the
+proof fails at step 4. Kills are left out of this harness.
+
+Not yet proved is the order of each client's data through the read reorder
 buffer (the R path and the buffer readers, ``erm_dma_rd_resp`` and
-``erm_dma_rob_rd``), and that the match pipeline never lets an arrival and a
-post of the same key both miss each other (``erm_uxp_match``).
+``erm_dma_rob_rd``).
 
 Results
 -------
@@ -260,7 +271,7 @@ targets run outside CI until every unit runs at the top level.
 =================================== ================= ===============================================
 Check                               Target            Result
 =================================== ================= ===============================================
-19 proofs and 11 cover jobs         ``make formal``   16 proofs and all covers pass, 3 fail as listed
+20 proofs and 12 cover jobs         ``make formal``   17 proofs and all covers pass, 3 fail as listed
 10 assertion simulations            ``make formal``   all pass
 30 planted faults                   ``make mutants``  fails, 7 survivors and 2 time-outs
 Line and branch coverage            ``make coverage`` fails, 3 files below 90%

@@ -1,0 +1,319 @@
+// Proof harness for the match pipeline: an arrival and a post of one key never both miss
+module erm_uxp_match_prop
+  import erm_pkg::*;
+#(
+    localparam int unsigned POOL_ID_W = $clog2(POOL_BLOCKS),
+    localparam int unsigned POOL_COUNT_W = $clog2(POOL_BLOCKS + 1),
+    localparam int unsigned ENTRY_BLOCKS_W = 5,
+    localparam int unsigned STEER_MODE_W = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input erm_rx_hdr_t rx_hdr_in,
+    input erm_post_t post_in,
+    input logic pool_hit_other,
+    input ctx_id_t watch_ctx,
+    input comm_id_t watch_comm,
+    input gen_t watch_gen,
+    input seq_t watch_seq,
+    input step_t watch_step,
+    input chunk_t watch_chunk,
+    input logic [15:0] retry_holdoff,
+    input logic rx_valid,
+    input logic rx_last,
+    input logic post_valid,
+    input logic post_early,
+    input logic [N_CTX*N_PAIRS-1:0] pair_active,
+    input logic [N_CTX-1:0] ctx_writing,
+    input logic steer_idle,
+    input logic [POOL_ID_W-1:0] pool_hit_id_m1,
+    input dtype_e pool_hit_dtype_m1,
+    input redop_e pool_hit_op_m1,
+    input pkt_bytes_t pool_hit_bytes_m1,
+    input logic [POOL_COUNT_W-1:0] pool_comm_blocks_m1,
+    input logic [POOL_COUNT_W-1:0] pool_free_blocks,
+    input logic pool_entry_free,
+    input logic replay_room,
+    input logic send_ready,
+    input logic ctl_ready,
+    input logic stale_valid,
+    input comm_id_t stale_comm
+);
+
+  // only the decisions on the watched key are checked here
+  // verilator lint_off UNUSEDSIGNAL
+  logic header_pop;
+  logic post_ready;
+  logic init_valid;
+  ctx_id_t init_ctx;
+  pair_id_t init_pair;
+  logic init_recv;
+  logic init_send;
+  logic init_early;
+  logic owe_valid;
+  ctx_id_t owe_ctx;
+  pair_id_t owe_pair;
+  logic match_done_valid;
+  erm_dma_done_t match_done;
+  logic release_valid;
+  ctx_id_t release_ctx;
+  logic [N_CTX-1:0] ctx_resend_waiting;
+  logic mismatch_valid;
+  ctx_id_t mismatch_ctx;
+  logic steer_start;
+  logic [STEER_MODE_W-1:0] steer_mode;
+  erm_recv_t steer_recv;
+  logic lookup_valid;
+  comm_id_t lookup_comm;
+  gen_t lookup_gen;
+  seq_t lookup_seq;
+  step_t lookup_step;
+  chunk_t lookup_chunk;
+  logic admit_valid;
+  erm_hdr_t admit_hdr;
+  logic [ENTRY_BLOCKS_W-1:0] admit_blocks;
+  logic admit_payload;
+  logic claim_valid;
+  logic [POOL_ID_W-1:0] claim_id;
+  logic claim_release;
+  logic replay_push;
+  erm_recv_t replay_recv;
+  logic send_valid;
+  erm_send_t send;
+  logic ctl_valid;
+  erm_ctl_pkt_t ctl;
+  logic stale_ready;
+  erm_cnt_evt_t cnt_evt;
+  // verilator lint_on UNUSEDSIGNAL
+
+  erm_rx_hdr_t rx_hdr;
+  erm_post_t post;
+  logic pool_hit_m1;
+
+  erm_uxp_match u_match (
+      .clk(clk),
+      .rst_n(rst_n),
+      .retry_holdoff(retry_holdoff),
+      .rx_valid(rx_valid),
+      .header_pop(header_pop),
+      .rx_first(1'b1),
+      .rx_last(rx_last),
+      .rx_hdr(rx_hdr),
+      .post_valid(post_valid),
+      .post_ready(post_ready),
+      .post(post),
+      .post_early(post_early),
+      .ctx_killing('0),
+      .kill_valid(1'b0),
+      .kill_ctx('0),
+      .pair_active(pair_active),
+      .init_valid(init_valid),
+      .init_ctx(init_ctx),
+      .init_pair(init_pair),
+      .init_recv(init_recv),
+      .init_send(init_send),
+      .init_early(init_early),
+      .owe_valid(owe_valid),
+      .owe_ctx(owe_ctx),
+      .owe_pair(owe_pair),
+      .match_done_valid(match_done_valid),
+      .match_done(match_done),
+      .release_valid(release_valid),
+      .release_ctx(release_ctx),
+      .ctx_resend_waiting(ctx_resend_waiting),
+      .ctx_writing(ctx_writing),
+      .mismatch_valid(mismatch_valid),
+      .mismatch_ctx(mismatch_ctx),
+      .steer_idle(steer_idle),
+      .steer_start(steer_start),
+      .steer_mode(steer_mode),
+      .steer_recv(steer_recv),
+      .lookup_valid(lookup_valid),
+      .lookup_comm(lookup_comm),
+      .lookup_gen(lookup_gen),
+      .lookup_seq(lookup_seq),
+      .lookup_step(lookup_step),
+      .lookup_chunk(lookup_chunk),
+      .pool_hit_m1(pool_hit_m1),
+      .pool_hit_id_m1(pool_hit_id_m1),
+      .pool_hit_dtype_m1(pool_hit_dtype_m1),
+      .pool_hit_op_m1(pool_hit_op_m1),
+      .pool_hit_bytes_m1(pool_hit_bytes_m1),
+      .pool_comm_blocks_m1(pool_comm_blocks_m1),
+      .pool_free_blocks(pool_free_blocks),
+      .pool_entry_free(pool_entry_free),
+      .admit_valid(admit_valid),
+      .admit_hdr(admit_hdr),
+      .admit_blocks(admit_blocks),
+      .admit_payload(admit_payload),
+      .claim_valid(claim_valid),
+      .claim_id(claim_id),
+      .claim_release(claim_release),
+      .replay_room(replay_room),
+      .replay_push(replay_push),
+      .replay_recv(replay_recv),
+      .send_valid(send_valid),
+      .send_ready(send_ready),
+      .send(send),
+      .ctl_valid(ctl_valid),
+      .ctl_ready(ctl_ready),
+      .ctl(ctl),
+      .stale_valid(stale_valid),
+      .stale_comm(stale_comm),
+      .stale_ready(stale_ready),
+      .cnt_evt(cnt_evt)
+  );
+
+  // The proof starts from these flags' initial values, and disable iff samples
+  // the asynchronous reset of the design.
+  // verilator lint_off PROCASSINIT
+  // verilator lint_off SYNCASYNCNET
+
+  // reset in the first cycle, free afterwards
+  logic first_q = 1'b1;
+  always_ff @(posedge clk) first_q <= 1'b0;
+  always_comb if (first_q) assume (!rst_n);
+
+  // The watched key is picked by free values in the first cycle.
+  ctx_id_t  watch_ctx_q;
+  comm_id_t watch_comm_q;
+  gen_t     watch_gen_q;
+  seq_t     watch_seq_q;
+  step_t    watch_step_q;
+  chunk_t   watch_chunk_q;
+
+  always_ff @(posedge clk) begin
+    if (first_q) begin
+      watch_ctx_q   <= watch_ctx;
+      watch_comm_q  <= watch_comm;
+      watch_gen_q   <= watch_gen;
+      watch_seq_q   <= watch_seq;
+      watch_step_q  <= watch_step;
+      watch_chunk_q <= watch_chunk;
+    end
+  end
+
+  function automatic logic hdr_watched(erm_hdr_t hdr);
+    return hdr.comm == watch_comm_q && hdr.gen == watch_gen_q && hdr.seq == watch_seq_q &&
+        hdr.step == watch_step_q && hdr.chunk == watch_chunk_q;
+  endfunction
+
+  function automatic logic post_watched(erm_post_t p);
+    return p.recv.valid && p.send.comm == watch_comm_q && p.send.gen == watch_gen_q &&
+        p.send.seq == watch_seq_q && p.recv.step == watch_step_q && p.recv.chunk == watch_chunk_q;
+  endfunction
+
+  assign rx_hdr = rx_hdr_in;
+  assign post   = post_in;
+
+  logic post_fire;
+  logic post_fire_watched;
+  logic lookup_watched;
+  logic admit_watched;
+  logic post_watched_m1;
+  logic arrive_watched_m1;
+  assign post_fire = post_valid && post_ready;
+  assign post_fire_watched = post_fire && post_watched(post);
+  assign lookup_watched    = lookup_valid && lookup_comm == watch_comm_q && lookup_gen == watch_gen_q &&
+      lookup_seq == watch_seq_q && lookup_step == watch_step_q && lookup_chunk == watch_chunk_q;
+  assign admit_watched = admit_valid && hdr_watched(admit_hdr);
+  assign post_watched_m1 = (u_match.op_m1 == 2'd2) && post_watched(u_match.post_m1);
+  assign arrive_watched_m1 = (u_match.op_m1 == 2'd1) && hdr_watched(u_match.rx_hdr_m1.hdr);
+
+  // shadow of the watched key
+  logic posted_q;
+  logic in_pool_q;
+  logic lookup_watched_q;
+  logic hit_watched_q;
+  logic post_waiting_q;
+  logic rx_wait_q;
+  logic post_wait_q;
+  erm_rx_hdr_t rx_held_q;
+  erm_post_t post_held_q;
+
+  // The pool is a shadow for the watched key and free for every other key.
+  // An admission is seen by a lookup in its own cycle, as in the pool.
+  assign pool_hit_m1 = lookup_watched_q ? hit_watched_q : pool_hit_other;
+
+  // Receive parser and sequencer contract. A header and a post hold until
+  // taken. An arrival of the watched key belongs to its context, and is
+  // classified unexpected only before that context posts. The watched slot
+  // takes one post, the watched one, and only once.
+  always_comb begin
+    if (rst_n) begin
+      if (rx_wait_q) assume (rx_valid && rx_hdr == rx_held_q);
+      if (post_wait_q) assume (post_valid && post == post_held_q);
+      if (rx_valid && hdr_watched(rx_hdr.hdr)) begin
+        assume (rx_hdr.ctx_hit && rx_hdr.ctx == watch_ctx_q);
+        assume (rx_hdr.rx_class == RXC_CTX_DATA ||
+                (rx_hdr.rx_class == RXC_UNEXPECTED && !posted_q && !post_fire_watched));
+      end
+      if (post_valid && post.recv.valid && post.recv.ctx == watch_ctx_q &&
+          post.recv.chunk[PAIR_W-1:0] == watch_chunk_q[PAIR_W-1:0]) begin
+        assume (post_watched(post) && !posted_q);
+      end
+      if (post_valid && post_watched(post)) assume (post.recv.ctx == watch_ctx_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      posted_q         <= 1'b0;
+      in_pool_q        <= 1'b0;
+      lookup_watched_q <= 1'b0;
+      hit_watched_q    <= 1'b0;
+      post_waiting_q   <= 1'b0;
+      rx_wait_q        <= 1'b0;
+      post_wait_q      <= 1'b0;
+    end else begin
+      rx_wait_q        <= rx_valid && !header_pop;
+      post_wait_q      <= post_valid && !post_ready;
+      lookup_watched_q <= lookup_watched;
+      hit_watched_q    <= in_pool_q || admit_watched;
+      if (post_fire_watched) begin
+        posted_q <= 1'b1;
+      end
+      if (admit_watched) begin
+        in_pool_q <= 1'b1;
+      end
+      if (claim_valid && post_watched_m1) begin
+        in_pool_q <= 1'b0;
+      end
+      if (post_watched_m1 && !claim_valid) begin
+        post_waiting_q <= 1'b1;
+      end
+      if (arrive_watched_m1 && u_match.accept_m1) begin
+        post_waiting_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rx_held_q   <= rx_hdr;
+    post_held_q <= post;
+  end
+
+  // an arrival and a post of the watched key never both miss
+  a_not_both_missed :
+  assert property (@(posedge clk) disable iff (!rst_n) !(post_waiting_q && in_pool_q));
+
+  a_arrival_sees_post :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(arrive_watched_m1 && post_waiting_q) || u_match.slot_hit_m1);
+
+  a_post_sees_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n) !(post_watched_m1 && in_pool_q) || claim_valid);
+
+  // reachability
+  c_post_first :
+  cover property (@(posedge clk) disable iff (!rst_n) arrive_watched_m1 && u_match.accept_m1);
+
+  c_arrival_first :
+  cover property (@(posedge clk) disable iff (!rst_n) post_watched_m1 && claim_valid);
+
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) post_watched_m1 && claim_valid && $past(
+      arrive_watched_m1
+  ));
+
+endmodule
