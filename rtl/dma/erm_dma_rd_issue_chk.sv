@@ -3,19 +3,22 @@ module erm_dma_rd_issue_chk
   import erm_pkg::*;
   import erm_dma_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        id_write_valid,
-    input logic       [   RD_ID_W-1:0] id_write_id,
-    input logic                        id_release_valid,
-    input logic       [   RD_ID_W-1:0] id_release_id,
-    input logic                        m_axi_arvalid,
-    input logic                        m_axi_arready,
-    input logic       [  AXI_ID_W-1:0] m_axi_arid,
-    input logic       [RD_CLIENTS-1:0] block_push,
-    input rob_block_t                  block_pushed,
-    input logic       [RD_CLIENTS-1:0] release_valid,
-    input rob_block_t [RD_CLIENTS-1:0] release_block
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          id_write_valid,
+    input logic         [   RD_ID_W-1:0] id_write_id,
+    input logic                          id_release_valid,
+    input logic         [   RD_ID_W-1:0] id_release_id,
+    input logic                          m_axi_arvalid,
+    input logic                          m_axi_arready,
+    input logic         [  AXI_ID_W-1:0] m_axi_arid,
+    input logic                          synth_valid,
+    input logic                          synth_ready,
+    input synth_burst_t                  synth_burst,
+    input logic         [RD_CLIENTS-1:0] block_push,
+    input rob_block_t                    block_pushed,
+    input logic         [RD_CLIENTS-1:0] release_valid,
+    input rob_block_t   [RD_CLIENTS-1:0] release_block
 );
 
   default clocking cb @(posedge clk);
@@ -32,12 +35,14 @@ module erm_dma_rd_issue_chk
   // IDs taken by a burst, IDs on the bus, and blocks held by a client
   logic [AXI_MAX_READS-1:0] id_issued_q;
   logic [AXI_MAX_READS-1:0] id_on_bus_q;
+  logic [AXI_MAX_READS-1:0] id_synth_q;
   logic [   ROB_BLOCKS-1:0] block_held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       id_issued_q  <= '0;
       id_on_bus_q  <= '0;
+      id_synth_q   <= '0;
       block_held_q <= '0;
     end else begin
       if (id_write_valid) begin
@@ -46,9 +51,13 @@ module erm_dma_rd_issue_chk
       if (ar_fire) begin
         id_on_bus_q[m_axi_arid[RD_ID_W-1:0]] <= 1'b1;
       end
+      if (synth_valid && synth_ready) begin
+        id_synth_q[synth_burst.id] <= 1'b1;
+      end
       if (id_release_valid) begin
         id_issued_q[id_release_id] <= 1'b0;
         id_on_bus_q[id_release_id] <= 1'b0;
+        id_synth_q[id_release_id]  <= 1'b0;
       end
       for (int c = 0; c < RD_CLIENTS; c++) begin
         if (release_valid[c]) begin
@@ -72,8 +81,13 @@ module erm_dma_rd_issue_chk
   a_id_width :
   assert property (m_axi_arvalid |-> m_axi_arid[AXI_ID_W-1:RD_ID_W] == '0);
 
+  // a burst of an aborting context goes to the R path instead of the bus
+  a_synth_not_on_bus :
+  assert property (synth_valid && synth_ready |-> id_issued_q[synth_burst.id] &&
+      !id_on_bus_q[synth_burst.id] && !id_synth_q[synth_burst.id]);
+
   a_release_on_bus :
-  assert property (id_release_valid |-> id_on_bus_q[id_release_id]);
+  assert property (id_release_valid |-> id_on_bus_q[id_release_id] || id_synth_q[id_release_id]);
 
   // blocks
   a_block_one_client :
