@@ -29,6 +29,9 @@ module erm_dma_rd_issue_prop
   logic         [           2:0] m_axi_arsize;
   logic         [           1:0] m_axi_arburst;
   logic                          m_axi_arvalid;
+  // no context aborts here, so no synthetic burst is issued
+  logic                          synth_valid;
+  synth_burst_t                  synth_burst;
   // verilator lint_on UNUSEDSIGNAL
 
   erm_dma_rd_issue u_issue (
@@ -37,6 +40,7 @@ module erm_dma_rd_issue_prop
       .item_valid      (item_valid),
       .item_ready      (item_ready),
       .item            (item),
+      .ctx_abort       ('0),
       .block_tail      (block_tail),
       .block_push      (block_push),
       .block_pushed    (block_pushed),
@@ -47,6 +51,9 @@ module erm_dma_rd_issue_prop
       .id_write_valid  (id_write_valid),
       .id_write_id     (id_write_id),
       .id_write_entry  (id_write_entry),
+      .synth_valid     (synth_valid),
+      .synth_ready     (1'b1),
+      .synth_burst     (synth_burst),
       .m_axi_arid      (m_axi_arid),
       .m_axi_araddr    (m_axi_araddr),
       .m_axi_arlen     (m_axi_arlen),
