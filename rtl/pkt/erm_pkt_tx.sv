@@ -408,10 +408,10 @@ module erm_pkt_tx
   end
 
   always_ff @(posedge clk) begin
-    if (out_done) begin
-      tx_uxp_send_done <= out_data.done;
-    end else if (skip_valid) begin
+    if (skip_pop) begin
       tx_uxp_send_done <= skip_done_head;
+    end else if (out_valid && m_axis_tx_tready) begin
+      tx_uxp_send_done <= out_data.done;
     end
   end
 
