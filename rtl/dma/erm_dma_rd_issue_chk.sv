@@ -81,10 +81,12 @@ module erm_dma_rd_issue_chk
   a_id_width :
   assert property (m_axi_arvalid |-> m_axi_arid[AXI_ID_W-1:RD_ID_W] == '0);
 
-  // a burst of an aborting context goes to the R path instead of the bus
+  // a burst of an aborting context goes to the R path instead of the bus, with the ID it
+  // takes in the same cycle
   a_synth_not_on_bus :
-  assert property (synth_valid && synth_ready |-> id_issued_q[synth_burst.id] &&
-      !id_on_bus_q[synth_burst.id] && !id_synth_q[synth_burst.id]);
+  assert property (synth_valid && synth_ready |-> id_write_valid &&
+      id_write_id == synth_burst.id && !id_on_bus_q[synth_burst.id] &&
+      !id_synth_q[synth_burst.id]);
 
   a_release_on_bus :
   assert property (id_release_valid |-> id_on_bus_q[id_release_id] || id_synth_q[id_release_id]);
