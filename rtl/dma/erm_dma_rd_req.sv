@@ -2,7 +2,9 @@
 // is sized in buffer blocks when it is taken and reserved whole before any of its reads goes
 // out. Requests are granted round robin across the three clients. One that does not fit holds
 // a claim, so no later request takes the blocks it waits for. Host packets may hold at most
-// ROB_TX_MAX_BLOCKS, which keeps the rest of the buffer for loads and command fetch.
+// ROB_TX_MAX_BLOCKS, which keeps the rest of the buffer for loads and command fetch. A load of
+// an aborting context is taken at the port even while the intake is full, or leaves the intake
+// head, without a reservation, and its done event goes out here.
 module erm_dma_rd_req
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -21,6 +23,12 @@ module erm_dma_rd_req
     output logic           dma_tx_rd_ready,
     input  erm_txrd_req_t  tx_dma_rd,
 
+    // loads of aborting contexts, dropped while the done queue has room
+    input  logic          [N_CTX-1:0] ctx_abort,
+    input  logic                      drop_space,
+    output logic                      drop_done_valid,
+    output erm_dma_done_t             drop_done,
+
     output logic     item_valid,
     input  logic     item_ready,
     output rd_item_t item,
@@ -30,6 +38,7 @@ module erm_dma_rd_req
     output realign_t                   grant_realign,
     output ring_id_t                   grant_ring,
     output load_tag_t                  grant_load,
+    output ctx_id_t                    grant_tx_ctx,
     input  logic      [RD_CLIENTS-1:0] walk_space,
     input  logic      [RD_CLIENTS-1:0] path_space,
     input  tx_slot_t                   tx_slot,
@@ -54,6 +63,11 @@ module erm_dma_rd_req
     sizing_t   size;
     load_tag_t load;
   } load_entry_t;
+
+  typedef struct packed {
+    sizing_t size;
+    ctx_id_t ctx;
+  } tx_entry_t;
 
   // lines, blocks and realignment of a request of 1 to 16,384 bytes
   function automatic sizing_t size_request(addr_t addr, pkt_bytes_t bytes);
@@ -84,7 +98,9 @@ module erm_dma_rd_req
   load_entry_t                           load_head;
   logic                                  tx_valid;
   logic                                  tx_pop;
-  sizing_t                               tx_head;
+  tx_entry_t                             tx_head;
+  logic                                  load_drop;
+  logic                                  port_drop;
   logic                                  fetch_push_ready;
   logic                                  load_push_ready;
   logic                                  tx_push_ready;
@@ -140,7 +156,7 @@ module erm_dma_rd_req
   ) u_load_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(seq_dma_load_valid && active),
+      .push_valid(seq_dma_load_valid && active && !port_drop),
       .push_ready(load_push_ready),
       .push_data({
         size_request(seq_dma_load.src_addr, seq_dma_load.bytes),
@@ -155,14 +171,14 @@ module erm_dma_rd_req
   );
 
   erm_fifo #(
-      .data_t(sizing_t),
+      .data_t(tx_entry_t),
       .DEPTH (2)
   ) u_tx_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(tx_dma_rd_valid && active),
       .push_ready(tx_push_ready),
-      .push_data (size_request(tx_dma_rd.src_addr, tx_dma_rd.bytes)),
+      .push_data ({size_request(tx_dma_rd.src_addr, tx_dma_rd.bytes), tx_dma_rd.ctx}),
       .pop_valid (tx_valid),
       .pop_ready (tx_pop),
       .pop_data  (tx_head),
@@ -170,13 +186,13 @@ module erm_dma_rd_req
   );
 
   assign dma_sq_fetch_ready = active && fetch_push_ready;
-  assign dma_seq_load_ready = active && load_push_ready;
+  assign dma_seq_load_ready = active && (load_push_ready || port_drop);
   assign dma_tx_rd_ready    = active && tx_push_ready;
 
   // eligibility
   assign size[RDC_FETCH] = fetch_head.size;
   assign size[RDC_LOAD] = load_head.size;
-  assign size[RDC_TX] = tx_head;
+  assign size[RDC_TX] = tx_head.size;
   assign pending[RDC_FETCH] = fetch_valid;
   assign pending[RDC_LOAD] = load_valid;
   assign pending[RDC_TX] = tx_valid;
@@ -193,7 +209,19 @@ module erm_dma_rd_req
     if (tx_blocks_q + ROB_COUNT_W'(size[RDC_TX].blocks) > ROB_COUNT_W'(ROB_TX_MAX_BLOCKS)) begin
       eligible[RDC_TX] = 1'b0;
     end
+    if (ctx_abort[load_head.load.ctx]) begin
+      eligible[RDC_LOAD] = 1'b0;
+    end
   end
+
+  // a dropped load skips the reservation, the older one at the intake head first
+  assign load_drop = load_valid && ctx_abort[load_head.load.ctx] && drop_space;
+  assign port_drop = seq_dma_load_valid && active && ctx_abort[seq_dma_load.ctx] && drop_space &&
+      !load_drop;
+
+  assign drop_done_valid = load_drop || port_drop;
+  assign drop_done.ctx = load_drop ? load_head.load.ctx : seq_dma_load.ctx;
+  assign drop_done.pair = load_drop ? load_head.load.pair : seq_dma_load.pair;
 
   // round robin with a claim
   erm_rr_arb #(
@@ -232,12 +260,12 @@ module erm_dma_rd_req
   assign arb_accept = !claim_q && arb_valid && (grant_fire || claim_start);
 
   assign fetch_pop = grant_fire && (cand == RDC_FETCH);
-  assign load_pop = grant_fire && (cand == RDC_LOAD);
+  assign load_pop = (grant_fire && (cand == RDC_LOAD)) || load_drop;
   assign tx_pop = grant_fire && (cand == RDC_TX);
 
   // grant outputs
   assign grant[RDC_FETCH] = fetch_pop;
-  assign grant[RDC_LOAD] = load_pop;
+  assign grant[RDC_LOAD] = grant_fire && (cand == RDC_LOAD);
   assign grant[RDC_TX] = tx_pop;
 
   assign grant_walk.first_slot = cand_size.first_slot;
@@ -245,9 +273,12 @@ module erm_dma_rd_req
   assign grant_realign = cand_size.realign;
   assign grant_ring = fetch_head.ring;
   assign grant_load = load_head.load;
+  assign grant_tx_ctx = tx_head.ctx;
 
   assign item_valid = grant_fire;
   assign item.client = cand;
+  assign item.owner = (cand == RDC_LOAD) ? load_head.load.ctx :
+      (cand == RDC_TX) ? tx_head.ctx : ctx_id_t'(fetch_head.ring);
   assign item.tx_slot = tx_slot;
   assign item.lines = cand_size.lines;
   assign item.line = cand_size.line;
@@ -265,14 +296,14 @@ module erm_dma_rd_req
     end else begin
       free_blocks_q <= free_blocks_q + ROB_COUNT_W'(released) -
           (grant_fire ? ROB_COUNT_W'(need) : '0);
-      tx_blocks_q <= tx_blocks_q + ((tx_pop) ? ROB_COUNT_W'(need) : '0) -
+      tx_blocks_q <= tx_blocks_q + (tx_pop ? ROB_COUNT_W'(need) : '0) -
           ROB_COUNT_W'(release_valid[RDC_TX]);
       fetch_blocks_q <= fetch_blocks_q + ((fetch_pop) ? ROB_COUNT_W'(need) : '0) -
           ROB_COUNT_W'(release_valid[RDC_FETCH]);
       if (claim_start) begin
         claim_q        <= 1'b1;
         claim_client_q <= cand;
-      end else if (grant_fire) begin
+      end else if (grant_fire || (load_drop && (claim_client_q == RDC_LOAD))) begin
         claim_q <= 1'b0;
       end
     end
