@@ -456,12 +456,14 @@ module erm_seq_admit
     end else begin
       if (cmd_fire && claim_valid_q && (sq_seq_ring == claim_ring_q)) begin
         claim_age_q <= '0;
-      end else if (claim_valid_q) begin
+      end else if (claim_valid_q && free_ctx_valid) begin
         claim_age_q <= claim_age_q + 1'b1;
       end
 
-      // The holder is offered again at least every 64 cycles while it waits,
-      // so a claim that ages out belongs to a ring that stopped offering.
+      // The holder is offered again at least every 64 cycles while it waits
+      // and a context is free, so a claim that ages out belongs to a ring that
+      // stopped offering. Without a free context the rings do not offer, and
+      // the claim does not age.
       if (claim_valid_q && (claim_age_q == '1)) begin
         claim_valid_q <= 1'b0;
       end else if (result_fire && seq_sq_result_taken && claim_holder) begin

@@ -6,7 +6,7 @@
 // batch request per cycle goes to the DMA engine. Staged head commands are
 // offered in weighted round-robin order with at most one offer per ring between
 // offer and result, and a deferred ring sleeps until its pages and a free
-// context are there, or for 64 cycles.
+// context are there, or for 64 cycles while a context is free.
 module erm_sq_fetch
   import erm_pkg::*;
 (
@@ -48,6 +48,7 @@ module erm_sq_fetch
   localparam int unsigned REQS_W = $clog2(REQ_DEPTH + 1);
   localparam int unsigned WAKE_CYCLES = 64;
   localparam int unsigned WAIT_W = $clog2(WAKE_CYCLES);
+  localparam npages_t PAGES_NEVER = '1;
   localparam int unsigned CMD_ALIGN_W = $clog2(CMD_BYTES);
   localparam int unsigned BYTES_W = $bits(sq_dma_fetch.bytes);
 
@@ -129,6 +130,7 @@ module erm_sq_fetch
   ring_id_t offer_ring_q;
   ring_idx_t offer_head_q;
   logic refund;
+  logic used;
 
   assign running = all_sq_init_done && !regs_all_ctl.quiesce;
 
@@ -292,22 +294,25 @@ module erm_sq_fetch
   end
 
   assign refund = seq_sq_result_valid && !seq_sq_result_taken && !flush_q[seq_sq_result_ring];
+  assign used   = seq_sq_result_valid && seq_sq_result_taken && !flush_q[seq_sq_result_ring];
 
   erm_wrr_arb #(
       .N       (N_RINGS),
       .WEIGHT_W(WEIGHT_W)
   ) u_offer_arb (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .req         (offer_req),
-      .hold        (offer_hold),
-      .weight      (weights),
-      .gnt_accept  (offer_start),
-      .refund_valid(refund),
-      .refund_idx  (seq_sq_result_ring),
-      .gnt         (unused_offer_gnt),
-      .gnt_idx     (offer_ring),
-      .gnt_valid   (offer_any)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req          (offer_req),
+      .hold         (offer_hold),
+      .weight       (weights),
+      .gnt_accept   (offer_start),
+      .result_valid (seq_sq_result_valid),
+      .result_idx   (seq_sq_result_ring),
+      .result_taken (used),
+      .result_refund(refund),
+      .gnt          (unused_offer_gnt),
+      .gnt_idx      (offer_ring),
+      .gnt_valid    (offer_any)
   );
 
   assign offer_free  = !offer_valid_q || seq_sq_cmd_ready;
@@ -356,6 +361,7 @@ module erm_sq_fetch
         logic result;
         logic taken;
         logic wake;
+        logic timer_up;
         count_t land_cmds;
         reqs_t requests_next;
         reqs_t stale_next;
@@ -368,8 +374,13 @@ module erm_sq_fetch
         land_cmds = landed ? count_t'(land_count) : '0;
         result = seq_sq_result_valid && (seq_sq_result_ring == ring_id_t'(r));
         taken = result && seq_sq_result_taken && !flush_q[r];
+        // A head that waits for pages is only offered again while a context is
+        // free, and its timer holds at the end until one is. Offers that could
+        // not be taken would otherwise race the real ones when a context frees,
+        // and the ring weights would not hold.
+        timer_up = (wait_q[r] == WAIT_W'(WAKE_CYCLES - 1));
         wake = ((free_pages_q >= need_pages_q[r]) && ctx_avail_q) ||
-            (wait_q[r] == WAIT_W'(WAKE_CYCLES - 1));
+            (timer_up && (ctx_avail_q || (need_pages_q[r] == PAGES_NEVER)));
 
         requests_next = requests_q[r] + reqs_t'(issue) - reqs_t'(land && land_last);
         stale_next = stale_q[r] - reqs_t'(land && land_last && land_discard);
@@ -420,7 +431,9 @@ module erm_sq_fetch
             end
           end
           RING_DEFERRED: begin
-            wait_q[r] <= wait_q[r] + 1'b1;
+            if (!timer_up) begin
+              wait_q[r] <= wait_q[r] + 1'b1;
+            end
             if (wake || !regs_sq_cfg[r].enable) begin
               state_q[r] <= RING_IDLE;
             end

@@ -263,6 +263,13 @@ module tb_sq;
   int unsigned timed_wakes = 0;
   logic quiet = 1'b0;
   int unsigned leftover[N_RINGS];
+  logic ctx_seen[N_RINGS];
+  int unsigned awake[N_RINGS];
+
+  // contexts as a count, one taken by each admission
+  logic slot_mode = 1'b0;
+  int unsigned free_slots = 0;
+  int unsigned slot_order[$];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -305,8 +312,13 @@ module tb_sq;
                      cycle() - deferred_at[r]);
               errors++;
             end
-            if (cycle() - deferred_at[r] > 64 + 8 * N_RINGS) begin
-              $error("ring %0d: asleep %0d cycles after its deferral", r, cycle() - deferred_at[r]);
+            if (!ctx_seen[r]) begin
+              $error("ring %0d: offered again with no free context since its deferral", r);
+              errors++;
+            end
+            if (awake[r] > 64 + 8 * N_RINGS) begin
+              $error("ring %0d: asleep %0d cycles with a free context after its deferral", r,
+                     awake[r]);
               errors++;
             end
             if (wake_seen[r]) early_wakes++;
@@ -317,7 +329,15 @@ module tb_sq;
           s.epoch = epoch[r];
           s.pages = cmd.length;
           s.taken = (cmd.length <= free_pages) && ctx_avail;
-          s.due   = cycle() + $urandom_range(1, result_max);
+          if (slot_mode) begin
+            s.taken = (cmd.length <= free_pages) && (free_slots > 0);
+            if (s.taken) begin
+              free_slots--;
+              slot_order.push_back(r);
+            end
+            ctx_avail <= (free_slots > 0);
+          end
+          s.due = cycle() + $urandom_range(1, result_max);
           results.push_back(s);
         end
       end
@@ -325,6 +345,10 @@ module tb_sq;
 
       // pages and contexts come and go
       for (int unsigned r = 0; r < N_RINGS; r++) begin
+        if (deferred[r] && ctx_avail) begin
+          ctx_seen[r] = 1'b1;
+          awake[r]++;
+        end
         if (deferred[r] && !wake_seen[r] && free_pages >= deferred_pages[r] && ctx_avail) begin
           wake_seen[r] = 1'b1;
           wake_at[r]   = cycle();
@@ -360,6 +384,8 @@ module tb_sq;
             deferred_at[s.ring] = cycle() + 1;
             deferred_pages[s.ring] = s.pages;
             wake_seen[s.ring] = 1'b0;
+            ctx_seen[s.ring] = 1'b0;
+            awake[s.ring] = 0;
             deferred_total++;
           end
           break;
@@ -467,6 +493,66 @@ module tb_sq;
     drain(60000);
   endtask
 
+  // Every context busy and two rings weighted 3 and 1 waiting: each context
+  // that frees goes to the rings three to one.
+  task automatic weights_when_full();
+    int unsigned rounds;
+    string rings;
+    for (int unsigned r = 0; r < N_RINGS; r++) begin
+      if (r > 1) cfg[r].enable = 1'b0;
+    end
+    configure(0, 10, 3);
+    configure(1, 10, 1);
+    @(negedge clk);
+    free_pages = '1;
+    ctx_avail  = 1'b0;
+    free_slots = 0;
+    slot_mode  = 1'b1;
+    slot_order.delete();
+    max_pages = 4;
+    post_mask = 2'b11;
+    post_pct  = 100;
+    repeat (400) @(posedge clk);
+    post_pct = 0;
+    repeat (1000) @(posedge clk);
+    rounds = 0;
+    for (int unsigned i = 0; i < 32; i++) begin
+      int unsigned taken_before;
+      taken_before = slot_order.size();
+      @(negedge clk);
+      free_slots = 1;
+      ctx_avail  = 1'b1;
+      for (int unsigned t = 0; t < 2000 && slot_order.size() == taken_before; t++) @(posedge clk);
+      if (slot_order.size() != taken_before + 1) begin
+        $error("weights when full: no admission for a freed context");
+        errors++;
+        break;
+      end
+      repeat ($urandom_range(20, 300)) @(posedge clk);
+    end
+    rings = "";
+    foreach (slot_order[i]) rings = {rings, slot_order[i] == 0 ? "0" : "1"};
+    $display("weights when full: rings of the admissions in turn %s", rings);
+    // the first admissions finish the round that the old weights left open
+    for (int i = 4; i + 4 <= slot_order.size(); i++) begin
+      int unsigned heavy;
+      heavy = 0;
+      for (int k = i; k < i + 4; k++) if (slot_order[k] == 0) heavy++;
+      if (heavy != 3) begin
+        $error("weights when full: admissions %0d to %0d hold %0d of the ring weighted 3", i,
+               i + 3, heavy);
+        errors++;
+        break;
+      end
+    end
+    slot_mode = 1'b0;
+    @(negedge clk);
+    ctx_avail = 1'b1;
+    post_mask = '1;
+    for (int unsigned r = 2; r < N_RINGS; r++) configure(r, 6, 1);
+    drain(60000);
+  endtask
+
   initial begin
     ctl = '0;
     cfg = '0;
@@ -491,6 +577,8 @@ module tb_sq;
       last_config[r] = 0;
       deferred[r] = 1'b0;
       wake_seen[r] = 1'b0;
+      ctx_seen[r] = 1'b0;
+      awake[r] = 0;
     end
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -559,6 +647,7 @@ module tb_sq;
     drain(20000);
 
     measure_weights();
+    weights_when_full();
 
     $display(
         "TEST tb_sq %s: %0d posted, %0d taken, %0d deferred (%0d woken by pages, %0d by time), %0d fetches of %0d commands, %0d wraps, %0d errors",
