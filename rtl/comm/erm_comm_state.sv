@@ -53,6 +53,10 @@ module erm_comm_state
     output comm_id_t      cnt_clear_comm,
     output logic          timer_push_valid,
     output comm_id_t      timer_push_comm,
+    output logic          retired_valid,
+    output comm_id_t      retired_comm,
+    output gen_t          retired_gen,
+    output logic          retired_gone,
 
     // receive classification copy
     input  logic         rx_rd_valid,
@@ -149,6 +153,7 @@ module erm_comm_state
   logic            [  USER_W-1:0] other_sum;
   logic                           user_active;
   logic                           user_future;
+  logic                           user_retired;
 
   // stage 2: answer
   logic                           s2_valid_q;
@@ -162,6 +167,8 @@ module erm_comm_state
   logic                           s2_bank_q;
   commit_res_e                    s2_commit_res_q;
   logic                           s2_clear_q;
+  logic                           s2_retired_q;
+  logic                           s2_gone_q;
   erm_comm_entry_t                bank_entry;
 
   // ---------------------------------------------------------------------------
@@ -301,9 +308,15 @@ module erm_comm_state
     end
   end
 
-  assign other_sum   = base_state.other_users + base_state.active_users;
+  assign other_sum = base_state.other_users + base_state.active_users;
   assign user_active = base_flags.valid && (s1_op_q.gen == base_state.gen);
   assign user_future = base_flags.valid && gen_ahead(base_state.gen, s1_op_q.gen);
+
+  // A pool entry that counts as a user of a retired generation, or of a
+  // communicator that is not valid, came in after the commit or destroy that
+  // ended its generation. The pool is told so that it can free the entry.
+  assign user_retired = s1_valid_q && (s1_op_q.kind == OP_USER) && s1_op_q.inc &&
+      !user_active && !user_future;
 
   // commit result
   always_comb begin
@@ -559,9 +572,11 @@ module erm_comm_state
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid_q <= 1'b0;
+      s2_valid_q   <= 1'b0;
+      s2_retired_q <= 1'b0;
     end else begin
-      s2_valid_q <= s1_valid_q;
+      s2_valid_q   <= s1_valid_q;
+      s2_retired_q <= user_retired;
     end
   end
 
@@ -577,6 +592,7 @@ module erm_comm_state
       s2_bank_q       <= base_flags.bank;
       s2_commit_res_q <= s1_commit_res;
       s2_clear_q      <= clear_counters;
+      s2_gone_q       <= !base_flags.valid;
     end
   end
 
@@ -596,5 +612,9 @@ module erm_comm_state
   assign destroy_comm = s2_comm_q;
   assign cnt_clear_valid = commit_done && s2_clear_q;
   assign cnt_clear_comm = s2_comm_q;
+  assign retired_valid = s2_retired_q;
+  assign retired_comm = s2_comm_q;
+  assign retired_gen = s2_new_gen_q;
+  assign retired_gone = s2_gone_q;
 
 endmodule

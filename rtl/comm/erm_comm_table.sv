@@ -54,6 +54,10 @@ module erm_comm_table
     output logic     comm_uxp_commit_valid,
     output comm_id_t comm_uxp_commit_comm,
     output gen_t     comm_uxp_commit_gen,
+    output logic     comm_uxp_retired_valid,
+    output comm_id_t comm_uxp_retired_comm,
+    output gen_t     comm_uxp_retired_gen,
+    output logic     comm_uxp_retired_gone,
 
     // receive classification, answer one cycle after the request
     input  logic         rx_comm_rd_valid,
@@ -189,6 +193,10 @@ module erm_comm_table
       .cnt_clear_comm  (comm_cnt_clear_comm),
       .timer_push_valid(timer_push_valid),
       .timer_push_comm (timer_push_comm),
+      .retired_valid   (comm_uxp_retired_valid),
+      .retired_comm    (comm_uxp_retired_comm),
+      .retired_gen     (comm_uxp_retired_gen),
+      .retired_gone    (comm_uxp_retired_gone),
       .rx_rd_valid     (rx_comm_rd_valid),
       .rx_rd_comm      (rx_comm_rd_comm),
       .rx_rsp          (comm_rx_rsp)

@@ -162,6 +162,10 @@ module erm_top
   logic comm_uxp_commit_valid;
   comm_id_t comm_uxp_commit_comm;
   gen_t comm_uxp_commit_gen;
+  logic comm_uxp_retired_valid;
+  comm_id_t comm_uxp_retired_comm;
+  gen_t comm_uxp_retired_gen;
+  logic comm_uxp_retired_gone;
   logic rx_comm_rd_valid;
   comm_id_t rx_comm_rd_comm;
   erm_comm_rx_t comm_rx_rsp;
@@ -440,6 +444,10 @@ module erm_top
       .comm_uxp_commit_valid (comm_uxp_commit_valid),
       .comm_uxp_commit_comm  (comm_uxp_commit_comm),
       .comm_uxp_commit_gen   (comm_uxp_commit_gen),
+      .comm_uxp_retired_valid(comm_uxp_retired_valid),
+      .comm_uxp_retired_comm (comm_uxp_retired_comm),
+      .comm_uxp_retired_gen  (comm_uxp_retired_gen),
+      .comm_uxp_retired_gone (comm_uxp_retired_gone),
       .rx_comm_rd_valid      (rx_comm_rd_valid),
       .rx_comm_rd_comm       (rx_comm_rd_comm),
       .comm_rx_rsp           (comm_rx_rsp)
@@ -569,6 +577,10 @@ module erm_top
       .comm_uxp_commit_valid    (comm_uxp_commit_valid),
       .comm_uxp_commit_comm     (comm_uxp_commit_comm),
       .comm_uxp_commit_gen      (comm_uxp_commit_gen),
+      .comm_uxp_retired_valid   (comm_uxp_retired_valid),
+      .comm_uxp_retired_comm    (comm_uxp_retired_comm),
+      .comm_uxp_retired_gen     (comm_uxp_retired_gen),
+      .comm_uxp_retired_gone    (comm_uxp_retired_gone),
       .seq_uxp_ctx_keys         (seq_rx_ctx_keys),
       .uxp_comm_user_valid      (uxp_comm_user_valid),
       .uxp_comm_user_inc        (uxp_comm_user_inc),

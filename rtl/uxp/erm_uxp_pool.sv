@@ -5,7 +5,8 @@
 // the communicator's quota, and a freed entry returns its blocks at once.
 // After a commit, entries of generations the commit retired are checked against
 // every live context key, one key a cycle, and those no context claims are freed
-// and counted as stale drops.
+// and counted as stale drops. Entries that arrive later for a retired generation
+// are reported back by the communicator table and checked the same way.
 module erm_uxp_pool
   import erm_pkg::*;
 #(
@@ -78,6 +79,10 @@ module erm_uxp_pool
     input  logic                     commit_valid,
     input  comm_id_t                 commit_comm,
     input  gen_t                     commit_gen,
+    input  logic                     retired_valid,
+    input  comm_id_t                 retired_comm,
+    input  gen_t                     retired_gen,
+    input  logic                     retired_gone,
     output logic                     stale_valid,
     output comm_id_t                 stale_comm,
     input  logic                     stale_ready,
@@ -189,12 +194,10 @@ module erm_uxp_pool
   logic admit_check_hit;
 
   // stale scan after a commit
-  logic last_commit_q;
-  comm_id_t last_commit_comm_q;
-  gen_t last_commit_gen_q;
   logic [N_ENTRIES-1:0] commit_match;
+  logic [N_ENTRIES-1:0] retired_match;
+  logic [N_ENTRIES-1:0] gone_match;
   logic retired_now;
-  logic retired_last;
   logic admit_retired;
   logic [N_ENTRIES-1:0] candidate_q;
   ctx_id_t candidate_start_q[N_ENTRIES];
@@ -385,26 +388,29 @@ module erm_uxp_pool
     kill_match = kill_valid ? (check_hit & ~free_hot) : '0;
   end
 
-  // Candidates: entries of the committed communicator whose generation the commit retired, and
-  // later admissions of such a generation to the last committed communicator, which the
-  // receive parser classified before the commit or which belong to a live context. Each
+  // Candidates: entries of the committed communicator whose generation the commit retired, an
+  // admission of such a generation in the commit cycle, and entries that the communicator
+  // table reports as users of a retired generation. Those come later, from packets that the
+  // receive parser classified before the commit, or that belong to a live context. Each
   // candidate meets every context key once, from the scan position after it was added, and is
-  // kept if one of them matches.
+  // kept if one of them matches. An entry reported for a communicator that is no longer valid
+  // is freed at once without a count, as the destroy would have done.
   always_comb begin
     for (int unsigned e = 0; e < N_ENTRIES; e++) begin
       commit_match[e] = commit_valid && valid_q[e] && !doomed_q[e] &&
           (key_q[e].comm == commit_comm) && retired(commit_gen, key_q[e].gen);
+      retired_match[e] = retired_valid && !retired_gone && valid_q[e] && !doomed_q[e] &&
+          (key_q[e].comm == retired_comm) && (key_q[e].gen == retired_gen);
+      gone_match[e] = retired_valid && retired_gone && valid_q[e] &&
+          (key_q[e].comm == retired_comm) && (key_q[e].gen == retired_gen);
     end
   end
 
   assign retired_now = commit_valid && (admit_comm == commit_comm) && retired(
       commit_gen, admit_gen
   );
-  assign retired_last = last_commit_q && (admit_comm == last_commit_comm_q) && retired(
-      last_commit_gen_q, admit_gen
-  );
-  assign admit_retired = admit_valid && (retired_now || retired_last);
-  assign candidate_add = commit_match | (admit_retired ? admit_hot : '0);
+  assign admit_retired = admit_valid && retired_now;
+  assign candidate_add = commit_match | retired_match | (admit_retired ? admit_hot : '0);
 
   assign scan_step = (candidate_q != '0) && !kill_valid;
   assign scan_ptr_next = scan_ptr_q + ctx_id_t'(scan_step);
@@ -419,23 +425,12 @@ module erm_uxp_pool
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_commit_q <= 1'b0;
-      last_commit_comm_q <= '0;
-      last_commit_gen_q <= '0;
       candidate_q <= '0;
-      scan_ptr_q <= '0;
+      scan_ptr_q  <= '0;
       stale_tag_q <= '0;
     end else begin
-      if (commit_valid) begin
-        last_commit_q <= 1'b1;
-        last_commit_comm_q <= commit_comm;
-        last_commit_gen_q <= commit_gen;
-      end
-      if (destroy_valid && destroy_comm == last_commit_comm_q) begin
-        last_commit_q <= 1'b0;
-      end
       candidate_q <= ((candidate_q & ~candidate_kept & ~candidate_stale & ~doomed_q) |
-                      candidate_add) & ~free_hot & ~destroy_match & ~kill_match &
+                      candidate_add) & ~free_hot & ~destroy_match & ~gone_match & ~kill_match &
           ~((claim_valid) ? (N_ENTRIES'(1) << claim_id) : '0);
       scan_ptr_q <= scan_ptr_next;
       stale_tag_q <= (stale_tag_q & ~admit_hot & ~free_hot) | candidate_stale;
@@ -493,7 +488,8 @@ module erm_uxp_pool
       done_q <= (done_q | ((claim_valid && claim_release) ? (N_ENTRIES'(1) << claim_id) : '0) |
                  (replay_done_valid ? (N_ENTRIES'(1) << replay_done_id) : '0)) & ~admit_hot &
           ~free_hot;
-      doomed_q <= ((doomed_q & ~admit_hot) | destroy_match | kill_match | candidate_stale |
+      doomed_q <= ((doomed_q & ~admit_hot) | destroy_match | gone_match | kill_match |
+                   candidate_stale |
                    ((write_valid && write_broken) ? (N_ENTRIES'(1) << fill_id_q) : '0)) &
           ~free_hot;
       broken_q <= (broken_q | ((write_valid && write_broken) ? (N_ENTRIES'(1) << fill_id_q) : '0)) &

@@ -40,6 +40,10 @@ module tb_comm;
   logic comm_uxp_commit_valid;
   comm_id_t comm_uxp_commit_comm;
   gen_t comm_uxp_commit_gen;
+  logic comm_uxp_retired_valid;
+  comm_id_t comm_uxp_retired_comm;
+  gen_t comm_uxp_retired_gen;
+  logic comm_uxp_retired_gone;
   logic rx_comm_rd_valid;
   comm_id_t rx_comm_rd_comm;
   erm_comm_rx_t comm_rx_rsp;
@@ -74,7 +78,18 @@ module tb_comm;
     forever #1 clk = !clk;
   end
 
+  // pool users reported back as retired, the flood's communicator left out
+  typedef struct {
+    comm_id_t comm;
+    gen_t gen;
+    logic gone;
+  } retired_t;
+  retired_t retired_seen[$];
+
   always @(posedge clk) begin
+    if (comm_uxp_retired_valid && comm_uxp_retired_comm != comm_id_t'(1000)) begin
+      retired_seen.push_back('{comm_uxp_retired_comm, comm_uxp_retired_gen, comm_uxp_retired_gone});
+    end
     if (comm_all_destroy_valid) destroys_seen++;
     if (comm_cnt_clear_valid) clears_seen++;
     if (comm_uxp_commit_valid) begin
@@ -198,6 +213,49 @@ module tb_comm;
     @(negedge clk);
     seq_comm_release_valid <= 1'b0;
     model[idx].users[gen]--;
+  endtask
+
+  task automatic pool_user(int idx, gen_t gen, bit inc);
+    @(negedge clk);
+    uxp_comm_user_valid <= 1'b1;
+    uxp_comm_user_inc   <= inc;
+    uxp_comm_user_comm  <= comm_id_t'(idx);
+    uxp_comm_user_gen   <= gen;
+    @(negedge clk);
+    uxp_comm_user_valid <= 1'b0;
+    if (idx < N_TRACKED) model[idx].users[gen] += inc ? 1 : -1;
+  endtask
+
+  // A pool entry of a retired generation, or of a communicator that is not
+  // valid, is reported back once when it counts in, and nothing else is.
+  task automatic pool_user_expect(int idx, gen_t gen, bit want, bit gone, string where);
+    retired_seen.delete();
+    pool_user(idx, gen, 1'b1);
+    idle(24);
+    check(retired_seen.size() == (want ? 1 : 0), $sformatf(
+          "%s: %0d retired reports for comm %0d gen %0d, want %0d",
+          where,
+          retired_seen.size(),
+          idx,
+          gen,
+          want
+          ));
+    if (want && retired_seen.size() == 1) begin
+      check(
+          retired_seen[0].comm == comm_id_t'(idx) && retired_seen[0].gen == gen &&
+              retired_seen[0].gone == gone,
+          $sformatf(
+          "%s: retired report comm %0d gen %0d gone %0b",
+          where,
+          retired_seen[0].comm,
+          retired_seen[0].gen,
+          retired_seen[0].gone
+          ));
+    end
+    retired_seen.delete();
+    pool_user(idx, gen, 1'b0);
+    idle(24);
+    check(retired_seen.size() == 0, $sformatf("%s: retired report for a pool user leaving", where));
   endtask
 
   task automatic rx_read(int idx, output erm_comm_rx_t rx);
@@ -475,11 +533,20 @@ module tb_comm;
     commit_expect(1, model[1].gen + 8'd127, COMMIT_OK, "pool user gone");
     idle(QUIET + 12);
 
+    // pool users reported as retired, for any communicator
+    pool_user_expect(1, model[1].gen, 1'b0, 1'b0, "active generation");
+    pool_user_expect(1, model[1].gen + 8'd3, 1'b0, 1'b0, "generation ahead");
+    pool_user_expect(1, model[1].gen - 8'd1, 1'b1, 1'b0, "retired generation");
+    pool_user_expect(1, model[1].gen + 8'd128, 1'b1, 1'b0, "128 ahead counts as behind");
+    pool_user_expect(6, 8'd9, 1'b1, 1'b1, "communicator never created");
+    idle(QUIET + 12);
+
     // destroy, then creation again
     check(destroys_seen == 0, "no destroy yet");
     reg_cmd(COMM_CMD_DESTROY, 1, '0);
     check(destroys_seen == 1, "destroy pulse");
     check_comm(1, "destroyed");
+    pool_user_expect(1, model[1].gen, 1'b1, 1'b1, "destroyed communicator");
     commit_expect(1, 8'd3, COMMIT_INVALID, "commit after destroy");
     reg_cmd(COMM_CMD_SHADOW, 1, random_entry());
     commit_expect(1, 8'd77, COMMIT_OK, "create after destroy");

@@ -58,6 +58,11 @@ module tb_seq;
   logic comm_uxp_commit_valid;
   comm_id_t comm_uxp_commit_comm;
   gen_t comm_uxp_commit_gen;
+  // retired pool users go to the matcher, which this test leaves out
+  logic comm_uxp_retired_valid;
+  comm_id_t comm_uxp_retired_comm;
+  gen_t comm_uxp_retired_gen;
+  logic comm_uxp_retired_gone;
   /* verilator lint_on UNUSEDSIGNAL */
   logic seq_scr_alloc_valid;
   logic scr_seq_alloc_ready;

@@ -58,6 +58,10 @@ module tb_uxp;
   logic comm_uxp_commit_valid;
   comm_id_t comm_uxp_commit_comm;
   gen_t comm_uxp_commit_gen;
+  logic comm_uxp_retired_valid = 1'b0;
+  comm_id_t comm_uxp_retired_comm;
+  gen_t comm_uxp_retired_gen;
+  logic comm_uxp_retired_gone;
   erm_ctx_key_t [N_CTX-1:0] seq_uxp_ctx_keys;
   comm_id_t comm_all_destroy_comm;
   logic uxp_comm_user_valid;
@@ -208,6 +212,45 @@ module tb_uxp;
       if (uxp_cnt_evt.valid) cnt_seen.push_back(uxp_cnt_evt);
       if (uxp_comm_user_valid && uxp_comm_user_inc) users_up++;
       if (uxp_comm_user_valid && !uxp_comm_user_inc) users_down++;
+    end
+  end
+
+  // Communicator table model for the communicators that a test commits or
+  // destroys: a pool user of a retired generation, or of a destroyed
+  // communicator, is reported back a few cycles after it counts in.
+  typedef struct {
+    comm_id_t    comm;
+    gen_t        gen;
+    logic        gone;
+    int unsigned due;
+  } report_t;
+
+  int model_gen[int];
+  bit model_gone[int];
+  report_t reports[$];
+
+  always @(posedge clk) begin
+    comm_uxp_retired_valid <= 1'b0;
+    if (rst_n && uxp_comm_user_valid && uxp_comm_user_inc) begin
+      int c;
+      c = int'(uxp_comm_user_comm);
+      if (model_gone.exists(c)) begin
+        reports.push_back('{uxp_comm_user_comm, uxp_comm_user_gen, 1'b1, cycle + 4});
+      end else if (model_gen.exists(
+              c
+          ) && (uxp_comm_user_gen != gen_t'(model_gen[c])) && !gen_ahead(
+              gen_t'(model_gen[c]), uxp_comm_user_gen
+          )) begin
+        reports.push_back('{uxp_comm_user_comm, uxp_comm_user_gen, 1'b0, cycle + 4});
+      end
+    end
+    if (reports.size() != 0 && reports[0].due <= cycle) begin
+      report_t report;
+      report = reports.pop_front();
+      comm_uxp_retired_valid <= 1'b1;
+      comm_uxp_retired_comm  <= report.comm;
+      comm_uxp_retired_gen   <= report.gen;
+      comm_uxp_retired_gone  <= report.gone;
     end
   end
 

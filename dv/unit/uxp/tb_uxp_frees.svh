@@ -31,6 +31,8 @@ function automatic int pool_entries(int comm, int gen);
 endfunction
 
 task automatic commit(int comm, int gen);
+  model_gen[comm] = gen;
+  model_gone.delete(comm);
   comm_uxp_commit_valid <= 1'b1;
   comm_uxp_commit_comm  <= comm_id_t'(comm);
   comm_uxp_commit_gen   <= gen_t'(gen);
@@ -70,6 +72,18 @@ task automatic run_frees();
   wait_idle(100);
   check(pool_entries(43, 5) == 1 && count_stale(43) == 4, "commit: late retired arrival freed");
 
+  // the same after a commit of another communicator, and a generation older still
+  commit(50, 3);
+  wait_idle(20);
+  add_keyed_arrival(43, 5, 996, 9, 128);
+  add_keyed_arrival(43, 2, 996, 9, 128);
+  add_keyed_arrival(50, 2, 0, 9, 128);
+  wait_idle(100);
+  check(pool_entries(43, 5) == 1 && pool_entries(43, 2) == 0 && count_stale(43) == 6,
+        "commit: late retired arrivals freed after another communicator's commit");
+  check(pool_entries(50, 2) == 0 && count_stale(50) == 1,
+        "commit: late retired arrival of the last committed communicator freed");
+
   // a live context's entry is claimed as usual after the commit
   post_queue.push_back(make_post(40, 1, 1, 1, 2, 128, 1, 0));
   wait_idle();
@@ -83,6 +97,19 @@ task automatic run_frees();
   wait_idle();
   check(u_dut.u_pool.valid_q == '0 && u_dut.u_pool.free_avail_q == 7'd64,
         "commit: pool empty after the destroys");
+  model_gone[43] = 1'b1;
+  model_gone[44] = 1'b1;
+  clear_seen();
+
+  // an arrival classified before the destroy is freed without a count
+  users_before = users_down;
+  add_keyed_arrival(44, 5, 1000, 2, 1500);
+  wait_idle(100);
+  check(u_dut.u_pool.valid_q == '0 && u_dut.u_pool.free_avail_q == 7'd64,
+        "destroy: late arrival freed");
+  check(count_cnt(CNT_POOL_ADMIT) == 1 && count_stale(44) == 0,
+        "destroy: late arrival counted only as pooled");
+  check(users_down - users_before == 1, "destroy: late arrival counted out of its generation");
   clear_seen();
 
   // A kill frees the entries of a context that never posted.
