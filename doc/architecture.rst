@@ -95,7 +95,8 @@ Units
      - Fetches command batches per ring, keeps each ring's commands in order
        and offers one ring head at a time to the sequencer under the weighted
        round robin. A deferred ring is offered again when pages and a context
-       may be free.
+       may be free, and while no context is free a ring that waits for pages
+       is not offered at all.
    * - ``erm_cq_writer``
      - Writes completion entries with the phase bit, advances ``CQ_TAIL``
        after each write response, and runs interrupt moderation per queue.
@@ -245,6 +246,16 @@ entry from the communicator table, claims a sequence number and pops its pages
 into the context's page map. From then on the context only uses its own copy
 of the entry.
 
+The ring weights need care when every context is busy. A deferred ring used
+to be offered again every 64 cycles, so whichever ring happened to be in the
+middle of such an offer when a context freed got it, and the refused offers
+moved the round robin's turn. Now a ring that waits for pages or a context
+stays asleep while no context is free, and every such ring wakes in the same
+cycle when one frees. The arbiter moves its turn only on an offer that was
+taken, and it ends a round only when an offer made without credit is taken.
+With rings weighted 3 and 1, three of every four freed contexts then go to
+the first ring, whatever the timing of the offers.
+
 Combine path
 ~~~~~~~~~~~~
 
@@ -344,10 +355,19 @@ marks the communicator's entries of the generations the commit retired, and
 then compares the 64 context keys with them, one key a cycle. A marked entry
 that has met every key without a match belongs to no live collective, so it is
 freed and counted as a stale drop, which also counts it out of its
-generation's users and lets the drain end. An entry of a retired generation
-that reaches the pool after the commit, because the receive parser
-classified it before, is marked in the same way when it belongs to the last
-committed communicator.
+generation's users and lets the drain end.
+
+A packet can also reach the pool after the commit that retired its
+generation, because the receive parser classified it before. We do not keep
+a record of recent commits for this. Every stored entry already counts up a
+user of its generation in the communicator table, and the table compares
+that generation with the active one anyway. When it finds a retired
+generation, it reports the communicator and generation back, and the pool
+marks and checks the matching entries as after a commit. This works for
+every communicator and however long the packet took. The report only starts
+a check, so an entry that a live context still needs stays, and the match
+pipeline's rules are untouched. An entry of a communicator destroyed in the
+meantime is freed at once without a count.
 
 Budgets
 -------

@@ -883,7 +883,9 @@ which is why a drain makes the commit wait instead of refusing it.
 
 On an ``OK`` commit, pool entries of the communicator whose generation is not
 the new one or ahead of it, and that no live context will claim, are freed and
-each counted once as ``STALE_DROP``. Early-abort records of the communicator
+each counted once as ``STALE_DROP``. A packet of such a generation that was
+classified before the commit and is stored after it is freed and counted in
+the same way, on every communicator. Early-abort records of the communicator
 are cleared without a count. Collectives already admitted keep the entry they
 started with to the end.
 

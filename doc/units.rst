@@ -37,9 +37,17 @@ answers each accepted offer later with one ``seq_sq_result`` pulse:
   commit executed) and the ring head advances.
 * ``taken`` = 0: deferred. ``seq_sq_result_pages`` is the reservation it
   needs. The ring is offered again once ``seq_sq_free_pages`` covers that
-  number and ``seq_sq_ctx_avail`` is set, or 64 cycles later, whichever comes
-  first. A deferred commit waiting for a drain is offered again in the same
-  way.
+  number and ``seq_sq_ctx_avail`` is set, or 64 cycles later if a context is
+  free by then, and otherwise as soon as one is. A deferred command that
+  needs no context (a commit waiting for a drain, or a completion waiting for
+  its queue) comes back with all ones in ``seq_sq_result_pages`` and is
+  offered again after the 64 cycles alone.
+
+The weighted round robin charges a ring's credit when its offer is accepted
+and gives it back when the result is a deferral. Only a result that takes the
+command moves the turn on, so deferred offers leave the round as it was. When
+no requesting ring has credit left and no offer is out, one ring is offered
+without credit, and the round ends only if that command is taken.
 
 Fetch reads go to the DMA engine as ``erm_fetch_req_t`` (64-byte aligned
 address, 64 to 512 bytes). The beats come back in order with the first
@@ -74,6 +82,13 @@ creates it and takes any generation. ``seq_comm_release`` and
 generation in ``comm_uxp_commit_gen`` in the cycle that an ``OK`` commit
 (creation included) answers the sequencer, so the pool can free the entries of
 the generations it retired.
+
+A ``uxp_comm_user`` count-up for a generation that is neither the active one
+nor ahead of it, or for a communicator that is not valid, is reported back
+two cycles after the table takes it, as a ``comm_uxp_retired`` pulse with the
+communicator and generation. ``comm_uxp_retired_gone`` is set when the
+communicator is not valid. The count-ups wait in a queue, so the report can
+come any number of cycles after the pool entry was stored.
 
 The receive parser reads the classification copy with ``rx_comm_rd`` and gets
 ``comm_rx_rsp`` in the next cycle. This port never stalls.
@@ -177,8 +192,11 @@ same keys as ``seq_rx_ctx_keys``), so a context that never posted loses its
 entries too. After an ``OK`` commit the pool compares each entry of a retired
 generation with every valid context key, one key a cycle, and frees and counts
 (``STALE_DROP``) those that no key matches. Entries that the receive parser
-classified before the commit and that reach the pool after it are treated
-the same way when they belong to the last committed communicator.
+classified before the commit and that reach the pool after it come back as a
+``comm_uxp_retired`` report, for any communicator, and the pool checks every
+entry of that communicator and generation in the same way. When the report
+says the communicator is gone, those entries are freed at once without a
+count, as the destroy would have freed them.
 
 The ALU has a fixed latency of ``ALU_STAGES`` cycles and no stall. The tag
 travels with the data.
