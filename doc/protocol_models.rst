@@ -3,8 +3,8 @@ Protocol models
 
 The retry protocol and the match pipeline that enforces it were checked with
 two Murphi models before their RTL was written. ``make model`` runs both with
-Rumur (outside CI) and fails unless each reports no error. Both finish in well
-under a second.
+Rumur (outside CI) and fails unless each reports no error. Both finish within
+ten seconds.
 
 Message model
 -------------
@@ -14,17 +14,27 @@ on generations 0 and 1, with a commit in between on every rank. Three ranks
 are the smallest case with every kind of send: rank 1 folds into rank 0 from
 host memory, ranks 0 and 2 run one doubling step from scratch, and rank 0
 returns the result by post-fold. Each connection is an in-order channel of up
-to three packets. An unexpected data packet is either pooled (one pool entry
+to five packets. An unexpected data packet is either pooled (one pool entry
 per rank) or refused with a retry, chosen freely, which covers every quota
-state. In half of the runs one rank aborts its second collective at any point,
-standing in for a destroy or a watchdog expiry.
+state. In half of the runs one rank aborts either of its collectives at any
+point, standing in for a destroy or a watchdog expiry.
+
+An aborted rank owes one abort packet to each partner, and each owed packet
+leaves on its own at any later time, also after the rank has completed,
+committed and started its next collective. So the model covers an abort
+packet of generation 0 that reaches a peer already on generation 1, and data
+of the next collective that overtakes the abort packet of the one before on
+the same connection. Early-abort records are kept per generation, and the
+commit clears those of other generations and frees pool entries of older
+ones, as the engine does.
 
 A packet that its receiver's state does not expect stops the run with an error.
 The model checks that no contribution is combined twice, that every completed
 rank holds all three contributions, that a retry never finds its source
 released, that no data of an ended collective arrives in a run without an
 abort, that no pool entry is left behind, and that from every state the run
-can still end with every channel empty.
+can still end with every channel empty and no abort packet owed. It explores
+about 70,000 states in a few seconds.
 
 Match pipeline model
 --------------------
@@ -67,6 +77,9 @@ rules:
 * Abort packets are never answered. With an answering rule the message model
   finds two aborted ranks exchanging aborts for ever (the liveness check
   fails).
+* An aborted rank may complete and go on to its next collective before its
+  abort packets have left. The model finds no error with the packets owed
+  past the commit and the next admission.
 * A retry for a collective that has ended is an error in a run without aborts,
   so the receiver may drop such a retry without reply.
 * The retry stamp is needed whenever a decided retry takes longer to reach the

@@ -1,11 +1,13 @@
 -- Retry protocol at message level: three ranks (fold, one doubling step,
 -- post-fold), two collectives on generations 0 and 1, commit in between,
 -- pool or retry for every unexpected packet, and one destroy or watchdog
--- abort in the runs that arm it. Channels are in order per connection.
+-- abort of either collective in the runs that arm it. Abort packets leave
+-- from a queue of notices at any time after the abort, also after the rank
+-- has gone on to its next collective. Channels are in order per connection.
 
 const
   NRANKS: 3;
-  CAP: 3;
+  CAP: 5;
 
 type
   rank_t: 0..NRANKS-1;
@@ -44,7 +46,9 @@ var
   sent: array [rank_t] of array [step_t] of set_t;
   owed: array [rank_t] of array [step_t] of boolean;
   pool: array [rank_t] of pool_t;
-  early: array [rank_t] of boolean;
+  early: array [rank_t] of array [gen_t] of boolean;
+  owe: array [rank_t] of array [rank_t] of boolean;
+  owe_gen: array [rank_t] of gen_t;
   armed: boolean;
   aborted_any: boolean;
 
@@ -150,11 +154,12 @@ begin
     undefine pool[r].src;
     undefine pool[r].m;
   endif;
+  owe_gen[r] := coll[r];
   if r = 0 then
-    send(0, 1, ABORT, coll[r], FOLD, 0);
-    send(0, 2, ABORT, coll[r], FOLD, 0);
+    owe[0][1] := true;
+    owe[0][2] := true;
   else
-    send(r, 0, ABORT, coll[r], FOLD, 0);
+    owe[r][0] := true;
   endif;
 end;
 
@@ -175,7 +180,13 @@ ruleset a: boolean do
       pool[r].valid := false;
       undefine pool[r].src;
       undefine pool[r].m;
-      early[r] := false;
+      for g: gen_t do
+        early[r][g] := false;
+      endfor;
+      for t: rank_t do
+        owe[r][t] := false;
+      endfor;
+      owe_gen[r] := 0;
     endfor;
     armed := a;
     aborted_any := false;
@@ -190,8 +201,8 @@ ruleset r: rank_t do
   begin
     phase[r] := RUN;
     val[r] := bit(r);
-    if early[r] then
-      early[r] := false;
+    if early[r][coll[r]] then
+      early[r][coll[r]] := false;
       abort_rank(r);
     elsif r = 0 then
       post_recv(0, FOLD);
@@ -248,7 +259,8 @@ ruleset r: rank_t do
   end;
 endruleset;
 
--- commit between the two collectives
+-- commit between the two collectives: early records of other generations
+-- and pool entries of older ones go
 ruleset r: rank_t do
   rule "commit"
     coll[r] = 0 & (phase[r] = DONE | phase[r] = ABORTED)
@@ -256,16 +268,33 @@ ruleset r: rank_t do
   begin
     coll[r] := 1;
     phase[r] := IDLE;
+    early[r][0] := false;
+    if pool[r].valid & pool[r].m.gen = 0 then
+      pool[r].valid := false;
+      undefine pool[r].src;
+      undefine pool[r].m;
+    endif;
   end;
 endruleset;
 
--- destroy or watchdog on the second collective, once, in armed runs
+-- destroy or watchdog on either collective, once, in armed runs
 ruleset r: rank_t do
   rule "destroy"
-    armed & !aborted_any & coll[r] = 1 & phase[r] = RUN
+    armed & !aborted_any & phase[r] = RUN
   ==>
   begin
     abort_rank(r);
+  end;
+endruleset;
+
+-- an abort packet owed to a partner leaves when the link takes it
+ruleset r: rank_t; t: rank_t do
+  rule "abort packet sent"
+    owe[r][t] & ch[r][t].len < CAP
+  ==>
+  begin
+    owe[r][t] := false;
+    send(r, t, ABORT, owe_gen[r], FOLD, 0);
   end;
 endruleset;
 
@@ -354,7 +383,7 @@ ruleset src: rank_t; dst: rank_t do
     if m.gen = coll[dst] & phase[dst] = RUN then
       abort_rank(dst);
     elsif m.gen > coll[dst] | (m.gen = coll[dst] & phase[dst] = IDLE) then
-      early[dst] := true;
+      early[dst][m.gen] := true;
     endif;
     pop(src, dst);
   end;
@@ -362,10 +391,11 @@ ruleset src: rank_t; dst: rank_t do
   endalias;
 endruleset;
 
--- every rank has ended the second collective and the links are empty
+-- every rank has ended the second collective, no abort packet is owed and
+-- the links are empty
 rule "quiet"
   forall r: rank_t do coll[r] = 1 & (phase[r] = DONE | phase[r] = ABORTED) endforall &
-  forall r: rank_t do forall t: rank_t do ch[r][t].len = 0 endforall endforall
+  forall r: rank_t do forall t: rank_t do ch[r][t].len = 0 & !owe[r][t] endforall endforall
 ==>
 begin
   for r: rank_t do
@@ -379,4 +409,4 @@ invariant "no pool entry of an older generation"
 -- from every state the run can still end with every link empty
 liveness "the run can end"
   forall r: rank_t do coll[r] = 1 & (phase[r] = DONE | phase[r] = ABORTED) endforall &
-  forall r: rank_t do forall t: rank_t do ch[r][t].len = 0 endforall endforall;
+  forall r: rank_t do forall t: rank_t do ch[r][t].len = 0 & !owe[r][t] endforall endforall;
