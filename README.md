@@ -107,15 +107,10 @@ built. The failing tests stay in the suite and are listed in
 - The pool-hit turnaround, counted from the step partner's beat alone, takes up
   to 50 cycles (p = 6) against 32. Counted from the later of the two receives
   that feed the step, it meets the target.
-- While every context is busy and rings are re-offered on their 64-cycle
-  timer, admissions do not follow the ring weights (wrr_shares).
 - `make mutants` leaves three planted faults alive (rows 17, 22 and 25: a DMA
   read request in the cycle after reset, a replay's truncation report and a
   broken pool chain), and `make coverage` finds three files below 90%.
   Neither target runs in CI until it passes.
-- After a commit, a pool entry of a retired generation is freed only for the
-  most recently committed communicator. An older one waits for its
-  communicator's next commit or destroy.
 - With a beat-by-beat interleaving of AXI read data across IDs, a host-sourced
   packet can lose a cycle in mid-packet.
 - Layout: erm_dma misses hold by 5.7 ps at a reorder-buffer macro pin, and
