@@ -323,7 +323,10 @@ module erm_comm_state
     if (!base_flags.shadow) begin
       s1_commit_res = COMMIT_INVALID;
     end else if (!base_flags.valid) begin
-      s1_commit_res = COMMIT_OK;
+      // Creation waits for the contexts and pool entries of a destroyed
+      // incarnation, so that none of its abort packets is still to leave.
+      s1_commit_res = ((other_sum != '0) || (base_state.future_users != '0)) ? COMMIT_WAIT :
+          COMMIT_OK;
     end else if (!gen_ahead(base_state.gen, s1_op_q.gen)) begin
       s1_commit_res = COMMIT_BUSY;
     end else if (base_state.drain_pending && !gen_ahead(base_state.drain_oldest, s1_op_q.gen)) begin

@@ -5,7 +5,10 @@
 // match pipeline one per cycle. From its kill on, an aborting context hands
 // one abort packet per schedule partner to the issue pipeline, the fold
 // partner first and then one per step distance. The next context follows in
-// the cycle of the last packet, so packets leave back to back.
+// the cycle of the last packet. The packets do not hold up the context's
+// completion, so they are offered at most every second cycle and the issue
+// pipeline keeps the cycles between for the drops and completions of aborted
+// contexts.
 module erm_seq_abort
   import erm_pkg::*;
 (
@@ -72,6 +75,7 @@ module erm_seq_abort
   logic            [      3:0] notify_slot;
   logic            [      3:0] first_slot;
   logic            [      3:0] last_slot;
+  logic                        ctl_gap_q;
 
   // ---------------------------------------------------------------------------
   // Triggers
@@ -181,7 +185,9 @@ module erm_seq_abort
       notify_sent_q     <= '0;
       notify_done_valid <= 1'b0;
       notify_done_ctx   <= '0;
+      ctl_gap_q         <= 1'b0;
     end else begin
+      ctl_gap_q         <= ctl_valid && ctl_ready;
       notify_done_valid <= notify_last;
       notify_done_ctx   <= notify_ctx_q;
       if (notify_take) begin
@@ -196,7 +202,7 @@ module erm_seq_abort
     end
   end
 
-  assign ctl_valid  = notify_busy_q;
+  assign ctl_valid  = notify_busy_q && !ctl_gap_q;
   assign ctl_ctx    = notify_ctx_q;
   assign ctl_slot   = notify_slot;
   assign ctl_reason = ctx_reason[notify_ctx_q];

@@ -3,9 +3,10 @@
 // A context is taken at admission, runs once its pages are mapped, and ends in
 // a fixed order: an abort first kills the context in the match pipeline and
 // waits for its loads and write-backs, then the pages go back and the
-// completion is posted. An aborted context sends its abort packets from the
-// kill on, and its completion also waits for them. The generation user is
-// released and the context freed in the cycle its completion leaves.
+// completion is posted. An aborted context hands over its abort packets from
+// the kill on, and its completion does not wait for them. The context is freed
+// and its generation user released once the completion has left and every
+// abort packet has been handed over, so the slot keeps what the packets need.
 module erm_seq_ctx
   import erm_pkg::*;
 (
@@ -109,6 +110,7 @@ module erm_seq_ctx
   erm_ctx_key_t [               N_CTX-1:0] keys_q;
 
   logic         [               N_CTX-1:0] is_free;
+  logic         [               N_CTX-1:0] in_notice;
   logic         [               N_CTX-1:0] free_want;
   logic         [               N_CTX-1:0] cpl_want;
 
@@ -135,6 +137,13 @@ module erm_seq_ctx
   ctx_id_t                                 cpl_pick;
   logic                                    cpl_pick_valid;
   logic                                    cpl_take;
+
+  // contexts whose completion has left and whose abort packets are all out
+  logic         [               N_CTX-1:0] notice_done;
+  ctx_id_t                                 notice_pick;
+  logic                                    notice_any;
+  logic                                    notice_free;
+  logic                                    cpl_release;
 
   // Queue room and fill are watched by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -188,6 +197,8 @@ module erm_seq_ctx
     logic cpl_take_here;
     logic cpl_done_here;
     logic cpl_bounce_here;
+    logic owes_here;
+    logic notice_free_here;
 
     assign admit_here = admit_valid && (admit_ctx == ctx_id_t'(c));
     assign alloc_here = alloc_done_valid && scr_seq_alloc_done && (alloc_done_ctx == ctx_id_t'(c));
@@ -199,6 +210,8 @@ module erm_seq_ctx
     assign cpl_take_here = cpl_take && (cpl_pick == ctx_id_t'(c));
     assign cpl_done_here = cpl_done_valid && (cpl_done_ctx == ctx_id_t'(c));
     assign cpl_bounce_here = cpl_bounce_valid && (cpl_done_ctx == ctx_id_t'(c));
+    assign owes_here = aborting_q[c] && !notified_q[c] && !notify_here;
+    assign notice_free_here = notice_free && (notice_pick == ctx_id_t'(c));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -282,18 +295,18 @@ module erm_seq_ctx
           end
           CTX_PAGES: begin
             if (free_back_here) begin
-              state_q[c] <= aborting_q[c] ? CTX_NOTIFY : CTX_CPL;
-            end
-          end
-          CTX_NOTIFY: begin
-            if (notified_q[c]) begin
               state_q[c] <= CTX_CPL;
             end
           end
           CTX_CPL: begin
             if (cpl_done_here) begin
-              state_q[c] <= CTX_FREE;
+              state_q[c] <= owes_here ? CTX_NOTIFY : CTX_FREE;
               keys_q[c].valid <= 1'b0;
+            end
+          end
+          CTX_NOTIFY: begin
+            if (notice_free_here) begin
+              state_q[c] <= CTX_FREE;
             end
           end
           default: begin
@@ -303,6 +316,7 @@ module erm_seq_ctx
     end
 
     assign is_free[c] = (state_q[c] == CTX_FREE);
+    assign in_notice[c] = (state_q[c] == CTX_NOTIFY);
     assign ctx_run[c] = (state_q[c] == CTX_RUN) && !aborting_q[c];
     assign ctx_abort[c] = aborting_q[c];
     assign ctx_abortable[c] = ((state_q[c] == CTX_ALLOC) || (state_q[c] == CTX_RUN)) &&
@@ -311,7 +325,9 @@ module erm_seq_ctx
     assign free_want[c] = (state_q[c] == CTX_PAGES) && !free_sent_q[c];
     // a context without partners starts out notified
     assign notify_want[c] = aborting_q[c] && !notified_q[c] &&
-        ((state_q[c] == CTX_KILL) || (state_q[c] == CTX_PAGES) || (state_q[c] == CTX_NOTIFY));
+        ((state_q[c] == CTX_KILL) || (state_q[c] == CTX_PAGES) || (state_q[c] == CTX_CPL) ||
+         (state_q[c] == CTX_NOTIFY));
+    assign notice_done[c] = (state_q[c] == CTX_NOTIFY) && notified_q[c];
     assign cpl_want[c] = (state_q[c] == CTX_CPL) && !cpl_sent_q[c] && cq_seq_ready[cq_q[c]];
   end
 
@@ -385,13 +401,29 @@ module erm_seq_ctx
     end
   end
 
-  assign cpl_valid  = cpl_req_q;
-  assign cpl_ctx    = cpl_req_ctx_q;
+  assign cpl_valid = cpl_req_q;
+  assign cpl_ctx = cpl_req_ctx_q;
   assign cpl_status = aborting_q[cpl_req_ctx_q] ? reason_q[cpl_req_ctx_q] : ST_OK;
 
   // ---------------------------------------------------------------------------
   // Release, watchdog stop and status
   // ---------------------------------------------------------------------------
+
+  // A context that owed abort packets at its completion is freed later, in a
+  // cycle without a completion, because the release port takes one a cycle.
+  assign cpl_release = cpl_done_valid && !(aborting_q[cpl_done_ctx] && !notified_q[cpl_done_ctx] &&
+                                           !(notify_done_valid && (notify_done_ctx == cpl_done_ctx)));
+  assign notice_any = (notice_done != '0);
+  assign notice_free = notice_any && !cpl_release;
+
+  always_comb begin
+    notice_pick = '0;
+    for (int c = N_CTX - 1; c >= 0; c--) begin
+      if (notice_done[c]) begin
+        notice_pick = ctx_id_t'(c);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -401,11 +433,16 @@ module erm_seq_ctx
       seq_wd_stop_valid      <= 1'b0;
       seq_wd_stop_ctx        <= '0;
     end else begin
-      seq_comm_release_valid <= cpl_done_valid;
-      seq_comm_release_comm  <= keys_q[cpl_done_ctx].comm;
-      seq_comm_release_gen   <= keys_q[cpl_done_ctx].gen;
-      seq_wd_stop_valid      <= cpl_done_valid;
-      seq_wd_stop_ctx        <= cpl_done_ctx;
+      seq_comm_release_valid <= cpl_release || notice_free;
+      if (cpl_release) begin
+        seq_comm_release_comm <= keys_q[cpl_done_ctx].comm;
+        seq_comm_release_gen  <= keys_q[cpl_done_ctx].gen;
+      end else begin
+        seq_comm_release_comm <= keys_q[notice_pick].comm;
+        seq_comm_release_gen  <= keys_q[notice_pick].gen;
+      end
+      seq_wd_stop_valid <= cpl_done_valid;
+      seq_wd_stop_ctx   <= cpl_done_ctx;
     end
   end
 
@@ -422,7 +459,8 @@ module erm_seq_ctx
           free_ctx <= ctx_id_t'(c);
         end
       end
-      seq_regs_live_count <= (CTX_W + 1)'(N_CTX - $countones(is_free));
+      // a context that only owes abort packets is no longer live
+      seq_regs_live_count <= (CTX_W + 1)'(N_CTX - $countones(is_free | in_notice));
       seq_regs_idle <= &is_free;
     end
   end

@@ -133,6 +133,7 @@ module erm_seq_issue
   logic          [       $clog2(N_REQ)-1:0] rr_idx;
   logic                                     rr_valid;
   logic                                     ctl_pick;
+  logic                                     cpl_first;
   logic                                     pick_valid;
   req_e                                     pick_kind;
   item_t                                    pick;
@@ -233,13 +234,15 @@ module erm_seq_issue
   assign room_wb = (32'(wb_fill) + 32'(i1_valid_q && (i1_q.kind == REQ_WB))) < SIDE_DEPTH;
   assign room_ctl = (32'(ctl_fill) + 32'(i1_valid_q && (i1_q.kind == REQ_CTL))) < SIDE_DEPTH;
 
-  // Abort packets go first: a destroy of many contexts must send them all
-  // within its time limit, whatever the other contexts are doing.
+  // Abort packets go first, in the cycles the abort sequencer leaves them, and
+  // then completions. A destroy of many contexts must post all its
+  // completions within its time limit, whatever the other contexts are doing.
   assign ctl_pick = ctl_valid && room_ctl;
-  assign req[2'(REQ_POST)] = post_valid && room_post && !ctl_pick;
-  assign req[2'(REQ_LOAD)] = load_valid && room_load && !ctl_pick;
-  assign req[2'(REQ_WB)] = wb_valid && room_wb && !ctl_pick;
-  assign req[2'(REQ_CPL)] = cpl_valid && !cpl_busy && !ctl_pick;
+  assign cpl_first = cpl_valid && !cpl_busy && !ctl_pick;
+  assign req[2'(REQ_POST)] = post_valid && room_post && !ctl_pick && !cpl_first;
+  assign req[2'(REQ_LOAD)] = load_valid && room_load && !ctl_pick && !cpl_first;
+  assign req[2'(REQ_WB)] = wb_valid && room_wb && !ctl_pick && !cpl_first;
+  assign req[2'(REQ_CPL)] = cpl_first;
 
   erm_rr_arb #(
       .N(N_REQ)
