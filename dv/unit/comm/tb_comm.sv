@@ -136,6 +136,14 @@ module tb_comm;
     return entry;
   endfunction
 
+  // creation waits while a user of a destroyed incarnation lives
+  function automatic bit any_users(int idx);
+    for (int g = 0; g < 256; g++) begin
+      if (model[idx].users[g] != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // model of the drain: pending while a user of a retired generation lives
   function automatic bit other_users(int idx);
     for (int g = 0; g < 256; g++) begin
@@ -327,7 +335,7 @@ module tb_comm;
   // the rules, for the random part
   function automatic commit_res_e expected(int idx, gen_t new_gen, bit drain_pending, gen_t oldest);
     if (!model[idx].shadow) return COMMIT_INVALID;
-    if (!model[idx].valid) return COMMIT_OK;
+    if (!model[idx].valid) return any_users(idx) ? COMMIT_WAIT : COMMIT_OK;
     if (!gen_ahead(model[idx].gen, new_gen)) return COMMIT_BUSY;
     if (drain_pending && !gen_ahead(oldest, new_gen)) return COMMIT_WAIT;
     return COMMIT_OK;
@@ -543,12 +551,15 @@ module tb_comm;
 
     // destroy, then creation again
     check(destroys_seen == 0, "no destroy yet");
+    pulse_admit(1);
     reg_cmd(COMM_CMD_DESTROY, 1, '0);
     check(destroys_seen == 1, "destroy pulse");
     check_comm(1, "destroyed");
     pool_user_expect(1, model[1].gen, 1'b1, 1'b1, "destroyed communicator");
     commit_expect(1, 8'd3, COMMIT_INVALID, "commit after destroy");
     reg_cmd(COMM_CMD_SHADOW, 1, random_entry());
+    commit_expect(1, 8'd77, COMMIT_WAIT, "create while a context of the old one lives");
+    pulse_release(1, model[1].gen);
     commit_expect(1, 8'd77, COMMIT_OK, "create after destroy");
     check_comm(1, "recreated");
 

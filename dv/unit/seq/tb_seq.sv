@@ -266,6 +266,7 @@ module tb_seq;
   int open_segments[N_CTX];
   int max_open_segments;
   int mass_destroy_cycles;
+  int mass_destroy_16;
   int hd_posts;
 
   function automatic string send_key(int step, int chunk, string src, int slot);
@@ -943,6 +944,35 @@ module tb_seq;
     end
   end
 
+  // An aborted context owes one abort packet per partner, and its slot is not
+  // admitted again until the packets have been handed on.
+  int ctx_handed[N_CTX];
+  int ctx_owed[N_CTX];
+  int owed_at_cpl;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_abort.ctl_valid && u_dut.u_abort.ctl_ready) begin
+      ctx_handed[u_dut.u_abort.ctl_ctx]++;
+    end
+    if (rst_n && u_dut.cpl_done_valid && u_dut.ctx_abort[u_dut.cpl_done_ctx]) begin
+      automatic int ctx = int'(u_dut.cpl_done_ctx);
+      automatic int comm = ctx_comm[ctx];
+      ctx_owed[ctx] = partners(comm_p[comm], comm_rank[comm]);
+      if (ctx_handed[ctx] < ctx_owed[ctx]) owed_at_cpl++;
+    end
+    if (rst_n && u_dut.admit_valid) begin
+      automatic int ctx = int'(u_dut.admit_ctx);
+      check(ctx_handed[ctx] == ctx_owed[ctx], $sformatf(
+            "context %0d admitted with %0d of its %0d abort packets handed on",
+            ctx,
+            ctx_handed[ctx],
+            ctx_owed[ctx]
+            ));
+      ctx_handed[ctx] = 0;
+      ctx_owed[ctx]   = 0;
+    end
+  end
+
   // track contexts: bookkeeping at admission
   always @(posedge clk) begin
     if (rst_n && u_dut.admit_valid) begin
@@ -1105,6 +1135,9 @@ module tb_seq;
     deferrals = 0;
     max_defer_pages = 0;
     abort_packets = 0;
+    owed_at_cpl = 0;
+    foreach (ctx_handed[c]) ctx_handed[c] = 0;
+    foreach (ctx_owed[c]) ctx_owed[c] = 0;
     hd_posts = 0;
     max_open_segments = 0;
     always_ready = 1'b0;
@@ -1242,12 +1275,14 @@ module tb_seq;
     claim_phase();
     abort_phase();
     turnaround_phase();
-    mass_destroy_phase();
+    mass_destroy_phase(16);
+    mass_destroy_16 = mass_destroy_cycles;
+    mass_destroy_phase(64);
 
     $display(
-        "tb_seq: %0d checks, %0d errors, %0d deferrals, %0d abort packets, %0d segment posts, %0d segments open at most, pair done to post %0d cycles, destroy of 16 in %0d cycles, %s",
-        checks, errors, deferrals, abort_packets, hd_posts, max_open_segments, turn_max,
-        mass_destroy_cycles, (errors == 0) ? "PASS" : "FAIL");
+        "tb_seq: %0d checks, %0d errors, %0d deferrals, %0d abort packets (%0d completions ahead of theirs), %0d segment posts, %0d segments open at most, pair done to post %0d cycles, destroy of 16 in %0d cycles and of 64 in %0d, %s",
+        checks, errors, deferrals, abort_packets, owed_at_cpl, hd_posts, max_open_segments,
+        turn_max, mass_destroy_16, mass_destroy_cycles, (errors == 0) ? "PASS" : "FAIL");
     $finish;
   end
 
@@ -1338,6 +1373,15 @@ module tb_seq;
     if (cpls.size() != 0) begin
       check(cpls[0].status == reason, $sformatf("%s: status %s", what, cpls[0].status.name()));
     end
+    // the abort packets may still leave after the completion
+    waited = 0;
+    while (comm_abort_packets[comm] < partners(
+        comm_p[comm], comm_rank[comm]
+    ) && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (10) @(negedge clk);
     check(comm_abort_packets[comm] == partners(comm_p[comm], comm_rank[comm]), $sformatf(
           "%s: %0d abort packets for %0d partners",
           what,
@@ -1480,16 +1524,17 @@ module tb_seq;
   // Sixteen live collectives of one communicator on 4,096 ranks (12 partners
   // each) are destroyed at once. The destroy must end within 512 cycles of the
   // last load or write-back of its contexts, with every page back.
-  task automatic mass_destroy_phase();
+  task automatic mass_destroy_phase(int count);
     automatic int waited = 0;
     automatic int running;
     automatic int took;
+    automatic int packets;
     create_comm(MASS_COMM, 4096, 0, 2, 0);
     max_latency = 150;
     mass_cpls = 0;
     mass_cnt_aborts = 0;
     mass_packets.delete();
-    for (int n = 0; n < 16; n++) begin
+    for (int n = 0; n < count; n++) begin
       post_cmd(MASS_COMM % N_RINGS, allreduce(MASS_COMM, 40000, {48'h4D41_5353, 16'(n)}, 1'b0));
     end
     do begin
@@ -1499,8 +1544,8 @@ module tb_seq;
       for (int c = 0; c < N_CTX; c++) begin
         if (u_dut.ctx_run[c] && ctx_comm[c] == MASS_COMM) running++;
       end
-    end while (running < 16 && waited < 20000);
-    check(running == 16, $sformatf("destroy of many: %0d collectives running", running));
+    end while (running < count && waited < 20000);
+    check(running == count, $sformatf("destroy of many: %0d collectives running", running));
     // the eight-rank communicators keep the other queues busy meanwhile
     for (int c = 15; c < 23; c++) begin
       post_cmd(c % N_RINGS, allreduce(c, 40000, 64'h6000 + 64'(c), 1'b0));
@@ -1515,14 +1560,14 @@ module tb_seq;
     @(negedge clk);
     regs_comm_cmd_valid <= 1'b0;
     waited = 0;
-    while (mass_cpls < 16 && waited < 5000) begin
+    while (mass_cpls < count && waited < 5000) begin
       @(negedge clk);
       waited++;
     end
     repeat (4) @(negedge clk);
     took = int'((mass_cpl_at - ((mass_dma_at > mass_destroy_at) ? mass_dma_at : mass_destroy_at)) / 2);
     mass_destroy_cycles = took;
-    check(mass_cpls == 16 && took < 512, $sformatf(
+    check(mass_cpls == count && took < 512, $sformatf(
           "destroy of many: %0d completions, the last %0d cycles after the destroy and the last transfer",
           mass_cpls,
           took
@@ -1532,16 +1577,26 @@ module tb_seq;
         check(cpls[i].status == ST_ABORT_DESTROY, "destroy of many: status");
       end
     end
-    check(mass_packets.size() == 16, $sformatf(
+    // the abort packets follow at their own pace
+    waited = 0;
+    do begin
+      packets = 0;
+      foreach (mass_packets[seq]) packets += mass_packets[seq];
+      @(negedge clk);
+      waited++;
+    end while (packets < 12 * count && waited < 20000);
+    check(mass_packets.size() == count, $sformatf(
           "destroy of many: packets for %0d collectives", mass_packets.size()));
     foreach (mass_packets[seq]) begin
       check(mass_packets[seq] == 12, $sformatf(
             "destroy of many: %0d abort packets for seq %0d", mass_packets[seq], seq));
     end
-    check(mass_cnt_aborts == 16, $sformatf("destroy of many: %0d abort counts", mass_cnt_aborts));
+    check(mass_cnt_aborts == count, $sformatf("destroy of many: %0d abort counts", mass_cnt_aborts
+          ));
     always_ready = 1'b0;
     wait_rings_empty(100000);
-    check(cpls.size() == 16 + 8, $sformatf("destroy of many: %0d completions in all", cpls.size()));
+    check(cpls.size() == count + 8, $sformatf("destroy of many: %0d completions in all", cpls.size()
+          ));
     foreach (cpls[i]) begin
       if (cpls[i].user_tag[63:16] != 48'h4D41_5353) begin
         check(cpls[i].status == ST_OK, "destroy of many: other collectives complete");
