@@ -350,6 +350,37 @@ they go even if the context never posted. When the drain beat has been
 written, no send of the context is in flight and its pool entries are free,
 the sequencer frees its pages and posts the abort completion.
 
+Abort packets
+-------------
+
+An aborted context owes one abort packet to each partner of its schedule, at
+most 12. A destroy of 64 contexts on a 4,096-rank communicator therefore owes
+768 packets, and at one header beat each they cannot all leave within the
+destroy's 512 cycles, let alone while other communicators use TX. So the
+packets do not hold up anything the destroy is measured by. The context hands
+them to the issue pipeline from its kill on, one context at a time, but its
+page return and its completion go ahead without them.
+
+What a packet needs is the context's key, its reason, its own rank and the
+partner handles, and all of it is in the context slot and its snapshot. We
+keep the slot instead of copying it out. After its completion the context is
+no longer live and its receive key is cleared, but its slot stays taken until
+the last packet has been handed over, and only then does it go back to the
+free list and release its generation user. That bounds the packets owed at
+any time to 64 × 12 with no extra storage. A slot held like this still counts
+in the drain of its generation, and a commit that creates a destroyed
+communicator again waits until no slot of the old one is left. Without that
+wait, a late abort packet of the old incarnation could reach a peer that
+already runs the new one on the same generation and sequence number.
+
+Abort packets go into the issue pipeline at most every second cycle, ahead of
+everything else in their cycle, so they are never starved. In the other
+cycles completions go first and then posts, loads and write-backs, so the
+completions and queued work of the aborted contexts keep moving. The
+sequencer's unit test destroys 64 contexts of a 4,096-rank communicator and
+measures 275 cycles from the destroy, or the last load or write-back of its
+contexts, to the last completion (``make test``, unit/seq).
+
 An ``OK`` commit tells the pool its communicator and new generation. The pool
 marks the communicator's entries of the generations the commit retired, and
 then compares the 64 context keys with them, one key a cycle. A marked entry

@@ -448,10 +448,11 @@ ignore writes. Writes to read-only registers are ignored, and the write-only
      - free-page and pool lists are initialised after reset
    * - 1
      - ``IDLE``
-     - no context is live
+     - no context is live and no context owes abort packets
    * - 2
      - ``QUIESCED``
-     - ``CONTROL.QUIESCE`` is set and no context is live
+     - ``CONTROL.QUIESCE`` is set, no context is live and no context owes
+       abort packets
    * - 3
      - ``COMM_BUSY``
      - copy of ``COMM_STATUS.BUSY``
@@ -460,7 +461,10 @@ ignore writes. Writes to read-only registers are ignored, and the write-only
      - number of live contexts, 0 to 64
 
 A context is live from its admission until its completion has been accepted
-for writing, including any time it waits for room in its completion queue.
+for writing, including any time it waits for room in its completion queue. An
+aborted context may then still owe abort packets (see Abort). It is no longer
+live and the live count leaves it out, but ``IDLE`` and ``QUIESCED`` wait for
+it.
 
 Ring and queue registers, at offsets from the ring or queue base:
 
@@ -858,6 +862,11 @@ row:
        destroy
      - ``INVALID_COMM``
      - none
+   * - communicator invalid, shadow written, and a context or pool entry
+       of its destroyed incarnation is still there
+     - none yet
+     - the commit waits at its ring head, blocking that ring only, until they
+       are gone, and is then decided again from the first row
    * - communicator invalid, shadow written
      - ``OK``
      - creates the communicator (see Creation)
@@ -877,9 +886,12 @@ row:
      - the shadow entry becomes active, the generation becomes the new one,
        the next sequence number becomes 0 and the shadow is marked unwritten
 
-Every rank gets the same answer from the first four rows because they depend
-only on what software did. A drain ends at a different time on each rank,
-which is why a drain makes the commit wait instead of refusing it.
+Every rank gets the same answer from the rows that give a status because they
+depend only on what software did. A drain, or the end of a destroyed
+incarnation, comes at a different time on each rank, which is why it makes
+the commit wait instead of refusing it. A context of a destroyed incarnation
+is there until it has posted its completion and sent its abort packets (see
+Abort), and a pool entry until it is freed.
 
 On an ``OK`` commit, pool entries of the communicator whose generation is not
 the new one or ahead of it, and that no live context will claim, are freed and
@@ -913,7 +925,8 @@ An ``OK`` commit on a valid communicator leaves the previous generation
 undrained. An undrained generation may still have packets in the transport,
 and a commit that would make such a generation look ahead of the active one
 must wait. The drain ends when no context and no pool entry of any generation
-older than the active one is live, and ``DRAIN_QUIET`` cycles have passed
+older than the active one is live and no such context owes abort packets, and
+``DRAIN_QUIET`` cycles have passed
 since the later of the commit and the end of the last such user. Software must
 set ``DRAIN_QUIET`` to at least the transport's longest delivery time.
 
@@ -949,7 +962,8 @@ Admission and scratch
 ---------------------
 
 A collective (``ALLREDUCE`` or ``BARRIER`` that passed its checks) is admitted
-when a context is free (64 in all), its communicator is valid and enough
+when a context is free (64 in all, and a context that owes abort packets is
+not free), its communicator is valid and enough
 scratch pages (256 pages of 1 KiB) are free for its reservation. At admission
 it takes the next sequence number and a copy of the active entry.
 
@@ -1525,11 +1539,17 @@ Abort
 A context aborts for one of four reasons: ``ABORT_DESTROY``,
 ``ABORT_WATCHDOG``, ``PEER_ABORT`` or ``MISMATCH``. From the abort on it sends
 no new data packet, but a packet already started is sent to its end and issued
-AXI bursts complete. Data packets steered to it are discarded. It sends one
-abort packet to each distinct partner of its schedule (the handles its
-schedule uses), frees its pages once its last combine has drained and frees
-its pool entries. It then posts a completion with its reason, its sequence
-number and its generation.
+AXI bursts complete. Data packets steered to it are discarded. It frees its
+pages once its last combine has drained and frees its pool entries. It then
+posts a completion with its reason, its sequence number and its generation.
+
+It also sends one abort packet to each distinct partner of its schedule (the
+handles its schedule uses), at most 12. The completion does not wait for
+them, so they may leave before or after it, and after data packets of our
+later collectives on the same connection. Until the last one has left, the
+context owes abort packets. It is not live, but it is not free for a new
+admission either, it still counts in the drain of its generation, and a
+commit that creates its communicator again waits for it.
 
 Destroy
 ~~~~~~~
@@ -1543,7 +1563,8 @@ take its register-command time. A destroy finishes within 512 cycles after the
 last AXI burst issued for its contexts has retired, with the transport
 accepting, and by then every page and pool block of the communicator is free
 again. The abort completions may wait longer for room in their completion
-queues.
+queues. The bound does not depend on the number of abort packets, which may
+still be leaving after it.
 
 Watchdog
 ~~~~~~~~
@@ -1564,8 +1585,8 @@ is recorded in an 8-entry table by ``comm``, ``gen`` and ``seq``. A record
 that is already present is not added twice. When the table is full, the oldest
 record is dropped and counted (``EARLY_ABORT_DROP``). A collective admitted
 with a matching record takes its sequence number, sends no data, sends abort
-packets to its partners and completes with ``PEER_ABORT``. The record is then
-removed.
+packets to its partners as any aborted context does and completes with
+``PEER_ABORT``. The record is then removed.
 
 Counters
 --------
@@ -1645,8 +1666,8 @@ Quiesce
 Setting ``CONTROL.QUIESCE`` stops the engine from taking new commands.
 Doorbells are still recorded, and commands already taken run to completion. A
 command whose admission had already started may still be taken. ``QUIESCED``
-is set once no context is live and no command is being taken, and it stays set
-while ``QUIESCE`` stays set. Completions of the last contexts may still be on
+is set once no context is live, no context owes abort packets and no command is
+being taken, and it stays set while ``QUIESCE`` stays set. Completions of the last contexts may still be on
 their way to host memory, and ``CQ_TAIL`` shows when they land. Clearing
 ``QUIESCE`` resumes taking commands.
 
@@ -1717,6 +1738,11 @@ Where requests meet
    * - destroy and an abort of the same context
      - One completion is posted, with the first reason that reached the
        context. When both arrive together, either reason may be reported.
+   * - abort packets and later traffic of the aborting engine
+     - An abort packet may follow the collective's completion, a commit of its
+       communicator and data packets of later collectives on the same
+       connection. The peer classifies each packet as it arrives, as in
+       Classification.
    * - abort packet and admission of the same collective
      - The abort is either recorded and found at admission or hits the live
        context. The collective completes with ``PEER_ABORT`` either way.

@@ -73,11 +73,14 @@ answers it with ``COMMIT_OK`` (the shadow bank becomes active, the generation
 is the new one, the next sequence number is 0), ``COMMIT_BUSY`` (the new
 generation is not 1 to 127 ahead of the active one), ``COMMIT_WAIT`` (an older
 generation is still draining and the new one would be more than 127 ahead of
-the oldest undrained one; nothing changed and the command is deferred) or
-``COMMIT_INVALID`` (no shadow entry was written since the last commit or
-destroy). A commit to an invalid communicator with a written shadow entry
-creates it and takes any generation. ``seq_comm_release`` and
-``uxp_comm_user`` count live users of a generation down and up.
+the oldest undrained one, or the communicator is invalid and a user of its
+destroyed incarnation is still counted; nothing changed and the command is
+deferred) or ``COMMIT_INVALID`` (no shadow entry was written since the last
+commit or destroy). A commit to an invalid communicator with a written shadow
+entry and no users left creates it and takes any generation.
+``seq_comm_release`` and ``uxp_comm_user`` count users of a generation down
+and up. The sequencer releases a context when it frees it, which for an
+aborted context is after its last abort packet, not at its completion.
 ``comm_uxp_commit_valid`` pulses with ``comm_uxp_commit_comm`` and the new
 generation in ``comm_uxp_commit_gen`` in the cycle that an ``OK`` commit
 (creation included) answers the sequencer, so the pool can free the entries of

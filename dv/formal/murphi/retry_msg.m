@@ -260,7 +260,8 @@ ruleset r: rank_t do
 endruleset;
 
 -- commit between the two collectives: early records of other generations
--- and pool entries of older ones go
+-- and pool entries of older ones go. The rank's own collective of the older
+-- generation has ended, so no live context will claim such an entry.
 ruleset r: rank_t do
   rule "commit"
     coll[r] = 0 & (phase[r] = DONE | phase[r] = ABORTED)
