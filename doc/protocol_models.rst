@@ -3,8 +3,9 @@ Protocol models
 
 The retry protocol and the match pipeline that enforces it were checked with
 two Murphi models before their RTL was written. ``make model`` runs both with
-Rumur (outside CI) and fails unless each reports no error. Both finish within
-ten seconds.
+Rumur (outside CI) and fails unless each reports no error. The match pipeline
+model finishes in well under a second and the message model in under half a
+minute.
 
 Message model
 -------------
@@ -34,7 +35,7 @@ rank holds all three contributions, that a retry never finds its source
 released, that no data of an ended collective arrives in a run without an
 abort, that no pool entry is left behind, and that from every state the run
 can still end with every channel empty and no abort packet owed. It explores
-about 70,000 states in a few seconds.
+69,505 states.
 
 Match pipeline model
 --------------------
