@@ -83,8 +83,9 @@ latency. Outside CI, `make model` runs the Murphi protocol models,
 | per-step turnaround, pool-hit path, from the step partner's beat alone | at most 32 cycles | 32 to 50 cycles | `make test` (turnaround_p3 to _p17, printed as information) |
 | p = 2, partner's last beat in to the first result write beat | at most 32 cycles | 24 cycles | `make test` (turnaround_p2) |
 | TX payload cycles, 1 MiB FP32, eight ranks, 16 KiB chunks | at least 90% | 51.0% (lowest rank) | `make test` (bandwidth) |
-| RX stall during a commit on another communicator, 200 commits and 20 destroys under load | at most 16 cycles | 13 cycles | `make test` (reconfig) |
-| destroy to abort completion after the last AXI response | at most 512 cycles | up to 580 cycles (seed 5), 174 to 406 cycles on seeds 1 to 4 | `make test` (reconfig) |
+| RX stall during a commit on another communicator, 200 commits and 20 destroys under load | at most 16 cycles | 13 to 15 cycles on seeds 1 to 5 | `make test` (reconfig) |
+| destroy to abort completion after the last AXI response | at most 512 cycles | up to 657 cycles (seed 5) and 549 cycles (seed 1), 146 to 194 cycles on seeds 2 to 4 | `make test` (reconfig) |
+| destroy of 64 contexts of a 4,096-rank communicator to the last abort completion | at most 512 cycles | 275 cycles | `make test` (unit/seq) |
 | line and branch coverage of the RTL | 90% | 98.4% of lines, 98.7% of branches overall, three files below 90% | `make coverage` |
 | planted faults | every one killed or proved equivalent, at most two waived | 25 killed, 3 survived, 1 proved equivalent, 1 waived | `make mutants` |
 | proofs | all pass | 8 proofs, 5 covers, 6 simulations pass | `make formal` |
@@ -123,12 +124,22 @@ built. The failing tests stay in the suite and are listed in
   after global routing. Layout of the whole block, a gate-level test of the
   netlist and its reset from X have not been run.
 - AXI read and write error responses are not reported.
-- With seed 5 of the reconfiguration test one destroy posts its abort
-  completion 580 cycles after the destroy, against the 512-cycle bound
-  (reconfig). The aborting context waits about 540 cycles for loads and
-  write-backs that the DMA engine had accepted but not yet issued, because the
-  DMA engine has no way to drop a queued request of an aborted context.
-- A destroy meets its 512-cycle bound only while the abort packets of all its
-  contexts fit at one per cycle, about 40 contexts of 12 partners.
+- With seeds 5 and 1 of the reconfiguration test some destroys on engine 1
+  post their abort completions up to 657 and 549 cycles after the destroy,
+  against the 512-cycle bound (reconfig). The aborting context waits for loads
+  and write-backs that the DMA engine had accepted but not yet issued, because
+  the DMA engine has no way to drop a queued request of an aborted context.
+  Before the ring-weight change, which changes the timing of admissions, seed
+  1 met the bound and seed 5 measured 580 cycles. With that change alone seed
+  5 measures 862 cycles.
+- The kill of an aborted context waits until its sends already queued in the
+  packet builder have left, and such a send may first wait for its host
+  payload behind other sends, so a destroy can miss its bound while the send
+  queue is long. The packet builder should drop a queued send of an aborting
+  context at the head without its payload.
+- An aborted context keeps its slot until its abort packets have left, at most
+  one every second cycle. A destroy of 64 contexts of 12 partners owes 768
+  packets, so the last slot is free again no sooner than 1,536 cycles later,
+  and an admission may wait that long.
 - The increment cache of the counters holds the receive port when nearly full,
   so adversarial counter traffic slows reception rather than losing counts.
