@@ -8,6 +8,7 @@ module erm_seq_ctx_chk
     input ctx_id_t                   admit_ctx,
     input npages_t                   admit_pages,
     input logic          [N_CTX-1:0] is_free,
+    input logic          [N_CTX-1:0] in_notice,
     input logic                      free_ctx_valid,
     input erm_ctx_key_t  [N_CTX-1:0] keys_q,
     input logic                      alloc_done_valid,
@@ -76,9 +77,10 @@ module erm_seq_ctx_chk
   a_key_while_live :
   assert property (cpl_done_valid |-> keys_q[cpl_done_ctx].valid);
 
+  // a context that only owes abort packets is not live
   a_live_count :
   assert property (1'b1 |=> seq_regs_live_count == (CTX_W + 1)'(N_CTX - $countones(
-      $past(is_free)
+      $past(is_free | in_notice)
   )));
 
   // pages, never 0 because a collective takes at least two chunk buffers

@@ -274,12 +274,15 @@ module erm_seq_ctx_prop
 
   // Invariants of the context table that make the properties above inductive
   localparam logic [2:0] STATE_FREE = 3'd0;
+  localparam logic [2:0] STATE_NOTIFY = 3'd5;
   localparam logic [2:0] STATE_CPL = 3'd6;
 
   for (genvar c = 0; c < N_CTX; c++) begin : g_ctx
     a_live_state :
     assert property (@(posedge clk) disable iff (!rst_n)
-        live_q[c] == (u_ctx.state_q[c] != STATE_FREE) && live_q[c] == ctx_keys[c].valid);
+        live_q[c] == ((u_ctx.state_q[c] != STATE_FREE) && (u_ctx.state_q[c] != STATE_NOTIFY)) &&
+        live_q[c] == ctx_keys[c].valid);
+
 
     a_cpl_out_state :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -287,7 +290,8 @@ module erm_seq_ctx_prop
 
     a_cpl_sent_state :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !u_ctx.cpl_sent_q[c] || u_ctx.state_q[c] == STATE_CPL || u_ctx.state_q[c] == STATE_FREE);
+        !u_ctx.cpl_sent_q[c] || u_ctx.state_q[c] == STATE_CPL || u_ctx.state_q[c] == STATE_FREE ||
+        u_ctx.state_q[c] == STATE_NOTIFY);
 
     a_cpl_sent_once :
     assert property (@(posedge clk) disable iff (!rst_n)

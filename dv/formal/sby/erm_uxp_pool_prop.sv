@@ -43,6 +43,10 @@ module erm_uxp_pool_prop
     input logic                               commit_valid,
     input comm_id_t                           commit_comm,
     input logic     [               1:0]      commit_gen,
+    input logic                               retired_valid,
+    input comm_id_t                           retired_comm,
+    input logic     [               1:0]      retired_gen,
+    input logic                               retired_gone,
     input logic                               stale_ready
 );
 
@@ -144,6 +148,10 @@ module erm_uxp_pool_prop
       .commit_valid     (commit_valid),
       .commit_comm      (commit_comm),
       .commit_gen       (gen_t'(commit_gen)),
+      .retired_valid    (retired_valid),
+      .retired_comm     (retired_comm),
+      .retired_gen      (gen_t'(retired_gen)),
+      .retired_gone     (retired_gone),
       .stale_valid      (stale_valid),
       .stale_comm       (stale_comm),
       .stale_ready      (stale_ready),
