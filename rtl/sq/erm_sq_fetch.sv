@@ -6,8 +6,9 @@
 // batch request per cycle goes to the DMA engine. Staged head commands are
 // offered in weighted round-robin order with at most one offer per ring between
 // offer and result, and a deferred ring sleeps until its pages and a free
-// context are there, or for 64 cycles. A fetch beat with an error stops its
-// ring like a disable that keeps head and tail, until SQ_CTRL is written.
+// context are there, or for 64 cycles while a context is free. A fetch beat
+// with an error stops its ring like a disable that keeps head and tail, until
+// SQ_CTRL is written.
 module erm_sq_fetch
   import erm_pkg::*;
 (
@@ -51,6 +52,7 @@ module erm_sq_fetch
   localparam int unsigned REQS_W = $clog2(REQ_DEPTH + 1);
   localparam int unsigned WAKE_CYCLES = 64;
   localparam int unsigned WAIT_W = $clog2(WAKE_CYCLES);
+  localparam npages_t PAGES_NEVER = '1;
   localparam int unsigned CMD_ALIGN_W = $clog2(CMD_BYTES);
   localparam int unsigned BYTES_W = $bits(sq_dma_fetch.bytes);
 
@@ -134,6 +136,7 @@ module erm_sq_fetch
   ring_id_t offer_ring_q;
   ring_idx_t offer_head_q;
   logic refund;
+  logic used;
 
   assign running = all_sq_init_done && !regs_all_ctl.quiesce;
 
@@ -299,22 +302,25 @@ module erm_sq_fetch
   end
 
   assign refund = seq_sq_result_valid && !seq_sq_result_taken && !flush_q[seq_sq_result_ring];
+  assign used   = seq_sq_result_valid && seq_sq_result_taken && !flush_q[seq_sq_result_ring];
 
   erm_wrr_arb #(
       .N       (N_RINGS),
       .WEIGHT_W(WEIGHT_W)
   ) u_offer_arb (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .req         (offer_req),
-      .hold        (offer_hold),
-      .weight      (weights),
-      .gnt_accept  (offer_start),
-      .refund_valid(refund),
-      .refund_idx  (seq_sq_result_ring),
-      .gnt         (unused_offer_gnt),
-      .gnt_idx     (offer_ring),
-      .gnt_valid   (offer_any)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req          (offer_req),
+      .hold         (offer_hold),
+      .weight       (weights),
+      .gnt_accept   (offer_start),
+      .result_valid (seq_sq_result_valid),
+      .result_idx   (seq_sq_result_ring),
+      .result_taken (used),
+      .result_refund(refund),
+      .gnt          (unused_offer_gnt),
+      .gnt_idx      (offer_ring),
+      .gnt_valid    (offer_any)
   );
 
   assign offer_free  = !offer_valid_q || seq_sq_cmd_ready;
@@ -366,6 +372,7 @@ module erm_sq_fetch
         logic wake;
         logic fail;
         ring_idx_t head_next;
+        logic timer_up;
         count_t land_cmds;
         reqs_t requests_next;
         reqs_t stale_next;
@@ -380,8 +387,14 @@ module erm_sq_fetch
         taken = result && seq_sq_result_taken && !flush_q[r];
         fail = land_fail && (land_ring == ring_id_t'(r));
         head_next = taken ? (head_q[r] + 1'b1) & mask : head_q[r];
+
+        // A head that waits for pages is only offered again while a context is
+        // free, and its timer holds at the end until one is. Offers that could
+        // not be taken would otherwise race the real ones when a context frees,
+        // and the ring weights would not hold.
+        timer_up = (wait_q[r] == WAIT_W'(WAKE_CYCLES - 1));
         wake = ((free_pages_q >= need_pages_q[r]) && ctx_avail_q) ||
-            (wait_q[r] == WAIT_W'(WAKE_CYCLES - 1));
+            (timer_up && (ctx_avail_q || (need_pages_q[r] == PAGES_NEVER)));
 
         requests_next = requests_q[r] + reqs_t'(issue) - reqs_t'(land && land_last);
         stale_next = stale_q[r] - reqs_t'(land && land_last && land_discard);
@@ -441,7 +454,9 @@ module erm_sq_fetch
             end
           end
           RING_DEFERRED: begin
-            wait_q[r] <= wait_q[r] + 1'b1;
+            if (!timer_up) begin
+              wait_q[r] <= wait_q[r] + 1'b1;
+            end
             if (wake || !regs_sq_cfg[r].enable) begin
               state_q[r] <= RING_IDLE;
             end

@@ -85,8 +85,9 @@ latency. Outside CI, `make model` runs the Murphi protocol models,
 | per-step turnaround, pool-hit path, from the step partner's beat alone | at most 32 cycles | 32 to 50 cycles | `make test` (turnaround_p3 to _p17, printed as information) |
 | p = 2, partner's last beat in to the first result write beat | at most 32 cycles | 24 cycles | `make test` (turnaround_p2) |
 | TX payload cycles, 1 MiB FP32, eight ranks, 16 KiB chunks | at least 90% | 51.0% (lowest rank) | `make test` (bandwidth) |
-| RX stall during a commit on another communicator, 200 commits and 20 destroys under load | at most 16 cycles | 13 cycles | `make test` (reconfig) |
-| destroy to abort completion after the last AXI response | at most 512 cycles | up to 572 cycles (seed 5) | `make test` (reconfig) |
+| RX stall during a commit on another communicator, 200 commits and 20 destroys under load | at most 16 cycles | 13 to 15 cycles on seeds 1 to 5 | `make test` (reconfig) |
+| destroy to abort completion after the last AXI response | at most 512 cycles | over the bound on seed 5 (572 to 657 cycles measured before the two destroy changes were merged), 146 to 194 cycles on seeds 2 to 4 | `make test` (reconfig) |
+| destroy of 64 contexts of a 4,096-rank communicator to the last abort completion | at most 512 cycles | 275 cycles | `make test` (unit/seq) |
 | line and branch coverage of the RTL | 90% | 98.4% of lines, 98.7% of branches overall, three files below 90% | `make coverage` |
 | planted faults | every one killed or proved equivalent, at most two waived | 25 killed, 3 survived, 1 proved equivalent, 1 waived | `make mutants` |
 | proofs | all pass | 8 proofs, 5 covers, 6 simulations pass | `make formal` |
@@ -112,15 +113,10 @@ built. The failing tests stay in the suite and are listed in
 - The pool-hit turnaround, counted from the step partner's beat alone, takes up
   to 50 cycles (p = 6) against 32. Counted from the later of the two receives
   that feed the step, it meets the target.
-- While every context is busy and rings are re-offered on their 64-cycle
-  timer, admissions do not follow the ring weights (wrr_shares).
 - `make mutants` leaves three planted faults alive (rows 17, 22 and 25: a DMA
   read request in the cycle after reset, a replay's truncation report and a
   broken pool chain), and `make coverage` finds three files below 90%.
   Neither target runs in CI until it passes.
-- After a commit, a pool entry of a retired generation is freed only for the
-  most recently committed communicator. An older one waits for its
-  communicator's next commit or destroy.
 - Layout: erm_dma misses hold by 5.7 ps at a reorder-buffer macro pin, and
   erm_comm_table, erm_coll_seq and erm_uxp do not route cleanly next to their
   register-file macros. erm_uxp also has an unregistered path from
@@ -141,7 +137,14 @@ built. The failing tests stay in the suite and are listed in
 - A write-back burst issued just before its context aborts may write
   unspecified bytes to the destination, because lines of an aborting context
   are no longer read from scratch.
-- A destroy meets its 512-cycle bound only while the abort packets of all its
-  contexts fit at one per cycle, about 40 contexts of 12 partners.
+- The kill of an aborted context waits until its sends already queued in the
+  packet builder have left, and such a send may first wait for its host
+  payload behind other sends, so a destroy can miss its bound while the send
+  queue is long. The packet builder should drop a queued send of an aborting
+  context at the head without its payload.
+- An aborted context keeps its slot until its abort packets have left, at most
+  one every second cycle. A destroy of 64 contexts of 12 partners owes 768
+  packets, so the last slot is free again no sooner than 1,536 cycles later,
+  and an admission may wait that long.
 - The increment cache of the counters holds the receive port when nearly full,
   so adversarial counter traffic slows reception rather than losing counts.
