@@ -927,3 +927,113 @@ int erm_engine_command(struct erm_engine_model *e, const struct erm_cmd *cmd,
     s->next_seq++;
     return ERM_CMD_COLLECTIVE | ERM_CMD_GEN_KNOWN;
 }
+
+/* host memory errors */
+
+/* A read of a buffer fills scratch or a packet, and a write of one is a write-back or
+ * received payload, depending on the schedule, so either client is accepted. */
+unsigned erm_host_err_clients(unsigned area, int write)
+{
+    switch (area) {
+    case ERM_ERR_AREA_RING: return write ? 0u : 1u << ERM_ERR_CLIENT_FETCH;
+    case ERM_ERR_AREA_QUEUE: return write ? 1u << ERM_ERR_CLIENT_CPL : 0u;
+    case ERM_ERR_AREA_BUFFER:
+        if (write)
+            return (1u << ERM_ERR_CLIENT_WB) | (1u << ERM_ERR_CLIENT_HOSTWR);
+        return (1u << ERM_ERR_CLIENT_LOAD) | (1u << ERM_ERR_CLIENT_SEND);
+    default: return 0u;
+    }
+}
+
+void erm_engine_host_error(struct erm_engine_model *e, unsigned clients, unsigned index, int write,
+                           int decerr, uint64_t addr)
+{
+    struct erm_host_err *h = &e->host_err;
+
+    h->count++;
+    if (h->valid) {
+        h->more = 1;
+    } else {
+        h->valid = 1;
+        h->write = write != 0;
+        h->decerr = decerr != 0;
+        h->clients = clients;
+        h->index = (clients & ((1u << ERM_ERR_CLIENT_FETCH) | (1u << ERM_ERR_CLIENT_CPL))) ?
+                       index & 0xFu : 0u;
+        h->addr = addr;
+    }
+    if (clients == 1u << ERM_ERR_CLIENT_FETCH)
+        h->ring_error |= (uint16_t)(1u << (index & 0xFu));
+    if (clients == 1u << ERM_ERR_CLIENT_CPL) {
+        h->cq_error |= (uint16_t)(1u << (index & 0xFu));
+        h->cpl_drops++;
+    }
+}
+
+void erm_engine_host_err_clear(struct erm_engine_model *e)
+{
+    struct erm_host_err *h = &e->host_err;
+
+    h->valid = 0;
+    h->more = 0;
+    h->write = 0;
+    h->decerr = 0;
+    h->clients = 0;
+    h->index = 0;
+    h->addr = 0;
+}
+
+void erm_engine_ring_restart(struct erm_engine_model *e, unsigned ring)
+{
+    e->host_err.ring_error &= (uint16_t)~(1u << (ring & 0xFu));
+}
+
+void erm_engine_cq_disable(struct erm_engine_model *e, unsigned cq)
+{
+    e->host_err.cq_error &= (uint16_t)~(1u << (cq & 0xFu));
+}
+
+/* A completion for a queue in its error state is dropped and counted. */
+int erm_engine_cpl_dropped(struct erm_engine_model *e, unsigned cq)
+{
+    if (!(e->host_err.cq_error & (1u << (cq & 0xFu))))
+        return 0;
+    e->host_err.cpl_drops++;
+    return 1;
+}
+
+/* HOST_ERR_STATUS as the model expects it, naming the lowest client it accepts */
+uint32_t erm_engine_host_err_status(const struct erm_engine_model *e)
+{
+    const struct erm_host_err *h = &e->host_err;
+    unsigned client = 0;
+
+    if (!h->valid)
+        return 0;
+    while (client < 7u && !(h->clients & (1u << client)))
+        client++;
+    return ERM_HOST_ERR_VALID | (h->write ? ERM_HOST_ERR_WRITE : 0u) |
+           (h->decerr ? ERM_HOST_ERR_DECERR : 0u) | (h->more ? ERM_HOST_ERR_MORE : 0u) |
+           ((client & ERM_HOST_ERR_CLIENT_MASK) << ERM_HOST_ERR_CLIENT_SHIFT) |
+           ((h->index & ERM_HOST_ERR_INDEX_MASK) << ERM_HOST_ERR_INDEX_SHIFT);
+}
+
+/* 1 when a HOST_ERR_STATUS read agrees with the model, any accepted client allowed */
+int erm_engine_host_err_match(const struct erm_engine_model *e, uint32_t status)
+{
+    const uint32_t client_field = ERM_HOST_ERR_CLIENT_MASK << ERM_HOST_ERR_CLIENT_SHIFT;
+    unsigned client = (status >> ERM_HOST_ERR_CLIENT_SHIFT) & ERM_HOST_ERR_CLIENT_MASK;
+    uint32_t expected = erm_engine_host_err_status(e);
+
+    if ((status & ~client_field) != (expected & ~client_field))
+        return 0;
+    if (!e->host_err.valid)
+        return (status & client_field) == 0;
+    return (e->host_err.clients & (1u << client)) != 0;
+}
+
+/* A context keeps the first abort reason that reached it. */
+unsigned erm_abort_status(unsigned first, unsigned next)
+{
+    return first != ERM_ST_OK ? first : next;
+}

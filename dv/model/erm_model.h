@@ -18,6 +18,34 @@ extern "C" {
 #define ERM_MODEL_PAGE_BYTES  1024u
 #define ERM_MODEL_SCRATCH     (256u * 1024u)
 
+/* host memory errors, as the register header gives them once it has them */
+#ifndef ERM_ST_HOST_ERROR
+#define ERM_ST_HOST_ERROR       0x09u
+#endif
+#ifndef ERM_ERR_CLIENT_FETCH
+#define ERM_ERR_CLIENT_FETCH    0u
+#define ERM_ERR_CLIENT_LOAD     1u
+#define ERM_ERR_CLIENT_SEND     2u
+#define ERM_ERR_CLIENT_WB       3u
+#define ERM_ERR_CLIENT_HOSTWR   4u
+#define ERM_ERR_CLIENT_CPL      5u
+#endif
+#ifndef ERM_HOST_ERR_VALID
+#define ERM_HOST_ERR_VALID      (1u << 0)
+#define ERM_HOST_ERR_WRITE      (1u << 1)
+#define ERM_HOST_ERR_DECERR     (1u << 2)
+#define ERM_HOST_ERR_MORE       (1u << 3)
+#define ERM_HOST_ERR_CLIENT_SHIFT 4u
+#define ERM_HOST_ERR_CLIENT_MASK  0x7u
+#define ERM_HOST_ERR_INDEX_SHIFT  8u
+#define ERM_HOST_ERR_INDEX_MASK   0xFu
+#endif
+
+/* what a failed burst touched, as the testbench sees it from the address */
+#define ERM_ERR_AREA_RING       0u
+#define ERM_ERR_AREA_BUFFER     1u
+#define ERM_ERR_AREA_QUEUE      2u
+
 #define ERM_STEP_FOLD         0u
 #define ERM_STEP_DOUBLING     1u
 #define ERM_STEP_ALLGATHER    33u
@@ -98,9 +126,25 @@ struct erm_comm_state {
     struct erm_comm_entry shadow;
 };
 
+/* host memory error registers and the rings and queues they stopped */
+struct erm_host_err {
+    int      valid;
+    int      more;
+    int      write;
+    int      decerr;
+    unsigned clients; /* clients the first error may name, one bit each */
+    unsigned index;
+    uint64_t addr;
+    uint32_t count;
+    uint32_t cpl_drops;
+    uint16_t ring_error;
+    uint16_t cq_error;
+};
+
 struct erm_engine_model {
     int                   ai_build;
     struct erm_comm_state comm[ERM_MODEL_N_COMM];
+    struct erm_host_err   host_err;
 };
 
 /* erm_engine_command flags */
@@ -113,6 +157,18 @@ void erm_engine_destroy(struct erm_engine_model *e, unsigned comm);
 int erm_engine_command(struct erm_engine_model *e, const struct erm_cmd *cmd,
                        struct erm_cpl *cpl, struct erm_coll *coll);
 int erm_gen_ahead(uint8_t from, uint8_t to);
+
+/* host memory errors */
+unsigned erm_host_err_clients(unsigned area, int write);
+void erm_engine_host_error(struct erm_engine_model *e, unsigned clients, unsigned index, int write,
+                           int decerr, uint64_t addr);
+void erm_engine_host_err_clear(struct erm_engine_model *e);
+void erm_engine_ring_restart(struct erm_engine_model *e, unsigned ring);
+void erm_engine_cq_disable(struct erm_engine_model *e, unsigned cq);
+int erm_engine_cpl_dropped(struct erm_engine_model *e, unsigned cq);
+uint32_t erm_engine_host_err_status(const struct erm_engine_model *e);
+int erm_engine_host_err_match(const struct erm_engine_model *e, uint32_t status);
+unsigned erm_abort_status(unsigned first, unsigned next);
 
 #ifdef __cplusplus
 }

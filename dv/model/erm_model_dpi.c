@@ -109,6 +109,69 @@ int erm_dpi_comm_gen(void *handle, int comm)
 }
 
 /* collectives */
+/* host memory errors */
+int erm_dpi_host_err_clients(int area, int write)
+{
+    return (int)erm_host_err_clients((unsigned)area, write);
+}
+
+void erm_dpi_host_error(void *handle, int clients, int index, int write, int decerr,
+                        long long addr)
+{
+    struct dpi_engine *e = (struct dpi_engine *)handle;
+
+    erm_engine_host_error(&e->model, (unsigned)clients, (unsigned)index, write, decerr,
+                          (uint64_t)addr);
+}
+
+void erm_dpi_host_err_clear(void *handle)
+{
+    erm_engine_host_err_clear(&((struct dpi_engine *)handle)->model);
+}
+
+void erm_dpi_ring_restart(void *handle, int ring)
+{
+    erm_engine_ring_restart(&((struct dpi_engine *)handle)->model, (unsigned)ring);
+}
+
+void erm_dpi_cq_disable(void *handle, int cq)
+{
+    erm_engine_cq_disable(&((struct dpi_engine *)handle)->model, (unsigned)cq);
+}
+
+int erm_dpi_cpl_dropped(void *handle, int cq)
+{
+    return erm_engine_cpl_dropped(&((struct dpi_engine *)handle)->model, (unsigned)cq);
+}
+
+/* field 0 HOST_ERR_STATUS, 1 and 2 the address halves, 3 HOST_ERR_COUNT, 4 CPL_DROP_COUNT,
+ * 5 rings in error, 6 queues in error */
+int erm_dpi_host_err_reg(void *handle, int field)
+{
+    const struct erm_host_err *h = &((struct dpi_engine *)handle)->model.host_err;
+
+    switch (field) {
+    case 0: return (int)erm_engine_host_err_status(&((struct dpi_engine *)handle)->model);
+    case 1: return (int)(uint32_t)h->addr;
+    case 2: return (int)(uint32_t)(h->addr >> 32);
+    case 3: return (int)h->count;
+    case 4: return (int)h->cpl_drops;
+    case 5: return (int)h->ring_error;
+    case 6: return (int)h->cq_error;
+    default: return 0;
+    }
+}
+
+int erm_dpi_host_err_match(void *handle, int status)
+{
+    return erm_engine_host_err_match(&((struct dpi_engine *)handle)->model, (uint32_t)status);
+}
+
+int erm_dpi_abort_status(int first, int next)
+{
+    return (int)erm_abort_status((unsigned)first, (unsigned)next);
+}
+
 static struct dpi_coll *coll_alloc(const struct erm_coll *c)
 {
     struct dpi_coll *coll = (struct dpi_coll *)calloc(1, sizeof(struct dpi_coll));

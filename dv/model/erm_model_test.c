@@ -537,6 +537,50 @@ static void test_engine(void)
     CHECK_EQ("commit after destroy", cpl.status, ERM_ST_INVALID_COMM);
 }
 
+/* the example of Host memory errors, then the ring and queue error states */
+static void test_host_errors(void)
+{
+    static struct erm_engine_model e;
+    unsigned buffer_read = erm_host_err_clients(ERM_ERR_AREA_BUFFER, 0);
+
+    erm_engine_reset(&e, 0);
+    CHECK_EQ("no error", erm_engine_host_err_status(&e), 0);
+    erm_engine_host_error(&e, buffer_read, 0, 0, 0, 0x10800);
+    CHECK_EQ("first error status", erm_engine_host_err_status(&e), 0x11);
+    CHECK_EQ("load accepted", erm_engine_host_err_match(&e, 0x11), 1);
+    CHECK_EQ("send accepted", erm_engine_host_err_match(&e, 0x21), 1);
+    CHECK_EQ("write-back refused", erm_engine_host_err_match(&e, 0x31), 0);
+    CHECK_EQ("first error address", e.host_err.addr, 0x10800);
+    CHECK_EQ("one error", e.host_err.count, 1);
+    CHECK_EQ("abort reason", erm_abort_status(ERM_ST_OK, ERM_ST_HOST_ERROR), ERM_ST_HOST_ERROR);
+    CHECK_EQ("first reason kept", erm_abort_status(ERM_ST_PEER_ABORT, ERM_ST_HOST_ERROR),
+             ERM_ST_PEER_ABORT);
+
+    /* a later write DECERR only sets MORE */
+    erm_engine_host_error(&e, erm_host_err_clients(ERM_ERR_AREA_BUFFER, 1), 0, 1, 1, 0x20000);
+    CHECK_EQ("more", erm_engine_host_err_status(&e), 0x19);
+    CHECK_EQ("two errors", e.host_err.count, 2);
+    erm_engine_host_err_clear(&e);
+    CHECK_EQ("cleared", erm_engine_host_err_status(&e), 0);
+    CHECK_EQ("count kept", e.host_err.count, 2);
+
+    /* ring 3 fetch, then queue 5 entry */
+    erm_engine_host_error(&e, erm_host_err_clients(ERM_ERR_AREA_RING, 0), 3, 0, 1, 0x4000);
+    CHECK_EQ("fetch status", erm_engine_host_err_status(&e), 0x305);
+    CHECK_EQ("ring in error", e.host_err.ring_error, 0x8);
+    erm_engine_ring_restart(&e, 3);
+    CHECK_EQ("ring restarted", e.host_err.ring_error, 0);
+    erm_engine_host_err_clear(&e);
+    erm_engine_host_error(&e, erm_host_err_clients(ERM_ERR_AREA_QUEUE, 1), 5, 1, 0, 0x8010);
+    CHECK_EQ("entry status", erm_engine_host_err_status(&e), 0x553);
+    CHECK_EQ("failed entry dropped", e.host_err.cpl_drops, 1);
+    CHECK_EQ("queue 5 drops", erm_engine_cpl_dropped(&e, 5), 1);
+    CHECK_EQ("queue 4 writes", erm_engine_cpl_dropped(&e, 4), 0);
+    CHECK_EQ("drop count", e.host_err.cpl_drops, 2);
+    erm_engine_cq_disable(&e, 5);
+    CHECK_EQ("queue 5 writes again", erm_engine_cpl_dropped(&e, 5), 0);
+}
+
 int main(void)
 {
     test_fp_add();
@@ -547,6 +591,7 @@ int main(void)
     test_plan_small();
     test_plan_consistency();
     test_engine();
+    test_host_errors();
     printf("%d passed, %d failed\n", checks - failures, failures);
     return failures != 0;
 }
