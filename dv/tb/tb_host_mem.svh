@@ -61,14 +61,34 @@ class tb_axi_burst;
   int len;
   int beat;
   longint unsigned due;
+  bit is_write;
+  bit [1:0] resp;
+  longint unsigned accept_cycle;
+  longint unsigned resp_cycle;
   longint unsigned lines[$];
   keep_t strobes[$];
+endclass
+
+// An error response for the next bursts that touch a byte range
+class tb_axi_fault;
+  bit is_write;
+  longint unsigned first;
+  longint unsigned last;
+  bit [1:0] resp;
+  int unsigned count = 1;
+  int unsigned hits;
+  tb_axi_burst bursts[$];
 endclass
 
 class tb_host_mem;
   virtual tb_axi_if vif;
   tb_cfg cfg;
   int engine;
+
+  localparam line_t ERROR_DATA = {16{64'hDEAD_0BAD_DEAD_0BAD}};
+  localparam bit [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam bit [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam bit [1:0] AXI_RESP_DECERR = 2'b11;
 
   line_t lines[longint unsigned];
   tb_region regions[$];
@@ -94,6 +114,20 @@ class tb_host_mem;
   bit log_reads;
   longint unsigned read_log_addr[$];
   longint unsigned read_log_cycle[$];
+
+  // error responses: directed faults, and a random share of bursts given in 1/10,000
+  tb_axi_fault faults[$];
+  int unsigned error_rate;
+  bit [1:0] error_resp = AXI_RESP_SLVERR;
+  bit error_mixed;
+  longint unsigned skip_first[$];
+  longint unsigned skip_last[$];
+  tb_axi_burst error_log[$];
+
+  // read data of the ready bursts by turns, one beat each, when rotate_reads is set
+  bit rotate_reads;
+  int last_read_id;
+  int unsigned id_switches;
 
   // statistics
   int unsigned read_bursts;
@@ -170,6 +204,61 @@ class tb_host_mem;
     return 1'b0;
   endfunction
 
+  // error injection
+  function tb_axi_fault add_fault(bit is_write, longint unsigned addr, int unsigned bytes,
+                                  bit [1:0] resp, int unsigned count = 1);
+    tb_axi_fault fault = new();
+    fault.is_write = is_write;
+    fault.first = addr;
+    fault.last = addr + longint'(bytes == 0 ? 1 : bytes) - 1;
+    fault.resp = resp;
+    fault.count = count;
+    faults.push_back(fault);
+    return fault;
+  endfunction
+
+  function void clear_faults();
+    faults.delete();
+    error_rate = 0;
+    skip_first.delete();
+    skip_last.delete();
+  endfunction
+
+  // a range that random errors leave alone
+  function void random_skip(longint unsigned addr, int unsigned bytes);
+    skip_first.push_back(addr);
+    skip_last.push_back(addr + longint'(bytes) - 1);
+  endfunction
+
+  // the response of a new burst: the first directed fault it touches, else perhaps a random one
+  function bit [1:0] decide_resp(tb_axi_burst burst);
+    longint unsigned first = {burst.addr[63:7], 7'd0};
+    longint unsigned last = first + longint'(burst.len + 1) * LINE_BYTES - 1;
+    foreach (faults[i]) begin
+      tb_axi_fault fault = faults[i];
+      if (fault.is_write != burst.is_write || fault.hits >= fault.count) continue;
+      if (first > fault.last || last < fault.first) continue;
+      fault.hits++;
+      fault.bursts.push_back(burst);
+      return fault.resp;
+    end
+    foreach (skip_first[i]) if (first <= skip_last[i] && last >= skip_first[i]) return AXI_RESP_OKAY;
+    if (error_rate != 0 && $urandom_range(9999) < error_rate)
+      return error_mixed ? ($urandom_range(1) ? AXI_RESP_DECERR : AXI_RESP_SLVERR) : error_resp;
+    return AXI_RESP_OKAY;
+  endfunction
+
+  function void note_error(tb_axi_burst burst);
+    if (burst.resp == AXI_RESP_OKAY) return;
+    error_log.push_back(burst);
+  endfunction
+
+  function bit burst_touches(tb_axi_burst burst, longint unsigned addr, int unsigned bytes);
+    longint unsigned first = {burst.addr[63:7], 7'd0};
+    longint unsigned last = first + longint'(burst.len + 1) * LINE_BYTES - 1;
+    return first <= addr + longint'(bytes == 0 ? 1 : bytes) - 1 && last >= addr;
+  endfunction
+
   // bus process
   task run();
     forever begin
@@ -226,6 +315,10 @@ class tb_host_mem;
       burst.addr = vif.araddr;
       burst.len  = int'(vif.arlen);
       burst.beat = 0;
+      burst.is_write = 1'b0;
+      burst.accept_cycle = tb_cycle;
+      burst.resp = decide_resp(burst);
+      note_error(burst);
       if (log_reads) begin
         read_log_addr.push_back(vif.araddr);
         read_log_cycle.push_back(tb_cycle);
@@ -254,6 +347,14 @@ class tb_host_mem;
       if (read_q[i].size() > 0 && read_q[i][0].due <= tb_cycle) ready.push_back(read_q[i][0]);
     end
     if (ready.size() == 0) return null;
+    if (rotate_reads) begin
+      tb_axi_burst next = ready[0];
+      foreach (ready[i]) begin
+        if (((ready[i].id - last_read_id - 1) & 63) < ((next.id - last_read_id - 1) & 63))
+          next = ready[i];
+      end
+      return next;
+    end
     if (!cfg.reorder) begin
       tb_axi_burst oldest = ready[0];
       foreach (ready[i]) if (ready[i].due < oldest.due) oldest = ready[i];
@@ -265,6 +366,7 @@ class tb_host_mem;
   function void step_read_data();
     if (r_shown != null && vif.rvalid) begin
       if (!vif.rready) return;
+      if (r_shown.resp != AXI_RESP_OKAY && r_shown.resp_cycle == 0) r_shown.resp_cycle = tb_cycle;
       r_shown.beat++;
       if (r_shown.beat > r_shown.len) begin
         void'(read_q[r_shown.id].pop_front());
@@ -280,10 +382,13 @@ class tb_host_mem;
       if (cfg.interleave) r_shown = null;
       return;
     end
+    if (r_shown.id != last_read_id) id_switches++;
+    last_read_id = r_shown.id;
     vif.rvalid <= 1'b1;
     vif.rid <= r_shown.id[AXI_ID_W-1:0];
-    vif.rdata <= read_line((r_shown.addr >> 7) + longint'(r_shown.beat));
-    vif.rresp <= 2'b00;
+    vif.rdata <= r_shown.resp == AXI_RESP_OKAY ?
+        read_line((r_shown.addr >> 7) + longint'(r_shown.beat)) : ERROR_DATA;
+    vif.rresp <= r_shown.resp;
     vif.rlast <= r_shown.beat == r_shown.len;
   endfunction
 
@@ -296,6 +401,10 @@ class tb_host_mem;
       burst.addr = vif.awaddr;
       burst.len  = int'(vif.awlen);
       burst.beat = 0;
+      burst.is_write = 1'b1;
+      burst.accept_cycle = tb_cycle;
+      burst.resp = decide_resp(burst);
+      note_error(burst);
       aw_q.push_back(burst);
       write_bursts++;
     end
@@ -334,8 +443,11 @@ class tb_host_mem;
             ));
       check_strobes(index, strobe);
       unack_queue_entries(index, strobe);
-      write_line(index, data, strobe);
-      check_completion_entries(index, data, strobe);
+      // a burst answered with an error leaves memory as it was
+      if (burst.resp == AXI_RESP_OKAY) begin
+        write_line(index, data, strobe);
+        check_completion_entries(index, data, strobe);
+      end
       burst.lines.push_back(index);
       burst.strobes.push_back(strobe);
       burst.beat++;
@@ -427,7 +539,8 @@ class tb_host_mem;
   function void step_write_response();
     if (b_shown != null && vif.bvalid) begin
       if (!vif.bready) return;
-      acknowledge(b_shown);
+      if (b_shown.resp == AXI_RESP_OKAY) acknowledge(b_shown);
+      else b_shown.resp_cycle = tb_cycle;
       void'(b_q[b_shown.id].pop_front());
       b_shown = null;
     end
@@ -438,7 +551,7 @@ class tb_host_mem;
     end
     vif.bvalid <= 1'b1;
     vif.bid <= b_shown.id[AXI_ID_W-1:0];
-    vif.bresp <= 2'b00;
+    vif.bresp <= b_shown.resp;
   endfunction
 
   function int unsigned writes_pending();
