@@ -6,6 +6,10 @@ class tb_axil_drv;
   bit busy;
   int unsigned accept_cycles;
 
+  // response a test expects of its next accesses, and the latest one seen
+  bit [1:0] expect_resp = 2'b00;
+  bit [1:0] last_resp;
+
   function new(int engine, tb_cfg cfg);
     this.engine = engine;
     this.cfg = cfg;
@@ -67,9 +71,15 @@ class tb_axil_drv;
       if (vif.bvalid && vif.bready) break;
       vif.bready <= !cfg.stalled();
     end
-    if (vif.bresp != 2'b00)
+    last_resp = vif.bresp;
+    if (vif.bresp != expect_resp)
       tb_report::fail($sformatf(
-                      "engine %0d register write %0h response %0d", engine, addr, vif.bresp));
+                      "engine %0d register write %0h response %0d, expected %0d",
+                      engine,
+                      addr,
+                      vif.bresp,
+                      expect_resp
+                      ));
     vif.bready <= 1'b0;
     busy = 1'b0;
   endtask
@@ -106,8 +116,14 @@ class tb_axil_drv;
       vif.rready <= !cfg.stalled();
     end
     data = vif.rdata;
-    if (vif.rresp != 2'b00)
-      tb_report::fail($sformatf("engine %0d register read %0h response %0d", engine, addr, vif.rresp
+    last_resp = vif.rresp;
+    if (vif.rresp != expect_resp)
+      tb_report::fail($sformatf(
+                      "engine %0d register read %0h response %0d, expected %0d",
+                      engine,
+                      addr,
+                      vif.rresp,
+                      expect_resp
                       ));
     vif.rready <= 1'b0;
     busy = 1'b0;
