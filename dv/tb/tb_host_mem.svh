@@ -124,6 +124,11 @@ class tb_host_mem;
   longint unsigned skip_last[$];
   tb_axi_burst error_log[$];
 
+  // ranges whose reads take longer by the given cycles
+  longint unsigned slow_first[$];
+  longint unsigned slow_last[$];
+  int unsigned slow_extra[$];
+
   // read data of the ready bursts by turns, one beat each, when rotate_reads is set
   bit rotate_reads;
   int last_read_id;
@@ -222,6 +227,12 @@ class tb_host_mem;
     error_rate = 0;
     skip_first.delete();
     skip_last.delete();
+  endfunction
+
+  function void add_slow(longint unsigned addr, int unsigned bytes, int unsigned extra);
+    slow_first.push_back(addr);
+    slow_last.push_back(addr + longint'(bytes) - 1);
+    slow_extra.push_back(extra);
   endfunction
 
   // a range that random errors leave alone
@@ -324,6 +335,10 @@ class tb_host_mem;
         read_log_cycle.push_back(tb_cycle);
       end
       due = tb_cycle + cfg.read_latency + (cfg.reorder ? $urandom_range(cfg.read_jitter) : 0);
+      foreach (slow_first[i]) begin
+        if (burst_touches(burst, slow_first[i], int'(slow_last[i] - slow_first[i] + 1)))
+          due += slow_extra[i];
+      end
       if (!cfg.reorder) begin
         foreach (read_due_last[i]) if (read_due_last[i] > due) due = read_due_last[i];
       end
