@@ -119,6 +119,45 @@ package tb_pkg;
     output bit [1023:0] result
   );
 
+  // host memory errors
+  import "DPI-C" function int erm_dpi_host_err_clients(
+    input int area,
+    input int write
+  );
+  import "DPI-C" function void erm_dpi_host_error(
+    input chandle engine,
+    input int clients,
+    input int index,
+    input int write,
+    input int decerr,
+    input longint addr
+  );
+  import "DPI-C" function void erm_dpi_host_err_clear(input chandle engine);
+  import "DPI-C" function void erm_dpi_ring_restart(
+    input chandle engine,
+    input int ring
+  );
+  import "DPI-C" function void erm_dpi_cq_disable(
+    input chandle engine,
+    input int cq
+  );
+  import "DPI-C" function int erm_dpi_cpl_dropped(
+    input chandle engine,
+    input int cq
+  );
+  import "DPI-C" function int erm_dpi_host_err_reg(
+    input chandle engine,
+    input int field
+  );
+  import "DPI-C" function int erm_dpi_host_err_match(
+    input chandle engine,
+    input int status
+  );
+  import "DPI-C" function int erm_dpi_abort_status(
+    input int first,
+    input int next
+  );
+
   // coll info fields
   localparam int INFO_NRANKS = 0;
   localparam int INFO_LENGTH = 1;
@@ -198,6 +237,7 @@ package tb_pkg;
   `include "tb_port_monitor.svh"
   `include "tb_tests_perf.svh"
   `include "tb_tests_review.svh"
+  `include "tb_tests_errors.svh"
   `include "tb_tests.svh"
 
 endpackage

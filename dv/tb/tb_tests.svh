@@ -41,6 +41,7 @@ class tb_tests;
       if (name.substr(0, 3) == "peer") peer();
       else if (tb_tests_perf::owns(name)) tb_tests_perf::run_named(env, name);
       else if (tb_tests_review::owns(name)) tb_tests_review::run_named(env, name);
+      else if (tb_tests_errors::owns(name)) tb_tests_errors::run_named(env, name);
       else tb_report::fail({"unknown test ", name});
     endcase
   endtask
