@@ -441,7 +441,10 @@ class tb_tests_errors;
     longint unsigned last_entry = 0;
     longint unsigned free_cycle;
     int unsigned returned_before = 0;
+    int unsigned issued_before = 0;
     int unsigned issued_after = 0;
+    longint unsigned posted_cycle;
+    longint unsigned live_cycle;
     int unsigned admitted, aborts, completions;
     int partners = 12;
     int length = plusarg_int("length", 8192);
@@ -468,12 +471,13 @@ class tb_tests_errors;
     // 64 contexts of four pages each take every page, posted with one doorbell. Their sources
     // take +source_delay cycles more to read than the commands, so their loads queue up.
     source_arena = env.sw[0].alloc(CONTEXTS * (length + 256), 4096);
-    env.mem[0].add_slow(source_arena, CONTEXTS * (length + 256), plusarg_int("source_delay", 3000));
+    env.mem[0].add_slow(source_arena, CONTEXTS * (length + 256), plusarg_int("source_delay", 8000));
     for (int i = 0; i < CONTEXTS; i++) begin
       colls.push_back(prepare_raw(cc, length));
       cmds.push_back(colls[i].cmd);
     end
     source_arena = 0;
+    posted_cycle = tb_cycle;
     post_batch(0, cc.ring, cmds, list);
     foreach (colls[i]) begin
       colls[i].ex = list[i];
@@ -482,6 +486,7 @@ class tb_tests_errors;
     wait_live(0, CONTEXTS, 40000);
 
     foreach (colls[i]) if (colls[i].src_watch.bursts != 0) returned_before++;
+    live_cycle = tb_cycle;
     destroy_timed(0, cc.comm, PAGES, POOL_BLOCKS_ALL, destroy_cycle, effective_cycle, free_cycle);
     env.wait_expects(list, 40000);
     wait_idle(0, 5000);
@@ -490,20 +495,23 @@ class tb_tests_errors;
       tb_raw_coll raw = colls[i];
       longint unsigned latest = raw.src_watch.last_response > raw.dst_watch.last_response ?
           raw.src_watch.last_response : raw.dst_watch.last_response;
+      bit early = 1'b0;
       if (latest > last_response) last_response = latest;
       if (env.mem[0].cpl_write_cycle.exists(raw.ex.tag) &&
           env.mem[0].cpl_write_cycle[raw.ex.tag] > last_entry)
         last_entry = env.mem[0].cpl_write_cycle[raw.ex.tag];
       foreach (env.mem[0].read_log_addr[k]) begin
-        if (env.mem[0].read_log_cycle[k] > effective_cycle &&
-            env.mem[0].read_log_addr[k] + LINE_BYTES > raw.src &&
-            env.mem[0].read_log_addr[k] < raw.src + longint'(raw.length))
-          issued_after++;
+        if (env.mem[0].read_log_addr[k] + LINE_BYTES <= raw.src ||
+            env.mem[0].read_log_addr[k] >= raw.src + longint'(raw.length))
+          continue;
+        if (env.mem[0].read_log_cycle[k] > effective_cycle) issued_after++;
+        else if (env.mem[0].read_log_cycle[k] < destroy_cycle) early = 1'b1;
       end
+      if (early) issued_before++;
     end
     $display(
-        "DESTROY p4096: %0d of %0d contexts had their first source read back before the destroy, %0d source reads issued after it",
-        returned_before, CONTEXTS, issued_after);
+        "DESTROY p4096: all %0d contexts live %0d cycles after the doorbell; at the destroy %0d had a source read issued and %0d had one back; %0d source reads issued after it",
+        CONTEXTS, live_cycle - posted_cycle, issued_before, returned_before, issued_after);
     report_destroy("p4096", destroy_cycle, last_response, last_entry, free_cycle);
     if (issued_after != 0)
       tb_report::fail($sformatf(
