@@ -1259,7 +1259,8 @@ class tb_tests_errors;
     finish_all(20000);
   endtask
 
-  // The failing rank sent one abort packet with reason HOST_ERROR to each partner.
+  // The failing rank sent one abort packet with reason HOST_ERROR to each partner. Aborts
+  // that answer the partners' late data (reason PEER_ABORT, rank 0) may come on top.
   function void check_abort_reason(tb_coll coll, int rank, int partners);
     int e = coll.engines[rank];
     int aborts = 0;
@@ -1269,13 +1270,16 @@ class tb_tests_errors;
       if (int'(pkt.hdr.comm) != coll.comm || int'(pkt.hdr.gen) != coll.gen ||
           int'(pkt.hdr.seq) != coll.seq)
         continue;
+      if (pkt.hdr.reason == 8'(ST_PEER_ABORT) && pkt.hdr.src_rank == 0) continue;
       aborts++;
       if (pkt.hdr.reason != ST_HOST_ERROR || int'(pkt.hdr.src_rank) != rank)
         tb_report::fail($sformatf(
-                        "abort packet %s, expected reason %0d from rank %0d",
-                        hdr_string(pkt.hdr),
+                        "abort packet with reason %0d from rank %0d, expected reason %0d from rank %0d: %s",
+                        pkt.hdr.reason,
+                        pkt.hdr.src_rank,
                         ST_HOST_ERROR,
-                        rank
+                        rank,
+                        hdr_string(pkt.hdr)
                         ));
     end
     if (aborts != partners)
@@ -1464,6 +1468,7 @@ class tb_tests_errors;
     env.sw[0].cq_paused[1] = 1'b0;
     check_host_err(0, "after the queue was disabled");
     env.allreduce(cc, 3000);
+    idle(200);
     env.sw[0].reg_read(REG_CQ_BASE + RING_STRIDE + CQ_TAIL, value);
     if (value != 1) tb_report::fail($sformatf("CQ_TAIL %0d after one entry", value));
     clear_host_err(0);
