@@ -755,6 +755,7 @@ class tb_tests_errors;
 
     // every quota is whole again, and then the whole pool
     foreach (comms[i]) quota_probe(comms[i]);
+    commit_in_stream(comms);
     pool_probe(whole);
     wait_idle(0, 2000);
     check_free(0, PAGES, POOL_BLOCKS_ALL, "at the end");
@@ -1597,4 +1598,55 @@ class tb_tests_errors;
     end
     return 1'b0;
   endfunction
+
+  // Old-generation chunks stream in while the commits of all four communicators execute, so
+  // some are classified before a commit and stored after it. Each is counted once, as
+  // STALE_DROP or, when its quota was full, as POOL_FULL, and none stays in the pool.
+  task commit_in_stream(tb_comm_cfg comms[$]);
+    tb_expect commits[$];
+    tb_packet sent[$];
+    int unsigned stale_before[$];
+    int unsigned full_before, full, total;
+    int packets = 24;
+    longint unsigned start_cycle;
+    count(0, 0, CNT_POOL_FULL, full_before);
+    foreach (comms[i]) begin
+      int unsigned value;
+      count(0, comms[i].comm, CNT_STALE_DROP, value);
+      stale_before.push_back(value);
+      for (int k = 0; k < packets; k++) begin
+        tb_packet pkt = data_packet(PEER_BASE + 1, comms[i].comm, comms[i].gen, 300 + k, 1, 0, 1024,
+                                    1);
+        env.transport.inject(pkt, 0, 1 + 50 * k);
+        sent.push_back(pkt);
+      end
+    end
+    foreach (comms[i]) begin
+      tb_expect list[$];
+      comms[i].gen = (comms[i].gen + 1) % 256;
+      commit_peer(comms[i], list);
+      commits.push_back(list[0]);
+    end
+    env.wait_expects(commits, 20000);
+    wait_taken(sent, 20000);
+    start_cycle = tb_cycle;
+    do begin
+      count(0, 0, CNT_POOL_FULL, full);
+      total = full - full_before;
+      foreach (comms[i]) begin
+        int unsigned value;
+        count(0, comms[i].comm, CNT_STALE_DROP, value);
+        total += value - stale_before[i];
+      end
+    end while (total < sent.size() && tb_cycle - start_cycle < 5000);
+    $display("STALE %0d old-generation chunks around the commits, %0d refused", sent.size(),
+             full - full_before);
+    if (total != sent.size())
+      tb_report::fail($sformatf(
+                      "%0d old-generation chunks around the commits counted %0d times as STALE_DROP or POOL_FULL",
+                      sent.size(),
+                      total
+                      ));
+    check_free(0, PAGES, POOL_BLOCKS_ALL, "after the commits in the stream");
+  endtask
 endclass
