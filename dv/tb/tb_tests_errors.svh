@@ -1323,38 +1323,32 @@ class tb_tests_errors;
     finish_all(20000);
   endtask
 
-  // Reads of the destination: the allgather forward at p = 4 and the post-fold send at p = 3.
+  // Reads of the destination for allgather forwards at p = 4: block 1 forwarded by rank 0 to
+  // rank 2, then block 2 forwarded by rank 3 to rank 1. The rank that waits for the forward
+  // must end with PEER_ABORT.
   task axi_err_forward();
     tb_comm_cfg halving;
-    tb_comm_cfg fold;
     tb_coll coll;
+    int cases[2][3] = '{'{0, 9, 2}, '{3, 17, 1}};
     if (!need_engines(4)) return;
     start();
-
-    // rank 0 receives block 1 at allgather step 0 and forwards it to rank 2 at step 1
     halving = env.make_comm(1, 4);
     halving.hd_threshold = 0;
     halving.window = 4;
     env.create_comm(halving);
-    fault_coll(halving, 4 * 1024, 0, 1'b1, 1'b0, 9, tb_host_mem::AXI_RESP_SLVERR, 1'b0, coll);
-    coll.expects[2].allowed = '{ST_PEER_ABORT};
-    check_abort_reason(coll, 0, 2);
-    if (coll.expects[2].done && coll.expects[2].seen.status != ST_PEER_ABORT)
-      tb_report::fail("rank 2 of the halving collective did not end with PEER_ABORT");
-    check_host_err(0, "after the forward read error");
-    clear_host_err(0);
-
-    // rank 0 sends the result to rank 1 from its destination
-    fold = env.make_comm(2, 3);
-    env.create_comm(fold);
-    fault_coll(fold, 3 * 1024, 0, 1'b1, 1'b0, 3, tb_host_mem::AXI_RESP_DECERR, 1'b0, coll);
-    check_abort_reason(coll, 0, 2);
-    if (coll.expects[1].done && coll.expects[1].seen.status != ST_PEER_ABORT)
-      tb_report::fail("rank 1 of the fold did not end with PEER_ABORT");
-    check_host_err(0, "after the post-fold read error");
-    clear_host_err(0);
+    foreach (cases[i]) begin
+      int rank = cases[i][0];
+      int waiting = cases[i][2];
+      fault_coll(halving, 4 * 1024, rank, 1'b1, 1'b0, cases[i][1], i == 0 ?
+                     tb_host_mem::AXI_RESP_SLVERR : tb_host_mem::AXI_RESP_DECERR, 1'b0, coll);
+      check_abort_reason(coll, rank, 2);
+      if (coll.expects[waiting].done && coll.expects[waiting].seen.status != ST_PEER_ABORT)
+        tb_report::fail($sformatf("rank %0d waiting for the forward ended with status %0d",
+                                  waiting, coll.expects[waiting].seen.status));
+      check_host_err(halving.engines[rank], "after the forward read error");
+      clear_host_err(halving.engines[rank]);
+    end
     env.allreduce(halving, 4 * 1024);
-    env.allreduce(fold, 3000);
     finish_all(20000);
   endtask
 
