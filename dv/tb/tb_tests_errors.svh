@@ -765,8 +765,9 @@ class tb_tests_errors;
   task quota_probe(tb_comm_cfg cc);
     tb_packet sent[$];
     tb_expect commits[$];
-    int unsigned admitted_before, admitted, full_before, full;
+    int unsigned admitted_before, admitted, full_before, full, stale_before;
     count(0, cc.comm, CNT_POOL_ADMIT, admitted_before);
+    count(0, cc.comm, CNT_STALE_DROP, stale_before);
     count(0, 0, CNT_POOL_FULL, full_before);
     for (int i = 0; i < cc.quota; i++) begin
       tb_packet pkt = data_packet(PEER_BASE + 1, cc.comm, cc.gen, 100 + i, 1, 0, 1024, 1);
@@ -791,6 +792,8 @@ class tb_tests_errors;
     cc.gen = (cc.gen + 1) % 256;
     commit_peer(cc, commits);
     env.wait_expects(commits, 20000);
+    wait_counter(0, cc.comm, CNT_STALE_DROP, stale_before + admitted - admitted_before,
+                 "after the quota was freed");
   endtask
 
   // register responses
