@@ -253,7 +253,8 @@ class tb_host_mem;
       fault.bursts.push_back(burst);
       return fault.resp;
     end
-    foreach (skip_first[i]) if (first <= skip_last[i] && last >= skip_first[i]) return AXI_RESP_OKAY;
+    foreach (skip_first[i])
+    if (first <= skip_last[i] && last >= skip_first[i]) return AXI_RESP_OKAY;
     if (error_rate != 0 && $urandom_range(9999) < error_rate)
       return error_mixed ? ($urandom_range(1) ? AXI_RESP_DECERR : AXI_RESP_SLVERR) : error_resp;
     return AXI_RESP_OKAY;
@@ -322,9 +323,9 @@ class tb_host_mem;
       string reason = burst_error(vif.araddr, int'(vif.arlen), int'(vif.arsize), int'(vif.arburst));
       longint unsigned due;
       if (reason != "") tb_report::fail($sformatf("engine %0d read: %s", engine, reason));
-      burst.id   = int'(vif.arid);
+      burst.id = int'(vif.arid);
       burst.addr = vif.araddr;
-      burst.len  = int'(vif.arlen);
+      burst.len = int'(vif.arlen);
       burst.beat = 0;
       burst.is_write = 1'b0;
       burst.accept_cycle = tb_cycle;
@@ -401,8 +402,9 @@ class tb_host_mem;
     last_read_id = r_shown.id;
     vif.rvalid <= 1'b1;
     vif.rid <= r_shown.id[AXI_ID_W-1:0];
-    vif.rdata <= r_shown.resp == AXI_RESP_OKAY ?
-        read_line((r_shown.addr >> 7) + longint'(r_shown.beat)) : ERROR_DATA;
+    vif.rdata <= r_shown.resp == AXI_RESP_OKAY ? read_line(
+        (r_shown.addr >> 7) + longint'(r_shown.beat)
+    ) : ERROR_DATA;
     vif.rresp <= r_shown.resp;
     vif.rlast <= r_shown.beat == r_shown.len;
   endfunction
@@ -412,9 +414,9 @@ class tb_host_mem;
       tb_axi_burst burst = new();
       string reason = burst_error(vif.awaddr, int'(vif.awlen), int'(vif.awsize), int'(vif.awburst));
       if (reason != "") tb_report::fail($sformatf("engine %0d write: %s", engine, reason));
-      burst.id   = int'(vif.awid);
+      burst.id = int'(vif.awid);
       burst.addr = vif.awaddr;
-      burst.len  = int'(vif.awlen);
+      burst.len = int'(vif.awlen);
       burst.beat = 0;
       burst.is_write = 1'b1;
       burst.accept_cycle = tb_cycle;

@@ -23,6 +23,7 @@ class tb_tests_errors;
   localparam int CONTEXTS = 64;
   localparam int PAGES = 256;
   localparam int POOL_BLOCKS_ALL = 64;
+  localparam bit [31:0] WATCHDOG_DEFAULT = 32'h0010_0000;
 
   // registers of host memory errors and free counts
   localparam bit [15:0] REG_FREE_COUNT = 16'h0090;
@@ -33,7 +34,6 @@ class tb_tests_errors;
   localparam bit [15:0] REG_CPL_DROP_COUNT = 16'h00B0;
   localparam bit [15:0] SQ_STATUS = 16'h1C;
   localparam bit [15:0] CQ_STATUS = 16'h1C;
-  localparam bit [31:0] STATUS_HOST_ERROR = 32'h10;
   localparam bit [7:0] ST_HOST_ERROR = 8'h09;
 
   // what a failed burst touched, for the model
@@ -46,7 +46,6 @@ class tb_tests_errors;
 
   // addresses the first error may have besides the model's, when two came in one cycle
   longint unsigned addr_candidates[$];
-  localparam bit [31:0] WATCHDOG_DEFAULT = 32'h0010_0000;
 
   // data packets whose payload left with a hole while the transport was ready
   int unsigned tx_data_packets[MAX_ENGINES];
@@ -195,7 +194,7 @@ class tb_tests_errors;
     pkt.src = src;
     pkt.set_header(hdr);
     for (int offset = 0; offset < bytes; offset += LINE_BYTES)
-      pkt.add_payload('0, (bytes - offset) < LINE_BYTES ? bytes - offset : LINE_BYTES);
+    pkt.add_payload('0, (bytes - offset) < LINE_BYTES ? bytes - offset : LINE_BYTES);
     return pkt;
   endfunction
 
@@ -204,8 +203,8 @@ class tb_tests_errors;
     foreach (list[i]) begin
       while (list[i].delivered_cycle == 0) begin
         if (tb_cycle - start_cycle > limit) begin
-          tb_report::fail($sformatf(
-                          "packet not taken within %0d cycles: %s", limit, hdr_string(list[i].hdr)));
+          tb_report::fail(
+              $sformatf("packet not taken within %0d cycles: %s", limit, hdr_string(list[i].hdr)));
           return;
         end
         @(posedge env.ctl.clk);
@@ -291,8 +290,15 @@ class tb_tests_errors;
       end
     end
     if (tb_cycle - start_cycle > 100)
-      $display("COUNTER engine %0d comm %0d %s reached %0d %0d cycles %s (information)", e, comm,
-               index.name(), expected, tb_cycle - start_cycle, after);
+      $display(
+          "COUNTER engine %0d comm %0d %s reached %0d %0d cycles %s (information)",
+          e,
+          comm,
+          index.name(),
+          expected,
+          tb_cycle - start_cycle,
+          after
+      );
   endtask
 
   task commit_peer(tb_comm_cfg cc, output tb_expect list[$]);
@@ -356,8 +362,15 @@ class tb_tests_errors;
             if (has_gap && tx_check_on) begin
               tx_gap_packets[e]++;
               if (tx_gap_packets[e] <= 4)
-                $display("INTERLEAVE engine %0d: hole before payload beat %0d of %0d, %s", e,
-                         first_hole, beat, hdr_string(hdr));
+                $display(
+                    "INTERLEAVE engine %0d: hole before payload beat %0d of %0d, %s",
+                    e,
+                    first_hole,
+                    beat,
+                    hdr_string(
+                        hdr
+                    )
+                );
             end
           end
         end
@@ -376,7 +389,7 @@ class tb_tests_errors;
     start();
     for (int e = 0; e < env.n; e++) begin
       automatic int engine = e;
-      env.mem[e].rotate_reads = 1'b1;
+      env.mem[e].rotate_reads   = 1'b1;
       env.transport.tx_stall[e] = stall;
       fork
         watch_tx(engine);
@@ -497,8 +510,9 @@ class tb_tests_errors;
           raw.src_watch.last_response : raw.dst_watch.last_response;
       bit early = 1'b0;
       if (latest > last_response) last_response = latest;
-      if (env.mem[0].cpl_write_cycle.exists(raw.ex.tag) &&
-          env.mem[0].cpl_write_cycle[raw.ex.tag] > last_entry)
+      if (env.mem[0].cpl_write_cycle.exists(
+              raw.ex.tag
+          ) && env.mem[0].cpl_write_cycle[raw.ex.tag] > last_entry)
         last_entry = env.mem[0].cpl_write_cycle[raw.ex.tag];
       foreach (env.mem[0].read_log_addr[k]) begin
         if (env.mem[0].read_log_addr[k] + LINE_BYTES <= raw.src ||
@@ -514,9 +528,9 @@ class tb_tests_errors;
         CONTEXTS, live_cycle - posted_cycle, issued_before, returned_before, issued_after);
     report_destroy("p4096", destroy_cycle, last_response, last_entry, free_cycle);
     if (issued_after != 0)
-      tb_report::fail($sformatf(
-                      "%0d source reads of destroyed contexts issued after the destroy", issued_after
-                      ));
+      tb_report::fail(
+          $sformatf("%0d source reads of destroyed contexts issued after the destroy", issued_after
+          ));
 
     // no new data packet after the destroy, one abort packet to each partner
     foreach (colls[i]) check_aborted(colls[i], effective_cycle, partners);
@@ -616,13 +630,16 @@ class tb_tests_errors;
                         "seq %0d sent data %0d cycles after the destroy: %s",
                         raw.ex.seq,
                         pkt.sent_cycle - after,
-                        hdr_string(pkt.hdr)
+                        hdr_string(
+                            pkt.hdr
+                        )
                         ));
       if (pkt.hdr.pkt_type != PKT_ABORT) continue;
       aborts++;
       if (pkt.hdr.reason != 8'(ST_ABORT_DESTROY) || pkt.hdr.payload_bytes != 0)
-        tb_report::fail($sformatf("abort packet %s, expected reason %0d", hdr_string(pkt.hdr),
-                                  ST_ABORT_DESTROY));
+        tb_report::fail(
+            $sformatf("abort packet %s, expected reason %0d", hdr_string(pkt.hdr), ST_ABORT_DESTROY
+            ));
     end
     if (aborts != partners)
       tb_report::fail($sformatf(
@@ -638,8 +655,8 @@ class tb_tests_errors;
   task destroy_pool();
     tb_comm_cfg cc;
     tb_comm_cfg other;
-    tb_packet stored[$];
-    tb_expect commits[$];
+    tb_packet   stored [$];
+    tb_expect   commits[$];
     int unsigned admitted, invalid_before, invalid, full_before, full;
     longint unsigned destroy_cycle;
     longint unsigned effective_cycle;
@@ -674,8 +691,8 @@ class tb_tests_errors;
     idle(50);
     count(0, 0, CNT_POOL_FULL, full);
     if (full - full_before != 1)
-      tb_report::fail($sformatf("POOL_FULL rose by %0d with the pool full, expected 1",
-                                full - full_before));
+      tb_report::fail($sformatf(
+                      "POOL_FULL rose by %0d with the pool full, expected 1", full - full_before));
 
     check_free(0, PAGES, 0, "with the pool full");
     count(0, 0, CNT_INVALID_COMM, invalid_before);
@@ -702,9 +719,9 @@ class tb_tests_errors;
   // Several communicators commit while the pool holds their chunks of the retiring
   // generation. The commits free them, and afterwards every quota and the whole pool are free.
   task stale_pool();
-    tb_comm_cfg comms[$];
+    tb_comm_cfg comms  [$];
     tb_comm_cfg whole;
-    tb_expect commits[$];
+    tb_expect   commits[$];
     start();
     env.sb.allow_unknown_packets = 1'b1;
     env.sb.check_packets = 1'b0;
@@ -712,7 +729,7 @@ class tb_tests_errors;
     for (int i = 0; i < 4; i++) begin
       tb_comm_cfg cc = peer_comm(60 + i, 2, 0);
       cc.quota = 16;
-      cc.gen = 10 + 50 * i;
+      cc.gen   = 10 + 50 * i;
       env.create_comm(cc);
       comms.push_back(cc);
     end
@@ -726,8 +743,9 @@ class tb_tests_errors;
       int unsigned admitted;
       int sizes[3] = '{4096, 8192, 4096};
       foreach (sizes[k]) begin
-        tb_packet pkt = data_packet(PEER_BASE + 1, comms[i].comm, comms[i].gen, 5 + k, 1, 0, sizes[k],
-                                    1);
+        tb_packet pkt = data_packet(
+            PEER_BASE + 1, comms[i].comm, comms[i].gen, 5 + k, 1, 0, sizes[k], 1
+        );
         env.transport.inject(pkt, 0, 1);
         sent.push_back(pkt);
       end
@@ -906,8 +924,9 @@ class tb_tests_errors;
       erm_cpl_t cpl;
       int flags;
       tb_expect ex = new();
-      env.mem[e].write_span(env.sw[e].ring_base[ring] + longint'(env.sw[e].ring_tail[ring]) *
-                                CMD_BYTES, {512'd0, cmds[i]}, CMD_BYTES);
+      env.mem[e].write_span(
+          env.sw[e].ring_base[ring] + longint'(env.sw[e].ring_tail[ring]) * CMD_BYTES, {
+          512'd0, cmds[i]}, CMD_BYTES);
       flags = erm_dpi_command(env.sw[e].model, cmds[i], cpl_bits);
       cpl = cpl_bits;
       ex.engine = e;
@@ -990,8 +1009,9 @@ class tb_tests_errors;
     env.sw[e].reg_read(REG_CPL_DROP_COUNT, drops);
     env.sw[e].reg_read(REG_STATUS, engine_status);
     addr = {addr_hi, addr_lo};
-    want_addr = {32'(erm_dpi_host_err_reg(env.sw[e].model, 2)),
-                 32'(erm_dpi_host_err_reg(env.sw[e].model, 1))};
+    want_addr = {
+      32'(erm_dpi_host_err_reg(env.sw[e].model, 2)), 32'(erm_dpi_host_err_reg(env.sw[e].model, 1))
+    };
     addr_ok = addr == want_addr;
     foreach (addr_candidates[i]) if (addr == addr_candidates[i]) addr_ok = 1'b1;
     addr_candidates.delete();
@@ -1001,7 +1021,9 @@ class tb_tests_errors;
                       e,
                       when,
                       status,
-                      erm_dpi_host_err_reg(env.sw[e].model, 0)
+                      erm_dpi_host_err_reg(
+                          env.sw[e].model, 0
+                      )
                       ));
     if (!addr_ok)
       tb_report::fail($sformatf(
@@ -1012,7 +1034,9 @@ class tb_tests_errors;
                       e,
                       when,
                       errors,
-                      erm_dpi_host_err_reg(env.sw[e].model, 3)
+                      erm_dpi_host_err_reg(
+                          env.sw[e].model, 3
+                      )
                       ));
     if (int'(drops) != erm_dpi_host_err_reg(env.sw[e].model, 4))
       tb_report::fail($sformatf(
@@ -1020,7 +1044,9 @@ class tb_tests_errors;
                       e,
                       when,
                       drops,
-                      erm_dpi_host_err_reg(env.sw[e].model, 4)
+                      erm_dpi_host_err_reg(
+                          env.sw[e].model, 4
+                      )
                       ));
     if (engine_status[4] != status[0])
       tb_report::fail($sformatf(
@@ -1076,9 +1102,9 @@ class tb_tests_errors;
       for (int beat = 1; beat < pkt.data.size(); beat++) begin
         for (int b = 0; b + 4 <= LINE_BYTES; b++) begin
           if (pkt.data[beat][8*b+:32] == 32'hDEAD_0BAD && pkt.keep[beat][b+:4] == 4'hF) begin
-            tb_report::fail($sformatf(
-                            "engine %0d sent bytes of a failed read: %s", pkt.src, hdr_string(pkt.hdr)
-                            ));
+            tb_report::fail(
+                $sformatf("engine %0d sent bytes of a failed read: %s", pkt.src, hdr_string(pkt.hdr)
+                ));
             return;
           end
         end
@@ -1136,14 +1162,17 @@ class tb_tests_errors;
 
   // One collective on every member of cc, with a read or write fault on one rank's source or
   // destination line. The model's statuses become the ones of Host memory errors.
-  task fault_coll(tb_comm_cfg cc, int length, int rank, bit on_dst, bit is_write,
-                  int line_offset, bit [1:0] resp, bit others_wait, output tb_coll coll);
+  task fault_coll(tb_comm_cfg cc, int length, int rank, bit on_dst, bit is_write, int line_offset,
+                  bit [1:0] resp, bit others_wait, output tb_coll coll);
     tb_axi_fault fault;
     int e = cc.engines[rank];
     coll = env.prepare_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, length);
-    fault = env.mem[e].add_fault(is_write,
-                                 (on_dst ? coll.dst[rank] : coll.src[rank]) +
-                                     longint'(line_offset) * LINE_BYTES, LINE_BYTES, resp);
+    fault = env.mem[e].add_fault(
+        is_write,
+        (on_dst ? coll.dst[rank] : coll.src[rank]) + longint'(line_offset) * LINE_BYTES,
+        LINE_BYTES,
+        resp
+    );
     for (int member = 0; member < cc.nranks; member++) begin
       env.post_member(cc, coll, member);
       allow_error(coll, rank, others_wait);
@@ -1175,8 +1204,12 @@ class tb_tests_errors;
     check_host_err(0, "before the fault");
 
     head = env.sw[0].ring_tail[0];
-    fault = env.mem[0].add_fault(1'b0, env.sw[0].ring_base[0] + longint'(head) * CMD_BYTES,
-                                 CMD_BYTES, tb_host_mem::AXI_RESP_DECERR);
+    fault = env.mem[0].add_fault(
+        1'b0,
+        env.sw[0].ring_base[0] + longint'(head) * CMD_BYTES,
+        CMD_BYTES,
+        tb_host_mem::AXI_RESP_DECERR
+    );
     cmds.push_back(buffer_cmd(0, cc.comm, 0, 2048));
     cmds.push_back(env.sw[0].make_cmd(OPC_NOP, 0, 0));
     cmds.push_back(env.sw[0].make_cmd(OPC_BARRIER, cc.comm, 0));
@@ -1191,10 +1224,9 @@ class tb_tests_errors;
     if (int'(value[15:0]) != head)
       tb_report::fail($sformatf("SQ_HEAD %0d after the fetch error, expected %0d", value, head));
     if (env.sw[0].irq_count[0] - irq_before != 1)
-      tb_report::fail($sformatf(
-                      "%0d irq[0] pulses for the ring error, expected 1",
-                      env.sw[0].irq_count[0] - irq_before
-                      ));
+      tb_report::fail(
+          $sformatf(
+          "%0d irq[0] pulses for the ring error, expected 1", env.sw[0].irq_count[0] - irq_before));
     check_host_err(0, "after the fetch error");
 
     // a doorbell is kept while the ring waits, and ring 1 goes on
@@ -1240,7 +1272,8 @@ class tb_tests_errors;
     env.mem[0].clear_faults();
     check_host_err(0, "after the p = 1 load error");
     env.sw[0].reg_read(REG_HOST_ERR_STATUS, value);
-    if (value != 32'h11) tb_report::fail($sformatf("HOST_ERR_STATUS %08h, the example gives 11", value));
+    if (value != 32'h11)
+      tb_report::fail($sformatf("HOST_ERR_STATUS %08h, the example gives 11", value));
     for (int offset = 0; offset < 1024; offset += LINE_BYTES) begin
       if (env.mem[0].read_span(dst + longint'(offset)) != tb_host_mem::UNWRITTEN) begin
         tb_report::fail("the destination of a failed load was written");
@@ -1253,8 +1286,9 @@ class tb_tests_errors;
     pair = env.make_comm(2, 2);
     env.create_comm(pair);
     for (int rank = 0; rank < 2; rank++) begin
-      fault_coll(pair, 8192, rank, 1'b0, 1'b0, 20, rank == 0 ? tb_host_mem::AXI_RESP_DECERR :
-                     tb_host_mem::AXI_RESP_SLVERR, 1'b1, coll);
+      fault_coll(pair, 8192, rank, 1'b0, 1'b0, 20,
+                 rank == 0 ? tb_host_mem::AXI_RESP_DECERR : tb_host_mem::AXI_RESP_SLVERR, 1'b1,
+                 coll);
       check_abort_reason(coll, rank, 1);
       check_host_err(pair.engines[rank], "after the p = 2 load error");
       clear_host_err(pair.engines[rank]);
@@ -1283,7 +1317,9 @@ class tb_tests_errors;
                         pkt.hdr.src_rank,
                         ST_HOST_ERROR,
                         rank,
-                        hdr_string(pkt.hdr)
+                        hdr_string(
+                            pkt.hdr
+                        )
                         ));
     end
     if (aborts != partners)
@@ -1342,12 +1378,15 @@ class tb_tests_errors;
     foreach (cases[i]) begin
       int rank = cases[i][0];
       int waiting = cases[i][2];
-      fault_coll(halving, 4 * 1024, rank, 1'b1, 1'b0, cases[i][1], i == 0 ?
-                     tb_host_mem::AXI_RESP_SLVERR : tb_host_mem::AXI_RESP_DECERR, 1'b0, coll);
+      fault_coll(halving, 4 * 1024, rank, 1'b1, 1'b0, cases[i][1],
+                 i == 0 ? tb_host_mem::AXI_RESP_SLVERR : tb_host_mem::AXI_RESP_DECERR, 1'b0, coll);
       check_abort_reason(coll, rank, 2);
       if (coll.expects[waiting].done && coll.expects[waiting].seen.status != ST_PEER_ABORT)
-        tb_report::fail($sformatf("rank %0d waiting for the forward ended with status %0d",
-                                  waiting, coll.expects[waiting].seen.status));
+        tb_report::fail($sformatf(
+                        "rank %0d waiting for the forward ended with status %0d",
+                        waiting,
+                        coll.expects[waiting].seen.status
+                        ));
       check_host_err(halving.engines[rank], "after the forward read error");
       clear_host_err(halving.engines[rank]);
     end
@@ -1399,8 +1438,12 @@ class tb_tests_errors;
     env.allreduce(cc, 1024);
     env.sw[0].cq_paused[1] = 1'b1;
     tail = env.sw[0].cq_head[1];
-    fault = env.mem[0].add_fault(1'b1, env.sw[0].cq_base[1] + longint'(tail) * CPL_BYTES,
-                                 CPL_BYTES, tb_host_mem::AXI_RESP_SLVERR);
+    fault = env.mem[0].add_fault(
+        1'b1,
+        env.sw[0].cq_base[1] + longint'(tail) * CPL_BYTES,
+        CPL_BYTES,
+        tb_host_mem::AXI_RESP_SLVERR
+    );
     irq_before = env.sw[0].irq_count[0];
     cmds.push_back(buffer_cmd(0, cc.comm, 1, 2048));
     post_batch(0, 0, cmds, list);
@@ -1414,10 +1457,10 @@ class tb_tests_errors;
     if (int'(value[15:0]) != tail)
       tb_report::fail($sformatf("CQ_TAIL %0d after the failed entry, expected %0d", value, tail));
     if (env.sw[0].irq_count[0] - irq_before != 1)
-      tb_report::fail($sformatf(
-                      "%0d irq[0] pulses for the queue error, expected 1",
-                      env.sw[0].irq_count[0] - irq_before
-                      ));
+      tb_report::fail(
+          $sformatf(
+          "%0d irq[0] pulses for the queue error, expected 1", env.sw[0].irq_count[0] - irq_before
+          ));
     check_host_err(0, "after the entry error");
 
     // later completions for queue 1 are dropped and counted, queue 0 goes on
@@ -1436,11 +1479,9 @@ class tb_tests_errors;
     idle(200);
     env.sw[0].reg_read(REG_SQ_BASE + SQ_HEAD, value);
     if (int'(value[15:0]) != env.sw[0].ring_tail[0])
-      tb_report::fail($sformatf(
-                      "SQ_HEAD %0d with dropped completions, expected %0d",
-                      value,
-                      env.sw[0].ring_tail[0]
-                      ));
+      tb_report::fail(
+          $sformatf(
+          "SQ_HEAD %0d with dropped completions, expected %0d", value, env.sw[0].ring_tail[0]));
     env.sw[0].reg_read(REG_CQ_BASE + RING_STRIDE + CQ_TAIL, value);
     if (int'(value[15:0]) != tail)
       tb_report::fail($sformatf("CQ_TAIL %0d with the queue in error, expected %0d", value, tail));
@@ -1453,8 +1494,8 @@ class tb_tests_errors;
       ) [CPL_BYTES*8-1:0];
       foreach (dropped[i]) begin
         if (entry.user_tag == dropped[i].tag)
-          tb_report::fail($sformatf("dropped completion of tag %0h written to slot %0d",
-                                    dropped[i].tag, slot));
+          tb_report::fail(
+              $sformatf("dropped completion of tag %0h written to slot %0d", dropped[i].tag, slot));
       end
     end
     foreach (dropped[i]) dropped[i].done = 1'b1;
@@ -1495,7 +1536,7 @@ class tb_tests_errors;
     foreach (comms[i]) env.create_comm(comms[i]);
 
     for (int e = 0; e < 3; e++) begin
-      env.mem[e].error_rate = rate;
+      env.mem[e].error_rate  = rate;
       env.mem[e].error_mixed = 1'b1;
       env.mem[e].random_skip(env.sw[e].ring_base[0], 64 << env.sw[e].ring_log2[0]);
       env.mem[e].random_skip(env.sw[e].cq_base[0], 16 << env.sw[e].cq_log2[0]);
@@ -1510,7 +1551,7 @@ class tb_tests_errors;
             seen_errors[e]++;
           end
           for (int i = pending[e].size() - 1; i >= 0; i--)
-            if (mark_random_hit(colls, e, pending[e][i])) pending[e].delete(i);
+          if (mark_random_hit(colls, e, pending[e][i])) pending[e].delete(i);
         end
         @(posedge env.ctl.clk);
       end
@@ -1520,8 +1561,8 @@ class tb_tests_errors;
       foreach (comms[i]) begin
         tb_coll coll;
         int length = 4 * $urandom_range(64, 4000);
-        env.start_coll(comms[i], OPC_ALLREDUCE, DT_FP32, OP_SUM, length, 1'b0,
-                       $urandom_range(0, 3) * 4, 0, 1'b0, 0, coll);
+        env.start_coll(comms[i], OPC_ALLREDUCE, DT_FP32, OP_SUM, length, 1'b0, $urandom_range(0, 3
+                       ) * 4, 0, 1'b0, 0, coll);
         colls.push_back(coll);
       end
       if (env.sb.outstanding() > 24) env.wait_all(200000);
@@ -1532,21 +1573,22 @@ class tb_tests_errors;
     for (int e = 0; e < 3; e++) begin
       env.mem[e].error_rate = 0;
       for (int i = 0; i < pending[e].size(); i++)
-        tb_report::fail($sformatf(
-                        "engine %0d: failed burst at %0h belongs to no collective",
-                        e,
-                        pending[e][i].addr
-                        ));
+      tb_report::fail(
+          $sformatf(
+          "engine %0d: failed burst at %0h belongs to no collective", e, pending[e][i].addr));
     end
 
     // the registers against the failed bursts in the order their responses came
     for (int e = 0; e < 3; e++) begin
       tb_axi_burst failed[$];
       foreach (env.mem[e].error_log[i])
-        if (env.mem[e].error_log[i].resp_cycle != 0) failed.push_back(env.mem[e].error_log[i]);
+      if (env.mem[e].error_log[i].resp_cycle != 0) failed.push_back(env.mem[e].error_log[i]);
       if (failed.size() != env.mem[e].error_log.size())
-        tb_report::fail($sformatf("engine %0d took no response of %0d failed bursts", e,
-                                  env.mem[e].error_log.size() - failed.size()));
+        tb_report::fail($sformatf(
+                        "engine %0d took no response of %0d failed bursts",
+                        e,
+                        env.mem[e].error_log.size() - failed.size()
+                        ));
       failed.sort() with (item.resp_cycle);
       foreach (failed[i]) begin
         model_error(e, AREA_BUFFER, 0, failed[i]);
@@ -1572,13 +1614,15 @@ class tb_tests_errors;
       foreach (coll.engines[rank]) begin
         bit other_hit = 1'b0;
         if (coll.engines[rank] != e || coll.expects[rank] == null) continue;
-        if (!env.mem[e].burst_touches(burst, coll.src[rank], coll.length) &&
-            !env.mem[e].burst_touches(burst, coll.dst[rank], coll.length))
+        if (!env.mem[e].burst_touches(
+                burst, coll.src[rank], coll.length
+            ) && !env.mem[e].burst_touches(
+                burst, coll.dst[rank], coll.length
+            ))
           continue;
         if (coll.posted < coll.nranks) return 1'b0;
         foreach (coll.expects[other])
-          if (other != rank && coll.expects[other].allows(status_e'(ST_HOST_ERROR)))
-            other_hit = 1'b1;
+        if (other != rank && coll.expects[other].allows(status_e'(ST_HOST_ERROR))) other_hit = 1'b1;
         foreach (coll.expects[other]) begin
           tb_expect ex = coll.expects[other];
           if (other == rank) begin
@@ -1612,8 +1656,9 @@ class tb_tests_errors;
       count(0, comms[i].comm, CNT_STALE_DROP, value);
       stale_before.push_back(value);
       for (int k = 0; k < packets; k++) begin
-        tb_packet pkt = data_packet(PEER_BASE + 1, comms[i].comm, comms[i].gen, 300 + k, 1, 0, 1024,
-                                    1);
+        tb_packet pkt = data_packet(
+            PEER_BASE + 1, comms[i].comm, comms[i].gen, 300 + k, 1, 0, 1024, 1
+        );
         env.transport.inject(pkt, 0, 1 + 50 * k);
         sent.push_back(pkt);
       end
