@@ -268,8 +268,8 @@ class tb_tests_errors;
                  "at the commit");
   endtask
 
-  // Counts that the spec gives without a time, such as STALE_DROP of entries a commit frees,
-  // are polled for a while and the delay is printed.
+  // Counts that settle some time after their cause, such as STALE_DROP of the entries a commit
+  // frees, are polled for a while and the delay is printed.
   task wait_counter(int e, int comm, cnt_idx_e index, int unsigned expected, string after);
     int unsigned value;
     longint unsigned start_cycle = tb_cycle;
@@ -378,8 +378,8 @@ class tb_tests_errors;
     end
   endtask
 
-  // Host reads answer beat by beat in turn among every ready ID. Host-sourced sends of a
-  // fold, of halving-doubling step 0 and of p = 2 must still leave without a hole.
+  // Host reads answer beat by beat in turn among every ready ID. Data packets of p = 2, a
+  // fold and halving-doubling must still leave without a hole once started.
   task read_interleave();
     tb_comm_cfg pair;
     tb_comm_cfg fold;
@@ -1161,7 +1161,7 @@ class tb_tests_errors;
   endtask
 
   // One collective on every member of cc, with a read or write fault on one rank's source or
-  // destination line. The model's statuses become the ones of Host memory errors.
+  // destination line, and the statuses that such an error allows.
   task fault_coll(tb_comm_cfg cc, int length, int rank, bit on_dst, bit is_write, int line_offset,
                   bit [1:0] resp, bit others_wait, output tb_coll coll);
     tb_axi_fault fault;
@@ -1248,7 +1248,7 @@ class tb_tests_errors;
     finish_all(20000);
   endtask
 
-  // The spec's example on p = 1, then a load error on p = 2.
+  // A p = 1 load error at 0x10800, then a load error on each rank of p = 2.
   task axi_err_load();
     tb_comm_cfg single;
     tb_comm_cfg pair;
