@@ -33,3 +33,4 @@ dv/unit/dma/tb_dma.sv
 dv/unit/dma/tb_dma_bw.sv
 dv/unit/dma/tb_dma_txflood.sv
 dv/unit/dma/tb_dma_interleave.sv
+dv/unit/dma/tb_dma_reset.sv
