@@ -3,6 +3,7 @@ module tb_uxp;
   import erm_pkg::*;
 
   localparam int unsigned HOLDOFF = 40;
+  localparam int unsigned CYCLE_LIMIT = 200000;
 
   typedef struct {
     erm_dma_done_t done;
@@ -103,6 +104,14 @@ module tb_uxp;
   int unsigned release_cycle = 0;
 
   always #1 clk = ~clk;
+
+  // cycle watchdog
+  always @(posedge clk) begin
+    if (cycle == CYCLE_LIMIT) begin
+      $error("tb_uxp: still running after %0d cycles, %0d errors so far", CYCLE_LIMIT, errors);
+      $finish;
+    end
+  end
 
   erm_uxp u_dut (.*);
 
@@ -246,7 +255,8 @@ module tb_uxp;
   endfunction
 
   task automatic add_arrival(rx_class_e cls, int ctx, int chunk, int step, int bytes,
-                             dtype_e dtype = DT_FP32, bit truncate = 1'b0);
+                             dtype_e dtype = DT_FP32, bit truncate = 1'b0,
+                             int unsigned cut_beat = 2);
     erm_rx_beat_t beat;
     int unsigned  beats;
     beats = (bytes + LINE_BYTES - 1) / LINE_BYTES;
@@ -274,8 +284,8 @@ module tb_uxp;
     if (beat.last) return;
     for (int unsigned i = 1; i <= beats; i++) begin
       beat = '0;
-      beat.last = (i == beats) || (truncate && i == 2);
-      beat.keep = (truncate && i == 2) ? '0 : '1;
+      beat.last = (i == beats) || (truncate && i == cut_beat);
+      beat.keep = (truncate && i == cut_beat) ? '0 : '1;
       beat.data = {32'(ctx), 32'(chunk), 32'(i), 32'hfeed_0000 + i};
       rx_queue.push_back(beat);
       if (beat.last) break;
@@ -543,7 +553,7 @@ module tb_uxp;
     seq_offset = 1000;
     run_random(400, 100);
 
-    $display("tb_uxp: %0d checks, %0d errors", checks, errors);
+    $display("tb_uxp: %0d checks, %0d errors in %0d cycles", checks, errors, cycle);
     $finish;
   end
 

@@ -19,6 +19,7 @@ task automatic run_pool();
   check(count_announce(30, 1) == 1 && cmb_seen.size() == 4 && cmb_seen[3].last &&
         cmb_seen[3].keep == ~('1 << 44), "pool: replay of three lines with the tail keep");
   check(count_done(30, 1) == 1, "pool: pair done after the replay");
+  check(abort_seen.size() == 0, "pool: replay aborts nothing");
   check(users_up == 1 && users_down == 1, "pool: entry counted as a generation user and freed");
   check(u_dut.u_pool.free_avail_q == 7'd64, "pool: blocks back");
   clear_seen();
@@ -31,6 +32,20 @@ task automatic run_pool();
   check(count_announce(31, 0) == 1 && cmb_seen.size() == 33 && cmb_seen[32].last,
         "pool: replay chases the write");
   check(count_done(31, 0) == 1 && retries_seen.size() == 0, "pool: chased pair done");
+  check(abort_seen.size() == 0, "pool: chased replay aborts nothing");
+  clear_seen();
+
+  // the same, but the packet is cut short after the replay has started
+  add_arrival(RXC_UNEXPECTED, 38, 5, 2, 4000, DT_FP32, 1'b1, 24);
+  while (u_dut.u_pool.valid_q == '0) @(posedge clk);
+  post_queue.push_back(make_post(38, 0, 5, 6, 2, 4000, 1, 1));
+  wait_idle(80);
+  check(count_announce(38, 0) == 1 && cmb_seen.size() > 1, "pool: cut replay started");
+  check(!cmb_seen[$].last && cmb_seen.size() <= 24, "pool: cut replay stops at the break");
+  check(count_done(38, 0) == 0, "pool: cut pair not done");
+  check(abort_seen.size() == 1 && abort_seen[0].ctx == 38 && abort_seen[0].reason == ST_MISMATCH,
+        "pool: cut replay aborts its context");
+  check(u_dut.u_pool.valid_q == '0 && u_dut.u_pool.free_avail_q == 7'd64, "pool: cut entry freed");
   clear_seen();
 
   // neighbouring cycles with room in the pool, in both orders
