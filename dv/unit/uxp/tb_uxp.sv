@@ -546,6 +546,28 @@ module tb_uxp;
     check(count_announce(11, 1) == 0, "kill: posted receives cleared");
     clear_seen();
 
+    // kill while a receive waits for room to announce: its payload is discarded
+    cmb_ready_percent = 0;
+    post_queue.push_back(make_post(14, 0, 6, 7, 3, 256, 1, 1));
+    post_queue.push_back(make_post(15, 0, 6, 7, 3, 512, 1, 1));
+    wait_idle(2);
+    add_arrival(RXC_CTX_DATA, 14, 6, 3, 256);
+    add_arrival(RXC_CTX_DATA, 15, 6, 3, 512);
+    while (u_dut.u_steer.state_q != u_dut.u_steer.STATE_ANNOUNCE) @(posedge clk);
+    seq_uxp_kill_valid <= 1'b1;
+    seq_uxp_kill_ctx   <= 6'd15;
+    @(posedge clk);
+    seq_uxp_kill_valid <= 1'b0;
+    repeat (10) @(posedge clk);
+    cmb_ready_percent = 100;
+    wait_idle(100);
+    check(killed_seen.size() == 1 && killed_seen[0] == 15, "kill before announce: killed reported");
+    check(count_announce(14, 0) == 1 && count_done(14, 0) == 1,
+          "kill before announce: the packet ahead combined");
+    check(count_announce(15, 0) == 0 && count_done(15, 0) == 0,
+          "kill before announce: nothing combined");
+    clear_seen();
+
     run_pool();
     run_frees();
 
