@@ -16,6 +16,10 @@ module tb_seq;
   localparam int EARLY_COMM = 106;
   localparam int TURN_COMM = 107;
   localparam int MASS_COMM = 108;
+  localparam int EARLY_FLOOD_COMM = 120;
+  localparam int EARLY_FLOOD_MAX = 20000;
+  localparam int EARLY_MEETS = 4;
+  localparam int EARLY_ENTRIES = 8;
   localparam int unsigned COLLECTIVES = 3;
   localparam logic [63:0] SRC_BASE = 64'h0000_1000_0000_0000;
   localparam logic [63:0] DST_BASE = 64'h0000_2000_0000_0000;
@@ -1220,6 +1224,7 @@ module tb_seq;
         post_cmd(c % N_RINGS, allreduce(c, len, 64'(c * 100 + n), barrier));
       end
     end
+    early_flood();
     wait_rings_empty(400000);
     check(cpls.size() == n_comm * COLLECTIVES, $sformatf(
           "%0d of %0d collective completions", cpls.size(), n_comm * COLLECTIVES));
@@ -1442,6 +1447,40 @@ module tb_seq;
           "collective after destroy: %0d completions, status %s", cpls.size(), cpls[0].status.name()
           ));
     cpls.delete();
+  endtask
+
+  // Abort packets for collectives that never come, one a cycle while completions leave. The
+  // first EARLY_ENTRIES fill the early-abort table and every later one pushes the oldest out,
+  // so a drop often meets a completion in the same cycle and its count has to wait.
+  int early_drops = 0;
+  int early_meets = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && seq_cnt_evt.valid && seq_cnt_evt.idx == CNT_EARLY_ABORT_DROP) early_drops++;
+    if (rst_n && u_dut.u_cpl.early_drop_valid && u_dut.u_cpl.pipe_go) early_meets++;
+  end
+
+  task automatic early_flood();
+    int sent;
+    while (cpls.size() == 0) @(negedge clk);
+    for (sent = 0; sent < EARLY_FLOOD_MAX && early_meets < EARLY_MEETS; sent++) begin
+      @(negedge clk);
+      rx_seq_abort <= '{
+          valid: 1'b1,
+          ctx_hit: 1'b0,
+          ctx: '0,
+          comm: comm_id_t'(EARLY_FLOOD_COMM),
+          gen: 8'd3,
+          seq: seq_t'(sent)
+      };
+    end
+    @(negedge clk);
+    rx_seq_abort <= '0;
+    repeat (40) @(negedge clk);
+    check(early_drops == sent - EARLY_ENTRIES, $sformatf(
+          "early-abort flood: %0d drops counted of %0d", early_drops, sent - EARLY_ENTRIES));
+    check(early_meets >= EARLY_MEETS, $sformatf(
+          "early-abort flood: %0d drops met a completion in %0d cycles", early_meets, sent));
   endtask
 
   // A one-chunk collective on eight ranks with every port ready: each doubling
