@@ -285,13 +285,15 @@ module tb_combine_scratch
     repeat (ALU_STAGES + 2) @(posedge clk);
   endtask
 
+  // The caller drops the valid after the last load. Once a task has waited, Verilator 5.052
+  // keeps the earlier of two nonblocking writes to one variable in a time step, so a drop here
+  // followed by the next load's raise would lose every later load.
   task automatic load(int vline);
     line_t data;
     data = random_line();
     dma_scr_wr_valid <= 1'b1;
     dma_scr_wr <= '{addr: '{ctx: ctx_id_t'(CTX), vline: vline_t'(vline)}, data: data};
     do @(posedge clk); while (!scr_dma_wr_ready);
-    dma_scr_wr_valid <= 1'b0;
     mem[CTX*SCRATCH_LINES+vline] = data;
   endtask
 
@@ -337,6 +339,7 @@ module tb_combine_scratch
     seq_scr_alloc_valid <= 1'b0;
     do @(posedge clk); while (!scr_seq_alloc_done);
     for (int v = OPERAND_BASE; v < OPERAND_BASE + 128; v++) load(v);
+    dma_scr_wr_valid <= 1'b0;
 
     // operand page that no client has translated yet
     add_receive(RCV_COMBINE, 40, RESULT_BASE, 1, 0);

@@ -466,7 +466,9 @@ module tb_scratch;
     end
   end
 
-  // directed steps
+  // Directed steps. A read or write step lowers its valid and then lets one clock edge pass.
+  // Once a task has waited, Verilator 5.052 keeps the earlier of two nonblocking writes to one
+  // variable in a time step, so the next step's raise would be lost.
   task automatic directed_alloc(int ctx, int pages);
     ctx_state[ctx] = ALLOCATING;
     ctx_pages[ctx] = pages;
@@ -507,6 +509,7 @@ module tb_scratch;
     cmb_scr_rd_valid <= 1'b0;
     dma_scr_rd_valid <= 1'b0;
     tx_scr_rd_valid  <= 1'b0;
+    @(posedge clk);
   endtask
 
   task automatic directed_write(int ctx, int vline);
@@ -514,6 +517,7 @@ module tb_scratch;
     dma_scr_wr <= '{addr: '{ctx: ctx_id_t'(ctx), vline: vline_t'(vline)}, data: random_line()};
     do @(posedge clk); while (!scr_dma_wr_ready);
     dma_scr_wr_valid <= 1'b0;
+    @(posedge clk);
   endtask
 
   // Cache translations of a context, free it and allocate it again on other pages, then touch
