@@ -19,6 +19,7 @@ import run_tests  # noqa: E402
 
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "operator", "test"]
 MAX_WAIVERS = 2
+SLOWDOWN = 4
 COPIED = ["rtl", "dv", "include"]
 
 
@@ -107,7 +108,7 @@ def command(sim, test, work):
     return cmd + test["args"]
 
 
-def simulate(args, test, work, log):
+def simulate(args, test, work, log, timeout):
     """Build check, then the test, from the copy; returns build, timeout, pass or fail."""
     check = subprocess.run(command(args.build_check, test, work), cwd=work,
                            capture_output=True, text=True)
@@ -117,10 +118,10 @@ def simulate(args, test, work, log):
     cmd = command(args.sim, test, work)
     try:
         proc = subprocess.run(cmd, cwd=work, capture_output=True, text=True,
-                              timeout=args.timeout)
+                              timeout=timeout)
     except subprocess.TimeoutExpired:
         with log.open("a") as out:
-            out.write(f"\nwall-clock limit of {args.timeout} s reached\n")
+            out.write(f"\nwall-clock limit of {timeout:.0f} s reached\n")
         return "timeout"
     output = proc.stdout + proc.stderr
     with log.open("a") as out:
@@ -132,9 +133,14 @@ def simulate(args, test, work, log):
 
 
 def baseline(args, test):
+    """The test on an unmutated copy: its outcome and the wall-clock limit for its mutants,
+    which is the larger of --timeout and SLOWDOWN times its own run, so that a loaded
+    machine does not turn a slow test into a time-out."""
     work = args.build / "clean" / test["name"].replace("/", "_")
     copy_tree(work)
-    return test["name"], simulate(args, test, work, work / "log.txt")
+    start = time.time()
+    outcome = simulate(args, test, work, work / "log.txt", args.timeout * SLOWDOWN)
+    return outcome, max(args.timeout, SLOWDOWN * (time.time() - start))
 
 
 def prove_equivalent(args, work, job):
@@ -152,7 +158,7 @@ def prove_equivalent(args, work, job):
     return proc.returncode == 0
 
 
-def mutant(args, row, tests, equivalent):
+def mutant(args, row, tests, equivalent, clean):
     work = args.build / row["id"]
     copy_tree(work)
     start = time.time()
@@ -162,7 +168,10 @@ def mutant(args, row, tests, equivalent):
     moved = "" if place == int(row["line"]) else f"now line {place}"
     verdict = "survived"
     for index, test in enumerate(tests):
-        outcome = simulate(args, test, work, work / f"log{index}.txt")
+        state, limit = clean[test["name"]].result()
+        if state != "pass":
+            return row["id"], "test fails unmutated", test["name"], time.time() - start
+        outcome = simulate(args, test, work, work / f"log{index}.txt", limit)
         if outcome == "pass":
             continue
         verdict = {"fail": "killed"}.get(outcome, outcome)
@@ -173,6 +182,10 @@ def mutant(args, row, tests, equivalent):
         if prove_equivalent(args, work, equivalent[row["id"]][0]):
             verdict = "equivalent"
             moved = " ".join(filter(None, [moved, equivalent[row["id"]][1]]))
+    # every test of the row must pass unmutated, also those after the one that killed it
+    for test in tests:
+        if clean[test["name"]].result()[0] != "pass":
+            return row["id"], "test fails unmutated", test["name"], time.time() - start
     return row["id"], verdict, moved, time.time() - start
 
 
@@ -215,18 +228,19 @@ def main():
         else:
             needed.update({name: test for name, test in zip(row["test"].split(","), found)})
 
-    # the unmutated copy must pass each test first
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        clean = dict(pool.map(lambda test: baseline(args, test), needed.values()))
+    # Each test runs once unmutated, in a pool of its own so that the rows need not wait for
+    # all of them. A row waits only for the tests it reaches, and for all of them at its end.
+    first = {row["test"].split(",")[0] for row in rows if row["id"] not in results}
+    order = sorted(needed.values(), key=lambda test: test["name"] not in first)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as clean_pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        clean = {test["name"]: clean_pool.submit(baseline, args, test) for test in order}
         jobs = []
         for row in rows:
             if row["id"] in results:
                 continue
             chosen = [needed[name] for name in row["test"].split(",")]
-            if any(clean[test["name"]] != "pass" for test in chosen):
-                results[row["id"]] = ("test fails unmutated", "", 0.0)
-                continue
-            jobs.append(pool.submit(mutant, args, row, chosen, equivalent))
+            jobs.append(pool.submit(mutant, args, row, chosen, equivalent, clean))
         for job in concurrent.futures.as_completed(jobs):
             mutant_id, verdict, moved, seconds = job.result()
             results[mutant_id] = (verdict, moved, seconds)
