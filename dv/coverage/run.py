@@ -20,6 +20,11 @@ sys.path.insert(0, str(ROOT / "dv" / "scripts"))
 import run_tests  # noqa: E402
 
 TARGET = 90.0
+TEST_PREFIXES = ("unit/", "top/", "formal/")
+# A failed check stops Verilator at once by default. The tests run on to their end instead, as
+# in the simulator, so that a failing run still leaves its coverage data and its verdict.
+RUN_OPTIONS = ["+verilator+error+limit+1000000"]
+ERROR_LINE = re.compile(r"^%Error", re.M)
 # Splitting the C++ keeps any one file small, as the compiler takes minutes on
 # the big testbenches otherwise.
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
@@ -29,18 +34,23 @@ POINT = re.compile(r"^C '(.*)' (\d+)$")
 
 
 def read_exclusions():
+    """Line rules as (path, first, last, reason), and test waivers as name: reason."""
     rules = []
+    waived = {}
     for number, text in enumerate((HERE / "exclusions.txt").read_text().splitlines(), 1):
         if not text.strip() or text.startswith("#"):
             continue
         where, _, reason = text.partition(" ")
         if not reason.strip():
             sys.exit(f"coverage: exclusion on line {number} has no reason")
+        if where.startswith(TEST_PREFIXES):
+            waived[where] = reason.strip()
+            continue
         path, _, lines = where.partition(":")
         first, _, last = lines.partition("-")
         rules.append((path, int(first) if first else None,
                       int(last or first) if first else None, reason.strip()))
-    return rules
+    return rules, waived
 
 
 def file_excluded(rules, path):
@@ -109,21 +119,38 @@ def build(test, folder, threads):
 
 
 def run(test, binary, data, timeout):
+    """Run one test; returns its outcome and wall time. A run that ends without writing its
+    coverage data (a crash, $fatal or $stop) did not reach its end."""
     _, plusargs = split_args(test)
     cmd = [str(binary), f"+verilator+seed+{test['seed']}",
-           f"+verilator+coverage+file+{data}"] + plusargs
+           f"+verilator+coverage+file+{data}"] + RUN_OPTIONS + plusargs
     log = data.with_suffix(".log")
+    start = time.time()
     try:
         proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         log.write_text(f"wall-clock limit of {timeout} s reached\n")
-        return "time-out"
+        return "time-out", time.time() - start
     output = proc.stdout + proc.stderr
     log.write_text(" ".join(shlex.quote(c) for c in cmd) + "\n" + output)
-    passed = proc.returncode == 0 and not run_tests.FAIL_LINE.search(output) and (
-        run_tests.PASS_LINE.search(output) is not None or
-        test["name"].startswith(("unit/", "formal/")))
-    return "pass" if passed else f"fail (exit {proc.returncode})"
+    if not data.exists():
+        return f"no end (exit {proc.returncode})", time.time() - start
+    passed = proc.returncode == 0 and not ERROR_LINE.search(output) and \
+        not run_tests.FAIL_LINE.search(output) and (
+            run_tests.PASS_LINE.search(output) is not None or
+            test["name"].startswith(("unit/", "formal/")))
+    return ("pass" if passed else f"fail (exit {proc.returncode})"), time.time() - start
+
+
+def cost(test):
+    """A rough order for the runs, longest first: cycle limit times engines."""
+    cycles = engines = 1
+    for arg in test["args"]:
+        if arg.startswith("+timeout="):
+            cycles = int(arg.split("=", 1)[1])
+        elif arg.startswith("+engines="):
+            engines = int(arg.split("=", 1)[1])
+    return cycles * max(engines, 2) if test["name"].startswith("top/") else 0
 
 
 def read_points(path):
@@ -146,17 +173,21 @@ def percent(hit, total):
 
 
 def main():
+    cores = os.cpu_count() or 2
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build" / "coverage"))
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
-    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--jobs", type=int, default=cores,
+                        help="builds and runs at once, one core each")
+    parser.add_argument("--timeout", type=int, default=1800,
+                        help="wall-clock limit of one run in seconds")
     parser.add_argument("--only", default="")
     parser.add_argument("--report-only", action="store_true",
                         help="report again from the data of the last run")
     args = parser.parse_args()
     build_dir = pathlib.Path(args.build).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
-    rules = read_exclusions()
+    rules, waived = read_exclusions()
+    known = run_tests.known_issues()
 
     tests = run_tests.unit_tests() + run_tests.top_tests() + formal_tests()
     if args.only:
@@ -165,7 +196,8 @@ def main():
     if args.report_only:
         state = json.loads((build_dir / "outcomes.json").read_text())
         outcomes = state["outcomes"]
-        runs = {name: (None, pathlib.Path(path)) for name, path in state["data"].items()}
+        seconds = state.get("seconds", {})
+        runs = {name: pathlib.Path(path) for name, path in state["data"].items()}
         tests = [test for test in tests if test["name"] in outcomes]
     else:
         # one build per file list, top and defines, shared by its seeds
@@ -173,36 +205,42 @@ def main():
         for test in tests:
             key = (tuple(str(f) for f in test["files"]), test["top"], tuple(split_args(test)[0]))
             test["build"] = builds.setdefault(key, f"{test['top']}_{len(builds)}")
-        threads = max(1, (os.cpu_count() or 2) // args.jobs)
-        built = {}
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            futures = {}
-            for key, name in builds.items():
-                sample = next(t for t in tests if t["build"] == name)
-                futures[name] = pool.submit(build, sample, build_dir / name, threads)
-            for name, future in futures.items():
-                built[name] = future.result()
+        members = collections.defaultdict(list)
+        for test in tests:
+            members[test["build"]].append(test)
 
-            outcomes = {}
-            runs = {}
-            for test in tests:
-                if not built[test["build"]]:
-                    outcomes[test["name"]] = "build error"
-                    continue
-                binary = build_dir / test["build"] / f"V{test['top']}"
-                data = build_dir / (test["name"].replace("/", "_") + ".dat")
-                if data.exists():
-                    data.unlink()
-                runs[test["name"]] = (pool.submit(run, test, binary, data, args.timeout), data)
-            for name, (future, data) in runs.items():
-                outcomes[name] = future.result()
+        # The build with the most tests goes first and its runs start as soon as it is done.
+        # A build compiles on a share of the cores that the other builds leave free.
+        order = sorted(members, key=lambda name: -sum(cost(t) + 1 for t in members[name]))
+        threads = max(2, args.jobs // 2)
+        outcomes = {}
+        seconds = {}
+        runs = {}
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            pending = {pool.submit(build, members[name][0], build_dir / name, threads): name
+                       for name in order}
+            started = {}
+            for future in concurrent.futures.as_completed(pending):
+                name = pending[future]
+                for test in sorted(members[name], key=lambda t: -cost(t)):
+                    if not future.result():
+                        outcomes[test["name"]] = "build error"
+                        continue
+                    binary = build_dir / name / f"V{test['top']}"
+                    data = build_dir / (test["name"].replace("/", "_") + ".dat")
+                    if data.exists():
+                        data.unlink()
+                    runs[test["name"]] = data
+                    started[test["name"]] = pool.submit(run, test, binary, data, args.timeout)
+            for name, future in started.items():
+                outcomes[name], seconds[name] = future.result()
 
         (build_dir / "outcomes.json").write_text(json.dumps(dict(
-            outcomes=outcomes, data={name: str(data) for name, (_, data) in runs.items()})))
+            outcomes=outcomes, seconds=seconds,
+            data={name: str(data) for name, data in runs.items()})))
 
-    # merge what the passing tests measured
-    data_files = [str(runs[name][1]) for name in runs
-                  if outcomes[name] == "pass" and runs[name][1].exists()]
+    # merge what every run measured up to its end
+    data_files = [str(runs[name]) for name in runs if runs[name].exists()]
     merged = build_dir / "merged.dat"
     if data_files:
         subprocess.run(["verilator_coverage", "--write", str(merged)] + data_files, check=True,
@@ -213,16 +251,27 @@ def main():
     else:
         points = {}
 
-    # A test that fails here but passes in the simulator points at a difference
-    # between the two, so its data is left out and it is listed, and only a
-    # test that cannot build or run to its end fails the target.
+    # A run that fails here while it passes in the simulator points at a race or a difference
+    # between the two, so it fails the target unless the test is a known issue or waived with
+    # its reason. A run that does not build or reach its end always fails it.
     broken = 0
     print("Tests")
     for test in tests:
-        state = outcomes[test["name"]]
-        broken += state in ("build error", "time-out")
-        note = "" if state == "pass" else "  (left out)"
-        print(f"  {test['name']:52s} {state}{note}")
+        name = test["name"]
+        state = outcomes[name]
+        note = ""
+        if state.startswith("fail") and name in known:
+            note = "  (known issue)"
+        elif state.startswith("fail") and name in waived:
+            note = f"  (waived: {waived[name]})"
+        elif state != "pass":
+            broken += 1
+            note = "  (fails the target)"
+        print(f"  {name:52s} {state:16s} {seconds.get(name, 0):7.1f}s{note}")
+    for name in sorted(set(waived) - {t["name"] for t in tests if outcomes[t["name"]] != "pass"}):
+        if any(t["name"] == name for t in tests):
+            print(f"  {name} passes here, so its waiver in exclusions.txt must go")
+            broken += 1
 
     # per shipped RTL file
     totals = collections.defaultdict(lambda: [0, 0, 0, 0])
@@ -273,7 +322,7 @@ def main():
 
     print(f"\ncoverage: target {TARGET:.0f}% of lines and branches in every shipped RTL file, "
           f"{below} files below it, {len(missed)} cover points missed, "
-          f"{broken} tests that did not build or finish")
+          f"{broken} tests that did not build, finish or pass here")
     return 1 if below or missed or broken or not tests else 0
 
 
