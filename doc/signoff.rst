@@ -60,9 +60,14 @@ Running them
 
 ``make mutants`` runs every row with ``dv/mutants/run.py``. The runner copies
 ``rtl/``, ``dv/`` and ``include/`` into the row's folder, plants the fault,
-and runs the row's tests there with the same simulator command as
-``make test``. Each test is run once on an unmodified copy first, and a test
-that fails there makes its rows fail too. A row is judged as follows.
+and runs the row's tests there in order with the same simulator command as
+``make test``, stopping at the first test that fails. Each test is also run
+once on an unmodified copy, and a test that fails there makes its rows fail
+too. These clean runs go in a pool of their own, so a row starts as soon as
+its first test has passed clean and waits for the others only when it reaches
+them or ends. A mutated run may take two minutes, or four times its test's
+clean run where that is longer, so a loaded machine does not turn a slow test
+into a time-out. A row is judged as follows.
 
 =========== ======================================================================
 Result      Meaning
@@ -72,14 +77,17 @@ survived    every test passed
 equivalent  it survived and its job in ``dv/mutants/equivalent.txt`` proved it equal
 waived      it survived and ``dv/mutants/waivers.txt`` gives the reason
 build error the fault does not compile, so the row must leave the table
-timeout     the two-minute wall-clock limit was reached, which is not a kill
+timeout     the wall-clock limit was reached, which is not a kill
 line gone   the old text is no longer in the file
 =========== ======================================================================
 
 The target fails unless every row is killed, equivalent or waived, and at
 most two rows may be waived. An equivalence job runs ``eqy`` in the row's
 folder with ``gold/`` as the repository's RTL and ``rtl/`` as the mutated
-copy.
+copy. Where a fault changes an output only while its valid is low, the job
+compares a wrapper in ``dv/mutants/equivalence/`` that shows the output only
+while its valid is high, as the consumer reads it, and keeps the register and
+its valid out of the matched cut points so that the two are proved together.
 
 Coverage
 --------
@@ -90,15 +98,34 @@ option also gives Verilator's branch points. The tests run with their own
 seeds and arguments, and ``verilator_coverage`` merges what the passing runs
 recorded into ``build/coverage/merged.dat`` (with an lcov copy beside it).
 
+Tests that share a file list, a top and defines share one build, so the
+top-level list builds twice (HPC and AI) and each unit testbench once for all
+its seeds. The build with the most work starts first and its runs start as
+soon as it is done, on as many jobs as the machine has cores. Verilator stops
+at the first failed check by default. The runs are given
+``+verilator+error+limit`` instead, so a failing run goes on to its end as it
+does in the simulator and still writes its coverage data.
+
 ``dv/coverage/run.py`` then sums each point over instances and tests and
 reports line and branch coverage for every file of the two shipped file lists.
-The target is 90% of lines and 90% of branches in each file. The target also
-fails on a test that does not build or does not finish in Verilator, on a
-file with procedural code but no points, and on a cover point of a testbench
-or checker that was never hit. A test that runs to its end but fails in
-Verilator is listed and left out of the count, because the simulator is the
-judge of a test. ``dv/coverage/exclusions.txt`` takes a file or a line range
-out of the count, and every exclusion carries its reason on the same line.
+The target is 90% of lines and 90% of branches in each file. The data of every
+run that reached its end is counted, whether it passed or not. The target
+also fails on a test that does not build, does not reach its end or runs into
+the wall-clock limit in Verilator, on a file with procedural code but no
+points, and on a cover point of a testbench or checker that was never hit. A
+test that fails in Verilator while it passes in the simulator points at a race
+or at a difference between the two, so it fails the target too, unless it is
+a known issue of the test list or ``dv/coverage/exclusions.txt`` waives it
+with a reason. That file also takes a file or a line range out of the count,
+and every exclusion carries its reason on the same line.
+
+Verilator and the simulator differ in one way that the testbenches must allow
+for. Once a process has waited on an event, Verilator 5.052 keeps the earlier
+of two nonblocking writes to one variable in the same time step, where the
+language keeps the later one. A task that lowers a valid after its handshake,
+called again at once to raise it, loses the second transfer in Verilator. The
+scratch testbenches stopped or hung on this until their tasks were changed to
+raise and lower a valid only in different time steps.
 
 Formal proofs
 -------------
