@@ -26,10 +26,11 @@ TEST_PREFIXES = ("unit/", "top/", "formal/")
 RUN_OPTIONS = ["+verilator+error+limit+1000000"]
 ERROR_LINE = re.compile(r"^%Error", re.M)
 # Splitting the C++ keeps any one file small, as the compiler takes minutes on
-# the big testbenches otherwise.
+# the big testbenches otherwise. Each file also loads a precompiled header of
+# about 130 MB, so a split much finer than this spends the build loading it.
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
-             "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--output-split", "5000",
-             "--output-split-cfuncs", "500", "-CFLAGS", "-O1"]
+             "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--output-split", "40000",
+             "--output-split-cfuncs", "4000", "-CFLAGS", "-O1"]
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 
 
