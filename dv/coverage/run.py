@@ -5,6 +5,7 @@ import argparse
 import collections
 import concurrent.futures
 import fnmatch
+import functools
 import json
 import os
 import pathlib
@@ -41,6 +42,12 @@ def read_exclusions():
     for number, text in enumerate((HERE / "exclusions.txt").read_text().splitlines(), 1):
         if not text.strip() or text.startswith("#"):
             continue
+        by_text = re.match(r"^(\S+?):/(.*)/\s+(.*)$", text)
+        if by_text:
+            # the lines whose text matches, which stays right when the file changes
+            rules.append((by_text.group(1), re.compile(by_text.group(2)), None,
+                          by_text.group(3).strip()))
+            continue
         where, _, reason = text.partition(" ")
         if not reason.strip():
             sys.exit(f"coverage: exclusion on line {number} has no reason")
@@ -59,9 +66,21 @@ def file_excluded(rules, path):
                for pattern, first, _, _ in rules)
 
 
+@functools.lru_cache(maxsize=None)
+def source_lines(path):
+    file = ROOT / path
+    return file.read_text(errors="replace").splitlines() if file.exists() else []
+
+
 def excluded(rules, path, line):
     for pattern, first, last, _ in rules:
-        if fnmatch.fnmatch(path, pattern) and (first is None or first <= line <= last):
+        if not fnmatch.fnmatch(path, pattern):
+            continue
+        if isinstance(first, re.Pattern):
+            text = source_lines(path)
+            if 0 < line <= len(text) and first.search(text[line - 1]):
+                return True
+        elif first is None or first <= line <= last:
             return True
     return False
 
