@@ -116,8 +116,10 @@ points, and on a cover point of a testbench or checker that was never hit. A
 test that fails in Verilator while it passes in the simulator points at a race
 or at a difference between the two, so it fails the target too, unless it is
 a known issue of the test list or ``dv/coverage/exclusions.txt`` waives it
-with a reason. That file also takes a file or a line range out of the count,
-and every exclusion carries its reason on the same line.
+with a reason. That file also takes a file, a line range or the lines whose
+text matches a pattern out of the count, and every exclusion carries its
+reason on the same line. A pattern keeps pointing at the right line when the
+file above it changes, so it is preferred for a single line.
 
 Verilator and the simulator differ in one way that the testbenches must allow
 for. Once a process has waited on an event, Verilator 5.052 keeps the earlier
