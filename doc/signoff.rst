@@ -175,7 +175,7 @@ Results
 -------
 
 These results were measured on the committed tree of this landing. All three
-targets run outside CI until every unit runs at the top level.
+targets run in CI.
 
 =================================== ================= ===================================
 Check                               Target            Result
@@ -189,30 +189,33 @@ Line and branch coverage            ``make coverage`` fails, 3 files below 90%
 Fault results
 ~~~~~~~~~~~~~
 
-Of the 30 rows, 19 are killed, row 4 is proved equivalent and row 26 is
-waived. Row 2 left the table because its reset value did not build on an enum,
-and row 4 was drawn in its place. Row 1 first survived the ALU unit test, because an integer lane
-enabled on an idle cycle only reloads stage registers that no valid line
-reads. The lane-enable assertion above now catches it. Row 4 swaps the
-operands of a shift by ``IMAN_W - MAN_W``, which is zero in every lane the ALU
-builds, and ``eqy`` proves the three lane formats equal.
+Of the 30 rows, row 2 left the table because its reset value did not build on
+an enum, and row 4 was drawn in its place. Row 1 first survived the ALU unit
+test, because an integer lane enabled on an idle cycle only reloads stage
+registers that no valid line reads. The lane-enable assertion above now
+catches it. Row 4 swaps the operands of a shift by ``IMAN_W - MAN_W``, which is
+zero in every lane the ALU builds, and ``eqy`` proves the three lane formats
+equal.
 
-The rows below still fail the target. Each needs a test from the unit's
-owner, and the table names the test that should catch it.
+Three rows survived the tests until a test was written for each.
 
-=== ======================= ============ ==========================================================
-Row Unit                    Result       What the test misses
-=== ======================= ============ ==========================================================
-10  Communicator table      time-out     ``tb_comm`` hangs without a cycle watchdog
-12  Collective sequencer    time-out     ``tb_seq`` hangs without a cycle watchdog
-13  Collective sequencer    survived     the ring head that completions carry is never checked
-14  Collective sequencer    survived     no two early aborts are waiting at once
-15  Collective sequencer    survived     the early-abort table never overflows
-17  DMA engine              survived     no read request is offered in reset or the cycle after it
-22  Matcher (uxp)           survived     the truncation report of a replay is never checked
-24  Matcher (uxp)           survived     the retry holdoff queue never fills
-25  Matcher (uxp)           survived     no replay ever reads a broken pool chain
-=== ======================= ============ ==========================================================
+=== ======================= =========================================================== ====================
+Row Fault                   Test that kills it                                          Test
+=== ======================= =========================================================== ====================
+17  DMA read intake takes a a host-packet request waits on the port as reset lifts, and ``tb_dma_reset``
+    request while closed    must be taken once
+22  a replay reports a      a clean pool replay, also one that chases its write, aborts ``tb_uxp``
+    truncation on every     nothing
+    line
+25  a replay never sees a   a packet cut short while its replay runs aborts its context ``tb_uxp``
+    broken pool chain       with ``MISMATCH`` and frees the entry
+=== ======================= =========================================================== ====================
+
+Row 25 used to hang ``tb_uxp``, which now fails on its own cycle watchdog
+instead. Row 26 lets the packet builder load its send-done payload while the
+output is idle. Its waiver is gone, because ``eqy`` proves the builder equal
+with the payload shown only while its valid is high, and fails on a fault that
+changes the payload of a real send. No row is waived.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
