@@ -65,9 +65,10 @@ and runs the row's tests there in order with the same simulator command as
 once on an unmodified copy, and a test that fails there makes its rows fail
 too. These clean runs go in a pool of their own, so a row starts as soon as
 its first test has passed clean and waits for the others only when it reaches
-them or ends. A mutated run may take two minutes, or four times its test's
-clean run where that is longer, so a loaded machine does not turn a slow test
-into a time-out. A row is judged as follows.
+them or ends. A mutated run may take two minutes, or ten times its test's
+clean run where that is longer. A fault that stalls a test leaves it to its
+own cycle watchdog, which may stand at several times the test's length, and a
+loaded machine must not turn that into a time-out. A row is judged as follows.
 
 =========== ======================================================================
 Result      Meaning

@@ -19,7 +19,7 @@ import run_tests  # noqa: E402
 
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "operator", "test"]
 MAX_WAIVERS = 2
-SLOWDOWN = 4
+SLOWDOWN = 10
 COPIED = ["rtl", "dv", "include"]
 
 
