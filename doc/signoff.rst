@@ -183,7 +183,7 @@ Check                               Target            Result
 =================================== ================= ===================================
 8 proofs and 5 cover jobs           ``make formal``   all pass
 6 assertion simulations             ``make formal``   all pass
-30 planted faults                   ``make mutants``  fails, 7 survivors and 2 time-outs
+30 planted faults                   ``make mutants``  28 killed, 2 proved equivalent
 Line and branch coverage            ``make coverage`` fails, 3 files below 90%
 =================================== ================= ===================================
 
@@ -213,7 +213,10 @@ Row Fault                   Test that kills it                                  
 === ======================= =========================================================== ====================
 
 Row 25 used to hang ``tb_uxp``, which now fails on its own cycle watchdog
-instead. Row 26 lets the packet builder load its send-done payload while the
+instead. Rows 12 and 24 stall their tests (``tb_seq`` and ``retry_flood``)
+until the tests' own cycle watchdogs fail them. On a loaded machine that took
+longer than four times the clean run, the earlier limit, and both ran into
+it. With the ten-fold limit both are killed, in 217 and 298 seconds. Row 26 lets the packet builder load its send-done payload while the
 output is idle. Its waiver is gone, because ``eqy`` proves the builder equal
 with the payload shown only while its valid is high, and fails on a fault that
 changes the payload of a real send. No row is waived.
