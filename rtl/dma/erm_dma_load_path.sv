@@ -1,5 +1,8 @@
 // Load return, writing realigned lines to consecutive scratch lines with a done event after
-// the last one
+// the last one. The last line of a load with failed data waits until its context shows as
+// aborting, so the sequencer never sees that done before the abort. Lines of an aborting
+// context are thrown away once the output register is empty, and the last one still gives
+// the done event.
 module erm_dma_load_path
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -16,6 +19,9 @@ module erm_dma_load_path
     output logic  raw_ready,
     input  line_t raw_data,
     input  logic  raw_last,
+    input  logic  raw_err,
+
+    input logic [N_CTX-1:0] ctx_abort,
 
     output logic        dma_scr_wr_valid,
     input  logic        scr_dma_wr_ready,
@@ -54,6 +60,12 @@ module erm_dma_load_path
   out_t out_q;
   logic done_valid_q;
   erm_dma_done_t done_q;
+  logic line_cur;
+  logic line_err;
+  logic line_hold;
+  logic line_discard;
+  logic out_ready;
+  logic err_q;
 
   // unused FIFO counts and outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
@@ -100,8 +112,25 @@ module erm_dma_load_path
       .out_valid  (line_valid),
       .out_ready  (line_ready),
       .out_data   (line_data),
-      .out_last   (line_last)
+      .out_last   (line_last),
+      .out_cur    (line_cur)
   );
+
+  // failed data of the request so far
+  assign line_err = err_q || (line_cur && raw_err);
+  assign line_hold = line_valid && line_last && line_err && !ctx_abort[info.load.ctx];
+  assign line_discard = ctx_abort[info.load.ctx] && !dma_scr_wr_valid;
+  assign line_ready = line_discard || (out_ready && !line_hold);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_q <= 1'b0;
+    end else if (line_valid && line_ready && line_last) begin
+      err_q <= 1'b0;
+    end else if (raw_valid && raw_ready && raw_err) begin
+      err_q <= 1'b1;
+    end
+  end
 
   // scratch line
   assign out_in.last = line_last;
@@ -124,8 +153,8 @@ module erm_dma_load_path
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (line_valid),
-      .in_ready (line_ready),
+      .in_valid (line_valid && !line_hold && !line_discard),
+      .in_ready (out_ready),
       .in_data  (out_in),
       .out_valid(dma_scr_wr_valid),
       .out_ready(scr_dma_wr_ready),
@@ -139,13 +168,16 @@ module erm_dma_load_path
     if (!rst_n) begin
       done_valid_q <= 1'b0;
     end else begin
-      done_valid_q <= dma_scr_wr_valid && scr_dma_wr_ready && out_q.last;
+      done_valid_q <= (dma_scr_wr_valid && scr_dma_wr_ready && out_q.last) ||
+          (line_valid && line_discard && line_last);
     end
   end
 
   always_ff @(posedge clk) begin
     if (dma_scr_wr_valid && scr_dma_wr_ready && out_q.last) begin
       done_q <= out_q.done;
+    end else if (line_valid && line_discard && line_last) begin
+      done_q <= out_in.done;
     end
   end
 

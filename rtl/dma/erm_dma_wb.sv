@@ -3,6 +3,11 @@
 // lines with one credit per slot of the return buffer, and the realigner shifts the lines to
 // the host offset, with strobes on the partial first and last lines. The done event follows
 // the write response of the request's last burst once every earlier burst has retired.
+// A write-back of an aborting context is taken at the port with its done event at once, even
+// while the plans are full. One already planned stops at its next burst. Its remaining bursts
+// retire at once, its lines enter the return buffer without a scratch read, and the W side
+// consumes them without writing. After an error response for a context, its done events wait
+// until the context shows as aborting.
 module erm_dma_wb
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -32,8 +37,12 @@ module erm_dma_wb
     output wr_beat_t w_beat,
     input  logic     w_ready,
 
-    input logic        b_valid,
-    input retire_idx_t b_idx
+    input  logic        b_valid,
+    input  retire_idx_t b_idx,
+    input  logic        b_err,
+    output ctx_id_t     b_ctx,
+
+    input logic [N_CTX-1:0] ctx_abort
 );
 
   localparam int unsigned BUF_DEPTH = 16;
@@ -87,6 +96,14 @@ module erm_dma_wb
   logic                                burst_last;
   logic                                retire_space;
   logic                                aw_fire;
+  logic                                aw_drop;
+  logic                                aw_step;
+  logic                                aw_abort;
+
+  // real or dropped, per burst in AW order
+  logic                                kind_ready;
+  logic                                kind_valid;
+  logic                                kind_drop;
 
   // read walker
   logic                                rd_plan_valid;
@@ -95,6 +112,17 @@ module erm_dma_wb
   logic          [      BUF_CNT_W-1:0] inflight_q;
   logic          [      BUF_CNT_W-1:0] buf_count;
   logic                                rd_fire;
+  logic                                rd_abort;
+  logic                                rd_credit;
+  logic                                rd_skip;
+  logic                                rd_step;
+  logic                                rd_offered_q;
+
+  // write-backs dropped at the port
+  logic                                port_drop;
+  logic                                drop_space;
+  logic                                drop_valid;
+  erm_dma_done_t                       drop_done;
 
   // return buffer, realigner and W
   logic                                buf_valid;
@@ -114,6 +142,8 @@ module erm_dma_wb
 
   logic                                retire_valid;
   retire_tag_t                         retire_tag;
+  logic                                retire_hold;
+  logic          [          N_CTX-1:0] err_ctx_q;
   logic                                done_valid_q;
   erm_dma_done_t                       done_q;
 
@@ -143,8 +173,10 @@ module erm_dma_wb
   assign w_plan_in.realign.skip_first = 1'b0;
   assign w_plan_in.realign.flush = (offset != '0) && (host_lines != scratch_lines);
 
-  assign dma_seq_wb_ready = active && aw_plan_ready && rd_plan_ready && w_plan_ready;
-  assign plan_push = seq_dma_wb_valid && dma_seq_wb_ready;
+  assign port_drop = seq_dma_wb_valid && active && ctx_abort[seq_dma_wb.ctx] && drop_space;
+  assign dma_seq_wb_ready = active && ((aw_plan_ready && rd_plan_ready && w_plan_ready) ||
+                                       port_drop);
+  assign plan_push = seq_dma_wb_valid && dma_seq_wb_ready && !port_drop;
 
   // unused FIFO counts and outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
@@ -159,7 +191,7 @@ module erm_dma_wb
       .push_ready(aw_plan_ready),
       .push_data (aw_plan_in),
       .pop_valid (aw_plan_valid),
-      .pop_ready (aw_fire && burst_last),
+      .pop_ready (aw_step && burst_last),
       .pop_data  (aw_plan),
       .fill_count()
   );
@@ -174,7 +206,7 @@ module erm_dma_wb
       .push_ready(rd_plan_ready),
       .push_data (rd_plan_in),
       .pop_valid (rd_plan_valid),
-      .pop_ready (rd_fire && (rd_index_q == rd_plan.lines - 1'b1)),
+      .pop_ready (rd_step && (rd_index_q == rd_plan.lines - 1'b1)),
       .pop_data  (rd_plan),
       .fill_count()
   );
@@ -202,21 +234,24 @@ module erm_dma_wb
       burst_lines_t'(page_room);
   assign burst_last = (aw_left == REQ_LINES_W'(burst_lines));
 
-  assign aw_valid = aw_plan_valid && retire_space;
+  assign aw_abort = ctx_abort[aw_plan.done.ctx];
+  assign aw_valid = aw_plan_valid && retire_space && kind_ready && !aw_abort;
   assign aw_burst.line = aw_line;
   assign aw_burst.len = AXI_LEN_W'(burst_lines - 1'b1);
   assign aw_fire = aw_valid && aw_ready;
+  assign aw_drop = aw_plan_valid && retire_space && kind_ready && aw_abort;
+  assign aw_step = aw_fire || aw_drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_started_q <= 1'b0;
-    end else if (aw_fire) begin
+    end else if (aw_step) begin
       aw_started_q <= !burst_last;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (aw_fire) begin
+    if (aw_step) begin
       if (page_room == (HOST_PAGE_OFF_W + 1)'(burst_lines)) begin
         aw_line_q <= {aw_line[LINE_ADDR_W-1:HOST_PAGE_OFF_W] + 1'b1, HOST_PAGE_OFF_W'(0)};
       end else begin
@@ -232,15 +267,47 @@ module erm_dma_wb
   erm_dma_retire u_retire (
       .clk         (clk),
       .rst_n       (rst_n),
-      .push        (aw_fire),
+      .push        (aw_step),
       .push_tag    ({burst_last, aw_plan.done}),
+      .push_done   (aw_drop),
       .space       (retire_space),
       .push_idx    (aw_idx),
       .mark_valid  (b_valid),
       .mark_idx    (b_idx),
+      .mark_err    (b_err),
+      .mark_ctx    (b_ctx),
+      .retire_hold (retire_hold),
       .retire_valid(retire_valid),
-      .retire_tag  (retire_tag)
+      .retire_tag  (retire_tag),
+      .retire_err  ()
   );
+
+  erm_fifo #(
+      .data_t(logic),
+      .DEPTH (RETIRE_DEPTH)
+  ) u_kind (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(aw_step),
+      .push_ready(kind_ready),
+      .push_data (aw_drop),
+      .pop_valid (kind_valid),
+      .pop_ready (line_valid && line_ready && w_beat.last),
+      .pop_data  (kind_drop),
+      .fill_count()
+  );
+
+  // contexts with a failed write, until the sequencer shows them aborting
+  assign retire_hold = retire_tag.mark && err_ctx_q[retire_tag.done.ctx] &&
+      !ctx_abort[retire_tag.done.ctx];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_ctx_q <= '0;
+    end else begin
+      err_ctx_q <= (err_ctx_q & ~ctx_abort) | ((b_valid && b_err) ? (N_CTX'(1) << b_ctx) : '0);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,24 +323,48 @@ module erm_dma_wb
     end
   end
 
-  assign dma_seq_wb_done_valid = done_valid_q;
-  assign dma_seq_wb_done = done_q;
+  // done events of write-backs dropped at the port take the cycles without a retire done
+  erm_fifo #(
+      .data_t(erm_dma_done_t),
+      .DEPTH (PLAN_DEPTH)
+  ) u_drop_done (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(port_drop),
+      .push_ready(drop_space),
+      .push_data ({seq_dma_wb.ctx, seq_dma_wb.pair}),
+      .pop_valid (drop_valid),
+      .pop_ready (!done_valid_q),
+      .pop_data  (drop_done),
+      .fill_count()
+  );
 
-  // scratch reads, one credit per free slot of the return buffer
-  assign dma_scr_rd_valid = rd_plan_valid && ((inflight_q + buf_count) != BUF_CNT_W'(BUF_DEPTH));
+  assign dma_seq_wb_done_valid = done_valid_q || drop_valid;
+  assign dma_seq_wb_done = done_valid_q ? done_q : drop_done;
+
+  // Scratch reads, one credit per free slot of the return buffer. Lines of an aborting
+  // context go into the buffer unread once no read is in flight, so they keep their order,
+  // and a read already offered stays offered.
+  assign rd_abort = ctx_abort[rd_plan.ctx] && !rd_offered_q;
+  assign rd_credit = ((inflight_q + buf_count) != BUF_CNT_W'(BUF_DEPTH));
+  assign dma_scr_rd_valid = rd_plan_valid && rd_credit && !rd_abort;
   assign dma_scr_rd_addr.ctx = rd_plan.ctx;
   assign dma_scr_rd_addr.vline = rd_plan.vline + vline_t'(rd_index_q);
   assign rd_fire = dma_scr_rd_valid && scr_dma_rd_ready;
+  assign rd_skip = rd_plan_valid && rd_credit && rd_abort && (inflight_q == '0);
+  assign rd_step = rd_fire || rd_skip;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_index_q <= '0;
-      inflight_q <= '0;
+      rd_index_q   <= '0;
+      inflight_q   <= '0;
+      rd_offered_q <= 1'b0;
     end else begin
-      if (rd_fire) begin
+      if (rd_step) begin
         rd_index_q <= (rd_index_q == rd_plan.lines - 1'b1) ? '0 : rd_index_q + 1'b1;
       end
-      inflight_q <= inflight_q + BUF_CNT_W'(rd_fire) - BUF_CNT_W'(scr_dma_rd_data_valid);
+      inflight_q   <= inflight_q + BUF_CNT_W'(rd_fire) - BUF_CNT_W'(scr_dma_rd_data_valid);
+      rd_offered_q <= dma_scr_rd_valid && !scr_dma_rd_ready;
     end
   end
 
@@ -283,7 +374,7 @@ module erm_dma_wb
   ) u_buf (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(scr_dma_rd_data_valid),
+      .push_valid(scr_dma_rd_data_valid || rd_skip),
       .push_ready(),
       .push_data (scr_dma_rd_data),
       .pop_valid (buf_valid),
@@ -316,13 +407,14 @@ module erm_dma_wb
       .out_valid  (line_valid),
       .out_ready  (line_ready),
       .out_data   (line_data),
-      .out_last   (line_last)
+      .out_last   (line_last),
+      .out_cur    ()
   );
 
   // W beats with strobes, last at the page end or at the request end
   assign w_page_offset = w_plan.page_offset + HOST_PAGE_OFF_W'(w_index_q);
-  assign w_valid = line_valid;
-  assign line_ready = w_ready;
+  assign w_valid = line_valid && kind_valid && !kind_drop;
+  assign line_ready = kind_valid && (kind_drop || w_ready);
   assign w_beat.data = line_data;
   assign w_beat.strb = ((w_index_q == '0) ? w_plan.first_strb : '1) &
       (line_last ? w_plan.last_strb : '1);
