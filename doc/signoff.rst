@@ -86,9 +86,9 @@ The target fails unless every row is killed, equivalent or waived, and at
 most two rows may be waived. An equivalence job runs ``eqy`` in the row's
 folder with ``gold/`` as the repository's RTL and ``rtl/`` as the mutated
 copy. Where a fault changes an output only while its valid is low, the job
-compares a wrapper in ``dv/mutants/equivalence/`` that shows the output only
-while its valid is high, as the consumer reads it, and keeps the register and
-its valid out of the matched cut points so that the two are proved together.
+can compare a wrapper that shows the output only while its valid is high, as
+the consumer reads it, and keep the register and its valid out of the matched
+cut points (``nomatch``) so that the two are proved together.
 
 Coverage
 --------
@@ -336,10 +336,12 @@ Row 25 used to hang ``tb_uxp``, which now fails on its own cycle watchdog
 instead. Rows 12 and 24 stall their tests (``tb_seq`` and ``retry_flood``)
 until the tests' own cycle watchdogs fail them. On a loaded machine that took
 longer than four times the clean run, the earlier limit, and both ran into
-it. With the ten-fold limit both are killed, in 217 and 298 seconds. Row 26 lets the packet builder load its send-done payload while the
-output is idle. Its waiver is gone, because ``eqy`` proves the builder equal
-with the payload shown only while its valid is high, and fails on a fault that
-changes the payload of a real send. No row is waived.
+it. With the ten-fold limit both are killed, in 217 and 298 seconds. Row 26 let the packet builder load its send-done payload while the
+output was idle. ``eqy`` proved the builder equal with the payload shown only
+while its valid is high, and failed on a fault that changes the payload of a
+real send, so its waiver went. The line then changed when the builder learned
+to report skipped sends, so row 26 left the table and row 32 was drawn in its
+place. No row is waived.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
