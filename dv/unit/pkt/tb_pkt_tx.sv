@@ -86,6 +86,16 @@ module tb_pkt_tx;
 
   always #1 clk = ~clk;
 
+  // cycle watchdog
+  localparam int unsigned CYCLE_LIMIT = 500000;
+
+  always @(posedge clk) begin
+    if (cycle == CYCLE_LIMIT) begin
+      $error("tb_pkt_tx: still running after %0d cycles, %0d errors so far", CYCLE_LIMIT, errors);
+      $finish;
+    end
+  end
+
   erm_pkt_tx u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -540,8 +550,9 @@ module tb_pkt_tx;
     end
     wait_empty(100000);
 
-    $display("tb_pkt_tx: %0d data packets, %0d control packets, %0d sends skipped, %0d errors",
-             data_packets, ctl_packets, skipped, errors);
+    $display(
+        "tb_pkt_tx: %0d data packets, %0d control packets, %0d sends skipped, %0d errors in %0d cycles",
+        data_packets, ctl_packets, skipped, errors, cycle);
     $finish;
   end
 
