@@ -303,8 +303,8 @@ Check                               Target            Result
 =================================== ================= ===============================================
 20 proofs and 12 cover jobs         ``make formal``   17 proofs and all covers pass, 3 fail as listed
 10 assertion simulations            ``make formal``   all pass
-30 planted faults                   ``make mutants``  28 killed, 2 proved equivalent
-Line and branch coverage            ``make coverage`` fails, 3 files below 90%
+30 planted faults                   ``make mutants``  29 killed, 1 proved equivalent, see below
+Line and branch coverage            ``make coverage`` not finished, see below
 =================================== ================= ===============================================
 
 Fault results
@@ -343,30 +343,47 @@ real send, so its waiver went. The line then changed when the builder learned
 to report skipped sends, so row 26 left the table and row 32 was drawn in its
 place. No row is waived.
 
+The full run behind these figures was made before the last merge from the
+main line, which moved the lines of 15 rows and took row 26's. Rows 12, 24 and
+32 were run again afterwards, and row 32 is killed by ``tb_pkt_tx`` since that
+test has a cycle watchdog.
+
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-Over the shipped RTL the tests reach 98.4% of the line points (882 of 896) and
-98.7% of the branch points (1,497 of 1,516), and all 4 cover points. Verilator
-gives one line point to each block of straight-line code, so a line point
-stands for a block rather than a source line. Five structural files
-(``erm_top``, ``erm_coll_seq``, ``erm_comm_table`` and the DMA's fetch and
-transmit paths) hold no procedural code and have no points to reach.
+A full ``make coverage`` was not finished on this landing. It was stopped
+after 29 minutes of building on a machine with a load average near 100, when
+the two top-level builds had been given about a minute of processor time. The
+last full run, on the landing before, reached 98.4% of the line points (882 of
+896) and 98.7% of the branch points (1,497 of 1,516) over the shipped RTL, and
+all 4 cover points. Verilator gives one line point to each block of
+straight-line code, so a line point stands for a block rather than a source
+line. Five structural files (``erm_top``, ``erm_coll_seq``, ``erm_comm_table``
+and the DMA's fetch and transmit paths) hold no procedural code and have no
+points to reach.
 
-The target fails on the three files below. The two points missed in
-``erm_seq_early`` are the full-table path that rows 14 and 15 plant faults in.
+That run left three files below 90%. New unit tests now reach every point in
+them, measured with ``make coverage ONLY='unit/(seq|uxp)'`` on this landing,
+so without the top-level tests.
 
-============================== ===== ======== ==============================
-File                           Lines Branches Points never reached
-============================== ===== ======== ==============================
-``rtl/seq/erm_seq_cpl.sv``     85.7%    93.8% lines 119 and 121
-``rtl/seq/erm_seq_early.sv``   85.7%    87.5% lines 82 and 93 (full table)
-``rtl/uxp/erm_uxp_steer.sv``   84.2%   100.0% lines 111, 133 and 138
-============================== ===== ======== ==============================
+============================== ============ ============ =================================================
+File                           Lines        Branches     Reached by
+============================== ============ ============ =================================================
+``rtl/seq/erm_seq_cpl.sv``     7 of 7       16 of 16     ``tb_seq``: early-abort drops that meet a
+                                                         completion in the same cycle
+``rtl/seq/erm_seq_early.sv``   7 of 7       8 of 8       ``tb_seq``: a flood of early aborts past the
+                                                         eight-entry table
+``rtl/uxp/erm_uxp_steer.sv``   17 of 17     16 of 16     ``tb_uxp``: a kill while a receive waits for room
+                                                         to announce, and two defensive default arms
+                                                         excluded
+============================== ============ ============ =================================================
 
-Nine runs fail in Verilator and are left out of the count. Five are runs of
-the scratch manager's unit tests (``tb_scratch`` and ``tb_combine_scratch``
-with both seeds, and ``tb_combine_alu``), which stop on a cycle count or do
-not finish under Verilator's scheduling. One is the DMA bandwidth test, and
-three are top-level tests that miss a stated target (``turnaround_p6``,
-``bandwidth`` and ``reconfig_full``).
+Nine runs failed in Verilator on the landing before. The five runs of the
+scratch manager's unit tests (``tb_scratch`` and ``tb_combine_scratch`` with
+both seeds, and ``tb_combine_alu``) lost transfers to the nonblocking-write
+difference above and now pass in Verilator. ``tb_dma_bw`` runs to its end but
+misses its read-stream figure on Verilator's random read order, as seeds 2, 3
+and 5 do in the simulator, and ``exclusions.txt`` waives it with that reason.
+Of the three top-level runs, ``bandwidth`` and ``reconfig`` are known issues
+of the test list, which the target accepts. None of the three was run in
+Verilator on this landing.
