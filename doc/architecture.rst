@@ -95,7 +95,8 @@ Units
      - Fetches command batches per ring, keeps each ring's commands in order
        and offers one ring head at a time to the sequencer under the weighted
        round robin. A deferred ring is offered again when pages and a context
-       may be free.
+       may be free, and while no context is free a ring that waits for pages
+       is not offered at all.
    * - ``erm_cq_writer``
      - Writes completion entries with the phase bit, advances ``CQ_TAIL``
        after each write response, and runs interrupt moderation per queue.
@@ -245,6 +246,16 @@ entry from the communicator table, claims a sequence number and pops its pages
 into the context's page map. From then on the context only uses its own copy
 of the entry.
 
+The ring weights need care when every context is busy. A deferred ring used
+to be offered again every 64 cycles, so whichever ring happened to be in the
+middle of such an offer when a context freed got it, and the refused offers
+moved the round robin's turn. Now a ring that waits for pages or a context
+stays asleep while no context is free, and every such ring wakes in the same
+cycle when one frees. The arbiter moves its turn only on an offer that was
+taken, and it ends a round only when an offer made without credit is taken.
+With rings weighted 3 and 1, three of every four freed contexts then go to
+the first ring, whatever the timing of the offers.
+
 Combine path
 ~~~~~~~~~~~~
 
@@ -381,15 +392,55 @@ they go even if the context never posted. When the drain beat has been
 written, no send of the context is in flight and its pool entries are free,
 the sequencer frees its pages and posts the abort completion.
 
+Abort packets
+-------------
+
+An aborted context owes one abort packet to each partner of its schedule, at
+most 12. A destroy of 64 contexts on a 4,096-rank communicator therefore owes
+768 packets, and at one header beat each they cannot all leave within the
+destroy's 512 cycles, let alone while other communicators use TX. So the
+packets do not hold up anything the destroy is measured by. The context hands
+them to the issue pipeline from its kill on, one context at a time, but its
+page return and its completion go ahead without them.
+
+What a packet needs is the context's key, its reason, its own rank and the
+partner handles, and all of it is in the context slot and its snapshot. We
+keep the slot instead of copying it out. After its completion the context is
+no longer live and its receive key is cleared, but its slot stays taken until
+the last packet has been handed over, and only then does it go back to the
+free list and release its generation user. That bounds the packets owed at
+any time to 64 × 12 with no extra storage. A slot held like this still counts
+in the drain of its generation, and a commit that creates a destroyed
+communicator again waits until no slot of the old one is left. Without that
+wait, a late abort packet of the old incarnation could reach a peer that
+already runs the new one on the same generation and sequence number.
+
+Abort packets go into the issue pipeline at most every second cycle, ahead of
+everything else in their cycle, so they are never starved. In the other
+cycles completions go first and then posts, loads and write-backs, so the
+completions and queued work of the aborted contexts keep moving. The
+sequencer's unit test destroys 64 contexts of a 4,096-rank communicator and
+measures 275 cycles from the destroy, or the last load or write-back of its
+contexts, to the last completion (``make test``, unit/seq).
+
 An ``OK`` commit tells the pool its communicator and new generation. The pool
 marks the communicator's entries of the generations the commit retired, and
 then compares the 64 context keys with them, one key a cycle. A marked entry
 that has met every key without a match belongs to no live collective, so it is
 freed and counted as a stale drop, which also counts it out of its
-generation's users and lets the drain end. An entry of a retired generation
-that reaches the pool after the commit, because the receive parser
-classified it before, is marked in the same way when it belongs to the last
-committed communicator.
+generation's users and lets the drain end.
+
+A packet can also reach the pool after the commit that retired its
+generation, because the receive parser classified it before. We do not keep
+a record of recent commits for this. Every stored entry already counts up a
+user of its generation in the communicator table, and the table compares
+that generation with the active one anyway. When it finds a retired
+generation, it reports the communicator and generation back, and the pool
+marks and checks the matching entries as after a commit. This works for
+every communicator and however long the packet took. The report only starts
+a check, so an entry that a live context still needs stays, and the match
+pipeline's rules are untouched. An entry of a communicator destroyed in the
+meantime is freed at once without a count.
 
 Budgets
 -------
