@@ -345,8 +345,9 @@ place. No row is waived.
 
 The full run behind these figures was made before the last merge from the
 main line, which moved the lines of 15 rows and took row 26's. Rows 12 and 24
-were run again with the ten-fold limit before that merge, and rows 17, 22, 25
-and 32 after it.
+were run again with the ten-fold limit before that merge, and rows 9 to 15,
+17, 22, 25 and 32 after the last merge, all killed. The early-abort flood of
+``tb_seq`` now also kills rows 14 and 15.
 Row 32 is killed by ``tb_pkt_tx`` since that test has a cycle watchdog.
 
 Coverage results
