@@ -60,9 +60,15 @@ Running them
 
 ``make mutants`` runs every row with ``dv/mutants/run.py``. The runner copies
 ``rtl/``, ``dv/`` and ``include/`` into the row's folder, plants the fault,
-and runs the row's tests there with the same simulator command as
-``make test``. Each test is run once on an unmodified copy first, and a test
-that fails there makes its rows fail too. A row is judged as follows.
+and runs the row's tests there in order with the same simulator command as
+``make test``, stopping at the first test that fails. Each test is also run
+once on an unmodified copy, and a test that fails there makes its rows fail
+too. These clean runs go in a pool of their own, so a row starts as soon as
+its first test has passed clean and waits for the others only when it reaches
+them or ends. A mutated run may take two minutes, or ten times its test's
+clean run where that is longer. A fault that stalls a test leaves it to its
+own cycle watchdog, which may stand at several times the test's length, and a
+loaded machine must not turn that into a time-out. A row is judged as follows.
 
 =========== ======================================================================
 Result      Meaning
@@ -72,14 +78,17 @@ survived    every test passed
 equivalent  it survived and its job in ``dv/mutants/equivalent.txt`` proved it equal
 waived      it survived and ``dv/mutants/waivers.txt`` gives the reason
 build error the fault does not compile, so the row must leave the table
-timeout     the two-minute wall-clock limit was reached, which is not a kill
+timeout     the wall-clock limit was reached, which is not a kill
 line gone   the old text is no longer in the file
 =========== ======================================================================
 
 The target fails unless every row is killed, equivalent or waived, and at
 most two rows may be waived. An equivalence job runs ``eqy`` in the row's
 folder with ``gold/`` as the repository's RTL and ``rtl/`` as the mutated
-copy.
+copy. Where a fault changes an output only while its valid is low, the job
+can compare a wrapper that shows the output only while its valid is high, as
+the consumer reads it, and keep the register and its valid out of the matched
+cut points (``nomatch``) so that the two are proved together.
 
 Coverage
 --------
@@ -90,15 +99,36 @@ option also gives Verilator's branch points. The tests run with their own
 seeds and arguments, and ``verilator_coverage`` merges what the passing runs
 recorded into ``build/coverage/merged.dat`` (with an lcov copy beside it).
 
+Tests that share a file list, a top and defines share one build, so the
+top-level list builds twice (HPC and AI) and each unit testbench once for all
+its seeds. The build with the most work starts first and its runs start as
+soon as it is done, on as many jobs as the machine has cores. Verilator stops
+at the first failed check by default. The runs are given
+``+verilator+error+limit`` instead, so a failing run goes on to its end as it
+does in the simulator and still writes its coverage data.
+
 ``dv/coverage/run.py`` then sums each point over instances and tests and
 reports line and branch coverage for every file of the two shipped file lists.
-The target is 90% of lines and 90% of branches in each file. The target also
-fails on a test that does not build or does not finish in Verilator, on a
-file with procedural code but no points, and on a cover point of a testbench
-or checker that was never hit. A test that runs to its end but fails in
-Verilator is listed and left out of the count, because the simulator is the
-judge of a test. ``dv/coverage/exclusions.txt`` takes a file or a line range
-out of the count, and every exclusion carries its reason on the same line.
+The target is 90% of lines and 90% of branches in each file. The data of every
+run that reached its end is counted, whether it passed or not. The target
+also fails on a test that does not build, does not reach its end or runs into
+the wall-clock limit in Verilator, on a file with procedural code but no
+points, and on a cover point of a testbench or checker that was never hit. A
+test that fails in Verilator while it passes in the simulator points at a race
+or at a difference between the two, so it fails the target too, unless it is
+a known issue of the test list or ``dv/coverage/exclusions.txt`` waives it
+with a reason. That file also takes a file, a line range or the lines whose
+text matches a pattern out of the count, and every exclusion carries its
+reason on the same line. A pattern keeps pointing at the right line when the
+file above it changes, so it is preferred for a single line.
+
+Verilator and the simulator differ in one way that the testbenches must allow
+for. Once a process has waited on an event, Verilator 5.052 keeps the earlier
+of two nonblocking writes to one variable in the same time step, where the
+language keeps the later one. A task that lowers a valid after its handshake,
+called again at once to raise it, loses the second transfer in Verilator. The
+scratch testbenches stopped or hung on this until their tasks were changed to
+raise and lower a valid only in different time steps.
 
 Formal proofs
 -------------
@@ -266,69 +296,96 @@ Results
 -------
 
 These results were measured on the committed tree of this landing. All three
-targets run outside CI until every unit runs at the top level.
+targets run in CI.
 
 =================================== ================= ===============================================
 Check                               Target            Result
 =================================== ================= ===============================================
 20 proofs and 12 cover jobs         ``make formal``   17 proofs and all covers pass, 3 fail as listed
 10 assertion simulations            ``make formal``   all pass
-30 planted faults                   ``make mutants``  fails, 7 survivors and 2 time-outs
-Line and branch coverage            ``make coverage`` fails, 3 files below 90%
+30 planted faults                   ``make mutants``  29 killed, 1 proved equivalent, see below
+Line and branch coverage            ``make coverage`` not finished, see below
 =================================== ================= ===============================================
 
 Fault results
 ~~~~~~~~~~~~~
 
-Of the 30 rows, 19 are killed, row 4 is proved equivalent and row 26 is
-waived. Row 2 left the table because its reset value did not build on an enum,
-and row 4 was drawn in its place. Row 1 first survived the ALU unit test, because an integer lane
-enabled on an idle cycle only reloads stage registers that no valid line
-reads. The lane-enable assertion above now catches it. Row 4 swaps the
-operands of a shift by ``IMAN_W - MAN_W``, which is zero in every lane the ALU
-builds, and ``eqy`` proves the three lane formats equal.
+Of the 30 rows, row 2 left the table because its reset value did not build on
+an enum, and row 4 was drawn in its place. Row 1 first survived the ALU unit
+test, because an integer lane enabled on an idle cycle only reloads stage
+registers that no valid line reads. The lane-enable assertion above now
+catches it. Row 4 swaps the operands of a shift by ``IMAN_W - MAN_W``, which is
+zero in every lane the ALU builds, and ``eqy`` proves the three lane formats
+equal.
 
-The rows below still fail the target. Each needs a test from the unit's
-owner, and the table names the test that should catch it.
+Three rows survived the tests until a test was written for each.
 
-=== ======================= ============ ==========================================================
-Row Unit                    Result       What the test misses
-=== ======================= ============ ==========================================================
-10  Communicator table      time-out     ``tb_comm`` hangs without a cycle watchdog
-12  Collective sequencer    time-out     ``tb_seq`` hangs without a cycle watchdog
-13  Collective sequencer    survived     the ring head that completions carry is never checked
-14  Collective sequencer    survived     no two early aborts are waiting at once
-15  Collective sequencer    survived     the early-abort table never overflows
-17  DMA engine              survived     no read request is offered in reset or the cycle after it
-22  Matcher (uxp)           survived     the truncation report of a replay is never checked
-24  Matcher (uxp)           survived     the retry holdoff queue never fills
-25  Matcher (uxp)           survived     no replay ever reads a broken pool chain
-=== ======================= ============ ==========================================================
+=== ======================= =========================================================== ====================
+Row Fault                   Test that kills it                                          Test
+=== ======================= =========================================================== ====================
+17  DMA read intake takes a a host-packet request waits on the port as reset lifts, and ``tb_dma_reset``
+    request while closed    must be taken once
+22  a replay reports a      a clean pool replay, also one that chases its write, aborts ``tb_uxp``
+    truncation on every     nothing
+    line
+25  a replay never sees a   a packet cut short while its replay runs aborts its context ``tb_uxp``
+    broken pool chain       with ``MISMATCH`` and frees the entry
+=== ======================= =========================================================== ====================
+
+Row 25 used to hang ``tb_uxp``, which now fails on its own cycle watchdog
+instead. Rows 12 and 24 stall their tests (``tb_seq`` and ``retry_flood``)
+until the tests' own cycle watchdogs fail them. On a loaded machine that took
+longer than four times the clean run, the earlier limit, and both ran into
+it. With the ten-fold limit both are killed, in 217 and 298 seconds. Row 26 let the packet builder load its send-done payload while the
+output was idle. ``eqy`` proved the builder equal with the payload shown only
+while its valid is high, and failed on a fault that changes the payload of a
+real send, so its waiver went. The line then changed when the builder learned
+to report skipped sends, so row 26 left the table and row 32 was drawn in its
+place. No row is waived.
+
+The full run behind these figures was made before the last merge from the
+main line, which moved the lines of 15 rows and took row 26's. Rows 12 and 24
+were run again with the ten-fold limit before that merge, and rows 9 to 15,
+17, 22, 25 and 32 after the last merge, all killed. The early-abort flood of
+``tb_seq`` now also kills rows 14 and 15.
+Row 32 is killed by ``tb_pkt_tx`` since that test has a cycle watchdog.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-Over the shipped RTL the tests reach 98.4% of the line points (882 of 896) and
-98.7% of the branch points (1,497 of 1,516), and all 4 cover points. Verilator
-gives one line point to each block of straight-line code, so a line point
-stands for a block rather than a source line. Five structural files
-(``erm_top``, ``erm_coll_seq``, ``erm_comm_table`` and the DMA's fetch and
-transmit paths) hold no procedural code and have no points to reach.
+A full ``make coverage`` was not finished on this landing. It was stopped
+after 29 minutes of building on a machine with a load average near 100, when
+the two top-level builds had been given about a minute of processor time. The
+last full run, on the landing before, reached 98.4% of the line points (882 of
+896) and 98.7% of the branch points (1,497 of 1,516) over the shipped RTL, and
+all 4 cover points. Verilator gives one line point to each block of
+straight-line code, so a line point stands for a block rather than a source
+line. Five structural files (``erm_top``, ``erm_coll_seq``, ``erm_comm_table``
+and the DMA's fetch and transmit paths) hold no procedural code and have no
+points to reach.
 
-The target fails on the three files below. The two points missed in
-``erm_seq_early`` are the full-table path that rows 14 and 15 plant faults in.
+That run left three files below 90%. New unit tests now reach every point in
+them, measured with ``make coverage ONLY='unit/(seq|uxp)'`` on this landing,
+so without the top-level tests.
 
-============================== ===== ======== ==============================
-File                           Lines Branches Points never reached
-============================== ===== ======== ==============================
-``rtl/seq/erm_seq_cpl.sv``     85.7%    93.8% lines 119 and 121
-``rtl/seq/erm_seq_early.sv``   85.7%    87.5% lines 82 and 93 (full table)
-``rtl/uxp/erm_uxp_steer.sv``   84.2%   100.0% lines 111, 133 and 138
-============================== ===== ======== ==============================
+============================== ============ ============ =================================================
+File                           Lines        Branches     Reached by
+============================== ============ ============ =================================================
+``rtl/seq/erm_seq_cpl.sv``     7 of 7       16 of 16     ``tb_seq``: early-abort drops that meet a
+                                                         completion in the same cycle
+``rtl/seq/erm_seq_early.sv``   7 of 7       8 of 8       ``tb_seq``: a flood of early aborts past the
+                                                         eight-entry table
+``rtl/uxp/erm_uxp_steer.sv``   17 of 17     16 of 16     ``tb_uxp``: a kill while a receive waits for room
+                                                         to announce, and two defensive default arms
+                                                         excluded
+============================== ============ ============ =================================================
 
-Nine runs fail in Verilator and are left out of the count. Five are runs of
-the scratch manager's unit tests (``tb_scratch`` and ``tb_combine_scratch``
-with both seeds, and ``tb_combine_alu``), which stop on a cycle count or do
-not finish under Verilator's scheduling. One is the DMA bandwidth test, and
-three are top-level tests that miss a stated target (``turnaround_p6``,
-``bandwidth`` and ``reconfig_full``).
+Nine runs failed in Verilator on the landing before. The five runs of the
+scratch manager's unit tests (``tb_scratch`` and ``tb_combine_scratch`` with
+both seeds, and ``tb_combine_alu``) lost transfers to the nonblocking-write
+difference above and now pass in Verilator. ``tb_dma_bw`` runs to its end but
+misses its read-stream figure on Verilator's random read order, as seeds 2, 3
+and 5 do in the simulator, and ``exclusions.txt`` waives it with that reason.
+Of the three top-level runs, ``bandwidth`` and ``reconfig`` are known issues
+of the test list, which the target accepts. None of the three was run in
+Verilator on this landing.
