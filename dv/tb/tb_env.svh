@@ -8,6 +8,7 @@ class tb_env;
   tb_transport transport;
   tb_scoreboard sb;
   tb_peer peer;
+  tb_cov cov;
   int n;
   int unsigned init_cycles[MAX_ENGINES];
   int bring_up_done;
@@ -16,6 +17,9 @@ class tb_env;
     this.cfg = cfg;
     n = int'(cfg.n_engines);
     sb = new(cfg);
+    cov = new(cfg.ai_build);
+    cov.sb = sb;
+    tb_cov::current = cov;
     transport = new(cfg);
     transport.sb = sb;
     peer = new(cfg, transport);
@@ -60,6 +64,7 @@ class tb_env;
   // Hold reset for some cycles; the first cycle after it is the one after the returning edge.
   task reset(int unsigned cycles = 16);
     @(posedge ctl.clk);
+    cov.reset_seen(sb.outstanding() != 0);
     ctl.rst_n <= 1'b0;
     for (int e = 0; e < n; e++) axil[e].idle();
     repeat (cycles) @(posedge ctl.clk);
@@ -194,6 +199,8 @@ class tb_env;
       end
       coll.cmds[rank] = cmd;
     end
+    cov.prepared(coll, int'(dtype), int'(op), ftz, mode, length, 1024 << cc.chunk_code, src_offset,
+                 dst_offset, in_place, barrier);
     return coll;
   endfunction
 

@@ -387,7 +387,10 @@ class tb_host_mem;
         if (!regions[i].contains(first + slot * CPL_BYTES)) continue;
         entry = data[slot*CPL_BYTES*8+:CPL_BYTES*8];
         tag   = entry.user_tag;
-        if (!cpl_write_cycle.exists(tag)) cpl_write_cycle[tag] = tb_cycle;
+        if (!cpl_write_cycle.exists(tag)) begin
+          cpl_write_cycle[tag] = tb_cycle;
+          if (tb_cov::current != null) tb_cov::current.entry_written(engine, tag);
+        end
         if (entry.status == ST_OK && dst_by_tag.exists(tag)) begin
           tb_region dst = dst_by_tag[tag];
           if (dst.acked_count != dst.length)

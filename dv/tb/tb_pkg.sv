@@ -188,6 +188,7 @@ package tb_pkg;
   `include "tb_report.svh"
   `include "tb_cfg.svh"
   `include "tb_packet.svh"
+  `include "tb_cov.svh"
   `include "tb_host_mem.svh"
   `include "tb_axil_drv.svh"
   `include "tb_transport.svh"
@@ -198,6 +199,7 @@ package tb_pkg;
   `include "tb_port_monitor.svh"
   `include "tb_tests_perf.svh"
   `include "tb_tests_review.svh"
+  `include "tb_random.svh"
   `include "tb_tests.svh"
 
 endpackage

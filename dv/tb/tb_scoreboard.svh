@@ -120,6 +120,7 @@ class tb_scoreboard;
     ex.done = 1'b1;
     ex.seen = entry;
     ex.done_cycle = tb_cycle;
+    if (tb_cov::current != null) tb_cov::current.completed(ex, entry);
     if (ex.engine != engine || ex.cq != cq)
       tb_report::fail($sformatf("%s completed on engine %0d queue %0d", ex.describe(), engine, cq));
     if (!ex.allows(entry.status)) begin
@@ -202,6 +203,7 @@ class tb_scoreboard;
       return;
     end
     coll = colls[key];
+    if (tb_cov::current != null) tb_cov::current.tx_packet(pkt, coll);
     if (pkt.hdr.pkt_type == PKT_DATA) begin
       longint unsigned k = tb_coll::pkt_key(pkt.src, int'(pkt.hdr.step), int'(pkt.hdr.chunk));
       if (!coll.sent.exists(k)) coll.sent[k] = new();
@@ -216,6 +218,9 @@ class tb_scoreboard;
   endfunction
 
   function void rx_packet(int engine, tb_packet pkt);
+    longint unsigned key = coll_key(int'(pkt.hdr.comm), int'(pkt.hdr.gen), int'(pkt.hdr.seq));
+    if (tb_cov::current != null)
+      tb_cov::current.rx_packet(engine, pkt, colls.exists(key) ? colls[key] : null);
   endfunction
 
   // every send of every rank against the model's schedule

@@ -129,6 +129,8 @@ class tb_sw;
 
   task reg_write(bit [15:0] addr, bit [31:0] data);
     axil.write(addr, data);
+    if (addr == REG_DRAIN_QUIET && tb_cov::current != null)
+      tb_cov::current.drain_quiet[engine] = data;
   endtask
 
   task reg_read(bit [15:0] addr, output bit [31:0] data);
@@ -153,6 +155,7 @@ class tb_sw;
   task read_counter(int comm, int index, output bit [31:0] value);
     reg_write(REG_CNT_SEL, (32'(index) << 16) | 32'(comm));
     reg_read(REG_CNT_DATA, value);
+    if (tb_cov::current != null) tb_cov::current.counter_read(engine, comm, index, value);
   endtask
 
   // rings and queues
@@ -188,6 +191,7 @@ class tb_sw;
     cq_phase[cq] = 1'b1;
     cq_on[cq] = 1'b1;
     irq_enabled[cq] = irq_on;
+    if (tb_cov::current != null) tb_cov::current.queue_setup(engine, cq, mod_count, mod_timer);
   endtask
 
   // Write the command into the ring, tell the model, ring the tail doorbell.
@@ -219,6 +223,7 @@ class tb_sw;
     ex.gen_known = (flags & CMD_GEN_KNOWN) != 0;
     ex.rank = -1;
     sb.add_expect(ex);
+    if (tb_cov::current != null) tb_cov::current.posted(engine, cmd, ex);
     ring_tail[ring] = (ring_tail[ring] + 1) & mask;
     reg_write(regs + SQ_TAIL, 32'(ring_tail[ring]));
   endtask
@@ -248,6 +253,7 @@ class tb_sw;
     reg_write(REG_COMM_CMD, 32'(COMM_CMD_SHADOW));
     wait_comm_idle(status);
     refused = status[1];
+    if (!refused && tb_cov::current != null) tb_cov::current.shadowed(engine, cc.comm, cc.quota);
     model_refused = erm_dpi_shadow(
         model,
         cc.comm,
@@ -279,6 +285,7 @@ class tb_sw;
 
   task destroy(int comm);
     bit [31:0] status;
+    if (tb_cov::current != null) tb_cov::current.destroyed(engine, comm);
     reg_write(REG_COMM_ID, 32'(comm));
     reg_write(REG_COMM_CMD, 32'(COMM_CMD_DESTROY));
     wait_comm_idle(status);
@@ -319,6 +326,7 @@ class tb_sw;
       consumed++;
     end
     if (consumed == 0) return;
+    if (tb_cov::current != null) tb_cov::current.queue_drained(consumed, 1 << cq_log2[q]);
     reg_write(REG_CQ_BASE + 16'(q) * RING_STRIDE + CQ_HEAD, 32'(cq_head[q]));
 
     // every entry that CQ_TAIL newly shows has the write response of its latest write
@@ -346,6 +354,7 @@ class tb_sw;
         if (axil.vif.irq[q] === 1'b1) begin
           irq_count[q]++;
           irq_cycles[q].push_back(tb_cycle);
+          if (tb_cov::current != null) tb_cov::current.irq(engine, q);
           if (!irq_enabled[q])
             tb_report::fail($sformatf("engine %0d irq %0d with its interrupt disabled", engine, q));
         end

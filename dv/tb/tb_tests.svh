@@ -41,6 +41,10 @@ class tb_tests;
       if (name.substr(0, 3) == "peer") peer();
       else if (tb_tests_perf::owns(name)) tb_tests_perf::run_named(env, name);
       else if (tb_tests_review::owns(name)) tb_tests_review::run_named(env, name);
+      else if (tb_random::owns(name)) begin
+        tb_random scenario = new(env);
+        scenario.run();
+      end
       else tb_report::fail({"unknown test ", name});
     endcase
   endtask

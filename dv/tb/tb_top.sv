@@ -177,6 +177,7 @@ module tb_top;
 
     $display("cycles %0d, packets %0d, completions %0d", tb_cycle, env.transport.packets_sent,
              env.sb.completions);
+    env.cov.report(cfg.test_name);
     if (tb_report::errors == 0) begin
       $display("TEST %s PASS", cfg.test_name);
     end else begin
