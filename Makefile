@@ -8,7 +8,7 @@ BUILD_DIR := build
 PYTHON ?= python3
 VENV := $(BUILD_DIR)/venv
 
-.PHONY: all lint elab test model mutants coverage formal clean
+.PHONY: all lint elab test model mutants coverage functional regress formal clean
 
 all: lint elab test
 
@@ -44,6 +44,21 @@ mutants:
 # line and branch coverage of the unit and top-level tests, built in Verilator
 coverage:
 	$(PYTHON) dv/coverage/run.py --build $(BUILD_DIR)/coverage $(if $(ONLY),--only '$(ONLY)')
+
+# functional coverage: every top-level test, then the bins they hit together
+coverage: functional
+functional: $(VENV)/stamp
+	$(PYTHON) dv/coverage/functional.py --sim "$(SIM)" --build $(BUILD_DIR)/functional \
+	  --jobs $(JOBS) $(if $(ONLY),--only '$(ONLY)')
+
+# random scenarios on any number of seeds, outside CI: make regress SEEDS=100 BUILD=hpc
+SEEDS ?= 100
+FIRST_SEED ?= 1
+BUILD ?= hpc
+JOBS ?= 2
+regress:
+	$(PYTHON) dv/scripts/regress.py --sim "$(SIM)" --seeds $(SEEDS) --first $(FIRST_SEED) \
+	  --kind $(BUILD) --jobs $(JOBS) --build $(BUILD_DIR)/regress/$(BUILD)
 
 # proofs of the common FIFO and arbiter and of the ALU's latency, and the same
 # properties as simulation assertions

@@ -100,6 +100,122 @@ Verilator is listed and left out of the count, because the simulator is the
 judge of a test. ``dv/coverage/exclusions.txt`` takes a file or a line range
 out of the count, and every exclusion carries its reason on the same line.
 
+Functional coverage
+-------------------
+
+Line and branch coverage shows which code ran, but not which situations of
+the interface the tests created. The functional cover points below name those
+situations. The testbench samples them from what it sees at the engine's
+ports, from its own register accesses and from the reference model, and never
+from signals inside the engine, so the same points grade any implementation.
+
+Every top-level test samples every point. At its end the test prints one line
+``FCOV point bin hits`` for each bin and a closing ``FCOV_END`` line.
+``make functional`` (also run by ``make coverage``) runs the top-level tests
+of the list into ``build/functional/`` and then ``dv/coverage/functional.py``,
+which merges the lines of all logs and writes ``build/functional/functional.rst``
+with each bin's hits and the tests that hit it. We merge from the logs because
+that works in any simulator. The same points are also covergroups in
+``tb_cov`` (``cg_type``, ``cg_ftz`` and ``cg_point``, plain crosses only) for
+the simulator's own report. That report is not used for sign-off, because a
+cross there also counts cells the interface does not allow.
+
+The target fails on a bin that no test hit, unless
+``dv/coverage/functional_exclusions.txt`` names it with a reason, and on an
+excluded bin that was hit. It also fails when a top-level log has no
+``FCOV_END`` line, which means the test did not run to its end.
+
+Cover points
+~~~~~~~~~~~~
+
+Each row is one cover point. A bin counts once per sample, and the bins of a
+point need not exclude each other.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Point
+     - Bins
+     - Sampled when
+   * - ``type``
+     - datatype by operation by build, the 46 HPC and 9 AI cells that the
+       interface supports
+     - a collective completes with ``OK`` on its first rank
+   * - ``ftz``
+     - floating-point datatype by flush setting by build (10 cells)
+     - as ``type``
+   * - ``values``
+     - ``special_float`` (NaN with payloads, infinities, subnormals and zeros
+       mixed in), ``int_any_bits``, ``loc_ties`` (MINLOC or MAXLOC on small
+       values, so equal values meet)
+     - as ``type``, from the fill mode given to the model
+   * - ``p_class``
+     - ``p1``, ``p2``, ``pow2_minus_1``, ``pow2``, ``pow2_plus_1``, ``other``
+     - as ``type``, engine ranks and model-played ranks alike
+   * - ``p_size``
+     - ``up_to_8``, ``9_to_64``, ``65_to_1024``, ``1025_to_4095``, ``4096``
+     - as ``type``
+   * - ``algorithm``
+     - ``barrier``, ``copy_p1``, ``fold``, ``doubling``, ``halving_doubling``,
+       ``trailing_segment``, ``hd_with_fold``, ``post_fold``
+     - as ``type``, from p and the model's chunk count and choice of
+       halving-doubling
+   * - ``length``
+     - ``one_element``, ``below_line``, ``below_chunk``, ``many_chunks``,
+       ``over_64k``, ``over_256k``, ``over_512k``
+     - as ``type``
+   * - ``chunk``
+     - ``1k`` to ``16k``
+     - as ``type``
+   * - ``layout``
+     - ``aligned``, ``src_unaligned``, ``dst_unaligned``, ``in_place``
+     - as ``type``
+   * - ``early``
+     - arrival before post at the ``fold``, ``doubling``, ``halving``,
+       ``allgather`` and ``post_fold`` steps
+     - a data packet is delivered on RX before its engine posted the
+       collective, or (doubling, halving, allgather) before the engine sent
+       any data packet of that step
+   * - ``retry``
+     - ``quota_zero``, ``quota_full`` (a retry on a communicator whose quota
+       is not 0), ``resend_scratch`` (step 1 and up), ``resend_host_fold``
+       (the fold step, read again from host memory)
+     - an engine sends a retry or a resend on TX
+   * - ``commit``
+     - ``create``, ``under_traffic``, ``drain_wait``, ``gen_busy``,
+       ``gen_wrap``, ``no_shadow``
+     - a commit is posted or completes. ``under_traffic`` means a collective
+       of the communicator was posted and not complete on that engine.
+       ``drain_wait`` means the new generation is not ahead of the one the
+       previous commit retired and fewer than ``DRAIN_QUIET`` cycles have
+       passed since that commit completed, so the commit must wait
+   * - ``abort``
+     - ``destroy_idle``, ``destroy_live``, ``destroy_pool``, ``watchdog``,
+       ``peer_abort``, ``early_abort``
+     - a destroy is written, or an abort status completes. ``destroy_pool``
+       means data of a collective not yet posted on that engine had arrived
+       there. ``early_abort`` means the abort packet arrived before the post
+   * - ``status``
+     - every completion status, ``ok`` to ``mismatch``
+     - a completion entry is read from its queue
+   * - ``drop``
+     - ``stale_drop``, ``duplicate``, ``seq_drop``, ``invalid_comm``,
+       ``malformed``, ``pool_full``, ``early_abort_drop``
+     - a counter read returns a value other than the one read before (0 for
+       a communicator's first read after its creation)
+   * - ``queue``
+     - ``cq_full``, ``irq_count``, ``irq_timer``
+     - software finds size − 1 new entries in one poll, or ``irq`` pulses. A
+       pulse before the moderation count is reached is counted as the timer's
+   * - ``inflight``
+     - ``up_to_8``, ``9_to_32``, ``33_to_63``, ``64`` collectives posted and
+       not complete on the engine
+     - a collective is posted
+   * - ``reset``
+     - ``mid_traffic``
+     - reset is asserted while a completion is outstanding
+
 Formal proofs
 -------------
 

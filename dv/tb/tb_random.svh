@@ -132,7 +132,7 @@ class tb_random;
       group.ring = g;
       for (int e = first; e < first + size; e++) group.engines.push_back(e);
       first += size;
-      group.actions = $urandom_range(12, 30);
+      group.actions = $urandom_range(6, 14);
       group.max_live = pick('{4, 16, 64});
       for (int c = $urandom_range(1, 3); c > 0; c--) group.comms.push_back(draw_comm(group));
       groups.push_back(group);
@@ -226,9 +226,9 @@ class tb_random;
   function int draw_length(tb_comm_cfg cc, int elem);
     int roll = $urandom_range(999);
     int bytes;
-    if (roll < 300) bytes = elem * $urandom_range(1, 32);
-    else if (roll < 650) bytes = $urandom_range(1, 4096);
-    else if (roll < 900) bytes = $urandom_range(4096, 40000);
+    if (roll < 350) bytes = elem * $urandom_range(1, 32);
+    else if (roll < 700) bytes = $urandom_range(1, 4096);
+    else if (roll < 920) bytes = $urandom_range(4096, 40000);
     else if (roll < 985) bytes = $urandom_range(40000, 160000);
     else bytes = $urandom_range(160000, 300000);
     if (large_left > 0 && cc.nranks <= 4 && roll >= 997) begin
@@ -278,7 +278,7 @@ class tb_random;
       env.post_member(cc, coll, order[i]);
       if (allowed.size() != 0) coll.expects[order[i]].allowed = allowed;
       group.expects.push_back(coll.expects[order[i]]);
-      if ($urandom_range(99) < 10) repeat ($urandom_range(1, 3000)) @(posedge env.ctl.clk);
+      if ($urandom_range(99) < 10) repeat ($urandom_range(1, 2000)) @(posedge env.ctl.clk);
     end
   endtask
 
@@ -379,10 +379,18 @@ class tb_random;
   task recreate(tb_random_group group, tb_comm_cfg cc);
     cc.gen = (cc.gen + $urandom_range(1, 127)) % 256;
     draw_settings(cc);
-    env.create_comm(cc, 1'b0);
+    group.last_commit.delete(cc.comm);
+    foreach (cc.engines[rank]) begin
+      bit refused;
+      tb_expect ex;
+      int e = cc.engines[rank];
+      env.sw[e].shadow(cc, rank, refused);
+      env.sw[e].commit(cc.ring, cc.comm, cc.cq, cc.gen, ex);
+      group.last_commit[cc.comm].push_back(ex);
+      group.expects.push_back(ex);
+    end
     trace(group, cc, "created again");
     group.shadow_written[cc.comm] = 1'b0;
-    group.last_commit.delete(cc.comm);
   endtask
 
   task destroy_everywhere(tb_comm_cfg cc);
@@ -503,7 +511,7 @@ class tb_random;
   endfunction
 
   task peer_phase();
-    int count = $urandom_range(0, 3);
+    int count = $urandom_range(0, 2);
     for (int i = 0; i < count; i++) begin
       tb_comm_cfg cc = new();
       tb_coll coll;

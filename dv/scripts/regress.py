@@ -1,0 +1,67 @@
+#!/usr/bin/env python3
+"""Run the random scenario test on any number of seeds of one build, outside CI."""
+
+import argparse
+import concurrent.futures
+import pathlib
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import run_tests  # noqa: E402
+
+ROOT = run_tests.ROOT
+
+
+def engines_of(seed):
+    """The engine count that dv/tests/list.txt also gives a seed."""
+    return seed % 8 + 1
+
+
+def random_test(seed, build, timeout_cycles):
+    name = f"random_{seed}"
+    args = [f"+test={name}", f"+seed={seed}", f"+engines={engines_of(seed)}",
+            f"+timeout={timeout_cycles}"]
+    if build == "ai":
+        args.append("+define+ERM_BUILD_AI")
+    files = [ROOT / "rtl" / f"erm_{build}.f", ROOT / "dv" / "chk.f", ROOT / "dv" / "tb" / "tb.f"]
+    return dict(name=f"top/{name}" + ("/ai" if build == "ai" else ""), files=files, top="tb_top",
+                seed=str(seed), args=args, model=True)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--seeds", type=int, default=100)
+    parser.add_argument("--first", type=int, default=1)
+    parser.add_argument("--kind", choices=["hpc", "ai"], default="hpc")
+    parser.add_argument("--build", default=str(ROOT / "build" / "regress"))
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--cycles", type=int, default=4000000)
+    args = parser.parse_args()
+    model = [str(ROOT / line.strip()) for line in
+             (ROOT / "dv" / "model" / "model.f").read_text().splitlines() if line.strip()]
+    build_dir = pathlib.Path(args.build)
+    build_dir.mkdir(parents=True, exist_ok=True)
+    tests = [random_test(seed, args.kind, args.cycles)
+             for seed in range(args.first, args.first + args.seeds)]
+
+    failed = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_tests.run, t, args.sim, build_dir, args.timeout, model)
+                   for t in tests]
+        for future in concurrent.futures.as_completed(futures):
+            name, ok, code, seconds, summary, log, _ = future.result()
+            print(f"{name:40s} {'PASS' if ok else 'FAIL'} {seconds:6.1f}s", flush=True)
+            if not ok:
+                failed.append((name, log))
+                for line in summary:
+                    print(f"    {line}")
+    for name, log in sorted(failed):
+        print(f"failed: {name} (log {log})")
+    print(f"{len(tests) - len(failed)} passed, {len(failed)} failed")
+    return 1 if failed or not tests else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
