@@ -37,7 +37,7 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "regress"))
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--cycles", type=int, default=4000000)
+    parser.add_argument("--cycles", type=int, default=2000000)
     args = parser.parse_args()
     model = [str(ROOT / line.strip()) for line in
              (ROOT / "dv" / "model" / "model.f").read_text().splitlines() if line.strip()]

@@ -37,6 +37,8 @@ class tb_cov;
   tb_cov_coll coll_info[tb_coll];
   int tag_opcode[longint unsigned];
   int tag_comm[longint unsigned];
+  bit live_tags[longint unsigned];
+  int live_count[MAX_ENGINES];
 
   // per engine and communicator, from the register writes and completions
   int quota[MAX_ENGINES][int];
@@ -267,14 +269,13 @@ class tb_cov;
 
   function void posted(int engine, erm_cmd_t cmd, tb_expect ex);
     int comm = int'(cmd.comm);
-    int live = 0;
-    foreach (sb.expects[tag]) begin
-      if (sb.expects[tag].engine == engine && sb.expects[tag].coll != null && !sb.expects[tag].done)
-        live++;
-    end
+    int live;
     tag_opcode[cmd.user_tag] = int'(cmd.opcode);
     tag_comm[cmd.user_tag] = comm;
-    if (cmd.opcode == OPC_ALLREDUCE || cmd.opcode == OPC_BARRIER) begin
+    if ((cmd.opcode == OPC_ALLREDUCE || cmd.opcode == OPC_BARRIER) && ex.allowed[0] == ST_OK) begin
+      live_tags[cmd.user_tag] = 1'b1;
+      live_count[engine]++;
+      live = live_count[engine];
       unposted_data[engine][comm] = 1'b0;
       if (live >= 64) hit("inflight", "64");
       else if (live >= 33) hit("inflight", "33_to_63");
@@ -315,6 +316,10 @@ class tb_cov;
     };
     int status = int'(entry.status);
     int engine = ex.engine;
+    if (live_tags.exists(ex.tag)) begin
+      live_tags.delete(ex.tag);
+      live_count[engine]--;
+    end
     if (status <= 8) hit("status", names[status]);
     if (tag_opcode.exists(ex.tag) && tag_opcode[ex.tag] == int'(OPC_COMMIT))
       commit_completed(engine, tag_comm[ex.tag], status, int'(entry.gen));
@@ -550,6 +555,8 @@ class tb_cov;
 
   function void reset_seen(bit traffic);
     if (traffic) hit("reset", "mid_traffic");
+    live_tags.delete();
+    foreach (live_count[e]) live_count[e] = 0;
     foreach (comm_valid[e]) comm_valid[e].delete();
     foreach (counter_seen[e]) counter_seen[e].delete();
     foreach (unposted_data[e]) unposted_data[e].delete();

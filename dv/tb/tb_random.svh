@@ -20,6 +20,7 @@ class tb_random;
   tb_random_group groups[$];
   int next_comm = 100;
   int large_left = 1;
+  bit groups_done;
   int unsigned watchdog_default = 32'h0010_0000;
 
   localparam int NOISE_RING = 5;
@@ -44,20 +45,17 @@ class tb_random;
 
     fork
       begin
-        fork
-          begin : group_threads
-            foreach (groups[g]) begin
-              automatic tb_random_group group = groups[g];
-              fork
-                run_group(group);
-              join_none
-            end
-            wait fork;
-          end
-          peer_phase();
-          queue_pauses();
-        join
+        foreach (groups[g]) begin
+          automatic tb_random_group group = groups[g];
+          fork
+            run_group(group);
+          join_none
+        end
+        wait fork;
+        groups_done = 1'b1;
       end
+      peer_phase();
+      queue_pauses();
     join
     env.wait_all(400000);
 
@@ -230,7 +228,7 @@ class tb_random;
     else if (roll < 700) bytes = $urandom_range(1, 4096);
     else if (roll < 920) bytes = $urandom_range(4096, 40000);
     else if (roll < 985) bytes = $urandom_range(40000, 160000);
-    else bytes = $urandom_range(160000, 300000);
+    else bytes = $urandom_range(160000, 520000);
     if (large_left > 0 && cc.nranks <= 4 && roll >= 997) begin
       large_left--;
       bytes = $urandom_range(99) < 50 ? 1024 * 1024 : $urandom_range(600000, 1024 * 1024);
@@ -493,9 +491,12 @@ class tb_random;
     repeat ($urandom_range(0, 3)) begin
       int e = $urandom_range(env.n - 1);
       int q = $urandom_range(0, 3);
-      repeat ($urandom_range(500, 20000)) @(posedge env.ctl.clk);
+      repeat ($urandom_range(200, 5000)) begin
+        if (groups_done) return;
+        @(posedge env.ctl.clk);
+      end
       env.sw[e].cq_paused[q] = 1'b1;
-      repeat ($urandom_range(1000, 6000)) @(posedge env.ctl.clk);
+      repeat ($urandom_range(1000, 4000)) @(posedge env.ctl.clk);
       env.sw[e].cq_paused[q] = 1'b0;
     end
   endtask
