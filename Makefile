@@ -47,7 +47,7 @@ coverage:
 
 # functional coverage: every top-level test, then the bins they hit together
 coverage: functional
-functional: $(VENV)/stamp
+functional:
 	$(PYTHON) dv/coverage/functional.py --sim "$(SIM)" --build $(BUILD_DIR)/functional \
 	  --jobs $(JOBS) $(if $(ONLY),--only '$(ONLY)')
 

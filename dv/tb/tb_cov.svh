@@ -60,14 +60,14 @@ class tb_cov;
   int since_event[MAX_ENGINES][N_CQ];
   longint unsigned oldest_unsignalled[MAX_ENGINES][N_CQ];
 
-  covergroup cg_type with function sample(int dtype, int op, bit ai);
+  covergroup cg_type with function sample (int dtype, int op, bit ai);
     cp_dtype: coverpoint dtype {bins dtype[] = {[0 : 7]};}
     cp_op: coverpoint op {bins op[] = {[0 : 10]};}
     cp_build: coverpoint ai {bins build[] = {0, 1};}
     x_type: cross cp_dtype, cp_op, cp_build;
   endgroup
 
-  covergroup cg_ftz with function sample(int dtype, bit ftz, bit ai);
+  covergroup cg_ftz with function sample (int dtype, bit ftz, bit ai);
     cp_dtype: coverpoint dtype {bins dtype[] = {[0 : 3]};}
     cp_ftz: coverpoint ftz {bins ftz[] = {0, 1};}
     cp_build: coverpoint ai {bins build[] = {0, 1};}
@@ -75,7 +75,7 @@ class tb_cov;
   endgroup
 
   // every other point: its number and the bin's index in bin_names
-  covergroup cg_point with function sample(int point, int index);
+  covergroup cg_point with function sample (int point, int index);
     cp_point: coverpoint point {bins point[] = {[0 : 23]};}
     cp_index: coverpoint index {bins index[] = {[0 : 15]};}
     x_point: cross cp_point, cp_index;
@@ -84,7 +84,17 @@ class tb_cov;
   function new(bit ai_build);
     string dtypes[8] = '{"fp64", "fp32", "fp16", "bf16", "int32", "uint32", "int64", "uint64"};
     string ops[11] = '{
-        "sum", "min", "max", "band", "bor", "bxor", "land", "lor", "lxor", "minloc", "maxloc"
+        "sum",
+        "min",
+        "max",
+        "band",
+        "bor",
+        "bxor",
+        "land",
+        "lor",
+        "lxor",
+        "minloc",
+        "maxloc"
     };
     this.ai_build = ai_build;
     cg_type = new();
@@ -111,53 +121,57 @@ class tb_cov;
     add_bins("values", '{"special_float", "int_any_bits", "loc_ties"});
     add_bins("p_class", '{"p1", "p2", "pow2_minus_1", "pow2", "pow2_plus_1", "other"});
     add_bins("p_size", '{"up_to_8", "9_to_64", "65_to_1024", "1025_to_4095", "4096"});
-    add_bins("algorithm", '{
-             "barrier",
-             "copy_p1",
-             "fold",
-             "doubling",
-             "halving_doubling",
-             "trailing_segment",
-             "hd_with_fold",
-             "post_fold"
+    add_bins("algorithm",
+             '{
+                 "barrier",
+                 "copy_p1",
+                 "fold",
+                 "doubling",
+                 "halving_doubling",
+                 "trailing_segment",
+                 "hd_with_fold",
+                 "post_fold"
              });
-    add_bins("length", '{
-             "one_element",
-             "below_line",
-             "below_chunk",
-             "many_chunks",
-             "over_64k",
-             "over_256k",
-             "over_512k"
+    add_bins("length",
+             '{
+                 "one_element",
+                 "below_line",
+                 "below_chunk",
+                 "many_chunks",
+                 "over_64k",
+                 "over_256k",
+                 "over_512k"
              });
     add_bins("chunk", '{"1k", "2k", "4k", "8k", "16k"});
     add_bins("layout", '{"aligned", "src_unaligned", "dst_unaligned", "in_place"});
     add_bins("early", '{"fold", "doubling", "halving", "allgather", "post_fold"});
     add_bins("retry", '{"quota_zero", "quota_full", "resend_scratch", "resend_host_fold"});
-    add_bins("commit", '{
-             "create", "under_traffic", "drain_wait", "gen_busy", "gen_wrap", "no_shadow"
+    add_bins("commit",
+             '{"create", "under_traffic", "drain_wait", "gen_busy", "gen_wrap", "no_shadow"});
+    add_bins(
+        "abort",
+        '{"destroy_idle", "destroy_live", "destroy_pool", "watchdog", "peer_abort", "early_abort"});
+    add_bins("status",
+             '{
+                 "ok",
+                 "unsupported",
+                 "bad_command",
+                 "invalid_comm",
+                 "gen_busy",
+                 "abort_destroy",
+                 "abort_watchdog",
+                 "peer_abort",
+                 "mismatch"
              });
-    add_bins("abort", '{"destroy_idle", "destroy_live", "destroy_pool", "watchdog", "peer_abort",
-                        "early_abort"});
-    add_bins("status", '{
-             "ok",
-             "unsupported",
-             "bad_command",
-             "invalid_comm",
-             "gen_busy",
-             "abort_destroy",
-             "abort_watchdog",
-             "peer_abort",
-             "mismatch"
-             });
-    add_bins("drop", '{
-             "stale_drop",
-             "duplicate",
-             "seq_drop",
-             "invalid_comm",
-             "malformed",
-             "pool_full",
-             "early_abort_drop"
+    add_bins("drop",
+             '{
+                 "stale_drop",
+                 "duplicate",
+                 "seq_drop",
+                 "invalid_comm",
+                 "malformed",
+                 "pool_full",
+                 "early_abort_drop"
              });
     add_bins("queue", '{"cq_full", "irq_count", "irq_timer"});
     add_bins("inflight", '{"up_to_8", "9_to_32", "33_to_63", "64"});
@@ -227,12 +241,22 @@ class tb_cov;
 
   static function string dtype_name(int dtype);
     string names[8] = '{"fp64", "fp32", "fp16", "bf16", "int32", "uint32", "int64", "uint64"};
-    return names[dtype & 7];
+    return names[dtype&7];
   endfunction
 
   static function string op_name(int op);
     string names[11] = '{
-        "sum", "min", "max", "band", "bor", "bxor", "land", "lor", "lxor", "minloc", "maxloc"
+        "sum",
+        "min",
+        "max",
+        "band",
+        "bor",
+        "bxor",
+        "land",
+        "lor",
+        "lxor",
+        "minloc",
+        "maxloc"
     };
     return op <= 10 ? names[op] : "sum";
   endfunction
@@ -249,7 +273,8 @@ class tb_cov;
   endfunction
 
   function void prepared(tb_coll coll, int dtype, int op, bit ftz, int mode, int length,
-                         int chunk_bytes, int src_offset, int dst_offset, bit in_place, bit barrier);
+                         int chunk_bytes, int src_offset, int dst_offset, bit in_place,
+                         bit barrier);
     tb_cov_coll info = new();
     info.dtype = dtype;
     info.op = op;
@@ -271,7 +296,7 @@ class tb_cov;
     int comm = int'(cmd.comm);
     int live;
     tag_opcode[cmd.user_tag] = int'(cmd.opcode);
-    tag_comm[cmd.user_tag] = comm;
+    tag_comm[cmd.user_tag]   = comm;
     if ((cmd.opcode == OPC_ALLREDUCE || cmd.opcode == OPC_BARRIER) && ex.allowed[0] == ST_OK) begin
       live_tags[cmd.user_tag] = 1'b1;
       live_count[engine]++;
@@ -282,12 +307,15 @@ class tb_cov;
       else if (live >= 9) hit("inflight", "9_to_32");
       else hit("inflight", "up_to_8");
     end
-    if (cmd.opcode == OPC_COMMIT && ex.allowed[0] == ST_OK && comm_valid[engine].exists(comm) &&
-        comm_valid[engine][comm]) begin
+    if (cmd.opcode == OPC_COMMIT && ex.allowed[0] == ST_OK && comm_valid[engine].exists(
+            comm
+        ) && comm_valid[engine][comm]) begin
       if (live_on_comm(engine, comm, ex.tag)) hit("commit", "under_traffic");
-      if (undrained_gen[engine].exists(comm) && undrained_gen[engine][comm] >= 0 &&
-          !gen_ahead(undrained_gen[engine][comm], int'(cmd.new_gen)) &&
-          tb_cycle < commit_done[engine][comm] + drain_quiet[engine])
+      if (undrained_gen[engine].exists(
+              comm
+          ) && undrained_gen[engine][comm] >= 0 && !gen_ahead(
+              undrained_gen[engine][comm], int'(cmd.new_gen)
+          ) && tb_cycle < commit_done[engine][comm] + drain_quiet[engine])
         hit("commit", "drain_wait");
     end
   endfunction
@@ -325,8 +353,9 @@ class tb_cov;
       commit_completed(engine, tag_comm[ex.tag], status, int'(entry.gen));
     if (status == int'(ST_ABORT_WATCHDOG)) hit("abort", "watchdog");
     if (status == int'(ST_PEER_ABORT)) begin
-      longint unsigned key = tb_scoreboard::coll_key(int'(tag_comm[ex.tag]), int'(entry.gen),
-                                                     int'(entry.seq));
+      longint unsigned key = tb_scoreboard::coll_key(
+          int'(tag_comm[ex.tag]), int'(entry.gen), int'(entry.seq)
+      );
       key = (longint'(engine) << 48) | key;
       hit("abort", "peer_abort");
       if (abort_seen.exists(key) && abort_seen[key] < ex.post_cycle) hit("abort", "early_abort");
@@ -347,8 +376,8 @@ class tb_cov;
       if (gen < active_gen[engine][comm]) hit("commit", "gen_wrap");
       undrained_gen[engine][comm] = active_gen[engine][comm];
     end
-    comm_valid[engine][comm] = 1'b1;
-    active_gen[engine][comm] = gen;
+    comm_valid[engine][comm]  = 1'b1;
+    active_gen[engine][comm]  = gen;
     commit_done[engine][comm] = tb_cycle;
   endfunction
 
@@ -443,12 +472,13 @@ class tb_cov;
   function string step_kind(tb_coll coll, erm_hdr_t hdr);
     int step = int'(hdr.step);
     int pow2 = pow2_floor(coll.nranks);
+    tb_cov_coll info;
     if (step == STEP_FOLD) return "fold";
     if (step == STEP_POSTFOLD) return "post_fold";
     if (step >= 33) return "allgather";
-    if (coll_info.exists(coll) && coll_info[coll].uses_hd &&
-        int'(hdr.chunk) < coll_info[coll].chunks / pow2 * pow2)
-      return "halving";
+    if (!coll_info.exists(coll)) return "doubling";
+    info = coll_info[coll];
+    if (info.uses_hd && int'(hdr.chunk) < info.chunks / pow2 * pow2) return "halving";
     return "doubling";
   endfunction
 
@@ -458,9 +488,9 @@ class tb_cov;
 
   function void tx_packet(tb_packet pkt, tb_coll coll);
     int comm = int'(pkt.hdr.comm);
+    longint unsigned key = tb_scoreboard::coll_key(comm, int'(pkt.hdr.gen), int'(pkt.hdr.seq));
     if (pkt.hdr.pkt_type == PKT_DATA) begin
-      step_sent[sent_key(pkt.src, tb_scoreboard::coll_key(comm, int'(pkt.hdr.gen), int'(pkt.hdr.seq)
-                         ), int'(pkt.hdr.step))] = 1'b1;
+      step_sent[sent_key(pkt.src, key, int'(pkt.hdr.step))] = 1'b1;
       if (pkt.hdr.flags[HDR_FLAG_RESEND])
         hit("retry", pkt.hdr.step == STEP_FOLD ? "resend_host_fold" : "resend_scratch");
     end else if (pkt.hdr.pkt_type == PKT_RETRY && quota[pkt.src].exists(comm)) begin
@@ -469,8 +499,9 @@ class tb_cov;
   endfunction
 
   function void rx_packet(int engine, tb_packet pkt, tb_coll coll);
-    longint unsigned key = tb_scoreboard::coll_key(int'(pkt.hdr.comm), int'(pkt.hdr.gen),
-                                                   int'(pkt.hdr.seq));
+    longint unsigned key = tb_scoreboard::coll_key(
+        int'(pkt.hdr.comm), int'(pkt.hdr.gen), int'(pkt.hdr.seq)
+    );
     int rank = -1;
     string kind;
     bit posted_here;
@@ -486,8 +517,9 @@ class tb_cov;
     if (!posted_here) unposted_data[engine][coll.comm] = 1'b1;
     kind = step_kind(coll, pkt.hdr);
     if (!posted_here) hit("early", kind);
-    else if (kind inside {"doubling", "halving", "allgather"} &&
-             !step_sent.exists(sent_key(engine, key, int'(pkt.hdr.step))))
+    else if (kind inside {"doubling", "halving", "allgather"} && !step_sent.exists(
+            sent_key(engine, key, int'(pkt.hdr.step))
+        ))
       hit("early", kind);
   endfunction
 
@@ -529,8 +561,8 @@ class tb_cov;
   endfunction
 
   function void queue_setup(int engine, int q, int count, int timer);
-    mod_count[engine][q] = count == 0 ? 1 : count;
-    mod_timer[engine][q] = timer;
+    mod_count[engine][q]   = count == 0 ? 1 : count;
+    mod_timer[engine][q]   = timer;
     since_event[engine][q] = 0;
   endfunction
 

@@ -68,7 +68,7 @@ class tb_random;
   // scenario settings
 
   function int pick(int values[$]);
-    return values[$urandom_range(values.size() - 1)];
+    return values[$urandom_range(values.size()-1)];
   endfunction
 
   function void draw_environment();
@@ -81,7 +81,7 @@ class tb_random;
     cfg.interleave = $urandom_range(99) < 70;
     for (int e = 0; e < env.n; e++) begin
       env.transport.tx_stall[e] = $urandom_range(99) < 60 ? 0 : $urandom_range(5, 40);
-      env.transport.rx_gap[e] = $urandom_range(99) < 85 ? 0 : $urandom_range(1, 3);
+      env.transport.rx_gap[e]   = $urandom_range(99) < 85 ? 0 : $urandom_range(1, 3);
     end
     $display("random: stall %0d latency %0d read %0d+%0d write %0d reorder %0b interleave %0b",
              cfg.stall, cfg.transport_latency, cfg.read_latency, cfg.read_jitter,
@@ -107,7 +107,8 @@ class tb_random;
           for (int q = 0; q < 4; q++) begin
             int count = $urandom_range(99) < 50 ? 1 : $urandom_range(0, 8);
             int timer = $urandom_range(99) < 50 ? 0 : $urandom_range(100, 3000);
-            sw.cq_setup(q, q == 3 ? 2 : $urandom_range(3, 8), count, timer, $urandom_range(99) < 80);
+            bit irq_on = $urandom_range(99) < 80;
+            sw.cq_setup(q, q == 3 ? 2 : $urandom_range(3, 8), count, timer, irq_on);
           end
           sw.reg_write(REG_RETRY_HOLDOFF, 32'(holdoff));
           sw.reg_write(REG_DRAIN_QUIET, 32'(quiet));
@@ -127,10 +128,10 @@ class tb_random;
       int left = env.n - first - (count - 1 - g);
       int size = g == count - 1 ? left : $urandom_range(1, left);
       group.index = g;
-      group.ring = g;
+      group.ring  = g;
       for (int e = first; e < first + size; e++) group.engines.push_back(e);
       first += size;
-      group.actions = $urandom_range(6, 14);
+      group.actions  = $urandom_range(6, 14);
       group.max_live = pick('{4, 16, 64});
       for (int c = $urandom_range(1, 3); c > 0; c--) group.comms.push_back(draw_comm(group));
       groups.push_back(group);
@@ -153,12 +154,12 @@ class tb_random;
     int members[$] = group.engines;
     int size = $urandom_range(99) < 60 ? members.size() : $urandom_range(1, members.size());
     members.shuffle();
-    cc.comm = next_comm++;
+    cc.comm   = next_comm++;
     cc.nranks = size;
     for (int rank = 0; rank < size; rank++) cc.engines.push_back(members[rank]);
     cc.ring = group.ring;
-    cc.cq = $urandom_range(0, 3);
-    cc.gen = $urandom_range(0, 255);
+    cc.cq   = $urandom_range(0, 3);
+    cc.gen  = $urandom_range(0, 255);
     draw_settings(cc);
     return cc;
   endfunction
@@ -173,14 +174,14 @@ class tb_random;
   // posting
 
   function void trace(tb_random_group group, tb_comm_cfg cc, string text);
-    $display("[%0d] random: group %0d comm %0d gen %0d: %s", tb_cycle, group.index, cc.comm, cc.gen,
-             text);
+    $display("[%0d] random: group %0d comm %0d gen %0d: %s", tb_cycle, group.index, cc.comm,
+             cc.gen, text);
   endfunction
 
   task run_group(tb_random_group group);
     for (int action = 0; action < group.actions; action++) begin
       int roll = $urandom_range(99);
-      tb_comm_cfg cc = group.comms[$urandom_range(group.comms.size() - 1)];
+      tb_comm_cfg cc = group.comms[$urandom_range(group.comms.size()-1)];
       wait_live(group, group.max_live);
       if (roll < 62) collective(group, cc);
       else if (roll < 68) barrier(group, cc);
@@ -216,7 +217,9 @@ class tb_random;
     do begin
       d = $urandom_range(0, 7);
       o = $urandom_range(99) < 40 ? 0 : $urandom_range(0, 10);
-    end while (!tb_cov::supported(cfg.ai_build, d, o));
+    end while (!tb_cov::supported(
+        cfg.ai_build, d, o
+    ));
     dtype = dtype_e'(d);
     op = redop_e'(o);
   endfunction
@@ -256,7 +259,17 @@ class tb_random;
     post_all(group, cc, coll);
     trace(group, cc, $sformatf(
           "seq %0d p %0d dtype %0d op %0d length %0d ftz %0b mode %0d offsets %0d %0d in place %0b",
-          coll.seq, cc.nranks, dtype, op, length, ftz, mode, src_offset, dst_offset, in_place));
+          coll.seq,
+          cc.nranks,
+          dtype,
+          op,
+          length,
+          ftz,
+          mode,
+          src_offset,
+          dst_offset,
+          in_place
+          ));
   endtask
 
   task barrier(tb_random_group group, tb_comm_cfg cc);
@@ -324,7 +337,14 @@ class tb_random;
     end
     trace(group, cc, $sformatf(
           "commit to %0d, shadow %0b, expect OK %0b, chunk code %0d window %0d threshold %0d quota %0d",
-          new_gen, write_shadow, expect_ok, cc.chunk_code, cc.window, cc.hd_threshold, cc.quota));
+          new_gen,
+          write_shadow,
+          expect_ok,
+          cc.chunk_code,
+          cc.window,
+          cc.hd_threshold,
+          cc.quota
+          ));
     if (write_shadow) group.shadow_written[cc.comm] = 1'b1;
     if (expect_ok) begin
       cc.gen = new_gen;
@@ -334,11 +354,13 @@ class tb_random;
 
   // commands that complete at once and take no sequence number
   task immediate(tb_random_group group, tb_comm_cfg cc);
-    int e = cc.engines[$urandom_range(cc.engines.size() - 1)];
+    int e = cc.engines[$urandom_range(cc.engines.size()-1)];
     int ring = $urandom_range(1) ? cc.ring : NOISE_RING;
     erm_cmd_t cmd;
     tb_expect ex;
-    case ($urandom_range(5))
+    case ($urandom_range(
+        5
+    ))
       0: cmd = env.sw[e].make_cmd(OPC_NOP, cc.comm, cc.cq);
       1: cmd = env.sw[e].make_cmd(opcode_e'(8'($urandom_range(4, 255))), cc.comm, cc.cq);
       2: begin
@@ -347,7 +369,9 @@ class tb_random;
         do begin
           d = $urandom_range(0, 15);
           o = $urandom_range(0, 15);
-        end while (tb_cov::supported(cfg.ai_build, d, o) && d < 8 && o < 11);
+        end while (tb_cov::supported(
+            cfg.ai_build, d, o
+        ) && d < 8 && o < 11);
         cmd = env.sw[e].make_cmd(OPC_ALLREDUCE, cc.comm, cc.cq);
         cmd.dtype = dtype_e'(d);
         cmd.op = redop_e'(o);
@@ -428,7 +452,9 @@ class tb_random;
     if (group.last_commit.exists(cc.comm)) env.wait_expects(group.last_commit[cc.comm], 200000);
     coll = env.prepare_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, 4 * $urandom_range(1, 3000));
     post_all(group, cc, coll, late);
-    repeat (2 * cfg.read_latency + cfg.transport_latency + $urandom_range(200, 2000))
+    repeat (2 * cfg.read_latency + cfg.transport_latency + $urandom_range(
+        200, 2000
+    ))
       @(posedge env.ctl.clk);
     allow_abort(group, cc.comm);
     trace(group, cc, $sformatf("destroy with seq %0d posted on all but rank %0d", coll.seq, late));
@@ -460,7 +486,8 @@ class tb_random;
     coll = env.prepare_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, 4 * $urandom_range(1, 3000));
     post_all(group, cc, coll, late, '{ST_ABORT_WATCHDOG, ST_PEER_ABORT});
     trace(group, cc, $sformatf("watchdog on seq %0d without rank %0d", coll.seq, late));
-    foreach (coll.expects[rank]) if (coll.expects[rank] != null) first.push_back(coll.expects[rank]);
+    foreach (coll.expects[rank])
+      if (coll.expects[rank] != null) first.push_back(coll.expects[rank]);
     env.wait_expects(first, 100000);
     env.post_member(cc, coll, late);
     coll.expects[late].allowed = '{ST_PEER_ABORT, ST_ABORT_WATCHDOG};
@@ -488,10 +515,14 @@ class tb_random;
 
   // completion queues held back for a while, so they fill
   task queue_pauses();
-    repeat ($urandom_range(0, 3)) begin
+    repeat ($urandom_range(
+        0, 3
+    )) begin
       int e = $urandom_range(env.n - 1);
       int q = $urandom_range(0, 3);
-      repeat ($urandom_range(200, 5000)) begin
+      repeat ($urandom_range(
+          200, 5000
+      )) begin
         if (groups_done) return;
         @(posedge env.ctl.clk);
       end
@@ -527,15 +558,15 @@ class tb_random;
       cc.peer_rank = rank;
       cc.engines.push_back(0);
       cc.ring = PEER_RING;
-      cc.cq = $urandom_range(0, 3);
-      cc.gen = $urandom_range(0, 255);
+      cc.cq   = $urandom_range(0, 3);
+      cc.gen  = $urandom_range(0, 255);
       draw_settings(cc);
       env.create_comm(cc);
       draw_type(dtype, op);
-      elem = tb_cov::elem_bytes(int'(dtype), int'(op));
+      elem   = tb_cov::elem_bytes(int'(dtype), int'(op));
       length = elem * $urandom_range(1, cc.nranks > 256 ? 512 : 4096 / elem * 4);
-      env.start_coll(cc, OPC_ALLREDUCE, dtype, op, length, $urandom_range(1),
-                     $urandom_range(0, 127), $urandom_range(0, 127), 1'b0, pick('{0, 1, 2}), coll);
+      env.start_coll(cc, OPC_ALLREDUCE, dtype, op, length, $urandom_range(1), $urandom_range(0, 127
+                     ), $urandom_range(0, 127), 1'b0, pick('{0, 1, 2}), coll);
       env.peer.setup(coll.model, rank, 0);
       env.wait_expects('{coll.expects[rank]}, 400000);
       if (env.peer.missing_sends() != 0)
@@ -560,8 +591,7 @@ class tb_random;
     env.sb.colls[tb_scoreboard::coll_key(comm, gen, seq)] = dummy;
   endfunction
 
-  function void inject(int dst, pkt_type_e kind, int comm, int gen, int seq, int bytes,
-                       int delay);
+  function void inject(int dst, pkt_type_e kind, int comm, int gen, int seq, int bytes, int delay);
     tb_packet pkt = new();
     erm_hdr_t hdr = '0;
     hdr.pkt_type = kind;
@@ -576,7 +606,7 @@ class tb_random;
     pkt.src = NOISE_SRC;
     pkt.set_header(hdr);
     for (int offset = 0; offset < bytes; offset += LINE_BYTES)
-      pkt.add_payload('1, (bytes - offset) < LINE_BYTES ? bytes - offset : LINE_BYTES);
+    pkt.add_payload('1, (bytes - offset) < LINE_BYTES ? bytes - offset : LINE_BYTES);
     expect_replies(comm, gen, seq);
     env.transport.inject(pkt, dst, cfg.transport_latency + delay);
   endfunction
@@ -591,9 +621,9 @@ class tb_random;
     cc.nranks = 2;
     cc.peer_rank = 0;
     cc.engines.push_back(e);
-    cc.ring = NOISE_RING;
+    cc.ring  = NOISE_RING;
     cc.quota = 2;
-    cc.gen = gen;
+    cc.gen   = gen;
     env.create_comm(cc);
 
     // two entries fill the quota, the third is refused, a repeat is a duplicate
@@ -640,8 +670,8 @@ class tb_random;
     tb_comm_cfg cc = env.make_comm(1, env.n >= 2 ? 2 : 1);
     tb_coll coll;
     env.create_comm(cc);
-    env.start_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, 4 * $urandom_range(1000, 12000), 1'b0, 0,
-                   0, 1'b0, 0, coll);
+    env.start_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, 4 * $urandom_range(1000, 12000), 1'b0, 0, 0,
+                   1'b0, 0, coll);
     repeat ($urandom_range(100, 3000)) @(posedge env.ctl.clk);
     env.reset($urandom_range(1, 20));
     env.bring_up();

@@ -44,8 +44,7 @@ class tb_tests;
       else if (tb_random::owns(name)) begin
         tb_random scenario = new(env);
         scenario.run();
-      end
-      else tb_report::fail({"unknown test ", name});
+      end else tb_report::fail({"unknown test ", name});
     endcase
   endtask
 
