@@ -60,8 +60,8 @@ regress:
 	$(PYTHON) dv/scripts/regress.py --sim "$(SIM)" --seeds $(SEEDS) --first $(FIRST_SEED) \
 	  --kind $(BUILD) --jobs $(JOBS) --build $(BUILD_DIR)/regress/$(BUILD)
 
-# proofs of the common FIFO and arbiter and of the ALU's latency, and the same
-# properties as simulation assertions
+# proofs of the common blocks and of the engine's own units at small sizes,
+# and the simulations that check the same properties
 formal:
 	$(PYTHON) dv/formal/sby/run.py --sim "$(SIM)" --build $(BUILD_DIR)/formal
 

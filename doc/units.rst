@@ -37,13 +37,28 @@ answers each accepted offer later with one ``seq_sq_result`` pulse:
   commit executed) and the ring head advances.
 * ``taken`` = 0: deferred. ``seq_sq_result_pages`` is the reservation it
   needs. The ring is offered again once ``seq_sq_free_pages`` covers that
-  number and ``seq_sq_ctx_avail`` is set, or 64 cycles later, whichever comes
-  first. A deferred commit waiting for a drain is offered again in the same
-  way.
+  number and ``seq_sq_ctx_avail`` is set, or 64 cycles later if a context is
+  free by then, and otherwise as soon as one is. A deferred command that
+  needs no context (a commit waiting for a drain, or a completion waiting for
+  its queue) comes back with all ones in ``seq_sq_result_pages`` and is
+  offered again after the 64 cycles alone.
+
+The weighted round robin charges a ring's credit when its offer is accepted
+and gives it back when the result is a deferral. Only a result that takes the
+command moves the turn on, so deferred offers leave the round as it was. When
+no requesting ring has credit left and no offer is out, one ring is offered
+without credit, and the round ends only if that command is taken.
 
 Fetch reads go to the DMA engine as ``erm_fetch_req_t`` (64-byte aligned
 address, 64 to 512 bytes). The beats come back in order with the first
-requested byte at line byte 0.
+requested byte at line byte 0. A beat with ``err`` set holds bytes from a
+burst answered with an error, or with bytes after such a burst in the same
+request. The ring then enters its error state. The commands of that beat are
+not staged, the ring's staged commands are dropped, its fetch index follows
+its head, and the beats of its other batches in flight are discarded as for a
+disabled ring. ``regs_sq_restart`` has one bit per ring and pulses for every
+write of ``SQ_CTRL``. It clears the error, and ``sq_regs_error`` shows the
+error per ring.
 
 Communicator table
 ------------------
@@ -65,15 +80,25 @@ answers it with ``COMMIT_OK`` (the shadow bank becomes active, the generation
 is the new one, the next sequence number is 0), ``COMMIT_BUSY`` (the new
 generation is not 1 to 127 ahead of the active one), ``COMMIT_WAIT`` (an older
 generation is still draining and the new one would be more than 127 ahead of
-the oldest undrained one; nothing changed and the command is deferred) or
-``COMMIT_INVALID`` (no shadow entry was written since the last commit or
-destroy). A commit to an invalid communicator with a written shadow entry
-creates it and takes any generation. ``seq_comm_release`` and
-``uxp_comm_user`` count live users of a generation down and up.
+the oldest undrained one, or the communicator is invalid and a user of its
+destroyed incarnation is still counted; nothing changed and the command is
+deferred) or ``COMMIT_INVALID`` (no shadow entry was written since the last
+commit or destroy). A commit to an invalid communicator with a written shadow
+entry and no users left creates it and takes any generation.
+``seq_comm_release`` and ``uxp_comm_user`` count users of a generation down
+and up. The sequencer releases a context when it frees it, which for an
+aborted context is after its last abort packet, not at its completion.
 ``comm_uxp_commit_valid`` pulses with ``comm_uxp_commit_comm`` and the new
 generation in ``comm_uxp_commit_gen`` in the cycle that an ``OK`` commit
 (creation included) answers the sequencer, so the pool can free the entries of
 the generations it retired.
+
+A ``uxp_comm_user`` count-up for a generation that is neither the active one
+nor ahead of it, or for a communicator that is not valid, is reported back
+two cycles after the table takes it, as a ``comm_uxp_retired`` pulse with the
+communicator and generation. ``comm_uxp_retired_gone`` is set when the
+communicator is not valid. The count-ups wait in a queue, so the report can
+come any number of cycles after the pool entry was stored.
 
 The receive parser reads the classification copy with ``rx_comm_rd`` and gets
 ``comm_rx_rsp`` in the next cycle. This port never stalls.
@@ -121,7 +146,51 @@ beat names the host address of its line byte 0 and the bytes to write
 ``last`` and all before it have their write responses.
 
 ``cq_dma_wr`` writes one 16-byte completion entry. ``dma_cq_wr_done`` pulses
-once per entry, in request order, after its write response.
+once per entry, in request order, after its write response, with
+``dma_cq_wr_err`` set when that response was an error.
+
+Aborted contexts. ``seq_dma_ctx_abort`` has one bit per context, set while
+the context's key is valid and aborting (it is taken from
+``seq_rx_ctx_keys``). A load or write-back of such a context is taken at the
+port even while the intake is full, and one already in the intake is dropped
+when it reaches the head, with no reorder-buffer reservation and no burst. Its
+done event may then come ahead of the done of an earlier request. A read that
+already holds its reservation issues no further AR, and its remaining bursts
+pass the R path as synthetic bursts, so its done event comes as usual. Load
+lines of an aborting context are not written to scratch. A write-back already
+planned issues no further AW, and its remaining bursts retire at once. Its
+lines enter the return buffer without a scratch read, so a burst issued just
+before the abort may write unspecified bytes. A payload read whose context is
+aborting at its first beat, or that was dropped, has ``err`` on every beat, and
+the packet builder consumes it without sending anything. Bursts already issued
+complete. Every request names its context for this (``erm_txrd_req_t``
+carries ``ctx``).
+
+Host memory errors. Every read ID and every write burst remembers its client,
+its context and its address. A read burst in error is noted on the first beat
+that carries SLVERR or DECERR, and a write burst on its response. For a
+context's load, payload read, write-back or host write, ``dma_seq_abort``
+raises an abort with ``ST_HOST_ERROR`` for that context, at most one per
+cycle, with no event lost when several contexts fail at once. The done event
+of a failed load, write-back or host write waits until ``seq_dma_ctx_abort``
+shows the context, so the sequencer never sees it first, and never posts a
+send from a failed load. Each burst in error also gives one ``dma_regs_err`` event with
+its address, kind, client and ring or queue. The reorder buffer keeps an
+error bit per block. A payload read whose blocks hold an error returns its
+first beat with ``err`` set once the context shows as aborting, and the packet
+builder, which looks at the first beat before it sends the header, consumes
+the payload without sending the packet. ``dma_tx_beat`` carries ``err`` on
+every beat of such a payload. The send still pulses ``tx_uxp_send_done``,
+possibly ahead of the done of a packet still on the stream.
+
+Host payloads. The first beat of a payload is offered only once all of its
+beats are in the reorder buffer, and from then on the DMA engine offers one
+beat every cycle until the last, whatever the interleaving of read data on
+AXI. The packet builder, once it has sent the header of a host-sourced data
+packet, sends its payload beats on consecutive cycles while
+``m_axis_tx_tready`` is high, and its checker asserts exactly that. Packets
+from scratch have no such assertion, because scratch port B may be slower
+than the stream.
 
 Match pipeline, combine path and packets
 ----------------------------------------
@@ -177,11 +246,31 @@ same keys as ``seq_rx_ctx_keys``), so a context that never posted loses its
 entries too. After an ``OK`` commit the pool compares each entry of a retired
 generation with every valid context key, one key a cycle, and frees and counts
 (``STALE_DROP``) those that no key matches. Entries that the receive parser
-classified before the commit and that reach the pool after it are treated
-the same way when they belong to the last committed communicator.
+classified before the commit and that reach the pool after it come back as a
+``comm_uxp_retired`` report, for any communicator, and the pool checks every
+entry of that communicator and generation in the same way. When the report
+says the communicator is gone, those entries are freed at once without a
+count, as the destroy would have freed them.
 
 The ALU has a fixed latency of ``ALU_STAGES`` cycles and no stall. The tag
 travels with the data.
+
+Completion queues and registers
+-------------------------------
+
+``erm_cq_writer`` accepts a completion whenever ``cq_seq_ready`` is set for
+its queue. When ``dma_cq_wr_done`` comes with ``dma_cq_wr_err``, the queue
+enters its error state (``cq_regs_error``): its tail stays, the entries
+behind the failed one are dropped before the DMA engine or have their done
+pulses ignored, and every later completion for the queue is accepted at once
+and dropped. Each dropped completion, the failed one included, gives one
+``cq_regs_drop`` pulse. Disabling the queue clears the state.
+
+The register file counts ``dma_regs_err`` events in ``HOST_ERR_COUNT`` and
+records the first one. ``regs_top_err_irq`` pulses when a ring or a queue
+enters its error state and queue 0 has interrupt enable set, and ``erm_top``
+ORs it into ``irq[0]``. ``FREE_COUNT`` reads ``scr_seq_free_pages`` and the
+pool's ``uxp_regs_free_blocks``, each through one register stage.
 
 Events and counters
 -------------------

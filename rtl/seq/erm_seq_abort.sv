@@ -1,11 +1,14 @@
 // Abort triggers, kills and abort packets of the sequencer
 //
-// Destroys, watchdog expiries, peer abort packets and mismatches are
+// Destroys, watchdog expiries, peer abort packets, mismatches and host memory errors are
 // registered and turned into one abort request per context. Kills go to the
 // match pipeline one per cycle. From its kill on, an aborting context hands
 // one abort packet per schedule partner to the issue pipeline, the fold
 // partner first and then one per step distance. The next context follows in
-// the cycle of the last packet, so packets leave back to back.
+// the cycle of the last packet. The packets do not hold up the context's
+// completion, so they are offered at most every second cycle and the issue
+// pipeline keeps the cycles between for the drops and completions of aborted
+// contexts.
 module erm_seq_abort
   import erm_pkg::*;
 (
@@ -28,6 +31,7 @@ module erm_seq_abort
     output logic            seq_wd_expire_ready,
     input  erm_peer_abort_t rx_seq_abort,
     input  erm_abort_t      uxp_seq_abort,
+    input  erm_abort_t      dma_seq_abort,
 
     output logic    [N_CTX-1:0] abort_req,
     output status_e             abort_reason[N_CTX],
@@ -54,6 +58,7 @@ module erm_seq_abort
   ctx_id_t                     expire_ctx_q;
   erm_peer_abort_t             peer_q;
   erm_abort_t                  mismatch_q;
+  erm_abort_t                  host_err_q;
   // the arbiters' index outputs are used, not their one-hot grants
   /* verilator lint_off UNUSEDSIGNAL */
   logic            [N_CTX-1:0] kill_gnt;
@@ -72,6 +77,7 @@ module erm_seq_abort
   logic            [      3:0] notify_slot;
   logic            [      3:0] first_slot;
   logic            [      3:0] last_slot;
+  logic                        ctl_gap_q;
 
   // ---------------------------------------------------------------------------
   // Triggers
@@ -89,6 +95,7 @@ module erm_seq_abort
       expire_ctx_q   <= '0;
       peer_q         <= '0;
       mismatch_q     <= '0;
+      host_err_q     <= '0;
     end else begin
       destroy_q      <= comm_all_destroy_valid;
       destroy_comm_q <= comm_all_destroy_comm;
@@ -96,6 +103,7 @@ module erm_seq_abort
       expire_ctx_q   <= wd_seq_expire_ctx;
       peer_q         <= rx_seq_abort;
       mismatch_q     <= uxp_seq_abort;
+      host_err_q     <= dma_seq_abort;
     end
   end
 
@@ -104,6 +112,7 @@ module erm_seq_abort
     logic expire_hit;
     logic peer_hit;
     logic mismatch_hit;
+    logic host_err_hit;
 
     assign destroy_hit = destroy_q && (ctx_keys[c].comm == destroy_comm_q);
     assign expire_hit = expire_q && (expire_ctx_q == ctx_id_t'(c));
@@ -111,15 +120,18 @@ module erm_seq_abort
         (ctx_keys[c].comm == peer_q.comm) && (ctx_keys[c].gen == peer_q.gen) &&
         (ctx_keys[c].seq == peer_q.seq);
     assign mismatch_hit = mismatch_q.valid && (mismatch_q.ctx == ctx_id_t'(c));
+    assign host_err_hit = host_err_q.valid && (host_err_q.ctx == ctx_id_t'(c));
 
     assign abort_req[c] = ctx_abortable[c] && (destroy_hit || expire_hit || peer_hit ||
-                                               mismatch_hit);
+                                               mismatch_hit || host_err_hit);
 
     always_comb begin
       if (destroy_hit) begin
         abort_reason[c] = ST_ABORT_DESTROY;
       end else if (mismatch_hit) begin
         abort_reason[c] = mismatch_q.reason;
+      end else if (host_err_hit) begin
+        abort_reason[c] = host_err_q.reason;
       end else if (peer_hit) begin
         abort_reason[c] = ST_PEER_ABORT;
       end else begin
@@ -181,7 +193,9 @@ module erm_seq_abort
       notify_sent_q     <= '0;
       notify_done_valid <= 1'b0;
       notify_done_ctx   <= '0;
+      ctl_gap_q         <= 1'b0;
     end else begin
+      ctl_gap_q         <= ctl_valid && ctl_ready;
       notify_done_valid <= notify_last;
       notify_done_ctx   <= notify_ctx_q;
       if (notify_take) begin
@@ -196,7 +210,7 @@ module erm_seq_abort
     end
   end
 
-  assign ctl_valid  = notify_busy_q;
+  assign ctl_valid  = notify_busy_q && !ctl_gap_q;
   assign ctl_ctx    = notify_ctx_q;
   assign ctl_slot   = notify_slot;
   assign ctl_reason = ctx_reason[notify_ctx_q];

@@ -58,6 +58,10 @@ module erm_uxp
     input  logic                     comm_uxp_commit_valid,
     input  comm_id_t                 comm_uxp_commit_comm,
     input  gen_t                     comm_uxp_commit_gen,
+    input  logic                     comm_uxp_retired_valid,
+    input  comm_id_t                 comm_uxp_retired_comm,
+    input  gen_t                     comm_uxp_retired_gen,
+    input  logic                     comm_uxp_retired_gone,
     input  erm_ctx_key_t [N_CTX-1:0] seq_uxp_ctx_keys,
     output logic                     uxp_comm_user_valid,
     output logic                     uxp_comm_user_inc,
@@ -65,7 +69,10 @@ module erm_uxp
     output gen_t                     uxp_comm_user_gen,
 
     output erm_cnt_evt_t uxp_cnt_evt,
-    output logic         uxp_all_init_done
+    output logic         uxp_all_init_done,
+
+    // free pool blocks, for FREE_COUNT
+    output logic [QUOTA_W-1:0] uxp_regs_free_blocks
 );
 
   localparam int unsigned FLIGHT_W = 6;
@@ -132,6 +139,7 @@ module erm_uxp
   pkt_bytes_t pool_hit_bytes_m1;
   logic [POOL_COUNT_W-1:0] pool_comm_blocks_m1;
   logic [POOL_COUNT_W-1:0] pool_free_blocks;
+  assign uxp_regs_free_blocks = QUOTA_W'(pool_free_blocks);
   logic pool_entry_free;
   logic admit_valid;
   logic [ENTRY_BLOCKS_W-1:0] admit_blocks;
@@ -379,6 +387,10 @@ module erm_uxp
       .commit_valid     (comm_uxp_commit_valid),
       .commit_comm      (comm_uxp_commit_comm),
       .commit_gen       (comm_uxp_commit_gen),
+      .retired_valid    (comm_uxp_retired_valid),
+      .retired_comm     (comm_uxp_retired_comm),
+      .retired_gen      (comm_uxp_retired_gen),
+      .retired_gone     (comm_uxp_retired_gone),
       .stale_valid      (stale_valid),
       .stale_comm       (stale_comm),
       .stale_ready      (stale_ready),

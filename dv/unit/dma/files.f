@@ -21,11 +21,14 @@ rtl/dma/erm_dma_tx_path.sv
 rtl/dma/erm_dma_wb.sv
 rtl/dma/erm_dma_hostwr.sv
 rtl/dma/erm_dma_cq.sv
+rtl/dma/erm_dma_err.sv
 rtl/dma/erm_dma_wr.sv
 rtl/dma/erm_dma.sv
 rtl/dma/erm_dma_chk.sv
 rtl/dma/erm_dma_rd_req_chk.sv
 rtl/dma/erm_dma_bind.sv
+rtl/dma/erm_dma_rd_issue_chk.sv
+rtl/dma/erm_dma_rd_issue_bind.sv
 dv/unit/dma/tb_dma_host_mem.sv
 dv/unit/dma/tb_dma_scratch.sv
 dv/unit/dma/tb_dma_bench.sv
@@ -33,3 +36,4 @@ dv/unit/dma/tb_dma.sv
 dv/unit/dma/tb_dma_bw.sv
 dv/unit/dma/tb_dma_txflood.sv
 dv/unit/dma/tb_dma_interleave.sv
+dv/unit/dma/tb_dma_errors.sv

@@ -1,4 +1,4 @@
-// Command fetch test: host rings in a memory model, DMA and admission models
+// Command fetch test: host rings in a memory model, DMA and admission models, fetch errors
 // verilator lint_off BLKSEQ
 // verilator lint_off PROCASSINIT
 // verilator lint_off SYNCASYNCNET
@@ -19,6 +19,8 @@ module tb_sq;
   erm_sq_cfg_t [N_RINGS-1:0] cfg;
   erm_db_t db;
   ring_idx_t [N_RINGS-1:0] head;
+  logic [N_RINGS-1:0] restart;
+  logic [N_RINGS-1:0] ring_error;
   logic init_done;
   logic fetch_valid;
   logic fetch_ready;
@@ -61,7 +63,9 @@ module tb_sq;
       .regs_all_ctl       (ctl),
       .regs_sq_cfg        (cfg),
       .regs_sq_db         (db),
+      .regs_sq_restart    (restart),
       .sq_regs_head       (head),
+      .sq_regs_error      (ring_error),
       .all_sq_init_done   (init_done),
       .sq_dma_fetch_valid (fetch_valid),
       .dma_sq_fetch_ready (fetch_ready),
@@ -94,6 +98,7 @@ module tb_sq;
   // software: commands in host memory, tail doorbells
 
   erm_cmd_t memory[N_RINGS][int unsigned];
+  bit fail_slot[N_RINGS][int unsigned];
   longint unsigned last_config[N_RINGS];
   int unsigned sw_tail[N_RINGS];
   int unsigned epoch[N_RINGS];
@@ -225,10 +230,14 @@ module tb_sq;
         beat_valid <= 1'b1;
         beat.ring  <= ring_id_t'(q.ring);
         beat.last  <= (2 * beat_sent + 2 >= q.count);
+        beat.err   <= 1'b0;
         for (int unsigned h = 0; h < 2; h++) begin
           int unsigned slot;
           slot = q.index + 2 * beat_sent + h;
-          if (2 * beat_sent + h < q.count && memory[q.ring].exists(slot)) begin
+          if (fail_slot[q.ring].exists(slot)) begin
+            beat.err <= 1'b1;
+            beat.data[512*h+:512] <= {16{$urandom}};
+          end else if (2 * beat_sent + h < q.count && memory[q.ring].exists(slot)) begin
             beat.data[512*h+:512] <= memory[q.ring][slot];
           end else begin
             beat.data[512*h+:512] <= {16{$urandom}};
@@ -263,6 +272,13 @@ module tb_sq;
   int unsigned timed_wakes = 0;
   logic quiet = 1'b0;
   int unsigned leftover[N_RINGS];
+  logic ctx_seen[N_RINGS];
+  int unsigned awake[N_RINGS];
+
+  // contexts as a count, one taken by each admission
+  logic slot_mode = 1'b0;
+  int unsigned free_slots = 0;
+  int unsigned slot_order[$];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -305,8 +321,13 @@ module tb_sq;
                      cycle() - deferred_at[r]);
               errors++;
             end
-            if (cycle() - deferred_at[r] > 64 + 8 * N_RINGS) begin
-              $error("ring %0d: asleep %0d cycles after its deferral", r, cycle() - deferred_at[r]);
+            if (!ctx_seen[r]) begin
+              $error("ring %0d: offered again with no free context since its deferral", r);
+              errors++;
+            end
+            if (awake[r] > 64 + 8 * N_RINGS) begin
+              $error("ring %0d: asleep %0d cycles with a free context after its deferral", r,
+                     awake[r]);
               errors++;
             end
             if (wake_seen[r]) early_wakes++;
@@ -317,7 +338,15 @@ module tb_sq;
           s.epoch = epoch[r];
           s.pages = cmd.length;
           s.taken = (cmd.length <= free_pages) && ctx_avail;
-          s.due   = cycle() + $urandom_range(1, result_max);
+          if (slot_mode) begin
+            s.taken = (cmd.length <= free_pages) && (free_slots > 0);
+            if (s.taken) begin
+              free_slots--;
+              slot_order.push_back(r);
+            end
+            ctx_avail <= (free_slots > 0);
+          end
+          s.due = cycle() + $urandom_range(1, result_max);
           results.push_back(s);
         end
       end
@@ -325,6 +354,10 @@ module tb_sq;
 
       // pages and contexts come and go
       for (int unsigned r = 0; r < N_RINGS; r++) begin
+        if (deferred[r] && ctx_avail) begin
+          ctx_seen[r] = 1'b1;
+          awake[r]++;
+        end
         if (deferred[r] && !wake_seen[r] && free_pages >= deferred_pages[r] && ctx_avail) begin
           wake_seen[r] = 1'b1;
           wake_at[r]   = cycle();
@@ -360,6 +393,8 @@ module tb_sq;
             deferred_at[s.ring] = cycle() + 1;
             deferred_pages[s.ring] = s.pages;
             wake_seen[s.ring] = 1'b0;
+            ctx_seen[s.ring] = 1'b0;
+            awake[s.ring] = 0;
             deferred_total++;
           end
           break;
@@ -467,7 +502,119 @@ module tb_sq;
     drain(60000);
   endtask
 
+  // A failed fetch stops its ring before the command whose bytes failed, doorbells are still
+  // recorded, and a write of SQ_CTRL makes the ring fetch again from its head.
+  task automatic post_now(int unsigned r, int unsigned count);
+    int unsigned size;
+    size = ring_size(r);
+    @(negedge clk);
+    for (int unsigned i = 0; i < count; i++) begin
+      erm_cmd_t c;
+      c = new_command(r);
+      memory[r][sw_tail[r]] = c;
+      expected[r].push_back(c);
+      sw_tail[r] = (sw_tail[r] + 1) % size;
+      posted_total++;
+    end
+    db.valid = 1'b1;
+    db.index = 5'(r);
+    db.value = 16'(sw_tail[r]);
+  endtask
+
+  task automatic fetch_error();
+    int unsigned taken_before;
+    post_pct = 0;
+    configure(2, 6, 1);
+    taken_before = taken_count[2];
+    fail_slot[2][9] = 1'b1;
+    post_now(2, 20);
+    repeat (600) @(posedge clk);
+    if (ring_error != 16'h0004 || head[2] > 9 || taken_count[2] - taken_before != head[2]) begin
+      $error("fetch error: error %h, head %0d, %0d taken, expected 0004 and at most 9", ring_error,
+             head[2], taken_count[2] - taken_before);
+      errors++;
+    end
+    post_now(2, 5);
+    repeat (300) @(posedge clk);
+    if (ring_error != 16'h0004 || head[2] > 9) begin
+      $error("fetch error: the ring went on after a doorbell, head %0d", head[2]);
+      errors++;
+    end
+    fail_slot[2].delete();
+    @(negedge clk);
+    restart = 16'h0004;
+    @(negedge clk);
+    restart = '0;
+    drain(20000);
+    if (ring_error != '0 || taken_count[2] - taken_before != 25) begin
+      $error("fetch error: error %h, %0d taken after the restart, expected 25", ring_error,
+             taken_count[2] - taken_before);
+      errors++;
+    end
+  endtask
+
+  // Every context busy and two rings weighted 3 and 1 waiting: each context
+  // that frees goes to the rings three to one.
+  task automatic weights_when_full();
+    int unsigned rounds;
+    string rings;
+    for (int unsigned r = 0; r < N_RINGS; r++) begin
+      if (r > 1) cfg[r].enable = 1'b0;
+    end
+    configure(0, 10, 3);
+    configure(1, 10, 1);
+    @(negedge clk);
+    free_pages = '1;
+    ctx_avail  = 1'b0;
+    free_slots = 0;
+    slot_mode  = 1'b1;
+    slot_order.delete();
+    max_pages = 4;
+    post_mask = 2'b11;
+    post_pct  = 100;
+    repeat (400) @(posedge clk);
+    post_pct = 0;
+    repeat (1000) @(posedge clk);
+    rounds = 0;
+    for (int unsigned i = 0; i < 32; i++) begin
+      int unsigned taken_before;
+      taken_before = slot_order.size();
+      @(negedge clk);
+      free_slots = 1;
+      ctx_avail  = 1'b1;
+      for (int unsigned t = 0; t < 2000 && slot_order.size() == taken_before; t++) @(posedge clk);
+      if (slot_order.size() != taken_before + 1) begin
+        $error("weights when full: no admission for a freed context");
+        errors++;
+        break;
+      end
+      repeat ($urandom_range(20, 300)) @(posedge clk);
+    end
+    rings = "";
+    foreach (slot_order[i]) rings = {rings, slot_order[i] == 0 ? "0" : "1"};
+    $display("weights when full: rings of the admissions in turn %s", rings);
+    // the first admissions finish the round that the old weights left open
+    for (int i = 4; i + 4 <= slot_order.size(); i++) begin
+      int unsigned heavy;
+      heavy = 0;
+      for (int k = i; k < i + 4; k++) if (slot_order[k] == 0) heavy++;
+      if (heavy != 3) begin
+        $error("weights when full: admissions %0d to %0d hold %0d of the ring weighted 3", i,
+               i + 3, heavy);
+        errors++;
+        break;
+      end
+    end
+    slot_mode = 1'b0;
+    @(negedge clk);
+    ctx_avail = 1'b1;
+    post_mask = '1;
+    for (int unsigned r = 2; r < N_RINGS; r++) configure(r, 6, 1);
+    drain(60000);
+  endtask
+
   initial begin
+    restart = '0;
     ctl = '0;
     cfg = '0;
     db = '0;
@@ -491,6 +638,8 @@ module tb_sq;
       last_config[r] = 0;
       deferred[r] = 1'b0;
       wake_seen[r] = 1'b0;
+      ctx_seen[r] = 1'b0;
+      awake[r] = 0;
     end
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -558,7 +707,9 @@ module tb_sq;
     end
     drain(20000);
 
+    fetch_error();
     measure_weights();
+    weights_when_full();
 
     $display(
         "TEST tb_sq %s: %0d posted, %0d taken, %0d deferred (%0d woken by pages, %0d by time), %0d fetches of %0d commands, %0d wraps, %0d errors",
