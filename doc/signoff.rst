@@ -216,6 +216,37 @@ point need not exclude each other.
      - ``mid_traffic``
      - reset is asserted while a completion is outstanding
 
+Functional coverage results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/coverage/functional.py`` merged the logs of 101 of the 104 top-level
+tests of the list, with the HPC and AI builds and the 20 random seeds among
+them. The logs were those of ``make functional`` on this branch before its
+last merge of main, and three long tests were not run for it
+(``bandwidth_rd``, ``bandwidth_jitter`` and ``reconfig``). Every one of the 148 bins was hit except ``early.post_fold``,
+which is excluded with its reason, and the report passed on those logs. A
+full run of ``make functional`` with the three long tests has not been done.
+
+============ ==== ======================================================
+Point        Bins Least-hit bins
+============ ==== ======================================================
+``type``       55 ``dtypes`` and the random seeds give every cell
+``early``       5 fold 19, halving 41, allgather 19, post-fold excluded
+``retry``       4 resend from host at the fold step 22
+``commit``      6 drain wait 5, GEN_BUSY 17
+``abort``       6 destroy with data in the pool 6, watchdog 11
+``drop``        7 every drop counter 21 or more
+``queue``       3 full queue 4, timer interrupt 118
+``reset``       1 mid-traffic 6
+============ ==== ======================================================
+
+The 20 random seeds took 3,321 seconds of simulation in all, 22 to 419 each,
+run two at a time while the machine carried a load average of 60 to 100 on 8
+cores. The 4-minute budget for the list's seeds at six jobs was therefore not
+measured. A short directed test ran about three times slower under that load
+than on the quiet machine, which puts the seeds at roughly 3 minutes at six
+jobs, but that is an estimate.
+
 Formal proofs
 -------------
 
