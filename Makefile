@@ -35,6 +35,9 @@ $(VENV)/stamp: dv/scripts/requirements.txt
 # unit and top-level tests, then the model's arithmetic against the Python references
 test: $(VENV)/stamp
 	$(PYTHON) dv/scripts/run_tests.py --sim "$(SIM)" --build $(BUILD_DIR)/test $(if $(ONLY),--only '$(ONLY)')
+	$(if $(ONLY),,mkdir -p $(BUILD_DIR)/dv && cc -std=c99 -O2 -I include -I dv/model dv/model/erm_model.c \
+	  dv/model/erm_model_test.c -o $(BUILD_DIR)/dv/erm_model_test -lm && $(BUILD_DIR)/dv/erm_model_test)
+	$(if $(ONLY),,$(VENV)/bin/python dv/scripts/check_arith.py --build $(BUILD_DIR)/dv/model)
 
 # planted faults, each in its own copy of rtl/, against the test named in the table
 mutants:
@@ -45,11 +48,12 @@ mutants:
 coverage:
 	$(PYTHON) dv/coverage/run.py --build $(BUILD_DIR)/coverage $(if $(ONLY),--only '$(ONLY)')
 
-# functional coverage: every top-level test, then the bins they hit together
+# functional coverage: the bins that the top-level tests of the last make test
+# hit together, read from their logs (FUNCTIONAL_RUN=1 runs the tests first)
 coverage: functional
 functional:
-	$(PYTHON) dv/coverage/functional.py --sim "$(SIM)" --build $(BUILD_DIR)/functional \
-	  --jobs $(JOBS) $(if $(ONLY),--only '$(ONLY)')
+	$(PYTHON) dv/coverage/functional.py --build $(BUILD_DIR)/test \
+	  $(if $(FUNCTIONAL_RUN),--sim "$(SIM)" --jobs $(JOBS)) $(if $(ONLY),--only '$(ONLY)')
 
 # random scenarios on any number of seeds, outside CI: make regress SEEDS=100 BUILD=hpc
 SEEDS ?= 100

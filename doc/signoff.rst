@@ -141,10 +141,11 @@ from signals inside the engine, so the same points grade any implementation.
 
 Every top-level test samples every point. At its end the test prints one line
 ``FCOV point bin hits`` for each bin and a closing ``FCOV_END`` line.
-``make functional`` (also run by ``make coverage``) runs the top-level tests
-of the list into ``build/functional/`` and then ``dv/coverage/functional.py``,
-which merges the lines of all logs and writes ``build/functional/functional.rst``
-with each bin's hits and the tests that hit it. We merge from the logs because
+``make functional`` (also run by ``make coverage``) reads the logs that the
+last ``make test`` left in ``build/test/``, so CI runs the top-level tests only
+once. ``dv/coverage/functional.py`` merges the lines of all logs and writes
+``build/test/functional.rst`` with each bin's hits and the tests that hit it.
+``make functional FUNCTIONAL_RUN=1`` runs the top-level tests first. We merge from the logs because
 that works in any simulator. The same points are also covergroups in
 ``tb_cov`` (``cg_type``, ``cg_ftz`` and ``cg_point``, plain crosses only) for
 the simulator's own report. That report is not used for sign-off, because a
