@@ -79,9 +79,15 @@ class tb_tests;
     expected[REG_COMM_STATUS] = 0;
     for (bit [15:0] a = REG_STAGE_NRANKS; a <= 16'h0060; a += 4) expected[a] = 0;
     expected[REG_CNT_SEL] = 0;
+    expected[tb_tests_errors::REG_FREE_COUNT] = 32'h0040_0100;
+    expected[tb_tests_errors::REG_HOST_ERR_STATUS] = 0;
+    expected[tb_tests_errors::REG_HOST_ERR_ADDR_LO] = 0;
+    expected[tb_tests_errors::REG_HOST_ERR_ADDR_HI] = 0;
+    expected[tb_tests_errors::REG_HOST_ERR_COUNT] = 0;
+    expected[tb_tests_errors::REG_CPL_DROP_COUNT] = 0;
     for (int r = 0; r < N_RINGS; r++) begin
-      for (bit [15:0] o = 0; o <= 16'h18; o += 4) expected[REG_SQ_BASE+16'(r)*RING_STRIDE+o] = 0;
-      for (bit [15:0] o = 0; o <= 16'h18; o += 4) expected[REG_CQ_BASE+16'(r)*RING_STRIDE+o] = 0;
+      for (bit [15:0] o = 0; o <= 16'h1C; o += 4) expected[REG_SQ_BASE+16'(r)*RING_STRIDE+o] = 0;
+      for (bit [15:0] o = 0; o <= 16'h1C; o += 4) expected[REG_CQ_BASE+16'(r)*RING_STRIDE+o] = 0;
     end
     foreach (expected[a]) begin
       env.sw[0].reg_read(a, value);
@@ -91,26 +97,24 @@ class tb_tests;
                         ));
     end
 
-    // unmapped addresses read 0 and ignore writes
-    foreach (expected[a]) begin
-    end
+    // unmapped addresses answer DECERR, read 0 and ignore writes
     begin
       bit [15:0] unmapped[$] = '{
           16'h001C,
           16'h0064,
           16'h0088,
           16'h0FFC,
-          16'h101C,
           16'h1200,
-          16'h201C,
           16'h2200,
           16'h3000,
           16'h8000,
           16'hFFFC
       };
       foreach (unmapped[i]) begin
+        env.axil[0].expect_resp = tb_host_mem::AXI_RESP_DECERR;
         env.sw[0].reg_write(unmapped[i], 32'hFFFF_FFFF);
         env.sw[0].reg_read(unmapped[i], value);
+        env.axil[0].expect_resp = tb_host_mem::AXI_RESP_OKAY;
         if (value != 0) tb_report::fail($sformatf("unmapped %04h reads %08h", unmapped[i], value));
       end
     end
