@@ -208,26 +208,31 @@ package erm_seq_pkg;
         item.early_done = (4'(step) + 4'd1) < steps;
       end
       WALK_GATHER: begin
+        // Blocks received before the last step land in the kept half, so they are stored in their
+        // own buffers and every forward is sent from scratch.
         distance = block_t'(1) << step;
         send_block = (own & ~(distance - 1'b1)) | (index & (distance - 1'b1));
         recv_block = send_block ^ distance;
         item.send_step = STEP_ALLGATHER_BASE + step_t'(step);
         item.recv_step = item.send_step;
         item.handle_slot = 4'(HANDLE_DOUBLING_BASE) + 4'(step);
-        item.recv_kind = RCV_HOST;
+        item.recv_kind = ((4'(step) + 4'd1) < steps) ? RCV_STORE : RCV_HOST;
+        item.result_buf = block_buf(fold_even, seg_mask, base, recv_block);
         item.send_buf = block_buf(fold_even, seg_mask, base, send_block);
-        item.send_src = (send_block == own) ? SRC_SCRATCH : SRC_HOST;
-        item.send_from_dst = (send_block != own);
+        item.send_src = SRC_SCRATCH;
       end
       default: begin
+        // A kept-half block is still held in scratch and its write-back may not be done yet, so
+        // only the other half, written straight to the destination at the last step, is read
+        // back from there.
         send_block = index;
         recv_block = '0;
         item.send_step = STEP_POSTFOLD;
         item.handle_slot = 4'(HANDLE_FOLD);
         item.recv_kind = RCV_NONE;
         item.send_buf = block_buf(fold_even, seg_mask, base, send_block);
-        item.send_src = (send_block == own) ? SRC_SCRATCH : SRC_HOST;
-        item.send_from_dst = (send_block != own);
+        item.send_from_dst = ((send_block ^ own) & ~(seg_mask >> 1)) != '0;
+        item.send_src = item.send_from_dst ? SRC_HOST : SRC_SCRATCH;
       end
     endcase
     item.send_chunk = first | chunk_t'(send_block);

@@ -5,7 +5,8 @@
 // done, pair done or a unit start) reads the slot, advances it and pushes at
 // most one post, one load and one write-back. A chunk walks through load,
 // fold, doubling steps and write-back or post-fold. A segment counts the pairs
-// of each step and releases the next step as one walk once the count is zero.
+// of each step and releases the next step as one walk once the count is zero,
+// and it counts its open write-backs, one per block stored during the allgather.
 module erm_seq_sched
   import erm_pkg::*;
   import erm_seq_pkg::*;
@@ -82,7 +83,7 @@ module erm_seq_sched
     phase_e     phase;
     logic [3:0] step;
     logic       cur;
-    logic       wb_open;
+    count_t     wb_open;
     logic       pf_open;
     count_t     count;
   } slot_t;
@@ -151,6 +152,8 @@ module erm_seq_sched
   count_t seg_pairs;
   count_t seg_half;
   count_t count_left;
+  count_t wb_left;
+  logic gather_store;
 
   // Queue room is watched by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -336,6 +339,8 @@ module erm_seq_sched
   assign e1_own = block_t'(e1_cfg_q.survivor) & e1_cfg_q.seg_mask;
   assign e1_kept_first = e1_own & block_t'(seg_half);
   assign count_left = base_slot.count - 1'b1;
+  assign wb_left = base_slot.wb_open - 1'b1;
+  assign gather_store = (base_slot.step + 4'd1) < e1_cfg_q.steps;
   assign pair_overrun = e1_valid_q && !e1_abort && (e1_evt_q.kind == EV_PAIR) && base_slot.seg &&
       (base_slot.phase != PH_FINAL) && (base_slot.count == '0);
 
@@ -364,7 +369,7 @@ module erm_seq_sched
               phase: PH_LOAD,
               step: '0,
               cur: 1'b0,
-              wb_open: 1'b0,
+              wb_open: '0,
               pf_open: 1'b0,
               count: '0
           };
@@ -447,7 +452,7 @@ module erm_seq_sched
             end
           end else if (e1_cfg_q.copy) begin
             new_slot.phase = PH_FINAL;
-            new_slot.wb_open = 1'b1;
+            new_slot.wb_open = count_t'(1);
             wb_item.buffer = base_slot.base;
             wb_push = 1'b1;
           end else if (e1_cfg_q.fold_even) begin
@@ -470,9 +475,9 @@ module erm_seq_sched
 
         EV_WB: begin
           slot_write = 1'b1;
-          new_slot.wb_open = 1'b0;
+          new_slot.wb_open = wb_left;
           if (base_slot.seg) begin
-            slot_free = (base_slot.phase == PH_FINAL);
+            slot_free = (base_slot.phase == PH_FINAL) && (wb_left == '0);
           end else begin
             slot_free = !base_slot.pf_open;
           end
@@ -517,7 +522,7 @@ module erm_seq_sched
                 new_slot.phase = PH_FINAL;
                 wb_item.buffer = base_slot.base + buf_t'(!base_slot.cur);
                 if (!e1_cfg_q.barrier) begin
-                  new_slot.wb_open = 1'b1;
+                  new_slot.wb_open = count_t'(1);
                   wb_push = 1'b1;
                 end
                 if (e1_cfg_q.fold_even) begin
@@ -534,7 +539,7 @@ module erm_seq_sched
                 slot_write = 1'b0;
               end else begin
                 new_slot.pf_open = 1'b0;
-                slot_free = !base_slot.wb_open;
+                slot_free = (base_slot.wb_open == '0);
               end
             end
 
@@ -562,7 +567,7 @@ module erm_seq_sched
                   new_slot.phase = PH_SEG_GATHER;
                   new_slot.step = '0;
                   new_slot.count = count_t'(1);
-                  new_slot.wb_open = 1'b1;
+                  new_slot.wb_open = base_slot.wb_open + 1'b1;
                   post_item.walk = WALK_GATHER;
                   post_item.step = '0;
                   wb_push = 1'b1;
@@ -574,6 +579,13 @@ module erm_seq_sched
             end
             PH_SEG_GATHER: begin
               new_slot.count = count_left;
+              if (gather_store) begin
+                new_slot.wb_open = base_slot.wb_open + 1'b1;
+                wb_push = 1'b1;
+                wb_item.chunk = base_slot.chunk | chunk_t'(e1_block);
+                wb_item.buffer =
+                    block_buf(e1_cfg_q.fold_even, e1_cfg_q.seg_mask, base_slot.base, e1_block);
+              end
               if (count_left == '0) begin
                 if ((base_slot.step + 1'b1) < e1_cfg_q.steps) begin
                   new_slot.step = base_slot.step + 1'b1;
@@ -587,7 +599,7 @@ module erm_seq_sched
                   post_item.walk = WALK_POSTFOLD;
                 end else begin
                   new_slot.phase = PH_FINAL;
-                  slot_free = !base_slot.wb_open;
+                  slot_free = (new_slot.wb_open == '0);
                 end
               end
             end
@@ -595,7 +607,7 @@ module erm_seq_sched
               new_slot.count = count_left;
               if (count_left == '0) begin
                 new_slot.phase = PH_FINAL;
-                slot_free = !base_slot.wb_open;
+                slot_free = (base_slot.wb_open == '0);
               end
             end
             default: begin
