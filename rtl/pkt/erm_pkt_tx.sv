@@ -1,10 +1,11 @@
-// Packet builder. Released sends wait in a queue that two fetchers walk ahead
-// of the builder, one reading scratch lines into a small payload queue and one
-// asking the DMA engine for host payloads. At every packet boundary a queued
-// control packet goes first, otherwise the oldest send starts once its payload
-// is at hand and the retries it was stamped with have been sent. A host payload
-// flagged as failed is consumed without a packet, and its send still reports
-// done, so the match pipeline does not wait for it.
+// Packet builder. Released sends wait in a host queue and a local queue, and a
+// fetcher walks each ahead of the builder, one reading scratch lines into a
+// small payload queue and one asking the DMA engine for host payloads. At every
+// packet boundary a queued control packet goes first, otherwise the older of the
+// two queue heads starts if it is ready, and the younger one if only it is. A
+// send is ready once its payload is at hand and the retries it was stamped with
+// have been sent. A host payload flagged as failed is consumed without a packet,
+// and its send still reports done, so the match pipeline does not wait for it.
 module erm_pkt_tx
   import erm_pkg::*;
 (
@@ -72,9 +73,16 @@ module erm_pkt_tx
   } tx_beat_t;
 
   // sends and control packets
+  logic host_head_valid;
+  erm_send_t host_head_send;
+  logic host_head_pop;
+  logic local_head_valid;
+  erm_send_t local_head_send;
+  logic local_head_pop;
+  logic host_first;
   logic head_valid;
   erm_send_t head_send;
-  logic head_pop;
+  logic [$clog2(2*SEND_DEPTH+1)-1:0] queued;
   logic scratch_valid;
   erm_send_t scratch_send;
   logic scratch_next;
@@ -100,8 +108,15 @@ module erm_pkt_tx
 
   // builder
   logic [STAMP_W-1:0] retries_sent_q;
-  logic [STAMP_W-1:0] stamp_diff;
+  logic [STAMP_W-1:0] host_stamp_diff;
+  logic [STAMP_W-1:0] local_stamp_diff;
+  logic host_stamp_ok;
+  logic local_stamp_ok;
   logic stamp_ok;
+  logic host_ready;
+  logic local_ready;
+  logic pick_host;
+  logic [BEATS_W-1:0] local_beats;
   logic [BEATS_W-1:0] head_beats;
   logic head_ready;
   logic in_packet_q;
@@ -145,20 +160,25 @@ module erm_pkt_tx
   erm_pkt_tx_sendq #(
       .DEPTH(SEND_DEPTH)
   ) u_sendq (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .push_valid   (uxp_tx_send_valid),
-      .push_ready   (tx_uxp_send_ready),
-      .push_data    (uxp_tx_send),
-      .head_valid   (head_valid),
-      .head_data    (head_send),
-      .head_pop     (head_pop),
-      .scratch_valid(scratch_valid),
-      .scratch_data (scratch_send),
-      .scratch_next (scratch_next),
-      .host_valid   (host_valid),
-      .host_data    (host_send),
-      .host_next    (host_next)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .push_valid      (uxp_tx_send_valid),
+      .push_ready      (tx_uxp_send_ready),
+      .push_data       (uxp_tx_send),
+      .host_head_valid (host_head_valid),
+      .host_head_data  (host_head_send),
+      .host_head_pop   (host_head_pop),
+      .local_head_valid(local_head_valid),
+      .local_head_data (local_head_send),
+      .local_head_pop  (local_head_pop),
+      .host_first      (host_first),
+      .scratch_valid   (scratch_valid),
+      .scratch_data    (scratch_send),
+      .scratch_next    (scratch_next),
+      .host_valid      (host_valid),
+      .host_data       (host_send),
+      .host_next       (host_next),
+      .queued          (queued)
   );
 
   erm_pkt_tx_arb #(
@@ -182,11 +202,11 @@ module erm_pkt_tx
   );
 
   // host payload requests, early and in send order
-  assign tx_dma_rd_valid = host_valid && (host_send.src == SRC_HOST) && (host_send.bytes != '0);
+  assign tx_dma_rd_valid = host_valid;
   assign tx_dma_rd.ctx = host_send.ctx;
   assign tx_dma_rd.src_addr = host_send.src_addr;
   assign tx_dma_rd.bytes = host_send.bytes;
-  assign host_next = !tx_dma_rd_valid || dma_tx_rd_ready;
+  assign host_next = dma_tx_rd_ready;
 
   // scratch payload reads
   // A read is issued only when the payload queue can take its data, counting
@@ -233,40 +253,47 @@ module erm_pkt_tx
   );
 
   // The builder counts beats itself, credits keep the payload queue from
-  // overflowing, and each reader of the send queue uses its own fields.
-  assign unused_tx  = ^{payload_push_ready, head_send, scratch_send, host_send, skip_fill};
+  // overflowing, and each reader of the send queue uses its own fields. The
+  // older head's readiness is watched by the checker only.
+  assign unused_tx = ^{
+      payload_push_ready, head_send, host_head_send, local_head_send, scratch_send, host_send,
+      skip_fill, queued, head_valid, stamp_ok
+  };
 
-  // start rules at a packet boundary
-  assign stamp_diff = retries_sent_q - head_send.stamp;
-  assign stamp_ok   = !stamp_diff[STAMP_W-1];
+  // Start rules at a packet boundary. Host sends hold only nonzero host payloads, so a ready
+  // host head has its first beat waiting, and it never starts while a failed payload drains.
+  assign host_stamp_diff = retries_sent_q - host_head_send.stamp;
+  assign local_stamp_diff = retries_sent_q - local_head_send.stamp;
+  assign host_stamp_ok = !host_stamp_diff[STAMP_W-1];
+  assign local_stamp_ok = !local_stamp_diff[STAMP_W-1];
+  assign local_beats = beats_of(local_head_send.bytes);
+  assign host_ready = host_head_valid && host_stamp_ok && dma_tx_beat_valid &&
+      !dma_tx_beat.err && !skipping_q;
+  assign local_ready = local_head_valid && local_stamp_ok &&
+      ((local_head_send.bytes == '0) || (BEATS_W'(payload_fill) >= local_beats) ||
+       (payload_fill >= PAYLOAD_CNT_W'(START_BEATS)));
+  assign pick_host = host_ready && (host_first || !local_ready);
+
+  // the head the builder starts, or else the older one
+  assign head_valid = host_head_valid || local_head_valid;
+  assign head_send = (pick_host || (host_first && !local_ready)) ? host_head_send : local_head_send;
   assign head_beats = beats_of(head_send.bytes);
-
-  always_comb begin
-    head_ready = 1'b0;
-    if (head_send.bytes == '0) begin
-      head_ready = 1'b1;
-    end else if (head_send.src == SRC_HOST) begin
-      head_ready = dma_tx_beat_valid && !dma_tx_beat.err;
-    end else begin
-      head_ready = (BEATS_W'(payload_fill) >= head_beats) ||
-          (payload_fill >= PAYLOAD_CNT_W'(START_BEATS));
-    end
-  end
+  assign head_ready = host_ready || local_ready;
+  assign stamp_ok = host_first ? host_stamp_ok : local_stamp_ok;
 
   assign start_ctl = out_ready && !in_packet_q && ctl_valid;
-  assign start_send = out_ready && !in_packet_q && !ctl_valid && head_valid && stamp_ok &&
-      head_ready;
+  assign start_send = out_ready && !in_packet_q && !ctl_valid && head_ready;
   assign payload_beat = out_ready && in_packet_q &&
       ((packet_src_q == SRC_HOST) ? dma_tx_beat_valid : payload_valid);
 
   // a failed host payload is seen on its first beat, before any header
-  assign skip_start = !in_packet_q && !skipping_q && !ctl_valid && head_valid &&
-      (head_send.src == SRC_HOST) && (head_send.bytes != '0) && dma_tx_beat_valid &&
-      dma_tx_beat.err && skip_push_ready;
+  assign skip_start = !in_packet_q && !skipping_q && !ctl_valid && host_head_valid &&
+      dma_tx_beat_valid && dma_tx_beat.err && skip_push_ready;
   assign skip_beat = (skip_start || skipping_q) && dma_tx_beat_valid;
 
   assign ctl_pop = start_ctl;
-  assign head_pop = start_send || skip_start;
+  assign host_head_pop = (start_send && pick_host) || skip_start;
+  assign local_head_pop = start_send && !pick_host;
   assign payload_pop = payload_beat && (packet_src_q != SRC_HOST);
   assign tx_dma_beat_ready = (payload_beat && (packet_src_q == SRC_HOST)) || skip_beat;
 
@@ -347,8 +374,8 @@ module erm_pkt_tx
     end
   end
 
-  assign head_done.ctx  = head_send.ctx;
-  assign head_done.pair = head_send.pair;
+  assign head_done.ctx  = host_head_send.ctx;
+  assign head_done.pair = host_head_send.pair;
 
   // done events of skipped sends wait for a cycle without a packet's own
   erm_fifo #(

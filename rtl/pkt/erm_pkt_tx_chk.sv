@@ -20,7 +20,11 @@ module erm_pkt_tx_chk
     input logic          payload_push_ready,
     input logic          start_send,
     input logic          ctl_valid,
-    input logic          stamp_ok,
+    input logic          host_stamp_ok,
+    input logic          local_stamp_ok,
+    input logic          host_first,
+    input logic          host_ready,
+    input logic          pick_host,
     input logic          head_valid,
     // only the size and source of the head send are checked
     /* verilator lint_off UNUSEDSIGNAL */
@@ -65,7 +69,12 @@ module erm_pkt_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n) start_send |-> !ctl_valid);
 
   a_stamp :
-  assert property (@(posedge clk) disable iff (!rst_n) start_send |-> stamp_ok);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start_send |-> (pick_host ? host_stamp_ok : local_stamp_ok));
+
+  a_older_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start_send && !pick_host && host_first |-> !host_ready);
 
   a_payload_source :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,4 +1,6 @@
-// Queue of released sends, read in send order by the builder and two payload fetchers
+// Released sends in two queues, host-sourced and local, each read in release order by the
+// builder and by its own payload fetcher. A local entry counts the host sends released before
+// it that the builder has not started yet, so the builder can tell which head is older.
 module erm_pkt_tx_sendq
   import erm_pkg::*;
 #(
@@ -11,9 +13,13 @@ module erm_pkt_tx_sendq
     output logic      push_ready,
     input  erm_send_t push_data,
 
-    output logic      head_valid,
-    output erm_send_t head_data,
-    input  logic      head_pop,
+    output logic      host_head_valid,
+    output erm_send_t host_head_data,
+    input  logic      host_head_pop,
+    output logic      local_head_valid,
+    output erm_send_t local_head_data,
+    input  logic      local_head_pop,
+    output logic      host_first,
 
     output logic      scratch_valid,
     output erm_send_t scratch_data,
@@ -21,7 +27,9 @@ module erm_pkt_tx_sendq
 
     output logic      host_valid,
     output erm_send_t host_data,
-    input  logic      host_next
+    input  logic      host_next,
+
+    output logic [$clog2(2*DEPTH+1)-1:0] queued
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -29,55 +37,110 @@ module erm_pkt_tx_sendq
   // pointers carry one wrap bit
   typedef logic [PTR_W:0] ptr_t;
 
-  erm_send_t entry_q[DEPTH];
-  ptr_t write_ptr_q;
-  ptr_t head_ptr_q;
-  ptr_t scratch_ptr_q;
-  ptr_t host_ptr_q;
-  logic push_fire;
-  ptr_t head_count;
-  ptr_t scratch_count;
+  erm_send_t host_q[DEPTH];
+  erm_send_t local_q[DEPTH];
+  ptr_t local_ahead_q[DEPTH];
+  ptr_t host_write_q;
+  ptr_t host_head_q;
+  ptr_t host_fetch_q;
+  ptr_t local_write_q;
+  ptr_t local_head_q;
+  ptr_t local_fetch_q;
+  logic push_host;
+  logic host_push;
+  logic local_push;
+  logic host_pop;
+  logic local_pop;
   ptr_t host_count;
+  ptr_t host_fetch_count;
+  ptr_t local_count;
+  ptr_t local_fetch_count;
+  logic host_room;
+  logic local_room;
 
-  // an entry stays until the builder and both fetchers have passed it
-  assign head_count = write_ptr_q - head_ptr_q;
-  assign scratch_count = write_ptr_q - scratch_ptr_q;
-  assign host_count = write_ptr_q - host_ptr_q;
-  assign push_ready = (head_count != ptr_t'(DEPTH)) && (scratch_count != ptr_t'(DEPTH)) &&
-      (host_count != ptr_t'(DEPTH));
-  assign push_fire = push_valid && push_ready;
+  // routing by source
+  assign push_host = (push_data.src == SRC_HOST) && (push_data.bytes != '0);
+  assign push_ready = push_host ? host_room : local_room;
+  assign host_push = push_valid && push_host && host_room;
+  assign local_push = push_valid && !push_host && local_room;
+  assign host_pop = host_head_pop && host_head_valid;
+  assign local_pop = local_head_pop && local_head_valid;
 
-  assign head_valid = (head_ptr_q != write_ptr_q);
-  assign head_data = entry_q[head_ptr_q[PTR_W-1:0]];
-  assign scratch_valid = (scratch_ptr_q != write_ptr_q);
-  assign scratch_data = entry_q[scratch_ptr_q[PTR_W-1:0]];
-  assign host_valid = (host_ptr_q != write_ptr_q);
-  assign host_data = entry_q[host_ptr_q[PTR_W-1:0]];
+  // an entry stays until the builder and its fetcher have passed it
+  assign host_count = host_write_q - host_head_q;
+  assign host_fetch_count = host_write_q - host_fetch_q;
+  assign local_count = local_write_q - local_head_q;
+  assign local_fetch_count = local_write_q - local_fetch_q;
+  assign host_room = (host_count != ptr_t'(DEPTH)) && (host_fetch_count != ptr_t'(DEPTH));
+  assign local_room = (local_count != ptr_t'(DEPTH)) && (local_fetch_count != ptr_t'(DEPTH));
+  assign queued = $bits(queued)'(host_count) + $bits(queued)'(local_count);
+
+  // heads
+  assign host_head_valid = (host_head_q != host_write_q);
+  assign host_head_data = host_q[host_head_q[PTR_W-1:0]];
+  assign local_head_valid = (local_head_q != local_write_q);
+  assign local_head_data = local_q[local_head_q[PTR_W-1:0]];
+  assign host_first = host_head_valid &&
+      (!local_head_valid || (local_ahead_q[local_head_q[PTR_W-1:0]] != '0));
+
+  // fetchers
+  assign scratch_valid = (local_fetch_q != local_write_q);
+  assign scratch_data = local_q[local_fetch_q[PTR_W-1:0]];
+  assign host_valid = (host_fetch_q != host_write_q);
+  assign host_data = host_q[host_fetch_q[PTR_W-1:0]];
 
   always_ff @(posedge clk) begin
-    if (push_fire) begin
-      entry_q[write_ptr_q[PTR_W-1:0]] <= push_data;
+    if (host_push) begin
+      host_q[host_write_q[PTR_W-1:0]] <= push_data;
+    end
+    if (local_push) begin
+      local_q[local_write_q[PTR_W-1:0]] <= push_data;
+    end
+  end
+
+  // Every host start takes one off the count of each local entry still behind a host send.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        local_ahead_q[i] <= '0;
+      end
+    end else begin
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        if (local_push && (local_write_q[PTR_W-1:0] == PTR_W'(i))) begin
+          local_ahead_q[i] <= host_count - ptr_t'(host_pop);
+        end else if (host_pop && (local_ahead_q[i] != '0)) begin
+          local_ahead_q[i] <= local_ahead_q[i] - 1'b1;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_ptr_q <= '0;
-      head_ptr_q <= '0;
-      scratch_ptr_q <= '0;
-      host_ptr_q <= '0;
+      host_write_q  <= '0;
+      host_head_q   <= '0;
+      host_fetch_q  <= '0;
+      local_write_q <= '0;
+      local_head_q  <= '0;
+      local_fetch_q <= '0;
     end else begin
-      if (push_fire) begin
-        write_ptr_q <= write_ptr_q + 1'b1;
+      if (host_push) begin
+        host_write_q <= host_write_q + 1'b1;
       end
-      if (head_pop && head_valid) begin
-        head_ptr_q <= head_ptr_q + 1'b1;
-      end
-      if (scratch_next && scratch_valid) begin
-        scratch_ptr_q <= scratch_ptr_q + 1'b1;
+      if (host_pop) begin
+        host_head_q <= host_head_q + 1'b1;
       end
       if (host_next && host_valid) begin
-        host_ptr_q <= host_ptr_q + 1'b1;
+        host_fetch_q <= host_fetch_q + 1'b1;
+      end
+      if (local_push) begin
+        local_write_q <= local_write_q + 1'b1;
+      end
+      if (local_pop) begin
+        local_head_q <= local_head_q + 1'b1;
+      end
+      if (scratch_next && scratch_valid) begin
+        local_fetch_q <= local_fetch_q + 1'b1;
       end
     end
   end

@@ -1,5 +1,5 @@
 // Packet builder test: header fields, tkeep, scratch and host payload, control priority, stamps,
-// line rate, failed host payloads
+// line rate, failed host payloads, local sends passing a host send that waits for its data
 module tb_pkt_tx;
   import erm_pkg::*;
 
@@ -47,7 +47,11 @@ module tb_pkt_tx;
   erm_send_t send_queue[$];
   erm_ctl_pkt_t ctl_queue[N_CTL_SOURCES][$];
   // expectations
-  erm_send_t expect_data[$];
+  erm_send_t expect_host_data[$];
+  erm_send_t expect_local_data[$];
+  int unsigned expect_host_order[$];
+  int unsigned expect_local_order[$];
+  int unsigned released = 0;
   erm_ctl_pkt_t expect_ctl[N_CTL_SOURCES][$];
   int unsigned ctl_accept_time[N_CTL_SOURCES][$];
   erm_scr_addr_t expect_reads[$];
@@ -78,6 +82,9 @@ module tb_pkt_tx;
   int unsigned idle_cycles = 0;
   int unsigned busy_cycles = 0;
   int unsigned held_from = 0;
+  int unsigned host_latency_min = 3;
+  int unsigned host_latency_max = 30;
+  int unsigned local_passes = 0;
 
   // packet assembly
   bit in_packet = 1'b0;
@@ -136,6 +143,24 @@ module tb_pkt_tx;
       line[w*32+:32] = addr[31:0] ^ (beat * 32'h0101_0101) ^ (w * 32'h7654_3210);
     end
     return line;
+  endfunction
+
+  function automatic erm_hdr_t data_header(erm_send_t send);
+    erm_hdr_t hdr;
+    hdr = '0;
+    hdr.pkt_type = PKT_DATA;
+    hdr.flags[HDR_FLAG_RESEND] = send.resend;
+    hdr.flags[HDR_FLAG_FTZ] = send.ftz;
+    hdr.comm = send.comm;
+    hdr.gen = send.gen;
+    hdr.seq = send.seq;
+    hdr.step = send.step;
+    hdr.chunk = send.chunk;
+    hdr.dtype = send.dtype;
+    hdr.op = send.op;
+    hdr.src_rank = send.src_rank;
+    hdr.payload_bytes = 32'(send.bytes);
+    return hdr;
   endfunction
 
   function automatic int unsigned beats_of(int unsigned bytes);
@@ -203,7 +228,7 @@ module tb_pkt_tx;
     if (rst_n && tx_dma_rd_valid && dma_tx_rd_ready) begin
       host_t req;
       req.req = tx_dma_rd;
-      req.due = cycle + $urandom_range(3, 30);
+      req.due = cycle + $urandom_range(host_latency_min, host_latency_max);
       host_reqs.push_back(req);
       if (expect_host.size() == 0 || tx_dma_rd.src_addr !== expect_host[0].src_addr ||
           tx_dma_rd.bytes !== expect_host[0].bytes || tx_dma_rd.ctx !== expect_host[0].ctx) begin
@@ -246,24 +271,27 @@ module tb_pkt_tx;
         if (hdr.pkt_type == PKT_DATA) begin
           erm_hdr_t exp;
           logic [15:0] diff;
-          if (expect_data.size() == 0) begin
+          // host and local sends each leave in release order, and either may pass the other
+          bit matched;
+          matched = 1'b0;
+          if (expect_host_data.size() != 0 &&
+              m_axis_tx_tdata === line_t'(data_header(expect_host_data[0])) &&
+              m_axis_tx_tuser === expect_host_data[0].handle) begin
+            cur_send = expect_host_data.pop_front();
+            void'(expect_host_order.pop_front());
+            matched = 1'b1;
+          end else if (expect_local_data.size() != 0) begin
+            if (expect_host_order.size() != 0 && expect_host_order[0] < expect_local_order[0])
+              local_passes++;
+            cur_send = expect_local_data.pop_front();
+            void'(expect_local_order.pop_front());
+            matched = 1'b1;
+          end
+          if (!matched) begin
             $error("tx: data packet not expected");
             errors++;
           end else begin
-            cur_send = expect_data.pop_front();
-            exp = '0;
-            exp.pkt_type = PKT_DATA;
-            exp.flags[HDR_FLAG_RESEND] = cur_send.resend;
-            exp.flags[HDR_FLAG_FTZ] = cur_send.ftz;
-            exp.comm = cur_send.comm;
-            exp.gen = cur_send.gen;
-            exp.seq = cur_send.seq;
-            exp.step = cur_send.step;
-            exp.chunk = cur_send.chunk;
-            exp.dtype = cur_send.dtype;
-            exp.op = cur_send.op;
-            exp.src_rank = cur_send.src_rank;
-            exp.payload_bytes = 32'(cur_send.bytes);
+            exp = data_header(cur_send);
             if (m_axis_tx_tdata !== line_t'(exp) || m_axis_tx_tuser !== cur_send.handle ||
                 m_axis_tx_tlast !== (cur_send.bytes == 0)) begin
               $error("tx: data header %p, expected %p", hdr, exp);
@@ -378,9 +406,14 @@ module tb_pkt_tx;
     if (src == SRC_HOST && bytes != 0 && fail) begin
       host_fail[send.src_addr] = 1'b1;
       expect_skip.push_back('{ctx: send.ctx, pair: send.pair});
+    end else if (src == SRC_HOST && bytes != 0) begin
+      expect_host_data.push_back(send);
+      expect_host_order.push_back(released);
     end else begin
-      expect_data.push_back(send);
+      expect_local_data.push_back(send);
+      expect_local_order.push_back(released);
     end
+    released++;
     if (src == SRC_HOST && bytes != 0) expect_host.push_back(send);
     if (src == SRC_SCRATCH) begin
       for (int unsigned i = 0; i < beats_of(bytes); i++) begin
@@ -421,7 +454,7 @@ module tb_pkt_tx;
   task automatic wait_empty(int unsigned limit);
     int unsigned cycles;
     cycles = 0;
-    while ((send_queue.size() != 0 || expect_data.size() != 0 || expect_done.size() != 0 ||
+    while ((send_queue.size() != 0 || (expect_host_data.size() + expect_local_data.size()) != 0 || expect_done.size() != 0 ||
             expect_skip.size() != 0 || in_packet ||
             expect_ctl[0].size() != 0 || expect_ctl[1].size() != 0 || expect_ctl[2].size() != 0) &&
            cycles < limit) begin
@@ -429,11 +462,11 @@ module tb_pkt_tx;
       cycles++;
     end
     repeat (4) @(posedge clk);
-    if (send_queue.size() != 0 || expect_data.size() != 0 || expect_done.size() != 0 ||
+    if (send_queue.size() != 0 || (expect_host_data.size() + expect_local_data.size()) != 0 || expect_done.size() != 0 ||
         expect_skip.size() != 0 || expect_ctl[0].size() != 0 || expect_ctl[1].size() != 0 ||
         expect_ctl[2].size() != 0) begin
       $error("tx: packets missing (data %0d, control %0d %0d %0d, done %0d, skipped %0d)",
-             expect_data.size(), expect_ctl[0].size(), expect_ctl[1].size(), expect_ctl[2].size(),
+             expect_host_data.size() + expect_local_data.size(), expect_ctl[0].size(), expect_ctl[1].size(), expect_ctl[2].size(),
              expect_done.size(), expect_skip.size());
       errors++;
     end
@@ -509,7 +542,7 @@ module tb_pkt_tx;
     for (int i = 0; i < 100; i++) add_ctl($urandom_range(0, 2));
     repeat (40) @(posedge clk);
     measure = 1'b1;
-    while (send_queue.size() > 4 || expect_data.size() > 12) @(posedge clk);
+    while (send_queue.size() > 4 || expect_local_data.size() > 12) @(posedge clk);
     measure = 1'b0;
     wait_empty(20000);
     if (idle_cycles != 0) begin
@@ -539,6 +572,22 @@ module tb_pkt_tx;
       if ($urandom_range(0, 3) == 0) add_ctl($urandom_range(0, 2));
     end
     wait_empty(100000);
+
+    // local sends pass a host send that waits for its data
+    host_latency_min = 300;
+    host_latency_max = 300;
+    local_passes = 0;
+    add_send(SRC_HOST, 1024);
+    for (int i = 0; i < 6; i++) add_send(SRC_SCRATCH, 128);
+    add_send(SRC_HOST, 256);
+    add_send(SRC_SCRATCH, 0);
+    wait_empty(5000);
+    if (local_passes != 7) begin
+      $error("tx: %0d of 7 local sends passed the waiting host send", local_passes);
+      errors++;
+    end
+    host_latency_min = 3;
+    host_latency_max = 30;
 
     $display("tb_pkt_tx: %0d data packets, %0d control packets, %0d sends skipped, %0d errors",
              data_packets, ctl_packets, skipped, errors);
