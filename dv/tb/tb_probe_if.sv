@@ -18,7 +18,17 @@ interface tb_probe_if (
   logic tx_ctl_valid;
   logic tx_out_push;
   logic tx_start_send;
+  logic tx_local_valid;
   int unsigned tx_queued;
+
+  // scratch ports: combine and store writes, load writes and refusals, read port A
+  logic scr_cmb_write;
+  logic scr_load_write;
+  logic scr_load_refused;
+  logic scr_cmb_read;
+  logic scr_dma_read;
+  logic scr_dma_read_refused;
+  logic scr_tx_read;
 
   // host payload grants in the DMA engine, and resends waiting out the holdoff
   logic dma_tx_grant;

@@ -76,7 +76,21 @@ module tb_top;
     assign u_probe.tx_ctl_valid = u_dut.u_pkt_tx.ctl_valid;
     assign u_probe.tx_out_push = u_dut.u_pkt_tx.out_push;
     assign u_probe.tx_start_send = u_dut.u_pkt_tx.start_send;
-    assign u_probe.tx_queued = u_dut.u_pkt_tx.u_sendq.head_count;
+    assign u_probe.tx_local_valid = u_dut.u_pkt_tx.local_head_valid;
+    assign u_probe.tx_queued = u_dut.u_pkt_tx.queued;
+    assign u_probe.scr_cmb_write = u_dut.u_scratch.cmb_scr_wr_valid;
+    assign u_probe.scr_load_write = u_dut.u_scratch.dma_scr_wr_valid &&
+        u_dut.u_scratch.scr_dma_wr_ready;
+    assign u_probe.scr_load_refused = u_dut.u_scratch.dma_scr_wr_valid &&
+        !u_dut.u_scratch.scr_dma_wr_ready;
+    assign u_probe.scr_cmb_read = u_dut.u_scratch.cmb_scr_rd_valid &&
+        u_dut.u_scratch.scr_cmb_rd_ready;
+    assign u_probe.scr_dma_read = u_dut.u_scratch.dma_scr_rd_valid &&
+        u_dut.u_scratch.scr_dma_rd_ready;
+    assign u_probe.scr_dma_read_refused = u_dut.u_scratch.dma_scr_rd_valid &&
+        !u_dut.u_scratch.scr_dma_rd_ready;
+    assign u_probe.scr_tx_read = u_dut.u_scratch.tx_scr_rd_valid &&
+        u_dut.u_scratch.scr_tx_rd_ready;
     assign u_probe.dma_tx_grant = u_dut.u_dma.u_rd_req.tx_pop;
     assign u_probe.uxp_resend_waiting = u_dut.u_uxp.u_match.holdoff_fill != '0;
 

@@ -32,6 +32,18 @@ class tb_tx_account;
 
   localparam int unsigned HIST_BINS = 33;
 
+  // scratch port cycles over the span
+  typedef enum int {
+    PORT_CMB_WRITE,
+    PORT_LOAD_WRITE,
+    PORT_LOAD_REFUSED,
+    PORT_CMB_READ,
+    PORT_DMA_READ,
+    PORT_DMA_READ_REFUSED,
+    PORT_TX_READ,
+    PORT_CLASSES
+  } port_class_e;
+
   // scheduler phases and events, as numbered in the sequencer
   localparam int unsigned PHASE_FINAL = 3;
   localparam int unsigned PHASE_HALVE = 6;
@@ -55,6 +67,8 @@ class tb_tx_account;
   int unsigned units_hist[HIST_BINS];
   int unsigned buffers_running[HIST_BINS];
   int unsigned buffers_hist[HIST_BINS];
+  int unsigned ports_running[PORT_CLASSES];
+  int unsigned ports[PORT_CLASSES];
 
   // packet builder state seen at the previous edge
   tx_class_e idle_next;
@@ -82,6 +96,10 @@ class tb_tx_account;
       running[i] = 0;
       counts[i]  = 0;
     end
+    foreach (ports_running[i]) begin
+      ports_running[i] = 0;
+      ports[i] = 0;
+    end
     foreach (units_running[i]) begin
       units_running[i] = 0;
       units_hist[i] = 0;
@@ -103,8 +121,8 @@ class tb_tx_account;
       TX_HEADER: return "header or control beat";
       TX_NO_SEND: return "idle, no send released";
       TX_HOST_DATA: return "idle, host send waits for read data";
-      TX_HOST_BLOCKING: return "idle, host send waits, later sends queued";
-      TX_HOST_BYPASS: return "idle, host send waits, scratch data queued";
+      TX_HOST_BLOCKING: return "idle, host send waits, later host sends";
+      TX_HOST_BYPASS: return "idle, host send waits, local not ready";
       TX_ROB_REFUSED: return "idle, reorder-buffer reservation refused";
       TX_HOLDOFF: return "idle, retry or resend holdoff";
       TX_SCRATCH: return "idle, send waits for scratch data";
@@ -159,6 +177,13 @@ class tb_tx_account;
     if (seen_payload) begin
       running[now]++;
       units_running[bin(probe.seq_units)]++;
+      if (probe.scr_cmb_write === 1'b1) ports_running[PORT_CMB_WRITE]++;
+      if (probe.scr_load_write === 1'b1) ports_running[PORT_LOAD_WRITE]++;
+      if (probe.scr_load_refused === 1'b1) ports_running[PORT_LOAD_REFUSED]++;
+      if (probe.scr_cmb_read === 1'b1) ports_running[PORT_CMB_READ]++;
+      if (probe.scr_dma_read === 1'b1) ports_running[PORT_DMA_READ]++;
+      if (probe.scr_dma_read_refused === 1'b1) ports_running[PORT_DMA_READ_REFUSED]++;
+      if (probe.scr_tx_read === 1'b1) ports_running[PORT_TX_READ]++;
       buffers_running[bin(probe.seq_buffers)]++;
     end
     if (now == TX_PAYLOAD) begin
@@ -166,6 +191,7 @@ class tb_tx_account;
       counts = running;
       units_hist = units_running;
       buffers_hist = buffers_running;
+      ports = ports_running;
     end
 
     // The output register delays every beat by one cycle, so the builder's state
@@ -193,10 +219,23 @@ class tb_tx_account;
     if (!probe.tx_stamp_ok) return TX_HOLDOFF;
     if (probe.tx_head_empty) return TX_BUILDER;
     if (probe.tx_head_host && host_grants <= host_starts) return TX_ROB_REFUSED;
-    if (probe.tx_head_host && probe.tx_queued > 1)
-      return probe.tx_payload_valid ? TX_HOST_BYPASS : TX_HOST_BLOCKING;
+    if (probe.tx_head_host && probe.tx_local_valid) return TX_HOST_BYPASS;
+    if (probe.tx_head_host && probe.tx_queued > 1) return TX_HOST_BLOCKING;
     if (probe.tx_head_host) return TX_HOST_DATA;
     return probe.tx_head_ready ? TX_BUILDER : TX_SCRATCH;
+  endfunction
+
+  static function string port_name(port_class_e c);
+    case (c)
+      PORT_CMB_WRITE: return "write port, combine or store";
+      PORT_LOAD_WRITE: return "write port, load";
+      PORT_LOAD_REFUSED: return "write port, load beat refused";
+      PORT_CMB_READ: return "read port A, combine operand";
+      PORT_DMA_READ: return "read port A, write-back";
+      PORT_DMA_READ_REFUSED: return "read port A, write-back refused";
+      PORT_TX_READ: return "read port B, send payload";
+      default: return "unknown";
+    endcase
   endfunction
 
   static function string padded(string text);
@@ -292,6 +331,11 @@ class tb_tx_account;
     end
     $display("%s rank %0d %s %6d cycles, span %0d", tag, rank, padded("sum of the classes"), total,
              cycles);
+    for (int c = 0; c < PORT_CLASSES; c++) begin
+      $display("%s rank %0d %s %6d cycles %5.1f%% (scratch port)", tag, rank,
+               padded(port_name(port_class_e'(c))), ports[c],
+               cycles == 0 ? 0.0 : 100.0 * ports[c] / cycles);
+    end
 
     line = "";
     mean = 0.0;
