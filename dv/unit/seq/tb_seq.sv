@@ -436,12 +436,13 @@ module tb_seq;
               $sformatf("%s: halving step %0d sends block %0d at its partial", where, k, sb));
       end
     end else if (post.recv.valid) begin
-      if (post.send.src == SRC_SCRATCH) begin
-        check(holds(post.send.ctx, post.send.src_vline, int'(post.send.chunk), all), {
-              where, ": allgather sends the reduced own block"});
-      end else begin
-        check(host_written[ctx].exists(int'(post.send.chunk)), {
-              where, ": allgather re-reads a block before its write"});
+      check(post.send.src == SRC_SCRATCH && holds(
+            post.send.ctx, post.send.src_vline, int'(post.send.chunk), all), {
+            where, ": allgather sends a reduced block from scratch"});
+      if (post.recv.kind == RCV_STORE) begin
+        check(buffer.exists(buffer_key(ctx, post.recv.result_vline)) && buffer[buffer_key(
+              ctx, post.recv.result_vline)].chunk == int'(post.recv.chunk), {
+              where, ": allgather stores a block in the buffer of its partial"});
       end
     end else if (post.send.src == SRC_SCRATCH) begin
       check(holds(post.send.ctx, post.send.src_vline, int'(post.send.chunk), all), {
@@ -784,6 +785,10 @@ module tb_seq;
       ctx_chunks_done[ctx]++;
       host_written[ctx][int'(post.recv.chunk)] = 1'b1;
     end
+    if (post.recv.valid && post.recv.kind == RCV_STORE && tracked(comm)) begin
+      buffer[buffer_key(done.ctx, post.recv.result_vline)] = '{chunk: int'(post.recv.chunk),
+                                                               mask: (1 << p) - 1};
+    end
     if (segment_chunk(ctx, chunk)) begin
       seg = chunk / pow2_floor(p);
       seg_left[ctx][seg]--;
@@ -895,6 +900,8 @@ module tb_seq;
         check(!tracked(comm) || buffer[buffer_key(req.ctx, req.src_vline)].mask == want,
               "write-back source changed before the write-back finished");
         ctx_chunks_done[wb_pend[i].done.ctx]++;
+        host_written[wb_pend[i].done.ctx][int'((req.dst_addr - DST_BASE) /
+            64'(1024 << comm_code[comm]))] = 1'b1;
         dma_seq_wb_done_valid <= 1'b1;
         dma_seq_wb_done <= wb_pend[i].done;
         pending_dma[wb_pend[i].done.ctx]--;
