@@ -256,20 +256,31 @@ is written back through the write port. An operand read of a line that is
 still in the ALU waits for its write, and a read in the cycle of that write
 takes the written line, so a combine may follow the one that produces its
 operand without a gap. The write port has no ready, so
-combine results always get it. Beats for steps that only gather go to the
-DMA engine as host writes instead.
+combine results always get it. Beats for steps that only gather are either
+stored in scratch through the same port, at the slot of a combine result, or
+go to the DMA engine as host writes (see Halving-doubling segments below).
 
 Send path
 ~~~~~~~~~
 
 The match pipeline releases a send to ``erm_pkt_tx`` when its post commits.
-The packet builder queues released sends, and two fetchers run ahead of it.
-One reads scratch lines through port B into a small payload queue. The other
-asks the DMA engine for a host payload, which is offered only when all of it
-is in the reorder buffer, so a host-sourced packet never has a bubble. At
-each packet boundary a queued control packet goes first. Otherwise the oldest
-send starts once its payload is at hand and every retry it was stamped with
-has left.
+The packet builder keeps released sends in two queues of eight, one for
+host-sourced sends and one for local sends (scratch payload or none), and a
+fetcher runs ahead of the builder on each. The local one reads scratch lines
+through port B into a small payload queue. The host one asks the DMA engine
+for a host payload, which is offered only when all of it is in the reorder
+buffer, so a host-sourced packet never has a bubble.
+
+At each packet boundary a queued control packet goes first. Otherwise the
+builder looks at both queue heads. A head is ready once its payload is at
+hand and every retry it was stamped with has left. The older head starts if
+it is ready, and the younger one if only it is. Each local entry counts the
+host sends released before it that have not started, so the older head is
+known without a release number that could wrap. A local send therefore never
+waits behind a host send whose 400-cycle read is still running. Host sends
+leave in release order among themselves, and so do local sends. The receiver
+matches every data packet on its key, so nothing depends on the order between
+the two queues, and the stamp rule holds for each send on its own.
 
 Loads
 ~~~~~
@@ -285,11 +296,53 @@ Write-back
 
 Final results in scratch go to the destination through read port A (behind
 combine reads) and the DMA write path, which realigns them to the host
-address and splits at 4 KiB boundaries. Results that arrive straight from the
+address and splits at 4 KiB boundaries. A segment writes back its own block
+at the end of halving and each block it stored during the allgather once
+that block is in scratch, and it frees its buffers only when every one of
+these write-backs is done. Results that arrive straight from the
 network skip scratch. The DMA engine reports a write-back or host write done
 only after every write response, and the sequencer posts the completion only
 after that and after every send and resend of the collective has been read
 out.
+
+Halving-doubling segments
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A segment of p' chunks is one unit of the sequencer. It takes a run of
+buffers and one chunk slot per chunk and holds both until its last step is
+done. A rank that does not fold holds p'/2 buffers, one per block of the half
+it keeps at halving step 0, and a fold survivor holds p' buffers. The steps
+run in this order:
+
+1. The kept half is loaded, and each loaded chunk posts its halving step-0
+   pair. A rank that does not fold sends step 0 from the source in host
+   memory, and a fold survivor from its fold buffers.
+2. Halving steps 1 to log2(p') − 1 send from scratch and combine into
+   scratch. A step is released as one walk when every pair of the step
+   before is done.
+3. At the end of halving the own block is written back.
+4. Allgather steps 0 to log2(p') − 2 store each received block in the
+   buffer that held its partial, and each stored block gets its own
+   write-back as soon as its pair is done. The last allgather step receives
+   the other half and writes it straight to the destination.
+5. Every allgather send comes from scratch. A post-fold send of a kept-half
+   block comes from scratch too, because that block's write-back may still be
+   queued. Only the other half is read back from the destination, after the
+   write response of its receive.
+6. The buffers are freed when the last pair is done and the count of open
+   write-backs is zero.
+
+Take p' = 8 and own block 5. Halving keeps blocks 4 to 7 in buffers 0 to 3.
+Allgather step 0 stores block 4 in buffer 0, step 1 sends blocks 4 and 5
+from buffers 0 and 1 and stores blocks 6 and 7 in buffers 2 and 3, and step 2
+sends buffers 0 to 3 and writes blocks 0 to 3 to the destination. Four
+write-backs are queued in all (blocks 5, 4, 6 and 7).
+
+A store overwrites a buffer whose block this rank sent at an earlier halving
+step. No send or resend can still read it, because the block arrives from the
+rank that reduced it, which needed our send to have reached it first. Stores
+of an aborting context are dropped like its combines, and its queued
+write-backs are dropped and counted off like any other.
 
 Match pipeline
 --------------

@@ -99,8 +99,9 @@ more pages than are free.
 Read port A serves combine operands ahead of write-back reads; read port B
 serves the packet builder. Each read request is a valid/ready transfer, and
 its data returns as an event in request order, at least ``SCRATCH_RD_LAT``
-cycles later. The write port takes combine results every cycle
-(``cmb_scr_wr_valid`` has no ready) and loads when no combine writes. A read
+cycles later. The write port takes combine results and stored receive beats
+(``RCV_STORE``) every cycle (``cmb_scr_wr_valid`` has no ready) and loads when
+neither writes. A read
 accepted after a write to the same line was accepted returns the new data.
 
 DMA engine
@@ -178,10 +179,12 @@ A send is released to ``erm_pkt_tx`` at the stage where its post commits,
 stamped with the number of retry packets the match pipeline has decided so
 far. The packet builder starts a data packet only when it has sent at least
 that many retry packets. Control packets win arbitration at packet
-boundaries. ``tx_uxp_send_done`` pulses when the last beat of a send has left.
+boundaries. Host-sourced sends with payload and local sends wait in separate
+queues, so sends leave in release order within each queue but a local send
+may pass a host send whose payload is not yet in. ``tx_uxp_send_done`` pulses when the last beat of a send has left.
 
 ``uxp_seq_pair_done`` pulses when a pair is finished: its receive has been
-combined and written (``cmb_uxp_done``) or written to host
+combined or stored and written (``cmb_uxp_done``) or written to host
 (``dma_uxp_hostwr_done``), its send and every resend owed have left, and no
 retry for it is open. Only then may the sequencer reuse the pair's source.
 The sequencer marks a post with ``seq_uxp_post_early`` when it will answer
