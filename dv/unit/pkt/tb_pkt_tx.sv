@@ -274,9 +274,9 @@ module tb_pkt_tx;
           // host and local sends each leave in release order, and either may pass the other
           bit matched;
           matched = 1'b0;
-          if (expect_host_data.size() != 0 &&
-              m_axis_tx_tdata === line_t'(data_header(expect_host_data[0])) &&
-              m_axis_tx_tuser === expect_host_data[0].handle) begin
+          if (expect_host_data.size() != 0 && m_axis_tx_tdata === line_t'(data_header(
+                  expect_host_data[0]
+              )) && m_axis_tx_tuser === expect_host_data[0].handle) begin
             cur_send = expect_host_data.pop_front();
             void'(expect_host_order.pop_front());
             matched = 1'b1;
@@ -466,8 +466,8 @@ module tb_pkt_tx;
         expect_skip.size() != 0 || expect_ctl[0].size() != 0 || expect_ctl[1].size() != 0 ||
         expect_ctl[2].size() != 0) begin
       $error("tx: packets missing (data %0d, control %0d %0d %0d, done %0d, skipped %0d)",
-             expect_host_data.size() + expect_local_data.size(), expect_ctl[0].size(), expect_ctl[1].size(), expect_ctl[2].size(),
-             expect_done.size(), expect_skip.size());
+             expect_host_data.size() + expect_local_data.size(), expect_ctl[0].size(),
+             expect_ctl[1].size(), expect_ctl[2].size(), expect_done.size(), expect_skip.size());
       errors++;
     end
   endtask
