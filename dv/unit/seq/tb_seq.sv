@@ -299,6 +299,8 @@ module tb_seq;
 
   // Halving-doubling on the segment of chunks c0 to c0 + p' - 1. At each step
   // the sends and the receives are listed in ascending order and paired.
+  // Allgather steps before the last store their blocks, and post-fold reads
+  // only the other half from the destination.
   function automatic int expect_segment(int ctx, int comm, int c0);
     automatic int p = comm_p[comm];
     automatic int rank = comm_rank[comm];
@@ -335,14 +337,16 @@ module tb_seq;
       automatic int width = 1 << j;
       automatic int own = s & ~(width - 1);
       for (int i = 0; i < width; i++) begin
-        expect_pair(ctx, send_key(33 + j, c0 + own + i, (own + i == s) ? "SC" : "HD", 1 + j),
-                    recv_key(33 + j, c0 + (own ^ width) + i, "H"));
+        expect_pair(ctx, send_key(33 + j, c0 + own + i, "SC", 1 + j), recv_key(
+                    33 + j, c0 + (own ^ width) + i, (j + 1 < steps) ? "S" : "H"));
       end
       pairs += width;
     end
     if (even) begin
       for (int b = 0; b < pp; b++) begin
-        expect_pair(ctx, send_key(STEP_POSTFOLD, c0 + b, (b == s) ? "SC" : "HD", HANDLE_FOLD), "-");
+        expect_pair(ctx, send_key(
+                    STEP_POSTFOLD, c0 + b, (((b ^ s) & (pp >> 1)) == 0) ? "SC" : "HD", HANDLE_FOLD),
+                    "-");
       end
       pairs += pp;
     end
@@ -384,7 +388,8 @@ module tb_seq;
       recv = recv_key(
           post.recv.step,
           post.recv.chunk,
-          (post.recv.kind == RCV_COMBINE) ? "C" : (post.recv.kind == RCV_HOST) ? "H" : "?"
+          (post.recv.kind == RCV_COMBINE) ? "C" : (post.recv.kind == RCV_HOST) ? "H" :
+          (post.recv.kind == RCV_STORE) ? "S" : "?"
       );
     end
     return {send, "/", recv};
@@ -446,7 +451,7 @@ module tb_seq;
       end
     end else if (post.send.src == SRC_SCRATCH) begin
       check(holds(post.send.ctx, post.send.src_vline, int'(post.send.chunk), all), {
-            where, ": post-fold sends the reduced own block"});
+            where, ": post-fold sends a reduced kept-half block"});
     end else begin
       check(host_written[ctx].exists(int'(post.send.chunk)), {
             where, ": post-fold re-reads a block before its write"});
