@@ -1,8 +1,10 @@
 Design review
 =============
 
-Rows 1 to 12 are the faults found when the plan was first reviewed, and rows
-13 to 18 those found when the fixed plan was reviewed again. Each row gives a
+Rows 1 to 12 are the faults found when the plan was first reviewed, rows
+13 to 18 those found when the fixed plan was reviewed again, and rows 19 to 22
+those found in the change that keeps allgather blocks in scratch and splits the
+send queue. Each row gives a
 case that fails, how bad it is, what changed, and the test or run that covers
 it. A test marked "not yet written" is the one we intend to add under that
 name.
@@ -187,3 +189,41 @@ name.
        (p = 6), which stays a known issue.
      - top-level tests ``turnaround_p3`` to ``turnaround_p17`` measure the
        path
+   * - 19
+     - p = 9, a segment above the threshold, rank 0 a fold survivor. Blocks 1
+       to 3 are stored in scratch at allgather steps 0 and 1 and their
+       write-backs are queued. Post-fold then sends chunks 0 to 7 to rank 1
+       reading them from the destination, where chunks 1 to 3 may not be yet.
+       Rank 1 gets old destination bytes.
+     - high
+     - A post-fold send of a kept-half block comes from scratch, where the
+       block stays until the segment ends. Only the other half, which the
+       last allgather step writes straight to the destination and whose pairs
+       are done after the write response, is read back from there.
+     - top-level tests ``hd_fold_p5``, ``hd_fold_p9`` and ``hd_fold_p17``,
+       and the sequencer unit test, which fails a destination read before
+       the block's write
+   * - 20
+     - The scratch write port carries loads, combines and stores, 14 chunks
+       per segment, as many lines as TX carries. At 90% TX payload the port
+       must be busy on about 99% of the cycles of the steady state, and every
+       load beat it refuses stretches halving step 0.
+     - medium
+     - No fix yet. The bandwidth test counts the port's busy cycles and the
+       cycles in which it refuses a load beat (see Budgets, Bandwidth in
+       *Architecture*). A second write path for loads is the remedy we see.
+     - top-level test ``bandwidth`` prints the port counts
+   * - 21
+     - The read port budget left out the forwards that now come from scratch,
+       so a port shared by sends and combine operands would not fit.
+     - medium
+     - Sends use read port B alone. Port A carries combine operands and
+       write-backs, 1.375 B lines in the 1.94 B span. The budget gives each
+       port on its own.
+     - top-level test ``bandwidth`` prints the port counts
+   * - 22
+     - The span budget counted 112 header beats, but resends and this rank's
+       retries carry headers too.
+     - low
+     - The budget takes the header and control beats the test counts.
+     - top-level test ``bandwidth``
