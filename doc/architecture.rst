@@ -538,14 +538,17 @@ Bandwidth
 The bandwidth target is a 1 MiB FP32 allreduce among eight ranks with 16 KiB
 chunks and 400 cycles of host read latency. We assume W = 12 and a threshold
 below 1 MiB, so halving-doubling runs on eight segments of eight chunks. Per
-segment a rank sends 4 + 2 + 1 chunks in the halving steps and 1 + 2 + 4 in
-the allgather, combines 4 + 2 + 1 chunks, loads its kept half (4 chunks) and
-writes 8 chunks to the destination.
+segment a rank that does not fold sends 4 + 2 + 1 chunks in the halving steps
+and 1 + 2 + 4 in the allgather, of which only the four of halving step 0 read
+host memory. It loads its kept half (4 chunks), combines 4 + 2 + 1 chunks,
+stores 1 + 2 allgather chunks, writes back 4 chunks from scratch and writes the
+4 chunks of the last allgather step straight to the destination.
 
 With B = 8,192 lines for the whole vector, TX carries 112 chunks, which is
-1.75 B payload lines plus 112 header beats. For payload on 90% of the cycles
-the span may be at most 1.75 B / 0.9 = 1.94 B cycles (15,929 cycles). Every
-other resource must fit in that span:
+1.75 B payload lines plus at least 112 header beats. Resends and this rank's
+retries add header and control beats (about 125 in the test). For payload on
+90% of the cycles the span may be at most 1.75 B / 0.9 = 1.94 B cycles
+(15,929 cycles). Every other resource must fit in that span:
 
 .. list-table::
    :header-rows: 1
@@ -555,35 +558,114 @@ other resource must fit in that span:
      - Work over the vector
      - Use of the 1.94 B span
    * - TX
-     - 1.75 B payload + 112 headers
-     - 90% payload, 90.7% busy
+     - 1.75 B payload + about 125 header and control beats
+     - 90% payload, 90.8% busy
    * - scratch write port
-     - 0.5 B loads + 0.875 B combines = 1.375 B
-     - 71% of one port
-   * - scratch read ports
-     - 0.875 B combine operands + 0.375 B scratch sends (halving steps 1
-       and 2) + 0.375 B own chunk in the allgather + 0.125 B write-back =
-       1.75 B
-     - 45% of two ports
+     - 0.5 B loads + 0.875 B combines + 0.375 B stores = 1.75 B
+     - 90%
+   * - scratch read port A
+     - 0.875 B combine operands + 0.5 B write-backs = 1.375 B
+     - 71%
+   * - scratch read port B
+     - 1.25 B scratch sends
+     - 64%
    * - AXI reads
-     - 0.5 B halving step-0 sends + 0.5 B loads + 0.5 B allgather forwards
-       re-read from the destination = 1.5 B
-     - 77%
-   * - AXI writes
-     - 1 B
+     - 0.5 B halving step-0 sends + 0.5 B loads = 1 B
      - 51%
-   * - read reorder buffer
-     - host-sourced payload at 0.51 lines per cycle held about 600 cycles,
-       loads at 0.26 lines per cycle held about 420 cycles
-     - about 310 + 110 = 420 of 1,024 lines
+   * - AXI writes
+     - 0.5 B write-backs + 0.5 B received straight to the destination = 1 B
+     - 51%
+
+The write port is the tight one. Per segment it takes as many lines as TX
+sends (14 chunks), and combines and stores, which have no ready, take it
+first. So while TX runs at 90% the port must be busy on nearly every cycle,
+and every load beat it refuses delays halving step 0 of its segment. Read
+port B carries only the packet builder, so scratch sends never wait for
+combine operands or write-backs.
 
 A rank that does not fold holds its kept half, four buffers, per segment in
-flight, so W = 12 allows three segments at once. One segment's sends take
-about 1,810 TX cycles while its own chain of host reads, three halving hops,
-write responses and allgather forwards takes roughly twice as long, so two to
-three segments must overlap to keep TX busy. Recursive doubling on the same
-vector would need 3 B of combines and 1 B of loads against a span of 3.33 B,
-which is more than one write port, so we do not expect it to reach 90%.
+flight, so W = 12 allows three segments at once. Three segments carry
+3 × 1,792 payload lines, so for 90% each segment may live at most 5,973
+cycles from its start to the release of its buffers. Recursive doubling on
+the same vector would need 3 B of combines and 1 B of loads against a span of
+3.33 B, which is more than one write port, so we do not expect it to reach
+90%.
+
+The bandwidth test (``make test``, bandwidth, seed 1) measures 64.5% on the
+lowest rank and 64.5% to 70.2% over the eight ranks, against 51.0% before the
+allgather blocks were kept in scratch and the send queue was split. This is
+rank 7:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Class or port
+     - Cycles
+     - Share of the span
+   * - payload
+     - 14,336
+     - 64.6%
+   * - resent payload
+     - 640
+     - 2.9%
+   * - header or control beat
+     - 135
+     - 0.6%
+   * - idle, no send released
+     - 4,226
+     - 19.0%
+   * - idle, host send waits for read data (three classes)
+     - 2,583
+     - 11.6%
+   * - idle, retry or resend holdoff
+     - 129
+     - 0.6%
+   * - idle, send waits for scratch data
+     - 152
+     - 0.7%
+   * - idle, other
+     - 2
+     - 0.0%
+   * - span
+     - 22,203
+     - 100%
+   * - write port, combine or store
+     - 10,240
+     - 46.1%
+   * - write port, load
+     - 3,271
+     - 14.7%
+   * - write port, load beat refused
+     - 5,306
+     - 23.9%
+   * - read port A, combine operand and write-back
+     - 11,264
+     - 50.7%
+   * - read port B, send payload
+     - 10,880
+     - 49.0%
+
+The mean segment now lives 8,190 cycles (10,246 before), still well above the
+5,973 that three segments need. The allgather steps take 606, 851 and 1,375
+cycles, against 974, 1,433 and 1,988 before. The start of a segment has not
+moved: its four loads take 2,307 cycles on average and halving step 0 another
+1,466. A load beat is refused by the write port on about a quarter of the
+span, because combines and stores arrive in bursts and take the port first,
+and the host step-0 sends of the three segments in flight still wait for
+their data. Ranks 0 to 3 also resend up to 2,176 payload lines, because the
+test's pool quota holds exactly one chunk.
+
+We also tried the proposal's first follow-up, posting the halving step-0 sends
+at the segment's start as sends without a receive. It deadlocks in the
+bandwidth test: every rank stops after its first twelve step-0 sends. A pair
+that is only a send is done once the send has left, so when the partner
+refuses the early packet its retry finds no active pair and is dropped, and
+nothing is resent. That rule is safe for post-fold sends only because their
+receiver has posted before the send can arrive. The sends would need a pair
+that stays open until the partner's receive is known to be posted, which the
+protocol does not report, so the change was not kept. The second follow-up,
+releasing the next step's pairs as their own inputs land, was not built.
 
 Commit under load
 ~~~~~~~~~~~~~~~~~
