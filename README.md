@@ -82,7 +82,7 @@ latency. Outside CI, `make model` runs the Murphi protocol models,
 | per-step turnaround, pool-hit path, from the later of the two receives that feed the step (p = 3, 5, 6, 7, 9) | at most 32 cycles | 29 to 31 cycles | `make test` (turnaround_p3 to _p17) |
 | per-step turnaround, pool-hit path, from the step partner's beat alone | at most 32 cycles | 32 to 50 cycles | `make test` (turnaround_p3 to _p17, printed as information) |
 | p = 2, partner's last beat in to the first result write beat | at most 32 cycles | 24 cycles | `make test` (turnaround_p2) |
-| TX payload cycles, 1 MiB FP32, eight ranks, 16 KiB chunks | at least 90% | 51.0% (lowest rank) | `make test` (bandwidth) |
+| TX payload cycles, 1 MiB FP32, eight ranks, 16 KiB chunks | at least 90% | 64.5% (lowest rank), 64.5 to 70.2% over the ranks | `make test` (bandwidth) |
 | RX stall during a commit on another communicator, 200 commits and 20 destroys under load | at most 16 cycles | 13 cycles | `make test` (reconfig) |
 | destroy to abort completion after the last AXI response | at most 512 cycles | up to 580 cycles (seed 5), 174 to 406 cycles on seeds 1 to 4 | `make test` (reconfig) |
 | line and branch coverage of the RTL | 90% | 98.4% of lines, 98.7% of branches overall, three files below 90% | `make coverage` |
@@ -102,11 +102,13 @@ Each line is a missed target, a failing test, a weakness or a feature not yet
 built. The failing tests stay in the suite and are listed in
 `dv/tests/known_issues.txt`, so they do not fail CI.
 
-- Bandwidth: the 1 MiB FP32 eight-rank allreduce carries payload on 51 to 54%
-  of TX cycles against the 90% target (bandwidth). Three segments are in
-  flight and each lives about 10,000 cycles, mostly because host-sourced sends
-  wait for their read data at the head of the single send queue and the
-  allgather forwards are read back from the destination.
+- Bandwidth: the 1 MiB FP32 eight-rank allreduce carries payload on 64.5 to
+  70.2% of TX cycles against the 90% target (bandwidth). Three segments are in
+  flight and each lives about 8,200 cycles against the 5,973 that 90% needs.
+  Loads are slow because the one scratch write port refuses a load beat on
+  about a quarter of the cycles while combines and stores take it, halving
+  step-0 sends still wait for their host reads, and the test's pool quota of
+  one chunk causes resends.
 - The pool-hit turnaround, counted from the step partner's beat alone, takes up
   to 50 cycles (p = 6) against 32. Counted from the later of the two receives
   that feed the step, it meets the target.
