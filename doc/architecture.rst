@@ -654,7 +654,10 @@ moved: its four loads take 2,307 cycles on average and halving step 0 another
 span, because combines and stores arrive in bursts and take the port first,
 and the host step-0 sends of the three segments in flight still wait for
 their data. Ranks 0 to 3 also resend up to 2,176 payload lines, because the
-test's pool quota holds exactly one chunk.
+test's pool quota holds exactly one chunk. The information tests of the same
+run reach 74.7% with two ranks, 77.2% with four, 62.8% with recursive
+doubling (unchanged) and 61.7% with up to 32 cycles of read jitter, on their
+lowest ranks.
 
 We also tried the proposal's first follow-up, posting the halving step-0 sends
 at the segment's start as sends without a receive. It deadlocks in the
