@@ -645,6 +645,16 @@ module tb_seq;
     if (!tracked(comm)) return;
     if (segment_chunk(ctx, chunk)) begin
       check_segment_post(post, ctx, where);
+      // a stored block never lands in a buffer that a pair in flight still sends from
+      if (post.recv.valid && post.recv.kind == RCV_STORE) begin
+        foreach (pair_post[key]) begin
+          if (key / 32 == ctx && pair_post[key].send.valid &&
+              pair_post[key].send.src == SRC_SCRATCH &&
+              pair_post[key].send.src_vline == post.recv.result_vline) begin
+            check(0, {where, ": allgather store over a buffer with a send in flight"});
+          end
+        end
+      end
       return;
     end
 
