@@ -267,19 +267,31 @@ is written back through the write port. An operand read of a line that is
 still in the ALU waits for its write, and a read in the cycle of that write
 takes the written line, so a combine may follow the one that produces its
 operand without a gap. The write port has no ready, so
-combine results always get it. Beats for steps that only gather go to the
-DMA engine as host writes instead.
+combine results always get it. Beats for steps that only gather are either
+stored in scratch through the same port, at the slot of a combine result, or
+go to the DMA engine as host writes (see Halving-doubling segments below).
 
 Send path
 ~~~~~~~~~
 
 The match pipeline releases a send to ``erm_pkt_tx`` when its post commits.
-The packet builder queues released sends, and two fetchers run ahead of it.
-One reads scratch lines through port B into a small payload queue. The other
-asks the DMA engine for a host payload, which is offered only when all of it
-is in the reorder buffer. At each packet boundary a queued control packet goes
-first. Otherwise the oldest send starts once its payload is at hand and every
-retry it was stamped with has left.
+The packet builder keeps released sends in two queues of eight, one for
+host-sourced sends and one for local sends (scratch payload or none), and a
+fetcher runs ahead of the builder on each. The local one reads scratch lines
+through port B into a small payload queue. The host one asks the DMA engine
+for a host payload, which is offered only when all of it is in the reorder
+buffer, so a host-sourced packet never has a bubble.
+
+At each packet boundary a queued control packet goes first. Otherwise the
+builder looks at both queue heads. A head is ready once its payload is at
+hand and every retry it was stamped with has left. The older head starts if
+it is ready, and the younger one if only it is. Each local entry counts the
+host sends released before it that have not started, so the older head is
+known without a release number that could wrap. A local send therefore never
+waits behind a host send whose 400-cycle read is still running. Host sends
+leave in release order among themselves, and so do local sends. The receiver
+matches every data packet on its key, so nothing depends on the order between
+the two queues, and the stamp rule holds for each send on its own.
 
 A host-sourced packet never has a bubble once its header is out. The reorder
 buffer has two one-port banks, and R data used to take a bank ahead of the
@@ -307,11 +319,53 @@ Write-back
 
 Final results in scratch go to the destination through read port A (behind
 combine reads) and the DMA write path, which realigns them to the host
-address and splits at 4 KiB boundaries. Results that arrive straight from the
+address and splits at 4 KiB boundaries. A segment writes back its own block
+at the end of halving and each block it stored during the allgather once
+that block is in scratch, and it frees its buffers only when every one of
+these write-backs is done. Results that arrive straight from the
 network skip scratch. The DMA engine reports a write-back or host write done
 only after every write response, and the sequencer posts the completion only
 after that and after every send and resend of the collective has been read
 out.
+
+Halving-doubling segments
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A segment of p' chunks is one unit of the sequencer. It takes a run of
+buffers and one chunk slot per chunk and holds both until its last step is
+done. A rank that does not fold holds p'/2 buffers, one per block of the half
+it keeps at halving step 0, and a fold survivor holds p' buffers. The steps
+run in this order:
+
+1. The kept half is loaded, and each loaded chunk posts its halving step-0
+   pair. A rank that does not fold sends step 0 from the source in host
+   memory, and a fold survivor from its fold buffers.
+2. Halving steps 1 to log2(p') − 1 send from scratch and combine into
+   scratch. A step is released as one walk when every pair of the step
+   before is done.
+3. At the end of halving the own block is written back.
+4. Allgather steps 0 to log2(p') − 2 store each received block in the
+   buffer that held its partial, and each stored block gets its own
+   write-back as soon as its pair is done. The last allgather step receives
+   the other half and writes it straight to the destination.
+5. Every allgather send comes from scratch. A post-fold send of a kept-half
+   block comes from scratch too, because that block's write-back may still be
+   queued. Only the other half is read back from the destination, after the
+   write response of its receive.
+6. The buffers are freed when the last pair is done and the count of open
+   write-backs is zero.
+
+Take p' = 8 and own block 5. Halving keeps blocks 4 to 7 in buffers 0 to 3.
+Allgather step 0 stores block 4 in buffer 0, step 1 sends blocks 4 and 5
+from buffers 0 and 1 and stores blocks 6 and 7 in buffers 2 and 3, and step 2
+sends buffers 0 to 3 and writes blocks 0 to 3 to the destination. Four
+write-backs are queued in all (blocks 5, 4, 6 and 7).
+
+A store overwrites a buffer whose block this rank sent at an earlier halving
+step. No send or resend can still read it, because the block arrives from the
+rank that reduced it, which needed our send to have reached it first. Stores
+of an aborting context are dropped like its combines, and its queued
+write-backs are dropped and counted off like any other.
 
 Aborted contexts
 ~~~~~~~~~~~~~~~~
@@ -535,14 +589,17 @@ Bandwidth
 The bandwidth target is a 1 MiB FP32 allreduce among eight ranks with 16 KiB
 chunks and 400 cycles of host read latency. We assume W = 12 and a threshold
 below 1 MiB, so halving-doubling runs on eight segments of eight chunks. Per
-segment a rank sends 4 + 2 + 1 chunks in the halving steps and 1 + 2 + 4 in
-the allgather, combines 4 + 2 + 1 chunks, loads its kept half (4 chunks) and
-writes 8 chunks to the destination.
+segment a rank that does not fold sends 4 + 2 + 1 chunks in the halving steps
+and 1 + 2 + 4 in the allgather, of which only the four of halving step 0 read
+host memory. It loads its kept half (4 chunks), combines 4 + 2 + 1 chunks,
+stores 1 + 2 allgather chunks, writes back 4 chunks from scratch and writes the
+4 chunks of the last allgather step straight to the destination.
 
 With B = 8,192 lines for the whole vector, TX carries 112 chunks, which is
-1.75 B payload lines plus 112 header beats. For payload on 90% of the cycles
-the span may be at most 1.75 B / 0.9 = 1.94 B cycles (15,929 cycles). Every
-other resource must fit in that span:
+1.75 B payload lines plus at least 112 header beats. Resends and this rank's
+retries add header and control beats (about 125 in the test). For payload on
+90% of the cycles the span may be at most 1.75 B / 0.9 = 1.94 B cycles
+(15,929 cycles). Every other resource must fit in that span:
 
 .. list-table::
    :header-rows: 1
@@ -552,35 +609,117 @@ other resource must fit in that span:
      - Work over the vector
      - Use of the 1.94 B span
    * - TX
-     - 1.75 B payload + 112 headers
-     - 90% payload, 90.7% busy
+     - 1.75 B payload + about 125 header and control beats
+     - 90% payload, 90.8% busy
    * - scratch write port
-     - 0.5 B loads + 0.875 B combines = 1.375 B
-     - 71% of one port
-   * - scratch read ports
-     - 0.875 B combine operands + 0.375 B scratch sends (halving steps 1
-       and 2) + 0.375 B own chunk in the allgather + 0.125 B write-back =
-       1.75 B
-     - 45% of two ports
+     - 0.5 B loads + 0.875 B combines + 0.375 B stores = 1.75 B
+     - 90%
+   * - scratch read port A
+     - 0.875 B combine operands + 0.5 B write-backs = 1.375 B
+     - 71%
+   * - scratch read port B
+     - 1.25 B scratch sends
+     - 64%
    * - AXI reads
-     - 0.5 B halving step-0 sends + 0.5 B loads + 0.5 B allgather forwards
-       re-read from the destination = 1.5 B
-     - 77%
-   * - AXI writes
-     - 1 B
+     - 0.5 B halving step-0 sends + 0.5 B loads = 1 B
      - 51%
-   * - read reorder buffer
-     - host-sourced payload at 0.51 lines per cycle held about 600 cycles,
-       loads at 0.26 lines per cycle held about 420 cycles
-     - about 310 + 110 = 420 of 1,024 lines
+   * - AXI writes
+     - 0.5 B write-backs + 0.5 B received straight to the destination = 1 B
+     - 51%
+
+The write port is the tight one. Per segment it takes as many lines as TX
+sends (14 chunks), and combines and stores, which have no ready, take it
+first. So while TX runs at 90% the port must be busy on nearly every cycle,
+and every load beat it refuses delays halving step 0 of its segment. Read
+port B carries only the packet builder, so scratch sends never wait for
+combine operands or write-backs.
 
 A rank that does not fold holds its kept half, four buffers, per segment in
-flight, so W = 12 allows three segments at once. One segment's sends take
-about 1,810 TX cycles while its own chain of host reads, three halving hops,
-write responses and allgather forwards takes roughly twice as long, so two to
-three segments must overlap to keep TX busy. Recursive doubling on the same
-vector would need 3 B of combines and 1 B of loads against a span of 3.33 B,
-which is more than one write port, so we do not expect it to reach 90%.
+flight, so W = 12 allows three segments at once. Three segments carry
+3 × 1,792 payload lines, so for 90% each segment may live at most 5,973
+cycles from its start to the release of its buffers. Recursive doubling on
+the same vector would need 3 B of combines and 1 B of loads against a span of
+3.33 B, which is more than one write port, so we do not expect it to reach
+90%.
+
+The bandwidth test (``make test``, bandwidth, seed 1) measures 64.5% on the
+lowest rank and 64.5% to 70.2% over the eight ranks, against 51.0% before the
+allgather blocks were kept in scratch and the send queue was split. This is
+rank 7:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Class or port
+     - Cycles
+     - Share of the span
+   * - payload
+     - 14,336
+     - 64.6%
+   * - resent payload
+     - 640
+     - 2.9%
+   * - header or control beat
+     - 135
+     - 0.6%
+   * - idle, no send released
+     - 4,226
+     - 19.0%
+   * - idle, host send waits for read data (three classes)
+     - 2,583
+     - 11.6%
+   * - idle, retry or resend holdoff
+     - 129
+     - 0.6%
+   * - idle, send waits for scratch data
+     - 152
+     - 0.7%
+   * - idle, other
+     - 2
+     - 0.0%
+   * - span
+     - 22,203
+     - 100%
+   * - write port, combine or store
+     - 10,240
+     - 46.1%
+   * - write port, load
+     - 3,271
+     - 14.7%
+   * - write port, load beat refused
+     - 5,306
+     - 23.9%
+   * - read port A, combine operand and write-back
+     - 11,264
+     - 50.7%
+   * - read port B, send payload
+     - 10,880
+     - 49.0%
+
+The mean segment now lives 8,190 cycles (10,246 before), still well above the
+5,973 that three segments need. The allgather steps take 606, 851 and 1,375
+cycles, against 974, 1,433 and 1,988 before. The start of a segment has not
+moved: its four loads take 2,307 cycles on average and halving step 0 another
+1,466. A load beat is refused by the write port on about a quarter of the
+span, because combines and stores arrive in bursts and take the port first,
+and the host step-0 sends of the three segments in flight still wait for
+their data. Ranks 0 to 3 also resend up to 2,176 payload lines, because the
+test's pool quota holds exactly one chunk. The information tests of the same
+run reach 74.7% with two ranks, 77.2% with four, 62.8% with recursive
+doubling (unchanged) and 61.7% with up to 32 cycles of read jitter, on their
+lowest ranks.
+
+We also tried the proposal's first follow-up, posting the halving step-0 sends
+at the segment's start as sends without a receive. It deadlocks in the
+bandwidth test: every rank stops after its first twelve step-0 sends. A pair
+that is only a send is done once the send has left, so when the partner
+refuses the early packet its retry finds no active pair and is dropped, and
+nothing is resent. That rule is safe for post-fold sends only because their
+receiver has posted before the send can arrive. The sends would need a pair
+that stays open until the partner's receive is known to be posted, which the
+protocol does not report, so the change was not kept. The second follow-up,
+releasing the next step's pairs as their own inputs land, was not built.
 
 Commit under load
 ~~~~~~~~~~~~~~~~~

@@ -309,6 +309,8 @@ module tb_seq;
 
   // Halving-doubling on the segment of chunks c0 to c0 + p' - 1. At each step
   // the sends and the receives are listed in ascending order and paired.
+  // Allgather steps before the last store their blocks, and post-fold reads
+  // only the other half from the destination.
   function automatic int expect_segment(int ctx, int comm, int c0);
     automatic int p = comm_p[comm];
     automatic int rank = comm_rank[comm];
@@ -345,14 +347,16 @@ module tb_seq;
       automatic int width = 1 << j;
       automatic int own = s & ~(width - 1);
       for (int i = 0; i < width; i++) begin
-        expect_pair(ctx, send_key(33 + j, c0 + own + i, (own + i == s) ? "SC" : "HD", 1 + j),
-                    recv_key(33 + j, c0 + (own ^ width) + i, "H"));
+        expect_pair(ctx, send_key(33 + j, c0 + own + i, "SC", 1 + j), recv_key(
+                    33 + j, c0 + (own ^ width) + i, (j + 1 < steps) ? "S" : "H"));
       end
       pairs += width;
     end
     if (even) begin
       for (int b = 0; b < pp; b++) begin
-        expect_pair(ctx, send_key(STEP_POSTFOLD, c0 + b, (b == s) ? "SC" : "HD", HANDLE_FOLD), "-");
+        expect_pair(ctx, send_key(
+                    STEP_POSTFOLD, c0 + b, (((b ^ s) & (pp >> 1)) == 0) ? "SC" : "HD", HANDLE_FOLD),
+                    "-");
       end
       pairs += pp;
     end
@@ -394,7 +398,8 @@ module tb_seq;
       recv = recv_key(
           post.recv.step,
           post.recv.chunk,
-          (post.recv.kind == RCV_COMBINE) ? "C" : (post.recv.kind == RCV_HOST) ? "H" : "?"
+          (post.recv.kind == RCV_COMBINE) ? "C" : (post.recv.kind == RCV_HOST) ? "H" :
+          (post.recv.kind == RCV_STORE) ? "S" : "?"
       );
     end
     return {send, "/", recv};
@@ -446,16 +451,17 @@ module tb_seq;
               $sformatf("%s: halving step %0d sends block %0d at its partial", where, k, sb));
       end
     end else if (post.recv.valid) begin
-      if (post.send.src == SRC_SCRATCH) begin
-        check(holds(post.send.ctx, post.send.src_vline, int'(post.send.chunk), all), {
-              where, ": allgather sends the reduced own block"});
-      end else begin
-        check(host_written[ctx].exists(int'(post.send.chunk)), {
-              where, ": allgather re-reads a block before its write"});
+      check(post.send.src == SRC_SCRATCH && holds(
+            post.send.ctx, post.send.src_vline, int'(post.send.chunk), all), {
+            where, ": allgather sends a reduced block from scratch"});
+      if (post.recv.kind == RCV_STORE) begin
+        check(buffer.exists(buffer_key(ctx, post.recv.result_vline)) && buffer[buffer_key(
+              ctx, post.recv.result_vline)].chunk == int'(post.recv.chunk), {
+              where, ": allgather stores a block in the buffer of its partial"});
       end
     end else if (post.send.src == SRC_SCRATCH) begin
       check(holds(post.send.ctx, post.send.src_vline, int'(post.send.chunk), all), {
-            where, ": post-fold sends the reduced own block"});
+            where, ": post-fold sends a reduced kept-half block"});
     end else begin
       check(host_written[ctx].exists(int'(post.send.chunk)), {
             where, ": post-fold re-reads a block before its write"});
@@ -649,6 +655,16 @@ module tb_seq;
     if (!tracked(comm)) return;
     if (segment_chunk(ctx, chunk)) begin
       check_segment_post(post, ctx, where);
+      // a stored block never lands in a buffer that a pair in flight still sends from
+      if (post.recv.valid && post.recv.kind == RCV_STORE) begin
+        foreach (pair_post[key]) begin
+          if (key / 32 == ctx && pair_post[key].send.valid &&
+              pair_post[key].send.src == SRC_SCRATCH &&
+              pair_post[key].send.src_vline == post.recv.result_vline) begin
+            check(0, {where, ": allgather store over a buffer with a send in flight"});
+          end
+        end
+      end
       return;
     end
 
@@ -794,6 +810,10 @@ module tb_seq;
       ctx_chunks_done[ctx]++;
       host_written[ctx][int'(post.recv.chunk)] = 1'b1;
     end
+    if (post.recv.valid && post.recv.kind == RCV_STORE && tracked(comm)) begin
+      buffer[buffer_key(done.ctx, post.recv.result_vline)] = '{chunk: int'(post.recv.chunk),
+                                                               mask: (1 << p) - 1};
+    end
     if (segment_chunk(ctx, chunk)) begin
       seg = chunk / pow2_floor(p);
       seg_left[ctx][seg]--;
@@ -905,6 +925,8 @@ module tb_seq;
         check(!tracked(comm) || buffer[buffer_key(req.ctx, req.src_vline)].mask == want,
               "write-back source changed before the write-back finished");
         ctx_chunks_done[wb_pend[i].done.ctx]++;
+        host_written[wb_pend[i].done.ctx][int'((req.dst_addr - DST_BASE) /
+            64'(1024 << comm_code[comm]))] = 1'b1;
         dma_seq_wb_done_valid <= 1'b1;
         dma_seq_wb_done <= wb_pend[i].done;
         pending_dma[wb_pend[i].done.ctx]--;
