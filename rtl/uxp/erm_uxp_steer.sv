@@ -13,6 +13,8 @@ module erm_uxp_steer
     input  logic      [      1:0] start_mode,
     input  erm_recv_t             start_recv,
     input  logic      [N_CTX-1:0] ctx_killing,
+    input  logic                  kill_valid,
+    input  ctx_id_t               kill_ctx,
     output logic                  idle,
 
     // payload beats
@@ -63,7 +65,9 @@ module erm_uxp_steer
 
   assign idle = (state_q == STATE_IDLE);
   assign start_combine = start && (start_mode == STEER_COMBINE);
-  assign killed = ctx_killing[recv_q.ctx];
+  // A kill arriving now is compared with the receive's context, not decoded and
+  // looked up, because this path runs from the kill input to the RX ready output.
+  assign killed = ctx_killing[recv_q.ctx] || (kill_valid && kill_ctx == recv_q.ctx);
   assign payload_valid = rx_valid && !rx_first;
 
   // an empty last beat closes a packet that turned out malformed
