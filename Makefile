@@ -64,14 +64,16 @@ SYN_DIR := $(BUILD_DIR)/syn
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_BUILD ?= hpc
 PNR_UNITS ?= $(UNIT_MODULES)
+SYNTH_BUILDS ?= $(BUILDS)
+SYNTH_TOPS ?= erm_top $(UNIT_MODULES)
 
 .PHONY: synth pnr FORCE
 
 # Full-size synthesis of each build, whole and unit by unit, outside CI. A unit
 # that fails to build is reported and the others go on.
 synth:
-	@for b in $(BUILDS); do \
-	  for t in erm_top $(UNIT_MODULES); do \
+	@for b in $(SYNTH_BUILDS); do \
+	  for t in $(SYNTH_TOPS); do \
 	    echo "synth $$b $$t"; \
 	    rm -rf $(SYN_DIR)/$$b/$$t; \
 	    $(call SYNTH_RUN,$$b,$$t,$(SYN_DIR)/$$b/$$t,$$([ $$t = erm_top ] && echo $(UNITS))); \
