@@ -64,6 +64,8 @@ report_memories > $out_dir/memories.txt
 report_checks -path_count 200 -format end > $out_dir/endpoints.txt
 report_checks -path_count 10 > $out_dir/paths.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
+report_checks -from [all_inputs] -to [all_outputs] -path_count 2000 -format end > $out_dir/io_paths.txt
+report_checks -from [all_inputs] -to [all_outputs] -path_count 5 > $out_dir/io_worst.txt
 
 # Summary in plain words for the report script. The estimate times the netlist
 # as layout will see it, with buffered nets and a clock tree, while the ideal
