@@ -4,6 +4,12 @@
 SIM ?= poppy sim
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module erm_top
 
+# simulator: a synthesized netlist on the kit's cell models, without their timing
+SIM_NETLIST ?= $(SIM) -nospecify
+
+# simulator: value of a parameter of the top, $(call SIM_TOP_PARAM,name,value)
+SIM_TOP_PARAM = -G $(1)=$(2)
+
 # simulator: compile and elaborate only, to tell a build error from a failing test
 SIM_BUILD_CHECK ?= $(SIM) --lint-only
 
