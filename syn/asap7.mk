@@ -19,3 +19,6 @@ ERM_WC_LIBS = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
 
 # cells that the platform keeps out of synthesis
 ERM_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# simulation models of the standard cells, for the netlist tests
+ERM_CELL_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
