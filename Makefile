@@ -79,7 +79,7 @@ synth:
 	    $(call SYNTH_RUN,$$b,$$t,$(SYN_DIR)/$$b/$$t,$$([ $$t = erm_top ] && echo $(UNITS))); \
 	  done; \
 	done
-	@$(PYTHON) syn/report.py synth $(SYN_DIR) $(BUILDS) > $(SYN_DIR)/summary.rst; status=$$?; \
+	@$(PYTHON) syn/report.py synth $(SYN_DIR) $(SYNTH_BUILDS) > $(SYN_DIR)/summary.rst; status=$$?; \
 	  cat $(SYN_DIR)/summary.rst; exit $$status
 
 # layout and equivalence of single units, outside CI
