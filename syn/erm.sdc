@@ -8,6 +8,7 @@ set input_delay_min 60
 set output_delay_max 600
 set output_delay_min 0
 set output_load 2.0
+set pool_user_delay_max 450
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
@@ -30,6 +31,21 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_output_delay -clock clk_io -max $output_delay_max [all_outputs]
 set_output_delay -clock clk_io -min $output_delay_min [all_outputs]
 set_load $output_load [all_outputs]
+
+# A unit's paths from an input straight to an output keep the 1,300 ps between
+# the two port delays. They are ready signals that answer a valid or an address
+# in the same cycle, operands on their way to the ALU, selects from settled
+# configuration, the reset and the pool's user events, and registering them would
+# move a handshake or a result by a cycle. Three chains cross two units in one
+# cycle, and only the whole-block synthesis times them end to end.
+
+# erm_comm_table takes the pool's user events straight into a FIFO, under
+# 400 ps in synthesis, so those outputs are due 150 ps later than the rest.
+# The events are picked from the pool's free list and a kill in the same cycle.
+set pool_user_ports [get_ports -quiet uxp_comm_user_*]
+if {[llength $pool_user_ports] > 0} {
+  set_output_delay -clock clk_io -max $pool_user_delay_max $pool_user_ports
+}
 
 # reset
 if {[llength [get_cells -quiet u_rst_sync*]] > 0} {
