@@ -25,14 +25,6 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# Every macro has its pins on one edge. Where register files stand in columns,
-# the placer faces two pin edges across a 4 um gap and the router cannot reach
-# every pin, so these units get a wider halo on the pin side and a lower fill.
-ifneq ($(filter erm_comm_table erm_coll_seq erm_uxp,$(DESIGN_NAME)),)
-export MACRO_PLACE_HALO = 8 4
-export CORE_UTILIZATION = 35
-endif
-
 # Units carry 1,024-bit buses on their ports, so pins take every track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
