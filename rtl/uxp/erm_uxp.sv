@@ -220,7 +220,9 @@ module erm_uxp
   // a kill for a context already being killed changes nothing
   assign kill_valid = seq_uxp_kill_valid && !killing_q[seq_uxp_kill_ctx];
   assign kill_hot = kill_valid ? (N_CTX'(1) << seq_uxp_kill_ctx) : '0;
-  assign ctx_killing = killing_q | kill_hot;
+  // A repeated kill adds nothing to ctx_killing, so the lookup in kill_valid is
+  // left out of it to shorten the paths from the kill input.
+  assign ctx_killing = killing_q | (seq_uxp_kill_valid ? (N_CTX'(1) << seq_uxp_kill_ctx) : '0);
 
   erm_uxp_match u_match (
       .clk                (clk),
