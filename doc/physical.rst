@@ -32,6 +32,10 @@ router reports no DRC violation, setup and hold slack are not negative at
 either corner, and the equivalence check passes. ``make pnr`` fails
 otherwise.
 
+``make gate`` runs the whole block's HPC netlist from ``make synth`` in the
+simulator, on the kit's cell models without their timing and on the
+fakeram simulation models (see Netlist tests below).
+
 Memory mapping
 --------------
 
@@ -215,6 +219,121 @@ Synthesis leaves the asynchronous reset pins untimed, because the core reset
 is one unbuffered net until placement. Layout buffers it and times recovery
 and removal at both corners.
 
+Paths from input to output
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A unit's path from an input port straight to an output port gets the
+1,300 ps between the two port delays. Every unit synthesized alone reports
+these paths in ``io_paths.txt`` beside its netlist. They are ready signals
+that answer a valid or an address in the same cycle, operands on their way to
+the ALU, selects from settled configuration, the reset of the register port,
+and the pool's user events. Registering any of them would move a handshake or
+a result by a cycle at the unit's ports, so they keep their budget, and the
+constraint file says so.
+
+One budget is moved. ``erm_comm_table`` writes the pool's user events
+(``uxp_comm_user_*``) straight into a FIFO, which takes 375 ps in synthesis,
+so those outputs of ``erm_uxp`` get an output delay of 450 ps instead of
+600 ps. In ``erm_uxp`` they come from the pool's free pick and from a kill in
+the same cycle.
+
+The kill from the sequencer reached ``uxp_rx_beat_ready`` through a lookup
+of the contexts already being killed, a decoder and a second 64-way lookup.
+The steering logic now compares an incoming kill with the context of the
+receive it carries, and the vector of contexts being killed takes an incoming
+kill without first asking whether it repeats one, which adds nothing to that
+vector. Both give the same value in every cycle. In synthesis the worst path
+to ``uxp_rx_beat_ready`` now starts at ``regs_all_ctl`` with 518.4 ps of
+slack, and the worst path from the kill to any output went from 103.7 ps to
+373.2 ps (150 ps of that from the later due time of the user events). The layout of ``erm_uxp`` with these changes
+has not been run.
+
+The table gives the synthesis slack of the worst path of each pair, from
+``make synth`` on the HPC build with wires estimated by fan-out. Units that are
+not listed (``erm_alu``, ``erm_counters``, ``erm_dma``, ``erm_sq_fetch``,
+``erm_watchdog``) have no such path.
+
+============== ============================ ================================= ==========
+Unit           From                         To                                Slack
+============== ============================ ================================= ==========
+erm_coll_seq   ``cq_seq_ready``             ``seq_cq_cpl``, ``_valid``        221.5 ps
+erm_coll_seq   ``comm_all_destroy_comm``    ``seq_comm_admit_valid``,         510.0 ps
+                                            ``seq_wd_start_valid``
+erm_coll_seq   ``scr_seq_free_pages``       ``seq_sq_free_pages``             1,189.1 ps
+erm_combine    ``uxp_cmb_beat``             ``cmb_alu_left``, ``_right``,     71.5 ps
+                                            ``_tag``
+erm_combine    ``scr_cmb_rd_data_valid``    ``cmb_scr_rd_valid``,             211.6 ps
+                                            ``cmb_scr_rd_addr``
+erm_comm_table ``seq_comm_admit_valid``     ``comm_regs_cmd_ready``,          678.3 ps
+                                            ``comm_seq_*_ready``
+erm_cq_writer  ``regs_cq_cfg``              ``cq_seq_ready``                  987.2 ps
+erm_pkt_rx     ``cnt_rx_hold``              ``s_axis_rx_tready``              1,180.1 ps
+erm_pkt_tx     ``uxp_tx_ctl_valid``,        ``tx_*_ctl_ready``,               415.7 ps
+               ``dma_tx_beat_valid``        ``tx_dma_beat_ready``,
+                                            ``tx_scr_rd_valid``
+erm_regs       ``rst_n``                    ``s_axil_awready``, ``wready``,   1,035.9 ps
+                                            ``arready``
+erm_scratch    ``cmb_scr_rd_addr``          ``scr_*_rd_ready``                47.5 ps
+erm_scratch    ``cmb_scr_wr_valid``,        ``scr_dma_wr_ready``,             1,142.7 ps
+               ``seq_scr_free_valid``       ``scr_seq_alloc_ready``
+erm_uxp        ``seq_uxp_kill_*``           ``uxp_comm_user_*``,              373.2 ps
+                                            ``uxp_tx_send_valid``
+erm_uxp        ``regs_all_ctl``             ``uxp_rx_beat_ready``,            518.4 ps
+                                            ``uxp_seq_post_ready``
+============== ============================ ================================= ==========
+
+The table names the start of the worst path to each output. Other inputs
+reach the same outputs, for example every ``*_ctl_valid`` of ``erm_pkt_tx``
+and the read valids of ``erm_scratch``.
+
+Three chains cross two units in one cycle, so the unit budgets do not bound
+them, and only the whole-block synthesis times them end to end:
+
+* ``uxp_cmb_beat`` or ``scr_cmb_rd_data_valid`` through ``erm_combine`` to
+  ``cmb_scr_rd_valid`` and ``cmb_scr_rd_addr``, then through ``erm_scratch``
+  to its read readies,
+* ``regs_cq_cfg`` through ``erm_cq_writer`` to ``cq_seq_ready``, then through
+  ``erm_coll_seq`` to ``seq_cq_cpl``,
+* ``comm_all_destroy_comm`` through ``erm_coll_seq`` to
+  ``seq_comm_admit_valid``, then through ``erm_comm_table`` to
+  ``comm_regs_cmd_ready`` and ``comm_seq_*_ready``.
+
+Layout settings
+~~~~~~~~~~~~~~~
+
+Every unit is laid out with a 2 um halo around each macro and a core
+utilization of 45%. The DMA engine's reorder buffer needs 50 ps of hold at
+its write data pins, and detailed routing took up to 6 ps from the hold slack
+that repair saw after global routing, so hold repair in ``erm_dma`` aims
+20 ps above zero (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``).
+
+Register-file pins
+~~~~~~~~~~~~~~~~~~
+
+The router's faults in ``erm_comm_table``, ``erm_coll_seq`` and ``erm_uxp``
+come from the abstract of ``fakeregfile_128x64``. Its signal pins are 24 nm
+squares on M4 at the macro's edge, and its power shapes on M4 start 48 nm
+inside that edge, level with about a third of the pins. A wire or via that
+reaches such a pin ends 24 nm or less from a power shape. The other kinds
+keep their power shapes 96 nm inside the edge, and the ten units that use
+only those kinds route with no fault.
+
+We tried a wider halo first (8 um on the pin side, 4 um above and below, 35%
+utilization) on ``erm_uxp``. After the second pass of detailed routing the
+router still counted 11,722 faults. Of these, 8,719 were spacing faults on M4
+within 0.1 um of a ``fakeregfile_128x64`` pin edge, spread over every
+orientation of the macro and not only where two pin edges faced each other,
+and 11,019 lay within 5 um of a macro. That run then ran out of memory on the
+shared machine during the third pass, so it has no final count. The halo went
+back to 2 um.
+
+The way out is to tile the two-port memories from ``fakeregfile_64x64`` and
+``fakeregfile_32x46`` alone. The wrapper keeps its ports and its one-cycle
+read, but in the table under Memory mapping the three tables of ``erm_uxp``
+grow from 128 macros to 288, those of ``erm_comm_table`` from 32 to 112 and
+those of ``erm_coll_seq`` from 6 to 16, with about 21,000 um2 more macro area
+in ``erm_uxp``. That change has not been made or laid out.
+
 Results
 -------
 
@@ -234,8 +353,8 @@ macros in the block                 380          380          ``make synth``
 area in the block (um2)             391,908      389,517      ``make synth``
 estimated setup slack of the block  5.5 ps       6.7 ps       ``make synth``
 layout of the whole block           not run      not run
-gate-level test of the netlist      not run      not run
-netlist reset from X                not run      not run
+top-level test on the netlist       pass         not run      ``make gate``
+netlist reset from X                pass         not run      ``make gate``
 =================================== ============ ============ ===============
 
 Each unit synthesized alone as a top gives the next table. Only the ALU,
@@ -259,6 +378,42 @@ erm_sq_fetch   14,440     14,440     5,703       8.3 ps        8.3 ps
 erm_uxp        218,011    218,011    82,755      42.8 ps       42.8 ps
 erm_watchdog   7,136      7,136      1,225       137.4 ps      137.4 ps
 ============== ========== ========== =========== ============= =============
+
+Netlist tests
+~~~~~~~~~~~~~
+
+``make gate`` runs the whole block's HPC netlist in the simulator with the
+kit's cell models, without their timing, and with the fakeram simulation
+models in place of the macros. Every flop and memory word starts unknown.
+
+The reset test (``dv/gate/tb_reset_x.sv``) holds ``rst_n`` low for four
+cycles and lets it go with every input idle. From the cycle the engine
+leaves reset, it checks every valid, ready and ``irq`` output for X in every
+cycle, and the address, length, strobe, last, user and response fields
+whenever their valid is high. After 400 cycles it reads ``STATUS`` over the
+register port, expects ``INIT_DONE`` and checks 100 more cycles. The same
+test runs on the RTL. A copy of it that never asserts ``rst_n`` fails on both,
+with X on the first cycle it checks.
+
+The top-level test ``p2_one_chunk`` then runs on the netlist with the
+unchanged testbench, two engine copies (``N_ENGINES`` set to 2) and the C
+reference model.
+
+=========================== ========== ================================= ==========
+Test                        Design     Result                            Wall time
+=========================== ========== ================================= ==========
+reset from X                RTL        pass, 6,541 output checks         1 s
+reset from X                netlist    pass, 6,541 output checks         40 s
+``p2_one_chunk``            netlist    pass, 2,040 cycles, 2 packets,    6.5 min
+                                       4 completions
+=========================== ========== ================================= ==========
+
+The netlist was synthesized from the tree before the two kill changes in
+``erm_uxp``, which keep every cycle at the unit's ports. The AI build's
+netlist has not been simulated.
+
+Layout
+~~~~~~
 
 Layout figures come from ``make pnr`` on the HPC build. Cells count the
 standard cells after repair, without fillers. Setup slack is the worst at
