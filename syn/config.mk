@@ -33,10 +33,3 @@ export POST_DETAIL_ROUTE_TCL = $(ERM_SYN_DIR)route_check.tcl
 
 # fakeram macros have no layout of their own
 export GDS_ALLOW_EMPTY = fake.*
-
-# The reorder buffer's macros need 50 ps of hold on their write data, and
-# detailed routing took up to 6 ps from the slack that repair saw after global
-# routing, so hold repair aims 20 ps above zero in this unit.
-ifeq ($(DESIGN_NAME),erm_dma)
-export HOLD_SLACK_MARGIN = 20
-endif
