@@ -301,11 +301,16 @@ them, and only the whole-block synthesis times them end to end:
 Layout settings
 ~~~~~~~~~~~~~~~
 
-Every unit is laid out with a 2 um halo around each macro and a core
-utilization of 45%. The DMA engine's reorder buffer needs 50 ps of hold at
-its write data pins, and detailed routing took up to 6 ps from the hold slack
-that repair saw after global routing, so hold repair in ``erm_dma`` aims
-20 ps above zero (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``).
+Every unit is laid out with a 2 um halo around each macro, a core
+utilization of 45% and hold repair aiming at zero slack. For the hold miss in
+``erm_dma`` we tried a hold margin of 20 ps (``HOLD_SLACK_MARGIN``) twice.
+Repair after the clock tree reached its limit of 58,733 hold buffers with
+-177.5 ps left, mostly at the first flops behind ``m_axi_rdata`` and at the
+write data of the host write buffer's macros. Repair after global routing
+started from -211.3 ps at ``dma_scr_wr`` and had reached -80.7 ps when the
+machine ran out of memory. The first attempt had also been stopped by the
+machine's memory, in the clock tree step. Neither reached detailed routing,
+so the margin was taken out again and the hold miss stands.
 
 Register-file pins
 ~~~~~~~~~~~~~~~~~~
@@ -439,13 +444,15 @@ erm_coll_seq    not run  30     not run     38.1 ps *    10.3 ps *   1,277  not 
 erm_uxp         not run  120    not run     -50.6 ps *   0.2 ps *    13,852 not run
 =============== ======== ====== =========== ============ =========== ====== ============
 
-Ten units pass. A star marks a slack after global routing, because those
-three layouts stopped before their final timing. Their router left DRC violations, nearly all of them within
-5 um of a macro edge, where rows of fakeregfile pins face each other across
-the 2 um halos. The router finished ``erm_coll_seq`` and ``erm_uxp`` with the
-violations, and extraction then refused the shorts. ``erm_comm_table``
-stopped in detailed routing with nets left open. Every signal net of the
-other units is routed. The failing paths are these.
+Ten units pass. The table comes from the tree before the kill changes in
+``erm_uxp`` and the input-to-output budgets above. A star marks a slack after
+global routing, because those three layouts stopped before their final
+timing. Their router left DRC violations, nearly all of them within 5 um of a
+macro edge, at the pins of ``fakeregfile_128x64`` (see Register-file pins).
+The router finished ``erm_coll_seq`` and ``erm_uxp`` with the violations, and
+extraction then refused the shorts. ``erm_comm_table`` stopped in detailed
+routing with nets left open. Every signal net of the other units is routed.
+The failing paths are these.
 
 ============== ======================= ======================================= ======= ========
 Unit           Start                   End                                     Corner  Slack
@@ -460,7 +467,23 @@ The ``erm_uxp`` path runs straight from an input to an output, so it has
 1,300 ps between the two port budgets. The ``erm_dma`` path is a hold miss
 at the 50 ps hold time of the macro's write data pins.
 
+A later run of ``erm_uxp`` with the first kill change (the steering compare)
+and the wider halo no longer missed on ``uxp_rx_beat_ready``. Its worst path
+after the clock tree was -19.3 ps and after global routing -15.2 ps, from
+``u_pool.filling_q[62]`` to ``uxp_comm_user_comm[0]``, before the later due
+time of the user events gave those outputs 150 ps more. The machine ran out
+of memory in its third pass of detailed routing. ``erm_uxp`` with both kill
+changes, ``erm_dma`` without a margin, and the AI build's ALU, sequencer and
+register block have not been laid out since.
+
 On 8 threads ``erm_coll_seq``, ``erm_uxp`` and ``erm_dma`` took 21 minutes
 of synthesis, layout and equivalence together, and the other eleven units
 25 minutes.
-``make synth`` takes about 25 minutes for both builds.
+``make synth`` takes about 25 minutes for both builds. On three threads of
+a shared machine, ``erm_uxp`` reached detailed routing after about 50 minutes,
+and three layouts of 3 to 5 GB were stopped when the machine ran out of
+memory.
+
+``make pnr`` proves the routed netlist of every finished layout equal to its
+RTL, so the ten passing units are proved. The three units with router faults
+and ``erm_dma``'s later runs did not reach that step.
