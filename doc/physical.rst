@@ -473,8 +473,8 @@ after the clock tree was -19.3 ps and after global routing -15.2 ps, from
 ``u_pool.filling_q[62]`` to ``uxp_comm_user_comm[0]``, before the later due
 time of the user events gave those outputs 150 ps more. The machine ran out
 of memory in its third pass of detailed routing. ``erm_uxp`` with both kill
-changes, ``erm_dma`` without a margin, and the AI build's ALU, sequencer and
-register block have not been laid out since.
+changes and ``erm_dma`` without a margin have not been laid out since, and
+the AI build's ALU, sequencer and register block have not been laid out.
 
 On 8 threads ``erm_coll_seq``, ``erm_uxp`` and ``erm_dma`` took 21 minutes
 of synthesis, layout and equivalence together, and the other eleven units
@@ -485,5 +485,6 @@ and three layouts of 3 to 5 GB were stopped when the machine ran out of
 memory.
 
 ``make pnr`` proves the routed netlist of every finished layout equal to its
-RTL, so the ten passing units are proved. The three units with router faults
-and ``erm_dma``'s later runs did not reach that step.
+RTL. In the table that is eleven units, the ten that pass and ``erm_dma``.
+The three units with router faults and the later runs of ``erm_uxp`` and
+``erm_dma`` did not reach that step.
