@@ -1,5 +1,9 @@
 // Host-packet return, realigned to line byte 0 with the last beat flagged. The reader holds a
-// packet back until its window is primed, so beats follow back to back.
+// packet back until its window is primed, so beats follow back to back. Every beat of a
+// request with failed or synthetic data is flagged, and its first beat waits until the
+// context shows as aborting, so the sequencer never sees the send end before the abort. A
+// payload whose context is aborting at its first beat is flagged whole, so no new packet of
+// an aborting context starts.
 module erm_dma_tx_path
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -9,27 +13,40 @@ module erm_dma_tx_path
 
     input  logic     info_push,
     input  realign_t info_realign,
+    input  ctx_id_t  info_ctx,
     output logic     info_space,
+
+    input logic [N_CTX-1:0] ctx_abort,
 
     input  logic  raw_valid,
     output logic  raw_ready,
     input  line_t raw_data,
     input  logic  raw_last,
+    input  logic  raw_err,
 
     output logic           dma_tx_beat_valid,
     input  logic           tx_dma_beat_ready,
     output erm_txrd_beat_t dma_tx_beat
 );
 
+  typedef struct packed {
+    ctx_id_t  ctx;
+    realign_t realign;
+  } info_t;
+
   logic           queue_valid;
-
   logic           queue_ready;
-
-  realign_t       queue_head;
-
+  info_t          queue_head;
   logic           info_valid;
   logic           info_ready;
-  realign_t       info;
+  info_t          info;
+  logic           beat_cur;
+  logic           beat_err;
+  logic           beat_hold;
+  logic           out_ready;
+  logic           err_q;
+  logic           first_q;
+  logic           abort_first;
   logic           beat_valid;
   logic           beat_ready;
   line_t          beat_data;
@@ -40,14 +57,14 @@ module erm_dma_tx_path
   /* verilator lint_off PINCONNECTEMPTY */
 
   erm_fifo #(
-      .data_t(realign_t),
+      .data_t(info_t),
       .DEPTH (32)
   ) u_info (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(info_push),
       .push_ready(info_space),
-      .push_data (info_realign),
+      .push_data ({info_ctx, info_realign}),
       .pop_valid (queue_valid),
       .pop_ready (queue_ready),
       .pop_data  (queue_head),
@@ -56,7 +73,7 @@ module erm_dma_tx_path
 
   // the settings come from a register, off the rotator's select path
   erm_pipe_reg #(
-      .data_t(realign_t)
+      .data_t(info_t)
   ) u_info_reg (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -73,7 +90,7 @@ module erm_dma_tx_path
       .rst_n      (rst_n),
       .param_valid(info_valid),
       .param_ready(info_ready),
-      .param      (info),
+      .param      (info.realign),
       .in_valid   (raw_valid),
       .in_ready   (raw_ready),
       .in_data    (raw_data),
@@ -81,19 +98,43 @@ module erm_dma_tx_path
       .out_valid  (beat_valid),
       .out_ready  (beat_ready),
       .out_data   (beat_data),
-      .out_last   (beat_last)
+      .out_last   (beat_last),
+      .out_cur    (beat_cur)
   );
+
+  assign abort_first = first_q && ctx_abort[info.ctx];
+  assign beat_err = err_q || (beat_cur && raw_err) || abort_first;
+  assign beat_hold = beat_valid && beat_err && !ctx_abort[info.ctx];
+  assign beat_ready = out_ready && !beat_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_q   <= 1'b0;
+      first_q <= 1'b1;
+    end else begin
+      if (beat_valid && beat_ready && beat_last) begin
+        err_q <= 1'b0;
+      end else if ((raw_valid && raw_ready && raw_err) ||
+                   (beat_valid && beat_ready && abort_first)) begin
+        err_q <= 1'b1;
+      end
+      if (beat_valid && beat_ready) begin
+        first_q <= beat_last;
+      end
+    end
+  end
 
   assign beat.data = beat_data;
   assign beat.last = beat_last;
+  assign beat.err  = beat_err;
 
   erm_pipe_reg #(
       .data_t(erm_txrd_beat_t)
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (beat_valid),
-      .in_ready (beat_ready),
+      .in_valid (beat_valid && !beat_hold),
+      .in_ready (out_ready),
       .in_data  (beat),
       .out_valid(dma_tx_beat_valid),
       .out_ready(tx_dma_beat_ready),
