@@ -249,26 +249,29 @@ slack, and the worst path from the kill to any output went from 103.7 ps to
 has not been run.
 
 The table gives the synthesis slack of the worst path of each pair, from
-``make synth`` on the HPC build with wires estimated by fan-out. Units that are
+``make synth`` on the HPC build with wires estimated by fan-out, on the
+current tree for ``erm_coll_seq``, ``erm_cq_writer``, ``erm_pkt_tx`` and
+``erm_regs`` and on the tree before the DMA engine's request drop for the
+others. Units that are
 not listed (``erm_alu``, ``erm_counters``, ``erm_dma``, ``erm_sq_fetch``,
 ``erm_watchdog``) have no such path.
 
 ============== ============================ ================================= ==========
 Unit           From                         To                                Slack
 ============== ============================ ================================= ==========
-erm_coll_seq   ``cq_seq_ready``             ``seq_cq_cpl``, ``_valid``        221.5 ps
-erm_coll_seq   ``comm_all_destroy_comm``    ``seq_comm_admit_valid``,         510.0 ps
-                                            ``seq_wd_start_valid``
-erm_coll_seq   ``scr_seq_free_pages``       ``seq_sq_free_pages``             1,189.1 ps
+erm_coll_seq   ``cq_seq_ready``             ``seq_cq_cpl``, ``_valid``        131.9 ps
+erm_coll_seq   ``scr_seq_free_pages``,      ``seq_comm_admit_valid``,         590.1 ps
+               ``comm_all_destroy_comm``    ``seq_wd_start_valid``
+erm_coll_seq   ``scr_seq_free_pages``       ``seq_sq_free_pages``             1,188.1 ps
 erm_combine    ``uxp_cmb_beat``             ``cmb_alu_left``, ``_right``,     71.5 ps
                                             ``_tag``
 erm_combine    ``scr_cmb_rd_data_valid``    ``cmb_scr_rd_valid``,             211.6 ps
                                             ``cmb_scr_rd_addr``
 erm_comm_table ``seq_comm_admit_valid``     ``comm_regs_cmd_ready``,          678.3 ps
                                             ``comm_seq_*_ready``
-erm_cq_writer  ``regs_cq_cfg``              ``cq_seq_ready``                  987.2 ps
+erm_cq_writer  ``regs_cq_cfg``              ``cq_seq_ready``                  937.8 ps
 erm_pkt_rx     ``cnt_rx_hold``              ``s_axis_rx_tready``              1,180.1 ps
-erm_pkt_tx     ``uxp_tx_ctl_valid``,        ``tx_*_ctl_ready``,               415.7 ps
+erm_pkt_tx     ``seq_tx_ctl_valid``,        ``tx_*_ctl_ready``,               360.1 ps
                ``dma_tx_beat_valid``        ``tx_dma_beat_ready``,
                                             ``tx_scr_rd_valid``
 erm_regs       ``rst_n``                    ``s_axil_awready``, ``wready``,   1,035.9 ps
@@ -294,8 +297,9 @@ them, and only the whole-block synthesis times them end to end:
   to its read readies,
 * ``regs_cq_cfg`` through ``erm_cq_writer`` to ``cq_seq_ready``, then through
   ``erm_coll_seq`` to ``seq_cq_cpl``,
-* ``comm_all_destroy_comm`` through ``erm_coll_seq`` to
-  ``seq_comm_admit_valid``, then through ``erm_comm_table`` to
+* ``scr_seq_free_pages`` or ``comm_all_destroy_comm`` through
+  ``erm_coll_seq`` to ``seq_comm_admit_valid``, then through
+  ``erm_comm_table`` to
   ``comm_regs_cmd_ready`` and ``comm_seq_*_ready``.
 
 Layout settings
@@ -352,37 +356,58 @@ The whole block needs about 7 GB of memory in synthesis.
 =================================== ============ ============ ===============
 Figure                              HPC build    AI build     Measured by
 =================================== ============ ============ ===============
-cells in the block                  948,162      930,616      ``make synth``
-registers in the block              187,796      185,334      ``make synth``
-macros in the block                 380          380          ``make synth``
-area in the block (um2)             391,908      389,517      ``make synth``
-estimated setup slack of the block  5.5 ps       6.7 ps       ``make synth``
+cells in the block                  948,182      not run      ``make synth``
+registers in the block              187,811      not run      ``make synth``
+macros in the block                 380          not run      ``make synth``
+area in the block (um2)             391,983      not run      ``make synth``
+estimated setup slack of the block  -2.0 ps      not run      ``make synth``
 layout of the whole block           not run      not run
 top-level test on the netlist       pass         not run      ``make gate``
 netlist reset from X                pass         not run      ``make gate``
 =================================== ============ ============ ===============
 
+The block figures come from the tree before the kill changes in ``erm_uxp``
+and before the DMA engine's request drop and error reports. By the estimate
+the block misses the clock by 2 ps, on a path in the ALU's FP64 adder from
+``small_aligned_q2`` to ``sum_q3``. Synthesis suggests its higher effort for
+a miss this small, at three to six times the run time, and that has not been
+tried.
+
+On the current tree synthesis of the block stops in both builds, and so does
+synthesis of ``erm_dma`` alone. The DMA engine's hold queue in the read
+response path (``u_rd_resp.u_hold``, an ``erm_fifo``) holds 8,448 bits, over
+the 4,096 bits that an array may keep in flops, and it is not behind a RAM
+wrapper.
+
 Each unit synthesized alone as a top gives the next table. Only the ALU,
-the sequencer and the register block differ between the builds. Every unit meets the clock by the estimate in both builds.
+the sequencer and the register block differ between the builds. A star marks
+a figure from the current tree. The others come from the tree before the
+DMA engine's request drop, whose changes also reach the common package, and
+``erm_uxp`` there already has both kill changes.
 
 ============== ========== ========== =========== ============= =============
 Unit           Cells HPC  Cells AI   Area (um2)  Slack HPC     Slack AI
 ============== ========== ========== =========== ============= =============
 erm_alu        159,144    145,951    21,995      12.9 ps       3.8 ps
-erm_coll_seq   125,491    126,667    26,149      0.1 ps        18.9 ps
+erm_coll_seq   127,532 *  126,411    26,330 *    3.2 ps *      43.2 ps
 erm_combine    32,898     32,898     6,536       34.8 ps       34.8 ps
-erm_comm_table 23,809     23,809     39,982      3.7 ps        3.7 ps
+erm_comm_table 23,980     23,980     39,999      12.0 ps       12.0 ps
 erm_counters   11,093     11,093     12,495      208.1 ps      208.1 ps
-erm_cq_writer  14,837     14,837     2,146       24.6 ps       24.6 ps
-erm_dma        237,383    237,383    84,725      91.8 ps       91.8 ps
+erm_cq_writer  15,024 *   15,024 *   2,167 *     20.0 ps *     20.0 ps *
+erm_dma        stops *    stops *
 erm_pkt_rx     31,605     31,605     4,645       66.3 ps       66.3 ps
-erm_pkt_tx     32,380     32,380     4,822       97.4 ps       97.4 ps
-erm_regs       16,884     16,827     2,671       459.7 ps      474.5 ps
+erm_pkt_tx     32,686 *   32,686 *   4,867 *     88.8 ps *     88.8 ps *
+erm_regs       17,801 *   17,789 *   2,820 *     392.1 ps *    537.6 ps *
 erm_scratch    32,082     32,082     98,128      32.0 ps       32.0 ps
-erm_sq_fetch   14,440     14,440     5,703       8.3 ps        8.3 ps
-erm_uxp        218,011    218,011    82,755      42.8 ps       42.8 ps
+erm_sq_fetch   15,787 *   15,787 *   5,812 *     1.1 ps *      1.1 ps *
+erm_uxp        216,127    216,127    82,516      54.2 ps       54.2 ps
 erm_watchdog   7,136      7,136      1,225       137.4 ps      137.4 ps
 ============== ========== ========== =========== ============= =============
+
+Every unit that synthesizes meets the clock by the estimate. The AI figures
+of ``erm_alu`` and ``erm_coll_seq`` come from the tree before the DMA
+engine's request drop, and those of units that do not differ between the
+builds are the HPC figures.
 
 Netlist tests
 ~~~~~~~~~~~~~
