@@ -242,16 +242,17 @@ of the contexts already being killed, a decoder and a second 64-way lookup.
 The steering logic now compares an incoming kill with the context of the
 receive it carries, and the vector of contexts being killed takes an incoming
 kill without first asking whether it repeats one, which adds nothing to that
-vector. Both give the same value in every cycle. In synthesis the worst path
-to ``uxp_rx_beat_ready`` now starts at ``regs_all_ctl`` with 518.4 ps of
-slack, and the worst path from the kill to any output went from 103.7 ps to
-373.2 ps (150 ps of that from the later due time of the user events). The layout of ``erm_uxp`` with these changes
-has not been run.
+vector. Both give the same value in every cycle. In synthesis of
+``erm_uxp`` on the same tree before and after the changes, the worst path to
+``uxp_rx_beat_ready`` now starts at ``regs_all_ctl`` with 518.4 ps of slack,
+and the worst path from the kill to any output went from 103.7 ps to
+373.2 ps (150 ps of that from the later due time of the user events). The
+layout of ``erm_uxp`` with these changes has not been run to the end.
 
 The table gives the synthesis slack of the worst path of each pair, from
 ``make synth`` on the HPC build with wires estimated by fan-out, on the
-current tree for ``erm_coll_seq``, ``erm_cq_writer``, ``erm_pkt_tx`` and
-``erm_regs`` and on the tree before the DMA engine's request drop for the
+current tree for ``erm_coll_seq``, ``erm_cq_writer``, ``erm_pkt_tx``,
+``erm_regs`` and ``erm_uxp`` and on the tree before the DMA engine's request drop for the
 others. Units that are
 not listed (``erm_alu``, ``erm_counters``, ``erm_dma``, ``erm_sq_fetch``,
 ``erm_watchdog``) have no such path.
@@ -279,9 +280,9 @@ erm_regs       ``rst_n``                    ``s_axil_awready``, ``wready``,   1,
 erm_scratch    ``cmb_scr_rd_addr``          ``scr_*_rd_ready``                47.5 ps
 erm_scratch    ``cmb_scr_wr_valid``,        ``scr_dma_wr_ready``,             1,142.7 ps
                ``seq_scr_free_valid``       ``scr_seq_alloc_ready``
-erm_uxp        ``seq_uxp_kill_*``           ``uxp_comm_user_*``,              373.2 ps
+erm_uxp        ``seq_uxp_kill_ctx``         ``uxp_comm_user_*``,              427.0 ps
                                             ``uxp_tx_send_valid``
-erm_uxp        ``regs_all_ctl``             ``uxp_rx_beat_ready``,            518.4 ps
+erm_uxp        ``regs_all_ctl``             ``uxp_rx_beat_ready``,            561.3 ps
                                             ``uxp_seq_post_ready``
 ============== ============================ ================================= ==========
 
@@ -356,34 +357,33 @@ The whole block needs about 7 GB of memory in synthesis.
 =================================== ============ ============ ===============
 Figure                              HPC build    AI build     Measured by
 =================================== ============ ============ ===============
-cells in the block                  948,182      not run      ``make synth``
+cells in the block                  947,084      not run      ``make synth``
 registers in the block              187,811      not run      ``make synth``
 macros in the block                 380          not run      ``make synth``
-area in the block (um2)             391,983      not run      ``make synth``
-estimated setup slack of the block  -2.0 ps      not run      ``make synth``
+area in the block (um2)             391,879      not run      ``make synth``
+estimated setup slack of the block  13.9 ps      not run      ``make synth``
 layout of the whole block           not run      not run
 top-level test on the netlist       pass         not run      ``make gate``
 netlist reset from X                pass         not run      ``make gate``
 =================================== ============ ============ ===============
 
-The block figures come from the tree before the kill changes in ``erm_uxp``
-and before the DMA engine's request drop and error reports. By the estimate
-the block misses the clock by 2 ps, on a path in the ALU's FP64 adder from
-``small_aligned_q2`` to ``sum_q3``. Synthesis suggests its higher effort for
-a miss this small, at three to six times the run time, and that has not been
-tried.
+The block figures come from the tree with both kill changes in ``erm_uxp``
+but before the DMA engine's request drop and error reports. The worst path
+by the estimate runs from the sequencer's context state through the kill to
+``u_uxp/u_pairs.done``. Before the kill changes the block missed the clock by
+2.0 ps (948,182 cells), on a path in the ALU's FP64 adder from
+``small_aligned_q2`` to ``sum_q3``.
 
 On the current tree synthesis of the block stops in both builds, and so does
 synthesis of ``erm_dma`` alone. The DMA engine's hold queue in the read
 response path (``u_rd_resp.u_hold``, an ``erm_fifo``) holds 8,448 bits, over
 the 4,096 bits that an array may keep in flops, and it is not behind a RAM
-wrapper.
+wrapper. The AI build's block was last synthesized before today's changes.
 
 Each unit synthesized alone as a top gives the next table. Only the ALU,
 the sequencer and the register block differ between the builds. A star marks
 a figure from the current tree. The others come from the tree before the
-DMA engine's request drop, whose changes also reach the common package, and
-``erm_uxp`` there already has both kill changes.
+DMA engine's request drop, whose changes also reach the common package.
 
 ============== ========== ========== =========== ============= =============
 Unit           Cells HPC  Cells AI   Area (um2)  Slack HPC     Slack AI
@@ -400,7 +400,7 @@ erm_pkt_tx     32,686 *   32,686 *   4,867 *     88.8 ps *     88.8 ps *
 erm_regs       17,801 *   17,789 *   2,820 *     392.1 ps *    537.6 ps *
 erm_scratch    32,082     32,082     98,128      32.0 ps       32.0 ps
 erm_sq_fetch   15,787 *   15,787 *   5,812 *     1.1 ps *      1.1 ps *
-erm_uxp        216,127    216,127    82,516      54.2 ps       54.2 ps
+erm_uxp        216,403 *  216,403 *  82,576 *    54.6 ps *     54.6 ps *
 erm_watchdog   7,136      7,136      1,225       137.4 ps      137.4 ps
 ============== ========== ========== =========== ============= =============
 
