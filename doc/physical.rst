@@ -363,7 +363,7 @@ macros in the block                 380          not run      ``make synth``
 area in the block (um2)             391,879      not run      ``make synth``
 estimated setup slack of the block  13.9 ps      not run      ``make synth``
 layout of the whole block           not run      not run
-top-level test on the netlist       pass         not run      ``make gate``
+top-level test on the netlist       see below    not run      ``make gate``
 netlist reset from X                pass         not run      ``make gate``
 =================================== ============ ============ ===============
 
@@ -439,8 +439,13 @@ reset from X                netlist    pass, 6,541 output checks         40 s
 =========================== ========== ================================= ==========
 
 The netlist was synthesized from the tree before the two kill changes in
-``erm_uxp``, which keep every cycle at the unit's ports. The AI build's
-netlist has not been simulated.
+``erm_uxp``, which keep every cycle at the unit's ports. On the netlist with
+both kill changes the reset test passes again (6,541 checks), but
+``p2_one_chunk`` no longer compiles. Since the bandwidth accounting, the
+top-level testbench reads signals inside the units (``u_dut.u_pkt_tx``,
+``u_dut.u_coll_seq`` and others) that a netlist does not keep, so
+``make gate`` fails until those reads can be left out for a netlist. The AI
+build's netlist has not been simulated.
 
 Layout
 ~~~~~~
