@@ -228,7 +228,9 @@ module erm_uxp
   // a kill for a context already being killed changes nothing
   assign kill_valid = seq_uxp_kill_valid && !killing_q[seq_uxp_kill_ctx];
   assign kill_hot = kill_valid ? (N_CTX'(1) << seq_uxp_kill_ctx) : '0;
-  assign ctx_killing = killing_q | kill_hot;
+  // A repeated kill adds nothing to ctx_killing, so the lookup in kill_valid is
+  // left out of it to shorten the paths from the kill input.
+  assign ctx_killing = killing_q | (seq_uxp_kill_valid ? (N_CTX'(1) << seq_uxp_kill_ctx) : '0);
 
   erm_uxp_match u_match (
       .clk                (clk),
@@ -312,7 +314,9 @@ module erm_uxp
       .start            (steer_start),
       .start_mode       (steer_mode),
       .start_recv       (steer_recv),
-      .ctx_killing      (ctx_killing),
+      .ctx_killing      (killing_q),
+      .kill_valid       (seq_uxp_kill_valid),
+      .kill_ctx         (seq_uxp_kill_ctx),
       .idle             (steer_idle),
       .rx_valid         (rx_uxp_beat_valid),
       .rx_first         (rx_uxp_beat.first),
