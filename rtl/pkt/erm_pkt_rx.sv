@@ -267,7 +267,7 @@ module erm_pkt_rx
     end
   end
 
-  // abort answer for a finished or aborted collective
+  // abort answer for a finished or aborted collective, from rank 0 as no context speaks for it
   always_comb begin
     ctl_answer = '0;
     ctl_answer.handle = user_q2;
@@ -276,7 +276,7 @@ module erm_pkt_rx
     ctl_answer.hdr.gen = hdr_q2.gen;
     ctl_answer.hdr.seq = hdr_q2.seq;
     ctl_answer.hdr.reason = ST_PEER_ABORT;
-    ctl_answer.hdr.src_rank = comm_rx_rsp.rank;
+    ctl_answer.hdr.src_rank = '0;
   end
 
   // pushes

@@ -48,6 +48,12 @@ module erm_pkt_rx_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     valid_q2 && first_q2 && !hdr_malformed_q2 && ctl_push |-> ctl_push_ready);
 
+  // an answer to data of a finished collective is an abort with reason PEER_ABORT from rank 0
+  a_ctl_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rx_tx_ctl_valid |-> (rx_tx_ctl.hdr.pkt_type == PKT_ABORT) &&
+      (rx_tx_ctl.hdr.reason == ST_PEER_ABORT) && (rx_tx_ctl.hdr.src_rank == '0));
+
   // intake rules
   a_ready_after_init :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(

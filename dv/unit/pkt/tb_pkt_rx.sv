@@ -311,7 +311,7 @@ module tb_pkt_rx;
         ctl.hdr.gen = hdr.gen;
         ctl.hdr.seq = hdr.seq;
         ctl.hdr.reason = ST_PEER_ABORT;
-        ctl.hdr.src_rank = state.rank;
+        ctl.hdr.src_rank = '0;
         expect_ctl.push_back(ctl);
       end else begin
         cnt.idx = CNT_STALE_DROP;
