@@ -171,9 +171,9 @@ errors, which are handled as described under Host memory errors.
 
 The engine reads only ring slots between head and tail, the source vectors and
 the destination vectors of live collectives. A read may cover the whole
-128-byte lines that hold those bytes. Destination chunks are read back after
-they have been written, because allgather forwards and post-fold sends take
-them from there. The engine writes only destination bytes and completion
+128-byte lines that hold those bytes. Destination chunks of the half that a
+survivor receives at the last allgather step are read back after they have
+been written, because post-fold sends take them from there. The engine writes only destination bytes and completion
 entries, with ``wstrb`` set for exactly those bytes. Software must leave the
 source unchanged and must not touch the destination from the doorbell until
 the completion. The destination may equal the source (in place). Any other
@@ -1153,7 +1153,8 @@ the last step survivor s holds the reduced block s.
 Allgather, step k (k = 0 to log2(p') − 1), uses mask m = 1 << k and partner s
 XOR m. Each survivor sends its current range and receives the partner's range
 without combining. Received blocks and the survivor's own reduced block are
-written to the destination.
+written to the destination. Blocks received before the last step are also
+kept in the survivor's scratch, and its later forwards are sent from there.
 
 With a fold, rank 2i + 1 sends the whole segment to rank 2i first, rank 2i
 combines it, and halving step 0 of rank 2i sends from and combines into that
@@ -1555,8 +1556,9 @@ A data packet for a live context is matched to the context's pairs by
 ``step`` and ``chunk``:
 
 * If the receive of that pair is posted, the payload is combined with the
-  context's partial, or written to the destination when the step only
-  gathers.
+  context's partial, or, when the step only gathers, stored in scratch and
+  written to the destination (steps before the last allgather step) or
+  written to the destination alone (the last step).
 * If that pair was already received, the packet is dropped and counted
   (``DUPLICATE``). It is never combined.
 * If its datatype, operation or ``payload_bytes`` differs from what the
@@ -1714,9 +1716,8 @@ What happens next depends on the client of the burst:
        may still be taken. Doorbells are still recorded.
        Writing ``SQ_CTRL`` with bit 0 set clears ``ERROR``, and the ring then
        fetches again from ``SQ_HEAD``.
-   * - load, host-sourced send payload (a resend and a post-fold or
-       allgather forward included), write-back, received payload written to
-       host
+   * - load, host-sourced send payload (a resend and a post-fold send
+       included), write-back, received payload written to host
      - The collective's context aborts with ``HOST_ERROR`` exactly as under
        Abort: abort packets to its partners, every page and pool block freed,
        and a completion with ``HOST_ERROR``. This holds even when every pair
