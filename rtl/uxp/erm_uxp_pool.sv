@@ -2,7 +2,7 @@
 // 64-entry flop CAM, and their payload lives in 1 KiB blocks of two one-port
 // line banks, linked in arrival order and taken one at a time while the packet
 // streams in. Admission reserves the whole payload against the free blocks and
-// the communicator's quota, and a freed entry returns its blocks at once.
+// the communicator's quota, and a freed entry returns its blocks once its fill is closed.
 // After a commit, entries of generations the commit retired are checked against
 // every live context key, one key a cycle, and those no context claims are freed
 // and counted as stale drops. Entries that arrive later for a retired generation
@@ -347,7 +347,10 @@ module erm_uxp_pool
 
   // frees: one entry a cycle, none while an admission counts a user up, and a stale entry only
   // when its count has room
-  assign free_pending = valid_q & (done_q | (doomed_q & ~filling_q & ~replaying_q));
+  // An entry still being filled keeps its slot until the last line, even when a claim has already
+  // released it. The fill takes a block per 1 KiB as it goes, and those blocks are returned only
+  // with their owner.
+  assign free_pending = valid_q & ~filling_q & (done_q | (doomed_q & ~replaying_q));
 
   always_comb begin
     free_id = '0;

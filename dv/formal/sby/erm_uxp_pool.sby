@@ -1,26 +1,21 @@
 [tasks]
 prove
-no_fill_release
 cover
 
 [options]
-prove: mode bmc
-prove: depth 10
-no_fill_release: mode prove
-no_fill_release: depth 2
+prove: mode prove
+prove: depth 2
 cover: mode cover
 cover: depth 14
 
 [engines]
-prove: abc bmc3
-no_fill_release: smtbmc bitwuzla
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
 !python3 shrink_pkg.py erm_pkg.sv erm_pkg_small.sv N_CTX=2 N_COMM=4 POOL_BLOCKS=4 POOL_LINES=32
 prove: read_slang erm_pkg_small.sv erm_fifo.sv erm_ram_1p.sv erm_uxp_pool.sv erm_uxp_pool_prop.sv --top erm_uxp_pool_prop
 cover: read_slang erm_pkg_small.sv erm_fifo.sv erm_ram_1p.sv erm_uxp_pool.sv erm_uxp_pool_prop.sv --top erm_uxp_pool_prop
-no_fill_release: read_slang -D NO_FILL_RELEASE erm_pkg_small.sv erm_fifo.sv erm_ram_1p.sv erm_uxp_pool.sv erm_uxp_pool_prop.sv --top erm_uxp_pool_prop
 prep -top erm_uxp_pool_prop
 
 [files]

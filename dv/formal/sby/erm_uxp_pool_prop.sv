@@ -213,8 +213,7 @@ module erm_uxp_pool_prop
   // blocks as its lines need. Payload lines follow their admission, the last
   // one or a broken one closing the packet, and a new packet is admitted only
   // once the last one is closed. A post claims a hit once, and a replay ends
-  // once. NO_FILL_RELEASE also keeps a claim that releases its entry away from
-  // an entry still being filled.
+  // once.
   assign admit_payload = (admit_blocks != '0);
   assign write_last    = write_broken || (lines_left_q == CHUNK_LINES_W'(1));
   assign claim_id      = hit_id_m1;
@@ -239,9 +238,6 @@ module erm_uxp_pool_prop
 
       // a replay reads every line, so it ends only after the last one is written
       if (replay_done_valid) assume (!(fill_open_q && fill_id_q == replay_done_id));
-`ifdef NO_FILL_RELEASE
-      if (claim_valid && claim_release) assume (!(fill_open_q && fill_id_q == claim_id));
-`endif
     end
   end
 
@@ -396,7 +392,7 @@ module erm_uxp_pool_prop
     a_done_apart :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(u_pool.done_q[e] && u_pool.replaying_q[e]) && (!replaying_q[e] || (claimed_q[e] && valid_q[e])) &&
-        (!u_pool.done_q[e] || (valid_q[e] && claimed_q[e] && !(fill_open_q && fill_id_q == e))));
+        (!u_pool.done_q[e] || (valid_q[e] && claimed_q[e])));
     a_replaying :
     assert property (@(posedge clk) disable iff (!rst_n) u_pool.replaying_q[e] == (valid_q[e] && replaying_q[e]));
   end
@@ -404,7 +400,15 @@ module erm_uxp_pool_prop
   assert property (@(posedge clk) disable iff (!rst_n) u_pool.fill_active_q == fill_open_q &&
       (!fill_open_q || (u_pool.fill_id_q == fill_id_q && u_pool.fill_line_q == line_q)));
 
+  // an entry released while it is filled keeps its slot until the last line
+  a_free_after_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) !free_valid || !(fill_open_q && fill_id_q == free_id));
+
   // reachability
+  c_release_filling :
+  cover property (@(posedge clk) disable iff (!rst_n) claim_valid && claim_release &&
+      fill_open_q && fill_id_q == claim_id);
+
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) held_q == '1 && free_valid);
 

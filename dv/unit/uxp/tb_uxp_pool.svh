@@ -33,6 +33,20 @@ task automatic run_pool();
   check(count_done(31, 0) == 1 && retries_seen.size() == 0, "pool: chased pair done");
   clear_seen();
 
+  // a post that contradicts an entry still being written releases it, and the entry keeps the
+  // blocks it takes until its last line is in
+  add_arrival(RXC_UNEXPECTED, 38, 5, 2, 4000, DT_INT32);
+  while (u_dut.u_pool.valid_q == '0) @(posedge clk);
+  post_queue.push_back(make_post(38, 0, 5, 6, 2, 4000, 1, 1));
+  while (post_queue.size() != 0) @(posedge clk);
+  repeat (3) @(posedge clk);
+  check(u_dut.u_pool.filling_q != '0, "pool: released entry still being written");
+  wait_idle(80);
+  check(abort_seen.size() == 1 && abort_seen[0].ctx == 38, "pool: mismatch during the write aborts");
+  check(u_dut.u_pool.valid_q == '0 && u_dut.u_pool.block_free_q == '1 &&
+        u_dut.u_pool.free_avail_q == 7'd64, "pool: released entry gives back every block");
+  clear_seen();
+
   // neighbouring cycles with room in the pool, in both orders
   pool_neighbour_case(32, 1);
   pool_neighbour_case(33, 0);
