@@ -84,6 +84,7 @@ module erm_uxp_pairs
   logic grant_valid;
   logic pick_valid_q;
   ctx_id_t pick_ctx_q;
+  logic [N_PAIRS-1:0] owe_row;
   logic [N_PAIRS-1:0] pick_row;
   pair_id_t pick_pair;
   logic [N_EVENTS-1:0] event_valid;
@@ -118,12 +119,15 @@ module erm_uxp_pairs
   assign up = owe_hot & ~sent_hot;
   assign down = sent_hot & ~owe_hot;
   assign finished = active_q & ~recv_wait_q & ~owed_low_q & ~owed_high_q;
-  assign pair_active = active_q;
 
   // A pair reported by the fast path leaves the active set a cycle later, and the picker does not
   // see it in that cycle. Leaving the kill out of the fast path's decision is safe because the
   // sequencer drops a killed context's events.
   assign fast_hot_q = slot_hot(fast_valid_q, fast_slot_q.ctx, fast_slot_q.pair);
+
+  // The matcher sees the pair gone in the cycle its fast report goes out, so no retry is accepted
+  // for a pair already reported done.
+  assign pair_active = active_q & ~fast_hot_q;
   assign finished_pick = finished & ~fast_hot_q;
   assign active_next = ((active_q & ~fast_hot_q) | init_hot) & ~kill_mask & ~done_hot;
   assign recv_wait_left = recv_wait_q & ~recv_hot;
@@ -221,7 +225,9 @@ module erm_uxp_pairs
     end
   end
 
-  assign pick_row = pick_valid_q ? finished_pick[pick_ctx_q*N_PAIRS+:N_PAIRS] : '0;
+  // A retry accepted in the pick cycle owes one more send, so its pair is left for a later pick.
+  assign owe_row  = (owe_valid && owe_ctx == pick_ctx_q) ? (N_PAIRS'(1) << owe_pair) : '0;
+  assign pick_row = pick_valid_q ? (finished_pick[pick_ctx_q*N_PAIRS+:N_PAIRS] & ~owe_row) : '0;
 
   always_comb begin
     pick_pair = '0;

@@ -18,6 +18,7 @@ module erm_uxp_pairs_chk
     input logic          [N_SLOTS-1:0] recv_wait_q,
     input logic          [N_SLOTS-1:0] owed_low_q,
     input logic          [N_SLOTS-1:0] owed_high_q,
+    input logic          [N_SLOTS-1:0] pair_active,
     input logic                        done_valid,
     input erm_dma_done_t               done
 );
@@ -65,8 +66,11 @@ module erm_uxp_pairs_chk
       !recv_wait_q[{done.ctx, done.pair}] && !owed_low_q[{done.ctx, done.pair}] &&
       !owed_high_q[{done.ctx, done.pair}]);
 
-  // A retry accepted in the cycle the picker takes its pair is not waited for.
+  // no retry accepted for a pair being reported
   a_retry_not_at_pick :
   assert property (owe_valid |-> !done_hot[{owe_ctx, owe_pair}]);
+
+  a_done_not_active :
+  assert property (done_valid |-> !pair_active[{done.ctx, done.pair}]);
 
 endmodule

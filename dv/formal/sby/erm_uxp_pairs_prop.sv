@@ -31,11 +31,8 @@ module erm_uxp_pairs_prop
     input logic          [SLOT_W-1:0] watch
 );
 
-  // only the reports are checked here
-  // verilator lint_off UNUSEDSIGNAL
   logic                        early_taken;
   logic          [N_SLOTS-1:0] pair_active;
-  // verilator lint_on UNUSEDSIGNAL
   logic                        done_valid;
   erm_dma_done_t               done;
 
@@ -114,14 +111,14 @@ module erm_uxp_pairs_prop
   // Matcher and sequencer contract. A pair is posted again only after its done
   // and never into a context being killed. A receive finishes once, by one
   // path, and a send leaves only while one is owed. A retry adds a send only
-  // to a live pair and never past three owed. A killed context has no events.
-  // NO_RETRY_RACE also keeps a retry away from the cycle its pair is picked.
+  // to a pair the unit shows active, and never past three owed. A killed
+  // context has no events.
   always_comb begin
     if (rst_n) begin
       if (init_valid)
         assume (!live_q[{init_slot.ctx, init_slot.pair}] && !(kill_valid && kill_ctx == init_slot.ctx));
       if (owe_valid)
-        assume (live_q[{owe_slot.ctx, owe_slot.pair}] && owed_q[{owe_slot.ctx, owe_slot.pair}] != 2'd3);
+        assume (pair_active[{owe_slot.ctx, owe_slot.pair}] && owed_q[{owe_slot.ctx, owe_slot.pair}] != 2'd3);
       if (sent_valid)
         assume (live_q[{sent.ctx, sent.pair}] && owed_q[{sent.ctx, sent.pair}] != 2'd0);
       if (match_done_valid)
@@ -131,9 +128,6 @@ module erm_uxp_pairs_prop
       if (hostwr_done_valid)
         assume (live_q[{hostwr_done.ctx, hostwr_done.pair}] && recv_wait_q[{hostwr_done.ctx, hostwr_done.pair}]);
       if (early_valid) assume (live_q[{early_slot.ctx, early_slot.pair}]);
-`ifdef NO_RETRY_RACE
-      if (owe_valid) assume (!u_pairs.done_hot[{owe_slot.ctx, owe_slot.pair}]);
-`endif
       assume ((hot(match_done_valid, match_done) & hot(cmb_done_valid, cmb_done)) == '0);
       assume ((hot(match_done_valid, match_done) & hot(hostwr_done_valid, hostwr_done)) == '0);
       assume ((hot(cmb_done_valid, cmb_done) & hot(hostwr_done_valid, hostwr_done)) == '0);
@@ -185,6 +179,10 @@ module erm_uxp_pairs_prop
 
   a_done_finished :
   assert property (@(posedge clk) disable iff (!rst_n) !done_valid || (done_hot & (finished | killed_q)) != '0);
+
+  a_owe_live :
+  assert property (@(posedge clk) disable iff (!rst_n) !owe_valid ||
+      (live_q[{owe_slot.ctx, owe_slot.pair}] && !done_hot[{owe_slot.ctx, owe_slot.pair}]));
 
   a_done_comes :
   assert property (@(posedge clk) disable iff (!rst_n) age_q < AGE_W'(REPORT_CYCLES));

@@ -13,3 +13,4 @@ rtl/uxp/erm_uxp.sv
 -f rtl/uxp/chk.f
 +incdir+dv/unit/uxp
 dv/unit/uxp/tb_uxp.sv
+dv/unit/uxp/tb_uxp_pairs.sv
