@@ -105,7 +105,9 @@ module erm_scratch_freelist
   logic    job_step;
   logic    job_last;
 
-  assign free_ready  = init_done_q && !job_busy_q;
+  // A free waits out the cycle the last page of the one before comes back, because a 0-page free
+  // taken then would share its done pulse.
+  assign free_ready  = init_done_q && !job_busy_q && !free_last_q1;
   assign alloc_ready = init_done_q && !job_busy_q && !free_valid;
   assign free_fire   = free_valid && free_ready;
   assign alloc_fire  = alloc_valid && alloc_ready;

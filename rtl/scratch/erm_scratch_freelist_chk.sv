@@ -17,7 +17,11 @@ module erm_scratch_freelist_chk
     input ctx_id_t job_ctx_q,
     input npages_t job_left_q,
     input npages_t free_pages,
-    input logic    map_rsp_valid
+    input logic    map_rsp_valid,
+    input logic    free_valid,
+    input logic    free_ready,
+    input logic    free_last_q1,
+    input logic    free_done_q
 );
 
   default clocking cb @(posedge clk);
@@ -77,5 +81,20 @@ module erm_scratch_freelist_chk
 
   list_matches_owners :
   assert property (free_seen == int'(fifo_count));
+
+  // every free taken gets a done of its own
+  int frees_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frees_open <= 0;
+    end else begin
+      frees_open <= frees_open + int'(free_valid && free_ready) - int'(free_done_q);
+    end
+  end
+
+  free_done_each :
+  assert property (frees_open == int'(job_busy_q && !job_alloc_q) + int'(free_last_q1) +
+                   int'(free_done_q));
 
 endmodule

@@ -538,6 +538,37 @@ module tb_scratch;
     directed_free(1);
   endtask
 
+  // A 1-page free, then a 0-page free offered from 0 to 3 cycles after the first is taken. One
+  // of the gaps puts the second in the cycle the first one's page comes back, and every free
+  // must still get a done of its own.
+  task automatic directed_free_pairs();
+    for (int gap = 0; gap < 4; gap++) begin
+      int waited;
+      directed_alloc(2, 1);
+      directed_alloc(3, 0);
+      ctx_state[2] = FREEING;
+      ctx_state[3] = FREEING;
+      seq_scr_free_valid <= 1'b1;
+      seq_scr_free <= '{ctx: ctx_id_t'(2), pages: npages_t'(1)};
+      do @(posedge clk); while (!scr_seq_free_ready);
+      seq_scr_free_valid <= 1'b0;
+      repeat (gap + 1) @(posedge clk);
+      seq_scr_free_valid <= 1'b1;
+      seq_scr_free <= '{ctx: ctx_id_t'(3), pages: npages_t'(0)};
+      do @(posedge clk); while (!scr_seq_free_ready);
+      seq_scr_free_valid <= 1'b0;
+      waited = 0;
+      while (free_queue.size() != 0 && waited < 20) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (free_queue.size() != 0) begin
+        $error("scratch: %0d of two frees left without a done, gap %0d", free_queue.size(), gap);
+        free_queue.delete();
+      end
+    end
+  endtask
+
   task automatic hold_idle();
     cmb_scr_rd_valid    <= 1'b0;
     dma_scr_rd_valid    <= 1'b0;
@@ -561,6 +592,7 @@ module tb_scratch;
     rst_n <= 1'b1;
     do @(posedge clk); while (!scr_all_init_done);
     directed_reuse();
+    directed_free_pairs();
     random_on = 1;
     repeat (RESET_AT) @(posedge clk);
 
