@@ -84,8 +84,9 @@ module erm_uxp_pairs
   logic grant_valid;
   logic pick_valid_q;
   ctx_id_t pick_ctx_q;
-  logic [N_PAIRS-1:0] owe_row;
   logic [N_PAIRS-1:0] pick_row;
+  logic pick_retried;
+  logic pick_take;
   pair_id_t pick_pair;
   logic [N_EVENTS-1:0] event_valid;
   erm_dma_done_t event_slot[N_EVENTS];
@@ -225,9 +226,7 @@ module erm_uxp_pairs
     end
   end
 
-  // A retry accepted in the pick cycle owes one more send, so its pair is left for a later pick.
-  assign owe_row  = (owe_valid && owe_ctx == pick_ctx_q) ? (N_PAIRS'(1) << owe_pair) : '0;
-  assign pick_row = pick_valid_q ? (finished_pick[pick_ctx_q*N_PAIRS+:N_PAIRS] & ~owe_row) : '0;
+  assign pick_row = pick_valid_q ? finished_pick[pick_ctx_q*N_PAIRS+:N_PAIRS] : '0;
 
   always_comb begin
     pick_pair = '0;
@@ -238,15 +237,20 @@ module erm_uxp_pairs
     end
   end
 
-  assign done_hot = slot_hot(pick_row != '0, pick_ctx_q, pick_pair);
+  // A retry accepted in the pick cycle owes one more send, so the pick is dropped and the pair
+  // waits for its resend. The retry comes late in the cycle from the match decision, so it
+  // cancels the pick rather than masking the row ahead of the pair search.
+  assign pick_retried = owe_valid && owe_ctx == pick_ctx_q && owe_pair == pick_pair;
+  assign pick_take = (pick_row != '0) && !pick_retried;
+  assign done_hot = slot_hot(pick_take, pick_ctx_q, pick_pair);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_valid <= 1'b0;
       done <= '0;
     end else begin
-      done_valid <= (pick_row != '0) || fast_valid;
-      done <= (pick_row != '0) ? '{ctx: pick_ctx_q, pair: pick_pair} : fast_slot;
+      done_valid <= pick_take || fast_valid;
+      done <= pick_take ? '{ctx: pick_ctx_q, pair: pick_pair} : fast_slot;
     end
   end
 
