@@ -85,6 +85,9 @@ module erm_uxp_pairs
   logic pick_valid_q;
   ctx_id_t pick_ctx_q;
   logic [N_PAIRS-1:0] pick_row;
+  logic [N_PAIRS-1:0] pick_rest;
+  pair_id_t pick_next_pair;
+  pair_id_t pick_taken_pair;
   logic pick_retried;
   logic pick_take;
   pair_id_t pick_pair;
@@ -226,23 +229,31 @@ module erm_uxp_pairs
     end
   end
 
-  assign pick_row = pick_valid_q ? finished_pick[pick_ctx_q*N_PAIRS+:N_PAIRS] : '0;
+  assign pick_row  = pick_valid_q ? finished_pick[pick_ctx_q*N_PAIRS+:N_PAIRS] : '0;
+
+  // lowest and second lowest finished pair of the row
+  assign pick_rest = pick_row & (pick_row - 1'b1);
 
   always_comb begin
     pick_pair = '0;
+    pick_next_pair = '0;
     for (int i = N_PAIRS - 1; i >= 0; i--) begin
       if (pick_row[i]) begin
         pick_pair = pair_id_t'(i);
       end
+      if (pick_rest[i]) begin
+        pick_next_pair = pair_id_t'(i);
+      end
     end
   end
 
-  // A retry accepted in the pick cycle owes one more send, so the pick is dropped and the pair
-  // waits for its resend. The retry comes late in the cycle from the match decision, so it
-  // cancels the pick rather than masking the row ahead of the pair search.
+  // A retry accepted in the pick cycle owes one more send, so its pair waits for the resend and
+  // the next finished pair of the row goes instead. Both pairs are found ahead of the retry,
+  // which comes late in the cycle from the match decision and only selects between them.
   assign pick_retried = owe_valid && owe_ctx == pick_ctx_q && owe_pair == pick_pair;
-  assign pick_take = (pick_row != '0) && !pick_retried;
-  assign done_hot = slot_hot(pick_take, pick_ctx_q, pick_pair);
+  assign pick_take = pick_retried ? (pick_rest != '0) : (pick_row != '0);
+  assign pick_taken_pair = pick_retried ? pick_next_pair : pick_pair;
+  assign done_hot = slot_hot(pick_take, pick_ctx_q, pick_taken_pair);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -250,7 +261,7 @@ module erm_uxp_pairs
       done <= '0;
     end else begin
       done_valid <= pick_take || fast_valid;
-      done <= pick_take ? '{ctx: pick_ctx_q, pair: pick_pair} : fast_slot;
+      done <= pick_take ? '{ctx: pick_ctx_q, pair: pick_taken_pair} : fast_slot;
     end
   end
 
