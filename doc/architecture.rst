@@ -321,6 +321,9 @@ posted-receive table and the pool keys. Each cycle one request goes through.
 * The decide stage forwards to the read stage behind it, so an arrival and a
   post of the same key in neighbouring cycles always see each other, and a
   post finds a pool entry that is still being written.
+* A post that contradicts its pool entry releases the entry and aborts the
+  context. An entry released while it is still being written is freed once
+  its last line is in, because the fill takes its blocks as the lines come.
 
 The stamp rule closes the last gap. A retry takes a few cycles to reach the
 control queue, while a released send might reach the packet builder sooner.

@@ -160,7 +160,8 @@ not show an event (the pool's frees and the block it takes), and to state the
 invariants that make an induction close, which are proved with the rest. The
 same properties are bound as concurrent assertions into the units (``*_chk.sv`` in the unit's ``chk.f``), so every unit test and
 top-level test checks them too, and ``make formal`` runs ``tb_seq``,
-``tb_uxp``, ``tb_dma`` and ``tb_scratch`` once more for that reason.
+``tb_uxp``, ``tb_uxp_pairs``, ``tb_dma`` and ``tb_scratch`` once more for that
+reason.
 
 Some proofs are bounded, because neither PDR nor induction closed within the
 time that CI allows. A bounded proof shows that no trace from reset of the
@@ -181,8 +182,8 @@ the depth of each.
        count equals the list less the pages reserved, and every job gets its
        done
      - 2 contexts, 4 pages, one read client
-     - bounded, 20 cycles with the page map port free of translations, and 16
-       cycles with free translations
+     - bounded, 20 cycles with the page map port free of translations, with
+       and without requests for 0 pages, and 16 cycles with free translations
    * - admission
      - no two admissions in adjacent cycles, and one allocation request for
        each admission, taken before the next (the context table's proofs
@@ -201,12 +202,11 @@ the depth of each.
      - bounded, 18 cycles
    * - unexpected pool
      - a block is taken only when free, the free map equals the blocks held by
-       live entries, an entry takes no more blocks than it reserved, and the
-       free blocks equal the total less the reservations and cover what is
-       still owed
+       live entries, an entry takes no more blocks than it reserved, an entry
+       is freed only once its fill has closed, and the free blocks equal the
+       total less the reservations and cover what is still owed
      - 4 entries, 4 blocks of 8 lines, 2 contexts, 4 communicators
-     - unbounded (2-induction), with no releasing claim on an entry still
-       being filled
+     - unbounded (2-induction)
    * - AR issuer
      - a read ID is taken only when free and is on the bus for one burst at a
        time, and a buffer block goes to one client and only when free
@@ -220,37 +220,41 @@ the depth of each.
      - bounded, 24 cycles
    * - pair state
      - every posted pair is reported done once, only when its receive is done
-       and no send is owed, and within ``4 * N_SLOTS + 4`` cycles of finishing
+       and no send is owed, and within ``4 * N_SLOTS + 4`` cycles of finishing,
+       and a retry is taken only for a pair not yet reported
      - 2 contexts, 2 pairs
-     - unbounded (PDR), with no retry in the cycle the picker takes its pair
+     - unbounded (PDR)
 
-Three jobs fail with a counterexample, and ``dv/formal/sby/known_failures.txt``
-lists them with their reasons. ``make formal`` counts such a task only while it
-fails as listed, and a listed task that passes fails the target until it leaves
-the list. Each is a fault of the RTL, and the table above also gives the proof
-of the remaining properties under the assumption that avoids it.
+A task that fails with a counterexample would be listed in
+``dv/formal/sby/known_failures.txt`` with its reason. ``make formal`` counts
+such a task only while it fails as listed, and a listed task that passes fails
+the target until it leaves the list. The list is empty today.
 
-===================================== ===================================================================
-Task                                  Counterexample
-===================================== ===================================================================
-``erm_scratch_pages/any_pages``       A free of 0 pages is taken in the cycle the last page of the
-                                      previous free comes back, and both frees share one done pulse.
-                                      The sequencer never frees 0 pages, because every collective takes
-                                      at least two chunk buffers, and the context table's checker
-                                      asserts that. ``tb_scratch`` does free 0 pages and meets this case.
-``erm_uxp_pool/prove``                A post claims an entry whose payload is still arriving and
-                                      releases it (a mismatch), so the entry is freed at once. The
-                                      blocks it takes for the rest of the payload have no owner and are
-                                      never freed, while the free count has already taken them back.
-``erm_uxp_pairs/prove``               A retry is accepted for a pair in the cycle the done picker takes
-                                      that pair. The pair is reported done with one resend still owed,
-                                      so the sequencer may reuse its source before the resend is read.
-===================================== ===================================================================
+The first runs of these proofs found three faults of the RTL, which are fixed.
+Each has a unit test that failed before the fix and passes with it, and a
+checker assertion that any other test meeting the case would trip.
 
-The pool's and the pair state's checkers assert the conditions that avoid the
-last two cases (``a_no_free_while_filling`` and ``a_retry_not_at_pick``), so a
-test that meets either one fails. No unit or top-level test met them in the
-runs listed under Results.
+=================================== ====================================================== ==========================
+Task                                Fault                                                  Unit test
+=================================== ====================================================== ==========================
+``erm_scratch_pages/any_pages``     A free of 0 pages taken in the cycle the last page of  ``tb_scratch``
+                                    the previous free came back shared its done pulse. A
+                                    free now waits out that cycle.
+``erm_uxp_pool/prove``              A post that released an entry still being filled       ``tb_uxp``
+                                    (a mismatch) freed it at once, and the blocks its
+                                    fill took afterwards had no owner while the free
+                                    count held them. The free now waits for the fill.
+``erm_uxp_pairs/prove``             A retry taken in the cycle the done picker took its    ``tb_uxp_pairs``
+                                    pair left the pair reported done with a resend owed.
+                                    The picker now skips that pair for the cycle. A pair
+                                    reported by the fast path also showed active in the
+                                    cycle of its done, so a retry could be taken after
+                                    the done. It now leaves the active set in that cycle.
+=================================== ====================================================== ==========================
+
+The checker assertions are ``free_done_each`` in the free list,
+``a_no_free_while_filling`` in the pool, and ``a_retry_not_at_pick`` and
+``a_done_not_active`` in the pair state.
 
 The match pipeline's harness watches one key, picked by free values in the
 first cycle, and stands in for the pool for that key, so an admission is seen
@@ -271,8 +275,8 @@ targets run outside CI until every unit runs at the top level.
 =================================== ================= ===============================================
 Check                               Target            Result
 =================================== ================= ===============================================
-20 proofs and 12 cover jobs         ``make formal``   17 proofs and all covers pass, 3 fail as listed
-10 assertion simulations            ``make formal``   all pass
+18 proofs and 12 cover jobs         ``make formal``   all pass
+11 assertion simulations            ``make formal``   all pass
 30 planted faults                   ``make mutants``  fails, 7 survivors and 2 time-outs
 Line and branch coverage            ``make coverage`` fails, 3 files below 90%
 =================================== ================= ===============================================

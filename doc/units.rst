@@ -104,7 +104,8 @@ virtual line). Virtual line ``v`` lies in page ``v / 8`` of the context's page
 map. ``seq_scr_alloc`` pops the requested number of pages into page-map
 entries 0 up to n-1 of the context and pulses ``scr_seq_alloc_done`` when they
 are in place. ``seq_scr_free`` pushes entries 0 up to n-1 back and pulses
-``scr_seq_free_done``. ``scr_seq_free_pages`` drops by n when an allocation is
+``scr_seq_free_done``. Every request gets a done pulse of its own, a request
+for 0 pages included. ``scr_seq_free_pages`` drops by n when an allocation is
 accepted and rises when pages are pushed back. The sequencer never asks for
 more pages than are free.
 
@@ -161,6 +162,9 @@ boundaries. ``tx_uxp_send_done`` pulses when the last beat of a send has left.
 combined and written (``cmb_uxp_done``) or written to host
 (``dma_uxp_hostwr_done``), its send and every resend owed have left, and no
 retry for it is open. Only then may the sequencer reuse the pair's source.
+A retry is taken for the pair only until its done pulses. One taken in the
+cycle the pair would be reported holds the done back until the resend has
+left.
 The sequencer marks a post with ``seq_uxp_post_early`` when it will answer
 the pair's done only with posts, never with a write-back or a free: a fold
 pair, a doubling step before the last and a halving step before the last.

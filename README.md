@@ -69,10 +69,11 @@ make lint elab test formal
 synthesis front end for latches, loops and undriven or multiply driven nets,
 `make test` runs every unit test, every top-level test against the C reference
 model and the model's arithmetic cross-check, and prints one tally, and
-`make formal` runs the proofs of the common FIFO, the arbiter and the ALU's
-latency. Outside CI, `make model` runs the Murphi protocol models,
-`make coverage` and `make mutants` grade the tests, and `make synth` and
-`make pnr` run synthesis and layout.
+`make formal` runs the proofs of the common FIFO, the arbiter, the ALU's
+latency and the invariants of the engine's own units. Outside CI,
+`make model` runs the Murphi protocol models, `make coverage` and
+`make mutants` grade the tests, and `make synth` and `make pnr` run synthesis
+and layout.
 
 ## Measured results
 
@@ -88,7 +89,7 @@ latency. Outside CI, `make model` runs the Murphi protocol models,
 | destroy of 64 contexts of a 4,096-rank communicator to the last abort completion | at most 512 cycles | 275 cycles | `make test` (unit/seq) |
 | line and branch coverage of the RTL | 90% | 98.4% of lines, 98.7% of branches overall, three files below 90% | `make coverage` |
 | planted faults | every one killed or proved equivalent, at most two waived | 25 killed, 3 survived, 1 proved equivalent, 1 waived | `make mutants` |
-| proofs | all pass | 8 proofs, 5 covers, 6 simulations pass | `make formal` |
+| proofs | all pass | 18 proofs, 12 covers, 11 simulations pass | `make formal` |
 | synthesis, HPC build, ASAP7 slow corner at 2.5 ns | no negative slack | about 948,000 cells and 380 macros, worst setup slack +5.5 ps by synthesis's estimate with buffered nets and a clock tree (not a layout result) | `make synth` |
 
 | layout unit by unit, HPC build, both corners | every net routed, no DRC violation, no negative slack, routed netlist equal to its RTL | 10 of 14 units pass; erm_dma misses hold by 5.7 ps; erm_comm_table, erm_coll_seq and erm_uxp end with router DRC violations at their register-file macros | `make pnr` |
