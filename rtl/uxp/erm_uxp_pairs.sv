@@ -85,6 +85,11 @@ module erm_uxp_pairs
   logic pick_valid_q;
   ctx_id_t pick_ctx_q;
   logic [N_PAIRS-1:0] pick_row;
+  logic [N_PAIRS-1:0] pick_rest;
+  pair_id_t pick_next_pair;
+  pair_id_t pick_taken_pair;
+  logic pick_retried;
+  logic pick_take;
   pair_id_t pick_pair;
   logic [N_EVENTS-1:0] event_valid;
   erm_dma_done_t event_slot[N_EVENTS];
@@ -118,12 +123,15 @@ module erm_uxp_pairs
   assign up = owe_hot & ~sent_hot;
   assign down = sent_hot & ~owe_hot;
   assign finished = active_q & ~recv_wait_q & ~owed_low_q & ~owed_high_q;
-  assign pair_active = active_q;
 
   // A pair reported by the fast path leaves the active set a cycle later, and the picker does not
   // see it in that cycle. Leaving the kill out of the fast path's decision is safe because the
   // sequencer drops a killed context's events.
   assign fast_hot_q = slot_hot(fast_valid_q, fast_slot_q.ctx, fast_slot_q.pair);
+
+  // The matcher sees the pair gone in the cycle its fast report goes out, so no retry is accepted
+  // for a pair already reported done.
+  assign pair_active = active_q & ~fast_hot_q;
   assign finished_pick = finished & ~fast_hot_q;
   assign active_next = ((active_q & ~fast_hot_q) | init_hot) & ~kill_mask & ~done_hot;
   assign recv_wait_left = recv_wait_q & ~recv_hot;
@@ -221,26 +229,39 @@ module erm_uxp_pairs
     end
   end
 
-  assign pick_row = pick_valid_q ? finished_pick[pick_ctx_q*N_PAIRS+:N_PAIRS] : '0;
+  assign pick_row  = pick_valid_q ? finished_pick[pick_ctx_q*N_PAIRS+:N_PAIRS] : '0;
+
+  // lowest and second lowest finished pair of the row
+  assign pick_rest = pick_row & (pick_row - 1'b1);
 
   always_comb begin
     pick_pair = '0;
+    pick_next_pair = '0;
     for (int i = N_PAIRS - 1; i >= 0; i--) begin
       if (pick_row[i]) begin
         pick_pair = pair_id_t'(i);
       end
+      if (pick_rest[i]) begin
+        pick_next_pair = pair_id_t'(i);
+      end
     end
   end
 
-  assign done_hot = slot_hot(pick_row != '0, pick_ctx_q, pick_pair);
+  // A retry accepted in the pick cycle owes one more send, so its pair waits for the resend and
+  // the next finished pair of the row goes instead. Both pairs are found ahead of the retry,
+  // which comes late in the cycle from the match decision and only selects between them.
+  assign pick_retried = owe_valid && owe_ctx == pick_ctx_q && owe_pair == pick_pair;
+  assign pick_take = pick_retried ? (pick_rest != '0) : (pick_row != '0);
+  assign pick_taken_pair = pick_retried ? pick_next_pair : pick_pair;
+  assign done_hot = slot_hot(pick_take, pick_ctx_q, pick_taken_pair);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_valid <= 1'b0;
       done <= '0;
     end else begin
-      done_valid <= (pick_row != '0) || fast_valid;
-      done <= (pick_row != '0) ? '{ctx: pick_ctx_q, pair: pick_pair} : fast_slot;
+      done_valid <= pick_take || fast_valid;
+      done <= pick_take ? '{ctx: pick_ctx_q, pair: pick_taken_pair} : fast_slot;
     end
   end
 
