@@ -4,7 +4,8 @@ Design review
 Rows 1 to 12 are the faults found when the plan was first reviewed, rows
 13 to 18 those found when the fixed plan was reviewed again, and rows 19 to 22
 those found in the change that keeps allgather blocks in scratch and splits the
-send queue. Each row gives a
+send queue. Rows 23 to 26 were found in the change that sends an aborted
+context's abort packets after its completion. Each row gives a
 case that fails, how bad it is, what changed, and the test or run that covers
 it. A test marked "not yet written" is the one we intend to add under that
 name.
@@ -227,3 +228,44 @@ name.
      - low
      - The budget takes the header and control beats the test counts.
      - top-level test ``bandwidth``
+   * - 23
+     - A destroy of 64 contexts on a 4,096-rank communicator with a
+       ``DRAIN_QUIET`` of 300. Every abort completion is posted about 450
+       cycles after the destroy, but the abort packets leave over about
+       1,536 cycles. Software re-creates the communicator and wraps the
+       generation back within about 600 cycles, and a late abort packet of
+       the old (g, s) aborts the new (g, s) at a peer.
+     - high
+     - A context that owes abort packets still counts as a user of its
+       generation, and a commit that creates its communicator again waits at
+       its ring head until the old incarnation's contexts and pool entries are
+       gone.
+     - communicator table and sequencer unit tests (``unit/comm``,
+       ``unit/seq``), top-level test ``reconfig``
+   * - 24
+     - A destroyed context's scratch send waits in the packet builder's queue
+       behind a host send of another communicator and six more sends. Its
+       kill is answered only when that send has left, about 900 to 1,400
+       cycles later, past the 512-cycle bound.
+     - medium
+     - Not fixed. A queued send of an aborting context should be dropped at
+       the head without its payload. Listed as a known issue.
+     - top-level test ``reconfig`` (seeds 1 to 5) measures every destroy
+   * - 25
+     - The completion and drop terms of the destroy budget assumed that the
+       aborted contexts win every issue cycle that abort packets leave free.
+       Shared round robin with 32 streaming contexts, 64 completions alone
+       would take 640 cycles.
+     - medium
+     - Completions go ahead of posts, loads and write-backs in the issue
+       pipeline, and abort packets take at most every second cycle.
+     - sequencer unit test (64-context destroy, 275 cycles), top-level test
+       ``destroy_p4096``
+   * - 26
+     - The message model freed, at a commit, pool entries of older
+       generations that a live collective would still claim, so a liveness
+       failure could be false.
+     - low
+     - The model frees only entries that no live context will claim, and its
+       commit rule is written beside it.
+     - ``make model``
