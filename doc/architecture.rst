@@ -329,6 +329,18 @@ next burst, and its remaining bursts retire at once while their lines are read
 from scratch and thrown away. Host payload reads come back with every beat
 flagged, and the packet builder consumes them without sending a packet.
 
+Work that the sequencer has queued but not yet issued can also wait a long
+time, because a write-back or load may sit behind loads of other contexts that
+the DMA load port takes only as reorder-buffer space frees. So the work queue
+keeps two counts per context for its loads and for its write-backs, one of
+live items and one of dead items. When a context aborts, its live count is
+taken off its open work in one step and added to its dead count, one aborting
+context a cycle. An item whose context still has dead items is skipped when it
+reaches the head, without being issued or counted again. Dead items are always
+the oldest items of their context, so a context that is admitted again before
+its dead items have left never loses a new one. Posts of an aborting context
+are still dropped at the head of the post queue.
+
 Host memory errors
 ~~~~~~~~~~~~~~~~~~
 

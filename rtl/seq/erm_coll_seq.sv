@@ -204,9 +204,10 @@ module erm_coll_seq
   ctx_id_t                       post_retire_ctx;
   logic                          load_drop_valid;
   ctx_id_t                       load_drop_ctx;
-  count_t                        load_drop_count;
+  logic         [      PAGE_W:0] load_drop_count;
   logic                          wb_drop_valid;
   ctx_id_t                       wb_drop_ctx;
+  logic         [      PAGE_W:0] wb_drop_count;
   logic                          post_early;
   logic                          post_push;
   post_item_t                    post_item;
@@ -494,7 +495,8 @@ module erm_coll_seq
       .load_drop_ctx    (load_drop_ctx),
       .load_drop_count  (load_drop_count),
       .wb_drop_valid    (wb_drop_valid),
-      .wb_drop_ctx      (wb_drop_ctx)
+      .wb_drop_ctx      (wb_drop_ctx),
+      .wb_drop_count    (wb_drop_count)
   );
 
   erm_seq_sched u_sched (
@@ -558,6 +560,7 @@ module erm_coll_seq
       .load_drop_count  (load_drop_count),
       .wb_drop_valid    (wb_drop_valid),
       .wb_drop_ctx      (wb_drop_ctx),
+      .wb_drop_count    (wb_drop_count),
       .post_valid       (post_valid),
       .post_live        (post_live),
       .post             (post),

@@ -50,18 +50,19 @@ module erm_seq_start
     input logic    [N_PAIRS-1:0] free_slot_mask,
 
     // open work
-    input logic          add_valid,
-    input ctx_id_t       add_ctx,
-    input logic    [6:0] add_amount,
-    input logic          done_valid,
-    input ctx_id_t       done_ctx,
-    input logic          post_retire_valid,
-    input ctx_id_t       post_retire_ctx,
-    input logic          load_drop_valid,
-    input ctx_id_t       load_drop_ctx,
-    input count_t        load_drop_count,
-    input logic          wb_drop_valid,
-    input ctx_id_t       wb_drop_ctx
+    input logic               add_valid,
+    input ctx_id_t            add_ctx,
+    input logic    [     6:0] add_amount,
+    input logic               done_valid,
+    input ctx_id_t            done_ctx,
+    input logic               post_retire_valid,
+    input ctx_id_t            post_retire_ctx,
+    input logic               load_drop_valid,
+    input ctx_id_t            load_drop_ctx,
+    input logic    [PAGE_W:0] load_drop_count,
+    input logic               wb_drop_valid,
+    input ctx_id_t            wb_drop_ctx,
+    input logic    [PAGE_W:0] wb_drop_count
 );
 
   localparam int unsigned INFLIGHT_W = PAIR_W + 1;
@@ -224,7 +225,7 @@ module erm_seq_start
     assign pending_sub = PENDING_W'(done_valid && (done_ctx == ctx_id_t'(c))) +
         PENDING_W'(post_retire_valid && (post_retire_ctx == ctx_id_t'(c))) +
         ((load_drop_valid && (load_drop_ctx == ctx_id_t'(c))) ? PENDING_W'(load_drop_count) : '0) +
-        PENDING_W'(wb_drop_valid && (wb_drop_ctx == ctx_id_t'(c)));
+        ((wb_drop_valid && (wb_drop_ctx == ctx_id_t'(c))) ? PENDING_W'(wb_drop_count) : '0);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

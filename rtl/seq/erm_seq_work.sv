@@ -2,8 +2,10 @@
 //
 // Each queue head hands one item per cycle to the issue pipeline. A segment
 // walk at the post queue head expands into one pair per cycle, and a load
-// item into its run of loads. Work of an aborting context is dropped at the
-// head. While the post queue is empty, a post that the scheduler forms in
+// item into its run of loads. Loads and write-backs of an aborting context are
+// counted done as soon as it aborts, wherever they sit, and skipped when they
+// reach the head. Posts of an aborting context are dropped at the head. While
+// the post queue is empty, a post that the scheduler forms in
 // stage 1 goes to the issue pipeline in the same cycle instead of the queue.
 module erm_seq_work
   import erm_pkg::*;
@@ -28,13 +30,14 @@ module erm_seq_work
     output logic       load_room,
 
     // retired and dropped work
-    output logic    post_retire_valid,
-    output ctx_id_t post_retire_ctx,
-    output logic    load_drop_valid,
-    output ctx_id_t load_drop_ctx,
-    output count_t  load_drop_count,
-    output logic    wb_drop_valid,
-    output ctx_id_t wb_drop_ctx,
+    output logic               post_retire_valid,
+    output ctx_id_t            post_retire_ctx,
+    output logic               load_drop_valid,
+    output ctx_id_t            load_drop_ctx,
+    output logic    [PAGE_W:0] load_drop_count,
+    output logic               wb_drop_valid,
+    output ctx_id_t            wb_drop_ctx,
+    output logic    [PAGE_W:0] wb_drop_count,
 
     // to the issue pipeline
     output logic       post_valid,
@@ -55,6 +58,8 @@ module erm_seq_work
   localparam int unsigned WORK_DEPTH = N_PAGES;
   localparam int unsigned POST_ITEM_W = $bits(post_item_t);
   localparam int unsigned WB_ITEM_W = $bits(wb_item_t);
+
+  typedef logic [PAGE_W:0] drop_t;
 
   logic                                  post_q_push;
   logic                                  post_q_valid;
@@ -78,7 +83,8 @@ module erm_seq_work
   logic                                  load_q_valid;
   logic                                  load_q_ready;
   load_item_t                            load_q_item;
-  logic                                  load_drop;
+  logic                                  load_dead;
+  logic                                  load_hold;
   block_t                                load_index_q;
   logic                                  load_last;
   logic       [$clog2(LOAD_DEPTH+1)-1:0] load_fill;
@@ -87,7 +93,21 @@ module erm_seq_work
   logic                                  wb_q_ready;
   logic       [           WB_ITEM_W-1:0] wb_q_raw;
   wb_item_t                              wb_q_item;
-  logic                                  wb_drop;
+  logic                                  wb_dead;
+  logic                                  wb_hold;
+
+  drop_t                                 load_live_q     [N_CTX];
+  drop_t                                 load_dead_q     [N_CTX];
+  logic       [               N_CTX-1:0] load_dead_any;
+  logic       [               N_CTX-1:0] load_sweep_want;
+  logic                                  load_sweep;
+  ctx_id_t                               load_sweep_ctx;
+  drop_t                                 wb_live_q       [N_CTX];
+  drop_t                                 wb_dead_q       [N_CTX];
+  logic       [               N_CTX-1:0] wb_dead_any;
+  logic       [               N_CTX-1:0] wb_sweep_want;
+  logic                                  wb_sweep;
+  ctx_id_t                               wb_sweep_ctx;
 
   // Queue room is watched by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -192,11 +212,17 @@ module erm_seq_work
       .fill_count(load_fill)
   );
 
+  // Loads of an aborting context already in the queue stay there but are
+  // counted done at once and skipped at the head. A head item of an aborting
+  // context that is not yet counted waits for its sweep, which takes at most
+  // one cycle per aborting context.
+  assign load_dead = load_q_valid && load_dead_any[load_q_item.ctx];
+  assign load_hold = load_q_valid && !load_dead && ctx_abort[load_q_item.ctx];
+
   // the chunks of a run start aligned to its length
-  assign load_drop = load_q_valid && ctx_abort[load_q_item.ctx];
   assign load_last = (count_t'(load_index_q) + 1'b1) == load_q_item.count;
-  assign load_q_ready = load_drop || (load_ready && load_last);
-  assign load_valid = load_q_valid && !load_drop;
+  assign load_q_ready = load_dead || (load_ready && load_last);
+  assign load_valid = load_q_valid && !load_dead && !load_hold;
   assign load_ctx = load_q_item.ctx;
   assign load_chunk = load_q_item.chunk | chunk_t'(load_index_q);
   assign load_buf = load_q_item.buffer + load_index_q;
@@ -211,9 +237,63 @@ module erm_seq_work
     end
   end
 
-  assign load_drop_valid = load_drop;
-  assign load_drop_ctx   = load_q_item.ctx;
-  assign load_drop_count = load_q_item.count - count_t'(load_index_q);
+  always_comb begin
+    load_sweep_ctx = '0;
+    for (int c = N_CTX - 1; c >= 0; c--) begin
+      if (load_sweep_want[c]) begin
+        load_sweep_ctx = ctx_id_t'(c);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < N_CTX; c++) begin : g_load_count
+    logic   here_push;
+    logic   here_issue;
+    logic   here_sweep;
+    logic   here_skip;
+    drop_t  push_amount;
+    drop_t  skip_amount;
+    count_t left;
+
+    assign here_push = load_push && (load_item.ctx == ctx_id_t'(c));
+    assign here_issue = load_ready && (load_q_item.ctx == ctx_id_t'(c));
+    assign here_sweep = load_sweep && (load_sweep_ctx == ctx_id_t'(c));
+    assign here_skip = load_dead && (load_q_item.ctx == ctx_id_t'(c));
+    assign push_amount = here_push ? drop_t'(load_item.count) : '0;
+    assign left = load_q_item.count - count_t'(load_index_q);
+    assign skip_amount = here_skip ? drop_t'(left) : '0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        load_live_q[c] <= '0;
+        load_dead_q[c] <= '0;
+      end else begin
+        load_live_q[c] <= (here_sweep ? '0 : load_live_q[c] - drop_t'(here_issue)) + push_amount;
+        load_dead_q[c] <= load_dead_q[c] + (here_sweep ? load_live_q[c] : '0) - skip_amount;
+      end
+    end
+
+    assign load_dead_any[c]   = (load_dead_q[c] != '0);
+    assign load_sweep_want[c] = ctx_abort[c] && (load_live_q[c] != '0);
+  end
+
+  assign load_sweep = |load_sweep_want;
+
+  // the sweep is reported a cycle late to keep the pick off the count adders
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_drop_valid <= 1'b0;
+    end else begin
+      load_drop_valid <= load_sweep;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_sweep) begin
+      load_drop_ctx   <= load_sweep_ctx;
+      load_drop_count <= load_live_q[load_sweep_ctx];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Write-backs
@@ -235,11 +315,64 @@ module erm_seq_work
   );
 
   assign wb_q_item = wb_item_t'(wb_q_raw);
-  assign wb_drop = wb_q_valid && ctx_abort[wb_q_item.ctx];
-  assign wb_q_ready = wb_drop || wb_ready;
-  assign wb_valid = wb_q_valid && !wb_drop;
+
+  // dead and waiting items as for the loads
+  assign wb_dead = wb_q_valid && wb_dead_any[wb_q_item.ctx];
+  assign wb_hold = wb_q_valid && !wb_dead && ctx_abort[wb_q_item.ctx];
+  assign wb_q_ready = wb_dead || wb_ready;
+  assign wb_valid = wb_q_valid && !wb_dead && !wb_hold;
   assign wb = wb_q_item;
-  assign wb_drop_valid = wb_drop;
-  assign wb_drop_ctx = wb_q_item.ctx;
+
+  always_comb begin
+    wb_sweep_ctx = '0;
+    for (int c = N_CTX - 1; c >= 0; c--) begin
+      if (wb_sweep_want[c]) begin
+        wb_sweep_ctx = ctx_id_t'(c);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < N_CTX; c++) begin : g_wb_count
+    logic here_push;
+    logic here_issue;
+    logic here_sweep;
+    logic here_skip;
+
+    assign here_push  = wb_push && (wb_item.ctx == ctx_id_t'(c));
+    assign here_issue = wb_ready && (wb_q_item.ctx == ctx_id_t'(c));
+    assign here_sweep = wb_sweep && (wb_sweep_ctx == ctx_id_t'(c));
+    assign here_skip  = wb_dead && (wb_q_item.ctx == ctx_id_t'(c));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wb_live_q[c] <= '0;
+        wb_dead_q[c] <= '0;
+      end else begin
+        wb_live_q[c] <= (here_sweep ? '0 : wb_live_q[c] - drop_t'(here_issue)) + drop_t'(here_push);
+        wb_dead_q[c] <= wb_dead_q[c] + (here_sweep ? wb_live_q[c] : '0) - drop_t'(here_skip);
+      end
+    end
+
+    assign wb_dead_any[c]   = (wb_dead_q[c] != '0);
+    assign wb_sweep_want[c] = ctx_abort[c] && (wb_live_q[c] != '0);
+  end
+
+  assign wb_sweep = |wb_sweep_want;
+
+  // the sweep is reported a cycle late to keep the pick off the count adders
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_drop_valid <= 1'b0;
+    end else begin
+      wb_drop_valid <= wb_sweep;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wb_sweep) begin
+      wb_drop_ctx   <= wb_sweep_ctx;
+      wb_drop_count <= wb_live_q[wb_sweep_ctx];
+    end
+  end
 
 endmodule

@@ -13,7 +13,11 @@ module erm_seq_work_chk
     input logic       load_q_room,
     input load_item_t load_item,
     input logic       direct_take,
-    input logic       post_q_valid
+    input logic       post_q_valid,
+    input logic       load_dead,
+    input logic       load_ready,
+    input logic       wb_dead,
+    input logic       wb_ready
 );
 
   // work queues hold every chunk in flight
@@ -32,5 +36,11 @@ module erm_seq_work_chk
   // a post taken directly never passes a queued one
   a_direct_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) direct_take |-> !post_q_valid);
+
+  // a skipped item never issues
+  a_load_dead_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) load_dead |-> !load_ready);
+  a_wb_dead_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_dead |-> !wb_ready);
 
 endmodule
