@@ -8,7 +8,7 @@ BUILD_DIR := build
 PYTHON ?= python3
 VENV := $(BUILD_DIR)/venv
 
-.PHONY: all lint elab test model mutants coverage formal clean
+.PHONY: all lint elab test model mutants coverage functional regress formal clean
 
 all: lint elab test
 
@@ -35,6 +35,9 @@ $(VENV)/stamp: dv/scripts/requirements.txt
 # unit and top-level tests, then the model's arithmetic against the Python references
 test: $(VENV)/stamp
 	$(PYTHON) dv/scripts/run_tests.py --sim "$(SIM)" --build $(BUILD_DIR)/test $(if $(ONLY),--only '$(ONLY)')
+	$(if $(ONLY),,mkdir -p $(BUILD_DIR)/dv && cc -std=c99 -O2 -I include -I dv/model dv/model/erm_model.c \
+	  dv/model/erm_model_test.c -o $(BUILD_DIR)/dv/erm_model_test -lm && $(BUILD_DIR)/dv/erm_model_test)
+	$(if $(ONLY),,$(VENV)/bin/python dv/scripts/check_arith.py --build $(BUILD_DIR)/dv/model)
 
 # planted faults, each in its own copy of rtl/, against the test named in the table
 mutants:
@@ -44,6 +47,22 @@ mutants:
 # line and branch coverage of the unit and top-level tests, built in Verilator
 coverage:
 	$(PYTHON) dv/coverage/run.py --build $(BUILD_DIR)/coverage $(if $(ONLY),--only '$(ONLY)')
+
+# functional coverage: the bins that the top-level tests of the last make test
+# hit together, read from their logs (FUNCTIONAL_RUN=1 runs the tests first)
+coverage: functional
+functional:
+	$(PYTHON) dv/coverage/functional.py --build $(BUILD_DIR)/test \
+	  $(if $(FUNCTIONAL_RUN),--sim "$(SIM)" --jobs $(JOBS)) $(if $(ONLY),--only '$(ONLY)')
+
+# random scenarios on any number of seeds, outside CI: make regress SEEDS=100 BUILD=hpc
+SEEDS ?= 100
+FIRST_SEED ?= 1
+BUILD ?= hpc
+JOBS ?= 2
+regress:
+	$(PYTHON) dv/scripts/regress.py --sim "$(SIM)" --seeds $(SEEDS) --first $(FIRST_SEED) \
+	  --kind $(BUILD) --jobs $(JOBS) --build $(BUILD_DIR)/regress/$(BUILD)
 
 # proofs of the common blocks and of the engine's own units at small sizes,
 # and the simulations that check the same properties

@@ -60,9 +60,15 @@ Running them
 
 ``make mutants`` runs every row with ``dv/mutants/run.py``. The runner copies
 ``rtl/``, ``dv/`` and ``include/`` into the row's folder, plants the fault,
-and runs the row's tests there with the same simulator command as
-``make test``. Each test is run once on an unmodified copy first, and a test
-that fails there makes its rows fail too. A row is judged as follows.
+and runs the row's tests there in order with the same simulator command as
+``make test``, stopping at the first test that fails. Each test is also run
+once on an unmodified copy, and a test that fails there makes its rows fail
+too. These clean runs go in a pool of their own, so a row starts as soon as
+its first test has passed clean and waits for the others only when it reaches
+them or ends. A mutated run may take two minutes, or ten times its test's
+clean run where that is longer. A fault that stalls a test leaves it to its
+own cycle watchdog, which may stand at several times the test's length, and a
+loaded machine must not turn that into a time-out. A row is judged as follows.
 
 =========== ======================================================================
 Result      Meaning
@@ -72,14 +78,17 @@ survived    every test passed
 equivalent  it survived and its job in ``dv/mutants/equivalent.txt`` proved it equal
 waived      it survived and ``dv/mutants/waivers.txt`` gives the reason
 build error the fault does not compile, so the row must leave the table
-timeout     the two-minute wall-clock limit was reached, which is not a kill
+timeout     the wall-clock limit was reached, which is not a kill
 line gone   the old text is no longer in the file
 =========== ======================================================================
 
 The target fails unless every row is killed, equivalent or waived, and at
 most two rows may be waived. An equivalence job runs ``eqy`` in the row's
 folder with ``gold/`` as the repository's RTL and ``rtl/`` as the mutated
-copy.
+copy. Where a fault changes an output only while its valid is low, the job
+can compare a wrapper that shows the output only while its valid is high, as
+the consumer reads it, and keep the register and its valid out of the matched
+cut points (``nomatch``) so that the two are proved together.
 
 Coverage
 --------
@@ -90,15 +99,184 @@ option also gives Verilator's branch points. The tests run with their own
 seeds and arguments, and ``verilator_coverage`` merges what the passing runs
 recorded into ``build/coverage/merged.dat`` (with an lcov copy beside it).
 
+Tests that share a file list, a top and defines share one build, so the
+top-level list builds twice (HPC and AI) and each unit testbench once for all
+its seeds. The build with the most work starts first and its runs start as
+soon as it is done, on as many jobs as the machine has cores. Verilator stops
+at the first failed check by default. The runs are given
+``+verilator+error+limit`` instead, so a failing run goes on to its end as it
+does in the simulator and still writes its coverage data.
+
 ``dv/coverage/run.py`` then sums each point over instances and tests and
 reports line and branch coverage for every file of the two shipped file lists.
-The target is 90% of lines and 90% of branches in each file. The target also
-fails on a test that does not build or does not finish in Verilator, on a
-file with procedural code but no points, and on a cover point of a testbench
-or checker that was never hit. A test that runs to its end but fails in
-Verilator is listed and left out of the count, because the simulator is the
-judge of a test. ``dv/coverage/exclusions.txt`` takes a file or a line range
-out of the count, and every exclusion carries its reason on the same line.
+The target is 90% of lines and 90% of branches in each file. The data of every
+run that reached its end is counted, whether it passed or not. The target
+also fails on a test that does not build, does not reach its end or runs into
+the wall-clock limit in Verilator, on a file with procedural code but no
+points, and on a cover point of a testbench or checker that was never hit. A
+test that fails in Verilator while it passes in the simulator points at a race
+or at a difference between the two, so it fails the target too, unless it is
+a known issue of the test list or ``dv/coverage/exclusions.txt`` waives it
+with a reason. That file also takes a file, a line range or the lines whose
+text matches a pattern out of the count, and every exclusion carries its
+reason on the same line. A pattern keeps pointing at the right line when the
+file above it changes, so it is preferred for a single line.
+
+Verilator and the simulator differ in one way that the testbenches must allow
+for. Once a process has waited on an event, Verilator 5.052 keeps the earlier
+of two nonblocking writes to one variable in the same time step, where the
+language keeps the later one. A task that lowers a valid after its handshake,
+called again at once to raise it, loses the second transfer in Verilator. The
+scratch testbenches stopped or hung on this until their tasks were changed to
+raise and lower a valid only in different time steps.
+
+Functional coverage
+-------------------
+
+Line and branch coverage shows which code ran, but not which situations of
+the interface the tests created. The functional cover points below name those
+situations. The testbench samples them from what it sees at the engine's
+ports, from its own register accesses and from the reference model, and never
+from signals inside the engine, so the same points grade any implementation.
+
+Every top-level test samples every point. At its end the test prints one line
+``FCOV point bin hits`` for each bin and a closing ``FCOV_END`` line.
+``make functional`` (also run by ``make coverage``) reads the logs that the
+last ``make test`` left in ``build/test/``, so CI runs the top-level tests only
+once. ``dv/coverage/functional.py`` merges the lines of all logs and writes
+``build/test/functional.rst`` with each bin's hits and the tests that hit it.
+``make functional FUNCTIONAL_RUN=1`` runs the top-level tests first. We merge from the logs because
+that works in any simulator. The same points are also covergroups in
+``tb_cov`` (``cg_type``, ``cg_ftz`` and ``cg_point``, plain crosses only) for
+the simulator's own report. That report is not used for sign-off, because a
+cross there also counts cells the interface does not allow.
+
+The target fails on a bin that no test hit, unless
+``dv/coverage/functional_exclusions.txt`` names it with a reason, and on an
+excluded bin that was hit. It also fails when a top-level log has no
+``FCOV_END`` line, which means the test did not run to its end.
+
+Cover points
+~~~~~~~~~~~~
+
+Each row is one cover point. A bin counts once per sample, and the bins of a
+point need not exclude each other.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Point
+     - Bins
+     - Sampled when
+   * - ``type``
+     - datatype by operation by build, the 46 HPC and 9 AI cells that the
+       interface supports
+     - a collective completes with ``OK`` on its first rank
+   * - ``ftz``
+     - floating-point datatype by flush setting by build (10 cells)
+     - as ``type``
+   * - ``values``
+     - ``special_float`` (NaN with payloads, infinities, subnormals and zeros
+       mixed in), ``int_any_bits``, ``loc_ties`` (MINLOC or MAXLOC on small
+       values, so equal values meet)
+     - as ``type``, from the fill mode given to the model
+   * - ``p_class``
+     - ``p1``, ``p2``, ``pow2_minus_1``, ``pow2``, ``pow2_plus_1``, ``other``
+     - as ``type``, engine ranks and model-played ranks alike
+   * - ``p_size``
+     - ``up_to_8``, ``9_to_64``, ``65_to_1024``, ``1025_to_4095``, ``4096``
+     - as ``type``
+   * - ``algorithm``
+     - ``barrier``, ``copy_p1``, ``fold``, ``doubling``, ``halving_doubling``,
+       ``trailing_segment``, ``hd_with_fold``, ``post_fold``
+     - as ``type``, from p and the model's chunk count and choice of
+       halving-doubling
+   * - ``length``
+     - ``one_element``, ``below_line``, ``below_chunk``, ``many_chunks``,
+       ``over_64k``, ``over_256k``, ``over_512k``
+     - as ``type``
+   * - ``chunk``
+     - ``1k`` to ``16k``
+     - as ``type``
+   * - ``layout``
+     - ``aligned``, ``src_unaligned``, ``dst_unaligned``, ``in_place``
+     - as ``type``
+   * - ``early``
+     - arrival before post at the ``fold``, ``doubling``, ``halving``,
+       ``allgather`` and ``post_fold`` steps
+     - a data packet is delivered on RX before its engine posted the
+       collective, or (doubling, halving, allgather) before the engine sent
+       any data packet of that step
+   * - ``retry``
+     - ``quota_zero``, ``quota_full`` (a retry on a communicator whose quota
+       is not 0), ``resend_scratch`` (step 1 and up), ``resend_host_fold``
+       (the fold step, read again from host memory)
+     - an engine sends a retry or a resend on TX
+   * - ``commit``
+     - ``create``, ``under_traffic``, ``drain_wait``, ``gen_busy``,
+       ``gen_wrap``, ``no_shadow``
+     - a commit is posted or completes. ``under_traffic`` means a collective
+       of the communicator was posted and not complete on that engine.
+       ``drain_wait`` means the new generation is not ahead of the one the
+       previous commit retired and fewer than ``DRAIN_QUIET`` cycles have
+       passed since that commit completed, so the commit must wait
+   * - ``abort``
+     - ``destroy_idle``, ``destroy_live``, ``destroy_pool``, ``watchdog``,
+       ``peer_abort``, ``early_abort``
+     - a destroy is written, or an abort status completes. ``destroy_pool``
+       means data of a collective not yet posted on that engine had arrived
+       there. ``early_abort`` means the abort packet arrived before the post
+   * - ``status``
+     - every completion status, ``ok`` to ``mismatch``
+     - a completion entry is read from its queue
+   * - ``drop``
+     - ``stale_drop``, ``duplicate``, ``seq_drop``, ``invalid_comm``,
+       ``malformed``, ``pool_full``, ``early_abort_drop``
+     - a counter read returns a value other than the one read before (0 for
+       a communicator's first read after its creation)
+   * - ``queue``
+     - ``cq_full``, ``irq_count``, ``irq_timer``
+     - software finds size − 1 new entries in one poll, or ``irq`` pulses. A
+       pulse before the moderation count is reached is counted as the timer's
+   * - ``inflight``
+     - ``up_to_8``, ``9_to_32``, ``33_to_63``, ``64`` collectives posted and
+       not complete on the engine
+     - a collective is posted
+   * - ``reset``
+     - ``mid_traffic``
+     - reset is asserted while a completion is outstanding
+
+Functional coverage results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/coverage/functional.py`` merged the logs of 101 of the 104 top-level
+tests of the list, with the HPC and AI builds and the 20 random seeds among
+them. The logs were those of ``make functional`` on this branch before its
+last merge of main, and three long tests were not run for it
+(``bandwidth_rd``, ``bandwidth_jitter`` and ``reconfig``). Every one of the 148 bins was hit except ``early.post_fold``,
+which is excluded with its reason, and the report passed on those logs. A
+full run of ``make functional`` with the three long tests has not been done.
+
+============ ==== ======================================================
+Point        Bins Least-hit bins
+============ ==== ======================================================
+``type``       55 ``dtypes`` and the random seeds give every cell
+``early``       5 fold 19, halving 41, allgather 19, post-fold excluded
+``retry``       4 resend from host at the fold step 22
+``commit``      6 drain wait 5, GEN_BUSY 17
+``abort``       6 destroy with data in the pool 6, watchdog 11
+``drop``        7 every drop counter 21 or more
+``queue``       3 full queue 4, timer interrupt 118
+``reset``       1 mid-traffic 6
+============ ==== ======================================================
+
+The 20 random seeds took 3,321 seconds of simulation in all, 22 to 419 each,
+run two at a time while the machine carried a load average of 60 to 100 on 8
+cores. The 4-minute budget for the list's seeds at six jobs was therefore not
+measured. A short directed test ran about three times slower under that load
+than on the quiet machine, which puts the seeds at roughly 3 minutes at six
+jobs, but that is an estimate.
 
 Formal proofs
 -------------
@@ -266,69 +444,96 @@ Results
 -------
 
 These results were measured on the committed tree of this landing. All three
-targets run outside CI until every unit runs at the top level.
+targets run in CI.
 
 =================================== ================= ===============================================
 Check                               Target            Result
 =================================== ================= ===============================================
 20 proofs and 12 cover jobs         ``make formal``   17 proofs and all covers pass, 3 fail as listed
 10 assertion simulations            ``make formal``   all pass
-30 planted faults                   ``make mutants``  fails, 7 survivors and 2 time-outs
-Line and branch coverage            ``make coverage`` fails, 3 files below 90%
+30 planted faults                   ``make mutants``  29 killed, 1 proved equivalent, see below
+Line and branch coverage            ``make coverage`` not finished, see below
 =================================== ================= ===============================================
 
 Fault results
 ~~~~~~~~~~~~~
 
-Of the 30 rows, 19 are killed, row 4 is proved equivalent and row 26 is
-waived. Row 2 left the table because its reset value did not build on an enum,
-and row 4 was drawn in its place. Row 1 first survived the ALU unit test, because an integer lane
-enabled on an idle cycle only reloads stage registers that no valid line
-reads. The lane-enable assertion above now catches it. Row 4 swaps the
-operands of a shift by ``IMAN_W - MAN_W``, which is zero in every lane the ALU
-builds, and ``eqy`` proves the three lane formats equal.
+Of the 30 rows, row 2 left the table because its reset value did not build on
+an enum, and row 4 was drawn in its place. Row 1 first survived the ALU unit
+test, because an integer lane enabled on an idle cycle only reloads stage
+registers that no valid line reads. The lane-enable assertion above now
+catches it. Row 4 swaps the operands of a shift by ``IMAN_W - MAN_W``, which is
+zero in every lane the ALU builds, and ``eqy`` proves the three lane formats
+equal.
 
-The rows below still fail the target. Each needs a test from the unit's
-owner, and the table names the test that should catch it.
+Three rows survived the tests until a test was written for each.
 
-=== ======================= ============ ==========================================================
-Row Unit                    Result       What the test misses
-=== ======================= ============ ==========================================================
-10  Communicator table      time-out     ``tb_comm`` hangs without a cycle watchdog
-12  Collective sequencer    time-out     ``tb_seq`` hangs without a cycle watchdog
-13  Collective sequencer    survived     the ring head that completions carry is never checked
-14  Collective sequencer    survived     no two early aborts are waiting at once
-15  Collective sequencer    survived     the early-abort table never overflows
-17  DMA engine              survived     no read request is offered in reset or the cycle after it
-22  Matcher (uxp)           survived     the truncation report of a replay is never checked
-24  Matcher (uxp)           survived     the retry holdoff queue never fills
-25  Matcher (uxp)           survived     no replay ever reads a broken pool chain
-=== ======================= ============ ==========================================================
+=== ======================= =========================================================== ====================
+Row Fault                   Test that kills it                                          Test
+=== ======================= =========================================================== ====================
+17  DMA read intake takes a a host-packet request waits on the port as reset lifts, and ``tb_dma_reset``
+    request while closed    must be taken once
+22  a replay reports a      a clean pool replay, also one that chases its write, aborts ``tb_uxp``
+    truncation on every     nothing
+    line
+25  a replay never sees a   a packet cut short while its replay runs aborts its context ``tb_uxp``
+    broken pool chain       with ``MISMATCH`` and frees the entry
+=== ======================= =========================================================== ====================
+
+Row 25 used to hang ``tb_uxp``, which now fails on its own cycle watchdog
+instead. Rows 12 and 24 stall their tests (``tb_seq`` and ``retry_flood``)
+until the tests' own cycle watchdogs fail them. On a loaded machine that took
+longer than four times the clean run, the earlier limit, and both ran into
+it. With the ten-fold limit both are killed, in 217 and 298 seconds. Row 26 let the packet builder load its send-done payload while the
+output was idle. ``eqy`` proved the builder equal with the payload shown only
+while its valid is high, and failed on a fault that changes the payload of a
+real send, so its waiver went. The line then changed when the builder learned
+to report skipped sends, so row 26 left the table and row 32 was drawn in its
+place. No row is waived.
+
+The full run behind these figures was made before the last merge from the
+main line, which moved the lines of 15 rows and took row 26's. Rows 12 and 24
+were run again with the ten-fold limit before that merge, and rows 9 to 15,
+17, 22, 25 and 32 after the last merge, all killed. The early-abort flood of
+``tb_seq`` now also kills rows 14 and 15.
+Row 32 is killed by ``tb_pkt_tx`` since that test has a cycle watchdog.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-Over the shipped RTL the tests reach 98.4% of the line points (882 of 896) and
-98.7% of the branch points (1,497 of 1,516), and all 4 cover points. Verilator
-gives one line point to each block of straight-line code, so a line point
-stands for a block rather than a source line. Five structural files
-(``erm_top``, ``erm_coll_seq``, ``erm_comm_table`` and the DMA's fetch and
-transmit paths) hold no procedural code and have no points to reach.
+A full ``make coverage`` was not finished on this landing. It was stopped
+after 29 minutes of building on a machine with a load average near 100, when
+the two top-level builds had been given about a minute of processor time. The
+last full run, on the landing before, reached 98.4% of the line points (882 of
+896) and 98.7% of the branch points (1,497 of 1,516) over the shipped RTL, and
+all 4 cover points. Verilator gives one line point to each block of
+straight-line code, so a line point stands for a block rather than a source
+line. Five structural files (``erm_top``, ``erm_coll_seq``, ``erm_comm_table``
+and the DMA's fetch and transmit paths) hold no procedural code and have no
+points to reach.
 
-The target fails on the three files below. The two points missed in
-``erm_seq_early`` are the full-table path that rows 14 and 15 plant faults in.
+That run left three files below 90%. New unit tests now reach every point in
+them, measured with ``make coverage ONLY='unit/(seq|uxp)'`` on this landing,
+so without the top-level tests.
 
-============================== ===== ======== ==============================
-File                           Lines Branches Points never reached
-============================== ===== ======== ==============================
-``rtl/seq/erm_seq_cpl.sv``     85.7%    93.8% lines 119 and 121
-``rtl/seq/erm_seq_early.sv``   85.7%    87.5% lines 82 and 93 (full table)
-``rtl/uxp/erm_uxp_steer.sv``   84.2%   100.0% lines 111, 133 and 138
-============================== ===== ======== ==============================
+============================== ============ ============ =================================================
+File                           Lines        Branches     Reached by
+============================== ============ ============ =================================================
+``rtl/seq/erm_seq_cpl.sv``     7 of 7       16 of 16     ``tb_seq``: early-abort drops that meet a
+                                                         completion in the same cycle
+``rtl/seq/erm_seq_early.sv``   7 of 7       8 of 8       ``tb_seq``: a flood of early aborts past the
+                                                         eight-entry table
+``rtl/uxp/erm_uxp_steer.sv``   17 of 17     16 of 16     ``tb_uxp``: a kill while a receive waits for room
+                                                         to announce, and two defensive default arms
+                                                         excluded
+============================== ============ ============ =================================================
 
-Nine runs fail in Verilator and are left out of the count. Five are runs of
-the scratch manager's unit tests (``tb_scratch`` and ``tb_combine_scratch``
-with both seeds, and ``tb_combine_alu``), which stop on a cycle count or do
-not finish under Verilator's scheduling. One is the DMA bandwidth test, and
-three are top-level tests that miss a stated target (``turnaround_p6``,
-``bandwidth`` and ``reconfig_full``).
+Nine runs failed in Verilator on the landing before. The five runs of the
+scratch manager's unit tests (``tb_scratch`` and ``tb_combine_scratch`` with
+both seeds, and ``tb_combine_alu``) lost transfers to the nonblocking-write
+difference above and now pass in Verilator. ``tb_dma_bw`` runs to its end but
+misses its read-stream figure on Verilator's random read order, as seeds 2, 3
+and 5 do in the simulator, and ``exclusions.txt`` waives it with that reason.
+Of the three top-level runs, ``bandwidth`` and ``reconfig`` are known issues
+of the test list, which the target accepts. None of the three was run in
+Verilator on this landing.

@@ -3,6 +3,7 @@ module tb_uxp;
   import erm_pkg::*;
 
   localparam int unsigned HOLDOFF = 40;
+  localparam int unsigned CYCLE_LIMIT = 200000;
 
   typedef struct {
     erm_dma_done_t done;
@@ -108,6 +109,14 @@ module tb_uxp;
   int unsigned release_cycle = 0;
 
   always #1 clk = ~clk;
+
+  // cycle watchdog
+  always @(posedge clk) begin
+    if (cycle == CYCLE_LIMIT) begin
+      $error("tb_uxp: still running after %0d cycles, %0d errors so far", CYCLE_LIMIT, errors);
+      $finish;
+    end
+  end
 
   erm_uxp u_dut (.*);
 
@@ -290,7 +299,8 @@ module tb_uxp;
   endfunction
 
   task automatic add_arrival(rx_class_e cls, int ctx, int chunk, int step, int bytes,
-                             dtype_e dtype = DT_FP32, bit truncate = 1'b0);
+                             dtype_e dtype = DT_FP32, bit truncate = 1'b0,
+                             int unsigned cut_beat = 2);
     erm_rx_beat_t beat;
     int unsigned  beats;
     beats = (bytes + LINE_BYTES - 1) / LINE_BYTES;
@@ -318,8 +328,8 @@ module tb_uxp;
     if (beat.last) return;
     for (int unsigned i = 1; i <= beats; i++) begin
       beat = '0;
-      beat.last = (i == beats) || (truncate && i == 2);
-      beat.keep = (truncate && i == 2) ? '0 : '1;
+      beat.last = (i == beats) || (truncate && i == cut_beat);
+      beat.keep = (truncate && i == cut_beat) ? '0 : '1;
       beat.data = {32'(ctx), 32'(chunk), 32'(i), 32'hfeed_0000 + i};
       rx_queue.push_back(beat);
       if (beat.last) break;
@@ -581,6 +591,28 @@ module tb_uxp;
     check(count_announce(11, 1) == 0, "kill: posted receives cleared");
     clear_seen();
 
+    // kill while a receive waits for room to announce: its payload is discarded
+    cmb_ready_percent = 0;
+    post_queue.push_back(make_post(14, 0, 6, 7, 3, 256, 1, 1));
+    post_queue.push_back(make_post(15, 0, 6, 7, 3, 512, 1, 1));
+    wait_idle(2);
+    add_arrival(RXC_CTX_DATA, 14, 6, 3, 256);
+    add_arrival(RXC_CTX_DATA, 15, 6, 3, 512);
+    while (u_dut.u_steer.state_q != u_dut.u_steer.STATE_ANNOUNCE) @(posedge clk);
+    seq_uxp_kill_valid <= 1'b1;
+    seq_uxp_kill_ctx   <= 6'd15;
+    @(posedge clk);
+    seq_uxp_kill_valid <= 1'b0;
+    repeat (10) @(posedge clk);
+    cmb_ready_percent = 100;
+    wait_idle(100);
+    check(killed_seen.size() == 1 && killed_seen[0] == 15, "kill before announce: killed reported");
+    check(count_announce(14, 0) == 1 && count_done(14, 0) == 1,
+          "kill before announce: the packet ahead combined");
+    check(count_announce(15, 0) == 0 && count_done(15, 0) == 0,
+          "kill before announce: nothing combined");
+    clear_seen();
+
     run_pool();
     run_frees();
 
@@ -588,7 +620,7 @@ module tb_uxp;
     seq_offset = 1000;
     run_random(400, 100);
 
-    $display("tb_uxp: %0d checks, %0d errors", checks, errors);
+    $display("tb_uxp: %0d checks, %0d errors in %0d cycles", checks, errors, cycle);
     $finish;
   end
 
