@@ -432,7 +432,7 @@ everything else in their cycle, so they are never starved. In the other
 cycles completions go first and then posts, loads and write-backs, so the
 completions and queued work of the aborted contexts keep moving. The
 sequencer's unit test destroys 64 contexts of a 4,096-rank communicator and
-measures 275 cycles from the destroy, or the last load or write-back of its
+measures 220 cycles from the destroy, or the last load or write-back of its
 contexts, to the last completion (``make test``, unit/seq).
 
 An ``OK`` commit tells the pool its communicator and new generation. The pool
