@@ -35,15 +35,16 @@ task automatic run_pool();
   check(abort_seen.size() == 0, "pool: chased replay aborts nothing");
   clear_seen();
 
-  // the same, but the packet is cut short after the replay has started
-  add_arrival(RXC_UNEXPECTED, 38, 5, 2, 4000, DT_FP32, 1'b1, 24);
+  // the same, but the packet is cut short after the replay has started; the aborted context is
+  // never killed here, so it gets a context of its own that no later case posts to
+  add_arrival(RXC_UNEXPECTED, 39, 5, 2, 4000, DT_FP32, 1'b1, 24);
   while (u_dut.u_pool.valid_q == '0) @(posedge clk);
-  post_queue.push_back(make_post(38, 0, 5, 6, 2, 4000, 1, 1));
+  post_queue.push_back(make_post(39, 0, 5, 6, 2, 4000, 1, 1));
   wait_idle(80);
-  check(count_announce(38, 0) == 1 && cmb_seen.size() > 1, "pool: cut replay started");
+  check(count_announce(39, 0) == 1 && cmb_seen.size() > 1, "pool: cut replay started");
   check(!cmb_seen[$].last && cmb_seen.size() <= 24, "pool: cut replay stops at the break");
-  check(count_done(38, 0) == 0, "pool: cut pair not done");
-  check(abort_seen.size() == 1 && abort_seen[0].ctx == 38 && abort_seen[0].reason == ST_MISMATCH,
+  check(count_done(39, 0) == 0, "pool: cut pair not done");
+  check(abort_seen.size() == 1 && abort_seen[0].ctx == 39 && abort_seen[0].reason == ST_MISMATCH,
         "pool: cut replay aborts its context");
   check(u_dut.u_pool.valid_q == '0 && u_dut.u_pool.free_avail_q == 7'd64, "pool: cut entry freed");
   clear_seen();
