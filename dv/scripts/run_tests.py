@@ -78,6 +78,19 @@ def known_issues():
     return known
 
 
+def expected_cost(test):
+    """Full-size performance tests first, then engines times the cycle limit."""
+    if test["name"].startswith(("top/bandwidth", "top/reconfig")):
+        return float("inf")
+    engines, cycles = 2, 400000
+    for word in test["args"]:
+        if word.startswith("+engines="):
+            engines = int(word.split("=", 1)[1])
+        elif word.startswith("+timeout="):
+            cycles = int(word.split("=", 1)[1])
+    return engines * cycles if test.get("model") else 0
+
+
 def run(test, sim, build_dir, timeout, model_sources):
     work = build_dir / test["name"].replace("/", "_")
     work.mkdir(parents=True, exist_ok=True)
@@ -120,6 +133,8 @@ def main():
     tests = unit_tests() + top_tests()
     if args.only:
         tests = [t for t in tests if re.search(args.only, t["name"])]
+    # the longest runs start first, so the last ones to finish are short
+    tests.sort(key=expected_cost, reverse=True)
     known = known_issues()
     build_dir = pathlib.Path(args.build)
     build_dir.mkdir(parents=True, exist_ok=True)
