@@ -122,7 +122,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", required=True)
     parser.add_argument("--build", default=str(ROOT / "build" / "test"))
-    parser.add_argument("--jobs", type=int, default=min(os.cpu_count() or 2, 6))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--only", default="")
     args = parser.parse_args()
