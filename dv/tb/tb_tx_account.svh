@@ -9,7 +9,7 @@ class tb_tx_segment;
   longint unsigned last_load;
   longint unsigned ended;
   int unsigned loads;
-  string milestones;
+  string marks;
 endclass
 
 class tb_tx_account;
@@ -248,7 +248,7 @@ class tb_tx_account;
     return (value < HIST_BINS) ? value : HIST_BINS - 1;
   endfunction
 
-  // segment starts, scheduler milestones and the release of the segment's buffers
+  // segment starts, scheduler events and the release of the segment's buffers
   function void sample_segments();
     tb_tx_segment seg;
     if (probe.seq_start === 1'b1 && probe.seq_start_seg === 1'b1) begin
@@ -257,7 +257,7 @@ class tb_tx_account;
       seg.base = probe.seq_start_base;
       seg.chunk = probe.seq_start_chunk;
       seg.started = tb_cycle;
-      seg.milestones = "";
+      seg.marks = "";
       open_segments.push_back(seg);
       segments.push_back(seg);
     end
@@ -273,8 +273,8 @@ class tb_tx_account;
         end else if (probe.seq_event_kind == EVENT_PAIR &&
                      (probe.seq_phase_new != probe.seq_phase_old ||
                       probe.seq_step_new != probe.seq_step_old)) begin
-          seg.milestones = {
-            seg.milestones,
+          seg.marks = {
+            seg.marks,
             $sformatf(
                 " %s%0d %0d",
                 phase_name(
@@ -361,7 +361,7 @@ class tb_tx_account;
       $display(
           "SEGMENT %s rank %0d at chunk %0d buffer %0d starts %0d, loads done +%0d, step ends%s, buffers freed +%0d",
           tag, rank, seg.chunk, seg.base, longint'(seg.started) - longint'(first_payload),
-          seg.last_load - seg.started, seg.milestones,
+          seg.last_load - seg.started, seg.marks,
           seg.ended == 0 ? 0 : seg.ended - seg.started);
     end
     return total == cycles && counts[TX_UNKNOWN] == 0;
