@@ -725,7 +725,7 @@ run reach 74.7% with two ranks, 77.2% with four, 62.8% with recursive
 doubling (unchanged) and 61.7% with up to 32 cycles of read jitter, on their
 lowest ranks.
 
-We also tried the proposal's first follow-up, posting the halving step-0 sends
+We also tried posting the halving step-0 sends
 at the segment's start as sends without a receive. It deadlocks in the
 bandwidth test: every rank stops after its first twelve step-0 sends. A pair
 that is only a send is done once the send has left, so when the partner

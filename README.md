@@ -64,41 +64,52 @@ layout and equivalence tools is in `tools/`.
 The test command, which CI runs through `.ci/run`:
 
 ```
-make lint elab test formal
+make lint elab test coverage formal mutants
 ```
 
-`make lint` runs Verilator and slang on both builds, `make elab` runs the
-synthesis front end for latches, loops and undriven or multiply driven nets,
-`make test` runs every unit test, every top-level test against the C reference
-model and the model's arithmetic cross-check, and prints one tally, and
-`make formal` runs the proofs of the common FIFO, the arbiter, the ALU's
-latency and the invariants of the engine's own units. Outside CI,
-`make model` runs the Murphi protocol models, `make coverage` and
-`make mutants` grade the tests, and `make synth` and `make pnr` run synthesis
-and layout.
+`make lint` runs Verilator and slang on both builds, and `make elab` runs the
+synthesis front end for latches, loops and undriven or multiply driven nets.
+`make test` runs every unit test and every top-level test against the C
+reference model (directed tests, the twenty random scenarios `random_N` and
+the performance tests), prints one tally, and then runs the model's own
+self-test and its lane arithmetic against softfloatpy and ml-dtypes.
+`make coverage` grades line and branch coverage of the RTL in Verilator and
+the functional cover points from the logs of `make test`. `make formal` runs
+the SymbiYosys proofs and the simulations of the same properties, and
+`make mutants` runs the planted faults of `dv/mutants/table.tsv`, which are
+deliberate test bugs applied to copies of `rtl/`. Outside CI,
+`make regress SEEDS=N` runs more random scenarios, `make model` the Murphi
+protocol models, `make synth` and `make pnr` synthesis and layout, and
+`make gate` the netlist checks. The tools behind each target and their
+versions are in `tools/README.rst`. Where a Python package named in the
+requirements is used, it is the one of that name on PyPI (softfloatpy,
+ml-dtypes).
 
 ## Measured results
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | per-step turnaround, direct path, p = 3 to 17 | at most 32 cycles | 17 to 23 cycles | `make test` (turnaround_p3 to _p17) |
-| per-step turnaround, pool-hit path, from the later of the two receives that feed the step (p = 3, 5, 6, 7, 9) | at most 32 cycles | 29 to 31 cycles | `make test` (turnaround_p3 to _p17) |
-| per-step turnaround, pool-hit path, from the step partner's beat alone | at most 32 cycles | 32 to 50 cycles | `make test` (turnaround_p3 to _p17, printed as information) |
+| per-step turnaround, pool-hit path, from the later of the two receives that feed the step | at most 32 cycles | 29 to 31 cycles | `make test` (turnaround_p3 to _p17) |
+| per-step turnaround, pool-hit path, from the step partner's beat alone | information | 32 to 50 cycles | `make test` (turnaround_p3 to _p17) |
 | p = 2, partner's last beat in to the first result write beat | at most 32 cycles | 24 cycles | `make test` (turnaround_p2) |
-| TX payload cycles, 1 MiB FP32, eight ranks, 16 KiB chunks | at least 90% | 64.5% (lowest rank), 64.5 to 70.2% over the ranks | `make test` (bandwidth) |
-| RX stall during a commit on another communicator, 200 commits and 20 destroys under load | at most 16 cycles | 13 to 15 cycles on seeds 1 to 5 | `make test` (reconfig) |
-| destroy to abort completion after the last AXI response | at most 512 cycles | over the bound on seed 5 (572 to 657 cycles measured before the two destroy changes were merged), 146 to 194 cycles on seeds 2 to 4 | `make test` (reconfig) |
-| destroy of 64 contexts of a 4,096-rank communicator to the last abort completion | at most 512 cycles | 275 cycles | `make test` (unit/seq) |
-| line and branch coverage of the RTL | 90% | 98.4% of lines, 98.7% of branches overall, three files below 90% | `make coverage` |
-| planted faults | every one killed or proved equivalent, at most two waived | 25 killed, 3 survived, 1 proved equivalent, 1 waived | `make mutants` |
-| proofs | all pass | 18 proofs, 12 covers, 11 simulations pass | `make formal` |
-| synthesis, HPC build, ASAP7 slow corner at 2.5 ns | no negative slack | about 948,000 cells and 380 macros, worst setup slack +5.5 ps by synthesis's estimate with buffered nets and a clock tree (not a layout result) | `make synth` |
-
-| layout unit by unit, HPC build, both corners | every net routed, no DRC violation, no negative slack, routed netlist equal to its RTL | 10 of 14 units pass; erm_dma misses hold by 5.7 ps; erm_comm_table, erm_coll_seq and erm_uxp end with router DRC violations at their register-file macros | `make pnr` |
+| TX payload cycles, 1 MiB FP32, eight ranks, 16 KiB chunks, 400-cycle reads | at least 90% | 64.5% (lowest rank), 64.5 to 70.2% over the ranks | `make test` (bandwidth) |
+| the same for two and four ranks, recursive doubling, read jitter | information | 74.7%, 77.2%, 62.8%, 61.7% | `make test` (bandwidth_p2, _p4, _rd, _jitter) |
+| RX stall during a commit on another communicator, 200 commits and 20 destroys under load | at most 16 cycles | 13 to 15 cycles on seeds 1 to 5 | `make test` (reconfig, reconfig_s1 to _s4) |
+| destroy to abort completions after the last AXI response | at most 512 cycles | RECONFIG_FIGURE | `make test` (reconfig, reconfig_s1 to _s4) |
+| destroy of 64 contexts of a 4,096-rank communicator, one engine against the model | at most 512 cycles | 72 cycles to the abort completions, 63 cycles to `FREE_COUNT` back to full | `make test` (destroy_p4096) |
+| functional cover points | every bin hit or excluded with a reason | FUNCTIONAL_FIGURE | `make coverage` |
+| line and branch coverage of the RTL | 90% of each file | COVERAGE_FIGURE | `make coverage` |
+| planted faults | every one killed or proved equivalent, at most two waived | MUTANT_FIGURE | `make mutants` |
+| proofs | all pass | 18 proofs and 12 covers pass, 11 simulations pass | `make formal` |
+| synthesis, HPC build, ASAP7 slow corner at 2.5 ns | no negative slack | stops on the current tree (see known issues); before the DMA and error changes 947,084 cells and 380 macros, worst setup slack +13.9 ps by synthesis's estimate | `make synth` |
+| layout unit by unit, HPC build, both corners | every net routed, no DRC violation, no negative slack, routed netlist equal to its RTL | 10 of 14 units pass (not rerun on the current tree) | `make pnr` |
+| netlist from unknown state leaves reset with every output known | pass | pass on the netlist of the tree before the DMA and error changes | `make gate` |
+| two-rank one-chunk test on the whole block's netlist | pass | passed on that netlist in 6.5 minutes; does not build on the current tree | `make gate` |
 
 The whole block is too large for one layout, so `make pnr` takes it unit by
-unit from one configuration and constraint file; `doc/physical.rst` gives the
-tables.
+unit from one configuration and constraint file. `doc/physical.rst` gives
+the tables and `doc/signoff.rst` the sign-off results.
 
 ## Known issues
 
@@ -107,47 +118,56 @@ built. The failing tests stay in the suite and are listed in
 `dv/tests/known_issues.txt`, so they do not fail CI.
 
 - Bandwidth: the 1 MiB FP32 eight-rank allreduce carries payload on 64.5 to
-  70.2% of TX cycles against the 90% target (bandwidth). Three segments are in
-  flight and each lives about 8,200 cycles against the 5,973 that 90% needs.
-  Loads are slow because the one scratch write port refuses a load beat on
-  about a quarter of the cycles while combines and stores take it, halving
-  step-0 sends still wait for their host reads, and the test's pool quota of
-  one chunk causes resends.
-- The pool-hit turnaround, counted from the step partner's beat alone, takes up
-  to 50 cycles (p = 6) against 32. Counted from the later of the two receives
-  that feed the step, it meets the target.
-- `make mutants` leaves three planted faults alive (rows 17, 22 and 25: a DMA
-  read request in the cycle after reset, a replay's truncation report and a
-  broken pool chain), and `make coverage` finds three files below 90%.
-  Neither target runs in CI until it passes.
-- Layout: erm_dma misses hold by 5.7 ps at a reorder-buffer macro pin, and
-  erm_comm_table, erm_coll_seq and erm_uxp do not route cleanly next to their
-  register-file macros. erm_uxp also has an unregistered path from
-  `seq_uxp_kill_ctx` to `uxp_rx_beat_ready` that misses setup by 50.6 ps
-  after global routing. Layout of the whole block, a gate-level test of the
-  netlist and its reset from X have not been run.
-- With seed 5 of the reconfiguration test one destroy posts its abort
-  completion 572 cycles after the destroy, against the 512-cycle bound
-  (reconfig). The aborting context had no request in the DMA engine. Its two
-  write-backs waited about 520 cycles in the sequencer's work queue, behind
-  loads of other contexts that the DMA engine takes only as reorder-buffer
-  space frees, and were dropped only at the queue head.
-- The register test expects OKAY and a read of 0 at unmapped addresses, but
-  the interface now answers DECERR there and SLVERR to a write of a read-only
-  register (reg_reset).
-- The error path is tested in the DMA, register, fetch, completion and packet
-  unit tests only. No top-level test injects an AXI error response yet.
-- A write-back burst issued just before its context aborts may write
-  unspecified bytes to the destination, because lines of an aborting context
-  are no longer read from scratch.
+  70.2% of TX cycles against the 90% target (bandwidth). Three halving-doubling
+  segments are in flight and each lives about 8,200 cycles, where 90% needs
+  at most about 6,000. The one scratch write port refuses a load beat on about
+  a quarter of the cycles while combines and allgather stores take it, the
+  halving step-0 sends still wait for their host reads, and the test's pool
+  quota of one chunk causes resends. A second write path for loads is the
+  remedy we see. Posting the step-0 sends ahead of their receives was tried
+  and deadlocks, because a retry that arrives after a send-only pair is done
+  finds nothing to resend.
+- Scratch-sourced data packets (doubling, post-fold and allgather sends) can
+  leave with a hole of one or two cycles while `tready` is high, because read
+  port B loses banks to port A (read_interleave, read_interleave_stall).
+  Host-sourced packets leave without a hole, and the packet builder's checker
+  asserts it.
+- The pool-hit turnaround, counted from the step partner's beat alone, takes
+  up to 50 cycles (p = 6). Counted from the later of the two receives that
+  feed the step, as the specification counts it, it meets the target.
+RECONFIG_ISSUE
 - The kill of an aborted context waits until its sends already queued in the
-  packet builder have left, and such a send may first wait for its host
-  payload behind other sends, so a destroy can miss its bound while the send
-  queue is long. The packet builder should drop a queued send of an aborting
-  context at the head without its payload.
-- An aborted context keeps its slot until its abort packets have left, at most
-  one every second cycle. A destroy of 64 contexts of 12 partners owes 768
-  packets, so the last slot is free again no sooner than 1,536 cycles later,
-  and an admission may wait that long.
+  packet builder have left, and such a send may first wait behind other
+  sends, so a destroy can miss its bound while the send queue is long.
+- An aborted context keeps its slot until its abort packets have left, at
+  most one every second cycle, so after a destroy of 64 contexts of 12
+  partners the last slot is free again no sooner than 1,536 cycles later.
+- axi_err_forward no longer meets its fault: it faults destination lines that
+  allgather forwards used to read back, but forwards now come from scratch.
+  The test needs a post-fold read of the destination as its target.
+- AXI_RANDOM_ISSUE
+- A write-back burst issued just before its context aborts may write
+  unspecified bytes to the destination. The specification says an aborted
+  collective's destination is unspecified.
+- `make synth` stops on the current tree, because the DMA engine's queue of
+  held read beats (8 lines, 8,448 bits) is a flop array over the 4,096-bit
+  limit for flops. It must move behind the two-port RAM wrapper.
+- Layout: erm_dma misses hold by 5.7 ps at a reorder-buffer macro pin (runs
+  with a 20 ps hold margin ran out of memory on the shared machine), and
+  erm_comm_table, erm_coll_seq and erm_uxp end with router DRC violations
+  because the pins of `fakeregfile_128x64` sit 24 nm from its own M4 power
+  shapes. Tiling the two-port memories from the smaller register files is the
+  fix we see, not yet made. The erm_uxp layout with the shortened kill paths,
+  the AI build's units and the AI whole-block synthesis were not run.
+- Three combinational chains cross two units in one cycle (combine to
+  scratch, completion writer to sequencer, sequencer to communicator table)
+  and are timed only by whole-block synthesis.
+- `make gate`: the top-level test does not build on a netlist, because the
+  bandwidth accounting in `dv/tb/tb_top.sv` probes signals inside units.
+- `tb_dma_bw` reaches its read-bandwidth figure only on some random read
+  orders (simulator seeds 1 and 4 of 1 to 5), and is waived under Verilator.
 - The increment cache of the counters holds the receive port when nearly full,
   so adversarial counter traffic slows reception rather than losing counts.
+- The proofs of the scratch free list and page map, the context table's pages
+  and the match pipeline are bounded (16 to 24 cycles), and the order of each
+  client's data through the read reorder buffer is not proved.
