@@ -1362,35 +1362,38 @@ class tb_tests_errors;
     finish_all(20000);
   endtask
 
-  // Reads of the destination for allgather forwards at p = 4: block 1 forwarded by rank 0 to
-  // rank 2, then block 2 forwarded by rank 3 to rank 1. The rank that waits for the forward
-  // must end with PEER_ABORT.
+  // Reads of the destination for post-fold sends at p = 3 with halving-doubling: p' = 2, so
+  // each segment is chunks 2j (block 0) and 2j + 1 (block 1). Rank 0 (survivor 0) keeps block 0
+  // and receives block 1 from rank 2 at allgather step 0, the last step, so it sends chunks 1
+  // and 3 to rank 1 at post-fold from its destination, after their write responses. A read
+  // error there ends rank 0 with HOST_ERROR and two abort packets (rank 1 and rank 2); rank 1,
+  // which waits for the post-fold, must end with PEER_ABORT.
   task axi_err_forward();
-    tb_comm_cfg halving;
+    tb_comm_cfg fold;
     tb_coll coll;
-    int cases[2][3] = '{'{0, 9, 2}, '{3, 17, 1}};
-    if (!need_engines(4)) return;
+    // chunk 1 (lines 8 to 15) and chunk 3 (lines 24 to 31) of rank 0's destination
+    int lines[2] = '{9, 26};
+    int waiting = 1;
+    if (!need_engines(3)) return;
     start();
-    halving = env.make_comm(1, 4);
-    halving.hd_threshold = 0;
-    halving.window = 4;
-    env.create_comm(halving);
-    foreach (cases[i]) begin
-      int rank = cases[i][0];
-      int waiting = cases[i][2];
-      fault_coll(halving, 4 * 1024, rank, 1'b1, 1'b0, cases[i][1],
+    fold = env.make_comm(1, 3);
+    fold.hd_threshold = 0;
+    fold.window = 4;
+    env.create_comm(fold);
+    foreach (lines[i]) begin
+      fault_coll(fold, 4 * 1024, 0, 1'b1, 1'b0, lines[i],
                  i == 0 ? tb_host_mem::AXI_RESP_SLVERR : tb_host_mem::AXI_RESP_DECERR, 1'b0, coll);
-      check_abort_reason(coll, rank, 2);
+      check_abort_reason(coll, 0, 2);
       if (coll.expects[waiting].done && coll.expects[waiting].seen.status != ST_PEER_ABORT)
         tb_report::fail($sformatf(
-                        "rank %0d waiting for the forward ended with status %0d",
+                        "rank %0d waiting for the post-fold ended with status %0d",
                         waiting,
                         coll.expects[waiting].seen.status
                         ));
-      check_host_err(halving.engines[rank], "after the forward read error");
-      clear_host_err(halving.engines[rank]);
+      check_host_err(fold.engines[0], "after the post-fold read error");
+      clear_host_err(fold.engines[0]);
     end
-    env.allreduce(halving, 4 * 1024);
+    env.allreduce(fold, 4 * 1024);
     finish_all(20000);
   endtask
 
