@@ -104,6 +104,8 @@ module erm_uxp
   logic [N_CTX-1:0] truncated_hot;
   logic [N_CTX-1:0] abort_hot;
   logic [N_CTX-1:0] ctx_killing;
+  erm_ctx_key_t rx_ctx_key;
+  logic rx_ctx_live;
   logic [N_CTX-1:0] killed_ready;
   logic kill_valid;
   logic [FLIGHT_W-1:0] in_flight_q[N_CTX];
@@ -232,6 +234,14 @@ module erm_uxp
   // left out of it to shorten the paths from the kill input.
   assign ctx_killing = killing_q | (seq_uxp_kill_valid ? (N_CTX'(1) << seq_uxp_kill_ctx) : '0);
 
+  // An arrival classified for a context that has since begun to abort, or whose slot now holds
+  // another collective, belongs to no live context. Its kill may already have scanned the pool,
+  // so the match pipeline discards it instead of admitting it.
+  assign rx_ctx_key = seq_uxp_ctx_keys[rx_uxp_beat.hdr.ctx];
+  assign rx_ctx_live = rx_ctx_key.valid && !rx_ctx_key.aborting &&
+      (rx_ctx_key.comm == rx_uxp_beat.hdr.hdr.comm) &&
+      (rx_ctx_key.gen == rx_uxp_beat.hdr.hdr.gen) && (rx_ctx_key.seq == rx_uxp_beat.hdr.hdr.seq);
+
   erm_uxp_match u_match (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -241,6 +251,7 @@ module erm_uxp
       .rx_first           (rx_uxp_beat.first),
       .rx_last            (rx_uxp_beat.last),
       .rx_hdr             (rx_uxp_beat.hdr),
+      .rx_ctx_live        (rx_ctx_live),
       .post_valid         (seq_uxp_post_valid),
       .post_ready         (uxp_seq_post_ready),
       .post               (seq_uxp_post),

@@ -29,6 +29,8 @@ module erm_uxp_match
     input  logic        rx_first,
     input  logic        rx_last,
     input  erm_rx_hdr_t rx_hdr,
+    // the context the header names is still live with the header's key
+    input  logic        rx_ctx_live,
 
     // posts
     input  logic      post_valid,
@@ -165,6 +167,7 @@ module erm_uxp_match
   // stage 1
   match_op_e op_m1;
   erm_rx_hdr_t rx_hdr_m1;
+  logic rx_ctx_live_m1;
   logic rx_payload_m1;
   erm_post_t post_m1;
   logic post_early_m1;
@@ -363,6 +366,7 @@ module erm_uxp_match
   always_ff @(posedge clk) begin
     if (op_m0 != OP_NONE) begin
       rx_hdr_m1 <= rx_hdr;
+      rx_ctx_live_m1 <= rx_ctx_live;
       rx_payload_m1 <= !rx_last;
       post_m1 <= post;
       post_early_m1 <= post_early;
@@ -381,7 +385,7 @@ module erm_uxp_match
 
   always_comb begin
     case (op_m1)
-      OP_ARRIVE: killed_m1 = rx_hdr_m1.ctx_hit && ctx_killing[rx_hdr_m1.ctx];
+      OP_ARRIVE: killed_m1 = rx_hdr_m1.ctx_hit && (ctx_killing[rx_hdr_m1.ctx] || !rx_ctx_live_m1);
       OP_POST:   killed_m1 = ctx_killing[post_ctx_m1];
       OP_RESEND: killed_m1 = ctx_killing[post_m1.send.ctx];
       default:   killed_m1 = 1'b0;

@@ -7,23 +7,32 @@ module erm_uxp_pool_chk
     localparam int unsigned BLOCK_W = $clog2(POOL_BLOCKS),
     localparam int unsigned OFFSET_W = $clog2(POOL_LINES / POOL_BLOCKS)
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic [  POOL_BLOCKS-1:0] valid_q,
-    input logic [  POOL_BLOCKS-1:0] filling_q,
-    input logic [  POOL_BLOCKS-1:0] block_free_q,
-    input logic [    POOL_ID_W-1:0] block_owner_q[POOL_BLOCKS],
-    input logic [ POOL_COUNT_W-1:0] free_avail_q,
-    input logic                     fill_active_q,
-    input logic [    POOL_ID_W-1:0] fill_id_q,
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic         [  POOL_BLOCKS-1:0] valid_q,
+    input logic         [  POOL_BLOCKS-1:0] filling_q,
+    input logic         [  POOL_BLOCKS-1:0] block_free_q,
+    input logic         [    POOL_ID_W-1:0] block_owner_q[POOL_BLOCKS],
+    input logic         [ POOL_COUNT_W-1:0] free_avail_q,
+    input logic                             fill_active_q,
+    input logic         [    POOL_ID_W-1:0] fill_id_q,
     // only the line within a block is checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [CHUNK_LINES_W-1:0] fill_line_q,
+    input logic         [CHUNK_LINES_W-1:0] fill_line_q,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                     write_valid,
-    input logic [      BLOCK_W-1:0] alloc_block,
-    input logic                     free_valid,
-    input logic [    POOL_ID_W-1:0] free_id
+    input logic                             write_valid,
+    input logic         [      BLOCK_W-1:0] alloc_block,
+    input logic                             free_valid,
+    input logic         [    POOL_ID_W-1:0] free_id,
+    input logic                             admit_valid,
+    input comm_id_t                         admit_comm,
+    input gen_t                             admit_gen,
+    input seq_t                             admit_seq,
+    input logic                             kill_valid,
+    input ctx_id_t                          kill_ctx,
+    input erm_ctx_key_t [        N_CTX-1:0] ctx_keys,
+    input logic                             destroy_valid,
+    input comm_id_t                         destroy_comm
 );
 
   default clocking cb @(posedge clk);
@@ -61,5 +70,45 @@ module erm_uxp_pool_chk
   // after the free with no owner.
   a_no_free_while_filling :
   assert property (free_valid |-> !(fill_active_q && fill_id_q == free_id && filling_q[free_id]));
+
+  // entries
+  // A kill frees the entries of its context's key that are in the pool in its cycle, so no entry
+  // of that key is admitted after it. The key of the last kill of each context is kept until a
+  // destroy of its communicator, or until the context is live again with the same key.
+  logic [N_CTX-1:0] killed_q;
+  erm_ctx_key_t killed_key_q[N_CTX];
+  logic [N_CTX-1:0] admit_killed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      killed_q <= '0;
+      for (int c = 0; c < N_CTX; c++) begin
+        killed_key_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < N_CTX; c++) begin
+        if (kill_valid && kill_ctx == ctx_id_t'(c)) begin
+          killed_q[c] <= ctx_keys[c].valid;
+          killed_key_q[c] <= ctx_keys[c];
+        end else if ((destroy_valid && killed_key_q[c].comm == destroy_comm) ||
+                     (ctx_keys[c].valid && !ctx_keys[c].aborting &&
+                      ctx_keys[c].comm == killed_key_q[c].comm &&
+                      ctx_keys[c].gen == killed_key_q[c].gen &&
+                      ctx_keys[c].seq == killed_key_q[c].seq)) begin
+          killed_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < N_CTX; c++) begin
+      admit_killed[c] = killed_q[c] && (killed_key_q[c].comm == admit_comm) &&
+          (killed_key_q[c].gen == admit_gen) && (killed_key_q[c].seq == admit_seq);
+    end
+  end
+
+  a_no_admit_after_kill :
+  assert property (admit_valid |-> (admit_killed == '0));
 
 endmodule

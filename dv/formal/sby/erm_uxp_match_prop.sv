@@ -99,6 +99,7 @@ module erm_uxp_match_prop
       .rx_first(1'b1),
       .rx_last(rx_last),
       .rx_hdr(rx_hdr),
+      .rx_ctx_live(1'b1),
       .post_valid(post_valid),
       .post_ready(post_ready),
       .post(post),
