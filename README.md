@@ -64,7 +64,7 @@ layout and equivalence tools is in `tools/`.
 The test command, which CI runs through `.ci/run`:
 
 ```
-make lint elab test coverage formal mutants
+make lint elab test formal
 ```
 
 `make lint` runs Verilator and slang on both builds, and `make elab` runs the
