@@ -142,7 +142,7 @@ from signals inside the engine, so the same points grade any implementation.
 Every top-level test samples every point. At its end the test prints one line
 ``FCOV point bin hits`` for each bin and a closing ``FCOV_END`` line.
 ``make functional`` (also run by ``make coverage``) reads the logs that the
-last ``make test`` left in ``build/test/``, so CI runs the top-level tests only
+last ``make test`` left in ``build/test/``, so the top-level tests run only
 once. ``dv/coverage/functional.py`` merges the lines of all logs and writes
 ``build/test/functional.rst`` with each bin's hits and the tests that hit it.
 ``make functional FUNCTIONAL_RUN=1`` runs the top-level tests first. We merge from the logs because
@@ -250,13 +250,13 @@ point need not exclude each other.
 Functional coverage results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``dv/coverage/functional.py`` merged the logs of 101 of the 104 top-level
-tests of the list, with the HPC and AI builds and the 20 random seeds among
-them. The logs were those of ``make functional`` on this branch before its
-last merge of main, and three long tests were not run for it
-(``bandwidth_rd``, ``bandwidth_jitter`` and ``reconfig``). Every one of the 148 bins was hit except ``early.post_fold``,
-which is excluded with its reason, and the report passed on those logs. A
-full run of ``make functional`` with the three long tests has not been done.
+``make functional`` read the logs of a full ``make test`` on the tree of this
+landing before its last two merges (the retargeted forward read error test and
+the arrival check against the context's key): 127 top-level tests of the HPC
+and AI builds, the 20 random seeds among them. Every one of the 148 bins was
+hit except ``early.post_fold``, which is excluded with its reason, and the
+report passed with no problem. The least-hit bins below are from an earlier
+run of 101 tests.
 
 ============ ==== ======================================================
 Point        Bins Least-hit bins
@@ -447,15 +447,22 @@ buffer (the R path and the buffer readers, ``erm_dma_rd_resp`` and
 Results
 -------
 
-These results were measured on the committed tree of this landing. All three
-targets run in CI.
+``make formal`` runs in CI and passed on the committed tree of this landing.
+``make coverage`` and ``make mutants`` do not run in CI yet. With ``make test``
+the three take about an hour on this machine, twice the time CI aims at, and
+a full coverage run did not finish on this landing. The planted faults were
+run on the tree before the last RTL changes of this landing (the two send
+queues, the stored allgather blocks, the work-queue drop of aborted contexts,
+the pool and pair-state fixes and the arrival check against the context's
+key) and were not run again after them.
 
 =================================== ================= ===============================================
 Check                               Target            Result
 =================================== ================= ===============================================
 18 proofs and 12 cover jobs         ``make formal``   all pass
 11 assertion simulations            ``make formal``   all pass
-30 planted faults                   ``make mutants``  29 killed, 1 proved equivalent, see below
+30 planted faults                   ``make mutants``  29 killed, 1 proved equivalent, before the last
+                                                      RTL changes, see below
 Line and branch coverage            ``make coverage`` not finished, see below
 =================================== ================= ===============================================
 
@@ -507,7 +514,10 @@ Coverage results
 
 A full ``make coverage`` was not finished on this landing. It was stopped
 after 29 minutes of building on a machine with a load average near 100, when
-the two top-level builds had been given about a minute of processor time. The
+the two top-level builds had been given about a minute of processor time. A
+second run on the merged tree finished its unit-test builds and was stopped
+after seven minutes in the two top-level builds, to leave the machine to the
+final ``make test``. The
 last full run, on the landing before, reached 98.4% of the line points (882 of
 896) and 98.7% of the branch points (1,497 of 1,516) over the shipped RTL, and
 all 4 cover points. Verilator gives one line point to each block of

@@ -73,11 +73,12 @@ synthesis front end for latches, loops and undriven or multiply driven nets.
 reference model (directed tests, the twenty random scenarios `random_N` and
 the performance tests), prints one tally, and then runs the model's own
 self-test and its lane arithmetic against softfloatpy and ml-dtypes.
-`make coverage` grades line and branch coverage of the RTL in Verilator and
-the functional cover points from the logs of `make test`. `make formal` runs
-the SymbiYosys proofs and the simulations of the same properties, and
-`make mutants` runs the planted faults of `dv/mutants/table.tsv`, which are
-deliberate test bugs applied to copies of `rtl/`. Outside CI,
+`make formal` runs the SymbiYosys proofs and the simulations of the same
+properties. Outside CI, `make coverage` grades line and branch coverage of the
+RTL in Verilator and the functional cover points from the logs of
+`make test`, and `make mutants` runs the planted faults of
+`dv/mutants/table.tsv`, which are deliberate test bugs applied to copies of
+`rtl/`. Both stay outside CI until they finish within its time. Also outside CI,
 `make regress SEEDS=N` runs more random scenarios, `make model` the Murphi
 protocol models, `make synth` and `make pnr` synthesis and layout, and
 `make gate` the netlist checks. The tools behind each target and their
@@ -90,17 +91,17 @@ ml-dtypes).
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | per-step turnaround, direct path, p = 3 to 17 | at most 32 cycles | 17 to 23 cycles | `make test` (turnaround_p3 to _p17) |
-| per-step turnaround, pool-hit path, from the later of the two receives that feed the step | at most 32 cycles | 29 to 31 cycles | `make test` (turnaround_p3 to _p17) |
-| per-step turnaround, pool-hit path, from the step partner's beat alone | information | 32 to 50 cycles | `make test` (turnaround_p3 to _p17) |
+| per-step turnaround, pool-hit path, from the later of the two receives that feed the step | at most 32 cycles | 23 to 31 cycles | `make test` (turnaround_p3 to _p17) |
+| per-step turnaround, pool-hit path, from the step partner's beat alone | information | up to 41 cycles | `make test` (turnaround_p3 to _p17) |
 | p = 2, partner's last beat in to the first result write beat | at most 32 cycles | 24 cycles | `make test` (turnaround_p2) |
-| TX payload cycles, 1 MiB FP32, eight ranks, 16 KiB chunks, 400-cycle reads | at least 90% | 64.5% (lowest rank), 64.5 to 70.2% over the ranks | `make test` (bandwidth) |
-| the same for two and four ranks, recursive doubling, read jitter | information | 74.7%, 77.2%, 62.8%, 61.7% | `make test` (bandwidth_p2, _p4, _rd, _jitter) |
-| RX stall during a commit on another communicator, 200 commits and 20 destroys under load | at most 16 cycles | 13 to 15 cycles on seeds 1 to 5 | `make test` (reconfig, reconfig_s1 to _s4) |
-| destroy to abort completions after the last AXI response | at most 512 cycles | RECONFIG_FIGURE | `make test` (reconfig, reconfig_s1 to _s4) |
-| destroy of 64 contexts of a 4,096-rank communicator, one engine against the model | at most 512 cycles | 72 cycles to the abort completions, 63 cycles to `FREE_COUNT` back to full | `make test` (destroy_p4096) |
-| functional cover points | every bin hit or excluded with a reason | FUNCTIONAL_FIGURE | `make coverage` |
-| line and branch coverage of the RTL | 90% of each file | COVERAGE_FIGURE | `make coverage` |
-| planted faults | every one killed or proved equivalent, at most two waived | MUTANT_FIGURE | `make mutants` |
+| TX payload cycles, 1 MiB FP32, eight ranks, 16 KiB chunks, 400-cycle reads | at least 90% | 67.1% (lowest rank), 67.1 to 68.7% over the ranks | `make test` (bandwidth) |
+| the same for two and four ranks, recursive doubling, read jitter | information | 72.6%, 76.1%, 66.0%, 63.7% | `make test` (bandwidth_p2, _p4, _rd, _jitter) |
+| RX stall during a commit on another communicator, 200 commits and 20 destroys under load | at most 16 cycles | 14 cycles on seeds 1 to 5 | `make test` (reconfig, reconfig_s1 to _s4) |
+| destroy to abort completions after the last AXI response | at most 512 cycles | 535 to 632 cycles on seeds 1 to 5 (missed) | `make test` (reconfig, reconfig_s1 to _s4) |
+| destroy of 64 contexts of a 4,096-rank communicator, one engine against the model | at most 512 cycles | 99 cycles to the last abort completion, 94 cycles to `FREE_COUNT` back to full | `make test` (destroy_p4096) |
+| functional cover points | every bin hit or excluded with a reason | 147 of 148 bins hit over 127 top-level tests, 1 excluded with its reason | `make coverage` |
+| line and branch coverage of the RTL | 90% of each file | not finished on this landing (see `doc/signoff.rst`) | `make coverage` |
+| planted faults | every one killed or proved equivalent, at most two waived | 29 killed and 1 proved equivalent before the last RTL changes of this landing, not rerun after them | `make mutants` |
 | proofs | all pass | 18 proofs and 12 covers pass, 11 simulations pass | `make formal` |
 | synthesis, HPC build, ASAP7 slow corner at 2.5 ns | no negative slack | stops on the current tree (see known issues); before the DMA and error changes 947,084 cells and 380 macros, worst setup slack +13.9 ps by synthesis's estimate | `make synth` |
 | layout unit by unit, HPC build, both corners | every net routed, no DRC violation, no negative slack, routed netlist equal to its RTL | 10 of 14 units pass (not rerun on the current tree) | `make pnr` |
@@ -135,7 +136,18 @@ built. The failing tests stay in the suite and are listed in
 - The pool-hit turnaround, counted from the step partner's beat alone, takes
   up to 50 cycles (p = 6). Counted from the later of the two receives that
   feed the step, as the specification counts it, it meets the target.
-RECONFIG_ISSUE
+- A destroy misses its 512-cycle bound under the reconfiguration load: 535
+  to 632 cycles on seeds 1 to 5 (reconfig, reconfig_s1 to _s4), with no AXI
+  burst of its contexts outstanding. The DMA engine now drops queued requests
+  of an aborted context, abort packets no longer hold the pages or the
+  completion, and queued loads and write-backs of an aborted context are
+  counted off at once, yet its last load or write-back most likely still waits
+  behind other contexts' requests in the sequencer's four-deep load and
+  write-back output queues, which drain only as the DMA engine accepts.
+- `make coverage` and `make mutants` do not run in CI. Together with
+  `make test` they take about an hour on this machine, and a full coverage
+  run has not finished on this landing. The planted faults were last run
+  before the final RTL changes of this landing.
 - The kill of an aborted context waits until its sends already queued in the
   packet builder have left, and such a send may first wait behind other
   sends, so a destroy can miss its bound while the send queue is long.
@@ -145,7 +157,6 @@ RECONFIG_ISSUE
 - axi_err_forward no longer meets its fault: it faults destination lines that
   allgather forwards used to read back, but forwards now come from scratch.
   The test needs a post-fold read of the destination as its target.
-- AXI_RANDOM_ISSUE
 - A write-back burst issued just before its context aborts may write
   unspecified bytes to the destination. The specification says an aborted
   collective's destination is unspecified.
