@@ -97,7 +97,7 @@ ml-dtypes).
 | TX payload cycles, 1 MiB FP32, eight ranks, 16 KiB chunks, 400-cycle reads | at least 90% | 67.1% (lowest rank), 67.1 to 68.7% over the ranks | `make test` (bandwidth) |
 | the same for two and four ranks, recursive doubling, read jitter | information | 72.6%, 76.1%, 66.0%, 63.7% | `make test` (bandwidth_p2, _p4, _rd, _jitter) |
 | RX stall during a commit on another communicator, 200 commits and 20 destroys under load | at most 16 cycles | 14 cycles on seeds 1 to 5 | `make test` (reconfig, reconfig_s1 to _s4) |
-| destroy to abort completions after the last AXI response | at most 512 cycles | 535 to 632 cycles on seeds 1 to 5 (missed) | `make test` (reconfig, reconfig_s1 to _s4) |
+| destroy to abort completions after the last AXI response | at most 512 cycles | 566 to 632 cycles on seeds 1 to 5 (missed) | `make test` (reconfig, reconfig_s1 to _s4) |
 | destroy of 64 contexts of a 4,096-rank communicator, one engine against the model | at most 512 cycles | 99 cycles to the last abort completion, 94 cycles to `FREE_COUNT` back to full | `make test` (destroy_p4096) |
 | functional cover points | every bin hit or excluded with a reason | 147 of 148 bins hit over 127 top-level tests, 1 excluded with its reason | `make coverage` |
 | line and branch coverage of the RTL | 90% of each file | not finished on this landing (see `doc/signoff.rst`) | `make coverage` |
@@ -136,7 +136,7 @@ built. The failing tests stay in the suite and are listed in
 - The pool-hit turnaround, counted from the step partner's beat alone, takes
   up to 50 cycles (p = 6). Counted from the later of the two receives that
   feed the step, as the specification counts it, it meets the target.
-- A destroy misses its 512-cycle bound under the reconfiguration load: 535
+- A destroy misses its 512-cycle bound under the reconfiguration load: 566
   to 632 cycles on seeds 1 to 5 (reconfig, reconfig_s1 to _s4), with no AXI
   burst of its contexts outstanding. The DMA engine now drops queued requests
   of an aborted context, abort packets no longer hold the pages or the
