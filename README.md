@@ -119,7 +119,8 @@ built. The failing tests stay in the suite and are listed in
 `dv/tests/known_issues.txt`, so they do not fail CI.
 
 - Bandwidth: the 1 MiB FP32 eight-rank allreduce carries payload on 64.5 to
-  70.2% of TX cycles against the 90% target (bandwidth). Three halving-doubling
+  68.7% of TX cycles against the 90% target, depending on the run (67.1% on
+  the lowest rank in the last `make test`, bandwidth). Three halving-doubling
   segments are in flight and each lives about 8,200 cycles, where 90% needs
   at most about 6,000. The one scratch write port refuses a load beat on about
   a quarter of the cycles while combines and allgather stores take it, the
