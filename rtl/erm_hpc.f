@@ -32,6 +32,7 @@ rtl/seq/erm_seq_issue.sv
 rtl/seq/erm_seq_queue.sv
 rtl/seq/erm_seq_sched.sv
 rtl/seq/erm_seq_start.sv
+rtl/seq/erm_seq_drop_count.sv
 rtl/seq/erm_seq_work.sv
 rtl/dma/erm_dma.sv
 rtl/dma/erm_dma_cq.sv

@@ -87,6 +87,7 @@ module erm_seq_work
   logic                                  load_hold;
   block_t                                load_index_q;
   logic                                  load_last;
+  count_t                                load_left;
   logic       [$clog2(LOAD_DEPTH+1)-1:0] load_fill;
 
   logic                                  wb_q_valid;
@@ -96,18 +97,9 @@ module erm_seq_work
   logic                                  wb_dead;
   logic                                  wb_hold;
 
-  drop_t                                 load_live_q     [N_CTX];
-  drop_t                                 load_dead_q     [N_CTX];
   logic       [               N_CTX-1:0] load_dead_any;
-  logic       [               N_CTX-1:0] load_sweep_want;
-  logic                                  load_sweep;
-  ctx_id_t                               load_sweep_ctx;
-  drop_t                                 wb_live_q       [N_CTX];
-  drop_t                                 wb_dead_q       [N_CTX];
+
   logic       [               N_CTX-1:0] wb_dead_any;
-  logic       [               N_CTX-1:0] wb_sweep_want;
-  logic                                  wb_sweep;
-  ctx_id_t                               wb_sweep_ctx;
 
   // Queue room is watched by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -226,6 +218,7 @@ module erm_seq_work
   assign load_ctx = load_q_item.ctx;
   assign load_chunk = load_q_item.chunk | chunk_t'(load_index_q);
   assign load_buf = load_q_item.buffer + load_index_q;
+  assign load_left = load_q_item.count - count_t'(load_index_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,63 +230,23 @@ module erm_seq_work
     end
   end
 
-  always_comb begin
-    load_sweep_ctx = '0;
-    for (int c = N_CTX - 1; c >= 0; c--) begin
-      if (load_sweep_want[c]) begin
-        load_sweep_ctx = ctx_id_t'(c);
-      end
-    end
-  end
-
-  for (genvar c = 0; c < N_CTX; c++) begin : g_load_count
-    logic   here_push;
-    logic   here_issue;
-    logic   here_sweep;
-    logic   here_skip;
-    drop_t  push_amount;
-    drop_t  skip_amount;
-    count_t left;
-
-    assign here_push = load_push && (load_item.ctx == ctx_id_t'(c));
-    assign here_issue = load_ready && (load_q_item.ctx == ctx_id_t'(c));
-    assign here_sweep = load_sweep && (load_sweep_ctx == ctx_id_t'(c));
-    assign here_skip = load_dead && (load_q_item.ctx == ctx_id_t'(c));
-    assign push_amount = here_push ? drop_t'(load_item.count) : '0;
-    assign left = load_q_item.count - count_t'(load_index_q);
-    assign skip_amount = here_skip ? drop_t'(left) : '0;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        load_live_q[c] <= '0;
-        load_dead_q[c] <= '0;
-      end else begin
-        load_live_q[c] <= (here_sweep ? '0 : load_live_q[c] - drop_t'(here_issue)) + push_amount;
-        load_dead_q[c] <= load_dead_q[c] + (here_sweep ? load_live_q[c] : '0) - skip_amount;
-      end
-    end
-
-    assign load_dead_any[c]   = (load_dead_q[c] != '0);
-    assign load_sweep_want[c] = ctx_abort[c] && (load_live_q[c] != '0);
-  end
-
-  assign load_sweep = |load_sweep_want;
-
-  // the sweep is reported a cycle late to keep the pick off the count adders
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      load_drop_valid <= 1'b0;
-    end else begin
-      load_drop_valid <= load_sweep;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (load_sweep) begin
-      load_drop_ctx   <= load_sweep_ctx;
-      load_drop_count <= load_live_q[load_sweep_ctx];
-    end
-  end
+  erm_seq_drop_count u_load_count (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctx_abort  (ctx_abort),
+      .push_valid (load_push),
+      .push_ctx   (load_item.ctx),
+      .push_amount(drop_t'(load_item.count)),
+      .issue_valid(load_ready),
+      .issue_ctx  (load_q_item.ctx),
+      .skip_valid (load_dead),
+      .skip_ctx   (load_q_item.ctx),
+      .skip_amount(drop_t'(load_left)),
+      .dead_any   (load_dead_any),
+      .drop_valid (load_drop_valid),
+      .drop_ctx   (load_drop_ctx),
+      .drop_count (load_drop_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Write-backs
@@ -323,56 +276,22 @@ module erm_seq_work
   assign wb_valid = wb_q_valid && !wb_dead && !wb_hold;
   assign wb = wb_q_item;
 
-  always_comb begin
-    wb_sweep_ctx = '0;
-    for (int c = N_CTX - 1; c >= 0; c--) begin
-      if (wb_sweep_want[c]) begin
-        wb_sweep_ctx = ctx_id_t'(c);
-      end
-    end
-  end
-
-  for (genvar c = 0; c < N_CTX; c++) begin : g_wb_count
-    logic here_push;
-    logic here_issue;
-    logic here_sweep;
-    logic here_skip;
-
-    assign here_push  = wb_push && (wb_item.ctx == ctx_id_t'(c));
-    assign here_issue = wb_ready && (wb_q_item.ctx == ctx_id_t'(c));
-    assign here_sweep = wb_sweep && (wb_sweep_ctx == ctx_id_t'(c));
-    assign here_skip  = wb_dead && (wb_q_item.ctx == ctx_id_t'(c));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        wb_live_q[c] <= '0;
-        wb_dead_q[c] <= '0;
-      end else begin
-        wb_live_q[c] <= (here_sweep ? '0 : wb_live_q[c] - drop_t'(here_issue)) + drop_t'(here_push);
-        wb_dead_q[c] <= wb_dead_q[c] + (here_sweep ? wb_live_q[c] : '0) - drop_t'(here_skip);
-      end
-    end
-
-    assign wb_dead_any[c]   = (wb_dead_q[c] != '0);
-    assign wb_sweep_want[c] = ctx_abort[c] && (wb_live_q[c] != '0);
-  end
-
-  assign wb_sweep = |wb_sweep_want;
-
-  // the sweep is reported a cycle late to keep the pick off the count adders
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_drop_valid <= 1'b0;
-    end else begin
-      wb_drop_valid <= wb_sweep;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wb_sweep) begin
-      wb_drop_ctx   <= wb_sweep_ctx;
-      wb_drop_count <= wb_live_q[wb_sweep_ctx];
-    end
-  end
+  erm_seq_drop_count u_wb_count (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctx_abort  (ctx_abort),
+      .push_valid (wb_push),
+      .push_ctx   (wb_item.ctx),
+      .push_amount(drop_t'(1)),
+      .issue_valid(wb_ready),
+      .issue_ctx  (wb_q_item.ctx),
+      .skip_valid (wb_dead),
+      .skip_ctx   (wb_q_item.ctx),
+      .skip_amount(drop_t'(1)),
+      .dead_any   (wb_dead_any),
+      .drop_valid (wb_drop_valid),
+      .drop_ctx   (wb_drop_ctx),
+      .drop_count (wb_drop_count)
+  );
 
 endmodule

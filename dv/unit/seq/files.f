@@ -15,6 +15,7 @@ rtl/seq/erm_seq_ctx.sv
 rtl/seq/erm_seq_abort.sv
 rtl/seq/erm_seq_sched.sv
 rtl/seq/erm_seq_start.sv
+rtl/seq/erm_seq_drop_count.sv
 rtl/seq/erm_seq_work.sv
 rtl/seq/erm_seq_issue.sv
 rtl/seq/erm_seq_cpl.sv
