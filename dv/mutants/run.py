@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run every mutant of the table against its test and tally the kills."""
+"""Run every planted fault of the table against its own tests, in parallel, and tally them."""
 
 import argparse
 import concurrent.futures
@@ -10,6 +10,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -21,18 +22,49 @@ COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "operator", "tes
 MAX_WAIVERS = 2
 SLOWDOWN = 10
 COPIED = ["rtl", "dv", "include"]
+GOOD = ("killed", "equivalent", "waived")
+
+
+class Slots:
+    """Simulation slots handed out by priority, so long runs start first."""
+
+    def __init__(self, count):
+        self.count = count
+        self.free = count
+        self.waiting = []
+        self.ticket = 0
+        self.lock = threading.Condition()
+
+    def take(self, wanted, priority):
+        wanted = min(wanted, self.count)
+        with self.lock:
+            self.ticket += 1
+            entry = (-priority, self.ticket)
+            self.waiting.append(entry)
+            self.waiting.sort()
+            while self.waiting[0] != entry or self.free < wanted:
+                self.lock.wait()
+            self.waiting.pop(0)
+            self.free -= wanted
+            self.lock.notify_all()
+        return wanted
+
+    def give(self, count):
+        with self.lock:
+            self.free += count
+            self.lock.notify_all()
 
 
 def read_rows(path, columns):
     rows = []
-    if not path.exists():
-        return rows
     for text in path.read_text().splitlines():
         if not text.strip() or text.startswith("#"):
             continue
         fields = text.split("\t")
         if fields[0] == columns[0]:
             continue
+        if len(fields) != len(columns):
+            sys.exit(f"mutants: {path.name}: expected {len(columns)} fields: {text}")
         rows.append(dict(zip(columns, fields)))
     return rows
 
@@ -41,12 +73,12 @@ def find_test(name, tests):
     for test in tests:
         if test["name"] == name:
             return test
-    # a unit test that later moved into a tests.txt keeps its top and seed
+    # a unit testbench without a tests.txt runs once, as unit/UNIT
     parts = name.split("/")
-    if len(parts) >= 4 and parts[0] == "unit":
+    if len(parts) == 4 and parts[0] == "unit":
         for test in tests:
             if test["name"] == f"unit/{parts[1]}" and test["top"] == parts[2] and \
-                    test["seed"] == parts[3] and len(parts) == 4:
+                    test["seed"] == parts[3]:
                 return test
     return None
 
@@ -65,6 +97,11 @@ def formal_tests():
     return tests
 
 
+def cost(test):
+    """Rough run time, to start the longest runs first."""
+    return 100 if test.get("model") else 1
+
+
 def copy_tree(work):
     if work.exists():
         shutil.rmtree(work)
@@ -72,6 +109,27 @@ def copy_tree(work):
     for folder in COPIED:
         shutil.copytree(ROOT / folder, work / folder,
                         ignore=shutil.ignore_patterns("__pycache__", "*.vcd"))
+
+
+def drawn_context(row, reach=4):
+    """The lines around the row's line as drawn, taken from the commit that added the row,
+    or nothing where the history is not at hand."""
+    key = "\t".join(row[column] for column in COLUMNS[:6]) + "\t"
+    try:
+        commits = subprocess.run(["git", "log", "--format=%H", "-S", key, "--",
+                                  "dv/mutants/table.tsv"], cwd=ROOT, capture_output=True,
+                                 text=True, check=True).stdout.split()
+        if not commits:
+            return {}
+        text = subprocess.run(["git", "show", f"{commits[-1]}:{row['file']}"], cwd=ROOT,
+                              capture_output=True, text=True, check=True).stdout
+    except (OSError, subprocess.CalledProcessError):
+        return {}
+    lines = text.split("\n")
+    number = int(row["line"])
+    return {offset: lines[number - 1 + offset].strip() for offset in range(-reach, reach + 1)
+            if offset and 0 <= number - 1 + offset < len(lines) and
+            lines[number - 1 + offset].strip()}
 
 
 def apply(work, row):
@@ -84,8 +142,17 @@ def apply(work, row):
     places = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
     if not places:
         return None
-    # the recorded line if it still holds the old text, else the nearest copy
-    place = min(places, key=lambda number: abs(number - wanted))
+    # Where the old text occurs more than once, the copy whose neighbours match those
+    # of the line as drawn wins, then the one nearest the recorded line number.
+    context = drawn_context(row) if len(places) > 1 else {}
+
+    def score(number):
+        same = sum(1 for offset, text in context.items()
+                   if 0 <= number - 1 + offset < len(lines) and
+                   lines[number - 1 + offset].strip() == text)
+        return (-same, abs(number - wanted))
+
+    place = min(places, key=score)
     text = lines[place - 1]
     indent = text[:len(text) - len(text.lstrip())]
     lines[place - 1] = indent + row["new"]
@@ -108,85 +175,136 @@ def command(sim, test, work):
     return cmd + test["args"]
 
 
-def simulate(args, test, work, log, timeout):
-    """Build check, then the test, from the copy; returns build, timeout, pass or fail."""
-    check = subprocess.run(command(args.build_check, test, work), cwd=work,
-                           capture_output=True, text=True)
-    log.write_text(check.stdout + check.stderr)
-    if check.returncode != 0:
-        return "build error"
-    cmd = command(args.sim, test, work)
-    try:
-        proc = subprocess.run(cmd, cwd=work, capture_output=True, text=True,
-                              timeout=timeout)
-    except subprocess.TimeoutExpired:
+def judge(test, code, output):
+    """pass, fail, or unparsed for a run that neither failed nor printed its end line."""
+    if run_tests.FAIL_LINE.search(output) or code == 1:
+        return "fail"
+    if code != 0:
+        return "crash"
+    if test.get("model"):
+        name = test["args"][0].split("=", 1)[1]
+        ended = re.search(rf"^TEST\s+{re.escape(name)}\s+PASS\b", output, re.M)
+    else:
+        ended = re.search(rf"^(TEST\s+)?{re.escape(test['top'])}\b", output, re.M)
+    return "pass" if ended else "unparsed"
+
+
+class Runner:
+    def __init__(self, args):
+        self.args = args
+        self.slots = Slots(args.jobs)
+        self.clean = {}
+
+    def limit(self, test, start):
+        """Wall-clock limit of a mutated run: SLOWDOWN times its clean run, at least
+        --timeout. Until the clean run is in, SLOWDOWN times --timeout bounds it."""
+        clean = self.clean.get(test["name"])
+        if clean is not None and clean.done():
+            return max(self.args.timeout, SLOWDOWN * clean.result()[1])
+        return self.args.timeout * SLOWDOWN
+
+    def simulate(self, cmd, work, log, test, limit=None):
+        """One run in a slot; returns the judged outcome and its run time."""
+        taken = self.slots.take(1, cost(test))
+        try:
+            start = time.time()
+            with log.open("w") as out:
+                out.write(" ".join(shlex.quote(c) for c in cmd) + "\n")
+                out.flush()
+                proc = subprocess.Popen(cmd, cwd=work, stdout=out, stderr=subprocess.STDOUT,
+                                        start_new_session=True)
+                while True:
+                    try:
+                        code = proc.wait(timeout=1)
+                        break
+                    except subprocess.TimeoutExpired:
+                        if limit is not None and time.time() - start > limit(test, start):
+                            os.killpg(proc.pid, 9)
+                            proc.wait()
+                            code = None
+                            break
+            seconds = time.time() - start
+            if code is None:
+                with log.open("a") as out:
+                    out.write(f"\nwall-clock limit of {limit(test, start):.0f} s reached\n")
+                return "timeout", seconds
+            return judge(test, code, log.read_text(errors="replace")), seconds
+        finally:
+            self.slots.give(taken)
+
+    def baseline(self, test):
+        """The test on an unmutated copy: its outcome and run time."""
+        work = self.args.build / "clean" / test["name"].replace("/", "_")
+        copy_tree(work)
+        return self.simulate(command(self.args.sim, test, work), work, work / "log.txt", test,
+                             lambda test, start: self.args.timeout * SLOWDOWN)
+
+    def build_error(self, test, work, log):
+        taken = self.slots.take(1, cost(test))
+        try:
+            check = subprocess.run(command(self.args.build_check, test, work), cwd=work,
+                                   capture_output=True, text=True)
+        finally:
+            self.slots.give(taken)
         with log.open("a") as out:
-            out.write(f"\nwall-clock limit of {timeout:.0f} s reached\n")
-        return "timeout"
-    output = proc.stdout + proc.stderr
-    with log.open("a") as out:
-        out.write(" ".join(shlex.quote(c) for c in cmd) + "\n" + output)
-    passed = proc.returncode == 0 and not run_tests.FAIL_LINE.search(output) and (
-        run_tests.PASS_LINE.search(output) is not None or
-        test["name"].startswith(("unit/", "formal/")))
-    return "pass" if passed else "fail"
+            out.write("\nbuild check:\n" + check.stdout + check.stderr)
+        return check.returncode != 0
 
+    def prove_equivalent(self, work, job):
+        """The row's equivalence job, with gold/ the repository's rtl/ and rtl/ the copy."""
+        shutil.copytree(ROOT / "rtl", work / "gold")
+        log = work / "equivalence.log"
+        taken = self.slots.take(self.args.eqy_jobs, 1000)
+        try:
+            proc = subprocess.run(["eqy", "-f", "-j", str(taken), "-d", "eqy",
+                                   str(pathlib.Path(job))], cwd=work, capture_output=True,
+                                  text=True, timeout=self.args.eqy_timeout)
+        except subprocess.TimeoutExpired:
+            log.write_text(f"wall-clock limit of {self.args.eqy_timeout} s reached\n")
+            return "timeout"
+        finally:
+            self.slots.give(taken)
+        log.write_text(proc.stdout + proc.stderr)
+        return "equivalent" if proc.returncode == 0 else "survived"
 
-def baseline(args, test):
-    """The test on an unmutated copy: its outcome and the wall-clock limit for its mutants,
-    which is the larger of --timeout and SLOWDOWN times its own run, so that a loaded
-    machine does not turn a slow test into a time-out."""
-    work = args.build / "clean" / test["name"].replace("/", "_")
-    copy_tree(work)
-    start = time.time()
-    outcome = simulate(args, test, work, work / "log.txt", args.timeout * SLOWDOWN)
-    return outcome, max(args.timeout, SLOWDOWN * (time.time() - start))
+    def mutant(self, row, tests, equivalent):
+        """Plant the row's fault and run its tests in order until one fails."""
+        start = time.time()
+        work = self.args.build / row["id"]
+        copy_tree(work)
+        place = apply(work, row)
+        if place is None:
+            return "line gone", "", 0.0
+        notes = [] if place == int(row["line"]) else [f"now line {place}"]
+        verdict = "survived"
+        for index, test in enumerate(tests):
+            log = work / f"log{index}.txt"
+            outcome, _ = self.simulate(command(self.args.sim, test, work), work, log, test,
+                                       self.limit)
+            if outcome == "pass":
+                continue
+            if outcome == "fail" and self.build_error(test, work, log):
+                verdict = "build error"
+            elif outcome == "fail":
+                verdict = "killed"
+                notes.append(f"by {test['name']}")
+            else:
+                verdict = outcome
+                notes.append(f"{outcome} in {test['name']}")
+            break
+        if verdict == "survived" and row["id"] in equivalent:
+            job, reason = equivalent[row["id"]]
+            verdict = self.prove_equivalent(work, job)
+            notes.append(reason if verdict == "equivalent" else f"equivalence {verdict}")
+        if not any(work.glob("log*.txt")):
+            verdict = "no log"
 
-
-def prove_equivalent(args, work, job):
-    """Run the row's equivalence job on the repository's rtl/ (gold) and the copy (gate)."""
-    shutil.copytree(ROOT / "rtl", work / "gold")
-    log = work / "equivalence.log"
-    try:
-        proc = subprocess.run(["eqy", "-f", "-j", str(args.eqy_jobs), "-d", "eqy",
-                               str(pathlib.Path(job))], cwd=work, capture_output=True,
-                              text=True, timeout=args.eqy_timeout)
-    except subprocess.TimeoutExpired:
-        log.write_text(f"wall-clock limit of {args.eqy_timeout} s reached\n")
-        return False
-    log.write_text(proc.stdout + proc.stderr)
-    return proc.returncode == 0
-
-
-def mutant(args, row, tests, equivalent, clean):
-    work = args.build / row["id"]
-    copy_tree(work)
-    start = time.time()
-    place = apply(work, row)
-    if place is None:
-        return row["id"], "line gone", "", 0.0
-    moved = "" if place == int(row["line"]) else f"now line {place}"
-    verdict = "survived"
-    for index, test in enumerate(tests):
-        state, limit = clean[test["name"]].result()
-        if state != "pass":
-            return row["id"], "test fails unmutated", test["name"], time.time() - start
-        outcome = simulate(args, test, work, work / f"log{index}.txt", limit)
-        if outcome == "pass":
-            continue
-        verdict = {"fail": "killed"}.get(outcome, outcome)
-        if outcome == "fail":
-            moved = " ".join(filter(None, [moved, f"by {test['name']}"]))
-        break
-    if verdict == "survived" and row["id"] in equivalent:
-        if prove_equivalent(args, work, equivalent[row["id"]][0]):
-            verdict = "equivalent"
-            moved = " ".join(filter(None, [moved, equivalent[row["id"]][1]]))
-    # every test of the row must pass unmutated, also those after the one that killed it
-    for test in tests:
-        if clean[test["name"]].result()[0] != "pass":
-            return row["id"], "test fails unmutated", test["name"], time.time() - start
-    return row["id"], verdict, moved, time.time() - start
+        # a kill counts only where every test of the row passes unmutated
+        for test in tests:
+            state, _ = self.clean[test["name"]].result()
+            if state != "pass":
+                return "test fails unmutated", f"{test['name']} {state}", time.time() - start
+        return verdict, " ".join(notes), time.time() - start
 
 
 def main():
@@ -195,17 +313,25 @@ def main():
     parser.add_argument("--build-check", required=True)
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=120)
+    parser.add_argument("--timeout", type=int, default=60,
+                        help="least wall-clock limit of a mutated run in seconds")
     parser.add_argument("--only", default="", help="regular expression on id or unit")
+    parser.add_argument("--table", default=str(HERE / "table.tsv"))
     parser.add_argument("--eqy-jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--eqy-timeout", type=int, default=1800)
+    parser.add_argument("--eqy-timeout", type=int, default=900)
     args = parser.parse_args()
     args.build = pathlib.Path(args.build).resolve()
+    started = time.time()
 
-    rows = read_rows(HERE / "table.tsv", COLUMNS)
-    if args.only:
-        rows = [row for row in rows if re.fullmatch(args.only, row["id"]) or
-                re.fullmatch(args.only, row["unit"])]
+    table = pathlib.Path(args.table)
+    if not table.exists():
+        print(f"mutants: no table at {table}")
+        return 1
+    rows = read_rows(table, COLUMNS)
+    if not rows:
+        print("mutants: the table has no rows")
+        return 1
+    ids = {row["id"] for row in rows}
     waivers = {row["id"]: row["reason"] for row in
                read_rows(HERE / "waivers.txt", ["id", "reason"])}
     equivalent = {row["id"]: (row["job"], row["reason"]) for row in
@@ -216,56 +342,70 @@ def main():
     if any(not reason.strip() for reason in waivers.values()):
         print("mutants: every waiver needs a reason")
         return 1
+    stray = sorted((set(waivers) | set(equivalent)) - ids, key=int)
+    if stray:
+        print(f"mutants: waivers or equivalence jobs name rows not in the table: {stray}")
+        return 1
+    if args.only:
+        rows = [row for row in rows if re.fullmatch(args.only, row["id"]) or
+                re.fullmatch(args.only, row["unit"])]
 
     tests = run_tests.unit_tests() + run_tests.top_tests() + formal_tests()
     args.build.mkdir(parents=True, exist_ok=True)
     results = {}
+    chosen = {}
     needed = {}
     for row in rows:
-        found = [find_test(name, tests) for name in row["test"].split(",")]
+        names = row["test"].split(",")
+        found = [find_test(name, tests) for name in names]
         if None in found:
-            results[row["id"]] = ("no such test", "", 0.0)
-        else:
-            needed.update({name: test for name, test in zip(row["test"].split(","), found)})
+            results[row["id"]] = ("no such test", row["test"], 0.0)
+            continue
+        chosen[row["id"]] = found
+        needed.update({test["name"]: test for test in found})
 
-    # Each test runs once unmutated, in a pool of its own so that the rows need not wait for
-    # all of them. A row waits only for the tests it reaches, and for all of them at its end.
-    first = {row["test"].split(",")[0] for row in rows if row["id"] not in results}
-    order = sorted(needed.values(), key=lambda test: test["name"] not in first)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as clean_pool, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        clean = {test["name"]: clean_pool.submit(baseline, args, test) for test in order}
-        jobs = []
-        for row in rows:
-            if row["id"] in results:
-                continue
-            chosen = [needed[name] for name in row["test"].split(",")]
-            jobs.append(pool.submit(mutant, args, row, chosen, equivalent, clean))
+    # One pool for clean and mutated runs. The slots bound the simulations, and the
+    # longest runs take them first. A mutated run does not wait for its clean run.
+    runner = Runner(args)
+    order = sorted(rows, key=lambda row: -max((cost(t) for t in chosen.get(row["id"], [])),
+                                              default=0) - 1000 * (row["id"] in equivalent))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(rows) + len(needed)) as pool:
+        for test in sorted(needed.values(), key=cost, reverse=True):
+            runner.clean[test["name"]] = pool.submit(runner.baseline, test)
+        jobs = {pool.submit(runner.mutant, row, chosen[row["id"]], equivalent): row
+                for row in order if row["id"] in chosen}
         for job in concurrent.futures.as_completed(jobs):
-            mutant_id, verdict, moved, seconds = job.result()
-            results[mutant_id] = (verdict, moved, seconds)
+            row = jobs[job]
+            results[row["id"]] = job.result()
+            verdict, note, seconds = results[row["id"]]
+            print(f"{row['id']:>3} {verdict:12s} {seconds:6.1f}s {note}", flush=True)
 
     # tally
     report = args.build / "results.tsv"
     bad = 0
     counts = {}
+    print()
     with report.open("w") as out:
         out.write("id\tunit\tclass\ttest\tresult\tnote\n")
-        for row in rows:
+        for row in sorted(rows, key=lambda row: int(row["id"])):
             verdict, note, seconds = results[row["id"]]
             state = verdict
             if verdict == "survived" and row["id"] in waivers:
                 state, note = "waived", waivers[row["id"]]
-            elif verdict not in ("killed", "equivalent"):
+            if state not in GOOD:
                 bad += 1
             counts[state] = counts.get(state, 0) + 1
             out.write("\t".join([row["id"], row["unit"], row["class"], row["test"], state,
                                  note]) + "\n")
-            print(f"{row['id']:>3} {row['unit']:8s} {row['class']:8s} {row['operator']:22s} "
-                  f"{row['test']:34s} {state:12s} {seconds:6.1f}s {note}", flush=True)
+            print(f"{row['id']:>3} {row['unit']:8s} {row['class']:8s} {row['operator']:20s} "
+                  f"{row['test']:30s} {state:12s} {seconds:6.1f}s {note}", flush=True)
+    for name, future in sorted(runner.clean.items()):
+        state, seconds = future.result()
+        print(f"clean {name:40s} {state:8s} {seconds:6.1f}s")
     summary = ", ".join(f"{count} {state}" for state, count in sorted(counts.items()))
-    print(f"mutants: {len(rows)} run, {summary or 'none'} (results in {report})")
-    return 1 if bad or not rows else 0
+    print(f"mutants: {len(rows)} run on {args.jobs} jobs in {time.time() - started:.0f} s, "
+          f"{summary} (results in {report})")
+    return 1 if bad else 0
 
 
 if __name__ == "__main__":
