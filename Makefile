@@ -39,10 +39,11 @@ test: $(VENV)/stamp
 	  dv/model/erm_model_test.c -o $(BUILD_DIR)/dv/erm_model_test -lm && $(BUILD_DIR)/dv/erm_model_test)
 	$(if $(ONLY),,$(VENV)/bin/python dv/scripts/check_arith.py --build $(BUILD_DIR)/dv/model)
 
-# planted faults, each in its own copy of rtl/, against the test named in the table
+# planted faults, each in its own copy of rtl/, against the tests named in the table
+MUTANT_JOBS ?= $(shell nproc)
 mutants:
 	$(PYTHON) dv/mutants/run.py --sim "$(SIM)" --build-check "$(SIM_BUILD_CHECK)" \
-	  --build $(BUILD_DIR)/mutants $(if $(ONLY),--only '$(ONLY)')
+	  --build $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS) $(if $(ONLY),--only '$(ONLY)')
 
 # line and branch coverage of the unit and top-level tests, built in Verilator
 coverage:
