@@ -195,7 +195,7 @@ class Runner:
         self.slots = Slots(args.jobs)
         self.clean = {}
 
-    def limit(self, test, start):
+    def limit(self, test):
         """Wall-clock limit of a mutated run: SLOWDOWN times its clean run, at least
         --timeout. Until the clean run is in, SLOWDOWN times --timeout bounds it."""
         clean = self.clean.get(test["name"])
@@ -203,9 +203,9 @@ class Runner:
             return max(self.args.timeout, SLOWDOWN * clean.result()[1])
         return self.args.timeout * SLOWDOWN
 
-    def simulate(self, cmd, work, log, test, limit=None):
+    def simulate(self, cmd, work, log, test, limit, priority):
         """One run in a slot; returns the judged outcome and its run time."""
-        taken = self.slots.take(1, cost(test))
+        taken = self.slots.take(1, priority)
         try:
             start = time.time()
             with log.open("w") as out:
@@ -218,7 +218,7 @@ class Runner:
                         code = proc.wait(timeout=1)
                         break
                     except subprocess.TimeoutExpired:
-                        if limit is not None and time.time() - start > limit(test, start):
+                        if limit is not None and time.time() - start > limit(test):
                             os.killpg(proc.pid, 9)
                             proc.wait()
                             code = None
@@ -226,7 +226,7 @@ class Runner:
             seconds = time.time() - start
             if code is None:
                 with log.open("a") as out:
-                    out.write(f"\nwall-clock limit of {limit(test, start):.0f} s reached\n")
+                    out.write(f"\nwall-clock limit of {limit(test):.0f} s reached\n")
                 return "timeout", seconds
             return judge(test, code, log.read_text(errors="replace")), seconds
         finally:
@@ -237,7 +237,7 @@ class Runner:
         work = self.args.build / "clean" / test["name"].replace("/", "_")
         copy_tree(work)
         return self.simulate(command(self.args.sim, test, work), work, work / "log.txt", test,
-                             lambda test, start: self.args.timeout * SLOWDOWN)
+                             lambda test: self.args.timeout * SLOWDOWN, cost(test))
 
     def build_error(self, test, work, log):
         taken = self.slots.take(1, cost(test))
@@ -268,7 +268,8 @@ class Runner:
         return "equivalent" if proc.returncode == 0 else "survived"
 
     def mutant(self, row, tests, equivalent):
-        """Plant the row's fault and run its tests in order until one fails."""
+        """Plant the row's fault and run its tests in order until one fails. A row with an
+        equivalence job goes first, since the job runs after its tests."""
         start = time.time()
         work = self.args.build / row["id"]
         copy_tree(work)
@@ -280,7 +281,8 @@ class Runner:
         for index, test in enumerate(tests):
             log = work / f"log{index}.txt"
             outcome, _ = self.simulate(command(self.args.sim, test, work), work, log, test,
-                                       self.limit)
+                                       self.limit,
+                                       cost(test) + 1000 * (row["id"] in equivalent))
             if outcome == "pass":
                 continue
             if outcome == "fail" and self.build_error(test, work, log):
