@@ -44,6 +44,7 @@ rtl/dma/erm_dma_line_fifo.sv
 rtl/dma/erm_dma_load_path.sv
 rtl/dma/erm_dma_rd_issue.sv
 rtl/dma/erm_dma_rd_req.sv
+rtl/dma/erm_dma_hold_queue.sv
 rtl/dma/erm_dma_rd_resp.sv
 rtl/dma/erm_dma_realign.sv
 rtl/dma/erm_dma_retire.sv

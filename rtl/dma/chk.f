@@ -3,3 +3,5 @@ rtl/dma/erm_dma_rd_req_chk.sv
 rtl/dma/erm_dma_bind.sv
 rtl/dma/erm_dma_rd_issue_chk.sv
 rtl/dma/erm_dma_rd_issue_bind.sv
+rtl/dma/erm_dma_hold_queue_chk.sv
+rtl/dma/erm_dma_hold_queue_bind.sv

@@ -61,7 +61,7 @@ module erm_dma_rd_resp
   localparam int unsigned HOLD_CNT_W = $clog2(HOLD_DEPTH + 1);
   localparam int unsigned SYNTH_DEPTH = 4;
 
-  // beat on its way to the buffer
+  // beat on its way to the buffer, less its line
   typedef struct packed {
     logic               last;
     logic [RD_ID_W-1:0] id;
@@ -72,8 +72,7 @@ module erm_dma_rd_resp
     tx_slot_t           tx_slot;
     logic               err;
     logic               drop;
-    line_t              data;
-  } wr_beat_t;
+  } wr_tag_t;
 
   rd_id_entry_t                             id_table_q       [AXI_MAX_READS];
   logic         [        BURST_LINES_W-1:0] beat_q           [AXI_MAX_READS];
@@ -106,17 +105,20 @@ module erm_dma_rd_resp
   logic                                     first_err;
 
   logic                                     w_valid_q2;
-  wr_beat_t                                 w_beat_q2;
+  wr_tag_t                                  w_tag_q2;
+  line_t                                    w_data_q2;
 
   // room is kept by holding R, so the push never finds the queue full
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                     hold_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                     hold_valid;
-  wr_beat_t                                 hold_head;
+  wr_tag_t                                  hold_tag;
+  line_t                                    hold_data;
   logic         [           HOLD_CNT_W-1:0] hold_fill;
   logic                                     cand_valid;
-  wr_beat_t                                 cand;
+  wr_tag_t                                  cand;
+  line_t                                    cand_data;
   logic                                     cand_go;
   logic         [           HOLD_CNT_W+1:0] committed;
 
@@ -226,16 +228,16 @@ module erm_dma_rd_resp
       r_drop_q1   <= 1'b1;
     end
     if (r_valid_q1) begin
-      w_beat_q2.last    <= r_last_q1;
-      w_beat_q2.id      <= r_id_q1;
-      w_beat_q2.client  <= entry.client;
-      w_beat_q2.qpos    <= entry.qpos + QPOS_W'(block_index);
-      w_beat_q2.slot    <= slot;
-      w_beat_q2.block   <= entry.blocks[block_index];
-      w_beat_q2.tx_slot <= entry.tx_slot;
-      w_beat_q2.err     <= r_err_q1;
-      w_beat_q2.drop    <= r_drop_q1;
-      w_beat_q2.data    <= r_data_q1;
+      w_tag_q2.last    <= r_last_q1;
+      w_tag_q2.id      <= r_id_q1;
+      w_tag_q2.client  <= entry.client;
+      w_tag_q2.qpos    <= entry.qpos + QPOS_W'(block_index);
+      w_tag_q2.slot    <= slot;
+      w_tag_q2.block   <= entry.blocks[block_index];
+      w_tag_q2.tx_slot <= entry.tx_slot;
+      w_tag_q2.err     <= r_err_q1;
+      w_tag_q2.drop    <= r_drop_q1;
+      w_data_q2        <= r_data_q1;
     end
     if (first_err) begin
       err_client_q <= entry.client;
@@ -246,23 +248,27 @@ module erm_dma_rd_resp
   end
 
   // Beats wait in order behind one whose bank a host-packet read takes, and the queue is
-  // passed by while empty.
+  // passed by while empty. Its lines sit in a RAM.
   assign cand_valid = hold_valid || w_valid_q2;
-  assign cand = hold_valid ? hold_head : w_beat_q2;
+  assign cand = hold_valid ? hold_tag : w_tag_q2;
+  assign cand_data = hold_valid ? hold_data : w_data_q2;
   assign cand_go = cand_valid && (cand.drop || !tx_bank_req[cand.slot[0]]);
 
-  erm_fifo #(
-      .data_t(wr_beat_t),
+  erm_dma_hold_queue #(
+      .tag_t (wr_tag_t),
+      .data_t(line_t),
       .DEPTH (HOLD_DEPTH)
   ) u_hold (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(w_valid_q2 && (hold_valid || !cand_go)),
       .push_ready(hold_push_ready),
-      .push_data (w_beat_q2),
+      .push_tag  (w_tag_q2),
+      .push_data (w_data_q2),
       .pop_valid (hold_valid),
       .pop_ready (cand_go),
-      .pop_data  (hold_head),
+      .pop_tag   (hold_tag),
+      .pop_data  (hold_data),
       .fill_count(hold_fill)
   );
 
@@ -270,7 +276,7 @@ module erm_dma_rd_resp
   assign rob_wr_valid = cand_go && !cand.drop;
   assign rob_wr_bank  = cand.slot[0];
   assign rob_wr_addr  = {cand.block, cand.slot[ROB_SLOT_W-1:1]};
-  assign rob_wr_data  = cand.data;
+  assign rob_wr_data  = cand_data;
 
   always_comb begin
     fill_valid = '0;

@@ -12,6 +12,7 @@ rtl/dma/erm_dma_line_fifo.sv
 rtl/dma/erm_dma_retire.sv
 rtl/dma/erm_dma_rd_req.sv
 rtl/dma/erm_dma_rd_issue.sv
+rtl/dma/erm_dma_hold_queue.sv
 rtl/dma/erm_dma_rd_resp.sv
 rtl/dma/erm_dma_rob.sv
 rtl/dma/erm_dma_rob_rd.sv
@@ -38,3 +39,5 @@ dv/unit/dma/tb_dma_txflood.sv
 dv/unit/dma/tb_dma_interleave.sv
 dv/unit/dma/tb_dma_reset.sv
 dv/unit/dma/tb_dma_errors.sv
+rtl/dma/erm_dma_hold_queue_chk.sv
+rtl/dma/erm_dma_hold_queue_bind.sv
