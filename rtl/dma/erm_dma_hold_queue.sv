@@ -8,6 +8,8 @@ module erm_dma_hold_queue #(
     parameter type tag_t = logic [7:0],
     parameter type data_t = logic [31:0],
     parameter int unsigned DEPTH = 8,
+    localparam int unsigned TAG_W = $bits(tag_t),
+    localparam int unsigned DATA_W = $bits(data_t),
     localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
@@ -27,7 +29,7 @@ module erm_dma_hold_queue #(
   localparam int unsigned STAGES = 2;
   localparam int unsigned STAGE_CNT_W = $clog2(STAGES + 1);
 
-  tag_t                    tag_q         [ DEPTH];
+  logic  [      TAG_W-1:0] tag_q         [ DEPTH];
   logic  [      PTR_W-1:0] wr_ptr_q;
   logic  [      PTR_W-1:0] rd_ptr_q;
   logic  [      PTR_W-1:0] fetch_ptr_q;
@@ -70,14 +72,14 @@ module erm_dma_hold_queue #(
   end
 
   if (DEPTH == (1 << PTR_W)) begin : g_tag_full
-    assign pop_tag = tag_q[rd_ptr_q];
+    assign pop_tag = tag_t'(tag_q[rd_ptr_q]);
   end else begin : g_tag_guarded
-    assign pop_tag = (rd_ptr_q < PTR_W'(DEPTH)) ? tag_q[rd_ptr_q] : tag_q[0];
+    assign pop_tag = tag_t'((rd_ptr_q < PTR_W'(DEPTH)) ? tag_q[rd_ptr_q] : tag_q[0]);
   end
 
   // data
   erm_ram_1r1w #(
-      .WIDTH($bits(data_t)),
+      .WIDTH(DATA_W),
       .DEPTH(DEPTH)
   ) u_ram (
       .clk    (clk),

@@ -1,6 +1,6 @@
 // Binds the hold queue assertions
 bind erm_dma_hold_queue erm_dma_hold_queue_chk #(
-    .tag_t (tag_t),
-    .data_t(data_t),
+    .TAG_W (TAG_W),
+    .DATA_W(DATA_W),
     .DEPTH (DEPTH)
 ) u_hold_queue_chk (.*);

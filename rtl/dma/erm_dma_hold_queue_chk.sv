@@ -1,24 +1,24 @@
 // Hold queue assertions: no push when full, a head whenever the queue holds a line, and lines
 // leave in the order they came, checked against a plain array
 module erm_dma_hold_queue_chk #(
-    parameter type tag_t = logic [7:0],
-    parameter type data_t = logic [31:0],
-    parameter int unsigned DEPTH = 8,
-    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned TAG_W  = 8,
+    parameter  int unsigned DATA_W = 32,
+    parameter  int unsigned DEPTH  = 8,
+    localparam int unsigned PTR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned CNT_W  = $clog2(DEPTH + 1)
 ) (
     input logic              clk,
     input logic              rst_n,
     input logic              push_valid,
     input logic              push_ready,
-    input tag_t              push_tag,
-    input data_t             push_data,
+    input logic [ TAG_W-1:0] push_tag,
+    input logic [DATA_W-1:0] push_data,
     input logic              pop_valid,
     input logic              pop_ready,
-    input tag_t              pop_tag,
-    input data_t             pop_data,
-    input logic  [CNT_W-1:0] fill_count,
-    input logic  [      1:0] stage_count_q,
+    input logic [ TAG_W-1:0] pop_tag,
+    input logic [DATA_W-1:0] pop_data,
+    input logic [ CNT_W-1:0] fill_count,
+    input logic [       1:0] stage_count_q,
     input logic              inflight_q
 );
 
@@ -31,11 +31,11 @@ module erm_dma_hold_queue_chk #(
   /* verilator lint_on SYNCASYNCNET */
 
   // reference queue
-  tag_t              model_tag_q   [DEPTH];
-  data_t             model_data_q  [DEPTH];
-  logic  [PTR_W-1:0] model_wr_q;
-  logic  [PTR_W-1:0] model_rd_q;
-  logic  [CNT_W-1:0] model_count_q;
+  logic [ TAG_W-1:0] model_tag_q   [DEPTH];
+  logic [DATA_W-1:0] model_data_q  [DEPTH];
+  logic [ PTR_W-1:0] model_wr_q;
+  logic [ PTR_W-1:0] model_rd_q;
+  logic [ CNT_W-1:0] model_count_q;
   logic              push_fire;
   logic              pop_fire;
 
