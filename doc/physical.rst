@@ -42,21 +42,27 @@ Memory mapping
 ``erm_ram_1p`` and ``erm_ram_1r1w`` pick the macro under ``ERM_MACROS``,
 which only synthesis and layout define. Simulation and lint keep the
 behavioural array. The wrapper takes the macro kind that covers the array
-with the least area (Liberty area plus 50 um2 per instance for halo and pin
-escape) and tiles it in width and depth. Columns share the address, and the
-upper address bits pick the row. The macros give read data about 0.2 ns
-after the clock edge, so the row mux follows them combinationally on a
-registered select and the read latency stays one cycle. Unused columns of the
-last macro are written as zero and never read.
+with the least area and tiles it in width and depth. Columns share the
+address, and the upper address bits pick the row. The macros give read data
+about 0.2 ns after the clock edge, so the row mux follows them
+combinationally on a registered select and the read latency stays one cycle.
+Unused columns of the last macro are written as zero and never read.
 
 The one-port kinds are ``fakeram7_256x256``, ``fakeram_256x64`` and
-``fakeram_512x8``. The two-port kinds are ``fakeregfile_128x64``,
-``fakeregfile_64x64`` and ``fakeregfile_32x46``, with the write mask tied
-high. Their simulation models are ``rtl/common/erm_fakeram_*.sv``. A model
-gives X as read data in every cycle after one without a read, so a caller
-that counts on the last read data holding fails in simulation. The wrapper
-test ``dv/unit/ram`` runs both wrappers on the models against plain arrays at
-the sizes below.
+``fakeram_512x8``, weighed by Liberty area plus 50 um2 per instance for halo
+and pin escape. The two-port kinds are ``fakeregfile_64x64`` and
+``fakeregfile_32x46``, with the write mask tied high. They are weighed by the
+footprint of their abstract with the 2 um halo (396 um2 and 210 um2), because
+the halo nearly doubles the small kind. A deep array then takes half as many
+``fakeregfile_64x64`` macros, and only the 8- and 16-word line buffers stay on
+``fakeregfile_32x46``. ``fakeregfile_128x64`` is never used, because the
+router cannot reach its pins cleanly (see Register-file pins).
+
+The simulation models are ``rtl/common/erm_fakeram_*.sv``. A model gives X
+as read data in every cycle after one without a read, so a caller that
+counts on the last read data holding fails in simulation. The wrapper test
+``dv/unit/ram`` runs both wrappers on the models against plain arrays at
+every size below, and checks by instance name the kind that each picks.
 
 .. list-table::
    :header-rows: 1
@@ -107,51 +113,51 @@ the sizes below.
    * - posted receives
      - 1R1W
      - 2,048 x 182
-     - fakeregfile_128x64
-     - 3 x 16
-     - 48
+     - fakeregfile_64x64
+     - 3 x 32
+     - 96
    * - released sends
      - 1R1W
      - 2,048 x 215
-     - fakeregfile_128x64
-     - 4 x 16
-     - 64
+     - fakeregfile_64x64
+     - 4 x 32
+     - 128
    * - pair slots
      - 1R1W
-     - 2,048 x 39
-     - fakeregfile_128x64
-     - 1 x 16
-     - 16
+     - 2,048 x 44
+     - fakeregfile_64x64
+     - 1 x 32
+     - 32
    * - communicator state
      - 1R1W
-     - 1,024 x 91
-     - fakeregfile_128x64
-     - 2 x 8
-     - 16
+     - 1,024 x 100
+     - fakeregfile_64x64
+     - 2 x 16
+     - 32
    * - receive classification copy
      - 1R1W
      - 1,024 x 53
-     - fakeregfile_128x64
-     - 1 x 8
-     - 8
+     - fakeregfile_64x64
+     - 1 x 16
+     - 16
    * - drain timers
      - 1R1W
      - 1,024 x 42
-     - fakeregfile_128x64
-     - 1 x 8
-     - 8
+     - fakeregfile_64x64
+     - 1 x 16
+     - 16
    * - post queue
      - 1R1W
-     - 256 x 101
-     - fakeregfile_128x64
-     - 2 x 2
-     - 4
+     - 256 x 102
+     - fakeregfile_64x64
+     - 2 x 4
+     - 8
    * - write-back queue
      - 1R1W
      - 256 x 27
-     - fakeregfile_128x64
-     - 1 x 2
-     - 2
+     - fakeregfile_64x64
+     - 1 x 4
+     - 4
    * - context snapshots
      - 1R1W
      - 64 x 485
@@ -183,7 +189,7 @@ the sizes below.
      - 23 x 1
      - 23
 
-That is 386 macros when every unit is synthesized alone. In the whole block
+That is 552 macros when every unit is synthesized alone. In the whole block
 six of the command staging macros go, because no unit reads the command bits
 they hold. Every other array is 4,096 bits or less and stays in flops.
 

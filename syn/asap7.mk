@@ -5,7 +5,7 @@ ASAP7_LIB_DIR = $(ASAP7_DIR)/lib/NLDM
 
 # macros that the RAM wrappers instantiate under ERM_MACROS
 ERM_MACRO_CELLS = fakeram7_256x256 fakeram_256x64 fakeram_512x8 \
-                  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+                  fakeregfile_64x64 fakeregfile_32x46
 ERM_MACRO_LIBS = $(foreach cell,$(ERM_MACRO_CELLS),$(ASAP7_LIB_DIR)/$(cell).lib)
 ERM_MACRO_LEFS = $(foreach cell,$(ERM_MACRO_CELLS),$(ASAP7_DIR)/lef/$(cell).lef)
 

@@ -3,9 +3,9 @@
 // A read of the address written in the same cycle returns the old contents, as
 // the register-file macro does. Callers forward around it. Arrays up to 4,096
 // bits are flops, and with ERM_MACROS defined larger ones are tiled from the
-// ASAP7 fakeregfile kind with the least area, with the row mux behind the
-// macros on a registered select. Read data is only valid in the cycle after a
-// read.
+// ASAP7 fakeregfile kind that takes the least floor area, with the row mux
+// behind the macros on a registered select. Read data is only valid in the
+// cycle after a read.
 module erm_ram_1r1w #(
     parameter  int unsigned WIDTH  = 32,
     parameter  int unsigned DEPTH  = 64,
@@ -20,31 +20,34 @@ module erm_ram_1r1w #(
     output logic [ WIDTH-1:0] rd_data
 );
 
-  // macro kinds: fakeregfile_128x64, fakeregfile_64x64, fakeregfile_32x46
-  localparam int unsigned KINDS = 3;
+  // macro kinds: fakeregfile_64x64, fakeregfile_32x46
+  //
+  // fakeregfile_128x64 is left out. Its abstract puts M4 power 48 nm inside
+  // the edge, level with its M4 pins, and the router cannot reach those pins
+  // without spacing faults.
+  localparam int unsigned KINDS = 2;
 
   function automatic int unsigned kind_width(int unsigned kind);
     case (kind)
       0: return 64;
-      1: return 64;
       default: return 46;
     endcase
   endfunction
 
   function automatic int unsigned kind_depth(int unsigned kind);
     case (kind)
-      0: return 128;
-      1: return 64;
+      0: return 64;
       default: return 32;
     endcase
   endfunction
 
-  // Liberty area in um2 plus 50 um2 per instance for halo and pin escape.
+  // Footprint in um2 of the abstract with the 2 um placement halo. The halo
+  // nearly doubles a small macro, so a deep array takes half as many 64x64
+  // macros rather than the 32x46 kind with less Liberty area.
   function automatic int unsigned kind_cost(int unsigned kind);
     case (kind)
-      0: return 275 + 50;
-      1: return 229 + 50;
-      default: return 82 + 50;
+      0: return 396;
+      default: return 210;
     endcase
   endfunction
 
@@ -130,19 +133,7 @@ module erm_ram_1r1w #(
       assign row_rd_en = rd_en && (rd_row == ROW_W'(row));
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
-        if (KIND == 0) begin : g_128x64
-          fakeregfile_128x64 u_macro (
-              .wclk     (clk),
-              .wen_in   (row_wr_en),
-              .waddr_in (wr_tile_addr),
-              .wdata_in (wdata_wide[col*TILE_W+:TILE_W]),
-              .wmask_in ({TILE_W{1'b1}}),
-              .rclk     (clk),
-              .ren_in   (row_rd_en),
-              .raddr_in (rd_tile_addr),
-              .rdata_out(row_rdata[row][col*TILE_W+:TILE_W])
-          );
-        end else if (KIND == 1) begin : g_64x64
+        if (KIND == 0) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .wclk     (clk),
               .wen_in   (row_wr_en),

@@ -2,7 +2,6 @@
 rtl/common/erm_fakeram_256x256.sv
 rtl/common/erm_fakeram_256x64.sv
 rtl/common/erm_fakeram_512x8.sv
-rtl/common/erm_fakeram_rf_128x64.sv
 rtl/common/erm_fakeram_rf_64x64.sv
 rtl/common/erm_fakeram_rf_32x46.sv
 rtl/common/erm_ram_1p.sv

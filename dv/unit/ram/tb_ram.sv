@@ -6,7 +6,7 @@ module tb_ram;
 `endif
 
   localparam int unsigned N_1P = 8;
-  localparam int unsigned N_1R1W = 8;
+  localparam int unsigned N_1R1W = 14;
 
   logic clk;
 
@@ -105,12 +105,11 @@ module tb_ram;
       .errors       (errors_1p[7])
   );
 
-  // two-port: slot table, snapshot, line buffers, state table, posted
-  // receives, and two that stay flops
+  // two-port: every size in the design, and one that stays flops
   tb_ram_1r1w_check #(
-      .WIDTH(31),
+      .WIDTH(182),
       .DEPTH(2048)
-  ) u_slots (
+  ) u_recv_table (
       .clk          (clk),
       .done         (done_1r1w[0]),
       .reads_checked(reads_1r1w[0]),
@@ -118,9 +117,9 @@ module tb_ram;
   );
 
   tb_ram_1r1w_check #(
-      .WIDTH(500),
-      .DEPTH(64)
-  ) u_snapshot (
+      .WIDTH(215),
+      .DEPTH(2048)
+  ) u_send_table (
       .clk          (clk),
       .done         (done_1r1w[1]),
       .reads_checked(reads_1r1w[1]),
@@ -128,9 +127,9 @@ module tb_ram;
   );
 
   tb_ram_1r1w_check #(
-      .WIDTH(1024),
-      .DEPTH(16)
-  ) u_line_buffer (
+      .WIDTH(44),
+      .DEPTH(2048)
+  ) u_pair_slots (
       .clk          (clk),
       .done         (done_1r1w[2]),
       .reads_checked(reads_1r1w[2]),
@@ -138,9 +137,9 @@ module tb_ram;
   );
 
   tb_ram_1r1w_check #(
-      .WIDTH(67),
+      .WIDTH(100),
       .DEPTH(1024)
-  ) u_state (
+  ) u_comm_state (
       .clk          (clk),
       .done         (done_1r1w[3]),
       .reads_checked(reads_1r1w[3]),
@@ -148,9 +147,9 @@ module tb_ram;
   );
 
   tb_ram_1r1w_check #(
-      .WIDTH(1152),
-      .DEPTH(64)
-  ) u_write_buffer (
+      .WIDTH(53),
+      .DEPTH(1024)
+  ) u_rx_copy (
       .clk          (clk),
       .done         (done_1r1w[4]),
       .reads_checked(reads_1r1w[4]),
@@ -158,9 +157,9 @@ module tb_ram;
   );
 
   tb_ram_1r1w_check #(
-      .WIDTH(150),
-      .DEPTH(2048)
-  ) u_posted (
+      .WIDTH(42),
+      .DEPTH(1024)
+  ) u_drain_timers (
       .clk          (clk),
       .done         (done_1r1w[5]),
       .reads_checked(reads_1r1w[5]),
@@ -168,9 +167,9 @@ module tb_ram;
   );
 
   tb_ram_1r1w_check #(
-      .WIDTH(64),
-      .DEPTH(32)
-  ) u_flops_1r1w (
+      .WIDTH(102),
+      .DEPTH(256)
+  ) u_post_queue (
       .clk          (clk),
       .done         (done_1r1w[6]),
       .reads_checked(reads_1r1w[6]),
@@ -180,11 +179,71 @@ module tb_ram;
   tb_ram_1r1w_check #(
       .WIDTH(27),
       .DEPTH(256)
-  ) u_queue (
+  ) u_write_back_queue (
       .clk          (clk),
       .done         (done_1r1w[7]),
       .reads_checked(reads_1r1w[7]),
       .errors       (errors_1r1w[7])
+  );
+
+  tb_ram_1r1w_check #(
+      .WIDTH(485),
+      .DEPTH(64)
+  ) u_snapshots (
+      .clk          (clk),
+      .done         (done_1r1w[8]),
+      .reads_checked(reads_1r1w[8]),
+      .errors       (errors_1r1w[8])
+  );
+
+  tb_ram_1r1w_check #(
+      .WIDTH(512),
+      .DEPTH(64)
+  ) u_command_staging (
+      .clk          (clk),
+      .done         (done_1r1w[9]),
+      .reads_checked(reads_1r1w[9]),
+      .errors       (errors_1r1w[9])
+  );
+
+  tb_ram_1r1w_check #(
+      .WIDTH(1152),
+      .DEPTH(64)
+  ) u_write_buffer (
+      .clk          (clk),
+      .done         (done_1r1w[10]),
+      .reads_checked(reads_1r1w[10]),
+      .errors       (errors_1r1w[10])
+  );
+
+  tb_ram_1r1w_check #(
+      .WIDTH(1024),
+      .DEPTH(8)
+  ) u_combine_store (
+      .clk          (clk),
+      .done         (done_1r1w[11]),
+      .reads_checked(reads_1r1w[11]),
+      .errors       (errors_1r1w[11])
+  );
+
+  tb_ram_1r1w_check #(
+      .WIDTH(1024),
+      .DEPTH(16)
+  ) u_line_buffer (
+      .clk          (clk),
+      .done         (done_1r1w[12]),
+      .reads_checked(reads_1r1w[12]),
+      .errors       (errors_1r1w[12])
+  );
+
+  tb_ram_1r1w_check #(
+      .WIDTH(64),
+      .DEPTH(32)
+  ) u_flops_1r1w (
+      .clk          (clk),
+      .done         (done_1r1w[13]),
+      .reads_checked(reads_1r1w[13]),
+      .errors       (errors_1r1w[13])
   );
 
   // The mapping is checked by name: each path below exists only if the
@@ -198,13 +257,19 @@ module tb_ram;
     tiles += $bits(u_counters.u_dut.g_macros.g_row[3].g_col[0].g_256x256.u_macro.rd_out);
     tiles += $bits(u_comm_bank.u_dut.g_macros.g_row[3].g_col[4].g_256x64.u_macro.rd_out);
     tiles += $bits(u_odd_1p.u_dut.g_macros.g_row[0].g_col[2].g_512x8.u_macro.rd_out);
-    tiles += $bits(u_slots.u_dut.g_macros.g_row[15].g_col[0].g_128x64.u_macro.rdata_out);
-    tiles += $bits(u_snapshot.u_dut.g_macros.g_row[0].g_col[7].g_64x64.u_macro.rdata_out);
-    tiles += $bits(u_line_buffer.u_dut.g_macros.g_row[0].g_col[22].g_32x46.u_macro.rdata_out);
-    tiles += $bits(u_state.u_dut.g_macros.g_row[7].g_col[1].g_128x64.u_macro.rdata_out);
+    tiles += $bits(u_recv_table.u_dut.g_macros.g_row[31].g_col[2].g_64x64.u_macro.rdata_out);
+    tiles += $bits(u_send_table.u_dut.g_macros.g_row[31].g_col[3].g_64x64.u_macro.rdata_out);
+    tiles += $bits(u_pair_slots.u_dut.g_macros.g_row[31].g_col[0].g_64x64.u_macro.rdata_out);
+    tiles += $bits(u_comm_state.u_dut.g_macros.g_row[15].g_col[1].g_64x64.u_macro.rdata_out);
+    tiles += $bits(u_rx_copy.u_dut.g_macros.g_row[15].g_col[0].g_64x64.u_macro.rdata_out);
+    tiles += $bits(u_drain_timers.u_dut.g_macros.g_row[15].g_col[0].g_64x64.u_macro.rdata_out);
+    tiles += $bits(u_post_queue.u_dut.g_macros.g_row[3].g_col[1].g_64x64.u_macro.rdata_out);
+    tiles += $bits(u_write_back_queue.u_dut.g_macros.g_row[3].g_col[0].g_64x64.u_macro.rdata_out);
+    tiles += $bits(u_snapshots.u_dut.g_macros.g_row[0].g_col[7].g_64x64.u_macro.rdata_out);
+    tiles += $bits(u_command_staging.u_dut.g_macros.g_row[0].g_col[7].g_64x64.u_macro.rdata_out);
     tiles += $bits(u_write_buffer.u_dut.g_macros.g_row[0].g_col[17].g_64x64.u_macro.rdata_out);
-    tiles += $bits(u_posted.u_dut.g_macros.g_row[15].g_col[2].g_128x64.u_macro.rdata_out);
-    tiles += $bits(u_queue.u_dut.g_macros.g_row[1].g_col[0].g_128x64.u_macro.rdata_out);
+    tiles += $bits(u_combine_store.u_dut.g_macros.g_row[0].g_col[22].g_32x46.u_macro.rdata_out);
+    tiles += $bits(u_line_buffer.u_dut.g_macros.g_row[0].g_col[22].g_32x46.u_macro.rdata_out);
     tiles += $bits(u_flops_1p.u_dut.g_flops.mem_q[0]);
     tiles += $bits(u_edge_1p.u_dut.g_flops.mem_q[0]);
     tiles += $bits(u_flops_1r1w.u_dut.g_flops.mem_q[0]);

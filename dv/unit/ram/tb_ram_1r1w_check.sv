@@ -51,8 +51,8 @@ module tb_ram_1r1w_check #(
   endfunction
 
   // Half the traffic goes to a few addresses that include both ends and the
-  // edges of 32-, 64- and 128-word rows, so reads find data and reads meet
-  // writes to the same word.
+  // edges of 32- and 64-word rows, so reads find data and reads meet writes
+  // to the same word.
   function automatic int unsigned pick_addr();
     if ($urandom_range(1, 0) == 1) begin
       return hot_addr[$urandom_range(HOT-1, 0)];
@@ -75,7 +75,7 @@ module tb_ram_1r1w_check #(
     foreach (hot_addr[i]) begin
       hot_addr[i] = $urandom_range(DEPTH - 1, 0);
     end
-    for (int unsigned edge_size = 32; edge_size <= 128; edge_size *= 2) begin
+    for (int unsigned edge_size = 32; edge_size <= 64; edge_size *= 2) begin
       for (int unsigned pair = 0; pair < 2 && edge_size < DEPTH; pair++) begin
         addr = edge_size * $urandom_range(DEPTH / edge_size - 1, 1);
         hot_addr[n] = addr - 1;
