@@ -241,6 +241,7 @@ class Runner:
 
     def build_error(self, test, work, log):
         taken = self.slots.take(1, cost(test))
+        start = time.time()
         try:
             check = subprocess.run(command(self.args.build_check, test, work), cwd=work,
                                    capture_output=True, text=True)
@@ -248,29 +249,31 @@ class Runner:
             self.slots.give(taken)
         with log.open("a") as out:
             out.write("\nbuild check:\n" + check.stdout + check.stderr)
-        return check.returncode != 0
+        return check.returncode != 0, time.time() - start
 
     def prove_equivalent(self, work, job):
         """The row's equivalence job, with gold/ the repository's rtl/ and rtl/ the copy."""
         shutil.copytree(ROOT / "rtl", work / "gold")
         log = work / "equivalence.log"
         taken = self.slots.take(self.args.eqy_jobs, 1000)
+        start = time.time()
         try:
             proc = subprocess.run(["eqy", "-f", "-j", str(taken), "-d", "eqy",
                                    str(pathlib.Path(job))], cwd=work, capture_output=True,
                                   text=True, timeout=self.args.eqy_timeout)
         except subprocess.TimeoutExpired:
             log.write_text(f"wall-clock limit of {self.args.eqy_timeout} s reached\n")
-            return "timeout"
+            return "timeout", time.time() - start
         finally:
             self.slots.give(taken)
         log.write_text(proc.stdout + proc.stderr)
-        return "equivalent" if proc.returncode == 0 else "survived"
+        return "equivalent" if proc.returncode == 0 else "survived", time.time() - start
 
     def mutant(self, row, tests, equivalent):
         """Plant the row's fault and run its tests in order until one fails. A row with an
-        equivalence job goes first, since the job runs after its tests."""
-        start = time.time()
+        equivalence job goes first, since the job runs after its tests. The time returned
+        is that of its own runs, without the wait for a slot."""
+        busy = 0.0
         work = self.args.build / row["id"]
         copy_tree(work)
         place = apply(work, row)
@@ -280,12 +283,17 @@ class Runner:
         verdict = "survived"
         for index, test in enumerate(tests):
             log = work / f"log{index}.txt"
-            outcome, _ = self.simulate(command(self.args.sim, test, work), work, log, test,
-                                       self.limit,
-                                       cost(test) + 1000 * (row["id"] in equivalent))
+            outcome, seconds = self.simulate(command(self.args.sim, test, work), work, log,
+                                             test, self.limit,
+                                             cost(test) + 1000 * (row["id"] in equivalent))
+            busy += seconds
             if outcome == "pass":
                 continue
-            if outcome == "fail" and self.build_error(test, work, log):
+            broken = False
+            if outcome == "fail":
+                broken, seconds = self.build_error(test, work, log)
+                busy += seconds
+            if broken:
                 verdict = "build error"
             elif outcome == "fail":
                 verdict = "killed"
@@ -296,7 +304,8 @@ class Runner:
             break
         if verdict == "survived" and row["id"] in equivalent:
             job, reason = equivalent[row["id"]]
-            verdict = self.prove_equivalent(work, job)
+            verdict, seconds = self.prove_equivalent(work, job)
+            busy += seconds
             notes.append(reason if verdict == "equivalent" else f"equivalence {verdict}")
         if not any(work.glob("log*.txt")):
             verdict = "no log"
@@ -305,8 +314,8 @@ class Runner:
         for test in tests:
             state, _ = self.clean[test["name"]].result()
             if state != "pass":
-                return "test fails unmutated", f"{test['name']} {state}", time.time() - start
-        return verdict, " ".join(notes), time.time() - start
+                return "test fails unmutated", f"{test['name']} {state}", busy
+        return verdict, " ".join(notes), busy
 
 
 def main():
@@ -388,7 +397,7 @@ def main():
     counts = {}
     print()
     with report.open("w") as out:
-        out.write("id\tunit\tclass\ttest\tresult\tnote\n")
+        out.write("id\tunit\tclass\ttest\tresult\tseconds\tnote\n")
         for row in sorted(rows, key=lambda row: int(row["id"])):
             verdict, note, seconds = results[row["id"]]
             state = verdict
@@ -398,15 +407,19 @@ def main():
                 bad += 1
             counts[state] = counts.get(state, 0) + 1
             out.write("\t".join([row["id"], row["unit"], row["class"], row["test"], state,
-                                 note]) + "\n")
+                                 f"{seconds:.1f}", note]) + "\n")
             print(f"{row['id']:>3} {row['unit']:8s} {row['class']:8s} {row['operator']:20s} "
                   f"{row['test']:30s} {state:12s} {seconds:6.1f}s {note}", flush=True)
+    busy = sum(result[2] for result in results.values())
     for name, future in sorted(runner.clean.items()):
         state, seconds = future.result()
+        busy += seconds
         print(f"clean {name:40s} {state:8s} {seconds:6.1f}s")
+        if state != "pass":
+            bad += 1
     summary = ", ".join(f"{count} {state}" for state, count in sorted(counts.items()))
     print(f"mutants: {len(rows)} run on {args.jobs} jobs in {time.time() - started:.0f} s, "
-          f"{summary} (results in {report})")
+          f"{busy:.0f} s of runs, {summary} (results in {report})")
     return 1 if bad else 0
 
 
