@@ -51,44 +51,69 @@ Registers                2       1        1
 Total                   30      15       15
 ==================== ===== ======= ========
 
-Each row names the test that must catch it, a unit test for now and a
-top-level test later. A test added for a survivor follows the first one after
-a comma.
+Each row names the tests that catch it, and only those run. Where several
+tests catch a row, the table names the shortest, so a unit test comes before a
+top-level one. A test written for a survivor takes the place of the tests that
+missed it.
 
 Running them
 ~~~~~~~~~~~~
 
-``make mutants`` runs every row with ``dv/mutants/run.py``. The runner copies
-``rtl/``, ``dv/`` and ``include/`` into the row's folder, plants the fault,
-and runs the row's tests there in order with the same simulator command as
-``make test``, stopping at the first test that fails. Each test is also run
-once on an unmodified copy, and a test that fails there makes its rows fail
-too. These clean runs go in a pool of their own, so a row starts as soon as
-its first test has passed clean and waits for the others only when it reaches
-them or ends. A mutated run may take two minutes, or ten times its test's
-clean run where that is longer. A fault that stalls a test leaves it to its
-own cycle watchdog, which may stand at several times the test's length, and a
-loaded machine must not turn that into a time-out. A row is judged as follows.
+``make mutants`` runs every row with ``dv/mutants/run.py`` and runs in CI
+after the proofs. The runner copies ``rtl/``, ``dv/`` and ``include/`` into
+the row's folder, plants the fault and runs the row's tests there in order,
+with the same simulator command as ``make test``. It stops at the first test
+that fails, and only then compiles the copy on its own to tell a build error
+from a kill. Each test also runs once on an unmodified copy, and a test that
+fails there makes its rows fail too.
 
-=========== ======================================================================
-Result      Meaning
-=========== ======================================================================
-killed      a test failed, through a check, an assertion or its own cycle watchdog
-survived    every test passed
-equivalent  it survived and its job in ``dv/mutants/equivalent.txt`` proved it equal
-waived      it survived and ``dv/mutants/waivers.txt`` gives the reason
-build error the fault does not compile, so the row must leave the table
-timeout     the wall-clock limit was reached, which is not a kill
-line gone   the old text is no longer in the file
-=========== ======================================================================
+Clean and mutated runs share ``MUTANT_JOBS`` simulation slots, by default one
+for each core. The slots go first to rows with an equivalence job, whose proof
+can start only after the row's test, then to top-level runs and last to unit
+runs. A mutated run does not wait for its clean run. It may take ten times
+the clean run, and at least a minute, and until the clean run is in, ten
+minutes. A fault that stalls a test leaves it to the testbench's own cycle
+watchdog, which may stand at several times the test's length, and a loaded
+machine must not turn that into a time-out.
+
+RTL changes move the drawn lines. The runner plants the fault on the line that
+holds the old text, and where the file holds that text more than once, on the
+copy whose neighbouring lines match those of the line as drawn (read from the
+commit that added the row), then on the one nearest the recorded number. The
+result notes the line it used. A row is judged as follows.
+
+==================== ===============================================================
+Result               Meaning
+==================== ===============================================================
+killed               a test failed, through a check, an assertion or its own cycle
+                     watchdog
+survived             every test passed
+equivalent           it survived and its job in ``dv/mutants/equivalent.txt`` proved
+                     it equal
+waived               it survived and ``dv/mutants/waivers.txt`` gives the reason
+build error          the fault does not compile, so the row must leave the table
+timeout              the wall-clock limit was reached, which is not a kill
+unparsed             a run exited without error but printed no end line (``TEST name
+                     PASS`` at the top level, a line led by the testbench's name in a
+                     unit test)
+crash                the simulator ended with an exit code other than 0 or 1
+line gone            the old text is no longer in the file
+test fails unmutated a named test fails on the unmodified copy
+no such test         a named test is in no test list
+no log               the row's folder holds no log
+==================== ===============================================================
 
 The target fails unless every row is killed, equivalent or waived, and at
-most two rows may be waived. An equivalence job runs ``eqy`` in the row's
-folder with ``gold/`` as the repository's RTL and ``rtl/`` as the mutated
-copy. Where a fault changes an output only while its valid is low, the job
-can compare a wrapper that shows the output only while its valid is high, as
-the consumer reads it, and keep the register and its valid out of the matched
-cut points (``nomatch``) so that the two are proved together.
+most two rows may be waived. It also fails without a table, and on a waiver or
+equivalence job for a row that is not in the table. An equivalence job runs
+``eqy`` in the row's folder with ``gold/`` as the repository's RTL and
+``rtl/`` as the mutated copy. Matching only registers and ports (``nodefault``
+in the match section) keeps the partitions few, and the registers stay cut
+points, so each partition is a small combinational check. Where a fault
+changes an output only while its valid is low, the job can compare a wrapper
+that shows the output only while its valid is high, as the consumer reads it,
+and keep the register and its valid out of the matched cut points
+(``nomatch``) so that the two are proved together.
 
 Coverage
 --------
@@ -447,37 +472,85 @@ buffer (the R path and the buffer readers, ``erm_dma_rd_resp`` and
 Results
 -------
 
-``make formal`` runs in CI and passed on the committed tree of this landing.
-``make coverage`` and ``make mutants`` do not run in CI yet. With ``make test``
-the three take about an hour on this machine, twice the time CI aims at, and
-a full coverage run did not finish on this landing. The planted faults were
-run on the tree before the last RTL changes of this landing (the two send
-queues, the stored allgather blocks, the work-queue drop of aborted contexts,
-the pool and pair-state fixes and the arrival check against the context's
-key) and were not run again after them.
+``make formal`` and ``make mutants`` run in CI and passed on the committed
+tree of this landing. ``make coverage`` does not run in CI yet, and a full
+coverage run did not finish on this landing.
 
 =================================== ================= ===============================================
 Check                               Target            Result
 =================================== ================= ===============================================
 18 proofs and 12 cover jobs         ``make formal``   all pass
 11 assertion simulations            ``make formal``   all pass
-30 planted faults                   ``make mutants``  29 killed, 1 proved equivalent, before the last
-                                                      RTL changes, see below
+30 planted faults                   ``make mutants``  29 killed, 1 proved equivalent, none waived
 Line and branch coverage            ``make coverage`` not finished, see below
 =================================== ================= ===============================================
 
 Fault results
 ~~~~~~~~~~~~~
 
-Of the 30 rows, row 2 left the table because its reset value did not build on
-an enum, and row 4 was drawn in its place. Row 1 first survived the ALU unit
-test, because an integer lane enabled on an idle cycle only reloads stage
-registers that no valid line reads. The lane-enable assertion above now
-catches it. Row 4 swaps the operands of a shift by ``IMAN_W - MAN_W``, which is
-zero in every lane the ALU builds, and ``eqy`` proves the three lane formats
-equal.
+``make mutants MUTANT_JOBS=2`` ran all 30 rows on the merged tree of this
+landing, after the sequencer work queues, the matcher and DMA changes, the
+DMA read response's hold queue and the two-port RAM tiling. No drawn line was
+gone, so no row was drawn again, and 17 rows sit on other line numbers than
+drawn. 29 rows were killed and row 4 was proved equivalent. No row is waived.
 
-Three rows survived the tests until a test was written for each.
+The run took 190 seconds of wall time on two slots, while other work kept the
+machine at a load near 40, and its runs took 254 seconds together. The
+longest, row 24 in ``retry_flood``, took 99 seconds, so the eight slots of CI
+cannot finish sooner than that. Eight slots were not run on their own here.
+The table gives each row's line on this tree and the time of its own runs.
+
+=== ======= ======== ============================ ================== ================ ========== =======
+Row Unit    Class    File and line                Operator           Test             Result     Seconds
+=== ======= ======== ============================ ================== ================ ========== =======
+1   alu     control  ``erm_alu.sv`` 97            and_to_or          ``tb_alu_sva``   killed         0.2
+3   alu     datapath ``erm_alu_int.sv`` 30        or_to_and          ``tb_alu``       killed         3.8
+4   alu     datapath ``erm_alu_fadd.sv`` 57       swap_operands      ``tb_alu``       equivalent    32.2
+5   sq      control  ``erm_sq_fetch.sv`` 432      invert_condition   ``tb_sq``        killed         3.8
+6   sq      datapath ``erm_sq_fetch.sv`` 246      plus_to_minus      ``tb_sq``        killed         2.1
+7   cq      control  ``erm_cq_moderation.sv`` 37  flip_bit_constant  ``tb_cq``        killed         2.0
+8   cq      datapath ``erm_cq_writer.sv`` 184     assign_reset_value ``tb_cq``        killed         2.8
+9   comm    control  ``erm_comm_state.sv`` 323    invert_condition   ``tb_comm``      killed         0.2
+10  comm    control  ``erm_comm_state.sv`` 287    invert_condition   ``tb_comm``      killed         0.6
+11  comm    datapath ``erm_comm_drain.sv`` 90     reset_value        ``tb_comm``      killed         0.3
+12  seq     control  ``erm_seq_start.sv`` 226     and_to_or          ``tb_seq``       killed        21.5
+13  seq     control  ``erm_seq_admit.sv`` 422     reset_value        ``p2_one_beat``  killed        10.6
+14  seq     datapath ``erm_seq_early.sv`` 76      flip_bit_constant  ``tb_seq``       killed         4.4
+15  seq     datapath ``erm_seq_early.sv`` 99      reset_value        ``tb_seq``       killed         4.5
+16  dma     control  ``erm_dma_rob_rd.sv`` 287    invert_condition   ``tb_dma``       killed         2.5
+17  dma     control  ``erm_dma_rd_req.sv`` 179    drop_enable_term   ``tb_dma_reset`` killed         0.4
+18  dma     datapath ``erm_dma_rd_issue.sv`` 183  assign_reset_value ``tb_dma``       killed         4.2
+19  dma     datapath ``erm_dma_line_fifo.sv`` 74  reset_value        ``tb_dma``       killed         2.0
+20  scratch control  ``erm_scratch_banks.sv`` 88  drop_enable_term   ``tb_scratch``   killed         0.6
+21  scratch datapath ``erm_scratch_xlate.sv`` 113 assign_reset_value ``tb_scratch``   killed         1.0
+22  uxp     control  ``erm_uxp_replay.sv`` 138    and_to_or          ``tb_uxp``       killed         0.9
+23  uxp     control  ``erm_uxp_pool.sv`` 581      reset_value        ``tb_uxp``       killed         1.0
+24  uxp     datapath ``erm_uxp_retry.sv`` 45      assign_reset_value ``retry_flood``  killed        98.9
+25  uxp     datapath ``erm_uxp_pool.sv`` 304      assign_reset_value ``tb_uxp``       killed         2.8
+27  pkt_tx  datapath ``erm_pkt_tx.sv`` 334        eq_to_ne           ``tb_pkt_tx``    killed         0.4
+28  pkt_rx  control  ``erm_pkt_rx.sv`` 222        flip_bit_constant  ``tb_pkt_rx``    killed         0.4
+29  pkt_rx  datapath ``erm_pkt_rx.sv`` 140        reset_value        ``tb_pkt_rx``    killed         0.4
+30  regs    control  ``erm_counters.sv`` 309      flip_bit_constant  ``tb_counters``  killed         0.9
+31  regs    datapath ``erm_regs.sv`` 590          assign_reset_value ``tb_regs``      killed         0.8
+32  pkt_tx  control  ``erm_pkt_tx.sv`` 350        invert_condition   ``tb_pkt_tx``    killed         1.0
+=== ======= ======== ============================ ================== ================ ========== =======
+
+Row 2 left the table because its reset value did not build on an enum, and
+row 4 was drawn in its place. Row 26 left when its line in the packet builder
+changed to report skipped sends, and row 32 was drawn in its place. Row 4
+swaps the operands of a shift by ``IMAN_W - MAN_W``, which is zero in every
+lane the ALU builds, and ``eqy`` proves the three lane formats equal in about
+half a minute. The job matches only registers and ports, and on a copy whose
+shift was changed to one bit it fails, as it must.
+
+Several rows first survived the test drawn with them. Row 1 survived the ALU
+unit test, because an integer lane enabled on an idle cycle only reloads
+stage registers that no valid line reads. The lane-enable assertion catches
+it. Row 13 survives ``tb_seq``, and ``p2_one_beat`` catches it through the
+ring head that its completions report. Row 24 survives ``tb_uxp``,
+``retry_first_step`` and ``retry_cross_post``. In ``retry_flood`` the
+holdoff-room assertion of the matcher's checker fires and completions go
+missing. Three more rows survived until a test was written for each.
 
 === ======================= =========================================================== ====================
 Row Fault                   Test that kills it                                          Test
@@ -491,23 +564,10 @@ Row Fault                   Test that kills it                                  
     broken pool chain       with ``MISMATCH`` and frees the entry
 === ======================= =========================================================== ====================
 
-Row 25 used to hang ``tb_uxp``, which now fails on its own cycle watchdog
-instead. Rows 12 and 24 stall their tests (``tb_seq`` and ``retry_flood``)
-until the tests' own cycle watchdogs fail them. On a loaded machine that took
-longer than four times the clean run, the earlier limit, and both ran into
-it. With the ten-fold limit both are killed, in 217 and 298 seconds. Row 26 let the packet builder load its send-done payload while the
-output was idle. ``eqy`` proved the builder equal with the payload shown only
-while its valid is high, and failed on a fault that changes the payload of a
-real send, so its waiver went. The line then changed when the builder learned
-to report skipped sends, so row 26 left the table and row 32 was drawn in its
-place. No row is waived.
-
-The full run behind these figures was made before the last merge from the
-main line, which moved the lines of 15 rows and took row 26's. Rows 12 and 24
-were run again with the ten-fold limit before that merge, and rows 9 to 15,
-17, 22, 25 and 32 after the last merge, all killed. The early-abort flood of
-``tb_seq`` now also kills rows 14 and 15.
-Row 32 is killed by ``tb_pkt_tx`` since that test has a cycle watchdog.
+Rows 12 and 24 stall their tests until the tests' own cycle watchdogs fail
+them. Row 25 used to hang ``tb_uxp``, which now fails on its own cycle
+watchdog instead. Rows 14 and 15 are caught by the early-abort flood of
+``tb_seq``.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
