@@ -71,8 +71,8 @@ Clean and mutated runs share ``MUTANT_JOBS`` simulation slots, by default one
 for each core. The slots go first to rows with an equivalence job, whose proof
 can start only after the row's test, then to top-level runs and last to unit
 runs. A mutated run does not wait for its clean run. It may take ten times
-the clean run, and at least a minute, and until the clean run is in, ten
-minutes. A fault that stalls a test leaves it to the testbench's own cycle
+the clean run, and at least two minutes, and until the clean run is in,
+twenty minutes. A fault that stalls a test leaves it to the testbench's own cycle
 watchdog, which may stand at several times the test's length, and a loaded
 machine must not turn that into a time-out.
 

@@ -324,7 +324,7 @@ def main():
     parser.add_argument("--build-check", required=True)
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=60,
+    parser.add_argument("--timeout", type=int, default=120,
                         help="least wall-clock limit of a mutated run in seconds")
     parser.add_argument("--only", default="", help="regular expression on id or unit")
     parser.add_argument("--table", default=str(HERE / "table.tsv"))
