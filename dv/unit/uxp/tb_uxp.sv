@@ -397,6 +397,7 @@ module tb_uxp;
   `include "tb_uxp_pool.svh"
   `include "tb_uxp_random.svh"
   `include "tb_uxp_frees.svh"
+  `include "tb_uxp_retry_burst.svh"
 
   initial begin
     int index;
@@ -615,6 +616,7 @@ module tb_uxp;
 
     run_pool();
     run_frees();
+    run_retry_burst();
 
     run_random(120, 70);
     seq_offset = 1000;
