@@ -547,10 +547,8 @@ Several rows first survived the test drawn with them. Row 1 survived the ALU
 unit test, because an integer lane enabled on an idle cycle only reloads
 stage registers that no valid line reads. The lane-enable assertion catches
 it. Row 13 survives ``tb_seq``, and ``p2_one_beat`` catches it through the
-ring head that its completions report. Row 24 survives ``tb_uxp``,
-``retry_first_step`` and ``retry_cross_post``. In ``retry_flood`` the
-holdoff-room assertion of the matcher's checker fires and completions go
-missing. Three more rows survived until a test was written for each.
+ring head that its completions report. Three more rows survived until a test
+was written for each, and row 24 got one to replace a slow top-level test.
 
 === ======================= =========================================================== ====================
 Row Fault                   Test that kills it                                          Test
@@ -562,12 +560,17 @@ Row Fault                   Test that kills it                                  
     line
 25  a replay never sees a   a packet cut short while its replay runs aborts its context ``tb_uxp``
     broken pool chain       with ``MISMATCH`` and frees the entry
+24  the matcher sees the    sixteen retries within one holdoff get exactly one resend   ``tb_uxp``
+    holdoff queue as empty  each, none before the holdoff
 === ======================= =========================================================== ====================
 
-Rows 12 and 24 stall their tests until the tests' own cycle watchdogs fail
-them. Row 25 used to hang ``tb_uxp``, which now fails on its own cycle
-watchdog instead. Rows 14 and 15 are caught by the early-abort flood of
-``tb_seq``.
+Row 24 survived ``tb_uxp``, ``retry_first_step`` and ``retry_cross_post``.
+``retry_flood`` caught it, through the holdoff-room assertion of the
+matcher's checker and completions that went missing, but only after about 100
+seconds. The retry burst catches it in under a second. Row 12 stalls
+``tb_seq`` until the testbench's own cycle watchdog fails it. Row 25 used to
+hang ``tb_uxp``, which now fails on its own cycle watchdog instead. Rows 14
+and 15 are caught by the early-abort flood of ``tb_seq``.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
