@@ -75,8 +75,24 @@ module erm_dma_chk
     input rob_block_t [RD_CLIENTS-1:0] reader_issue_release_block,
     input logic                        response_rob_wr_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input rob_addr_t                   response_rob_wr_addr
+    input rob_addr_t                   response_rob_wr_addr,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    input line_t                         m_axi_rdata,
+    input logic                          issue_response_id_write_valid,
+    input logic         [   RD_ID_W-1:0] issue_response_id_write_id,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input rd_id_entry_t                  issue_response_id_write_entry,
+    input rd_item_t                      request_issue_item,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                          response_issue_id_release_valid,
+    input logic         [   RD_ID_W-1:0] response_issue_id_release_id,
+    input logic         [RD_CLIENTS-1:0] request_reader_grant,
+    input logic         [RD_CLIENTS-1:0] reader_path_valid,
+    input logic         [RD_CLIENTS-1:0] path_reader_ready,
+    input line_t        [RD_CLIENTS-1:0] reader_path_data,
+    input logic         [RD_CLIENTS-1:0] reader_path_last,
+    input logic         [RD_CLIENTS-1:0] reader_path_err
 );
 
   localparam int unsigned MAX_BYTES = 16384;
@@ -155,6 +171,128 @@ module erm_dma_chk
           32'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
       writes_q <= writes_q + 32'(m_axi_awvalid && m_axi_awready) -
           32'(m_axi_bvalid && m_axi_bready);
+    end
+  end
+
+  // A read ID is taken at issue and given back by the R path once the last beat of its burst,
+  // real or synthetic, has passed. In between it names exactly one burst on the bus.
+  logic [AXI_MAX_READS-1:0] id_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_held_q <= '0;
+    end else begin
+      if (response_issue_id_release_valid) begin
+        id_held_q[response_issue_id_release_id] <= 1'b0;
+      end
+      if (issue_response_id_write_valid) begin
+        id_held_q[issue_response_id_write_id] <= 1'b1;
+      end
+    end
+  end
+
+  a_id_taken_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_response_id_write_valid |-> !id_held_q[issue_response_id_write_id]);
+  a_ar_id_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid |-> id_held_q[m_axi_arid[RD_ID_W-1:0]]);
+  a_id_release_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    response_issue_id_release_valid |-> id_held_q[response_issue_id_release_id] &&
+      !read_busy_q[response_issue_id_release_id]);
+
+  // Each reader hands out its client's lines in request order. R beats are kept by client and
+  // line address, because bursts of different IDs come back in any order, and every line that
+  // leaves a reader without an error flag must carry the data of that line's beat.
+  typedef struct {
+    line_addr_t line;
+    req_lines_t lines;
+  } expect_t;
+
+  expect_t                    expect_q    [   RD_CLIENTS]   [$];
+  req_lines_t                 expect_pos_q[   RD_CLIENTS];
+  line_t                      beat_data_q [longint unsigned][$];
+  rd_client_e                 id_client_q [AXI_MAX_READS];
+  line_addr_t                 id_line_q   [AXI_MAX_READS];
+  logic       [AXI_LEN_W-1:0] id_beat_q   [AXI_MAX_READS];
+
+  function automatic longint unsigned beat_key(int unsigned client, line_addr_t line);
+    return {2'(client), 62'(line)};
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned c = 0; c < RD_CLIENTS; c++) begin
+        expect_q[c].delete();
+        expect_pos_q[c] <= '0;
+      end
+      beat_data_q.delete();
+      for (int unsigned i = 0; i < AXI_MAX_READS; i++) begin
+        id_beat_q[i] <= '0;
+      end
+    end else begin
+      if (issue_response_id_write_valid) begin
+        id_client_q[issue_response_id_write_id] <= issue_response_id_write_entry.client;
+        id_line_q[issue_response_id_write_id]   <= issue_response_id_write_entry.line;
+        id_beat_q[issue_response_id_write_id]   <= '0;
+      end
+      if (m_axi_rvalid && m_axi_rready) begin
+        logic [RD_ID_W-1:0] id;
+        longint unsigned key;
+        id  = m_axi_rid[RD_ID_W-1:0];
+        key = beat_key(id_client_q[id], id_line_q[id] + LINE_ADDR_W'(id_beat_q[id]));
+        beat_data_q[key].push_back(m_axi_rdata);
+        id_beat_q[id] <= id_beat_q[id] + 1'b1;
+      end
+      for (int unsigned c = 0; c < RD_CLIENTS; c++) begin
+        if (request_reader_grant[c]) begin
+          expect_t request;
+          request.line  = request_issue_item.line;
+          request.lines = request_issue_item.lines;
+          expect_q[c].push_back(request);
+        end
+        if (reader_path_valid[c] && path_reader_ready[c]) begin
+          a_read_requested :
+          assert (expect_q[c].size() != 0)
+          else $error("client %0d line out without a request", c);
+          if (expect_q[c].size() != 0) begin
+            line_addr_t line;
+            longint unsigned key;
+            logic found;
+            line  = expect_q[c][0].line + LINE_ADDR_W'(expect_pos_q[c]);
+            key   = beat_key(c, line);
+            found = beat_data_q.exists(key) && beat_data_q[key].size() != 0;
+            a_read_last :
+            assert (reader_path_last[c] == (expect_pos_q[c] == expect_q[c][0].lines - 1'b1))
+            else
+              $error(
+                  "client %0d line %0d of %0d out with last %0b",
+                  c,
+                  expect_pos_q[c],
+                  expect_q[c][0].lines,
+                  reader_path_last[c]
+              );
+            if (!reader_path_err[c]) begin
+              a_read_data :
+              assert (found && beat_data_q[key][0] == reader_path_data[c])
+              else $error("client %0d line 0x%0h out with data of another line", c, line);
+            end
+            if (found) begin
+              void'(beat_data_q[key].pop_front());
+              if (beat_data_q[key].size() == 0) begin
+                beat_data_q.delete(key);
+              end
+            end
+            if (reader_path_last[c]) begin
+              void'(expect_q[c].pop_front());
+              expect_pos_q[c] <= '0;
+            end else begin
+              expect_pos_q[c] <= expect_pos_q[c] + 1'b1;
+            end
+          end
+        end
+      end
     end
   end
 
