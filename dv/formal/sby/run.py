@@ -27,6 +27,9 @@ def job_tasks(path):
         elif name and text.strip():
             sections[name].append(text.strip())
     tasks = sections.get("tasks", [""])
+    for task in tasks:
+        if task and not re.fullmatch(r"\w+", task):
+            raise ValueError(f"{path.name}: task line '{task}' is not one task name")
 
     def setting(task, section, key=None):
         value = None
@@ -58,22 +61,44 @@ def describe(task):
     return f"bounded, depth {task['depth']}"
 
 
-def run_job(path, build, timeout):
+def task_status(folder):
+    """PASS only when the status file and the last line of the task's log both say so."""
+    status_file = folder / "status"
+    if not status_file.exists():
+        return "NO ANSWER"
+    words = status_file.read_text().split()
+    status = words[0] if words else "UNPARSED"
+    if status not in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT"):
+        return "UNPARSED"
+    logfile = folder / "logfile.txt"
+    lines = logfile.read_text().splitlines() if logfile.exists() else []
+    if status == "PASS" and not (lines and "DONE (PASS, rc=0)" in lines[-1]):
+        return "UNPARSED"
+    return status
+
+
+def run_job(path, build, timeout, sby_jobs):
     prefix = build / path.stem
     start = time.time()
     log = build / f"{path.stem}.log"
+    cmd = ["sby", "-f", "--prefix", str(prefix)]
+    if sby_jobs:
+        cmd += ["-j", str(sby_jobs)]
     try:
-        proc = subprocess.run(["sby", "-f", "--prefix", str(prefix), path.name], cwd=HERE,
-                              capture_output=True, text=True, timeout=timeout)
+        tasks = job_tasks(path)
+    except ValueError as error:
+        log.write_text(f"{error}\n")
+        return [(f"{path.stem}/", "unparsed job", "UNPARSED", 0.0)]
+    try:
+        proc = subprocess.run(cmd + [path.name], cwd=HERE, capture_output=True, text=True,
+                              timeout=timeout)
         log.write_text(proc.stdout + proc.stderr)
     except subprocess.TimeoutExpired:
         log.write_text(f"wall-clock limit of {timeout} s reached\n")
     results = []
-    for task in job_tasks(path):
+    for task in tasks:
         folder = pathlib.Path(f"{prefix}_{task['task']}" if task["task"] else prefix)
-        status_file = folder / "status"
-        status = status_file.read_text().split()[0] if status_file.exists() else "NO ANSWER"
-        results.append((f"{path.stem}/{task['task']}", describe(task), status,
+        results.append((f"{path.stem}/{task['task']}", describe(task), task_status(folder),
                         time.time() - start))
     return results
 
@@ -111,7 +136,9 @@ def main():
     parser.add_argument("--sim", required=True)
     parser.add_argument("--build", default=str(ROOT / "build" / "formal"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--sby-jobs", type=int, default=0,
+                        help="solver processes per job, 0 for one per task")
     args = parser.parse_args()
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
@@ -123,8 +150,9 @@ def main():
             sims.append(words)
 
     rows = []
+    start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_job, path, build, args.timeout)
+        jobs = [pool.submit(run_job, path, build, args.timeout, args.sby_jobs)
                 for path in sorted(HERE.glob("*.sby"))]
         runs = [pool.submit(run_sim, args.sim, words, build, args.timeout) for words in sims]
         for job in jobs:
@@ -150,7 +178,8 @@ def main():
         print(f"{name:40s} listed as a known failure but not run")
     failed += len(missing)
     print(f"known failures failing as listed: {listed}")
-    print(f"{len(rows) - failed - listed} passed, {failed} failed")
+    print(f"{len(rows) - failed - listed} passed, {failed} failed, "
+          f"{time.time() - start:.0f} s wall time")
     return 1 if failed or not rows else 0
 
 
