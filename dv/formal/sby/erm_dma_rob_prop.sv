@@ -6,7 +6,6 @@ module erm_dma_rob_prop
     localparam int unsigned LOAD_REQ_DEPTH = 4,
     localparam int unsigned SHADOW_DEPTH   = 8,
     localparam int unsigned SHADOW_W       = $clog2(SHADOW_DEPTH),
-    localparam int unsigned FETCH_MAX_BYTES = 8 * LINE_BYTES,
     localparam int unsigned MAX_BYTES      = 16 * LINE_BYTES
 ) (
     input logic clk,
@@ -394,9 +393,15 @@ module erm_dma_rob_prop
     end
   end
 
-  // Clients. A request holds until taken, asks for 1 to 8 lines of fetch or
-  // 1 to 16 lines otherwise, so it fits its share of the small buffer, and a
-  // client has at most SHADOW_DEPTH requests in the engine.
+  // Clients. A request holds until taken, asks for 1 to 16 lines that fit
+  // the client's share of the small buffer, and a client has at most
+  // SHADOW_DEPTH requests in the engine.
+  function automatic int unsigned request_blocks(addr_t addr, int unsigned bytes);
+    int unsigned lines;
+    lines = (32'(addr[BYTE_OFF_W-1:0]) + bytes - 1) / LINE_BYTES + 1;
+    return (32'(addr[BYTE_OFF_W+:ROB_SLOT_W]) + lines - 1) / ROB_BLOCK_LINES + 1;
+  endfunction
+
   logic           [RD_CLIENTS-1:0] wait_q;
   erm_fetch_req_t                  fetch_held_q;
   erm_load_req_t                   load_held_q;
@@ -413,9 +418,18 @@ module erm_dma_rob_prop
       if (wait_q[RDC_FETCH]) assume (fetch_valid && fetch_req == fetch_held_q);
       if (wait_q[RDC_LOAD]) assume (load_valid && load_req == load_held_q);
       if (wait_q[RDC_TX]) assume (tx_valid && tx_req == tx_held_q);
-      if (fetch_valid) assume (fetch_req.bytes != '0 && 32'(fetch_req.bytes) <= FETCH_MAX_BYTES);
-      if (load_valid) assume (load_req.bytes != '0 && 32'(load_req.bytes) <= MAX_BYTES);
-      if (tx_valid) assume (tx_req.bytes != '0 && 32'(tx_req.bytes) <= MAX_BYTES);
+      if (fetch_valid) begin
+        assume (fetch_req.bytes != '0 && 32'(fetch_req.bytes) <= MAX_BYTES &&
+                request_blocks(fetch_req.addr, 32'(fetch_req.bytes)) <= ROB_FETCH_MAX_BLOCKS);
+      end
+      if (load_valid) begin
+        assume (load_req.bytes != '0 && 32'(load_req.bytes) <= MAX_BYTES &&
+                request_blocks(load_req.src_addr, 32'(load_req.bytes)) <= ROB_BLOCKS);
+      end
+      if (tx_valid) begin
+        assume (tx_req.bytes != '0 && 32'(tx_req.bytes) <= MAX_BYTES &&
+                request_blocks(tx_req.src_addr, 32'(tx_req.bytes)) <= ROB_TX_MAX_BLOCKS);
+      end
       for (int unsigned c = 0; c < RD_CLIENTS; c++) begin
         if (port_valid[c] && !wait_q[c]) assume (32'(count_q[c]) < SHADOW_DEPTH);
       end
@@ -472,7 +486,6 @@ module erm_dma_rob_prop
       end
     end
 
-`ifdef ORDER
     a_out_requested :
     assert property (@(posedge clk) disable iff (!rst_n) !out_fire[c] || !shadow_empty[c]);
 
@@ -480,12 +493,9 @@ module erm_dma_rob_prop
     assert property (@(posedge clk) disable iff (!rst_n)
         !out_fire[c] || out_last[c] == (pos_q[c] == head_lines[c] - 1'b1));
 
-`ifdef DATA
     a_out_data :
     assert property (@(posedge clk) disable iff (!rst_n)
         !out_fire[c] || out_err[c] || out_data[c] == head_line[c] + DATA_W'(pos_q[c]));
-`endif
-`endif
 
     c_request_done :
     cover property (@(posedge clk) disable iff (!rst_n) out_fire[c] && out_last[c] && !out_err[c] &&
@@ -515,7 +525,6 @@ module erm_dma_rob_prop
     end
   end
 
-`ifdef IDS
   a_ar_id_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       !arvalid || arid[AXI_ID_W-1:RD_ID_W] == '0);
@@ -530,9 +539,35 @@ module erm_dma_rob_prop
   a_id_release :
   assert property (@(posedge clk) disable iff (!rst_n)
       !id_release_valid || (id_used_q[id_release_id] && !bus_busy_q[id_release_id]));
-`endif
+
+  // IDs and blocks that have been given back once, to show their reuse
+  logic [AXI_MAX_READS-1:0] id_reused_q;
+  logic [   ROB_BLOCKS-1:0] block_reused_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_reused_q    <= '0;
+      block_reused_q <= '0;
+    end else begin
+      if (id_release_valid) begin
+        id_reused_q[id_release_id] <= 1'b1;
+      end
+      for (int unsigned c = 0; c < RD_CLIENTS; c++) begin
+        if (release_valid[c]) begin
+          block_reused_q[release_block[c]] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // reachability
+  c_id_reuse :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_fire && id_reused_q[arid[RD_ID_W-1:0]]);
+
+  c_block_reuse :
+  cover property (@(posedge clk) disable iff (!rst_n) block_push != '0 &&
+      block_reused_q[block_pushed]);
+
   c_interleave :
   cover property (@(posedge clk) disable iff (!rst_n) r_fire && !rlast && bus_busy_q != '0 &&
       (bus_busy_q & (bus_busy_q - 1'b1)) != '0);
