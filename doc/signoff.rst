@@ -296,7 +296,9 @@ loss and duplication for every entry at once. The arbiter's watched input is
 picked the same way, by a free value latched in the first cycle.
 
 A cover job per size shows that the interesting states are reachable, so no
-proof passes on an empty set of traces. A job that ends without an answer
+proof passes on an empty set of traces. A task passes only when its status
+file and the last line of its log both say PASS. A job that ends without an
+answer, with a result the script cannot parse, or after its 600-second limit
 counts as failed.
 
 ============== ================================================== ============ ===============
@@ -402,6 +404,14 @@ the depth of each.
        and a retry is taken only for a pair not yet reported
      - 2 contexts, 2 pairs
      - unbounded (PDR)
+   * - read path
+     - each client's lines leave its reader in request order, with ``last``
+       on the final line of each request and the data of their own line
+       unless flagged as failed, and a read ID is taken only when free, goes
+       out on AR only while no burst of it is outstanding, and comes back
+       only after its last beat
+     - 2 read IDs, 2 buffer blocks, 16-bit lines, 2 contexts
+     - bounded, 19 cycles
 
 A task that fails with a counterexample would be listed in
 ``dv/formal/sby/known_failures.txt`` with its reason. ``make formal`` counts
@@ -440,9 +450,50 @@ by a lookup in its own cycle as the pool forwards it. With the stage 1
 forwarding of the posted-receive valid bit removed from a copy of the RTL, the
 proof fails at step 4. Kills are left out of this harness.
 
-Not yet proved is the order of each client's data through the read reorder
-buffer (the R path and the buffer readers, ``erm_dma_rd_resp`` and
-``erm_dma_rob_rd``).
+The read path harness wires the request intake, the AR issuer, the R path,
+the reorder buffer and the three readers as the DMA engine does, and plays
+the three clients and host memory around them. Memory accepts an AR whenever
+it likes and returns the beats of any outstanding burst in any order across
+IDs, interleaved and held under backpressure, and in order within an ID. A
+beat's data is the low bits of its line address, so every line that leaves a
+reader tells where it came from. Requests have any address and 1 to 16 lines
+that fit the client's share of the buffer, contexts abort at any time, beats
+may carry SLVERR or DECERR, and the readers' outputs and the path queues see
+any backpressure. Each client's grants go into a shadow queue, and a line
+that leaves a reader must be the next line of the oldest unfinished request.
+Lines of failed or synthetic bursts are flagged and carry no data worth
+comparing, so only their position and ``last`` are checked. The shadow
+queue holds 8 requests per client, and the harness keeps each client below
+that. The design never gets there at these sizes, because a granted request
+holds at least one of the 2 blocks until its last line leaves and each intake
+queue holds 2.
+
+The sizes keep the shapes that matter: bursts are still cut at a 32-line
+page, a request may span both blocks, and the readers keep their windows of
+2, 4 and 8 lines. With 2 IDs and 2 blocks, the cover job reaches the reuse of
+an ID at cycle 12, the reuse of a block at cycle 17, interleaved beats of two
+bursts at cycle 11, a synthetic burst at cycle 7, and a finished request of
+several lines for each client by cycle 18, all inside the proof's depth.
+
+This proof is bounded. PDR did not converge within five minutes, even on the
+ID properties alone with the readers left free, and the time of each further
+cycle of BMC grows about threefold beyond cycle 16, so 19 cycles is what CI
+allows. An induction would need invariants over the beats held in the R
+path's queue. The depth therefore shows the first reuse of every resource
+under any interleaving, and nothing about longer traces, for example full
+request queues or a second wrap of the block queues under load. Those are
+left to the simulation checkers below.
+
+The DMA checker asserts the same properties in every simulation. For each
+client it keeps the grants in order and the R beats by line address
+(``a_read_requested``, ``a_read_last``, ``a_read_data``), and it tracks each
+read ID from issue to release (``a_id_taken_free``, ``a_ar_id_held``,
+``a_id_release_drained``, next to the bus-side ``a_ar_id_free``). Run by
+hand on copies of the RTL, ``tb_dma`` fails on these assertions when the
+reader's window halves are swapped, when ``last`` is taken from the block-end
+flag, or when the R path gives an ID back before the last beat. Because beats
+are kept by line address, the check assumes that one client does not read a
+line twice, with different contents, while both reads are in flight.
 
 Results
 -------
@@ -459,7 +510,7 @@ key) and were not run again after them.
 =================================== ================= ===============================================
 Check                               Target            Result
 =================================== ================= ===============================================
-18 proofs and 12 cover jobs         ``make formal``   all pass
+19 proofs and 13 cover jobs         ``make formal``   RESULT_PLACEHOLDER
 11 assertion simulations            ``make formal``   all pass
 30 planted faults                   ``make mutants``  29 killed, 1 proved equivalent, before the last
                                                       RTL changes, see below

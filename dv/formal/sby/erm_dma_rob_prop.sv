@@ -24,89 +24,89 @@ module erm_dma_rob_prop
     input logic           [RD_CLIENTS-1:0] out_ready,
 
     // memory: AR backpressure, and the ID, response and timing of each R beat
-    input logic                     arready,
-    input logic                     pick_valid,
-    input logic       [RD_ID_W-1:0] pick_id,
-    input logic       [        1:0] pick_resp
+    input logic               arready,
+    input logic               pick_valid,
+    input logic [RD_ID_W-1:0] pick_id,
+    input logic [        1:0] pick_resp
 );
 
   // design outputs that only some properties read
   // verilator lint_off UNUSEDSIGNAL
-  logic                                                  fetch_ready;
-  logic                                                  load_ready;
-  logic                                                  tx_ready;
-  logic                                                  drop_done_valid;
-  erm_dma_done_t                                         drop_done;
-  logic                                                  item_valid;
-  logic                                                  item_ready;
-  rd_item_t                                              item;
-  logic            [RD_CLIENTS-1:0]                      grant;
-  rd_walk_t                                              grant_walk;
-  realign_t                                              grant_realign;
-  ring_id_t                                              grant_ring;
-  load_tag_t                                             grant_load;
-  ctx_id_t                                               grant_tx_ctx;
-  logic            [RD_CLIENTS-1:0]                      walk_space;
-  tx_slot_t                                              tx_slot;
-  tx_slot_t                                              fetch_slot;
-  tx_slot_t                                              load_slot;
+  logic                                          fetch_ready;
+  logic                                          load_ready;
+  logic                                          tx_ready;
+  logic                                          drop_done_valid;
+  erm_dma_done_t                                 drop_done;
+  logic                                          item_valid;
+  logic                                          item_ready;
+  rd_item_t                                      item;
+  logic          [RD_CLIENTS-1:0]                grant;
+  rd_walk_t                                      grant_walk;
+  realign_t                                      grant_realign;
+  ring_id_t                                      grant_ring;
+  load_tag_t                                     grant_load;
+  ctx_id_t                                       grant_tx_ctx;
+  logic          [RD_CLIENTS-1:0]                walk_space;
+  tx_slot_t                                      tx_slot;
+  tx_slot_t                                      fetch_slot;
+  tx_slot_t                                      load_slot;
 
-  qpos_t           [RD_CLIENTS-1:0]                      block_tail;
-  logic            [RD_CLIENTS-1:0]                      block_push;
-  rob_block_t                                            block_pushed;
-  logic            [RD_CLIENTS-1:0]                      release_valid;
-  rob_block_t      [RD_CLIENTS-1:0]                      release_block;
-  logic                                                  id_release_valid;
-  logic            [   RD_ID_W-1:0]                      id_release_id;
-  logic                                                  id_write_valid;
-  logic            [   RD_ID_W-1:0]                      id_write_id;
-  rd_id_entry_t                                          id_write_entry;
-  logic                                                  synth_valid;
-  logic                                                  synth_ready;
-  synth_burst_t                                          synth_burst;
+  qpos_t         [RD_CLIENTS-1:0]                block_tail;
+  logic          [RD_CLIENTS-1:0]                block_push;
+  rob_block_t                                    block_pushed;
+  logic          [RD_CLIENTS-1:0]                release_valid;
+  rob_block_t    [RD_CLIENTS-1:0]                release_block;
+  logic                                          id_release_valid;
+  logic          [   RD_ID_W-1:0]                id_release_id;
+  logic                                          id_write_valid;
+  logic          [   RD_ID_W-1:0]                id_write_id;
+  rd_id_entry_t                                  id_write_entry;
+  logic                                          synth_valid;
+  logic                                          synth_ready;
+  synth_burst_t                                  synth_burst;
 
-  logic            [  AXI_ID_W-1:0]                      arid;
-  addr_t                                                 araddr;
-  logic            [ AXI_LEN_W-1:0]                      arlen;
-  logic            [           2:0]                      arsize;
-  logic            [           1:0]                      arburst;
-  logic                                                  arvalid;
-  logic            [  AXI_ID_W-1:0]                      rid;
-  line_t                                                 rdata;
-  logic            [           1:0]                      rresp;
-  logic                                                  rlast;
-  logic                                                  rvalid;
-  logic                                                  rready;
+  logic          [  AXI_ID_W-1:0]                arid;
+  addr_t                                         araddr;
+  logic          [ AXI_LEN_W-1:0]                arlen;
+  logic          [           2:0]                arsize;
+  logic          [           1:0]                arburst;
+  logic                                          arvalid;
+  logic          [  AXI_ID_W-1:0]                rid;
+  line_t                                         rdata;
+  logic          [           1:0]                rresp;
+  logic                                          rlast;
+  logic                                          rvalid;
+  logic                                          rready;
 
-  logic                                                  rob_wr_valid;
-  logic                                                  rob_wr_bank;
-  rob_addr_t                                             rob_wr_addr;
-  line_t                                                 rob_wr_data;
-  logic            [RD_CLIENTS-1:0]                      fill_valid;
-  qpos_t                                                 fill_qpos;
-  logic            [  ROB_SLOT_W:0]                      fill_level;
-  logic                                                  fill_err;
-  logic                                                  arrive_valid;
-  tx_slot_t                                              arrive_slot;
-  logic                                                  arrive_err;
-  logic                                                  err_valid;
-  rd_client_e                                            err_client;
-  ctx_id_t                                               err_owner;
-  line_addr_t                                            err_line;
-  logic                                                  err_decerr;
+  logic                                          rob_wr_valid;
+  logic                                          rob_wr_bank;
+  rob_addr_t                                     rob_wr_addr;
+  line_t                                         rob_wr_data;
+  logic          [RD_CLIENTS-1:0]                fill_valid;
+  qpos_t                                         fill_qpos;
+  logic          [  ROB_SLOT_W:0]                fill_level;
+  logic                                          fill_err;
+  logic                                          arrive_valid;
+  tx_slot_t                                      arrive_slot;
+  logic                                          arrive_err;
+  logic                                          err_valid;
+  rd_client_e                                    err_client;
+  ctx_id_t                                       err_owner;
+  line_addr_t                                    err_line;
+  logic                                          err_decerr;
 
-  logic            [RD_CLIENTS-1:0][     ROB_BANKS-1:0] rob_req;
-  rob_addr_t       [RD_CLIENTS-1:0][     ROB_BANKS-1:0] rob_addr;
-  logic            [RD_CLIENTS-1:0][     ROB_BANKS-1:0] rob_gnt;
-  line_t           [ ROB_BANKS-1:0]                      rob_data;
+  logic          [RD_CLIENTS-1:0][ROB_BANKS-1:0] rob_req;
+  rob_addr_t     [RD_CLIENTS-1:0][ROB_BANKS-1:0] rob_addr;
+  logic          [RD_CLIENTS-1:0][ROB_BANKS-1:0] rob_gnt;
+  line_t         [ ROB_BANKS-1:0]                rob_data;
 
-  logic            [RD_CLIENTS-1:0]                      out_valid;
-  line_t           [RD_CLIENTS-1:0]                      out_data;
-  logic            [RD_CLIENTS-1:0]                      out_last;
-  logic            [RD_CLIENTS-1:0]                      out_err;
+  logic          [RD_CLIENTS-1:0]                out_valid;
+  line_t         [RD_CLIENTS-1:0]                out_data;
+  logic          [RD_CLIENTS-1:0]                out_last;
+  logic          [RD_CLIENTS-1:0]                out_err;
   // verilator lint_on UNUSEDSIGNAL
 
-  logic                                                  active_q;
+  logic                                          active_q;
 
   // read path, wired as in the DMA engine
   always_ff @(posedge clk or negedge rst_n) begin
@@ -347,16 +347,16 @@ module erm_dma_rob_prop
   // checks, so one entry per ID keeps R in order within the ID. A beat may
   // come from any ID with a burst outstanding, bursts interleave, and a beat
   // holds until taken. Its data is the low bits of its line address.
-  logic       [AXI_MAX_READS-1:0] bus_busy_q;
-  line_t                          bus_line_q    [AXI_MAX_READS];
-  logic       [    AXI_LEN_W-1:0] bus_len_q     [AXI_MAX_READS];
-  logic       [    AXI_LEN_W-1:0] bus_beat_q    [AXI_MAX_READS];
-  logic                           r_wait_q;
-  logic       [      RD_ID_W-1:0] r_wait_id_q;
-  logic       [              1:0] r_wait_resp_q;
-  logic       [      RD_ID_W-1:0] r_id;
-  logic                           ar_fire;
-  logic                           r_fire;
+  logic  [AXI_MAX_READS-1:0] bus_busy_q;
+  line_t                     bus_line_q    [AXI_MAX_READS];
+  logic  [    AXI_LEN_W-1:0] bus_len_q     [AXI_MAX_READS];
+  logic  [    AXI_LEN_W-1:0] bus_beat_q    [AXI_MAX_READS];
+  logic                      r_wait_q;
+  logic  [      RD_ID_W-1:0] r_wait_id_q;
+  logic  [              1:0] r_wait_resp_q;
+  logic  [      RD_ID_W-1:0] r_id;
+  logic                      ar_fire;
+  logic                      r_fire;
 
   assign ar_fire = arvalid && arready;
   assign r_id = r_wait_q ? r_wait_id_q : pick_id;
@@ -408,7 +408,7 @@ module erm_dma_rob_prop
   erm_txrd_req_t                   tx_held_q;
   logic           [RD_CLIENTS-1:0] port_valid;
   logic           [RD_CLIENTS-1:0] port_fire;
-  logic           [  SHADOW_W:0]   count_q      [RD_CLIENTS];
+  logic           [    SHADOW_W:0] count_q      [RD_CLIENTS];
 
   assign port_valid = {tx_valid, load_valid, fetch_valid};
   assign port_fire  = port_valid & {tx_ready, load_ready, fetch_ready};
@@ -439,15 +439,15 @@ module erm_dma_rob_prop
   // Expected lines of each client, from its grants in order. A line leaves
   // with the next position of the oldest request, and its data must be that
   // line unless it is flagged as failed.
-  logic  [  DATA_W-1:0] shadow_line_q  [RD_CLIENTS][SHADOW_DEPTH];
-  req_lines_t           shadow_lines_q [RD_CLIENTS][SHADOW_DEPTH];
-  logic  [  SHADOW_W:0] shadow_head_q  [RD_CLIENTS];
-  logic  [  SHADOW_W:0] shadow_tail_q  [RD_CLIENTS];
-  req_lines_t           pos_q          [RD_CLIENTS];
-  logic  [RD_CLIENTS-1:0] out_fire;
-  logic  [RD_CLIENTS-1:0] shadow_empty;
-  logic  [  DATA_W-1:0] head_line      [RD_CLIENTS];
-  req_lines_t           head_lines     [RD_CLIENTS];
+  logic       [    DATA_W-1:0] shadow_line_q [RD_CLIENTS] [SHADOW_DEPTH];
+  req_lines_t                  shadow_lines_q[RD_CLIENTS] [SHADOW_DEPTH];
+  logic       [    SHADOW_W:0] shadow_head_q [RD_CLIENTS];
+  logic       [    SHADOW_W:0] shadow_tail_q [RD_CLIENTS];
+  req_lines_t                  pos_q         [RD_CLIENTS];
+  logic       [RD_CLIENTS-1:0] out_fire;
+  logic       [RD_CLIENTS-1:0] shadow_empty;
+  logic       [    DATA_W-1:0] head_line     [RD_CLIENTS];
+  req_lines_t                  head_lines    [RD_CLIENTS];
 
   for (genvar c = 0; c < RD_CLIENTS; c++) begin : g_shadow
     assign out_fire[c] = out_valid[c] && out_ready[c];
@@ -526,8 +526,7 @@ module erm_dma_rob_prop
   end
 
   a_ar_id_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !arvalid || arid[AXI_ID_W-1:RD_ID_W] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !arvalid || arid[AXI_ID_W-1:RD_ID_W] == '0);
 
   a_ar_id_free :
   assert property (@(posedge clk) disable iff (!rst_n)
