@@ -1,0 +1,35 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 16
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+!python3 shrink_pkg.py erm_pkg.sv erm_pkg_small.sv DATA_W=16 AXI_MAX_READS=2 ROB_LINES=16 N_CTX=2
+!python3 shrink_pkg.py erm_dma_pkg.sv erm_dma_pkg_small.sv HOST_PAGE_BYTES=64 TX_SLOTS=2
+prove: read_slang erm_pkg.sv erm_dma_pkg.sv erm_fifo.sv erm_pipe_reg.sv erm_ram_1r1w.sv erm_dma_find_first.sv erm_dma_rd_issue.sv erm_dma_hold_queue.sv erm_dma_rd_resp.sv erm_dma_rd_ids_prop.sv --top erm_dma_rd_ids_prop
+cover: read_slang erm_pkg_small.sv erm_dma_pkg_small.sv erm_fifo.sv erm_pipe_reg.sv erm_ram_1r1w.sv erm_dma_find_first.sv erm_dma_rd_issue.sv erm_dma_hold_queue.sv erm_dma_rd_resp.sv erm_dma_rd_ids_prop.sv --top erm_dma_rd_ids_prop
+prep -top erm_dma_rd_ids_prop
+memory_map
+opt -fast
+
+[files]
+shrink_pkg.py
+../../../rtl/pkg/erm_pkg.sv
+../../../rtl/dma/erm_dma_pkg.sv
+../../../rtl/common/erm_fifo.sv
+../../../rtl/common/erm_pipe_reg.sv
+../../../rtl/common/erm_ram_1r1w.sv
+../../../rtl/dma/erm_dma_find_first.sv
+../../../rtl/dma/erm_dma_rd_issue.sv
+../../../rtl/dma/erm_dma_hold_queue.sv
+../../../rtl/dma/erm_dma_rd_resp.sv
+erm_dma_rd_ids_prop.sv
