@@ -346,7 +346,15 @@ reason.
 Some proofs are bounded, because neither PDR nor induction closed within the
 time that CI allows. A bounded proof shows that no trace from reset of the
 given number of cycles breaks a property, and nothing beyond. The table gives
-the depth of each.
+the depth of each, and each depth was chosen to take in the first reuse of
+the block's resources, as its cover job shows. In the free list every page is
+held by cycle 11 and a freed page is popped again at cycle 16, inside 20
+cycles. In the context table all four contexts are live by cycle 12 and an
+ended context is admitted again at cycle 14, inside 18 cycles. The match
+pipeline's races between a post and an arrival of the watched key complete
+by cycle 4, and its 24 cycles leave room for a second round of them. Neither
+PDR (five minutes) nor k-induction at depth 12 without added invariants
+closed the context table's page properties or the match pipeline.
 
 .. list-table::
    :header-rows: 1
@@ -363,7 +371,7 @@ the depth of each.
        done
      - 2 contexts, 4 pages, one read client
      - bounded, 20 cycles with the page map port free of translations, with
-       and without requests for 0 pages, and 16 cycles with free translations
+       and without requests for 0 pages, and with free translations
    * - admission
      - no two admissions in adjacent cycles, and one allocation request for
        each admission, taken before the next (the context table's proofs
@@ -404,12 +412,16 @@ the depth of each.
        and a retry is taken only for a pair not yet reported
      - 2 contexts, 2 pairs
      - unbounded (PDR)
+   * - read IDs
+     - a read ID is taken only when free, goes out on AR only while the
+       issuer holds it and no burst of it is outstanding, and comes back
+       from the R path only after its last beat, real or synthetic
+     - shipped sizes, readers left free
+     - unbounded (2-induction)
    * - read path
      - each client's lines leave its reader in request order, with ``last``
        on the final line of each request and the data of their own line
-       unless flagged as failed, and a read ID is taken only when free, goes
-       out on AR only while no burst of it is outstanding, and comes back
-       only after its last beat
+       unless flagged as failed (the ID properties are checked here too)
      - 2 read IDs, 2 buffer blocks, 16-bit lines, 2 contexts
      - bounded, 19 cycles
 
@@ -475,14 +487,30 @@ an ID at cycle 12, the reuse of a block at cycle 17, interleaved beats of two
 bursts at cycle 11, a synthetic burst at cycle 7, and a finished request of
 several lines for each client by cycle 18, all inside the proof's depth.
 
-This proof is bounded. PDR did not converge within five minutes, even on the
-ID properties alone with the readers left free, and the time of each further
-cycle of BMC grows about threefold beyond cycle 16, so 19 cycles is what CI
-allows. An induction would need invariants over the beats held in the R
-path's queue. The depth therefore shows the first reuse of every resource
-under any interleaving, and nothing about longer traces, for example full
-request queues or a second wrap of the block queues under load. Those are
-left to the simulation checkers below.
+The order proof is bounded. PDR did not converge within five minutes, and
+the time of each further cycle of BMC grows about threefold beyond cycle 16,
+so 19 cycles is what CI allows. An induction would need invariants over every
+line on its way through the R path, the buffer and the readers' windows,
+which are not written yet. The depth therefore shows the first reuse of every
+resource under any interleaving, and nothing about longer traces, for example
+full request queues or a second wrap of the block queues under load. Those
+are left to the simulation checkers below.
+
+The ID properties have a proof of their own that closes. Its harness keeps
+the AR issuer and the R path and leaves the readers free: items of any size
+arrive whenever they like, blocks come back in the order each reader got
+them, and the host-packet reader takes the buffer banks at random, so the
+proof holds for any reader behaviour. Memory is played as in the read path
+harness. The strengthening invariant counts, for every ID, the last beats
+still to come: in the AR register, as a burst on the bus, as a synthetic
+burst, in the two R stages and among the hold queue's tags. The count is one
+for an ID in use and zero otherwise, the issuer's free map is the complement
+of the IDs in use, and the R path never commits more beats than the hold
+queue holds, so none is lost. With these, 2-induction closes at the shipped
+sizes (32 IDs, 1,024-line buffer) in under a minute. The invariant reads the
+R path's internal registers, including a copy of its beat tag, so a change to
+that tag must be copied into the harness. With the R path changed to give an
+ID back at an earlier beat, the induction fails and the task does not pass.
 
 The DMA checker asserts the same properties in every simulation. For each
 client it keeps the grants in order and the R beats by line address
@@ -510,7 +538,8 @@ key) and were not run again after them.
 =================================== ================= ===============================================
 Check                               Target            Result
 =================================== ================= ===============================================
-19 proofs and 13 cover jobs         ``make formal``   RESULT_PLACEHOLDER
+20 proofs and 14 cover jobs         ``make formal``   all pass, 264 s of wall time at two solver
+                                                      processes (``--jobs 2 --sby-jobs 1``)
 11 assertion simulations            ``make formal``   all pass
 30 planted faults                   ``make mutants``  29 killed, 1 proved equivalent, before the last
                                                       RTL changes, see below

@@ -8,7 +8,7 @@ cover
 pages: mode bmc
 pages: depth 20
 busy_map: mode bmc
-busy_map: depth 16
+busy_map: depth 20
 any_pages: mode bmc
 any_pages: depth 20
 cover: mode cover
