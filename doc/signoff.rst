@@ -351,8 +351,8 @@ the block's resources, as its cover job shows. In the free list every page is
 held by cycle 11 and a freed page is popped again at cycle 16, inside 20
 cycles. In the context table all four contexts are live by cycle 12 and an
 ended context is admitted again at cycle 14, inside 18 cycles. The match
-pipeline's races between a post and an arrival of the watched key complete
-by cycle 4, and its 24 cycles leave room for a second round of them. Neither
+pipeline's covers reach a post before an arrival, an arrival before a post
+and the two back to back by cycle 4, well inside its 24 cycles. Neither
 PDR (five minutes) nor k-induction at depth 12 without added invariants
 closed the context table's page properties or the match pipeline.
 
