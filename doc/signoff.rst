@@ -346,15 +346,21 @@ reason.
 Some proofs are bounded, because neither PDR nor induction closed within the
 time that CI allows. A bounded proof shows that no trace from reset of the
 given number of cycles breaks a property, and nothing beyond. The table gives
-the depth of each, and each depth was chosen to take in the first reuse of
-the block's resources, as its cover job shows. In the free list every page is
-held by cycle 11 and a freed page is popped again at cycle 16, inside 20
-cycles. In the context table all four contexts are live by cycle 12 and an
-ended context is admitted again at cycle 14, inside 18 cycles. The match
-pipeline's covers reach a post before an arrival, an arrival before a post
-and the two back to back by cycle 4, well inside its 24 cycles. Neither
-PDR (five minutes) nor k-induction at depth 12 without added invariants
-closed the context table's page properties or the match pipeline.
+the depth of each, and each depth takes in the first reuse of the block's
+resources, as its cover job shows. In the free list every page is held by
+cycle 11 and a freed page is popped again at cycle 16, inside 20 cycles. The
+match pipeline's covers reach a post before an arrival, an arrival before a
+post and the two back to back by cycle 4, well inside its 24 cycles. Neither
+PDR (five minutes) nor k-induction at depth 12 closed the match pipeline.
+
+The context table's page properties are unbounded. Their invariants state
+that the harness's queues of allocations and frees hold the same contexts,
+in the same order, as the table's own pending queues, that a context in the
+allocation queue or about to enter it is in the allocating state, that a
+context holds pages exactly from its allocation until its free comes back,
+and that a free is marked sent only once the context has reached the page
+state. With the table changed to finish a context when its free is sent
+rather than when it comes back, the induction fails.
 
 .. list-table::
    :header-rows: 1
@@ -387,7 +393,7 @@ closed the context table's page properties or the match pipeline.
      - pages are freed once, only after their allocation, and are back before
        the context ends
      - 4 contexts
-     - bounded, 18 cycles
+     - unbounded (4-induction)
    * - unexpected pool
      - a block is taken only when free, the free map equals the blocks held by
        live entries, an entry takes no more blocks than it reserved, an entry

@@ -6,14 +6,14 @@ cover
 [options]
 ctx: mode prove
 ctx: depth 3
-pages: mode bmc
-pages: depth 18
+pages: mode prove
+pages: depth 4
 cover: mode cover
 cover: depth 20
 
 [engines]
 ctx: smtbmc yices
-pages: abc bmc3
+pages: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

@@ -270,6 +270,85 @@ module erm_seq_ctx_prop
   a_pages_back_before_reuse :
   assert property (@(posedge clk) disable iff (!rst_n)
       !cpl_done_valid || !(pages_held_q[cpl_done_ctx] || free_sent_q[cpl_done_ctx]));
+
+  // Invariants of the page handshakes. The harness's queues of allocations
+  // and frees are the table's own, every context in them waits in the state
+  // they answer, and a context holds pages from its allocation until its free
+  // comes back.
+  localparam logic [2:0] STATE_ALLOC = 3'd1;
+  localparam logic [2:0] STATE_RUN = 3'd2;
+  localparam logic [2:0] STATE_KILL = 3'd3;
+  localparam logic [2:0] STATE_PAGES = 3'd4;
+
+  logic             alloc_queue_same;
+  logic             free_queue_same;
+  logic [N_CTX-1:0] in_alloc_queue;
+  logic [N_CTX-1:0] in_free_queue;
+
+  always_comb begin
+    alloc_queue_same = (32'(allocs_open_q) == 32'(u_ctx.u_alloc_pend.count_q)) &&
+        (32'(u_ctx.u_alloc_pend.count_q) <= 4) &&
+        (u_ctx.u_alloc_pend.wr_ptr_q == 2'(u_ctx.u_alloc_pend.rd_ptr_q +
+        2'(u_ctx.u_alloc_pend.count_q)));
+    free_queue_same = (32'(frees_open_q) == 32'(u_ctx.u_free_pend.count_q)) &&
+        (32'(u_ctx.u_free_pend.count_q) <= 4) &&
+        (u_ctx.u_free_pend.wr_ptr_q == 2'(u_ctx.u_free_pend.rd_ptr_q +
+        2'(u_ctx.u_free_pend.count_q)));
+    in_alloc_queue = '0;
+    in_free_queue = '0;
+    for (int unsigned k = 0; k < 4; k++) begin
+      if (k < 32'(allocs_open_q)) begin
+        if (alloc_order_q[k] != u_ctx.u_alloc_pend.mem_q[2'(u_ctx.u_alloc_pend.rd_ptr_q + 2'(k))] ||
+            in_alloc_queue[alloc_order_q[k]]) begin
+          alloc_queue_same = 1'b0;
+        end
+        in_alloc_queue[alloc_order_q[k]] = 1'b1;
+      end
+      if (k < 32'(frees_open_q)) begin
+        if (free_order_q[k] != u_ctx.u_free_pend.mem_q[2'(u_ctx.u_free_pend.rd_ptr_q + 2'(k))] ||
+            in_free_queue[free_order_q[k]]) begin
+          free_queue_same = 1'b0;
+        end
+        in_free_queue[free_order_q[k]] = 1'b1;
+      end
+    end
+  end
+
+  a_alloc_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_queue_same);
+
+  a_free_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) free_queue_same);
+
+  for (genvar c = 0; c < N_CTX; c++) begin : g_pages
+    logic [2:0] state;
+    logic       wanted;
+    logic       requested;
+    assign state = 3'(u_ctx.state_q[c]);
+    assign wanted = alloc_wanted_q && alloc_accept_ctx == ctx_id_t'(c);
+    assign requested = u_ctx.free_req_q && u_ctx.free_req_ctx_q == ctx_id_t'(c);
+
+    a_pages_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pages_held_q[c] == (state == STATE_RUN || state == STATE_KILL || state == STATE_PAGES));
+
+    a_alloc_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (state == STATE_ALLOC) == (in_alloc_queue[c] || wanted) && !(in_alloc_queue[c] && wanted));
+
+    a_free_sent_queued :
+    assert property (@(posedge clk) disable iff (!rst_n) free_sent_q[c] == in_free_queue[c]);
+
+    a_no_free_before_pages :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !u_ctx.free_sent_q[c] || !(state == STATE_ALLOC || state == STATE_RUN ||
+        state == STATE_KILL));
+
+    a_free_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (state == STATE_PAGES && u_ctx.free_sent_q[c]) == (in_free_queue[c] || requested) &&
+        !(in_free_queue[c] && requested));
+  end
 `endif
 
   // Invariants of the context table that make the properties above inductive
