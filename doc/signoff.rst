@@ -298,7 +298,7 @@ picked the same way, by a free value latched in the first cycle.
 A cover job per size shows that the interesting states are reachable, so no
 proof passes on an empty set of traces. A task passes only when its status
 file and the last line of its log both say PASS. A job that ends without an
-answer, with a result the script cannot parse, or after its 600-second limit
+answer, with a result the script cannot parse, or after its 1,200-second limit
 counts as failed.
 
 ============== ================================================== ============ ===============
