@@ -7,6 +7,7 @@ import os
 import pathlib
 import re
 import shlex
+import signal
 import subprocess
 import sys
 import time
@@ -89,11 +90,15 @@ def run_job(path, build, timeout, sby_jobs):
     except ValueError as error:
         log.write_text(f"{error}\n")
         return [(f"{path.stem}/", "unparsed job", "UNPARSED", 0.0)]
+    # sby runs in a session of its own, so its solvers go with it at the limit
+    proc = subprocess.Popen(cmd + [path.name], cwd=HERE, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
-        proc = subprocess.run(cmd + [path.name], cwd=HERE, capture_output=True, text=True,
-                              timeout=timeout)
-        log.write_text(proc.stdout + proc.stderr)
+        output, _ = proc.communicate(timeout=timeout)
+        log.write_text(output)
     except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
         log.write_text(f"wall-clock limit of {timeout} s reached\n")
     results = []
     for task in tasks:
