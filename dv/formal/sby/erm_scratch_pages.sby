@@ -5,19 +5,19 @@ any_pages
 cover
 
 [options]
-pages: mode bmc
-pages: depth 20
+pages: mode prove
+pages: depth 3
 busy_map: mode bmc
 busy_map: depth 20
-any_pages: mode bmc
-any_pages: depth 20
+any_pages: mode prove
+any_pages: depth 3
 cover: mode cover
 cover: depth 20
 
 [engines]
-pages: abc bmc3
+pages: smtbmc bitwuzla
 busy_map: abc bmc3
-any_pages: abc bmc3
+any_pages: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

@@ -304,6 +304,184 @@ module erm_scratch_pages_prop
   a_free_done_comes :
   assert property (@(posedge clk) disable iff (!rst_n) free_idle_q < 2'd3);
 
+`ifdef NO_TRANSLATIONS
+  // Induction invariants, with the page map port left to the free list. Every
+  // page outside the list sits in exactly one live page-map entry of its
+  // owner, or is on its way back from the map. The list's FIFO holds exactly
+  // the pages in the list, once each. The job, its done pulses and the free
+  // count agree with the harness's open jobs, and no translation state is
+  // left in the page map's cache.
+  localparam int unsigned ENTRIES_PER_CTX = 1 << (MAP_INDEX_W - CTX_W);
+
+  logic                  inv_list;
+  logic                  inv_map;
+  logic    [COUNT_W-1:0] live_count;
+  logic    [COUNT_W-1:0] out_count;
+  logic    [N_PAGES-1:0] claimed;
+  logic    [COUNT_W-1:0] fifo_count;
+  page_t                 in_flight;
+  logic                  job_busy;
+  logic                  job_alloc;
+  ctx_id_t               job_ctx;
+  npages_t               job_left;
+  npages_t               job_entry;
+  logic                  init_busy;
+
+  assign fifo_count = COUNT_W'(u_freelist.u_fifo.count_q);
+  assign in_flight  = u_xlate.u_map.rsp_rdata;
+  assign job_busy   = u_freelist.job_busy_q;
+  assign job_alloc  = u_freelist.job_alloc_q;
+  assign job_ctx    = u_freelist.job_ctx_q;
+  assign job_left   = u_freelist.job_left_q;
+  assign job_entry  = npages_t'(u_freelist.job_entry_q);
+  assign init_busy  = u_freelist.init_busy_q;
+
+  always_comb begin
+    // live page-map entries
+    inv_map = 1'b1;
+    claimed = '0;
+    live_count = '0;
+    for (int c = 0; c < N_CTX; c++) begin
+      for (int e = 0; e < ENTRIES_PER_CTX; e++) begin
+        logic  live;
+        logic  here;
+        page_t page;
+        here = job_busy && job_ctx == ctx_id_t'(c);
+        page = u_xlate.u_map.g_flops.mem_q[{ctx_id_t'(c), (MAP_INDEX_W-CTX_W)'(e)}];
+        unique case (ctx_state_q[c])
+          CTX_HELD: live = npages_t'(e) < held_q[c];
+          CTX_ALLOCATING:
+          live = (here && job_alloc) ? npages_t'(e) < job_entry : npages_t'(e) < held_q[c];
+          CTX_FREEING:
+          live = here && !job_alloc && npages_t'(e) >= job_entry && npages_t'(e) < held_q[c];
+          default: live = 1'b0;
+        endcase
+        if (live) begin
+          if (in_list_q[page] || owner_q[page] != ctx_id_t'(c) || claimed[page]) begin
+            inv_map = 1'b0;
+          end
+          claimed[page] = 1'b1;
+          live_count = live_count + 1'b1;
+        end
+      end
+    end
+    if (u_xlate.map_job_q1) begin
+      if (in_list_q[in_flight] || owner_q[in_flight] != read_ctx_q || claimed[in_flight]) begin
+        inv_map = 1'b0;
+      end
+      claimed[in_flight] = 1'b1;
+      live_count = live_count + 1'b1;
+    end
+    out_count = COUNT_W'(N_PAGES) - list_count;
+    if (out_count != live_count) begin
+      inv_map = 1'b0;
+    end
+
+    // the list's FIFO
+    inv_list = (32'(u_freelist.u_fifo.count_q) <= N_PAGES) &&
+        (u_freelist.u_fifo.wr_ptr_q == PAGE_W'(u_freelist.u_fifo.rd_ptr_q +
+        PAGE_W'(u_freelist.u_fifo.count_q)));
+    if (init_busy) begin
+      inv_list = inv_list && u_freelist.u_fifo.rd_ptr_q == '0 &&
+          fifo_count == COUNT_W'(u_freelist.init_page_q) && in_list_q == '1;
+      for (int k = 0; k < N_PAGES; k++) begin
+        if (COUNT_W'(k) < fifo_count && u_freelist.u_fifo.mem_q[k] != page_t'(k)) begin
+          inv_list = 1'b0;
+        end
+      end
+    end else begin
+      logic [N_PAGES-1:0] listed;
+      listed = '0;
+      for (int k = 0; k < N_PAGES; k++) begin
+        page_t page;
+        page = u_freelist.u_fifo.mem_q[PAGE_W'(u_freelist.u_fifo.rd_ptr_q+PAGE_W'(k))];
+        if (COUNT_W'(k) < fifo_count) begin
+          if (!in_list_q[page] || listed[page]) begin
+            inv_list = 1'b0;
+          end
+          listed[page] = 1'b1;
+        end
+      end
+      inv_list = inv_list && fifo_count == list_count;
+    end
+  end
+
+  a_inv_map :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_map);
+
+  a_inv_list :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_list);
+
+  a_inv_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_busy == !u_freelist.init_done_q && (!init_busy || (!job_busy &&
+      !u_freelist.alloc_done_q && !u_freelist.free_done_q && !u_freelist.free_last_q1 &&
+      !u_xlate.map_job_q1 && alloc_open_count_q == '0 && free_open_count_q == '0)));
+
+  a_inv_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reserve_q == ((job_busy && job_alloc) ? job_left : '0) &&
+      u_freelist.free_pages_q == npages_t'(fifo_count) - reserve_q);
+
+  a_inv_alloc_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(alloc_open_count_q) == 32'(job_busy && job_alloc) + 32'(u_freelist.alloc_done_q) &&
+      (!(job_busy && job_alloc) || (ctx_state_q[job_ctx] == CTX_ALLOCATING &&
+      alloc_open_q[alloc_open_count_q-1'b1] == job_ctx && job_left != '0 &&
+      32'(job_entry) + 32'(job_left) == 32'(held_q[job_ctx]))) &&
+      (!u_freelist.alloc_done_q || (ctx_state_q[alloc_open_q[0]] == CTX_ALLOCATING &&
+      !(job_busy && job_alloc && job_ctx == alloc_open_q[0]))));
+
+  a_inv_free_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(free_open_count_q) == 32'(job_busy && !job_alloc) + 32'(u_freelist.free_last_q1) +
+      32'(u_freelist.free_done_q) &&
+      !(u_freelist.free_last_q1 && u_freelist.free_done_q) &&
+      (!(job_busy && !job_alloc) || (ctx_state_q[job_ctx] == CTX_FREEING &&
+      free_open_q[free_open_count_q-1'b1] == job_ctx && job_left != '0 &&
+      32'(job_entry) + 32'(job_left) == 32'(held_q[job_ctx]))) &&
+      (!(u_freelist.free_last_q1 || u_freelist.free_done_q) ||
+      (ctx_state_q[free_open_q[0]] == CTX_FREEING &&
+      !(job_busy && !job_alloc && job_ctx == free_open_q[0]))));
+
+  a_inv_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !u_xlate.map_job_q1 || (u_freelist.free_last_q1 ? (!job_busy &&
+      read_ctx_q == free_open_q[0]) : (job_busy && !job_alloc && read_ctx_q == job_ctx)));
+
+  a_inv_last_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !u_freelist.free_last_q1 || u_xlate.map_job_q1);
+
+  for (genvar c = 0; c < N_CTX; c++) begin : g_inv_ctx
+    logic alloc_open;
+    logic free_open;
+    assign alloc_open = (alloc_open_count_q != '0 && alloc_open_q[0] == ctx_id_t'(c)) ||
+        (alloc_open_count_q == 2'd2 && alloc_open_q[1] == ctx_id_t'(c));
+    assign free_open = (free_open_count_q != '0 && free_open_q[0] == ctx_id_t'(c)) ||
+        (free_open_count_q == 2'd2 && free_open_q[1] == ctx_id_t'(c));
+
+    a_inv_ctx :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(held_q[c]) <= ENTRIES_PER_CTX &&
+        (ctx_state_q[c] == CTX_ALLOCATING) == alloc_open &&
+        (ctx_state_q[c] == CTX_FREEING) == free_open);
+  end
+
+  a_inv_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_open_count_q <= 2'd2 && free_open_count_q <= 2'd2 &&
+      !(alloc_open_count_q == 2'd2 && alloc_open_q[0] == alloc_open_q[1]) &&
+      !(free_open_count_q == 2'd2 && free_open_q[0] == free_open_q[1]));
+
+  a_inv_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_idle_q == '0 && free_idle_q == '0);
+
+  a_inv_cache :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_xlate.entry_valid_q == '0 && u_xlate.map_reader_q1 == '0 && !u_xlate.wr_valid_q1);
+`endif
+
   // reachability
   c_all_held :
   cover property (@(posedge clk) disable iff (!rst_n) init_done && list_count == '0);
