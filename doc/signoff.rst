@@ -347,24 +347,23 @@ Some proofs are bounded, because neither PDR nor induction closed within the
 time that CI allows. A bounded proof shows that no trace from reset of the
 given number of cycles breaks a property, and nothing beyond. The table gives
 the depth of each, and each depth takes in the first reuse of the block's
-resources, as its cover job shows. With free translations, every page of
-the free list is held by cycle 11 and a freed page is popped again at cycle
-16, inside 20 cycles. The match pipeline's covers reach a post before an arrival, an arrival before a
+resources, as its cover job shows. The match pipeline's covers reach a post before an arrival, an arrival before a
 post and the two back to back by cycle 4, well inside its 24 cycles. Neither
 PDR (five minutes) nor k-induction at depth 12 closed the match pipeline.
 
-The free list's properties are unbounded while no translation uses the page
-map. The invariants say that every page outside the list sits in exactly one
+The free list's properties are unbounded. The invariants say that every page outside the list sits in exactly one
 live page-map entry of its owner (the entries written so far by an
 allocation, all of them once it is done, and those not yet read back by a
 free) or is the page being read back, that the list's FIFO holds the pages
 of the list once each (pages 0 upwards in order while it fills after reset),
 and that the job, its done pulses, the reservation and the free count agree
 with the harness's open requests. They reach into the page map's RAM and the
-FIFO, and assume the translation cache empty, which holds only without
-translations. With the fix of the 0-page free taken out of the RTL (a free
-no longer waits out the cycle the previous one's last page comes back), the
-induction fails.
+FIFO. Translations may take the port in any cycle, and the invariants need
+nothing of them, because only the job's own reads come back to the free list.
+With the fix of the 0-page free taken out of the RTL (a free
+no longer waits out the cycle the previous one's last page comes back), or
+with the page map granting the job the port while a translation reads it,
+the induction fails.
 
 The context table's page properties are unbounded. Their invariants state
 that the harness's queues of allocations and frees hold the same contexts,
@@ -389,9 +388,9 @@ rather than when it comes back, the induction fails.
        count equals the list less the pages reserved, and every job gets its
        done
      - 2 contexts, 4 pages, one read client
-     - unbounded (3-induction) with the page map port free of translations,
-       with and without requests for 0 pages, and bounded, 20 cycles, with
-       free translations
+     - unbounded (3-induction), with the page map port free of
+       translations and with and without requests for 0 pages, and with free
+       translations
    * - admission
      - no two admissions in adjacent cycles, and one allocation request for
        each admission, taken before the next (the context table's proofs

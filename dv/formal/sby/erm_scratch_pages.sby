@@ -7,8 +7,8 @@ cover
 [options]
 pages: mode prove
 pages: depth 3
-busy_map: mode bmc
-busy_map: depth 20
+busy_map: mode prove
+busy_map: depth 3
 any_pages: mode prove
 any_pages: depth 3
 cover: mode cover
@@ -16,7 +16,7 @@ cover: depth 20
 
 [engines]
 pages: smtbmc bitwuzla
-busy_map: abc bmc3
+busy_map: smtbmc bitwuzla
 any_pages: smtbmc bitwuzla
 cover: smtbmc yices
 

@@ -304,13 +304,10 @@ module erm_scratch_pages_prop
   a_free_done_comes :
   assert property (@(posedge clk) disable iff (!rst_n) free_idle_q < 2'd3);
 
-`ifdef NO_TRANSLATIONS
-  // Induction invariants, with the page map port left to the free list. Every
-  // page outside the list sits in exactly one live page-map entry of its
-  // owner, or is on its way back from the map. The list's FIFO holds exactly
-  // the pages in the list, once each. The job, its done pulses and the free
-  // count agree with the harness's open jobs, and no translation state is
-  // left in the page map's cache.
+  // Induction invariants. Every page outside the list sits in exactly one live
+  // page-map entry of its owner, or is on its way back from the map. The
+  // list's FIFO holds exactly the pages in the list, once each. The job, its
+  // done pulses and the free count agree with the harness's open jobs.
   localparam int unsigned ENTRIES_PER_CTX = 1 << (MAP_INDEX_W - CTX_W);
 
   logic                  inv_list;
@@ -477,10 +474,6 @@ module erm_scratch_pages_prop
   a_inv_idle :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_idle_q == '0 && free_idle_q == '0);
 
-  a_inv_cache :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      u_xlate.entry_valid_q == '0 && u_xlate.map_reader_q1 == '0 && !u_xlate.wr_valid_q1);
-`endif
 
   // reachability
   c_all_held :
