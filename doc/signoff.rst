@@ -343,27 +343,27 @@ top-level test checks them too, and ``make formal`` runs ``tb_seq``,
 ``tb_uxp``, ``tb_uxp_pairs``, ``tb_dma`` and ``tb_scratch`` once more for that
 reason.
 
-Some proofs are bounded, because neither PDR nor induction closed within the
-time that CI allows. A bounded proof shows that no trace from reset of the
-given number of cycles breaks a property, and nothing beyond. The table gives
-the depth of each, and each depth takes in the first reuse of the block's
-resources, as its cover job shows. The match pipeline's covers reach a post before an arrival, an arrival before a
-post and the two back to back by cycle 4, well inside its 24 cycles. Neither
-PDR (five minutes) nor k-induction at depth 12 closed the match pipeline.
+Two proofs are bounded, the match pipeline and the order of the read path,
+because neither PDR nor induction closed within the time that CI allows. A
+bounded proof shows that no trace from reset of the given number of cycles
+breaks a property, and nothing beyond. The match pipeline's covers reach a
+post before an arrival, an arrival before a post and the two back to back by
+cycle 4, well inside its 24 cycles, and neither PDR (five minutes) nor
+k-induction at depth 12 closed it. The read path is described below.
 
-The free list's properties are unbounded. The invariants say that every page outside the list sits in exactly one
-live page-map entry of its owner (the entries written so far by an
-allocation, all of them once it is done, and those not yet read back by a
-free) or is the page being read back, that the list's FIFO holds the pages
-of the list once each (pages 0 upwards in order while it fills after reset),
-and that the job, its done pulses, the reservation and the free count agree
-with the harness's open requests. They reach into the page map's RAM and the
-FIFO. Translations may take the port in any cycle, and the invariants need
-nothing of them, because only the job's own reads come back to the free list.
-With the fix of the 0-page free taken out of the RTL (a free
-no longer waits out the cycle the previous one's last page comes back), or
-with the page map granting the job the port while a translation reads it,
-the induction fails.
+The free list's properties are unbounded. The invariants say that every page
+outside the list sits in exactly one live page-map entry of its owner (the
+entries written so far by an allocation, all of them once it is done, and
+those not yet read back by a free) or is the page being read back, that the
+list's FIFO holds the pages of the list once each (pages 0 upwards in order
+while it fills after reset), and that the job, its done pulses, the
+reservation and the free count agree with the harness's open requests. They
+reach into the page map's RAM and the FIFO. Translations may take the port in
+any cycle, and the invariants need nothing of them, because only the job's
+own reads come back to the free list. With the fix of the 0-page free taken
+out of the RTL (a free no longer waits out the cycle the previous one's last
+page comes back), or with the page map granting the job the port while a
+translation reads it, the induction fails.
 
 The context table's page properties are unbounded. Their invariants state
 that the harness's queues of allocations and frees hold the same contexts,
