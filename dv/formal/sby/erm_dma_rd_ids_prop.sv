@@ -20,6 +20,7 @@ module erm_dma_rd_ids_prop
     input logic [        1:0] pick_resp
 );
 
+  // design outputs that only some properties read
   // verilator lint_off UNUSEDSIGNAL
   qpos_t        [RD_CLIENTS-1:0] block_tail;
   line_t                         rdata;
@@ -297,7 +298,9 @@ module erm_dma_rd_ids_prop
   // come, counted where it waits: in the AR register, as a burst on the bus,
   // as a synthetic burst, in the two R stages or in the hold queue. The R
   // path's committed beats never exceed the hold queue, so none is dropped.
-  // a copy of the R path's beat tag, to read the hold queue's entries
+  // The beat tag below copies the R path's own, to read the hold queue's
+  // entries, and the two depths are the R path's queue sizes. A change to
+  // either must be made here too, or the induction fails.
   typedef struct packed {
     logic               last;
     logic [RD_ID_W-1:0] id;
