@@ -343,13 +343,10 @@ top-level test checks them too, and ``make formal`` runs ``tb_seq``,
 ``tb_uxp``, ``tb_uxp_pairs``, ``tb_dma`` and ``tb_scratch`` once more for that
 reason.
 
-Two proofs are bounded, the match pipeline and the order of the read path,
-because neither PDR nor induction closed within the time that CI allows. A
-bounded proof shows that no trace from reset of the given number of cycles
-breaks a property, and nothing beyond. The match pipeline's covers reach a
-post before an arrival, an arrival before a post and the two back to back by
-cycle 4, well inside its 24 cycles, and neither PDR (five minutes) nor
-k-induction at depth 12 closed it. The read path is described below.
+One proof is bounded, the order of the read path, because neither PDR nor
+induction closed within the time that CI allows. A bounded proof shows that
+no trace from reset of the given number of cycles breaks a property, and
+nothing beyond. It is described with the read path below.
 
 The free list's properties are unbounded. The invariants say that every page
 outside the list sits in exactly one live page-map entry of its owner (the
@@ -424,7 +421,7 @@ rather than when it comes back, the induction fails.
        post committed before it, a post claims an arrival already in the
        pool, and the two are never left waiting for each other
      - 2 contexts, 2 pairs, a shadow pool for the watched key
-     - bounded, 24 cycles
+     - unbounded (6-induction)
    * - pair state
      - every posted pair is reported done once, only when its receive is done
        and no send is owed, and within ``4 * N_SLOTS + 4`` cycles of finishing,
@@ -477,9 +474,13 @@ The checker assertions are ``free_done_each`` in the free list,
 
 The match pipeline's harness watches one key, picked by free values in the
 first cycle, and stands in for the pool for that key, so an admission is seen
-by a lookup in its own cycle as the pool forwards it. With the stage 1
-forwarding of the posted-receive valid bit removed from a copy of the RTL, the
-proof fails at step 4. Kills are left out of this harness.
+by a lookup in its own cycle as the pool forwards it. Its invariants say that
+the watched post writes the watched slot of the posted-receive table once and
+sets the slot's valid bit a cycle later, that the post waits only while both
+are in place, and that the shadow pool answers a watched lookup with every
+entry admitted before it. With the stage 1 forwarding of the posted-receive
+valid bit removed from a copy of the RTL, the base case fails at step 4.
+Kills are left out of this harness.
 
 The read path harness wires the request intake, the AR issuer, the R path,
 the reorder buffer and the three readers as the DMA engine does, and plays

@@ -3,13 +3,13 @@ prove
 cover
 
 [options]
-prove: mode bmc
-prove: depth 24
+prove: mode prove
+prove: depth 6
 cover: mode cover
 cover: depth 12
 
 [engines]
-prove: abc bmc3
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

@@ -305,6 +305,43 @@ module erm_uxp_match_prop
   a_post_sees_arrival :
   assert property (@(posedge clk) disable iff (!rst_n) !(post_watched_m1 && in_pool_q) || claim_valid);
 
+  // Induction invariants. The watched post writes the watched slot of the
+  // posted-receive table once, sets its valid bit a cycle later, and waits
+  // only while both are in place. The pool shadow answers a watched lookup
+  // with every entry admitted before it.
+  typedef struct packed {
+    comm_id_t  comm;
+    gen_t      gen;
+    seq_t      seq;
+    erm_recv_t recv;
+  } slot_entry_t;
+
+  logic        [CTX_W+PAIR_W-1:0] watch_slot;
+  slot_entry_t                    watch_entry;
+  logic                           entry_watched;
+  logic                           slot_valid;
+
+  assign watch_slot = {watch_ctx_q, watch_chunk_q[PAIR_W-1:0]};
+  assign watch_entry = slot_entry_t'(u_match.u_recv_table.g_flops.mem_q[watch_slot]);
+  assign entry_watched = watch_entry.recv.valid && watch_entry.comm == watch_comm_q &&
+      watch_entry.gen == watch_gen_q && watch_entry.seq == watch_seq_q &&
+      watch_entry.recv.step == watch_step_q && watch_entry.recv.chunk == watch_chunk_q;
+  assign slot_valid = u_match.recv_valid_q[watch_slot];
+
+  a_inv_posted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !posted_q || (entry_watched && (slot_valid != post_watched_m1)));
+
+  a_inv_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!slot_valid || posted_q) && (!post_watched_m1 || (posted_q && lookup_watched_q)));
+
+  a_inv_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) !post_waiting_q || slot_valid);
+
+  a_inv_pool :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_pool_q || hit_watched_q);
+
   // reachability
   c_post_first :
   cover property (@(posedge clk) disable iff (!rst_n) arrive_watched_m1 && u_match.accept_m1);
