@@ -558,7 +558,7 @@ key) and were not run again after them.
 =================================== ================= ===============================================
 Check                               Target            Result
 =================================== ================= ===============================================
-20 proofs and 14 cover jobs         ``make formal``   all pass, 182 s of wall time at two solver
+20 proofs and 14 cover jobs         ``make formal``   all pass, 176 s of wall time at two solver
                                                       processes (``--jobs 2 --sby-jobs 1``)
 11 assertion simulations            ``make formal``   all pass
 30 planted faults                   ``make mutants``  29 killed, 1 proved equivalent, before the last
