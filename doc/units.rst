@@ -244,7 +244,10 @@ received line unchanged. ``RCV_HOST`` beats go to the DMA engine with
 ``cmb_uxp_done`` pulses. A ``drain`` beat pulses ``cmb_uxp_drained`` once every
 earlier beat has been written.
 
-``seq_uxp_kill`` starts the abort of a context in the match pipeline: its
+``seq_uxp_kill`` starts the abort of a context in the match pipeline. It
+leaves the sequencer from a flop, a cycle after its arbiter picks the context,
+so that no path runs from the sequencer's kill arbiter into the pair reports of
+the match pipeline in one cycle. In the match pipeline its
 posted receives are cleared, its beats are discarded from that cycle, a drain
 beat follows its last combine, and ``uxp_seq_killed`` pulses once the drain is
 back, no send of the context is in flight and its pool entries are free. The

@@ -66,6 +66,9 @@ module erm_seq_abort
   /* verilator lint_on UNUSEDSIGNAL */
   ctx_id_t                     kill_idx;
   logic                        kill_any;
+  logic            [N_CTX-1:0] kill_mask;
+  logic                        kill_out_q;
+  ctx_id_t                     kill_ctx_q;
   ctx_id_t                     notify_idx;
   logic                        notify_any;
   logic                        notify_busy_q;
@@ -144,20 +147,36 @@ module erm_seq_abort
   // Kills
   // ---------------------------------------------------------------------------
 
+  // The kill leaves from a flop, because the match pipeline's paths from it to the pair
+  // reports are long. The context in that flop stays masked until its kill is marked sent.
+  assign kill_mask = kill_out_q ? (N_CTX'(1) << kill_ctx_q) : '0;
+
   erm_rr_arb #(
       .N(N_CTX)
   ) u_kill_arb (
       .clk       (clk),
       .rst_n     (rst_n),
-      .req       (kill_want),
+      .req       (kill_want & ~kill_mask),
       .gnt_accept(1'b1),
       .gnt       (kill_gnt),
       .gnt_idx   (kill_idx),
       .gnt_valid (kill_any)
   );
 
-  assign seq_uxp_kill_valid = kill_any;
-  assign seq_uxp_kill_ctx = kill_idx;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_out_q <= 1'b0;
+      kill_ctx_q <= '0;
+    end else begin
+      kill_out_q <= kill_any;
+      if (kill_any) begin
+        kill_ctx_q <= kill_idx;
+      end
+    end
+  end
+
+  assign seq_uxp_kill_valid = kill_out_q;
+  assign seq_uxp_kill_ctx = kill_ctx_q;
 
   // ---------------------------------------------------------------------------
   // Abort packets
