@@ -80,7 +80,7 @@ UNITS := u_regs:erm_regs u_counters:erm_counters u_watchdog:erm_watchdog \
   u_scratch:erm_scratch u_dma:erm_dma u_pkt_tx:erm_pkt_tx u_pkt_rx:erm_pkt_rx
 UNIT_MODULES := $(foreach unit,$(UNITS),$(lastword $(subst :, ,$(unit))))
 SYN_DIR := $(BUILD_DIR)/syn
-PNR_DIR := $(BUILD_DIR)/pnr
+PNR_DIR = $(BUILD_DIR)/pnr/$(PNR_BUILD)
 PNR_BUILD ?= hpc
 PNR_UNITS ?= $(UNIT_MODULES)
 SYNTH_BUILDS ?= $(BUILDS)
