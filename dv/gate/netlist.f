@@ -1,3 +1,4 @@
++define+ERM_NETLIST
 rtl/pkg/erm_pkg.sv
 rtl/common/erm_fakeram_256x256.sv
 rtl/common/erm_fakeram_256x64.sv

@@ -63,7 +63,9 @@ module tb_top;
       probe_vifs[e] = u_probe;
     end
 
-    // Internals for the bandwidth accounting only. No check depends on them.
+    // Internals for the bandwidth accounting only. No check depends on them, and a netlist
+    // has none of them, so the netlist build leaves them out.
+`ifndef ERM_NETLIST
     assign u_probe.tx_in_packet = u_dut.u_pkt_tx.in_packet_q;
     assign u_probe.tx_packet_host = u_dut.u_pkt_tx.packet_src_q == SRC_HOST;
     assign u_probe.tx_payload_valid = u_dut.u_pkt_tx.payload_valid;
@@ -122,6 +124,7 @@ module tb_top;
         u_probe.seq_buffers += $countones(u_dut.u_coll_seq.u_start.buf_busy_q[c]);
       end
     end
+`endif
 
     erm_top u_dut (
         .clk             (engine_clk),
@@ -229,7 +232,11 @@ module tb_top;
     env.ctl = ctl;
     for (int e = 0; e < N_ENGINES; e++)
     env.connect(e, axi_vifs[e], axil_vifs[e], tx_vifs[e], rx_vifs[e]);
+`ifndef ERM_NETLIST
     for (int e = 0; e < N_ENGINES; e++) env.probe[e] = probe_vifs[e];
+`else
+    $display("netlist: engine internals are not probed, TX cycle accounting is left out");
+`endif
     tests = new(env);
     env.start();
     $display("test %s seed %0d engines %0d build %s", cfg.test_name, cfg.seed, cfg.n_engines,
