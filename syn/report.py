@@ -101,6 +101,16 @@ def worst_paths(report):
     return paths
 
 
+def read_corners(report):
+    """Worst setup and hold slack of each corner, in the order the flow lists them."""
+    corners = {}
+    if report.exists():
+        for line in report.read_text().splitlines():
+            name, setup, hold = line.split()
+            corners[name] = (float(setup), float(hold))
+    return corners
+
+
 def last_stage(logs):
     stages = sorted(path.stem for path in logs.glob("[0-9]_*.log"))
     return stages[-1] if stages else "none"
@@ -149,11 +159,16 @@ def pnr(root, units):
         setup = metrics["finish__timing__setup__ws"]
         hold = metrics["finish__timing__hold__ws"]
         paths = worst_paths(reports / "6_finish.rpt")
-        corner = {kind: paths[kind][3] if kind in paths else "" for kind in ("max", "min")}
+        corners = read_corners(reports / "6_corners.rpt")
+        if corners:
+            setup_text = ", ".join(f"{slacks[0]:.1f} ({name})" for name, slacks in corners.items())
+            hold_text = ", ".join(f"{slacks[1]:.1f} ({name})" for name, slacks in corners.items())
+        else:
+            setup_text = hold_text = "no corner report"
+            failed = True
         rows.append([unit, metrics["finish__design__instance__count__stdcell"],
                      metrics["finish__design__instance__count__macros"],
-                     f"{metrics['finish__design__die__area']:.0f}",
-                     f"{setup:.1f} ({corner['max']})", f"{hold:.1f} ({corner['min']})", drc,
+                     f"{metrics['finish__design__die__area']:.0f}", setup_text, hold_text, drc,
                      routing, "proved" if equivalence == "0" else f"failed (exit {equivalence})"])
         if setup < 0 or hold < 0 or drc != 0 or not routing.startswith("all") or equivalence != "0":
             failed = True
