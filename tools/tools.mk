@@ -29,7 +29,8 @@ LAYOUT_RUN = rm -rf $(addprefix $(3)/,logs objects reports results) && mkdir -p 
   $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   DESIGN_NAME=$(1) SYNTH_NETLIST_FILES=$(abspath $(2)) WORK_HOME=$(abspath $(3)) \
   OPENROAD_EXE=/usr/local/bin/laypnr NUM_CORES=$(TOOL_THREADS) \
-  POST_FLOORPLAN_TCL=$(abspath tools/align_clocks.tcl) > $(3)/layout.log 2>&1
+  POST_FLOORPLAN_TCL=$(abspath tools/align_clocks.tcl) \
+  POST_FINAL_REPORT_TCL=$(abspath syn/corner_slack.tcl) > $(3)/layout.log 2>&1
 
 # Equivalence of the routed netlist with the RTL: $(call EQUIV_RUN,build,top,work_dir).
 # The checker refuses inputs in its own folder, so they sit one folder below.
