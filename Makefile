@@ -119,30 +119,35 @@ $(PNR_DIR)/%/equivalence.txt: FORCE
 
 FORCE:
 
-# The whole block's HPC netlist from make synth in the simulator, outside CI:
+# A build's whole-block netlist from make synth in the simulator, outside CI:
 # the reset test on the RTL and on the netlist, then one top-level test on the
-# netlist with two engines.
-GATE_DIR := $(BUILD_DIR)/gate
-GATE_NETLIST ?= $(SYN_DIR)/hpc/erm_top/netlist.v
+# netlist with two engines (none when GATE_TEST is empty).
+GATE_BUILD ?= hpc
+GATE_DIR = $(BUILD_DIR)/gate/$(GATE_BUILD)
+GATE_NETLIST ?= $(SYN_DIR)/$(GATE_BUILD)/erm_top/netlist.v
 GATE_TEST ?= p2_one_chunk
-GATE_SOURCES = -f dv/gate/netlist.f $(GATE_NETLIST) $(ERM_CELL_MODELS)
+GATE_DEFINES = $(if $(filter ai,$(GATE_BUILD)),+define+ERM_BUILD_AI)
+GATE_SOURCES = $(GATE_DEFINES) -f dv/gate/netlist.f $(GATE_NETLIST) $(ERM_CELL_MODELS)
+GATE_LOGS = rtl_reset_x netlist_reset_x $(if $(GATE_TEST),netlist_$(GATE_TEST))
 MODEL_SOURCES = $(shell cat dv/model/model.f) -I include -I dv/model
 
 .PHONY: gate
 gate:
-	@mkdir -p $(GATE_DIR)
+	@rm -rf $(GATE_DIR) && mkdir -p $(GATE_DIR)
 	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST): run make synth"; exit 1; }
-	@echo "reset_x rtl"; $(SIM) -f rtl/erm_hpc.f dv/gate/tb_reset_x.sv --top tb_reset_x \
+	@echo "reset_x rtl"; $(SIM) -f rtl/erm_$(GATE_BUILD).f dv/gate/tb_reset_x.sv --top tb_reset_x \
 	  --seed 1 > $(GATE_DIR)/rtl_reset_x.log 2>&1; \
 	  echo "exit $$?" >> $(GATE_DIR)/rtl_reset_x.log
 	@echo "reset_x netlist"; $(SIM_NETLIST) $(GATE_SOURCES) dv/gate/tb_reset_x.sv --top tb_reset_x \
 	  --seed 1 > $(GATE_DIR)/netlist_reset_x.log 2>&1; \
 	  echo "exit $$?" >> $(GATE_DIR)/netlist_reset_x.log
-	@echo "$(GATE_TEST) netlist"; $(SIM_NETLIST) $(GATE_SOURCES) -f dv/tb/tb.f $(MODEL_SOURCES) \
+	@if [ -n "$(GATE_TEST)" ]; then \
+	  echo "$(GATE_TEST) netlist"; $(SIM_NETLIST) $(GATE_SOURCES) -f dv/tb/tb.f $(MODEL_SOURCES) \
 	  $(call SIM_TOP_PARAM,N_ENGINES,2) --top tb_top --seed 1 +test=$(GATE_TEST) \
 	  > $(GATE_DIR)/netlist_$(GATE_TEST).log 2>&1; \
-	  echo "exit $$?" >> $(GATE_DIR)/netlist_$(GATE_TEST).log
-	@status=0; for log in rtl_reset_x netlist_reset_x netlist_$(GATE_TEST); do \
+	  echo "exit $$?" >> $(GATE_DIR)/netlist_$(GATE_TEST).log; \
+	fi
+	@status=0; for log in $(GATE_LOGS); do \
 	  if grep -q '^TEST .* PASS' $(GATE_DIR)/$$log.log && grep -qx 'exit 0' $(GATE_DIR)/$$log.log; \
 	  then echo "$$log PASS"; else echo "$$log FAIL"; status=1; fi; \
 	done; exit $$status
