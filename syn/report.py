@@ -48,6 +48,13 @@ def synth(root, builds):
                  "ideal slack (ps)"],
                 [[block["cells"], block["registers"], block["macros"], block["area"],
                   block["slack_estimate"], block["slack_ideal"]]]))
+            block_misses = [[start, end, f"{slack:.1f}"] for slack, start, end in block["paths"]
+                            if slack < 0]
+            if float(block["slack_estimate"]) < 0:
+                failed = True
+            if block_misses:
+                out.append("\nPaths of the block that miss the clock by the estimate:\n\n")
+                out.append(table(["start", "end", "slack (ps)"], block_misses))
         rows = []
         worst = []
         misses = []
@@ -66,6 +73,8 @@ def synth(root, builds):
                 slack, start, end = alone["paths"][0]
                 worst.append([unit, start, end, f"{slack:.1f}"])
             misses += [(unit, start, end, slack) for slack, start, end in alone["paths"] if slack < 0]
+            if float(alone["slack_estimate"]) < 0:
+                failed = True
         out.append("\n" + table(
             ["unit", "cells", "area (um2)", "macros", "estimated slack (ps)", "ideal slack (ps)",
              "cells in block"], rows))
