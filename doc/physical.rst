@@ -27,14 +27,19 @@ netlist is proved equal to its RTL. For example::
 The whole block is about 900,000 cells, far past the 40,000 at which a
 single layout stays practical, so layout runs unit by unit from the one
 configuration and constraint file. The tables land in
-``build/pnr/summary.rst``. A unit passes when every signal net is routed, the
-router reports no DRC violation, setup and hold slack are not negative at
-either corner, and the equivalence check passes. ``make pnr`` fails
-otherwise.
+``build/pnr/<build>/summary.rst``. A unit passes when every signal net is
+routed, the router reports no DRC violation, setup and hold slack are not
+negative at either corner, and the equivalence check passes. ``make pnr``
+fails otherwise, and also when a finished layout has no report of its slack
+at each corner.
 
-``make gate`` runs the whole block's HPC netlist from ``make synth`` in the
+``make gate`` runs a build's whole-block netlist from ``make synth`` in the
 simulator, on the kit's cell models without their timing and on the
-fakeram simulation models (see Netlist tests below).
+fakeram simulation models (see Netlist tests below). ``GATE_BUILD`` picks
+the build (``hpc`` unless given), and ``GATE_TEST`` the top-level test
+(``p2_one_chunk`` unless given, none when empty)::
+
+    make gate GATE_BUILD=ai GATE_TEST=
 
 Memory mapping
 --------------
@@ -354,71 +359,71 @@ Results
 -------
 
 Synthesis figures come from ``make synth`` against the slow corner (SS,
-0.63 V, 100 C). The estimated slack times the netlist as layout will see it,
+0.63 V, 100 C), on the tree with the DMA engine's hold queue behind the
+two-port RAM wrapper and the two-port memories tiled from the smaller
+register files. The estimated slack times the netlist as layout will see it,
 with buffered nets and a clock tree. The ideal slack in
 ``build/syn/summary.rst`` takes wires by fan-out before any repair and is far
 more pessimistic on nets of high fan-out, so it is only a pointer to paths.
-The whole block needs about 7 GB of memory in synthesis.
+The whole block needs about 7 GB of memory in synthesis, and ``make synth``
+took 32 minutes for both builds on four threads. It fails when the block or
+a unit alone misses the clock by the estimate.
 
 =================================== ============ ============ ===============
 Figure                              HPC build    AI build     Measured by
 =================================== ============ ============ ===============
-cells in the block                  947,084      not run      ``make synth``
-registers in the block              187,811      not run      ``make synth``
-macros in the block                 380          not run      ``make synth``
-area in the block (um2)             391,879      not run      ``make synth``
-estimated setup slack of the block  13.9 ps      not run      ``make synth``
+cells in the block                  1,012,704    999,852      ``make synth``
+registers in the block              198,217      195,749      ``make synth``
+macros in the block                 569          569          ``make synth``
+area in the block (um2)             433,258      431,024      ``make synth``
+estimated setup slack of the block  -2.1 ps      42.8 ps      ``make synth``
 layout of the whole block           not run      not run
-top-level test on the netlist       see below    not run      ``make gate``
-netlist reset from X                pass         not run      ``make gate``
+top-level test on the netlist       pass         not run      ``make gate``
+netlist reset from X                pass         pass         ``make gate``
 =================================== ============ ============ ===============
 
-The block figures come from the tree with both kill changes in ``erm_uxp``
-but before the DMA engine's request drop and error reports. The worst path
-by the estimate runs from the sequencer's context state through the kill to
-``u_uxp/u_pairs.done``. Before the kill changes the block missed the clock by
-2.0 ps (948,182 cells), on a path in the ALU's FP64 adder from
-``small_aligned_q2`` to ``sum_q3``.
-
-On the current tree synthesis of the block stops in both builds, and so does
-synthesis of ``erm_dma`` alone. The DMA engine's hold queue in the read
-response path (``u_rd_resp.u_hold``, an ``erm_fifo``) holds 8,448 bits, over
-the 4,096 bits that an array may keep in flops, and it is not behind a RAM
-wrapper. The AI build's block was last synthesized before today's changes.
+The HPC block misses the clock by 2.1 ps, so ``make synth`` fails. Four
+paths miss, all from the sequencer's kill arbiter
+(``u_coll_seq/u_abort.u_kill_arb.mask_q[39]``) to ``u_uxp/u_pairs.done``
+(bits 0, 3, 7 and 9). The path spends about 900 ps in the arbiter's pick
+inside ``erm_coll_seq`` and the rest in the pair table of ``erm_uxp``, in the
+same cycle, so neither unit alone shows it. In the AI build the worst path of
+the block ends at the same ``u_pairs.done`` flops, from the sequencer's issue
+counters, with 42.8 ps to spare. The fix belongs in the RTL, by registering
+the kill between the two units or the pair table's use of it.
 
 Each unit synthesized alone as a top gives the next table. Only the ALU,
-the sequencer and the register block differ between the builds. A star marks
-a figure from the current tree. The others come from the tree before the
-DMA engine's request drop, whose changes also reach the common package.
+the sequencer and the register block differ between the builds.
 
-============== ========== ========== =========== ============= =============
-Unit           Cells HPC  Cells AI   Area (um2)  Slack HPC     Slack AI
-============== ========== ========== =========== ============= =============
-erm_alu        159,144    145,951    21,995      12.9 ps       3.8 ps
-erm_coll_seq   127,532 *  126,411    26,330 *    3.2 ps *      43.2 ps
-erm_combine    32,898     32,898     6,536       34.8 ps       34.8 ps
-erm_comm_table 23,980     23,980     39,999      12.0 ps       12.0 ps
-erm_counters   11,093     11,093     12,495      208.1 ps      208.1 ps
-erm_cq_writer  15,024 *   15,024 *   2,167 *     20.0 ps *     20.0 ps *
-erm_dma        stops *    stops *
-erm_pkt_rx     31,605     31,605     4,645       66.3 ps       66.3 ps
-erm_pkt_tx     32,686 *   32,686 *   4,867 *     88.8 ps *     88.8 ps *
-erm_regs       17,801 *   17,789 *   2,820 *     392.1 ps *    537.6 ps *
-erm_scratch    32,082     32,082     98,128      32.0 ps       32.0 ps
-erm_sq_fetch   15,787 *   15,787 *   5,812 *     1.1 ps *      1.1 ps *
-erm_uxp        216,403 *  216,403 *  82,576 *    54.6 ps *     54.6 ps *
-erm_watchdog   7,136      7,136      1,225       137.4 ps      137.4 ps
-============== ========== ========== =========== ============= =============
+============== ========== ========== =========== ====== ============= =============
+Unit           Cells HPC  Cells AI   Area (um2)  Macros Slack HPC     Slack AI
+============== ========== ========== =========== ====== ============= =============
+erm_alu        159,144    145,951    21,995      0      12.9 ps       3.8 ps
+erm_coll_seq   146,740    146,489    33,053      52     7.1 ps        3.3 ps
+erm_combine    32,898     32,898     6,536       23     34.8 ps       34.8 ps
+erm_comm_table 24,727     24,727     45,981      104    32.4 ps       32.4 ps
+erm_counters   11,093     11,093     12,495      4      208.1 ps      208.1 ps
+erm_cq_writer  15,024     15,024     2,167       0      20.0 ps       20.0 ps
+erm_dma        267,392    267,392    90,873      80     18.3 ps       18.3 ps
+erm_pkt_rx     31,417     31,417     4,619       0      136.8 ps      136.8 ps
+erm_pkt_tx     36,880     36,880     5,490       0      132.7 ps      132.7 ps
+erm_regs       17,801     17,789     2,820       0      392.1 ps      537.6 ps
+erm_scratch    32,095     32,095     98,127      64     43.4 ps       43.4 ps
+erm_sq_fetch   16,378     16,378     5,871       16     19.3 ps       19.3 ps
+erm_uxp        217,734    217,734    103,697     232    40.4 ps       40.4 ps
+erm_watchdog   7,136      7,136      1,225       0      137.4 ps      137.4 ps
+============== ========== ========== =========== ====== ============= =============
 
-Every unit that synthesizes meets the clock by the estimate. The AI figures
-of ``erm_alu`` and ``erm_coll_seq`` come from the tree before the DMA
-engine's request drop, and those of units that do not differ between the
-builds are the HPC figures.
+Every unit alone meets the clock by the estimate in both builds. Area and
+macros are those of the HPC build, and the AI build's differ only in
+``erm_alu`` (20,037 um2), ``erm_coll_seq`` (33,061 um2) and ``erm_regs``
+(2,824 um2). The units alone hold 575 macros, six more than the block,
+because the block drops the command staging macros whose bits no unit reads.
 
 Netlist tests
 ~~~~~~~~~~~~~
 
-``make gate`` runs the whole block's HPC netlist in the simulator with the
+``make gate`` runs a build's whole-block netlist in the simulator with the
 kit's cell models, without their timing, and with the fakeram simulation
 models in place of the macros. Every flop and memory word starts unknown.
 
@@ -432,26 +437,27 @@ test runs on the RTL. A copy of it that never asserts ``rst_n`` fails on both,
 with X on the first cycle it checks.
 
 The top-level test ``p2_one_chunk`` then runs on the netlist with the
-unchanged testbench, two engine copies (``N_ENGINES`` set to 2) and the C
-reference model.
+top-level testbench, two engine copies (``N_ENGINES`` set to 2) and the C
+reference model. The netlist keeps no unit internals, so the netlist build
+defines ``ERM_NETLIST``, which leaves out the testbench's reads of signals
+inside the units. Those feed only the TX cycle accounting of the bandwidth
+tests, which therefore cannot run on a netlist, and the log of a netlist run
+says so. No check of ``p2_one_chunk`` depends on them.
 
-=========================== ========== ================================= ==========
-Test                        Design     Result                            Wall time
-=========================== ========== ================================= ==========
-reset from X                RTL        pass, 6,541 output checks         1 s
-reset from X                netlist    pass, 6,541 output checks         40 s
-``p2_one_chunk``            netlist    pass, 2,040 cycles, 2 packets,    6.5 min
-                                       4 completions
-=========================== ========== ================================= ==========
+The netlists are those of ``make synth`` in the table above.
 
-The netlist was synthesized from the tree before the two kill changes in
-``erm_uxp``, which keep every cycle at the unit's ports. On the netlist with
-both kill changes the reset test passes again (6,541 checks), but
-``p2_one_chunk`` no longer compiles. Since the bandwidth accounting, the
-top-level testbench reads signals inside the units (``u_dut.u_pkt_tx``,
-``u_dut.u_coll_seq`` and others) that a netlist does not keep, so
-``make gate`` fails until those reads can be left out for a netlist. The AI
-build's netlist has not been simulated.
+=========================== ======= ========== ================================= ==========
+Test                        Build   Design     Result                            Wall time
+=========================== ======= ========== ================================= ==========
+reset from X                HPC     RTL        pass, 6,541 output checks         1 s
+reset from X                HPC     netlist    pass, 6,541 output checks         25 s
+``p2_one_chunk``            HPC     netlist    pass, 2,040 cycles, 2 packets,    1.5 min
+                                               4 completions
+reset from X                AI      RTL        pass, 6,541 output checks         1 s
+reset from X                AI      netlist    pass, 6,541 output checks         18 s
+=========================== ======= ========== ================================= ==========
+
+The AI build's netlist has not run a top-level test.
 
 Layout
 ~~~~~~
