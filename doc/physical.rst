@@ -463,9 +463,8 @@ Layout
 ~~~~~~
 
 Layout figures come from ``make pnr`` on the HPC build. Cells count the
-standard cells after repair, without fillers. Setup slack is the worst at
-either corner and was found at the slow corner, hold slack likewise at the
-fast corner unless noted.
+standard cells after repair, without fillers. Setup and hold slack are the
+worst at either corner, and the table after this one gives each corner.
 
 =============== ======== ====== =========== ============ =========== ====== ============
 Unit            Cells    Macros Die (um2)   Setup slack  Hold slack  DRC    Equivalence
@@ -473,21 +472,49 @@ Unit            Cells    Macros Die (um2)   Setup slack  Hold slack  DRC    Equi
 erm_alu         189,626  0      50,662      184.2 ps     17.4 ps     0      proved
 erm_combine     56,648   23     16,545      180.3 ps     8.0 ps      0      proved
 erm_counters    14,912   4      29,490      777.0 ps     24.7 ps     0      proved
-erm_cq_writer   19,780   0      5,336       690.8 ps     16.0 ps     0      proved
+erm_cq_writer   19,765   0      5,387       564.9 ps     15.2 ps     0      proved
 erm_dma         375,760  57     194,449     45.6 ps      -5.7 ps     0      proved
-erm_pkt_rx      44,905   0      11,152      847.7 ps     10.9 ps     0      proved
-erm_pkt_tx      45,028   0      11,559      767.8 ps     15.1 ps     0      proved
-erm_regs        28,717   0      6,567       969.6 ps     13.3 ps     0      proved
-erm_scratch     98,252   64     225,018     144.1 ps     8.6 ps      0      proved
-erm_sq_fetch    24,006   16     13,791      197.2 ps     13.7 ps     0      proved
+erm_pkt_rx      44,496   0      11,091      845.8 ps     10.3 ps     0      proved
+erm_pkt_tx      50,495   0      13,101      770.1 ps     13.1 ps     0      proved
+erm_regs        30,595   0      6,915       762.2 ps     11.3 ps     0      proved
+erm_scratch     104,975  64     225,016     122.5 ps     2.7 ps      0      proved
+erm_sq_fetch    26,561   16     14,152      223.9 ps     19.0 ps     0      proved
 erm_watchdog    8,461    0      3,155       1,053.3 ps   15.0 ps     0      proved
 erm_comm_table  not run  72     not run     188.0 ps *   14.7 ps *   3,543  not run
 erm_coll_seq    not run  30     not run     38.1 ps *    10.3 ps *   1,277  not run
 erm_uxp         not run  120    not run     -50.6 ps *   0.2 ps *    13,852 not run
 =============== ======== ====== =========== ============ =========== ====== ============
 
-Ten units pass. The table comes from the tree before the kill changes in
-``erm_uxp`` and the input-to-output budgets above. A star marks a slack after
+The ten units other than ``erm_dma``, ``erm_comm_table``, ``erm_coll_seq``
+and ``erm_uxp`` pass, with every signal net routed. Their layouts come from
+commit 627afdf, before the DMA engine's hold queue moved behind the RAM
+wrapper and the two-port memories were retiled, so the packet builder and
+scratch are those of that commit. Their worst slack at each corner is the
+following, where WC is the slow corner (SS, 0.63 V, 100 C) and BC the fast
+one (FF, 0.77 V, 0 C).
+
+=============== ============ ============ =========== ===========
+Unit            Setup WC     Setup BC     Hold WC     Hold BC
+=============== ============ ============ =========== ===========
+erm_alu         184.2 ps     917.8 ps     31.8 ps     17.4 ps
+erm_combine     180.3 ps     676.8 ps     12.1 ps     8.0 ps
+erm_counters    777.0 ps     1,482.8 ps   48.9 ps     24.7 ps
+erm_cq_writer   564.9 ps     1,045.6 ps   37.3 ps     15.2 ps
+erm_pkt_rx      845.8 ps     1,066.0 ps   18.4 ps     10.3 ps
+erm_pkt_tx      770.1 ps     978.5 ps     19.3 ps     13.1 ps
+erm_regs        762.2 ps     1,059.5 ps   34.0 ps     11.3 ps
+erm_scratch     122.5 ps     574.4 ps     55.7 ps     2.7 ps
+erm_sq_fetch    223.9 ps     960.8 ps     22.5 ps     19.0 ps
+erm_watchdog    1,053.3 ps   1,387.3 ps   42.6 ps     15.0 ps 
+=============== ============ ============ =========== ===========
+
+The ten layouts took 42 minutes of synthesis, layout and equivalence on four
+threads. Their corner figures were written by rerunning the flow's final
+report step on the finished layouts with the corner report added, which left
+the routed netlists unchanged.
+
+The other rows come from the tree before the kill changes in ``erm_uxp``
+and the input-to-output budgets above. A star marks a slack after
 global routing, because those three layouts stopped before their final
 timing. Their router left DRC violations, nearly all of them within 5 um of a
 macro edge, at the pins of ``fakeregfile_128x64`` (see Register-file pins).
@@ -515,18 +542,21 @@ after the clock tree was -19.3 ps and after global routing -15.2 ps, from
 ``u_pool.filling_q[62]`` to ``uxp_comm_user_comm[0]``, before the later due
 time of the user events gave those outputs 150 ps more. The machine ran out
 of memory in its third pass of detailed routing. ``erm_uxp`` with both kill
-changes and ``erm_dma`` without a margin have not been laid out since, and
-the AI build's ALU, sequencer and register block have not been laid out.
+changes and ``erm_dma`` without a margin have not been laid out since.
 
 On 8 threads ``erm_coll_seq``, ``erm_uxp`` and ``erm_dma`` took 21 minutes
-of synthesis, layout and equivalence together, and the other eleven units
-25 minutes.
-``make synth`` takes about 25 minutes for both builds. On three threads of
-a shared machine, ``erm_uxp`` reached detailed routing after about 50 minutes,
-and three layouts of 3 to 5 GB were stopped when the machine ran out of
-memory.
+of synthesis, layout and equivalence together. On three threads of a shared
+machine, ``erm_uxp`` reached detailed routing after about 50 minutes, and
+three layouts of 3 to 5 GB were stopped when the machine ran out of memory.
 
 ``make pnr`` proves the routed netlist of every finished layout equal to its
-RTL. In the table that is eleven units, the ten that pass and ``erm_dma``.
+RTL. In the HPC table that is eleven units, the ten that pass and ``erm_dma``.
 The three units with router faults and the later runs of ``erm_uxp`` and
 ``erm_dma`` did not reach that step.
+
+AI build
+^^^^^^^^
+
+Only the ALU, the sequencer and the register block differ between the
+builds, so only those are laid out from the AI build, with
+``make pnr PNR_BUILD=ai``. The table is filled in below as runs finish.
