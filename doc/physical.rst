@@ -261,10 +261,10 @@ and the worst path from the kill to any output went from 103.7 ps to
 layout of ``erm_uxp`` with these changes has not been run to the end.
 
 The table gives the synthesis slack of the worst path of each pair, from
-``make synth`` on the HPC build with wires estimated by fan-out, on the
-current tree for ``erm_coll_seq``, ``erm_cq_writer``, ``erm_pkt_tx``,
-``erm_regs`` and ``erm_uxp`` and on the tree before the DMA engine's request drop for the
-others. Units that are
+``make synth`` on the HPC build with wires estimated by fan-out. The rows of
+``erm_coll_seq``, ``erm_comm_table`` and ``erm_uxp`` come from the tree
+before the RAM retiling, and the others from the tree of the synthesis
+tables under Results. Units that are
 not listed (``erm_alu``, ``erm_counters``, ``erm_dma``, ``erm_sq_fetch``,
 ``erm_watchdog``) have no such path.
 
@@ -283,13 +283,14 @@ erm_comm_table ``seq_comm_admit_valid``     ``comm_regs_cmd_ready``,          67
                                             ``comm_seq_*_ready``
 erm_cq_writer  ``regs_cq_cfg``              ``cq_seq_ready``                  937.8 ps
 erm_pkt_rx     ``cnt_rx_hold``              ``s_axis_rx_tready``              1,180.1 ps
-erm_pkt_tx     ``seq_tx_ctl_valid``,        ``tx_*_ctl_ready``,               360.1 ps
-               ``dma_tx_beat_valid``        ``tx_dma_beat_ready``,
+erm_pkt_tx     ``uxp_tx_ctl_valid``,        ``tx_*_ctl_ready``,               794.8 ps
+               ``dma_tx_beat_valid``,       ``tx_dma_beat_ready``,
+               ``uxp_tx_send``              ``tx_uxp_send_ready``,
                                             ``tx_scr_rd_valid``
 erm_regs       ``rst_n``                    ``s_axil_awready``, ``wready``,   1,035.9 ps
                                             ``arready``
-erm_scratch    ``cmb_scr_rd_addr``          ``scr_*_rd_ready``                47.5 ps
-erm_scratch    ``cmb_scr_wr_valid``,        ``scr_dma_wr_ready``,             1,142.7 ps
+erm_scratch    ``cmb_scr_rd_addr``          ``scr_*_rd_ready``                28.2 ps
+erm_scratch    ``cmb_scr_wr_valid``,        ``scr_dma_wr_ready``,             1,094.7 ps
                ``seq_scr_free_valid``       ``scr_seq_alloc_ready``
 erm_uxp        ``seq_uxp_kill_ctx``         ``uxp_comm_user_*``,              427.0 ps
                                             ``uxp_tx_send_valid``
