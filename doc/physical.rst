@@ -568,7 +568,12 @@ Unit            Cells    Macros Die (um2)   Setup WC     Setup BC     Hold WC   
 =============== ======== ====== =========== ============ ============ =========== =========== ====== ============
 erm_alu         180,605  0      46,230      169.1 ps     898.7 ps     31.6 ps     21.9 ps     0      proved
 erm_regs        30,772   0      6,925       778.4 ps     974.6 ps     39.8 ps     13.2 ps     0      proved
+erm_coll_seq    205,570  52     76,209      157.8 ps     638.9 ps     46.3 ps     15.6 ps     0      proved
 =============== ======== ====== =========== ============ ============ =========== =========== ====== ============
 
-Both pass, with every signal net routed, and took 10 minutes together on
-four threads.
+All three pass, with every signal net routed. The ALU and the register
+block took 10 minutes together on four threads, and the sequencer 16
+minutes. The sequencer is the first layout of a unit with two-port memories
+since they were tiled from ``fakeregfile_64x64`` and ``fakeregfile_32x46``
+alone, and its router reports no fault near them. Its HPC build has not
+been laid out on this tree.
