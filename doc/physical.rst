@@ -390,8 +390,9 @@ paths miss, all from the sequencer's kill arbiter
 inside ``erm_coll_seq`` and the rest in the pair table of ``erm_uxp``, in the
 same cycle, so neither unit alone shows it. In the AI build the worst path of
 the block ends at the same ``u_pairs.done`` flops, from the sequencer's issue
-counters, with 42.8 ps to spare. The fix belongs in the RTL, by registering
-the kill between the two units or the pair table's use of it.
+counters, with 42.8 ps to spare. The sequencer's kill to ``erm_uxp`` has
+since been moved behind a flop, which takes the arbiter off this path.
+Synthesis of the block has not been rerun with that change.
 
 Each unit synthesized alone as a top gives the next table. Only the ALU,
 the sequencer and the register block differ between the builds.
