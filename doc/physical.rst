@@ -379,7 +379,7 @@ macros in the block                 569          569          ``make synth``
 area in the block (um2)             433,258      431,024      ``make synth``
 estimated setup slack of the block  -2.1 ps      42.8 ps      ``make synth``
 layout of the whole block           not run      not run
-top-level test on the netlist       pass         not run      ``make gate``
+top-level test on the netlist       pass         pass         ``make gate``
 netlist reset from X                pass         pass         ``make gate``
 =================================== ============ ============ ===============
 
@@ -457,9 +457,9 @@ reset from X                HPC     netlist    pass, 6,541 output checks        
                                                4 completions
 reset from X                AI      RTL        pass, 6,541 output checks         1 s
 reset from X                AI      netlist    pass, 6,541 output checks         18 s
+``p2_one_chunk``            AI      netlist    pass, 2,040 cycles, 2 packets,    1.5 min
+                                               4 completions
 =========================== ======= ========== ================================= ==========
-
-The AI build's netlist has not run a top-level test.
 
 Layout
 ~~~~~~
