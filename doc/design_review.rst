@@ -5,7 +5,12 @@ Rows 1 to 12 are the faults found when the plan was first reviewed, rows
 13 to 18 those found when the fixed plan was reviewed again, and rows 19 to 22
 those found in the change that keeps allgather blocks in scratch and splits the
 send queue. Rows 23 to 26 were found in the change that sends an aborted
-context's abort packets after its completion. Each row gives a
+context's abort packets after its completion. Rows 27 to 31 were found in a
+change that gave scratch read port B its bank ahead of port A and parked a
+write that lost its bank. That change was not kept, because synthesis of
+``erm_scratch`` alone put its port paths from ``tx_scr_rd_addr`` to the port A
+readies about 215 ps past their budget, and the bandwidth test moved from
+67.1% to 66.8%, so the rows stand for a later attempt. Each row gives a
 case that fails, how bad it is, what changed, and the test or run that covers
 it. A test marked "not yet written" is the one we intend to add under that
 name.
@@ -269,3 +274,43 @@ name.
      - The model frees only entries that no live context will claim, and its
        commit rule is written beside it.
      - ``make model``
+   * - 27
+     - Buffers are whole pages, so every chunk starts in bank 0. Four
+       one-line sends released together read bank 0 in four cycles running,
+       a combine result for bank 0 parks behind them, and an operand read of
+       bank 0 waits five cycles. With one-line packets on both streams a
+       write-back read of bank 0 waits as long as both run. Port A had no
+       stated bound.
+     - low
+     - Change not kept. A later attempt must give port A's bound with this
+       case, or rotate the bank by page and context.
+     - none, the change was not kept
+   * - 28
+     - With the park, up to three writes land in one cycle on different
+       banks, and port B waits on a pending write of its own line or a full
+       park. The memory table still said one write a cycle and port B always
+       served.
+     - low
+     - Change not kept. The memory table is unchanged and still right for
+       the kept design.
+     - none, the change was not kept
+   * - 29
+     - The path to port A's ready ran through three 17-bit compares of port
+       B's line against the write stage and both park entries, which the
+       change note did not name.
+     - low
+     - Change not kept. This path is the one that missed its budget.
+     - synthesis of ``erm_scratch`` alone, run on the change
+   * - 30
+     - The unit text gave one read latency for both ports, then relied on
+       port B answering exactly then, with refusals excused only through the
+       packet builder's unit test.
+     - low
+     - Change not kept.
+     - none, the change was not kept
+   * - 31
+     - The change quoted a bandwidth figure that the architecture's bandwidth
+       section did not repeat.
+     - low
+     - Change not kept. The bandwidth figure is given once, in the README.
+     - top-level test ``bandwidth``
