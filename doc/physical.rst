@@ -54,8 +54,8 @@ and pin escape. The two-port kinds are ``fakeregfile_64x64`` and
 ``fakeregfile_32x46``, with the write mask tied high. They are weighed by the
 footprint of their abstract with the 2 um halo (396 um2 and 210 um2), because
 the halo nearly doubles the small kind. A deep array then takes half as many
-``fakeregfile_64x64`` macros, and only the 8- and 16-word line buffers stay on
-``fakeregfile_32x46``. ``fakeregfile_128x64`` is never used, because the
+``fakeregfile_64x64`` macros, and only the 1,024-bit arrays of 8 and 16
+words stay on ``fakeregfile_32x46``. ``fakeregfile_128x64`` is never used, because the
 router cannot reach its pins cleanly (see Register-file pins).
 
 The simulation models are ``rtl/common/erm_fakeram_*.sv``. A model gives X
@@ -182,6 +182,12 @@ every size below, and checks by instance name the kind that each picks.
      - fakeregfile_32x46
      - 23 x 1
      - 23
+   * - read response hold queue
+     - 1R1W
+     - 8 x 1,024
+     - fakeregfile_32x46
+     - 23 x 1
+     - 23
    * - write-back line buffer
      - 1R1W
      - 16 x 1,024
@@ -189,7 +195,7 @@ every size below, and checks by instance name the kind that each picks.
      - 23 x 1
      - 23
 
-That is 552 macros when every unit is synthesized alone. In the whole block
+That is 575 macros when every unit is synthesized alone. In the whole block
 six of the command staging macros go, because no unit reads the command bits
 they hold. Every other array is 4,096 bits or less and stays in flops.
 
@@ -343,12 +349,14 @@ and 11,019 lay within 5 um of a macro. That run then ran out of memory on the
 shared machine during the third pass, so it has no final count. The halo went
 back to 2 um.
 
-The way out is to tile the two-port memories from ``fakeregfile_64x64`` and
-``fakeregfile_32x46`` alone. The wrapper keeps its ports and its one-cycle
-read, but in the table under Memory mapping the three tables of ``erm_uxp``
-grow from 128 macros to 288, those of ``erm_comm_table`` from 32 to 112 and
-those of ``erm_coll_seq`` from 6 to 16, with about 21,000 um2 more macro area
-in ``erm_uxp``. That change has not been made or laid out.
+The two-port memories are therefore tiled from ``fakeregfile_64x64`` and
+``fakeregfile_32x46`` alone (see Memory mapping). The wrapper keeps its ports
+and its one-cycle read, so every cycle at every unit's ports stays the same.
+The two-port macros of ``erm_uxp`` grow from 112 to 224, those of
+``erm_comm_table`` from 32 to 64 and those of ``erm_coll_seq`` from 30 to 52,
+with about 20,500 um2 more macro area in ``erm_uxp`` by the Liberty. The
+floorplan settings did not change. ``erm_coll_seq`` and ``erm_comm_table``
+then route with no DRC violation (see Layout).
 
 Results
 -------
@@ -475,20 +483,17 @@ erm_regs        28,717   0      6,567       969.6 ps     13.3 ps     0      prov
 erm_scratch     98,252   64     225,018     144.1 ps     8.6 ps      0      proved
 erm_sq_fetch    24,006   16     13,791      197.2 ps     13.7 ps     0      proved
 erm_watchdog    8,461    0      3,155       1,053.3 ps   15.0 ps     0      proved
-erm_comm_table  not run  72     not run     188.0 ps *   14.7 ps *   3,543  not run
-erm_coll_seq    not run  30     not run     38.1 ps *    10.3 ps *   1,277  not run
-erm_uxp         not run  120    not run     -50.6 ps *   0.2 ps *    13,852 not run
+erm_comm_table  46,566   104    106,722     158.9 ps     11.9 ps     0      proved
+erm_coll_seq    207,042  52     76,192      115.9 ps     9.7 ps      0      proved
+erm_uxp         not run  232    not run                                     
 =============== ======== ====== =========== ============ =========== ====== ============
 
-Ten units pass. The table comes from the tree before the kill changes in
-``erm_uxp`` and the input-to-output budgets above. A star marks a slack after
-global routing, because those three layouts stopped before their final
-timing. Their router left DRC violations, nearly all of them within 5 um of a
-macro edge, at the pins of ``fakeregfile_128x64`` (see Register-file pins).
-The router finished ``erm_coll_seq`` and ``erm_uxp`` with the violations, and
-extraction then refused the shorts. ``erm_comm_table`` stopped in detailed
-routing with nets left open. Every signal net of the other units is routed.
-The failing paths are these.
+Twelve units pass. The rows of ``erm_comm_table`` and ``erm_coll_seq`` come
+from the current tree, with the two-port memories tiled from
+``fakeregfile_64x64`` alone, and the router left no DRC violation in either.
+The other rows come from the tree before the kill changes in ``erm_uxp`` and
+the input-to-output budgets above. Every signal net of every finished layout
+is routed. The failing paths are these.
 
 ============== ======================= ======================================= ======= ========
 Unit           Start                   End                                     Corner  Slack
@@ -515,12 +520,14 @@ the AI build's ALU, sequencer and register block have not been laid out.
 On 8 threads ``erm_coll_seq``, ``erm_uxp`` and ``erm_dma`` took 21 minutes
 of synthesis, layout and equivalence together, and the other eleven units
 25 minutes.
+On four threads of a shared machine ``erm_coll_seq`` took 24 minutes and
+``erm_comm_table`` 5 minutes.
 ``make synth`` takes about 25 minutes for both builds. On three threads of
 a shared machine, ``erm_uxp`` reached detailed routing after about 50 minutes,
 and three layouts of 3 to 5 GB were stopped when the machine ran out of
 memory.
 
 ``make pnr`` proves the routed netlist of every finished layout equal to its
-RTL. In the table that is eleven units, the ten that pass and ``erm_dma``.
-The three units with router faults and the later runs of ``erm_uxp`` and
-``erm_dma`` did not reach that step.
+RTL. In the table that is thirteen units, the twelve that pass and
+``erm_dma``. The later runs of ``erm_uxp`` and ``erm_dma`` did not reach
+that step.
