@@ -55,8 +55,8 @@ and pin escape. The two-port kinds are ``fakeregfile_64x64`` and
 footprint of their abstract with the 2 um halo (396 um2 and 210 um2), because
 the halo nearly doubles the small kind. A deep array then takes half as many
 ``fakeregfile_64x64`` macros, and only the 1,024-bit arrays of 8 and 16
-words stay on ``fakeregfile_32x46``. ``fakeregfile_128x64`` is never used, because the
-router cannot reach its pins cleanly (see Register-file pins).
+words stay on ``fakeregfile_32x46``. ``fakeregfile_128x64`` is never used,
+because the router cannot reach its pins cleanly (see Register-file pins).
 
 The simulation models are ``rtl/common/erm_fakeram_*.sv``. A model gives X
 as read data in every cycle after one without a read, so a caller that
@@ -259,7 +259,7 @@ vector. Both give the same value in every cycle. In synthesis of
 ``uxp_rx_beat_ready`` now starts at ``regs_all_ctl`` with 518.4 ps of slack,
 and the worst path from the kill to any output went from 103.7 ps to
 373.2 ps (150 ps of that from the later due time of the user events). The
-layout of ``erm_uxp`` with these changes has not been run to the end.
+layout of ``erm_uxp`` with these changes is given under Layout.
 
 The table gives the synthesis slack of the worst path of each pair, from
 ``make synth`` on the HPC build with wires estimated by fan-out, on the
@@ -355,8 +355,8 @@ and its one-cycle read, so every cycle at every unit's ports stays the same.
 The two-port macros of ``erm_uxp`` grow from 112 to 224, those of
 ``erm_comm_table`` from 32 to 64 and those of ``erm_coll_seq`` from 30 to 52,
 with about 20,500 um2 more macro area in ``erm_uxp`` by the Liberty. The
-floorplan settings did not change. ``erm_coll_seq`` and ``erm_comm_table``
-then route with no DRC violation (see Layout).
+floorplan settings did not change. ``erm_coll_seq``, ``erm_comm_table`` and
+``erm_uxp`` then route with no DRC violation (see Layout).
 
 Results
 -------
@@ -485,49 +485,57 @@ erm_sq_fetch    24,006   16     13,791      197.2 ps     13.7 ps     0      prov
 erm_watchdog    8,461    0      3,155       1,053.3 ps   15.0 ps     0      proved
 erm_comm_table  46,566   104    106,722     158.9 ps     11.9 ps     0      proved
 erm_coll_seq    207,042  52     76,192      115.9 ps     9.7 ps      0      proved
-erm_uxp         not run  232    not run                                     
+erm_uxp         334,524  232    237,416     84.0 ps      12.3 ps     0      not decided
 =============== ======== ====== =========== ============ =========== ====== ============
 
-Twelve units pass. The rows of ``erm_comm_table`` and ``erm_coll_seq`` come
-from the current tree, with the two-port memories tiled from
-``fakeregfile_64x64`` alone, and the router left no DRC violation in either.
-The other rows come from the tree before the kill changes in ``erm_uxp`` and
-the input-to-output budgets above. Every signal net of every finished layout
-is routed. The failing paths are these.
+Twelve units pass. The rows of ``erm_comm_table``, ``erm_coll_seq`` and
+``erm_uxp`` come from the current tree, with the two-port memories tiled
+from the smaller register files, and the router left no DRC violation in
+any of them. The other rows come from the tree before the kill changes in
+``erm_uxp`` and the input-to-output budgets above. Every signal net of every
+finished layout is routed. ``erm_uxp`` meets timing but its equivalence is
+not decided, and ``erm_dma`` fails on this path.
 
 ============== ======================= ======================================= ======= ========
 Unit           Start                   End                                     Corner  Slack
 ============== ======================= ======================================= ======= ========
 erm_dma        ``u_rd_resp``           ``u_rob`` bank 0, row 0, column 3        fast    -5.7 ps
                ``w_data_q2[820]``      macro, write data (hold)
-erm_uxp        ``seq_uxp_kill_ctx[5]`` ``uxp_rx_beat_ready`` (setup, after     slow    -50.6 ps
-                                       global routing)
 ============== ======================= ======================================= ======= ========
 
-The ``erm_uxp`` path runs straight from an input to an output, so it has
-1,300 ps between the two port budgets. The ``erm_dma`` path is a hold miss
-at the 50 ps hold time of the macro's write data pins.
+The ``erm_dma`` path is a hold miss at the 50 ps hold time of the macro's
+write data pins.
 
-A later run of ``erm_uxp`` with the first kill change (the steering compare)
-and the wider halo no longer missed on ``uxp_rx_beat_ready``. Its worst path
-after the clock tree was -19.3 ps and after global routing -15.2 ps, from
-``u_pool.filling_q[62]`` to ``uxp_comm_user_comm[0]``, before the later due
-time of the user events gave those outputs 150 ps more. The machine ran out
-of memory in its third pass of detailed routing. ``erm_uxp`` with both kill
-changes and ``erm_dma`` without a margin have not been laid out since, and
-the AI build's ALU, sequencer and register block have not been laid out.
+In ``erm_uxp`` the worst setup path now runs from ``u_pool.key_match_m1[63]``
+to ``u_pairs.done[10]`` with 84.0 ps of slack at the slow corner. The path
+from ``seq_uxp_kill_ctx`` to ``uxp_rx_beat_ready``, which missed by 50.6 ps
+after global routing before the kill changes, now has 188.4 ps at the slow
+corner and 613.1 ps at the fast one. Those two figures and the next come
+from a timing report of that path on the routed layout of ``make pnr`` with
+its extracted wires, which the target itself does not print. The kill also reaches ``u_pairs.done`` in the same cycle,
+with 92.6 ps. After the clock tree that path missed by 1.9 ps and repair
+after global routing recovered it, so it is the first place to look if
+``erm_uxp`` grows.
+
+The equivalence checker used its whole budget of 3,600 s on the routed
+netlist of ``erm_uxp`` and left 15,628 compare points undecided. The largest
+are the cones of ``uxp_comm_user_comm``, about 41,000 gates over 5,981
+inputs and registers each. The layout does not pass until that proof ends.
+
+``erm_dma`` without a hold margin has not been laid out since, and the AI
+build's ALU, sequencer and register block have not been laid out.
 
 On 8 threads ``erm_coll_seq``, ``erm_uxp`` and ``erm_dma`` took 21 minutes
 of synthesis, layout and equivalence together, and the other eleven units
-25 minutes.
-On four threads of a shared machine ``erm_coll_seq`` took 24 minutes and
-``erm_comm_table`` 5 minutes.
+25 minutes. On four threads of a shared machine, with the smaller register
+files, ``erm_coll_seq`` took 24 minutes, ``erm_comm_table`` 5 minutes and
+``erm_uxp`` 38 minutes to the end of layout and then the whole hour of the
+equivalence budget.
 ``make synth`` takes about 25 minutes for both builds. On three threads of
 a shared machine, ``erm_uxp`` reached detailed routing after about 50 minutes,
 and three layouts of 3 to 5 GB were stopped when the machine ran out of
 memory.
 
 ``make pnr`` proves the routed netlist of every finished layout equal to its
-RTL. In the table that is thirteen units, the twelve that pass and
-``erm_dma``. The later runs of ``erm_uxp`` and ``erm_dma`` did not reach
-that step.
+RTL. In the table that is every unit but ``erm_uxp``, whose proof is not
+decided. The later run of ``erm_dma`` did not reach that step.
