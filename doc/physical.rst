@@ -489,9 +489,11 @@ erm_uxp         334,524  232    237,416     84.0 ps      12.3 ps     0      not 
 =============== ======== ====== =========== ============ =========== ====== ============
 
 Twelve units pass. The rows of ``erm_comm_table``, ``erm_coll_seq`` and
-``erm_uxp`` come from the current tree, with the two-port memories tiled
-from the smaller register files, and the router left no DRC violation in
-any of them. The other rows come from the tree before the kill changes in
+``erm_uxp`` come from the tree with the two-port memories tiled from the
+smaller register files, and the router left no DRC violation in any of
+them. The row of ``erm_coll_seq`` predates the sequencer's registered kill
+to the match pipeline, which has not been laid out. The other rows come
+from the tree before the kill changes in
 ``erm_uxp`` and the input-to-output budgets above. Every signal net of every
 finished layout is routed. ``erm_uxp`` meets timing but its equivalence is
 not decided, and ``erm_dma`` fails on this path.
