@@ -59,9 +59,9 @@ and pin escape. The two-port kinds are ``fakeregfile_64x64`` and
 ``fakeregfile_32x46``, with the write mask tied high. They are weighed by the
 footprint of their abstract with the 2 um halo (396 um2 and 210 um2), because
 the halo nearly doubles the small kind. A deep array then takes half as many
-``fakeregfile_64x64`` macros, and only the 8- and 16-word line buffers stay on
-``fakeregfile_32x46``. ``fakeregfile_128x64`` is never used, because the
-router cannot reach its pins cleanly (see Register-file pins).
+``fakeregfile_64x64`` macros, and only the 1,024-bit arrays of 8 and 16
+words stay on ``fakeregfile_32x46``. ``fakeregfile_128x64`` is never used,
+because the router cannot reach its pins cleanly (see Register-file pins).
 
 The simulation models are ``rtl/common/erm_fakeram_*.sv``. A model gives X
 as read data in every cycle after one without a read, so a caller that
@@ -187,6 +187,12 @@ every size below, and checks by instance name the kind that each picks.
      - fakeregfile_32x46
      - 23 x 1
      - 23
+   * - read response hold queue
+     - 1R1W
+     - 8 x 1,024
+     - fakeregfile_32x46
+     - 23 x 1
+     - 23
    * - write-back line buffer
      - 1R1W
      - 16 x 1,024
@@ -194,7 +200,7 @@ every size below, and checks by instance name the kind that each picks.
      - 23 x 1
      - 23
 
-That is 552 macros when every unit is synthesized alone. In the whole block
+That is 575 macros when every unit is synthesized alone. In the whole block
 six of the command staging macros go, because no unit reads the command bits
 they hold. Every other array is 4,096 bits or less and stays in flops.
 
@@ -258,7 +264,7 @@ vector. Both give the same value in every cycle. In synthesis of
 ``uxp_rx_beat_ready`` now starts at ``regs_all_ctl`` with 518.4 ps of slack,
 and the worst path from the kill to any output went from 103.7 ps to
 373.2 ps (150 ps of that from the later due time of the user events). The
-layout of ``erm_uxp`` with these changes has not been run to the end.
+layout of ``erm_uxp`` with these changes is given under Layout.
 
 The table gives the synthesis slack of the worst path of each pair, from
 ``make synth`` on the HPC build with wires estimated by fan-out. The rows of
@@ -349,12 +355,14 @@ and 11,019 lay within 5 um of a macro. That run then ran out of memory on the
 shared machine during the third pass, so it has no final count. The halo went
 back to 2 um.
 
-The way out is to tile the two-port memories from ``fakeregfile_64x64`` and
-``fakeregfile_32x46`` alone. The wrapper keeps its ports and its one-cycle
-read, but in the table under Memory mapping the three tables of ``erm_uxp``
-grow from 128 macros to 288, those of ``erm_comm_table`` from 32 to 112 and
-those of ``erm_coll_seq`` from 6 to 16, with about 21,000 um2 more macro area
-in ``erm_uxp``. That change has not been made or laid out.
+The two-port memories are therefore tiled from ``fakeregfile_64x64`` and
+``fakeregfile_32x46`` alone (see Memory mapping). The wrapper keeps its ports
+and its one-cycle read, so every cycle at every unit's ports stays the same.
+The two-port macros of ``erm_uxp`` grow from 112 to 224, those of
+``erm_comm_table`` from 32 to 64 and those of ``erm_coll_seq`` from 30 to 52,
+with about 20,500 um2 more macro area in ``erm_uxp`` by the Liberty. The
+floorplan settings did not change. ``erm_coll_seq``, ``erm_comm_table`` and
+``erm_uxp`` then route with no DRC violation (see Layout).
 
 Results
 -------
@@ -482,11 +490,12 @@ erm_regs        30,595   0      6,915       762.2 ps     11.3 ps     0      prov
 erm_scratch     104,975  64     225,016     122.5 ps     2.7 ps      0      proved
 erm_sq_fetch    26,561   16     14,152      223.9 ps     19.0 ps     0      proved
 erm_watchdog    8,461    0      3,155       1,053.3 ps   15.0 ps     0      proved
-erm_comm_table  not run  72     not run     188.0 ps *   14.7 ps *   3,543  not run
-erm_coll_seq    not run  30     not run     38.1 ps *    10.3 ps *   1,277  not run
-erm_uxp         not run  120    not run     -50.6 ps *   0.2 ps *    13,852 not run
+erm_comm_table  46,566   104    106,722     158.9 ps     11.9 ps     0      proved
+erm_coll_seq    207,042  52     76,192      115.9 ps     9.7 ps      0      proved
+erm_uxp         334,524  232    237,416     84.0 ps      12.3 ps     0      not decided
 =============== ======== ====== =========== ============ =========== ====== ============
 
+<<<<<<< HEAD
 The ten units other than ``erm_dma``, ``erm_comm_table``, ``erm_coll_seq``
 and ``erm_uxp`` pass, with every signal net routed. Their layouts come from
 commit 627afdf, before the DMA engine's hold queue moved behind the RAM
@@ -524,20 +533,29 @@ The router finished ``erm_coll_seq`` and ``erm_uxp`` with the violations, and
 extraction then refused the shorts. ``erm_comm_table`` stopped in detailed
 routing with nets left open. Every signal net of the other units is routed.
 The failing paths are these.
+=======
+Twelve units pass. The rows of ``erm_comm_table``, ``erm_coll_seq`` and
+``erm_uxp`` come from the tree with the two-port memories tiled from the
+smaller register files, and the router left no DRC violation in any of
+them. The row of ``erm_coll_seq`` predates the sequencer's registered kill
+to the match pipeline, which has not been laid out. The other rows come
+from the tree before the kill changes in
+``erm_uxp`` and the input-to-output budgets above. Every signal net of every
+finished layout is routed. ``erm_uxp`` meets timing but its equivalence is
+not decided, and ``erm_dma`` fails on this path.
+>>>>>>> mem
 
 ============== ======================= ======================================= ======= ========
 Unit           Start                   End                                     Corner  Slack
 ============== ======================= ======================================= ======= ========
 erm_dma        ``u_rd_resp``           ``u_rob`` bank 0, row 0, column 3        fast    -5.7 ps
                ``w_data_q2[820]``      macro, write data (hold)
-erm_uxp        ``seq_uxp_kill_ctx[5]`` ``uxp_rx_beat_ready`` (setup, after     slow    -50.6 ps
-                                       global routing)
 ============== ======================= ======================================= ======= ========
 
-The ``erm_uxp`` path runs straight from an input to an output, so it has
-1,300 ps between the two port budgets. The ``erm_dma`` path is a hold miss
-at the 50 ps hold time of the macro's write data pins.
+The ``erm_dma`` path is a hold miss at the 50 ps hold time of the macro's
+write data pins.
 
+<<<<<<< HEAD
 A later run of ``erm_uxp`` with the first kill change (the steering compare)
 and the wider halo no longer missed on ``uxp_rx_beat_ready``. Its worst path
 after the clock tree was -19.3 ps and after global routing -15.2 ps, from
@@ -578,3 +596,38 @@ minutes. The sequencer is the first layout of a unit with two-port memories
 since they were tiled from ``fakeregfile_64x64`` and ``fakeregfile_32x46``
 alone, and its router reports no fault near them. Its HPC build has not
 been laid out on this tree.
+=======
+In ``erm_uxp`` the worst setup path now runs from ``u_pool.key_match_m1[63]``
+to ``u_pairs.done[10]`` with 84.0 ps of slack at the slow corner. The path
+from ``seq_uxp_kill_ctx`` to ``uxp_rx_beat_ready``, which missed by 50.6 ps
+after global routing before the kill changes, now has 188.4 ps at the slow
+corner and 613.1 ps at the fast one. Those two figures and the next come
+from a timing report of that path on the routed layout of ``make pnr`` with
+its extracted wires, which the target itself does not print. The kill also reaches ``u_pairs.done`` in the same cycle,
+with 92.6 ps. After the clock tree that path missed by 1.9 ps and repair
+after global routing recovered it, so it is the first place to look if
+``erm_uxp`` grows.
+
+The equivalence checker used its whole budget of 3,600 s on the routed
+netlist of ``erm_uxp`` and left 15,628 compare points undecided. The largest
+are the cones of ``uxp_comm_user_comm``, about 41,000 gates over 5,981
+inputs and registers each. The layout does not pass until that proof ends.
+
+``erm_dma`` without a hold margin has not been laid out since, and the AI
+build's ALU, sequencer and register block have not been laid out.
+
+On 8 threads ``erm_coll_seq``, ``erm_uxp`` and ``erm_dma`` took 21 minutes
+of synthesis, layout and equivalence together, and the other eleven units
+25 minutes. On four threads of a shared machine, with the smaller register
+files, ``erm_coll_seq`` took 24 minutes, ``erm_comm_table`` 5 minutes and
+``erm_uxp`` 38 minutes to the end of layout and then the whole hour of the
+equivalence budget.
+``make synth`` takes about 25 minutes for both builds. On three threads of
+a shared machine, ``erm_uxp`` reached detailed routing after about 50 minutes,
+and three layouts of 3 to 5 GB were stopped when the machine ran out of
+memory.
+
+``make pnr`` proves the routed netlist of every finished layout equal to its
+RTL. In the table that is every unit but ``erm_uxp``, whose proof is not
+decided. The later run of ``erm_dma`` did not reach that step.
+>>>>>>> mem
