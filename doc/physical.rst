@@ -27,14 +27,19 @@ netlist is proved equal to its RTL. For example::
 The whole block is about 900,000 cells, far past the 40,000 at which a
 single layout stays practical, so layout runs unit by unit from the one
 configuration and constraint file. The tables land in
-``build/pnr/summary.rst``. A unit passes when every signal net is routed, the
-router reports no DRC violation, setup and hold slack are not negative at
-either corner, and the equivalence check passes. ``make pnr`` fails
-otherwise.
+``build/pnr/<build>/summary.rst``. A unit passes when every signal net is
+routed, the router reports no DRC violation, setup and hold slack are not
+negative at either corner, and the equivalence check passes. ``make pnr``
+fails otherwise, and also when a finished layout has no report of its slack
+at each corner.
 
-``make gate`` runs the whole block's HPC netlist from ``make synth`` in the
+``make gate`` runs a build's whole-block netlist from ``make synth`` in the
 simulator, on the kit's cell models without their timing and on the
-fakeram simulation models (see Netlist tests below).
+fakeram simulation models (see Netlist tests below). ``GATE_BUILD`` picks
+the build (``hpc`` unless given), and ``GATE_TEST`` the top-level test
+(``p2_one_chunk`` unless given, none when empty)::
+
+    make gate GATE_BUILD=ai GATE_TEST=
 
 Memory mapping
 --------------
@@ -54,9 +59,9 @@ and pin escape. The two-port kinds are ``fakeregfile_64x64`` and
 ``fakeregfile_32x46``, with the write mask tied high. They are weighed by the
 footprint of their abstract with the 2 um halo (396 um2 and 210 um2), because
 the halo nearly doubles the small kind. A deep array then takes half as many
-``fakeregfile_64x64`` macros, and only the 8- and 16-word line buffers stay on
-``fakeregfile_32x46``. ``fakeregfile_128x64`` is never used, because the
-router cannot reach its pins cleanly (see Register-file pins).
+``fakeregfile_64x64`` macros, and only the 1,024-bit arrays of 8 and 16
+words stay on ``fakeregfile_32x46``. ``fakeregfile_128x64`` is never used,
+because the router cannot reach its pins cleanly (see Register-file pins).
 
 The simulation models are ``rtl/common/erm_fakeram_*.sv``. A model gives X
 as read data in every cycle after one without a read, so a caller that
@@ -182,6 +187,12 @@ every size below, and checks by instance name the kind that each picks.
      - fakeregfile_32x46
      - 23 x 1
      - 23
+   * - read response hold queue
+     - 1R1W
+     - 8 x 1,024
+     - fakeregfile_32x46
+     - 23 x 1
+     - 23
    * - write-back line buffer
      - 1R1W
      - 16 x 1,024
@@ -189,7 +200,7 @@ every size below, and checks by instance name the kind that each picks.
      - 23 x 1
      - 23
 
-That is 552 macros when every unit is synthesized alone. In the whole block
+That is 575 macros when every unit is synthesized alone. In the whole block
 six of the command staging macros go, because no unit reads the command bits
 they hold. Every other array is 4,096 bits or less and stays in flops.
 
@@ -253,13 +264,13 @@ vector. Both give the same value in every cycle. In synthesis of
 ``uxp_rx_beat_ready`` now starts at ``regs_all_ctl`` with 518.4 ps of slack,
 and the worst path from the kill to any output went from 103.7 ps to
 373.2 ps (150 ps of that from the later due time of the user events). The
-layout of ``erm_uxp`` with these changes has not been run to the end.
+layout of ``erm_uxp`` with these changes is given under Layout.
 
 The table gives the synthesis slack of the worst path of each pair, from
-``make synth`` on the HPC build with wires estimated by fan-out, on the
-current tree for ``erm_coll_seq``, ``erm_cq_writer``, ``erm_pkt_tx``,
-``erm_regs`` and ``erm_uxp`` and on the tree before the DMA engine's request drop for the
-others. Units that are
+``make synth`` on the HPC build with wires estimated by fan-out. The rows of
+``erm_coll_seq``, ``erm_comm_table`` and ``erm_uxp`` come from the tree
+before the RAM retiling, and the others from the tree of the synthesis
+tables under Results. Units that are
 not listed (``erm_alu``, ``erm_counters``, ``erm_dma``, ``erm_sq_fetch``,
 ``erm_watchdog``) have no such path.
 
@@ -278,13 +289,14 @@ erm_comm_table ``seq_comm_admit_valid``     ``comm_regs_cmd_ready``,          67
                                             ``comm_seq_*_ready``
 erm_cq_writer  ``regs_cq_cfg``              ``cq_seq_ready``                  937.8 ps
 erm_pkt_rx     ``cnt_rx_hold``              ``s_axis_rx_tready``              1,180.1 ps
-erm_pkt_tx     ``seq_tx_ctl_valid``,        ``tx_*_ctl_ready``,               360.1 ps
-               ``dma_tx_beat_valid``        ``tx_dma_beat_ready``,
+erm_pkt_tx     ``uxp_tx_ctl_valid``,        ``tx_*_ctl_ready``,               794.8 ps
+               ``dma_tx_beat_valid``,       ``tx_dma_beat_ready``,
+               ``uxp_tx_send``              ``tx_uxp_send_ready``,
                                             ``tx_scr_rd_valid``
 erm_regs       ``rst_n``                    ``s_axil_awready``, ``wready``,   1,035.9 ps
                                             ``arready``
-erm_scratch    ``cmb_scr_rd_addr``          ``scr_*_rd_ready``                47.5 ps
-erm_scratch    ``cmb_scr_wr_valid``,        ``scr_dma_wr_ready``,             1,142.7 ps
+erm_scratch    ``cmb_scr_rd_addr``          ``scr_*_rd_ready``                28.2 ps
+erm_scratch    ``cmb_scr_wr_valid``,        ``scr_dma_wr_ready``,             1,094.7 ps
                ``seq_scr_free_valid``       ``scr_seq_alloc_ready``
 erm_uxp        ``seq_uxp_kill_ctx``         ``uxp_comm_user_*``,              427.0 ps
                                             ``uxp_tx_send_valid``
@@ -343,82 +355,85 @@ and 11,019 lay within 5 um of a macro. That run then ran out of memory on the
 shared machine during the third pass, so it has no final count. The halo went
 back to 2 um.
 
-The way out is to tile the two-port memories from ``fakeregfile_64x64`` and
-``fakeregfile_32x46`` alone. The wrapper keeps its ports and its one-cycle
-read, but in the table under Memory mapping the three tables of ``erm_uxp``
-grow from 128 macros to 288, those of ``erm_comm_table`` from 32 to 112 and
-those of ``erm_coll_seq`` from 6 to 16, with about 21,000 um2 more macro area
-in ``erm_uxp``. That change has not been made or laid out.
+The two-port memories are therefore tiled from ``fakeregfile_64x64`` and
+``fakeregfile_32x46`` alone (see Memory mapping). The wrapper keeps its ports
+and its one-cycle read, so every cycle at every unit's ports stays the same.
+The two-port macros of ``erm_uxp`` grow from 112 to 224, those of
+``erm_comm_table`` from 32 to 64 and those of ``erm_coll_seq`` from 30 to 52,
+with about 20,500 um2 more macro area in ``erm_uxp`` by the Liberty. The
+floorplan settings did not change. ``erm_coll_seq``, ``erm_comm_table`` and
+``erm_uxp`` then route with no DRC violation (see Layout).
 
 Results
 -------
 
 Synthesis figures come from ``make synth`` against the slow corner (SS,
-0.63 V, 100 C). The estimated slack times the netlist as layout will see it,
+0.63 V, 100 C), on the tree with the DMA engine's hold queue behind the
+two-port RAM wrapper and the two-port memories tiled from the smaller
+register files. The estimated slack times the netlist as layout will see it,
 with buffered nets and a clock tree. The ideal slack in
 ``build/syn/summary.rst`` takes wires by fan-out before any repair and is far
 more pessimistic on nets of high fan-out, so it is only a pointer to paths.
-The whole block needs about 7 GB of memory in synthesis.
+The whole block needs about 7 GB of memory in synthesis, and ``make synth``
+took 32 minutes for both builds on four threads. It fails when the block or
+a unit alone misses the clock by the estimate.
 
 =================================== ============ ============ ===============
 Figure                              HPC build    AI build     Measured by
 =================================== ============ ============ ===============
-cells in the block                  947,084      not run      ``make synth``
-registers in the block              187,811      not run      ``make synth``
-macros in the block                 380          not run      ``make synth``
-area in the block (um2)             391,879      not run      ``make synth``
-estimated setup slack of the block  13.9 ps      not run      ``make synth``
+cells in the block                  1,012,704    999,852      ``make synth``
+registers in the block              198,217      195,749      ``make synth``
+macros in the block                 569          569          ``make synth``
+area in the block (um2)             433,258      431,024      ``make synth``
+estimated setup slack of the block  -2.1 ps      42.8 ps      ``make synth``
 layout of the whole block           not run      not run
-top-level test on the netlist       see below    not run      ``make gate``
-netlist reset from X                pass         not run      ``make gate``
+top-level test on the netlist       pass         pass         ``make gate``
+netlist reset from X                pass         pass         ``make gate``
 =================================== ============ ============ ===============
 
-The block figures come from the tree with both kill changes in ``erm_uxp``
-but before the DMA engine's request drop and error reports. The worst path
-by the estimate runs from the sequencer's context state through the kill to
-``u_uxp/u_pairs.done``. Before the kill changes the block missed the clock by
-2.0 ps (948,182 cells), on a path in the ALU's FP64 adder from
-``small_aligned_q2`` to ``sum_q3``.
-
-On the current tree synthesis of the block stops in both builds, and so does
-synthesis of ``erm_dma`` alone. The DMA engine's hold queue in the read
-response path (``u_rd_resp.u_hold``, an ``erm_fifo``) holds 8,448 bits, over
-the 4,096 bits that an array may keep in flops, and it is not behind a RAM
-wrapper. The AI build's block was last synthesized before today's changes.
+The HPC block misses the clock by 2.1 ps, so ``make synth`` fails. Four
+paths miss, all from the sequencer's kill arbiter
+(``u_coll_seq/u_abort.u_kill_arb.mask_q[39]``) to ``u_uxp/u_pairs.done``
+(bits 0, 3, 7 and 9). The path spends about 900 ps in the arbiter's pick
+inside ``erm_coll_seq`` and the rest in the pair table of ``erm_uxp``, in the
+same cycle, so neither unit alone shows it. In the AI build the worst path of
+the block ends at the same ``u_pairs.done`` flops, from the sequencer's issue
+counters, with 42.8 ps to spare. The sequencer's kill to ``erm_uxp`` has
+since been moved behind a flop, which takes the arbiter off this path.
+Synthesis of the block has not been rerun with that change.
 
 Each unit synthesized alone as a top gives the next table. Only the ALU,
-the sequencer and the register block differ between the builds. A star marks
-a figure from the current tree. The others come from the tree before the
-DMA engine's request drop, whose changes also reach the common package.
+the sequencer and the register block differ between the builds.
 
-============== ========== ========== =========== ============= =============
-Unit           Cells HPC  Cells AI   Area (um2)  Slack HPC     Slack AI
-============== ========== ========== =========== ============= =============
-erm_alu        159,144    145,951    21,995      12.9 ps       3.8 ps
-erm_coll_seq   127,532 *  126,411    26,330 *    3.2 ps *      43.2 ps
-erm_combine    32,898     32,898     6,536       34.8 ps       34.8 ps
-erm_comm_table 23,980     23,980     39,999      12.0 ps       12.0 ps
-erm_counters   11,093     11,093     12,495      208.1 ps      208.1 ps
-erm_cq_writer  15,024 *   15,024 *   2,167 *     20.0 ps *     20.0 ps *
-erm_dma        stops *    stops *
-erm_pkt_rx     31,605     31,605     4,645       66.3 ps       66.3 ps
-erm_pkt_tx     32,686 *   32,686 *   4,867 *     88.8 ps *     88.8 ps *
-erm_regs       17,801 *   17,789 *   2,820 *     392.1 ps *    537.6 ps *
-erm_scratch    32,082     32,082     98,128      32.0 ps       32.0 ps
-erm_sq_fetch   15,787 *   15,787 *   5,812 *     1.1 ps *      1.1 ps *
-erm_uxp        216,403 *  216,403 *  82,576 *    54.6 ps *     54.6 ps *
-erm_watchdog   7,136      7,136      1,225       137.4 ps      137.4 ps
-============== ========== ========== =========== ============= =============
+============== ========== ========== =========== ====== ============= =============
+Unit           Cells HPC  Cells AI   Area (um2)  Macros Slack HPC     Slack AI
+============== ========== ========== =========== ====== ============= =============
+erm_alu        159,144    145,951    21,995      0      12.9 ps       3.8 ps
+erm_coll_seq   146,740    146,489    33,053      52     7.1 ps        3.3 ps
+erm_combine    32,898     32,898     6,536       23     34.8 ps       34.8 ps
+erm_comm_table 24,727     24,727     45,981      104    32.4 ps       32.4 ps
+erm_counters   11,093     11,093     12,495      4      208.1 ps      208.1 ps
+erm_cq_writer  15,024     15,024     2,167       0      20.0 ps       20.0 ps
+erm_dma        267,392    267,392    90,873      80     18.3 ps       18.3 ps
+erm_pkt_rx     31,417     31,417     4,619       0      136.8 ps      136.8 ps
+erm_pkt_tx     36,880     36,880     5,490       0      132.7 ps      132.7 ps
+erm_regs       17,801     17,789     2,820       0      392.1 ps      537.6 ps
+erm_scratch    32,095     32,095     98,127      64     43.4 ps       43.4 ps
+erm_sq_fetch   16,378     16,378     5,871       16     19.3 ps       19.3 ps
+erm_uxp        217,734    217,734    103,697     232    40.4 ps       40.4 ps
+erm_watchdog   7,136      7,136      1,225       0      137.4 ps      137.4 ps
+============== ========== ========== =========== ====== ============= =============
 
-Every unit that synthesizes meets the clock by the estimate. The AI figures
-of ``erm_alu`` and ``erm_coll_seq`` come from the tree before the DMA
-engine's request drop, and those of units that do not differ between the
-builds are the HPC figures.
+Every unit alone meets the clock by the estimate in both builds. Area and
+macros are those of the HPC build, and the AI build's differ only in
+``erm_alu`` (20,037 um2), ``erm_coll_seq`` (33,061 um2) and ``erm_regs``
+(2,824 um2). The units alone hold 575 macros, six more than the block,
+because the block drops the command staging macros whose bits no unit reads.
 
 Netlist tests
 ~~~~~~~~~~~~~
 
-``make gate`` runs the whole block's HPC netlist in the simulator with the
+``make gate`` runs a build's whole-block netlist in the simulator with the
 kit's cell models, without their timing, and with the fakeram simulation
 models in place of the macros. Every flop and memory word starts unknown.
 
@@ -432,34 +447,34 @@ test runs on the RTL. A copy of it that never asserts ``rst_n`` fails on both,
 with X on the first cycle it checks.
 
 The top-level test ``p2_one_chunk`` then runs on the netlist with the
-unchanged testbench, two engine copies (``N_ENGINES`` set to 2) and the C
-reference model.
+top-level testbench, two engine copies (``N_ENGINES`` set to 2) and the C
+reference model. The netlist keeps no unit internals, so the netlist build
+defines ``ERM_NETLIST``, which leaves out the testbench's reads of signals
+inside the units. Those feed only the TX cycle accounting of the bandwidth
+tests, which therefore cannot run on a netlist, and the log of a netlist run
+says so. No check of ``p2_one_chunk`` depends on them.
 
-=========================== ========== ================================= ==========
-Test                        Design     Result                            Wall time
-=========================== ========== ================================= ==========
-reset from X                RTL        pass, 6,541 output checks         1 s
-reset from X                netlist    pass, 6,541 output checks         40 s
-``p2_one_chunk``            netlist    pass, 2,040 cycles, 2 packets,    6.5 min
-                                       4 completions
-=========================== ========== ================================= ==========
+The netlists are those of ``make synth`` in the table above.
 
-The netlist was synthesized from the tree before the two kill changes in
-``erm_uxp``, which keep every cycle at the unit's ports. On the netlist with
-both kill changes the reset test passes again (6,541 checks), but
-``p2_one_chunk`` no longer compiles. Since the bandwidth accounting, the
-top-level testbench reads signals inside the units (``u_dut.u_pkt_tx``,
-``u_dut.u_coll_seq`` and others) that a netlist does not keep, so
-``make gate`` fails until those reads can be left out for a netlist. The AI
-build's netlist has not been simulated.
+=========================== ======= ========== ================================= ==========
+Test                        Build   Design     Result                            Wall time
+=========================== ======= ========== ================================= ==========
+reset from X                HPC     RTL        pass, 6,541 output checks         1 s
+reset from X                HPC     netlist    pass, 6,541 output checks         25 s
+``p2_one_chunk``            HPC     netlist    pass, 2,040 cycles, 2 packets,    1.5 min
+                                               4 completions
+reset from X                AI      RTL        pass, 6,541 output checks         1 s
+reset from X                AI      netlist    pass, 6,541 output checks         18 s
+``p2_one_chunk``            AI      netlist    pass, 2,040 cycles, 2 packets,    1.5 min
+                                               4 completions
+=========================== ======= ========== ================================= ==========
 
 Layout
 ~~~~~~
 
 Layout figures come from ``make pnr`` on the HPC build. Cells count the
-standard cells after repair, without fillers. Setup slack is the worst at
-either corner and was found at the slow corner, hold slack likewise at the
-fast corner unless noted.
+standard cells after repair, without fillers. Setup and hold slack are the
+worst at either corner, and the table after this one gives each corner.
 
 =============== ======== ====== =========== ============ =========== ====== ============
 Unit            Cells    Macros Die (um2)   Setup slack  Hold slack  DRC    Equivalence
@@ -467,21 +482,50 @@ Unit            Cells    Macros Die (um2)   Setup slack  Hold slack  DRC    Equi
 erm_alu         189,626  0      50,662      184.2 ps     17.4 ps     0      proved
 erm_combine     56,648   23     16,545      180.3 ps     8.0 ps      0      proved
 erm_counters    14,912   4      29,490      777.0 ps     24.7 ps     0      proved
-erm_cq_writer   19,780   0      5,336       690.8 ps     16.0 ps     0      proved
+erm_cq_writer   19,765   0      5,387       564.9 ps     15.2 ps     0      proved
 erm_dma         375,760  57     194,449     45.6 ps      -5.7 ps     0      proved
-erm_pkt_rx      44,905   0      11,152      847.7 ps     10.9 ps     0      proved
-erm_pkt_tx      45,028   0      11,559      767.8 ps     15.1 ps     0      proved
-erm_regs        28,717   0      6,567       969.6 ps     13.3 ps     0      proved
-erm_scratch     98,252   64     225,018     144.1 ps     8.6 ps      0      proved
-erm_sq_fetch    24,006   16     13,791      197.2 ps     13.7 ps     0      proved
+erm_pkt_rx      44,496   0      11,091      845.8 ps     10.3 ps     0      proved
+erm_pkt_tx      50,495   0      13,101      770.1 ps     13.1 ps     0      proved
+erm_regs        30,595   0      6,915       762.2 ps     11.3 ps     0      proved
+erm_scratch     104,975  64     225,016     122.5 ps     2.7 ps      0      proved
+erm_sq_fetch    26,561   16     14,152      223.9 ps     19.0 ps     0      proved
 erm_watchdog    8,461    0      3,155       1,053.3 ps   15.0 ps     0      proved
-erm_comm_table  not run  72     not run     188.0 ps *   14.7 ps *   3,543  not run
-erm_coll_seq    not run  30     not run     38.1 ps *    10.3 ps *   1,277  not run
-erm_uxp         not run  120    not run     -50.6 ps *   0.2 ps *    13,852 not run
+erm_comm_table  46,566   104    106,722     158.9 ps     11.9 ps     0      proved
+erm_coll_seq    207,042  52     76,192      115.9 ps     9.7 ps      0      proved
+erm_uxp         334,524  232    237,416     84.0 ps      12.3 ps     0      not decided
 =============== ======== ====== =========== ============ =========== ====== ============
 
-Ten units pass. The table comes from the tree before the kill changes in
-``erm_uxp`` and the input-to-output budgets above. A star marks a slack after
+<<<<<<< HEAD
+The ten units other than ``erm_dma``, ``erm_comm_table``, ``erm_coll_seq``
+and ``erm_uxp`` pass, with every signal net routed. Their layouts come from
+commit 627afdf, before the DMA engine's hold queue moved behind the RAM
+wrapper and the two-port memories were retiled, so the packet builder and
+scratch are those of that commit. Their worst slack at each corner is the
+following, where WC is the slow corner (SS, 0.63 V, 100 C) and BC the fast
+one (FF, 0.77 V, 0 C).
+
+=============== ============ ============ =========== ===========
+Unit            Setup WC     Setup BC     Hold WC     Hold BC
+=============== ============ ============ =========== ===========
+erm_alu         184.2 ps     917.8 ps     31.8 ps     17.4 ps
+erm_combine     180.3 ps     676.8 ps     12.1 ps     8.0 ps
+erm_counters    777.0 ps     1,482.8 ps   48.9 ps     24.7 ps
+erm_cq_writer   564.9 ps     1,045.6 ps   37.3 ps     15.2 ps
+erm_pkt_rx      845.8 ps     1,066.0 ps   18.4 ps     10.3 ps
+erm_pkt_tx      770.1 ps     978.5 ps     19.3 ps     13.1 ps
+erm_regs        762.2 ps     1,059.5 ps   34.0 ps     11.3 ps
+erm_scratch     122.5 ps     574.4 ps     55.7 ps     2.7 ps
+erm_sq_fetch    223.9 ps     960.8 ps     22.5 ps     19.0 ps
+erm_watchdog    1,053.3 ps   1,387.3 ps   42.6 ps     15.0 ps 
+=============== ============ ============ =========== ===========
+
+The ten layouts took 42 minutes of synthesis, layout and equivalence on four
+threads. Their corner figures were written by rerunning the flow's final
+report step on the finished layouts with the corner report added, which left
+the routed netlists unchanged.
+
+The other rows come from the tree before the kill changes in ``erm_uxp``
+and the input-to-output budgets above. A star marks a slack after
 global routing, because those three layouts stopped before their final
 timing. Their router left DRC violations, nearly all of them within 5 um of a
 macro edge, at the pins of ``fakeregfile_128x64`` (see Register-file pins).
@@ -489,38 +533,101 @@ The router finished ``erm_coll_seq`` and ``erm_uxp`` with the violations, and
 extraction then refused the shorts. ``erm_comm_table`` stopped in detailed
 routing with nets left open. Every signal net of the other units is routed.
 The failing paths are these.
+=======
+Twelve units pass. The rows of ``erm_comm_table``, ``erm_coll_seq`` and
+``erm_uxp`` come from the tree with the two-port memories tiled from the
+smaller register files, and the router left no DRC violation in any of
+them. The row of ``erm_coll_seq`` predates the sequencer's registered kill
+to the match pipeline, which has not been laid out. The other rows come
+from the tree before the kill changes in
+``erm_uxp`` and the input-to-output budgets above. Every signal net of every
+finished layout is routed. ``erm_uxp`` meets timing but its equivalence is
+not decided, and ``erm_dma`` fails on this path.
+>>>>>>> mem
 
 ============== ======================= ======================================= ======= ========
 Unit           Start                   End                                     Corner  Slack
 ============== ======================= ======================================= ======= ========
 erm_dma        ``u_rd_resp``           ``u_rob`` bank 0, row 0, column 3        fast    -5.7 ps
                ``w_data_q2[820]``      macro, write data (hold)
-erm_uxp        ``seq_uxp_kill_ctx[5]`` ``uxp_rx_beat_ready`` (setup, after     slow    -50.6 ps
-                                       global routing)
 ============== ======================= ======================================= ======= ========
 
-The ``erm_uxp`` path runs straight from an input to an output, so it has
-1,300 ps between the two port budgets. The ``erm_dma`` path is a hold miss
-at the 50 ps hold time of the macro's write data pins.
+The ``erm_dma`` path is a hold miss at the 50 ps hold time of the macro's
+write data pins.
 
+<<<<<<< HEAD
 A later run of ``erm_uxp`` with the first kill change (the steering compare)
 and the wider halo no longer missed on ``uxp_rx_beat_ready``. Its worst path
 after the clock tree was -19.3 ps and after global routing -15.2 ps, from
 ``u_pool.filling_q[62]`` to ``uxp_comm_user_comm[0]``, before the later due
 time of the user events gave those outputs 150 ps more. The machine ran out
 of memory in its third pass of detailed routing. ``erm_uxp`` with both kill
-changes and ``erm_dma`` without a margin have not been laid out since, and
-the AI build's ALU, sequencer and register block have not been laid out.
+changes and ``erm_dma`` without a margin have not been laid out since.
+
+On 8 threads ``erm_coll_seq``, ``erm_uxp`` and ``erm_dma`` took 21 minutes
+of synthesis, layout and equivalence together. On three threads of a shared
+machine, ``erm_uxp`` reached detailed routing after about 50 minutes, and
+three layouts of 3 to 5 GB were stopped when the machine ran out of memory.
+
+``make pnr`` proves the routed netlist of every finished layout equal to its
+RTL. In the HPC table that is eleven units, the ten that pass and ``erm_dma``.
+The three units with router faults and the later runs of ``erm_uxp`` and
+``erm_dma`` did not reach that step.
+
+AI build
+^^^^^^^^
+
+Only the ALU, the sequencer and the register block differ between the
+builds, so only those are laid out from the AI build, with
+``make pnr PNR_BUILD=ai``, on the tree of the synthesis tables under
+Results (commit 566f6b5).
+
+=============== ======== ====== =========== ============ ============ =========== =========== ====== ============
+Unit            Cells    Macros Die (um2)   Setup WC     Setup BC     Hold WC     Hold BC     DRC    Equivalence
+=============== ======== ====== =========== ============ ============ =========== =========== ====== ============
+erm_alu         180,605  0      46,230      169.1 ps     898.7 ps     31.6 ps     21.9 ps     0      proved
+erm_regs        30,772   0      6,925       778.4 ps     974.6 ps     39.8 ps     13.2 ps     0      proved
+erm_coll_seq    205,570  52     76,209      157.8 ps     638.9 ps     46.3 ps     15.6 ps     0      proved
+=============== ======== ====== =========== ============ ============ =========== =========== ====== ============
+
+All three pass, with every signal net routed. The ALU and the register
+block took 10 minutes together on four threads, and the sequencer 16
+minutes. The sequencer is the first layout of a unit with two-port memories
+since they were tiled from ``fakeregfile_64x64`` and ``fakeregfile_32x46``
+alone, and its router reports no fault near them. Its HPC build has not
+been laid out on this tree.
+=======
+In ``erm_uxp`` the worst setup path now runs from ``u_pool.key_match_m1[63]``
+to ``u_pairs.done[10]`` with 84.0 ps of slack at the slow corner. The path
+from ``seq_uxp_kill_ctx`` to ``uxp_rx_beat_ready``, which missed by 50.6 ps
+after global routing before the kill changes, now has 188.4 ps at the slow
+corner and 613.1 ps at the fast one. Those two figures and the next come
+from a timing report of that path on the routed layout of ``make pnr`` with
+its extracted wires, which the target itself does not print. The kill also reaches ``u_pairs.done`` in the same cycle,
+with 92.6 ps. After the clock tree that path missed by 1.9 ps and repair
+after global routing recovered it, so it is the first place to look if
+``erm_uxp`` grows.
+
+The equivalence checker used its whole budget of 3,600 s on the routed
+netlist of ``erm_uxp`` and left 15,628 compare points undecided. The largest
+are the cones of ``uxp_comm_user_comm``, about 41,000 gates over 5,981
+inputs and registers each. The layout does not pass until that proof ends.
+
+``erm_dma`` without a hold margin has not been laid out since, and the AI
+build's ALU, sequencer and register block have not been laid out.
 
 On 8 threads ``erm_coll_seq``, ``erm_uxp`` and ``erm_dma`` took 21 minutes
 of synthesis, layout and equivalence together, and the other eleven units
-25 minutes.
+25 minutes. On four threads of a shared machine, with the smaller register
+files, ``erm_coll_seq`` took 24 minutes, ``erm_comm_table`` 5 minutes and
+``erm_uxp`` 38 minutes to the end of layout and then the whole hour of the
+equivalence budget.
 ``make synth`` takes about 25 minutes for both builds. On three threads of
 a shared machine, ``erm_uxp`` reached detailed routing after about 50 minutes,
 and three layouts of 3 to 5 GB were stopped when the machine ran out of
 memory.
 
 ``make pnr`` proves the routed netlist of every finished layout equal to its
-RTL. In the table that is eleven units, the ten that pass and ``erm_dma``.
-The three units with router faults and the later runs of ``erm_uxp`` and
-``erm_dma`` did not reach that step.
+RTL. In the table that is every unit but ``erm_uxp``, whose proof is not
+decided. The later run of ``erm_dma`` did not reach that step.
+>>>>>>> mem
