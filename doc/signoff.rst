@@ -595,45 +595,45 @@ read-path assertions and the sequencer's registered kill. No drawn line was
 gone, so no row was drawn again, and 17 rows sit on other line numbers than
 drawn. 29 rows were killed and row 4 was proved equivalent. No row is waived.
 
-The run took 123 seconds of wall time on two slots, while other work kept the
-machine at a load near 35, and its runs took 167 seconds together. The
-longest, row 4 with its proof, took 44 seconds, so the eight slots of CI
+The run took 72 seconds of wall time on two slots, while other work kept the
+machine at a load near 22, and its runs took 111 seconds together. The
+longest, row 4 with its proof, took 25 seconds, so the eight slots of CI
 cannot finish sooner than that. Eight slots were not run on their own here.
 The table gives each row's line on this tree and the time of its own runs.
 
 === ======= ======== ============================ ================== ================ ========== =======
 Row Unit    Class    File and line                Operator           Test             Result     Seconds
 === ======= ======== ============================ ================== ================ ========== =======
-1   alu     control  ``erm_alu.sv`` 97            and_to_or          ``tb_alu_sva``   killed         0.3
-3   alu     datapath ``erm_alu_int.sv`` 30        or_to_and          ``tb_alu``       killed         3.1
-4   alu     datapath ``erm_alu_fadd.sv`` 57       swap_operands      ``tb_alu``       equivalent    43.7
-5   sq      control  ``erm_sq_fetch.sv`` 432      invert_condition   ``tb_sq``        killed         4.4
-6   sq      datapath ``erm_sq_fetch.sv`` 246      plus_to_minus      ``tb_sq``        killed         2.4
+1   alu     control  ``erm_alu.sv`` 97            and_to_or          ``tb_alu_sva``   killed         0.2
+3   alu     datapath ``erm_alu_int.sv`` 30        or_to_and          ``tb_alu``       killed         2.4
+4   alu     datapath ``erm_alu_fadd.sv`` 57       swap_operands      ``tb_alu``       equivalent    25.1
+5   sq      control  ``erm_sq_fetch.sv`` 432      invert_condition   ``tb_sq``        killed         1.9
+6   sq      datapath ``erm_sq_fetch.sv`` 246      plus_to_minus      ``tb_sq``        killed         3.0
 7   cq      control  ``erm_cq_moderation.sv`` 37  flip_bit_constant  ``tb_cq``        killed         1.3
-8   cq      datapath ``erm_cq_writer.sv`` 184     assign_reset_value ``tb_cq``        killed         3.4
+8   cq      datapath ``erm_cq_writer.sv`` 184     assign_reset_value ``tb_cq``        killed         2.3
 9   comm    control  ``erm_comm_state.sv`` 323    invert_condition   ``tb_comm``      killed         0.2
-10  comm    control  ``erm_comm_state.sv`` 287    invert_condition   ``tb_comm``      killed         0.4
+10  comm    control  ``erm_comm_state.sv`` 287    invert_condition   ``tb_comm``      killed         0.7
 11  comm    datapath ``erm_comm_drain.sv`` 90     reset_value        ``tb_comm``      killed         0.2
-12  seq     control  ``erm_seq_start.sv`` 226     and_to_or          ``tb_seq``       killed        25.0
-13  seq     control  ``erm_seq_admit.sv`` 422     reset_value        ``p2_one_beat``  killed        16.6
-14  seq     datapath ``erm_seq_early.sv`` 76      flip_bit_constant  ``tb_seq``       killed         5.6
-15  seq     datapath ``erm_seq_early.sv`` 99      reset_value        ``tb_seq``       killed         6.1
-16  dma     control  ``erm_dma_rob_rd.sv`` 287    invert_condition   ``tb_dma``       killed         2.9
-17  dma     control  ``erm_dma_rd_req.sv`` 179    drop_enable_term   ``tb_dma_reset`` killed         0.5
-18  dma     datapath ``erm_dma_rd_issue.sv`` 183  assign_reset_value ``tb_dma``       killed         3.0
-19  dma     datapath ``erm_dma_line_fifo.sv`` 74  reset_value        ``tb_dma``       killed         3.3
-20  scratch control  ``erm_scratch_banks.sv`` 88  drop_enable_term   ``tb_scratch``   killed         1.4
-21  scratch datapath ``erm_scratch_xlate.sv`` 113 assign_reset_value ``tb_scratch``   killed         0.9
-22  uxp     control  ``erm_uxp_replay.sv`` 138    and_to_or          ``tb_uxp``       killed         0.7
-23  uxp     control  ``erm_uxp_pool.sv`` 581      reset_value        ``tb_uxp``       killed         1.1
-24  uxp     datapath ``erm_uxp_retry.sv`` 45      assign_reset_value ``tb_uxp``       killed         0.5
-25  uxp     datapath ``erm_uxp_pool.sv`` 304      assign_reset_value ``tb_uxp``       killed         2.7
-27  pkt_tx  datapath ``erm_pkt_tx.sv`` 334        eq_to_ne           ``tb_pkt_tx``    killed         0.4
-28  pkt_rx  control  ``erm_pkt_rx.sv`` 222        flip_bit_constant  ``tb_pkt_rx``    killed         0.5
+12  seq     control  ``erm_seq_start.sv`` 226     and_to_or          ``tb_seq``       killed        15.4
+13  seq     control  ``erm_seq_admit.sv`` 422     reset_value        ``p2_one_beat``  killed         9.8
+14  seq     datapath ``erm_seq_early.sv`` 76      flip_bit_constant  ``tb_seq``       killed         4.1
+15  seq     datapath ``erm_seq_early.sv`` 99      reset_value        ``tb_seq``       killed         3.5
+16  dma     control  ``erm_dma_rob_rd.sv`` 287    invert_condition   ``tb_dma``       killed         2.1
+17  dma     control  ``erm_dma_rd_req.sv`` 179    drop_enable_term   ``tb_dma_reset`` killed         0.4
+18  dma     datapath ``erm_dma_rd_issue.sv`` 183  assign_reset_value ``tb_dma``       killed         2.9
+19  dma     datapath ``erm_dma_line_fifo.sv`` 74  reset_value        ``tb_dma``       killed         2.4
+20  scratch control  ``erm_scratch_banks.sv`` 88  drop_enable_term   ``tb_scratch``   killed         0.9
+21  scratch datapath ``erm_scratch_xlate.sv`` 113 assign_reset_value ``tb_scratch``   killed         0.7
+22  uxp     control  ``erm_uxp_replay.sv`` 138    and_to_or          ``tb_uxp``       killed         1.0
+23  uxp     control  ``erm_uxp_pool.sv`` 581      reset_value        ``tb_uxp``       killed         0.8
+24  uxp     datapath ``erm_uxp_retry.sv`` 45      assign_reset_value ``tb_uxp``       killed         0.8
+25  uxp     datapath ``erm_uxp_pool.sv`` 304      assign_reset_value ``tb_uxp``       killed         3.7
+27  pkt_tx  datapath ``erm_pkt_tx.sv`` 334        eq_to_ne           ``tb_pkt_tx``    killed         0.3
+28  pkt_rx  control  ``erm_pkt_rx.sv`` 222        flip_bit_constant  ``tb_pkt_rx``    killed         0.4
 29  pkt_rx  datapath ``erm_pkt_rx.sv`` 140        reset_value        ``tb_pkt_rx``    killed         0.4
-30  regs    control  ``erm_counters.sv`` 309      flip_bit_constant  ``tb_counters``  killed         1.3
-31  regs    datapath ``erm_regs.sv`` 590          assign_reset_value ``tb_regs``      killed         0.6
-32  pkt_tx  control  ``erm_pkt_tx.sv`` 350        invert_condition   ``tb_pkt_tx``    killed         0.8
+30  regs    control  ``erm_counters.sv`` 309      flip_bit_constant  ``tb_counters``  killed         0.9
+31  regs    datapath ``erm_regs.sv`` 590          assign_reset_value ``tb_regs``      killed         0.5
+32  pkt_tx  control  ``erm_pkt_tx.sv`` 350        invert_condition   ``tb_pkt_tx``    killed         1.0
 === ======= ======== ============================ ================== ================ ========== =======
 
 Row 2 left the table because its reset value did not build on an enum, and
