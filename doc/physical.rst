@@ -495,9 +495,8 @@ erm_coll_seq    207,042  52     76,192      115.9 ps     9.7 ps      0      prov
 erm_uxp         334,524  232    237,416     84.0 ps      12.3 ps     0      not decided
 =============== ======== ====== =========== ============ =========== ====== ============
 
-<<<<<<< HEAD
-The ten units other than ``erm_dma``, ``erm_comm_table``, ``erm_coll_seq``
-and ``erm_uxp`` pass, with every signal net routed. Their layouts come from
+Twelve units pass, with every signal net routed. The ten units other than
+``erm_dma``, ``erm_comm_table``, ``erm_coll_seq`` and ``erm_uxp`` pass. Their layouts come from
 commit 627afdf, before the DMA engine's hold queue moved behind the RAM
 wrapper and the two-port memories were retiled, so the packet builder and
 scratch are those of that commit. Their worst slack at each corner is the
@@ -524,26 +523,13 @@ threads. Their corner figures were written by rerunning the flow's final
 report step on the finished layouts with the corner report added, which left
 the routed netlists unchanged.
 
-The other rows come from the tree before the kill changes in ``erm_uxp``
-and the input-to-output budgets above. A star marks a slack after
-global routing, because those three layouts stopped before their final
-timing. Their router left DRC violations, nearly all of them within 5 um of a
-macro edge, at the pins of ``fakeregfile_128x64`` (see Register-file pins).
-The router finished ``erm_coll_seq`` and ``erm_uxp`` with the violations, and
-extraction then refused the shorts. ``erm_comm_table`` stopped in detailed
-routing with nets left open. Every signal net of the other units is routed.
-The failing paths are these.
-=======
-Twelve units pass. The rows of ``erm_comm_table``, ``erm_coll_seq`` and
-``erm_uxp`` come from the tree with the two-port memories tiled from the
-smaller register files, and the router left no DRC violation in any of
-them. The row of ``erm_coll_seq`` predates the sequencer's registered kill
-to the match pipeline, which has not been laid out. The other rows come
-from the tree before the kill changes in
-``erm_uxp`` and the input-to-output budgets above. Every signal net of every
-finished layout is routed. ``erm_uxp`` meets timing but its equivalence is
-not decided, and ``erm_dma`` fails on this path.
->>>>>>> mem
+The rows of ``erm_comm_table``, ``erm_coll_seq`` and ``erm_uxp`` come from
+the tree with the two-port memories tiled from the smaller register files,
+and the router left no DRC violation in any of them. The row of
+``erm_coll_seq`` predates the sequencer's registered kill to the match
+pipeline. Every signal net of every finished layout is routed. ``erm_uxp``
+meets timing but its equivalence is not decided, and ``erm_dma`` fails on
+this path.
 
 ============== ======================= ======================================= ======= ========
 Unit           Start                   End                                     Corner  Slack
@@ -555,24 +541,37 @@ erm_dma        ``u_rd_resp``           ``u_rob`` bank 0, row 0, column 3        
 The ``erm_dma`` path is a hold miss at the 50 ps hold time of the macro's
 write data pins.
 
-<<<<<<< HEAD
-A later run of ``erm_uxp`` with the first kill change (the steering compare)
-and the wider halo no longer missed on ``uxp_rx_beat_ready``. Its worst path
-after the clock tree was -19.3 ps and after global routing -15.2 ps, from
-``u_pool.filling_q[62]`` to ``uxp_comm_user_comm[0]``, before the later due
-time of the user events gave those outputs 150 ps more. The machine ran out
-of memory in its third pass of detailed routing. ``erm_uxp`` with both kill
-changes and ``erm_dma`` without a margin have not been laid out since.
+In ``erm_uxp`` the worst setup path now runs from ``u_pool.key_match_m1[63]``
+to ``u_pairs.done[10]`` with 84.0 ps of slack at the slow corner. The path
+from ``seq_uxp_kill_ctx`` to ``uxp_rx_beat_ready``, which missed by 50.6 ps
+after global routing before the kill changes, now has 188.4 ps at the slow
+corner and 613.1 ps at the fast one. Those two figures and the next come
+from a timing report of that path on the routed layout of ``make pnr`` with
+its extracted wires, which the target itself does not print. The kill also reaches ``u_pairs.done`` in the same cycle,
+with 92.6 ps. After the clock tree that path missed by 1.9 ps and repair
+after global routing recovered it, so it is the first place to look if
+``erm_uxp`` grows.
+
+The equivalence checker used its whole budget of 3,600 s on the routed
+netlist of ``erm_uxp`` and left 15,628 compare points undecided. The largest
+are the cones of ``uxp_comm_user_comm``, about 41,000 gates over 5,981
+inputs and registers each. The layout does not pass until that proof ends.
+
 
 On 8 threads ``erm_coll_seq``, ``erm_uxp`` and ``erm_dma`` took 21 minutes
-of synthesis, layout and equivalence together. On three threads of a shared
-machine, ``erm_uxp`` reached detailed routing after about 50 minutes, and
-three layouts of 3 to 5 GB were stopped when the machine ran out of memory.
+of synthesis, layout and equivalence together, and the other eleven units
+25 minutes. On four threads of a shared machine, with the smaller register
+files, ``erm_coll_seq`` took 24 minutes, ``erm_comm_table`` 5 minutes and
+``erm_uxp`` 38 minutes to the end of layout and then the whole hour of the
+equivalence budget.
+``make synth`` takes about 25 minutes for both builds. On three threads of
+a shared machine, ``erm_uxp`` reached detailed routing after about 50 minutes,
+and three layouts of 3 to 5 GB were stopped when the machine ran out of
+memory.
 
 ``make pnr`` proves the routed netlist of every finished layout equal to its
-RTL. In the HPC table that is eleven units, the ten that pass and ``erm_dma``.
-The three units with router faults and the later runs of ``erm_uxp`` and
-``erm_dma`` did not reach that step.
+RTL. In the table that is every unit but ``erm_uxp``, whose proof is not
+decided. The later run of ``erm_dma`` did not reach that step.
 
 AI build
 ^^^^^^^^
@@ -596,38 +595,3 @@ minutes. The sequencer is the first layout of a unit with two-port memories
 since they were tiled from ``fakeregfile_64x64`` and ``fakeregfile_32x46``
 alone, and its router reports no fault near them. Its HPC build has not
 been laid out on this tree.
-=======
-In ``erm_uxp`` the worst setup path now runs from ``u_pool.key_match_m1[63]``
-to ``u_pairs.done[10]`` with 84.0 ps of slack at the slow corner. The path
-from ``seq_uxp_kill_ctx`` to ``uxp_rx_beat_ready``, which missed by 50.6 ps
-after global routing before the kill changes, now has 188.4 ps at the slow
-corner and 613.1 ps at the fast one. Those two figures and the next come
-from a timing report of that path on the routed layout of ``make pnr`` with
-its extracted wires, which the target itself does not print. The kill also reaches ``u_pairs.done`` in the same cycle,
-with 92.6 ps. After the clock tree that path missed by 1.9 ps and repair
-after global routing recovered it, so it is the first place to look if
-``erm_uxp`` grows.
-
-The equivalence checker used its whole budget of 3,600 s on the routed
-netlist of ``erm_uxp`` and left 15,628 compare points undecided. The largest
-are the cones of ``uxp_comm_user_comm``, about 41,000 gates over 5,981
-inputs and registers each. The layout does not pass until that proof ends.
-
-``erm_dma`` without a hold margin has not been laid out since, and the AI
-build's ALU, sequencer and register block have not been laid out.
-
-On 8 threads ``erm_coll_seq``, ``erm_uxp`` and ``erm_dma`` took 21 minutes
-of synthesis, layout and equivalence together, and the other eleven units
-25 minutes. On four threads of a shared machine, with the smaller register
-files, ``erm_coll_seq`` took 24 minutes, ``erm_comm_table`` 5 minutes and
-``erm_uxp`` 38 minutes to the end of layout and then the whole hour of the
-equivalence budget.
-``make synth`` takes about 25 minutes for both builds. On three threads of
-a shared machine, ``erm_uxp`` reached detailed routing after about 50 minutes,
-and three layouts of 3 to 5 GB were stopped when the machine ran out of
-memory.
-
-``make pnr`` proves the routed netlist of every finished layout equal to its
-RTL. In the table that is every unit but ``erm_uxp``, whose proof is not
-decided. The later run of ``erm_dma`` did not reach that step.
->>>>>>> mem
