@@ -28,6 +28,9 @@ class tb_transport;
   int unsigned rx_gap[MAX_ENGINES];
   int unsigned rx_wait[MAX_ENGINES];
 
+  // up to this many cycles more per packet; a connection still delivers in order
+  int unsigned latency_jitter;
+
   // every packet the engines send, in TX order, while log_tx is set
   bit log_tx;
   tb_packet tx_log[$];
@@ -112,6 +115,7 @@ class tb_transport;
     end
     pkt.dst = dst;
     pkt.ready_cycle = tb_cycle + cfg.transport_latency;
+    if (latency_jitter != 0) pkt.ready_cycle += $urandom_range(latency_jitter);
     if (sb != null) sb.tx_packet(pkt);
     if (dst >= PEER_BASE) peer.receive(pkt);
     else conn_q[e][dst].push_back(pkt);
