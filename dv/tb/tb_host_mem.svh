@@ -8,6 +8,8 @@ class tb_region;
   bit is_cq;
   bit acked[];
   int unsigned acked_count;
+  // queue regions: write responses per 16-byte slot
+  int unsigned slot_acks[longint unsigned];
 
   function new(longint unsigned base, int unsigned length, longint unsigned tag, bit is_cq);
     this.base = base;
@@ -550,7 +552,10 @@ class tb_host_mem;
       foreach (regions[i]) begin
         if (!regions[i].overlaps(first, first + LINE_BYTES - 1)) continue;
         for (int b = 0; b < KEEP_W; b++) begin
-          if (burst.strobes[beat][b] && regions[i].contains(first + b)) regions[i].ack(first + b);
+          if (!burst.strobes[beat][b] || !regions[i].contains(first + b)) continue;
+          regions[i].ack(first + b);
+          if (regions[i].is_cq && (first + b - regions[i].base) % CPL_BYTES == 0)
+            regions[i].slot_acks[(first + b - regions[i].base) / CPL_BYTES]++;
         end
       end
     end

@@ -78,6 +78,7 @@ class tb_sw;
   bit cq_paused[N_CQ];
   tb_region cq_region[N_CQ];
   int unsigned cq_consumed[N_CQ];
+  int unsigned tail_passes[N_CQ][int];
   int unsigned irq_count[N_CQ];
   longint unsigned irq_cycles[N_CQ][$];
   bit irq_enabled[N_CQ];
@@ -188,6 +189,7 @@ class tb_sw;
     reg_write(regs + CQ_CTRL, {30'd0, irq_on, 1'b1});
     cq_head[cq] = 0;
     cq_tail_seen[cq] = 0;
+    tail_passes[cq].delete();
     cq_phase[cq] = 1'b1;
     cq_on[cq] = 1'b1;
     irq_enabled[cq] = irq_on;
@@ -329,10 +331,15 @@ class tb_sw;
     if (tb_cov::current != null) tb_cov::current.queue_drained(consumed, 1 << cq_log2[q]);
     reg_write(REG_CQ_BASE + 16'(q) * RING_STRIDE + CQ_HEAD, 32'(cq_head[q]));
 
-    // every entry that CQ_TAIL newly shows has the write response of its latest write
+    // Every entry that CQ_TAIL newly shows has its write response. Software consumes by phase,
+    // so the slot may already be written again for the next pass; we count the responses per
+    // slot against the times CQ_TAIL passed it instead of looking at the bytes.
     reg_read(REG_CQ_BASE + 16'(q) * RING_STRIDE + CQ_TAIL, tail);
     for (int i = cq_tail_seen[q]; i != int'(tail[15:0]); i = (i + 1) & mask) begin
-      if (!cq_region[q].all_acked(cq_base[q] + longint'(i) * CPL_BYTES, CPL_BYTES)) begin
+      int unsigned passes = tail_passes[q].exists(i) ? tail_passes[q][i] + 1 : 1;
+      int unsigned acks = cq_region[q].slot_acks.exists(i) ? cq_region[q].slot_acks[i] : 0;
+      tail_passes[q][i] = passes;
+      if (acks < passes) begin
         tb_report::fail($sformatf(
                         "engine %0d queue %0d: CQ_TAIL %0d shows entry %0d before its write response",
                         engine,
