@@ -6,6 +6,9 @@ interface tb_ctl_if (
     input logic clk
 );
   logic rst_n;
+
+  // reset of single engines, ANDed with rst_n; one bit per engine copy
+  logic [7:0] engine_rst_n;
 endinterface
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on UNUSEDSIGNAL */

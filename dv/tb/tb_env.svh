@@ -73,6 +73,20 @@ class tb_env;
     ctl.rst_n <= 1'b1;
   endtask
 
+  // Reset one engine alone while the others run on. Its expectations and software state go,
+  // and the transport drops what it holds to or from that engine, as a reset abandons it.
+  task reset_engine(int e, int unsigned cycles = 16);
+    @(posedge ctl.clk);
+    ctl.engine_rst_n[e] <= 1'b0;
+    axil[e].idle();
+    repeat (cycles) @(posedge ctl.clk);
+    // a register access cut short by the reset may still be unwinding in its caller
+    while (axil[e].busy) @(posedge ctl.clk);
+    sb.forget_engine(e);
+    sw[e].reset_state();
+    ctl.engine_rst_n[e] <= 1'b1;
+  endtask
+
   task bring_up(int rings = 1, int ring_log2 = 6, int cq_log2 = 8);
     bring_up_done = 0;
     for (int e = 0; e < n; e++) begin

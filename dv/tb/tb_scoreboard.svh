@@ -92,6 +92,12 @@ class tb_scoreboard;
     all_colls.push_back(coll);
   endfunction
 
+  function void forget_engine(int engine);
+    longint unsigned tags[$];
+    foreach (expects[tag]) if (expects[tag].engine == engine) tags.push_back(tag);
+    foreach (tags[i]) expects.delete(tags[i]);
+  endfunction
+
   function void forget_all();
     expects.delete();
     colls.delete();

@@ -30,29 +30,32 @@ module tb_top;
   // Unused engines get no clock, so the simulation does not pay for them.
   for (genvar e = 0; e < N_ENGINES; e++) begin : g_engine
     logic engine_clk;
+    logic engine_rst_n;
+    int unsigned engine_reset_cycles;
 
     assign engine_clk = clk & engine_on[e];
+    assign engine_rst_n = ctl.rst_n & ctl.engine_rst_n[e];
 
     tb_axi_if u_axi (
         .clk  (clk),
-        .rst_n(ctl.rst_n)
+        .rst_n(engine_rst_n)
     );
     tb_axil_if u_axil (
         .clk  (clk),
-        .rst_n(ctl.rst_n)
+        .rst_n(engine_rst_n)
     );
     tb_axis_if u_tx (
         .clk  (clk),
-        .rst_n(ctl.rst_n)
+        .rst_n(engine_rst_n)
     );
     tb_axis_if u_rx (
         .clk  (clk),
-        .rst_n(ctl.rst_n)
+        .rst_n(engine_rst_n)
     );
 
     tb_probe_if u_probe (
         .clk  (clk),
-        .rst_n(ctl.rst_n)
+        .rst_n(engine_rst_n)
     );
 
     initial begin
@@ -125,7 +128,7 @@ module tb_top;
 
     erm_top u_dut (
         .clk             (engine_clk),
-        .rst_n           (ctl.rst_n),
+        .rst_n           (engine_rst_n),
         .m_axi_awid      (u_axi.awid),
         .m_axi_awaddr    (u_axi.awaddr),
         .m_axi_awlen     (u_axi.awlen),
@@ -191,7 +194,7 @@ module tb_top;
     always @(posedge clk) begin
       string active;
       active = "";
-      if (engine_on[e] && !ctl.rst_n && reset_cycles > 1) begin
+      if (engine_on[e] && !engine_rst_n && engine_reset_cycles > 1) begin
         if (u_axil.awready !== 1'b0 || u_axil.wready !== 1'b0 || u_axil.arready !== 1'b0 ||
             u_axil.bvalid !== 1'b0 || u_axil.rvalid !== 1'b0)
           active = {active, " register"};
@@ -200,9 +203,14 @@ module tb_top;
           active = {active, " memory"};
         if (u_tx.tvalid !== 1'b0 || u_rx.tready !== 1'b0) active = {active, " transport"};
         if (u_axil.irq !== '0) active = {active, " irq"};
-        if (active != "" && reset_cycles == 2)
+        if (active != "" && engine_reset_cycles == 2)
           tb_report::fail($sformatf("engine %0d ports not idle in reset:%s", e, active));
       end
+    end
+
+    always @(posedge clk) begin
+      if (!engine_rst_n) engine_reset_cycles <= engine_reset_cycles + 1;
+      else engine_reset_cycles <= 0;
     end
   end
 
@@ -222,6 +230,7 @@ module tb_top;
     if (cfg.n_engines > N_ENGINES) cfg.n_engines = N_ENGINES;
     for (int e = 0; e < N_ENGINES; e++) engine_on[e] = e < int'(cfg.n_engines);
     ctl.rst_n = 1'b0;
+    ctl.engine_rst_n = '1;
     reset_cycles = 0;
     #1;
 
