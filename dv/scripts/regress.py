@@ -17,10 +17,10 @@ def engines_of(seed):
     return seed % 8 + 1
 
 
-def random_test(seed, build, timeout_cycles):
+def random_test(seed, build, timeout_cycles, extra):
     name = f"random_{seed}"
     args = [f"+test={name}", f"+seed={seed}", f"+engines={engines_of(seed)}",
-            f"+timeout={timeout_cycles}"]
+            f"+timeout={timeout_cycles}"] + extra
     if build == "ai":
         args.append("+define+ERM_BUILD_AI")
     files = [ROOT / "rtl" / f"erm_{build}.f", ROOT / "dv" / "chk.f", ROOT / "dv" / "tb" / "tb.f"]
@@ -38,25 +38,39 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--cycles", type=int, default=2000000)
+    parser.add_argument("--plusargs", default="", help="more plusargs for every seed, such as +reset=2")
     args = parser.parse_args()
     model = [str(ROOT / line.strip()) for line in
              (ROOT / "dv" / "model" / "model.f").read_text().splitlines() if line.strip()]
     build_dir = pathlib.Path(args.build)
     build_dir.mkdir(parents=True, exist_ok=True)
-    tests = [random_test(seed, args.kind, args.cycles)
+    tests = [random_test(seed, args.kind, args.cycles, args.plusargs.split())
              for seed in range(args.first, args.first + args.seeds)]
 
     failed = []
+    results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_tests.run, t, args.sim, build_dir, args.timeout, model)
                    for t in tests]
         for future in concurrent.futures.as_completed(futures):
             name, ok, code, seconds, summary, log, _ = future.result()
             print(f"{name:40s} {'PASS' if ok else 'FAIL'} {seconds:6.1f}s", flush=True)
+            reason = ""
             if not ok:
                 failed.append((name, log))
                 for line in summary:
                     print(f"    {line}")
+                reason = next((l.split(" FAIL ", 1)[1] for l in summary
+                               if l.startswith("TEST ") and " FAIL " in l),
+                              f"exit {code}, no TEST line")
+            results.append((int(name.split("_")[1].split("/")[0]), ok, seconds, reason))
+
+    # one line per seed, kept beside the logs for the sign-off record
+    with open(build_dir / "summary.txt", "w") as out:
+        out.write(f"build {args.kind}, seeds {args.first} to {args.first + args.seeds - 1}\n")
+        for seed, ok, seconds, reason in sorted(results):
+            out.write(f"{seed} {'PASS' if ok else 'FAIL'} {seconds:.0f}s {reason}\n")
+        out.write(f"{len(tests) - len(failed)} passed, {len(failed)} failed\n")
     for name, log in sorted(failed):
         print(f"failed: {name} (log {log})")
     print(f"{len(tests) - len(failed)} passed, {len(failed)} failed")

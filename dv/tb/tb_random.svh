@@ -14,6 +14,12 @@ class tb_random_group;
   bit shadow_written[int];
 endclass
 
+// the ranks of one collective whose bursts were answered with an error
+class tb_random_hit;
+  tb_coll coll;
+  int ranks[$];
+endclass
+
 class tb_random;
   tb_env env;
   tb_cfg cfg;
@@ -22,6 +28,17 @@ class tb_random;
   int large_left = 1;
   bit groups_done;
   int unsigned watchdog_default = 32'h0010_0000;
+  int reset_kind;
+
+  // AXI error responses on source and destination bursts
+  bit axi_errors;
+  int unsigned error_rate;
+  bit errors_done;
+  tb_tests_errors errors;
+  tb_coll colls[$];
+  tb_random_hit hits[$];
+  tb_axi_burst pending[MAX_ENGINES][$];
+  int seen_errors[MAX_ENGINES];
 
   localparam int NOISE_RING = 5;
   localparam int PEER_RING = 15;
@@ -30,6 +47,7 @@ class tb_random;
   function new(tb_env env);
     this.env = env;
     this.cfg = env.cfg;
+    errors = new(env);
   endfunction
 
   static function bit owns(string name);
@@ -42,6 +60,7 @@ class tb_random;
     bring_up();
     draw_groups();
     foreach (groups[g]) create_group(groups[g]);
+    if (axi_errors) start_errors();
 
     fork
       begin
@@ -58,11 +77,19 @@ class tb_random;
       queue_pauses();
     join
     env.wait_all(400000);
+    if (axi_errors) finish_errors();
 
     noise_phase();
     read_all_counters();
-    for (int e = 0; e < env.n; e++) env.check_idle(e);
-    if ($urandom_range(99) < 30) reset_phase();
+    for (int e = 0; e < env.n; e++) begin
+      env.check_idle(e);
+      errors.check_free(e, tb_tests_errors::PAGES, tb_tests_errors::POOL_BLOCKS_ALL,
+                        "at the end of the scenario");
+    end
+    // +reset=0, 1 or 2 asks for no reset, a reset of every engine or one of an engine alone
+    if (!$value$plusargs("reset=%d", reset_kind)) reset_kind = pick('{1, 1, 2, 2, 0, 0, 0, 0, 0, 0});
+    if (reset_kind == 1) reset_phase();
+    else if (reset_kind == 2 && env.n >= 2) reset_alone_phase();
   endtask
 
   // scenario settings
@@ -74,6 +101,7 @@ class tb_random;
   function void draw_environment();
     cfg.stall = $urandom_range(99) < 50 ? 0 : $urandom_range(5, 30);
     cfg.transport_latency = $urandom_range(20, 400);
+    env.transport.latency_jitter = $urandom_range(99) < 50 ? 0 : $urandom_range(1, 200);
     cfg.read_latency = $urandom_range(40, 600);
     cfg.read_jitter = $urandom_range(0, 64);
     cfg.write_latency = $urandom_range(1, 40);
@@ -83,18 +111,20 @@ class tb_random;
       env.transport.tx_stall[e] = $urandom_range(99) < 60 ? 0 : $urandom_range(5, 40);
       env.transport.rx_gap[e]   = $urandom_range(99) < 85 ? 0 : $urandom_range(1, 3);
     end
-    $display("random: stall %0d latency %0d read %0d+%0d write %0d reorder %0b interleave %0b",
-             cfg.stall, cfg.transport_latency, cfg.read_latency, cfg.read_jitter,
-             cfg.write_latency, cfg.reorder, cfg.interleave);
-    if ($test$plusargs("axi_errors"))
-      tb_report::note("random: +axi_errors is not used yet, the host memory injects no errors");
+    axi_errors = $test$plusargs("axi_errors") || $urandom_range(99) < 25;
+    error_rate = $urandom_range(10, 300);
+    $display("random: stall %0d latency %0d+%0d read %0d+%0d write %0d reorder %0b interleave %0b",
+             cfg.stall, cfg.transport_latency, env.transport.latency_jitter, cfg.read_latency,
+             cfg.read_jitter, cfg.write_latency, cfg.reorder, cfg.interleave);
+    if (axi_errors) $display("random: AXI errors on %0d of 10,000 buffer bursts", error_rate);
   endfunction
 
   task bring_up();
     int done = 0;
-    int ring_log2 = $urandom_range(3, 7);
+    int ring_log2 = pick('{3, 4, 5, 6, 7, 7, 7});
     int holdoff = pick('{16, 64, 64, 256});
-    int quiet = $urandom_range(99) < 30 ? 2 * cfg.transport_latency + 600 : 4096;
+    int quiet = $urandom_range(99) < 30 ?
+        2 * (cfg.transport_latency + env.transport.latency_jitter) + 600 : 4096;
     for (int e = 0; e < env.n; e++) begin
       automatic int engine = e;
       fork
@@ -131,7 +161,7 @@ class tb_random;
       group.ring  = g;
       for (int e = first; e < first + size; e++) group.engines.push_back(e);
       first += size;
-      group.actions  = $urandom_range(6, 14);
+      group.actions  = $urandom_range(99) < 25 ? $urandom_range(20, 60) : $urandom_range(6, 14);
       group.max_live = pick('{4, 16, 64});
       for (int c = $urandom_range(1, 3); c > 0; c--) group.comms.push_back(draw_comm(group));
       groups.push_back(group);
@@ -183,7 +213,8 @@ class tb_random;
       int roll = $urandom_range(99);
       tb_comm_cfg cc = group.comms[$urandom_range(group.comms.size()-1)];
       wait_live(group, group.max_live);
-      if (roll < 62) collective(group, cc);
+      if (roll < 56) collective(group, cc);
+      else if (roll < 62) flood(group, cc);
       else if (roll < 68) barrier(group, cc);
       else if (roll < 78) commit(group, cc);
       else if (roll < 85) immediate(group, cc);
@@ -272,6 +303,44 @@ class tb_random;
           ));
   endtask
 
+  // Small collectives and barriers, posted on one member after the other, so the first ones
+  // hold contexts until the last member posts. The group's limit of live ones per engine (4, 16
+  // or 64) bounds the batch, and past 64 on an engine they wait for a context.
+  task flood(tb_random_group group, tb_comm_cfg cc);
+    int count = group.max_live - live_count(group) / group.engines.size();
+    int order[$];
+    tb_coll batch[$];
+    for (int i = 0; i < count; i++) begin
+      tb_coll coll;
+      if ($urandom_range(99) < 15) begin
+        coll = env.prepare_coll(cc, OPC_BARRIER, DT_FP32, OP_SUM, 0);
+      end else begin
+        dtype_e dtype;
+        redop_e op;
+        int elem;
+        draw_type(dtype, op);
+        elem = tb_cov::elem_bytes(int'(dtype), int'(op));
+        coll = env.prepare_coll(cc, OPC_ALLREDUCE, dtype, op, elem * $urandom_range(1, 64),
+                                $urandom_range(1), $urandom_range(0, 127), $urandom_range(0, 127),
+                                $urandom_range(99) < 10, pick('{0, 1, 2}));
+        if (axi_errors) colls.push_back(coll);
+      end
+      batch.push_back(coll);
+    end
+    for (int member = 0; member < cc.nranks; member++) order.push_back(member);
+    order.shuffle();
+    foreach (order[i]) begin
+      foreach (batch[k]) begin
+        env.post_member(cc, batch[k], order[i]);
+        group.expects.push_back(batch[k].expects[order[i]]);
+      end
+      if (i == 0 && batch.size() != 0)
+        trace(group, cc, $sformatf("flood of %0d, seq %0d to %0d", batch.size(), batch[0].seq,
+                                   batch[$].seq));
+      if ($urandom_range(99) < 30) repeat ($urandom_range(1, 1000)) @(posedge env.ctl.clk);
+    end
+  endtask
+
   task barrier(tb_random_group group, tb_comm_cfg cc);
     tb_coll coll = env.prepare_coll(cc, OPC_BARRIER, DT_FP32, OP_SUM, 0);
     post_all(group, cc, coll);
@@ -283,6 +352,7 @@ class tb_random;
   task post_all(tb_random_group group, tb_comm_cfg cc, tb_coll coll, int skip = -1,
                 status_e allowed[$] = {});
     int order[$];
+    if (axi_errors && !coll.barrier) colls.push_back(coll);
     for (int member = 0; member < cc.nranks; member++) if (member != skip) order.push_back(member);
     order.shuffle();
     foreach (order[i]) begin
@@ -565,9 +635,15 @@ class tb_random;
       draw_type(dtype, op);
       elem   = tb_cov::elem_bytes(int'(dtype), int'(op));
       length = elem * $urandom_range(1, cc.nranks > 256 ? 512 : 4096 / elem * 4);
-      env.start_coll(cc, OPC_ALLREDUCE, dtype, op, length, $urandom_range(1), $urandom_range(0, 127
-                     ), $urandom_range(0, 127), 1'b0, pick('{0, 1, 2}), coll);
+      coll = env.prepare_coll(cc, OPC_ALLREDUCE, dtype, op, length, $urandom_range(1),
+                              $urandom_range(0, 127), $urandom_range(0, 127), 1'b0,
+                              pick('{0, 1, 2}));
+      env.mem[0].random_skip(coll.src[rank], length);
+      env.mem[0].random_skip(coll.dst[rank], length);
+      env.post_member(cc, coll, 0);
       env.peer.setup(coll.model, rank, 0);
+      $display("[%0d] random: peer comm %0d p %0d rank %0d dtype %0d op %0d length %0d", tb_cycle,
+               cc.comm, cc.nranks, rank, dtype, op, length);
       env.wait_expects('{coll.expects[rank]}, 400000);
       if (env.peer.missing_sends() != 0)
         tb_report::fail($sformatf(
@@ -665,6 +741,161 @@ class tb_random;
     end
   endtask
 
+  // AXI error responses
+
+  // Rings and queues keep answering OKAY, so every failed burst belongs to a collective.
+  task start_errors();
+    env.transport.log_tx = 1'b1;
+    for (int e = 0; e < env.n; e++) begin
+      env.mem[e].error_rate  = error_rate;
+      env.mem[e].error_mixed = 1'b1;
+      for (int r = 0; r < N_RINGS; r++)
+        if (env.sw[e].ring_on[r])
+          env.mem[e].random_skip(env.sw[e].ring_base[r], 64 << env.sw[e].ring_log2[r]);
+      for (int q = 0; q < N_CQ; q++)
+        if (env.sw[e].cq_on[q])
+          env.mem[e].random_skip(env.sw[e].cq_base[q], 16 << env.sw[e].cq_log2[q]);
+    end
+    fork
+      while (!errors_done) begin
+        name_failed_bursts();
+        @(posedge env.ctl.clk);
+      end
+    join_none
+  endtask
+
+  function void name_failed_bursts();
+    for (int e = 0; e < env.n; e++) begin
+      while (seen_errors[e] < env.mem[e].error_log.size()) begin
+        pending[e].push_back(env.mem[e].error_log[seen_errors[e]]);
+        seen_errors[e]++;
+      end
+      for (int i = pending[e].size() - 1; i >= 0; i--)
+        if (name_burst(e, pending[e][i])) pending[e].delete(i);
+    end
+    foreach (hits[i]) mark_hit(hits[i]);
+  endfunction
+
+  function bit name_burst(int e, tb_axi_burst burst);
+    foreach (colls[c]) begin
+      tb_coll coll = colls[c];
+      foreach (coll.engines[rank]) begin
+        if (coll.engines[rank] != e) continue;
+        if (!env.mem[e].burst_touches(burst, coll.src[rank], coll.length) &&
+            !env.mem[e].burst_touches(burst, coll.dst[rank], coll.length))
+          continue;
+        foreach (hits[i]) begin
+          if (hits[i].coll != coll) continue;
+          foreach (hits[i].ranks[k]) if (hits[i].ranks[k] == rank) return 1'b1;
+          hits[i].ranks.push_back(rank);
+          return 1'b1;
+        end
+        begin
+          tb_random_hit hit = new();
+          hit.coll = coll;
+          hit.ranks.push_back(rank);
+          hits.push_back(hit);
+          $display("[%0d] random: engine %0d burst at %0h answered with %0d, comm %0d seq %0d rank %0d",
+                   tb_cycle, e, burst.addr, burst.resp, coll.comm, coll.seq, rank);
+        end
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function void allow(tb_expect ex, status_e status);
+    if (!ex.allows(status)) ex.allowed.push_back(status);
+  endfunction
+
+  // A rank with a failed burst ends HOST_ERROR, or PEER_ABORT once another rank failed as
+  // well. The others may end PEER_ABORT on top of what they allowed before.
+  function void mark_hit(tb_random_hit hit);
+    foreach (hit.coll.expects[rank]) begin
+      tb_expect ex = hit.coll.expects[rank];
+      bit failed = 1'b0;
+      if (ex == null || ex.done) continue;
+      foreach (hit.ranks[k]) if (hit.ranks[k] == rank) failed = 1'b1;
+      if (failed) begin
+        for (int i = ex.allowed.size() - 1; i >= 0; i--)
+          if (ex.allowed[i] == ST_OK) ex.allowed.delete(i);
+        allow(ex, status_e'(ST_HOST_ERROR));
+        if (hit.ranks.size() > 1) allow(ex, ST_PEER_ABORT);
+      end else begin
+        allow(ex, ST_PEER_ABORT);
+      end
+    end
+  endfunction
+
+  // the error registers against the failed bursts in the order their responses came
+  task finish_errors();
+    name_failed_bursts();
+    errors_done = 1'b1;
+    for (int e = 0; e < env.n; e++) begin
+      tb_axi_burst failed[$];
+      env.mem[e].error_rate = 0;
+      for (int i = 0; i < pending[e].size(); i++)
+        tb_report::fail($sformatf(
+                        "engine %0d: failed burst at %0h belongs to no collective",
+                        e,
+                        pending[e][i].addr
+                        ));
+      foreach (env.mem[e].error_log[i])
+        if (env.mem[e].error_log[i].resp_cycle != 0) failed.push_back(env.mem[e].error_log[i]);
+      if (failed.size() != env.mem[e].error_log.size())
+        tb_report::fail($sformatf(
+                        "engine %0d took no response of %0d failed bursts",
+                        e,
+                        env.mem[e].error_log.size() - failed.size()
+                        ));
+      failed.sort() with (item.resp_cycle);
+      foreach (failed[i]) begin
+        errors.model_error(e, tb_tests_errors::AREA_BUFFER, 0, failed[i]);
+        if (failed[i].resp_cycle == failed[0].resp_cycle)
+          errors.addr_candidates.push_back(failed[i].addr);
+      end
+      $display("random: engine %0d: %0d bursts answered with an error", e, failed.size());
+      errors.check_host_err(e, "after random errors");
+    end
+    errors.check_no_error_bytes();
+    env.transport.log_tx = 1'b0;
+    env.transport.tx_log.delete();
+  endtask
+
+  // resets
+
+  // An access presented as reset ends waits two cycles and is taken in the third. Another
+  // thread may still hold the register port, and then only the access itself is checked.
+  task first_cycle_access(int e);
+    bit [31:0] value;
+    bit [31:0] limit = 32'($urandom_range(1000, 32'hFFFFFF));
+    bit at_release = !env.axil[e].busy;
+    int unsigned taken;
+    if ($urandom_range(1)) begin
+      env.axil[e].write(REG_WATCHDOG_LIMIT, limit, 1'b1);
+      taken = env.axil[e].accept_cycles;
+      env.sw[e].reg_read(REG_WATCHDOG_LIMIT, value);
+      if (value != limit)
+        tb_report::fail($sformatf(
+                        "engine %0d: write in the first cycle after reset lost, %08h", e, value));
+      env.sw[e].reg_write(REG_WATCHDOG_LIMIT, watchdog_default);
+    end else begin
+      env.axil[e].read(REG_ID, value, 1'b1);
+      taken = env.axil[e].accept_cycles;
+      if (value != ID_VALUE)
+        tb_report::fail($sformatf("engine %0d: ID read in the first cycle after reset %08h", e,
+                                  value));
+    end
+    $display("[%0d] random: engine %0d access as reset ends taken after %0d cycles", tb_cycle, e,
+             taken);
+    if (at_release && taken != 3)
+      tb_report::fail($sformatf(
+                      "engine %0d: access presented as reset ends taken after %0d cycles, not 3",
+                      e,
+                      taken
+                      ));
+  endtask
+
   // reset with collectives running, then a short check that the engines work again
   task reset_phase();
     tb_comm_cfg cc = env.make_comm(1, env.n >= 2 ? 2 : 1);
@@ -673,9 +904,52 @@ class tb_random;
     env.start_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, 4 * $urandom_range(1000, 12000), 1'b0, 0, 0,
                    1'b0, 0, coll);
     repeat ($urandom_range(100, 3000)) @(posedge env.ctl.clk);
+    $display("[%0d] random: reset of every engine", tb_cycle);
     env.reset($urandom_range(1, 20));
+    first_cycle_access($urandom_range(env.n - 1));
     env.bring_up();
     env.create_comm(cc);
     env.allreduce(cc, 4 * $urandom_range(1, 3000));
+  endtask
+
+  // One member of a running collective is reset alone. The others end by the watchdog or by
+  // an abort, or OK when they already had all its data, and then all run a new communicator.
+  task reset_alone_phase();
+    int members = $urandom_range(2, env.n);
+    int first = $urandom_range(env.n - 1);
+    tb_comm_cfg cc = env.make_comm(1011, members, first);
+    tb_comm_cfg after = env.make_comm(1012, members, first);
+    int victim_rank = $urandom_range(members - 1);
+    int victim = cc.engines[victim_rank];
+    int unsigned limit = $urandom_range(3000, 8000);
+    int length = 4 * $urandom_range(1, 12000);
+    tb_coll coll;
+    tb_expect others[$];
+    cc.chunk_code = $urandom_range(0, 4);
+    cc.gen = $urandom_range(0, 255);
+    foreach (cc.engines[rank]) env.sw[cc.engines[rank]].reg_write(REG_WATCHDOG_LIMIT, limit);
+    env.create_comm(cc);
+    env.start_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, length, 1'b0, 0, 0, 1'b0, 0, coll);
+    repeat ($urandom_range(50, 4000)) @(posedge env.ctl.clk);
+    foreach (coll.expects[rank]) begin
+      if (rank == victim_rank) continue;
+      coll.expects[rank].allowed = '{ST_OK, ST_ABORT_WATCHDOG, ST_PEER_ABORT};
+      others.push_back(coll.expects[rank]);
+    end
+    $display("[%0d] random: reset of engine %0d alone, rank %0d of comm %0d p %0d length %0d",
+             tb_cycle, victim, victim_rank, cc.comm, members, length);
+    env.reset_engine(victim, $urandom_range(1, 20));
+    first_cycle_access(victim);
+    begin
+      int unsigned cycles;
+      env.sw[victim].wait_init(cycles);
+      env.sw[victim].ring_setup(0, 6);
+      env.sw[victim].cq_setup(0, 6);
+    end
+    env.wait_expects(others, 4 * limit + 200000);
+    env.create_comm(after);
+    env.allreduce(after, 4 * $urandom_range(1, 3000));
+    foreach (cc.engines[rank]) env.sw[cc.engines[rank]].reg_write(REG_WATCHDOG_LIMIT, watchdog_default);
+    for (int e = 0; e < env.n; e++) env.check_idle(e);
   endtask
 endclass
