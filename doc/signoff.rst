@@ -551,3 +551,59 @@ and 5 do in the simulator, and ``exclusions.txt`` waives it with that reason.
 Of the three top-level runs, ``bandwidth`` and ``reconfig`` are known issues
 of the test list, which the target accepts. None of the three was run in
 Verilator on this landing.
+
+Random regression
+-----------------
+
+The random test (``random_N``, described in the test guide under Random
+scenarios) is the testbench's widest net. Each seed draws one whole scenario
+and checks every completion, result byte and data packet against the
+reference model. Twenty seeds run in ``make test`` (``random_1`` to
+``random_10`` on the HPC build, ``random_101`` to ``random_110`` on the AI
+build), and ``make regress SEEDS=N FIRST_SEED=S BUILD=hpc|ai JOBS=2`` runs any
+number of further seeds outside CI. A seed that fails is rerun alone with the
+same command, and ``+reset=0|1|2`` or ``+axi_errors`` force the reset or the
+error part of its scenario.
+
+Test plan
+~~~~~~~~~
+
+The table gives what the scenarios must reach and how they draw it.
+
+============================== ===============================================================
+Requirement                    How a scenario draws it
+============================== ===============================================================
+communicator sizes             1 to 8 engines (the seed's engine count is N mod 8 + 1), split
+                               into up to three groups, each with one to three communicators
+                               over random subsets in random rank order
+large rank counts              engine 0 against the peer model, p up to 4,096, with
+                               2\ :sup:`k` − 1, 2\ :sup:`k` and 2\ :sup:`k` + 1 favoured and
+                               rank 0, 1, p − 1 or any other
+datatypes and operations       every pair the build supports, flush to zero on or off, and
+                               moderate, arbitrary or special inputs (NaN with payloads,
+                               infinities, subnormals, MINLOC/MAXLOC ties)
+lengths and buffers            one element to 1 MiB, source and destination at any byte
+                               offset, in place now and then
+communicator settings          chunks of 1 to 16 KiB, windows of 2 to 32, quotas of 0 to 64,
+                               halving-doubling thresholds from 0 to never, changed by commits
+concurrency                    three rings of random weight per engine, four completion
+                               queues with random moderation, queues held back until full,
+                               floods up to 64 live collectives per engine, commits and
+                               destroys among the collectives
+backpressure                   stalls on every ready and valid of AXI4, AXI4-Lite, TX and RX,
+                               extra TX stalls and RX gaps per engine
+transport                      20 to 400 cycles, up to 200 more per packet in half the
+                               scenarios, packets of different connections interleaved
+host memory                    read latency, jitter, reordering and beat interleaving, write
+                               latency, and in a quarter of the scenarios SLVERR or DECERR on
+                               0.1 to 3% of buffer bursts with ``HOST_ERROR`` completions and
+                               the error registers checked
+reset                          in two scenarios in ten a reset of every engine, in two a reset
+                               of one engine alone, each in the middle of a collective, then a
+                               register access presented as reset ends
+============================== ===============================================================
+
+Not drawn by the scenarios are error responses to ring fetches and completion
+entries, whose effects the directed tests ``axi_err_fetch`` and
+``axi_err_cpl`` check, and malformed packets beyond the one unknown type of
+the drop-counter phase.
