@@ -743,10 +743,14 @@ class tb_random;
 
   // AXI error responses
 
-  // Rings and queues keep answering OKAY, so every failed burst belongs to a collective.
+  // Rings and queues keep answering OKAY, so every failed burst belongs to a collective. Abort
+  // packets for collectives that a partner has not admitted yet can overflow its eight early
+  // abort records, and such a partner then ends by the watchdog, so the watchdog is shortened.
   task start_errors();
     env.transport.log_tx = 1'b1;
+    watchdog_default = 200000;
     for (int e = 0; e < env.n; e++) begin
+      env.sw[e].reg_write(REG_WATCHDOG_LIMIT, watchdog_default);
       env.mem[e].error_rate  = error_rate;
       env.mem[e].error_mixed = 1'b1;
       for (int r = 0; r < N_RINGS; r++)
@@ -809,7 +813,8 @@ class tb_random;
   endfunction
 
   // A rank with a failed burst ends HOST_ERROR, or PEER_ABORT once another rank failed as
-  // well. The others may end PEER_ABORT on top of what they allowed before.
+  // well. The others may end PEER_ABORT, or ABORT_WATCHDOG when their early abort record was
+  // dropped, on top of what they allowed before.
   function void mark_hit(tb_random_hit hit);
     foreach (hit.coll.expects[rank]) begin
       tb_expect ex = hit.coll.expects[rank];
@@ -823,6 +828,7 @@ class tb_random;
         if (hit.ranks.size() > 1) allow(ex, ST_PEER_ABORT);
       end else begin
         allow(ex, ST_PEER_ABORT);
+        allow(ex, ST_ABORT_WATCHDOG);
       end
     end
   endfunction
@@ -949,7 +955,8 @@ class tb_random;
     env.wait_expects(others, 4 * limit + 200000);
     env.create_comm(after);
     env.allreduce(after, 4 * $urandom_range(1, 3000));
-    foreach (cc.engines[rank]) env.sw[cc.engines[rank]].reg_write(REG_WATCHDOG_LIMIT, watchdog_default);
+    foreach (cc.engines[rank])
+      env.sw[cc.engines[rank]].reg_write(REG_WATCHDOG_LIMIT, watchdog_default);
     for (int e = 0; e < env.n; e++) env.check_idle(e);
   endtask
 endclass
