@@ -607,3 +607,35 @@ Not drawn by the scenarios are error responses to ring fetches and completion
 entries, whose effects the directed tests ``axi_err_fetch`` and
 ``axi_err_cpl`` check, and malformed packets beyond the one unknown type of
 the drop-counter phase.
+
+Random regression results
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make regress`` ran the seeds below, one job per build at a time, on the
+tree of this landing before its last merge (which brought the DMA hold queue
+and the two-port RAM tiling). The machine carried a load average of about 40
+on 8 cores, and a seed took 11 to 605 seconds. The runs were stopped at the
+seeds shown when the time set aside for them was used up.
+
+===== ============== ====== ====== ======
+Build Seeds          Passed Failed Listed
+===== ============== ====== ====== ======
+HPC   11 to 38           28      0      0
+AI    111 to 135         25      0      0
+===== ============== ====== ====== ======
+
+Over these 53 seeds, 17 scenarios had error responses (148 failed bursts in
+all), 11 reset one engine alone and 9 reset every engine, 14 reached 64 live
+collectives on an engine, the peer model ran up to p = 4,096, and one
+collective was over 600 KB. No failure was found, so no random seed is listed
+as a known issue.
+
+On the tree after the merge, seed 5 of ``make test`` then hung. A flood of 63
+collectives with error responses sent more abort packets for collectives that
+the partners had not admitted yet than their eight early-abort records hold.
+The partners admitted those collectives without the record, and they could
+only end by the watchdog, whose default of about a million cycles is past the
+scenario's limit. That is the behaviour the interface specification gives
+under Early aborts, so the testbench was at fault. Scenarios with error
+responses now set the watchdog to 200,000 cycles and allow ``ABORT_WATCHDOG``
+on the partners of a failed rank.
