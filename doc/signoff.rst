@@ -639,3 +639,9 @@ scenario's limit. That is the behaviour the interface specification gives
 under Early aborts, so the testbench was at fault. Scenarios with error
 responses now set the watchdog to 200,000 cycles and allow ``ABORT_WATCHDOG``
 on the partners of a failed rank.
+
+With that change the twenty seeds of ``make test`` (``make test
+ONLY='top/random_'``) all passed on the tree after the merge, in 5 to 655
+seconds each under the same load. Between them they reset one engine alone
+(HPC and AI), reset every engine, answered bursts with errors and held 64
+live collectives on an engine, on both builds.
