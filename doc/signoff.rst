@@ -296,7 +296,9 @@ loss and duplication for every entry at once. The arbiter's watched input is
 picked the same way, by a free value latched in the first cycle.
 
 A cover job per size shows that the interesting states are reachable, so no
-proof passes on an empty set of traces. A job that ends without an answer
+proof passes on an empty set of traces. A task passes only when its status
+file and the last line of its log both say PASS. A job that ends without an
+answer, with a result the script cannot parse, or after its 1,200-second limit
 counts as failed.
 
 ============== ================================================== ============ ===============
@@ -341,10 +343,33 @@ top-level test checks them too, and ``make formal`` runs ``tb_seq``,
 ``tb_uxp``, ``tb_uxp_pairs``, ``tb_dma`` and ``tb_scratch`` once more for that
 reason.
 
-Some proofs are bounded, because neither PDR nor induction closed within the
-time that CI allows. A bounded proof shows that no trace from reset of the
-given number of cycles breaks a property, and nothing beyond. The table gives
-the depth of each.
+One proof is bounded, the order of the read path, because neither PDR nor
+induction closed within the time that CI allows. A bounded proof shows that
+no trace from reset of the given number of cycles breaks a property, and
+nothing beyond. It is described with the read path below.
+
+The free list's properties are unbounded. The invariants say that every page
+outside the list sits in exactly one live page-map entry of its owner (the
+entries written so far by an allocation, all of them once it is done, and
+those not yet read back by a free) or is the page being read back, that the
+list's FIFO holds the pages of the list once each (pages 0 upwards in order
+while it fills after reset), and that the job, its done pulses, the
+reservation and the free count agree with the harness's open requests. They
+reach into the page map's RAM and the FIFO. Translations may take the port in
+any cycle, and the invariants need nothing of them, because only the job's
+own reads come back to the free list. With the fix of the 0-page free taken
+out of the RTL (a free no longer waits out the cycle the previous one's last
+page comes back), or with the page map granting the job the port while a
+translation reads it, the induction fails.
+
+The context table's page properties are unbounded. Their invariants state
+that the harness's queues of allocations and frees hold the same contexts,
+in the same order, as the table's own pending queues, that a context in the
+allocation queue or about to enter it is in the allocating state, that a
+context holds pages exactly from its allocation until its free comes back,
+and that a free is marked sent only once the context has reached the page
+state. With the table changed to finish a context when its free is sent
+rather than when it comes back, the induction fails.
 
 .. list-table::
    :header-rows: 1
@@ -360,8 +385,9 @@ the depth of each.
        count equals the list less the pages reserved, and every job gets its
        done
      - 2 contexts, 4 pages, one read client
-     - bounded, 20 cycles with the page map port free of translations, with
-       and without requests for 0 pages, and 16 cycles with free translations
+     - unbounded (3-induction), with the page map port free of
+       translations and with and without requests for 0 pages, and with free
+       translations
    * - admission
      - no two admissions in adjacent cycles, and one allocation request for
        each admission, taken before the next (the context table's proofs
@@ -377,7 +403,7 @@ the depth of each.
      - pages are freed once, only after their allocation, and are back before
        the context ends
      - 4 contexts
-     - bounded, 18 cycles
+     - unbounded (4-induction)
    * - unexpected pool
      - a block is taken only when free, the free map equals the blocks held by
        live entries, an entry takes no more blocks than it reserved, an entry
@@ -395,13 +421,25 @@ the depth of each.
        post committed before it, a post claims an arrival already in the
        pool, and the two are never left waiting for each other
      - 2 contexts, 2 pairs, a shadow pool for the watched key
-     - bounded, 24 cycles
+     - unbounded (6-induction)
    * - pair state
      - every posted pair is reported done once, only when its receive is done
        and no send is owed, and within ``4 * N_SLOTS + 4`` cycles of finishing,
        and a retry is taken only for a pair not yet reported
      - 2 contexts, 2 pairs
      - unbounded (PDR)
+   * - read IDs
+     - a read ID is taken only when free, goes out on AR only while the
+       issuer holds it and no burst of it is outstanding, and comes back
+       from the R path only after its last beat, real or synthetic
+     - shipped sizes, readers left free
+     - unbounded (2-induction)
+   * - read path
+     - each client's lines leave its reader in request order, with ``last``
+       on the final line of each request and the data of their own line
+       unless flagged as failed (the ID properties are checked here too)
+     - 2 read IDs, 2 buffer blocks, 16-bit lines, 2 contexts
+     - bounded, 19 cycles
 
 A task that fails with a counterexample would be listed in
 ``dv/formal/sby/known_failures.txt`` with its reason. ``make formal`` counts
@@ -436,13 +474,74 @@ The checker assertions are ``free_done_each`` in the free list,
 
 The match pipeline's harness watches one key, picked by free values in the
 first cycle, and stands in for the pool for that key, so an admission is seen
-by a lookup in its own cycle as the pool forwards it. With the stage 1
-forwarding of the posted-receive valid bit removed from a copy of the RTL, the
-proof fails at step 4. Kills are left out of this harness.
+by a lookup in its own cycle as the pool forwards it. Its invariants say that
+the watched post writes the watched slot of the posted-receive table once and
+sets the slot's valid bit a cycle later, that the post waits only while both
+are in place, and that the shadow pool answers a watched lookup with every
+entry admitted before it. With the stage 1 forwarding of the posted-receive
+valid bit removed from a copy of the RTL, the base case fails at step 4.
+Kills are left out of this harness.
 
-Not yet proved is the order of each client's data through the read reorder
-buffer (the R path and the buffer readers, ``erm_dma_rd_resp`` and
-``erm_dma_rob_rd``).
+The read path harness wires the request intake, the AR issuer, the R path,
+the reorder buffer and the three readers as the DMA engine does, and plays
+the three clients and host memory around them. Memory accepts an AR whenever
+it likes and returns the beats of any outstanding burst in any order across
+IDs, interleaved and held under backpressure, and in order within an ID. A
+beat's data is the low bits of its line address, so every line that leaves a
+reader tells where it came from. Requests have any address and 1 to 16 lines
+that fit the client's share of the buffer, contexts abort at any time, beats
+may carry SLVERR or DECERR, and the readers' outputs and the path queues see
+any backpressure. Each client's grants go into a shadow queue, and a line
+that leaves a reader must be the next line of the oldest unfinished request.
+Lines of failed or synthetic bursts are flagged and carry no data worth
+comparing, so only their position and ``last`` are checked. The shadow
+queue holds 8 requests per client, and the harness keeps each client below
+that. The design never gets there at these sizes, because a granted request
+holds at least one of the 2 blocks until its last line leaves and each intake
+queue holds 2.
+
+The sizes keep the shapes that matter: bursts are still cut at a 32-line
+page, a request may span both blocks, and the readers keep their windows of
+2, 4 and 8 lines. With 2 IDs and 2 blocks, the cover job reaches the reuse of
+an ID at cycle 12, the reuse of a block at cycle 17, interleaved beats of two
+bursts at cycle 11, a synthetic burst at cycle 7, and a finished request of
+several lines for each client by cycle 18, all inside the proof's depth.
+
+The order proof is bounded. PDR did not converge within five minutes, and
+the time of each further cycle of BMC grows about threefold beyond cycle 16,
+so 19 cycles is what CI allows. An induction would need invariants over every
+line on its way through the R path, the buffer and the readers' windows,
+which are not written yet. The depth therefore shows the first reuse of every
+resource under any interleaving, and nothing about longer traces, for example
+full request queues or a second wrap of the block queues under load. Those
+are left to the simulation checkers below.
+
+The ID properties have a proof of their own that closes. Its harness keeps
+the AR issuer and the R path and leaves the readers free: items of any size
+arrive whenever they like, blocks come back in the order each reader got
+them, and the host-packet reader takes the buffer banks at random, so the
+proof holds for any reader behaviour. Memory is played as in the read path
+harness. The strengthening invariant counts, for every ID, the last beats
+still to come: in the AR register, as a burst on the bus, as a synthetic
+burst, in the two R stages and among the hold queue's tags. The count is one
+for an ID in use and zero otherwise, the issuer's free map is the complement
+of the IDs in use, and the R path never commits more beats than the hold
+queue holds, so none is lost. With these, 2-induction closes at the shipped
+sizes (32 IDs, 1,024-line buffer) in under a minute. The invariant reads the
+R path's internal registers, including a copy of its beat tag, so a change to
+that tag must be copied into the harness. With the R path changed to give an
+ID back at an earlier beat, the induction fails and the task does not pass.
+
+The DMA checker asserts the same properties in every simulation. For each
+client it keeps the grants in order and the R beats by line address
+(``a_read_requested``, ``a_read_last``, ``a_read_data``), and it tracks each
+read ID from issue to release (``a_id_taken_free``, ``a_ar_id_held``,
+``a_id_release_drained``, next to the bus-side ``a_ar_id_free``). Run by
+hand on copies of the RTL, ``tb_dma`` fails on these assertions when the
+reader's window halves are swapped, when ``last`` is taken from the block-end
+flag, or when the R path gives an ID back before the last beat. Because beats
+are kept by line address, the check assumes that one client does not read a
+line twice, with different contents, while both reads are in flight.
 
 Results
 -------
@@ -459,7 +558,8 @@ key) and were not run again after them.
 =================================== ================= ===============================================
 Check                               Target            Result
 =================================== ================= ===============================================
-18 proofs and 12 cover jobs         ``make formal``   all pass
+20 proofs and 14 cover jobs         ``make formal``   all pass, 176 s of wall time at two solver
+                                                      processes (``--jobs 2 --sby-jobs 1``)
 11 assertion simulations            ``make formal``   all pass
 30 planted faults                   ``make mutants``  29 killed, 1 proved equivalent, before the last
                                                       RTL changes, see below
