@@ -745,3 +745,10 @@ ONLY='top/random_'``) all passed on the tree after the merge, in 5 to 655
 seconds each under the same load. Between them they reset one engine alone
 (HPC and AI), reset every engine, answered bursts with errors and held 64
 live collectives on an engine, on both builds.
+
+After a further merge, which brought the DMA checker's assertion that each
+client's lines leave the reorder buffer with their own data, seeds 2, 5, 10,
+101, 104 and 108 were run again. Seed 2 now fails on that assertion
+(``a_read_data``, twice, shortly after read bursts answered with SLVERR and
+DECERR), although every check at the ports passes. It is listed as a known
+issue until the design or the assertion is corrected. The other five passed.
