@@ -747,8 +747,10 @@ seconds each under the same load. Between them they reset one engine alone
 live collectives on an engine, on both builds.
 
 After a further merge, which brought the DMA checker's assertion that each
-client's lines leave the reorder buffer with their own data, seeds 2, 5, 10,
-101, 104 and 108 were run again. Seed 2 now fails on that assertion
+client's lines leave the reorder buffer with their own data, the eleven listed
+seeds that draw error responses or a reset of one engine (2, 4, 5, 6, 10, 101,
+102, 104, 107, 108 and 110) were run again. Seed 2 now fails on that assertion
 (``a_read_data``, twice, shortly after read bursts answered with SLVERR and
 DECERR), although every check at the ports passes. It is listed as a known
-issue until the design or the assertion is corrected. The other five passed.
+issue until the design or the assertion is corrected. The other ten passed,
+and the remaining nine listed seeds were not run again after this merge.
