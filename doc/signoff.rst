@@ -715,3 +715,106 @@ and 5 do in the simulator, and ``exclusions.txt`` waives it with that reason.
 Of the three top-level runs, ``bandwidth`` and ``reconfig`` are known issues
 of the test list, which the target accepts. None of the three was run in
 Verilator on this landing.
+
+Random regression
+-----------------
+
+The random test (``random_N``, described in the test guide under Random
+scenarios) is the testbench's widest net. Each seed draws one whole scenario
+and checks every completion, result byte and data packet against the
+reference model. Twenty seeds run in ``make test`` (``random_1`` to
+``random_10`` on the HPC build, ``random_101`` to ``random_110`` on the AI
+build), and ``make regress SEEDS=N FIRST_SEED=S BUILD=hpc|ai JOBS=2`` runs any
+number of further seeds outside CI. A seed that fails is rerun alone with the
+same command, and ``+reset=0|1|2`` or ``+axi_errors`` force the reset or the
+error part of its scenario.
+
+Test plan
+~~~~~~~~~
+
+The table gives what the scenarios must reach and how they draw it.
+
+============================== ===============================================================
+Requirement                    How a scenario draws it
+============================== ===============================================================
+communicator sizes             1 to 8 engines (the seed's engine count is N mod 8 + 1), split
+                               into up to three groups, each with one to three communicators
+                               over random subsets in random rank order
+large rank counts              engine 0 against the peer model, p up to 4,096, with
+                               2\ :sup:`k` − 1, 2\ :sup:`k` and 2\ :sup:`k` + 1 favoured and
+                               rank 0, 1, p − 1 or any other
+datatypes and operations       every pair the build supports, flush to zero on or off, and
+                               moderate, arbitrary or special inputs (NaN with payloads,
+                               infinities, subnormals, MINLOC/MAXLOC ties)
+lengths and buffers            one element to 1 MiB, source and destination at any byte
+                               offset, in place now and then
+communicator settings          chunks of 1 to 16 KiB, windows of 2 to 32, quotas of 0 to 64,
+                               halving-doubling thresholds from 0 to never, changed by commits
+concurrency                    three rings of random weight per engine, four completion
+                               queues with random moderation, queues held back until full,
+                               floods up to 64 live collectives per engine, commits and
+                               destroys among the collectives
+backpressure                   stalls on every ready and valid of AXI4, AXI4-Lite, TX and RX,
+                               extra TX stalls and RX gaps per engine
+transport                      20 to 400 cycles, up to 200 more per packet in half the
+                               scenarios, packets of different connections interleaved
+host memory                    read latency, jitter, reordering and beat interleaving, write
+                               latency, and in a quarter of the scenarios SLVERR or DECERR on
+                               0.1 to 3% of buffer bursts with ``HOST_ERROR`` completions and
+                               the error registers checked
+reset                          in two scenarios in ten a reset of every engine, in two a reset
+                               of one engine alone, each in the middle of a collective, then a
+                               register access presented as reset ends
+============================== ===============================================================
+
+Not drawn by the scenarios are error responses to ring fetches and completion
+entries, whose effects the directed tests ``axi_err_fetch`` and
+``axi_err_cpl`` check, and malformed packets beyond the one unknown type of
+the drop-counter phase.
+
+Random regression results
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make regress`` ran the seeds below, one job per build at a time, on the
+tree of this landing before its last merge (which brought the DMA hold queue
+and the two-port RAM tiling). The machine carried a load average of about 40
+on 8 cores, and a seed took 11 to 605 seconds. The runs were stopped at the
+seeds shown when the time set aside for them was used up.
+
+===== ============== ====== ====== ======
+Build Seeds          Passed Failed Listed
+===== ============== ====== ====== ======
+HPC   11 to 38           28      0      0
+AI    111 to 135         25      0      0
+===== ============== ====== ====== ======
+
+Over these 53 seeds, 17 scenarios had error responses (148 failed bursts in
+all), 11 reset one engine alone and 9 reset every engine, 14 reached 64 live
+collectives on an engine, the peer model ran up to p = 4,096, and one
+collective was over 600 KB. No failure was found, so no random seed is listed
+as a known issue.
+
+On the tree after the merge, seed 5 of ``make test`` then hung. A flood of 63
+collectives with error responses sent more abort packets for collectives that
+the partners had not admitted yet than their eight early-abort records hold.
+The partners admitted those collectives without the record, and they could
+only end by the watchdog, whose default of about a million cycles is past the
+scenario's limit. That is the behaviour the interface specification gives
+under Early aborts, so the testbench was at fault. Scenarios with error
+responses now set the watchdog to 200,000 cycles and allow ``ABORT_WATCHDOG``
+on the partners of a failed rank.
+
+With that change the twenty seeds of ``make test`` (``make test
+ONLY='top/random_'``) all passed on the tree after the merge, in 5 to 655
+seconds each under the same load. Between them they reset one engine alone
+(HPC and AI), reset every engine, answered bursts with errors and held 64
+live collectives on an engine, on both builds.
+
+After a further merge, which brought the DMA checker's assertion that each
+client's lines leave the reorder buffer with their own data, the eleven listed
+seeds that draw error responses or a reset of one engine (2, 4, 5, 6, 10, 101,
+102, 104, 107, 108 and 110) were run again. Seed 2 now fails on that assertion
+(``a_read_data``, twice, shortly after read bursts answered with SLVERR and
+DECERR), although every check at the ports passes. It is listed as a known
+issue until the design or the assertion is corrected. The other ten passed,
+and the remaining nine listed seeds were not run again after this merge.
