@@ -381,26 +381,28 @@ a unit alone misses the clock by the estimate.
 =================================== ============ ============ ===============
 Figure                              HPC build    AI build     Measured by
 =================================== ============ ============ ===============
-cells in the block                  1,012,704    999,852      ``make synth``
-registers in the block              198,217      195,749      ``make synth``
+cells in the block                  1,006,590    999,852      ``make synth``
+registers in the block              198,200      195,749      ``make synth``
 macros in the block                 569          569          ``make synth``
-area in the block (um2)             433,258      431,024      ``make synth``
-estimated setup slack of the block  -2.1 ps      42.8 ps      ``make synth``
+area in the block (um2)             432,658      431,024      ``make synth``
+estimated setup slack of the block  38.4 ps      42.8 ps      ``make synth``
 layout of the whole block           not run      not run
 top-level test on the netlist       pass         pass         ``make gate``
 netlist reset from X                pass         pass         ``make gate``
 =================================== ============ ============ ===============
 
-The HPC block misses the clock by 2.1 ps, so ``make synth`` fails. Four
-paths miss, all from the sequencer's kill arbiter
-(``u_coll_seq/u_abort.u_kill_arb.mask_q[39]``) to ``u_uxp/u_pairs.done``
-(bits 0, 3, 7 and 9). The path spends about 900 ps in the arbiter's pick
+The HPC block first missed the clock by 2.1 ps on four paths from the
+sequencer's kill arbiter (``u_coll_seq/u_abort.u_kill_arb.mask_q[39]``) to
+``u_uxp/u_pairs.done``. The path spent about 900 ps in the arbiter's pick
 inside ``erm_coll_seq`` and the rest in the pair table of ``erm_uxp``, in the
-same cycle, so neither unit alone shows it. In the AI build the worst path of
-the block ends at the same ``u_pairs.done`` flops, from the sequencer's issue
-counters, with 42.8 ps to spare. The sequencer's kill to ``erm_uxp`` has
-since been moved behind a flop, which takes the arbiter off this path.
-Synthesis of the block has not been rerun with that change.
+same cycle, so neither unit alone showed it. The kill now leaves the
+sequencer from a flop, and the HPC figures of the block and of
+``erm_coll_seq`` in these tables come from ``make synth SYNTH_BUILDS=hpc
+SYNTH_TOPS="erm_top erm_coll_seq"`` on that tree, where the block meets the
+clock with 38.4 ps to spare. The AI figures and the other units' HPC figures
+come from the full ``make synth`` run on the tree before that change. In the
+AI build the worst path of the block ends at the same ``u_pairs.done`` flops,
+from the sequencer's issue counters, with 42.8 ps to spare.
 
 Each unit synthesized alone as a top gives the next table. Only the ALU,
 the sequencer and the register block differ between the builds.
@@ -409,7 +411,7 @@ the sequencer and the register block differ between the builds.
 Unit           Cells HPC  Cells AI   Area (um2)  Macros Slack HPC     Slack AI
 ============== ========== ========== =========== ====== ============= =============
 erm_alu        159,144    145,951    21,995      0      12.9 ps       3.8 ps
-erm_coll_seq   146,740    146,489    33,053      52     7.1 ps        3.3 ps
+erm_coll_seq   149,889    146,489    33,241      52     10.7 ps       3.3 ps
 erm_combine    32,898     32,898     6,536       23     34.8 ps       34.8 ps
 erm_comm_table 24,727     24,727     45,981      104    32.4 ps       32.4 ps
 erm_counters   11,093     11,093     12,495      4      208.1 ps      208.1 ps
