@@ -204,7 +204,9 @@ module erm_dma_chk
 
   // Each reader hands out its client's lines in request order. R beats are kept by client and
   // line address, because bursts of different IDs come back in any order, and every line that
-  // leaves a reader without an error flag must carry the data of that line's beat.
+  // leaves a reader without an error flag must carry the data of a beat of that line. Any kept
+  // beat of the line may match, because beats of a burst that ended in an error or of a dropped
+  // request never leave a reader and stay behind under the same key.
   typedef struct {
     line_addr_t line;
     req_lines_t lines;
@@ -260,9 +262,18 @@ module erm_dma_chk
             line_addr_t line;
             longint unsigned key;
             logic found;
+            int match;
             line  = expect_q[c][0].line + LINE_ADDR_W'(expect_pos_q[c]);
             key   = beat_key(c, line);
             found = beat_data_q.exists(key) && beat_data_q[key].size() != 0;
+            match = -1;
+            if (found) begin
+              for (int i = 0; i < beat_data_q[key].size(); i++) begin
+                if (match < 0 && beat_data_q[key][i] == reader_path_data[c]) begin
+                  match = i;
+                end
+              end
+            end
             a_read_last :
             assert (reader_path_last[c] == (expect_pos_q[c] == expect_q[c][0].lines - 1'b1))
             else
@@ -275,10 +286,15 @@ module erm_dma_chk
               );
             if (!reader_path_err[c]) begin
               a_read_data :
-              assert (found && beat_data_q[key][0] == reader_path_data[c])
+              assert (match >= 0)
               else $error("client %0d line 0x%0h out with data of another line", c, line);
             end
-            if (found) begin
+            if (match >= 0) begin
+              beat_data_q[key].delete(match);
+              if (beat_data_q[key].size() == 0) begin
+                beat_data_q.delete(key);
+              end
+            end else if (found) begin
               void'(beat_data_q[key].pop_front());
               if (beat_data_q[key].size() == 0) begin
                 beat_data_q.delete(key);
