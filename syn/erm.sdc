@@ -9,7 +9,7 @@ set output_delay_max 600
 set output_delay_min 0
 set output_load 2.0
 set pool_user_delay_max 450
-set dma_macro_hold_uncertainty 30
+set dma_macro_hold_uncertainty 20
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
@@ -49,12 +49,14 @@ if {[llength $pool_user_ports] > 0} {
 }
 
 # Every macro input has a 50 ps hold time, more than a flop's clock-to-output at the fast
-# corner, so each flop feeding a macro pin of erm_dma gets hold buffers. After routing the
-# reorder buffer's write data still missed hold by 5.7 ps, because routing moves these short
-# paths after the last hold repair. The DMA macros' clock pins carry 20 ps more hold
-# uncertainty, so that repair leaves room for routing. A unit-wide hold margin padded every
-# short path of erm_dma instead and ran the layout out of buffers and memory.
-set dma_macros [get_cells -quiet -filter "ref_name =~ fake*" {u_rob.* u_rd_resp.* u_hostwr.* u_wb.*}]
+# corner, so each flop that feeds a macro of erm_dma gets hold buffers. After routing, the
+# reorder buffer's write data from the R path still missed hold by 5.7 ps, because routing
+# moves these short paths after the last hold repair. The macros written from the R path
+# (the reorder buffer and the hold queue) carry 10 ps more hold uncertainty at their clock
+# pins, so that repair leaves room for routing. Every other path keeps 10 ps, because the
+# unit's hold repair is already close to its buffer limit (see Layout settings in the
+# physical design document).
+set dma_macros [get_cells -quiet -filter "ref_name =~ fake*" {u_rob.* u_rd_resp.*}]
 if {[llength [get_ports -quiet dma_tx_beat_valid]] > 0 && [llength $dma_macros] > 0} {
   set_clock_uncertainty -hold $dma_macro_hold_uncertainty \
       [get_pins -of_objects $dma_macros -filter "direction == input && is_clock"]
