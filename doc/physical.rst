@@ -182,8 +182,14 @@ the sizes below.
      - fakeregfile_32x46
      - 23 x 1
      - 23
+   * - read hold queue
+     - 1R1W
+     - 8 x 1,024
+     - fakeregfile_32x46
+     - 23 x 1
+     - 23
 
-That is 386 macros when every unit is synthesized alone. In the whole block
+That is 409 macros when every unit is synthesized alone. In the whole block
 six of the command staging macros go, because no unit reads the command bits
 they hold. Every other array is 4,096 bits or less and stays in flops.
 
@@ -205,6 +211,7 @@ clock ``clk``                   2,500 ps (400 MHz)
 clock uncertainty               50 ps setup, 10 ps hold
 input delay, data inputs        600 ps max, 60 ps min, on ``clk_io``
 output delay, all outputs       600 ps max, 0 ps min, on ``clk_io``
+``erm_dma`` macro clock pins    30 ps hold uncertainty
 input drive                     ``BUFx2_ASAP7_75t_R``
 output load                     2 fF
 =============================== =====================================
@@ -307,15 +314,38 @@ Layout settings
 ~~~~~~~~~~~~~~~
 
 Every unit is laid out with a 2 um halo around each macro, a core
-utilization of 45% and hold repair aiming at zero slack. For the hold miss in
-``erm_dma`` we tried a hold margin of 20 ps (``HOLD_SLACK_MARGIN``) twice.
-Repair after the clock tree reached its limit of 58,733 hold buffers with
--177.5 ps left, mostly at the first flops behind ``m_axi_rdata`` and at the
-write data of the host write buffer's macros. Repair after global routing
-started from -211.3 ps at ``dma_scr_wr`` and had reached -80.7 ps when the
-machine ran out of memory. The first attempt had also been stopped by the
-machine's memory, in the clock tree step. Neither reached detailed routing,
-so the margin was taken out again and the hold miss stands.
+utilization of 45% and hold repair aiming at zero slack.
+
+Hold repair in ``erm_dma`` runs close to its buffer limit, and most of that
+work is at the ports. ``clk_io`` takes one latency for both corners, from the
+earliest clock pin at the fast corner to the latest at the slow one (248 ps to
+533 ps after the clock tree of ``erm_dma``). At the slow corner an input's
+hold check therefore launches at 248 ps while the capturing flop's clock comes
+at about 520 ps, and at the fast corner an output's check captures at 533 ps.
+For example, after repair at the clock tree ``m_axi_rdata[288]`` to
+``u_rd_resp.r_data_q1[288]`` still missed hold by 176.6 ps at the slow corner,
+and ``u_wr.u_w_reg.main_data_q[536]`` to ``m_axi_wdata[536]`` by 83.6 ps at
+the fast corner. The ports of ``erm_dma`` carry about 3,900 input and 4,600
+output bits, most of them line data (``m_axi_rdata``, ``scr_dma_rd_data``,
+``cmb_dma_hostwr``, ``m_axi_wdata``, ``dma_scr_wr``, ``dma_tx_beat``) that
+meets a flop or a macro within a gate or two, and each of these bits gets
+buffers for the false miss. The port minimum delays are not the cause, and
+raising them would hide real misses at the fast corner, so they stay. Giving
+``clk_io`` its own latency at each corner would remove the false miss at every
+unit's ports.
+
+The reorder buffer's write data missed hold after routing by 5.7 ps at the
+fast corner, from ``u_rd_resp`` ``w_data_q2[820]``. A hold margin of 20 ps for
+the whole unit (``HOLD_SLACK_MARGIN``) was tried twice. Repair after the clock
+tree reached its limit of 58,733 hold buffers with -177.5 ps left, at the same
+ports, and repair after global routing ran out of the machine's memory. Next,
+20 ps more hold uncertainty at the clock pins of every ``erm_dma`` macro
+(10,464 endpoints missing hold before repair, -212.6 ps worst at the write
+data of the write-back buffer, which ``scr_dma_rd_data`` writes directly)
+stopped repair after the clock tree at its limit of 65,790 buffers, with
+-176.6 ps left at ``m_axi_rdata``, and that run was stopped. The constraint
+file now adds 10 ps of hold uncertainty only at the macros that the R path
+writes, the reorder buffer and the hold queue.
 
 Register-file pins
 ~~~~~~~~~~~~~~~~~~
@@ -374,11 +404,12 @@ by the estimate runs from the sequencer's context state through the kill to
 2.0 ps (948,182 cells), on a path in the ALU's FP64 adder from
 ``small_aligned_q2`` to ``sum_q3``.
 
-On the current tree synthesis of the block stops in both builds, and so does
-synthesis of ``erm_dma`` alone. The DMA engine's hold queue in the read
-response path (``u_rd_resp.u_hold``, an ``erm_fifo``) holds 8,448 bits, over
-the 4,096 bits that an array may keep in flops, and it is not behind a RAM
-wrapper. The AI build's block was last synthesized before today's changes.
+The DMA engine's hold queue in the read response path
+(``u_rd_resp.u_hold``) held 8,448 bits of flops, over the 4,096 bits that an
+array may keep, so synthesis of the block and of ``erm_dma`` alone stopped.
+Its lines now sit in a register file behind ``erm_ram_1r1w``, and the block
+has not been synthesized since. The AI build's block was last synthesized
+before today's changes.
 
 Each unit synthesized alone as a top gives the next table. Only the ALU,
 the sequencer and the register block differ between the builds. A star marks
@@ -394,7 +425,7 @@ erm_combine    32,898     32,898     6,536       34.8 ps       34.8 ps
 erm_comm_table 23,980     23,980     39,999      12.0 ps       12.0 ps
 erm_counters   11,093     11,093     12,495      208.1 ps      208.1 ps
 erm_cq_writer  15,024 *   15,024 *   2,167 *     20.0 ps *     20.0 ps *
-erm_dma        stops *    stops *
+erm_dma        267,392 *  267,392 *  90,873 *    18.3 ps *     18.3 ps *
 erm_pkt_rx     31,605     31,605     4,645       66.3 ps       66.3 ps
 erm_pkt_tx     32,686 *   32,686 *   4,867 *     88.8 ps *     88.8 ps *
 erm_regs       17,801 *   17,789 *   2,820 *     392.1 ps *    537.6 ps *
@@ -404,10 +435,11 @@ erm_uxp        216,403 *  216,403 *  82,576 *    54.6 ps *     54.6 ps *
 erm_watchdog   7,136      7,136      1,225       137.4 ps      137.4 ps
 ============== ========== ========== =========== ============= =============
 
-Every unit that synthesizes meets the clock by the estimate. The AI figures
-of ``erm_alu`` and ``erm_coll_seq`` come from the tree before the DMA
-engine's request drop, and those of units that do not differ between the
-builds are the HPC figures.
+Every unit meets the clock by the estimate. The ``erm_dma`` figures come from
+the synthesis step of ``make pnr PNR_UNITS=erm_dma``, which runs the same
+synthesis as ``make synth``. The AI figures of ``erm_alu`` and
+``erm_coll_seq`` come from the tree before the DMA engine's request drop, and
+those of units that do not differ between the builds are the HPC figures.
 
 Netlist tests
 ~~~~~~~~~~~~~

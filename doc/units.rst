@@ -185,6 +185,13 @@ the payload without sending the packet. ``dma_tx_beat`` carries ``err`` on
 every beat of such a payload. The send still pulses ``tx_uxp_send_done``,
 possibly ahead of the done of a packet still on the stream.
 
+Read data. Each R beat reaches its reorder-buffer line two cycles after it
+arrives. When a payload read takes the bank in that cycle, the beat waits in
+an eight-line hold queue, and ``m_axi_rready`` falls before that queue can
+fill. The queue keeps its lines in a two-port RAM (``erm_ram_1r1w``) and
+reads the oldest two ahead into flops, so a waiting beat still goes to the
+buffer in the first cycle its bank is free.
+
 Host payloads. The first beat of a payload is offered only once all of its
 beats are in the reorder buffer, and from then on the DMA engine offers one
 beat every cycle until the last, whatever the interleaving of read data on
