@@ -217,7 +217,7 @@ clock ``clk``                   2,500 ps (400 MHz)
 clock uncertainty               50 ps setup, 10 ps hold
 input delay, data inputs        600 ps max, 60 ps min, on ``clk_io``
 output delay, all outputs       600 ps max, 0 ps min, on ``clk_io``
-``erm_dma`` macro clock pins    30 ps hold uncertainty
+``erm_dma`` R-path macros       20 ps hold uncertainty at clock pins
 input drive                     ``BUFx2_ASAP7_75t_R``
 output load                     2 fF
 =============================== =====================================
