@@ -322,23 +322,23 @@ Layout settings
 Every unit is laid out with a 2 um halo around each macro, a core
 utilization of 45% and hold repair aiming at zero slack.
 
-Hold repair in ``erm_dma`` runs close to its buffer limit, and most of that
-work is at the ports. ``clk_io`` takes one latency for both corners, from the
-earliest clock pin at the fast corner to the latest at the slow one (248 ps to
-533 ps after the clock tree of ``erm_dma``). At the slow corner an input's
-hold check therefore launches at 248 ps while the capturing flop's clock comes
-at about 520 ps, and at the fast corner an output's check captures at 533 ps.
-For example, after repair at the clock tree ``m_axi_rdata[288]`` to
-``u_rd_resp.r_data_q1[288]`` still missed hold by 176.6 ps at the slow corner,
-and ``u_wr.u_w_reg.main_data_q[536]`` to ``m_axi_wdata[536]`` by 83.6 ps at
-the fast corner. The ports of ``erm_dma`` carry about 3,900 input and 4,600
-output bits, most of them line data (``m_axi_rdata``, ``scr_dma_rd_data``,
-``cmb_dma_hostwr``, ``m_axi_wdata``, ``dma_scr_wr``, ``dma_tx_beat``) that
-meets a flop or a macro within a gate or two, and each of these bits gets
-buffers for the false miss. The port minimum delays are not the cause, and
-raising them would hide real misses at the fast corner, so they stay. Giving
-``clk_io`` its own latency at each corner would remove the false miss at every
-unit's ports.
+In ``make pnr PNR_UNITS=erm_dma`` hold repair runs close to its buffer limit,
+and most of that work is at the ports. ``clk_io`` takes one latency for both
+corners, from the earliest clock pin at the fast corner to the latest at the
+slow one (248 ps to 533 ps after the clock tree of ``erm_dma``). At the slow
+corner an input's hold check therefore launches at 248 ps while the capturing
+flop's clock comes at about 520 ps, and at the fast corner an output's check
+captures at 533 ps. For example, after repair at the clock tree
+``m_axi_rdata[288]`` to ``u_rd_resp.r_data_q1[288]`` still missed hold by
+176.6 ps at the slow corner, and ``u_wr.u_w_reg.main_data_q[536]`` to
+``m_axi_wdata[536]`` by 83.6 ps at the fast corner. The ports of ``erm_dma``
+carry about 3,900 input and 4,600 output bits, most of them line data
+(``m_axi_rdata``, ``scr_dma_rd_data``, ``cmb_dma_hostwr``, ``m_axi_wdata``,
+``dma_scr_wr``, ``dma_tx_beat``) that meets a flop or a macro within a gate or
+two, and each of these bits gets buffers for the false miss. The port minimum
+delays are not the cause, and raising them would hide real misses at the fast
+corner, so they stay. Giving ``clk_io`` its own latency at each corner would
+remove the false miss at every unit's ports.
 
 The reorder buffer's write data missed hold after routing by 5.7 ps at the
 fast corner, from ``u_rd_resp`` ``w_data_q2[820]``. A hold margin of 20 ps for
