@@ -351,7 +351,11 @@ data of the write-back buffer, which ``scr_dma_rd_data`` writes directly)
 stopped repair after the clock tree at its limit of 65,790 buffers, with
 -176.6 ps left at ``m_axi_rdata``, and that run was stopped. The constraint
 file now adds 10 ps of hold uncertainty only at the macros that the R path
-writes, the reorder buffer and the hold queue.
+writes, the reorder buffer and the hold queue. With that, repair after the
+clock tree again stopped at its limit (65,218 buffers, -135.2 ps left at
+``m_axi_rdata``), but repair after global routing cleared every hold miss with
+7,319 more buffers, and the routed layout meets hold at both corners (see
+Layout below).
 
 Register-file pins
 ~~~~~~~~~~~~~~~~~~
@@ -500,7 +504,7 @@ erm_alu         189,626  0      50,662      184.2 ps     17.4 ps     0      prov
 erm_combine     56,648   23     16,545      180.3 ps     8.0 ps      0      proved
 erm_counters    14,912   4      29,490      777.0 ps     24.7 ps     0      proved
 erm_cq_writer   19,780   0      5,336       690.8 ps     16.0 ps     0      proved
-erm_dma         375,760  57     194,449     45.6 ps      -5.7 ps     0      proved
+erm_dma         398,762  80     209,251     178.3 ps     2.5 ps      0      not run
 erm_pkt_rx      44,905   0      11,152      847.7 ps     10.9 ps     0      proved
 erm_pkt_tx      45,028   0      11,559      767.8 ps     15.1 ps     0      proved
 erm_regs        28,717   0      6,567       969.6 ps     13.3 ps     0      proved
@@ -513,9 +517,14 @@ erm_uxp         not run  120    not run     -50.6 ps *   0.2 ps *    13,852 not 
 =============== ======== ====== =========== ============ =========== ====== ============
 
 Ten units pass. The table comes from the tree before the kill changes in
-``erm_uxp`` and the input-to-output budgets above. A star marks a slack after
-global routing, because those three layouts stopped before their final
-timing. Their router left DRC violations, nearly all of them within 5 um of a
+``erm_uxp`` and the input-to-output budgets above, except for ``erm_dma``,
+which comes from the current tree with its hold queue in a register file and
+the constraints under Layout settings. ``erm_dma`` is routed with no DRC
+violation and meets setup and hold at both corners (worst hold 2.5 ps at the
+fast corner, from ``u_tx_path.u_out.main_data_q[139]`` to
+``dma_tx_beat[139]``), but its equivalence check did not finish, so it is not
+counted as passing. A star marks a slack after global routing, because the
+last three layouts stopped before their final timing. Their router left DRC violations, nearly all of them within 5 um of a
 macro edge, at the pins of ``fakeregfile_128x64`` (see Register-file pins).
 The router finished ``erm_coll_seq`` and ``erm_uxp`` with the violations, and
 extraction then refused the shorts. ``erm_comm_table`` stopped in detailed
@@ -525,15 +534,12 @@ The failing paths are these.
 ============== ======================= ======================================= ======= ========
 Unit           Start                   End                                     Corner  Slack
 ============== ======================= ======================================= ======= ========
-erm_dma        ``u_rd_resp``           ``u_rob`` bank 0, row 0, column 3        fast    -5.7 ps
-               ``w_data_q2[820]``      macro, write data (hold)
 erm_uxp        ``seq_uxp_kill_ctx[5]`` ``uxp_rx_beat_ready`` (setup, after     slow    -50.6 ps
                                        global routing)
 ============== ======================= ======================================= ======= ========
 
 The ``erm_uxp`` path runs straight from an input to an output, so it has
-1,300 ps between the two port budgets. The ``erm_dma`` path is a hold miss
-at the 50 ps hold time of the macro's write data pins.
+1,300 ps between the two port budgets.
 
 A later run of ``erm_uxp`` with the first kill change (the steering compare)
 and the wider halo no longer missed on ``uxp_rx_beat_ready``. Its worst path
@@ -541,8 +547,8 @@ after the clock tree was -19.3 ps and after global routing -15.2 ps, from
 ``u_pool.filling_q[62]`` to ``uxp_comm_user_comm[0]``, before the later due
 time of the user events gave those outputs 150 ps more. The machine ran out
 of memory in its third pass of detailed routing. ``erm_uxp`` with both kill
-changes and ``erm_dma`` without a margin have not been laid out since, and
-the AI build's ALU, sequencer and register block have not been laid out.
+changes has not been laid out since, and the AI build's ALU, sequencer and
+register block have not been laid out.
 
 On 8 threads ``erm_coll_seq``, ``erm_uxp`` and ``erm_dma`` took 21 minutes
 of synthesis, layout and equivalence together, and the other eleven units
@@ -553,6 +559,6 @@ and three layouts of 3 to 5 GB were stopped when the machine ran out of
 memory.
 
 ``make pnr`` proves the routed netlist of every finished layout equal to its
-RTL. In the table that is eleven units, the ten that pass and ``erm_dma``.
-The three units with router faults and the later runs of ``erm_uxp`` and
-``erm_dma`` did not reach that step.
+RTL. In the table that is the ten units that pass. The three units with
+router faults and the later run of ``erm_uxp`` did not reach that step, and
+the check of the current ``erm_dma`` was stopped before it finished.
