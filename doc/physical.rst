@@ -504,7 +504,7 @@ erm_alu         189,626  0      50,662      184.2 ps     17.4 ps     0      prov
 erm_combine     56,648   23     16,545      180.3 ps     8.0 ps      0      proved
 erm_counters    14,912   4      29,490      777.0 ps     24.7 ps     0      proved
 erm_cq_writer   19,780   0      5,336       690.8 ps     16.0 ps     0      proved
-erm_dma         398,762  80     209,251     178.3 ps     2.5 ps      0      not run
+erm_dma         398,762  80     209,251     178.3 ps     2.5 ps      0      proved
 erm_pkt_rx      44,905   0      11,152      847.7 ps     10.9 ps     0      proved
 erm_pkt_tx      45,028   0      11,559      767.8 ps     15.1 ps     0      proved
 erm_regs        28,717   0      6,567       969.6 ps     13.3 ps     0      proved
@@ -516,14 +516,12 @@ erm_coll_seq    not run  30     not run     38.1 ps *    10.3 ps *   1,277  not 
 erm_uxp         not run  120    not run     -50.6 ps *   0.2 ps *    13,852 not run
 =============== ======== ====== =========== ============ =========== ====== ============
 
-Ten units pass. The table comes from the tree before the kill changes in
+Eleven units pass. The table comes from the tree before the kill changes in
 ``erm_uxp`` and the input-to-output budgets above, except for ``erm_dma``,
 which comes from the current tree with its hold queue in a register file and
-the constraints under Layout settings. ``erm_dma`` is routed with no DRC
-violation and meets setup and hold at both corners (worst hold 2.5 ps at the
-fast corner, from ``u_tx_path.u_out.main_data_q[139]`` to
-``dma_tx_beat[139]``), but its equivalence check did not finish, so it is not
-counted as passing. A star marks a slack after global routing, because the
+the constraints under Layout settings. Its worst hold path runs from
+``u_tx_path.u_out.main_data_q[139]`` to ``dma_tx_beat[139]`` at the fast
+corner. A star marks a slack after global routing, because the
 last three layouts stopped before their final timing. Their router left DRC violations, nearly all of them within 5 um of a
 macro edge, at the pins of ``fakeregfile_128x64`` (see Register-file pins).
 The router finished ``erm_coll_seq`` and ``erm_uxp`` with the violations, and
@@ -559,6 +557,5 @@ and three layouts of 3 to 5 GB were stopped when the machine ran out of
 memory.
 
 ``make pnr`` proves the routed netlist of every finished layout equal to its
-RTL. In the table that is the ten units that pass. The three units with
-router faults and the later run of ``erm_uxp`` did not reach that step, and
-the check of the current ``erm_dma`` was stopped before it finished.
+RTL. In the table that is the eleven units that pass. The three units with
+router faults and the later run of ``erm_uxp`` did not reach that step.
