@@ -51,44 +51,69 @@ Registers                2       1        1
 Total                   30      15       15
 ==================== ===== ======= ========
 
-Each row names the test that must catch it, a unit test for now and a
-top-level test later. A test added for a survivor follows the first one after
-a comma.
+Each row names the tests that catch it, and only those run. Where several
+tests catch a row, the table names the shortest, so a unit test comes before a
+top-level one. A test written for a survivor takes the place of the tests that
+missed it.
 
 Running them
 ~~~~~~~~~~~~
 
-``make mutants`` runs every row with ``dv/mutants/run.py``. The runner copies
-``rtl/``, ``dv/`` and ``include/`` into the row's folder, plants the fault,
-and runs the row's tests there in order with the same simulator command as
-``make test``, stopping at the first test that fails. Each test is also run
-once on an unmodified copy, and a test that fails there makes its rows fail
-too. These clean runs go in a pool of their own, so a row starts as soon as
-its first test has passed clean and waits for the others only when it reaches
-them or ends. A mutated run may take two minutes, or ten times its test's
-clean run where that is longer. A fault that stalls a test leaves it to its
-own cycle watchdog, which may stand at several times the test's length, and a
-loaded machine must not turn that into a time-out. A row is judged as follows.
+``make mutants`` runs every row with ``dv/mutants/run.py`` and runs in CI
+after the proofs. The runner copies ``rtl/``, ``dv/`` and ``include/`` into
+the row's folder, plants the fault and runs the row's tests there in order,
+with the same simulator command as ``make test``. It stops at the first test
+that fails, and only then compiles the copy on its own to tell a build error
+from a kill. Each test also runs once on an unmodified copy, and a test that
+fails there makes its rows fail too.
 
-=========== ======================================================================
-Result      Meaning
-=========== ======================================================================
-killed      a test failed, through a check, an assertion or its own cycle watchdog
-survived    every test passed
-equivalent  it survived and its job in ``dv/mutants/equivalent.txt`` proved it equal
-waived      it survived and ``dv/mutants/waivers.txt`` gives the reason
-build error the fault does not compile, so the row must leave the table
-timeout     the wall-clock limit was reached, which is not a kill
-line gone   the old text is no longer in the file
-=========== ======================================================================
+Clean and mutated runs share ``MUTANT_JOBS`` simulation slots, by default one
+for each core. The slots go first to rows with an equivalence job, whose proof
+can start only after the row's test, then to top-level runs and last to unit
+runs. A mutated run does not wait for its clean run. It may take ten times
+the clean run, and at least two minutes, and until the clean run is in,
+twenty minutes. A fault that stalls a test leaves it to the testbench's own cycle
+watchdog, which may stand at several times the test's length, and a loaded
+machine must not turn that into a time-out.
+
+RTL changes move the drawn lines. The runner plants the fault on the line that
+holds the old text, and where the file holds that text more than once, on the
+copy whose neighbouring lines match those of the line as drawn (read from the
+commit that added the row), then on the one nearest the recorded number. The
+result notes the line it used. A row is judged as follows.
+
+==================== ===============================================================
+Result               Meaning
+==================== ===============================================================
+killed               a test failed, through a check, an assertion or its own cycle
+                     watchdog
+survived             every test passed
+equivalent           it survived and its job in ``dv/mutants/equivalent.txt`` proved
+                     it equal
+waived               it survived and ``dv/mutants/waivers.txt`` gives the reason
+build error          the fault does not compile, so the row must leave the table
+timeout              the wall-clock limit was reached, which is not a kill
+unparsed             a run exited without error but printed no end line (``TEST name
+                     PASS`` at the top level, a line led by the testbench's name in a
+                     unit test)
+crash                the simulator ended with an exit code other than 0 or 1
+line gone            the old text is no longer in the file
+test fails unmutated a named test fails on the unmodified copy
+no such test         a named test is in no test list
+no log               the row's folder holds no log
+==================== ===============================================================
 
 The target fails unless every row is killed, equivalent or waived, and at
-most two rows may be waived. An equivalence job runs ``eqy`` in the row's
-folder with ``gold/`` as the repository's RTL and ``rtl/`` as the mutated
-copy. Where a fault changes an output only while its valid is low, the job
-can compare a wrapper that shows the output only while its valid is high, as
-the consumer reads it, and keep the register and its valid out of the matched
-cut points (``nomatch``) so that the two are proved together.
+most two rows may be waived. It also fails without a table, and on a waiver or
+equivalence job for a row that is not in the table. An equivalence job runs
+``eqy`` in the row's folder with ``gold/`` as the repository's RTL and
+``rtl/`` as the mutated copy. Matching only registers and ports (``nodefault``
+in the match section) keeps the partitions few, and the registers stay cut
+points, so each partition is a small combinational check. Where a fault
+changes an output only while its valid is low, the job can compare a wrapper
+that shows the output only while its valid is high, as the consumer reads it,
+and keep the register and its valid out of the matched cut points
+(``nomatch``) so that the two are proved together.
 
 Coverage
 --------
@@ -296,7 +321,9 @@ loss and duplication for every entry at once. The arbiter's watched input is
 picked the same way, by a free value latched in the first cycle.
 
 A cover job per size shows that the interesting states are reachable, so no
-proof passes on an empty set of traces. A job that ends without an answer
+proof passes on an empty set of traces. A task passes only when its status
+file and the last line of its log both say PASS. A job that ends without an
+answer, with a result the script cannot parse, or after its 1,200-second limit
 counts as failed.
 
 ============== ================================================== ============ ===============
@@ -341,10 +368,33 @@ top-level test checks them too, and ``make formal`` runs ``tb_seq``,
 ``tb_uxp``, ``tb_uxp_pairs``, ``tb_dma`` and ``tb_scratch`` once more for that
 reason.
 
-Some proofs are bounded, because neither PDR nor induction closed within the
-time that CI allows. A bounded proof shows that no trace from reset of the
-given number of cycles breaks a property, and nothing beyond. The table gives
-the depth of each.
+One proof is bounded, the order of the read path, because neither PDR nor
+induction closed within the time that CI allows. A bounded proof shows that
+no trace from reset of the given number of cycles breaks a property, and
+nothing beyond. It is described with the read path below.
+
+The free list's properties are unbounded. The invariants say that every page
+outside the list sits in exactly one live page-map entry of its owner (the
+entries written so far by an allocation, all of them once it is done, and
+those not yet read back by a free) or is the page being read back, that the
+list's FIFO holds the pages of the list once each (pages 0 upwards in order
+while it fills after reset), and that the job, its done pulses, the
+reservation and the free count agree with the harness's open requests. They
+reach into the page map's RAM and the FIFO. Translations may take the port in
+any cycle, and the invariants need nothing of them, because only the job's
+own reads come back to the free list. With the fix of the 0-page free taken
+out of the RTL (a free no longer waits out the cycle the previous one's last
+page comes back), or with the page map granting the job the port while a
+translation reads it, the induction fails.
+
+The context table's page properties are unbounded. Their invariants state
+that the harness's queues of allocations and frees hold the same contexts,
+in the same order, as the table's own pending queues, that a context in the
+allocation queue or about to enter it is in the allocating state, that a
+context holds pages exactly from its allocation until its free comes back,
+and that a free is marked sent only once the context has reached the page
+state. With the table changed to finish a context when its free is sent
+rather than when it comes back, the induction fails.
 
 .. list-table::
    :header-rows: 1
@@ -360,8 +410,9 @@ the depth of each.
        count equals the list less the pages reserved, and every job gets its
        done
      - 2 contexts, 4 pages, one read client
-     - bounded, 20 cycles with the page map port free of translations, with
-       and without requests for 0 pages, and 16 cycles with free translations
+     - unbounded (3-induction), with the page map port free of
+       translations and with and without requests for 0 pages, and with free
+       translations
    * - admission
      - no two admissions in adjacent cycles, and one allocation request for
        each admission, taken before the next (the context table's proofs
@@ -377,7 +428,7 @@ the depth of each.
      - pages are freed once, only after their allocation, and are back before
        the context ends
      - 4 contexts
-     - bounded, 18 cycles
+     - unbounded (4-induction)
    * - unexpected pool
      - a block is taken only when free, the free map equals the blocks held by
        live entries, an entry takes no more blocks than it reserved, an entry
@@ -395,13 +446,25 @@ the depth of each.
        post committed before it, a post claims an arrival already in the
        pool, and the two are never left waiting for each other
      - 2 contexts, 2 pairs, a shadow pool for the watched key
-     - bounded, 24 cycles
+     - unbounded (6-induction)
    * - pair state
      - every posted pair is reported done once, only when its receive is done
        and no send is owed, and within ``4 * N_SLOTS + 4`` cycles of finishing,
        and a retry is taken only for a pair not yet reported
      - 2 contexts, 2 pairs
      - unbounded (PDR)
+   * - read IDs
+     - a read ID is taken only when free, goes out on AR only while the
+       issuer holds it and no burst of it is outstanding, and comes back
+       from the R path only after its last beat, real or synthetic
+     - shipped sizes, readers left free
+     - unbounded (2-induction)
+   * - read path
+     - each client's lines leave its reader in request order, with ``last``
+       on the final line of each request and the data of their own line
+       unless flagged as failed (the ID properties are checked here too)
+     - 2 read IDs, 2 buffer blocks, 16-bit lines, 2 contexts
+     - bounded, 19 cycles
 
 A task that fails with a counterexample would be listed in
 ``dv/formal/sby/known_failures.txt`` with its reason. ``make formal`` counts
@@ -436,48 +499,157 @@ The checker assertions are ``free_done_each`` in the free list,
 
 The match pipeline's harness watches one key, picked by free values in the
 first cycle, and stands in for the pool for that key, so an admission is seen
-by a lookup in its own cycle as the pool forwards it. With the stage 1
-forwarding of the posted-receive valid bit removed from a copy of the RTL, the
-proof fails at step 4. Kills are left out of this harness.
+by a lookup in its own cycle as the pool forwards it. Its invariants say that
+the watched post writes the watched slot of the posted-receive table once and
+sets the slot's valid bit a cycle later, that the post waits only while both
+are in place, and that the shadow pool answers a watched lookup with every
+entry admitted before it. With the stage 1 forwarding of the posted-receive
+valid bit removed from a copy of the RTL, the base case fails at step 4.
+Kills are left out of this harness.
 
-Not yet proved is the order of each client's data through the read reorder
-buffer (the R path and the buffer readers, ``erm_dma_rd_resp`` and
-``erm_dma_rob_rd``).
+The read path harness wires the request intake, the AR issuer, the R path,
+the reorder buffer and the three readers as the DMA engine does, and plays
+the three clients and host memory around them. Memory accepts an AR whenever
+it likes and returns the beats of any outstanding burst in any order across
+IDs, interleaved and held under backpressure, and in order within an ID. A
+beat's data is the low bits of its line address, so every line that leaves a
+reader tells where it came from. Requests have any address and 1 to 16 lines
+that fit the client's share of the buffer, contexts abort at any time, beats
+may carry SLVERR or DECERR, and the readers' outputs and the path queues see
+any backpressure. Each client's grants go into a shadow queue, and a line
+that leaves a reader must be the next line of the oldest unfinished request.
+Lines of failed or synthetic bursts are flagged and carry no data worth
+comparing, so only their position and ``last`` are checked. The shadow
+queue holds 8 requests per client, and the harness keeps each client below
+that. The design never gets there at these sizes, because a granted request
+holds at least one of the 2 blocks until its last line leaves and each intake
+queue holds 2.
+
+The sizes keep the shapes that matter: bursts are still cut at a 32-line
+page, a request may span both blocks, and the readers keep their windows of
+2, 4 and 8 lines. With 2 IDs and 2 blocks, the cover job reaches the reuse of
+an ID at cycle 12, the reuse of a block at cycle 17, interleaved beats of two
+bursts at cycle 11, a synthetic burst at cycle 7, and a finished request of
+several lines for each client by cycle 18, all inside the proof's depth.
+
+The order proof is bounded. PDR did not converge within five minutes, and
+the time of each further cycle of BMC grows about threefold beyond cycle 16,
+so 19 cycles is what CI allows. An induction would need invariants over every
+line on its way through the R path, the buffer and the readers' windows,
+which are not written yet. The depth therefore shows the first reuse of every
+resource under any interleaving, and nothing about longer traces, for example
+full request queues or a second wrap of the block queues under load. Those
+are left to the simulation checkers below.
+
+The ID properties have a proof of their own that closes. Its harness keeps
+the AR issuer and the R path and leaves the readers free: items of any size
+arrive whenever they like, blocks come back in the order each reader got
+them, and the host-packet reader takes the buffer banks at random, so the
+proof holds for any reader behaviour. Memory is played as in the read path
+harness. The strengthening invariant counts, for every ID, the last beats
+still to come: in the AR register, as a burst on the bus, as a synthetic
+burst, in the two R stages and among the hold queue's tags. The count is one
+for an ID in use and zero otherwise, the issuer's free map is the complement
+of the IDs in use, and the R path never commits more beats than the hold
+queue holds, so none is lost. With these, 2-induction closes at the shipped
+sizes (32 IDs, 1,024-line buffer) in under a minute. The invariant reads the
+R path's internal registers, including a copy of its beat tag, so a change to
+that tag must be copied into the harness. With the R path changed to give an
+ID back at an earlier beat, the induction fails and the task does not pass.
+
+The DMA checker asserts the same properties in every simulation. For each
+client it keeps the grants in order and the R beats by line address
+(``a_read_requested``, ``a_read_last``, ``a_read_data``), and it tracks each
+read ID from issue to release (``a_id_taken_free``, ``a_ar_id_held``,
+``a_id_release_drained``, next to the bus-side ``a_ar_id_free``). Run by
+hand on copies of the RTL, ``tb_dma`` fails on these assertions when the
+reader's window halves are swapped, when ``last`` is taken from the block-end
+flag, or when the R path gives an ID back before the last beat. Because beats
+are kept by line address, the check assumes that one client does not read a
+line twice, with different contents, while both reads are in flight.
 
 Results
 -------
 
-``make formal`` runs in CI and passed on the committed tree of this landing.
-``make coverage`` and ``make mutants`` do not run in CI yet. With ``make test``
-the three take about an hour on this machine, twice the time CI aims at, and
-a full coverage run did not finish on this landing. The planted faults were
-run on the tree before the last RTL changes of this landing (the two send
-queues, the stored allgather blocks, the work-queue drop of aborted contexts,
-the pool and pair-state fixes and the arrival check against the context's
-key) and were not run again after them.
+``make formal`` and ``make mutants`` run in CI and passed on the committed
+tree of this landing. ``make coverage`` does not run in CI yet, and a full
+coverage run did not finish on this landing.
 
 =================================== ================= ===============================================
 Check                               Target            Result
 =================================== ================= ===============================================
-18 proofs and 12 cover jobs         ``make formal``   all pass
+20 proofs and 14 cover jobs         ``make formal``   all pass, 176 s of wall time at two solver
+                                                      processes (``--jobs 2 --sby-jobs 1``)
 11 assertion simulations            ``make formal``   all pass
-30 planted faults                   ``make mutants``  29 killed, 1 proved equivalent, before the last
-                                                      RTL changes, see below
+30 planted faults                   ``make mutants``  29 killed, 1 proved equivalent, none waived
 Line and branch coverage            ``make coverage`` not finished, see below
 =================================== ================= ===============================================
 
 Fault results
 ~~~~~~~~~~~~~
 
-Of the 30 rows, row 2 left the table because its reset value did not build on
-an enum, and row 4 was drawn in its place. Row 1 first survived the ALU unit
-test, because an integer lane enabled on an idle cycle only reloads stage
-registers that no valid line reads. The lane-enable assertion above now
-catches it. Row 4 swaps the operands of a shift by ``IMAN_W - MAN_W``, which is
-zero in every lane the ALU builds, and ``eqy`` proves the three lane formats
-equal.
+``make mutants MUTANT_JOBS=2`` ran all 30 rows on the merged tree of this
+landing, after the sequencer work queues, the matcher and DMA changes, the
+DMA read response's hold queue, the two-port RAM tiling, the DMA checker's
+read-path assertions and the sequencer's registered kill. No drawn line was
+gone, so no row was drawn again, and 17 rows sit on other line numbers than
+drawn. 29 rows were killed and row 4 was proved equivalent. No row is waived.
 
-Three rows survived the tests until a test was written for each.
+The run took 72 seconds of wall time on two slots, while other work kept the
+machine at a load near 22, and its runs took 111 seconds together. The
+longest, row 4 with its proof, took 25 seconds, so the eight slots of CI
+cannot finish sooner than that. Eight slots were not run on their own here.
+The table gives each row's line on this tree and the time of its own runs.
+
+=== ======= ======== ============================ ================== ================ ========== =======
+Row Unit    Class    File and line                Operator           Test             Result     Seconds
+=== ======= ======== ============================ ================== ================ ========== =======
+1   alu     control  ``erm_alu.sv`` 97            and_to_or          ``tb_alu_sva``   killed         0.2
+3   alu     datapath ``erm_alu_int.sv`` 30        or_to_and          ``tb_alu``       killed         2.4
+4   alu     datapath ``erm_alu_fadd.sv`` 57       swap_operands      ``tb_alu``       equivalent    25.1
+5   sq      control  ``erm_sq_fetch.sv`` 432      invert_condition   ``tb_sq``        killed         1.9
+6   sq      datapath ``erm_sq_fetch.sv`` 246      plus_to_minus      ``tb_sq``        killed         3.0
+7   cq      control  ``erm_cq_moderation.sv`` 37  flip_bit_constant  ``tb_cq``        killed         1.3
+8   cq      datapath ``erm_cq_writer.sv`` 184     assign_reset_value ``tb_cq``        killed         2.3
+9   comm    control  ``erm_comm_state.sv`` 323    invert_condition   ``tb_comm``      killed         0.2
+10  comm    control  ``erm_comm_state.sv`` 287    invert_condition   ``tb_comm``      killed         0.7
+11  comm    datapath ``erm_comm_drain.sv`` 90     reset_value        ``tb_comm``      killed         0.2
+12  seq     control  ``erm_seq_start.sv`` 226     and_to_or          ``tb_seq``       killed        15.4
+13  seq     control  ``erm_seq_admit.sv`` 422     reset_value        ``p2_one_beat``  killed         9.8
+14  seq     datapath ``erm_seq_early.sv`` 76      flip_bit_constant  ``tb_seq``       killed         4.1
+15  seq     datapath ``erm_seq_early.sv`` 99      reset_value        ``tb_seq``       killed         3.5
+16  dma     control  ``erm_dma_rob_rd.sv`` 287    invert_condition   ``tb_dma``       killed         2.1
+17  dma     control  ``erm_dma_rd_req.sv`` 179    drop_enable_term   ``tb_dma_reset`` killed         0.4
+18  dma     datapath ``erm_dma_rd_issue.sv`` 183  assign_reset_value ``tb_dma``       killed         2.9
+19  dma     datapath ``erm_dma_line_fifo.sv`` 74  reset_value        ``tb_dma``       killed         2.4
+20  scratch control  ``erm_scratch_banks.sv`` 88  drop_enable_term   ``tb_scratch``   killed         0.9
+21  scratch datapath ``erm_scratch_xlate.sv`` 113 assign_reset_value ``tb_scratch``   killed         0.7
+22  uxp     control  ``erm_uxp_replay.sv`` 138    and_to_or          ``tb_uxp``       killed         1.0
+23  uxp     control  ``erm_uxp_pool.sv`` 581      reset_value        ``tb_uxp``       killed         0.8
+24  uxp     datapath ``erm_uxp_retry.sv`` 45      assign_reset_value ``tb_uxp``       killed         0.8
+25  uxp     datapath ``erm_uxp_pool.sv`` 304      assign_reset_value ``tb_uxp``       killed         3.7
+27  pkt_tx  datapath ``erm_pkt_tx.sv`` 334        eq_to_ne           ``tb_pkt_tx``    killed         0.3
+28  pkt_rx  control  ``erm_pkt_rx.sv`` 222        flip_bit_constant  ``tb_pkt_rx``    killed         0.4
+29  pkt_rx  datapath ``erm_pkt_rx.sv`` 140        reset_value        ``tb_pkt_rx``    killed         0.4
+30  regs    control  ``erm_counters.sv`` 309      flip_bit_constant  ``tb_counters``  killed         0.9
+31  regs    datapath ``erm_regs.sv`` 590          assign_reset_value ``tb_regs``      killed         0.5
+32  pkt_tx  control  ``erm_pkt_tx.sv`` 350        invert_condition   ``tb_pkt_tx``    killed         1.0
+=== ======= ======== ============================ ================== ================ ========== =======
+
+Row 2 left the table because its reset value did not build on an enum, and
+row 4 was drawn in its place. Row 26 left when its line in the packet builder
+changed to report skipped sends, and row 32 was drawn in its place. Row 4
+swaps the operands of a shift by ``IMAN_W - MAN_W``, which is zero in every
+lane the ALU builds, and ``eqy`` proves the three lane formats equal in about
+half a minute. The job matches only registers and ports, and on a copy whose
+shift was changed to one bit it fails, as it must.
+
+Several rows first survived the test drawn with them. Row 1 survived the ALU
+unit test, because an integer lane enabled on an idle cycle only reloads
+stage registers that no valid line reads. The lane-enable assertion catches
+it. Row 13 survives ``tb_seq``, and ``p2_one_beat`` catches it through the
+ring head that its completions report. Three more rows survived until a test
+was written for each, and row 24 got one to replace a slow top-level test.
 
 === ======================= =========================================================== ====================
 Row Fault                   Test that kills it                                          Test
@@ -489,25 +661,17 @@ Row Fault                   Test that kills it                                  
     line
 25  a replay never sees a   a packet cut short while its replay runs aborts its context ``tb_uxp``
     broken pool chain       with ``MISMATCH`` and frees the entry
+24  the matcher sees the    sixteen retries within one holdoff get exactly one resend   ``tb_uxp``
+    holdoff queue as empty  each, none before the holdoff
 === ======================= =========================================================== ====================
 
-Row 25 used to hang ``tb_uxp``, which now fails on its own cycle watchdog
-instead. Rows 12 and 24 stall their tests (``tb_seq`` and ``retry_flood``)
-until the tests' own cycle watchdogs fail them. On a loaded machine that took
-longer than four times the clean run, the earlier limit, and both ran into
-it. With the ten-fold limit both are killed, in 217 and 298 seconds. Row 26 let the packet builder load its send-done payload while the
-output was idle. ``eqy`` proved the builder equal with the payload shown only
-while its valid is high, and failed on a fault that changes the payload of a
-real send, so its waiver went. The line then changed when the builder learned
-to report skipped sends, so row 26 left the table and row 32 was drawn in its
-place. No row is waived.
-
-The full run behind these figures was made before the last merge from the
-main line, which moved the lines of 15 rows and took row 26's. Rows 12 and 24
-were run again with the ten-fold limit before that merge, and rows 9 to 15,
-17, 22, 25 and 32 after the last merge, all killed. The early-abort flood of
-``tb_seq`` now also kills rows 14 and 15.
-Row 32 is killed by ``tb_pkt_tx`` since that test has a cycle watchdog.
+Row 24 survived ``tb_uxp``, ``retry_first_step`` and ``retry_cross_post``.
+``retry_flood`` caught it, through the holdoff-room assertion of the
+matcher's checker and completions that went missing, but only after about 100
+seconds. The retry burst catches it in under a second. Row 12 stalls
+``tb_seq`` until the testbench's own cycle watchdog fails it. Row 25 used to
+hang ``tb_uxp``, which now fails on its own cycle watchdog instead. Rows 14
+and 15 are caught by the early-abort flood of ``tb_seq``.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
@@ -551,3 +715,106 @@ and 5 do in the simulator, and ``exclusions.txt`` waives it with that reason.
 Of the three top-level runs, ``bandwidth`` and ``reconfig`` are known issues
 of the test list, which the target accepts. None of the three was run in
 Verilator on this landing.
+
+Random regression
+-----------------
+
+The random test (``random_N``, described in the test guide under Random
+scenarios) is the testbench's widest net. Each seed draws one whole scenario
+and checks every completion, result byte and data packet against the
+reference model. Twenty seeds run in ``make test`` (``random_1`` to
+``random_10`` on the HPC build, ``random_101`` to ``random_110`` on the AI
+build), and ``make regress SEEDS=N FIRST_SEED=S BUILD=hpc|ai JOBS=2`` runs any
+number of further seeds outside CI. A seed that fails is rerun alone with the
+same command, and ``+reset=0|1|2`` or ``+axi_errors`` force the reset or the
+error part of its scenario.
+
+Test plan
+~~~~~~~~~
+
+The table gives what the scenarios must reach and how they draw it.
+
+============================== ===============================================================
+Requirement                    How a scenario draws it
+============================== ===============================================================
+communicator sizes             1 to 8 engines (the seed's engine count is N mod 8 + 1), split
+                               into up to three groups, each with one to three communicators
+                               over random subsets in random rank order
+large rank counts              engine 0 against the peer model, p up to 4,096, with
+                               2\ :sup:`k` − 1, 2\ :sup:`k` and 2\ :sup:`k` + 1 favoured and
+                               rank 0, 1, p − 1 or any other
+datatypes and operations       every pair the build supports, flush to zero on or off, and
+                               moderate, arbitrary or special inputs (NaN with payloads,
+                               infinities, subnormals, MINLOC/MAXLOC ties)
+lengths and buffers            one element to 1 MiB, source and destination at any byte
+                               offset, in place now and then
+communicator settings          chunks of 1 to 16 KiB, windows of 2 to 32, quotas of 0 to 64,
+                               halving-doubling thresholds from 0 to never, changed by commits
+concurrency                    three rings of random weight per engine, four completion
+                               queues with random moderation, queues held back until full,
+                               floods up to 64 live collectives per engine, commits and
+                               destroys among the collectives
+backpressure                   stalls on every ready and valid of AXI4, AXI4-Lite, TX and RX,
+                               extra TX stalls and RX gaps per engine
+transport                      20 to 400 cycles, up to 200 more per packet in half the
+                               scenarios, packets of different connections interleaved
+host memory                    read latency, jitter, reordering and beat interleaving, write
+                               latency, and in a quarter of the scenarios SLVERR or DECERR on
+                               0.1 to 3% of buffer bursts with ``HOST_ERROR`` completions and
+                               the error registers checked
+reset                          in two scenarios in ten a reset of every engine, in two a reset
+                               of one engine alone, each in the middle of a collective, then a
+                               register access presented as reset ends
+============================== ===============================================================
+
+Not drawn by the scenarios are error responses to ring fetches and completion
+entries, whose effects the directed tests ``axi_err_fetch`` and
+``axi_err_cpl`` check, and malformed packets beyond the one unknown type of
+the drop-counter phase.
+
+Random regression results
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make regress`` ran the seeds below, one job per build at a time, on the
+tree of this landing before its last merge (which brought the DMA hold queue
+and the two-port RAM tiling). The machine carried a load average of about 40
+on 8 cores, and a seed took 11 to 605 seconds. The runs were stopped at the
+seeds shown when the time set aside for them was used up.
+
+===== ============== ====== ====== ======
+Build Seeds          Passed Failed Listed
+===== ============== ====== ====== ======
+HPC   11 to 38           28      0      0
+AI    111 to 135         25      0      0
+===== ============== ====== ====== ======
+
+Over these 53 seeds, 17 scenarios had error responses (148 failed bursts in
+all), 11 reset one engine alone and 9 reset every engine, 14 reached 64 live
+collectives on an engine, the peer model ran up to p = 4,096, and one
+collective was over 600 KB. No failure was found, so no random seed is listed
+as a known issue.
+
+On the tree after the merge, seed 5 of ``make test`` then hung. A flood of 63
+collectives with error responses sent more abort packets for collectives that
+the partners had not admitted yet than their eight early-abort records hold.
+The partners admitted those collectives without the record, and they could
+only end by the watchdog, whose default of about a million cycles is past the
+scenario's limit. That is the behaviour the interface specification gives
+under Early aborts, so the testbench was at fault. Scenarios with error
+responses now set the watchdog to 200,000 cycles and allow ``ABORT_WATCHDOG``
+on the partners of a failed rank.
+
+With that change the twenty seeds of ``make test`` (``make test
+ONLY='top/random_'``) all passed on the tree after the merge, in 5 to 655
+seconds each under the same load. Between them they reset one engine alone
+(HPC and AI), reset every engine, answered bursts with errors and held 64
+live collectives on an engine, on both builds.
+
+After a further merge, which brought the DMA checker's assertion that each
+client's lines leave the reorder buffer with their own data, the eleven listed
+seeds that draw error responses or a reset of one engine (2, 4, 5, 6, 10, 101,
+102, 104, 107, 108 and 110) were run again. Seed 2 now fails on that assertion
+(``a_read_data``, twice, shortly after read bursts answered with SLVERR and
+DECERR), although every check at the ports passes. It is listed as a known
+issue until the design or the assertion is corrected. The other ten passed,
+and the remaining nine listed seeds were not run again after this merge.

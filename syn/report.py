@@ -48,6 +48,13 @@ def synth(root, builds):
                  "ideal slack (ps)"],
                 [[block["cells"], block["registers"], block["macros"], block["area"],
                   block["slack_estimate"], block["slack_ideal"]]]))
+            block_misses = [[start, end, f"{slack:.1f}"] for slack, start, end in block["paths"]
+                            if slack < 0]
+            if float(block["slack_estimate"]) < 0:
+                failed = True
+            if block_misses:
+                out.append("\nPaths of the block that miss the clock by the estimate:\n\n")
+                out.append(table(["start", "end", "slack (ps)"], block_misses))
         rows = []
         worst = []
         misses = []
@@ -66,6 +73,8 @@ def synth(root, builds):
                 slack, start, end = alone["paths"][0]
                 worst.append([unit, start, end, f"{slack:.1f}"])
             misses += [(unit, start, end, slack) for slack, start, end in alone["paths"] if slack < 0]
+            if float(alone["slack_estimate"]) < 0:
+                failed = True
         out.append("\n" + table(
             ["unit", "cells", "area (um2)", "macros", "estimated slack (ps)", "ideal slack (ps)",
              "cells in block"], rows))
@@ -99,6 +108,16 @@ def worst_paths(report):
         if found:
             paths[kind] = min(found)
     return paths
+
+
+def read_corners(report):
+    """Worst setup and hold slack of each corner, in the order the flow lists them."""
+    corners = {}
+    if report.exists():
+        for line in report.read_text().splitlines():
+            name, setup, hold = line.split()
+            corners[name] = (float(setup), float(hold))
+    return corners
 
 
 def last_stage(logs):
@@ -149,11 +168,16 @@ def pnr(root, units):
         setup = metrics["finish__timing__setup__ws"]
         hold = metrics["finish__timing__hold__ws"]
         paths = worst_paths(reports / "6_finish.rpt")
-        corner = {kind: paths[kind][3] if kind in paths else "" for kind in ("max", "min")}
+        corners = read_corners(reports / "6_corners.rpt")
+        if corners:
+            setup_text = ", ".join(f"{slacks[0]:.1f} ({name})" for name, slacks in corners.items())
+            hold_text = ", ".join(f"{slacks[1]:.1f} ({name})" for name, slacks in corners.items())
+        else:
+            setup_text = hold_text = "no corner report"
+            failed = True
         rows.append([unit, metrics["finish__design__instance__count__stdcell"],
                      metrics["finish__design__instance__count__macros"],
-                     f"{metrics['finish__design__die__area']:.0f}",
-                     f"{setup:.1f} ({corner['max']})", f"{hold:.1f} ({corner['min']})", drc,
+                     f"{metrics['finish__design__die__area']:.0f}", setup_text, hold_text, drc,
                      routing, "proved" if equivalence == "0" else f"failed (exit {equivalence})"])
         if setup < 0 or hold < 0 or drc != 0 or not routing.startswith("all") or equivalence != "0":
             failed = True

@@ -30,29 +30,32 @@ module tb_top;
   // Unused engines get no clock, so the simulation does not pay for them.
   for (genvar e = 0; e < N_ENGINES; e++) begin : g_engine
     logic engine_clk;
+    logic engine_rst_n;
+    int unsigned engine_reset_cycles;
 
     assign engine_clk = clk & engine_on[e];
+    assign engine_rst_n = ctl.rst_n & ctl.engine_rst_n[e];
 
     tb_axi_if u_axi (
         .clk  (clk),
-        .rst_n(ctl.rst_n)
+        .rst_n(engine_rst_n)
     );
     tb_axil_if u_axil (
         .clk  (clk),
-        .rst_n(ctl.rst_n)
+        .rst_n(engine_rst_n)
     );
     tb_axis_if u_tx (
         .clk  (clk),
-        .rst_n(ctl.rst_n)
+        .rst_n(engine_rst_n)
     );
     tb_axis_if u_rx (
         .clk  (clk),
-        .rst_n(ctl.rst_n)
+        .rst_n(engine_rst_n)
     );
 
     tb_probe_if u_probe (
         .clk  (clk),
-        .rst_n(ctl.rst_n)
+        .rst_n(engine_rst_n)
     );
 
     initial begin
@@ -63,7 +66,9 @@ module tb_top;
       probe_vifs[e] = u_probe;
     end
 
-    // Internals for the bandwidth accounting only. No check depends on them.
+    // Internals for the bandwidth accounting only. No check depends on them, and a netlist
+    // has none of them, so the netlist build leaves them out.
+`ifndef ERM_NETLIST
     assign u_probe.tx_in_packet = u_dut.u_pkt_tx.in_packet_q;
     assign u_probe.tx_packet_host = u_dut.u_pkt_tx.packet_src_q == SRC_HOST;
     assign u_probe.tx_payload_valid = u_dut.u_pkt_tx.payload_valid;
@@ -122,10 +127,11 @@ module tb_top;
         u_probe.seq_buffers += $countones(u_dut.u_coll_seq.u_start.buf_busy_q[c]);
       end
     end
+`endif
 
     erm_top u_dut (
         .clk             (engine_clk),
-        .rst_n           (ctl.rst_n),
+        .rst_n           (engine_rst_n),
         .m_axi_awid      (u_axi.awid),
         .m_axi_awaddr    (u_axi.awaddr),
         .m_axi_awlen     (u_axi.awlen),
@@ -191,7 +197,7 @@ module tb_top;
     always @(posedge clk) begin
       string active;
       active = "";
-      if (engine_on[e] && !ctl.rst_n && reset_cycles > 1) begin
+      if (engine_on[e] && !engine_rst_n && engine_reset_cycles > 1) begin
         if (u_axil.awready !== 1'b0 || u_axil.wready !== 1'b0 || u_axil.arready !== 1'b0 ||
             u_axil.bvalid !== 1'b0 || u_axil.rvalid !== 1'b0)
           active = {active, " register"};
@@ -200,9 +206,14 @@ module tb_top;
           active = {active, " memory"};
         if (u_tx.tvalid !== 1'b0 || u_rx.tready !== 1'b0) active = {active, " transport"};
         if (u_axil.irq !== '0) active = {active, " irq"};
-        if (active != "" && reset_cycles == 2)
+        if (active != "" && engine_reset_cycles == 2)
           tb_report::fail($sformatf("engine %0d ports not idle in reset:%s", e, active));
       end
+    end
+
+    always @(posedge clk) begin
+      if (!engine_rst_n) engine_reset_cycles <= engine_reset_cycles + 1;
+      else engine_reset_cycles <= 0;
     end
   end
 
@@ -222,6 +233,7 @@ module tb_top;
     if (cfg.n_engines > N_ENGINES) cfg.n_engines = N_ENGINES;
     for (int e = 0; e < N_ENGINES; e++) engine_on[e] = e < int'(cfg.n_engines);
     ctl.rst_n = 1'b0;
+    ctl.engine_rst_n = '1;
     reset_cycles = 0;
     #1;
 
@@ -229,7 +241,11 @@ module tb_top;
     env.ctl = ctl;
     for (int e = 0; e < N_ENGINES; e++)
     env.connect(e, axi_vifs[e], axil_vifs[e], tx_vifs[e], rx_vifs[e]);
+`ifndef ERM_NETLIST
     for (int e = 0; e < N_ENGINES; e++) env.probe[e] = probe_vifs[e];
+`else
+    $display("netlist: engine internals are not probed, TX cycle accounting is left out");
+`endif
     tests = new(env);
     env.start();
     $display("test %s seed %0d engines %0d build %s", cfg.test_name, cfg.seed, cfg.n_engines,
