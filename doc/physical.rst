@@ -222,6 +222,7 @@ clock ``clk``                   2,500 ps (400 MHz)
 clock uncertainty               50 ps setup, 10 ps hold
 input delay, data inputs        600 ps max, 60 ps min, on ``clk_io``
 output delay, all outputs       600 ps max, 0 ps min, on ``clk_io``
+``erm_dma`` R-path macros       20 ps hold uncertainty at clock pins
 input drive                     ``BUFx2_ASAP7_75t_R``
 output load                     2 fF
 =============================== =====================================
@@ -325,15 +326,42 @@ Layout settings
 ~~~~~~~~~~~~~~~
 
 Every unit is laid out with a 2 um halo around each macro, a core
-utilization of 45% and hold repair aiming at zero slack. For the hold miss in
-``erm_dma`` we tried a hold margin of 20 ps (``HOLD_SLACK_MARGIN``) twice.
-Repair after the clock tree reached its limit of 58,733 hold buffers with
--177.5 ps left, mostly at the first flops behind ``m_axi_rdata`` and at the
-write data of the host write buffer's macros. Repair after global routing
-started from -211.3 ps at ``dma_scr_wr`` and had reached -80.7 ps when the
-machine ran out of memory. The first attempt had also been stopped by the
-machine's memory, in the clock tree step. Neither reached detailed routing,
-so the margin was taken out again and the hold miss stands.
+utilization of 45% and hold repair aiming at zero slack.
+
+In ``make pnr PNR_UNITS=erm_dma`` hold repair runs close to its buffer limit,
+and most of that work is at the ports. ``clk_io`` takes one latency for both
+corners, from the earliest clock pin at the fast corner to the latest at the
+slow one (248 ps to 533 ps after the clock tree of ``erm_dma``). At the slow
+corner an input's hold check therefore launches at 248 ps while the capturing
+flop's clock comes at about 520 ps, and at the fast corner an output's check
+captures at 533 ps. For example, after repair at the clock tree
+``m_axi_rdata[288]`` to ``u_rd_resp.r_data_q1[288]`` still missed hold by
+176.6 ps at the slow corner, and ``u_wr.u_w_reg.main_data_q[536]`` to
+``m_axi_wdata[536]`` by 83.6 ps at the fast corner. The ports of ``erm_dma``
+carry about 3,900 input and 4,600 output bits, most of them line data
+(``m_axi_rdata``, ``scr_dma_rd_data``, ``cmb_dma_hostwr``, ``m_axi_wdata``,
+``dma_scr_wr``, ``dma_tx_beat``) that meets a flop or a macro within a gate or
+two, and each of these bits gets buffers for the false miss. The port minimum
+delays are not the cause, and raising them would hide real misses at the fast
+corner, so they stay. Giving ``clk_io`` its own latency at each corner would
+remove the false miss at every unit's ports.
+
+The reorder buffer's write data missed hold after routing by 5.7 ps at the
+fast corner, from ``u_rd_resp`` ``w_data_q2[820]``. A hold margin of 20 ps for
+the whole unit (``HOLD_SLACK_MARGIN``) was tried twice. Repair after the clock
+tree reached its limit of 58,733 hold buffers with -177.5 ps left, at the same
+ports, and repair after global routing ran out of the machine's memory. Next,
+20 ps more hold uncertainty at the clock pins of every ``erm_dma`` macro
+(10,464 endpoints missing hold before repair, -212.6 ps worst at the write
+data of the write-back buffer, which ``scr_dma_rd_data`` writes directly)
+stopped repair after the clock tree at its limit of 65,790 buffers, with
+-176.6 ps left at ``m_axi_rdata``, and that run was stopped. The constraint
+file now adds 10 ps of hold uncertainty only at the macros that the R path
+writes, the reorder buffer and the hold queue. With that, repair after the
+clock tree again stopped at its limit (65,218 buffers, -135.2 ps left at
+``m_axi_rdata``), but repair after global routing cleared every hold miss with
+7,319 more buffers, and the routed layout meets hold at both corners (see
+Layout below).
 
 Register-file pins
 ~~~~~~~~~~~~~~~~~~
@@ -485,7 +513,7 @@ erm_alu         189,626  0      50,662      184.2 ps     17.4 ps     0      prov
 erm_combine     56,648   23     16,545      180.3 ps     8.0 ps      0      proved
 erm_counters    14,912   4      29,490      777.0 ps     24.7 ps     0      proved
 erm_cq_writer   19,765   0      5,387       564.9 ps     15.2 ps     0      proved
-erm_dma         375,760  57     194,449     45.6 ps      -5.7 ps     0      proved
+erm_dma         398,762  80     209,251     178.3 ps     2.5 ps      0      proved
 erm_pkt_rx      44,496   0      11,091      845.8 ps     10.3 ps     0      proved
 erm_pkt_tx      50,495   0      13,101      770.1 ps     13.1 ps     0      proved
 erm_regs        30,595   0      6,915       762.2 ps     11.3 ps     0      proved
@@ -497,7 +525,7 @@ erm_coll_seq    207,042  52     76,192      115.9 ps     9.7 ps      0      prov
 erm_uxp         334,524  232    237,416     84.0 ps      12.3 ps     0      not decided
 =============== ======== ====== =========== ============ =========== ====== ============
 
-Twelve units pass, with every signal net routed. The ten units other than
+Thirteen units pass, with every signal net routed. The ten units other than
 ``erm_dma``, ``erm_comm_table``, ``erm_coll_seq`` and ``erm_uxp`` pass. Their layouts come from
 commit 627afdf, before the DMA engine's hold queue moved behind the RAM
 wrapper and the two-port memories were retiled, so the packet builder and
@@ -530,18 +558,13 @@ the tree with the two-port memories tiled from the smaller register files,
 and the router left no DRC violation in any of them. The row of
 ``erm_coll_seq`` predates the sequencer's registered kill to the match
 pipeline. Every signal net of every finished layout is routed. ``erm_uxp``
-meets timing but its equivalence is not decided, and ``erm_dma`` fails on
-this path.
+meets timing but its equivalence is not decided.
 
-============== ======================= ======================================= ======= ========
-Unit           Start                   End                                     Corner  Slack
-============== ======================= ======================================= ======= ========
-erm_dma        ``u_rd_resp``           ``u_rob`` bank 0, row 0, column 3        fast    -5.7 ps
-               ``w_data_q2[820]``      macro, write data (hold)
-============== ======================= ======================================= ======= ========
-
-The ``erm_dma`` path is a hold miss at the 50 ps hold time of the macro's
-write data pins.
+The row of ``erm_dma`` comes from ``make pnr PNR_UNITS=erm_dma`` on the tree
+with its hold queue in a register file and the constraints under Layout
+settings. It meets setup at the slow corner with 178.3 ps and hold at the
+fast corner with 2.5 ps, from ``u_tx_path.u_out.main_data_q[139]`` to
+``dma_tx_beat[139]``, and its routed netlist is proved equal to its RTL.
 
 In ``erm_uxp`` the worst setup path now runs from ``u_pool.key_match_m1[63]``
 to ``u_pairs.done[10]`` with 84.0 ps of slack at the slow corner. The path
@@ -573,7 +596,7 @@ memory.
 
 ``make pnr`` proves the routed netlist of every finished layout equal to its
 RTL. In the table that is every unit but ``erm_uxp``, whose proof is not
-decided. The later run of ``erm_dma`` did not reach that step.
+decided.
 
 AI build
 ^^^^^^^^
