@@ -6,6 +6,7 @@ import collections
 import concurrent.futures
 import fnmatch
 import functools
+import hashlib
 import json
 import os
 import pathlib
@@ -29,9 +30,12 @@ ERROR_LINE = re.compile(r"^%Error", re.M)
 # Splitting the C++ keeps any one file small, as the compiler takes minutes on
 # the big testbenches otherwise. Each file also loads a precompiled header of
 # about 130 MB, so a split much finer than this spends the build loading it.
+# The constructors and start-up code (the slow files) hold the registration of every point,
+# and they compile several times faster without optimization.
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
              "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--output-split", "40000",
-             "--output-split-cfuncs", "4000", "-CFLAGS", "-O1"]
+             "--output-split-cfuncs", "4000", "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0",
+             "dv/coverage/coverage.vlt"]
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 
 
@@ -201,6 +205,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800,
                         help="wall-clock limit of one run in seconds")
     parser.add_argument("--only", default="")
+    parser.add_argument("--reuse", action="store_true",
+                        help="run on the models already built in --build")
     parser.add_argument("--report-only", action="store_true",
                         help="report again from the data of the last run")
     args = parser.parse_args()
@@ -224,7 +230,8 @@ def main():
         builds = {}
         for test in tests:
             key = (tuple(str(f) for f in test["files"]), test["top"], tuple(split_args(test)[0]))
-            test["build"] = builds.setdefault(key, f"{test['top']}_{len(builds)}")
+            digest = hashlib.sha1(repr(key).encode()).hexdigest()[:8]
+            test["build"] = builds.setdefault(key, f"{test['top']}_{digest}")
         members = collections.defaultdict(list)
         for test in tests:
             members[test["build"]].append(test)
@@ -237,8 +244,12 @@ def main():
         seconds = {}
         runs = {}
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            pending = {pool.submit(build, members[name][0], build_dir / name, threads): name
-                       for name in order}
+            pending = {}
+            for name in order:
+                if args.reuse and (build_dir / name / f"V{members[name][0]['top']}").exists():
+                    pending[pool.submit(lambda: True)] = name
+                else:
+                    pending[pool.submit(build, members[name][0], build_dir / name, threads)] = name
             started = {}
             for future in concurrent.futures.as_completed(pending):
                 name = pending[future]

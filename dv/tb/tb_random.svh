@@ -301,7 +301,7 @@ class tb_random;
     int new_gen;
     bit write_shadow = 1'b1;
     bit expect_ok;
-    tb_expect none[$];
+    tb_expect commits[$];
     if (group.last_commit.exists(cc.comm)) env.wait_expects(group.last_commit[cc.comm], 200000);
     if (roll < 12) begin
       new_gen = (old_gen + $urandom_range(128, 256)) % 256;
@@ -317,7 +317,7 @@ class tb_random;
     expect_ok = tb_cov::gen_ahead(old_gen, new_gen) &&
         (write_shadow || group.shadow_written[cc.comm]);
     if (expect_ok && write_shadow && $urandom_range(1)) draw_settings(cc);
-    group.last_commit[cc.comm] = none;
+    group.last_commit[cc.comm] = commits;
     foreach (cc.engines[rank]) begin
       bit refused;
       tb_expect ex;
@@ -332,7 +332,10 @@ class tb_random;
                         ex.allowed[0],
                         expect_ok
                         ));
-      group.last_commit[cc.comm].push_back(ex);
+      // copy the queue back whole, as Verilator cannot push onto a queue held
+      // in an associative array
+      commits.push_back(ex);
+      group.last_commit[cc.comm] = commits;
       group.expects.push_back(ex);
     end
     trace(group, cc, $sformatf(
@@ -399,6 +402,7 @@ class tb_random;
   // destroys, aborts and mismatches
 
   task recreate(tb_random_group group, tb_comm_cfg cc);
+    tb_expect commits[$];
     cc.gen = (cc.gen + $urandom_range(1, 127)) % 256;
     draw_settings(cc);
     group.last_commit.delete(cc.comm);
@@ -408,7 +412,8 @@ class tb_random;
       int e = cc.engines[rank];
       env.sw[e].shadow(cc, rank, refused);
       env.sw[e].commit(cc.ring, cc.comm, cc.cq, cc.gen, ex);
-      group.last_commit[cc.comm].push_back(ex);
+      commits.push_back(ex);
+      group.last_commit[cc.comm] = commits;
       group.expects.push_back(ex);
     end
     trace(group, cc, "created again");
