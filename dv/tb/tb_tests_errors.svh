@@ -19,6 +19,12 @@ class tb_tests_errors;
   tb_port_monitor monitor[MAX_ENGINES];
   bit monitors_on;
 
+  // Shared between axi_err_random and its watcher. They live in the object because
+  // Verilator gives a forked process its own copy of each task local it only reads.
+  tb_coll random_colls[$];
+  tb_axi_burst random_pending[MAX_ENGINES][$];
+  bit random_stop;
+
   localparam int unsigned DESTROY_BOUND = 512;
   localparam int CONTEXTS = 64;
   localparam int PAGES = 256;
@@ -1521,13 +1527,11 @@ class tb_tests_errors;
   // 1/10,000 of bursts, SLVERR and DECERR mixed.
   task axi_err_random();
     tb_comm_cfg comms[$];
-    tb_coll colls[$];
-    tb_axi_burst pending[MAX_ENGINES][$];
     int rate = plusarg_int("axi_error_rate", 300);
     int rounds = plusarg_int("rounds", 12);
     int seen_errors[MAX_ENGINES];
-    bit stop_watch = 1'b0;
     if (!need_engines(3)) return;
+    random_stop = 1'b0;
     start(1, 7, 8);
     for (int e = 0; e < 3; e++) env.sw[e].reg_write(REG_WATCHDOG_LIMIT, 32'd200000);
     comms.push_back(env.make_comm(1, 2));
@@ -1547,14 +1551,14 @@ class tb_tests_errors;
 
     // each failed burst names its collective and rank as soon as it is taken
     fork
-      while (!stop_watch) begin
+      while (!random_stop) begin
         for (int e = 0; e < 3; e++) begin
           while (seen_errors[e] < env.mem[e].error_log.size()) begin
-            pending[e].push_back(env.mem[e].error_log[seen_errors[e]]);
+            random_pending[e].push_back(env.mem[e].error_log[seen_errors[e]]);
             seen_errors[e]++;
           end
-          for (int i = pending[e].size() - 1; i >= 0; i--)
-          if (mark_random_hit(colls, e, pending[e][i])) pending[e].delete(i);
+          for (int i = random_pending[e].size() - 1; i >= 0; i--)
+          if (mark_random_hit(random_colls, e, random_pending[e][i])) random_pending[e].delete(i);
         end
         @(posedge env.ctl.clk);
       end
@@ -1566,19 +1570,20 @@ class tb_tests_errors;
         int length = 4 * $urandom_range(64, 4000);
         env.start_coll(comms[i], OPC_ALLREDUCE, DT_FP32, OP_SUM, length, 1'b0, $urandom_range(0, 3
                        ) * 4, 0, 1'b0, 0, coll);
-        colls.push_back(coll);
+        random_colls.push_back(coll);
       end
       if (env.sb.outstanding() > 24) env.wait_all(200000);
     end
     env.wait_all(400000);
     idle(200);
-    stop_watch = 1'b1;
+    random_stop = 1'b1;
     for (int e = 0; e < 3; e++) begin
       env.mem[e].error_rate = 0;
-      for (int i = 0; i < pending[e].size(); i++)
+      for (int i = 0; i < random_pending[e].size(); i++)
       tb_report::fail(
           $sformatf(
-          "engine %0d: failed burst at %0h belongs to no collective", e, pending[e][i].addr));
+          "engine %0d: failed burst at %0h belongs to no collective", e, random_pending[e][i].addr
+          ));
     end
 
     // the registers against the failed bursts in the order their responses came
@@ -1602,7 +1607,8 @@ class tb_tests_errors;
     end
     foreach (comms[i]) begin
       tb_coll mine[$];
-      foreach (colls[c]) if (colls[c].comm == comms[i].comm) mine.push_back(colls[c]);
+      foreach (random_colls[c])
+      if (random_colls[c].comm == comms[i].comm) mine.push_back(random_colls[c]);
       check_outcome_counters(comms[i], mine);
     end
     finish_all(20000);
