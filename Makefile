@@ -44,9 +44,11 @@ mutants:
 	$(PYTHON) dv/mutants/run.py --sim "$(SIM)" --build-check "$(SIM_BUILD_CHECK)" \
 	  --build $(BUILD_DIR)/mutants $(if $(ONLY),--only '$(ONLY)')
 
-# line and branch coverage of the unit and top-level tests, built in Verilator
+# line and branch coverage in Verilator, of the unit tests and the top-level
+# tests named in dv/coverage/tests.txt (COVERAGE_ALL=1 runs every test)
 coverage:
-	$(PYTHON) dv/coverage/run.py --build $(BUILD_DIR)/coverage $(if $(ONLY),--only '$(ONLY)')
+	$(PYTHON) dv/coverage/run.py --build $(BUILD_DIR)/coverage $(if $(ONLY),--only '$(ONLY)') \
+	  $(if $(COVERAGE_ALL),--all) $(if $(COVERAGE_JOBS),--jobs $(COVERAGE_JOBS))
 
 # functional coverage: the bins that the top-level tests of the last make test
 # hit together, read from their logs (FUNCTIONAL_RUN=1 runs the tests first)

@@ -12,8 +12,10 @@ import os
 import pathlib
 import re
 import shlex
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -28,13 +30,16 @@ TEST_PREFIXES = ("unit/", "top/", "formal/")
 RUN_OPTIONS = ["+verilator+error+limit+1000000"]
 ERROR_LINE = re.compile(r"^%Error", re.M)
 # Splitting the C++ keeps any one file small, as the compiler takes minutes on
-# the big testbenches otherwise. Each file also loads a precompiled header of
-# about 130 MB, so a split much finer than this spends the build loading it.
-# The constructors and start-up code (the slow files) hold the registration of every point,
-# and they compile several times faster without optimization.
+# the big testbenches otherwise. Verilator joins the pieces again into as many
+# files as make has jobs, which left the top-level build waiting on one file
+# for minutes, so it is asked for eight. Each file loads a precompiled header of
+# about 130 MB, so a much finer split spends the build loading it. The slow
+# files (constructors and the registration of every point) run once, so they
+# are compiled without optimization.
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
              "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--output-split", "40000",
-             "--output-split-cfuncs", "4000", "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0",
+             "--output-split-cfuncs", "4000", "--output-groups", "8",
+             "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0",
              "dv/coverage/coverage.vlt"]
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 
@@ -99,6 +104,16 @@ def shipped_files():
     return sorted(files)
 
 
+def chosen_tests():
+    """The runs of tests.txt, one name a line."""
+    names = []
+    for text in (HERE / "tests.txt").read_text().splitlines():
+        words = text.split("#", 1)[0].split()
+        if words:
+            names.append(words[0])
+    return names
+
+
 def formal_tests():
     """The simulations of the formal properties, which hold cover points too."""
     tests = []
@@ -136,34 +151,61 @@ def build(test, folder, threads):
         cmd += ["-CFLAGS", f"-I{ROOT / 'include'}", "-CFLAGS", f"-I{ROOT / 'dv' / 'model'}"]
     cmd += compile_args + ["+incdir+include", "--top-module", test["top"],
                            "-Mdir", str(folder), "-j", str(threads)]
-    log = folder.with_suffix(".build.log")
-    proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
-    log.write_text(" ".join(shlex.quote(c) for c in cmd) + "\n" + proc.stdout + proc.stderr)
-    return proc.returncode == 0
+    # The two top-level builds are the longest path, so the unit builds yield the cores to them.
+    if not test.get("model"):
+        cmd = ["nice", "-n", "10"] + cmd
+    code, _, wall, cpu = execute(cmd, folder.with_suffix(".build.log"), None)
+    return code == 0, wall, cpu
+
+
+def stop(pid):
+    try:
+        os.killpg(pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
+def execute(cmd, log, timeout):
+    """Run a command into its log; returns exit code, output, wall and CPU seconds. The CPU
+    time is the process's own and its children's (make and the compiler)."""
+    start = time.time()
+    with open(log, "w") as out:
+        out.write(" ".join(shlex.quote(c) for c in cmd) + "\n")
+        out.flush()
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+        timer = threading.Timer(timeout, stop, (proc.pid,)) if timeout else None
+        if timer:
+            timer.start()
+        _, status, usage = os.wait4(proc.pid, 0)
+        proc.returncode = os.waitstatus_to_exitcode(status)
+        if timer:
+            timer.cancel()
+    wall = time.time() - start
+    output = log.read_text(errors="replace")
+    if timeout and wall >= timeout:
+        output += f"\nwall-clock limit of {timeout} s reached\n"
+        log.write_text(output)
+        return None, output, wall, usage.ru_utime + usage.ru_stime
+    return proc.returncode, output, wall, usage.ru_utime + usage.ru_stime
 
 
 def run(test, binary, data, timeout):
-    """Run one test; returns its outcome and wall time. A run that ends without writing its
-    coverage data (a crash, $fatal or $stop) did not reach its end."""
+    """Run one test; returns its outcome, wall and CPU seconds. A run that ends without
+    writing its coverage data (a crash, $fatal or $stop) did not reach its end."""
     _, plusargs = split_args(test)
     cmd = [str(binary), f"+verilator+seed+{test['seed']}",
            f"+verilator+coverage+file+{data}"] + RUN_OPTIONS + plusargs
-    log = data.with_suffix(".log")
-    start = time.time()
-    try:
-        proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        log.write_text(f"wall-clock limit of {timeout} s reached\n")
-        return "time-out", time.time() - start
-    output = proc.stdout + proc.stderr
-    log.write_text(" ".join(shlex.quote(c) for c in cmd) + "\n" + output)
+    code, output, wall, cpu = execute(cmd, data.with_suffix(".log"), timeout)
+    if code is None:
+        return "time-out", wall, cpu
     if not data.exists():
-        return f"no end (exit {proc.returncode})", time.time() - start
-    passed = proc.returncode == 0 and not ERROR_LINE.search(output) and \
+        return f"no end (exit {code})", wall, cpu
+    passed = code == 0 and not ERROR_LINE.search(output) and \
         not run_tests.FAIL_LINE.search(output) and (
             run_tests.PASS_LINE.search(output) is not None or
             test["name"].startswith(("unit/", "formal/")))
-    return ("pass" if passed else f"fail (exit {proc.returncode})"), time.time() - start
+    return ("pass" if passed else f"fail (exit {code})"), wall, cpu
 
 
 def cost(test):
@@ -197,6 +239,7 @@ def percent(hit, total):
 
 
 def main():
+    began = time.time()
     cores = os.cpu_count() or 2
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build" / "coverage"))
@@ -205,6 +248,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800,
                         help="wall-clock limit of one run in seconds")
     parser.add_argument("--only", default="")
+    parser.add_argument("--all", action="store_true",
+                        help="every test of the lists instead of those of tests.txt")
     parser.add_argument("--reuse", action="store_true",
                         help="run on the models already built in --build")
     parser.add_argument("--report-only", action="store_true",
@@ -216,6 +261,12 @@ def main():
     known = run_tests.known_issues()
 
     tests = run_tests.unit_tests() + run_tests.top_tests() + formal_tests()
+    if not args.all:
+        chosen = chosen_tests()
+        stale = sorted(set(chosen) - {test["name"] for test in tests})
+        if stale:
+            sys.exit("coverage: tests.txt names runs that no test list has: " + ", ".join(stale))
+        tests = [test for test in tests if test["name"] in chosen]
     if args.only:
         tests = [t for t in tests if re.search(args.only, t["name"])]
 
@@ -223,6 +274,7 @@ def main():
         state = json.loads((build_dir / "outcomes.json").read_text())
         outcomes = state["outcomes"]
         seconds = state.get("seconds", {})
+        cpu = state.get("cpu", {})
         runs = {name: pathlib.Path(path) for name, path in state["data"].items()}
         tests = [test for test in tests if test["name"] in outcomes]
     else:
@@ -240,21 +292,34 @@ def main():
         # A build compiles on a share of the cores that the other builds leave free.
         order = sorted(members, key=lambda name: -sum(cost(t) + 1 for t in members[name]))
         threads = max(2, args.jobs // 2)
-        outcomes = {}
-        seconds = {}
-        runs = {}
+        outcomes, seconds, cpu, runs = {}, {}, {}, {}
+        earlier = {}
+        if args.reuse and (build_dir / "outcomes.json").exists():
+            # keep the record of runs made before on the same models
+            earlier = json.loads((build_dir / "outcomes.json").read_text())
+
+        def save():
+            state = dict(outcomes=outcomes, seconds=seconds, cpu=cpu,
+                         builds={test["name"]: test["build"] for test in tests},
+                         data={name: str(data) for name, data in runs.items()})
+            for key, value in state.items():
+                value.update({name: item for name, item in earlier.get(key, {}).items()
+                              if name not in value})
+            (build_dir / "outcomes.json").write_text(json.dumps(state, indent=1))
+
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
             pending = {}
             for name in order:
                 if args.reuse and (build_dir / name / f"V{members[name][0]['top']}").exists():
-                    pending[pool.submit(lambda: True)] = name
+                    pending[pool.submit(lambda: (True, 0.0, 0.0))] = name
                 else:
                     pending[pool.submit(build, members[name][0], build_dir / name, threads)] = name
             started = {}
             for future in concurrent.futures.as_completed(pending):
                 name = pending[future]
+                built, seconds[f"build/{name}"], cpu[f"build/{name}"] = future.result()
                 for test in sorted(members[name], key=lambda t: -cost(t)):
-                    if not future.result():
+                    if not built:
                         outcomes[test["name"]] = "build error"
                         continue
                     binary = build_dir / name / f"V{test['top']}"
@@ -262,13 +327,13 @@ def main():
                     if data.exists():
                         data.unlink()
                     runs[test["name"]] = data
-                    started[test["name"]] = pool.submit(run, test, binary, data, args.timeout)
-            for name, future in started.items():
-                outcomes[name], seconds[name] = future.result()
-
-        (build_dir / "outcomes.json").write_text(json.dumps(dict(
-            outcomes=outcomes, seconds=seconds,
-            data={name: str(data) for name, data in runs.items()})))
+                    started[pool.submit(run, test, binary, data, args.timeout)] = test["name"]
+            for future in concurrent.futures.as_completed(started):
+                name = started[future]
+                outcomes[name], seconds[name], cpu[name] = future.result()
+                print(f"  {name:52s} {outcomes[name]:16s} {seconds[name]:7.1f}s", flush=True)
+                save()
+        save()
 
     # merge what every run measured up to its end
     data_files = [str(runs[name]) for name in runs if runs[name].exists()]
@@ -282,11 +347,17 @@ def main():
     else:
         points = {}
 
+    report = []
+
+    def say(text=""):
+        print(text)
+        report.append(text)
+
     # A run that fails here while it passes in the simulator points at a race or a difference
     # between the two, so it fails the target unless the test is a known issue or waived with
     # its reason. A run that does not build or reach its end always fails it.
     broken = 0
-    print("Tests")
+    say("Tests")
     for test in tests:
         name = test["name"]
         state = outcomes[name]
@@ -298,29 +369,35 @@ def main():
         elif state != "pass":
             broken += 1
             note = "  (fails the target)"
-        print(f"  {name:52s} {state:16s} {seconds.get(name, 0):7.1f}s{note}")
+        say(f"  {name:52s} {state:16s} {seconds.get(name, 0):7.1f}s{note}")
     for name in sorted(set(waived) - {t["name"] for t in tests if outcomes[t["name"]] != "pass"}):
         if any(t["name"] == name for t in tests):
-            print(f"  {name} passes here, so its waiver in exclusions.txt must go")
+            say(f"  {name} passes here, so its waiver in exclusions.txt must go")
             broken += 1
 
     # per shipped RTL file
     totals = collections.defaultdict(lambda: [0, 0, 0, 0])
+    raw = collections.defaultdict(lambda: [0, 0, 0, 0])
     misses = collections.defaultdict(set)
     for (path, line, _, kind, what), count in points.items():
-        if kind not in ("line", "branch") or excluded(rules, path, line):
+        if kind not in ("line", "branch"):
+            continue
+        slot = 0 if kind == "line" else 2
+        raw[path][slot] += int(count > 0)
+        raw[path][slot + 1] += 1
+        if excluded(rules, path, line):
             continue
         slot = 0 if kind == "line" else 2
         totals[path][slot] += int(count > 0)
         totals[path][slot + 1] += 1
         if count == 0:
             misses[path].add((line, what))
-    print(f"\n{'RTL file':44s} {'lines':>16s} {'branches':>16s}")
+    say(f"\n{'RTL file':44s} {'lines':>16s} {'branches':>16s}")
     below = 0
     sums = [0, 0, 0, 0]
     for path in shipped_files():
         if file_excluded(rules, path):
-            print(f"{path:44s} {'excluded':>16s}")
+            say(f"{path:44s} {'excluded':>16s}")
             continue
         line_hit, line_all, branch_hit, branch_all = totals.get(path, [0, 0, 0, 0])
         sums = [a + b for a, b in zip(sums, [line_hit, line_all, branch_hit, branch_all])]
@@ -328,32 +405,48 @@ def main():
         branch_pct = percent(branch_hit, branch_all) if branch_all else 100.0
         measured = line_all + branch_all > 0
         if not measured and not procedural(path):
-            print(f"{path:44s} {'no procedural code':>33s}")
+            say(f"{path:44s} {'no procedural code':>33s}")
             continue
         short = not measured or line_pct < TARGET or branch_pct < TARGET
         below += short
         mark = "  below target" if short else ""
         if not measured:
-            print(f"{path:44s} {'not measured':>16s} {'':>16s}{mark}")
+            say(f"{path:44s} {'not measured':>16s} {'':>16s}{mark}")
             continue
-        print(f"{path:44s} {line_hit:5d}/{line_all:<5d}{line_pct:5.1f}% "
+        say(f"{path:44s} {line_hit:5d}/{line_all:<5d}{line_pct:5.1f}% "
               f"{branch_hit:5d}/{branch_all:<5d}{branch_pct:5.1f}%{mark}")
         if short:
-            print("    never reached: " + ", ".join(
+            say("    never reached: " + ", ".join(
                 f"{line} {what}" for line, what in sorted(misses[path])))
-    print(f"{'all shipped RTL':44s} {sums[0]:5d}/{sums[1]:<5d}{percent(sums[0], sums[1]):5.1f}% "
+    say(f"{'all shipped RTL':44s} {sums[0]:5d}/{sums[1]:<5d}{percent(sums[0], sums[1]):5.1f}% "
           f"{sums[2]:5d}/{sums[3]:<5d}{percent(sums[2], sums[3]):5.1f}%")
+
+    # the same table without the exclusions, for the record
+    say("\nBelow the target before exclusions")
+    for path in shipped_files():
+        line_hit, line_all, branch_hit, branch_all = raw.get(path, [0, 0, 0, 0])
+        if (line_all and percent(line_hit, line_all) < TARGET) or \
+                (branch_all and percent(branch_hit, branch_all) < TARGET):
+            say(f"  {path:42s} {line_hit:5d}/{line_all:<5d}{percent(line_hit, line_all):5.1f}% "
+                f"{branch_hit:5d}/{branch_all:<5d}{percent(branch_hit, branch_all):5.1f}%")
 
     # cover points of the testbenches and checkers
     user = [(key, count) for key, count in points.items() if key[3] == "user"]
     missed = sorted(f"{key[0]}:{key[1]} {key[4]}" for key, count in user if count == 0)
-    print(f"\nCover points: {len(user) - len(missed)} of {len(user)} hit")
+    say(f"\nCover points: {len(user) - len(missed)} of {len(user)} hit")
     for name in missed:
-        print(f"  never hit: {name}")
+        say(f"  never hit: {name}")
 
-    print(f"\ncoverage: target {TARGET:.0f}% of lines and branches in every shipped RTL file, "
+    # time spent, and what it would take on the whole machine
+    build_cpu = sum(value for name, value in cpu.items() if name.startswith("build/"))
+    run_cpu = sum(value for name, value in cpu.items() if not name.startswith("build/"))
+    say(f"\nTime: {time.time() - began:.0f} s of wall time on {args.jobs} jobs, "
+        f"{build_cpu:.0f} CPU seconds of builds and {run_cpu:.0f} of runs")
+
+    say(f"\ncoverage: target {TARGET:.0f}% of lines and branches in every shipped RTL file, "
           f"{below} files below it, {len(missed)} cover points missed, "
           f"{broken} tests that did not build, finish or pass here")
+    (build_dir / "report.txt").write_text("\n".join(report) + "\n")
     return 1 if below or missed or broken or not tests else 0
 
 
