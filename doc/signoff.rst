@@ -93,42 +93,92 @@ cut points (``nomatch``) so that the two are proved together.
 Coverage
 --------
 
-``make coverage`` builds every unit test and every top-level test of the test
-list in Verilator with ``--coverage-line`` and ``--coverage-user``. The line
-option also gives Verilator's branch points. The tests run with their own
-seeds and arguments, and ``verilator_coverage`` merges what the passing runs
-recorded into ``build/coverage/merged.dat`` (with an lcov copy beside it).
+``make coverage`` measures line and branch coverage of the RTL in Verilator.
+It builds the unit testbenches, the simulations of the formal properties and
+the top-level testbench of both builds with ``--coverage-line`` and
+``--coverage-user`` (the line option also gives Verilator's branch points),
+runs the tests named in ``dv/coverage/tests.txt`` with their own seeds and
+arguments, and merges what they recorded with ``verilator_coverage`` into
+``build/coverage/merged.dat``, with an lcov copy beside it. The report goes to
+the console and to ``build/coverage/report.txt``. ``make coverage
+COVERAGE_ALL=1`` runs every test of the lists instead, and
+``dv/coverage/rank.py`` orders the runs of such a build by the points each
+adds per processor second, which is how the list was chosen.
+
+Test set
+~~~~~~~~
+
+TEST_SET_TEXT
+
+Build and run
+~~~~~~~~~~~~~
 
 Tests that share a file list, a top and defines share one build, so the
-top-level list builds twice (HPC and AI) and each unit testbench once for all
-its seeds. The build with the most work starts first and its runs start as
-soon as it is done, on as many jobs as the machine has cores. Verilator stops
-at the first failed check by default. The runs are given
+top-level tests build twice (HPC and AI) and each unit testbench once for all
+its seeds. The two top-level builds are the longest path, so they start first
+and the unit builds run at a lower priority beside them. The runs of a build
+start as soon as it is done, on as many jobs as the machine has cores. Three
+settings keep the top-level build short. The testbench, the unit testbenches
+and the model are left out of the instrumentation (``dv/coverage/coverage.vlt``),
+because only the RTL is graded. Verilator joins its split C++ files into as
+many files as make has jobs, which left one file of several minutes at the
+end of the build, so it is asked for eight. The constructors and start-up code
+(Verilator's slow files) run once and are compiled without optimization.
+
+Verilator stops at the first failed check by default. The runs are given
 ``+verilator+error+limit`` instead, so a failing run goes on to its end as it
 does in the simulator and still writes its coverage data.
 
-``dv/coverage/run.py`` then sums each point over instances and tests and
-reports line and branch coverage for every file of the two shipped file lists.
-The target is 90% of lines and 90% of branches in each file. The data of every
-run that reached its end is counted, whether it passed or not. The target
-also fails on a test that does not build, does not reach its end or runs into
-the wall-clock limit in Verilator, on a file with procedural code but no
-points, and on a cover point of a testbench or checker that was never hit. A
-test that fails in Verilator while it passes in the simulator points at a race
-or at a difference between the two, so it fails the target too, unless it is
-a known issue of the test list or ``dv/coverage/exclusions.txt`` waives it
-with a reason. That file also takes a file, a line range or the lines whose
-text matches a pattern out of the count, and every exclusion carries its
-reason on the same line. A pattern keeps pointing at the right line when the
-file above it changes, so it is preferred for a single line.
+Pass criteria
+~~~~~~~~~~~~~
 
-Verilator and the simulator differ in one way that the testbenches must allow
-for. Once a process has waited on an event, Verilator 5.052 keeps the earlier
-of two nonblocking writes to one variable in the same time step, where the
-language keeps the later one. A task that lowers a valid after its handshake,
-called again at once to raise it, loses the second transfer in Verilator. The
-scratch testbenches stopped or hung on this until their tasks were changed to
-raise and lower a valid only in different time steps.
+``dv/coverage/run.py`` sums each point over instances and tests and reports
+line and branch coverage for every file of the two shipped file lists. The
+target is 90% of lines and 90% of branches in each file. The data of every run
+that reached its end is counted, whether it passed or not. The target fails on
+
+* a file under 90% of its lines or branches, or a file with procedural code
+  but no points,
+* a test that does not build, does not reach its end or runs into the
+  wall-clock limit in Verilator,
+* a test that fails in Verilator, unless it is a known issue of the test list
+  or ``dv/coverage/exclusions.txt`` waives it with a reason,
+* a cover point of a testbench or checker that was never hit,
+* an exclusion of lines that no longer meets any point, and a name in
+  ``tests.txt`` that no test list has,
+* a missing functional report or an unhit functional bin, through
+  ``make functional``, which ``make coverage`` runs first.
+
+A test that fails in Verilator while it passes in the simulator points at a
+race or at a difference between the two, which is why such a run fails the
+target. ``exclusions.txt`` also takes a file, a line range, the lines whose
+text matches a pattern or the bodies of named functions out of the count, and
+every exclusion carries its reason on the same line. A pattern or a function
+name keeps pointing at the right lines when the file above them changes, so
+both are preferred to line numbers. An exclusion is only for a point that
+cannot be reached (a defensive default, code that runs only during
+elaboration). A reachable point that no test reaches gets a test.
+
+Verilator differences
+~~~~~~~~~~~~~~~~~~~~~
+
+Verilator and the simulator differ in two ways that the testbenches must
+allow for. Once a process has waited on an event, Verilator 5.052 keeps the
+earlier of two nonblocking writes to one variable in the same time step, where
+the language keeps the later one. A task that lowers a valid after its
+handshake, called again at once to raise it, loses the second transfer in
+Verilator. The scratch testbenches stopped or hung on this until their tasks
+were changed to raise and lower a valid only in different time steps.
+
+Verilator also gives a process started by ``fork ... join_none`` its own copy
+of every local variable of the enclosing task that the process reads but does
+not write. A later change by the task is not seen by the process. The watcher
+of ``axi_err_random`` matched each failed burst against a copy of the
+collective list taken before the first collective was posted, so no
+collective was allowed ``HOST_ERROR`` and the test failed with 77 errors in
+Verilator. The list, the pending bursts and the stop flag are now members of
+the test object. The other forks of the testbench pass only loop indices
+copied into automatic variables, or share state through members.
 
 Functional coverage
 -------------------

@@ -36,11 +36,10 @@ ERROR_LINE = re.compile(r"^%Error", re.M)
 # about 130 MB, so a much finer split spends the build loading it. The slow
 # files (constructors and the registration of every point) run once, so they
 # are compiled without optimization.
-VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
+VERILATOR = ["verilator", "--main", "--exe", "--timing", "--assert", "--coverage-line",
              "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--output-split", "40000",
-             "--output-split-cfuncs", "4000", "--output-groups", "8",
-             "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0",
-             "dv/coverage/coverage.vlt"]
+             "--output-split-cfuncs", "4000", "--output-groups", "8", "dv/coverage/coverage.vlt"]
+MAKE_OPTIONS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 
 
@@ -50,6 +49,12 @@ def read_exclusions():
     waived = {}
     for number, text in enumerate((HERE / "exclusions.txt").read_text().splitlines(), 1):
         if not text.strip() or text.startswith("#"):
+            continue
+        by_function = re.match(r"^(\S+?):(\S+)\(\)\s+(.*)$", text)
+        if by_function:
+            # the bodies of the functions and tasks whose names match
+            rules.append((by_function.group(1), ("body", by_function.group(2)), None,
+                          by_function.group(3).strip()))
             continue
         by_text = re.match(r"^(\S+?):/(.*)/\s+(.*)$", text)
         if by_text:
@@ -81,11 +86,29 @@ def source_lines(path):
     return file.read_text(errors="replace").splitlines() if file.exists() else []
 
 
+@functools.lru_cache(maxsize=None)
+def bodies(path, name):
+    """Line ranges of the functions and tasks of a file whose names match a pattern."""
+    ranges, start = [], None
+    for number, text in enumerate(source_lines(path), 1):
+        code = text.split("//", 1)[0]
+        header = re.search(r"\b(function|task)\b.*?(\w+)\s*\(", code)
+        if start is None and header and fnmatch.fnmatch(header.group(2), name):
+            start = number
+        elif start is not None and re.search(r"\bend(function|task)\b", code):
+            ranges.append((start, number))
+            start = None
+    return tuple(ranges)
+
+
 def excluded(rules, path, line):
     for pattern, first, last, _ in rules:
         if not fnmatch.fnmatch(path, pattern):
             continue
-        if isinstance(first, re.Pattern):
+        if isinstance(first, tuple):
+            if any(a <= line <= b for a, b in bodies(path, first[1])):
+                return True
+        elif isinstance(first, re.Pattern):
             text = source_lines(path)
             if 0 < line <= len(text) and first.search(text[line - 1]):
                 return True
@@ -104,8 +127,12 @@ def shipped_files():
     return sorted(files)
 
 
+def identity(test):
+    return (tuple(str(f) for f in test["files"]), test["top"], test["seed"], tuple(test["args"]))
+
+
 def chosen_tests():
-    """The runs of tests.txt, one name a line."""
+    """The top-level runs of tests.txt, one name a line."""
     names = []
     for text in (HERE / "tests.txt").read_text().splitlines():
         words = text.split("#", 1)[0].split()
@@ -151,11 +178,20 @@ def build(test, folder, threads):
         cmd += ["-CFLAGS", f"-I{ROOT / 'include'}", "-CFLAGS", f"-I{ROOT / 'dv' / 'model'}"]
     cmd += compile_args + ["+incdir+include", "--top-module", test["top"],
                            "-Mdir", str(folder), "-j", str(threads)]
+    make = ["make", "-C", str(folder), "-f", f"V{test['top']}.mk", "-j", str(threads)] + \
+        MAKE_OPTIONS
     # The two top-level builds are the longest path, so the unit builds yield the cores to them.
     if not test.get("model"):
         cmd = ["nice", "-n", "10"] + cmd
-    code, _, wall, cpu = execute(cmd, folder.with_suffix(".build.log"), None)
-    return code == 0, wall, cpu
+        make = ["nice", "-n", "10"] + make
+
+    # Verilator and the compiler are timed apart, as only the compiler runs in parallel.
+    log = folder.with_suffix(".build.log")
+    code, _, wall, verilate = execute(cmd, log, None)
+    if code != 0:
+        return False, wall, verilate, verilate
+    code, _, more, compile_time = execute(make, log, None, append=True)
+    return code == 0, wall + more, verilate + compile_time, verilate
 
 
 def stop(pid):
@@ -165,11 +201,11 @@ def stop(pid):
         pass
 
 
-def execute(cmd, log, timeout):
+def execute(cmd, log, timeout, append=False):
     """Run a command into its log; returns exit code, output, wall and CPU seconds. The CPU
     time is the process's own and its children's (make and the compiler)."""
     start = time.time()
-    with open(log, "w") as out:
+    with open(log, "a" if append else "w") as out:
         out.write(" ".join(shlex.quote(c) for c in cmd) + "\n")
         out.flush()
         proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
@@ -183,6 +219,8 @@ def execute(cmd, log, timeout):
             timer.cancel()
     wall = time.time() - start
     output = log.read_text(errors="replace")
+    if append:
+        output = output[output.rfind(cmd[0]):]
     if timeout and wall >= timeout:
         output += f"\nwall-clock limit of {timeout} s reached\n"
         log.write_text(output)
@@ -260,13 +298,20 @@ def main():
     rules, waived = read_exclusions()
     known = run_tests.known_issues()
 
-    tests = run_tests.unit_tests() + run_tests.top_tests() + formal_tests()
+    units = run_tests.unit_tests()
+    tests = units + run_tests.top_tests() + formal_tests()
     if not args.all:
+        # every unit test, every simulation of the formal properties that is not a unit test
+        # again, and the top-level tests of tests.txt
         chosen = chosen_tests()
-        stale = sorted(set(chosen) - {test["name"] for test in tests})
+        stale = sorted(set(chosen) - {test["name"] for test in tests if test.get("model")})
         if stale:
-            sys.exit("coverage: tests.txt names runs that no test list has: " + ", ".join(stale))
-        tests = [test for test in tests if test["name"] in chosen]
+            sys.exit("coverage: tests.txt names no top-level test of the list: " +
+                     ", ".join(stale))
+        repeated = {identity(test) for test in units}
+        tests = [test for test in tests if test["name"] in chosen or (
+            not test.get("model") and not (test["name"].startswith("formal/") and
+                                           identity(test) in repeated))]
     if args.only:
         tests = [t for t in tests if re.search(args.only, t["name"])]
 
@@ -275,8 +320,12 @@ def main():
         outcomes = state["outcomes"]
         seconds = state.get("seconds", {})
         cpu = state.get("cpu", {})
-        runs = {name: pathlib.Path(path) for name, path in state["data"].items()}
         tests = [test for test in tests if test["name"] in outcomes]
+        # a report of a subset of the runs, such as tests.txt out of a run of every test
+        names = {test["name"] for test in tests}
+        runs = {name: pathlib.Path(path) for name, path in state["data"].items()
+                if name in names}
+        build_of = state.get("builds", {})
     else:
         # one build per file list, top and defines, shared by its seeds
         builds = {}
@@ -284,6 +333,7 @@ def main():
             key = (tuple(str(f) for f in test["files"]), test["top"], tuple(split_args(test)[0]))
             digest = hashlib.sha1(repr(key).encode()).hexdigest()[:8]
             test["build"] = builds.setdefault(key, f"{test['top']}_{digest}")
+        build_of = {test["name"]: test["build"] for test in tests}
         members = collections.defaultdict(list)
         for test in tests:
             members[test["build"]].append(test)
@@ -311,13 +361,14 @@ def main():
             pending = {}
             for name in order:
                 if args.reuse and (build_dir / name / f"V{members[name][0]['top']}").exists():
-                    pending[pool.submit(lambda: (True, 0.0, 0.0))] = name
+                    pending[pool.submit(lambda: (True, 0.0, 0.0, 0.0))] = name
                 else:
                     pending[pool.submit(build, members[name][0], build_dir / name, threads)] = name
             started = {}
             for future in concurrent.futures.as_completed(pending):
                 name = pending[future]
-                built, seconds[f"build/{name}"], cpu[f"build/{name}"] = future.result()
+                built, seconds[f"build/{name}"], cpu[f"build/{name}"], \
+                    cpu[f"verilate/{name}"] = future.result()
                 for test in sorted(members[name], key=lambda t: -cost(t)):
                     if not built:
                         outcomes[test["name"]] = "build error"
@@ -430,6 +481,18 @@ def main():
             say(f"  {path:42s} {line_hit:5d}/{line_all:<5d}{percent(line_hit, line_all):5.1f}% "
                 f"{branch_hit:5d}/{branch_all:<5d}{percent(branch_hit, branch_all):5.1f}%")
 
+    # an exclusion of lines that no longer meets a point has outlived its line
+    stale = 0
+    if not args.only:
+        for rule in rules:
+            pattern, first, _, reason = rule
+            if first is None:
+                continue
+            if not any(fnmatch.fnmatch(key[0], pattern) and key[3] in ("line", "branch") and
+                       excluded([rule], key[0], key[1]) for key in points):
+                say(f"exclusion meets no point: {pattern} {reason}")
+                stale += 1
+
     # cover points of the testbenches and checkers
     user = [(key, count) for key, count in points.items() if key[3] == "user"]
     missed = sorted(f"{key[0]}:{key[1]} {key[4]}" for key, count in user if count == 0)
@@ -437,17 +500,29 @@ def main():
     for name in missed:
         say(f"  never hit: {name}")
 
-    # time spent, and what it would take on the whole machine
-    build_cpu = sum(value for name, value in cpu.items() if name.startswith("build/"))
-    run_cpu = sum(value for name, value in cpu.items() if not name.startswith("build/"))
-    say(f"\nTime: {time.time() - began:.0f} s of wall time on {args.jobs} jobs, "
-        f"{build_cpu:.0f} CPU seconds of builds and {run_cpu:.0f} of runs")
+    # Time spent, and an estimate for a run alone on the machine: the larger of the processor
+    # time over the cores and the longest chain of Verilator, the compiler on its share of the
+    # cores and the longest run of that build.
+    chosen = {test["name"] for test in tests}
+    used = {build_of[name] for name in chosen if name in build_of}
+    build_cpu = sum(cpu.get(f"build/{name}", 0.0) for name in used)
+    run_cpu = sum(cpu.get(name, 0.0) for name in chosen)
+    share = max(2, cores // 2)
+    chain = max((cpu.get(f"verilate/{build}", 0.0) +
+                 (cpu.get(f"build/{build}", 0.0) - cpu.get(f"verilate/{build}", 0.0)) / share +
+                 max(cpu.get(name, 0.0) for name in chosen if build_of.get(name) == build)
+                 for build in used), default=0.0)
+    if not args.report_only:
+        say(f"\nTime: {time.time() - began:.0f} s of wall time on {args.jobs} jobs")
+    say(f"Processor time: {build_cpu:.0f} s of builds and {run_cpu:.0f} s of runs, longest "
+        f"chain {chain:.0f} s, so about {max((build_cpu + run_cpu) / cores, chain):.0f} s "
+        f"of wall time alone on {cores} cores")
 
     say(f"\ncoverage: target {TARGET:.0f}% of lines and branches in every shipped RTL file, "
           f"{below} files below it, {len(missed)} cover points missed, "
-          f"{broken} tests that did not build, finish or pass here")
+          f"{broken} tests that did not build, finish or pass here, {stale} stale exclusions")
     (build_dir / "report.txt").write_text("\n".join(report) + "\n")
-    return 1 if below or missed or broken or not tests else 0
+    return 1 if below or missed or broken or stale or not tests else 0
 
 
 if __name__ == "__main__":
