@@ -19,8 +19,8 @@ class tb_tests_errors;
   tb_port_monitor monitor[MAX_ENGINES];
   bit monitors_on;
 
-  // Shared between axi_err_random and its watcher. They live in the object because
-  // Verilator gives a forked process its own copy of each task local it only reads.
+  // Shared between axi_err_random and its watcher. They live in the object, as a
+  // process forked in Verilator gets its own copy of each task local it only reads.
   tb_coll random_colls[$];
   tb_axi_burst random_pending[MAX_ENGINES][$];
   bit random_stop;
