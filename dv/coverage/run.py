@@ -282,7 +282,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build" / "coverage"))
     parser.add_argument("--jobs", type=int, default=cores,
-                        help="builds and runs at once, one core each")
+                        help="builds and runs at once")
     parser.add_argument("--timeout", type=int, default=1800,
                         help="wall-clock limit of one run in seconds")
     parser.add_argument("--only", default="")
@@ -338,8 +338,8 @@ def main():
         for test in tests:
             members[test["build"]].append(test)
 
-        # The build with the most tests goes first and its runs start as soon as it is done.
-        # A build compiles on a share of the cores that the other builds leave free.
+        # The build with the most tests goes first. A build compiles on a share of the cores
+        # that the other builds leave free.
         order = sorted(members, key=lambda name: -sum(cost(t) + 1 for t in members[name]))
         threads = max(2, args.jobs // 2)
         outcomes, seconds, cpu, runs = {}, {}, {}, {}
@@ -357,33 +357,47 @@ def main():
                               if name not in value})
             (build_dir / "outcomes.json").write_text(json.dumps(state, indent=1))
 
+        # A free job takes a run of a finished build before it starts another build, so the
+        # runs of the top-level builds do not wait behind the unit builds.
+        builds_left = list(order)
+        runs_left = []
+        active = {}
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            pending = {}
-            for name in order:
-                if args.reuse and (build_dir / name / f"V{members[name][0]['top']}").exists():
-                    pending[pool.submit(lambda: (True, 0.0, 0.0, 0.0))] = name
-                else:
-                    pending[pool.submit(build, members[name][0], build_dir / name, threads)] = name
-            started = {}
-            for future in concurrent.futures.as_completed(pending):
-                name = pending[future]
-                built, seconds[f"build/{name}"], cpu[f"build/{name}"], \
-                    cpu[f"verilate/{name}"] = future.result()
-                for test in sorted(members[name], key=lambda t: -cost(t)):
-                    if not built:
-                        outcomes[test["name"]] = "build error"
+            while builds_left or runs_left or active:
+                while len(active) < args.jobs and (runs_left or builds_left):
+                    if runs_left:
+                        test, binary, data = runs_left.pop(0)
+                        future = pool.submit(run, test, binary, data, args.timeout)
+                        active[future] = ("run", test["name"])
                         continue
-                    binary = build_dir / name / f"V{test['top']}"
-                    data = build_dir / (test["name"].replace("/", "_") + ".dat")
-                    if data.exists():
-                        data.unlink()
-                    runs[test["name"]] = data
-                    started[pool.submit(run, test, binary, data, args.timeout)] = test["name"]
-            for future in concurrent.futures.as_completed(started):
-                name = started[future]
-                outcomes[name], seconds[name], cpu[name] = future.result()
-                print(f"  {name:52s} {outcomes[name]:16s} {seconds[name]:7.1f}s", flush=True)
-                save()
+                    name = builds_left.pop(0)
+                    if args.reuse and (build_dir / name / f"V{members[name][0]['top']}").exists():
+                        future = pool.submit(lambda: (True, 0.0, 0.0, 0.0))
+                    else:
+                        future = pool.submit(build, members[name][0], build_dir / name, threads)
+                    active[future] = ("build", name)
+                done, _ = concurrent.futures.wait(active,
+                                                  return_when=concurrent.futures.FIRST_COMPLETED)
+                for future in done:
+                    kind, name = active.pop(future)
+                    if kind == "run":
+                        outcomes[name], seconds[name], cpu[name] = future.result()
+                        print(f"  {name:52s} {outcomes[name]:16s} {seconds[name]:7.1f}s",
+                              flush=True)
+                        save()
+                        continue
+                    built, seconds[f"build/{name}"], cpu[f"build/{name}"], \
+                        cpu[f"verilate/{name}"] = future.result()
+                    for test in members[name]:
+                        if not built:
+                            outcomes[test["name"]] = "build error"
+                            continue
+                        data = build_dir / (test["name"].replace("/", "_") + ".dat")
+                        if data.exists():
+                            data.unlink()
+                        runs[test["name"]] = data
+                        runs_left.append((test, build_dir / name / f"V{test['top']}", data))
+                    runs_left.sort(key=lambda item: -cost(item[0]))
         save()
 
     # merge what every run measured up to its end
