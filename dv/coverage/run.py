@@ -127,12 +127,8 @@ def shipped_files():
     return sorted(files)
 
 
-def identity(test):
-    return (tuple(str(f) for f in test["files"]), test["top"], test["seed"], tuple(test["args"]))
-
-
 def chosen_tests():
-    """The top-level runs of tests.txt, one name a line."""
+    """The runs of tests.txt, one name a line."""
     names = []
     for text in (HERE / "tests.txt").read_text().splitlines():
         words = text.split("#", 1)[0].split()
@@ -298,20 +294,13 @@ def main():
     rules, waived = read_exclusions()
     known = run_tests.known_issues()
 
-    units = run_tests.unit_tests()
-    tests = units + run_tests.top_tests() + formal_tests()
+    tests = run_tests.unit_tests() + run_tests.top_tests() + formal_tests()
     if not args.all:
-        # every unit test, every simulation of the formal properties that is not a unit test
-        # again, and the top-level tests of tests.txt
         chosen = chosen_tests()
-        stale = sorted(set(chosen) - {test["name"] for test in tests if test.get("model")})
+        stale = sorted(set(chosen) - {test["name"] for test in tests})
         if stale:
-            sys.exit("coverage: tests.txt names no top-level test of the list: " +
-                     ", ".join(stale))
-        repeated = {identity(test) for test in units}
-        tests = [test for test in tests if test["name"] in chosen or (
-            not test.get("model") and not (test["name"].startswith("formal/") and
-                                           identity(test) in repeated))]
+            sys.exit("coverage: tests.txt names runs that no test list has: " + ", ".join(stale))
+        tests = [test for test in tests if test["name"] in chosen]
     if args.only:
         tests = [t for t in tests if re.search(args.only, t["name"])]
 
