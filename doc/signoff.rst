@@ -108,7 +108,65 @@ adds per processor second, which is how the list was chosen.
 Test set
 ~~~~~~~~
 
-TEST_SET_TEXT
+The list was chosen from a run of every test of the lists on the tree of this
+landing (``make coverage COVERAGE_ALL=1``, 172 runs). ``rank.py`` took the two
+top-level builds as given and added runs, the cheapest per new point first,
+until every file was at 90% or more. The chosen runs reach 2,660 of the 2,685
+points (line and branch, after exclusions) that all 172 runs reach together.
+Each unit run below reaches a point that no other chosen run reaches or keeps
+a file at 90% (the two seeds of ``tb_regs`` together keep
+``erm_regs_queues.sv`` there), except the runs of command fetch and the
+completion writer, which are kept for margin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Runs
+     - Why they are in
+   * - ``unit/ram``
+     - a read block of each RAM wrapper that no RAM of the engine uses
+   * - ``unit/regs/tb_regs`` (seeds 1 and 2), ``tb_counters``, ``tb_watchdog``
+     - ring and queue register writes while the ring or queue is enabled,
+       two events of one communicator joined in the counter cache, and an
+       expiry that waits for the sequencer
+   * - ``unit/comm``, ``unit/seq``, ``unit/uxp/tb_uxp/1``
+     - generation corners of the communicator state, early-abort drops that
+       meet a completion, the page claim's age limit, and a kill while a
+       receive waits to announce
+   * - ``unit/sq/tb_sq`` and ``unit/cq/tb_cq`` (seeds 1 and 2)
+     - the unit tests of command fetch and the completion writer, kept for
+       margin
+   * - ``unit/dma/tb_dma/1``, ``tb_dma_interleave/1``, ``unit/pkt/tb_pkt_rx/1``
+     - host write carries that the engine's traffic does not make, and a bad
+       beat in the receive parser
+   * - ``formal/tb_alu_sva/1``
+     - the default arm of the integer lane's operation decode, which the
+       free operands of the assertion simulation reach
+   * - ``top/p2_one_beat`` on both builds
+     - the base of each build, about 1,970 points
+   * - ``random_3``, ``random_4``, ``random_8``, ``random_104/ai``,
+       ``random_105/ai``
+     - the cheapest random scenarios that add points, on both builds
+   * - ``reg_reset``, ``errors``, ``malformed``, ``axil_errors``,
+       ``axi_err_fetch``, ``axi_err_cpl/ai``, ``axi_err_random/ai``
+     - register and command errors (a bad length), and the DMA's error
+       log and request drops for each client on both builds
+   * - ``dtypes`` on both builds, ``peer_p17_even``, ``hd_fold_p9``,
+       ``turnaround_p5``, ``multi_comm``, ``bandwidth_p2``
+     - datatypes and lane formats, large p against the peer model, fold
+       ranks, and long host reads
+   * - ``backpressure``, ``cq_full``, ``quiesce``, ``retry_flood``,
+       ``duplicate``, ``stale_flood``, ``stale_pool``
+     - stalls, full queues, retries and the drop paths of the pool
+   * - ``mismatch``, ``watchdog_abort``, ``claim_starvation``,
+       ``commit_skew``, ``destroy_p4096``, ``reconfig_s3``
+     - aborts, page claims, commits under load and destroys.
+       ``reconfig_s3`` is a known issue of the test list and adds three
+       points that no other run reaches
+
+Every other test still runs in ``make test``, and ``COVERAGE_ALL=1`` brings
+the rest back into the coverage run.
 
 Build and run
 ~~~~~~~~~~~~~
@@ -498,13 +556,12 @@ Results
 -------
 
 ``make formal`` runs in CI and passed on the committed tree of this landing.
-``make coverage`` and ``make mutants`` do not run in CI yet. With ``make test``
-the three take about an hour on this machine, twice the time CI aims at, and
-a full coverage run did not finish on this landing. The planted faults were
-run on the tree before the last RTL changes of this landing (the two send
-queues, the stored allgather blocks, the work-queue drop of aborted contexts,
-the pool and pair-state fixes and the arrival check against the context's
-key) and were not run again after them.
+``make coverage`` now fits the time CI aims at (see the coverage results
+below) and can join it. The planted faults were run on the tree before the
+last RTL changes of this landing (the two send queues, the stored allgather
+blocks, the work-queue drop of aborted contexts, the pool and pair-state fixes
+and the arrival check against the context's key) and were not run again after
+them.
 
 =================================== ================= ===============================================
 Check                               Target            Result
@@ -513,7 +570,8 @@ Check                               Target            Result
 11 assertion simulations            ``make formal``   all pass
 30 planted faults                   ``make mutants``  29 killed, 1 proved equivalent, before the last
                                                       RTL changes, see below
-Line and branch coverage            ``make coverage`` not finished, see below
+Line and branch coverage            ``make coverage`` every file at 90% or more, 99.2% of line and
+                                                      99.0% of branch points, see below
 =================================== ================= ===============================================
 
 Fault results
@@ -562,42 +620,141 @@ Row 32 is killed by ``tb_pkt_tx`` since that test has a cycle watchdog.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-A full ``make coverage`` was not finished on this landing. It was stopped
-after 29 minutes of building on a machine with a load average near 100, when
-the two top-level builds had been given about a minute of processor time. A
-second run on the merged tree finished its unit-test builds and was stopped
-after seven minutes in the two top-level builds, to leave the machine to the
-final ``make test``. The
-last full run, on the landing before, reached 98.4% of the line points (882 of
-896) and 98.7% of the branch points (1,497 of 1,516) over the shipped RTL, and
-all 4 cover points. Verilator gives one line point to each block of
-straight-line code, so a line point stands for a block rather than a source
-line. Five structural files (``erm_top``, ``erm_coll_seq``, ``erm_comm_table``
-and the DMA's fetch and transmit paths) hold no procedural code and have no
-points to reach.
+All figures are from ``make coverage`` on the tree of this landing after its
+last merge from the main line. The run of every test (``COVERAGE_ALL=1``)
+finished: 172 runs, of which 163 passed in Verilator and 9 failed as the known
+issues of the test list (``bandwidth``, the five ``reconfig`` seeds and the
+three ``read_interleave`` runs), each with the same message as in the
+simulator. No run failed, stopped or hung in Verilator otherwise, and all 5
+cover points of the checkers were hit. ``tb_dma_bw`` now passes in Verilator,
+so its waiver left ``exclusions.txt``. The table below is the report of the
+chosen runs of ``tests.txt``, read from the same data with ``--report-only``.
+It is identical, point for point, to the report of all 172 runs.
 
-That run left three files below 90%. New unit tests now reach every point in
-them, measured with ``make coverage ONLY='unit/(seq|uxp)'`` on this landing,
-so without the top-level tests.
+Verilator gives one line point to each block of straight-line code, so a line
+point stands for a block rather than a source line. Structural files have no
+procedural code and no points, and the packages are excluded because
+Verilator gives their functions no points of their own.
 
-============================== ============ ============ =================================================
-File                           Lines        Branches     Reached by
-============================== ============ ============ =================================================
-``rtl/seq/erm_seq_cpl.sv``     7 of 7       16 of 16     ``tb_seq``: early-abort drops that meet a
-                                                         completion in the same cycle
-``rtl/seq/erm_seq_early.sv``   7 of 7       8 of 8       ``tb_seq``: a flood of early aborts past the
-                                                         eight-entry table
-``rtl/uxp/erm_uxp_steer.sv``   17 of 17     16 of 16     ``tb_uxp``: a kill while a receive waits for room
-                                                         to announce, and two defensive default arms
-                                                         excluded
-============================== ============ ============ =================================================
+=================================== ========== ==========
+File                                Lines      Branches
+=================================== ========== ==========
+``alu/erm_alu.sv``                  16 of 16   12 of 12
+``alu/erm_alu_fadd.sv``             21 of 21   57 of 58
+``alu/erm_alu_int.sv``              21 of 21   22 of 22
+``comm/erm_comm_banks.sv``          none       4 of 4
+``comm/erm_comm_drain.sv``          5 of 5     18 of 18
+``comm/erm_comm_state.sv``          52 of 54   51 of 54
+``comm/erm_comm_table.sv``          structural structural
+``common/erm_fifo.sv``              2 of 2     17 of 18
+``common/erm_lzc.sv``               none       4 of 4
+``common/erm_pipe_reg.sv``          3 of 3     12 of 12
+``common/erm_ram_1p.sv``            3 of 3     6 of 6
+``common/erm_ram_1r1w.sv``          3 of 3     6 of 6
+``common/erm_rr_arb.sv``            4 of 4     6 of 6
+``common/erm_rst_sync.sv``          1 of 1     2 of 2
+``common/erm_wrr_arb.sv``           11 of 11   30 of 30
+``cq/erm_cq_moderation.sv``         2 of 2     9 of 10
+``cq/erm_cq_writer.sv``             15 of 15   29 of 30
+``dma/erm_dma.sv``                  1 of 1     12 of 12
+``dma/erm_dma_cq.sv``               4 of 4     4 of 4
+``dma/erm_dma_err.sv``              11 of 11   14 of 14
+``dma/erm_dma_fetch_path.sv``       3 of 3     2 of 2
+``dma/erm_dma_find_first.sv``       3 of 3     2 of 2
+``dma/erm_dma_hold_queue.sv``       8 of 8     26 of 26
+``dma/erm_dma_hostwr.sv``           17 of 17   40 of 40
+``dma/erm_dma_line_fifo.sv``        1 of 1     10 of 10
+``dma/erm_dma_load_path.sv``        8 of 8     10 of 10
+``dma/erm_dma_pkg.sv``              package    package
+``dma/erm_dma_rd_issue.sv``         11 of 11   32 of 32
+``dma/erm_dma_rd_req.sv``           7 of 7     25 of 26
+``dma/erm_dma_rd_resp.sv``          10 of 10   22 of 22
+``dma/erm_dma_realign.sv``          4 of 4     10 of 10
+``dma/erm_dma_retire.sv``           2 of 2     10 of 10
+``dma/erm_dma_rob.sv``              5 of 5     4 of 4
+``dma/erm_dma_rob_rd.sv``           13 of 13   48 of 48
+``dma/erm_dma_rotate.sv``           none       4 of 4
+``dma/erm_dma_tx_path.sv``          2 of 2     6 of 6
+``dma/erm_dma_wb.sv``               11 of 11   36 of 36
+``dma/erm_dma_wr.sv``               8 of 8     22 of 22
+``pkg/erm_pkg.sv``                  package    package
+``pkt/erm_pkt_rx.sv``               25 of 25   34 of 34
+``pkt/erm_pkt_rx_parse.sv``         9 of 9     12 of 12
+``pkt/erm_pkt_tx.sv``               17 of 17   38 of 38
+``pkt/erm_pkt_tx_arb.sv``           4 of 4     none
+``pkt/erm_pkt_tx_sendq.sv``         6 of 6     24 of 24
+``regs/erm_counters.sv``            24 of 24   36 of 36
+``regs/erm_counters_cache.sv``      18 of 18   18 of 18
+``regs/erm_regs.sv``                83 of 83   82 of 82
+``regs/erm_regs_queues.sv``         57 of 59   36 of 36
+``regs/erm_watchdog.sv``            10 of 10   17 of 18
+``scratch/erm_combine.sv``          16 of 16   26 of 26
+``scratch/erm_combine_operand.sv``  11 of 11   32 of 32
+``scratch/erm_scratch.sv``          none       2 of 2
+``scratch/erm_scratch_banks.sv``    8 of 8     32 of 32
+``scratch/erm_scratch_freelist.sv`` 6 of 6     18 of 18
+``scratch/erm_scratch_xlate.sv``    24 of 24   32 of 32
+``seq/erm_coll_seq.sv``             1 of 1     2 of 2
+``seq/erm_seq_abort.sv``            10 of 10   10 of 10
+``seq/erm_seq_admit.sv``            46 of 48   67 of 70
+``seq/erm_seq_cpl.sv``              7 of 7     16 of 16
+``seq/erm_seq_ctx.sv``              24 of 24   44 of 44
+``seq/erm_seq_drop_count.sv``       5 of 5     12 of 12
+``seq/erm_seq_early.sv``            7 of 7     8 of 8
+``seq/erm_seq_issue.sv``            16 of 16   27 of 28
+``seq/erm_seq_pkg.sv``              package    package
+``seq/erm_seq_queue.sv``            1 of 1     12 of 12
+``seq/erm_seq_sched.sv``            41 of 43   53 of 54
+``seq/erm_seq_start.sv``            9 of 9     29 of 30
+``seq/erm_seq_work.sv``             7 of 7     10 of 10
+``sq/erm_sq_fetch.sv``              28 of 28   46 of 46
+``sq/erm_sq_stage.sv``              5 of 5     14 of 14
+``top/erm_top.sv``                  2 of 2     none
+``uxp/erm_uxp.sv``                  25 of 25   51 of 52
+``uxp/erm_uxp_match.sv``            39 of 39   78 of 78
+``uxp/erm_uxp_pairs.sv``            11 of 11   30 of 30
+``uxp/erm_uxp_pool.sv``             45 of 45   69 of 70
+``uxp/erm_uxp_replay.sv``           11 of 11   22 of 22
+``uxp/erm_uxp_retry.sv``            4 of 4     14 of 14
+``uxp/erm_uxp_steer.sv``            17 of 17   16 of 16
+=================================== ========== ==========
 
-Nine runs failed in Verilator on the landing before. The five runs of the
-scratch manager's unit tests (``tb_scratch`` and ``tb_combine_scratch`` with
-both seeds, and ``tb_combine_alu``) lost transfers to the nonblocking-write
-difference above and now pass in Verilator. ``tb_dma_bw`` runs to its end but
-misses its read-stream figure on Verilator's random read order, as seeds 2, 3
-and 5 do in the simulator, and ``exclusions.txt`` waives it with that reason.
-Of the three top-level runs, ``bandwidth`` and ``reconfig`` are known issues
-of the test list, which the target accepts. None of the three was run in
-Verilator on this landing.
+Over the shipped RTL this is 967 of 975 line points (99.2%) and 1,693 of
+1,710 branch points (99.0%). The lowest file is ``erm_cq_moderation.sv`` at 9
+of 10 branches (90.0%). Before exclusions three files were under 90%, and each
+excluded point is below.
+
+============================== ============== ==============================================
+File                           Before         Excluded points and reason
+============================== ============== ==============================================
+``common/erm_ram_1p.sv``       3 of 18 lines, the macro tiling functions (five, by name), which
+                               6 of 8         run only during elaboration to size the arrays
+                               branches
+``common/erm_ram_1r1w.sv``     3 of 15 lines, the same five functions
+                               6 of 8
+                               branches
+``uxp/erm_uxp_steer.sv``       17 of 19 lines the empty default arm of the output decode, as
+                                              every state of the enum has its own arm, and
+                                              the default arm for steering mode 0, which the
+                                              match pipeline never starts
+============================== ============== ==============================================
+
+Time
+~~~~
+
+The two top-level builds dominate. Each took about 1,000 processor seconds:
+135 in Verilator, which runs on one core, and 870 in the compiler over the
+eight files. The 13 unit and assertion builds of the list take 930 together,
+and the 50 runs take 300. The run of the chosen list is a subset of the run of
+every test, so its processor time is taken from that run. Spread over 8 cores
+that is 403 seconds, and the longest chain (Verilator, the compiler on four
+cores, then the longest run of that build, ``reconfig_s3`` at 43 seconds) is
+385 seconds. We expect ``make coverage`` to take about 7 minutes alone on the
+8 cores, within the 8 minutes it may take in CI. This is an estimate, because
+the machine was shared during every run (load average 25 to 60), so no run
+had the cores to itself. ``run.py`` prints the same estimate from the times of
+its own run.
+
+The run of every test took 51 minutes of wall time on two jobs, with 3,763
+processor seconds of builds and 2,359 of runs.
+
