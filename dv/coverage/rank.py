@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Rank the runs of a coverage build by the line and branch points each adds, per second."""
+"""Rank the runs of a coverage build by the points each adds per processor second."""
 
 import argparse
 import collections
