@@ -109,7 +109,7 @@ Test set
 ~~~~~~~~
 
 The list was chosen from a run of every test of the lists on the tree of this
-landing (``make coverage COVERAGE_ALL=1``, 172 runs). ``rank.py`` took the two
+landing (``run.py --all`` on two jobs, 172 runs). ``rank.py`` took the two
 top-level builds as given and added runs, the cheapest per new point first,
 until every file was at 90% or more. The chosen runs reach 2,660 of the 2,685
 points (line and branch, after exclusions) that all 172 runs reach together.
@@ -363,7 +363,11 @@ landing before its last two merges (the retargeted forward read error test and
 the arrival check against the context's key): 127 top-level tests of the HPC
 and AI builds, the 20 random seeds among them. Every one of the 148 bins was
 hit except ``early.post_fold``, which is excluded with its reason, and the
-report passed with no problem. The least-hit bins below are from an earlier
+report passed with no problem. On the tree of this landing after its last
+merge, ``functional.py`` read the logs of the Verilator runs of all 127
+top-level tests from that coverage run of every test instead, with the same
+result: 147 bins hit, ``early.post_fold`` excluded, no problem. A full
+``make test`` was not run for it. The least-hit bins below are from an earlier
 run of 101 tests.
 
 ============ ==== ======================================================
@@ -620,8 +624,9 @@ Row 32 is killed by ``tb_pkt_tx`` since that test has a cycle watchdog.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-All figures are from ``make coverage`` on the tree of this landing after its
-last merge from the main line. The run of every test (``COVERAGE_ALL=1``)
+All figures are from ``dv/coverage/run.py``, the line and branch step of
+``make coverage``, on the tree of this landing after its last merge from the
+main line. The run of every test (``--all``, as ``COVERAGE_ALL=1`` gives)
 finished: 172 runs, of which 163 passed in Verilator and 9 failed as the known
 issues of the test list (``bandwidth``, the five ``reconfig`` seeds and the
 three ``read_interleave`` runs), each with the same message as in the
@@ -756,5 +761,10 @@ had the cores to itself. ``run.py`` prints the same estimate from the times of
 its own run.
 
 The run of every test took 51 minutes of wall time on two jobs, with 3,763
-processor seconds of builds and 2,359 of runs.
+processor seconds of builds and 2,359 of runs. A run of the chosen list alone
+(``dv/coverage/run.py`` as ``make coverage`` calls it, without the functional
+step), made afterwards from fresh builds on the same tree, took 23 minutes on
+two jobs, passed with the table above point for point, and
+estimated its own time alone on 8 cores at 432 seconds (3,139 processor
+seconds of builds, 319 of runs, longest chain 384 seconds).
 
