@@ -674,7 +674,7 @@ Check                               Target            Result
 11 assertion simulations            ``make formal``   all pass
 30 planted faults                   ``make mutants``  29 killed, 1 proved equivalent, before the last
                                                       RTL changes, see below
-Line and branch coverage            ``make coverage`` every file at 90% or more, 99.2% of line and
+Line and branch coverage            ``make coverage`` every file at 90% or more, 99.0% of line and
                                                       99.0% of branch points, see below
 =================================== ================= ===============================================
 
@@ -725,16 +725,17 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 All figures are from ``dv/coverage/run.py``, the line and branch step of
-``make coverage``, on the tree of this landing after its last merge from the
-main line. The run of every test (``--all``, as ``COVERAGE_ALL=1`` gives)
-finished: 172 runs, of which 163 passed in Verilator and 9 failed as the known
+``make coverage``. The run of every test (``--all``, as ``COVERAGE_ALL=1``
+gives) was made on the tree before the last merge from the main line (the
+sequencer's registered kill and new proofs) and finished: 172 runs, of which 163 passed in Verilator and 9 failed as the known
 issues of the test list (``bandwidth``, the five ``reconfig`` seeds and the
 three ``read_interleave`` runs), each with the same message as in the
 simulator. No run failed, stopped or hung in Verilator otherwise, and all 5
 cover points of the checkers were hit. ``tb_dma_bw`` now passes in Verilator,
-so its waiver left ``exclusions.txt``. The table below is the report of the
-chosen runs of ``tests.txt``, read from the same data with ``--report-only``.
-It is identical, point for point, to the report of all 172 runs.
+so its waiver left ``exclusions.txt``. On that tree the chosen runs of
+``tests.txt`` gave the same report as all 172 runs, point for point. The
+table below is the run of the chosen list on the final tree, after the last
+merge, where every run passed but ``reconfig_s3`` (a known issue).
 
 Verilator gives one line point to each block of straight-line code, so a line
 point stands for a block rather than a source line. Structural files have no
@@ -763,7 +764,7 @@ File                                Lines      Branches
 ``cq/erm_cq_writer.sv``             15 of 15   29 of 30
 ``dma/erm_dma.sv``                  1 of 1     12 of 12
 ``dma/erm_dma_cq.sv``               4 of 4     4 of 4
-``dma/erm_dma_err.sv``              11 of 11   14 of 14
+``dma/erm_dma_err.sv``              10 of 11   14 of 14
 ``dma/erm_dma_fetch_path.sv``       3 of 3     2 of 2
 ``dma/erm_dma_find_first.sv``       3 of 3     2 of 2
 ``dma/erm_dma_hold_queue.sv``       8 of 8     26 of 26
@@ -800,7 +801,7 @@ File                                Lines      Branches
 ``scratch/erm_scratch_freelist.sv`` 6 of 6     18 of 18
 ``scratch/erm_scratch_xlate.sv``    24 of 24   32 of 32
 ``seq/erm_coll_seq.sv``             1 of 1     2 of 2
-``seq/erm_seq_abort.sv``            10 of 10   10 of 10
+``seq/erm_seq_abort.sv``            11 of 11   16 of 16
 ``seq/erm_seq_admit.sv``            46 of 48   67 of 70
 ``seq/erm_seq_cpl.sv``              7 of 7     16 of 16
 ``seq/erm_seq_ctx.sv``              24 of 24   44 of 44
@@ -819,14 +820,15 @@ File                                Lines      Branches
 ``uxp/erm_uxp_match.sv``            39 of 39   78 of 78
 ``uxp/erm_uxp_pairs.sv``            11 of 11   30 of 30
 ``uxp/erm_uxp_pool.sv``             45 of 45   69 of 70
-``uxp/erm_uxp_replay.sv``           11 of 11   22 of 22
+``uxp/erm_uxp_replay.sv``           10 of 11   22 of 22
 ``uxp/erm_uxp_retry.sv``            4 of 4     14 of 14
 ``uxp/erm_uxp_steer.sv``            17 of 17   16 of 16
 =================================== ========== ==========
 
-Over the shipped RTL this is 967 of 975 line points (99.2%) and 1,693 of
-1,710 branch points (99.0%). The lowest file is ``erm_cq_moderation.sv`` at 9
-of 10 branches (90.0%). Before exclusions three files were under 90%, and each
+Over the shipped RTL this is 966 of 976 line points (99.0%) and 1,699 of
+1,716 branch points (99.0%). The lowest files are ``erm_cq_moderation.sv`` at 9 of 10
+branches (90.0%), and ``erm_dma_err.sv`` and ``erm_uxp_replay.sv`` at 10 of 11
+lines (90.9%), so one more missed point in any of them fails the target. Before exclusions three files were under 90%, and each
 excluded point is below.
 
 ============================== ============== ==============================================
@@ -866,5 +868,7 @@ processor seconds of builds and 2,359 of runs. A run of the chosen list alone
 step), made afterwards from fresh builds on the same tree, took 23 minutes on
 two jobs, passed with the table above point for point, and
 estimated its own time alone on 8 cores at 432 seconds (3,139 processor
-seconds of builds, 319 of runs, longest chain 384 seconds).
+seconds of builds, 319 of runs, longest chain 384 seconds). The run on the
+final tree, whose unit builds had to be made again after the disk filled up,
+estimated 418 seconds (2,605 processor seconds of builds, 295 of runs).
 
