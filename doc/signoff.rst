@@ -118,42 +118,150 @@ and keep the register and its valid out of the matched cut points
 Coverage
 --------
 
-``make coverage`` builds every unit test and every top-level test of the test
-list in Verilator with ``--coverage-line`` and ``--coverage-user``. The line
-option also gives Verilator's branch points. The tests run with their own
-seeds and arguments, and ``verilator_coverage`` merges what the passing runs
-recorded into ``build/coverage/merged.dat`` (with an lcov copy beside it).
+``make coverage`` measures line and branch coverage of the RTL in Verilator.
+It builds the unit testbenches, the simulations of the formal properties and
+the top-level testbench of both builds with ``--coverage-line`` and
+``--coverage-user`` (the line option also gives Verilator's branch points),
+runs the tests named in ``dv/coverage/tests.txt`` with their own seeds and
+arguments, and merges what they recorded with ``verilator_coverage`` into
+``build/coverage/merged.dat``, with an lcov copy beside it. The report goes to
+the console and to ``build/coverage/report.txt``. ``make coverage
+COVERAGE_ALL=1`` runs every test of the lists instead, and
+``dv/coverage/rank.py`` orders the runs of such a build by the points each
+adds per processor second, which is how the list was chosen.
+
+Test set
+~~~~~~~~
+
+The list was chosen from a run of every test of the lists on the tree of this
+landing (``run.py --all`` on two jobs, 172 runs). ``rank.py`` took the two
+top-level builds as given and added runs, the cheapest per new point first,
+until every file was at 90% or more. The chosen runs reach 2,660 of the 2,685
+points (line and branch, after exclusions) that all 172 runs reach together.
+Each unit run below reaches a point that no other chosen run reaches or keeps
+a file at 90% (the two seeds of ``tb_regs`` together keep
+``erm_regs_queues.sv`` there), except the runs of command fetch and the
+completion writer, which are kept for margin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Runs
+     - Why they are in
+   * - ``unit/ram``
+     - a read block of each RAM wrapper that no RAM of the engine uses
+   * - ``unit/regs/tb_regs`` (seeds 1 and 2), ``tb_counters``, ``tb_watchdog``
+     - ring and queue register writes while the ring or queue is enabled,
+       two events of one communicator joined in the counter cache, and an
+       expiry that waits for the sequencer
+   * - ``unit/comm``, ``unit/seq``, ``unit/uxp/tb_uxp/1``
+     - generation corners of the communicator state, early-abort drops that
+       meet a completion, the page claim's age limit, and a kill while a
+       receive waits to announce
+   * - ``unit/sq/tb_sq`` and ``unit/cq/tb_cq`` (seeds 1 and 2)
+     - the unit tests of command fetch and the completion writer, kept for
+       margin
+   * - ``unit/dma/tb_dma/1``, ``tb_dma_interleave/1``, ``unit/pkt/tb_pkt_rx/1``
+     - host write carries that the engine's traffic does not make, and a bad
+       beat in the receive parser
+   * - ``formal/tb_alu_sva/1``
+     - the default arm of the integer lane's operation decode, which the
+       free operands of the assertion simulation reach
+   * - ``top/p2_one_beat`` on both builds
+     - the base of each build, about 1,970 points
+   * - ``random_3``, ``random_4``, ``random_8``, ``random_104/ai``,
+       ``random_105/ai``
+     - the cheapest random scenarios that add points, on both builds
+   * - ``reg_reset``, ``errors``, ``malformed``, ``axil_errors``,
+       ``axi_err_fetch``, ``axi_err_cpl/ai``, ``axi_err_random/ai``
+     - register and command errors (a bad length), and the DMA's error
+       log and request drops for each client on both builds
+   * - ``dtypes`` on both builds, ``peer_p17_even``, ``hd_fold_p9``,
+       ``turnaround_p5``, ``multi_comm``, ``bandwidth_p2``
+     - datatypes and lane formats, large p against the peer model, fold
+       ranks, and long host reads
+   * - ``backpressure``, ``cq_full``, ``quiesce``, ``retry_flood``,
+       ``duplicate``, ``stale_flood``, ``stale_pool``
+     - stalls, full queues, retries and the drop paths of the pool
+   * - ``mismatch``, ``watchdog_abort``, ``claim_starvation``,
+       ``commit_skew``, ``destroy_p4096``, ``reconfig_s3``
+     - aborts, page claims, commits under load and destroys.
+       ``reconfig_s3`` is a known issue of the test list and adds three
+       points that no other run reaches
+
+Every other test still runs in ``make test``, and ``COVERAGE_ALL=1`` brings
+the rest back into the coverage run.
+
+Build and run
+~~~~~~~~~~~~~
 
 Tests that share a file list, a top and defines share one build, so the
-top-level list builds twice (HPC and AI) and each unit testbench once for all
-its seeds. The build with the most work starts first and its runs start as
-soon as it is done, on as many jobs as the machine has cores. Verilator stops
-at the first failed check by default. The runs are given
+top-level tests build twice (HPC and AI) and each unit testbench once for all
+its seeds. The two top-level builds are the longest path, so they start first
+and the unit builds run at a lower priority beside them. The runs of a build
+start as soon as it is done, on as many jobs as the machine has cores. Three
+settings keep the top-level build short. The testbench, the unit testbenches
+and the model are left out of the instrumentation (``dv/coverage/coverage.vlt``),
+because only the RTL is graded. Verilator joins its split C++ files into as
+many files as make has jobs, which left one file of several minutes at the
+end of the build, so it is asked for eight. The constructors and start-up code
+(Verilator's slow files) run once and are compiled without optimization.
+
+Verilator stops at the first failed check by default. The runs are given
 ``+verilator+error+limit`` instead, so a failing run goes on to its end as it
 does in the simulator and still writes its coverage data.
 
-``dv/coverage/run.py`` then sums each point over instances and tests and
-reports line and branch coverage for every file of the two shipped file lists.
-The target is 90% of lines and 90% of branches in each file. The data of every
-run that reached its end is counted, whether it passed or not. The target
-also fails on a test that does not build, does not reach its end or runs into
-the wall-clock limit in Verilator, on a file with procedural code but no
-points, and on a cover point of a testbench or checker that was never hit. A
-test that fails in Verilator while it passes in the simulator points at a race
-or at a difference between the two, so it fails the target too, unless it is
-a known issue of the test list or ``dv/coverage/exclusions.txt`` waives it
-with a reason. That file also takes a file, a line range or the lines whose
-text matches a pattern out of the count, and every exclusion carries its
-reason on the same line. A pattern keeps pointing at the right line when the
-file above it changes, so it is preferred for a single line.
+Pass criteria
+~~~~~~~~~~~~~
 
-Verilator and the simulator differ in one way that the testbenches must allow
-for. Once a process has waited on an event, Verilator 5.052 keeps the earlier
-of two nonblocking writes to one variable in the same time step, where the
-language keeps the later one. A task that lowers a valid after its handshake,
-called again at once to raise it, loses the second transfer in Verilator. The
-scratch testbenches stopped or hung on this until their tasks were changed to
-raise and lower a valid only in different time steps.
+``dv/coverage/run.py`` sums each point over instances and tests and reports
+line and branch coverage for every file of the two shipped file lists. The
+target is 90% of lines and 90% of branches in each file. The data of every run
+that reached its end is counted, whether it passed or not. The target fails on
+
+* a file under 90% of its lines or branches, or a file with procedural code
+  but no points,
+* a test that does not build, does not reach its end or runs into the
+  wall-clock limit in Verilator,
+* a test that fails in Verilator, unless it is a known issue of the test list
+  or ``dv/coverage/exclusions.txt`` waives it with a reason,
+* a cover point of a testbench or checker that was never hit,
+* an exclusion of lines that no longer meets any point, and a name in
+  ``tests.txt`` that no test list has,
+* a missing functional report or an unhit functional bin, through
+  ``make functional``, which ``make coverage`` runs first.
+
+A test that fails in Verilator while it passes in the simulator points at a
+race or at a difference between the two, which is why such a run fails the
+target. ``exclusions.txt`` also takes a file, a line range, the lines whose
+text matches a pattern or the bodies of named functions out of the count, and
+every exclusion carries its reason on the same line. A pattern or a function
+name keeps pointing at the right lines when the file above them changes, so
+both are preferred to line numbers. An exclusion is only for a point that
+cannot be reached (a defensive default, code that runs only during
+elaboration). A reachable point that no test reaches gets a test.
+
+Verilator differences
+~~~~~~~~~~~~~~~~~~~~~
+
+Verilator and the simulator differ in two ways that the testbenches must
+allow for. Once a process has waited on an event, Verilator 5.052 keeps the
+earlier of two nonblocking writes to one variable in the same time step, where
+the language keeps the later one. A task that lowers a valid after its
+handshake, called again at once to raise it, loses the second transfer in
+Verilator. The scratch testbenches stopped or hung on this until their tasks
+were changed to raise and lower a valid only in different time steps.
+
+Verilator also gives a process started by ``fork ... join_none`` its own copy
+of every local variable of the enclosing task that the process reads but does
+not write. A later change by the task is not seen by the process. The watcher
+of ``axi_err_random`` matched each failed burst against a copy of the
+collective list taken before the first collective was posted, so no
+collective was allowed ``HOST_ERROR`` and the test failed with 77 errors in
+Verilator. The list, the pending bursts and the stop flag are now members of
+the test object. The other forks of the testbench pass only loop indices
+copied into automatic variables, or share state through members.
 
 Functional coverage
 -------------------
@@ -280,7 +388,11 @@ landing before its last two merges (the retargeted forward read error test and
 the arrival check against the context's key): 127 top-level tests of the HPC
 and AI builds, the 20 random seeds among them. Every one of the 148 bins was
 hit except ``early.post_fold``, which is excluded with its reason, and the
-report passed with no problem. The least-hit bins below are from an earlier
+report passed with no problem. On the tree of this landing after its last
+merge, ``functional.py`` read the logs of the Verilator runs of all 127
+top-level tests from that coverage run of every test instead, with the same
+result: 147 bins hit, ``early.post_fold`` excluded, no problem. A full
+``make test`` was not run for it. The least-hit bins below are from an earlier
 run of 101 tests.
 
 ============ ==== ======================================================
@@ -571,9 +683,10 @@ line twice, with different contents, while both reads are in flight.
 Results
 -------
 
-``make formal`` and ``make mutants`` run in CI and passed on the committed
-tree of this landing. ``make coverage`` does not run in CI yet, and a full
-coverage run did not finish on this landing.
+``make formal``, ``make mutants`` and ``make coverage`` run in CI. The
+coverage results below were measured before the last merges of this landing
+(the DMA checker's read-data match and the DMA engine's layout), and CI runs
+it again on the committed tree.
 
 =================================== ================= ===============================================
 Check                               Target            Result
@@ -582,7 +695,8 @@ Check                               Target            Result
                                                       processes (``--jobs 2 --sby-jobs 1``)
 11 assertion simulations            ``make formal``   all pass
 30 planted faults                   ``make mutants``  29 killed, 1 proved equivalent, none waived
-Line and branch coverage            ``make coverage`` not finished, see below
+Line and branch coverage            ``make coverage`` every file at 90% or more, 99.0% of line and
+                                                      99.0% of branch points, see below
 =================================== ================= ===============================================
 
 Fault results
@@ -676,45 +790,153 @@ and 15 are caught by the early-abort flood of ``tb_seq``.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-A full ``make coverage`` was not finished on this landing. It was stopped
-after 29 minutes of building on a machine with a load average near 100, when
-the two top-level builds had been given about a minute of processor time. A
-second run on the merged tree finished its unit-test builds and was stopped
-after seven minutes in the two top-level builds, to leave the machine to the
-final ``make test``. The
-last full run, on the landing before, reached 98.4% of the line points (882 of
-896) and 98.7% of the branch points (1,497 of 1,516) over the shipped RTL, and
-all 4 cover points. Verilator gives one line point to each block of
-straight-line code, so a line point stands for a block rather than a source
-line. Five structural files (``erm_top``, ``erm_coll_seq``, ``erm_comm_table``
-and the DMA's fetch and transmit paths) hold no procedural code and have no
-points to reach.
+All figures are from ``dv/coverage/run.py``, the line and branch step of
+``make coverage``. The run of every test (``--all``, as ``COVERAGE_ALL=1``
+gives) was made on the tree before the last merge from the main line (the
+sequencer's registered kill and new proofs) and finished: 172 runs, of which 163 passed in Verilator and 9 failed as the known
+issues of the test list (``bandwidth``, the five ``reconfig`` seeds and the
+three ``read_interleave`` runs), each with the same message as in the
+simulator. No run failed, stopped or hung in Verilator otherwise, and all 5
+cover points of the checkers were hit. ``tb_dma_bw`` now passes in Verilator,
+so its waiver left ``exclusions.txt``. On that tree the chosen runs of
+``tests.txt`` gave the same report as all 172 runs, point for point. The
+table below is the run of the chosen list on the final tree, after the last
+merge, where every run passed but ``reconfig_s3`` (a known issue).
 
-That run left three files below 90%. New unit tests now reach every point in
-them, measured with ``make coverage ONLY='unit/(seq|uxp)'`` on this landing,
-so without the top-level tests.
+Verilator gives one line point to each block of straight-line code, so a line
+point stands for a block rather than a source line. Structural files have no
+procedural code and no points, and the packages are excluded because
+Verilator gives their functions no points of their own.
 
-============================== ============ ============ =================================================
-File                           Lines        Branches     Reached by
-============================== ============ ============ =================================================
-``rtl/seq/erm_seq_cpl.sv``     7 of 7       16 of 16     ``tb_seq``: early-abort drops that meet a
-                                                         completion in the same cycle
-``rtl/seq/erm_seq_early.sv``   7 of 7       8 of 8       ``tb_seq``: a flood of early aborts past the
-                                                         eight-entry table
-``rtl/uxp/erm_uxp_steer.sv``   17 of 17     16 of 16     ``tb_uxp``: a kill while a receive waits for room
-                                                         to announce, and two defensive default arms
-                                                         excluded
-============================== ============ ============ =================================================
+=================================== ========== ==========
+File                                Lines      Branches
+=================================== ========== ==========
+``alu/erm_alu.sv``                  16 of 16   12 of 12
+``alu/erm_alu_fadd.sv``             21 of 21   57 of 58
+``alu/erm_alu_int.sv``              21 of 21   22 of 22
+``comm/erm_comm_banks.sv``          none       4 of 4
+``comm/erm_comm_drain.sv``          5 of 5     18 of 18
+``comm/erm_comm_state.sv``          52 of 54   51 of 54
+``comm/erm_comm_table.sv``          structural structural
+``common/erm_fifo.sv``              2 of 2     17 of 18
+``common/erm_lzc.sv``               none       4 of 4
+``common/erm_pipe_reg.sv``          3 of 3     12 of 12
+``common/erm_ram_1p.sv``            3 of 3     6 of 6
+``common/erm_ram_1r1w.sv``          3 of 3     6 of 6
+``common/erm_rr_arb.sv``            4 of 4     6 of 6
+``common/erm_rst_sync.sv``          1 of 1     2 of 2
+``common/erm_wrr_arb.sv``           11 of 11   30 of 30
+``cq/erm_cq_moderation.sv``         2 of 2     9 of 10
+``cq/erm_cq_writer.sv``             15 of 15   29 of 30
+``dma/erm_dma.sv``                  1 of 1     12 of 12
+``dma/erm_dma_cq.sv``               4 of 4     4 of 4
+``dma/erm_dma_err.sv``              10 of 11   14 of 14
+``dma/erm_dma_fetch_path.sv``       3 of 3     2 of 2
+``dma/erm_dma_find_first.sv``       3 of 3     2 of 2
+``dma/erm_dma_hold_queue.sv``       8 of 8     26 of 26
+``dma/erm_dma_hostwr.sv``           17 of 17   40 of 40
+``dma/erm_dma_line_fifo.sv``        1 of 1     10 of 10
+``dma/erm_dma_load_path.sv``        8 of 8     10 of 10
+``dma/erm_dma_pkg.sv``              package    package
+``dma/erm_dma_rd_issue.sv``         11 of 11   32 of 32
+``dma/erm_dma_rd_req.sv``           7 of 7     25 of 26
+``dma/erm_dma_rd_resp.sv``          10 of 10   22 of 22
+``dma/erm_dma_realign.sv``          4 of 4     10 of 10
+``dma/erm_dma_retire.sv``           2 of 2     10 of 10
+``dma/erm_dma_rob.sv``              5 of 5     4 of 4
+``dma/erm_dma_rob_rd.sv``           13 of 13   48 of 48
+``dma/erm_dma_rotate.sv``           none       4 of 4
+``dma/erm_dma_tx_path.sv``          2 of 2     6 of 6
+``dma/erm_dma_wb.sv``               11 of 11   36 of 36
+``dma/erm_dma_wr.sv``               8 of 8     22 of 22
+``pkg/erm_pkg.sv``                  package    package
+``pkt/erm_pkt_rx.sv``               25 of 25   34 of 34
+``pkt/erm_pkt_rx_parse.sv``         9 of 9     12 of 12
+``pkt/erm_pkt_tx.sv``               17 of 17   38 of 38
+``pkt/erm_pkt_tx_arb.sv``           4 of 4     none
+``pkt/erm_pkt_tx_sendq.sv``         6 of 6     24 of 24
+``regs/erm_counters.sv``            24 of 24   36 of 36
+``regs/erm_counters_cache.sv``      18 of 18   18 of 18
+``regs/erm_regs.sv``                83 of 83   82 of 82
+``regs/erm_regs_queues.sv``         57 of 59   36 of 36
+``regs/erm_watchdog.sv``            10 of 10   17 of 18
+``scratch/erm_combine.sv``          16 of 16   26 of 26
+``scratch/erm_combine_operand.sv``  11 of 11   32 of 32
+``scratch/erm_scratch.sv``          none       2 of 2
+``scratch/erm_scratch_banks.sv``    8 of 8     32 of 32
+``scratch/erm_scratch_freelist.sv`` 6 of 6     18 of 18
+``scratch/erm_scratch_xlate.sv``    24 of 24   32 of 32
+``seq/erm_coll_seq.sv``             1 of 1     2 of 2
+``seq/erm_seq_abort.sv``            11 of 11   16 of 16
+``seq/erm_seq_admit.sv``            46 of 48   67 of 70
+``seq/erm_seq_cpl.sv``              7 of 7     16 of 16
+``seq/erm_seq_ctx.sv``              24 of 24   44 of 44
+``seq/erm_seq_drop_count.sv``       5 of 5     12 of 12
+``seq/erm_seq_early.sv``            7 of 7     8 of 8
+``seq/erm_seq_issue.sv``            16 of 16   27 of 28
+``seq/erm_seq_pkg.sv``              package    package
+``seq/erm_seq_queue.sv``            1 of 1     12 of 12
+``seq/erm_seq_sched.sv``            41 of 43   53 of 54
+``seq/erm_seq_start.sv``            9 of 9     29 of 30
+``seq/erm_seq_work.sv``             7 of 7     10 of 10
+``sq/erm_sq_fetch.sv``              28 of 28   46 of 46
+``sq/erm_sq_stage.sv``              5 of 5     14 of 14
+``top/erm_top.sv``                  2 of 2     none
+``uxp/erm_uxp.sv``                  25 of 25   51 of 52
+``uxp/erm_uxp_match.sv``            39 of 39   78 of 78
+``uxp/erm_uxp_pairs.sv``            11 of 11   30 of 30
+``uxp/erm_uxp_pool.sv``             45 of 45   69 of 70
+``uxp/erm_uxp_replay.sv``           10 of 11   22 of 22
+``uxp/erm_uxp_retry.sv``            4 of 4     14 of 14
+``uxp/erm_uxp_steer.sv``            17 of 17   16 of 16
+=================================== ========== ==========
 
-Nine runs failed in Verilator on the landing before. The five runs of the
-scratch manager's unit tests (``tb_scratch`` and ``tb_combine_scratch`` with
-both seeds, and ``tb_combine_alu``) lost transfers to the nonblocking-write
-difference above and now pass in Verilator. ``tb_dma_bw`` runs to its end but
-misses its read-stream figure on Verilator's random read order, as seeds 2, 3
-and 5 do in the simulator, and ``exclusions.txt`` waives it with that reason.
-Of the three top-level runs, ``bandwidth`` and ``reconfig`` are known issues
-of the test list, which the target accepts. None of the three was run in
-Verilator on this landing.
+Over the shipped RTL this is 966 of 976 line points (99.0%) and 1,699 of
+1,716 branch points (99.0%). The lowest files are ``erm_cq_moderation.sv`` at 9 of 10
+branches (90.0%), and ``erm_dma_err.sv`` and ``erm_uxp_replay.sv`` at 10 of 11
+lines (90.9%), so one more missed point in any of them fails the target. Before exclusions three files were under 90%, and each
+excluded point is below.
+
+============================== ============== ==============================================
+File                           Before         Excluded points and reason
+============================== ============== ==============================================
+``common/erm_ram_1p.sv``       3 of 18 lines, the macro tiling functions (five, by name), which
+                               6 of 8         run only during elaboration to size the arrays
+                               branches
+``common/erm_ram_1r1w.sv``     3 of 15 lines, the same five functions
+                               6 of 8
+                               branches
+``uxp/erm_uxp_steer.sv``       17 of 19 lines the empty default arm of the output decode, as
+                                              every state of the enum has its own arm, and
+                                              the default arm for steering mode 0, which the
+                                              match pipeline never starts
+============================== ============== ==============================================
+
+Time
+~~~~
+
+The two top-level builds dominate. Each took about 1,000 processor seconds:
+135 in Verilator, which runs on one core, and 870 in the compiler over the
+eight files. The 13 unit and assertion builds of the list take 930 together,
+and the 50 runs take 300. The run of the chosen list is a subset of the run of
+every test, so its processor time is taken from that run. Spread over 8 cores
+that is 403 seconds, and the longest chain (Verilator, the compiler on four
+cores, then the longest run of that build, ``reconfig_s3`` at 43 seconds) is
+385 seconds. We expect ``make coverage`` to take about 7 minutes alone on the
+8 cores, within the 8 minutes it may take in CI. This is an estimate, because
+the machine was shared during every run (load average 25 to 60), so no run
+had the cores to itself. ``run.py`` prints the same estimate from the times of
+its own run.
+
+The run of every test took 51 minutes of wall time on two jobs, with 3,763
+processor seconds of builds and 2,359 of runs. A run of the chosen list alone
+(``dv/coverage/run.py`` as ``make coverage`` calls it, without the functional
+step), made afterwards from fresh builds on the same tree, took 23 minutes on
+two jobs, passed with the table above point for point, and
+estimated its own time alone on 8 cores at 432 seconds (3,139 processor
+seconds of builds, 319 of runs, longest chain 384 seconds). The run on the
+final tree, whose unit builds had to be made again after the disk filled up,
+estimated 418 seconds (2,605 processor seconds of builds, 295 of runs).
 
 Random regression
 -----------------
