@@ -521,7 +521,7 @@ erm_scratch     104,975  64     225,016     122.5 ps     2.7 ps      0      prov
 erm_sq_fetch    26,561   16     14,152      223.9 ps     19.0 ps     0      proved
 erm_watchdog    8,461    0      3,155       1,053.3 ps   15.0 ps     0      proved
 erm_comm_table  46,566   104    106,722     158.9 ps     11.9 ps     0      proved
-erm_coll_seq    207,042  52     76,192      115.9 ps     9.7 ps      0      proved
+erm_coll_seq    200,939  52     76,617      220.6 ps     14.0 ps     0      proved
 erm_uxp         334,524  232    237,416     84.0 ps      12.3 ps     0      not decided
 =============== ======== ====== =========== ============ =========== ====== ============
 
@@ -556,8 +556,10 @@ the routed netlists unchanged.
 The rows of ``erm_comm_table``, ``erm_coll_seq`` and ``erm_uxp`` come from
 the tree with the two-port memories tiled from the smaller register files,
 and the router left no DRC violation in any of them. The row of
-``erm_coll_seq`` predates the sequencer's registered kill to the match
-pipeline. Every signal net of every finished layout is routed. ``erm_uxp``
+``erm_coll_seq`` comes from ``make pnr PNR_UNITS=erm_coll_seq`` on the tree
+with the sequencer's registered kill to the match pipeline (setup 220.6 ps at
+the slow corner and 676.1 ps at the fast one, hold 45.4 ps and 14.0 ps).
+Every signal net of every finished layout is routed. ``erm_uxp``
 meets timing but its equivalence is not decided.
 
 The row of ``erm_dma`` comes from ``make pnr PNR_UNITS=erm_dma`` on the tree
@@ -618,5 +620,5 @@ All three pass, with every signal net routed. The ALU and the register
 block took 10 minutes together on four threads, and the sequencer 16
 minutes. The sequencer is the first layout of a unit with two-port memories
 since they were tiled from ``fakeregfile_64x64`` and ``fakeregfile_32x46``
-alone, and its router reports no fault near them. Its HPC build has not
-been laid out on this tree.
+alone, and its router reports no fault near them. It predates the
+sequencer's registered kill.
