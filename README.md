@@ -64,7 +64,7 @@ layout and equivalence tools is in `tools/`.
 The test command, which CI runs through `.ci/run`:
 
 ```
-make lint elab test formal
+make lint elab test coverage formal mutants
 ```
 
 `make lint` runs Verilator and slang on both builds, and `make elab` runs the
@@ -73,12 +73,13 @@ synthesis front end for latches, loops and undriven or multiply driven nets.
 reference model (directed tests, the twenty random scenarios `random_N` and
 the performance tests), prints one tally, and then runs the model's own
 self-test and its lane arithmetic against softfloatpy and ml-dtypes.
-`make formal` runs the SymbiYosys proofs and the simulations of the same
-properties. Outside CI, `make coverage` grades line and branch coverage of the
-RTL in Verilator and the functional cover points from the logs of
-`make test`, and `make mutants` runs the planted faults of
+`make coverage` grades line and branch coverage of the RTL in Verilator over
+the unit tests and the top-level runs named in `dv/coverage/tests.txt`, and
+the functional cover points from the logs of `make test`, so it runs after
+it. `make formal` runs the SymbiYosys proofs and the simulations of the same
+properties. `make mutants` runs the planted faults of
 `dv/mutants/table.tsv`, which are deliberate test bugs applied to copies of
-`rtl/`. Both stay outside CI until they finish within its time. Also outside CI,
+`rtl/`, each against the tests that catch it. Outside CI,
 `make regress SEEDS=N` runs more random scenarios, `make model` the Murphi
 protocol models, `make synth` and `make pnr` synthesis and layout, and
 `make gate` the netlist checks. The tools behind each target and their
