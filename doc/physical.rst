@@ -484,7 +484,9 @@ inside the units. Those feed only the TX cycle accounting of the bandwidth
 tests, which therefore cannot run on a netlist, and the log of a netlist run
 says so. No check of ``p2_one_chunk`` depends on them.
 
-The netlists are those of ``make synth`` in the table above.
+The netlists are those of ``make synth`` in the table above. The HPC rows
+were run again on the HPC netlist with the registered kill and gave the same
+results. The AI rows come from the netlist before that change.
 
 =========================== ======= ========== ================================= ==========
 Test                        Build   Design     Result                            Wall time

@@ -100,14 +100,15 @@ ml-dtypes).
 | RX stall during a commit on another communicator, 200 commits and 20 destroys under load | at most 16 cycles | 14 cycles on seeds 1 to 5 | `make test` (reconfig, reconfig_s1 to _s4) |
 | destroy to abort completions after the last AXI response | at most 512 cycles | 566 to 632 cycles on seeds 1 to 5 (missed) | `make test` (reconfig, reconfig_s1 to _s4) |
 | destroy of 64 contexts of a 4,096-rank communicator, one engine against the model | at most 512 cycles | 99 cycles to the last abort completion, 94 cycles to `FREE_COUNT` back to full | `make test` (destroy_p4096) |
-| functional cover points | every bin hit or excluded with a reason | 147 of 148 bins hit over 127 top-level tests, 1 excluded with its reason | `make coverage` |
-| line and branch coverage of the RTL | 90% of each file | not finished on this landing (see `doc/signoff.rst`) | `make coverage` |
-| planted faults | every one killed or proved equivalent, at most two waived | 29 killed and 1 proved equivalent before the last RTL changes of this landing, not rerun after them | `make mutants` |
-| proofs | all pass | 18 proofs and 12 covers pass, 11 simulations pass | `make formal` |
-| synthesis, HPC build, ASAP7 slow corner at 2.5 ns | no negative slack | stops on the current tree (see known issues); before the DMA and error changes 947,084 cells and 380 macros, worst setup slack +13.9 ps by synthesis's estimate | `make synth` |
-| layout unit by unit, HPC build, both corners | every net routed, no DRC violation, no negative slack, routed netlist equal to its RTL | 10 of 14 units pass (not rerun on the current tree) | `make pnr` |
-| netlist from unknown state leaves reset with every output known | pass | pass on the netlist of the tree before the DMA and error changes | `make gate` |
-| two-rank one-chunk test on the whole block's netlist | pass | passed on that netlist in 6.5 minutes; does not build on the current tree | `make gate` |
+| functional cover points | every bin hit or excluded with a reason | 147 of 148 bins hit over the top-level tests, 1 excluded with its reason | `make coverage` |
+| line and branch coverage of the RTL | 90% of each file | every file at 90% or more, 99.0% of line and 99.0% of branch points, with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
+| planted faults | every one killed or proved equivalent, at most two waived | 29 of 30 killed, 1 proved equivalent, none waived | `make mutants` |
+| proofs | all pass | 20 proofs and 14 covers pass, 11 simulations pass; every proof unbounded but the read reorder buffer's request order (19 cycles) | `make formal` |
+| synthesis of the whole block, ASAP7 slow corner at 2.5 ns | no negative slack | HPC: 1,006,590 cells, 569 macros, +38.4 ps by synthesis's estimate; AI: 999,852 cells, 569 macros, +42.8 ps (before the registered kill) | `make synth` |
+| layout unit by unit, HPC build, both corners | every net routed, no DRC violation, no negative slack, routed netlist equal to its RTL | 13 of 14 units pass; erm_uxp routes with no DRC violation and meets timing, but its equivalence proof was not decided within its budget | `make pnr` |
+| layout of the AI build's own units (ALU, sequencer, registers) | as above | 3 of 3 pass (before the registered kill) | `make pnr PNR_BUILD=ai` |
+| netlist from unknown state leaves reset with every output known | pass | pass on both builds | `make gate` |
+| two-rank one-chunk test on the whole block's netlist | pass | pass on both builds | `make gate` |
 
 The whole block is too large for one layout, so `make pnr` takes it unit by
 unit from one configuration and constraint file. `doc/physical.rst` gives
@@ -145,16 +146,13 @@ built. The failing tests stay in the suite and are listed in
   feed the step, as the specification counts it, it meets the target.
 - A destroy misses its 512-cycle bound under the reconfiguration load: 566
   to 632 cycles on seeds 1 to 5 (reconfig, reconfig_s1 to _s4), with no AXI
-  burst of its contexts outstanding. The DMA engine now drops queued requests
-  of an aborted context, abort packets no longer hold the pages or the
-  completion, and queued loads and write-backs of an aborted context are
-  counted off at once, yet its last load or write-back most likely still waits
-  behind other contexts' requests in the sequencer's four-deep load and
-  write-back output queues, which drain only as the DMA engine accepts.
-- `make coverage` and `make mutants` do not run in CI. Together with
-  `make test` they take about an hour on this machine, and a full coverage
-  run has not finished on this landing. The planted faults were last run
-  before the final RTL changes of this landing.
+  burst of its contexts outstanding. On seeds 1 and 5 the aborted context's
+  last send had left before the destroy and its kill ended about 17 cycles
+  later, but the context then waited about 500 cycles for a load that the DMA
+  engine had accepted before the destroy and that still sat in its load
+  intake behind other contexts' loads. The DMA engine drops an aborted
+  context's requests only at the head of that intake. Answering them wherever
+  they sit is the remedy we see.
 - The kill of an aborted context waits until its sends already queued in the
   packet builder have left, and such a send may first wait behind other
   sends, so a destroy can miss its bound while the send queue is long.
@@ -167,25 +165,38 @@ built. The failing tests stay in the suite and are listed in
 - A write-back burst issued just before its context aborts may write
   unspecified bytes to the destination. The specification says an aborted
   collective's destination is unspecified.
-- `make synth` stops on the current tree, because the DMA engine's queue of
-  held read beats (8 lines, 8,448 bits) is a flop array over the 4,096-bit
-  limit for flops. It must move behind the two-port RAM wrapper.
-- Layout: erm_dma misses hold by 5.7 ps at a reorder-buffer macro pin (runs
-  with a 20 ps hold margin ran out of memory on the shared machine), and
-  erm_comm_table, erm_coll_seq and erm_uxp end with router DRC violations
-  because the pins of `fakeregfile_128x64` sit 24 nm from its own M4 power
-  shapes. Tiling the two-port memories from the smaller register files is the
-  fix we see, not yet made. The erm_uxp layout with the shortened kill paths,
-  the AI build's units and the AI whole-block synthesis were not run.
+- Layout: the equivalence check of the routed `erm_uxp` netlist was not
+  decided within its budget of 3,600 s (15,628 compare points open, most in
+  the cones of `uxp_comm_user_comm`), so `make pnr` does not pass that unit,
+  although it routes with no DRC violation and meets setup and hold. The AI
+  build's layouts and whole-block synthesis, and the other units' HPC
+  layouts, were run before the registered kill, which changes only the
+  sequencer. Hold repair in `erm_dma` reaches its buffer limit after the
+  clock tree, because the I/O clock takes one latency for both corners, and
+  passes only through the repair after global routing.
 - Three combinational chains cross two units in one cycle (combine to
   scratch, completion writer to sequencer, sequencer to communicator table)
   and are timed only by whole-block synthesis.
-- `make gate`: the top-level test does not build on a netlist, because the
-  bandwidth accounting in `dv/tb/tb_top.sv` probes signals inside units.
+- On a netlist the testbench leaves out its TX cycle accounting, which reads
+  signals inside units, so the bandwidth tests cannot run on a netlist.
 - `tb_dma_bw` reaches its read-bandwidth figure only on some random read
-  orders (simulator seeds 1 and 4 of 1 to 5), and is waived under Verilator.
+  orders (simulator seeds 1 and 4 of 1 to 5).
 - The increment cache of the counters holds the receive port when nearly full,
   so adversarial counter traffic slows reception rather than losing counts.
-- The proofs of the scratch free list and page map, the context table's pages
-  and the match pipeline are bounded (16 to 24 cycles), and the order of each
-  client's data through the read reorder buffer is not proved.
+- The order of each client's data through the read reorder buffer is proved
+  only to 19 cycles at two IDs and two buffer blocks. Longer traces rely on
+  the DMA checker's assertions in simulation. The proofs of the free list,
+  context table and match pipeline read registers inside the RTL, so renaming
+  them breaks the proofs until their harnesses follow.
+- `make coverage` and `make mutants` were timed only on a shared machine
+  (about 7 minutes estimated from processor time, and 72 s on two slots).
+  Three files sit at the 90% edge (`erm_cq_moderation`, `erm_dma_err`,
+  `erm_uxp_replay`), so one lost point fails `make coverage`.
+- Random scenarios draw no error responses on ring fetches or completion
+  entries (the directed tests `axi_err_fetch` and `axi_err_cpl` check them),
+  1 MiB vectors are rare in them, and when one engine is reset alone the
+  transport model drops its packets in flight instead of delivering them.
+- Planted faults 1 and 13 are caught only at the top level or by an assertion
+  simulation, not by their unit's own test, and the retry tests
+  `retry_first_step` and `retry_cross_post` pass with the resend holdoff read
+  as zero (the matcher's unit test catches that).
