@@ -1042,3 +1042,37 @@ assertion was wrong. Beats of a burst that ended in an error never leave a
 reader and stayed first under their line's key, so a later read of the same
 line was compared with them. It now accepts any kept beat of the line, and
 seed 2 passes (``make test ONLY='top/random_2$'``).
+
+Release 1.0
+-----------
+
+Release 1.0 is the tree on which these results were taken. It has every
+feature of the requirements, and no data corruption or hang is known. Three
+targets are missed after at least two attempts each and stand as known issues
+in the README: the TX payload share of the bandwidth test (64.5 to 68.7%
+against 90%), the destroy bound under the reconfiguration load (548 to 632
+cycles over the runs, against 512), and the layout of ``erm_uxp``, whose routed netlist
+meets timing with no router fault but whose equivalence was not decided
+within the checker's budget.
+
+The following was run for the release.
+
+============================================ ==========================================================
+Run                                          Result
+============================================ ==========================================================
+CI (``.ci/run``)                             pass on a clean clone, with the nine listed known issues
+                                             failing as listed
+``make synth``, HPC block and sequencer      pass, 38.4 ps of estimated slack in the block
+``make synth``, both builds, every unit      pass on the tree before the registered kill
+``make pnr``, HPC build                      13 of 14 units pass, ``erm_uxp`` equivalence not decided
+``make pnr PNR_BUILD=ai``, ALU, sequencer,   pass on the tree before the registered kill
+registers
+``make gate``, HPC build                     reset from X and ``p2_one_chunk`` pass on the netlist
+``make gate GATE_BUILD=ai``                  pass on the netlist before the registered kill
+============================================ ==========================================================
+
+Not run for the release: the whole-block layout, which is too large for one
+run, ``make model`` (the protocol models, unchanged since they last passed),
+a regression of more random seeds on the final tree (53 seeds passed on the
+tree before the last merges), and the AI build's synthesis, layout and
+netlist tests after the sequencer's registered kill.

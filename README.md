@@ -8,6 +8,9 @@ host memory and posts one 16-byte completion. It has a 1,024-bit datapath at
 400 MHz, 64 collectives in flight and 1,024 communicators of up to 4,096 ranks,
 in an HPC build and an AI build.
 
+This is release 1.0. It has every feature below, and no data corruption or
+hang is known. The targets it still misses are listed under Known issues.
+
 ```
             AXI4-Lite                                    AXI4 master (host memory)
                 |                                                  |
@@ -98,7 +101,7 @@ ml-dtypes).
 | TX payload cycles, 1 MiB FP32, eight ranks, 16 KiB chunks, 400-cycle reads | at least 90% | 67.1% (lowest rank), 67.1 to 68.7% over the ranks | `make test` (bandwidth) |
 | the same for two and four ranks, recursive doubling, read jitter | information | 72.6%, 76.1%, 66.0%, 63.7% | `make test` (bandwidth_p2, _p4, _rd, _jitter) |
 | RX stall during a commit on another communicator, 200 commits and 20 destroys under load | at most 16 cycles | 14 cycles on seeds 1 to 5 | `make test` (reconfig, reconfig_s1 to _s4) |
-| destroy to abort completions after the last AXI response | at most 512 cycles | 566 to 632 cycles on seeds 1 to 5 (missed) | `make test` (reconfig, reconfig_s1 to _s4) |
+| destroy to abort completions after the last AXI response | at most 512 cycles | 548 to 625 cycles on seeds 1 to 5 (missed) | `make test` (reconfig, reconfig_s1 to _s4) |
 | destroy of 64 contexts of a 4,096-rank communicator, one engine against the model | at most 512 cycles | 99 cycles to the last abort completion, 94 cycles to `FREE_COUNT` back to full | `make test` (destroy_p4096) |
 | functional cover points | every bin hit or excluded with a reason | 147 of 148 bins hit over the top-level tests, 1 excluded with its reason | `make coverage` |
 | line and branch coverage of the RTL | 90% of each file | every file at 90% or more, 99.0% of line and 99.0% of branch points, with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
@@ -144,8 +147,9 @@ built. The failing tests stay in the suite and are listed in
 - The pool-hit turnaround, counted from the step partner's beat alone, takes
   up to 50 cycles (p = 6). Counted from the later of the two receives that
   feed the step, as the specification counts it, it meets the target.
-- A destroy misses its 512-cycle bound under the reconfiguration load: 566
-  to 632 cycles on seeds 1 to 5 (reconfig, reconfig_s1 to _s4), with no AXI
+- A destroy misses its 512-cycle bound under the reconfiguration load: 548
+  to 625 cycles on seeds 1 to 5 in the last `make test` (566 to 632 in
+  earlier runs) (reconfig, reconfig_s1 to _s4), with no AXI
   burst of its contexts outstanding. On seeds 1 and 5 the aborted context's
   last send had left before the destroy and its kill ended about 17 cycles
   later, but the context then waited about 500 cycles for a load that the DMA
