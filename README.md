@@ -192,9 +192,12 @@ built. The failing tests stay in the suite and are listed in
   the DMA checker's assertions in simulation. The proofs of the free list,
   context table and match pipeline read registers inside the RTL, so renaming
   them breaks the proofs until their harnesses follow.
-- `make coverage` and `make mutants` were timed only on a shared machine
-  (about 7 minutes estimated from processor time, and 72 s on two slots).
-  Three files sit at the 90% edge (`erm_cq_moderation`, `erm_dma_err`,
+- CI takes about 40 minutes against the half hour it aims at: 2,404 s on a
+  clean clone, with an equivalence check of a layout running beside it
+  (`make test` about 26 minutes, `make coverage` 598 s, `make formal` 70 s,
+  `make mutants` 33 s). The twenty random scenarios take 41% of the test
+  stage's processor time and the four bandwidth runs given for information
+  another 12%. Three files sit at the 90% edge (`erm_cq_moderation`, `erm_dma_err`,
   `erm_uxp_replay`), so one lost point fails `make coverage`.
 - Random scenarios draw no error responses on ring fetches or completion
   entries (the directed tests `axi_err_fetch` and `axi_err_cpl` check them),
