@@ -524,7 +524,7 @@ erm_sq_fetch    26,561   16     14,152      223.9 ps     19.0 ps     0      prov
 erm_watchdog    8,461    0      3,155       1,053.3 ps   15.0 ps     0      proved
 erm_comm_table  46,566   104    106,722     158.9 ps     11.9 ps     0      proved
 erm_coll_seq    200,939  52     76,617      220.6 ps     14.0 ps     0      proved
-erm_uxp         334,524  232    237,416     84.0 ps      12.3 ps     0      not decided
+erm_uxp         334,524  232    237,416     84.0 ps      12.3 ps     0      proved
 =============== ======== ====== =========== ============ =========== ====== ============
 
 Thirteen units pass, with every signal net routed. The ten units other than
@@ -561,8 +561,7 @@ and the router left no DRC violation in any of them. The row of
 ``erm_coll_seq`` comes from ``make pnr PNR_UNITS=erm_coll_seq`` on the tree
 with the sequencer's registered kill to the match pipeline (setup 220.6 ps at
 the slow corner and 676.1 ps at the fast one, hold 45.4 ps and 14.0 ps).
-Every signal net of every finished layout is routed. ``erm_uxp``
-meets timing but its equivalence is not decided.
+Every signal net of every finished layout is routed, and every unit passes.
 
 The row of ``erm_dma`` comes from ``make pnr PNR_UNITS=erm_dma`` on the tree
 with its hold queue in a register file and the constraints under Layout
@@ -581,10 +580,15 @@ with 92.6 ps. After the clock tree that path missed by 1.9 ps and repair
 after global routing recovered it, so it is the first place to look if
 ``erm_uxp`` grows.
 
-The equivalence checker used its whole budget of 3,600 s on the routed
-netlist of ``erm_uxp`` and left 15,628 compare points undecided. The largest
-are the cones of ``uxp_comm_user_comm``, about 41,000 gates over 5,981
-inputs and registers each. The layout does not pass until that proof ends.
+On a first run, on a heavily shared machine, the equivalence checker used its
+whole budget of 3,600 s on the routed netlist of ``erm_uxp`` and left 15,628
+compare points undecided, most of them in the cones of
+``uxp_comm_user_comm`` (about 41,000 gates over 5,981 inputs and registers
+each). A second ``make pnr PNR_UNITS=erm_uxp`` on the tree with the
+sequencer's registered kill, on three threads of a less loaded machine, gave
+the same layout figures (84.0 ps and 595.9 ps of setup slack, 41.6 ps and
+12.3 ps of hold slack at the slow and fast corners, no router fault) and the
+proof ended equal after about 30 minutes of its budget.
 
 
 On 8 threads ``erm_coll_seq``, ``erm_uxp`` and ``erm_dma`` took 21 minutes

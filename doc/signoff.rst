@@ -1051,13 +1051,11 @@ Release 1.0
 -----------
 
 Release 1.0 is the tree on which these results were taken. It has every
-feature of the requirements, and no data corruption or hang is known. Three
+feature of the requirements, and no data corruption or hang is known. Two
 targets are missed after at least two attempts each and stand as known issues
 in the README: the TX payload share of the bandwidth test (64.5 to 68.7%
-against 90%), the destroy bound under the reconfiguration load (548 to 632
-cycles over the runs, against 512), and the layout of ``erm_uxp``, whose routed netlist
-meets timing with no router fault but whose equivalence was not decided
-within the checker's budget.
+against 90%) and the destroy bound under the reconfiguration load (548 to
+632 cycles over the runs, against 512).
 
 The following was run for the release.
 
@@ -1068,7 +1066,7 @@ CI (``.ci/run``)                             pass on a clean clone, with the nin
                                              failing as listed
 ``make synth``, HPC block and sequencer      pass, 38.4 ps of estimated slack in the block
 ``make synth``, both builds, every unit      pass on the tree before the registered kill
-``make pnr``, HPC build                      13 of 14 units pass, ``erm_uxp`` equivalence not decided
+``make pnr``, HPC build                      14 of 14 units pass
 ``make pnr PNR_BUILD=ai``, ALU, sequencer,   pass on the tree before the registered kill
 registers
 ``make gate``, HPC build                     reset from X and ``p2_one_chunk`` pass on the netlist
