@@ -171,9 +171,10 @@ built. The failing tests stay in the suite and are listed in
   collective's destination is unspecified.
 - Layout: the equivalence check of the routed `erm_uxp` netlist needs about
   half of its 3,600 s budget on a lightly loaded machine and did not finish
-  within it on a heavily shared one. The AI build's layouts and whole-block synthesis, and the other units' HPC
-  layouts, were run before the registered kill, which changes only the
-  sequencer. Hold repair in `erm_dma` reaches its buffer limit after the
+  within it on a heavily shared one. The AI build's layouts and whole-block
+  synthesis, and the HPC layouts of the units other than the sequencer and
+  the match pipeline, were run before the registered kill, which changes
+  only the sequencer. Hold repair in `erm_dma` reaches its buffer limit after the
   clock tree, because the I/O clock takes one latency for both corners, and
   passes only through the repair after global routing.
 - Three combinational chains cross two units in one cycle (combine to
