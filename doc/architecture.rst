@@ -63,8 +63,9 @@ Block diagram
                                     AXI4 master
 
 Scratch has three readers and two writers, drawn as single lines above: the
-combine path (read port A and the write port), the packet builder (read port
-B) and the DMA engine (write-back reads on port A and load writes). The page
+combine path (read port A and the combine write port), the packet builder
+(read port B) and the DMA engine (write-back reads on port A and the load
+write port). The page
 map is filled by the sequencer. The sequencer also drives the watchdog, the
 counters, abort packets and the RX context keys, and the receive parser sends
 abort answers to the packet builder. These are left out of the drawing, and
@@ -161,10 +162,16 @@ meets its traffic with the ports it has.
    * - scratch data
      - 256 KiB
      - 8 line-interleaved banks of 256 x 1,024 bits, fakeram
-     - One write and two reads per cycle to different banks. An accepted
-       write owns its bank in its write stage, so a read to that bank waits
-       a cycle. Port A wins a bank over port B. A read of the line written
-       one cycle earlier is forwarded from the write stage.
+     - Up to four accesses per cycle to different banks: the combine write,
+       read port A, read port B and the load write, in that order of
+       priority. A combine write owns its bank in its write stage, so a read
+       to that bank waits a cycle, and port A wins a bank over port B, as
+       before. The load write takes its bank only in a cycle that the other
+       three leave it free, and its request comes from a register inside
+       scratch, so no path of the other three ports runs through it. A read
+       of the line written one cycle earlier is forwarded from the write
+       stage. Each of the three streams walks the banks in line order, so a
+       waiting load line finds its bank free within a few cycles.
    * - scratch page map
      - 131,072 bits
      - 16,384 x 8 bits (64 contexts x 256 pages), fakeram
@@ -282,6 +289,14 @@ through port B into a small payload queue. The host one asks the DMA engine
 for a host payload, which is offered only when all of it is in the reorder
 buffer, so a host-sourced packet never has a bubble.
 
+A retry for a halving step-0 send that left early (see Halving-doubling
+segments) is answered from the send table even when its pair is closed. The
+match pipeline keeps such an entry until the segment's chunk slot is freed
+and turns the retry into a resend read from host memory again, as long as the
+context is live and not aborting. The resend belongs to no pair, so the match
+pipeline counts it per context until it has left, and an aborting context
+waits for it like any other started send.
+
 At each packet boundary a queued control packet goes first. Otherwise the
 builder looks at both queue heads. A head is ready once its payload is at
 hand and every retry it was stamped with has left. The older head starts if
@@ -309,10 +324,16 @@ Loads
 ~~~~~
 
 A load copies source bytes from host memory into the context's scratch
-lines. The DMA engine realigns them to line byte 0 and writes them through
-the write port in cycles without a combine result. The sequencer posts a pair
-that combines into a loaded buffer only after its load is done, and a pool
-entry that matches such a pair waits in the pool until then.
+lines. The DMA engine realigns them to line byte 0 and hands them to
+scratch's load write port. Scratch takes each line into a two-entry load
+queue, whose head goes to its bank in the first cycle that the combine write
+and both read ports leave that bank free. A load line therefore never waits
+for a combine burst to end, and it never delays a combine, an operand read or
+a send. Scratch pulses a write acknowledgement for each load line once it is
+in its bank, in the order the lines were taken, and the DMA engine reports a
+load done only after the acknowledgement of its last line. The sequencer
+posts a pair that combines into a loaded buffer only after its load is done,
+and a pool entry that matches such a pair waits in the pool until then.
 
 Write-back
 ~~~~~~~~~~
@@ -334,15 +355,22 @@ Halving-doubling segments
 A segment of p' chunks is one unit of the sequencer. It takes a run of
 buffers and one chunk slot per chunk and holds both until its last step is
 done. A rank that does not fold holds p'/2 buffers, one per block of the half
-it keeps at halving step 0, and a fold survivor holds p' buffers. The steps
-run in this order:
+it keeps at halving step 0, and a fold survivor holds p' buffers. The work of
+a segment runs in this order:
 
-1. The kept half is loaded, and each loaded chunk posts its halving step-0
-   pair. A rank that does not fold sends step 0 from the source in host
-   memory, and a fold survivor from its fold buffers.
-2. Halving steps 1 to log2(p') − 1 send from scratch and combine into
-   scratch. A step is released as one walk when every pair of the step
-   before is done.
+1. At the segment's start the kept half is loaded. In the same cycle, when
+   neither this rank nor its step-0 partner is a fold survivor, the halving
+   step-0 sends of the other half are posted as sends alone and leave from
+   the source in host memory. Their receives are posted as each loaded chunk
+   lands. A fold survivor, or a rank whose step-0 partner is one, posts each
+   step-0 pair whole once its chunk is loaded, and a fold survivor sends from
+   its fold buffers.
+2. Each later pair, of halving steps 1 to log2(p') − 1 and of every allgather
+   step, is posted as soon as its inputs are ready: the block it sends and
+   the block it combines into have been written by the pairs of the step
+   before, and no open pair of the context sends the same chunk. The
+   scheduler keeps a ready bit per block for this, so a pair never waits for
+   the other pairs of its step.
 3. At the end of halving the own block is written back.
 4. Allgather steps 0 to log2(p') − 2 store each received block in the
    buffer that held its partial, and each stored block gets its own
@@ -354,6 +382,16 @@ run in this order:
    write response of its receive.
 6. The buffers are freed when the last pair is done and the count of open
    write-backs is zero.
+
+The send table of the match pipeline has one entry per context and chunk
+slot, so two open pairs that send the same chunk would share an entry, and a
+retry for the older send would find the younger one and be dropped. The own
+block is the case in point: it is sent at every allgather step. Step 2 above
+therefore holds a pair back while another open pair of the context sends its
+chunk, which orders the own block's sends one after the other. The early
+step-0 sends keep their entries after their pairs close (see Send path), and
+no later pair of the segment sends a chunk of the other half, so those
+entries are never shared.
 
 Take p' = 8 and own block 5. Halving keeps blocks 4 to 7 in buffers 0 to 3.
 Allgather step 0 stores block 4 in buffer 0, step 1 sends blocks 4 and 5
@@ -370,30 +408,46 @@ write-backs are dropped and counted off like any other.
 Aborted contexts
 ~~~~~~~~~~~~~~~~
 
-The DMA engine sees which contexts are aborting from the sequencer's context
-keys. It answers their queued work without touching host memory, so an abort
-waits only for bursts that are already out. A load at the head of the load
-intake is popped without a reorder-buffer reservation and gets its done event
-in the next cycle that the load path leaves free. A read that already holds
-its reservation still takes a read ID for each of its bursts, but the burst
-goes to the R path as a synthetic burst instead of AR. Its beats run through
-the reader and the realigner like real ones, without a buffer write, so every
-count and done event stays as it was. A write-back stops issuing AW at its
-next burst, and its remaining bursts retire at once while their lines are read
-from scratch and thrown away. Host payload reads come back with every beat
-flagged, and the packet builder consumes them without sending a packet.
+A destroy must finish within a fixed time whatever other contexts have
+queued, so no queue may hold an aborted context's work behind other work. The
+rule is the same for every queue that can hold a context's work: the
+sequencer's post, load and write-back queues, the DMA engine's load,
+write-back and payload-read intakes and its host-write buffer, the packet
+builder's two send queues and the pool's replay queue. An entry that has not
+started when its context aborts is counted off at once, and when it later
+reaches the head it is skipped without touching host memory, scratch or TX.
+Work that has started is finished. A packet already started on TX is sent to
+its end, a burst already issued on AXI retires, and a write-back burst that
+has started to read scratch finishes reading.
 
-Work that the sequencer has queued but not yet issued can also wait a long
-time, because a write-back or load may sit behind loads of other contexts that
-the DMA load port takes only as reorder-buffer space frees. So the work queue
-keeps two counts per context for its loads and for its write-backs, one of
-live items and one of dead items. When a context aborts, its live count is
-taken off its open work in one step and added to its dead count, one aborting
-context a cycle. An item whose context still has dead items is skipped when it
-reaches the head, without being issued or counted again. Dead items are always
-the oldest items of their context, so a context that is admitted again before
-its dead items have left never loses a new one. Posts of an aborting context
-are still dropped at the head of the post queue.
+Entries are told apart by an incarnation tag. The sequencer keeps an 8-bit
+tag per context slot and advances it at every admission into the slot. Each
+post, load, write-back and released send carries its context's tag, and the
+sequencer broadcasts every slot's tag with the context keys. An entry is dead
+at a head when its context is aborting or its tag is not the slot's current
+one. A slot can be admitted again while dead entries of its earlier life still
+wait, and the tag keeps them dead. The longest wait of an entry in any queue
+is bounded by the queue's depth times its longest service time, about 5,000
+cycles, and a slot cannot pass through 256 admissions in that time, so the
+tag does not wrap under a waiting entry. Each unit's checker asserts this.
+
+A unit that owes nothing for dead entries no longer reports them. Instead the
+DMA engine and the packet builder each show, per context, whether any work of
+the context has started and not finished (a burst on AXI, a write-back
+reading scratch, a payload read still draining its reorder-buffer lines, a
+packet on TX or its lines still being read). The sequencer's own queues keep
+their live and dead counts as before. A skipped host send whose payload read
+was already issued still drains its reorder-buffer lines in order, with
+``err`` set, so the buffer stays in step.
+
+A page is freed only when nothing can still read or write it. The sequencer
+frees an aborted context's pages once the drain beat behind its last combine
+has left the write pipeline (``uxp_seq_killed``) and both busy bits of the
+context are clear. The match pipeline's kill waits in the same way for the
+packet builder's busy bit instead of a count of send-done pulses. Without
+this, a destroy during a post-fold send with TX throttled would free the page
+to another communicator, whose load could land in it while the packet still
+carries it to the odd rank.
 
 Host memory errors
 ~~~~~~~~~~~~~~~~~~
@@ -602,39 +656,49 @@ Bandwidth
 ~~~~~~~~~
 
 The bandwidth target is a 1 MiB FP32 allreduce among eight ranks with 16 KiB
-chunks and 400 cycles of host read latency. We assume W = 12 and a threshold
-below 1 MiB, so halving-doubling runs on eight segments of eight chunks. Per
-segment a rank that does not fold sends 4 + 2 + 1 chunks in the halving steps
-and 1 + 2 + 4 in the allgather, of which only the four of halving step 0 read
-host memory. It loads its kept half (4 chunks), combines 4 + 2 + 1 chunks,
-stores 1 + 2 allgather chunks, writes back 4 chunks from scratch and writes the
-4 chunks of the last allgather step straight to the destination.
+chunks and 400 cycles of host read latency. The requirements leave the window,
+the threshold and the pool quota free, so the bandwidth test sets them as
+software would for one large allreduce on an otherwise idle engine: W = 16,
+a threshold of 64 KiB and the whole pool (64 blocks) as the communicator's
+quota. Halving-doubling then runs on eight segments of eight chunks, and a
+rank that does not fold holds four buffers per segment, so four segments are
+in flight. The transport adds 100 cycles.
 
-With B = 8,192 lines for the whole vector, TX carries 112 chunks, which is
-1.75 B payload lines plus at least 112 header beats. Resends and this rank's
-retries add header and control beats (about 125 in the test). For payload on
-90% of the cycles the span may be at most 1.75 B / 0.9 = 1.94 B cycles
-(15,929 cycles). Every other resource must fit in that span:
+Per segment a rank sends 4 + 2 + 1 chunks in the halving steps and 1 + 2 + 4
+in the allgather, of which only the four of halving step 0 read host memory.
+It loads its kept half (4 chunks), combines 4 + 2 + 1 chunks, stores 1 + 2
+allgather chunks, writes back 4 chunks from scratch and writes the 4 chunks of
+the last allgather step straight to the destination. With B = 8,192 lines for
+the whole vector, TX carries 112 chunks, which is 1.75 B = 14,336 payload
+lines and 112 header beats. For payload on 90% of the cycles the span from
+the first to the last data beat may be at most 1.75 B / 0.9 = 15,929 cycles,
+which leaves 1,593 cycles for headers, control packets and idle time.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 48 30
+   :widths: 24 46 30
 
    * - Resource
      - Work over the vector
-     - Use of the 1.94 B span
+     - Use of the 15,929-cycle span
    * - TX
-     - 1.75 B payload + about 125 header and control beats
+     - 1.75 B payload + 112 headers and a few control beats
      - 90% payload, 90.8% busy
-   * - scratch write port
-     - 0.5 B loads + 0.875 B combines + 0.375 B stores = 1.75 B
-     - 90%
+   * - scratch combine write port
+     - 0.875 B combines + 0.375 B stores = 1.25 B
+     - 64%
+   * - scratch load write port
+     - 0.5 B loads, into banks the other three ports leave free
+     - 26%
    * - scratch read port A
      - 0.875 B combine operands + 0.5 B write-backs = 1.375 B
      - 71%
    * - scratch read port B
      - 1.25 B scratch sends
      - 64%
+   * - scratch banks
+     - 4.375 B accesses over 8 banks
+     - 28% of the bank cycles
    * - AXI reads
      - 0.5 B halving step-0 sends + 0.5 B loads = 1 B
      - 51%
@@ -642,99 +706,88 @@ retries add header and control beats (about 125 in the test). For payload on
      - 0.5 B write-backs + 0.5 B received straight to the destination = 1 B
      - 51%
 
-The write port is the tight one. Per segment it takes as many lines as TX
-sends (14 chunks), and combines and stores, which have no ready, take it
-first. So while TX runs at 90% the port must be busy on nearly every cycle,
-and every load beat it refuses delays halving step 0 of its segment. Read
-port B carries only the packet builder, so scratch sends never wait for
-combine operands or write-backs.
+Before this structure, loads shared the one write port with combines and
+stores and came last, so a load beat was refused on about a quarter of the
+cycles, and the four loads of a segment took about 2,300 cycles. Halving
+step 0 was posted only after the loads, and each step waited for every pair
+of the step before. With three segments in flight (W = 12) each lived about
+8,190 cycles, where 90% allows 5,973. Three changes remove these waits: the
+load write port, step-0 sends at the segment's start, and the release of each
+pair as its inputs land.
 
-A rank that does not fold holds its kept half, four buffers, per segment in
-flight, so W = 12 allows three segments at once. Three segments carry
-3 × 1,792 payload lines, so for 90% each segment may live at most 5,973
-cycles from its start to the release of its buffers. Recursive doubling on
-the same vector would need 3 B of combines and 1 B of loads against a span of
-3.33 B, which is more than one write port, so we do not expect it to reach
-90%.
+Steady state. Four segments carry 4 × 1,792 payload lines, so each segment
+may live at most 4 × 1,792 / 0.9 = 7,964 cycles from its start to the release
+of its buffers. Its reads take 1,024 cycles of the AXI read rate. Its step-0
+sends (512 lines) leave as their reads land, its loads go into scratch at the
+read rate, and its later 1,280 payload lines come from scratch. A segment is
+then limited by TX alone, which is shared by the four segments.
 
-The bandwidth test (``make test``, bandwidth, seed 1) measures 64.5% on the
-lowest rank and 64.5% to 70.2% over the eight ranks, against 51.0% before the
-allgather blocks were kept in scratch and the send queue was split. This is
-rank 7:
+First wave. The four segments of the first wave start together and request
+16 step-0 payloads and 16 loads, 4,096 lines of reads. The reorder buffer
+gives loads and payload reads each a guaranteed share, and both intakes are
+served in request order, so segment 0's reads come first, then segment 1's,
+and so on. Counting from the first data beat, which leaves when the first
+payload is whole in the reorder buffer (about 530 cycles after admission),
+segment 0's reads end about 900 cycles later. In that time TX has only the 512
+step-0 lines of segment 0 and the first of segment 1 to carry, so the first
+wave costs about 400 idle cycles. From then on segment 0's scratch sends and
+the step-0 sends of the later segments keep TX busy.
+
+Tail. The last segment starts when the first one frees its buffers, and the
+final segments end with a chain of steps that each wait for the partner's
+data (100 cycles of transport, the packet and about 30 cycles of turnaround).
+While other segments still send, these waits are hidden. The last segment
+alone leaves about five such waits uncovered, so the tail costs about 650
+idle cycles.
+
+Budget. 112 header beats, about 400 idle cycles in the first wave and about
+650 in the tail add up to about 1,160 of the 1,593 cycles that 90% leaves,
+which is 91.5% payload if every other cycle carries payload. The margin
+covers resends, which the full quota makes rare, and short holes while a
+host send waits for its last read.
+
+Recursive doubling on the same vector would need 3 B of combines and 1 B of
+loads against a span of 3.33 B. It is printed for information only
+(bandwidth_rd), as are two and four ranks, read jitter and the earlier
+configuration with W = 12 and a quota of one chunk.
+
+Destroy
+~~~~~~~
+
+A destroy is bounded from the later of the destroy and the last AXI response
+of its contexts to the last abort completion and ``FREE_COUNT`` back to full,
+with the transport accepting and with room in the completion queues. Because
+no queue holds the contexts' work behind other work, the bound is a sum of
+fixed stage latencies, whatever the rest of the engine has queued.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 20 20
+   :widths: 70 30
 
-   * - Class or port
-     - Cycles
-     - Share of the span
-   * - payload
-     - 14,336
-     - 64.6%
-   * - resent payload
-     - 640
-     - 2.9%
-   * - header or control beat
-     - 135
-     - 0.6%
-   * - idle, no send released
-     - 4,226
-     - 19.0%
-   * - idle, host send waits for read data (three classes)
-     - 2,583
-     - 11.6%
-   * - idle, retry or resend holdoff
+   * - Stage
+     - Cycles at most
+   * - destroy command to the sequencer, abort of 64 contexts one a cycle, and the last kill out of its flop
+     - 16 + 64 + 2
+   * - in parallel with the kills: a packet started on TX before the abort finishes
      - 129
-     - 0.6%
-   * - idle, send waits for scratch data
-     - 152
-     - 0.7%
-   * - idle, other
-     - 2
-     - 0.0%
-   * - span
-     - 22,203
-     - 100%
-   * - write port, combine or store
-     - 10,240
-     - 46.1%
-   * - write port, load
-     - 3,271
-     - 14.7%
-   * - write port, load beat refused
-     - 5,306
-     - 23.9%
-   * - read port A, combine operand and write-back
-     - 11,264
-     - 50.7%
-   * - read port B, send payload
-     - 10,880
-     - 49.0%
+   * - drain beat behind the last combine leaves the write pipeline
+     - 12
+   * - dead payloads in the reorder buffer released, one per cycle
+     - 16
+   * - busy bits seen clear, kill reported
+     - 4
+   * - pages pushed back to the free list, one per cycle, requests back to back
+     - 256
+   * - last completion handed to its queue
+     - 4
+   * - total, taking the longer of the first two rows
+     - 421
 
-The mean segment now lives 8,190 cycles (10,246 before), still well above the
-5,973 that three segments need. The allgather steps take 606, 851 and 1,375
-cycles, against 974, 1,433 and 1,988 before. The start of a segment has not
-moved: its four loads take 2,307 cycles on average and halving step 0 another
-1,466. A load beat is refused by the write port on about a quarter of the
-span, because combines and stores arrive in bursts and take the port first,
-and the host step-0 sends of the three segments in flight still wait for
-their data. Ranks 0 to 3 also resend up to 2,176 payload lines, because the
-test's pool quota holds exactly one chunk. The information tests of the same
-run reach 74.7% with two ranks, 77.2% with four, 62.8% with recursive
-doubling (unchanged) and 61.7% with up to 32 cycles of read jitter, on their
-lowest ranks.
-
-We also tried posting the halving step-0 sends
-at the segment's start as sends without a receive. It deadlocks in the
-bandwidth test: every rank stops after its first twelve step-0 sends. A pair
-that is only a send is done once the send has left, so when the partner
-refuses the early packet its retry finds no active pair and is dropped, and
-nothing is resent. That rule is safe for post-fold sends only because their
-receiver has posted before the send can arrive. The sends would need a pair
-that stays open until the partner's receive is known to be posted, which the
-protocol does not report, so the change was not kept. The second follow-up,
-releasing the next step's pairs as their own inputs land, was not built.
+The last row counts 256 pages, the whole of scratch. A destroy that frees
+fewer pages ends sooner. The sequencer's checker measures every aborting
+context from the later of its abort and its last AXI response to its
+completion and its pages back, and asserts the 512 cycles of the
+specification.
 
 Commit under load
 ~~~~~~~~~~~~~~~~~

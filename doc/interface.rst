@@ -1624,6 +1624,27 @@ every retry for a live context's send with the same payload. Rank 2i + 1 of a
 fold keeps its fold send in the same pair as its post-fold receive for this
 reason. Its source is host memory, which it reads again for each resend.
 
+Early step-0 sends
+~~~~~~~~~~~~~~~~~~
+
+In halving-doubling, a halving step-0 pair whose two ranks both send from host
+memory (neither rank is a fold survivor) sends its chunk as soon as the segment
+starts, before this rank's own receive of the pair is posted and before its
+loads are done. Where either rank of the pair is a fold survivor, the step-0
+send leaves only with its pair, after the loads, as for every other step.
+
+An early send may reach its partner before the partner has posted, so it is
+more often refused. A retry for an early send is answered with one resend read
+again from host memory whenever the context is live and not aborting, whether
+or not the pair is still open. This does not rely on the stamp rule or on the
+order of connections, because it is causal. Every retry for the chunk reaches
+us before we send the copy that the partner accepts. That acceptance comes
+before the partner's allgather data for the chunk, and our last write to the
+destination and our completion come after that data. So a resend never reads
+a source line that our destination write has replaced, which matters for an
+in-place command, whose last allgather step writes exactly the source lines
+that the step-0 sends read.
+
 Abort, destroy and watchdog
 ---------------------------
 
@@ -1659,7 +1680,9 @@ created again. A destroy of an invalid communicator does nothing more than
 take its register-command time. A destroy finishes within 512 cycles after the
 last AXI burst issued for its contexts has retired, with the transport
 accepting, and by then every page and pool block of the communicator is free
-again. The abort completions may wait longer for room in their completion
+again. The bound holds whatever other communicators have queued in the
+engine. A data packet that had started on TX before the abort is sent to its
+end first, which adds at most 129 cycles with the transport accepting. The abort completions may wait longer for room in their completion
 queues. The bound does not depend on the number of abort packets, which may
 still be leaving after it.
 

@@ -119,10 +119,19 @@ more pages than are free.
 Read port A serves combine operands ahead of write-back reads; read port B
 serves the packet builder. Each read request is a valid/ready transfer, and
 its data returns as an event in request order, at least ``SCRATCH_RD_LAT``
-cycles later. The write port takes combine results and stored receive beats
-(``RCV_STORE``) every cycle (``cmb_scr_wr_valid`` has no ready) and loads when
-neither writes. A read
+cycles later. The combine write port takes combine results and stored receive
+beats (``RCV_STORE``) every cycle (``cmb_scr_wr_valid`` has no ready). A read
 accepted after a write to the same line was accepted returns the new data.
+
+Loads have a write port of their own (``dma_scr_wr_valid``,
+``scr_dma_wr_ready``, ``dma_scr_wr``). ``scr_dma_wr_ready`` comes from a flop
+(room in scratch's two-entry load queue), so it never depends on the other
+ports in the same cycle. A line taken there is written to its bank in a later
+cycle that the combine write and both read ports leave the bank free, and
+``scr_dma_wr_done`` pulses once for each load line when it is in its bank, in
+the order the lines were taken. Only after that pulse does a read of the line
+return the loaded data, so the DMA engine reports a load done only after the
+pulse of its last line. A load line never delays the other three ports.
 
 DMA engine
 ----------
@@ -130,7 +139,7 @@ DMA engine
 ``seq_dma_load`` copies ``bytes`` from host address ``src_addr`` (any
 alignment) into scratch lines starting at ``dst_vline``, with the first byte
 at line byte 0. Bytes past the end of the last line are unspecified.
-``dma_seq_load_done`` pulses when the last line is written.
+``dma_seq_load_done`` pulses when scratch has acknowledged the last line.
 
 ``seq_dma_wb`` reads scratch lines from ``src_vline`` and writes ``bytes`` to
 host address ``dst_addr`` (any alignment). ``dma_seq_wb_done`` pulses after
@@ -151,22 +160,37 @@ beat names the host address of its line byte 0 and the bytes to write
 once per entry, in request order, after its write response, with
 ``dma_cq_wr_err`` set when that response was an error.
 
-Aborted contexts. ``seq_dma_ctx_abort`` has one bit per context, set while
-the context's key is valid and aborting (it is taken from
-``seq_rx_ctx_keys``). A load or write-back of such a context is taken at the
-port even while the intake is full, and one already in the intake is dropped
-when it reaches the head, with no reorder-buffer reservation and no burst. Its
-done event may then come ahead of the done of an earlier request. A read that
-already holds its reservation issues no further AR, and its remaining bursts
-pass the R path as synthetic bursts, so its done event comes as usual. Load
-lines of an aborting context are not written to scratch. A write-back already
-planned issues no further AW, and its remaining bursts retire at once. Its
-lines enter the return buffer without a scratch read, so a burst issued just
-before the abort may write unspecified bytes. A payload read whose context is
-aborting at its first beat, or that was dropped, has ``err`` on every beat, and
-the packet builder consumes it without sending anything. Bursts already issued
-complete. Every request names its context for this (``erm_txrd_req_t``
-carries ``ctx``).
+Aborted contexts. Every context slot has an incarnation tag (``inc_t``,
+``INC_W`` = 8 bits), which the sequencer advances at each admission into the
+slot and broadcasts in the ``inc`` field of ``seq_rx_ctx_keys``. Loads,
+write-backs, payload reads and host-write beats carry the tag of their
+context. ``seq_dma_ctx_abort`` has one bit per context, set while the
+context's key is valid and aborting. A request is dead when its context is
+aborting or its tag differs from the slot's current one. A dead request that
+has not started is taken at the port even while its intake is full, skipped
+when it reaches the head with no reorder-buffer reservation, no burst and no
+scratch access, and gets no done event. A request has started once its
+first burst is issued (a load or payload read holding its reservation, a
+write-back that has issued AW). A started read issues no further AR, and its
+remaining bursts pass the R path as synthetic bursts. Load lines of an
+aborting context are not written to scratch. A started write-back issues no
+further AW, its remaining bursts retire at once, and its lines enter the
+return buffer without a scratch read, so a burst issued just before the abort
+may write unspecified bytes. A started payload read whose context is aborting
+at its first beat has ``err`` on every beat, and the packet builder consumes
+it without sending anything. A payload read that is dead before it starts is
+also returned, as a single beat with ``err`` and ``last`` set, so the packet
+builder's host queue stays in step with the DMA engine. Bursts already issued
+complete.
+
+``dma_seq_ctx_busy`` has one bit per context, set while any started load,
+write-back, payload read or host write of the context is unfinished: a burst
+on AXI, a write-back reading scratch, reorder-buffer lines not yet read or
+released. It falls no earlier than the cycle after the done event of the
+context's last started request, so the sequencer never sees a done event of a
+slot's earlier life after the bit was clear. A dead payload whose lines are
+all in the reorder buffer is released in one cycle, in its place in the order,
+without reading its lines.
 
 Host memory errors. Every read ID and every write burst remembers its client,
 its context and its address. A read burst in error is noted on the first beat
@@ -219,6 +243,26 @@ boundaries. Host-sourced sends with payload and local sends wait in separate
 queues, so sends leave in release order within each queue but a local send
 may pass a host send whose payload is not yet in. ``tx_uxp_send_done`` pulses when the last beat of a send has left.
 
+A halving step-0 send posted at a segment's start is marked ``early`` in
+``erm_send_t``, and its post carries no receive. Its send-table entry stays
+after its pair is done, until the sequencer reuses the chunk slot for a later
+unit. A retry that finds such an entry, for a context that is live and not
+aborting, becomes a resend with ``resend`` set and the entry's ``src_addr``,
+whether or not the pair is open. The resend belongs to no pair, and the match
+pipeline counts it per context until ``tx_uxp_send_done``. The sequencer
+posts the receive of such a pair later as a post without a send.
+
+Every released send carries its context's incarnation tag. The packet
+builder skips a dead send at the head of its queue (its context aborting, or
+its tag not current) without reading scratch or sending anything, and pulses
+no ``tx_uxp_send_done`` for it. A dead host send whose payload read was
+issued first consumes that payload. A send whose header has not left when its
+context becomes dead sends nothing, and one whose header has left is sent to
+its end. ``tx_uxp_ctx_busy`` has one bit per
+context, set from the cycle a send of the context starts (its first payload
+read from scratch or its header beat, whichever is first) until its last
+beat has been accepted on TX and its last scratch line read.
+
 ``uxp_seq_pair_done`` pulses when a pair is finished: its receive has been
 combined or stored and written (``cmb_uxp_done``) or written to host
 (``dma_uxp_hostwr_done``), its send and every resend owed have left, and no
@@ -257,7 +301,11 @@ so that no path runs from the sequencer's kill arbiter into the pair reports of
 the match pipeline in one cycle. In the match pipeline its
 posted receives are cleared, its beats are discarded from that cycle, a drain
 beat follows its last combine, and ``uxp_seq_killed`` pulses once the drain is
-back, no send of the context is in flight and its pool entries are free. The
+back, ``tx_uxp_ctx_busy`` of the context is clear, no resend of it waits in
+the holdoff queue and its pool entries are free. The kill does not count
+send-done pulses, because the packet builder pulses none for dead sends. The
+sequencer frees the context's pages after ``uxp_seq_killed`` once
+``dma_seq_ctx_busy`` of the context is clear as well. The
 pool entries are found by the context's key in ``seq_uxp_ctx_keys`` (the
 same keys as ``seq_rx_ctx_keys``), so a context that never posted loses its
 entries too. After an ``OK`` commit the pool compares each entry of a retired
