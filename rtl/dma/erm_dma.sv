@@ -98,7 +98,11 @@ module erm_dma
     // aborting contexts, and the errors of host memory
     input  logic          [N_CTX-1:0] seq_dma_ctx_abort,
     output erm_abort_t                dma_seq_abort,
-    output erm_host_err_t             dma_regs_err
+    output erm_host_err_t             dma_regs_err,
+
+    // load lines written by scratch, contexts with started work
+    input  logic             scr_dma_wr_done,
+    output logic [N_CTX-1:0] dma_seq_ctx_busy
 );
 
   logic                                          active_q;
@@ -624,5 +628,8 @@ module erm_dma
       .dma_regs_err (dma_regs_err),
       .dma_seq_abort(dma_seq_abort)
   );
+
+  // started work per context
+  assign dma_seq_ctx_busy = '0;
 
 endmodule

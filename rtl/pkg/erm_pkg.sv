@@ -56,6 +56,7 @@ package erm_pkg;
   localparam int unsigned CHUNK_W = 16;
   localparam int unsigned N_CTX = 64;
   localparam int unsigned CTX_W = $clog2(N_CTX);
+  localparam int unsigned INC_W = 8;
   localparam int unsigned N_PAIRS = 32;
   localparam int unsigned PAIR_W = $clog2(N_PAIRS);
   localparam int unsigned WINDOW_W = 6;
@@ -103,6 +104,7 @@ package erm_pkg;
   typedef logic [KEEP_W-1:0] keep_t;
   typedef logic [COMM_W-1:0] comm_id_t;
   typedef logic [CTX_W-1:0] ctx_id_t;
+  typedef logic [INC_W-1:0] inc_t;
   typedef logic [PAIR_W-1:0] pair_id_t;
   typedef logic [GEN_W-1:0] gen_t;
   typedef logic [SEQ_W-1:0] seq_t;
@@ -356,6 +358,7 @@ package erm_pkg;
   typedef struct packed {
     logic     valid;
     logic     aborting;
+    inc_t     inc;
     comm_id_t comm;
     gen_t     gen;
     seq_t     seq;
@@ -397,6 +400,8 @@ package erm_pkg;
     addr_t       src_addr;
     logic [15:0] stamp;
     logic        resend;
+    logic        early;
+    inc_t        inc;
   } erm_send_t;
 
   // receive posted with a pair
@@ -415,6 +420,7 @@ package erm_pkg;
     vline_t     operand_vline;
     vline_t     result_vline;
     addr_t      dst_addr;
+    inc_t       inc;
   } erm_recv_t;
 
   // post of one pair, sequencer to match pipeline
@@ -521,6 +527,7 @@ package erm_pkg;
     addr_t      src_addr;
     pkt_bytes_t bytes;
     vline_t     dst_vline;
+    inc_t       inc;
   } erm_load_req_t;
 
   // DMA: scratch to host write-back
@@ -530,6 +537,7 @@ package erm_pkg;
     vline_t     src_vline;
     addr_t      dst_addr;
     pkt_bytes_t bytes;
+    inc_t       inc;
   } erm_wb_req_t;
 
   // DMA: done event for loads, write-backs and host writes
@@ -543,6 +551,7 @@ package erm_pkg;
     ctx_id_t    ctx;
     addr_t      src_addr;
     pkt_bytes_t bytes;
+    inc_t       inc;
   } erm_txrd_req_t;
 
   // err: the payload holds bytes of a failed read, or its context aborted
@@ -556,6 +565,7 @@ package erm_pkg;
   typedef struct packed {
     ctx_id_t  ctx;
     pair_id_t pair;
+    inc_t     inc;
     addr_t    dst_addr;
     logic     last;
     keep_t    keep;

@@ -51,7 +51,10 @@ module erm_pkt_tx
     output logic    m_axis_tx_tlast,
     output handle_t m_axis_tx_tuser,
     output logic    m_axis_tx_tvalid,
-    input  logic    m_axis_tx_tready
+    input  logic    m_axis_tx_tready,
+
+    // contexts with a started send
+    output logic [N_CTX-1:0] tx_uxp_ctx_busy
 );
 
   localparam int unsigned SEND_DEPTH = 8;
@@ -202,10 +205,13 @@ module erm_pkt_tx
   );
 
   // host payload requests, early and in send order
+  assign tx_uxp_ctx_busy = '0;
+
   assign tx_dma_rd_valid = host_valid;
   assign tx_dma_rd.ctx = host_send.ctx;
   assign tx_dma_rd.src_addr = host_send.src_addr;
   assign tx_dma_rd.bytes = host_send.bytes;
+  assign tx_dma_rd.inc = host_send.inc;
   assign host_next = dma_tx_rd_ready;
 
   // scratch payload reads

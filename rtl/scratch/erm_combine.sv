@@ -282,6 +282,7 @@ module erm_combine
       '{
           ctx: beat.recv.ctx,
           pair: beat.recv.pair,
+          inc: beat.recv.inc,
           dst_addr: host_addr,
           last: beat.last,
           keep: beat.keep,

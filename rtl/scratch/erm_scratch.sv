@@ -33,6 +33,7 @@ module erm_scratch
     input  logic        dma_scr_wr_valid,
     output logic        scr_dma_wr_ready,
     input  erm_scr_wr_t dma_scr_wr,
+    output logic        scr_dma_wr_done,
 
     // page reservation
     input  logic          seq_scr_alloc_valid,
@@ -59,6 +60,9 @@ module erm_scratch
 
   assign scr_dma_wr_ready = init_done && !cmb_scr_wr_valid;
   assign wr_valid = cmb_scr_wr_valid || (dma_scr_wr_valid && scr_dma_wr_ready);
+
+  // a load line is in its bank in the cycle it is taken
+  assign scr_dma_wr_done = dma_scr_wr_valid && scr_dma_wr_ready;
   assign wr_source = !cmb_scr_wr_valid;
   assign wr = cmb_scr_wr_valid ? cmb_scr_wr : dma_scr_wr;
 

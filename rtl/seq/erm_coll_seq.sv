@@ -115,7 +115,10 @@ module erm_coll_seq
     // counters and status
     output erm_cnt_evt_t           seq_cnt_evt,
     output logic                   seq_regs_idle,
-    output logic         [CTX_W:0] seq_regs_live_count
+    output logic         [CTX_W:0] seq_regs_live_count,
+
+    // contexts with started DMA work
+    input logic [N_CTX-1:0] dma_seq_ctx_busy
 );
 
   // context set-up

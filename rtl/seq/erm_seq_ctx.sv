@@ -241,6 +241,7 @@ module erm_seq_ctx
         keys_q[c] <= '{
             valid: 1'b1,
             aborting: admit_early_abort,
+            inc: keys_q[c].inc + 1'b1,
             comm: admit_comm,
             gen: admit_gen,
             seq: admit_seq

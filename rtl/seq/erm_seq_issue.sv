@@ -377,13 +377,16 @@ module erm_seq_issue
     post_desc.send.src = i1_q.pair.send_src;
     post_desc.send.src_vline = buffer_line(i1_q.pair.send_buf, snap.buf_lines);
     post_desc.send.src_addr = src_at;
+    post_desc.send.inc = ctx_keys[i1_q.pair.ctx].inc;
+    post_desc.recv.inc = ctx_keys[i1_q.pair.ctx].inc;
 
     load_desc = '{
         ctx: i1_q.pair.ctx,
         pair: i1_q.pair.send_chunk[PAIR_W-1:0],
         src_addr: src_at,
         bytes: send_bytes,
-        dst_vline: buffer_line(i1_q.pair.result_buf, snap.buf_lines)
+        dst_vline: buffer_line(i1_q.pair.result_buf, snap.buf_lines),
+        inc: ctx_keys[i1_q.pair.ctx].inc
     };
 
     wb_desc = '{
@@ -391,7 +394,8 @@ module erm_seq_issue
         pair: i1_q.pair.send_chunk[PAIR_W-1:0],
         src_vline: buffer_line(i1_q.pair.send_buf, snap.buf_lines),
         dst_addr: dst_at,
-        bytes: send_bytes
+        bytes: send_bytes,
+        inc: ctx_keys[i1_q.pair.ctx].inc
     };
 
     ctl_desc = '0;

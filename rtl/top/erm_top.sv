@@ -199,6 +199,9 @@ module erm_top
   erm_scr_wr_t cmb_scr_wr;
   logic dma_scr_wr_valid;
   logic scr_dma_wr_ready;
+  logic scr_dma_wr_done;
+  logic [N_CTX-1:0] dma_seq_ctx_busy;
+  logic [N_CTX-1:0] tx_uxp_ctx_busy;
   erm_scr_wr_t dma_scr_wr;
 
   // loads and write-backs
@@ -564,7 +567,8 @@ module erm_top
       .seq_wd_expire_ready    (seq_wd_expire_ready),
       .seq_cnt_evt            (seq_cnt_evt),
       .seq_regs_idle          (seq_regs_idle),
-      .seq_regs_live_count    (seq_regs_live_count)
+      .seq_regs_live_count    (seq_regs_live_count),
+      .dma_seq_ctx_busy       (dma_seq_ctx_busy)
   );
 
   erm_uxp u_uxp (
@@ -618,7 +622,8 @@ module erm_top
       .uxp_comm_user_gen        (uxp_comm_user_gen),
       .uxp_cnt_evt              (uxp_cnt_evt),
       .uxp_all_init_done        (uxp_all_init_done),
-      .uxp_regs_free_blocks     (uxp_regs_free_blocks)
+      .uxp_regs_free_blocks     (uxp_regs_free_blocks),
+      .tx_uxp_ctx_busy          (tx_uxp_ctx_busy)
   );
 
   erm_combine u_combine (
@@ -686,6 +691,7 @@ module erm_top
       .cmb_scr_wr           (cmb_scr_wr),
       .dma_scr_wr_valid     (dma_scr_wr_valid),
       .scr_dma_wr_ready     (scr_dma_wr_ready),
+      .scr_dma_wr_done      (scr_dma_wr_done),
       .dma_scr_wr           (dma_scr_wr),
       .seq_scr_alloc_valid  (seq_scr_alloc_valid),
       .scr_seq_alloc_ready  (scr_seq_alloc_ready),
@@ -773,7 +779,9 @@ module erm_top
       .dma_cq_wr_err            (dma_cq_wr_err),
       .seq_dma_ctx_abort        (seq_dma_ctx_abort),
       .dma_seq_abort            (dma_seq_abort),
-      .dma_regs_err             (dma_regs_err)
+      .dma_regs_err             (dma_regs_err),
+      .scr_dma_wr_done          (scr_dma_wr_done),
+      .dma_seq_ctx_busy         (dma_seq_ctx_busy)
   );
 
   // the DMA engine drops the queued requests of aborting contexts
@@ -816,7 +824,8 @@ module erm_top
       .m_axis_tx_tlast       (m_axis_tx_tlast),
       .m_axis_tx_tuser       (m_axis_tx_tuser),
       .m_axis_tx_tvalid      (m_axis_tx_tvalid),
-      .m_axis_tx_tready      (m_axis_tx_tready)
+      .m_axis_tx_tready      (m_axis_tx_tready),
+      .tx_uxp_ctx_busy       (tx_uxp_ctx_busy)
   );
 
   erm_pkt_rx u_pkt_rx (

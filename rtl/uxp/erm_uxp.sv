@@ -72,7 +72,10 @@ module erm_uxp
     output logic         uxp_all_init_done,
 
     // free pool blocks, for FREE_COUNT
-    output logic [QUOTA_W-1:0] uxp_regs_free_blocks
+    output logic [QUOTA_W-1:0] uxp_regs_free_blocks,
+
+    // contexts with a started send
+    input logic [N_CTX-1:0] tx_uxp_ctx_busy
 );
 
   localparam int unsigned FLIGHT_W = 6;
