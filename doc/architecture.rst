@@ -171,13 +171,19 @@ meets its traffic with the ports it has.
        scratch, so no path of the other three ports runs through it. A read
        of the line written one cycle earlier is forwarded from the write
        stage. Each of the three streams walks the banks in line order, so a
-       waiting load line finds its bank free within a few cycles.
+       waiting load line usually finds its bank free within a few cycles.
+       Short chunks that all start in bank 0 can hold it longer, which costs
+       load time but never correctness, because a pair waits for its load's
+       acknowledgements.
    * - scratch page map
      - 131,072 bits
      - 16,384 x 8 bits (64 contexts x 256 pages), fakeram
      - Each reader keeps its current and next page in a translation cache and
        each writer its last page, so lookups come once per page crossing.
-       Allocation and free use the port only in cycles no lookup needs.
+       Allocation and the free of a context that completed use the port only
+       in cycles no lookup needs. The free of an aborted context takes the
+       port ahead of lookups, one page a cycle, so a destroy does not depend
+       on the traffic of other contexts. Lookups wait during that free.
    * - free-page list
      - 2,048 bits
      - 256 x 8 bits, flops
@@ -293,9 +299,11 @@ A retry for a halving step-0 send that left early (see Halving-doubling
 segments) is answered from the send table even when its pair is closed. The
 match pipeline keeps such an entry until the segment's chunk slot is freed
 and turns the retry into a resend read from host memory again, as long as the
-context is live and not aborting. The resend belongs to no pair, so the match
-pipeline counts it per context until it has left, and an aborting context
-waits for it like any other started send.
+context is live and not aborting. The resend belongs to no pair, and the pair tracker ignores its send-done
+pulse. It is not counted either. By the causal argument of the specification
+none can still be queued when the context completes normally, and a dead one
+is skipped in the packet builder like any dead send, while one that has
+started holds the context's busy bit.
 
 At each packet boundary a queued control packet goes first. Otherwise the
 builder looks at both queue heads. A head is ready once its payload is at
@@ -368,9 +376,10 @@ a segment runs in this order:
 2. Each later pair, of halving steps 1 to log2(p') − 1 and of every allgather
    step, is posted as soon as its inputs are ready: the block it sends and
    the block it combines into have been written by the pairs of the step
-   before, and no open pair of the context sends the same chunk. The
-   scheduler keeps a ready bit per block for this, so a pair never waits for
-   the other pairs of its step.
+   before, no open pair of the context sends the same chunk, and no open pair
+   receives a chunk with the same low five bits. The scheduler keeps a ready
+   bit per block for this, so a pair never waits for the other pairs of its
+   step.
 3. At the end of halving the own block is written back.
 4. Allgather steps 0 to log2(p') − 2 store each received block in the
    buffer that held its partial, and each stored block gets its own
@@ -388,7 +397,12 @@ slot, so two open pairs that send the same chunk would share an entry, and a
 retry for the older send would find the younger one and be dropped. The own
 block is the case in point: it is sent at every allgather step. Step 2 above
 therefore holds a pair back while another open pair of the context sends its
-chunk, which orders the own block's sends one after the other. The early
+chunk, which orders the own block's sends one after the other. The receive
+rule matters when a resend holds a pair open. With p' = 8 and own block 5, a
+refused send of block 6 at halving step 1 keeps that pair, which receives
+block 4, open through the holdoff, while step 2 finishes without block 6.
+The allgather step-0 pair, which also receives block 4, must wait for it,
+because the posted-receive table has one entry per chunk slot. The early
 step-0 sends keep their entries after their pairs close (see Send path), and
 no later pair of the segment sends a chunk of the other half, so those
 entries are never shared.
@@ -421,30 +435,59 @@ its end, a burst already issued on AXI retires, and a write-back burst that
 has started to read scratch finishes reading.
 
 Entries are told apart by an incarnation tag. The sequencer keeps an 8-bit
-tag per context slot and advances it at every admission into the slot. Each
-post, load, write-back and released send carries its context's tag, and the
-sequencer broadcasts every slot's tag with the context keys. An entry is dead
-at a head when its context is aborting or its tag is not the slot's current
-one. A slot can be admitted again while dead entries of its earlier life still
-wait, and the tag keeps them dead. The longest wait of an entry in any queue
-is bounded by the queue's depth times its longest service time, about 5,000
-cycles, and a slot cannot pass through 256 admissions in that time, so the
-tag does not wrap under a waiting entry. Each unit's checker asserts this.
+tag per context slot and advances it when the context aborts and again at
+every admission into the slot. Each post, load, write-back and released send
+carries its context's tag, and the sequencer broadcasts every slot's tag with
+the context keys. An entry is dead at a head when its context is aborting or
+its tag is not the slot's current one. Advancing the tag at the abort matters,
+because an aborted context posts its completion and clears its key while its
+slot still sends abort packets. Without it, a load queued before the abort
+would look live again once the key was cleared, and it would write pages that
+another context may already own. The sequencer issues no work for a context
+after its abort.
+
+A slot can be admitted again while dead entries of its earlier life still
+wait, and the tag keeps them dead as long as it does not wrap. Each life of a
+slot takes at least two tag values and lasts at least 20 cycles (admission,
+abort and completion each pass a pipeline), so 256 values cover at least
+2,560 cycles. The deepest queue that can hold a dead entry is the DMA
+engine's load intake, whose entries each wait for one reservation of at most
+16 KiB (128 lines at one line a cycle), so with its 16 entries no entry waits
+longer than about 2,100 cycles when AXI reads return at full rate. A host that
+stalls reads for longer can break this argument, so each unit's checker
+asserts that no waiting entry sees its slot's tag come round again.
 
 A unit that owes nothing for dead entries no longer reports them. Instead the
 DMA engine and the packet builder each show, per context, whether any work of
-the context has started and not finished (a burst on AXI, a write-back
-reading scratch, a payload read still draining its reorder-buffer lines, a
-packet on TX or its lines still being read). The sequencer's own queues keep
-their live and dead counts as before. A skipped host send whose payload read
-was already issued still drains its reorder-buffer lines in order, with
-``err`` set, so the buffer stays in step.
+the context that can touch its pages has started and not finished. For the
+DMA engine that is a load until scratch has acknowledged the last line handed
+to it, a write-back until its last scratch line is read and its bursts have
+retired, and a host write with a burst out. For the packet builder it is a
+send from its header beat until its last beat is on TX and its last scratch
+line read. A send whose header has not left is dropped at once when it is
+dead, also at the head of the local queue while the host queue is busy, and
+its prefetched lines are flushed. Payload reads from host memory touch no
+page, so they are not part of the busy bits. A skipped host send whose payload
+read was already issued still drains its reorder-buffer lines in order, with
+``err`` set, so the buffer stays in step, but nothing in the destroy waits for
+that drain. A load line that has reached scratch's load queue is always
+written and acknowledged, so a started load ends cleanly.
+
+The sequencer's own post, load and write-back queues count, per context, the
+items that are live and the items that are dead. At an abort the live count
+moves to the dead count in one step, one aborting context a cycle, and an item
+whose context still has dead items is skipped at the head. Dead items are the
+oldest items of their context, so a context admitted again before its dead
+items have left never loses a new one.
 
 A page is freed only when nothing can still read or write it. The sequencer
 frees an aborted context's pages once the drain beat behind its last combine
 has left the write pipeline (``uxp_seq_killed``) and both busy bits of the
 context are clear. The match pipeline's kill waits in the same way for the
-packet builder's busy bit instead of a count of send-done pulses. Without
+packet builder's busy bit instead of a count of send-done pulses, and a kill
+takes the pool's second set of comparators ahead of a commit or retired-report
+check, which resumes afterwards. Resends that wait in the holdoff queue for a
+dead context are dropped at once. Without
 this, a destroy during a post-fold send with TX throttled would free the page
 to another communicator, whose load could land in it while the packet still
 carries it to the odd rank.
@@ -742,7 +785,10 @@ idle cycles.
 
 Budget. 112 header beats, about 400 idle cycles in the first wave and about
 650 in the tail add up to about 1,160 of the 1,593 cycles that 90% leaves,
-which is 91.5% payload if every other cycle carries payload. The margin
+which is 92.5% payload if every other cycle carries payload. The budget
+holds for the test's 100 cycles of transport. With the 250 cycles of the
+turnaround tests the tail alone would take about 1,400 cycles and 90% would
+not be reached. The margin
 covers resends, which the full quota makes rare, and short holes while a
 host send waits for its last read.
 
@@ -766,24 +812,27 @@ fixed stage latencies, whatever the rest of the engine has queued.
 
    * - Stage
      - Cycles at most
-   * - destroy command to the sequencer, abort of 64 contexts one a cycle, and the last kill out of its flop
+   * - destroy command to the sequencer, abort of 64 contexts one a cycle,
+       and the last kill out of its flop, with kills ahead of any pool check
      - 16 + 64 + 2
-   * - in parallel with the kills: a packet started on TX before the abort finishes
-     - 129
    * - drain beat behind the last combine leaves the write pipeline
      - 12
-   * - dead payloads in the reorder buffer released, one per cycle
-     - 16
+   * - in parallel with the two rows above, a packet started on TX before the
+       abort finishes
+     - 129
    * - busy bits seen clear, kill reported
      - 4
-   * - pages pushed back to the free list, one per cycle, requests back to back
+   * - pages pushed back to the free list, one a cycle, ahead of lookups
      - 256
-   * - last completion handed to its queue
-     - 4
-   * - total, taking the longer of the first two rows
-     - 421
+   * - last completion handed to its queue, in a cycle that no abort packet
+       takes
+     - 6
+   * - total, taking the longer of the parallel paths
+     - 395
 
-The last row counts 256 pages, the whole of scratch. A destroy that frees
+Payload reads of dead sends drain their reorder-buffer lines in order, and a
+load or write-back that had started finishes before its last AXI response, so
+neither adds a stage after that response. The last row counts 256 pages, the whole of scratch. A destroy that frees
 fewer pages ends sooner. The sequencer's checker measures every aborting
 context from the later of its abort and its last AXI response to its
 completion and its pages back, and asserts the 512 cycles of the

@@ -10,7 +10,10 @@ change that gave scratch read port B its bank ahead of port A and parked a
 write that lost its bank. That change was not kept, because synthesis of
 ``erm_scratch`` alone put its port paths from ``tx_scr_rd_addr`` to the port A
 readies about 215 ps past their budget, and the bandwidth test moved from
-67.1% to 66.8%, so the rows stand for a later attempt. Each row gives a
+67.1% to 66.8%, so the rows stand for a later attempt. Rows 32 to 36 were
+found when the load write port, the early step-0 sends, the dead-work rule for
+destroys and FP8 inputs were planned, before the plans were written into the
+architecture, and rows 37 to 47 when the written change was reviewed again. Each row gives a
 case that fails, how bad it is, what changed, and the test or run that covers
 it. A test marked "not yet written" is the one we intend to add under that
 name.
@@ -314,3 +317,164 @@ name.
      - low
      - Change not kept. The bandwidth figure is given once, in the README.
      - top-level test ``bandwidth``
+   * - 32
+     - p = 5 with halving-doubling and a full pool. Rank 3 sends its step-0
+       chunk early to fold survivor rank 0. Rank 0's step-0 chunk reaches rank
+       3 before its load is done and is refused, but rank 0's pair has already
+       closed on rank 3's chunk, so the retry is dropped and the watchdog
+       aborts all five ranks. Retries and data can travel on different
+       connections, so connection order proves nothing.
+     - high
+     - Step-0 sends leave early only where neither rank of the pair is a fold
+       survivor. A retry for such a send is answered by a refetch from host
+       memory while the context is live. The safety argument is causal and is
+       written in the specification (Early step-0 sends).
+     - message model under ``make model`` with early sends, a fold survivor and
+       an in-place destination; top-level tests ``hd_early_fold_survivor`` (p =
+       5, 9 and 17, pool full, skewed starts) and ``hd_early_in_place``
+   * - 33
+     - p = 8, rank 5. With each pair released as its inputs land, the own
+       block's three allgather sends are posted together and share one send-
+       table entry, so a retry for the earlier step fails the step check and is
+       dropped, and the partner hangs.
+     - high
+     - A pair is released only when no open pair of the context sends the same
+       chunk.
+     - top-level test ``allgather_retry_own_block`` (forced retries on
+       allgather steps 0 and 1 of the own block); the match checker asserts
+       that no two open sends share an entry
+   * - 34
+     - A destroy during a post-fold send with TX throttled. The queued write-
+       back of the same buffer was counted off and its pages freed at once,
+       another communicator's load landed in the page while the packet still
+       read it, and the odd rank completed with foreign bytes and ``OK``. Beats
+       still in the ALU could also write a freed page.
+     - high
+     - Only work that has not started is counted off at once. A page is freed
+       after the drain beat and after the last line of any started reader. The
+       bound is stated with the transport accepting, and a started packet adds
+       at most 129 cycles.
+     - top-level test ``destroy_postfold_throttled`` under the buffer-ownership
+       checker
+   * - 35
+     - FP8 with p = 3 and halving-doubling. The post-fold send of the half
+       written straight to the destination reads it back. An FP32 destination
+       would be widened as FP8, and with destination types chosen per rank the
+       odd rank's result would differ from the others.
+     - high
+     - The destination type travels in the header and the match check, a read
+       of the destination is typed by the destination, narrowing what was
+       widened from a narrowed value gives the same value, and in place needs
+       equal element sizes.
+     - not yet written: FP8 top-level tests with p = 3, 5 and 9, both
+       destination types, a mismatch and an in-place FP8-to-FP32 command
+   * - 36
+     - A 128-byte FP8 vector is four wire lines, and the pool-hit turnaround,
+       31 cycles for one line, grows to about 34 at p = 3.
+     - medium
+     - The turnaround target holds for FP8 vectors up to 128 bytes, and the
+       multi-line path is shortened where needed.
+     - not yet written: turnaround tests for p = 1 to 17 with 128-byte FP8
+       vectors on both paths
+   * - 37
+     - A destroy aborts a context while its load waits in the DMA load intake.
+       The context frees its pages, posts its completion and clears its key
+       while its slot still sends abort packets, so its abort bit falls and its
+       tag has not moved. At the head the load looks live and writes pages that
+       another context may own. Dead sends and write-backs leave in the same
+       way.
+     - high
+     - The slot's tag also advances at the abort, and the sequencer issues no
+       work for an aborted context.
+     - top-level test ``destroy_dead_work_after_completion``
+   * - 38
+     - p' = 8, no fold, survivor 5. A refused send of block 6 at halving step 1
+       holds that pair, which receives block 4, open through the holdoff. Step
+       2 finishes without block 6, and the allgather step-0 pair, which also
+       receives block 4, would be released while the step-1 pair is open. Both
+       need posted-receive entry (context, 4).
+     - high
+     - A pair is also held back while an open pair of the context receives a
+       chunk with the same low five bits.
+     - top-level test ``hd_release_recv_slot_busy``
+   * - 39
+     - An early send's resend was to be counted per context until it left. When
+       the context is destroyed while the resend waits in the host send queue,
+       the dead resend is skipped with no send-done pulse, so the count never
+       returns to zero and the kill waits for ever.
+     - high
+     - Such resends are not counted. The kill waits only for the packet
+       builder's busy bit, which covers started sends, and a dead queued resend
+       is skipped like any dead send.
+     - top-level test ``destroy_queued_early_resend``
+   * - 40
+     - A dead host payload waits for release in request order behind three 16
+       KiB packets of other communicators, 387 cycles, and a busy bit that
+       covered payload reads held back the page free past the bound.
+     - medium
+     - Payload reads touch no page and are left out of the DMA engine's busy
+       bit. They still drain in order for the reorder buffer.
+     - top-level test ``destroy_behind_host_sends``
+   * - 41
+     - The local fetcher reads ahead a line of a send of a context that is then
+       destroyed. If reading ahead counted as a start, the kill would wait
+       while up to eight ready host packets leave first, about 1,032 cycles.
+     - medium
+     - A send starts at its header beat. A dead local head is dropped at once
+       with its prefetched lines flushed, whatever the host queue is doing.
+     - top-level test ``destroy_local_send_prefetched``
+   * - 42
+     - A resend of the context waits in the holdoff queue with a holdoff of
+       4,000 cycles when the context is destroyed, and the kill waited for it.
+     - medium
+     - The holdoff queue drops a dead context's resends at once, and the kill
+       does not wait for them.
+     - top-level test ``destroy_during_holdoff``
+   * - 43
+     - A destroyed communicator holds 192 pages while 32 other contexts stream
+       1 KiB chunks. Page lookups take the page-map port about half the time,
+       so frees at the leftover rate took about 384 cycles and the destroy
+       about 549.
+     - medium
+     - The free of an aborted context takes the page-map port ahead of lookups,
+       one page a cycle.
+     - top-level test ``destroy_under_stream``
+   * - 44
+     - An ``OK`` commit check and two retired-report checks occupy the pool's
+       second set of comparators, one key a cycle, just before the destroy's
+       kills, which share it. The last kill came about 192 cycles late.
+     - medium
+     - Kills take the comparators first, and an interrupted check resumes after
+       them.
+     - top-level test ``destroy_during_commit_check``
+   * - 45
+     - A started load has a line in scratch's load queue when its context
+       aborts. If scratch dropped lines of aborting contexts, the last line
+       would never be acknowledged and the load never end, and if the DMA
+       engine ended the load early the line could be written after its page was
+       reused.
+     - medium
+     - A line that reached scratch's load queue is always written and
+       acknowledged. The DMA engine drops an aborting context's lines before
+       scratch, and its busy bit covers the load until the last
+       acknowledgement.
+     - top-level test ``destroy_mid_load``
+   * - 46
+     - The message model played three ranks with fold and doubling only, so the
+       causal argument that replaces the source-hold rule for early sends was
+       checked by no model.
+     - medium
+     - The message model adds halving-doubling on two ranks that do not fold,
+       with early sends, refetch after the pair closed, an in-place destination
+       and chunk-slot reuse by a second segment.
+     - ``make model``, top-level test ``hd_early_in_place``
+   * - 47
+     - The specification's row for a retry and data of the same pair said that
+       the partner's retry always arrives before its data. For an early step-0
+       pair the partner's data leaves before its receive is posted, so its
+       retry may follow its data, and a checker written from that row fails a
+       legal run.
+     - low
+     - The row and the Orderings section give the exception for early step-0
+       pairs.
+     - top-level test ``hd_early_send_retry_order``

@@ -1611,7 +1611,8 @@ of pair i leaves on TX before the engine's own data packet of pair i. A retry
 can only be decided while pair i is not yet posted, and the data of pair i is
 released only when pair i is posted, so this holds for every pair. Because the
 transport keeps order on a connection, the partner sees our retry before our
-data of the same pair.
+data of the same pair. Early step-0 sends do not rely on this rule (see Early
+step-0 sends), so for them the partner's retry may follow its data.
 
 Source hold
 ~~~~~~~~~~~
@@ -1956,7 +1957,10 @@ Where requests meet
    * - retry and data of the same pair
      - The partner's retry for our send always arrives before the partner's
        data of that pair (stamp rule). The pair finishes only after the
-       resend has been read out.
+       resend has been read out. Early step-0 sends are the exception: the
+       partner's data of such a pair leaves before its receive is posted, so
+       its retry for our early send may come after its data, and we answer it
+       while the context is live.
    * - full completion queue
      - Completions for it are held without loss and the others go on. A
        collective keeps its context (live) until its entry is accepted, but

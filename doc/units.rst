@@ -161,8 +161,9 @@ once per entry, in request order, after its write response, with
 ``dma_cq_wr_err`` set when that response was an error.
 
 Aborted contexts. Every context slot has an incarnation tag (``inc_t``,
-``INC_W`` = 8 bits), which the sequencer advances at each admission into the
-slot and broadcasts in the ``inc`` field of ``seq_rx_ctx_keys``. Loads,
+``INC_W`` = 8 bits), which the sequencer advances when the context aborts and
+at each admission into the slot, and broadcasts in the ``inc`` field of
+``seq_rx_ctx_keys``. Loads,
 write-backs, payload reads and host-write beats carry the tag of their
 context. ``seq_dma_ctx_abort`` has one bit per context, set while the
 context's key is valid and aborting. A request is dead when its context is
@@ -183,14 +184,17 @@ also returned, as a single beat with ``err`` and ``last`` set, so the packet
 builder's host queue stays in step with the DMA engine. Bursts already issued
 complete.
 
-``dma_seq_ctx_busy`` has one bit per context, set while any started load,
-write-back, payload read or host write of the context is unfinished: a burst
-on AXI, a write-back reading scratch, reorder-buffer lines not yet read or
-released. It falls no earlier than the cycle after the done event of the
-context's last started request, so the sequencer never sees a done event of a
-slot's earlier life after the bit was clear. A dead payload whose lines are
-all in the reorder buffer is released in one cycle, in its place in the order,
-without reading its lines.
+``dma_seq_ctx_busy`` has one bit per context, set while a started load,
+write-back or host write of the context is unfinished: a load until scratch
+has acknowledged the last line handed to it, a write-back until its last
+scratch line is read and its bursts have retired, a host write while a burst
+is out. Payload reads are not included, because they touch no page. The bit
+falls no earlier than the cycle after the done event of the context's last
+started request, so the sequencer never sees a done event of a slot's earlier
+life after the bit was clear. A load line handed to scratch is always written
+and acknowledged, and the DMA engine drops the lines of an aborting context
+before they reach scratch. A dead payload whose lines are all in the reorder
+buffer is released in its place in the order without reading its lines.
 
 Host memory errors. Every read ID and every write burst remembers its client,
 its context and its address. A read burst in error is noted on the first beat
@@ -248,20 +252,22 @@ A halving step-0 send posted at a segment's start is marked ``early`` in
 after its pair is done, until the sequencer reuses the chunk slot for a later
 unit. A retry that finds such an entry, for a context that is live and not
 aborting, becomes a resend with ``resend`` set and the entry's ``src_addr``,
-whether or not the pair is open. The resend belongs to no pair, and the match
-pipeline counts it per context until ``tx_uxp_send_done``. The sequencer
+whether or not the pair is open. The resend belongs to no pair and is not
+counted, and the pair tracker ignores its ``tx_uxp_send_done``. The sequencer
 posts the receive of such a pair later as a post without a send.
 
 Every released send carries its context's incarnation tag. The packet
 builder skips a dead send at the head of its queue (its context aborting, or
 its tag not current) without reading scratch or sending anything, and pulses
 no ``tx_uxp_send_done`` for it. A dead host send whose payload read was
-issued first consumes that payload. A send whose header has not left when its
-context becomes dead sends nothing, and one whose header has left is sent to
-its end. ``tx_uxp_ctx_busy`` has one bit per
-context, set from the cycle a send of the context starts (its first payload
-read from scratch or its header beat, whichever is first) until its last
-beat has been accepted on TX and its last scratch line read.
+issued first consumes that payload. A send starts at its header beat. A
+send that is dead before it starts sends nothing, and a dead local send at
+the head of its queue is dropped at once, even while the host queue is being
+served, with its prefetched lines flushed and any scratch data still in
+flight for it discarded. A send whose header has left is sent to its end.
+``tx_uxp_ctx_busy`` has one bit per context, set from a send's header beat
+until its last beat has been accepted on TX and its last scratch line read,
+and falling no earlier than the cycle after its ``tx_uxp_send_done``.
 
 ``uxp_seq_pair_done`` pulses when a pair is finished: its receive has been
 combined or stored and written (``cmb_uxp_done``) or written to host
@@ -301,9 +307,12 @@ so that no path runs from the sequencer's kill arbiter into the pair reports of
 the match pipeline in one cycle. In the match pipeline its
 posted receives are cleared, its beats are discarded from that cycle, a drain
 beat follows its last combine, and ``uxp_seq_killed`` pulses once the drain is
-back, ``tx_uxp_ctx_busy`` of the context is clear, no resend of it waits in
-the holdoff queue and its pool entries are free. The kill does not count
-send-done pulses, because the packet builder pulses none for dead sends. The
+back, ``tx_uxp_ctx_busy`` of the context is clear and its pool entries are
+free. Resends of the context that wait in the holdoff queue are dropped at
+the kill, and the pool's replay skips the context's queued jobs. The kill does
+not count send-done pulses, because the packet builder pulses none for dead
+sends. Kills take the pool's second set of comparators ahead of a commit or
+retired-report check, which resumes after them. The
 sequencer frees the context's pages after ``uxp_seq_killed`` once
 ``dma_seq_ctx_busy`` of the context is clear as well. The
 pool entries are found by the context's key in ``seq_uxp_ctx_keys`` (the
