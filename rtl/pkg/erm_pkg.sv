@@ -130,14 +130,16 @@ package erm_pkg;
 
   // datatypes
   typedef enum logic [3:0] {
-    DT_FP64   = 4'h0,
-    DT_FP32   = 4'h1,
-    DT_FP16   = 4'h2,
-    DT_BF16   = 4'h3,
-    DT_INT32  = 4'h4,
-    DT_UINT32 = 4'h5,
-    DT_INT64  = 4'h6,
-    DT_UINT64 = 4'h7
+    DT_FP64     = 4'h0,
+    DT_FP32     = 4'h1,
+    DT_FP16     = 4'h2,
+    DT_BF16     = 4'h3,
+    DT_INT32    = 4'h4,
+    DT_UINT32   = 4'h5,
+    DT_INT64    = 4'h6,
+    DT_UINT64   = 4'h7,
+    DT_FP8_E4M3 = 4'h8,
+    DT_FP8_E5M2 = 4'h9
   } dtype_e;
 
   // reduction operations
@@ -265,9 +267,13 @@ package erm_pkg;
 
   localparam int unsigned HDR_W = $bits(erm_hdr_t);
 
+  // command flags, bits of the flags byte
+  localparam int unsigned CMD_FLAG_NARROW = 1;
+
   // header flags
   localparam int unsigned HDR_FLAG_RESEND = 0;
   localparam int unsigned HDR_FLAG_FTZ = 1;
+  localparam int unsigned HDR_FLAG_NARROW = 2;
 
   // communicator entry
   typedef struct packed {
