@@ -208,6 +208,103 @@ uint64_t erm_fp_minmax(unsigned dtype, uint64_t a, uint64_t b, int ftz, int is_m
     return fp_minmax_format(f, a, b, ftz, is_max);
 }
 
+/* FP8 lanes */
+
+struct fp8_format {
+    unsigned man_bits;
+    unsigned exp_max;
+    int      bias;
+    int      has_inf;
+    uint32_t nan;       /* the NaN that narrowing gives, sign clear */
+    uint32_t overflow;  /* the result beyond the largest finite value */
+};
+
+static const struct fp8_format e4m3_format = {3, 15, 7, 0, 0x7Fu, 0x7Eu};
+static const struct fp8_format e5m2_format = {2, 31, 15, 1, 0x7Eu, 0x7Cu};
+
+#define FP32_QUIET_NAN 0x7FC00000u
+
+int erm_dtype_is_fp8(unsigned dtype)
+{
+    return dtype == ERM_DT_FP8_E4M3 || dtype == ERM_DT_FP8_E5M2;
+}
+
+static const struct fp8_format *fp8_format_of(unsigned dtype)
+{
+    return dtype == ERM_DT_FP8_E5M2 ? &e5m2_format : &e4m3_format;
+}
+
+uint32_t erm_fp8_widen(unsigned dtype, uint32_t bits)
+{
+    const struct fp8_format *f = fp8_format_of(dtype);
+    uint32_t sign = (bits & 0x80u) << 24;
+    uint32_t exponent = (bits >> f->man_bits) & f->exp_max;
+    uint32_t mantissa = bits & ((1u << f->man_bits) - 1u);
+    int scale;
+
+    /* E4M3 spends only S.1111.111 on NaN, E5M2 its whole top exponent */
+    if (exponent == f->exp_max && (f->has_inf || mantissa == (1u << f->man_bits) - 1u)) {
+        if (f->has_inf && mantissa == 0)
+            return sign | 0x7F800000u;
+        return sign | FP32_QUIET_NAN;
+    }
+    if (exponent == 0 && mantissa == 0)
+        return sign;
+
+    /* subnormals become FP32 normals */
+    scale = (int)exponent - f->bias;
+    if (exponent == 0) {
+        scale = 1 - f->bias;
+        while (!(mantissa & (1u << f->man_bits))) {
+            mantissa <<= 1;
+            scale--;
+        }
+        mantissa &= (1u << f->man_bits) - 1u;
+    }
+    return sign | ((uint32_t)(scale + 127) << 23) | (mantissa << (23u - f->man_bits));
+}
+
+uint32_t erm_fp8_narrow(unsigned dtype, uint32_t bits)
+{
+    const struct fp8_format *f = fp8_format_of(dtype);
+    uint32_t sign = (bits >> 24) & 0x80u;
+    uint32_t exponent = (bits >> 23) & 0xFFu;
+    uint64_t significand = (bits & 0x7FFFFFu) | 0x800000u;
+    int scale = (int)exponent - 127;
+    int kept_scale = scale;
+    unsigned shift;
+    uint64_t kept, rest, half;
+    uint32_t result;
+
+    if (exponent == 0xFFu) {
+        if ((bits & 0x7FFFFFu) == 0 && f->has_inf)
+            return sign | f->overflow;
+        return sign | f->nan;
+    }
+
+    /* FP32 subnormals lie far below half the smallest FP8 subnormal */
+    if (exponent == 0)
+        return sign;
+
+    /* below the normal range the kept bits are the subnormal mantissa */
+    if (kept_scale < 1 - f->bias)
+        kept_scale = 1 - f->bias;
+    shift = 23u - f->man_bits + (unsigned)(kept_scale - scale);
+    if (shift > 40u)
+        shift = 40u;
+    kept = significand >> shift;
+    rest = significand & ((1ull << shift) - 1u);
+    half = 1ull << (shift - 1u);
+    if (rest > half || (rest == half && (kept & 1u)))
+        kept++;
+
+    /* a carry out of the mantissa moves into the exponent field by itself */
+    result = (uint32_t)(((uint64_t)(kept_scale + f->bias - 1) << f->man_bits) + kept);
+    if (result >= f->overflow + (f->has_inf ? 0u : 1u))
+        result = f->overflow;
+    return sign | result;
+}
+
 /* element sizes and build support */
 
 static unsigned dtype_bytes(unsigned dtype)
@@ -221,6 +318,8 @@ static unsigned dtype_bytes(unsigned dtype)
     case ERM_DT_UINT32: return 4;
     case ERM_DT_FP16:
     case ERM_DT_BF16: return 2;
+    case ERM_DT_FP8_E4M3:
+    case ERM_DT_FP8_E5M2: return 1;
     default: return 0;
     }
 }
@@ -261,7 +360,8 @@ int erm_supported(int ai_build, unsigned dtype, unsigned op)
     int dtype_ok;
 
     if (ai_build)
-        dtype_ok = dtype == ERM_DT_FP32 || dtype == ERM_DT_FP16 || dtype == ERM_DT_BF16;
+        dtype_ok = dtype == ERM_DT_FP32 || dtype == ERM_DT_FP16 || dtype == ERM_DT_BF16 ||
+                   (ai_build == ERM_MODEL_AI_FP8 && erm_dtype_is_fp8(dtype));
     else
         dtype_ok = dtype == ERM_DT_FP64 || dtype == ERM_DT_FP32 || dtype_is_int(dtype);
     return dtype_ok && erm_elem_bytes(dtype, op) != 0;
@@ -343,10 +443,15 @@ static void loc_lane(unsigned op, unsigned half, const uint8_t *a, const uint8_t
 void erm_combine(unsigned dtype, unsigned op, int ftz, const uint8_t *left, const uint8_t *right,
                  uint8_t *out, uint32_t bytes)
 {
-    unsigned elem = erm_elem_bytes(dtype, op);
-    const struct fp_format *f = fp_format_of(dtype);
+    unsigned elem;
+    const struct fp_format *f;
     uint32_t offset;
 
+    /* an FP8 collective combines its widened FP32 lanes */
+    if (erm_dtype_is_fp8(dtype))
+        dtype = ERM_DT_FP32;
+    elem = erm_elem_bytes(dtype, op);
+    f = fp_format_of(dtype);
     if (elem == 0) {
         memmove(out, left, bytes);
         return;
@@ -402,11 +507,25 @@ uint32_t erm_survivor_rank(uint32_t nranks, uint32_t survivor)
     return survivor < folded ? 2u * survivor : survivor + folded;
 }
 
+uint32_t erm_coll_wire_bytes(const struct erm_coll *c)
+{
+    return erm_dtype_is_fp8(c->dtype) ? 4u * c->length : c->length;
+}
+
+uint32_t erm_coll_dst_bytes(const struct erm_coll *c)
+{
+    if (c->barrier)
+        return 0;
+    return erm_dtype_is_fp8(c->dtype) && c->narrow ? c->length : erm_coll_wire_bytes(c);
+}
+
 uint32_t erm_coll_chunks(const struct erm_coll *c)
 {
-    if (c->barrier || c->length == 0)
+    uint32_t wire = erm_coll_wire_bytes(c);
+
+    if (c->barrier || wire == 0)
         return 1;
-    return (c->length + c->chunk_bytes - 1u) / c->chunk_bytes;
+    return (wire + c->chunk_bytes - 1u) / c->chunk_bytes;
 }
 
 int erm_coll_uses_hd(const struct erm_coll *c)
@@ -415,7 +534,7 @@ int erm_coll_uses_hd(const struct erm_coll *c)
 
     if (c->barrier)
         return 0;
-    return c->length > c->hd_threshold && pp >= 2 && pp <= c->window;
+    return erm_coll_wire_bytes(c) > c->hd_threshold && pp >= 2 && pp <= c->window;
 }
 
 uint32_t erm_coll_pages(const struct erm_coll *c)
@@ -426,7 +545,9 @@ uint32_t erm_coll_pages(const struct erm_coll *c)
     if (c->barrier)
         pages = 1;
     else {
-        buffer_bytes = c->chunk_bytes < c->length ? c->chunk_bytes : c->length;
+        uint32_t wire = erm_coll_wire_bytes(c);
+
+        buffer_bytes = c->chunk_bytes < wire ? c->chunk_bytes : wire;
         pages = (buffer_bytes + ERM_MODEL_PAGE_BYTES - 1u) / ERM_MODEL_PAGE_BYTES;
     }
     if (c->nranks == 1)
@@ -486,14 +607,16 @@ struct chunk_span {
     uint32_t bytes;
 };
 
+/* chunk bytes on the wire */
 static struct chunk_span chunk_span_of(const struct erm_coll *c, uint32_t chunk)
 {
     struct chunk_span s = {0, 0};
+    uint32_t wire = erm_coll_wire_bytes(c);
 
-    if (c->barrier || c->length == 0)
+    if (c->barrier || wire == 0)
         return s;
     s.offset = chunk * c->chunk_bytes;
-    s.bytes = c->length - s.offset < c->chunk_bytes ? c->length - s.offset : c->chunk_bytes;
+    s.bytes = wire - s.offset < c->chunk_bytes ? wire - s.offset : c->chunk_bytes;
     return s;
 }
 
@@ -507,7 +630,7 @@ static void make_orders(unsigned steps, unsigned *rd_order, unsigned *hd_order)
     }
 }
 
-void erm_allreduce(const struct erm_coll *c, const uint8_t *const *inputs, uint8_t *out)
+static void allreduce_wire(const struct erm_coll *c, const uint8_t *const *inputs, uint8_t *out)
 {
     struct tree_ctx t;
     uint32_t pp = erm_pow2_floor(c->nranks);
@@ -536,10 +659,93 @@ void erm_allreduce(const struct erm_coll *c, const uint8_t *const *inputs, uint8
     }
 }
 
+/* An FP8 collective runs as an FP32 one on its widened inputs. */
+struct wire_coll {
+    struct erm_coll       c;
+    const uint8_t *const *inputs;
+    uint8_t             **widened;
+    uint32_t              nranks;
+};
+
+static void wire_close(struct wire_coll *w)
+{
+    uint32_t r;
+
+    if (w->widened)
+        for (r = 0; r < w->nranks; r++)
+            free(w->widened[r]);
+    free(w->widened);
+    w->widened = NULL;
+}
+
+static int wire_open(struct wire_coll *w, const struct erm_coll *c, const uint8_t *const *inputs)
+{
+    uint32_t r, i;
+
+    w->c = *c;
+    w->inputs = inputs;
+    w->widened = NULL;
+    w->nranks = c->nranks;
+    if (!erm_dtype_is_fp8(c->dtype) || c->barrier)
+        return 0;
+
+    w->c.dtype = ERM_DT_FP32;
+    w->c.length = erm_coll_wire_bytes(c);
+    w->c.narrow = 0;
+    w->widened = (uint8_t **)calloc(c->nranks, sizeof(uint8_t *));
+    if (!w->widened)
+        return -1;
+    for (r = 0; r < c->nranks; r++) {
+        w->widened[r] = (uint8_t *)malloc(w->c.length ? w->c.length : 1u);
+        if (!w->widened[r]) {
+            wire_close(w);
+            return -1;
+        }
+        for (i = 0; i < c->length; i++)
+            store_le(w->widened[r] + 4u * i, erm_fp8_widen(c->dtype, inputs[r][i]), 4);
+    }
+    w->inputs = (const uint8_t *const *)w->widened;
+    return 0;
+}
+
+static void store_destination(const struct erm_coll *c, const uint8_t *wire, uint8_t *out)
+{
+    uint32_t i;
+
+    if (!erm_dtype_is_fp8(c->dtype) || !c->narrow) {
+        memcpy(out, wire, erm_coll_dst_bytes(c));
+        return;
+    }
+    for (i = 0; i < c->length; i++)
+        out[i] = (uint8_t)erm_fp8_narrow(c->dtype, (uint32_t)load_le(wire + 4u * i, 4));
+}
+
+void erm_allreduce(const struct erm_coll *c, const uint8_t *const *inputs, uint8_t *out)
+{
+    struct wire_coll w;
+    uint8_t *wire;
+
+    if (c->barrier || c->length == 0)
+        return;
+    if (!erm_dtype_is_fp8(c->dtype)) {
+        allreduce_wire(c, inputs, out);
+        return;
+    }
+    wire = (uint8_t *)malloc(erm_coll_wire_bytes(c));
+    if (wire && wire_open(&w, c, inputs) == 0) {
+        allreduce_wire(&w.c, w.inputs, wire);
+        store_destination(c, wire, out);
+        wire_close(&w);
+    }
+    free(wire);
+}
+
 /* packets of one rank */
 
 struct plan_builder {
-    const struct erm_coll *c;
+    const struct erm_coll *c;     /* as it runs on the wire */
+    const struct erm_coll *coll;  /* as commanded */
+    const uint8_t         *final; /* FP32 result of an FP8 collective */
     struct tree_ctx        tree;
     struct erm_plan       *plan;
     uint32_t               rank;
@@ -571,13 +777,16 @@ static struct erm_pkt *plan_add(struct plan_builder *b, int outgoing, uint32_t p
     pkt->peer = peer;
     pkt->slot = slot;
     pkt->hdr.type = ERM_PKT_DATA;
-    pkt->hdr.flags = (b->c->ftz && !b->c->barrier) ? 2u : 0u;
-    pkt->hdr.comm = b->c->comm;
-    pkt->hdr.gen = b->c->gen;
+    if (!b->coll->barrier && b->coll->ftz)
+        pkt->hdr.flags |= ERM_HDR_FLAG_FTZ;
+    if (!b->coll->barrier && erm_dtype_is_fp8(b->coll->dtype) && b->coll->narrow)
+        pkt->hdr.flags |= ERM_HDR_FLAG_NARROW;
+    pkt->hdr.comm = b->coll->comm;
+    pkt->hdr.gen = b->coll->gen;
     pkt->hdr.step = (uint8_t)step;
-    pkt->hdr.seq = b->c->seq;
+    pkt->hdr.seq = b->coll->seq;
     pkt->hdr.chunk = (uint16_t)chunk;
-    pkt->hdr.dtype_op = b->c->barrier ? 0u : (uint8_t)(b->c->dtype | (b->c->op << 4));
+    pkt->hdr.dtype_op = b->coll->barrier ? 0u : (uint8_t)(b->coll->dtype | (b->coll->op << 4));
     pkt->hdr.src_rank = (uint16_t)(outgoing ? b->rank : peer);
     pkt->hdr.payload_bytes = s.bytes;
     pkt->payload = s.bytes ? (uint8_t *)malloc(s.bytes) : NULL;
@@ -603,7 +812,43 @@ static void plan_final(struct plan_builder *b, int outgoing, uint32_t peer, unsi
     struct chunk_span s = chunk_span_of(b->c, chunk);
 
     if (pkt && pkt->payload)
-        memcpy(pkt->payload, b->plan->result + s.offset, s.bytes);
+        memcpy(pkt->payload, b->final + s.offset, s.bytes);
+}
+
+/*
+ * A post-fold send of a halving-doubling block that the survivor did not keep at halving
+ * step 0 is read back from the destination. A narrowed FP8 destination is widened on that
+ * read, so such a packet carries widen(narrow(x)).
+ */
+static int postfold_from_destination(const struct erm_coll *c, uint32_t survivor, uint32_t chunk)
+{
+    uint32_t pp = erm_pow2_floor(c->nranks);
+    uint32_t half = pp / 2u;
+    uint32_t hd_chunks = erm_coll_uses_hd(c) ? (erm_coll_chunks(c) / pp) * pp : 0;
+
+    if (chunk >= hd_chunks)
+        return 0;
+    return ((chunk % pp) >= half) != ((survivor & half) != 0);
+}
+
+static void plan_postfold(struct plan_builder *b, int outgoing, uint32_t peer, uint32_t chunk,
+                          uint32_t survivor)
+{
+    struct erm_pkt *pkt = plan_add(b, outgoing, peer, ERM_STEP_POSTFOLD, 0, chunk);
+    struct chunk_span s = chunk_span_of(b->c, chunk);
+    uint32_t i;
+
+    if (!pkt || !pkt->payload)
+        return;
+    memcpy(pkt->payload, b->final + s.offset, s.bytes);
+    if (!erm_dtype_is_fp8(b->coll->dtype) || !b->coll->narrow ||
+        !postfold_from_destination(b->c, survivor, chunk))
+        return;
+    for (i = 0; i + 4u <= s.bytes; i += 4u) {
+        uint32_t narrow = erm_fp8_narrow(b->coll->dtype, (uint32_t)load_le(pkt->payload + i, 4));
+
+        store_le(pkt->payload + i, erm_fp8_widen(b->coll->dtype, narrow), 4);
+    }
 }
 
 static void plan_partial(struct plan_builder *b, int outgoing, uint32_t peer, unsigned step,
@@ -704,52 +949,79 @@ static void plan_survivor(struct plan_builder *b, uint32_t survivor)
     }
 }
 
-int erm_plan_rank(const struct erm_coll *c, uint32_t rank, const uint8_t *const *inputs,
-                  struct erm_plan *plan)
+static void plan_packets(struct plan_builder *b, uint32_t chunks, uint32_t folded)
 {
-    struct plan_builder b;
-    uint32_t pp = erm_pow2_floor(c->nranks);
-    uint32_t folded = c->nranks - pp;
-    uint32_t chunks = erm_coll_chunks(c);
-    uint32_t chunk, i;
-    unsigned pair_out[64], pair_in[64];
-
-    memset(plan, 0, sizeof(*plan));
-    if (rank >= c->nranks)
-        return -1;
-    plan->length = c->barrier ? 0 : c->length;
-    plan->result = (uint8_t *)calloc(plan->length ? plan->length : 1u, 1);
-    if (!plan->result)
-        return -1;
-    erm_allreduce(c, inputs, plan->result);
-    if (c->nranks == 1)
-        return 0;
-
-    b.c = c;
-    b.tree.c = c;
-    b.tree.inputs = inputs;
-    b.tree.folded = folded;
-    b.plan = plan;
-    b.rank = rank;
-    b.failed = 0;
+    uint32_t rank = b->rank;
+    uint32_t chunk;
 
     if (rank < 2u * folded && (rank & 1u)) {
         /* odd fold rank: send the input, receive the result */
         for (chunk = 0; chunk < chunks; chunk++)
-            plan_input(&b, 1, rank - 1u, ERM_STEP_FOLD, 0, chunk, rank);
+            plan_input(b, 1, rank - 1u, ERM_STEP_FOLD, 0, chunk, rank);
         for (chunk = 0; chunk < chunks; chunk++)
-            plan_final(&b, 0, rank - 1u, ERM_STEP_POSTFOLD, 0, chunk);
+            plan_postfold(b, 0, rank - 1u, chunk, rank / 2u);
     } else {
         uint32_t survivor = rank < 2u * folded ? rank / 2u : rank - folded;
 
         if (rank < 2u * folded)
             for (chunk = 0; chunk < chunks; chunk++)
-                plan_input(&b, 0, rank + 1u, ERM_STEP_FOLD, 0, chunk, rank + 1u);
-        plan_survivor(&b, survivor);
+                plan_input(b, 0, rank + 1u, ERM_STEP_FOLD, 0, chunk, rank + 1u);
+        plan_survivor(b, survivor);
         if (rank < 2u * folded)
             for (chunk = 0; chunk < chunks; chunk++)
-                plan_final(&b, 1, rank + 1u, ERM_STEP_POSTFOLD, 0, chunk);
+                plan_postfold(b, 1, rank + 1u, chunk, survivor);
     }
+}
+
+int erm_plan_rank(const struct erm_coll *c, uint32_t rank, const uint8_t *const *inputs,
+                  struct erm_plan *plan)
+{
+    struct plan_builder b;
+    struct wire_coll w;
+    uint32_t pp = erm_pow2_floor(c->nranks);
+    uint32_t folded = c->nranks - pp;
+    uint32_t chunks = erm_coll_chunks(c);
+    uint32_t i;
+    unsigned pair_out[64], pair_in[64];
+    uint8_t *final;
+    int fp8 = erm_dtype_is_fp8(c->dtype) && !c->barrier;
+
+    memset(plan, 0, sizeof(*plan));
+    if (rank >= c->nranks)
+        return -1;
+    plan->length = erm_coll_dst_bytes(c);
+    plan->result = (uint8_t *)calloc(plan->length ? plan->length : 1u, 1);
+    if (!plan->result)
+        return -1;
+    if (wire_open(&w, c, inputs) != 0) {
+        erm_plan_free(plan);
+        return -1;
+    }
+    final = fp8 ? (uint8_t *)calloc(w.c.length ? w.c.length : 1u, 1) : plan->result;
+    if (!final) {
+        wire_close(&w);
+        erm_plan_free(plan);
+        return -1;
+    }
+    if (!c->barrier && c->length)
+        allreduce_wire(&w.c, w.inputs, final);
+    if (fp8)
+        store_destination(c, final, plan->result);
+
+    b.c = &w.c;
+    b.coll = c;
+    b.final = final;
+    b.tree.c = &w.c;
+    b.tree.inputs = w.inputs;
+    b.tree.folded = folded;
+    b.plan = plan;
+    b.rank = rank;
+    b.failed = 0;
+    if (c->nranks > 1)
+        plan_packets(&b, chunks, folded);
+    wire_close(&w);
+    if (fp8)
+        free(final);
     if (b.failed) {
         erm_plan_free(plan);
         return -1;
@@ -846,6 +1118,8 @@ int erm_engine_command(struct erm_engine_model *e, const struct erm_cmd *cmd,
     unsigned op = cmd->dtype_op >> 4;
     struct erm_comm_state *s = &e->comm[comm];
     unsigned elem;
+    uint64_t wire;
+    int fp8, narrow;
     int flags = ERM_CMD_GEN_KNOWN;
 
     memset(cpl, 0, sizeof(*cpl));
@@ -862,8 +1136,14 @@ int erm_engine_command(struct erm_engine_model *e, const struct erm_cmd *cmd,
             cpl->status = ERM_ST_UNSUPPORTED;
             return flags;
         }
+
+        /* FP8 sources are counted in FP32 wire bytes, and in place needs equal element sizes */
+        fp8 = erm_dtype_is_fp8(dtype);
+        narrow = fp8 && (cmd->flags & ERM_CMD_FLAG_NARROW);
+        wire = fp8 ? 4u * (uint64_t)cmd->length : cmd->length;
         if (cmd->length == 0 || cmd->length % elem != 0 ||
-            (uint64_t)cmd->length > (uint64_t)ERM_MODEL_MAX_CHUNKS * (1024u << 4)) {
+            wire > (uint64_t)ERM_MODEL_MAX_CHUNKS * (1024u << 4) ||
+            (fp8 && !narrow && cmd->src_addr == cmd->dst_addr)) {
             cpl->status = ERM_ST_BAD_COMMAND;
             return flags;
         }
@@ -871,7 +1151,7 @@ int erm_engine_command(struct erm_engine_model *e, const struct erm_cmd *cmd,
             cpl->status = ERM_ST_INVALID_COMM;
             return flags;
         }
-        if ((cmd->length + (1024u << s->active.chunk_code) - 1u) / (1024u << s->active.chunk_code) >
+        if ((wire + (1024u << s->active.chunk_code) - 1u) / (1024u << s->active.chunk_code) >
             ERM_MODEL_MAX_CHUNKS) {
             cpl->status = ERM_ST_BAD_COMMAND;
             return flags;
@@ -880,7 +1160,8 @@ int erm_engine_command(struct erm_engine_model *e, const struct erm_cmd *cmd,
         coll->length = cmd->length;
         coll->dtype = dtype;
         coll->op = op;
-        coll->ftz = cmd->flags & 1u;
+        coll->ftz = cmd->flags & ERM_CMD_FLAG_FTZ;
+        coll->narrow = narrow;
         break;
 
     case ERM_OPC_BARRIER:

@@ -41,6 +41,19 @@ extern "C" {
 #define ERM_HOST_ERR_INDEX_MASK   0xFu
 #endif
 
+/* FP8 datatypes, as the register header gives them once it has them */
+#ifndef ERM_DT_FP8_E4M3
+#define ERM_DT_FP8_E4M3         0x8u
+#define ERM_DT_FP8_E5M2         0x9u
+#endif
+#define ERM_CMD_FLAG_FTZ        (1u << 0)
+#define ERM_CMD_FLAG_NARROW     (1u << 1)
+#define ERM_HDR_FLAG_FTZ        (1u << 1)
+#define ERM_HDR_FLAG_NARROW     (1u << 2)
+
+/* ai_build values: 0 HPC, 1 AI, ERM_MODEL_AI_FP8 an AI build that takes FP8 commands */
+#define ERM_MODEL_AI_FP8        2
+
 /* what a failed burst touched, as the testbench sees it from the address */
 #define ERM_ERR_AREA_RING       0u
 #define ERM_ERR_AREA_BUFFER     1u
@@ -59,13 +72,18 @@ uint64_t erm_fp_minmax(unsigned dtype, uint64_t a, uint64_t b, int ftz, int is_m
 void erm_combine(unsigned dtype, unsigned op, int ftz, const uint8_t *left,
                  const uint8_t *right, uint8_t *out, uint32_t bytes);
 
+/* FP8 conversions, FP8 bits in 7:0 */
+int erm_dtype_is_fp8(unsigned dtype);
+uint32_t erm_fp8_widen(unsigned dtype, uint32_t bits);
+uint32_t erm_fp8_narrow(unsigned dtype, uint32_t bits);
+
 /* one collective as every rank sees it */
 struct erm_coll {
     uint32_t nranks;
     uint32_t chunk_bytes;
     uint32_t window;
     uint32_t hd_threshold;
-    uint32_t length;      /* 0 for a barrier */
+    uint32_t length;      /* source bytes, 0 for a barrier */
     unsigned dtype;
     unsigned op;
     int      ftz;
@@ -73,7 +91,12 @@ struct erm_coll {
     uint16_t comm;
     uint8_t  gen;
     uint16_t seq;
+    int      narrow;      /* FP8 only: the destination has the source's type */
 };
+
+/* FP8 sources travel as FP32, four wire bytes for each source byte */
+uint32_t erm_coll_wire_bytes(const struct erm_coll *c);
+uint32_t erm_coll_dst_bytes(const struct erm_coll *c);
 
 uint32_t erm_coll_chunks(const struct erm_coll *c);
 int erm_coll_uses_hd(const struct erm_coll *c);
@@ -81,7 +104,7 @@ uint32_t erm_coll_pages(const struct erm_coll *c);
 uint32_t erm_pow2_floor(uint32_t p);
 uint32_t erm_survivor_rank(uint32_t nranks, uint32_t survivor);
 
-/* result of every rank: inputs[rank] holds length bytes each */
+/* result of every rank: inputs[rank] holds length bytes each, out erm_coll_dst_bytes */
 void erm_allreduce(const struct erm_coll *c, const uint8_t *const *inputs, uint8_t *out);
 
 /* packets in and out of one rank, in schedule order */
@@ -99,7 +122,7 @@ struct erm_plan {
     uint32_t        capacity;
     struct erm_pkt *pkts;
     uint8_t        *result;
-    uint32_t        length;
+    uint32_t        length;   /* destination bytes */
 };
 
 int erm_plan_rank(const struct erm_coll *c, uint32_t rank, const uint8_t *const *inputs,

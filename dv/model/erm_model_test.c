@@ -537,6 +537,303 @@ static void test_engine(void)
     CHECK_EQ("commit after destroy", cpl.status, ERM_ST_INVALID_COMM);
 }
 
+
+static void test_fp8_convert(void)
+{
+    /* E4M3 widening */
+    CHECK_EQ("e4m3 +0", erm_fp8_widen(ERM_DT_FP8_E4M3, 0x00), 0x00000000);
+    CHECK_EQ("e4m3 -0", erm_fp8_widen(ERM_DT_FP8_E4M3, 0x80), 0x80000000);
+    CHECK_EQ("e4m3 min sub", erm_fp8_widen(ERM_DT_FP8_E4M3, 0x01), 0x3B000000);
+    CHECK_EQ("e4m3 max sub", erm_fp8_widen(ERM_DT_FP8_E4M3, 0x07), 0x3C600000);
+    CHECK_EQ("e4m3 min normal", erm_fp8_widen(ERM_DT_FP8_E4M3, 0x08), 0x3C800000);
+    CHECK_EQ("e4m3 one", erm_fp8_widen(ERM_DT_FP8_E4M3, 0x38), 0x3F800000);
+    CHECK_EQ("e4m3 max", erm_fp8_widen(ERM_DT_FP8_E4M3, 0x7E), 0x43E00000);
+    CHECK_EQ("e4m3 -max", erm_fp8_widen(ERM_DT_FP8_E4M3, 0xFE), 0xC3E00000);
+    CHECK_EQ("e4m3 top exponent", erm_fp8_widen(ERM_DT_FP8_E4M3, 0x78), 0x43800000);
+    CHECK_EQ("e4m3 nan", erm_fp8_widen(ERM_DT_FP8_E4M3, 0x7F), 0x7FC00000);
+    CHECK_EQ("e4m3 -nan", erm_fp8_widen(ERM_DT_FP8_E4M3, 0xFF), 0xFFC00000);
+
+    /* E5M2 widening */
+    CHECK_EQ("e5m2 min sub", erm_fp8_widen(ERM_DT_FP8_E5M2, 0x01), 0x37800000);
+    CHECK_EQ("e5m2 max sub", erm_fp8_widen(ERM_DT_FP8_E5M2, 0x03), 0x38400000);
+    CHECK_EQ("e5m2 min normal", erm_fp8_widen(ERM_DT_FP8_E5M2, 0x04), 0x38800000);
+    CHECK_EQ("e5m2 one", erm_fp8_widen(ERM_DT_FP8_E5M2, 0x3C), 0x3F800000);
+    CHECK_EQ("e5m2 max", erm_fp8_widen(ERM_DT_FP8_E5M2, 0x7B), 0x47600000);
+    CHECK_EQ("e5m2 inf", erm_fp8_widen(ERM_DT_FP8_E5M2, 0x7C), 0x7F800000);
+    CHECK_EQ("e5m2 -inf", erm_fp8_widen(ERM_DT_FP8_E5M2, 0xFC), 0xFF800000);
+    CHECK_EQ("e5m2 nan 1", erm_fp8_widen(ERM_DT_FP8_E5M2, 0x7D), 0x7FC00000);
+    CHECK_EQ("e5m2 -nan 3", erm_fp8_widen(ERM_DT_FP8_E5M2, 0xFF), 0xFFC00000);
+
+    /* E4M3 narrowing */
+    CHECK_EQ("e4m3 n one", erm_fp8_narrow(ERM_DT_FP8_E4M3, 0x3F800000), 0x38);
+    CHECK_EQ("e4m3 n -0", erm_fp8_narrow(ERM_DT_FP8_E4M3, 0x80000000), 0x80);
+    CHECK_EQ("e4m3 n 400 tie down", erm_fp8_narrow(ERM_DT_FP8_E4M3, 0x43C80000), 0x7C);
+    CHECK_EQ("e4m3 n 416 exact", erm_fp8_narrow(ERM_DT_FP8_E4M3, 0x43D00000), 0x7D);
+    CHECK_EQ("e4m3 n 432 tie up", erm_fp8_narrow(ERM_DT_FP8_E4M3, 0x43D80000), 0x7E);
+    CHECK_EQ("e4m3 n 464 tie to max", erm_fp8_narrow(ERM_DT_FP8_E4M3, 0x43E80000), 0x7E);
+    CHECK_EQ("e4m3 n above 464 saturates", erm_fp8_narrow(ERM_DT_FP8_E4M3, 0x43E80001), 0x7E);
+    CHECK_EQ("e4m3 n fp32 max", erm_fp8_narrow(ERM_DT_FP8_E4M3, 0x7F7FFFFF), 0x7E);
+    CHECK_EQ("e4m3 n -fp32 max", erm_fp8_narrow(ERM_DT_FP8_E4M3, 0xFF7FFFFF), 0xFE);
+    CHECK_EQ("e4m3 n inf", erm_fp8_narrow(ERM_DT_FP8_E4M3, 0x7F800000), 0x7F);
+    CHECK_EQ("e4m3 n -inf", erm_fp8_narrow(ERM_DT_FP8_E4M3, 0xFF800000), 0xFF);
+    CHECK_EQ("e4m3 n snan", erm_fp8_narrow(ERM_DT_FP8_E4M3, 0x7F800001), 0x7F);
+    CHECK_EQ("e4m3 n -qnan", erm_fp8_narrow(ERM_DT_FP8_E4M3, 0xFFC00000), 0xFF);
+    CHECK_EQ("e4m3 n half min sub", erm_fp8_narrow(ERM_DT_FP8_E4M3, 0x3A800000), 0x00);
+    CHECK_EQ("e4m3 n above half min sub", erm_fp8_narrow(ERM_DT_FP8_E4M3, 0x3A800001), 0x01);
+    CHECK_EQ("e4m3 n sub tie even", erm_fp8_narrow(ERM_DT_FP8_E4M3, 0x3B400000), 0x02);
+    CHECK_EQ("e4m3 n sub to normal", erm_fp8_narrow(ERM_DT_FP8_E4M3, 0x3C700000), 0x08);
+    CHECK_EQ("e4m3 n fp32 sub", erm_fp8_narrow(ERM_DT_FP8_E4M3, 0x00000001), 0x00);
+    CHECK_EQ("e4m3 n -fp32 sub", erm_fp8_narrow(ERM_DT_FP8_E4M3, 0x807FFFFF), 0x80);
+    CHECK_EQ("e4m3 n fp32 min normal", erm_fp8_narrow(ERM_DT_FP8_E4M3, 0x80800000), 0x80);
+
+    /* E5M2 narrowing */
+    CHECK_EQ("e5m2 n one", erm_fp8_narrow(ERM_DT_FP8_E5M2, 0x3F800000), 0x3C);
+    CHECK_EQ("e5m2 n 1.125 tie down", erm_fp8_narrow(ERM_DT_FP8_E5M2, 0x3F900000), 0x3C);
+    CHECK_EQ("e5m2 n 1.375 tie up", erm_fp8_narrow(ERM_DT_FP8_E5M2, 0x3FB00000), 0x3E);
+    CHECK_EQ("e5m2 n below overflow", erm_fp8_narrow(ERM_DT_FP8_E5M2, 0x476FFFFF), 0x7B);
+    CHECK_EQ("e5m2 n tie to inf", erm_fp8_narrow(ERM_DT_FP8_E5M2, 0x47700000), 0x7C);
+    CHECK_EQ("e5m2 n -fp32 max", erm_fp8_narrow(ERM_DT_FP8_E5M2, 0xFF7FFFFF), 0xFC);
+    CHECK_EQ("e5m2 n inf", erm_fp8_narrow(ERM_DT_FP8_E5M2, 0x7F800000), 0x7C);
+    CHECK_EQ("e5m2 n nan", erm_fp8_narrow(ERM_DT_FP8_E5M2, 0x7FC12345), 0x7E);
+    CHECK_EQ("e5m2 n -snan", erm_fp8_narrow(ERM_DT_FP8_E5M2, 0xFF800001), 0xFE);
+    CHECK_EQ("e5m2 n half min sub", erm_fp8_narrow(ERM_DT_FP8_E5M2, 0x37000000), 0x00);
+    CHECK_EQ("e5m2 n above half min sub", erm_fp8_narrow(ERM_DT_FP8_E5M2, 0x37000001), 0x01);
+    CHECK_EQ("e5m2 n fp32 sub", erm_fp8_narrow(ERM_DT_FP8_E5M2, 0x80000001), 0x80);
+}
+
+/* every FP8 value comes back, and narrow(widen(narrow(x))) = narrow(x) for every sampled x */
+static void test_fp8_round_trip(void)
+{
+    static const unsigned types[] = {ERM_DT_FP8_E4M3, ERM_DT_FP8_E5M2};
+    unsigned t;
+
+    for (t = 0; t < 2; t++) {
+        unsigned dtype = types[t];
+        uint32_t x, back_failures = 0, stable_failures = 0;
+        uint64_t step;
+
+        for (x = 0; x < 256; x++) {
+            uint32_t expected = x;
+
+            if (dtype == ERM_DT_FP8_E5M2 && (x & 0x7Fu) > 0x7Cu)
+                expected = (x & 0x80u) | 0x7Eu;
+            if (erm_fp8_narrow(dtype, erm_fp8_widen(dtype, x)) != expected)
+                back_failures++;
+        }
+        for (step = 0; step <= 0xFFFFFFFFull; step += 1021u) {
+            uint32_t narrow = erm_fp8_narrow(dtype, (uint32_t)step);
+
+            if (erm_fp8_narrow(dtype, erm_fp8_widen(dtype, narrow)) != narrow)
+                stable_failures++;
+        }
+        CHECK_EQ(dtype == ERM_DT_FP8_E4M3 ? "e4m3 round trip" : "e5m2 round trip", back_failures, 0);
+        CHECK_EQ(dtype == ERM_DT_FP8_E4M3 ? "e4m3 narrow stable" : "e5m2 narrow stable",
+                 stable_failures, 0);
+    }
+}
+
+/* two ranks by hand, then every rank count against a widened FP32 run of the same tree */
+static void test_fp8_collective(void)
+{
+    static const uint32_t rank_counts[] = {2, 3, 4, 5, 8, 6, 12, 7};
+    struct erm_coll c;
+    uint8_t in[2][4] = {{0x38, 0x7E, 0x7F, 0x01}, {0x38, 0x7E, 0x38, 0x81}};
+    const uint8_t *inputs[2] = {in[0], in[1]};
+    struct erm_plan plan;
+    unsigned n, variant;
+
+    memset(&c, 0, sizeof(c));
+    c.nranks = 2;
+    c.dtype = ERM_DT_FP8_E4M3;
+    c.op = ERM_OP_SUM;
+    c.chunk_bytes = 1024;
+    c.window = 4;
+    c.hd_threshold = 0xFFFFFFFFu;
+    c.length = 4;
+    c.narrow = 1;
+    c.ftz = 1;
+    CHECK_EQ("fp8 wire bytes", erm_coll_wire_bytes(&c), 16);
+    CHECK_EQ("fp8 narrowed bytes", erm_coll_dst_bytes(&c), 4);
+    CHECK_EQ("fp8 plan", erm_plan_rank(&c, 0, inputs, &plan), 0);
+    CHECK_EQ("fp8 plan length", plan.length, 4);
+    CHECK_EQ("fp8 1+1", plan.result[0], 0x40);
+    CHECK_EQ("fp8 448+448 saturates", plan.result[1], 0x7E);
+    CHECK_EQ("fp8 nan+1", plan.result[2], 0x7F);
+    CHECK_EQ("fp8 x-x", plan.result[3], 0x00);
+    CHECK_EQ("fp8 header dtype", plan.pkts[0].hdr.dtype_op, ERM_DT_FP8_E4M3);
+    CHECK_EQ("fp8 header flags", plan.pkts[0].hdr.flags, ERM_HDR_FLAG_FTZ | ERM_HDR_FLAG_NARROW);
+    CHECK_EQ("fp8 payload bytes", plan.pkts[0].hdr.payload_bytes, 16);
+    CHECK_EQ("fp8 payload widened", get_f32(plan.pkts[0].payload + 4), 0x43E00000);
+    erm_plan_free(&plan);
+    c.narrow = 0;
+    CHECK_EQ("fp8 plan fp32", erm_plan_rank(&c, 1, inputs, &plan), 0);
+    CHECK_EQ("fp8 fp32 length", plan.length, 16);
+    CHECK_EQ("fp8 fp32 896", get_f32(plan.result + 4), 0x44600000);
+    CHECK_EQ("fp8 fp32 nan", get_f32(plan.result + 8), 0x7FC00000);
+    CHECK_EQ("fp8 fp32 header flags", plan.pkts[0].hdr.flags, ERM_HDR_FLAG_FTZ);
+    erm_plan_free(&plan);
+
+    srand(2);
+    for (n = 0; n < sizeof(rank_counts) / sizeof(rank_counts[0]); n++) {
+        for (variant = 0; variant < 8; variant++) {
+            uint32_t p = rank_counts[n];
+            uint8_t **src = (uint8_t **)calloc(p, sizeof(uint8_t *));
+            uint8_t **wide = (uint8_t **)calloc(p, sizeof(uint8_t *));
+            struct erm_plan *plans = (struct erm_plan *)calloc(p, sizeof(struct erm_plan));
+            struct erm_coll fp32;
+            uint8_t *expected;
+            uint32_t r, i, total_out = 0, matched = 0, wrong = 0, resent = 0;
+
+            memset(&c, 0, sizeof(c));
+            c.nranks = p;
+            c.dtype = (variant & 1) ? ERM_DT_FP8_E5M2 : ERM_DT_FP8_E4M3;
+            c.op = (variant & 4) ? ERM_OP_MAX : ERM_OP_SUM;
+            c.narrow = (variant >> 1) & 1;
+            c.chunk_bytes = 1024;
+            c.window = 32;
+            c.hd_threshold = n & 1 ? 0 : 0xFFFFFFFFu;
+            c.length = 256u * (1u + (unsigned)rand() % 40u) - (unsigned)(rand() % 7);
+            fp32 = c;
+            fp32.dtype = ERM_DT_FP32;
+            fp32.length = 4u * c.length;
+            fp32.narrow = 0;
+            for (r = 0; r < p; r++) {
+                src[r] = (uint8_t *)malloc(c.length);
+                wide[r] = (uint8_t *)malloc(fp32.length);
+                for (i = 0; i < c.length; i++) {
+                    src[r][i] = (uint8_t)rand();
+                    set_f32(wide[r] + 4u * i, erm_fp8_widen(c.dtype, src[r][i]));
+                }
+            }
+            expected = (uint8_t *)malloc(fp32.length);
+            erm_allreduce(&fp32, (const uint8_t *const *)wide, expected);
+            if (c.narrow)
+                for (i = 0; i < c.length; i++)
+                    expected[i] = (uint8_t)erm_fp8_narrow(c.dtype, get_f32(expected + 4u * i));
+            for (r = 0; r < p; r++)
+                erm_plan_rank(&c, r, (const uint8_t *const *)src, &plans[r]);
+
+            for (r = 0; r < p; r++) {
+                if (plans[r].length != erm_coll_dst_bytes(&c) ||
+                    memcmp(plans[r].result, expected, plans[r].length) != 0)
+                    wrong++;
+                for (i = 0; i < plans[r].count; i++) {
+                    struct erm_pkt *out = &plans[r].pkts[i];
+                    struct erm_plan *peer = &plans[out->peer];
+                    uint32_t j;
+
+                    if (!out->outgoing)
+                        continue;
+                    total_out++;
+                    if (out->hdr.step == ERM_STEP_POSTFOLD && c.narrow)
+                        for (j = 0; j + 4u <= out->hdr.payload_bytes; j += 4u) {
+                            uint32_t v = get_f32(out->payload + j);
+
+                            resent += v != erm_fp8_widen(c.dtype, erm_fp8_narrow(c.dtype, v));
+                        }
+                    for (j = 0; j < peer->count; j++) {
+                        struct erm_pkt *in_pkt = &peer->pkts[j];
+
+                        if (in_pkt->outgoing || in_pkt->peer != r ||
+                            memcmp(&in_pkt->hdr, &out->hdr, sizeof(out->hdr)) != 0)
+                            continue;
+                        if (memcmp(in_pkt->payload, out->payload, out->hdr.payload_bytes) != 0)
+                            continue;
+                        matched++;
+                        break;
+                    }
+                }
+            }
+            CHECK_EQ("fp8 results", wrong, 0);
+            CHECK_EQ("fp8 sends matched", matched, total_out);
+            /* kept blocks leave from scratch unrounded, so only the others are fixed points */
+            if (p == 3 && c.hd_threshold == 0 && c.op == ERM_OP_SUM && c.narrow)
+                CHECK_EQ("fp8 post-fold mixes scratch and destination", resent != 0, 1);
+            for (r = 0; r < p; r++) {
+                erm_plan_free(&plans[r]);
+                free(src[r]);
+                free(wide[r]);
+            }
+            free(expected);
+            free(src);
+            free(wide);
+            free(plans);
+        }
+    }
+}
+
+static void test_fp8_engine(void)
+{
+    static struct erm_engine_model e;
+    struct erm_comm_entry entry;
+    struct erm_cmd cmd;
+    struct erm_cpl cpl;
+    struct erm_coll coll;
+
+    memset(&entry, 0, sizeof(entry));
+    entry.nranks = 2;
+    entry.chunk_code = 2;
+    entry.window = 8;
+    entry.quota = 16;
+    memset(&cmd, 0, sizeof(cmd));
+    cmd.opcode = ERM_OPC_COMMIT;
+    cmd.comm = 9;
+    cmd.new_gen = 1;
+
+    /* builds without FP8 */
+    erm_engine_reset(&e, 1);
+    erm_engine_shadow(&e, 9, &entry);
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    cmd.opcode = ERM_OPC_ALLREDUCE;
+    cmd.dtype_op = ERM_DT_FP8_E4M3 | (ERM_OP_SUM << 4);
+    cmd.length = 100;
+    cmd.src_addr = 0x1000;
+    cmd.dst_addr = 0x2000;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("fp8 rejected by ai", cpl.status, ERM_ST_UNSUPPORTED);
+    CHECK_EQ("fp8 ai support", erm_supported(1, ERM_DT_FP8_E5M2, ERM_OP_MIN), 0);
+    CHECK_EQ("fp8 hpc support", erm_supported(0, ERM_DT_FP8_E5M2, ERM_OP_SUM), 0);
+    CHECK_EQ("fp8 band", erm_supported(ERM_MODEL_AI_FP8, ERM_DT_FP8_E4M3, ERM_OP_BAND), 0);
+    CHECK_EQ("fp8 element", erm_elem_bytes(ERM_DT_FP8_E5M2, ERM_OP_MAX), 1);
+
+    /* the AI build with FP8 */
+    erm_engine_reset(&e, ERM_MODEL_AI_FP8);
+    cmd.opcode = ERM_OPC_COMMIT;
+    erm_engine_shadow(&e, 9, &entry);
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    cmd.opcode = ERM_OPC_ALLREDUCE;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("fp8 ok", cpl.status, ERM_ST_OK);
+    CHECK_EQ("fp8 coll length", coll.length, 100);
+    CHECK_EQ("fp8 coll fp32 destination", coll.narrow, 0);
+    CHECK_EQ("fp8 coll chunks", erm_coll_chunks(&coll), 1);
+    cmd.dst_addr = cmd.src_addr;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("fp8 in place to fp32", cpl.status, ERM_ST_BAD_COMMAND);
+    cmd.flags = ERM_CMD_FLAG_NARROW;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("fp8 in place narrowed", cpl.status, ERM_ST_OK);
+    CHECK_EQ("fp8 coll narrowed", coll.narrow, 1);
+    cmd.dtype_op = ERM_DT_FP32 | (ERM_OP_SUM << 4);
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("narrow ignored for fp32", coll.narrow, 0);
+    cmd.dtype_op = ERM_DT_FP8_E5M2 | (ERM_OP_SUM << 4);
+    cmd.length = 65536u * 1024u;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("fp8 most chunks", cpl.status, ERM_ST_OK);
+    CHECK_EQ("fp8 chunk count", erm_coll_chunks(&coll), 65536);
+    cmd.length++;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("fp8 too many chunks", cpl.status, ERM_ST_BAD_COMMAND);
+    cmd.comm = 10;
+    cmd.length = 256u * 1024u * 1024u + 1u;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("fp8 over 1 GiB on the wire", cpl.status, ERM_ST_BAD_COMMAND);
+    cmd.length = 256u * 1024u * 1024u;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("fp8 invalid comm", cpl.status, ERM_ST_INVALID_COMM);
+}
+
 /* the example of Host memory errors, then the ring and queue error states */
 static void test_host_errors(void)
 {
@@ -592,6 +889,10 @@ int main(void)
     test_plan_consistency();
     test_engine();
     test_host_errors();
+    test_fp8_convert();
+    test_fp8_round_trip();
+    test_fp8_collective();
+    test_fp8_engine();
     printf("%d passed, %d failed\n", checks - failures, failures);
     return failures != 0;
 }
