@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Cross-check of the reference model's lane arithmetic against softfloatpy and ml-dtypes."""
+"""Cross-check of the reference model's lane arithmetic and FP8 conversions against softfloatpy
+and ml-dtypes."""
 
 import argparse
 import ctypes
@@ -16,6 +17,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 
 DT_FP64, DT_FP32, DT_FP16, DT_BF16 = 0, 1, 2, 3
 DT_INT32, DT_UINT32, DT_INT64, DT_UINT64 = 4, 5, 6, 7
+DT_FP8_E4M3, DT_FP8_E5M2 = 8, 9
 OP_SUM, OP_MIN, OP_MAX = 0, 1, 2
 OP_BAND, OP_BOR, OP_BXOR, OP_LAND, OP_LOR, OP_LXOR = 3, 4, 5, 6, 7, 8
 OP_MINLOC, OP_MAXLOC = 9, 10
@@ -41,6 +43,10 @@ def build_model(build_dir):
     model.erm_combine.argtypes = [ctypes.c_uint, ctypes.c_uint, ctypes.c_int, ctypes.c_char_p,
                                   ctypes.c_char_p, ctypes.c_char_p, ctypes.c_uint32]
     model.erm_combine.restype = None
+    for name in ("erm_fp8_widen", "erm_fp8_narrow"):
+        function = getattr(model, name)
+        function.argtypes = [ctypes.c_uint, ctypes.c_uint32]
+        function.restype = ctypes.c_uint32
     return model
 
 
@@ -245,6 +251,83 @@ def check_integer(model, rng, count):
     return checked, failures
 
 
+# ml-dtypes type, largest finite value and the magnitude up to which narrowing rounds to it
+FP8_TYPES = {
+    DT_FP8_E4M3: ("e4m3", ml_dtypes.float8_e4m3fn, 448.0, 464.0),
+    DT_FP8_E5M2: ("e5m2", ml_dtypes.float8_e5m2, 57344.0, 61440.0),
+}
+
+
+def fp32_bits(values):
+    return [int(v) for v in np.asarray(values, dtype=np.float64).astype(np.float32).view(np.uint32)]
+
+
+def narrow_cases(kind, largest, rng, count):
+    """FP32 bit patterns around every FP8 value and boundary, then random ones."""
+    finite = np.arange(256, dtype=np.uint8).view(kind).astype(np.float64)
+    positive = np.unique(finite[np.isfinite(finite) & (finite >= 0)])
+    middles = (positive[:-1] + positive[1:]) / 2
+    anchors = fp32_bits(np.concatenate([positive, middles, [largest * 1.0625, largest * 1.125]]))
+    cases = set()
+    for bits in anchors:
+        for delta in (-2, -1, 0, 1, 2):
+            cases.add((bits + delta) & 0x7FFFFFFF)
+    for exponent in range(256):
+        for mantissa in (0, 1, 0x200000, 0x400000, 0x400001, 0x7FFFFF):
+            cases.add(exponent << 23 | mantissa)
+    cases.update([0x00000001, 0x007FFFFF, 0x7F800000, 0x7F800001, 0x7FC00000, 0x7FC12345,
+                  0x7FFFFFFF, 0x7FA00000])
+    cases = sorted(cases | {c | 0x80000000 for c in cases})
+    top = int(fp32_bits([largest * 4])[0])
+    for _ in range(count):
+        if rng.randrange(2):
+            cases.append(rng.getrandbits(32))
+        else:
+            cases.append(rng.getrandbits(1) << 31 | rng.randrange(0x30000000, top))
+    return cases
+
+
+def check_fp8(model, rng, count):
+    """Widening bit for bit on every FP8 value, narrowing on edge cases and random FP32 values.
+
+    Narrowing to E4M3 saturates a finite magnitude above 464 to 448, where ml-dtypes gives NaN.
+    Those cases are counted apart and must show exactly that difference.
+    """
+    checked = failures = 0
+    for dtype, (name, kind, largest, limit) in FP8_TYPES.items():
+        fp8 = np.arange(256, dtype=np.uint8)
+        widened = fp8.view(kind).astype(np.float32).view(np.uint32)
+        for value, expected in zip(range(256), widened):
+            got = model.erm_fp8_widen(dtype, value)
+            checked += 1
+            if got != int(expected):
+                failures += 1
+                print(f"FAIL widen {name} {value:#04x}: seen {got:#010x} expected {int(expected):#010x}")
+
+        cases = narrow_cases(kind, largest, rng, count)
+        values = np.array(cases, dtype=np.uint32).view(np.float32)
+        with np.errstate(all="ignore"):
+            reference = values.astype(kind).view(np.uint8)
+        saturated = 0
+        for bits, value, expected in zip(cases, values, reference):
+            got = model.erm_fp8_narrow(dtype, bits)
+            expected = int(expected)
+            checked += 1
+            if dtype == DT_FP8_E4M3 and np.isfinite(value) and abs(float(value)) > limit:
+                saturated += 1
+                if got != (bits >> 24 & 0x80 | 0x7E) or expected & 0x7F != 0x7F:
+                    failures += 1
+                    print(f"FAIL narrow {name} {bits:#010x}: seen {got:#04x}, "
+                          f"ml-dtypes {expected:#04x}, expected saturation against NaN")
+            elif got != expected:
+                failures += 1
+                if failures <= 10:
+                    print(f"FAIL narrow {name} {bits:#010x}: seen {got:#04x} expected {expected:#04x}")
+        print(f"{name}: 256 widened, {len(cases)} narrowed ({saturated} saturated where ml-dtypes "
+              f"gives NaN)")
+    return checked, failures
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build/dv/model"))
@@ -261,6 +344,9 @@ def main():
         checked += c
         failures += f
     c, f = check_integer(model, rng, args.count // 10)
+    checked += c
+    failures += f
+    c, f = check_fp8(model, rng, args.count)
     checked += c
     failures += f
     print(f"{checked - failures} passed, {failures} failed")
