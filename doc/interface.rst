@@ -680,7 +680,7 @@ ignored.
      - datatype in bits 3:0, operation in bits 7:4
    * - 2
      - ``flags``
-     - bit 0 flush to zero
+     - bit 0 flush to zero, bit 1 narrowed destination (FP8 only)
    * - 3
      - ``cq``
      - bits 3:0, completion queue for this command
@@ -695,7 +695,7 @@ ignored.
      - 
    * - 8-11
      - ``length``
-     - vector length in bytes
+     - length of the source vector in bytes
    * - 12-15
      - reserved
      - 
@@ -712,10 +712,13 @@ ignored.
      - reserved
      - 
 
-``ALLREDUCE`` uses every field except ``new_gen``. ``BARRIER`` uses ``cq``,
-``comm`` and ``user_tag`` and ignores the rest. ``COMMIT`` uses ``cq``,
-``comm``, ``new_gen`` and ``user_tag`` (see Communicators). ``NOP`` completes
-at once with ``OK``. Any other opcode completes at once with ``BAD_COMMAND``.
+``ALLREDUCE`` uses every field except ``new_gen``. Flag bit 1 is read only
+for the FP8 datatypes, where it gives the destination the source's format
+instead of FP32 (see FP8 sources), and it is ignored for every other datatype.
+``BARRIER`` uses ``cq``, ``comm`` and ``user_tag`` and ignores the rest.
+``COMMIT`` uses ``cq``, ``comm``, ``new_gen`` and ``user_tag`` (see
+Communicators). ``NOP`` completes at once with ``OK``. Any other opcode
+completes at once with ``BAD_COMMAND``.
 
 Checks
 ~~~~~~
@@ -724,10 +727,14 @@ An ``ALLREDUCE`` is checked when it reaches admission, in this order, and the
 first failing check gives its status:
 
 #. Datatype or operation not in the build: ``UNSUPPORTED``.
-#. Length 0, length not a multiple of the element size, or more than 65,536
-   chunks: ``BAD_COMMAND``. The chunks are counted with the communicator's
-   chunk size, and with 16 KiB on an invalid communicator, so a length over
-   1 GiB always fails here.
+#. Length 0, length not a multiple of the element size, more than 65,536
+   chunks, or an FP8 source in place (``dst_addr`` equal to ``src_addr``) with
+   an FP32 destination: ``BAD_COMMAND``. The chunks are counted with the
+   communicator's chunk size, and with 16 KiB on an invalid communicator, so a
+   length over 1 GiB always fails here. An FP8 vector is counted in FP32 bytes,
+   four for each source byte, so an FP8 length over 256 MiB always fails.
+   In place is allowed only where source and destination elements have the
+   same size.
 #. Communicator invalid: ``INVALID_COMM``.
 
 A ``BARRIER`` gets ``INVALID_COMM`` on an invalid communicator and is
@@ -749,6 +756,9 @@ Element sizes in bytes:
      - 4
    * - FP16, BF16
      - 2
+   * - FP8 E4M3, FP8 E5M2
+     - 1 in the source, which the length check uses, and in a narrowed
+       destination. 4 in an FP32 destination, in scratch and in packets.
    * - INT32 with MINLOC or MAXLOC
      - 8 (value, index)
    * - INT64 with MINLOC or MAXLOC
@@ -846,8 +856,9 @@ Statuses
      - datatype or operation of an ``ALLREDUCE`` not in the build
    * - 0x02
      - ``BAD_COMMAND``
-     - unknown opcode, a bad length (see Checks), or a ``COMMIT`` on a valid
-       communicator with no shadow written since its last commit
+     - unknown opcode, a bad length or an FP8 command in place with an FP32
+       destination (see Checks), or a ``COMMIT`` on a valid communicator with
+       no shadow written since its last commit
    * - 0x03
      - ``INVALID_COMM``
      - a collective on an invalid communicator, or a ``COMMIT`` on an invalid
@@ -866,8 +877,8 @@ Statuses
      - an abort packet arrived for the collective, before or after admission
    * - 0x08
      - ``MISMATCH``
-     - a data packet for the context had a different datatype, operation or
-       length
+     - a data packet for the context had a different datatype, operation,
+       destination format or length
    * - 0x09
      - ``HOST_ERROR``
      - a read or write of host memory for the collective was answered with
@@ -1330,14 +1341,14 @@ Support
      - FP64, FP32, INT32, UINT32, INT64, UINT64
      - SUM, MIN, MAX for all. BAND, BOR, BXOR, LAND, LOR, LXOR for integers.
        MINLOC, MAXLOC for INT32 and INT64.
-     - FP16, BF16
+     - FP16, BF16, FP8 E4M3, FP8 E5M2
    * - AI
-     - FP32, FP16, BF16
+     - FP32, FP16, BF16, and FP8 E4M3 and FP8 E5M2 as sources
      - SUM, MIN, MAX
      - every 64-bit and integer type, every integer operation
 
 Codes: datatypes FP64 0, FP32 1, FP16 2, BF16 3, INT32 4, UINT32 5, INT64 6,
-UINT64 7. Operations SUM 0, MIN 1, MAX 2, BAND 3, BOR 4, BXOR 5, LAND 6,
+UINT64 7, FP8 E4M3 8, FP8 E5M2 9. Operations SUM 0, MIN 1, MAX 2, BAND 3, BOR 4, BXOR 5, LAND 6,
 LOR 7, LXOR 8, MINLOC 9, MAXLOC 10. Any other combination or code is
 ``UNSUPPORTED``. Elements are little-endian in host memory and in packets.
 
@@ -1365,6 +1376,164 @@ their own format with one rounding per add. No exception flags are kept.
 
 Software must use the same flush setting on every rank to get identical
 results. The engine combines with its own command's setting.
+
+FP8 sources
+~~~~~~~~~~~
+
+In the AI build a vector can be given in one of two 8-bit formats and still
+be reduced in FP32. Each rank widens its own source elements to FP32 as they
+enter the engine, on loads and on every send read from the source (fold
+sends, halving step-0 sends and their resends). From then on the collective
+is an FP32 collective: scratch, packet payloads and every combine hold FP32,
+and SUM, MIN and MAX follow the FP32 rules above, with the same operand order,
+rounding and flush to zero. The destination is FP32, or, with command flag
+bit 1, the source's format, into which the final FP32 result is narrowed.
+
+For example, two ranks sum the E4M3 vectors {1.0, 448} and {1.0, 448} with a
+narrowed destination. The wire carries the FP32 values 1.0 and 448, both
+ranks compute 2.0 and 896 in FP32, and both write {0x40, 0x7E}, because 896
+saturates to 448. With an FP32 destination they write 0x40000000 and
+0x44600000.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - 
+     - E4M3 (code 8)
+     - E5M2 (code 9)
+   * - Bits
+     - sign, 4 exponent, 3 fraction
+     - sign, 5 exponent, 2 fraction
+   * - Exponent bias
+     - 7
+     - 15
+   * - Largest finite value
+     - 448 (0x7E)
+     - 57,344 (0x7B)
+   * - Smallest normal
+     - 2\ :sup:`−6` (0x08)
+     - 2\ :sup:`−14` (0x04)
+   * - Smallest subnormal
+     - 2\ :sup:`−9` (0x01)
+     - 2\ :sup:`−16` (0x01)
+   * - Infinities
+     - none
+     - 0x7C and 0xFC
+   * - NaNs
+     - 0x7F and 0xFF only
+     - exponent 31 with a non-zero fraction (0x7D to 0x7F, 0xFD to 0xFF)
+
+E4M3 is the OCP 8-bit format that uses exponent 15 for normal numbers and
+keeps only S.1111.111 for NaN. E5M2 follows IEEE 754 in the way it encodes
+infinities and NaNs.
+
+Lengths. ``length`` counts source bytes, which for FP8 is the element count.
+On the wire the vector has 4 × ``length`` bytes, and L in Algorithms, the
+chunk size C, the window and the halving-doubling threshold all count these
+FP32 bytes. Chunk j is therefore source bytes j × C / 4 to min((j + 1) × C,
+L) / 4 − 1. A chunk's source read is a quarter of its wire bytes, and so is
+its destination write when the destination is narrowed. Source and
+destination may start at any byte and a chunk may cross 4 KiB boundaries in
+both, as for every datatype. A 1,000-byte E4M3 vector on a communicator with
+1 KiB chunks is 4,000 wire bytes in four chunks: three of 1,024 bytes
+(256 source bytes each) and a last one of 928 bytes, which holds source
+bytes 768 to 999.
+
+Widening is exact:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - FP8 input
+     - FP32 result
+   * - ±0
+     - ±0
+   * - normal or subnormal
+     - the same value, which is always an FP32 normal. For example E4M3
+       0x01 (2\ :sup:`−9`) gives 0x3B000000 and E5M2 0x03 gives 0x38400000.
+   * - E5M2 ±infinity
+     - ±infinity (0x7F800000, 0xFF800000)
+   * - NaN
+     - 0x7FC00000 with the FP8 sign bit (0xFFC00000 when it is set). The
+       fraction of an E5M2 NaN is not kept.
+
+Narrowing rounds the FP32 value x to nearest, ties to even, with the FP8
+format's own precision, so in the subnormal range fewer bits are kept (at
+most 3 fraction bits for E4M3 and 2 for E5M2 at the smallest exponent). A
+result of zero keeps the sign of x.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - FP32 input
+     - E4M3 result
+     - E5M2 result
+   * - NaN
+     - 0x7F with the sign of x
+     - 0x7E with the sign of x
+   * - ±infinity
+     - 0x7F with the sign of x (NaN)
+     - ±infinity (0x7C, 0xFC)
+   * - finite, \|x\| > 464 (E4M3) or \|x\| ≥ 61,440 (E5M2)
+     - ±448 (0x7E, 0xFE), saturated
+     - ±infinity
+   * - \|x\| ≤ 2\ :sup:`−10` (E4M3) or 2\ :sup:`−17` (E5M2), FP32
+       subnormals included
+     - ±0
+     - ±0
+   * - anything else
+     - rounded to nearest even
+     - rounded to nearest even
+
+The bounds are where rounding to nearest even decides. For E4M3, 464 lies
+halfway between 448 and the next step (480), and the tie goes to 448, whose
+fraction is even. For E5M2, 61,440 lies halfway between 57,344 and 65,536,
+and the tie goes up to infinity, because 57,344 has an odd fraction.
+Likewise half the smallest subnormal goes to zero. Some ties in between: E4M3
+narrows 400 to 384 (0x7C) and 432 to 448 (0x7E), and E5M2 narrows 1.125 to
+1.0 (0x3C) and 1.375 to 1.5 (0x3E).
+
+The OCP 8-bit Floating Point Specification (OFP8) allows a saturating and a
+non-saturating conversion. We saturate finite E4M3 overflow, so a large sum
+keeps its sign and stays usable, whereas ml-dtypes (``float8_e4m3fn``) gives
+NaN for a finite \|x\| above 464. This is the only place where our
+conversions differ from the ``float8_e4m3fn`` and ``float8_e5m2`` conversions
+of ml-dtypes. An infinity still narrows to NaN in E4M3, as in ml-dtypes. It
+cannot arise in an E4M3 collective anyway, because 4,096 inputs of at most
+448 cannot overflow FP32.
+
+Flush to zero acts only on the FP32 combines. A widened FP8 value is never
+an FP32 subnormal, so the flag never flushes a widened input, and narrowing
+ignores the flag, so FP8 subnormal results are written as they are. MIN and
+MAX of FP8 inputs therefore give one of the inputs back exactly, except that
+a NaN comes out in the form above.
+
+With p = 1 the destination is widen(x) or narrow(widen(x)) of the source,
+which is the source itself except for E5M2 NaNs, which become 0x7E or 0xFE.
+
+Reads of the destination. Post-fold sends of the halving-doubling blocks
+that a survivor did not keep at halving step 0 are read back from the
+destination (see Host memory). An FP32 destination is read as it is, and a
+narrowed one is widened, so such a packet carries widen(narrow(x)), where x
+is the FP32 result. Every other post-fold packet comes from scratch and
+carries x. The fold partner narrows either one, and gets narrow(x), because
+
+   narrow(widen(narrow(x))) = narrow(x) for every FP32 x.
+
+To see this, let y = narrow(x). If y is finite (a zero, a subnormal, a
+normal or the saturated ±448), widen(y) is exactly y with y's sign, and
+narrowing a value that the format represents leaves it unchanged, because
+rounding does not move it and \|y\| is at most the largest finite value. If
+y is an E5M2 infinity, widen(y) is the FP32 infinity of the same sign, which
+narrows back to y. If y is a NaN, it is the single NaN of its sign that
+narrowing produces (E4M3 0x7F or 0xFF, E5M2 0x7E or 0xFE), widen(y) is an
+FP32 NaN with that sign, and narrowing any FP32 NaN of that sign gives y
+again. So every rank writes the same destination bits. Note that
+widen(narrow(x)) itself usually differs from x, which is why the packet's
+source decides its payload.
 
 Integers
 ~~~~~~~~
@@ -1402,7 +1571,8 @@ all ones.
      - 1 data, 2 retry, 3 abort
    * - 1
      - ``flags``
-     - bit 0 resend, bit 1 flush to zero of the collective
+     - bit 0 resend, bit 1 flush to zero of the collective, bit 2 narrowed
+       destination of an FP8 collective
    * - 2-3
      - ``comm``
      - bits 9:0, communicator
@@ -1449,8 +1619,12 @@ Packet types
      - One chunk of one pair. ``comm``, ``gen``, ``seq``, ``dtype_op`` and
        the flush flag are the collective's, ``step`` and ``chunk`` name the
        chunk, ``src_rank`` is the sender's rank, ``reason`` is 0 and
-       ``payload_bytes`` is the chunk's length. A barrier sends
-       ``dtype_op`` 0, flag bit 1 clear and ``payload_bytes`` 0. The
+       ``payload_bytes`` is the chunk's length. An FP8 collective sends its
+       source code (8 or 9) in ``dtype_op`` and sets flag bit 2 when its
+       destination is narrowed. Its payload is FP32 and ``payload_bytes``
+       counts FP32 bytes. Other datatypes send flag bit 2 clear. A barrier
+       sends ``dtype_op`` 0, flag bits 1 and 2 clear and ``payload_bytes``
+       0. The
        payload is the chunk's bytes in order from line byte 0 of the first
        payload beat. Resent packets have flag bit 0 set and carry the same
        payload.
@@ -1562,7 +1736,8 @@ A data packet for a live context is matched to the context's pairs by
 * If that pair was already received, the packet is dropped and counted
   (``DUPLICATE``). It is never combined.
 * If its datatype, operation or ``payload_bytes`` differs from what the
-  context expects for that chunk, the context aborts with ``MISMATCH``.
+  context expects for that chunk, or flag bit 2 differs from the context's
+  own destination format, the context aborts with ``MISMATCH``.
 * Otherwise the pair is not posted yet and the packet is unexpected.
 
 Unexpected data
@@ -1999,7 +2174,8 @@ reported in the README.
        to the first AXI write data beat of the result. When two receives
        feed a step (the fold and the step partner's chunk), the tests count
        from the later of the two, and they print the figure counted from the
-       step partner's beat alone as well.
+       step partner's beat alone as well. For FP8 sources the same bound holds
+       for vectors of up to 128 source bytes.
    * - reconfiguration under load
      - While 32 contexts stream on other communicators, 200 commits and 20
        destroys hit busy communicators. No result anywhere is wrong, no
