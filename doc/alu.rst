@@ -208,6 +208,15 @@ The format only matters where the exponent is all ones (NaN, infinity,
 overflow) and in stage 5, which cuts a BF16 result three bits higher, so
 each add is rounded once in its own format.
 
+**FP8 collectives.** The ALU never sees an FP8 element. An FP8 collective
+is widened to FP32 as it enters the engine and narrowed only on its way to a
+narrowed destination, by the conversion units of *Unit interfaces*, section
+"FP8 conversion units", so its combines are to reach the ALU as ordinary
+``DT_FP32`` lines with the collective's flush flag. Until those units are
+wired, FP8 commands end with ``UNSUPPORTED`` and never get this far. An FP8
+code in ``cmb_alu_ctl`` is a combination that no build supports and gives a
+zero result.
+
 Integers as implemented
 -----------------------
 

@@ -201,6 +201,136 @@ packet, sends its payload beats on consecutive cycles while
 from scratch have no such assertion, because scratch port B may be slower
 than the stream.
 
+FP8 conversion units
+--------------------
+
+``erm_fp8_widen`` and ``erm_fp8_narrow`` carry out the conversions of
+*Interface specification*, section "FP8 sources". They are to sit behind the
+DMA engine, widening on the read path (loads and host-sourced payloads) and
+narrowing on the write-back path, but they are not wired in yet and not in
+the build file lists. Their unit tests (``dv/unit/fp8``) run them alone.
+Both use the handshake above on each side, carry a tag of any type (the
+``tag_t`` parameter) unchanged, and move one FP32 line per cycle while both
+sides stream. There is no flush input, because a widened FP8 value is never
+an FP32 subnormal and narrowing ignores the flag. A format input other than
+``DT_FP8_E4M3`` or ``DT_FP8_E5M2`` is an error that the checkers catch.
+
+.. list-table:: ``erm_fp8_widen``
+   :header-rows: 1
+   :widths: 30 8 18 44
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``rd_widen_valid``, ``rd_widen_ready``
+     - in, out
+     - ``logic``
+     - handshake of a source line
+   * - ``rd_widen_line``
+     - in
+     - ``line_t``
+     - 128 FP8 elements, element i in byte i
+   * - ``rd_widen_dtype``
+     - in
+     - ``dtype_e``
+     - format of every element of the line
+   * - ``rd_widen_last_quarter``
+     - in
+     - 2 bits
+     - last FP32 line to produce (0 to 3)
+   * - ``rd_widen_tag``
+     - in
+     - ``tag_t``
+     - given back with every FP32 line of the source line
+   * - ``widen_rd_valid``, ``widen_rd_ready``
+     - out, in
+     - ``logic``
+     - handshake of an FP32 line
+   * - ``widen_rd_line``
+     - out
+     - ``line_t``
+     - 32 FP32 elements, from source bytes 32q to 32q + 31
+   * - ``widen_rd_quarter``, ``widen_rd_last``
+     - out
+     - 2 bits, ``logic``
+     - q, and whether q is the last quarter asked for
+   * - ``widen_rd_tag``
+     - out
+     - ``tag_t``
+     - tag of the source line
+
+The source line waits in a holding register while a multiplexer picks its
+quarters in order, and the conversions of a quarter go straight into the
+output register. The first FP32 line is offered two cycles after the source
+line is taken. The next source line is taken in the cycle in which the last
+quarter of the one before goes out, so full lines give an FP32 line every
+cycle. A tail of n source bytes asks for quarters 0 to ⌈n / 32⌉ − 1, and the
+bytes past the vector in its last quarter are converted like any others.
+
+.. list-table:: ``erm_fp8_narrow``
+   :header-rows: 1
+   :widths: 30 8 18 44
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``wr_narrow_valid``, ``wr_narrow_ready``
+     - in, out
+     - ``logic``
+     - handshake of an FP32 line
+   * - ``wr_narrow_line``
+     - in
+     - ``line_t``
+     - 32 FP32 elements
+   * - ``wr_narrow_dtype``
+     - in
+     - ``dtype_e``
+     - target format, the same for every FP32 line of one destination line
+   * - ``wr_narrow_last``
+     - in
+     - ``logic``
+     - this FP32 line closes its destination line before the fourth
+   * - ``wr_narrow_tag``
+     - in
+     - ``tag_t``
+     - tag of the FP32 line
+   * - ``narrow_wr_valid``, ``narrow_wr_ready``
+     - out, in
+     - ``logic``
+     - handshake of a destination line
+   * - ``narrow_wr_line``
+     - out
+     - ``line_t``
+     - FP8 elements of FP32 line k in bytes 32k to 32k + 31, zero past the
+       last FP32 line
+   * - ``narrow_wr_keep``
+     - out
+     - ``keep_t``
+     - bytes that hold elements, 32 for each FP32 line
+   * - ``narrow_wr_tag``
+     - out
+     - ``tag_t``
+     - tag of the FP32 line that closed the destination line
+
+A destination line closes after its fourth FP32 line, or earlier at one
+marked ``wr_narrow_last``. The first stage classifies every element, shifts
+its significand into the FP8 precision (one to four places further in the
+subnormal range) and keeps the guard and sticky bits. The second stage
+rounds to nearest even, lets a carry run into the exponent field, clips
+overflow and writes the quarter into an assembly register. A closed line
+moves to the output register when that is free, so the output is offered
+three cycles after the closing FP32 line is taken and a stream of FP32 lines
+is taken every cycle.
+
+In both units the input ready depends on the output ready in the same
+cycle. Synthesized alone at 2.5 ns on the slow corner, the widening unit has
+6,503 cells with 1,402 registers and the narrowing unit 11,168 cells with
+2,564 registers, and both meet the clock by about 320 ps by synthesis's
+estimate. The worst path of each starts at the output ready port, which the
+constraints give 600 ps, and ends at the enables of the line registers.
+
 Match pipeline, combine path and packets
 ----------------------------------------
 
