@@ -1429,16 +1429,16 @@ keeps only S.1111.111 for NaN. E5M2 follows IEEE 754 in the way it encodes
 infinities and NaNs.
 
 Lengths. ``length`` counts source bytes, which for FP8 is the element count.
-On the wire the vector has 4 × ``length`` bytes, and L in Algorithms, the
-chunk size C, the window and the halving-doubling threshold all count these
-FP32 bytes. Chunk j is therefore source bytes j × C / 4 to min((j + 1) × C,
-L) / 4 − 1. A chunk's source read is a quarter of its wire bytes, and so is
-its destination write when the destination is narrowed. Source and
-destination may start at any byte and a chunk may cross 4 KiB boundaries in
-both, as for every datatype. A 1,000-byte E4M3 vector on a communicator with
-1 KiB chunks is 4,000 wire bytes in four chunks: three of 1,024 bytes
-(256 source bytes each) and a last one of 928 bytes, which holds source
-bytes 768 to 999.
+On the wire the vector has 4 × ``length`` bytes. L in Algorithms and the
+halving-doubling threshold count these FP32 bytes, and so do the chunks of C
+bytes, the scratch pages they take and the buffers of the window. Chunk j is
+therefore source bytes j × C / 4 to min((j + 1) × C, L) / 4 − 1. A chunk's
+source read is a quarter of its wire bytes, and so is its destination write
+when the destination is narrowed. Source and destination may start at any
+byte and a chunk may cross 4 KiB boundaries in both, as for every datatype.
+A 1,000-byte E4M3 vector on a communicator with 1 KiB chunks is 4,000 wire
+bytes in four chunks: three of 1,024 bytes (256 source bytes each) and a last
+one of 928 bytes, which holds source bytes 768 to 999.
 
 Widening is exact:
 

@@ -43,6 +43,11 @@ hang is known. The targets it still misses are listed under Known issues.
 - HPC build: FP64, FP32, INT32, UINT32, INT64, UINT64 with sum, min, max,
   bitwise and logical operations and MINLOC/MAXLOC. AI build: FP32, FP16 and
   BF16 with sum, min and max. Round to nearest even and optional flush to zero.
+- FP8 E4M3 and E5M2 sources with FP32 accumulation and an FP32 or narrowed
+  FP8 destination, for the AI build: specified, in the reference model (checked
+  against ml-dtypes), and with widening and narrowing units whose unit tests
+  cover every FP8 value and every rounding boundary. The RTL still rejects FP8
+  commands (see Known issues).
 - 16 submission rings with weighted round robin, 16 completion queues with
   phase bits and interrupt moderation, source and destination at any byte
   alignment.
@@ -202,6 +207,12 @@ built. The failing tests stay in the suite and are listed in
   entries (the directed tests `axi_err_fetch` and `axi_err_cpl` check them),
   1 MiB vectors are rare in them, and when one engine is reset alone the
   transport model drops its packets in flight instead of delivering them.
+- FP8 sources are a feature not yet built. The conversion units
+  (`erm_fp8_widen`, `erm_fp8_narrow`) are not wired into the DMA engine, so
+  the AI build answers FP8 commands with `UNSUPPORTED`, and the model predicts
+  that until the testbench resets it as an AI build with FP8. The units stay
+  out of the build file lists until then, because `make coverage` would grade
+  them as shipped files with no test of theirs in its list.
 - Planted faults 1 and 13 are caught only at the top level or by an assertion
   simulation, not by their unit's own test, and the retry tests
   `retry_first_step` and `retry_cross_post` pass with the resend holdoff read
