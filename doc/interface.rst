@@ -1511,8 +1511,8 @@ ignores the flag, so FP8 subnormal results are written as they are. MIN and
 MAX of FP8 inputs therefore give one of the inputs back exactly, except that
 a NaN comes out in the form above.
 
-With p = 1 the destination is widen(x) or narrow(widen(x)) of the source,
-which is the source itself except for E5M2 NaNs, which become 0x7E or 0xFE.
+With p = 1 the destination is the widened source, or the source narrowed
+back, which is the source itself except that E5M2 NaNs become 0x7E or 0xFE.
 
 Reads of the destination. Post-fold sends of the halving-doubling blocks
 that a survivor did not keep at halving step 0 are read back from the
