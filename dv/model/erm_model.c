@@ -745,7 +745,7 @@ void erm_allreduce(const struct erm_coll *c, const uint8_t *const *inputs, uint8
 struct plan_builder {
     const struct erm_coll *c;     /* as it runs on the wire */
     const struct erm_coll *coll;  /* as commanded */
-    const uint8_t         *final; /* FP32 result of an FP8 collective */
+    const uint8_t         *final; /* result as it travels on the wire */
     struct tree_ctx        tree;
     struct erm_plan       *plan;
     uint32_t               rank;
