@@ -1,10 +1,9 @@
 // FP8 narrowing unit: packs up to four FP32 lines into one destination line
-// of FP8 elements (E4M3 or E5M2), rounding to nearest even, one FP32 line per
-// cycle. The first stage classifies each element and shifts its significand
-// into the FP8 precision with guard and sticky bits, the second rounds and
-// writes the quarter into an assembly register, and a full or last-marked
-// line moves to the output register. E4M3 saturates finite overflow to 448
-// and turns infinities into NaN, E5M2 overflows to infinity.
+// of FP8 elements (E4M3 or E5M2), one FP32 line per cycle. The first stage
+// classifies each element and shifts its significand into the FP8 precision
+// with guard and sticky bits, and the second rounds to nearest even and
+// writes the quarter into an assembly register. A full or last-marked line
+// then moves to the output register.
 module erm_fp8_narrow
   import erm_pkg::*;
 #(

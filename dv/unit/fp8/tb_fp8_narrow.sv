@@ -1,7 +1,4 @@
-// Narrowing unit test: every FP8 value widened, every midpoint between FP8
-// neighbours and the FP32 values next to it, every FP32 binade, overflow,
-// infinities, NaNs, FP32 subnormals and random values, in full and partial
-// destination lines, against the reference model's narrowing over DPI
+// Narrowing unit test against the reference model over DPI
 module tb_fp8_narrow;
   import erm_pkg::*;
 

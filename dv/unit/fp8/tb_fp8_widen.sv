@@ -1,5 +1,4 @@
-// Widening unit test: every FP8 value of both types in every lane, random
-// lines and partial lines, against the reference model's widening over DPI
+// Widening unit test against the reference model over DPI
 module tb_fp8_widen;
   import erm_pkg::*;
 
