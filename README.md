@@ -80,7 +80,8 @@ synthesis front end for latches, loops and undriven or multiply driven nets.
 `make test` runs every unit test and every top-level test against the C
 reference model (directed tests, the twenty random scenarios `random_N` and
 the performance tests), prints one tally, and then runs the model's own
-self-test and its lane arithmetic against softfloatpy and ml-dtypes.
+self-test and its lane arithmetic and FP8 conversions against softfloatpy
+and ml-dtypes.
 `make coverage` grades line and branch coverage of the RTL in Verilator over
 the unit tests and the top-level runs named in `dv/coverage/tests.txt`, and
 the functional cover points from the logs of `make test`, so it runs after
