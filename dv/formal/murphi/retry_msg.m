@@ -1,19 +1,18 @@
--- Retry protocol at message level: three ranks (fold, one doubling step,
--- post-fold), two collectives on generations 0 and 1, commit in between,
--- pool or retry for every unexpected packet, and one destroy or watchdog
--- abort of either collective in the runs that arm it. Abort packets leave
--- from a queue of notices at any time after the abort, also after the rank
--- has gone on to its next collective. Channels are in order per connection.
+-- Retry protocol at message level, halving-doubling in place on three ranks
 
 const
+  EARLY_ONLY_HOST_PAIRS: true;
+  REFETCH_WITHOUT_PAIR: true;
   NRANKS: 3;
   CAP: 5;
+  RCAP: 2;
 
 type
   rank_t: 0..NRANKS-1;
   gen_t: 0..1;
   set_t: 0..7;
-  step_t: enum { FOLD, DBL, POST };
+  line_t: 0..1;
+  step_t: enum { FOLD, HALF, GATHER, POST };
   kind_t: enum { DATA, RETRY, ABORT };
   phase_t: enum { IDLE, RUN, DONE, ABORTED };
 
@@ -29,14 +28,25 @@ type
     q: array [0..CAP-1] of msg_t;
   end;
 
+  retry_t: record
+    gen: gen_t;
+    step: step_t;
+  end;
+
+  rchan_t: record
+    len: 0..RCAP;
+    q: array [0..RCAP-1] of retry_t;
+  end;
+
   pool_t: record
     valid: boolean;
-    src: rank_t;
     m: msg_t;
   end;
 
 var
+  fold_gen: gen_t;
   ch: array [rank_t] of array [rank_t] of chan_t;
+  rc: array [rank_t] of array [rank_t] of rchan_t;
   coll: array [rank_t] of gen_t;
   phase: array [rank_t] of phase_t;
   val: array [rank_t] of set_t;
@@ -45,17 +55,30 @@ var
   held: array [rank_t] of array [step_t] of boolean;
   sent: array [rank_t] of array [step_t] of set_t;
   owed: array [rank_t] of array [step_t] of boolean;
+  written: array [rank_t] of array [line_t] of boolean;
   pool: array [rank_t] of pool_t;
-  early: array [rank_t] of array [gen_t] of boolean;
+  abort_rec: array [rank_t] of array [gen_t] of boolean;
+  aborted_in: array [rank_t] of array [gen_t] of boolean;
   owe: array [rank_t] of array [rank_t] of boolean;
   owe_gen: array [rank_t] of gen_t;
   armed: boolean;
   aborted_any: boolean;
 
--- bit of a rank in a contribution set
+-- schedules
+
+function folds(g: gen_t): boolean;
+begin
+  return g = fold_gen;
+end;
+
 function bit(r: rank_t): set_t;
 begin
   if r = 0 then return 1; elsif r = 1 then return 2; else return 4; endif;
+end;
+
+function full(g: gen_t): set_t;
+begin
+  if folds(g) then return 7; else return 5; endif;
 end;
 
 function overlap(a: set_t; b: set_t): boolean;
@@ -71,12 +94,56 @@ end;
 
 function partner(r: rank_t; s: step_t): rank_t;
 begin
-  if s = DBL then
-    if r = 0 then return 2; else return 0; endif;
-  else
+  if s = FOLD | s = POST then
     if r = 0 then return 1; else return 0; endif;
+  else
+    if r = 0 then return 2; else return 0; endif;
   endif;
 end;
+
+-- block kept at halving step 0
+function kept(r: rank_t): line_t;
+begin
+  if r = 0 then return 0; else return 1; endif;
+end;
+
+-- step-0 send before the pair's post
+function early(g: gen_t; r: rank_t): boolean;
+begin
+  if folds(g) then
+    return !EARLY_ONLY_HOST_PAIRS & r = 2;
+  else
+    return r != 1;
+  endif;
+end;
+
+function host_sourced(g: gen_t; r: rank_t; s: step_t): boolean;
+begin
+  if folds(g) then
+    return (r = 1 & s = FOLD) | (r = 2 & s = HALF);
+  else
+    return s = HALF;
+  endif;
+end;
+
+-- A retry refusing these sends travels on a connection of its own, because
+-- their answer must not depend on connection order. Every other retry shares
+-- the connection of the refusing rank's data, which the stamp rule needs.
+function own_connection(g: gen_t; r: rank_t; s: step_t): boolean;
+begin
+  return (folds(g) & r = 1 & s = FOLD) | (s = HALF & early(g, r));
+end;
+
+function partner_of(g: gen_t; r: rank_t; t: rank_t): boolean;
+begin
+  if folds(g) then
+    return (r = 0 & t != 0) | (r != 0 & t = 0);
+  else
+    return (r = 0 & t = 2) | (r = 2 & t = 0);
+  endif;
+end;
+
+-- channels
 
 procedure send(src: rank_t; dst: rank_t; k: kind_t; g: gen_t; s: step_t; v: set_t);
 begin
@@ -100,6 +167,32 @@ begin
   undefine ch[src][dst].q[ch[src][dst].len];
 end;
 
+procedure send_retry(src: rank_t; dst: rank_t; g: gen_t; s: step_t);
+begin
+  if own_connection(g, dst, s) then
+    assert rc[src][dst].len < RCAP "retry channel overflow";
+    rc[src][dst].q[rc[src][dst].len].gen := g;
+    rc[src][dst].q[rc[src][dst].len].step := s;
+    rc[src][dst].len := rc[src][dst].len + 1;
+  else
+    send(src, dst, RETRY, g, s, 0);
+  endif;
+end;
+
+procedure pop_retry(src: rank_t; dst: rank_t);
+var i: 0..RCAP-1;
+begin
+  for i := 0 to RCAP-2 do
+    if i + 1 < rc[src][dst].len then
+      rc[src][dst].q[i] := rc[src][dst].q[i+1];
+    endif;
+  endfor;
+  rc[src][dst].len := rc[src][dst].len - 1;
+  undefine rc[src][dst].q[rc[src][dst].len];
+end;
+
+-- pairs
+
 procedure clear_pair_state(r: rank_t);
 var s: step_t;
 begin
@@ -110,90 +203,142 @@ begin
     owed[r][s] := false;
     undefine sent[r][s];
   endfor;
+  for l: line_t do
+    written[r][l] := false;
+  endfor;
 end;
 
--- receive of a data packet for a posted pair: combine, never twice
-procedure combine(r: rank_t; s: step_t; v: set_t);
+procedure free_pool(r: rank_t);
 begin
-  if s = POST then
-    val[r] := v;
-  else
+  pool[r].valid := false;
+  undefine pool[r].m;
+end;
+
+-- a destination write, which in place overwrites the source line
+procedure write_line(r: rank_t; l: line_t; v: set_t);
+begin
+  assert v = full(coll[r]) "result misses a contribution";
+  written[r][l] := true;
+end;
+
+-- receive for a posted pair
+procedure deliver(r: rank_t; s: step_t; v: set_t);
+begin
+  switch s
+  case FOLD, HALF:
     assert !overlap(val[r], v) "contribution combined twice";
     val[r] := val[r] + v;
-  endif;
+  case GATHER:
+    write_line(r, 1 - kept(r), v);
+  case POST:
+    write_line(r, 0, v);
+    write_line(r, 1, v);
+  endswitch;
   rcvd[r][s] := true;
 end;
 
--- post of a receive: a matching pool entry is replayed at once
+-- post, with replay from the pool
 procedure post_recv(r: rank_t; s: step_t);
 begin
   posted[r][s] := true;
   if pool[r].valid & pool[r].m.gen = coll[r] & pool[r].m.step = s then
-    combine(r, s, pool[r].m.val);
-    pool[r].valid := false;
-    undefine pool[r].src;
-    undefine pool[r].m;
+    deliver(r, s, pool[r].m.val);
+    free_pool(r);
   endif;
 end;
 
-procedure post_send(r: rank_t; s: step_t; host_source: boolean);
+-- send released with its pair
+procedure post_send(r: rank_t; s: step_t);
 begin
   sent[r][s] := val[r];
   held[r][s] := true;
   send(r, partner(r, s), DATA, coll[r], s, val[r]);
 end;
 
+procedure early_send(r: rank_t);
+begin
+  sent[r][HALF] := val[r];
+  send(r, partner(r, HALF), DATA, coll[r], HALF, val[r]);
+end;
+
 procedure abort_rank(r: rank_t);
 begin
   phase[r] := ABORTED;
   aborted_any := true;
+  aborted_in[r][coll[r]] := true;
   clear_pair_state(r);
   undefine val[r];
   if pool[r].valid & pool[r].m.gen = coll[r] then
-    pool[r].valid := false;
-    undefine pool[r].src;
-    undefine pool[r].m;
+    free_pool(r);
   endif;
   owe_gen[r] := coll[r];
-  if r = 0 then
-    owe[0][1] := true;
-    owe[0][2] := true;
+  for t: rank_t do
+    if partner_of(coll[r], r, t) then
+      owe[r][t] := true;
+    endif;
+  endfor;
+end;
+
+-- retry at the sending rank
+procedure take_retry(q: rank_t; r: rank_t; g: gen_t; s: step_t);
+begin
+  if phase[r] = RUN & g = coll[r] then
+    if s = HALF & early(g, r) then
+      cover "retry for an early send before its pair is posted" !posted[r][HALF];
+      cover "retry for an early send after its pair is done" posted[r][HALF] & !held[r][HALF];
+      -- without the refetch rule a retry that finds no open pair is dropped
+      if REFETCH_WITHOUT_PAIR | held[r][HALF] then
+        assert !owed[r][s] "second retry before the resend";
+        owed[r][s] := true;
+      endif;
+    else
+      cover "retry for the fold survivor's step-0 send" r = 0 & s = HALF & folds(g);
+      assert held[r][s] "retry finds its source released";
+      assert !owed[r][s] "second retry before the resend";
+      owed[r][s] := true;
+    endif;
   else
-    owe[r][0] := true;
+    assert !((coll[r] > g | phase[r] = DONE) & !aborted_in[r][g] &
+             (coll[q] < g | (coll[q] = g & (phase[q] = IDLE |
+               (phase[q] = RUN & !rcvd[q][s])))))
+      "retry for a completed context that needed an answer";
+    assert aborted_any | g > coll[r] "retry for an ended collective";
   endif;
 end;
 
-ruleset a: boolean do
+ruleset a: boolean; f: gen_t do
   startstate
   begin
+    fold_gen := f;
     for r: rank_t do
       for t: rank_t do
         ch[r][t].len := 0;
         for i: 0..CAP-1 do
           undefine ch[r][t].q[i];
         endfor;
+        rc[r][t].len := 0;
+        for i: 0..RCAP-1 do
+          undefine rc[r][t].q[i];
+        endfor;
+        owe[r][t] := false;
       endfor;
       coll[r] := 0;
       phase[r] := IDLE;
       undefine val[r];
       clear_pair_state(r);
-      pool[r].valid := false;
-      undefine pool[r].src;
-      undefine pool[r].m;
+      free_pool(r);
       for g: gen_t do
-        early[r][g] := false;
+        abort_rec[r][g] := false;
+        aborted_in[r][g] := false;
       endfor;
-      for t: rank_t do
-        owe[r][t] := false;
-      endfor;
-      owe_gen[r] := 0;
+      undefine owe_gen[r];
     endfor;
     armed := a;
     aborted_any := false;
   end;
 endruleset;
 
--- admission and the first post of each rank's schedule
+-- admission and the first posts
 ruleset r: rank_t do
   rule "admit"
     phase[r] = IDLE
@@ -201,67 +346,97 @@ ruleset r: rank_t do
   begin
     phase[r] := RUN;
     val[r] := bit(r);
-    if early[r][coll[r]] then
-      early[r][coll[r]] := false;
+    if abort_rec[r][coll[r]] then
+      abort_rec[r][coll[r]] := false;
       abort_rank(r);
+    elsif !folds(coll[r]) & r = 1 then
+      phase[r] := DONE;
+      undefine val[r];
+    elsif early(coll[r], r) then
+      early_send(r);
     elsif r = 0 then
       post_recv(0, FOLD);
     elsif r = 1 then
-      post_send(1, FOLD, true);
+      post_send(1, FOLD);
       post_recv(1, POST);
     else
-      post_send(2, DBL, false);
-      post_recv(2, DBL);
+      post_send(2, HALF);
+      post_recv(2, HALF);
     endif;
   end;
 endruleset;
 
--- rank 0 moves on when the fold has been combined
-rule "rank 0 doubling post"
-  phase[0] = RUN & rcvd[0][FOLD] & !posted[0][DBL]
+-- load of the kept half done
+ruleset r: rank_t do
+  rule "post step-0 receive after the load"
+    phase[r] = RUN & early(coll[r], r) & !posted[r][HALF]
+  ==>
+  begin
+    held[r][HALF] := true;
+    post_recv(r, HALF);
+  end;
+endruleset;
+
+-- survivor's step 0 from the fold buffer
+rule "survivor step-0 post"
+  phase[0] = RUN & folds(coll[0]) & rcvd[0][FOLD] & !posted[0][HALF]
 ==>
 begin
-  post_send(0, DBL, false);
-  post_recv(0, DBL);
+  post_send(0, HALF);
+  post_recv(0, HALF);
 end;
 
--- a pair is done when its receive is in and no resend is owed
+-- pair done
 ruleset r: rank_t; s: step_t do
   rule "release source"
     phase[r] = RUN & held[r][s] & !owed[r][s] &
-    (rcvd[r][s] | (r = 0 & s = POST) | (r = 1 & s = FOLD & rcvd[1][POST]))
+    (rcvd[r][s] | (r = 1 & s = FOLD & rcvd[1][POST]))
   ==>
   begin
     held[r][s] := false;
   end;
 endruleset;
 
-rule "rank 0 post-fold send"
-  phase[0] = RUN & rcvd[0][DBL] & !held[0][DBL] & !posted[0][POST]
+-- own block written back, last allgather step posted
+ruleset r: rank_t do
+  rule "allgather post"
+    phase[r] = RUN & r != 1 & rcvd[r][HALF] & !held[r][HALF] &
+    !posted[r][GATHER]
+  ==>
+  begin
+    write_line(r, kept(r), val[r]);
+    post_send(r, GATHER);
+    post_recv(r, GATHER);
+  end;
+endruleset;
+
+-- post-fold send, released once it has left
+rule "post-fold send"
+  phase[0] = RUN & folds(coll[0]) & rcvd[0][GATHER] & !held[0][GATHER] &
+  !posted[0][POST]
 ==>
 begin
   posted[0][POST] := true;
-  post_send(0, POST, false);
+  send(0, 1, DATA, coll[0], POST, val[0]);
 end;
 
 ruleset r: rank_t do
   rule "complete"
     phase[r] = RUN &
-    ((r = 0 & posted[0][POST] & !held[0][POST]) |
+    ((r = 0 & folds(coll[0]) & posted[0][POST]) |
      (r = 1 & rcvd[1][POST] & !held[1][FOLD]) |
-     (r = 2 & rcvd[2][DBL] & !held[2][DBL]))
+     (r != 1 & !(r = 0 & folds(coll[0])) & rcvd[r][GATHER] &
+      !held[r][GATHER] & !owed[r][HALF]))
   ==>
   begin
-    assert val[r] = 7 "result misses a contribution";
+    assert written[r][0] & written[r][1] "destination not written";
     phase[r] := DONE;
     clear_pair_state(r);
     undefine val[r];
   end;
 endruleset;
 
--- commit between the two collectives: early records of other generations
--- and pool entries of older ones go. The rank's own collective of the older
--- generation has ended, so no live context will claim such an entry.
+-- commit: no live context will claim a pool entry of the older generation
 ruleset r: rank_t do
   rule "commit"
     coll[r] = 0 & (phase[r] = DONE | phase[r] = ABORTED)
@@ -269,16 +444,14 @@ ruleset r: rank_t do
   begin
     coll[r] := 1;
     phase[r] := IDLE;
-    early[r][0] := false;
+    abort_rec[r][0] := false;
     if pool[r].valid & pool[r].m.gen = 0 then
-      pool[r].valid := false;
-      undefine pool[r].src;
-      undefine pool[r].m;
+      free_pool(r);
     endif;
   end;
 endruleset;
 
--- destroy or watchdog on either collective, once, in armed runs
+-- destroy or watchdog, once in armed runs
 ruleset r: rank_t do
   rule "destroy"
     armed & !aborted_any & phase[r] = RUN
@@ -288,7 +461,7 @@ ruleset r: rank_t do
   end;
 endruleset;
 
--- an abort packet owed to a partner leaves when the link takes it
+-- owed abort packets
 ruleset r: rank_t; t: rank_t do
   rule "abort packet sent"
     owe[r][t] & ch[r][t].len < CAP
@@ -296,15 +469,26 @@ ruleset r: rank_t; t: rank_t do
   begin
     owe[r][t] := false;
     send(r, t, ABORT, owe_gen[r], FOLD, 0);
+    if forall u: rank_t do !owe[r][u] endforall then
+      undefine owe_gen[r];
+    endif;
   end;
 endruleset;
 
--- resend owed after a retry
+-- resend, a refetch for host-sourced sends
 ruleset r: rank_t; s: step_t do
   rule "resend"
     phase[r] = RUN & owed[r][s]
   ==>
   begin
+    if host_sourced(coll[r], r, s) then
+      cover "refetch after the own block's write-back" s = HALF & written[r][kept(r)];
+      if s = FOLD then
+        assert !written[r][0] & !written[r][1] "refetch reads an overwritten source line";
+      else
+        assert !written[r][1 - kept(r)] "refetch reads an overwritten source line";
+      endif;
+    endif;
     owed[r][s] := false;
     send(r, partner(r, s), DATA, coll[r], s, sent[r][s]);
   end;
@@ -319,7 +503,7 @@ ruleset src: rank_t; dst: rank_t do
     posted[dst][m.step] & !rcvd[dst][m.step]
   ==>
   begin
-    combine(dst, m.step, m.val);
+    deliver(dst, m.step, m.val);
     pop(src, dst);
   end;
 
@@ -330,7 +514,6 @@ ruleset src: rank_t; dst: rank_t do
   ==>
   begin
     pool[dst].valid := true;
-    pool[dst].src := src;
     pool[dst].m := m;
     pop(src, dst);
   end;
@@ -341,7 +524,9 @@ ruleset src: rank_t; dst: rank_t do
       (phase[dst] = RUN & !posted[dst][m.step]))))
   ==>
   begin
-    send(dst, src, RETRY, m.gen, m.step, 0);
+    cover "early send refused by a rank still on the older collective"
+      m.gen > coll[dst] & m.step = HALF;
+    send_retry(dst, src, m.gen, m.step);
     pop(src, dst);
   end;
 
@@ -368,12 +553,7 @@ ruleset src: rank_t; dst: rank_t do
     c.len > 0 & m.kind = RETRY
   ==>
   begin
-    if phase[dst] = RUN & m.gen = coll[dst] then
-      assert held[dst][m.step] "retry finds its source released";
-      owed[dst][m.step] := true;
-    else
-      assert aborted_any | m.gen > coll[dst] "retry for an ended collective";
-    endif;
+    take_retry(src, dst, m.gen, m.step);
     pop(src, dst);
   end;
 
@@ -384,19 +564,28 @@ ruleset src: rank_t; dst: rank_t do
     if m.gen = coll[dst] & phase[dst] = RUN then
       abort_rank(dst);
     elsif m.gen > coll[dst] | (m.gen = coll[dst] & phase[dst] = IDLE) then
-      early[dst][m.gen] := true;
+      abort_rec[dst][m.gen] := true;
     endif;
     pop(src, dst);
   end;
 
   endalias;
+
+  rule "retry on its own connection"
+    rc[src][dst].len > 0
+  ==>
+  begin
+    take_retry(src, dst, rc[src][dst].q[0].gen, rc[src][dst].q[0].step);
+    pop_retry(src, dst);
+  end;
 endruleset;
 
--- every rank has ended the second collective, no abort packet is owed and
--- the links are empty
+-- end of the run
 rule "quiet"
   forall r: rank_t do coll[r] = 1 & (phase[r] = DONE | phase[r] = ABORTED) endforall &
-  forall r: rank_t do forall t: rank_t do ch[r][t].len = 0 & !owe[r][t] endforall endforall
+  forall r: rank_t do forall t: rank_t do
+    ch[r][t].len = 0 & rc[r][t].len = 0 & !owe[r][t]
+  endforall endforall
 ==>
 begin
   for r: rank_t do
@@ -404,10 +593,14 @@ begin
   endfor;
 end;
 
+cover "partner's step-0 chunk waits in the fold survivor's pool"
+  pool[0].valid & folds(pool[0].m.gen) & pool[0].m.step = HALF;
+
 invariant "no pool entry of an older generation"
   forall r: rank_t do pool[r].valid -> pool[r].m.gen >= coll[r] endforall;
 
--- from every state the run can still end with every link empty
 liveness "the run can end"
   forall r: rank_t do coll[r] = 1 & (phase[r] = DONE | phase[r] = ABORTED) endforall &
-  forall r: rank_t do forall t: rank_t do ch[r][t].len = 0 & !owe[r][t] endforall endforall;
+  forall r: rank_t do forall t: rank_t do
+    ch[r][t].len = 0 & rc[r][t].len = 0 & !owe[r][t]
+  endforall endforall;
