@@ -4,21 +4,52 @@ Protocol models
 The retry protocol and the match pipeline that enforces it were checked with
 two Murphi models before their RTL was written. ``make model`` runs both with
 Rumur (outside CI) and fails unless each reports no error. The match pipeline
-model finishes in well under a second and the message model in under half a
-minute.
+model finishes in well under a second and the message model in about a
+minute. Counterexamples are searched on one thread, so each prints the same
+shortest trace on every run.
 
 Message model
 -------------
 
 ``dv/formal/murphi/retry_msg.m`` plays three ranks through two collectives,
-on generations 0 and 1, with a commit in between on every rank. Three ranks
-are the smallest case with every kind of send: rank 1 folds into rank 0 from
-host memory, ranks 0 and 2 run one doubling step from scratch, and rank 0
-returns the result by post-fold. Each connection is an in-order channel of up
-to five packets. An unexpected data packet is either pooled (one pool entry
-per rank) or refused with a retry, chosen freely, which covers every quota
-state. In half of the runs one rank aborts either of its collectives at any
-point, standing in for a destroy or a watchdog expiry.
+on generations 0 and 1, with a commit in between on every rank. Both
+collectives run halving-doubling in place over one segment of two blocks
+(p' = 2), so the destination write of a block overwrites the source line of
+that block. The model includes the early halving step-0 sends, which were
+added to it before their RTL.
+
+Three ranks cannot hold a fold survivor and a step-0 pair without one in the
+same collective, so the two collectives have different schedules:
+
+=========== ==================================================================
+Schedule    Pairs
+=========== ==================================================================
+Fold        Rank 1 folds its segment into rank 0 from host memory and
+            receives the result by post-fold. Rank 0, the fold survivor,
+            exchanges halving step 0 and then the last allgather step with
+            rank 2. On this pair step 0 keeps the order of the other steps,
+            so each side releases its send with its pair.
+Early       Ranks 0 and 2 send step 0 from host memory at admission, post the
+            step-0 receive once their load is done and then exchange the
+            last allgather step. Rank 1 has no pair and completes at
+            admission.
+=========== ==================================================================
+
+Which schedule runs first is chosen at the start, so an early send meets a
+partner that has not admitted its collective yet or that is still running the
+fold collective. The fold send and the post-fold receive each carry the whole
+segment, so there is one fold pair per collective instead of one per block.
+
+Each ordered pair of ranks has an in-order channel of up to five packets for
+data and abort packets. A retry that refuses an early send or a fold send
+travels on a channel of its own, which stands for a partner whose handle
+names another connection than ours. So nothing in the argument for those
+sends can rest on connection order. Every other retry shares the channel of
+the refusing rank's data, because the stamp rule needs that order (see
+*Interface specification*, Orderings). An unexpected data packet is either
+pooled (one pool entry per rank) or refused with a retry, chosen freely,
+which covers every quota state. In half of the runs one rank aborts either of
+its collectives at any point, standing in for a destroy or a watchdog expiry.
 
 An aborted rank owes one abort packet to each partner, and each owed packet
 leaves on its own at any later time, also after the rank has completed,
@@ -29,13 +60,59 @@ the same connection. Early-abort records are kept per generation, and the
 commit clears those of other generations and frees pool entries of older
 ones, as the engine does.
 
-A packet that its receiver's state does not expect stops the run with an error.
-The model checks that no contribution is combined twice, that every completed
-rank holds all three contributions, that a retry never finds its source
-released, that no data of an ended collective arrives in a run without an
-abort, that no pool entry is left behind, and that from every state the run
-can still end with every channel empty and no abort packet owed. It explores
-69,505 states.
+A packet that its receiver's state does not expect stops the run with an
+error. The model checks the following:
+
+* No contribution is combined twice, every destination line holds all
+  contributions when it is written, and a rank completes only with both
+  lines written.
+* A retry for a send that its pair holds never finds the pair closed and the
+  source released.
+* A refetch from host memory never reads a source line that the destination
+  write has already overwritten.
+* No retry reaches a rank whose context has completed while the refusing rank
+  still waits for the data, and in a run without an abort no data or retry
+  arrives for a collective that has ended.
+* No pool entry is left behind.
+* From every state the run can still end with every channel empty and no
+  abort packet owed, and no state is left with no rule to fire.
+
+Six cover points make sure that the cases of the early sends are reached: a
+retry for an early send before its pair is posted and after its pair is done,
+a refetch after the own block has been written back, an early send refused
+by a rank still on the older collective, the partner's step-0 chunk waiting
+in the survivor's pool, and a retry for the survivor's step-0 send. Rumur
+reports a cover point that is never hit as an error. The model explores
+403,322 states.
+
+Two rules of the early sends each prove necessary. ``make model`` switches
+each one off in a copy and expects a counterexample. Without the first, rank 2
+also sends step 0 early in the fold collective. The survivor's own step-0
+send cannot leave before its fold is in, so it keeps its place. Without the
+second, a retry for an early send is answered only while its pair is open,
+as for every other send.
+
+=========================== ============================================== =========================================
+Rule                        Counterexample when it is switched off         Directed top-level test
+=========================== ============================================== =========================================
+Early sends only where      Rank 2 sent step 0 early to the survivor.      ``hd_early_fold_survivor`` (p = 5
+neither side is a fold      After its fold the survivor posted its pair,   halving-doubling, pool full, skewed
+survivor                    sent its chunk, combined rank 2's chunk and    starts)
+(``EARLY_ONLY_HOST_PAIRS``) closed the pair. Rank 2, whose load was not
+                            done, refused the survivor's chunk, and the
+                            retry found the survivor's source released.
+                            The engine drops it and rank 2 waits for
+                            ever. With a drop in place of the check, the
+                            model ends in a deadlock.
+Refetch without an open     The early collective ran first. Ranks 0 and 2  ``hd_early_in_place`` (in-place
+pair                        refused each other's early chunk before their  bandwidth-sized run with forced retries)
+(``REFETCH_WITHOUT_PAIR``)  loads were done (rank 0's pool entry held
+                            rank 1's fold chunk of the next collective).
+                            Each retry arrived before the step-0 receive
+                            was posted, found no open pair and was
+                            dropped, and both ranks waited for ever
+                            (deadlock).
+=========================== ============================================== =========================================
 
 Match pipeline model
 --------------------
@@ -86,11 +163,43 @@ rules:
 * The retry stamp is needed whenever a decided retry takes longer to reach the
   control queue than a released send takes to reach the packet builder.
 
+The early halving step-0 sends added these:
+
+* A retry for an early send is answered by one refetch from host memory
+  whenever its context is live and not aborting, with no open pair needed.
+  The partner refuses copies of the chunk only until it accepts one, and we
+  send each copy only after the retry for the one before, so every retry
+  reaches us before we send the copy that is accepted. The partner's
+  allgather data for the chunk depends on that copy, and our last write of
+  the chunk's lines and our completion come after that data. So a refetch
+  never reads a line that the in-place write has overwritten, and no retry
+  comes after the completion, whatever connections the retries and the data
+  use.
+* Step 0 sends early only where neither rank of the pair is a fold survivor.
+  A survivor's pair closes when the partner's chunk arrives, and an early
+  partner can refuse the survivor's chunk after its own chunk has left, so
+  the retry comes too late.
+* The last allgather step may be posted while a refetch is still owed, and
+  the completion waits for it like any other send.
+* The stamp rule still needs the retry and the refusing rank's data of a pair
+  on one connection, wherever the send is released with the post. In a trial
+  with every retry on a channel of its own, the survivor refused rank 2's
+  step-0 chunk before posting its own pair, the survivor's chunk then reached
+  rank 2 ahead of the retry, and rank 2 closed the pair before the retry came. Fold sends and early sends
+  do not depend on it.
+
 What the models leave out
 -------------------------
 
-The models have one context per rank and one pair per step, so chunk windows,
-several contexts and slot reuse are covered only by simulation. The pool holds
-one entry and quotas are abstracted into a free choice. Holdoff timers,
-transport latency and drain timers are abstracted into arbitrary delays.
-Halving-doubling and communicators larger than three ranks are not modelled.
+The models have one context per rank and one segment of two blocks per
+collective, so chunk windows, several segments and contexts, and slot reuse
+are covered only by simulation. With p' = 2 the rank that receives our
+step-0 chunk also sends the last allgather step, and with p' ≥ 4 the same
+order runs through more ranks, which only the directed tests cover. The fold
+send and the post-fold carry the whole segment. Recursive doubling is no
+longer run on its own, since its fold, its one doubling step with the survivor
+and its post-fold are the fold schedule without the allgather step. The pool
+holds one entry and quotas are abstracted into a free choice. Holdoff timers,
+host read latency, transport latency and drain timers are abstracted into
+arbitrary delays. Data of both collectives between two ranks share one
+in-order channel. Communicators larger than three ranks are not modelled.
