@@ -2175,6 +2175,11 @@ The engine relies on the transport for the following:
   interleave freely.
 * A connection is named by the same handle in both directions, because
   retries and aborts go back on the handle a packet arrived on.
+* The handle that a communicator entry gives for a partner names the same
+  connection on which that partner's packets arrive. The stamp rule needs it,
+  because a retry goes back on the arrival connection while our own data for
+  the same pair leaves on the entry's handle, and the two must stay in order.
+  Early step-0 sends and fold sends do not rely on this.
 * Acceptance on TX never waits on this engine's RX. RX can stall while the
   control queue is full, and that queue drains only through TX, so two
   engines could otherwise hold each other.
