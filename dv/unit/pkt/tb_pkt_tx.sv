@@ -1,5 +1,6 @@
 // Packet builder test: header fields, tkeep, scratch and host payload, control priority, stamps,
-// line rate, failed host payloads, local sends passing a host send that waits for its data
+// line rate, failed host payloads, local sends passing a host send that waits for its data,
+// scratch packets behind a slow read port
 module tb_pkt_tx;
   import erm_pkg::*;
 
@@ -73,7 +74,6 @@ module tb_pkt_tx;
   int unsigned retries_decided = 0;
   int unsigned tready_percent = 100;
   int unsigned scr_ready_percent = 100;
-  int unsigned scr_extra_latency = 0;
   int unsigned send_valid_percent = 100;
   int unsigned ctl_valid_percent = 100;
   int unsigned uxp_ctl_hold = 0;
@@ -210,7 +210,7 @@ module tb_pkt_tx;
     dma_tx_rd_ready  <= ($urandom_range(0, 3) != 0);
   end
 
-  // scratch model: in order, at least two cycles
+  // scratch model: in order, exactly two cycles as the scratch unit answers
   always @(posedge clk) begin
     scr_tx_rd_data_valid <= 1'b0;
     if (reads.size() != 0 && reads[0].due <= cycle) begin
@@ -221,8 +221,7 @@ module tb_pkt_tx;
     if (rst_n && tx_scr_rd_valid && scr_tx_rd_ready) begin
       read_t read;
       read.addr = tx_scr_rd_addr;
-      read.due  = cycle + 1 + $urandom_range(0, scr_extra_latency);
-      if (reads.size() != 0 && reads[$].due > read.due) read.due = reads[$].due;
+      read.due  = cycle + 1;
       reads.push_back(read);
       if (expect_reads.size() == 0 || tx_scr_rd_addr !== expect_reads[0]) begin
         $error("tx: scratch read %p out of order, expected %p (%0d left)", tx_scr_rd_addr,
@@ -565,7 +564,6 @@ module tb_pkt_tx;
     check_priority = 1'b0;
     tready_percent = 70;
     scr_ready_percent = 60;
-    scr_extra_latency = 4;
     send_valid_percent = 50;
     ctl_valid_percent = 50;
     for (int i = 0; i < 600; i++) begin
@@ -596,8 +594,16 @@ module tb_pkt_tx;
       $error("tx: %0d of 7 local sends passed the waiting host send", local_passes);
       errors++;
     end
-    host_latency_min = 3;
-    host_latency_max = 30;
+    host_latency_min   = 3;
+    host_latency_max   = 30;
+
+    // scratch sends one at a time behind a port B that refuses most reads
+    scr_ready_percent  = 25;
+    send_valid_percent = 100;
+    for (int i = 0; i < 24; i++) begin
+      add_send(SRC_SCRATCH, $urandom_range(1, 16384));
+      wait_empty(100000);
+    end
 
     $display(
         "tb_pkt_tx: %0d data packets, %0d control packets, %0d sends skipped, %0d errors in %0d cycles",
