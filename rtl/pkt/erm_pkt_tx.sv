@@ -1,6 +1,6 @@
 // Packet builder. Released sends wait in a host queue and a local queue, and a
 // fetcher walks each ahead of the builder, one reading scratch lines into a
-// small payload queue and one asking the DMA engine for host payloads. At every
+// payload queue and one asking the DMA engine for host payloads. At every
 // packet boundary a queued control packet goes first, otherwise the older of the
 // two queue heads starts if it is ready, and the younger one if only it is. A
 // send is ready once its payload is at hand and the retries it was stamped with
@@ -56,9 +56,9 @@ module erm_pkt_tx
 
   localparam int unsigned SEND_DEPTH = 8;
   localparam int unsigned CTL_DEPTH = 4;
-  localparam int unsigned PAYLOAD_DEPTH = 4;
+  // the payload queue holds the largest payload (16 KiB)
+  localparam int unsigned PAYLOAD_DEPTH = (1 << (CHUNK_BYTES_W - 1)) / LINE_BYTES;
   localparam int unsigned PAYLOAD_CNT_W = $clog2(PAYLOAD_DEPTH + 1);
-  localparam int unsigned START_BEATS = 2;
   localparam int unsigned BEATS_W = CHUNK_LINES_W + 1;
   localparam int unsigned STAMP_W = 16;
   localparam int unsigned SKIP_DEPTH = 4;
@@ -105,6 +105,8 @@ module erm_pkt_tx
   logic payload_pop;
   logic payload_push_ready;
   logic [PAYLOAD_CNT_W-1:0] payload_fill;
+  logic payload_tag;
+  logic [PAYLOAD_CNT_W-1:0] payload_fetched;
 
   // builder
   logic [STAMP_W-1:0] retries_sent_q;
@@ -215,8 +217,7 @@ module erm_pkt_tx
   assign scratch_reads = scratch_valid && (scratch_send.src == SRC_SCRATCH) &&
       (scratch_send.bytes != '0);
   assign tx_scr_rd_valid = scratch_reads &&
-      (PAYLOAD_CNT_W'(payload_fill + reads_in_flight_q) < PAYLOAD_CNT_W'(PAYLOAD_DEPTH) ||
-       payload_pop);
+      ((payload_fetched < PAYLOAD_CNT_W'(PAYLOAD_DEPTH)) || payload_pop);
   assign tx_scr_rd_addr.ctx = scratch_send.ctx;
   assign tx_scr_rd_addr.vline = scratch_send.src_vline + vline_t'(fetch_beat_q);
   assign read_fire = tx_scr_rd_valid && scr_tx_rd_ready;
@@ -237,17 +238,21 @@ module erm_pkt_tx
     end
   end
 
-  erm_fifo #(
+  // payload lines, in a two-port RAM with the oldest two staged in flops
+  erm_dma_hold_queue #(
+      .tag_t (logic),
       .data_t(line_t),
       .DEPTH (PAYLOAD_DEPTH)
-  ) u_payload_fifo (
+  ) u_payload_queue (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(scr_tx_rd_data_valid),
       .push_ready(payload_push_ready),
+      .push_tag  (1'b0),
       .push_data (scr_tx_rd_data),
       .pop_valid (payload_valid),
       .pop_ready (payload_pop),
+      .pop_tag   (payload_tag),
       .pop_data  (payload_data),
       .fill_count(payload_fill)
   );
@@ -257,7 +262,7 @@ module erm_pkt_tx
   // older head's readiness is watched by the checker only.
   assign unused_tx = ^{
       payload_push_ready, head_send, host_head_send, local_head_send, scratch_send, host_send,
-      skip_fill, queued, head_valid, stamp_ok
+      skip_fill, queued, head_valid, stamp_ok, payload_tag
   };
 
   // Start rules at a packet boundary. Host sends hold only nonzero host payloads, so a ready
@@ -266,12 +271,19 @@ module erm_pkt_tx
   assign local_stamp_diff = retries_sent_q - local_head_send.stamp;
   assign host_stamp_ok = !host_stamp_diff[STAMP_W-1];
   assign local_stamp_ok = !local_stamp_diff[STAMP_W-1];
-  assign local_beats = beats_of(local_head_send.bytes);
   assign host_ready = host_head_valid && host_stamp_ok && dma_tx_beat_valid &&
       !dma_tx_beat.err && !skipping_q;
+
+  // A scratch send starts only once every one of its lines has been read and the first is
+  // queued. Port B can trail a slower read or write stream through the banks and lose every
+  // third cycle or so for a whole packet, so no shorter head start rules out a hole. A read
+  // returns exactly SCRATCH_RD_LAT cycles after it was taken, so a line in flight is as good
+  // as queued, and a short packet starts up to two cycles before its last line is in.
+  assign local_beats = beats_of(local_head_send.bytes);
+  assign payload_fetched = payload_fill + reads_in_flight_q;
   assign local_ready = local_head_valid && local_stamp_ok &&
-      ((local_head_send.bytes == '0) || (BEATS_W'(payload_fill) >= local_beats) ||
-       (payload_fill >= PAYLOAD_CNT_W'(START_BEATS)));
+      ((local_head_send.bytes == '0) ||
+       ((payload_fill != '0) && (BEATS_W'(payload_fetched) >= local_beats)));
   assign pick_host = host_ready && (host_first || !local_ready);
 
   // the head the builder starts, or else the older one

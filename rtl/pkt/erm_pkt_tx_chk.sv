@@ -30,12 +30,12 @@ module erm_pkt_tx_chk
     /* verilator lint_off UNUSEDSIGNAL */
     input erm_send_t     head_send,
     /* verilator lint_on UNUSEDSIGNAL */
-    input send_src_e     packet_src_q
+    input logic          payload_valid
 );
 
-  logic      first_q;
-  logic      data_open_q;
-  send_src_e data_src_q;
+  logic first_q;
+  logic data_open_q;
+  logic read_fire;
 
   // Assertions sample the reset synchronously, which lint would read as a mixed reset net.
   /* verilator lint_off SYNCASYNCNET */
@@ -64,6 +64,14 @@ module erm_pkt_tx_chk
   a_payload_room :
   assert property (@(posedge clk) disable iff (!rst_n) scr_tx_rd_data_valid |-> payload_push_ready);
 
+  // The start rule counts a read in flight as a queued line.
+  assign read_fire = tx_scr_rd_valid && scr_tx_rd_ready;
+
+  a_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) scr_tx_rd_data_valid == $past(
+      read_fire, SCRATCH_RD_LAT
+  ));
+
   // start rules
   a_control_first :
   assert property (@(posedge clk) disable iff (!rst_n) start_send |-> !ctl_valid);
@@ -80,18 +88,20 @@ module erm_pkt_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     head_valid && (head_send.bytes != '0) |-> head_send.src != SRC_NONE);
 
+  a_scratch_line_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start_send && !pick_host && (head_send.bytes != '0) |-> payload_valid);
+
   // Once the header of a data packet is out, its payload beats follow on consecutive cycles
-  // while the transport is ready, so tvalid never drops inside the packet.
+  // while the transport is ready, whether they come from the host or from scratch.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_q     <= 1'b1;
       data_open_q <= 1'b0;
-      data_src_q  <= SRC_NONE;
     end else if (m_axis_tx_tvalid && m_axis_tx_tready) begin
       first_q <= m_axis_tx_tlast;
       if (first_q) begin
         data_open_q <= !m_axis_tx_tlast && (m_axis_tx_tdata[7:0] == 8'(PKT_DATA));
-        data_src_q  <= packet_src_q;
       end else if (m_axis_tx_tlast) begin
         data_open_q <= 1'b0;
       end
@@ -99,8 +109,7 @@ module erm_pkt_tx_chk
   end
 
   a_payload_back_to_back :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    data_open_q && (data_src_q == SRC_HOST) |-> m_axis_tx_tvalid);
+  assert property (@(posedge clk) disable iff (!rst_n) data_open_q |-> m_axis_tx_tvalid);
 
   // no transfer in reset
   a_quiet_in_reset :
