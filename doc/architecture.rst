@@ -278,9 +278,27 @@ The match pipeline releases a send to ``erm_pkt_tx`` when its post commits.
 The packet builder keeps released sends in two queues of eight, one for
 host-sourced sends and one for local sends (scratch payload or none), and a
 fetcher runs ahead of the builder on each. The local one reads scratch lines
-through port B into a small payload queue. The host one asks the DMA engine
+through port B into a payload queue. The host one asks the DMA engine
 for a host payload, which is offered only when all of it is in the reorder
 buffer, so a host-sourced packet never has a bubble.
+
+A scratch-sourced packet must not outrun its own reads, and port B gives way
+to port A and to the write. Each of the two write sources and the two port A
+clients walks its lines in order, so each can take a given bank once before
+port B gets it, and port B loses at most four cycles in a row to the banks. A
+page crossing whose next page was not prefetched adds a page map read of two
+cycles or more. The longest run in the tests is four cycles (three of a page
+map miss and one to port A). The runs recur, however. When port B trails a
+slower stream through the banks, that stream takes each next bank just as
+port B asks for it, and in the bandwidth test port B lost about every third
+cycle for a whole packet (42 cycles over one 128-line packet). No fixed head
+start covers that, so a scratch-sourced send is ready only when all of its
+lines have been read and the first one is queued. The payload queue holds
+the largest payload (128 lines, in a two-port RAM), and the fetcher fills it
+for the next sends while a packet streams. A scratch read returns exactly
+two cycles after it is taken, so a line in flight counts as read. With no
+bank lost, a packet of n lines can start max(3, n) cycles after its first
+read, and a one-line packet as soon as its line is queued.
 
 At each packet boundary a queued control packet goes first. Otherwise the
 builder looks at both queue heads. A head is ready once its payload is at

@@ -197,9 +197,10 @@ beats are in the reorder buffer, and from then on the DMA engine offers one
 beat every cycle until the last, whatever the interleaving of read data on
 AXI. The packet builder, once it has sent the header of a host-sourced data
 packet, sends its payload beats on consecutive cycles while
-``m_axis_tx_tready`` is high, and its checker asserts exactly that. Packets
-from scratch have no such assertion, because scratch port B may be slower
-than the stream.
+``m_axis_tx_tready`` is high, and its checker asserts exactly that. The same
+holds for packets from scratch, because the packet builder starts one only
+when all of its lines have been read, and the checker asserts it for every
+data packet.
 
 Match pipeline, combine path and packets
 ----------------------------------------
