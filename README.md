@@ -134,16 +134,6 @@ built. The failing tests stay in the suite and are listed in
   remedy we see. Posting the step-0 sends ahead of their receives was tried
   and deadlocks, because a retry that arrives after a send-only pair is done
   finds nothing to resend.
-- Scratch-sourced data packets (doubling, post-fold and allgather sends) can
-  leave with a hole of one or two cycles while `tready` is high, because read
-  port B loses banks to port A (read_interleave, read_interleave_stall). The
-  specification allows a hole inside a packet, but each one costs TX
-  bandwidth, so the tests ask for none. Host-sourced packets leave without a
-  hole, and the packet builder's checker asserts it. Giving port B its bank
-  first, with a two-entry park for the write it displaces, closed the holes
-  but put the scratch unit's port paths about 215 ps past their budget and
-  did not raise the bandwidth figure, so it was not kept (design review rows
-  27 to 31).
 - The pool-hit turnaround, counted from the step partner's beat alone, takes
   up to 50 cycles (p = 6). Counted from the later of the two receives that
   feed the step, as the specification counts it, it meets the target.
