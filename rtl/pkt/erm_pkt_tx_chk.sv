@@ -88,6 +88,11 @@ module erm_pkt_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     head_valid && (head_send.bytes != '0) |-> head_send.src != SRC_NONE);
 
+  // A scratch send waits until its whole payload is read, so a larger one would never start.
+  a_payload_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_valid |-> head_send.bytes <= pkt_bytes_t'(1 << (CHUNK_BYTES_W - 1)));
+
   a_scratch_line_queued :
   assert property (@(posedge clk) disable iff (!rst_n)
     start_send && !pick_host && (head_send.bytes != '0) |-> payload_valid);
