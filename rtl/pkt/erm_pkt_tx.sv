@@ -6,6 +6,8 @@
 // send is ready once its payload is at hand and the retries it was stamped with
 // have been sent. A host payload flagged as failed is consumed without a packet,
 // and its send still reports done, so the match pipeline does not wait for it.
+// A send whose context is aborting or whose tag is stale is dropped at its head
+// without a packet or a done event.
 module erm_pkt_tx
   import erm_pkg::*;
 (
@@ -54,7 +56,10 @@ module erm_pkt_tx
     input  logic    m_axis_tx_tready,
 
     // contexts with a started send
-    output logic [N_CTX-1:0] tx_uxp_ctx_busy
+    output logic [N_CTX-1:0] tx_uxp_ctx_busy,
+
+    // context keys, for dead sends
+    input erm_ctx_key_t [N_CTX-1:0] seq_tx_ctx_keys
 );
 
   localparam int unsigned SEND_DEPTH = 8;
@@ -72,6 +77,7 @@ module erm_pkt_tx
     logic          last;
     handle_t       user;
     logic          send_done;
+    logic          sending;
     erm_dma_done_t done;
   } tx_beat_t;
 
@@ -152,8 +158,24 @@ module erm_pkt_tx
   erm_dma_done_t head_done;
   logic out_done;
 
+  // dead sends
+  logic host_dead;
+  logic local_dead;
+  logic scratch_dead;
+  logic local_drop;
+  logic local_fetch_at_head;
+  logic [PAYLOAD_CNT_W:0] drop_lines;
+  logic [PAYLOAD_CNT_W:0] discard_q;
+  logic payload_discard;
+  logic skip_live;
+  logic skip_live_q;
+
   function automatic logic [BEATS_W-1:0] beats_of(pkt_bytes_t bytes);
     return BEATS_W'((bytes + pkt_bytes_t'(LINE_BYTES - 1)) >> BYTE_OFF_W);
+  endfunction
+
+  function automatic logic send_dead(ctx_id_t ctx, inc_t inc);
+    return seq_tx_ctx_keys[ctx].aborting || (seq_tx_ctx_keys[ctx].inc != inc);
   endfunction
 
   function automatic keep_t tail_keep_of(logic [BYTE_OFF_W-1:0] tail);
@@ -163,25 +185,27 @@ module erm_pkt_tx
   erm_pkt_tx_sendq #(
       .DEPTH(SEND_DEPTH)
   ) u_sendq (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .push_valid      (uxp_tx_send_valid),
-      .push_ready      (tx_uxp_send_ready),
-      .push_data       (uxp_tx_send),
-      .host_head_valid (host_head_valid),
-      .host_head_data  (host_head_send),
-      .host_head_pop   (host_head_pop),
-      .local_head_valid(local_head_valid),
-      .local_head_data (local_head_send),
-      .local_head_pop  (local_head_pop),
-      .host_first      (host_first),
-      .scratch_valid   (scratch_valid),
-      .scratch_data    (scratch_send),
-      .scratch_next    (scratch_next),
-      .host_valid      (host_valid),
-      .host_data       (host_send),
-      .host_next       (host_next),
-      .queued          (queued)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .push_valid         (uxp_tx_send_valid),
+      .push_ready         (tx_uxp_send_ready),
+      .push_data          (uxp_tx_send),
+      .host_head_valid    (host_head_valid),
+      .host_head_data     (host_head_send),
+      .host_head_pop      (host_head_pop),
+      .local_head_valid   (local_head_valid),
+      .local_head_data    (local_head_send),
+      .local_head_pop     (local_head_pop),
+      .host_first         (host_first),
+      .local_drop         (local_drop),
+      .local_fetch_at_head(local_fetch_at_head),
+      .scratch_valid      (scratch_valid),
+      .scratch_data       (scratch_send),
+      .scratch_next       (scratch_next),
+      .host_valid         (host_valid),
+      .host_data          (host_send),
+      .host_next          (host_next),
+      .queued             (queued)
   );
 
   erm_pkt_tx_arb #(
@@ -205,8 +229,6 @@ module erm_pkt_tx
   );
 
   // host payload requests, early and in send order
-  assign tx_uxp_ctx_busy = '0;
-
   assign tx_dma_rd_valid = host_valid;
   assign tx_dma_rd.ctx = host_send.ctx;
   assign tx_dma_rd.src_addr = host_send.src_addr;
@@ -218,8 +240,9 @@ module erm_pkt_tx
   // A read is issued only when the payload queue can take its data, counting
   // every read in flight, because read data arrives without a ready.
   assign scratch_beats = beats_of(scratch_send.bytes);
+  assign scratch_dead = scratch_valid && send_dead(scratch_send.ctx, scratch_send.inc);
   assign scratch_reads = scratch_valid && (scratch_send.src == SRC_SCRATCH) &&
-      (scratch_send.bytes != '0);
+      (scratch_send.bytes != '0) && !scratch_dead;
   assign tx_scr_rd_valid = scratch_reads &&
       (PAYLOAD_CNT_W'(payload_fill + reads_in_flight_q) < PAYLOAD_CNT_W'(PAYLOAD_DEPTH) ||
        payload_pop);
@@ -227,7 +250,7 @@ module erm_pkt_tx
   assign tx_scr_rd_addr.vline = scratch_send.src_vline + vline_t'(fetch_beat_q);
   assign read_fire = tx_scr_rd_valid && scr_tx_rd_ready;
   assign scratch_next = scratch_reads ? (read_fire && (fetch_beat_q == scratch_beats - 1'b1)) :
-      1'b1;
+      !scratch_dead;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -236,6 +259,8 @@ module erm_pkt_tx
     end else begin
       if (read_fire) begin
         fetch_beat_q <= scratch_next ? '0 : fetch_beat_q + 1'b1;
+      end else if (local_drop && local_fetch_at_head) begin
+        fetch_beat_q <= '0;
       end
       if (read_fire != scr_tx_rd_data_valid) begin
         reads_in_flight_q <= read_fire ? reads_in_flight_q + 1'b1 : reads_in_flight_q - 1'b1;
@@ -274,8 +299,8 @@ module erm_pkt_tx
   assign local_stamp_ok = !local_stamp_diff[STAMP_W-1];
   assign local_beats = beats_of(local_head_send.bytes);
   assign host_ready = host_head_valid && host_stamp_ok && dma_tx_beat_valid &&
-      !dma_tx_beat.err && !skipping_q;
-  assign local_ready = local_head_valid && local_stamp_ok &&
+      !dma_tx_beat.err && !skipping_q && !host_dead;
+  assign local_ready = local_head_valid && local_stamp_ok && !local_dead && (discard_q == '0) &&
       ((local_head_send.bytes == '0) || (BEATS_W'(payload_fill) >= local_beats) ||
        (payload_fill >= PAYLOAD_CNT_W'(START_BEATS)));
   assign pick_host = host_ready && (host_first || !local_ready);
@@ -292,15 +317,37 @@ module erm_pkt_tx
   assign payload_beat = out_ready && in_packet_q &&
       ((packet_src_q == SRC_HOST) ? dma_tx_beat_valid : payload_valid);
 
-  // a failed host payload is seen on its first beat, before any header
-  assign skip_start = !in_packet_q && !skipping_q && !ctl_valid && host_head_valid &&
-      dma_tx_beat_valid && dma_tx_beat.err && skip_push_ready;
+  // A failed host payload is seen on its first beat, before any header. A dead host head
+  // drains its payload as soon as no host packet holds the DMA beats.
+  assign host_dead = host_head_valid && send_dead(host_head_send.ctx, host_head_send.inc);
+  assign skip_start = !skipping_q && host_head_valid && dma_tx_beat_valid && skip_push_ready &&
+      (host_dead ? !(in_packet_q && packet_src_q == SRC_HOST) :
+                   (!in_packet_q && !ctl_valid && dma_tx_beat.err));
   assign skip_beat = (skip_start || skipping_q) && dma_tx_beat_valid;
+  assign skip_live = skip_start ? !host_dead : skip_live_q;
+
+  // dead local head: dropped at once, its prefetched lines thrown away
+  assign local_dead = local_head_valid && send_dead(local_head_send.ctx, local_head_send.inc);
+  assign local_drop = local_dead;
+  // Only lines that fit the payload queue can have been read for a send that has not started.
+  assign drop_lines = local_fetch_at_head ? (PAYLOAD_CNT_W + 1)'(fetch_beat_q) :
+      (local_head_send.src == SRC_SCRATCH) ? (PAYLOAD_CNT_W + 1)'(local_beats) : '0;
+  assign payload_discard = (discard_q != '0) && payload_valid &&
+      !(in_packet_q && packet_src_q != SRC_HOST);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_q <= '0;
+    end else if (local_drop || payload_discard) begin
+      discard_q <= discard_q + (local_drop ? drop_lines : '0) -
+          (PAYLOAD_CNT_W + 1)'(payload_discard);
+    end
+  end
 
   assign ctl_pop = start_ctl;
   assign host_head_pop = (start_send && pick_host) || skip_start;
   assign local_head_pop = start_send && !pick_host;
-  assign payload_pop = payload_beat && (packet_src_q != SRC_HOST);
+  assign payload_pop = (payload_beat && (packet_src_q != SRC_HOST)) || payload_discard;
   assign tx_dma_beat_ready = (payload_beat && (packet_src_q == SRC_HOST)) || skip_beat;
 
   // data header
@@ -334,6 +381,7 @@ module erm_pkt_tx
       out_beat.last = (head_send.bytes == '0);
       out_beat.user = head_send.handle;
       out_beat.send_done = (head_send.bytes == '0);
+      out_beat.sending = 1'b1;
       out_beat.done.ctx = head_send.ctx;
       out_beat.done.pair = head_send.pair;
     end else begin
@@ -342,6 +390,7 @@ module erm_pkt_tx
       out_beat.keep = out_beat.last ? packet_tail_keep_q : '1;
       out_beat.user = packet_handle_q;
       out_beat.send_done = out_beat.last;
+      out_beat.sending = 1'b1;
       out_beat.done = packet_done_q;
     end
   end
@@ -368,9 +417,11 @@ module erm_pkt_tx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      skipping_q <= 1'b0;
+      skipping_q  <= 1'b0;
+      skip_live_q <= 1'b0;
     end else if (skip_beat) begin
-      skipping_q <= !dma_tx_beat.last;
+      skipping_q  <= !dma_tx_beat.last;
+      skip_live_q <= skip_live;
     end
   end
 
@@ -390,7 +441,7 @@ module erm_pkt_tx
   ) u_skip_done (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(skip_beat && dma_tx_beat.last),
+      .push_valid(skip_beat && dma_tx_beat.last && skip_live),
       .push_ready(skip_push_ready),
       .push_data (skip_start ? head_done : skip_done),
       .pop_valid (skip_valid),
@@ -445,6 +496,22 @@ module erm_pkt_tx
       tx_uxp_send_done <= skip_done_head;
     end else if (out_valid && m_axis_tx_tready) begin
       tx_uxp_send_done <= out_data.done;
+    end
+  end
+
+  // Busy contexts: the packet being built, a data beat in the output register, and the send
+  // whose done goes out this cycle. At most two data packets overlap, one finishing in the
+  // register while the next is built, so three one-hot terms cover every started send.
+  always_comb begin
+    tx_uxp_ctx_busy = '0;
+    if (in_packet_q) begin
+      tx_uxp_ctx_busy[packet_done_q.ctx] = 1'b1;
+    end
+    if (out_valid && out_data.sending) begin
+      tx_uxp_ctx_busy[out_data.done.ctx] = 1'b1;
+    end
+    if (tx_uxp_send_done_valid) begin
+      tx_uxp_ctx_busy[tx_uxp_send_done.ctx] = 1'b1;
     end
   end
 

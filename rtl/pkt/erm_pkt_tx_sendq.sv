@@ -21,6 +21,10 @@ module erm_pkt_tx_sendq
     input  logic      local_head_pop,
     output logic      host_first,
 
+    // a dead local head leaves at once, taking the fetcher along if it is still there
+    input  logic local_drop,
+    output logic local_fetch_at_head,
+
     output logic      scratch_valid,
     output erm_send_t scratch_data,
     input  logic      scratch_next,
@@ -64,7 +68,7 @@ module erm_pkt_tx_sendq
   assign host_push = push_valid && push_host && host_room;
   assign local_push = push_valid && !push_host && local_room;
   assign host_pop = host_head_pop && host_head_valid;
-  assign local_pop = local_head_pop && local_head_valid;
+  assign local_pop = (local_head_pop || local_drop) && local_head_valid;
 
   // an entry stays until the builder and its fetcher have passed it
   assign host_count = host_write_q - host_head_q;
@@ -86,6 +90,7 @@ module erm_pkt_tx_sendq
   // fetchers
   assign scratch_valid = (local_fetch_q != local_write_q);
   assign scratch_data = local_q[local_fetch_q[PTR_W-1:0]];
+  assign local_fetch_at_head = (local_fetch_q == local_head_q);
   assign host_valid = (host_fetch_q != host_write_q);
   assign host_data = host_q[host_fetch_q[PTR_W-1:0]];
 
@@ -139,7 +144,8 @@ module erm_pkt_tx_sendq
       if (local_pop) begin
         local_head_q <= local_head_q + 1'b1;
       end
-      if (scratch_next && scratch_valid) begin
+      if ((scratch_next && scratch_valid) || (local_drop && local_head_valid &&
+                                               local_fetch_at_head)) begin
         local_fetch_q <= local_fetch_q + 1'b1;
       end
     end

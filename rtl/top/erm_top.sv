@@ -825,7 +825,8 @@ module erm_top
       .m_axis_tx_tuser       (m_axis_tx_tuser),
       .m_axis_tx_tvalid      (m_axis_tx_tvalid),
       .m_axis_tx_tready      (m_axis_tx_tready),
-      .tx_uxp_ctx_busy       (tx_uxp_ctx_busy)
+      .tx_uxp_ctx_busy       (tx_uxp_ctx_busy),
+      .seq_tx_ctx_keys       (seq_rx_ctx_keys)
   );
 
   erm_pkt_rx u_pkt_rx (
