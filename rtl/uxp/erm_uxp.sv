@@ -4,8 +4,8 @@
 // receive and its sends have finished. The receive of a pair that the sequencer
 // posts as early counts as done when its last beat enters the ALU. The combine
 // path is held by one receive at a time, RX or pool replay, and the kill logic
-// here drains a context, waits for its sends and pool entries and reports it
-// killed.
+// here drains a context, waits for its started sends and pool entries and
+// reports it killed.
 module erm_uxp
   import erm_pkg::*;
 (
@@ -78,7 +78,6 @@ module erm_uxp
     input logic [N_CTX-1:0] tx_uxp_ctx_busy
 );
 
-  localparam int unsigned FLIGHT_W = 6;
   localparam int unsigned CMB_DEPTH = 3;
   localparam int unsigned POOL_ID_W = $clog2(POOL_BLOCKS);
   localparam int unsigned POOL_COUNT_W = $clog2(POOL_BLOCKS + 1);
@@ -111,8 +110,9 @@ module erm_uxp
   logic rx_ctx_live;
   logic [N_CTX-1:0] killed_ready;
   logic kill_valid;
-  logic [FLIGHT_W-1:0] in_flight_q[N_CTX];
-  logic [N_CTX-1:0] resend_waiting;
+  logic [N_CTX-1:0] tx_busy_q;
+  logic [N_CTX-1:0] kill_recent_q;
+  logic [N_CTX-1:0] kill_older_q;
   logic [N_CTX-1:0] abort_pending_q;
   logic [N_CTX-1:0] abort_ready;
   ctx_id_t killed_pick;
@@ -206,8 +206,9 @@ module erm_uxp
   pair_id_t owe_pair;
   logic match_done_valid;
   erm_dma_done_t match_done;
-  logic release_valid;
-  ctx_id_t release_ctx;
+  logic pairless_valid;
+  ctx_id_t pairless_ctx;
+  pair_id_t pairless_pair;
   logic mismatch_valid;
   ctx_id_t mismatch_ctx;
   logic unused_uxp;
@@ -262,6 +263,7 @@ module erm_uxp
       .ctx_killing        (ctx_killing),
       .kill_valid         (kill_valid),
       .kill_ctx           (seq_uxp_kill_ctx),
+      .ctx_keys           (seq_uxp_ctx_keys),
       .pair_active        (pair_active),
       .init_valid         (init_valid),
       .init_ctx           (init_ctx),
@@ -274,9 +276,9 @@ module erm_uxp
       .owe_pair           (owe_pair),
       .match_done_valid   (match_done_valid),
       .match_done         (match_done),
-      .release_valid      (release_valid),
-      .release_ctx        (release_ctx),
-      .ctx_resend_waiting (resend_waiting),
+      .pairless_valid     (pairless_valid),
+      .pairless_ctx       (pairless_ctx),
+      .pairless_pair      (pairless_pair),
       .ctx_writing        (ctx_writing),
       .mismatch_valid     (mismatch_valid),
       .mismatch_ctx       (mismatch_ctx),
@@ -551,6 +553,9 @@ module erm_uxp
       .hostwr_done      (dma_uxp_hostwr_done),
       .sent_valid       (tx_uxp_send_done_valid),
       .sent             (tx_uxp_send_done),
+      .pairless_valid   (pairless_valid),
+      .pairless_ctx     (pairless_ctx),
+      .pairless_pair    (pairless_pair),
       .kill_valid       (kill_valid),
       .kill_ctx         (seq_uxp_kill_ctx),
       .pair_active      (pair_active),
@@ -615,32 +620,30 @@ module erm_uxp
     end
   end
 
-  // sends between release and their last beat, per context
+  // Started sends are sampled from a flop, and a kill is not reported within three cycles of
+  // its arrival. A send that the packet builder starts in the cycle of the kill or the next one
+  // shows in its busy bit a cycle later and here one more cycle on, so the kill always sees it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned c = 0; c < N_CTX; c++) begin
-        in_flight_q[c] <= '0;
-      end
+      tx_busy_q <= '0;
+      kill_recent_q <= '0;
+      kill_older_q <= '0;
     end else begin
-      for (int unsigned c = 0; c < N_CTX; c++) begin
-        if ((release_valid && release_ctx == ctx_id_t'(c)) !=
-            (tx_uxp_send_done_valid && tx_uxp_send_done.ctx == ctx_id_t'(c))) begin
-          in_flight_q[c] <= (release_valid && release_ctx == ctx_id_t'(c)) ?
-              in_flight_q[c] + 1'b1 : in_flight_q[c] - 1'b1;
-        end
-      end
+      tx_busy_q <= tx_uxp_ctx_busy;
+      kill_recent_q <= kill_hot;
+      kill_older_q <= kill_recent_q;
     end
   end
 
-  // kill: drain beat, drain back, sends gone, then report
+  // kill: drain beat, drain back, started sends gone, then report
   assign killed_hot = (killed_ready != '0) ? (N_CTX'(1) << killed_pick) : '0;
   assign drain_sent_hot = drain_sent_valid ? (N_CTX'(1) << drain_sent_ctx) : '0;
   assign drained_hot = cmb_uxp_drained_valid ? (N_CTX'(1) << cmb_uxp_drained_ctx) : '0;
 
   always_comb begin
     for (int unsigned c = 0; c < N_CTX; c++) begin
-      killed_ready[c] = killing_q[c] && drained_q[c] && !drain_request_q[c] &&
-          (in_flight_q[c] == '0) && !resend_waiting[c] && !ctx_pool_busy[c];
+      killed_ready[c] = killing_q[c] && drained_q[c] && !drain_request_q[c] && !tx_busy_q[c] &&
+          !kill_recent_q[c] && !kill_older_q[c] && !ctx_pool_busy[c];
     end
   end
 
@@ -705,7 +708,8 @@ module erm_uxp
     admit_id,
     admit_hdr,
     track_push_ready,
-    track_head_ctx
+    track_head_ctx,
+    rx_ctx_key.inc
   };
 
 endmodule

@@ -15,10 +15,9 @@ module erm_uxp_chk
     input erm_ctl_pkt_t              uxp_tx_ctl,
     input logic                      uxp_seq_killed_valid,
     input ctx_id_t                   uxp_seq_killed_ctx,
-    input logic                      tx_uxp_send_done_valid,
-    // only the context of a finished send is checked
+    // only the valid and abort flags of a key are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input erm_dma_done_t             tx_uxp_send_done,
+    input erm_ctx_key_t  [N_CTX-1:0] seq_uxp_ctx_keys,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic          [N_CTX-1:0] killing_q,
     input logic                      cmb_push,
@@ -27,7 +26,6 @@ module erm_uxp_chk
     input logic                      steer_push,
     input logic                      replay_grant,
     input logic                      replay_cmb_push,
-    input logic          [      5:0] in_flight_q           [N_CTX],
     input logic                      cmb_last_fire,
     input logic                      track_valid,
     input logic                      track_push_ready,
@@ -37,9 +35,22 @@ module erm_uxp_chk
 );
 
   logic [N_CTX-1:0] killing_prev_q;
+  logic [N_CTX-1:0] live_prev_q;
+  logic [N_CTX-1:0] completed_owing;
 
   always_ff @(posedge clk) begin
     killing_prev_q <= killing_q;
+    for (int c = 0; c < N_CTX; c++) begin
+      live_prev_q[c] <= seq_uxp_ctx_keys[c].valid && !seq_uxp_ctx_keys[c].aborting;
+    end
+  end
+
+  // A context completes when its key goes away without an abort.
+  always_comb begin
+    for (int c = 0; c < N_CTX; c++) begin
+      completed_owing[c] = live_prev_q[c] && !seq_uxp_ctx_keys[c].valid &&
+          (u_pairs.pairless_q[c*N_PAIRS+:N_PAIRS] != '0);
+    end
   end
 
   // Assertions sample the reset synchronously, which lint would read as a mixed reset net.
@@ -93,10 +104,17 @@ module erm_uxp_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (u_pairs.down & u_pairs.active_q & ~u_pairs.owed_low_q & ~u_pairs.owed_high_q) == '0);
 
-  // a finished send belongs to a send in flight
-  a_flight_underflow :
+  // Resends of early sends are answered before the partner sends the data that completes us, so
+  // none is left when a live context completes.
+  a_no_pairless_at_completion :
+  assert property (@(posedge clk) disable iff (!rst_n) completed_owing == '0);
+
+  // one resend of an early send at a time per slot
+  a_pairless_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tx_uxp_send_done_valid |-> in_flight_q[tx_uxp_send_done.ctx] != '0);
+    u_pairs.pairless_valid |-> !u_pairs.pairless_q[{
+    u_pairs.pairless_ctx, u_pairs.pairless_pair
+  }]);
 
   // killed only for a context being killed
   a_killed_after_kill :

@@ -11,6 +11,9 @@
 // An arrival one cycle ahead decides at stage 1 before the post gets there,
 // and either its new pool entry is forwarded into the post's lookup or its
 // retry is already counted in the stamp of the post's send.
+//
+// An early step-0 send keeps its send-table entry after its pair is done. A retry for it becomes a
+// resend from host memory that belongs to no pair, and the pair tracker is told so at release.
 module erm_uxp_match
   import erm_pkg::*;
 #(
@@ -39,9 +42,10 @@ module erm_uxp_match
     input  logic      post_early,
 
     // kill state: contexts being killed, this cycle's kill included
-    input logic    [N_CTX-1:0] ctx_killing,
-    input logic                kill_valid,
-    input ctx_id_t             kill_ctx,
+    input logic         [N_CTX-1:0] ctx_killing,
+    input logic                     kill_valid,
+    input ctx_id_t                  kill_ctx,
+    input erm_ctx_key_t [N_CTX-1:0] ctx_keys,
 
     // pair state
     input  logic          [N_CTX*N_PAIRS-1:0] pair_active,
@@ -56,9 +60,9 @@ module erm_uxp_match
     output pair_id_t                          owe_pair,
     output logic                              match_done_valid,
     output erm_dma_done_t                     match_done,
-    output logic                              release_valid,
-    output ctx_id_t                           release_ctx,
-    output logic          [        N_CTX-1:0] ctx_resend_waiting,
+    output logic                              pairless_valid,
+    output ctx_id_t                           pairless_ctx,
+    output pair_id_t                          pairless_pair,
     input  logic          [        N_CTX-1:0] ctx_writing,
     output logic                              mismatch_valid,
     output ctx_id_t                           mismatch_ctx,
@@ -192,7 +196,9 @@ module erm_uxp_match
   logic admit_m1;
   logic refuse_m1;
   logic pool_full_m1;
+  logic retry_key_m1;
   logic retry_ok_m1;
+  logic refetch_ok_m1;
   logic [ENTRY_BLOCKS_W-1:0] blocks_m1;
   logic [POOL_COUNT_W:0] quota_need_m1;
   logic claim_m1;
@@ -404,9 +410,13 @@ module erm_uxp_match
   assign mismatch_m1 = (recv_entry_m1.dtype != rx_hdr_m1.hdr.dtype) ||
       (recv_entry_m1.op != rx_hdr_m1.hdr.op) ||
       (32'(recv_entry_m1.bytes) != rx_hdr_m1.hdr.payload_bytes);
-  assign retry_ok_m1 = send_valid_m1 && send_key_hit_m1 && (send_entry_m1.step == rx_hdr_m1.hdr.step) &&
-      (send_entry_m1.chunk == rx_hdr_m1.hdr.chunk) &&
+  assign retry_key_m1 = send_valid_m1 && send_key_hit_m1 &&
+      (send_entry_m1.step == rx_hdr_m1.hdr.step) && (send_entry_m1.chunk == rx_hdr_m1.hdr.chunk);
+  assign retry_ok_m1 = retry_key_m1 && !send_entry_m1.early &&
       pair_active[{rx_hdr_m1.ctx, send_entry_m1.pair}];
+
+  // The context of a retry that reaches here is live and not aborting, as killed_m1 checks.
+  assign refetch_ok_m1 = retry_key_m1 && send_entry_m1.early && rx_hdr_m1.ctx_hit;
 
   // The pool takes the whole payload or nothing, within the quota and the free blocks.
   assign blocks_m1 = ENTRY_BLOCKS_W'((rx_hdr_m1.hdr.payload_bytes + 32'((1 << BLOCK_SHIFT) - 1)) >> BLOCK_SHIFT);
@@ -573,15 +583,21 @@ module erm_uxp_match
     send_push_beat_m1.stamp = retries_decided_q;
   end
 
-  assign release_valid = send_push_m1;
-  assign release_ctx = post_m1.send.ctx;
+  // a resend of an early send belongs to no pair
+  assign pairless_valid = (op_m1 == OP_RESEND) && !killed_m1 && post_m1.send.early;
+  assign pairless_ctx = post_m1.send.ctx;
+  assign pairless_pair = post_m1.send.pair;
 
   // received retries wait out the holdoff
-  assign holdoff_push_m1 = owe_valid;
+  assign holdoff_push_m1 = (op_m1 == OP_ARRIVE) && !killed_m1 &&
+      (rx_hdr_m1.rx_class == RXC_RETRY) && (retry_ok_m1 || refetch_ok_m1);
 
   always_comb begin
     holdoff_send_m1 = send_entry_m1;
     holdoff_send_m1.resend = 1'b1;
+    if (send_entry_m1.early) begin
+      holdoff_send_m1.src = SRC_HOST;
+    end
   end
 
   erm_uxp_retry #(
@@ -597,7 +613,8 @@ module erm_uxp_match
       .due_valid    (holdoff_due),
       .due_send     (holdoff_send),
       .due_pop      (op_m0 == OP_RESEND),
-      .ctx_waiting  (ctx_resend_waiting)
+      .ctx_killing  (ctx_killing),
+      .ctx_keys     (ctx_keys)
   );
 
   // counter events, up to two a cycle in, one a cycle out

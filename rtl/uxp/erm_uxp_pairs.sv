@@ -1,7 +1,9 @@
 // Pair state. Each live pair waits for its receive and for every send it owes, then is reported
 // done. A pair finished by an event in this cycle is reported in the next one, when the picker
 // has nothing to report, and the picker finds every other finished pair a few cycles later. A
-// pair posted as early counts its receive done when the last beat enters the ALU.
+// pair posted as early counts its receive done when the last beat enters the ALU. A resend that
+// belongs to no pair sets a pending bit on its slot, and the next send done of that slot clears
+// the bit instead of counting for the pair.
 module erm_uxp_pairs
   import erm_pkg::*;
 (
@@ -39,6 +41,11 @@ module erm_uxp_pairs
     input logic          sent_valid,
     input erm_dma_done_t sent,
 
+    // resend released for no pair
+    input logic     pairless_valid,
+    input ctx_id_t  pairless_ctx,
+    input pair_id_t pairless_pair,
+
     input logic    kill_valid,
     input ctx_id_t kill_ctx,
 
@@ -63,6 +70,9 @@ module erm_uxp_pairs
   slot_vec_t early_hot;
   slot_vec_t recv_hot;
   slot_vec_t sent_hot;
+  slot_vec_t sent_all_hot;
+  slot_vec_t pairless_hot;
+  slot_vec_t pairless_q;
   slot_vec_t kill_mask;
   slot_vec_t done_hot;
   slot_vec_t fast_hot_q;
@@ -116,7 +126,9 @@ module erm_uxp_pairs
   ) | slot_hot(
       hostwr_done_valid, hostwr_done.ctx, hostwr_done.pair
   );
-  assign sent_hot = slot_hot(sent_valid, sent.ctx, sent.pair);
+  assign sent_all_hot = slot_hot(sent_valid, sent.ctx, sent.pair);
+  assign sent_hot = sent_all_hot & ~pairless_q;
+  assign pairless_hot = slot_hot(pairless_valid, pairless_ctx, pairless_pair);
   assign kill_mask = kill_valid ? (slot_vec_t'({N_PAIRS{1'b1}}) << {kill_ctx, pair_id_t'(0)}) : '0;
 
   // two-bit owed count per pair, one step up or down a cycle
@@ -151,12 +163,14 @@ module erm_uxp_pairs
       active_q <= '0;
       recv_wait_q <= '0;
       early_ok_q <= '0;
+      pairless_q <= '0;
       owed_low_q <= '0;
       owed_high_q <= '0;
     end else begin
       active_q <= active_next;
       recv_wait_q <= recv_wait_next;
       early_ok_q <= (early_ok_q & ~init_hot) | (init_hot & {N_SLOTS{init_early}});
+      pairless_q <= ((pairless_q & ~sent_all_hot) | pairless_hot) & ~kill_mask;
       owed_low_q <= owed_low_next;
       owed_high_q <= owed_high_next;
     end

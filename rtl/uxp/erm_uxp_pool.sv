@@ -192,6 +192,7 @@ module erm_uxp_pool
   logic check_valid;
   logic [N_ENTRIES-1:0] check_hit;
   logic admit_check_hit;
+  logic unused_check_inc;
 
   // stale scan after a commit
   logic [N_ENTRIES-1:0] commit_match;
@@ -369,6 +370,8 @@ module erm_uxp_pool
   // posted are freed too. An entry admitted in the same cycle is compared as well. The scan
   // skips aborting contexts, which claim nothing more.
   assign check_key = kill_valid ? ctx_keys[kill_ctx] : ctx_keys[scan_ptr_q];
+  // Pool entries hold the key of an arrival, which carries no tag.
+  assign unused_check_inc = ^check_key.inc;
   assign check_valid = check_key.valid && (kill_valid || (scan_step && !check_key.aborting));
   assign admit_check_hit = admit_valid && check_valid && (admit_comm == check_key.comm) &&
       (admit_gen == check_key.gen) && (admit_seq == check_key.seq);

@@ -1,4 +1,6 @@
-// Holdoff queue: a received retry becomes one resend once the holdoff has passed
+// Holdoff queue: a received retry becomes one resend once the holdoff has passed. A resend whose
+// context is being killed, is aborting or has moved on to a new tag is dead, and the head pops it
+// at once without a resend.
 module erm_uxp_retry
   import erm_pkg::*;
 #(
@@ -17,8 +19,9 @@ module erm_uxp_retry
     output erm_send_t due_send,
     input  logic      due_pop,
 
-    // contexts that still have a resend waiting
-    output logic [N_CTX-1:0] ctx_waiting
+    // dead resends
+    input logic         [N_CTX-1:0] ctx_killing,
+    input erm_ctx_key_t [N_CTX-1:0] ctx_keys
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -38,23 +41,29 @@ module erm_uxp_retry
   logic [TIME_W-1:0] elapsed;
   logic head_valid;
   holdoff_entry_t head;
+  logic [DEPTH-1:0] entry_live_q;
+  logic [DEPTH-1:0] entry_dead;
+  logic head_live;
+  logic pop;
 
   assign head_valid = entry_valid_q[read_ptr_q];
   assign head = entry_q[read_ptr_q];
+  assign head_live = entry_live_q[read_ptr_q] && !entry_dead[read_ptr_q];
   assign push_room = !entry_valid_q[write_ptr_q];
   assign fill = fill_q;
 
   // Entries leave in arrival order and all wait the same holdoff, so only the head is timed.
   assign elapsed = now_q - head.arrival;
-  assign due_valid = head_valid && (elapsed >= retry_holdoff);
+  assign due_valid = head_valid && head_live && (elapsed >= retry_holdoff);
   assign due_send = head.send;
+  assign pop = head_valid && ((due_pop && due_valid) || !head_live);
 
+  // dead entries
   always_comb begin
-    ctx_waiting = '0;
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      if (entry_valid_q[i]) begin
-        ctx_waiting[entry_q[i].send.ctx] = 1'b1;
-      end
+      entry_dead[i] = ctx_killing[entry_q[i].send.ctx] ||
+          ctx_keys[entry_q[i].send.ctx].aborting ||
+          (ctx_keys[entry_q[i].send.ctx].inc != entry_q[i].send.inc);
     end
   end
 
@@ -68,20 +77,23 @@ module erm_uxp_retry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid_q <= '0;
+      entry_live_q <= '0;
       write_ptr_q <= '0;
       read_ptr_q <= '0;
       now_q <= '0;
       fill_q <= '0;
     end else begin
-      if ((push_valid && push_room) != (due_pop && due_valid)) begin
+      entry_live_q <= entry_live_q & ~entry_dead;
+      if ((push_valid && push_room) != pop) begin
         fill_q <= (push_valid && push_room) ? fill_q + 1'b1 : fill_q - 1'b1;
       end
       now_q <= now_q + 1'b1;
       if (push_valid && push_room) begin
         entry_valid_q[write_ptr_q] <= 1'b1;
+        entry_live_q[write_ptr_q] <= 1'b1;
         write_ptr_q <= write_ptr_q + 1'b1;
       end
-      if (due_pop && due_valid) begin
+      if (pop) begin
         entry_valid_q[read_ptr_q] <= 1'b0;
         read_ptr_q <= read_ptr_q + 1'b1;
       end

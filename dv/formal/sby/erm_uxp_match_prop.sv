@@ -25,6 +25,7 @@ module erm_uxp_match_prop
     input logic post_early,
     input logic [N_CTX*N_PAIRS-1:0] pair_active,
     input logic [N_CTX-1:0] ctx_writing,
+    input erm_ctx_key_t [N_CTX-1:0] ctx_keys,
     input logic steer_idle,
     input logic [POOL_ID_W-1:0] pool_hit_id_m1,
     input dtype_e pool_hit_dtype_m1,
@@ -55,9 +56,9 @@ module erm_uxp_match_prop
   pair_id_t owe_pair;
   logic match_done_valid;
   erm_dma_done_t match_done;
-  logic release_valid;
-  ctx_id_t release_ctx;
-  logic [N_CTX-1:0] ctx_resend_waiting;
+  logic pairless_valid;
+  ctx_id_t pairless_ctx;
+  pair_id_t pairless_pair;
   logic mismatch_valid;
   ctx_id_t mismatch_ctx;
   logic steer_start;
@@ -107,6 +108,7 @@ module erm_uxp_match_prop
       .ctx_killing('0),
       .kill_valid(1'b0),
       .kill_ctx('0),
+      .ctx_keys(ctx_keys),
       .pair_active(pair_active),
       .init_valid(init_valid),
       .init_ctx(init_ctx),
@@ -119,9 +121,9 @@ module erm_uxp_match_prop
       .owe_pair(owe_pair),
       .match_done_valid(match_done_valid),
       .match_done(match_done),
-      .release_valid(release_valid),
-      .release_ctx(release_ctx),
-      .ctx_resend_waiting(ctx_resend_waiting),
+      .pairless_valid(pairless_valid),
+      .pairless_ctx(pairless_ctx),
+      .pairless_pair(pairless_pair),
       .ctx_writing(ctx_writing),
       .mismatch_valid(mismatch_valid),
       .mismatch_ctx(mismatch_ctx),

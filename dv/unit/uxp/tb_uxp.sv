@@ -72,6 +72,7 @@ module tb_uxp;
   erm_cnt_evt_t uxp_cnt_evt;
   logic uxp_all_init_done;
   logic [QUOTA_W-1:0] uxp_regs_free_blocks;
+  logic [N_CTX-1:0] tx_uxp_ctx_busy;
 
   // stimulus
   erm_post_t post_queue[$];
@@ -84,6 +85,8 @@ module tb_uxp;
   int unsigned seq_offset = 0;
   int unsigned users_up = 0;
   int unsigned users_down = 0;
+  int unsigned sends_out[N_CTX];
+  logic [N_CTX-1:0] ctx_aborting = '0;
 
   // observations
   erm_cmb_beat_t cmb_seen[$];
@@ -125,7 +128,8 @@ module tb_uxp;
     for (int c = 0; c < N_CTX; c++) begin
       seq_uxp_ctx_keys[c] = '{
           valid: 1'b1,
-          aborting: 1'b0,
+          aborting: ctx_aborting[c],
+          inc: 8'd9,
           comm: comm_id_t'(c + 3),
           gen: 8'd5,
           seq: seq_t'(c * 7 + seq_offset)
@@ -214,6 +218,18 @@ module tb_uxp;
       tx_uxp_send_done <= send_done_pending.pop_front().done;
     end
 
+    // every send taken counts as started until its done has gone out
+    for (int c = 0; c < N_CTX; c++) begin
+      if ((uxp_tx_send_valid && tx_uxp_send_ready && uxp_tx_send.ctx == c) &&
+          !(tx_uxp_send_done_valid && tx_uxp_send_done.ctx == c))
+        sends_out[c]++;
+      else if (!(uxp_tx_send_valid && tx_uxp_send_ready && uxp_tx_send.ctx == c) &&
+               (tx_uxp_send_done_valid && tx_uxp_send_done.ctx == c))
+        sends_out[c]--;
+      tx_uxp_ctx_busy[c] <= (sends_out[c] != 0) ||
+          (uxp_tx_send_valid && tx_uxp_send_ready && uxp_tx_send.ctx == c);
+    end
+
     // events
     if (rst_n) begin
       if (uxp_seq_pair_done_valid) pair_done_seen.push_back(uxp_seq_pair_done);
@@ -294,6 +310,8 @@ module tb_uxp;
     post.send.src_rank = rank_t'(ctx + 100);
     post.send.bytes = pkt_bytes_t'(bytes);
     post.send.src = SRC_SCRATCH;
+    post.send.inc = 8'd9;
+    post.recv.inc = 8'd9;
     post.send.src_vline = vline_t'(ctx * 16 + pair);
     return post;
   endfunction
@@ -421,6 +439,8 @@ module tb_uxp;
     dma_uxp_hostwr_done = '0;
     tx_uxp_send_done_valid = 1'b0;
     tx_uxp_send_done = '0;
+    tx_uxp_ctx_busy = '0;
+    foreach (sends_out[c]) sends_out[c] = 0;
     tx_uxp_send_ready = 1'b0;
     tx_uxp_ctl_ready = 1'b0;
     cmb_uxp_beat_ready = 1'b0;
