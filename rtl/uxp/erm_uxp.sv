@@ -169,6 +169,8 @@ module erm_uxp
   logic pool_read_broken;
   logic replay_done_valid;
   logic [POOL_ID_W-1:0] replay_done_id;
+  logic replay_skip_valid;
+  logic [POOL_ID_W-1:0] replay_skip_id;
   logic [N_CTX-1:0] ctx_pool_busy;
 
   // combine path
@@ -398,6 +400,8 @@ module erm_uxp
       .read_broken      (pool_read_broken),
       .replay_done_valid(replay_done_valid),
       .replay_done_id   (replay_done_id),
+      .replay_skip_valid(replay_skip_valid),
+      .replay_skip_id   (replay_skip_id),
       .destroy_valid    (comm_all_destroy_valid),
       .destroy_comm     (comm_all_destroy_comm),
       .kill_valid       (kill_valid),
@@ -437,6 +441,8 @@ module erm_uxp
       .read_broken    (pool_read_broken),
       .done_valid     (replay_done_valid),
       .done_id        (replay_done_id),
+      .skip_valid     (replay_skip_valid),
+      .skip_id        (replay_skip_id),
       .cmb_request    (replay_request),
       .cmb_grant      (replay_grant),
       .cmb_space      (cmb_space),

@@ -68,6 +68,8 @@ module erm_uxp_pool
     output logic                      read_broken,
     input  logic                      replay_done_valid,
     input  logic  [    POOL_ID_W-1:0] replay_done_id,
+    input  logic                      replay_skip_valid,
+    input  logic  [    POOL_ID_W-1:0] replay_skip_id,
 
     // frees by destroy, kill and commit
     input  logic                     destroy_valid,
@@ -193,6 +195,7 @@ module erm_uxp_pool
   logic [N_ENTRIES-1:0] check_hit;
   logic admit_check_hit;
   logic unused_check_inc;
+  logic [N_ENTRIES-1:0] replay_end_hot;
 
   // stale scan after a commit
   logic [N_ENTRIES-1:0] commit_match;
@@ -370,6 +373,10 @@ module erm_uxp_pool
   // posted are freed too. An entry admitted in the same cycle is compared as well. The scan
   // skips aborting contexts, which claim nothing more.
   assign check_key = kill_valid ? ctx_keys[kill_ctx] : ctx_keys[scan_ptr_q];
+
+  // a replay ends when its last line is out, or when its job is skipped before it starts
+  assign replay_end_hot = (replay_done_valid ? (N_ENTRIES'(1) << replay_done_id) : '0) |
+      (replay_skip_valid ? (N_ENTRIES'(1) << replay_skip_id) : '0);
   // Pool entries hold the key of an arrival, which carries no tag.
   assign unused_check_inc = ^check_key.inc;
   assign check_valid = check_key.valid && (kill_valid || (scan_step && !check_key.aborting));
@@ -490,9 +497,9 @@ module erm_uxp_pool
       filling_q <= (filling_q | (admit_payload ? admit_hot : '0)) &
           ~((write_valid && write_last) ? (N_ENTRIES'(1) << fill_id_q) : '0);
       replaying_q <= (replaying_q | ((claim_valid && !claim_release) ? (N_ENTRIES'(1) << claim_id) : '0)) &
-          ~(replay_done_valid ? (N_ENTRIES'(1) << replay_done_id) : '0);
+          ~replay_end_hot;
       done_q <= (done_q | ((claim_valid && claim_release) ? (N_ENTRIES'(1) << claim_id) : '0) |
-                 (replay_done_valid ? (N_ENTRIES'(1) << replay_done_id) : '0)) & ~admit_hot &
+                 replay_end_hot) & ~admit_hot &
           ~free_hot;
       doomed_q <= ((doomed_q & ~admit_hot) | destroy_match | gone_match | kill_match |
                    candidate_stale |

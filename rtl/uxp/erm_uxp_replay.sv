@@ -1,6 +1,7 @@
 // Pool replay: a post that found its arrival in the pool gets an announce, then the stored lines.
 // A job that finds the replay idle announces in the cycle of its claim and reads its first line
-// in the next one.
+// in the next one. Queued jobs of a context being killed leave the queue at once, one a cycle,
+// and hand their entry back to the pool, while a job already streaming is cut.
 module erm_uxp_replay
   import erm_pkg::*;
 #(
@@ -27,6 +28,8 @@ module erm_uxp_replay
     input  logic                      read_broken,
     output logic                      done_valid,
     output logic  [    POOL_ID_W-1:0] done_id,
+    output logic                      skip_valid,
+    output logic  [    POOL_ID_W-1:0] skip_id,
 
     // combine path, held from the announce to the last beat
     output logic                        cmb_request,
@@ -42,6 +45,8 @@ module erm_uxp_replay
 
   localparam int unsigned JOB_DEPTH = 4;
   localparam int unsigned BEATS_W = CHUNK_LINES_W + 1;
+  localparam int unsigned JOB_PTR_W = $clog2(JOB_DEPTH);
+  localparam int unsigned JOB_CNT_W = $clog2(JOB_DEPTH + 1);
 
   typedef struct packed {
     logic [POOL_ID_W-1:0] id;
@@ -59,7 +64,15 @@ module erm_uxp_replay
   replay_job_t job_head;
   logic job_valid;
   logic job_pop;
-  logic [$clog2(JOB_DEPTH+1)-1:0] job_fill;
+  logic [JOB_CNT_W-1:0] job_fill;
+  replay_job_t jobs_q[JOB_DEPTH];
+  logic [JOB_DEPTH-1:0] job_dead;
+  logic job_skip;
+  logic [JOB_PTR_W-1:0] skip_index;
+  logic job_remove;
+  logic [JOB_PTR_W-1:0] remove_index;
+  logic job_push_queued;
+  logic [JOB_CNT_W-1:0] push_index;
   logic [BEATS_W-1:0] beats;
   logic [CHUNK_LINES_W-1:0] line_q;
   logic read_fire;
@@ -68,29 +81,54 @@ module erm_uxp_replay
   logic killed;
   logic finish;
   keep_t tail_keep;
-  logic job_push_ready;
   logic start_now;
   erm_recv_t announce_recv;
-  logic unused_replay;
 
   assign start_now = job_push && (state_q == STATE_IDLE) && !job_valid &&
       !ctx_killing[job_recv.ctx];
   assign announce_recv = start_now ? job_recv : job_q.recv;
 
-  erm_fifo #(
-      .data_t(replay_job_t),
-      .DEPTH (JOB_DEPTH)
-  ) u_jobs (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(job_push && !start_now),
-      .push_ready(job_push_ready),
-      .push_data ('{job_id, job_recv}),
-      .pop_valid (job_valid),
-      .pop_ready (job_pop),
-      .pop_data  (job_head),
-      .fill_count(job_fill)
-  );
+  // job queue, kept packed from entry 0
+  assign job_valid = (job_fill != '0);
+  assign job_head = jobs_q[0];
+  assign job_push_queued = job_push && !start_now;
+
+  always_comb begin
+    job_skip   = 1'b0;
+    skip_index = '0;
+    for (int i = JOB_DEPTH - 1; i >= 0; i--) begin
+      job_dead[i] = (JOB_CNT_W'(i) < job_fill) && ctx_killing[jobs_q[i].recv.ctx];
+      if (job_dead[i]) begin
+        job_skip   = 1'b1;
+        skip_index = JOB_PTR_W'(i);
+      end
+    end
+  end
+
+  // The head going to the replay takes the cycle's one removal, and a skip waits for the next.
+  assign job_remove = job_pop || job_skip;
+  assign remove_index = job_pop ? '0 : skip_index;
+  assign skip_valid = job_skip && !job_pop;
+  assign skip_id = jobs_q[skip_index].id;
+  assign push_index = job_fill - JOB_CNT_W'(job_remove);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_fill <= '0;
+    end else begin
+      job_fill <= job_fill + JOB_CNT_W'(job_push_queued) - JOB_CNT_W'(job_remove);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < JOB_DEPTH; i++) begin
+      if (job_push_queued && (push_index == JOB_CNT_W'(i))) begin
+        jobs_q[i] <= '{job_id, job_recv};
+      end else if (job_remove && (JOB_PTR_W'(i) >= remove_index) && (i < JOB_DEPTH - 1)) begin
+        jobs_q[i] <= jobs_q[i+1];
+      end
+    end
+  end
 
   // Room is kept for a job pushed by the post now in stage 1.
   assign job_room = (32'(job_fill) + 2 <= JOB_DEPTH);
@@ -183,8 +221,5 @@ module erm_uxp_replay
       job_q <= '{job_id, job_recv};
     end
   end
-
-  // room for a job is checked before its post enters the pipeline
-  assign unused_replay = job_push_ready;
 
 endmodule

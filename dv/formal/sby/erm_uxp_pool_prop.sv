@@ -139,6 +139,8 @@ module erm_uxp_pool_prop
       .read_broken      (read_broken),
       .replay_done_valid(replay_done_valid),
       .replay_done_id   (replay_done_id),
+      .replay_skip_valid(1'b0),
+      .replay_skip_id   ('0),
       .destroy_valid    (destroy_valid),
       .destroy_comm     (destroy_comm),
       .kill_valid       (kill_valid),
