@@ -11,6 +11,9 @@ bind erm_uxp_match erm_uxp_match_chk u_match_chk (
     .set_recv_valid_m1(set_recv_valid_m1),
     .set_received_m1  (set_received_m1),
     .received_slot_m1 (received_slot_m1),
+    .set_send_valid_m1(set_send_valid_m1),
+    .send_slot_m1     (send_slot_m1),
+    .pair_active      (pair_active),
     .kill_valid       (kill_valid),
     .kill_ctx         (kill_ctx)
 );

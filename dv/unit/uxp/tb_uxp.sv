@@ -416,6 +416,7 @@ module tb_uxp;
   `include "tb_uxp_random.svh"
   `include "tb_uxp_frees.svh"
   `include "tb_uxp_retry_burst.svh"
+  `include "tb_uxp_early.svh"
 
   initial begin
     int index;
@@ -634,6 +635,7 @@ module tb_uxp;
           "kill before announce: nothing combined");
     clear_seen();
 
+    run_early();
     run_pool();
     run_frees();
     run_retry_burst();
