@@ -2,35 +2,38 @@
 module erm_pkt_tx_chk
   import erm_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_n,
-    input line_t         m_axis_tx_tdata,
-    input keep_t         m_axis_tx_tkeep,
-    input logic          m_axis_tx_tlast,
-    input handle_t       m_axis_tx_tuser,
-    input logic          m_axis_tx_tvalid,
-    input logic          m_axis_tx_tready,
-    input logic          tx_scr_rd_valid,
-    input logic          scr_tx_rd_ready,
-    input erm_scr_addr_t tx_scr_rd_addr,
-    input logic          scr_tx_rd_data_valid,
-    input logic          tx_dma_rd_valid,
-    input logic          dma_tx_rd_ready,
-    input erm_txrd_req_t tx_dma_rd,
-    input logic          payload_push_ready,
-    input logic          start_send,
-    input logic          ctl_valid,
-    input logic          host_stamp_ok,
-    input logic          local_stamp_ok,
-    input logic          host_first,
-    input logic          host_ready,
-    input logic          pick_host,
-    input logic          head_valid,
+    input logic                clk,
+    input logic                rst_n,
+    input line_t               m_axis_tx_tdata,
+    input keep_t               m_axis_tx_tkeep,
+    input logic                m_axis_tx_tlast,
+    input handle_t             m_axis_tx_tuser,
+    input logic                m_axis_tx_tvalid,
+    input logic                m_axis_tx_tready,
+    input logic                tx_scr_rd_valid,
+    input logic                scr_tx_rd_ready,
+    input erm_scr_addr_t       tx_scr_rd_addr,
+    input logic                scr_tx_rd_data_valid,
+    input logic                tx_dma_rd_valid,
+    input logic                dma_tx_rd_ready,
+    input erm_txrd_req_t       tx_dma_rd,
+    input logic                payload_push_ready,
+    input logic                start_send,
+    input logic                ctl_valid,
+    input logic                host_stamp_ok,
+    input logic                local_stamp_ok,
+    input logic                host_first,
+    input logic                host_ready,
+    input logic                pick_host,
+    input logic                head_valid,
     // only the size and source of the head send are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input erm_send_t     head_send,
+    input erm_send_t           head_send,
     /* verilator lint_on UNUSEDSIGNAL */
-    input send_src_e     packet_src_q
+    input send_src_e           packet_src_q,
+    input logic                host_dead,
+    input logic                local_dead,
+    input logic          [3:0] discard_q
 );
 
   logic      first_q;
@@ -75,6 +78,14 @@ module erm_pkt_tx_chk
   a_older_first :
   assert property (@(posedge clk) disable iff (!rst_n)
     start_send && !pick_host && host_first |-> !host_ready);
+
+  // dead sends never start, and only lines read ahead for them are thrown away
+  a_dead_not_started :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start_send |-> !(pick_host ? host_dead : local_dead));
+
+  a_discard_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) discard_q <= 4'd4);
 
   a_payload_source :
   assert property (@(posedge clk) disable iff (!rst_n)

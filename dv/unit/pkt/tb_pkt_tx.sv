@@ -103,6 +103,9 @@ module tb_pkt_tx;
     end
   end
 
+  // every context live, with the tag the sends carry
+  erm_ctx_key_t [N_CTX-1:0] tx_ctx_keys = '0;
+
   erm_pkt_tx u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -136,7 +139,9 @@ module tb_pkt_tx;
       .m_axis_tx_tlast       (m_axis_tx_tlast),
       .m_axis_tx_tuser       (m_axis_tx_tuser),
       .m_axis_tx_tvalid      (m_axis_tx_tvalid),
-      .m_axis_tx_tready      (m_axis_tx_tready)
+      .m_axis_tx_tready      (m_axis_tx_tready),
+      .tx_uxp_ctx_busy       (),
+      .seq_tx_ctx_keys       (tx_ctx_keys)
   );
 
   function automatic line_t scratch_line(erm_scr_addr_t addr);
