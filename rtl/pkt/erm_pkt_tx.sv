@@ -161,9 +161,11 @@ module erm_pkt_tx
   // dead sends
   logic host_dead;
   logic local_dead;
-  logic scratch_dead;
+  logic scratch_hold;
   logic local_drop;
   logic local_fetch_at_head;
+  logic local_fetch_behind;
+  logic scratch_dropped;
   logic [PAYLOAD_CNT_W:0] drop_lines;
   logic [PAYLOAD_CNT_W:0] discard_q;
   logic payload_discard;
@@ -199,6 +201,8 @@ module erm_pkt_tx
       .host_first         (host_first),
       .local_drop         (local_drop),
       .local_fetch_at_head(local_fetch_at_head),
+      .local_fetch_behind (local_fetch_behind),
+      .scratch_dropped    (scratch_dropped),
       .scratch_valid      (scratch_valid),
       .scratch_data       (scratch_send),
       .scratch_next       (scratch_next),
@@ -240,9 +244,13 @@ module erm_pkt_tx
   // A read is issued only when the payload queue can take its data, counting
   // every read in flight, because read data arrives without a ready.
   assign scratch_beats = beats_of(scratch_send.bytes);
-  assign scratch_dead = scratch_valid && send_dead(scratch_send.ctx, scratch_send.inc);
+  // The fetcher waits at a dead send that has not started until the builder drops it, and passes
+  // a dropped one without reading. A started send is read to its end.
+  assign scratch_hold = scratch_valid && !local_fetch_behind && send_dead(
+      scratch_send.ctx, scratch_send.inc
+  );
   assign scratch_reads = scratch_valid && (scratch_send.src == SRC_SCRATCH) &&
-      (scratch_send.bytes != '0) && !scratch_dead;
+      (scratch_send.bytes != '0) && !scratch_dropped && !scratch_hold;
   assign tx_scr_rd_valid = scratch_reads &&
       (PAYLOAD_CNT_W'(payload_fill + reads_in_flight_q) < PAYLOAD_CNT_W'(PAYLOAD_DEPTH) ||
        payload_pop);
@@ -250,7 +258,7 @@ module erm_pkt_tx
   assign tx_scr_rd_addr.vline = scratch_send.src_vline + vline_t'(fetch_beat_q);
   assign read_fire = tx_scr_rd_valid && scr_tx_rd_ready;
   assign scratch_next = scratch_reads ? (read_fire && (fetch_beat_q == scratch_beats - 1'b1)) :
-      !scratch_dead;
+      !scratch_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -331,7 +339,8 @@ module erm_pkt_tx
   assign local_drop = local_dead;
   // Only lines that fit the payload queue can have been read for a send that has not started.
   assign drop_lines = local_fetch_at_head ? (PAYLOAD_CNT_W + 1)'(fetch_beat_q) :
-      (local_head_send.src == SRC_SCRATCH) ? (PAYLOAD_CNT_W + 1)'(local_beats) : '0;
+      (!local_fetch_behind && (local_head_send.src == SRC_SCRATCH)) ?
+      (PAYLOAD_CNT_W + 1)'(local_beats) : '0;
   assign payload_discard = (discard_q != '0) && payload_valid &&
       !(in_packet_q && packet_src_q != SRC_HOST);
 

@@ -24,6 +24,8 @@ module erm_pkt_tx_sendq
     // a dead local head leaves at once, taking the fetcher along if it is still there
     input  logic local_drop,
     output logic local_fetch_at_head,
+    output logic local_fetch_behind,
+    output logic scratch_dropped,
 
     output logic      scratch_valid,
     output erm_send_t scratch_data,
@@ -44,6 +46,7 @@ module erm_pkt_tx_sendq
   erm_send_t host_q[DEPTH];
   erm_send_t local_q[DEPTH];
   ptr_t local_ahead_q[DEPTH];
+  logic [DEPTH-1:0] local_dropped_q;
   ptr_t host_write_q;
   ptr_t host_head_q;
   ptr_t host_fetch_q;
@@ -91,8 +94,26 @@ module erm_pkt_tx_sendq
   assign scratch_valid = (local_fetch_q != local_write_q);
   assign scratch_data = local_q[local_fetch_q[PTR_W-1:0]];
   assign local_fetch_at_head = (local_fetch_q == local_head_q);
+
+  // A fetch behind the head is still reading a started send, or comes to a dropped one.
+  assign local_fetch_behind = (local_fetch_count > local_count);
+  assign scratch_dropped = local_dropped_q[local_fetch_q[PTR_W-1:0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_dropped_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        if (local_push && (local_write_q[PTR_W-1:0] == PTR_W'(i))) begin
+          local_dropped_q[i] <= 1'b0;
+        end else if (local_drop && local_head_valid && (local_head_q[PTR_W-1:0] == PTR_W'(i))) begin
+          local_dropped_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
   assign host_valid = (host_fetch_q != host_write_q);
-  assign host_data = host_q[host_fetch_q[PTR_W-1:0]];
+  assign host_data  = host_q[host_fetch_q[PTR_W-1:0]];
 
   always_ff @(posedge clk) begin
     if (host_push) begin

@@ -105,6 +105,8 @@ module tb_pkt_tx;
 
   // every context live, with the tag the sends carry
   erm_ctx_key_t [N_CTX-1:0] tx_ctx_keys = '0;
+  logic [N_CTX-1:0] tx_uxp_ctx_busy;
+  erm_send_t last_send;
 
   erm_pkt_tx u_dut (
       .clk                   (clk),
@@ -140,7 +142,7 @@ module tb_pkt_tx;
       .m_axis_tx_tuser       (m_axis_tx_tuser),
       .m_axis_tx_tvalid      (m_axis_tx_tvalid),
       .m_axis_tx_tready      (m_axis_tx_tready),
-      .tx_uxp_ctx_busy       (),
+      .tx_uxp_ctx_busy       (tx_uxp_ctx_busy),
       .seq_tx_ctx_keys       (tx_ctx_keys)
   );
 
@@ -395,7 +397,7 @@ module tb_pkt_tx;
     end
   end
 
-  task automatic add_send(send_src_e src, int unsigned bytes, bit fail = 1'b0);
+  task automatic add_send(send_src_e src, int unsigned bytes, bit fail = 1'b0, bit dead = 1'b0);
     erm_send_t send;
     send = '0;
     send.valid = 1'b1;
@@ -417,7 +419,15 @@ module tb_pkt_tx;
     send.src_addr = {$urandom, $urandom};
     send.stamp = 16'(retries_decided);
     send.resend = 1'($urandom);
+    send.inc = dead ? 8'd1 : 8'd0;
     send_queue.push_back(send);
+    last_send = send;
+    if (dead) begin
+      // a dead send still has its host payload read, and nothing else
+      if (src == SRC_HOST && bytes != 0) expect_host.push_back(send);
+      released++;
+      return;
+    end
     if (src == SRC_HOST && bytes != 0 && fail) begin
       host_fail[send.src_addr] = 1'b1;
       expect_skip.push_back('{ctx: send.ctx, pair: send.pair});
@@ -436,6 +446,14 @@ module tb_pkt_tx;
       end
     end
   endtask
+
+  // a started send keeps its context busy until its last beat has left
+  always @(posedge clk) begin
+    if (rst_n && in_packet && !tx_uxp_ctx_busy[cur_send.ctx]) begin
+      $error("tx: context %0d not busy while its packet is on the stream", cur_send.ctx);
+      errors++;
+    end
+  end
 
   task automatic add_ctl(int unsigned source);
     erm_ctl_pkt_t pkt;
@@ -587,6 +605,33 @@ module tb_pkt_tx;
       if ($urandom_range(0, 3) == 0) add_ctl($urandom_range(0, 2));
     end
     wait_empty(100000);
+
+    // dead sends leave nothing but their host payload reads
+    for (int i = 0; i < 200; i++) begin
+      add_send(random_src(), random_bytes() % 2000, $urandom_range(0, 5) == 0, $urandom_range(0, 2
+               ) == 0);
+      if ($urandom_range(0, 3) == 0) add_ctl($urandom_range(0, 2));
+    end
+    wait_empty(100000);
+
+    // A local send read ahead while its stamp holds it dies before its header. Its lines are
+    // thrown away, and the next local send carries its own.
+    uxp_ctl_hold = 1;
+    add_ctl(0);
+    add_send(SRC_SCRATCH, 256);
+    repeat (50) @(posedge clk);
+    if (expect_reads.size() != 0) begin
+      $error("tx: %0d lines of the held send not read ahead", expect_reads.size());
+      errors++;
+    end
+    tx_ctx_keys[last_send.ctx].aborting = 1'b1;
+    void'(expect_local_data.pop_back());
+    void'(expect_local_order.pop_back());
+    repeat (5) @(posedge clk);
+    tx_ctx_keys[last_send.ctx].aborting = 1'b0;
+    add_send(SRC_SCRATCH, 384);
+    uxp_ctl_hold = 0;
+    wait_empty(5000);
 
     // local sends pass a host send that waits for its data
     host_latency_min = 300;
