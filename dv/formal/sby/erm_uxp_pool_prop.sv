@@ -86,6 +86,7 @@ module erm_uxp_pool_prop
       ctx_keys[c] = '{
           valid: key_valid[c],
           aborting: key_aborting[c],
+          inc: '0,
           comm: key_comm[c],
           gen: gen_t'(key_gen[c]),
           seq: seq_t'(key_seq[c])
