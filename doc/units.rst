@@ -247,21 +247,46 @@ A halving step-0 send posted at a segment's start is marked ``early`` in
 ``erm_send_t``, and its post carries no receive. Its send-table entry stays
 after its pair is done, until the sequencer reuses the chunk slot for a later
 unit. A retry that finds such an entry, for a context that is live and not
-aborting, becomes a resend with ``resend`` set and the entry's ``src_addr``,
-whether or not the pair is open. The resend belongs to no pair, and the match
-pipeline counts it per context until ``tx_uxp_send_done``. The sequencer
-posts the receive of such a pair later as a post without a send.
+aborting, becomes a resend with ``resend`` set, ``src`` = ``SRC_HOST`` and
+the entry's ``src_addr``, whether or not the pair is open. The sequencer posts
+the receive of such a pair later as a post without a send.
 
-Every released send carries its context's incarnation tag. The packet
-builder skips a dead send at the head of its queue (its context aborting, or
-its tag not current) without reading scratch or sending anything, and pulses
-no ``tx_uxp_send_done`` for it. A dead host send whose payload read was
-issued first consumes that payload. A send whose header has not left when its
-context becomes dead sends nothing, and one whose header has left is sent to
-its end. ``tx_uxp_ctx_busy`` has one bit per
-context, set from the cycle a send of the context starts (its first payload
-read from scratch or its header beat, whichever is first) until its last
-beat has been accepted on TX and its last scratch line read.
+The resend belongs to no pair, and nothing waits for it. At its release the
+match pipeline marks its context and pair in the pair tracker, and the
+tracker takes the next ``tx_uxp_send_done`` of that context and pair as the
+resend's own, leaving the owed count of any pair in that slot alone. If a
+later pair of the slot has a send out at the same time, either done may come
+first, and the pair is reported only after both. The partner retries a copy
+only after receiving it, so at most one such resend per slot is out at a
+time. By the causal argument in *Interface specification* (Early step-0
+sends), none is left when a live context completes. The checker asserts both.
+A kill clears the marks of its context, because a dead resend reports no
+done.
+
+Every released send carries its context's incarnation tag. The match
+pipeline passes on the tag of the post, which the sequencer fills at issue,
+and does not read it from the key at release. The tag advances at the abort,
+so a send of the aborted life released after it must keep the old one.
+
+The packet builder takes the context keys (``seq_tx_ctx_keys``, the same as
+``seq_rx_ctx_keys``) and finds a send dead when its context is aborting or
+its tag is not the current one. A dead send sends nothing and pulses no
+``tx_uxp_send_done``. A dead local head is dropped at once, whatever the
+host head is doing. The scratch fetcher does not start a dead send, and the
+lines it had already read for one are thrown away as they reach the head of
+the payload queue, including reads still in flight. Every host send has its
+payload read issued, dead or not, so the host queue stays in step with the
+DMA engine's payload order, and a dead host head drains its payload without a
+packet once no host packet holds the DMA beats. A send counts as started at
+its header beat, and one whose header has left is sent to its end.
+
+``tx_uxp_ctx_busy`` has one bit per context. It is set from the cycle after
+the header beat until the cycle after ``tx_uxp_send_done``, which pulses in
+the cycle after the last beat is accepted on TX. Every scratch line of the
+send has been read by then. The bit is the OR of three one-hot terms: the
+packet being built, a data beat in the output register and the send whose
+done pulses. Two data packets overlap at most, one finishing in the output
+register while the next is built.
 
 ``uxp_seq_pair_done`` pulses when a pair is finished: its receive has been
 combined or stored and written (``cmb_uxp_done``) or written to host
@@ -301,14 +326,20 @@ so that no path runs from the sequencer's kill arbiter into the pair reports of
 the match pipeline in one cycle. In the match pipeline its
 posted receives are cleared, its beats are discarded from that cycle, a drain
 beat follows its last combine, and ``uxp_seq_killed`` pulses once the drain is
-back, ``tx_uxp_ctx_busy`` of the context is clear, no resend of it waits in
-the holdoff queue and its pool entries are free. The kill does not count
-send-done pulses, because the packet builder pulses none for dead sends. The
-sequencer frees the context's pages after ``uxp_seq_killed`` once
-``dma_seq_ctx_busy`` of the context is clear as well. The
-pool entries are found by the context's key in ``seq_uxp_ctx_keys`` (the
-same keys as ``seq_rx_ctx_keys``), so a context that never posted loses its
-entries too. After an ``OK`` commit the pool compares each entry of a retired
+back, ``tx_uxp_ctx_busy`` of the context is clear and its pool entries are
+free. The kill does not count send-done pulses, because the packet builder
+pulses none for dead sends. The match pipeline takes the busy bit from a flop
+and reports no kill within three cycles of its arrival, so a send that the
+packet builder starts in the cycle of the kill or the next one is seen. The
+holdoff queue pops a resend whose context is being killed, is aborting or has
+a new tag as soon as it reaches the head, without waiting out the holdoff,
+and the kill does not wait for the queue. Replay jobs of the context that
+have not started leave the replay queue at once, one a cycle, and free their
+pool entries, and a replay already streaming is cut. The sequencer frees the
+context's pages after ``uxp_seq_killed`` once ``dma_seq_ctx_busy`` of the
+context is clear as well. The pool entries are found by the context's key in
+``seq_uxp_ctx_keys`` (the same keys as ``seq_rx_ctx_keys``), so a context
+that never posted loses its entries too. After an ``OK`` commit the pool compares each entry of a retired
 generation with every valid context key, one key a cycle, and frees and counts
 (``STALE_DROP``) those that no key matches. Entries that the receive parser
 classified before the commit and that reach the pool after it come back as a
