@@ -387,6 +387,7 @@ module erm_coll_seq
       .ctx_done              (ctx_done),
       .ctx_quiet             (ctx_quiet),
       .post_hold             (post_hold),
+      .dma_seq_ctx_busy      (dma_seq_ctx_busy),
       .abort_req             (abort_req),
       .abort_reason          (abort_reason),
       .ctx_keys              (ctx_keys),

@@ -2,8 +2,8 @@
 //
 // A context is taken at admission, runs once its pages are mapped, and ends in
 // a fixed order: an abort first kills the context in the match pipeline and
-// waits for its loads and write-backs, then the pages go back and the
-// completion is posted. An aborted context hands over its abort packets from
+// waits until the sequencer's queues hold none of its work and the DMA engine
+// shows none started, then the pages go back and the completion is posted. An aborted context hands over its abort packets from
 // the kill on, and its completion does not wait for them. The context is freed
 // and its generation user released once the completion has left and every
 // abort packet has been handed over, so the slot keeps what the packets need.
@@ -37,6 +37,7 @@ module erm_seq_ctx
     input  logic [N_CTX-1:0] ctx_done,
     input  logic [N_CTX-1:0] ctx_quiet,
     input  logic [N_CTX-1:0] post_hold,
+    input  logic [N_CTX-1:0] dma_seq_ctx_busy,
 
     // aborts
     input  logic         [N_CTX-1:0] abort_req,
@@ -84,6 +85,13 @@ module erm_seq_ctx
 
   localparam int unsigned PEND_DEPTH = 4;
 
+  // We look at a context's DMA busy bit only from the eighth cycle after its
+  // abort. A load or write-back handed over just before the abort can still
+  // start while the DMA engine learns of the abort through the keys, and its
+  // busy bit then needs a cycle to rise and one more through our register.
+  // Eight cycles leave room for two more register stages on either side.
+  localparam int unsigned BUSY_MARGIN_W = 3;
+
   typedef enum logic [2:0] {
     CTX_FREE,
     CTX_ALLOC,
@@ -108,6 +116,8 @@ module erm_seq_ctx
   logic         [               N_CTX-1:0] doubling_q;
   logic         [                     3:0] steps_q          [N_CTX];
   erm_ctx_key_t [               N_CTX-1:0] keys_q;
+  logic         [       BUSY_MARGIN_W-1:0] abort_age_q      [N_CTX];
+  logic         [               N_CTX-1:0] dma_busy_q;
 
   logic         [               N_CTX-1:0] is_free;
   logic         [               N_CTX-1:0] in_notice;
@@ -229,6 +239,7 @@ module erm_seq_ctx
         fold_q[c]      <= 1'b0;
         doubling_q[c]  <= 1'b0;
         steps_q[c]     <= '0;
+        abort_age_q[c] <= '0;
       end else if (admit_here) begin
         state_q[c] <= CTX_ALLOC;
         aborting_q[c] <= admit_early_abort;
@@ -251,12 +262,18 @@ module erm_seq_ctx
         fold_q[c] <= admit_fold;
         doubling_q[c] <= admit_doubling;
         steps_q[c] <= admit_steps;
+        abort_age_q[c] <= '0;
       end else begin
-        // first abort request wins
+        // First abort request wins. The tag moves on, so work queued before
+        // the abort stays dead after the completion clears the key.
         if (abort_req[c] && !aborting_q[c]) begin
           aborting_q[c] <= 1'b1;
           reason_q[c] <= abort_reason[c];
           keys_q[c].aborting <= 1'b1;
+          keys_q[c].inc <= keys_q[c].inc + 1'b1;
+        end
+        if (aborting_q[c] && (abort_age_q[c] != '1)) begin
+          abort_age_q[c] <= abort_age_q[c] + 1'b1;
         end
         if (kill_here) begin
           kill_sent_q[c] <= 1'b1;
@@ -290,7 +307,8 @@ module erm_seq_ctx
             end
           end
           CTX_KILL: begin
-            if (kill_sent_q[c] && killed_q[c] && ctx_quiet[c]) begin
+            if (kill_sent_q[c] && killed_q[c] && ctx_quiet[c] && (abort_age_q[c] == '1) &&
+                !dma_busy_q[c]) begin
               state_q[c] <= CTX_PAGES;
             end
           end
@@ -330,6 +348,14 @@ module erm_seq_ctx
          (state_q[c] == CTX_NOTIFY));
     assign notice_done[c] = (state_q[c] == CTX_NOTIFY) && notified_q[c];
     assign cpl_want[c] = (state_q[c] == CTX_CPL) && !cpl_sent_q[c] && cq_seq_ready[cq_q[c]];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_busy_q <= '0;
+    end else begin
+      dma_busy_q <= dma_seq_ctx_busy;
+    end
   end
 
   assign ctx_keys = keys_q;

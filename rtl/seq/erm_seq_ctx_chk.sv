@@ -1,7 +1,10 @@
-// Assertions of the context table: no context given twice, pages back before reuse
+// Assertions of the context table: no context given twice, pages back before reuse, destroy time
 module erm_seq_ctx_chk
   import erm_pkg::*;
-(
+#(
+    // a destroy ends within this many cycles of the later of its abort and its last DMA work
+    parameter int unsigned DESTROY_BOUND_CYCLES = 512
+) (
     input logic                      clk,
     input logic                      rst_n,
     input logic                      admit_valid,
@@ -25,7 +28,11 @@ module erm_seq_ctx_chk
     input logic                      scr_seq_free_done,
     input logic                      cpl_done_valid,
     input ctx_id_t                   cpl_done_ctx,
-    input logic          [  CTX_W:0] seq_regs_live_count
+    input logic          [  CTX_W:0] seq_regs_live_count,
+    input logic          [N_CTX-1:0] ctx_abort,
+    input logic          [N_CTX-1:0] dma_seq_ctx_busy,
+    input cq_id_t                    cq_q               [N_CTX],
+    input logic          [ N_CQ-1:0] cq_seq_ready
 );
 
   default clocking cb @(posedge clk);
@@ -95,5 +102,50 @@ module erm_seq_ctx_chk
 
   c_reuse :
   cover property (admit_valid && ended_q[admit_ctx]);
+
+  // Destroy time of every aborted context: from the later of its abort and the
+  // fall of its DMA busy bit to its completion, which follows its pages back.
+  // Cycles that the completion waits for room in its queue do not count.
+  localparam int unsigned DESTROY_W = $clog2(DESTROY_BOUND_CYCLES) + 2;
+
+  for (genvar c = 0; c < N_CTX; c++) begin : g_destroy
+    logic [DESTROY_W-1:0] time_q;
+    logic running_q;
+    logic finished_q;
+    logic pages_back_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        time_q       <= '0;
+        running_q    <= 1'b0;
+        finished_q   <= 1'b0;
+        pages_back_q <= 1'b0;
+      end else if (admit_valid && (admit_ctx == ctx_id_t'(c))) begin
+        time_q       <= '0;
+        running_q    <= 1'b0;
+        finished_q   <= 1'b0;
+        pages_back_q <= 1'b0;
+      end else begin
+        if (ctx_abort[c] && !finished_q) begin
+          running_q <= 1'b1;
+        end
+        if (cpl_done_valid && (cpl_done_ctx == ctx_id_t'(c))) begin
+          running_q  <= 1'b0;
+          finished_q <= 1'b1;
+        end
+        if (free_done_valid && scr_seq_free_done && (free_done_ctx == ctx_id_t'(c))) begin
+          pages_back_q <= 1'b1;
+        end
+        if (dma_seq_ctx_busy[c] || !running_q) begin
+          time_q <= '0;
+        end else if (!(pages_back_q && !cq_seq_ready[cq_q[c]]) && (time_q != '1)) begin
+          time_q <= time_q + 1'b1;
+        end
+      end
+    end
+
+    a_destroy_bound :
+    assert property (time_q <= DESTROY_W'(DESTROY_BOUND_CYCLES));
+  end
 
 endmodule
