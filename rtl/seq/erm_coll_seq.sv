@@ -142,6 +142,7 @@ module erm_coll_seq
   handle_t      [N_PARTNERS-1:0] admit_handles;
   rank_t                         admit_rank;
   rank_t                         admit_survivor;
+  logic                          admit_early_sends;
   chunk_code_e                   admit_chunk_code;
   logic                          admit_early_abort;
   dtype_e                        admit_dtype;
@@ -186,6 +187,7 @@ module erm_coll_seq
   // scheduler and its work
   ctx_cfg_t                      ctx_cfg            [N_CTX];
   logic         [     N_CTX-1:0] tail_started;
+  inc_t                          ctx_inc            [N_CTX];
   logic                          load_room;
   logic                          start_valid;
   logic                          start_take;
@@ -256,6 +258,12 @@ module erm_coll_seq
   assign seq_sq_ctx_avail  = free_ctx_valid;
   assign seq_rx_ctx_keys   = ctx_keys;
 
+  always_comb begin
+    for (int c = 0; c < N_CTX; c++) begin
+      ctx_inc[c] = ctx_keys[c].inc;
+    end
+  end
+
   erm_seq_admit u_admit (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -313,6 +321,7 @@ module erm_coll_seq
       .admit_handles         (admit_handles),
       .admit_rank            (admit_rank),
       .admit_survivor        (admit_survivor),
+      .admit_early_sends     (admit_early_sends),
       .admit_chunk_code      (admit_chunk_code),
       .admit_early_abort     (admit_early_abort),
       .admit_dtype           (admit_dtype),
@@ -471,6 +480,7 @@ module erm_coll_seq
       .admit_buffers    (admit_buffers),
       .admit_last_chunk (admit_last_chunk),
       .admit_survivor   (admit_survivor),
+      .admit_early_sends(admit_early_sends),
       .ctx_run          (ctx_run),
       .ctx_abort        (ctx_abort),
       .ctx_done         (ctx_done),
@@ -495,6 +505,10 @@ module erm_coll_seq
       .done_ctx         (done_ctx),
       .post_retire_valid(post_retire_valid),
       .post_retire_ctx  (post_retire_ctx),
+      .load_issue_valid (load_ready),
+      .load_issue_ctx   (load_ctx),
+      .wb_issue_valid   (wb_ready),
+      .wb_issue_ctx     (wb.ctx),
       .load_drop_valid  (load_drop_valid),
       .load_drop_ctx    (load_drop_ctx),
       .load_drop_count  (load_drop_count),
@@ -509,6 +523,7 @@ module erm_coll_seq
       .ctx_abort              (ctx_abort),
       .ctx_cfg                (ctx_cfg),
       .tail_started           (tail_started),
+      .ctx_inc                (ctx_inc),
       .start_valid            (start_valid),
       .start_take             (start_take),
       .start_ctx              (start_ctx),

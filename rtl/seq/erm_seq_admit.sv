@@ -74,6 +74,7 @@ module erm_seq_admit
     output handle_t     [N_PARTNERS-1:0] admit_handles,
     output rank_t                        admit_rank,
     output rank_t                        admit_survivor,
+    output logic                         admit_early_sends,
     output chunk_code_e                  admit_chunk_code,
     output logic                         admit_early_abort,
     output dtype_e                       admit_dtype,
@@ -141,6 +142,7 @@ module erm_seq_admit
   logic fold_odd_q;
   logic fold_even_q;
   rank_t survivor_q;
+  logic early_sends_q;
   logic [PAIR_W:0] buffers_q;
   npages_t pages_q;
   logic barrier;
@@ -209,6 +211,8 @@ module erm_seq_admit
   logic [BIG_LEN_W-1:0] window;
   logic [PAIR_W:0] buffers;
   logic in_fold;
+  rank_t survivor;
+  nranks_t step0_partner;
 
   assign nranks = comm_seq_rsp.entry.nranks;
   assign chunk_shift = 5'(PAGE_SHIFT) + 5'(rsp_q.entry.chunk_code);
@@ -219,6 +223,10 @@ module erm_seq_admit
 
   assign rank = rsp_q.entry.rank;
   assign in_fold = (nranks_t'(rank) < fold_ranks_q);
+  assign survivor = in_fold ? (rank >> 1) : rank_t'(nranks_t'(rank) - (fold_ranks_q >> 1));
+
+  // survivor index of the halving step-0 partner, a fold survivor when below r
+  assign step0_partner = nranks_t'(survivor) ^ (nranks_t'(1) << (steps_q - 4'd1));
   assign chunks = BIG_LEN_W'(last_chunk_wide_q) + 1'b1;
   assign twice_chunks = chunks << 1;
   assign window = BIG_LEN_W'(rsp_q.entry.window);
@@ -437,7 +445,8 @@ module erm_seq_admit
     if (state_q == AD_PLAN) begin
       fold_odd_q <= in_fold && rank[0];
       fold_even_q <= in_fold && !rank[0];
-      survivor_q <= in_fold ? (rank >> 1) : rank_t'(nranks_t'(rank) - (fold_ranks_q >> 1));
+      survivor_q <= survivor;
+      early_sends_q <= hd_select_q && !in_fold && (step0_partner >= (fold_ranks_q >> 1));
       buffers_q <= buffers;
       pages_q <= NPAGES_W'(buffers) * NPAGES_W'(buf_pages_q);
     end
@@ -514,6 +523,7 @@ module erm_seq_admit
   assign admit_handles = rsp_q.entry.handles;
   assign admit_rank = rsp_q.entry.rank;
   assign admit_survivor = survivor_q;
+  assign admit_early_sends = early_sends_q;
   assign admit_chunk_code = rsp_q.entry.chunk_code;
   assign admit_early_abort = early_hit;
   // a barrier carries no data, so its headers show datatype, operation and flags as 0

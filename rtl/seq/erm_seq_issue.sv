@@ -109,9 +109,12 @@ module erm_seq_issue
   } snap_t;
 
   // A load keeps its chunk in send_chunk and its buffer in result_buf, a
-  // write-back its chunk and buffer in the send fields.
+  // write-back its chunk and buffer in the send fields. The tag is taken at
+  // the pick, because an abort in the next cycle moves the context's tag on
+  // and the descriptor must stay dead.
   typedef struct packed {
     req_e        kind;
+    inc_t        inc;
     pair_item_t  pair;
     logic [3:0]  slot;
     status_e     status;
@@ -294,6 +297,7 @@ module erm_seq_issue
       end
     endcase
     pick.chunk_code = chunk_code_q[pick.pair.ctx];
+    pick.inc = ctx_keys[pick.pair.ctx].inc;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -377,8 +381,9 @@ module erm_seq_issue
     post_desc.send.src = i1_q.pair.send_src;
     post_desc.send.src_vline = buffer_line(i1_q.pair.send_buf, snap.buf_lines);
     post_desc.send.src_addr = src_at;
-    post_desc.send.inc = ctx_keys[i1_q.pair.ctx].inc;
-    post_desc.recv.inc = ctx_keys[i1_q.pair.ctx].inc;
+    post_desc.send.early = i1_q.pair.send_early;
+    post_desc.send.inc = i1_q.inc;
+    post_desc.recv.inc = i1_q.inc;
 
     load_desc = '{
         ctx: i1_q.pair.ctx,
@@ -386,7 +391,7 @@ module erm_seq_issue
         src_addr: src_at,
         bytes: send_bytes,
         dst_vline: buffer_line(i1_q.pair.result_buf, snap.buf_lines),
-        inc: ctx_keys[i1_q.pair.ctx].inc
+        inc: i1_q.inc
     };
 
     wb_desc = '{
@@ -395,7 +400,7 @@ module erm_seq_issue
         src_vline: buffer_line(i1_q.pair.send_buf, snap.buf_lines),
         dst_addr: dst_at,
         bytes: send_bytes,
-        inc: ctx_keys[i1_q.pair.ctx].inc
+        inc: i1_q.inc
     };
 
     ctl_desc = '0;

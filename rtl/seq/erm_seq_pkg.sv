@@ -8,16 +8,22 @@ package erm_seq_pkg;
   localparam int unsigned BLOCK_W = PAIR_W;
   localparam int unsigned SLOT_SEL_W = 4;
 
+  // pair-done events a block of a segment has seen
+  localparam int unsigned STAGE_W = 3;
+
   typedef logic [BUF_W-1:0] buf_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [BLOCK_W-1:0] block_t;
+  typedef logic [STAGE_W-1:0] stage_t;
 
-  // one pass of a segment over all its pairs of one step
-  typedef enum logic [1:0] {
+  // Segment pairs expanded at the post queue head: one pair, or two of one
+  // step, or every early step-0 send of a segment
+  typedef enum logic [2:0] {
     WALK_NONE,
     WALK_HALVE,
     WALK_GATHER,
-    WALK_POSTFOLD
+    WALK_POSTFOLD,
+    WALK_EARLY
   } walk_e;
 
   // per-context settings the scheduler and its work queues share
@@ -28,6 +34,7 @@ package erm_seq_pkg;
     logic       barrier;
     logic       segmented;
     logic       one_buffer;
+    logic       early_sends;
     logic [3:0] steps;
     count_t     buffers;
     chunk_t     last_chunk;
@@ -38,7 +45,7 @@ package erm_seq_pkg;
 
   // One pair, before addresses and handles are looked up. early_done marks a combining pair
   // whose done is answered only with a post, so the match pipeline may report it done before
-  // its result is written.
+  // its result is written. send_early marks a halving step-0 send posted at the segment's start.
   typedef struct packed {
     ctx_id_t               ctx;
     chunk_t                send_chunk;
@@ -54,16 +61,20 @@ package erm_seq_pkg;
     buf_t                  operand_buf;
     buf_t                  result_buf;
     logic                  early_done;
+    logic                  send_early;
   } pair_item_t;
 
-  // post queue entry: one pair, or a walk that expands into every pair of a
-  // segment step when it reaches the queue head
+  // Post queue entry: a ready pair, or segment pairs formed at the queue head.
+  // A walk names its pair by index as segment_pair does, and a twin pair
+  // follows at index ^ twin unless twin is 0.
   typedef struct packed {
     pair_item_t pair;
     walk_e      walk;
     logic [2:0] step;
     chunk_t     first;
     buf_t       base;
+    block_t     index;
+    block_t     twin;
   } post_item_t;
 
   // load queue entry: count loads of consecutive chunks into consecutive buffers
@@ -89,16 +100,6 @@ package erm_seq_pkg;
       3'd3: return N_PAIRS'(32'h0000_00FF);
       3'd4: return N_PAIRS'(32'h0000_FFFF);
       default: return N_PAIRS'(32'hFFFF_FFFF);
-    endcase
-  endfunction
-
-  // pairs of one walk
-  function automatic count_t walk_pairs(walk_e walk, logic [2:0] step, logic [3:0] steps);
-    unique case (walk)
-      WALK_HALVE: return count_t'(1) << (steps - 4'd1 - 4'(step));
-      WALK_GATHER: return count_t'(1) << step;
-      WALK_POSTFOLD: return count_t'(1) << steps;
-      default: return count_t'(1);
     endcase
   endfunction
 

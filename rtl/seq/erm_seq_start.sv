@@ -5,7 +5,8 @@
 // and one chunk slot per chunk, and it may start only when all of them are
 // free, so slots never alias and a late unit never overwrites live data. The
 // start check is registered and one context is granted per cycle. Open work
-// (queued items and issued loads and write-backs) is counted per context.
+// is counted per context in two parts: items in the sequencer's own queues,
+// and loads and write-backs handed to the DMA engine.
 module erm_seq_start
   import erm_pkg::*;
   import erm_seq_pkg::*;
@@ -25,6 +26,7 @@ module erm_seq_start
     input count_t        admit_buffers,
     input chunk_t        admit_last_chunk,
     input rank_t         admit_survivor,
+    input logic          admit_early_sends,
 
     // context control
     input  logic     [N_CTX-1:0] ctx_run,
@@ -57,6 +59,10 @@ module erm_seq_start
     input ctx_id_t            done_ctx,
     input logic               post_retire_valid,
     input ctx_id_t            post_retire_ctx,
+    input logic               load_issue_valid,
+    input ctx_id_t            load_issue_ctx,
+    input logic               wb_issue_valid,
+    input ctx_id_t            wb_issue_ctx,
     input logic               load_drop_valid,
     input ctx_id_t            load_drop_ctx,
     input logic    [PAGE_W:0] load_drop_count,
@@ -67,6 +73,7 @@ module erm_seq_start
 
   localparam int unsigned INFLIGHT_W = PAIR_W + 1;
   localparam int unsigned PENDING_W = PAIR_W + 4;
+  localparam int unsigned ISSUED_W = PAGE_W + 1;
   localparam int unsigned LOG_W = 3;
 
   typedef logic [N_PAIRS-1:0] mask_t;
@@ -89,6 +96,7 @@ module erm_seq_start
   logic     [     N_CTX-1:0] tail_started_q;
   logic     [INFLIGHT_W-1:0] inflight_q     [N_CTX];
   logic     [ PENDING_W-1:0] pending_q      [N_CTX];
+  logic     [  ISSUED_W-1:0] issued_q       [N_CTX];
 
   // registered start check
   logic     [     N_CTX-1:0] want_q;
@@ -122,6 +130,7 @@ module erm_seq_start
     admit_cfg.barrier = admit_barrier;
     admit_cfg.segmented = admit_segmented && !admit_fold_odd;
     admit_cfg.one_buffer = admit_copy || (admit_segmented && admit_fold_odd);
+    admit_cfg.early_sends = admit_early_sends;
     admit_cfg.steps = admit_steps;
     admit_cfg.buffers = admit_buffers;
     admit_cfg.last_chunk = admit_last_chunk;
@@ -197,6 +206,10 @@ module erm_seq_start
     logic                  fits;
     logic  [PENDING_W-1:0] pending_add;
     logic  [PENDING_W-1:0] pending_sub;
+    logic                  load_issue_here;
+    logic                  wb_issue_here;
+    logic  [ ISSUED_W-1:0] issued_add;
+    logic  [ ISSUED_W-1:0] issued_sub;
 
     assign admit_here = admit_valid && (admit_ctx == ctx_id_t'(c));
     assign start_here = grant && (grant_ctx == ctx_id_t'(c));
@@ -222,10 +235,17 @@ module erm_seq_start
     assign fits = ((buf_busy_q[c] & buf_mask) == '0) && ((slot_busy_q[c] & slot_mask) == '0);
 
     assign pending_add = (add_valid && (add_ctx == ctx_id_t'(c))) ? PENDING_W'(add_amount) : '0;
-    assign pending_sub = PENDING_W'(done_valid && (done_ctx == ctx_id_t'(c))) +
+    assign load_issue_here = load_issue_valid && (load_issue_ctx == ctx_id_t'(c));
+    assign wb_issue_here = wb_issue_valid && (wb_issue_ctx == ctx_id_t'(c));
+    assign pending_sub = PENDING_W'(load_issue_here) + PENDING_W'(wb_issue_here) +
         PENDING_W'(post_retire_valid && (post_retire_ctx == ctx_id_t'(c))) +
         ((load_drop_valid && (load_drop_ctx == ctx_id_t'(c))) ? PENDING_W'(load_drop_count) : '0) +
         ((wb_drop_valid && (wb_drop_ctx == ctx_id_t'(c))) ? PENDING_W'(wb_drop_count) : '0);
+
+    // Work handed to the DMA engine counts until its done event, which never
+    // comes once the context aborts, so an aborting context ignores this count.
+    assign issued_add = ISSUED_W'(load_issue_here) + ISSUED_W'(wb_issue_here);
+    assign issued_sub = ISSUED_W'(done_valid && (done_ctx == ctx_id_t'(c)));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -238,6 +258,7 @@ module erm_seq_start
         tail_started_q[c] <= 1'b0;
         inflight_q[c]     <= '0;
         pending_q[c]      <= '0;
+        issued_q[c]       <= '0;
         want_q[c]         <= 1'b0;
         recent_q[c]       <= 1'b0;
         unit_base_q[c]    <= '0;
@@ -252,6 +273,7 @@ module erm_seq_start
         tail_started_q[c] <= 1'b0;
         inflight_q[c]     <= '0;
         pending_q[c]      <= '0;
+        issued_q[c]       <= '0;
         want_q[c]         <= 1'b0;
       end else begin
         want_q[c] <= ctx_run[c] && !ctx_abort[c] && !all_started_q[c] && fits && !start_here &&
@@ -279,10 +301,12 @@ module erm_seq_start
           inflight_q[c] <= start_here ? inflight_q[c] + 1'b1 : inflight_q[c] - 1'b1;
         end
         pending_q[c] <= pending_q[c] + pending_add - pending_sub;
+        issued_q[c]  <= issued_q[c] + issued_add - issued_sub;
       end
     end
 
-    assign ctx_done[c]  = all_started_q[c] && (inflight_q[c] == '0) && (pending_q[c] == '0);
+    assign ctx_done[c] = all_started_q[c] && (inflight_q[c] == '0) && (pending_q[c] == '0) &&
+        (issued_q[c] == '0);
     assign ctx_quiet[c] = (pending_q[c] == '0);
   end
 

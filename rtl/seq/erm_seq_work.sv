@@ -1,8 +1,8 @@
 // Work queues of the pair scheduler: posts, loads and write-backs
 //
-// Each queue head hands one item per cycle to the issue pipeline. A segment
-// walk at the post queue head expands into one pair per cycle, and a load
-// item into its run of loads. Loads and write-backs of an aborting context are
+// Each queue head hands one item per cycle to the issue pipeline. Segment
+// pairs are formed at the post queue head, one per cycle, and a load item
+// expands into its run of loads. Loads and write-backs of an aborting context are
 // counted done as soon as it aborts, wherever they sit, and skipped when they
 // reach the head. Posts of an aborting context are dropped at the head. While
 // the post queue is empty, a post that the scheduler forms in
@@ -56,6 +56,11 @@ module erm_seq_work
 
   localparam int unsigned LOAD_DEPTH = 4;
   localparam int unsigned WORK_DEPTH = N_PAGES;
+
+  // A segment holds at least one page per buffer and never has more than twice
+  // as many post items queued as buffers: its early sends and the receives of
+  // its loads wait together, one item per kept block and one for the sends.
+  localparam int unsigned POST_DEPTH = 2 * N_PAGES;
   localparam int unsigned POST_ITEM_W = $bits(post_item_t);
   localparam int unsigned WB_ITEM_W = $bits(wb_item_t);
 
@@ -117,7 +122,7 @@ module erm_seq_work
 
   erm_seq_queue #(
       .WIDTH(POST_ITEM_W),
-      .DEPTH(WORK_DEPTH)
+      .DEPTH(POST_DEPTH)
   ) u_post_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -134,25 +139,40 @@ module erm_seq_work
 
   assign head_cfg = ctx_cfg[post_q_item.pair.ctx];
 
+  // The early sends of a segment are its halving step-0 pairs without their
+  // receives, one per kept block, and a twin follows its first pair.
   always_comb begin
+    block_t index;
+    walk_e  walk;
+    if (post_q_item.walk == WALK_EARLY) begin
+      index = walk_index_q;
+      walk = WALK_HALVE;
+      walk_last = (count_t'(walk_index_q) + 1'b1) == (count_t'(head_cfg.seg_mask) >> 1) + 1'b1;
+    end else begin
+      index = (walk_index_q == '0) ? post_q_item.index : (post_q_item.index ^ post_q_item.twin);
+      walk = post_q_item.walk;
+      walk_last = (walk_index_q != '0) || (post_q_item.twin == '0);
+    end
+    walk_pair = segment_pair(
+      post_q_item.pair.ctx,
+      head_cfg.fold_even,
+      head_cfg.steps,
+      block_t'(head_cfg.survivor) & head_cfg.seg_mask,
+      head_cfg.seg_mask,
+      walk,
+      post_q_item.step,
+      post_q_item.first,
+      post_q_item.base,
+      index
+    );
+    if (post_q_item.walk == WALK_EARLY) begin
+      walk_pair.recv_kind  = RCV_NONE;
+      walk_pair.early_done = 1'b0;
+      walk_pair.send_early = 1'b1;
+    end
     if (post_q_item.walk == WALK_NONE) begin
       walk_pair = post_q_item.pair;
       walk_last = 1'b1;
-    end else begin
-      walk_pair = segment_pair(
-        post_q_item.pair.ctx,
-        head_cfg.fold_even,
-        head_cfg.steps,
-        block_t'(head_cfg.survivor) & head_cfg.seg_mask,
-        head_cfg.seg_mask,
-        post_q_item.walk,
-        post_q_item.step,
-        post_q_item.first,
-        post_q_item.base,
-        walk_index_q
-      );
-      walk_last = (count_t'(walk_index_q) + 1'b1) ==
-          walk_pairs(post_q_item.walk, post_q_item.step, head_cfg.steps);
     end
   end
 

@@ -62,6 +62,7 @@ module erm_seq_admit_prop
   handle_t [N_PARTNERS-1:0] admit_handles;
   rank_t admit_rank;
   rank_t admit_survivor;
+  logic admit_early_sends;
   chunk_code_e admit_chunk_code;
   logic admit_early_abort;
   dtype_e admit_dtype;
@@ -138,6 +139,7 @@ module erm_seq_admit_prop
       .admit_handles(admit_handles),
       .admit_rank(admit_rank),
       .admit_survivor(admit_survivor),
+      .admit_early_sends(admit_early_sends),
       .admit_chunk_code(admit_chunk_code),
       .admit_early_abort(admit_early_abort),
       .admit_dtype(admit_dtype),

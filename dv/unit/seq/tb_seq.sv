@@ -123,6 +123,7 @@ module tb_seq;
   erm_cnt_evt_t seq_cnt_evt;
   logic seq_regs_idle;
   logic [CTX_W:0] seq_regs_live_count;
+  logic [N_CTX-1:0] dma_seq_ctx_busy;
 
   // communicator table ports
   logic regs_comm_cmd_valid;
@@ -337,6 +338,16 @@ module tb_seq;
         if ((b & half) == (s & half)) kept.push_back(b);
         else sent.push_back(b);
       end
+      // Step 0 splits into sends at the segment's start and lone receives
+      // when neither this rank nor its partner is a fold survivor.
+      if (k == 0 && !even && (s ^ half) >= r) begin
+        foreach (kept[i]) begin
+          expect_pair(ctx, send_key(1, c0 + sent[i], "HE", steps), "-");
+          expect_pair(ctx, "-", recv_key(1, c0 + kept[i], "C"));
+        end
+        pairs += 2 * half;
+        continue;
+      end
       foreach (kept[i]) begin
         expect_pair(ctx, send_key(1 + k, c0 + sent[i], (k == 0 && !even) ? "HS" : "SC", steps - k),
                     recv_key(1 + k, c0 + kept[i], "C"));
@@ -389,6 +400,7 @@ module tb_seq;
     recv = "-";
     if (post.send.valid) begin
       if (post.send.src == SRC_SCRATCH) src = "SC";
+      else if (post.send.early) src = "HE";
       else if (post.send.src_addr >= DST_BASE) src = "HD";
       else src = "HS";
       send = send_key(post.send.step, post.send.chunk, src,
@@ -437,7 +449,11 @@ module tb_seq;
       open_segments[ctx]++;
       if (open_segments[ctx] > max_open_segments) max_open_segments = open_segments[ctx];
     end
-    if (post.recv.valid && post.recv.step == STEP_FOLD) begin
+    if (!post.recv.valid && post.send.early) begin
+      check(
+          post.send.step == STEP_DOUBLING_BASE && post.send.src == SRC_HOST && ((sb ^ s) & (pp >> 1)) != 0,
+          {where, ": early send of the other half at halving step 0"});
+    end else if (post.recv.valid && post.recv.step == STEP_FOLD) begin
       check(post.recv.local_left && holds(post.recv.ctx, post.recv.operand_vline, chunk, 1 << rank),
             {where, ": segment fold combines into the loaded chunk"});
     end else if (post.recv.valid && post.recv.kind == RCV_COMBINE) begin
@@ -492,6 +508,7 @@ module tb_seq;
   bit ctx_barrier[N_CTX];
   int pending_pairs[N_CTX];
   int pending_dma[N_CTX];
+  int dma_dropped;
   int max_latency;
   bit always_ready;
 
@@ -750,6 +767,16 @@ module tb_seq;
       pair = seq_uxp_post.recv.valid ? int'(seq_uxp_post.recv.pair) : int'(seq_uxp_post.send.pair);
       check(!ctx_killed[ctx], "post after kill");
       check(!pair_post.exists(ctx * 32 + pair), "two pairs in flight on one pair index");
+      foreach (pair_post[open]) begin
+        if (open / 32 == ctx && pair_post[open].send.valid && seq_uxp_post.send.valid &&
+            pair_post[open].send.chunk[PAIR_W-1:0] == seq_uxp_post.send.chunk[PAIR_W-1:0]) begin
+          check(0, "two sends in flight on one chunk slot");
+        end
+        if (open / 32 == ctx && pair_post[open].recv.valid && seq_uxp_post.recv.valid &&
+            pair_post[open].recv.chunk[PAIR_W-1:0] == seq_uxp_post.recv.chunk[PAIR_W-1:0]) begin
+          check(0, "two receives in flight on one chunk slot");
+        end
+      end
       check_post(seq_uxp_post);
       pair_post[ctx*32+pair] = seq_uxp_post;
       pending_pairs[ctx]++;
@@ -846,9 +873,19 @@ module tb_seq;
     end
   end
 
+  // A request whose context aborts, or whose tag is not the slot's, is dead. It
+  // is dropped at the port, and one already started finishes without a done event.
+  function automatic bit dma_dead(ctx_id_t ctx, inc_t inc);
+    return u_dut.ctx_abort[ctx] || (inc != seq_rx_ctx_keys[ctx].inc);
+  endfunction
+
   // DMA engine: loads and write-backs finish out of order
   always @(posedge clk) begin
-    if (rst_n && seq_dma_load_valid && dma_seq_load_ready) begin
+    if (rst_n && seq_dma_load_valid && dma_seq_load_ready && dma_dead(
+            seq_dma_load.ctx, seq_dma_load.inc
+        )) begin
+      dma_dropped++;
+    end else if (rst_n && seq_dma_load_valid && dma_seq_load_ready) begin
       pending_t item;
       automatic int ctx = int'(seq_dma_load.ctx);
       automatic int comm = ctx_comm[ctx];
@@ -875,7 +912,11 @@ module tb_seq;
           bytes: '0
       };
     end
-    if (rst_n && seq_dma_wb_valid && dma_seq_wb_ready) begin
+    if (rst_n && seq_dma_wb_valid && dma_seq_wb_ready && dma_dead(
+            seq_dma_wb.ctx, seq_dma_wb.inc
+        )) begin
+      dma_dropped++;
+    end else if (rst_n && seq_dma_wb_valid && dma_seq_wb_ready) begin
       pending_t item;
       automatic int ctx = int'(seq_dma_wb.ctx);
       automatic int comm = ctx_comm[ctx];
@@ -897,10 +938,21 @@ module tb_seq;
     end
   end
 
+  // A busy bit falls a cycle after the done event of its context's last request.
+  always @(negedge clk) begin
+    for (int c = 0; c < N_CTX; c++) dma_seq_ctx_busy[c] <= (pending_dma[c] != 0);
+  end
+
   always @(negedge clk) begin
     dma_seq_load_done_valid <= 1'b0;
     dma_seq_wb_done_valid   <= 1'b0;
     foreach (load_pend[i]) begin
+      if (load_pend[i].due <= cycle && u_dut.ctx_abort[load_pend[i].done.ctx]) begin
+        if (ctx_comm[load_pend[i].done.ctx] == MASS_COMM) mass_dma_at = $time;
+        pending_dma[load_pend[i].done.ctx]--;
+        load_pend.delete(i);
+        break;
+      end
       if (load_pend[i].due <= cycle) begin
         automatic
         erm_wb_req_t
@@ -916,6 +968,12 @@ module tb_seq;
       end
     end
     foreach (wb_pend[i]) begin
+      if (wb_pend[i].due <= cycle && u_dut.ctx_abort[wb_pend[i].done.ctx]) begin
+        if (ctx_comm[wb_pend[i].done.ctx] == MASS_COMM) mass_dma_at = $time;
+        pending_dma[wb_pend[i].done.ctx]--;
+        wb_pend.delete(i);
+        break;
+      end
       if (wb_pend[i].due <= cycle) begin
         automatic
         erm_wb_req_t
