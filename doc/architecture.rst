@@ -365,12 +365,11 @@ a segment runs in this order:
    lands. A fold survivor, or a rank whose step-0 partner is one, posts each
    step-0 pair whole once its chunk is loaded, and a fold survivor sends from
    its fold buffers.
-2. Each later pair, of halving steps 1 to log2(p') − 1 and of every allgather
-   step, is posted as soon as its inputs are ready: the block it sends and
-   the block it combines into have been written by the pairs of the step
-   before, and no open pair of the context sends the same chunk. The
-   scheduler keeps a ready bit per block for this, so a pair never waits for
-   the other pairs of its step.
+2. Each later pair, of halving steps 1 to log2(p') − 1, of every allgather
+   step and of post-fold, is posted as soon as the pairs before it that
+   wrote or sent its blocks are done, so a pair never waits for the other
+   pairs of its step. By then no open pair of the context sends or receives
+   the same chunk slot.
 3. At the end of halving the own block is written back.
 4. Allgather steps 0 to log2(p') − 2 store each received block in the
    buffer that held its partial, and each stored block gets its own
@@ -393,11 +392,26 @@ step-0 sends keep their entries after their pairs close (see Send path), and
 no later pair of the segment sends a chunk of the other half, so those
 entries are never shared.
 
+The scheduler keeps, per block, the number of pair-done events the block has
+seen. The pairs that carry a block's number finish in a fixed order (its fold,
+its halving receives, its allgather store, its post-fold send), so the count
+names the step of each done. The event then reads the count of the other
+block of the next pair, and whichever of the two events comes second releases
+that pair. A gather pair that stores a block releases two pairs of the next
+step at once, one that sends the stored block and one that sends the pair's
+own sent block again, and they are formed one per cycle at the post queue
+head. The last
+allgather pair of a rank that sent early also waits for the early send of
+the block it receives, because both carry that block's pair index.
+
 Take p' = 8 and own block 5. Halving keeps blocks 4 to 7 in buffers 0 to 3.
 Allgather step 0 stores block 4 in buffer 0, step 1 sends blocks 4 and 5
 from buffers 0 and 1 and stores blocks 6 and 7 in buffers 2 and 3, and step 2
 sends buffers 0 to 3 and writes blocks 0 to 3 to the destination. Four
-write-backs are queued in all (blocks 5, 4, 6 and 7).
+write-backs are queued in all (blocks 5, 4, 6 and 7). The halving step-1
+pair that receives block 4 and sends block 6 is posted when the step-0
+receives of blocks 4 and 6 are both done, whatever the step-0 receives of
+blocks 5 and 7 are doing.
 
 A store overwrites a buffer whose block this rank sent at an earlier halving
 step. No send or resend can still read it, because the block arrives from the

@@ -909,7 +909,8 @@ module tb_seq;
           pair: seq_dma_load.pair,
           src_vline: seq_dma_load.dst_vline,
           dst_addr: 64'(chunk),
-          bytes: '0
+          bytes: '0,
+          inc: seq_dma_load.inc
       };
     end
     if (rst_n && seq_dma_wb_valid && dma_seq_wb_ready && dma_dead(
