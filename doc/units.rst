@@ -161,8 +161,9 @@ once per entry, in request order, after its write response, with
 ``dma_cq_wr_err`` set when that response was an error.
 
 Aborted contexts. Every context slot has an incarnation tag (``inc_t``,
-``INC_W`` = 8 bits), which the sequencer advances at each admission into the
-slot and broadcasts in the ``inc`` field of ``seq_rx_ctx_keys``. Loads,
+``INC_W`` = 8 bits), which the sequencer advances when the context aborts and
+at each admission into the slot, and broadcasts in the ``inc`` field of
+``seq_rx_ctx_keys``. Loads,
 write-backs, payload reads and host-write beats carry the tag of their
 context. ``seq_dma_ctx_abort`` has one bit per context, set while the
 context's key is valid and aborting. A request is dead when its context is
@@ -183,14 +184,17 @@ also returned, as a single beat with ``err`` and ``last`` set, so the packet
 builder's host queue stays in step with the DMA engine. Bursts already issued
 complete.
 
-``dma_seq_ctx_busy`` has one bit per context, set while any started load,
-write-back, payload read or host write of the context is unfinished: a burst
-on AXI, a write-back reading scratch, reorder-buffer lines not yet read or
-released. It falls no earlier than the cycle after the done event of the
-context's last started request, so the sequencer never sees a done event of a
-slot's earlier life after the bit was clear. A dead payload whose lines are
-all in the reorder buffer is released in one cycle, in its place in the order,
-without reading its lines.
+``dma_seq_ctx_busy`` has one bit per context, set while a started load,
+write-back or host write of the context is unfinished: a load until scratch
+has acknowledged the last line handed to it, a write-back until its last
+scratch line is read and its bursts have retired, a host write while a burst
+is out. Payload reads are not included, because they touch no page. The bit
+falls no earlier than the cycle after the done event of the context's last
+started request, so the sequencer never sees a done event of a slot's earlier
+life after the bit was clear. A load line handed to scratch is always written
+and acknowledged, and the DMA engine drops the lines of an aborting context
+before they reach scratch. A dead payload whose lines are all in the reorder
+buffer is released in its place in the order without reading its lines.
 
 Host memory errors. Every read ID and every write burst remembers its client,
 its context and its address. A read burst in error is noted on the first beat
@@ -335,11 +339,13 @@ holdoff queue pops a resend whose context is being killed, is aborting or has
 a new tag as soon as it reaches the head, without waiting out the holdoff,
 and the kill does not wait for the queue. Replay jobs of the context that
 have not started leave the replay queue at once, one a cycle, and free their
-pool entries, and a replay already streaming is cut. The sequencer frees the
-context's pages after ``uxp_seq_killed`` once ``dma_seq_ctx_busy`` of the
-context is clear as well. The pool entries are found by the context's key in
-``seq_uxp_ctx_keys`` (the same keys as ``seq_rx_ctx_keys``), so a context
-that never posted loses its entries too. After an ``OK`` commit the pool compares each entry of a retired
+pool entries, and a replay already streaming is cut. Kills take the pool's
+second set of comparators ahead of a commit or retired-report check, which
+resumes after them. The sequencer frees the context's pages after
+``uxp_seq_killed`` once ``dma_seq_ctx_busy`` of the context is clear as well.
+The pool entries are found by the context's key in ``seq_uxp_ctx_keys`` (the
+same keys as ``seq_rx_ctx_keys``), so a context that never posted loses its
+entries too. After an ``OK`` commit the pool compares each entry of a retired
 generation with every valid context key, one key a cycle, and frees and counts
 (``STALE_DROP``) those that no key matches. Entries that the receive parser
 classified before the commit and that reach the pool after it come back as a
