@@ -26,6 +26,8 @@ module erm_uxp_pairs_prop
     input erm_dma_done_t              hostwr_done,
     input logic                       sent_valid,
     input erm_dma_done_t              sent,
+    input logic                       pairless_valid,
+    input erm_dma_done_t              pairless_slot,
     input logic                       kill_valid,
     input ctx_id_t                    kill_ctx,
     input logic          [SLOT_W-1:0] watch
@@ -60,9 +62,9 @@ module erm_uxp_pairs_prop
       .hostwr_done      (hostwr_done),
       .sent_valid       (sent_valid),
       .sent             (sent),
-      .pairless_valid   (1'b0),
-      .pairless_ctx     ('0),
-      .pairless_pair    ('0),
+      .pairless_valid   (pairless_valid),
+      .pairless_ctx     (pairless_slot.ctx),
+      .pairless_pair    (pairless_slot.pair),
       .kill_valid       (kill_valid),
       .kill_ctx         (kill_ctx),
       .pair_active      (pair_active),
@@ -89,6 +91,8 @@ module erm_uxp_pairs_prop
   logic [N_SLOTS-1:0]      recv_wait_q;
   logic [N_SLOTS-1:0][1:0] owed_q;
   logic [N_SLOTS-1:0]      killed_q;
+  logic [N_SLOTS-1:0]      pairless_q;
+  logic [N_SLOTS-1:0]      sent_owed;
   logic [  AGE_W-1:0]      age_q;
 
   logic [N_SLOTS-1:0]      recv_hot;
@@ -105,7 +109,8 @@ module erm_uxp_pairs_prop
     for (int s = 0; s < N_SLOTS; s++) begin
       kill_hot[s] = kill_valid && (s / N_PAIRS == int'(kill_ctx));
     end
-    finished = live_q & ~recv_wait_q;
+    sent_owed = hot(sent_valid, sent) & ~pairless_q;
+    finished  = live_q & ~recv_wait_q;
     for (int s = 0; s < N_SLOTS; s++) begin
       finished[s] = finished[s] && owed_q[s] == 2'd0;
     end
@@ -115,15 +120,19 @@ module erm_uxp_pairs_prop
   // and never into a context being killed. A receive finishes once, by one
   // path, and a send leaves only while one is owed. A retry adds a send only
   // to a pair the unit shows active, and never past three owed. A killed
-  // context has no events.
+  // context has no events. A resend for no pair marks a slot without a mark,
+  // and the next send of that slot to leave is taken as its own.
   always_comb begin
     if (rst_n) begin
       if (init_valid)
         assume (!live_q[{init_slot.ctx, init_slot.pair}] && !(kill_valid && kill_ctx == init_slot.ctx));
       if (owe_valid)
         assume (pair_active[{owe_slot.ctx, owe_slot.pair}] && owed_q[{owe_slot.ctx, owe_slot.pair}] != 2'd3);
-      if (sent_valid)
+      if (sent_valid && !pairless_q[{sent.ctx, sent.pair}])
         assume (live_q[{sent.ctx, sent.pair}] && owed_q[{sent.ctx, sent.pair}] != 2'd0);
+      if (pairless_valid)
+        assume (!pairless_q[{pairless_slot.ctx, pairless_slot.pair}] &&
+                !(kill_valid && kill_ctx == pairless_slot.ctx));
       if (match_done_valid)
         assume (live_q[{match_done.ctx, match_done.pair}] && recv_wait_q[{match_done.ctx, match_done.pair}]);
       if (cmb_done_valid)
@@ -152,21 +161,27 @@ module erm_uxp_pairs_prop
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q      <= '0;
+      pairless_q  <= '0;
       recv_wait_q <= '0;
       owed_q      <= '0;
       killed_q    <= '0;
       age_q       <= '0;
     end else begin
       for (int s = 0; s < N_SLOTS; s++) begin
-        if (hot(owe_valid, owe_slot) [s] && !hot(sent_valid, sent) [s]) begin
+        if (hot(owe_valid, owe_slot) [s] && !sent_owed[s]) begin
           owed_q[s] <= owed_q[s] + 1'b1;
-        end else if (!hot(owe_valid, owe_slot) [s] && hot(sent_valid, sent) [s]) begin
+        end else if (!hot(owe_valid, owe_slot) [s] && sent_owed[s]) begin
           owed_q[s] <= owed_q[s] - 1'b1;
         end
       end
       recv_wait_q <= recv_wait_q & ~recv_hot;
-      live_q      <= live_q & ~done_hot & ~kill_hot;
-      killed_q    <= live_q & kill_hot;
+      live_q <= live_q & ~done_hot & ~kill_hot;
+      killed_q <= live_q & kill_hot;
+      pairless_q <= ((pairless_q & ~hot(
+          sent_valid, sent
+      )) | hot(
+          pairless_valid, pairless_slot
+      )) & ~kill_hot;
       if (init_valid) begin
         live_q[{init_slot.ctx, init_slot.pair}]      <= 1'b1;
         recv_wait_q[{init_slot.ctx, init_slot.pair}] <= init_recv;
@@ -193,6 +208,10 @@ module erm_uxp_pairs_prop
   // reachability
   c_all_done :
   cover property (@(posedge clk) disable iff (!rst_n) done_valid && live_q == done_hot && finished == live_q);
+
+  c_pairless_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) sent_valid && pairless_q[{sent.ctx, sent.pair}] &&
+      live_q[{sent.ctx, sent.pair}] && owed_q[{sent.ctx, sent.pair}] != 2'd0);
 
   c_many_finished :
   cover property (@(posedge clk) disable iff (!rst_n) finished == '1);
