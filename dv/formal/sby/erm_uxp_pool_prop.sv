@@ -86,6 +86,7 @@ module erm_uxp_pool_prop
       ctx_keys[c] = '{
           valid: key_valid[c],
           aborting: key_aborting[c],
+          inc: '0,
           comm: key_comm[c],
           gen: gen_t'(key_gen[c]),
           seq: seq_t'(key_seq[c])
@@ -139,6 +140,8 @@ module erm_uxp_pool_prop
       .read_broken      (read_broken),
       .replay_done_valid(replay_done_valid),
       .replay_done_id   (replay_done_id),
+      .replay_skip_valid(1'b0),
+      .replay_skip_id   ('0),
       .destroy_valid    (destroy_valid),
       .destroy_comm     (destroy_comm),
       .kill_valid       (kill_valid),
