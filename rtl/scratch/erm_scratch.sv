@@ -1,7 +1,9 @@
-// Scratch manager: 256 KiB of context-addressed line storage with two reads and one write a cycle.
-// Clients address lines as (context, virtual line), and the page map turns the virtual page into
-// one of 256 physical pages. Translation, bank arbitration and the free-page list each sit in a
-// submodule, and this level selects the write source and fans the reads out.
+// Scratch manager: 256 KiB of context-addressed line storage with two reads and two writes a
+// cycle. Clients address lines as (context, virtual line), and the page map turns the virtual page
+// into one of 256 physical pages. Translation, bank arbitration and the free-page list each sit
+// in a submodule. This level fans the reads out and keeps the two-entry load queue, whose head is
+// translated like a fourth reader and written to its bank in a cycle that the other ports leave
+// it free.
 module erm_scratch
   import erm_pkg::*;
 (
@@ -27,9 +29,11 @@ module erm_scratch
     output logic          scr_tx_rd_data_valid,
     output line_t         scr_tx_rd_data,
 
-    // write port: combine results ahead of loads
-    input  logic        cmb_scr_wr_valid,
-    input  erm_scr_wr_t cmb_scr_wr,
+    // combine write port
+    input logic        cmb_scr_wr_valid,
+    input erm_scr_wr_t cmb_scr_wr,
+
+    // load write port
     input  logic        dma_scr_wr_valid,
     output logic        scr_dma_wr_ready,
     input  erm_scr_wr_t dma_scr_wr,
@@ -51,44 +55,80 @@ module erm_scratch
 
   localparam int unsigned MAP_INDEX_W = CTX_W + LINE_W - PAGE_OFF_W;
 
-  logic        init_done;
+  localparam int unsigned READERS = 3;
+  localparam int unsigned LOOKUPS = READERS + 1;
+  localparam int unsigned LOAD = READERS;
 
-  // write source: combine results always, loads when no combine writes
-  logic        wr_valid;
-  logic        wr_source;
-  erm_scr_wr_t wr;
+  logic              init_done;
 
-  assign scr_dma_wr_ready = init_done && !cmb_scr_wr_valid;
-  assign wr_valid = cmb_scr_wr_valid || (dma_scr_wr_valid && scr_dma_wr_ready);
+  // load queue, two entries
+  logic              load_push;
+  logic              load_pop;
+  logic              load_head_valid_q;
+  logic              load_tail_valid_q;
+  erm_scr_wr_t       load_head_q;
+  erm_scr_wr_t       load_tail_q;
+  logic              load_room_q;
+  logic              load_done_q;
+  logic        [1:0] load_count;
+  logic        [1:0] load_count_next;
 
-  // a load line is in its bank in the cycle it is taken
-  assign scr_dma_wr_done = dma_scr_wr_valid && scr_dma_wr_ready;
-  assign wr_source = !cmb_scr_wr_valid;
-  assign wr = cmb_scr_wr_valid ? cmb_scr_wr : dma_scr_wr;
+  assign load_push = dma_scr_wr_valid && load_room_q;
+  assign load_count = 2'(load_head_valid_q) + 2'(load_tail_valid_q);
+  assign load_count_next = load_count + 2'(load_push) - 2'(load_pop);
 
-  // read clients
-  logic          [2:0] rd_valid;
-  erm_scr_addr_t [2:0] rd_addr;
-  logic          [2:0] rd_fire;
-  logic          [2:0] rd_hit;
-  page_t         [2:0] rd_ppage;
-  logic          [2:0] rd_data_valid;
-  line_t               port_a_data;
-  line_t               port_b_data;
-  page_t               wr_ppage_s1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_head_valid_q <= 1'b0;
+      load_tail_valid_q <= 1'b0;
+      load_room_q       <= 1'b0;
+      load_done_q       <= 1'b0;
+    end else begin
+      load_head_valid_q <= (load_count_next != '0);
+      load_tail_valid_q <= (load_count_next == 2'd2);
+      load_room_q       <= init_done && (load_count_next != 2'd2);
+      load_done_q       <= load_pop;
+    end
+  end
 
-  assign rd_valid              = {tx_scr_rd_valid, dma_scr_rd_valid, cmb_scr_rd_valid};
-  assign rd_addr               = {tx_scr_rd_addr, dma_scr_rd_addr, cmb_scr_rd_addr};
+  always_ff @(posedge clk) begin
+    if (load_pop && load_tail_valid_q) begin
+      load_head_q <= load_tail_q;
+    end else if (load_push && (!load_head_valid_q || load_pop)) begin
+      load_head_q <= dma_scr_wr;
+    end
+    if (load_push && load_head_valid_q && !load_pop) begin
+      load_tail_q <= dma_scr_wr;
+    end
+  end
 
-  assign scr_cmb_rd_ready      = rd_fire[0];
-  assign scr_dma_rd_ready      = rd_fire[1];
-  assign scr_tx_rd_ready       = rd_fire[2];
+  assign scr_dma_wr_ready = load_room_q;
+  assign scr_dma_wr_done  = load_done_q;
+
+  // read clients, with the load queue head looked up as a fourth
+  logic          [LOOKUPS-1:0] rd_valid;
+  erm_scr_addr_t [LOOKUPS-1:0] rd_addr;
+  logic          [LOOKUPS-1:0] rd_fire;
+  logic          [LOOKUPS-1:0] rd_hit;
+  page_t         [LOOKUPS-1:0] rd_ppage;
+  logic          [READERS-1:0] rd_data_valid;
+  line_t                       port_a_data;
+  line_t                       port_b_data;
+  page_t                       wr_ppage_s1;
+
+  assign rd_valid = {load_head_valid_q, tx_scr_rd_valid, dma_scr_rd_valid, cmb_scr_rd_valid};
+  assign rd_addr = {load_head_q.addr, tx_scr_rd_addr, dma_scr_rd_addr, cmb_scr_rd_addr};
+  assign load_pop = rd_fire[LOAD];
+
+  assign scr_cmb_rd_ready = rd_fire[0];
+  assign scr_dma_rd_ready = rd_fire[1];
+  assign scr_tx_rd_ready = rd_fire[2];
   assign scr_cmb_rd_data_valid = rd_data_valid[0];
   assign scr_dma_rd_data_valid = rd_data_valid[1];
-  assign scr_tx_rd_data_valid  = rd_data_valid[2];
-  assign scr_cmb_rd_data       = port_a_data;
-  assign scr_dma_rd_data       = port_a_data;
-  assign scr_tx_rd_data        = port_b_data;
+  assign scr_tx_rd_data_valid = rd_data_valid[2];
+  assign scr_cmb_rd_data = port_a_data;
+  assign scr_dma_rd_data = port_a_data;
+  assign scr_tx_rd_data = port_b_data;
 
   // allocation jobs on the page map
   logic                      freelist_map_valid;
@@ -102,7 +142,7 @@ module erm_scratch
   ctx_id_t                   freelist_map_inv_ctx;
 
   erm_scratch_xlate #(
-      .READERS(3)
+      .READERS(LOOKUPS)
   ) u_xlate (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -111,9 +151,9 @@ module erm_scratch
       .rd_fire      (rd_fire),
       .rd_hit       (rd_hit),
       .rd_ppage     (rd_ppage),
-      .wr_valid     (wr_valid),
-      .wr_source    (wr_source),
-      .wr_addr      (wr.addr),
+      .wr_valid     (cmb_scr_wr_valid),
+      .wr_source    (1'b0),
+      .wr_addr      (cmb_scr_wr.addr),
       .wr_ppage_s1  (wr_ppage_s1),
       .job_valid    (freelist_map_valid),
       .job_write    (freelist_map_write),
@@ -130,15 +170,21 @@ module erm_scratch
       .clk          (clk),
       .rst_n        (rst_n),
       .enable       (init_done),
-      .wr_valid     (wr_valid),
-      .wr_addr      (wr.addr),
-      .wr_data      (wr.data),
+      .wr_valid     (cmb_scr_wr_valid),
+      .wr_addr      (cmb_scr_wr.addr),
+      .wr_data      (cmb_scr_wr.data),
       .wr_ppage_s1  (wr_ppage_s1),
-      .rd_valid     (rd_valid),
-      .rd_addr      (rd_addr),
-      .rd_hit       (rd_hit),
-      .rd_ppage     (rd_ppage),
-      .rd_fire      (rd_fire),
+      .rd_valid     (rd_valid[READERS-1:0]),
+      .rd_addr      (rd_addr[READERS-1:0]),
+      .rd_hit       (rd_hit[READERS-1:0]),
+      .rd_ppage     (rd_ppage[READERS-1:0]),
+      .rd_fire      (rd_fire[READERS-1:0]),
+      .ld_valid     (load_head_valid_q),
+      .ld_offset    (load_head_q.addr.vline[PAGE_OFF_W-1:0]),
+      .ld_data      (load_head_q.data),
+      .ld_hit       (rd_hit[LOAD]),
+      .ld_ppage     (rd_ppage[LOAD]),
+      .ld_fire      (rd_fire[LOAD]),
       .rd_data_valid(rd_data_valid),
       .port_a_data  (port_a_data),
       .port_b_data  (port_b_data)

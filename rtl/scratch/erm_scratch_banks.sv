@@ -1,8 +1,9 @@
-// Scratch data banks: eight line-interleaved one-port banks with one write and two reads a cycle.
-// The write runs two stages behind its acceptance and always owns its bank in the third, so a
-// read to that bank waits a cycle, and port A wins a bank over port B. A read that hits the line
-// written one cycle earlier takes the data from the write stage instead of the bank. Read data
-// leaves two cycles after the read was accepted.
+// Scratch data banks: eight line-interleaved one-port banks with two writes and two reads a cycle.
+// The combine write runs two stages behind its acceptance and always owns its bank in the third,
+// so a read to that bank waits a cycle, and port A wins a bank over port B. A read that hits the
+// line written one cycle earlier takes the data from the write stage instead of the bank. Read
+// data leaves two cycles after the read was accepted. The load write comes last and goes to its
+// bank straight from the load queue head when no other port wants that bank.
 module erm_scratch_banks
   import erm_pkg::*;
 (
@@ -10,7 +11,7 @@ module erm_scratch_banks
     input logic rst_n,
     input logic enable,
 
-    // write channel
+    // combine write
     input logic          wr_valid,
     input erm_scr_addr_t wr_addr,
     input line_t         wr_data,
@@ -24,7 +25,15 @@ module erm_scratch_banks
     output logic          [2:0] rd_fire,
     output logic          [2:0] rd_data_valid,
     output line_t               port_a_data,
-    output line_t               port_b_data
+    output line_t               port_b_data,
+
+    // load write from the queue head
+    input  logic                   ld_valid,
+    input  logic  [PAGE_OFF_W-1:0] ld_offset,
+    input  line_t                  ld_data,
+    input  logic                   ld_hit,
+    input  page_t                  ld_ppage,
+    output logic                   ld_fire
 );
 
   localparam int unsigned BANK_W = $clog2(SCRATCH_BANKS);
@@ -93,6 +102,26 @@ module erm_scratch_banks
         (rd_bank_free[2] && !(a_takes_bank && (a_bank == rd_bank[2]))));
   end
 
+  // Load write. A read request that names the bank keeps the load out whether or not it is
+  // granted, so the decision needs no read grant and adds nothing to the read paths.
+  vline_t ld_pline;
+  bank_t  ld_bank;
+  row_t   ld_row;
+  logic   ld_blocked;
+
+  assign ld_pline = {ld_ppage, ld_offset};
+  assign ld_bank  = ld_pline[BANK_W-1:0];
+  assign ld_row   = ld_pline[LINE_W-1:BANK_W];
+
+  always_comb begin
+    ld_blocked = wr_valid_q2 && (wr_bank_q2 == ld_bank);
+    for (int unsigned i = 0; i < 3; i++) begin
+      ld_blocked |= rd_valid[i] && (rd_bank[i] == ld_bank);
+    end
+  end
+
+  assign ld_fire = enable && ld_valid && ld_hit && !ld_blocked;
+
   // banks
   line_t bank_rdata[SCRATCH_BANKS];
 
@@ -100,22 +129,27 @@ module erm_scratch_banks
     logic write_sel;
     logic a_sel;
     logic b_sel;
+    logic ld_sel;
     row_t row;
 
     assign write_sel = wr_valid_q2 && (wr_bank_q2 == bank_t'(b));
     assign a_sel = a_takes_bank && (a_bank == bank_t'(b));
     assign b_sel = rd_fire[2] && !rd_forward[2] && (rd_bank[2] == bank_t'(b));
-    assign row = write_sel ? wr_row_q2 : (a_sel ? a_row : rd_pline[2][LINE_W-1:BANK_W]);
+    assign ld_sel = ld_fire && (ld_bank == bank_t'(b));
+
+    // the load row sits below port A's select, off the read grant path
+    assign row = write_sel ? wr_row_q2 : (a_sel ? a_row :
+        (ld_sel ? ld_row : rd_pline[2][LINE_W-1:BANK_W]));
 
     erm_ram_1p #(
         .WIDTH(DATA_W),
         .DEPTH(SCRATCH_LINES / SCRATCH_BANKS)
     ) u_ram (
         .clk      (clk),
-        .req_en   (write_sel || a_sel || b_sel),
-        .req_we   (write_sel),
+        .req_en   (write_sel || a_sel || b_sel || ld_sel),
+        .req_we   (write_sel || ld_sel),
         .req_addr (row),
-        .req_wdata(wr_data_q2),
+        .req_wdata(write_sel ? wr_data_q2 : ld_data),
         .rsp_rdata(bank_rdata[b])
     );
   end

@@ -12,7 +12,9 @@ module erm_scratch_banks_chk
     input logic       a_takes_bank,
     input logic [2:0] a_bank,
     input logic       wr_valid_q2,
-    input logic [2:0] wr_bank_q2
+    input logic [2:0] wr_bank_q2,
+    input logic       ld_fire,
+    input logic [2:0] ld_bank
 );
 
   default clocking cb @(posedge clk);
@@ -32,5 +34,13 @@ module erm_scratch_banks_chk
   assert property (rd_fire[2] && !rd_forward[2] && wr_valid_q2 |-> rd_bank[2] != wr_bank_q2);
   ports_on_different_banks :
   assert property (rd_fire[2] && !rd_forward[2] && a_takes_bank |-> rd_bank[2] != a_bank);
+
+  // the load write only takes a bank that nothing else uses
+  load_off_write_bank :
+  assert property (ld_fire && wr_valid_q2 |-> ld_bank != wr_bank_q2);
+  load_off_port_a_bank :
+  assert property (ld_fire && a_takes_bank |-> ld_bank != a_bank);
+  load_off_port_b_bank :
+  assert property (ld_fire && rd_fire[2] && !rd_forward[2] |-> ld_bank != rd_bank[2]);
 
 endmodule

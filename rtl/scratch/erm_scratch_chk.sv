@@ -20,6 +20,7 @@ module erm_scratch_chk
     input logic          dma_scr_wr_valid,
     input logic          scr_dma_wr_ready,
     input erm_scr_wr_t   dma_scr_wr,
+    input logic          scr_dma_wr_done,
     input logic          seq_scr_alloc_valid,
     input logic          scr_seq_alloc_ready,
     input erm_page_req_t seq_scr_alloc,
@@ -31,13 +32,12 @@ module erm_scratch_chk
 
     // internal, of which only addresses and the context of a map index are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                                        wr_valid,
-    input erm_scr_wr_t                                 wr,
+    input erm_scr_wr_t                                 cmb_scr_wr,
     input page_t                                       wr_ppage_s1,
-    input logic          [                        2:0] rd_fire,
-    input logic          [                        2:0] rd_hit,
-    input erm_scr_addr_t [                        2:0] rd_addr,
-    input page_t         [                        2:0] rd_ppage,
+    input logic          [                        3:0] rd_fire,
+    input logic          [                        3:0] rd_hit,
+    input erm_scr_addr_t [                        3:0] rd_addr,
+    input page_t         [                        3:0] rd_ppage,
     input logic                                        freelist_map_write,
     input logic          [CTX_W+LINE_W-PAGE_OFF_W-1:0] freelist_map_index,
     input page_t                                       freelist_map_wdata,
@@ -111,6 +111,26 @@ module erm_scratch_chk
       tx_scr_rd_valid && scr_tx_rd_ready, SCRATCH_RD_LAT
   ));
 
+  // One acknowledgement for each load line taken. The count includes the line whose
+  // acknowledgement is on the port, so it can reach three.
+  logic [1:0] loads_waiting_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loads_waiting_q <= '0;
+    end else begin
+      loads_waiting_q <= loads_waiting_q + 2'(dma_scr_wr_valid && scr_dma_wr_ready) -
+          2'(scr_dma_wr_done);
+    end
+  end
+
+  load_done_after_take :
+  assert property (scr_dma_wr_done |-> loads_waiting_q != '0);
+  load_queue_two_deep :
+  assert property (loads_waiting_q - 2'(scr_dma_wr_done) <= 2'd2);
+  load_ready_from_room :
+  assert property (scr_dma_wr_ready |-> loads_waiting_q != 2'd2 || scr_dma_wr_done);
+
   // the sequencer never asks for more pages than are free
   alloc_within_free :
   assert property (seq_scr_alloc_valid |-> seq_scr_alloc.pages <= scr_seq_free_pages);
@@ -128,8 +148,8 @@ module erm_scratch_chk
       for (int p = 0; p < N_PAGES; p++) owner[p] <= FREE;
       wr_valid_q1 <= 1'b0;
     end else begin
-      wr_valid_q1 <= wr_valid;
-      wr_ctx_q1   <= wr.addr.ctx;
+      wr_valid_q1 <= cmb_scr_wr_valid;
+      wr_ctx_q1   <= cmb_scr_wr.addr.ctx;
       if (map_freelist_grant && freelist_map_write) begin
         owner[freelist_map_wdata] <= int'(freelist_map_index[CTX_W+LINE_W-PAGE_OFF_W-1-:CTX_W]);
       end
@@ -140,10 +160,10 @@ module erm_scratch_chk
         $error("scratch: context %0d writes page %0d held by %0d", wr_ctx_q1, wr_ppage_s1,
                owner[wr_ppage_s1]);
       end
-      for (int i = 0; i < 3; i++) begin
+      for (int i = 0; i < 4; i++) begin
         if (rd_fire[i] && rd_hit[i] && owner[rd_ppage[i]] != int'(rd_addr[i].ctx)) begin
-          $error("scratch: context %0d reads page %0d held by %0d", rd_addr[i].ctx, rd_ppage[i],
-                 owner[rd_ppage[i]]);
+          $error("scratch: context %0d %s page %0d held by %0d", rd_addr[i].ctx,
+                 (i == 3) ? "loads into" : "reads", rd_ppage[i], owner[rd_ppage[i]]);
         end
       end
     end

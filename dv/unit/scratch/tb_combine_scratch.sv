@@ -68,6 +68,9 @@ module tb_combine_scratch
   logic             dma_scr_wr_valid;
   logic             scr_dma_wr_ready;
   erm_scr_wr_t      dma_scr_wr;
+  logic             scr_dma_wr_done;
+  int               loads_taken;
+  int               loads_done;
   logic             seq_scr_alloc_valid;
   logic             scr_seq_alloc_ready;
   erm_page_req_t    seq_scr_alloc;
@@ -159,6 +162,7 @@ module tb_combine_scratch
       .dma_scr_wr_valid     (dma_scr_wr_valid),
       .scr_dma_wr_ready     (scr_dma_wr_ready),
       .dma_scr_wr           (dma_scr_wr),
+      .scr_dma_wr_done      (scr_dma_wr_done),
       .seq_scr_alloc_valid  (seq_scr_alloc_valid),
       .scr_seq_alloc_ready  (scr_seq_alloc_ready),
       .seq_scr_alloc        (seq_scr_alloc),
@@ -295,7 +299,12 @@ module tb_combine_scratch
     dma_scr_wr <= '{addr: '{ctx: ctx_id_t'(CTX), vline: vline_t'(vline)}, data: data};
     do @(posedge clk); while (!scr_dma_wr_ready);
     mem[CTX*SCRATCH_LINES+vline] = data;
+    loads_taken++;
   endtask
+
+  always @(posedge clk) begin
+    if (scr_dma_wr_done) loads_done++;
+  end
 
   task automatic read_back(int vline);
     tx_scr_rd_valid <= 1'b1;
@@ -340,6 +349,7 @@ module tb_combine_scratch
     do @(posedge clk); while (!scr_seq_alloc_done);
     for (int v = OPERAND_BASE; v < OPERAND_BASE + 128; v++) load(v);
     dma_scr_wr_valid <= 1'b0;
+    do @(posedge clk); while (loads_done != loads_taken);
 
     // operand page that no client has translated yet
     add_receive(RCV_COMBINE, 40, RESULT_BASE, 1, 0);

@@ -49,6 +49,7 @@ module tb_scratch;
   logic          dma_scr_wr_valid;
   logic          scr_dma_wr_ready;
   erm_scr_wr_t   dma_scr_wr;
+  logic          scr_dma_wr_done;
   logic          seq_scr_alloc_valid;
   logic          scr_seq_alloc_ready;
   erm_page_req_t seq_scr_alloc;
@@ -83,6 +84,7 @@ module tb_scratch;
       .dma_scr_wr_valid     (dma_scr_wr_valid),
       .scr_dma_wr_ready     (scr_dma_wr_ready),
       .dma_scr_wr           (dma_scr_wr),
+      .scr_dma_wr_done      (scr_dma_wr_done),
       .seq_scr_alloc_valid  (seq_scr_alloc_valid),
       .scr_seq_alloc_ready  (scr_seq_alloc_ready),
       .seq_scr_alloc        (seq_scr_alloc),
@@ -103,6 +105,15 @@ module tb_scratch;
   int free_model;
   int alloc_queue[$];
   int free_queue[$];
+
+  // load lines taken and not yet acknowledged, oldest first
+  typedef struct {
+    int    key;
+    line_t data;
+    int    cycle;
+  } load_t;
+
+  load_t loads_pending[$];
 
   // read clients: 0 combine, 1 DMA, 2 packet builder
   typedef struct {
@@ -138,6 +149,8 @@ module tb_scratch;
   int frees;
   int resets;
   int max_wait;
+  int loads_done;
+  int load_max_wait;
   bit init_seen;
   int init_cycles;
 
@@ -167,6 +180,26 @@ module tb_scratch;
 
   function automatic bit usable(int ctx, int vline);
     return ctx >= 0 && ctx_state[ctx] == LIVE && vline < 8 * ctx_pages[ctx];
+  endfunction
+
+  // The order of a combine write and a load line to the same line is left open, as the
+  // sequencer never makes one. Combine writes keep off lines with a load offered or on its way,
+  // and loads keep off lines that a combine wrote in the last three cycles.
+  int recent_cmb_keys[$];
+
+  function automatic bit load_pending(int ctx, int vline);
+    if (dw_valid && dw_ctx == ctx && dw_vline == vline) return 1;
+    foreach (loads_pending[i]) begin
+      if (loads_pending[i].key == ctx * SCRATCH_LINES + vline) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit combine_recent(int ctx, int vline);
+    foreach (recent_cmb_keys[i]) begin
+      if (recent_cmb_keys[i] == ctx * SCRATCH_LINES + vline) return 1;
+    end
+    return 0;
   endfunction
 
   // a fresh address: the next line of a stream, a line written lately, or a random one
@@ -222,6 +255,8 @@ module tb_scratch;
     end
     alloc_queue.delete();
     free_queue.delete();
+    loads_pending.delete();
+    recent_cmb_keys.delete();
     free_model = N_PAGES;
     last_wr_ctx = -1;
     last_wr_vline = 0;
@@ -300,6 +335,22 @@ module tb_scratch;
         end
       end
 
+      // A load line is acknowledged the cycle after its bank write, so reads accepted with
+      // the acknowledgement already see it.
+      if (scr_dma_wr_done) begin
+        if (loads_pending.size() == 0) begin
+          $error("scratch: load acknowledged with no line taken");
+        end else begin
+          load_t done;
+          done = loads_pending.pop_front();
+          write_model(done.key, done.data);
+          loads_done++;
+          if (cycle - done.cycle > load_max_wait) load_max_wait = cycle - done.cycle;
+          if (cycle - done.cycle > 200)
+            $error("scratch: load line waited %0d cycles for its bank", cycle - done.cycle);
+        end
+      end
+
       // accepted reads see every earlier write and none of this cycle
       for (int i = 0; i < READERS; i++) begin
         if (rd_valid_now[i] && rd_ready_now[i]) begin
@@ -328,12 +379,13 @@ module tb_scratch;
                     cmb_scr_wr.data);
       end
       if (dma_scr_wr_valid && scr_dma_wr_ready) begin
-        write_model(int'(dma_scr_wr.addr.ctx) * SCRATCH_LINES + int'(dma_scr_wr.addr.vline),
-                    dma_scr_wr.data);
+        load_t taken;
+        taken.key   = int'(dma_scr_wr.addr.ctx) * SCRATCH_LINES + int'(dma_scr_wr.addr.vline);
+        taken.data  = dma_scr_wr.data;
+        taken.cycle = cycle;
+        loads_pending.push_back(taken);
         dw_valid = 0;
       end
-      if (cmb_scr_wr_valid && scr_dma_wr_ready)
-        $error("scratch: load taken beside a combine write");
 
       // allocation and free
       if (seq_scr_alloc_valid && scr_seq_alloc_ready) begin
@@ -383,6 +435,7 @@ module tb_scratch;
 
         cmb_scr_wr_valid <= 1'b0;
         last_wr_issued = 0;
+        if (recent_cmb_keys.size() >= 3) void'(recent_cmb_keys.pop_front());
         if ($urandom_range(0, 99) < 55) begin
           int ctx;
           int vline;
@@ -398,7 +451,7 @@ module tb_scratch;
           end else begin
             next_address(last_wr_ctx, last_wr_vline, ctx, vline);
           end
-          if (ctx >= 0) begin
+          if (ctx >= 0 && !load_pending(ctx, vline)) begin
             cmb_scr_wr_valid <= 1'b1;
             cmb_scr_wr <= '{
                 addr: '{ctx: ctx_id_t'(ctx), vline: vline_t'(vline)},
@@ -407,14 +460,18 @@ module tb_scratch;
             last_wr_ctx = ctx;
             last_wr_vline = vline;
             last_wr_issued = 1;
+
           end
         end
+
+        recent_cmb_keys.push_back(
+            last_wr_issued ? last_wr_ctx * SCRATCH_LINES + last_wr_vline : -1);
 
         if (!dw_valid && $urandom_range(0, 99) < 40) begin
           int ctx;
           int vline;
           next_address(dw_ctx, dw_vline, ctx, vline);
-          if (ctx >= 0) begin
+          if (ctx >= 0 && !combine_recent(ctx, vline)) begin
             dw_valid = 1;
             dw_ctx   = ctx;
             dw_vline = vline;
@@ -443,6 +500,7 @@ module tb_scratch;
           busy = 0;
           for (int i = 0; i < READERS; i++) busy |= rq_valid[i] && rq_ctx[i] == c;
           busy |= dw_valid && dw_ctx == c;
+          foreach (loads_pending[i]) busy |= loads_pending[i].key / SCRATCH_LINES == c;
           busy |= last_wr_issued && last_wr_ctx == c;
           ctx_quiet[c] = busy ? 0 : ctx_quiet[c] + 1;
         end
@@ -461,7 +519,8 @@ module tb_scratch;
 
       if (random_on) drive();
     end else if (rd_ready_now != '0 || scr_dma_wr_ready || scr_seq_alloc_ready || scr_seq_free_ready ||
-                 rd_data_valid_now != '0 || scr_seq_alloc_done || scr_seq_free_done) begin
+                 rd_data_valid_now != '0 || scr_seq_alloc_done || scr_seq_free_done ||
+                 scr_dma_wr_done) begin
       $error("scratch: port active in reset");
     end
   end
@@ -517,7 +576,7 @@ module tb_scratch;
     dma_scr_wr <= '{addr: '{ctx: ctx_id_t'(ctx), vline: vline_t'(vline)}, data: random_line()};
     do @(posedge clk); while (!scr_dma_wr_ready);
     dma_scr_wr_valid <= 1'b0;
-    @(posedge clk);
+    do @(posedge clk); while (loads_pending.size() != 0);
   endtask
 
   // Cache translations of a context, free it and allocate it again on other pages, then touch
@@ -615,10 +674,11 @@ module tb_scratch;
     if (forwards < 20) $error("scratch: only %0d forwarded reads", forwards);
     if (allocs < 40 || frees < 30)
       $error("scratch: only %0d allocations, %0d frees", allocs, frees);
+    if (loads_done < 2000) $error("scratch: only %0d load lines acknowledged", loads_done);
     $display(
-        "tb_scratch: %0d reads checked (%0d unwritten), fired %0d/%0d/%0d, %0d forwarded, %0d bank waits, %0d translation waits, longest wait %0d, %0d allocs, %0d frees, %0d resets",
+        "tb_scratch: %0d reads checked (%0d unwritten), fired %0d/%0d/%0d, %0d forwarded, %0d bank waits, %0d translation waits, longest wait %0d, %0d load lines (longest wait %0d), %0d allocs, %0d frees, %0d resets",
         checked, unknown_reads, fired[0], fired[1], fired[2], forwards, bank_waits, misses,
-        max_wait, allocs, frees, resets);
+        max_wait, loads_done, load_max_wait, allocs, frees, resets);
     $finish;
   end
 
