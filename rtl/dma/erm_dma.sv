@@ -2,9 +2,10 @@
 // host-packet payloads reserve reorder-buffer space before their AR goes out, use one ID per
 // burst and are returned to each client in its own request order, realigned to line byte 0.
 // Write-backs, received payload and completion entries share the write channels, with bursts
-// cut at 4 KiB pages and done events that wait for the write responses. Requests of aborting
-// contexts that have not gone out on AXI are answered without a burst, and bursts answered
-// with an error are reported to the registers and abort their context.
+// cut at 4 KiB pages and done events that wait for the write responses. Dead requests, of an
+// aborting context or an earlier life of its slot, are skipped without a burst unless they have
+// started, and bursts answered with an error are reported to the registers and abort their
+// context.
 module erm_dma
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -95,8 +96,9 @@ module erm_dma
     output logic           dma_cq_wr_done,
     output logic           dma_cq_wr_err,
 
-    // aborting contexts, and the errors of host memory
+    // aborting contexts and the slots' tags, and the errors of host memory
     input  logic          [N_CTX-1:0] seq_dma_ctx_abort,
+    input  inc_t          [N_CTX-1:0] seq_dma_ctx_inc,
     output erm_abort_t                dma_seq_abort,
     output erm_host_err_t             dma_regs_err,
 
@@ -105,94 +107,101 @@ module erm_dma
     output logic [N_CTX-1:0] dma_seq_ctx_busy
 );
 
-  logic                                          active_q;
+  logic                                         active_q;
 
   // read path
-  logic                                          request_issue_item_valid;
-  logic                                          issue_request_item_ready;
-  rd_item_t                                      request_issue_item;
-  logic          [RD_CLIENTS-1:0]                request_reader_grant;
-  rd_walk_t                                      request_reader_walk;
-  realign_t                                      request_path_realign;
-  ring_id_t                                      request_path_ring;
-  load_tag_t                                     request_path_load;
-  ctx_id_t                                       request_path_tx_ctx;
-  logic                                          request_all_drop_valid;
-  erm_dma_done_t                                 request_all_drop;
-  logic                                          drop_request_space;
-  logic                                          drop_all_done_valid;
-  erm_dma_done_t                                 drop_all_done;
-  logic                                          path_all_load_done_valid;
-  erm_dma_done_t                                 path_all_load_done;
-  logic                                          issue_response_synth_valid;
-  logic                                          response_issue_synth_ready;
-  synth_burst_t                                  issue_response_synth;
-  logic                                          response_reader_fill_err;
-  logic                                          response_reader_arrive_err;
-  logic          [RD_CLIENTS-1:0]                reader_path_err;
-  logic                                          response_err_valid;
-  rd_client_e                                    response_err_client;
-  ctx_id_t                                       response_err_owner;
-  line_addr_t                                    response_err_line;
-  logic                                          response_err_decerr;
-  logic          [RD_CLIENTS-1:0]                reader_request_space;
-  logic          [RD_CLIENTS-1:0]                path_request_space;
-  tx_slot_t                                      reader_request_slot;
+  logic                                         request_issue_item_valid;
+  logic                                         issue_request_item_ready;
+  rd_item_t                                     request_issue_item;
+  logic         [RD_CLIENTS-1:0]                request_reader_grant;
+  rd_walk_t                                     request_reader_walk;
+  realign_t                                     request_path_realign;
+  ring_id_t                                     request_path_ring;
+  load_tag_t                                    request_path_load;
+  ctx_id_t                                      request_path_tx_ctx;
+  inc_t                                         request_path_tx_inc;
+  logic                                         request_path_tx_dead;
+  logic                                         path_busy_load_end_valid;
+  ctx_id_t                                      path_busy_load_end_ctx;
+  logic                                         wb_busy_start_valid;
+  ctx_id_t                                      wb_busy_start_ctx;
+  logic                                         wb_busy_read_end_valid;
+  ctx_id_t                                      wb_busy_read_end_ctx;
+  logic                                         wb_busy_retire_end_valid;
+  ctx_id_t                                      wb_busy_retire_end_ctx;
+  logic                                         hostwr_busy_start_valid;
+  ctx_id_t                                      hostwr_busy_start_ctx;
+  logic                                         hostwr_busy_end_valid;
+  ctx_id_t                                      hostwr_busy_end_ctx;
+  logic                                         issue_response_synth_valid;
+  logic                                         response_issue_synth_ready;
+  synth_burst_t                                 issue_response_synth;
+  logic                                         response_reader_fill_err;
+  logic                                         response_reader_arrive_err;
+  logic         [RD_CLIENTS-1:0]                reader_path_err;
+  logic                                         response_err_valid;
+  rd_client_e                                   response_err_client;
+  ctx_id_t                                      response_err_owner;
+  line_addr_t                                   response_err_line;
+  logic                                         response_err_decerr;
+  logic         [RD_CLIENTS-1:0]                reader_request_space;
+  logic         [RD_CLIENTS-1:0]                path_request_space;
+  tx_slot_t                                     reader_request_slot;
   // only the host-packet reader's request slot travels with the reads
   /* verilator lint_off UNUSEDSIGNAL */
-  tx_slot_t                                      fetch_reader_slot;
-  tx_slot_t                                      load_reader_slot;
+  tx_slot_t                                     fetch_reader_slot;
+  tx_slot_t                                     load_reader_slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  qpos_t         [RD_CLIENTS-1:0]                reader_issue_block_tail;
-  logic          [RD_CLIENTS-1:0]                issue_reader_block_push;
-  rob_block_t                                    issue_reader_block;
-  logic          [RD_CLIENTS-1:0]                reader_all_release_valid;
-  rob_block_t    [RD_CLIENTS-1:0]                reader_issue_release_block;
+  qpos_t        [RD_CLIENTS-1:0]                reader_issue_block_tail;
+  logic         [RD_CLIENTS-1:0]                issue_reader_block_push;
+  rob_block_t                                   issue_reader_block;
+  logic         [RD_CLIENTS-1:0]                reader_all_release_valid;
+  rob_block_t   [RD_CLIENTS-1:0]                reader_issue_release_block;
 
-  logic                                          response_issue_id_release_valid;
-  logic          [   RD_ID_W-1:0]                response_issue_id_release_id;
-  logic                                          issue_response_id_write_valid;
-  logic          [   RD_ID_W-1:0]                issue_response_id_write_id;
-  rd_id_entry_t                                  issue_response_id_write_entry;
+  logic                                         response_issue_id_release_valid;
+  logic         [   RD_ID_W-1:0]                response_issue_id_release_id;
+  logic                                         issue_response_id_write_valid;
+  logic         [   RD_ID_W-1:0]                issue_response_id_write_id;
+  rd_id_entry_t                                 issue_response_id_write_entry;
 
-  logic                                          response_rob_wr_valid;
-  logic                                          response_rob_wr_bank;
-  rob_addr_t                                     response_rob_wr_addr;
-  line_t                                         response_rob_wr_data;
-  logic          [RD_CLIENTS-1:0]                response_reader_fill_valid;
-  qpos_t                                         response_reader_fill_qpos;
-  logic          [  ROB_SLOT_W:0]                response_reader_fill_level;
-  logic                                          response_reader_arrive_valid;
-  tx_slot_t                                      response_reader_arrive_slot;
+  logic                                         response_rob_wr_valid;
+  logic                                         response_rob_wr_bank;
+  rob_addr_t                                    response_rob_wr_addr;
+  line_t                                        response_rob_wr_data;
+  logic         [RD_CLIENTS-1:0]                response_reader_fill_valid;
+  qpos_t                                        response_reader_fill_qpos;
+  logic         [  ROB_SLOT_W:0]                response_reader_fill_level;
+  logic                                         response_reader_arrive_valid;
+  tx_slot_t                                     response_reader_arrive_slot;
 
-  logic          [RD_CLIENTS-1:0][ROB_BANKS-1:0] reader_rob_req;
-  rob_addr_t     [RD_CLIENTS-1:0][ROB_BANKS-1:0] reader_rob_addr;
-  logic          [RD_CLIENTS-1:0][ROB_BANKS-1:0] rob_reader_gnt;
-  line_t         [ ROB_BANKS-1:0]                rob_reader_data;
+  logic         [RD_CLIENTS-1:0][ROB_BANKS-1:0] reader_rob_req;
+  rob_addr_t    [RD_CLIENTS-1:0][ROB_BANKS-1:0] reader_rob_addr;
+  logic         [RD_CLIENTS-1:0][ROB_BANKS-1:0] rob_reader_gnt;
+  line_t        [ ROB_BANKS-1:0]                rob_reader_data;
 
-  logic          [RD_CLIENTS-1:0]                reader_path_valid;
-  logic          [RD_CLIENTS-1:0]                path_reader_ready;
-  line_t         [RD_CLIENTS-1:0]                reader_path_data;
-  logic          [RD_CLIENTS-1:0]                reader_path_last;
+  logic         [RD_CLIENTS-1:0]                reader_path_valid;
+  logic         [RD_CLIENTS-1:0]                path_reader_ready;
+  line_t        [RD_CLIENTS-1:0]                reader_path_data;
+  logic         [RD_CLIENTS-1:0]                reader_path_last;
 
   // write path
-  logic          [WR_CLIENTS-1:0]                client_wr_aw_valid;
-  wr_burst_t     [WR_CLIENTS-1:0]                client_wr_aw_burst;
-  retire_idx_t   [WR_CLIENTS-1:0]                client_wr_aw_idx;
-  logic          [WR_CLIENTS-1:0]                wr_client_aw_ready;
-  logic          [WR_CLIENTS-1:0]                client_wr_w_valid;
-  wr_beat_t      [WR_CLIENTS-1:0]                client_wr_w_beat;
-  logic          [WR_CLIENTS-1:0]                wr_client_w_ready;
-  logic          [WR_CLIENTS-1:0]                wr_client_b_valid;
-  retire_idx_t                                   wr_client_b_idx;
-  wr_resp_t                                      wr_client_b_resp;
-  ctx_id_t                                       wb_err_ctx;
-  ctx_id_t                                       hostwr_err_ctx;
-  ctx_id_t                                       cq_err_queue;
-  logic                                          wr_err_valid;
-  wr_client_e                                    wr_err_client;
-  ctx_id_t                                       wr_err_owner;
+  logic         [WR_CLIENTS-1:0]                client_wr_aw_valid;
+  wr_burst_t    [WR_CLIENTS-1:0]                client_wr_aw_burst;
+  retire_idx_t  [WR_CLIENTS-1:0]                client_wr_aw_idx;
+  logic         [WR_CLIENTS-1:0]                wr_client_aw_ready;
+  logic         [WR_CLIENTS-1:0]                client_wr_w_valid;
+  wr_beat_t     [WR_CLIENTS-1:0]                client_wr_w_beat;
+  logic         [WR_CLIENTS-1:0]                wr_client_w_ready;
+  logic         [WR_CLIENTS-1:0]                wr_client_b_valid;
+  retire_idx_t                                  wr_client_b_idx;
+  wr_resp_t                                     wr_client_b_resp;
+  ctx_id_t                                      wb_err_ctx;
+  ctx_id_t                                      hostwr_err_ctx;
+  ctx_id_t                                      cq_err_queue;
+  logic                                         wr_err_valid;
+  wr_client_e                                   wr_err_client;
+  ctx_id_t                                      wr_err_owner;
 
   // ports take nothing while in reset and open one cycle after it
   always_ff @(posedge clk or negedge rst_n) begin
@@ -218,9 +227,8 @@ module erm_dma
       .dma_tx_rd_ready   (dma_tx_rd_ready),
       .tx_dma_rd         (tx_dma_rd),
       .ctx_abort         (seq_dma_ctx_abort),
-      .drop_space        (drop_request_space),
-      .drop_done_valid   (request_all_drop_valid),
-      .drop_done         (request_all_drop),
+      .ctx_inc           (seq_dma_ctx_inc),
+      .tx_dead           (request_path_tx_dead),
       .item_valid        (request_issue_item_valid),
       .item_ready        (issue_request_item_ready),
       .item              (request_issue_item),
@@ -230,6 +238,7 @@ module erm_dma
       .grant_ring        (request_path_ring),
       .grant_load        (request_path_load),
       .grant_tx_ctx      (request_path_tx_ctx),
+      .grant_tx_inc      (request_path_tx_inc),
       .walk_space        (reader_request_space),
       .path_space        (path_request_space),
       .tx_slot           (reader_request_slot),
@@ -453,43 +462,28 @@ module erm_dma
       .raw_last               (reader_path_last[RDC_LOAD]),
       .raw_err                (reader_path_err[RDC_LOAD]),
       .ctx_abort              (seq_dma_ctx_abort),
+      .ctx_inc                (seq_dma_ctx_inc),
       .dma_scr_wr_valid       (dma_scr_wr_valid),
       .scr_dma_wr_ready       (scr_dma_wr_ready),
       .dma_scr_wr             (dma_scr_wr),
-      .dma_seq_load_done_valid(path_all_load_done_valid),
-      .dma_seq_load_done      (path_all_load_done)
+      .scr_dma_wr_done        (scr_dma_wr_done),
+      .dma_seq_load_done_valid(dma_seq_load_done_valid),
+      .dma_seq_load_done      (dma_seq_load_done),
+      .end_valid              (path_busy_load_end_valid),
+      .end_ctx                (path_busy_load_end_ctx)
   );
-
-  // done events of loads dropped at intake take the cycles without a path done, and the fill
-  // count is not needed
-  /* verilator lint_off PINCONNECTEMPTY */
-  erm_fifo #(
-      .data_t(erm_dma_done_t),
-      .DEPTH (4)
-  ) u_drop_done (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(request_all_drop_valid),
-      .push_ready(drop_request_space),
-      .push_data (request_all_drop),
-      .pop_valid (drop_all_done_valid),
-      .pop_ready (!path_all_load_done_valid),
-      .pop_data  (drop_all_done),
-      .fill_count()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign dma_seq_load_done_valid = path_all_load_done_valid || drop_all_done_valid;
-  assign dma_seq_load_done = path_all_load_done_valid ? path_all_load_done : drop_all_done;
 
   erm_dma_tx_path u_tx_path (
       .clk              (clk),
       .rst_n            (rst_n),
-      .info_push        (request_reader_grant[RDC_TX]),
+      .info_push        (request_reader_grant[RDC_TX] || request_path_tx_dead),
+      .info_dead        (request_path_tx_dead),
       .info_realign     (request_path_realign),
       .info_ctx         (request_path_tx_ctx),
+      .info_inc         (request_path_tx_inc),
       .info_space       (path_request_space[RDC_TX]),
       .ctx_abort        (seq_dma_ctx_abort),
+      .ctx_inc          (seq_dma_ctx_inc),
       .raw_valid        (reader_path_valid[RDC_TX]),
       .raw_ready        (path_reader_ready[RDC_TX]),
       .raw_data         (reader_path_data[RDC_TX]),
@@ -526,7 +520,14 @@ module erm_dma
       .b_idx                (wr_client_b_idx),
       .b_err                (wr_client_b_resp.err),
       .b_ctx                (wb_err_ctx),
-      .ctx_abort            (seq_dma_ctx_abort)
+      .ctx_abort            (seq_dma_ctx_abort),
+      .ctx_inc              (seq_dma_ctx_inc),
+      .start_valid          (wb_busy_start_valid),
+      .start_ctx            (wb_busy_start_ctx),
+      .read_end_valid       (wb_busy_read_end_valid),
+      .read_end_ctx         (wb_busy_read_end_ctx),
+      .retire_end_valid     (wb_busy_retire_end_valid),
+      .retire_end_ctx       (wb_busy_retire_end_ctx)
   );
 
   erm_dma_hostwr u_hostwr (
@@ -549,7 +550,12 @@ module erm_dma
       .b_idx                    (wr_client_b_idx),
       .b_err                    (wr_client_b_resp.err),
       .b_ctx                    (hostwr_err_ctx),
-      .ctx_abort                (seq_dma_ctx_abort)
+      .ctx_abort                (seq_dma_ctx_abort),
+      .ctx_inc                  (seq_dma_ctx_inc),
+      .start_valid              (hostwr_busy_start_valid),
+      .start_ctx                (hostwr_busy_start_ctx),
+      .end_valid                (hostwr_busy_end_valid),
+      .end_ctx                  (hostwr_busy_end_ctx)
   );
 
   erm_dma_cq u_cq (
@@ -630,6 +636,24 @@ module erm_dma
   );
 
   // started work per context
-  assign dma_seq_ctx_busy = '0;
+  erm_dma_busy u_busy (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .load_start_valid   (request_reader_grant[RDC_LOAD]),
+      .load_start_ctx     (request_path_load.ctx),
+      .load_end_valid     (path_busy_load_end_valid),
+      .load_end_ctx       (path_busy_load_end_ctx),
+      .wb_start_valid     (wb_busy_start_valid),
+      .wb_start_ctx       (wb_busy_start_ctx),
+      .wb_read_end_valid  (wb_busy_read_end_valid),
+      .wb_read_end_ctx    (wb_busy_read_end_ctx),
+      .wb_retire_end_valid(wb_busy_retire_end_valid),
+      .wb_retire_end_ctx  (wb_busy_retire_end_ctx),
+      .hostwr_start_valid (hostwr_busy_start_valid),
+      .hostwr_start_ctx   (hostwr_busy_start_ctx),
+      .hostwr_end_valid   (hostwr_busy_end_valid),
+      .hostwr_end_ctx     (hostwr_busy_end_ctx),
+      .dma_seq_ctx_busy   (dma_seq_ctx_busy)
+  );
 
 endmodule

@@ -2,9 +2,10 @@
 // for its own host line and the part for the next one. The second part waits in a carry line
 // and merges with the next beat when that beat starts on the same host line. Lines then
 // gather into bursts that end at a 4 KiB page, at a gap, at the pair's last line or after
-// IDLE_CYCLES without input, and a burst goes out once it is closed. The done event of a
-// pair follows the write response of the burst that holds its last line. After an error
-// response for a context, its done events wait until the context shows as aborting.
+// IDLE_CYCLES without input, and a burst goes out once it is closed. A closed burst that is
+// dead by then is dropped with its lines, without AW. The done event of a pair follows the
+// write response of the burst that holds its last line, unless the pair is dead by then. After
+// an error response for a context, its done events wait until the context shows as dead.
 module erm_dma_hostwr
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -33,7 +34,14 @@ module erm_dma_hostwr
     input  logic        b_err,
     output ctx_id_t     b_ctx,
 
-    input logic [N_CTX-1:0] ctx_abort
+    input logic [N_CTX-1:0] ctx_abort,
+    input inc_t [N_CTX-1:0] ctx_inc,
+
+    // bursts on AXI, from AW to their retirement
+    output logic    start_valid,
+    output ctx_id_t start_ctx,
+    output logic    end_valid,
+    output ctx_id_t end_ctx
 );
 
   localparam int unsigned BUF_DEPTH = 64;
@@ -44,6 +52,7 @@ module erm_dma_hostwr
   typedef struct packed {
     line_addr_t    line;
     logic          mark;
+    inc_t          inc;
     erm_dma_done_t done;
     keep_t         strb;
     line_t         data;
@@ -58,8 +67,14 @@ module erm_dma_hostwr
     line_addr_t           line;
     logic [AXI_LEN_W-1:0] len;
     logic                 mark;
+    inc_t                 inc;
     erm_dma_done_t        done;
   } burst_t;
+
+  typedef struct packed {
+    logic                 drop;
+    logic [AXI_LEN_W-1:0] len;
+  } w_burst_t;
 
   // input register
   logic                                 beat_valid;
@@ -79,6 +94,7 @@ module erm_dma_hostwr
   line_t                                carry_data_q;
   logic                                 tail_q;
   erm_dma_done_t                        tail_done_q;
+  inc_t                                 tail_inc_q;
   logic             [       IDLE_W-1:0] idle_q;
   logic                                 idle;
   logic                                 carry_apart;
@@ -90,6 +106,8 @@ module erm_dma_hostwr
   // burst building
   logic                                 open_q;
   line_addr_t                           open_line_q;
+  erm_dma_done_t                        open_done_q;
+  inc_t                                 open_inc_q;
   burst_lines_t                         open_count_q;
   logic             [HOST_PAGE_OFF_W:0] open_next_q;
   logic                                 contiguous;
@@ -108,7 +126,13 @@ module erm_dma_hostwr
   logic                                 retire_space;
   logic                                 len_ready;
   logic                                 len_valid;
-  logic             [    AXI_LEN_W-1:0] len_head;
+  w_burst_t                             len_head;
+  logic                                 burst_dead;
+  logic                                 burst_drop;
+  logic                                 aw_fire;
+  logic                                 buf_pop;
+  logic                                 end_valid_q;
+  ctx_id_t                              end_ctx_q;
   logic             [    AXI_LEN_W-1:0] w_count_q;
   logic                                 buf_valid;
   buf_line_t                            buf_head;
@@ -161,6 +185,7 @@ module erm_dma_hostwr
     take_beat = 1'b0;
     merged.line = carry_line_q;
     merged.mark = 1'b0;
+    merged.inc = tail_inc_q;
     merged.done = tail_done_q;
     merged.strb = carry_strb_q;
     merged.data = carry_data_q;
@@ -175,6 +200,7 @@ module erm_dma_hostwr
       take_beat = 1'b1;
       merged.line = beat_line;
       merged.mark = beat.last && (strb_high == '0);
+      merged.inc = beat.inc;
       merged.done.ctx = beat.ctx;
       merged.done.pair = beat.pair;
       merged.strb = strb_low | (carry_valid_q ? carry_strb_q : '0);
@@ -218,6 +244,7 @@ module erm_dma_hostwr
       carry_data_q <= rotated;
       tail_done_q.ctx <= beat.ctx;
       tail_done_q.pair <= beat.pair;
+      tail_inc_q <= beat.inc;
     end
   end
 
@@ -237,7 +264,10 @@ module erm_dma_hostwr
       open_line_q;
   assign burst_in.len = close_open ? AXI_LEN_W'(open_count_q - 1'b1) : AXI_LEN_W'(new_count - 1'b1);
   assign burst_in.mark = !close_open && merged.mark;
-  assign burst_in.done = merged.done;
+
+  // a burst closed without a new line names the pair of its first line
+  assign burst_in.inc = close_open ? open_inc_q : merged.inc;
+  assign burst_in.done = close_open ? open_done_q : merged.done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,6 +286,8 @@ module erm_dma_hostwr
     if (line_take) begin
       if (!open_q) begin
         open_line_q <= merged.line;
+        open_done_q <= merged.done;
+        open_inc_q  <= merged.inc;
       end
       open_next_q <= {1'b0, merged.line[HOST_PAGE_OFF_W-1:0]} + 1'b1;
     end
@@ -271,7 +303,7 @@ module erm_dma_hostwr
       .push_ready(buf_push_ready),
       .push_data ({merged.strb, merged.data}),
       .pop_valid (buf_valid),
-      .pop_ready (w_fire),
+      .pop_ready (buf_pop),
       .pop_data  (buf_head),
       .fill_count()
   );
@@ -286,21 +318,26 @@ module erm_dma_hostwr
       .push_ready(burst_push_ready),
       .push_data (burst_in),
       .pop_valid (burst_valid),
-      .pop_ready (aw_valid && aw_ready),
+      .pop_ready (aw_fire || burst_drop),
       .pop_data  (burst),
       .fill_count()
   );
 
-  // AW of closed bursts
-  assign aw_valid = burst_valid && retire_space && len_ready;
+  // AW of closed bursts, dead ones dropped here
+  assign burst_dead = work_dead(ctx_abort, ctx_inc, burst.done.ctx, burst.inc);
+  assign aw_valid = burst_valid && retire_space && len_ready && !burst_dead;
   assign aw_burst.line = burst.line;
   assign aw_burst.len = burst.len;
+  assign aw_fire = aw_valid && aw_ready;
+  assign burst_drop = burst_valid && len_ready && burst_dead;
+  assign start_valid = aw_fire;
+  assign start_ctx = burst.done.ctx;
 
   erm_dma_retire u_retire (
       .clk         (clk),
       .rst_n       (rst_n),
-      .push        (aw_valid && aw_ready),
-      .push_tag    ({burst.mark, burst.done}),
+      .push        (aw_fire),
+      .push_tag    ({burst.mark, burst.inc, burst.done}),
       .push_done   (1'b0),
       .space       (retire_space),
       .push_idx    (aw_idx),
@@ -315,8 +352,9 @@ module erm_dma_hostwr
   );
 
   // contexts with a failed write, until the sequencer shows them aborting
-  assign retire_hold = retire_tag.mark && err_ctx_q[retire_tag.done.ctx] &&
-      !ctx_abort[retire_tag.done.ctx];
+  assign retire_hold = retire_tag.mark && err_ctx_q[retire_tag.done.ctx] && !work_dead(
+      ctx_abort, ctx_inc, retire_tag.done.ctx, retire_tag.inc
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -326,42 +364,47 @@ module erm_dma_hostwr
     end
   end
 
-  // W beats of bursts whose AW has gone
+  // W beats of bursts whose AW has gone, and the lines of dropped bursts
   erm_fifo #(
-      .data_t(logic [AXI_LEN_W-1:0]),
+      .data_t(w_burst_t),
       .DEPTH (RETIRE_DEPTH)
   ) u_lens (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(aw_valid && aw_ready),
+      .push_valid(aw_fire || burst_drop),
       .push_ready(len_ready),
-      .push_data (burst.len),
+      .push_data ({burst_drop, burst.len}),
       .pop_valid (len_valid),
-      .pop_ready (w_fire && w_beat.last),
+      .pop_ready (buf_pop && w_beat.last),
       .pop_data  (len_head),
       .fill_count()
   );
 
-  assign w_valid = len_valid && buf_valid;
+  assign w_valid = len_valid && buf_valid && !len_head.drop;
   assign w_beat.data = buf_head.data;
   assign w_beat.strb = buf_head.strb;
-  assign w_beat.last = (w_count_q == len_head);
+  assign w_beat.last = (w_count_q == len_head.len);
   assign w_fire = w_valid && w_ready;
+  assign buf_pop = w_fire || (len_valid && buf_valid && len_head.drop);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w_count_q <= '0;
-    end else if (w_fire) begin
+    end else if (buf_pop) begin
       w_count_q <= w_beat.last ? '0 : w_count_q + 1'b1;
     end
   end
 
-  // done events
+  // done events of live pairs, and the end of every burst a cycle after its retirement
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_valid_q <= 1'b0;
+      end_valid_q  <= 1'b0;
     end else begin
-      done_valid_q <= retire_valid && retire_tag.mark;
+      done_valid_q <= retire_valid && retire_tag.mark && !work_dead(
+          ctx_abort, ctx_inc, retire_tag.done.ctx, retire_tag.inc
+      );
+      end_valid_q <= retire_valid;
     end
   end
 
@@ -369,9 +412,14 @@ module erm_dma_hostwr
     if (retire_valid && retire_tag.mark) begin
       done_q <= retire_tag.done;
     end
+    if (retire_valid) begin
+      end_ctx_q <= retire_tag.done.ctx;
+    end
   end
 
   assign dma_uxp_hostwr_done_valid = done_valid_q;
   assign dma_uxp_hostwr_done = done_q;
+  assign end_valid = end_valid_q;
+  assign end_ctx = end_ctx_q;
 
 endmodule

@@ -1,8 +1,10 @@
-// Load return, writing realigned lines to consecutive scratch lines with a done event after
-// the last one. The last line of a load with failed data waits until its context shows as
-// aborting, so the sequencer never sees that done before the abort. Lines of an aborting
-// context are thrown away once the output register is empty, and the last one still gives
-// the done event.
+// Load return, writing realigned lines to consecutive scratch lines with a done event once
+// scratch has acknowledged the last one. The last line of a load with failed data waits until
+// its context shows as dead, so the sequencer never sees that done before the abort. Lines of a
+// dead load are thrown away once the output register is empty. Every line handed to scratch is
+// written and acknowledged, so a small queue follows the lines in scratch in order, and a load
+// ends at the acknowledgement of the last line it handed over, or at its dropped last line.
+// The done event is left out for a load that is dead by then.
 module erm_dma_load_path
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -22,14 +24,23 @@ module erm_dma_load_path
     input  logic  raw_err,
 
     input logic [N_CTX-1:0] ctx_abort,
+    input inc_t [N_CTX-1:0] ctx_inc,
 
     output logic        dma_scr_wr_valid,
     input  logic        scr_dma_wr_ready,
     output erm_scr_wr_t dma_scr_wr,
+    input  logic        scr_dma_wr_done,
 
     output logic          dma_seq_load_done_valid,
-    output erm_dma_done_t dma_seq_load_done
+    output erm_dma_done_t dma_seq_load_done,
+
+    // the end of every started load, with or without its done event
+    output logic    end_valid,
+    output ctx_id_t end_ctx
 );
+
+  localparam int unsigned TRACK_DEPTH = 8;
+  localparam int unsigned ACK_W = $clog2(TRACK_DEPTH + 1);
 
   typedef struct packed {
     load_tag_t load;
@@ -38,9 +49,18 @@ module erm_dma_load_path
 
   typedef struct packed {
     logic          last;
+    inc_t          inc;
     erm_dma_done_t done;
     erm_scr_wr_t   wr;
   } out_t;
+
+  // a line in scratch's load queue, or a dropped last line
+  typedef struct packed {
+    logic          written;
+    logic          last;
+    inc_t          inc;
+    erm_dma_done_t done;
+  } track_t;
 
   logic queue_valid;
 
@@ -66,6 +86,18 @@ module erm_dma_load_path
   logic line_discard;
   logic out_ready;
   logic err_q;
+  logic line_dead;
+  logic out_valid;
+  logic track_space;
+  logic track_push;
+  track_t track_in;
+  logic track_valid;
+  logic track_pop;
+  track_t track_head;
+  logic [ACK_W-1:0] acks_q;
+  logic ack_take;
+  logic end_valid_q;
+  ctx_id_t end_ctx_q;
 
   // unused FIFO counts and outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
@@ -118,9 +150,10 @@ module erm_dma_load_path
 
   // failed data of the request so far
   assign line_err = err_q || (line_cur && raw_err);
-  assign line_hold = line_valid && line_last && line_err && !ctx_abort[info.load.ctx];
-  assign line_discard = ctx_abort[info.load.ctx] && !dma_scr_wr_valid;
-  assign line_ready = line_discard || (out_ready && !line_hold);
+  assign line_dead = work_dead(ctx_abort, ctx_inc, info.load.ctx, info.load.inc);
+  assign line_hold = line_valid && line_last && line_err && !line_dead;
+  assign line_discard = line_dead && !out_valid;
+  assign line_ready = line_discard || (!line_dead && out_ready && !line_hold);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,6 +167,7 @@ module erm_dma_load_path
 
   // scratch line
   assign out_in.last = line_last;
+  assign out_in.inc = info.load.inc;
   assign out_in.done.ctx = info.load.ctx;
   assign out_in.done.pair = info.load.pair;
   assign out_in.wr.addr.ctx = info.load.ctx;
@@ -153,35 +187,76 @@ module erm_dma_load_path
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (line_valid && !line_hold && !line_discard),
+      .in_valid (line_valid && !line_hold && !line_dead),
       .in_ready (out_ready),
       .in_data  (out_in),
-      .out_valid(dma_scr_wr_valid),
-      .out_ready(scr_dma_wr_ready),
+      .out_valid(out_valid),
+      .out_ready(scr_dma_wr_ready && track_space),
       .out_data (out_q)
   );
 
+  assign dma_scr_wr_valid = out_valid && track_space;
   assign dma_scr_wr = out_q.wr;
 
-  // done after the last write
+  // Lines in scratch, in order. A dropped last line never meets a handed one in the same
+  // cycle, because lines are dropped only while the output register is empty.
+  assign track_push = (dma_scr_wr_valid && scr_dma_wr_ready) ||
+      (line_valid && line_discard && line_last);
+  assign track_in.written = dma_scr_wr_valid && scr_dma_wr_ready;
+  assign track_in.last = track_in.written ? out_q.last : 1'b1;
+  assign track_in.inc = track_in.written ? out_q.inc : info.load.inc;
+  assign track_in.done = track_in.written ? out_q.done : out_in.done;
+
+  erm_fifo #(
+      .data_t(track_t),
+      .DEPTH (TRACK_DEPTH)
+  ) u_track (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(track_push),
+      .push_ready(track_space),
+      .push_data (track_in),
+      .pop_valid (track_valid),
+      .pop_ready (track_pop),
+      .pop_data  (track_head),
+      .fill_count()
+  );
+
+  // acknowledgements are counted first, so a dropped line at the head never loses one
+  assign ack_take  = track_valid && track_head.written && (acks_q != '0);
+  assign track_pop = ack_take || (track_valid && !track_head.written);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acks_q <= '0;
+    end else begin
+      acks_q <= acks_q + ACK_W'(scr_dma_wr_done) - ACK_W'(ack_take);
+    end
+  end
+
+  // done after the last acknowledgement, the load's end one cycle later
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_valid_q <= 1'b0;
+      end_valid_q  <= 1'b0;
     end else begin
-      done_valid_q <= (dma_scr_wr_valid && scr_dma_wr_ready && out_q.last) ||
-          (line_valid && line_discard && line_last);
+      done_valid_q <= track_pop && track_head.last && !work_dead(
+          ctx_abort, ctx_inc, track_head.done.ctx, track_head.inc
+      );
+      end_valid_q <= track_pop && track_head.last;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (dma_scr_wr_valid && scr_dma_wr_ready && out_q.last) begin
-      done_q <= out_q.done;
-    end else if (line_valid && line_discard && line_last) begin
-      done_q <= out_in.done;
+    if (track_pop && track_head.last) begin
+      done_q    <= track_head.done;
+      end_ctx_q <= track_head.done.ctx;
     end
   end
 
   assign dma_seq_load_done_valid = done_valid_q;
   assign dma_seq_load_done = done_q;
+  assign end_valid = end_valid_q;
+  assign end_ctx = end_ctx_q;
 
 endmodule

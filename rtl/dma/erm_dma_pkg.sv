@@ -107,6 +107,7 @@ package erm_dma_pkg;
   typedef struct packed {
     ctx_id_t  ctx;
     pair_id_t pair;
+    inc_t     inc;
     vline_t   vline;
   } load_tag_t;
 
@@ -125,6 +126,7 @@ package erm_dma_pkg;
   // retire tag, marked when the burst ends a request with a done event
   typedef struct packed {
     logic          mark;
+    inc_t          inc;
     erm_dma_done_t done;
   } retire_tag_t;
 
@@ -140,5 +142,11 @@ package erm_dma_pkg;
     logic       decerr;
     line_addr_t line;
   } wr_resp_t;
+
+  // work of an aborting context, or of an earlier life of its slot
+  function automatic logic work_dead(logic [N_CTX-1:0] ctx_abort, inc_t [N_CTX-1:0] ctx_inc,
+                                     ctx_id_t ctx, inc_t inc);
+    return ctx_abort[ctx] || (ctx_inc[ctx] != inc);
+  endfunction
 
 endpackage

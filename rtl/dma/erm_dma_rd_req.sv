@@ -2,9 +2,10 @@
 // is sized in buffer blocks when it is taken and reserved whole before any of its reads goes
 // out. Requests are granted round robin across the three clients. One that does not fit holds
 // a claim, so no later request takes the blocks it waits for. Host packets may hold at most
-// ROB_TX_MAX_BLOCKS, which keeps the rest of the buffer for loads and command fetch. A load of
-// an aborting context is taken at the port even while the intake is full, or leaves the intake
-// head, without a reservation, and its done event goes out here.
+// ROB_TX_MAX_BLOCKS, which keeps the rest of the buffer for loads and command fetch. A dead load
+// is taken at the port even while the intake is full, or leaves the intake head, without a
+// reservation or a done event. A dead payload read leaves the intake head without a reservation
+// and is returned in its place as a single flagged beat.
 module erm_dma_rd_req
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -23,11 +24,10 @@ module erm_dma_rd_req
     output logic           dma_tx_rd_ready,
     input  erm_txrd_req_t  tx_dma_rd,
 
-    // loads of aborting contexts, dropped while the done queue has room
-    input  logic          [N_CTX-1:0] ctx_abort,
-    input  logic                      drop_space,
-    output logic                      drop_done_valid,
-    output erm_dma_done_t             drop_done,
+    // dead loads and payload reads
+    input  logic [N_CTX-1:0] ctx_abort,
+    input  inc_t [N_CTX-1:0] ctx_inc,
+    output logic             tx_dead,
 
     output logic     item_valid,
     input  logic     item_ready,
@@ -39,6 +39,7 @@ module erm_dma_rd_req
     output ring_id_t                   grant_ring,
     output load_tag_t                  grant_load,
     output ctx_id_t                    grant_tx_ctx,
+    output inc_t                       grant_tx_inc,
     input  logic      [RD_CLIENTS-1:0] walk_space,
     input  logic      [RD_CLIENTS-1:0] path_space,
     input  tx_slot_t                   tx_slot,
@@ -67,6 +68,7 @@ module erm_dma_rd_req
   typedef struct packed {
     sizing_t size;
     ctx_id_t ctx;
+    inc_t    inc;
   } tx_entry_t;
 
   // lines, blocks and realignment of a request of 1 to 16,384 bytes
@@ -101,6 +103,8 @@ module erm_dma_rd_req
   tx_entry_t                             tx_head;
   logic                                  load_drop;
   logic                                  port_drop;
+  logic                                  load_head_dead;
+  logic                                  tx_head_dead;
   logic                                  fetch_push_ready;
   logic                                  load_push_ready;
   logic                                  tx_push_ready;
@@ -162,6 +166,7 @@ module erm_dma_rd_req
         size_request(seq_dma_load.src_addr, seq_dma_load.bytes),
         seq_dma_load.ctx,
         seq_dma_load.pair,
+        seq_dma_load.inc,
         seq_dma_load.dst_vline
       }),
       .pop_valid(load_valid),
@@ -174,14 +179,14 @@ module erm_dma_rd_req
       .data_t(tx_entry_t),
       .DEPTH (2)
   ) u_tx_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .push_valid(tx_dma_rd_valid && active),
       .push_ready(tx_push_ready),
-      .push_data ({size_request(tx_dma_rd.src_addr, tx_dma_rd.bytes), tx_dma_rd.ctx}),
-      .pop_valid (tx_valid),
-      .pop_ready (tx_pop),
-      .pop_data  (tx_head),
+      .push_data({size_request(tx_dma_rd.src_addr, tx_dma_rd.bytes), tx_dma_rd.ctx, tx_dma_rd.inc}),
+      .pop_valid(tx_valid),
+      .pop_ready(tx_pop),
+      .pop_data(tx_head),
       .fill_count()
   );
 
@@ -209,19 +214,24 @@ module erm_dma_rd_req
     if (tx_blocks_q + ROB_COUNT_W'(size[RDC_TX].blocks) > ROB_COUNT_W'(ROB_TX_MAX_BLOCKS)) begin
       eligible[RDC_TX] = 1'b0;
     end
-    if (ctx_abort[load_head.load.ctx]) begin
+    if (load_head_dead) begin
       eligible[RDC_LOAD] = 1'b0;
+    end
+    if (tx_head_dead) begin
+      eligible[RDC_TX] = 1'b0;
     end
   end
 
-  // a dropped load skips the reservation, the older one at the intake head first
-  assign load_drop = load_valid && ctx_abort[load_head.load.ctx] && drop_space;
-  assign port_drop = seq_dma_load_valid && active && ctx_abort[seq_dma_load.ctx] && drop_space &&
-      !load_drop;
+  // dead requests skip the reservation
+  assign load_head_dead = work_dead(ctx_abort, ctx_inc, load_head.load.ctx, load_head.load.inc);
+  assign tx_head_dead = work_dead(ctx_abort, ctx_inc, tx_head.ctx, tx_head.inc);
+  assign load_drop = load_valid && load_head_dead;
+  assign port_drop = seq_dma_load_valid && active && work_dead(
+      ctx_abort, ctx_inc, seq_dma_load.ctx, seq_dma_load.inc
+  );
 
-  assign drop_done_valid = load_drop || port_drop;
-  assign drop_done.ctx = load_drop ? load_head.load.ctx : seq_dma_load.ctx;
-  assign drop_done.pair = load_drop ? load_head.load.pair : seq_dma_load.pair;
+  // a dead payload read still owes the packet builder its one flagged beat
+  assign tx_dead = tx_valid && tx_head_dead && path_space[RDC_TX];
 
   // round robin with a claim
   erm_rr_arb #(
@@ -261,12 +271,12 @@ module erm_dma_rd_req
 
   assign fetch_pop = grant_fire && (cand == RDC_FETCH);
   assign load_pop = (grant_fire && (cand == RDC_LOAD)) || load_drop;
-  assign tx_pop = grant_fire && (cand == RDC_TX);
+  assign tx_pop = (grant_fire && (cand == RDC_TX)) || tx_dead;
 
   // grant outputs
   assign grant[RDC_FETCH] = fetch_pop;
   assign grant[RDC_LOAD] = grant_fire && (cand == RDC_LOAD);
-  assign grant[RDC_TX] = tx_pop;
+  assign grant[RDC_TX] = grant_fire && (cand == RDC_TX);
 
   assign grant_walk.first_slot = cand_size.first_slot;
   assign grant_walk.lines = cand_size.lines;
@@ -274,6 +284,7 @@ module erm_dma_rd_req
   assign grant_ring = fetch_head.ring;
   assign grant_load = load_head.load;
   assign grant_tx_ctx = tx_head.ctx;
+  assign grant_tx_inc = tx_head.inc;
 
   assign item_valid = grant_fire;
   assign item.client = cand;
@@ -296,14 +307,15 @@ module erm_dma_rd_req
     end else begin
       free_blocks_q <= free_blocks_q + ROB_COUNT_W'(released) -
           (grant_fire ? ROB_COUNT_W'(need) : '0);
-      tx_blocks_q <= tx_blocks_q + (tx_pop ? ROB_COUNT_W'(need) : '0) -
+      tx_blocks_q <= tx_blocks_q + (grant[RDC_TX] ? ROB_COUNT_W'(need) : '0) -
           ROB_COUNT_W'(release_valid[RDC_TX]);
       fetch_blocks_q <= fetch_blocks_q + ((fetch_pop) ? ROB_COUNT_W'(need) : '0) -
           ROB_COUNT_W'(release_valid[RDC_FETCH]);
       if (claim_start) begin
         claim_q        <= 1'b1;
         claim_client_q <= cand;
-      end else if (grant_fire || (load_drop && (claim_client_q == RDC_LOAD))) begin
+      end else if (grant_fire || (load_drop && (claim_client_q == RDC_LOAD)) ||
+                   (tx_dead && (claim_client_q == RDC_TX))) begin
         claim_q <= 1'b0;
       end
     end

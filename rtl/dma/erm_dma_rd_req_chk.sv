@@ -10,7 +10,9 @@ module erm_dma_rd_req_chk
     input req_blocks_t                   need,
     input logic                          claim_q,
     input logic                          load_drop,
-    input logic                          port_drop,
+    input logic                          tx_dead,
+    input logic                          load_head_dead,
+    input logic                          tx_head_dead,
     input logic        [ RD_CLIENTS-1:0] grant,
     input rd_client_e                    claim_client_q,
     input logic        [ RD_CLIENTS-1:0] release_valid,
@@ -36,21 +38,24 @@ module erm_dma_rd_req_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     release_valid[RDC_FETCH] |-> fetch_blocks_q != '0);
 
-  // a claim holds until its request is granted or, for loads, dropped
+  // a claim holds until its request is granted or dropped
   a_claim_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-    claim_q && !grant_fire && !(load_drop && claim_client_q == RDC_LOAD) |=>
+    claim_q && !grant_fire && !(load_drop && claim_client_q == RDC_LOAD) &&
+      !(tx_dead && claim_client_q == RDC_TX) |=>
       claim_q && claim_client_q == $past(
       claim_client_q
   ));
   a_claim_granted :
   assert property (@(posedge clk) disable iff (!rst_n) claim_q && grant_fire |-> cand == claim_client_q);
 
-  // a dropped load takes no reservation, and one drop a cycle fits the done queue
+  // a dead request takes no reservation, so it never reaches AR
   a_drop_no_grant :
   assert property (@(posedge clk) disable iff (!rst_n) load_drop |-> !grant[RDC_LOAD]);
-  a_drop_one :
-  assert property (@(posedge clk) disable iff (!rst_n) !(load_drop && port_drop));
+  a_dead_load_no_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) grant[RDC_LOAD] |-> !load_head_dead);
+  a_dead_tx_no_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) grant[RDC_TX] |-> !tx_head_dead && !tx_dead);
 
   // every block is free or held by exactly one client share
   always_ff @(posedge clk or negedge rst_n) begin

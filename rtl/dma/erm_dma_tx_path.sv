@@ -1,9 +1,9 @@
 // Host-packet return, realigned to line byte 0 with the last beat flagged. The reader holds a
 // packet back until its window is primed, so beats follow back to back. Every beat of a
 // request with failed or synthetic data is flagged, and its first beat waits until the
-// context shows as aborting, so the sequencer never sees the send end before the abort. A
-// payload whose context is aborting at its first beat is flagged whole, so no new packet of
-// an aborting context starts.
+// context shows as dead, so the sequencer never sees the send end before the abort. A payload
+// that is dead at its first beat is flagged whole, so no new packet of a dead context starts,
+// and a request that died before its reservation comes back as one flagged last beat.
 module erm_dma_tx_path
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -12,11 +12,14 @@ module erm_dma_tx_path
     input logic rst_n,
 
     input  logic     info_push,
+    input  logic     info_dead,
     input  realign_t info_realign,
     input  ctx_id_t  info_ctx,
+    input  inc_t     info_inc,
     output logic     info_space,
 
     input logic [N_CTX-1:0] ctx_abort,
+    input inc_t [N_CTX-1:0] ctx_inc,
 
     input  logic  raw_valid,
     output logic  raw_ready,
@@ -30,7 +33,9 @@ module erm_dma_tx_path
 );
 
   typedef struct packed {
+    logic     dead;
     ctx_id_t  ctx;
+    inc_t     inc;
     realign_t realign;
   } info_t;
 
@@ -47,6 +52,8 @@ module erm_dma_tx_path
   logic           err_q;
   logic           first_q;
   logic           abort_first;
+  logic           dead;
+  logic           dead_beat;
   logic           beat_valid;
   logic           beat_ready;
   line_t          beat_data;
@@ -64,7 +71,7 @@ module erm_dma_tx_path
       .rst_n     (rst_n),
       .push_valid(info_push),
       .push_ready(info_space),
-      .push_data ({info_ctx, info_realign}),
+      .push_data ({info_dead, info_ctx, info_inc, info_realign}),
       .pop_valid (queue_valid),
       .pop_ready (queue_ready),
       .pop_data  (queue_head),
@@ -85,11 +92,17 @@ module erm_dma_tx_path
       .out_data (info)
   );
 
+  // a dead request has no lines and bypasses the realigner
+  logic realign_ready;
+
+  assign dead_beat  = info_valid && info.dead;
+  assign info_ready = info.dead ? out_ready : realign_ready;
+
   erm_dma_realign u_realign (
       .clk        (clk),
       .rst_n      (rst_n),
-      .param_valid(info_valid),
-      .param_ready(info_ready),
+      .param_valid(info_valid && !info.dead),
+      .param_ready(realign_ready),
       .param      (info.realign),
       .in_valid   (raw_valid),
       .in_ready   (raw_ready),
@@ -102,9 +115,10 @@ module erm_dma_tx_path
       .out_cur    (beat_cur)
   );
 
-  assign abort_first = first_q && ctx_abort[info.ctx];
+  assign dead = work_dead(ctx_abort, ctx_inc, info.ctx, info.inc);
+  assign abort_first = first_q && dead;
   assign beat_err = err_q || (beat_cur && raw_err) || abort_first;
-  assign beat_hold = beat_valid && beat_err && !ctx_abort[info.ctx];
+  assign beat_hold = beat_valid && beat_err && !dead;
   assign beat_ready = out_ready && !beat_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -125,15 +139,15 @@ module erm_dma_tx_path
   end
 
   assign beat.data = beat_data;
-  assign beat.last = beat_last;
-  assign beat.err  = beat_err;
+  assign beat.last = beat_last || dead_beat;
+  assign beat.err  = beat_err || dead_beat;
 
   erm_pipe_reg #(
       .data_t(erm_txrd_beat_t)
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (beat_valid && !beat_hold),
+      .in_valid ((beat_valid && !beat_hold) || dead_beat),
       .in_ready (out_ready),
       .in_data  (beat),
       .out_valid(dma_tx_beat_valid),

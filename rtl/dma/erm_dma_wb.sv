@@ -3,11 +3,11 @@
 // lines with one credit per slot of the return buffer, and the realigner shifts the lines to
 // the host offset, with strobes on the partial first and last lines. The done event follows
 // the write response of the request's last burst once every earlier burst has retired.
-// A write-back of an aborting context is taken at the port with its done event at once, even
-// while the plans are full. One already planned stops at its next burst. Its remaining bursts
-// retire at once, its lines enter the return buffer without a scratch read, and the W side
-// consumes them without writing. After an error response for a context, its done events wait
-// until the context shows as aborting.
+// A dead write-back is taken at the port even while the plans are full, and dropped. One
+// already planned stops at its next burst. Its remaining bursts retire at once, its lines
+// enter the return buffer without a scratch read, and the W side consumes them without
+// writing. A write-back that is dead at its end gets no done event. After an error response
+// for a context, its done events wait until the context shows as dead.
 module erm_dma_wb
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -42,7 +42,16 @@ module erm_dma_wb
     input  logic        b_err,
     output ctx_id_t     b_ctx,
 
-    input logic [N_CTX-1:0] ctx_abort
+    input logic [N_CTX-1:0] ctx_abort,
+    input inc_t [N_CTX-1:0] ctx_inc,
+
+    // starts and ends of planned write-backs, two ends each
+    output logic    start_valid,
+    output ctx_id_t start_ctx,
+    output logic    read_end_valid,
+    output ctx_id_t read_end_ctx,
+    output logic    retire_end_valid,
+    output ctx_id_t retire_end_ctx
 );
 
   localparam int unsigned BUF_DEPTH = 16;
@@ -52,16 +61,19 @@ module erm_dma_wb
   typedef struct packed {
     line_addr_t    line;
     req_lines_t    lines;
+    inc_t          inc;
     erm_dma_done_t done;
   } aw_plan_t;
 
   typedef struct packed {
     ctx_id_t    ctx;
+    inc_t       inc;
     vline_t     vline;
     req_lines_t lines;
   } rd_plan_t;
 
   typedef struct packed {
+    ctx_id_t                    ctx;
     logic [HOST_PAGE_OFF_W-1:0] page_offset;
     req_lines_t                 scratch_lines;
     keep_t                      first_strb;
@@ -120,9 +132,6 @@ module erm_dma_wb
 
   // write-backs dropped at the port
   logic                                port_drop;
-  logic                                drop_space;
-  logic                                drop_valid;
-  erm_dma_done_t                       drop_done;
 
   // return buffer, realigner and W
   logic                                buf_valid;
@@ -146,6 +155,7 @@ module erm_dma_wb
   logic          [          N_CTX-1:0] err_ctx_q;
   logic                                done_valid_q;
   erm_dma_done_t                       done_q;
+  logic                                retire_end_q;
 
   // sizing
   assign offset = seq_dma_wb.dst_addr[BYTE_OFF_W-1:0];
@@ -157,13 +167,16 @@ module erm_dma_wb
 
   assign aw_plan_in.line = seq_dma_wb.dst_addr[ADDR_W-1:BYTE_OFF_W];
   assign aw_plan_in.lines = host_lines;
+  assign aw_plan_in.inc = seq_dma_wb.inc;
   assign aw_plan_in.done.ctx = seq_dma_wb.ctx;
   assign aw_plan_in.done.pair = seq_dma_wb.pair;
 
   assign rd_plan_in.ctx = seq_dma_wb.ctx;
+  assign rd_plan_in.inc = seq_dma_wb.inc;
   assign rd_plan_in.vline = seq_dma_wb.src_vline;
   assign rd_plan_in.lines = scratch_lines;
 
+  assign w_plan_in.ctx = seq_dma_wb.ctx;
   assign w_plan_in.page_offset = seq_dma_wb.dst_addr[BYTE_OFF_W+:HOST_PAGE_OFF_W];
   assign w_plan_in.scratch_lines = scratch_lines;
   assign w_plan_in.first_strb = '1 << offset;
@@ -173,10 +186,14 @@ module erm_dma_wb
   assign w_plan_in.realign.skip_first = 1'b0;
   assign w_plan_in.realign.flush = (offset != '0) && (host_lines != scratch_lines);
 
-  assign port_drop = seq_dma_wb_valid && active && ctx_abort[seq_dma_wb.ctx] && drop_space;
+  assign port_drop = seq_dma_wb_valid && active && work_dead(
+      ctx_abort, ctx_inc, seq_dma_wb.ctx, seq_dma_wb.inc
+  );
   assign dma_seq_wb_ready = active && ((aw_plan_ready && rd_plan_ready && w_plan_ready) ||
                                        port_drop);
   assign plan_push = seq_dma_wb_valid && dma_seq_wb_ready && !port_drop;
+  assign start_valid = plan_push;
+  assign start_ctx = seq_dma_wb.ctx;
 
   // unused FIFO counts and outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
@@ -234,7 +251,7 @@ module erm_dma_wb
       burst_lines_t'(page_room);
   assign burst_last = (aw_left == REQ_LINES_W'(burst_lines));
 
-  assign aw_abort = ctx_abort[aw_plan.done.ctx];
+  assign aw_abort = work_dead(ctx_abort, ctx_inc, aw_plan.done.ctx, aw_plan.inc);
   assign aw_valid = aw_plan_valid && retire_space && kind_ready && !aw_abort;
   assign aw_burst.line = aw_line;
   assign aw_burst.len = AXI_LEN_W'(burst_lines - 1'b1);
@@ -268,7 +285,7 @@ module erm_dma_wb
       .clk         (clk),
       .rst_n       (rst_n),
       .push        (aw_step),
-      .push_tag    ({burst_last, aw_plan.done}),
+      .push_tag    ({burst_last, aw_plan.inc, aw_plan.done}),
       .push_done   (aw_drop),
       .space       (retire_space),
       .push_idx    (aw_idx),
@@ -298,8 +315,9 @@ module erm_dma_wb
   );
 
   // contexts with a failed write, until the sequencer shows them aborting
-  assign retire_hold = retire_tag.mark && err_ctx_q[retire_tag.done.ctx] &&
-      !ctx_abort[retire_tag.done.ctx];
+  assign retire_hold = retire_tag.mark && err_ctx_q[retire_tag.done.ctx] && !work_dead(
+      ctx_abort, ctx_inc, retire_tag.done.ctx, retire_tag.inc
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -309,11 +327,16 @@ module erm_dma_wb
     end
   end
 
+  // done event of a live write-back, its end a cycle later
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_valid_q <= 1'b0;
+      retire_end_q <= 1'b0;
     end else begin
-      done_valid_q <= retire_valid && retire_tag.mark;
+      done_valid_q <= retire_valid && retire_tag.mark && !work_dead(
+          ctx_abort, ctx_inc, retire_tag.done.ctx, retire_tag.inc
+      );
+      retire_end_q <= retire_valid && retire_tag.mark;
     end
   end
 
@@ -323,29 +346,15 @@ module erm_dma_wb
     end
   end
 
-  // done events of write-backs dropped at the port take the cycles without a retire done
-  erm_fifo #(
-      .data_t(erm_dma_done_t),
-      .DEPTH (PLAN_DEPTH)
-  ) u_drop_done (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(port_drop),
-      .push_ready(drop_space),
-      .push_data ({seq_dma_wb.ctx, seq_dma_wb.pair}),
-      .pop_valid (drop_valid),
-      .pop_ready (!done_valid_q),
-      .pop_data  (drop_done),
-      .fill_count()
-  );
-
-  assign dma_seq_wb_done_valid = done_valid_q || drop_valid;
-  assign dma_seq_wb_done = done_valid_q ? done_q : drop_done;
+  assign dma_seq_wb_done_valid = done_valid_q;
+  assign dma_seq_wb_done = done_q;
+  assign retire_end_valid = retire_end_q;
+  assign retire_end_ctx = done_q.ctx;
 
   // Scratch reads, one credit per free slot of the return buffer. Lines of an aborting
   // context go into the buffer unread once no read is in flight, so they keep their order,
   // and a read already offered stays offered.
-  assign rd_abort = ctx_abort[rd_plan.ctx] && !rd_offered_q;
+  assign rd_abort = work_dead(ctx_abort, ctx_inc, rd_plan.ctx, rd_plan.inc) && !rd_offered_q;
   assign rd_credit = ((inflight_q + buf_count) != BUF_CNT_W'(BUF_DEPTH));
   assign dma_scr_rd_valid = rd_plan_valid && rd_credit && !rd_abort;
   assign dma_scr_rd_addr.ctx = rd_plan.ctx;
@@ -393,6 +402,10 @@ module erm_dma_wb
       buf_index_q <= buf_last ? '0 : buf_index_q + 1'b1;
     end
   end
+
+  // every scratch line of the request has been read or skipped
+  assign read_end_valid = buf_valid && buf_ready && buf_last;
+  assign read_end_ctx   = w_plan.ctx;
 
   erm_dma_realign u_realign (
       .clk        (clk),

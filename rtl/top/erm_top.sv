@@ -296,6 +296,7 @@ module erm_top
   erm_host_err_t dma_regs_err;
   erm_abort_t dma_seq_abort;
   logic [N_CTX-1:0] seq_dma_ctx_abort;
+  inc_t [N_CTX-1:0] seq_dma_ctx_inc;
   logic regs_top_err_irq;
   logic [N_CQ-1:0] cq_top_irq;
   logic [QUOTA_W-1:0] uxp_regs_free_blocks;
@@ -778,16 +779,18 @@ module erm_top
       .dma_cq_wr_done           (dma_cq_wr_done),
       .dma_cq_wr_err            (dma_cq_wr_err),
       .seq_dma_ctx_abort        (seq_dma_ctx_abort),
+      .seq_dma_ctx_inc          (seq_dma_ctx_inc),
       .dma_seq_abort            (dma_seq_abort),
       .dma_regs_err             (dma_regs_err),
       .scr_dma_wr_done          (scr_dma_wr_done),
       .dma_seq_ctx_busy         (dma_seq_ctx_busy)
   );
 
-  // the DMA engine drops the queued requests of aborting contexts
+  // the DMA engine skips the queued requests of aborting contexts and earlier lives
   always_comb begin
     for (int unsigned c = 0; c < N_CTX; c++) begin
       seq_dma_ctx_abort[c] = seq_rx_ctx_keys[c].valid && seq_rx_ctx_keys[c].aborting;
+      seq_dma_ctx_inc[c]   = seq_rx_ctx_keys[c].inc;
     end
   end
 

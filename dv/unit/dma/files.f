@@ -25,7 +25,9 @@ rtl/dma/erm_dma_cq.sv
 rtl/dma/erm_dma_err.sv
 rtl/dma/erm_dma_wr.sv
 rtl/dma/erm_dma.sv
+rtl/dma/erm_dma_busy.sv
 rtl/dma/erm_dma_chk.sv
+rtl/dma/erm_dma_dead_chk.sv
 rtl/dma/erm_dma_rd_req_chk.sv
 rtl/dma/erm_dma_bind.sv
 rtl/dma/erm_dma_rd_issue_chk.sv

@@ -128,6 +128,9 @@ module tb_dma_bench
   logic dma_cq_wr_done;
   logic dma_cq_wr_err;
   logic [N_CTX-1:0] ctx_abort = '0;
+  inc_t [N_CTX-1:0] ctx_inc = '0;
+  logic [N_CTX-1:0] dma_seq_ctx_busy;
+  logic scr_dma_wr_done;
   erm_abort_t dma_seq_abort;
   erm_host_err_t dma_regs_err;
 
@@ -178,6 +181,22 @@ module tb_dma_bench
   // done events of failed requests must wait for their context's abort
   longint unsigned abort_cycle[int unsigned];
   int unsigned early_dones = 0;
+
+  // Dead work gets no done event. One may still come in the cycle that the abort or a new
+  // tag shows, because the engine judges it a cycle ahead of the event. A test that moves a
+  // tag on sets ctx_inc_seen once the context counts as live again.
+  int unsigned dead_age[N_CTX] = '{default: 0};
+  inc_t ctx_inc_seen[N_CTX] = '{default: '0};
+  int unsigned dead_settled = 0;
+
+  // load lines handed over and acknowledged, and the line count at each load's last line
+  int unsigned lines_taken = 0;
+  int unsigned lines_acked = 0;
+  int unsigned load_last_line[$];
+
+  function automatic bit dead_for_long(int unsigned ctx);
+    return dead_age[ctx] >= 2;
+  endfunction
 
   function automatic void check_held(int unsigned ctx, string what);
     if (!ctx_abort[ctx]) begin
@@ -259,6 +278,9 @@ module tb_dma_bench
       .dma_cq_wr_done           (dma_cq_wr_done),
       .dma_cq_wr_err            (dma_cq_wr_err),
       .seq_dma_ctx_abort        (ctx_abort),
+      .seq_dma_ctx_inc          (ctx_inc),
+      .scr_dma_wr_done          (scr_dma_wr_done),
+      .dma_seq_ctx_busy         (dma_seq_ctx_busy),
       .dma_seq_abort            (dma_seq_abort),
       .dma_regs_err             (dma_regs_err)
   );
@@ -303,6 +325,7 @@ module tb_dma_bench
       .dma_scr_wr_valid     (dma_scr_wr_valid),
       .scr_dma_wr_ready     (scr_dma_wr_ready),
       .dma_scr_wr           (dma_scr_wr),
+      .scr_dma_wr_done      (scr_dma_wr_done),
       .dma_scr_rd_valid     (dma_scr_rd_valid),
       .scr_dma_rd_ready     (scr_dma_rd_ready),
       .dma_scr_rd_addr      (dma_scr_rd_addr),
@@ -417,6 +440,7 @@ module tb_dma_bench
       erm_hostwr_beat_t b;
       b.ctx = ctx_id_t'(tag % 64);
       b.pair = pair_id_t'(tag / 64);
+      b.inc = '0;
       b.dst_addr = dst + k * LINE_BYTES;
       b.last = (k == beats - 1);
       for (int unsigned j = 0; j < DATA_W / 32; j++) b.data[j*32+:32] = $urandom;
@@ -522,6 +546,7 @@ module tb_dma_bench
         seq_dma_load.src_addr <= load_q[0].src;
         seq_dma_load.bytes <= pkt_bytes_t'(load_q[0].bytes);
         seq_dma_load.dst_vline <= vline_t'(load_q[0].vline);
+        seq_dma_load.inc <= ctx_inc[load_q[0].ctx];
       end else begin
         seq_dma_load_valid <= 1'b0;
       end
@@ -532,6 +557,7 @@ module tb_dma_bench
         tx_dma_rd.ctx <= ctx_id_t'(tx_q[0].ctx);
         tx_dma_rd.src_addr <= tx_q[0].src;
         tx_dma_rd.bytes <= pkt_bytes_t'(tx_q[0].bytes);
+        tx_dma_rd.inc <= ctx_inc[tx_q[0].ctx];
       end else begin
         tx_dma_rd_valid <= 1'b0;
       end
@@ -544,6 +570,7 @@ module tb_dma_bench
         seq_dma_wb.src_vline <= vline_t'(wb_q[0].vline);
         seq_dma_wb.dst_addr <= wb_q[0].dst;
         seq_dma_wb.bytes <= pkt_bytes_t'(wb_q[0].bytes);
+        seq_dma_wb.inc <= ctx_inc[wb_q[0].ctx];
       end else begin
         seq_dma_wb_valid <= 1'b0;
       end
@@ -573,11 +600,66 @@ module tb_dma_bench
         end else if (hostwr_q.size() != 0 && $urandom_range(1, 100) <= hostwr_valid_pct) begin
           cmb_dma_hostwr_valid <= 1'b1;
           cmb_dma_hostwr <= hostwr_q[0];
+          cmb_dma_hostwr.inc <= ctx_inc[hostwr_q[0].ctx];
           if ($urandom_range(1, 100) <= hostwr_pause_pct) hostwr_pause = $urandom_range(17, 40);
         end else begin
           cmb_dma_hostwr_valid <= 1'b0;
         end
       end
+    end
+  end
+
+  // A dead context with nothing at its ports and its busy bit clear owes nothing more, so its
+  // open expectations are closed. Host packets still return their flagged beats.
+  always @(posedge clk) begin
+    for (int unsigned c = 0; c < N_CTX; c++) begin
+      if (!rst_n || (!ctx_abort[c] && ctx_inc[c] == ctx_inc_seen[c])) begin
+        dead_age[c] = 0;
+      end else if (dead_age[c] < 1000) begin
+        dead_age[c]++;
+      end
+    end
+    if (rst_n) begin
+      for (int unsigned c = 0; c < N_CTX; c++) begin
+        bit queued;
+        if (dead_age[c] < 4 || dma_seq_ctx_busy[c]) continue;
+        queued = 1'b0;
+        foreach (load_q[i]) queued |= (load_q[i].ctx == c);
+        foreach (wb_q[i]) queued |= (wb_q[i].ctx == c);
+        foreach (hostwr_q[i]) queued |= (hostwr_q[i].ctx == ctx_id_t'(c));
+        if (queued) continue;
+        for (int i = load_drop_exp.size() - 1; i >= 0; i--) begin
+          if (load_drop_exp[i].ctx == c) begin
+            load_drop_exp.delete(i);
+            dead_settled++;
+          end
+        end
+        foreach (wb_exp[tag]) begin
+          if (wb_exp[tag].ctx == c) begin
+            wb_exp.delete(tag);
+            dead_settled++;
+          end
+        end
+        foreach (pair_exp[tag]) begin
+          if (tag % 64 == c) begin
+            pair_exp.delete(tag);
+            dead_settled++;
+          end
+        end
+      end
+    end
+  end
+
+  // a done event comes while its context is still busy
+  always @(posedge clk) begin
+    if (rst_n && dma_seq_load_done_valid && !dma_seq_ctx_busy[dma_seq_load_done.ctx])
+      fail($sformatf("load done of context %0d with its busy bit clear", dma_seq_load_done.ctx));
+    if (rst_n && dma_seq_wb_done_valid && !dma_seq_ctx_busy[dma_seq_wb_done.ctx])
+      fail($sformatf("write-back done of context %0d with its busy bit clear", dma_seq_wb_done.ctx
+           ));
+    if (rst_n && dma_uxp_hostwr_done_valid && !dma_seq_ctx_busy[dma_uxp_hostwr_done.ctx]) begin
+      fail($sformatf(
+           "host write done of context %0d with its busy bit clear", dma_uxp_hostwr_done.ctx));
     end
   end
 
@@ -624,8 +706,15 @@ module tb_dma_bench
     end
   end
 
-  // load lines into scratch, then the done event
+  // load lines into scratch, then the done event after the last line's acknowledgement
   always @(posedge clk) begin
+    if (!rst_n) begin
+      lines_taken = 0;
+      lines_acked = 0;
+      load_last_line.delete();
+    end
+    if (rst_n && scr_dma_wr_done) lines_acked++;
+    if (rst_n && dma_scr_wr_valid && scr_dma_wr_ready) lines_taken++;
     // lines of a dropped load are written or not, as the drop found them
     if (rst_n && dma_scr_wr_valid && scr_dma_wr_ready && loose_ctx[dma_scr_wr.addr.ctx]) begin
     end else if (rst_n && dma_scr_wr_valid && scr_dma_wr_ready) begin
@@ -653,6 +742,7 @@ module tb_dma_bench
         if (load_beat == beats) begin
           void'(load_exp.pop_front());
           load_beat = 0;
+          load_last_line.push_back(lines_taken);
         end
       end
     end
@@ -666,6 +756,8 @@ module tb_dma_bench
       end
       if (found < 0) begin
         fail("done of a dropped load not expected");
+      end else if (dead_for_long(dma_seq_load_done.ctx)) begin
+        fail($sformatf("load done of dead context %0d", dma_seq_load_done.ctx));
       end else begin
         if (load_drop_exp[found].fail) check_held(load_drop_exp[found].ctx, "load done");
         load_drop_exp.delete(found);
@@ -675,12 +767,15 @@ module tb_dma_bench
         fail("load done with no load open");
       end else if (load_done_exp.size() == load_exp.size()) begin
         fail("load done ahead of its last line");
+      end else if (load_last_line[0] > lines_acked) begin
+        fail("load done ahead of its last line's acknowledgement");
       end else if (dma_seq_load_done.ctx != ctx_id_t'(load_done_exp[0].ctx) ||
                    dma_seq_load_done.pair != pair_id_t'(load_done_exp[0].pair)) begin
         fail("load done out of order");
       end else begin
         if (load_done_exp[0].fail) check_held(load_done_exp[0].ctx, "load done");
         void'(load_done_exp.pop_front());
+        void'(load_last_line.pop_front());
         done_load++;
       end
     end
@@ -719,6 +814,13 @@ module tb_dma_bench
       int unsigned beats;
       t = tx_exp[0];
       beats = (t.bytes + LINE_BYTES - 1) / LINE_BYTES;
+
+      // a payload read that died before its reservation returns one flagged last beat
+      if (tx_beat == 0 && dma_tx_beat.err && dma_tx_beat.last && beats > 1) begin
+        if (!t.fail || dead_age[t.ctx] == 0)
+          fail($sformatf("host packet %h cut short with its context live", t.src));
+        beats = 1;
+      end
       if (dma_tx_beat.err != t.fail) begin
         fail($sformatf("host packet %h beat %0d flag %0d", t.src, tx_beat, dma_tx_beat.err));
       end
@@ -757,6 +859,7 @@ module tb_dma_bench
         w = wb_exp[tag];
         if (u_mem.write_pending(w.dst, w.dst + w.bytes))
           fail("write-back done ahead of its responses");
+        if (dead_for_long(w.ctx)) fail($sformatf("write-back done of dead context %0d", w.ctx));
         if (w.fail) check_held(w.ctx, "write-back done");
         for (int unsigned i = 0; i < w.bytes && !w.fail; i++) begin
           line_t s;
@@ -780,6 +883,8 @@ module tb_dma_bench
         p = pair_exp[tag];
         if (u_mem.write_pending(p.dst, p.dst + p.bytes))
           fail("host write done ahead of its responses");
+        if (dead_for_long(dma_uxp_hostwr_done.ctx))
+          fail($sformatf("host write done of dead context %0d", dma_uxp_hostwr_done.ctx));
         if (p.fail) check_held(dma_uxp_hostwr_done.ctx, "host write done");
         for (int unsigned i = 0; i < p.bytes && !p.fail; i++) begin
           if (u_mem.read_byte(p.dst + i) != p.data[i]) begin

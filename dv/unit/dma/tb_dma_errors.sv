@@ -1,8 +1,8 @@
 // DMA under host memory errors and aborted contexts. Failed fetches, loads, host packets,
 // write-backs, host writes and completion entries must be flagged or aborted as specified,
 // with one register event per failed burst and done events held until the abort. Requests of
-// an aborting context must finish without a burst of their own, and a context aborted with
-// work in flight must get every done event back.
+// an aborting context or of an earlier life of its slot must finish without a burst of their
+// own, and work that had started must end with the context's busy bit clear.
 module tb_dma_errors;
   import erm_pkg::*;
 
@@ -30,15 +30,17 @@ module tb_dma_errors;
 
   tb_dma_bench u_bench ();
 
-  err_exp_t        err_exp        [$];
-  erm_host_err_t   err_seen       [$];
-  abort_t          abort_due      [$];
-  int unsigned     aborts_seen    [int unsigned];
-  int unsigned     aborts_expected[int unsigned];
-  range_t          forbidden      [$];
+  err_exp_t        err_exp         [$];
+  erm_host_err_t   err_seen        [$];
+  abort_t          abort_due       [$];
+  int unsigned     aborts_seen     [int unsigned];
+  int unsigned     aborts_expected [int unsigned];
+  range_t          forbidden       [$];
   int unsigned     errors = 0;
   longint unsigned drop_start = 0;
   longint unsigned drop_end = 0;
+  longint unsigned stale_start = 0;
+  longint unsigned stale_end = 0;
 
   function automatic void fail(string what);
     errors++;
@@ -279,14 +281,37 @@ module tb_dma_errors;
     u_bench.drain(200000);
     check_events();
 
+    // Two slots get new tags with loads and write-backs of their old lives queued. The
+    // write-backs use a slot of their own, so no load line overwrites their source.
+    u_bench.loose_ctx[14] = 1'b1;
+    normal_traffic(6);
+    for (int unsigned i = 0; i < 12; i++) begin
+      u_bench.add_load(u_bench.take_read(16384), 16384, 14, 1'b0, 1'b1);
+      u_bench.add_wb(u_bench.take_write(16384), 16384, 15);
+    end
+    while (u_bench.load_q.size() != 0 || u_bench.wb_q.size() != 0) @(posedge u_bench.clk);
+    u_bench.ctx_inc[14] <= 8'd1;
+    u_bench.ctx_inc[15] <= 8'd1;
+    stale_start = u_bench.cycle;
+    while (u_bench.load_drop_exp.size() != 0 || u_bench.wb_exp.size() != 0) begin
+      @(posedge u_bench.clk);
+      if (u_bench.cycle - stale_start > 100000) break;
+    end
+    stale_end = u_bench.cycle;
+    u_bench.drain(200000);
+    check_events();
+    u_bench.ctx_inc_seen[14] = 8'd1;
+    u_bench.ctx_inc_seen[15] = 8'd1;
+
     if (u_bench.u_mem.errors != 0 || u_bench.errors != 0 || errors != 0) begin
       $error("tb_dma_errors: %0d bench, %0d host memory and %0d test errors", u_bench.errors,
              u_bench.u_mem.errors, errors);
     end
     $display(
-        "tb_dma_errors: %0d fetches, %0d loads, %0d host packets, %0d write-backs, %0d pairs, %0d completions, aborted context's work done %0d cycles after its abort, %0d errors",
+        "tb_dma_errors: %0d fetches, %0d loads, %0d host packets, %0d write-backs, %0d pairs, %0d completions, aborted context's work done %0d cycles after its abort, old life's work %0d cycles after the new tag, %0d errors",
         u_bench.done_fetch, u_bench.done_load, u_bench.done_tx, u_bench.done_wb, u_bench.done_pair,
-        u_bench.done_cq, drop_end - drop_start, u_bench.errors + u_bench.u_mem.errors + errors);
+        u_bench.done_cq, drop_end - drop_start, stale_end - stale_start,
+        u_bench.errors + u_bench.u_mem.errors + errors);
     $finish;
   end
 

@@ -1,5 +1,5 @@
-// Scratch model for the DMA testbenches: the write port and read port A with backpressure and a
-// fixed read latency
+// Scratch model for the DMA testbenches: the load write port, acknowledged in order after a few
+// cycles, and read port A with backpressure and a fixed read latency
 module tb_dma_scratch
   import erm_pkg::*;
 (
@@ -9,6 +9,7 @@ module tb_dma_scratch
     input  logic          dma_scr_wr_valid,
     output logic          scr_dma_wr_ready,
     input  erm_scr_wr_t   dma_scr_wr,
+    output logic          scr_dma_wr_done,
     input  logic          dma_scr_rd_valid,
     output logic          scr_dma_rd_ready,
     input  erm_scr_addr_t dma_scr_rd_addr,
@@ -29,6 +30,7 @@ module tb_dma_scratch
   longint unsigned writes = 0;
   line_t           mem                [int unsigned];
   ret_t            rets               [$];
+  longint unsigned acks               [$];
 
   function automatic int unsigned key(erm_scr_addr_t a);
     return {a.ctx, a.vline};
@@ -37,13 +39,16 @@ module tb_dma_scratch
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
-      scr_dma_wr_ready      <= 1'b0;
+      scr_dma_wr_ready <= 1'b0;
+      scr_dma_wr_done  <= 1'b0;
+      acks.delete();
       scr_dma_rd_ready      <= 1'b0;
       scr_dma_rd_data_valid <= 1'b0;
     end else begin
       if (dma_scr_wr_valid && scr_dma_wr_ready) begin
         mem[key(dma_scr_wr.addr)] = dma_scr_wr.data;
         writes++;
+        acks.push_back(cycle + $urandom_range(1, 4));
       end
       if (dma_scr_rd_valid && scr_dma_rd_ready) begin
         ret_t r;
@@ -60,6 +65,12 @@ module tb_dma_scratch
         scr_dma_rd_data_valid <= 1'b0;
       end
       scr_dma_wr_ready <= ($urandom_range(1, 100) <= wr_ready_pct);
+      if (acks.size() != 0 && acks[0] <= cycle) begin
+        void'(acks.pop_front());
+        scr_dma_wr_done <= 1'b1;
+      end else begin
+        scr_dma_wr_done <= 1'b0;
+      end
       scr_dma_rd_ready <= ($urandom_range(1, 100) <= rd_ready_pct);
     end
   end
