@@ -91,13 +91,13 @@ module erm_scratch
     end
   end
 
+  // An empty or leaving head always loads, and the tail loads behind any valid head, so the
+  // late bank decision reaches only the head's enable.
   always_ff @(posedge clk) begin
-    if (load_pop && load_tail_valid_q) begin
-      load_head_q <= load_tail_q;
-    end else if (load_push && (!load_head_valid_q || load_pop)) begin
-      load_head_q <= dma_scr_wr;
+    if (load_pop || !load_head_valid_q) begin
+      load_head_q <= load_tail_valid_q ? load_tail_q : dma_scr_wr;
     end
-    if (load_push && load_head_valid_q && !load_pop) begin
+    if (load_push && load_head_valid_q) begin
       load_tail_q <= dma_scr_wr;
     end
   end
