@@ -1,8 +1,9 @@
 // Scratch page translation: the page map RAM, its single port and a small translation cache.
 // Each read client keeps its current page and a prefetched next page, each write source its last
 // page, and any client may hit any entry. A read waits for its miss to be filled, while a write
-// looks its page up in its first stage and uses the answer in its second. Allocation and free
-// get the page map port only in cycles that no translation needs.
+// looks its page up in its first stage and uses the answer in its second. A free takes the
+// page map port ahead of the readers, and an allocation only in cycles that no translation
+// needs.
 module erm_scratch_xlate
   import erm_pkg::*;
 #(
@@ -148,6 +149,7 @@ module erm_scratch_xlate
   logic [MAP_INDEX_W-1:0] map_index;
   logic [    READERS-1:0] map_reader;
   logic                   map_prefetch;
+  logic                   free_first;
 
   erm_rr_arb #(
       .N(READERS)
@@ -155,15 +157,18 @@ module erm_scratch_xlate
       .clk       (clk),
       .rst_n     (rst_n),
       .req       (demand),
-      .gnt_accept(!wr_lookup),
+      .gnt_accept(!wr_lookup && !free_first),
       .gnt       (demand_grant),
       .gnt_idx   (demand_index),
       .gnt_valid (demand_any)
   );
 
+  // Frees go ahead of reader misses, so an aborted context's pages return one a cycle under
+  // any traffic. The combine write cannot wait, so its lookup still comes first.
+  assign free_first = job_valid && !job_write;
   assign prefetch_grant = prefetch & ~(prefetch - 1'b1);
   assign prefetch_any = (prefetch != '0);
-  assign job_grant = job_valid && !wr_lookup && !demand_any;
+  assign job_grant = job_valid && !wr_lookup && (free_first || !demand_any);
 
   always_comb begin
     map_req      = 1'b1;
@@ -173,6 +178,8 @@ module erm_scratch_xlate
     map_prefetch = 1'b0;
     if (wr_lookup) begin
       map_index = {wr_addr.ctx, wr_vpage};
+    end else if (free_first) begin
+      map_index = job_index;
     end else if (demand_any) begin
       map_reader = demand_grant;
       for (int unsigned r = 0; r < READERS; r++) begin

@@ -346,7 +346,8 @@ module tb_scratch;
           write_model(done.key, done.data);
           loads_done++;
           if (cycle - done.cycle > load_max_wait) load_max_wait = cycle - done.cycle;
-          if (cycle - done.cycle > 200)
+          // a free of all 256 pages holds every translation miss for as many cycles
+          if (cycle - done.cycle > 320)
             $error("scratch: load line waited %0d cycles for its bank", cycle - done.cycle);
         end
       end
