@@ -166,9 +166,11 @@ meets its traffic with the ports it has.
        read port A, read port B and the load write, in that order of
        priority. A combine write owns its bank in its write stage, so a read
        to that bank waits a cycle, and port A wins a bank over port B, as
-       before. The load write takes its bank only in a cycle that the other
-       three leave it free, and its request comes from a register inside
-       scratch, so no path of the other three ports runs through it. A read
+       before. The load write takes its bank only in a cycle in which the
+       combine write stage does not hold it and no read request names it,
+       granted or not. Its request comes from a register inside scratch and
+       is judged by requests rather than grants, so no path of the other
+       three ports runs through it. A read
        of the line written one cycle earlier is forwarded from the write
        stage. Each of the three streams walks the banks in line order, so a
        waiting load line finds its bank free within a few cycles.

@@ -124,14 +124,26 @@ beats (``RCV_STORE``) every cycle (``cmb_scr_wr_valid`` has no ready). A read
 accepted after a write to the same line was accepted returns the new data.
 
 Loads have a write port of their own (``dma_scr_wr_valid``,
-``scr_dma_wr_ready``, ``dma_scr_wr``). ``scr_dma_wr_ready`` comes from a flop
-(room in scratch's two-entry load queue), so it never depends on the other
-ports in the same cycle. A line taken there is written to its bank in a later
-cycle that the combine write and both read ports leave the bank free, and
-``scr_dma_wr_done`` pulses once for each load line when it is in its bank, in
-the order the lines were taken. Only after that pulse does a read of the line
-return the loaded data, so the DMA engine reports a load done only after the
-pulse of its last line. A load line never delays the other three ports.
+``scr_dma_wr_ready``, ``dma_scr_wr``, ``scr_dma_wr_done``).
+``scr_dma_wr_ready`` comes from a flop (room in scratch's two-entry load
+queue), so it never depends on the other ports in the same cycle. The head of
+the queue is translated like a fourth reader of the page map, and it is
+written to its bank in a cycle in which the combine write stage does not hold
+that bank and no read request on port A or B names it, whether or not the
+read is granted. Judging by requests rather than grants keeps the load write
+off every read path, and a load line never delays the other three ports.
+
+``scr_dma_wr_done`` pulses in the cycle after a load line's bank write, once
+per line and in the order the lines were taken. A read accepted in the cycle
+of the pulse or later returns the loaded data, so the DMA engine reports a load
+done only after the pulse of its last line. A line that has been taken is
+always written and acknowledged, whatever happens to its context, and the
+order of a load line and a combine write to the same line is not defined
+(the sequencer never issues both).
+
+A free takes the page-map port ahead of the readers' misses and prefetches,
+so an aborted context's pages go back one a cycle under any read traffic.
+Only the combine write's lookup, which cannot wait, goes first.
 
 DMA engine
 ----------
@@ -162,45 +174,79 @@ once per entry, in request order, after its write response, with
 
 Aborted contexts. Every context slot has an incarnation tag (``inc_t``,
 ``INC_W`` = 8 bits), which the sequencer advances at each admission into the
-slot and broadcasts in the ``inc`` field of ``seq_rx_ctx_keys``. Loads,
-write-backs, payload reads and host-write beats carry the tag of their
+slot and at the abort of its context. The DMA engine takes every slot's current
+tag on ``seq_dma_ctx_inc`` (the ``inc`` fields of ``seq_rx_ctx_keys``).
+Loads, write-backs, payload reads and host-write beats carry the tag of their
 context. ``seq_dma_ctx_abort`` has one bit per context, set while the
 context's key is valid and aborting. A request is dead when its context is
-aborting or its tag differs from the slot's current one. A dead request that
-has not started is taken at the port even while its intake is full, skipped
-when it reaches the head with no reorder-buffer reservation, no burst and no
-scratch access, and gets no done event. A request has started once its
-first burst is issued (a load or payload read holding its reservation, a
-write-back that has issued AW). A started read issues no further AR, and its
-remaining bursts pass the R path as synthetic bursts. Load lines of an
-aborting context are not written to scratch. A started write-back issues no
-further AW, its remaining bursts retire at once, and its lines enter the
-return buffer without a scratch read, so a burst issued just before the abort
-may write unspecified bytes. A started payload read whose context is aborting
-at its first beat has ``err`` on every beat, and the packet builder consumes
-it without sending anything. A payload read that is dead before it starts is
-also returned, as a single beat with ``err`` and ``last`` set, so the packet
-builder's host queue stays in step with the DMA engine. Bursts already issued
+aborting or its tag differs from the slot's current one, so work of an
+aborted life stays dead after the context's key has been cleared.
+
+Each kind of request starts at a fixed point, and a dead request is treated
+by whether it has started:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 56
+
+   * - Request
+     - Started at
+     - Dead before it started
+   * - load
+     - its reorder-buffer reservation
+     - taken at the port even while the intake is full, or dropped at the
+       intake head, with no reservation, burst or scratch write
+   * - write-back
+     - its acceptance into the plans
+     - taken at the port even while the plans are full and dropped
+   * - payload read
+     - its reorder-buffer reservation
+     - queued like a live one, then dropped at the intake head with no
+       reservation and returned as a single beat with ``err`` and ``last``
+       set, in its place in the order
+   * - host-write burst
+     - its AW
+     - dropped with its lines when the closed burst reaches AW
+
+A dead payload read is not taken while its intake is full, because its beat
+must keep its place among the payloads ahead of it. A started read issues no
+further AR once its context is aborting, and its remaining bursts pass the R
+path as synthetic bursts. Lines of a dead load are dropped before they reach
+scratch, but a line already handed to scratch's load queue is always written
+and acknowledged. A started write-back issues no further AW once it is dead,
+its remaining bursts retire at once, and its lines enter the return buffer
+without a scratch read (a read already offered to scratch stays offered), so
+a burst issued just before the abort may write unspecified bytes. A started
+payload read that is dead at its first beat has ``err`` on every beat, and the
+packet builder consumes it without sending anything. Bursts already issued
 complete.
 
-``dma_seq_ctx_busy`` has one bit per context, set while any started load,
-write-back, payload read or host write of the context is unfinished: a burst
-on AXI, a write-back reading scratch, reorder-buffer lines not yet read or
-released. It falls no earlier than the cycle after the done event of the
-context's last started request, so the sequencer never sees a done event of a
-slot's earlier life after the bit was clear. A dead payload whose lines are
-all in the reorder buffer is released in one cycle, in its place in the order,
-without reading its lines.
+No done event is sent for a request that is dead when its done event is due,
+whether it started or not. The decision is taken one cycle ahead of the event,
+so an event can still appear in the cycle that the abort or the new tag
+becomes visible.
+
+``dma_seq_ctx_busy`` has one bit per context, set while a started load,
+write-back or host-write burst of the context is unfinished. A load ends at
+the acknowledgement of the last line it handed to scratch, or at its dropped
+last line. A write-back ends when its last scratch line has been read or
+skipped and its last burst has retired, and a host-write burst when it
+retires. Each end is counted in the cycle after the done event it goes with,
+so the bit falls no earlier than the cycle after the context's last done
+event, and the sequencer never sees a done event of a slot's earlier life
+after the bit was clear. Payload reads are left out, because they touch no
+scratch page. A dead payload read that has started drains its reorder-buffer
+lines in its place in the order, at the packet builder's pace.
 
 Host memory errors. Every read ID and every write burst remembers its client,
 its context and its address. A read burst in error is noted on the first beat
 that carries SLVERR or DECERR, and a write burst on its response. For a
 context's load, payload read, write-back or host write, ``dma_seq_abort``
 raises an abort with ``ST_HOST_ERROR`` for that context, at most one per
-cycle, with no event lost when several contexts fail at once. The done event
-of a failed load, write-back or host write waits until ``seq_dma_ctx_abort``
-shows the context, so the sequencer never sees it first, and never posts a
-send from a failed load. Each burst in error also gives one ``dma_regs_err`` event with
+cycle, with no event lost when several contexts fail at once. A failed
+load, write-back or host write holds its done event until the context is dead,
+and then sends none, so the sequencer never sees it and never posts a send from
+a failed load. Each burst in error also gives one ``dma_regs_err`` event with
 its address, kind, client and ring or queue. The reorder buffer keeps an
 error bit per block. A payload read whose blocks hold an error returns its
 first beat with ``err`` set once the context shows as aborting, and the packet
