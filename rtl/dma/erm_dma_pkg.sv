@@ -11,6 +11,12 @@ package erm_dma_pkg;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam int unsigned BURST_LINES_W = $clog2(AXI_MAX_BEATS) + 1;
 
+  // Reads go out in bursts of at most 16 lines, cut at 2 KiB boundaries. With 4 KiB bursts the
+  // 32 read IDs could reserve the whole reorder buffer, and an oldest burst returned late then
+  // stalled AR until R ran dry. Half the buffer now covers the IDs and the rest absorbs the order.
+  localparam int unsigned RD_BURST_LINES = HOST_PAGE_LINES / 2;
+  localparam int unsigned RD_BURST_OFF_W = $clog2(RD_BURST_LINES);
+
   // reorder buffer in 1 KiB blocks of eight lines, line bit 0 picks the bank
   localparam int unsigned ROB_BLOCK_LINES = 8;
   localparam int unsigned ROB_SLOT_W = $clog2(ROB_BLOCK_LINES);
@@ -20,7 +26,8 @@ package erm_dma_pkg;
   localparam int unsigned ROB_BANKS = 2;
   localparam int unsigned ROB_BANK_DEPTH = ROB_LINES / ROB_BANKS;
   localparam int unsigned ROB_BANK_ADDR_W = $clog2(ROB_BANK_DEPTH);
-  localparam int unsigned BURST_MAX_BLOCKS = HOST_PAGE_LINES / ROB_BLOCK_LINES;
+  localparam int unsigned BURST_MAX_BLOCKS = RD_BURST_LINES / ROB_BLOCK_LINES;
+  localparam int unsigned BURST_BLOCK_W = (BURST_MAX_BLOCKS > 1) ? $clog2(BURST_MAX_BLOCKS) : 1;
 
   // Host packets may hold 96 blocks, which leaves 32 blocks (256 lines) to loads and fetch.
   localparam int unsigned ROB_TX_MAX_BLOCKS = 96;

@@ -1,6 +1,6 @@
-// AR issuer. Reserved requests are cut into bursts of at most 32 lines that stay inside a
-// 4 KiB page. Each burst takes its buffer blocks from the free map, one block a cycle, pushes
-// them to its client's block queue and then goes out with the lowest free read ID. A burst of
+// AR issuer. Reserved requests are cut into bursts of at most RD_BURST_LINES that stay inside an
+// aligned 2 KiB range. Each burst takes its buffer blocks from the free map, one block a cycle,
+// pushes them to its client's block queue and then goes out with the lowest free read ID. A burst of
 // an aborting context takes its ID and blocks all the same but goes to the R path as a
 // synthetic burst instead of AR, so the reader and the done events run as for a real one.
 module erm_dma_rd_issue
@@ -71,7 +71,7 @@ module erm_dma_rd_issue
   rob_block_t                          next_block_q;
   logic         [   AXI_MAX_READS-1:0] id_free_q;
 
-  logic         [   HOST_PAGE_OFF_W:0] page_room;
+  logic         [    RD_BURST_OFF_W:0] burst_room;
   burst_lines_t                        burst_lines;
   logic         [                 2:0] burst_blocks;
   logic         [     BURST_LINES_W:0] slot_span;
@@ -113,10 +113,10 @@ module erm_dma_rd_issue
   );
 
   // burst size
-  assign page_room = (HOST_PAGE_OFF_W + 1)'(HOST_PAGE_LINES) -
-      {1'b0, cur_line_q[HOST_PAGE_OFF_W-1:0]};
-  assign burst_lines = (cur_left_q < REQ_LINES_W'(page_room)) ? burst_lines_t'(cur_left_q) :
-      burst_lines_t'(page_room);
+  assign burst_room = (RD_BURST_OFF_W + 1)'(RD_BURST_LINES) -
+      {1'b0, cur_line_q[RD_BURST_OFF_W-1:0]};
+  assign burst_lines = (cur_left_q < REQ_LINES_W'(burst_room)) ? burst_lines_t'(cur_left_q) :
+      burst_lines_t'(burst_room);
   assign slot_span = (BURST_LINES_W + 1)'(cur_line_q[ROB_SLOT_W-1:0]) +
       (BURST_LINES_W + 1)'(burst_lines) - 1'b1;
   assign burst_blocks = 3'(slot_span >> ROB_SLOT_W) + 1'b1;
@@ -212,17 +212,17 @@ module erm_dma_rd_issue
       cur_line_q    <= fifo_item.line;
       cur_left_q    <= fifo_item.lines;
     end else if (issue) begin
-      // bursts end inside a page or on its boundary, so only the page number carries
-      if (page_room == (HOST_PAGE_OFF_W + 1)'(burst_lines)) begin
-        cur_line_q <= {cur_line_q[LINE_ADDR_W-1:HOST_PAGE_OFF_W] + 1'b1, HOST_PAGE_OFF_W'(0)};
+      // bursts end inside their range or on its boundary, so only the range number carries
+      if (burst_room == (RD_BURST_OFF_W + 1)'(burst_lines)) begin
+        cur_line_q <= {cur_line_q[LINE_ADDR_W-1:RD_BURST_OFF_W] + 1'b1, RD_BURST_OFF_W'(0)};
       end else begin
-        cur_line_q[HOST_PAGE_OFF_W-1:0] <= cur_line_q[HOST_PAGE_OFF_W-1:0] +
-            HOST_PAGE_OFF_W'(burst_lines);
+        cur_line_q[RD_BURST_OFF_W-1:0] <= cur_line_q[RD_BURST_OFF_W-1:0] +
+            RD_BURST_OFF_W'(burst_lines);
       end
       cur_left_q <= cur_left_q - REQ_LINES_W'(burst_lines);
     end
     if (take) begin
-      blocks_q[picked_q[1:0]] <= next_block_q;
+      blocks_q[picked_q[BURST_BLOCK_W-1:0]] <= next_block_q;
       if (picked_q == '0) begin
         qpos_q <= cur_tail;
       end

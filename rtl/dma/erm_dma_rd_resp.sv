@@ -74,59 +74,59 @@ module erm_dma_rd_resp
     logic               drop;
   } wr_tag_t;
 
-  rd_id_entry_t                             id_table_q       [AXI_MAX_READS];
-  logic         [        BURST_LINES_W-1:0] beat_q           [AXI_MAX_READS];
-  logic         [        AXI_MAX_READS-1:0] err_seen_q;
-  logic                                     ready_q;
-  logic                                     room_q;
+  rd_id_entry_t                                id_table_q       [AXI_MAX_READS];
+  logic         [           BURST_LINES_W-1:0] beat_q           [AXI_MAX_READS];
+  logic         [           AXI_MAX_READS-1:0] err_seen_q;
+  logic                                        ready_q;
+  logic                                        room_q;
 
   // synthetic bursts
-  logic                                     synth_head_valid;
-  synth_burst_t                             synth_head;
-  logic         [            AXI_LEN_W-1:0] synth_beat_q;
-  logic                                     synth_last;
-  logic                                     synth_fire;
-  logic                                     real_fire;
-  logic         [$clog2(SYNTH_DEPTH+1)-1:0] synth_fill;
+  logic                                        synth_head_valid;
+  synth_burst_t                                synth_head;
+  logic         [               AXI_LEN_W-1:0] synth_beat_q;
+  logic                                        synth_last;
+  logic                                        synth_fire;
+  logic                                        real_fire;
+  logic         [   $clog2(SYNTH_DEPTH+1)-1:0] synth_fill;
 
-  logic                                     r_valid_q1;
-  logic         [              RD_ID_W-1:0] r_id_q1;
-  line_t                                    r_data_q1;
-  logic                                     r_last_q1;
-  logic                                     r_err_q1;
-  logic                                     r_decerr_q1;
-  logic                                     r_drop_q1;
+  logic                                        r_valid_q1;
+  logic         [                 RD_ID_W-1:0] r_id_q1;
+  line_t                                       r_data_q1;
+  logic                                        r_last_q1;
+  logic                                        r_err_q1;
+  logic                                        r_decerr_q1;
+  logic                                        r_drop_q1;
 
-  rd_id_entry_t                             entry;
-  logic         [        BURST_LINES_W-1:0] beat;
-  logic         [        BURST_LINES_W-2:0] position;
-  logic         [                      1:0] block_index;
-  rob_slot_t                                slot;
-  logic                                     first_err;
+  rd_id_entry_t                                entry;
+  logic         [           BURST_LINES_W-1:0] beat;
+  logic         [ROB_SLOT_W+BURST_BLOCK_W-1:0] position;
+  logic         [           BURST_BLOCK_W-1:0] block_index;
+  rob_slot_t                                   slot;
+  logic                                        first_err;
 
-  logic                                     w_valid_q2;
-  wr_tag_t                                  w_tag_q2;
-  line_t                                    w_data_q2;
+  logic                                        w_valid_q2;
+  wr_tag_t                                     w_tag_q2;
+  line_t                                       w_data_q2;
 
   // room is kept by holding R, so the push never finds the queue full
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                     hold_push_ready;
+  logic                                        hold_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                     hold_valid;
-  wr_tag_t                                  hold_tag;
-  line_t                                    hold_data;
-  logic         [           HOLD_CNT_W-1:0] hold_fill;
-  logic                                     cand_valid;
-  wr_tag_t                                  cand;
-  line_t                                    cand_data;
-  logic                                     cand_go;
-  logic         [           HOLD_CNT_W+1:0] committed;
+  logic                                        hold_valid;
+  wr_tag_t                                     hold_tag;
+  line_t                                       hold_data;
+  logic         [              HOLD_CNT_W-1:0] hold_fill;
+  logic                                        cand_valid;
+  wr_tag_t                                     cand;
+  line_t                                       cand_data;
+  logic                                        cand_go;
+  logic         [              HOLD_CNT_W+1:0] committed;
 
-  logic                                     err_valid_q;
-  rd_client_e                               err_client_q;
-  ctx_id_t                                  err_owner_q;
-  line_addr_t                               err_line_q;
-  logic                                     err_decerr_q;
+  logic                                        err_valid_q;
+  rd_client_e                                  err_client_q;
+  ctx_id_t                                     err_owner_q;
+  line_addr_t                                  err_line_q;
+  logic                                        err_decerr_q;
 
   // Nothing is lost once R is held, because every beat accepted so far still has a place in
   // the hold queue, counting the two stages and this cycle's beat.
@@ -168,9 +168,10 @@ module erm_dma_rd_resp
   // lookup
   assign entry = id_table_q[r_id_q1];
   assign beat = beat_q[r_id_q1];
-  // a burst never runs past its 4 KiB page, so slot and beat stay below 32 together
-  assign position = (BURST_LINES_W - 1)'(entry.first_slot) + (BURST_LINES_W - 1)'(beat);
-  assign block_index = position[ROB_SLOT_W+:2];
+  // a burst never runs past its 2 KiB range, so slot and beat stay below 16 together
+  assign position = (ROB_SLOT_W + BURST_BLOCK_W)'(entry.first_slot) +
+      (ROB_SLOT_W + BURST_BLOCK_W)'(beat);
+  assign block_index = position[ROB_SLOT_W+:BURST_BLOCK_W];
   assign slot = position[ROB_SLOT_W-1:0];
   assign first_err = r_valid_q1 && r_err_q1 && !r_drop_q1 && !err_seen_q[r_id_q1];
 

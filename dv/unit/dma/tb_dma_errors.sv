@@ -76,14 +76,20 @@ module tb_dma_errors;
     end
   end
 
-  // a request's bursts are its 4 KiB page segments, so the failed line's burst starts at the
-  // later of the request's first line and its page's first line
-  function automatic longint unsigned burst_of(longint unsigned start, longint unsigned line);
+  // A request's write bursts are its 4 KiB page segments and its read bursts its 2 KiB
+  // segments, so the failed line's burst starts at the later of the request's first line and
+  // the first line of its segment.
+  function automatic longint unsigned burst_of(longint unsigned start, longint unsigned line,
+                                               longint unsigned segment_lines = 32);
     longint unsigned first;
-    longint unsigned page;
-    first = start >> 7;
-    page  = line & ~64'd31;
-    return ((first > page) ? first : page) << 7;
+    longint unsigned segment;
+    first   = start >> 7;
+    segment = line & ~(segment_lines - 1);
+    return ((first > segment) ? first : segment) << 7;
+  endfunction
+
+  function automatic longint unsigned read_burst_of(longint unsigned start, longint unsigned line);
+    return burst_of(start, line, 16);
   endfunction
 
   function automatic void expect_err(logic write, logic [1:0] resp, err_client_e client,
@@ -178,7 +184,7 @@ module tb_dma_errors;
       fail_read(a, 5, SLVERR);
       u_bench.loose_ctx[5] = 1'b1;
       u_bench.add_load(a, 2048, 5, 1'b1, 1'b1);
-      expect_err(1'b0, SLVERR, ERR_CLIENT_LOAD, 0, burst_of(a, (a >> 7) + 5), burst_of(
+      expect_err(1'b0, SLVERR, ERR_CLIENT_LOAD, 0, read_burst_of(a, (a >> 7) + 5), read_burst_of(
                  a, (a >> 7) + 5));
       aborts_expected[5] = 1;
       a = u_bench.take_read(700);
@@ -190,7 +196,7 @@ module tb_dma_errors;
       a = u_bench.take_read(5000);
       fail_read(a, 30, SLVERR);
       u_bench.add_tx(a, 5000, 6, 1'b1);
-      expect_err(1'b0, SLVERR, ERR_CLIENT_SEND, 0, burst_of(a, (a >> 7) + 30), burst_of(
+      expect_err(1'b0, SLVERR, ERR_CLIENT_SEND, 0, read_burst_of(a, (a >> 7) + 30), read_burst_of(
                  a, (a >> 7) + 30));
       aborts_expected[6] = 1;
       a = u_bench.take_read(128);
