@@ -29,9 +29,11 @@ package erm_dma_pkg;
   localparam int unsigned BURST_MAX_BLOCKS = RD_BURST_LINES / ROB_BLOCK_LINES;
   localparam int unsigned BURST_BLOCK_W = (BURST_MAX_BLOCKS > 1) ? $clog2(BURST_MAX_BLOCKS) : 1;
 
-  // Host packets may hold 96 blocks, which leaves 32 blocks (256 lines) to loads and fetch.
-  localparam int unsigned ROB_TX_MAX_BLOCKS = 96;
+  // Command fetch may hold 8 blocks, and loads and host packets share the other 120. While both
+  // have a request waiting, neither may grow past half of the 120.
   localparam int unsigned ROB_FETCH_MAX_BLOCKS = 8;
+  localparam int unsigned ROB_SHARED_BLOCKS = ROB_BLOCKS - ROB_FETCH_MAX_BLOCKS;
+  localparam int unsigned ROB_HALF_BLOCKS = ROB_SHARED_BLOCKS / 2;
 
   // a request of up to 16 KiB at any alignment spans 129 lines in 17 blocks
   localparam int unsigned REQ_LINES_W = 8;

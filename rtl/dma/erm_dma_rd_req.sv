@@ -1,10 +1,11 @@
 // Read request intake and reorder-buffer reservation. Each fetch, load and host-packet request
 // is sized in buffer blocks when it is taken and reserved whole before any of its reads goes
 // out. Requests are granted round robin across the three clients. One that does not fit holds
-// a claim, so no later request takes the blocks it waits for. Host packets may hold at most
-// ROB_TX_MAX_BLOCKS, which keeps the rest of the buffer for loads and command fetch. A load of
-// an aborting context is taken at the port even while the intake is full, or leaves the intake
-// head, without a reservation, and its done event goes out here.
+// a claim, so no later request takes the blocks it waits for. Command fetch may hold
+// ROB_FETCH_MAX_BLOCKS, and loads and host packets share the rest: each may fill it while the
+// other has nothing waiting, and only half of it while the other does. A load of an aborting
+// context is taken at the port even while the intake is full, or leaves the intake head,
+// without a reservation, and its done event goes out here.
 module erm_dma_rd_req
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -112,7 +113,14 @@ module erm_dma_rd_req
 
   logic         [       ROB_COUNT_W-1:0] free_blocks_q;
   logic         [       ROB_COUNT_W-1:0] tx_blocks_q;
+  logic         [       ROB_COUNT_W-1:0] load_blocks_q;
   logic         [       ROB_COUNT_W-1:0] fetch_blocks_q;
+  logic                                  load_waiting;
+  logic                                  tx_waiting;
+  logic         [       ROB_COUNT_W-1:0] load_limit;
+  logic         [       ROB_COUNT_W-1:0] tx_limit;
+  logic         [        RD_CLIENTS-1:0] over_share;
+  logic                                  claim_over_share;
   logic                                  claim_q;
   rd_client_e                            claim_client_q;
 
@@ -187,7 +195,7 @@ module erm_dma_rd_req
 
   assign dma_sq_fetch_ready = active && fetch_push_ready;
   assign dma_seq_load_ready = active && (load_push_ready || port_drop);
-  assign dma_tx_rd_ready    = active && tx_push_ready;
+  assign dma_tx_rd_ready = active && tx_push_ready;
 
   // eligibility
   assign size[RDC_FETCH] = fetch_head.size;
@@ -197,17 +205,24 @@ module erm_dma_rd_req
   assign pending[RDC_LOAD] = load_valid;
   assign pending[RDC_TX] = tx_valid;
 
+  // shares of loads and host packets
+  assign load_waiting = load_valid && !ctx_abort[load_head.load.ctx];
+  assign tx_waiting = tx_valid;
+  assign load_limit = tx_waiting ? ROB_COUNT_W'(ROB_HALF_BLOCKS) : ROB_COUNT_W'(ROB_SHARED_BLOCKS);
+  assign tx_limit = load_waiting ? ROB_COUNT_W'(ROB_HALF_BLOCKS) : ROB_COUNT_W'(ROB_SHARED_BLOCKS);
+
+  always_comb begin
+    over_share = '0;
+    over_share[RDC_FETCH] = fetch_blocks_q + ROB_COUNT_W'(size[RDC_FETCH].blocks) >
+        ROB_COUNT_W'(ROB_FETCH_MAX_BLOCKS);
+    over_share[RDC_LOAD] = load_blocks_q + ROB_COUNT_W'(size[RDC_LOAD].blocks) > load_limit;
+    over_share[RDC_TX] = tx_blocks_q + ROB_COUNT_W'(size[RDC_TX].blocks) > tx_limit;
+  end
+
   always_comb begin
     for (int unsigned c = 0; c < RD_CLIENTS; c++) begin
-      eligible[c] = pending[c] && walk_space[c] && path_space[c];
+      eligible[c] = pending[c] && walk_space[c] && path_space[c] && !over_share[c];
       fits[c] = (free_blocks_q >= ROB_COUNT_W'(size[c].blocks));
-    end
-    if (fetch_blocks_q + ROB_COUNT_W'(size[RDC_FETCH].blocks) >
-        ROB_COUNT_W'(ROB_FETCH_MAX_BLOCKS)) begin
-      eligible[RDC_FETCH] = 1'b0;
-    end
-    if (tx_blocks_q + ROB_COUNT_W'(size[RDC_TX].blocks) > ROB_COUNT_W'(ROB_TX_MAX_BLOCKS)) begin
-      eligible[RDC_TX] = 1'b0;
     end
     if (ctx_abort[load_head.load.ctx]) begin
       eligible[RDC_LOAD] = 1'b0;
@@ -253,6 +268,9 @@ module erm_dma_rd_req
     end
   end
 
+  // A claim is given up when its client goes over its share, which happens when the other
+  // class starts to wait, so that class is not held behind it.
+  assign claim_over_share = claim_q && over_share[claim_client_q];
   assign cand_valid = claim_q ? cand_eligible : arb_valid;
   assign need = cand_size.blocks;
   assign grant_fire = cand_valid && cand_fits && item_ready;
@@ -290,6 +308,7 @@ module erm_dma_rd_req
     if (!rst_n) begin
       free_blocks_q  <= ROB_COUNT_W'(ROB_BLOCKS);
       tx_blocks_q    <= '0;
+      load_blocks_q  <= '0;
       fetch_blocks_q <= '0;
       claim_q        <= 1'b0;
       claim_client_q <= RDC_FETCH;
@@ -298,12 +317,15 @@ module erm_dma_rd_req
           (grant_fire ? ROB_COUNT_W'(need) : '0);
       tx_blocks_q <= tx_blocks_q + (tx_pop ? ROB_COUNT_W'(need) : '0) -
           ROB_COUNT_W'(release_valid[RDC_TX]);
+      load_blocks_q <= load_blocks_q + (grant[RDC_LOAD] ? ROB_COUNT_W'(need) : '0) -
+          ROB_COUNT_W'(release_valid[RDC_LOAD]);
       fetch_blocks_q <= fetch_blocks_q + ((fetch_pop) ? ROB_COUNT_W'(need) : '0) -
           ROB_COUNT_W'(release_valid[RDC_FETCH]);
       if (claim_start) begin
         claim_q        <= 1'b1;
         claim_client_q <= cand;
-      end else if (grant_fire || (load_drop && (claim_client_q == RDC_LOAD))) begin
+      end else if (grant_fire || (load_drop && (claim_client_q == RDC_LOAD)) ||
+                   claim_over_share) begin
         claim_q <= 1'b0;
       end
     end

@@ -16,16 +16,22 @@ module erm_dma_rd_req_chk
     input logic        [ RD_CLIENTS-1:0] release_valid,
     input logic        [ROB_COUNT_W-1:0] free_blocks_q,
     input logic        [ROB_COUNT_W-1:0] tx_blocks_q,
-    input logic        [ROB_COUNT_W-1:0] fetch_blocks_q
+    input logic        [ROB_COUNT_W-1:0] load_blocks_q,
+    input logic        [ROB_COUNT_W-1:0] fetch_blocks_q,
+    input logic                          load_waiting,
+    input logic                          tx_waiting,
+    input logic                          claim_over_share
 );
 
-  int unsigned load_blocks_q;
+  int unsigned load_blocks_seen;
 
   // the counts never wrap and stay inside their shares
   a_free_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(free_blocks_q) <= ROB_BLOCKS);
   a_tx_share :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(tx_blocks_q) <= ROB_TX_MAX_BLOCKS);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(tx_blocks_q) <= ROB_SHARED_BLOCKS);
+  a_load_share :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(load_blocks_q) <= ROB_SHARED_BLOCKS);
   a_fetch_share :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(fetch_blocks_q) <= ROB_FETCH_MAX_BLOCKS);
   a_grant_fits :
@@ -36,10 +42,19 @@ module erm_dma_rd_req_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     release_valid[RDC_FETCH] |-> fetch_blocks_q != '0);
 
-  // a claim holds until its request is granted or, for loads, dropped
+  // neither loads nor host packets grow past half of their common space while the other waits
+  a_load_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant[RDC_LOAD] && tx_waiting |-> 32'(load_blocks_q) + 32'(need) <= ROB_HALF_BLOCKS);
+  a_tx_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant[RDC_TX] && load_waiting |-> 32'(tx_blocks_q) + 32'(need) <= ROB_HALF_BLOCKS);
+
+  // a claim holds until its request is granted, its client goes over its share or, for loads,
+  // the load is dropped
   a_claim_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-    claim_q && !grant_fire && !(load_drop && claim_client_q == RDC_LOAD) |=>
+    claim_q && !grant_fire && !claim_over_share && !(load_drop && claim_client_q == RDC_LOAD) |=>
       claim_q && claim_client_q == $past(
       claim_client_q
   ));
@@ -55,12 +70,13 @@ module erm_dma_rd_req_chk
   // every block is free or held by exactly one client share
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      load_blocks_q <= 0;
+      load_blocks_seen <= 0;
     end else begin
-      load_blocks_q <= load_blocks_q + ((grant_fire && cand == RDC_LOAD) ? 32'(need) : 0) -
+      load_blocks_seen <= load_blocks_seen + ((grant_fire && cand == RDC_LOAD) ? 32'(need) : 0) -
           32'(release_valid[RDC_LOAD]);
+      a_load_count : assert (32'(load_blocks_q) == load_blocks_seen);
       a_blocks_conserved :
-      assert (32'(free_blocks_q) + 32'(tx_blocks_q) + 32'(fetch_blocks_q) + load_blocks_q ==
+      assert (32'(free_blocks_q) + 32'(tx_blocks_q) + 32'(fetch_blocks_q) + load_blocks_seen ==
               ROB_BLOCKS)
       else
         $error(
@@ -68,7 +84,7 @@ module erm_dma_rd_req_chk
             free_blocks_q,
             tx_blocks_q,
             fetch_blocks_q,
-            load_blocks_q
+            load_blocks_seen
         );
     end
   end

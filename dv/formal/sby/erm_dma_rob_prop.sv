@@ -424,11 +424,11 @@ module erm_dma_rob_prop
       end
       if (load_valid) begin
         assume (load_req.bytes != '0 && 32'(load_req.bytes) <= MAX_BYTES &&
-                request_blocks(load_req.src_addr, 32'(load_req.bytes)) <= ROB_BLOCKS);
+                request_blocks(load_req.src_addr, 32'(load_req.bytes)) <= ROB_HALF_BLOCKS);
       end
       if (tx_valid) begin
         assume (tx_req.bytes != '0 && 32'(tx_req.bytes) <= MAX_BYTES &&
-                request_blocks(tx_req.src_addr, 32'(tx_req.bytes)) <= ROB_TX_MAX_BLOCKS);
+                request_blocks(tx_req.src_addr, 32'(tx_req.bytes)) <= ROB_HALF_BLOCKS);
       end
       for (int unsigned c = 0; c < RD_CLIENTS; c++) begin
         if (port_valid[c] && !wait_q[c]) assume (32'(count_q[c]) < SHADOW_DEPTH);

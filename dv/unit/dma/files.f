@@ -39,5 +39,6 @@ dv/unit/dma/tb_dma_txflood.sv
 dv/unit/dma/tb_dma_interleave.sv
 dv/unit/dma/tb_dma_reset.sv
 dv/unit/dma/tb_dma_errors.sv
+dv/unit/dma/tb_dma_shares.sv
 rtl/dma/erm_dma_hold_queue_chk.sv
 rtl/dma/erm_dma_hold_queue_bind.sv

@@ -18,7 +18,7 @@ module tb_dma_txflood;
   always @(posedge u_bench.clk) begin
     if (u_bench.dma_seq_load_done_valid) begin
       last_load_cycle = u_bench.cycle;
-      if (u_bench.u_dut.u_rd_req.tx_blocks_q > ROB_TX_MAX_BLOCKS - 17) loads_while_full++;
+      if (u_bench.u_dut.u_rd_req.tx_blocks_q > ROB_HALF_BLOCKS - 17) loads_while_full++;
     end
     if (u_bench.dma_tx_beat_valid && u_bench.tx_dma_beat_ready) last_tx_cycle = u_bench.cycle;
   end
