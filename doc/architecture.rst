@@ -194,8 +194,12 @@ meets its traffic with the ports it has.
        chunk, so no search.
    * - read reorder buffer
      - 128 KiB
-     - 2 line-interleaved banks of 512 x 1,024 bits, fakeram
-     - AXI read data writes win. Client reads take the other bank or wait.
+     - 2 line-interleaved banks of 512 x 1,024 bits, fakeram, reserved in
+       blocks of 8 lines
+     - Host payload reads win a bank, and an R beat whose bank is taken waits
+       in the hold queue. R writes win over fetch and load reads. Command
+       fetch has its own share, and loads and host payload reads each have a
+       guaranteed half of the rest (see Loads).
    * - communicator entries
      - 2 x 1,024 x 281 bits
      - two banks, fakeram each
@@ -313,6 +317,19 @@ lines. The DMA engine realigns them to line byte 0 and writes them through
 the write port in cycles without a combine result. The sequencer posts a pair
 that combines into a loaded buffer only after its load is done, and a pool
 entry that matches such a pair waits in the pool until then.
+
+Loads and host payload reads both reserve reorder-buffer space before their
+first AR, and with several halving-doubling segments in flight either class
+could fill the buffer and hold the other back. So each class is guaranteed
+half of the 960 lines that command fetch leaves. A class may use all 960
+while the other has nothing waiting at the DMA intake, but while the other
+has a request waiting, no grant takes it past 480. A class that is already
+past 480 when the other starts to wait gets nothing more until it has
+drained below. For example, if the step-0 sends of three segments hold 900
+lines when a load arrives, the load is granted once the sends have drained
+to 480 lines less the load's own size, and later sends are held until then. A
+request of up to 16 KiB at any alignment takes at most 136 lines (17 blocks),
+so one packet or load always fits in a half and neither class can starve.
 
 Write-back
 ~~~~~~~~~~

@@ -142,6 +142,12 @@ returns beats in request order on ``dma_tx_beat``, line-aligned, the last one
 flagged. The first beat of a payload is offered only once all of its beats are
 in the buffer, so the packet builder can send it without a bubble.
 
+Reorder-buffer shares. Loads and payload reads reserve their space in blocks of
+8 lines. Command fetch may hold 8 blocks, and loads and payload reads share
+the other 120. A grant never takes a class past 120 blocks, and never past 60
+while the other class has a request at the head of its intake. A request spans
+at most 17 blocks, so one fits in every half.
+
 ``cmb_dma_hostwr`` carries received payload straight to host memory. Each
 beat names the host address of its line byte 0 and the bytes to write
 (``keep``). ``dma_uxp_hostwr_done`` pulses for the pair once the beat marked
@@ -185,7 +191,10 @@ the payload without sending the packet. ``dma_tx_beat`` carries ``err`` on
 every beat of such a payload. The send still pulses ``tx_uxp_send_done``,
 possibly ahead of the done of a packet still on the stream.
 
-Read data. Each R beat reaches its reorder-buffer line two cycles after it
+Read data. Reads go out in bursts of at most 16 lines that do not cross a
+2 KiB boundary, so the 32 read IDs cover the 400-cycle latency with half the
+reorder buffer, and the other half holds data that returns ahead of older
+reads. Each R beat reaches its reorder-buffer line two cycles after it
 arrives. When a payload read takes the bank in that cycle, the beat waits in
 an eight-line hold queue, and ``m_axi_rready`` falls before that queue can
 fill. The queue keeps its lines in a two-port RAM (``erm_ram_1r1w``) and
