@@ -11,9 +11,8 @@ package erm_dma_pkg;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam int unsigned BURST_LINES_W = $clog2(AXI_MAX_BEATS) + 1;
 
-  // Reads go out in bursts of at most 16 lines, cut at 2 KiB boundaries. With 4 KiB bursts the
-  // 32 read IDs could reserve the whole reorder buffer, and an oldest burst returned late then
-  // stalled AR until R ran dry. Half the buffer now covers the IDs and the rest absorbs the order.
+  // Reads go out in bursts of at most 16 lines, cut at 2 KiB boundaries, so the 32 read IDs need
+  // only half the reorder buffer and the other half holds data that returns ahead of older reads.
   localparam int unsigned RD_BURST_LINES = HOST_PAGE_LINES / 2;
   localparam int unsigned RD_BURST_OFF_W = $clog2(RD_BURST_LINES);
 

@@ -1,8 +1,8 @@
 // AR issuer. Reserved requests are cut into bursts of at most RD_BURST_LINES that stay inside an
 // aligned 2 KiB range. Each burst takes its buffer blocks from the free map, one block a cycle,
-// pushes them to its client's block queue and then goes out with the lowest free read ID. A burst of
-// an aborting context takes its ID and blocks all the same but goes to the R path as a
-// synthetic burst instead of AR, so the reader and the done events run as for a real one.
+// pushes them to its client's block queue and then goes out with the lowest free read ID. A
+// burst of an aborting context takes its ID and blocks all the same but goes to the R path as
+// a synthetic burst instead of AR, so the reader and the done events run as for a real one.
 module erm_dma_rd_issue
   import erm_pkg::*;
   import erm_dma_pkg::*;

@@ -117,8 +117,8 @@ module erm_dma_rd_req
   logic         [       ROB_COUNT_W-1:0] fetch_blocks_q;
   logic                                  load_waiting;
   logic                                  tx_waiting;
-  logic         [       ROB_COUNT_W-1:0] load_limit;
-  logic         [       ROB_COUNT_W-1:0] tx_limit;
+  logic         [       ROB_COUNT_W-1:0] load_after;
+  logic         [       ROB_COUNT_W-1:0] tx_after;
   logic         [        RD_CLIENTS-1:0] over_share;
   logic                                  claim_over_share;
   logic                                  claim_q;
@@ -208,16 +208,16 @@ module erm_dma_rd_req
   // shares of loads and host packets
   assign load_waiting = load_valid && !ctx_abort[load_head.load.ctx];
   assign tx_waiting = tx_valid;
-  assign load_limit = tx_waiting ? ROB_COUNT_W'(ROB_HALF_BLOCKS) : ROB_COUNT_W'(ROB_SHARED_BLOCKS);
-  assign tx_limit = load_waiting ? ROB_COUNT_W'(ROB_HALF_BLOCKS) : ROB_COUNT_W'(ROB_SHARED_BLOCKS);
+  assign load_after = load_blocks_q + ROB_COUNT_W'(size[RDC_LOAD].blocks);
+  assign tx_after = tx_blocks_q + ROB_COUNT_W'(size[RDC_TX].blocks);
 
-  always_comb begin
-    over_share = '0;
-    over_share[RDC_FETCH] = fetch_blocks_q + ROB_COUNT_W'(size[RDC_FETCH].blocks) >
-        ROB_COUNT_W'(ROB_FETCH_MAX_BLOCKS);
-    over_share[RDC_LOAD] = load_blocks_q + ROB_COUNT_W'(size[RDC_LOAD].blocks) > load_limit;
-    over_share[RDC_TX] = tx_blocks_q + ROB_COUNT_W'(size[RDC_TX].blocks) > tx_limit;
-  end
+  // the waiting flags select late, after both limits are compared
+  assign over_share[RDC_FETCH] = fetch_blocks_q + ROB_COUNT_W'(size[RDC_FETCH].blocks) >
+      ROB_COUNT_W'(ROB_FETCH_MAX_BLOCKS);
+  assign over_share[RDC_LOAD] = tx_waiting ? (load_after > ROB_COUNT_W'(ROB_HALF_BLOCKS)) :
+      (load_after > ROB_COUNT_W'(ROB_SHARED_BLOCKS));
+  assign over_share[RDC_TX] = load_waiting ? (tx_after > ROB_COUNT_W'(ROB_HALF_BLOCKS)) :
+      (tx_after > ROB_COUNT_W'(ROB_SHARED_BLOCKS));
 
   always_comb begin
     for (int unsigned c = 0; c < RD_CLIENTS; c++) begin
@@ -268,9 +268,12 @@ module erm_dma_rd_req
     end
   end
 
-  // A claim is given up when its client goes over its share, which happens when the other
-  // class starts to wait, so that class is not held behind it.
-  assign claim_over_share = claim_q && over_share[claim_client_q];
+  // A load or host-packet claim is given up when its class goes over its share, which happens
+  // when the other class starts to wait, so that class is not held behind it. Command fetch
+  // never goes over its share while it holds a claim.
+  assign claim_over_share = claim_q &&
+      (((claim_client_q == RDC_LOAD) && over_share[RDC_LOAD]) ||
+       ((claim_client_q == RDC_TX) && over_share[RDC_TX]));
   assign cand_valid = claim_q ? cand_eligible : arb_valid;
   assign need = cand_size.blocks;
   assign grant_fire = cand_valid && cand_fits && item_ready;
