@@ -19,7 +19,7 @@ module erm_dma_rob_prop
     input logic                            tx_valid,
     input erm_txrd_req_t                   tx_req,
     input logic           [     N_CTX-1:0] ctx_abort,
-    input logic                            drop_space,
+    input inc_t           [     N_CTX-1:0] ctx_inc,
     input logic           [RD_CLIENTS-1:0] path_space,
     input logic           [RD_CLIENTS-1:0] out_ready,
 
@@ -35,8 +35,8 @@ module erm_dma_rob_prop
   logic                                          fetch_ready;
   logic                                          load_ready;
   logic                                          tx_ready;
-  logic                                          drop_done_valid;
-  erm_dma_done_t                                 drop_done;
+  logic                                          tx_dead;
+  inc_t                                          grant_tx_inc;
   logic                                          item_valid;
   logic                                          item_ready;
   rd_item_t                                      item;
@@ -131,9 +131,8 @@ module erm_dma_rob_prop
       .dma_tx_rd_ready   (tx_ready),
       .tx_dma_rd         (tx_req),
       .ctx_abort         (ctx_abort),
-      .drop_space        (drop_space),
-      .drop_done_valid   (drop_done_valid),
-      .drop_done         (drop_done),
+      .ctx_inc           (ctx_inc),
+      .tx_dead           (tx_dead),
       .item_valid        (item_valid),
       .item_ready        (item_ready),
       .item              (item),
@@ -143,6 +142,7 @@ module erm_dma_rob_prop
       .grant_ring        (grant_ring),
       .grant_load        (grant_load),
       .grant_tx_ctx      (grant_tx_ctx),
+      .grant_tx_inc      (grant_tx_inc),
       .walk_space        (walk_space),
       .path_space        (path_space),
       .tx_slot           (tx_slot),
@@ -472,7 +472,9 @@ module erm_dma_rob_prop
       end else begin
         wait_q[c] <= port_valid[c] && !port_fire[c];
         count_q[c] <= count_q[c] + (SHADOW_W + 1)'(port_fire[c]) -
-            (SHADOW_W + 1)'(c == RDC_LOAD && drop_done_valid) -
+            (SHADOW_W + 1)'(c == RDC_LOAD && u_rd_req.load_drop) -
+            (SHADOW_W + 1)'(c == RDC_LOAD && u_rd_req.port_drop) -
+            (SHADOW_W + 1)'(c == RDC_TX && tx_dead) -
             (SHADOW_W + 1)'(out_fire[c] && out_last[c]);
         if (grant[c]) begin
           shadow_tail_q[c] <= shadow_tail_q[c] + 1'b1;
