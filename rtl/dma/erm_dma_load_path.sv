@@ -152,7 +152,7 @@ module erm_dma_load_path
   assign line_err = err_q || (line_cur && raw_err);
   assign line_dead = work_dead(ctx_abort, ctx_inc, info.load.ctx, info.load.inc);
   assign line_hold = line_valid && line_last && line_err && !line_dead;
-  assign line_discard = line_dead && !out_valid;
+  assign line_discard = line_dead && !out_valid && (track_space || !line_last);
   assign line_ready = line_discard || (!line_dead && out_ready && !line_hold);
 
   always_ff @(posedge clk or negedge rst_n) begin
