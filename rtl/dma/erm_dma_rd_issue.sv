@@ -3,6 +3,7 @@
 // pushes them to its client's block queue and then goes out with the lowest free read ID. A
 // burst of an aborting context takes its ID and blocks all the same but goes to the R path as
 // a synthetic burst instead of AR, so the reader and the done events run as for a real one.
+// Bursts are paced to a little more than the R rate.
 module erm_dma_rd_issue
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -42,6 +43,14 @@ module erm_dma_rd_issue
     input  logic                  m_axi_arready
 );
 
+  // Host memory may serve the reads that are due in any order, and one that waits there holds
+  // back every later line of its client in the reorder buffer. So we keep that queue short and
+  // issue 9 lines per 8 cycles on average, counted in eighths of a line, with 64 lines at once.
+  localparam int unsigned PACE_GAIN = 9;
+  localparam int unsigned PACE_LINE = 8;
+  localparam int unsigned PACE_CAP = 64 * PACE_LINE;
+  localparam int unsigned PACE_W = $clog2(PACE_CAP + PACE_GAIN + 1);
+
   typedef struct packed {
     logic [RD_ID_W-1:0]   id;
     line_addr_t           line;
@@ -77,6 +86,10 @@ module erm_dma_rd_issue
   logic         [     BURST_LINES_W:0] slot_span;
   logic                                burst_last;
   logic                                take;
+  logic         [          PACE_W-1:0] pace_credit_q;
+  logic         [          PACE_W-1:0] pace_cost;
+  logic         [          PACE_W-1:0] pace_next;
+  logic                                pace_ok;
   logic                                issue;
   logic                                ar_ready;
   ar_t                                 ar_in;
@@ -122,10 +135,23 @@ module erm_dma_rd_issue
   assign burst_blocks = 3'(slot_span >> ROB_SLOT_W) + 1'b1;
   assign burst_last = (cur_left_q == REQ_LINES_W'(burst_lines));
 
+  // pacing
+  assign pace_cost = PACE_W'(burst_lines) * PACE_W'(PACE_LINE);
+  assign pace_ok = (pace_credit_q >= pace_cost);
+  assign pace_next = pace_credit_q + PACE_W'(PACE_GAIN) - (issue ? pace_cost : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pace_credit_q <= PACE_W'(PACE_CAP);
+    end else begin
+      pace_credit_q <= (pace_next > PACE_W'(PACE_CAP)) ? PACE_W'(PACE_CAP) : pace_next;
+    end
+  end
+
   // block picking and issue
   assign take = cur_valid_q && (picked_q != burst_blocks) && next_valid_q;
   assign drop = (cur_client_q != RDC_FETCH) && ctx_abort[cur_owner_q];
-  assign issue = cur_valid_q && (picked_q == burst_blocks) && id_found &&
+  assign issue = cur_valid_q && (picked_q == burst_blocks) && id_found && pace_ok &&
       (drop ? synth_ready : ar_ready);
   assign fifo_ready = !cur_valid_q || (issue && burst_last);
 
