@@ -194,7 +194,10 @@ possibly ahead of the done of a packet still on the stream.
 Read data. Reads go out in bursts of at most 16 lines that do not cross a
 2 KiB boundary, so the 32 read IDs cover the 400-cycle latency with half the
 reorder buffer, and the other half holds data that returns ahead of older
-reads. Each R beat reaches its reorder-buffer line two cycles after it
+reads. The AR issuer sends up to 64 lines at once and then 9 lines per 8
+cycles on average, a little above the R rate, so few reads fall due together
+at the host and the order it picks among them delays the oldest read little.
+Each R beat reaches its reorder-buffer line two cycles after it
 arrives. When a payload read takes the bank in that cycle, the beat waits in
 an eight-line hold queue, and ``m_axi_rready`` falls before that queue can
 fill. The queue keeps its lines in a two-port RAM (``erm_ram_1r1w``) and
