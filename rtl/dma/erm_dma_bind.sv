@@ -61,3 +61,4 @@ bind erm_dma_hostwr erm_dma_dead_chk u_dead_chk (
     .act       (aw_fire),
     .act_dead  (burst_dead)
 );
+bind erm_dma_busy erm_dma_busy_chk u_chk (.*);
