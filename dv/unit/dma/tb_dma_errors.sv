@@ -1,8 +1,8 @@
 // DMA under host memory errors and aborted contexts. Failed fetches, loads, host packets,
 // write-backs, host writes and completion entries must be flagged or aborted as specified,
 // with one register event per failed burst and done events held until the abort. Requests of
-// an aborting context must finish without a burst of their own, and a context aborted with
-// work in flight must get every done event back.
+// an aborting context or of an earlier life of its slot must finish without a burst of their
+// own, and work that had started must end with the context's busy bit clear.
 module tb_dma_errors;
   import erm_pkg::*;
 
@@ -30,15 +30,17 @@ module tb_dma_errors;
 
   tb_dma_bench u_bench ();
 
-  err_exp_t        err_exp        [$];
-  erm_host_err_t   err_seen       [$];
-  abort_t          abort_due      [$];
-  int unsigned     aborts_seen    [int unsigned];
-  int unsigned     aborts_expected[int unsigned];
-  range_t          forbidden      [$];
+  err_exp_t        err_exp         [$];
+  erm_host_err_t   err_seen        [$];
+  abort_t          abort_due       [$];
+  int unsigned     aborts_seen     [int unsigned];
+  int unsigned     aborts_expected [int unsigned];
+  range_t          forbidden       [$];
   int unsigned     errors = 0;
   longint unsigned drop_start = 0;
   longint unsigned drop_end = 0;
+  longint unsigned stale_start = 0;
+  longint unsigned stale_end = 0;
 
   function automatic void fail(string what);
     errors++;
@@ -76,14 +78,20 @@ module tb_dma_errors;
     end
   end
 
-  // a request's bursts are its 4 KiB page segments, so the failed line's burst starts at the
-  // later of the request's first line and its page's first line
-  function automatic longint unsigned burst_of(longint unsigned start, longint unsigned line);
+  // A request's write bursts are its 4 KiB page segments and its read bursts its 2 KiB
+  // segments, so the failed line's burst starts at the later of the request's first line and
+  // the first line of its segment.
+  function automatic longint unsigned burst_of(longint unsigned start, longint unsigned line,
+                                               longint unsigned segment_lines = 32);
     longint unsigned first;
-    longint unsigned page;
-    first = start >> 7;
-    page  = line & ~64'd31;
-    return ((first > page) ? first : page) << 7;
+    longint unsigned segment;
+    first   = start >> 7;
+    segment = line & ~(segment_lines - 1);
+    return ((first > segment) ? first : segment) << 7;
+  endfunction
+
+  function automatic longint unsigned read_burst_of(longint unsigned start, longint unsigned line);
+    return burst_of(start, line, 16);
   endfunction
 
   function automatic void expect_err(logic write, logic [1:0] resp, err_client_e client,
@@ -178,7 +186,7 @@ module tb_dma_errors;
       fail_read(a, 5, SLVERR);
       u_bench.loose_ctx[5] = 1'b1;
       u_bench.add_load(a, 2048, 5, 1'b1, 1'b1);
-      expect_err(1'b0, SLVERR, ERR_CLIENT_LOAD, 0, burst_of(a, (a >> 7) + 5), burst_of(
+      expect_err(1'b0, SLVERR, ERR_CLIENT_LOAD, 0, read_burst_of(a, (a >> 7) + 5), read_burst_of(
                  a, (a >> 7) + 5));
       aborts_expected[5] = 1;
       a = u_bench.take_read(700);
@@ -190,7 +198,7 @@ module tb_dma_errors;
       a = u_bench.take_read(5000);
       fail_read(a, 30, SLVERR);
       u_bench.add_tx(a, 5000, 6, 1'b1);
-      expect_err(1'b0, SLVERR, ERR_CLIENT_SEND, 0, burst_of(a, (a >> 7) + 30), burst_of(
+      expect_err(1'b0, SLVERR, ERR_CLIENT_SEND, 0, read_burst_of(a, (a >> 7) + 30), read_burst_of(
                  a, (a >> 7) + 30));
       aborts_expected[6] = 1;
       a = u_bench.take_read(128);
@@ -279,14 +287,37 @@ module tb_dma_errors;
     u_bench.drain(200000);
     check_events();
 
+    // Two slots get new tags with loads and write-backs of their old lives queued. The
+    // write-backs use a slot of their own, so no load line overwrites their source.
+    u_bench.loose_ctx[14] = 1'b1;
+    normal_traffic(6);
+    for (int unsigned i = 0; i < 12; i++) begin
+      u_bench.add_load(u_bench.take_read(16384), 16384, 14, 1'b0, 1'b1);
+      u_bench.add_wb(u_bench.take_write(16384), 16384, 15);
+    end
+    while (u_bench.load_q.size() != 0 || u_bench.wb_q.size() != 0) @(posedge u_bench.clk);
+    u_bench.ctx_inc[14] <= 8'd1;
+    u_bench.ctx_inc[15] <= 8'd1;
+    stale_start = u_bench.cycle;
+    while (u_bench.load_drop_exp.size() != 0 || u_bench.wb_exp.size() != 0) begin
+      @(posedge u_bench.clk);
+      if (u_bench.cycle - stale_start > 100000) break;
+    end
+    stale_end = u_bench.cycle;
+    u_bench.drain(200000);
+    check_events();
+    u_bench.ctx_inc_seen[14] = 8'd1;
+    u_bench.ctx_inc_seen[15] = 8'd1;
+
     if (u_bench.u_mem.errors != 0 || u_bench.errors != 0 || errors != 0) begin
       $error("tb_dma_errors: %0d bench, %0d host memory and %0d test errors", u_bench.errors,
              u_bench.u_mem.errors, errors);
     end
     $display(
-        "tb_dma_errors: %0d fetches, %0d loads, %0d host packets, %0d write-backs, %0d pairs, %0d completions, aborted context's work done %0d cycles after its abort, %0d errors",
+        "tb_dma_errors: %0d fetches, %0d loads, %0d host packets, %0d write-backs, %0d pairs, %0d completions, aborted context's work done %0d cycles after its abort, old life's work %0d cycles after the new tag, %0d errors",
         u_bench.done_fetch, u_bench.done_load, u_bench.done_tx, u_bench.done_wb, u_bench.done_pair,
-        u_bench.done_cq, drop_end - drop_start, u_bench.errors + u_bench.u_mem.errors + errors);
+        u_bench.done_cq, drop_end - drop_start, stale_end - stale_start,
+        u_bench.errors + u_bench.u_mem.errors + errors);
     $finish;
   end
 
