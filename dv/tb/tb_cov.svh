@@ -176,6 +176,8 @@ class tb_cov;
     add_bins("queue", '{"cq_full", "irq_count", "irq_timer"});
     add_bins("inflight", '{"up_to_8", "9_to_32", "33_to_63", "64"});
     add_bins("reset", '{"mid_traffic"});
+    add_bins("destroy",
+             '{"queued_load", "queued_send", "queued_holdoff", "started_packet", "commit_check"});
   endfunction
 
   // the support table of the interface, written out again here
@@ -534,6 +536,11 @@ class tb_cov;
     else hit("abort", "destroy_idle");
     comm_valid[engine][comm] = 1'b0;
     unposted_data[engine][comm] = 1'b0;
+  endfunction
+
+  // A destroy test names the work of the aborted contexts that it saw queued at the ports.
+  function void destroy_case(string kind);
+    hit("destroy", kind);
   endfunction
 
   function void counter_read(int engine, int comm, int index, bit [31:0] value);
