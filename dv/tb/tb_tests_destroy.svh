@@ -140,6 +140,62 @@ class tb_tests_destroy;
     end
   endtask
 
+  // NOPs up to the next multiple of eight slots, so the next eight commands come in one fetch
+  task align_ring(int ring);
+    erm_cmd_t cmds[$];
+    tb_expect list[$];
+    while (((env.sw[0].ring_tail[ring] + cmds.size()) & 7) != 0)
+      cmds.push_back(env.sw[0].make_cmd(OPC_NOP, 0, 0));
+    if (cmds.size() == 0) return;
+    errors.post_batch(0, ring, cmds, list);
+    env.wait_expects(list, 20000);
+  endtask
+
+  // Rank 0 of other collectives and then victims, all with one doorbell. Taking the commands
+  // in one fetch matters, because the others' slow loads soon hold every AXI read slot and a
+  // later fetch would wait for them.
+  task post_batch_behind(tb_comm_cfg others[$], int count, int length, int unsigned extra,
+                         tb_comm_cfg cc, int victim_count, int victim_length,
+                         ref tb_coll held[$]);
+    erm_cmd_t cmds[$];
+    tb_expect list[$];
+    tb_coll batch[$];
+    tb_raw_coll raws[$];
+    for (int i = 0; i < count; i++) begin
+      tb_coll coll = env.prepare_coll(others[i%others.size()], OPC_ALLREDUCE, DT_FP32, OP_SUM,
+                                      length);
+      if (extra != 0) env.mem[0].add_slow(coll.src[0], length, extra);
+      batch.push_back(coll);
+      cmds.push_back(coll.cmds[0]);
+    end
+    for (int i = 0; i < victim_count; i++) begin
+      tb_raw_coll raw = errors.prepare_raw(cc, victim_length);
+      raws.push_back(raw);
+      cmds.push_back(raw.cmd);
+    end
+    errors.post_batch(0, 0, cmds, list);
+    foreach (batch[i]) begin
+      tb_coll coll = batch[i];
+      tb_expect ex = list[i];
+      ex.rank = 0;
+      coll.expects[0] = ex;
+      coll.gen = ex.gen;
+      coll.seq = ex.seq;
+      erm_dpi_coll_set_key(coll.model, coll.comm, ex.gen, ex.seq);
+      if (ex.allowed[0] == ST_OK) begin
+        env.sb.add_coll(coll);
+        ex.coll = coll;
+      end
+      coll.posted++;
+      held.push_back(coll);
+    end
+    foreach (raws[i]) begin
+      raws[i].ex = list[count+i];
+      raws[i].ex.allowed = '{ST_ABORT_DESTROY};
+      victims.push_back(raws[i]);
+    end
+  endtask
+
   // pages that the model reserves for one collective
   static function int reserved_pages(tb_comm_cfg cc, int length);
     chandle model = erm_dpi_coll_new(cc.nranks, 1024 << cc.chunk_code, cc.window,
@@ -356,8 +412,26 @@ class tb_tests_destroy;
                       ));
   endtask
 
+  function int abort_packets(tb_raw_coll raw);
+    int total = 0;
+    foreach (env.transport.tx_log[i]) begin
+      tb_packet pkt = env.transport.tx_log[i];
+      if (pkt.src == raw.engine && pkt.hdr.pkt_type == PKT_ABORT && int'(pkt.hdr.comm) == raw.comm &&
+          int'(pkt.hdr.seq) == raw.ex.seq)
+        total++;
+    end
+    return total;
+  endfunction
+
   // No victim sent data or read its source after the destroy, and each sent its abort packets.
-  function void check_victims(int partners);
+  // Those may still be leaving after the bound, at most one every second cycle.
+  task check_victims(int partners);
+    longint unsigned start_cycle = tb_cycle;
+    int unsigned limit = 4 * partners * victims.size() + 2000;
+    foreach (victims[i]) begin
+      while (abort_packets(victims[i]) < partners && tb_cycle - start_cycle < limit)
+        repeat (16) @(posedge env.ctl.clk);
+    end
     foreach (victims[i]) begin
       tb_raw_coll raw = victims[i];
       int late = reads_between(raw.src, raw.length, effective + 1, tb_cycle);
@@ -370,7 +444,7 @@ class tb_tests_destroy;
                         ));
       errors.check_aborted(raw, effective, partners);
     end
-  endfunction
+  endtask
 
   task check_aborts_counted(int comm);
     int unsigned aborts, completions;
@@ -397,8 +471,9 @@ class tb_tests_destroy;
   // destroy_queued_load
 
   // Host sends of other contexts fill the packet builder's send queue ahead of victim S's
-  // sends while engine 0's TX is held. Then 40 other contexts start one slow load each, 32 on
-  // AXI and the rest in the DMA engine's load intake, and victim Q's load queues behind them.
+  // sends while engine 0's TX is held. Then seven other contexts start five slow loads each,
+  // 32 on AXI and the rest in the DMA engine's load intake, and victim Q's loads queue behind
+  // them.
   // Rank 1 of the others posts only after the measurement, so their pages stay put and
   // FREE_COUNT has a known value to come back to.
   task queued_load();
@@ -408,7 +483,7 @@ class tb_tests_destroy;
     tb_port_watch loads[$];
     tb_raw_coll queued_send;
     tb_raw_coll queued_load_ctx;
-    int loaders = errors.plusarg_int("loaders", 40);
+    tb_comm_cfg loaders_comms[$];
     int senders = 16;
     int length = 8192;
     int ahead = 0;
@@ -417,8 +492,9 @@ class tb_tests_destroy;
     victim_comm(50, 2, 0, 0, 4, cc);
     for (int i = 0; i < 8; i++) begin
       tb_comm_cfg other;
-      other_comm(10 + i, 0, i < 4 ? 4 : 2, other);
+      other_comm(10 + i, 0, i < 4 ? 4 : 10, other);
       others.push_back(other);
+      if (i >= 4) loaders_comms.push_back(other);
     end
     env.transport.tx_hold[0] = 1'b1;
 
@@ -430,14 +506,13 @@ class tb_tests_destroy;
     while (queued_send.src_watch.bursts == 0) @(posedge env.ctl.clk);
     idle(2 * (cfg.read_latency + cfg.read_jitter));
 
-    // one slow load for each of the others, then victim Q behind them
-    for (int i = 0; i < loaders; i++) begin
-      post_half(others[4+i%4], length, 6000, held);
-      loads.push_back(errors.monitor[0].watch(held[$].src[0], length));
-    end
-    post_victims(cc, 1, length);
+    // seven others with five slow loads each, then victim Q, in one fetch
+    align_ring(0);
+    post_batch_behind(loaders_comms, 7, length, 6000, cc, 1, length, held);
     queued_load_ctx = victims[1];
-    errors.wait_live(0, senders + loaders + 2, 40000);
+    for (int i = senders; i < held.size(); i++)
+      loads.push_back(errors.monitor[0].watch(held[i].src[0], length));
+    errors.wait_live(0, senders + 9, 40000);
     idle(200);
 
     if (reads_between(queued_load_ctx.src, length, 0, tb_cycle) != 0)
@@ -446,8 +521,8 @@ class tb_tests_destroy;
     if (data_sent_by(queued_send, tb_cycle) != 0)
       tb_report::fail("victim S sent data before the destroy, the case was missed");
     else note_case("queued_send");
-    foreach (loads[i]) if (loads[i].bursts == 0) ahead++;
-    $display("DESTROY queued_load: %0d loads of other contexts not yet answered at the destroy",
+    foreach (loads[i]) if (loads[i].bursts == 0) ahead += loaders_comms[0].window / 2;
+    $display("DESTROY queued_load: %0d loads of other contexts ahead of victim Q at the destroy",
              ahead);
     if (ahead < 32)
       tb_report::fail($sformatf(
@@ -576,8 +651,8 @@ class tb_tests_destroy;
 
   // destroy_dead_work_after_completion
 
-  // Eight victims of 4,096 ranks queue their loads behind one slow load of each of 40 other
-  // contexts. Each victim owes 12 abort packets after its completion, so its slot stays taken
+  // Four victims of 4,096 ranks queue their loads behind eight slow loads of each of four
+  // other contexts, which hold every AXI read slot. Each victim owes 12 abort packets after its completion, so its slot stays taken
   // for a while after it, and once FREE_COUNT shows the victims' pages free a p = 1 follower
   // that needs exactly those pages and the free ones is admitted into them. The victims' dead
   // loads still wait behind the slow loads then. Had one gone ahead, it would read the
@@ -595,12 +670,12 @@ class tb_tests_destroy;
     victim_comm(60, 4096, 5, 0, 2, cc);
     for (int i = 0; i < 4; i++) begin
       tb_comm_cfg other;
-      other_comm(10 + i, 0, 2, other);
+      other_comm(10 + i, 0, 16, other);
       others.push_back(other);
     end
-    for (int i = 0; i < 40; i++) post_half(others[i%4], 8192, 6000, held);
-    post_victims(cc, 8, 8192);
-    errors.wait_live(0, 48, 40000);
+    align_ring(0);
+    post_batch_behind(others, 4, 16384, 6000, cc, 4, 8192, held);
+    errors.wait_live(0, 8, 40000);
     idle(200);
     foreach (victims[i]) begin
       if (reads_between(victims[i].src, victims[i].length, 0, tb_cycle) != 0) begin
@@ -861,7 +936,17 @@ class tb_tests_destroy;
     $display("DESTROY under_stream: the victims hold %0d pages, %0d streaming collectives live",
              victim_pages(cc, 16384), stream_live.size());
 
+    // the streams hold at most two pages each, so this many free pages is the least a free of
+    // every victim page shows
     destroy(cc.comm);
+    begin
+      bit [31:0] value;
+      do read_free(0, value);
+      while (int'(value[8:0]) < PAGES - 2 * count && tb_cycle - written < 20000);
+      free_at = tb_cycle;
+      $display("DESTROY under_stream: FREE_COUNT at %0d pages or more %0d cycles after the DESTROY (information)",
+               PAGES - 2 * count, free_at - written);
+    end
     report("under_stream", 1'b0);
     idle(3000);
     stream_stop = 1'b1;
@@ -894,6 +979,7 @@ class tb_tests_destroy;
     longint unsigned start_cycle;
     longint unsigned commit_entry;
     int unsigned stale_before;
+    int unsigned admitted_before;
     start();
     victim_comm(57, 4096, 5, 0, 2, cc);
     busy = env.make_comm(80, 2);
@@ -906,12 +992,13 @@ class tb_tests_destroy;
       while (victims[i].src_watch.bursts == 0) @(posedge env.ctl.clk);
     end
 
+    errors.count(0, busy.comm, CNT_POOL_ADMIT, admitted_before);
     for (int i = 0; i < 8; i++) begin
       stored.push_back(errors.data_packet(1, busy.comm, busy.gen, 1000 + i, 1, 0, 1024, 1));
       env.transport.inject(stored[i], 0, 1 + 4 * i);
     end
     errors.wait_taken(stored, 5000);
-    errors.wait_counter(0, busy.comm, CNT_POOL_ADMIT, 8, "with the pool free");
+    errors.wait_counter(0, busy.comm, CNT_POOL_ADMIT, admitted_before + 8, "with the pool free");
     errors.count(0, busy.comm, CNT_STALE_DROP, stale_before);
     idle(2 * (cfg.read_latency + cfg.read_jitter));
 
