@@ -261,14 +261,17 @@ class tb_tests_perf;
         coll.nranks, rank, write_back - last_in, cycles);
   endfunction
 
-  // +length=L bytes, FP32 sum, 16 KiB chunks. The target is set for eight ranks with
+  // +length=L bytes, FP32 sum, 16 KiB chunks, W = 16 and the whole pool as quota, as software
+  // sets up one large allreduce on an idle engine. The target is set for eight ranks with
   // halving-doubling. bandwidth_p2 and bandwidth_p4 take two and four ranks, bandwidth_rd
-  // runs recursive doubling, and those print the figures only.
+  // runs recursive doubling, bandwidth_w12 keeps W = 12 and a quota of one chunk, and those
+  // print the figures only.
   task bandwidth(string name);
     int length = plusarg_int("length", 1 << 20);
     int nranks = plusarg_int("ranks", 8);
     bit graded = name == "bandwidth";
     bit doubling = name == "bandwidth_rd";
+    bit narrow = name == "bandwidth_w12";
     int worst = 1000;
     tb_comm_cfg cc;
     tb_coll coll;
@@ -280,10 +283,14 @@ class tb_tests_perf;
     standard_start();
     cc = env.make_comm(1, nranks);
     cc.chunk_code = CHUNK_16K;
-    cc.window = plusarg_int("window", 12);
+    cc.window = plusarg_int("window", narrow ? 12 : 16);
     cc.hd_threshold = doubling ? length : 64 * 1024;
-    cc.quota = plusarg_int("quota", cc.quota);
+    cc.quota = plusarg_int("quota", narrow ? 16 : POOL_BLOCKS);
     env.create_comm(cc);
+    $display(
+        "BANDWIDTH configuration: %0d ranks, %0d KiB chunks, W = %0d, quota %0d blocks, threshold %0d bytes, read latency %0d cycles, jitter %0d",
+        nranks, 1 << cc.chunk_code, cc.window, cc.quota, cc.hd_threshold, cfg.read_latency,
+        cfg.read_jitter);
     for (int e = 0; e < env.n; e++) monitor[e].clear();
     for (int e = 0; e < env.n; e++) begin
       automatic int engine = e;
