@@ -1387,8 +1387,10 @@ class tb_tests_errors;
     fold.window = 4;
     env.create_comm(fold);
     foreach (lines[i]) begin
+      int failed = env.mem[fold.engines[0]].error_log.size();
       fault_coll(fold, 4 * 1024, 0, 1'b1, 1'b0, lines[i],
                  i == 0 ? tb_host_mem::AXI_RESP_SLVERR : tb_host_mem::AXI_RESP_DECERR, 1'b0, coll);
+      check_read_back(fold.engines[0], coll.dst[0] + longint'(lines[i]) * LINE_BYTES, failed);
       check_abort_reason(coll, 0, 2);
       if (coll.expects[waiting].done && coll.expects[waiting].seen.status != ST_PEER_ABORT)
         tb_report::fail($sformatf(
@@ -1402,6 +1404,27 @@ class tb_tests_errors;
     env.allreduce(fold, 4 * 1024);
     finish_all(20000);
   endtask
+
+  // The failed burst read the destination line back after the line had been written, as the
+  // post-fold send of a block received at the last allgather step does.
+  function void check_read_back(int e, longint unsigned addr, int failed);
+    tb_axi_burst burst;
+    longint unsigned written;
+    if (env.mem[e].error_log.size() <= failed) begin
+      tb_report::fail($sformatf("engine %0d: no failed burst at %0h", e, addr));
+      return;
+    end
+    burst = env.mem[e].error_log[failed];
+    written = monitor[e].first_write.exists(addr >> 7) ? monitor[e].first_write[addr >> 7] : 0;
+    $display("FORWARD engine %0d: read of destination %0h failed at %0d, its line first written at %0d",
+             e, burst.addr, burst.accept_cycle, written);
+    if (burst.is_write || written == 0 || burst.accept_cycle < written)
+      tb_report::fail($sformatf(
+                      "engine %0d: the failed burst at %0h is not a read of a written destination line",
+                      e,
+                      burst.addr
+                      ));
+  endfunction
 
   // A failed result write ends its rank with HOST_ERROR even when every pair has finished.
   task axi_err_result();
