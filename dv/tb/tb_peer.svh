@@ -13,12 +13,29 @@ class tb_peer;
   longint unsigned hold_until;
   bit early_step[int];
 
+  // Receives of a step in release_after go once the engine sent every packet of the step
+  // named, whatever their own pair does.
+  int release_after[int];
+
+  // The peer answers an engine packet with a retry instead of taking it: every packet named in
+  // refuse once, and every packet that arrives before refuse_until. A refusing rank holds its
+  // receives of later steps until the resend is in, because it cannot go on without it.
+  bit refuse[longint unsigned];
+  longint unsigned refuse_until;
+  int unsigned retry_delay;
+  int unsigned retries_sent;
+  tb_packet retries_out[$];
+  tb_packet released_pkt[int];
+
   erm_hdr_t hdr[$];
   int outgoing[$];
   int slot[$];
   int pair[$];
+  int partner[$];
   bit released[$];
   int seen[$];
+  int refused[$];
+  int accepted[$];
   int out_index[longint unsigned];
   int in_index[longint unsigned];
 
@@ -43,8 +60,13 @@ class tb_peer;
     outgoing.delete();
     slot.delete();
     pair.delete();
+    partner.delete();
     released.delete();
     seen.delete();
+    refused.delete();
+    accepted.delete();
+    released_pkt.delete();
+    retries_out.delete();
     out_index.delete();
     in_index.delete();
     count = erm_dpi_coll_plan(model, rank);
@@ -56,8 +78,11 @@ class tb_peer;
       outgoing.push_back(out_flag);
       slot.push_back(slot_index);
       pair.push_back(pair_index);
+      partner.push_back(peer_rank);
       released.push_back(1'b0);
       seen.push_back(0);
+      refused.push_back(0);
+      accepted.push_back(0);
       if (out_flag != 0) out_index[step_key(int'(hdr[i].step), pair_index)] = i;
       else in_index[step_key(int'(hdr[i].step), int'(hdr[i].chunk))] = i;
     end
@@ -81,11 +106,24 @@ class tb_peer;
   // A receive of ours is released once the engine sent its half of the same pair.
   function bit ready_to_release(int index);
     longint unsigned same_pair = step_key(int'(hdr[index].step), pair[index]);
+    int step = int'(hdr[index].step);
     if (tb_cycle < hold_until) return 1'b0;
-    if (early_step.exists(int'(hdr[index].step))) return 1'b1;
+    for (int i = 0; i < count && retries_sent != 0; i++) begin
+      if (outgoing[i] != 0 && refused[i] != 0 && accepted[i] == 0 && partner[i] == partner[index] &&
+          int'(hdr[i].step) < step)
+        return 1'b0;
+    end
+    if (early_step.exists(step)) return 1'b1;
+    if (release_after.exists(step)) return all_sent(release_after[step]);
     if (out_index.exists(same_pair)) return seen[out_index[same_pair]] != 0;
     if (hdr[index].step == STEP_POSTFOLD && out_index.exists(step_key(0, pair[index])))
       return seen[out_index[step_key(0, pair[index])]] != 0;
+    return 1'b1;
+  endfunction
+
+  function bit all_sent(int step);
+    for (int i = 0; i < count; i++)
+      if (outgoing[i] != 0 && int'(hdr[i].step) == step && seen[i] == 0) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -96,10 +134,32 @@ class tb_peer;
       for (int i = 0; i < count; i++) begin
         if (outgoing[i] != 0 || released[i] || !ready_to_release(i)) continue;
         released[i] = 1'b1;
-        transport.inject(make_packet(i, 1'b0), dut, cfg.transport_latency);
+        released_pkt[i] = make_packet(i, 1'b0);
+        transport.inject(released_pkt[i], dut, cfg.transport_latency);
       end
     end
   endtask
+
+  // the retry a refusing rank sends back on the connection the packet came in on
+  function void send_retry(tb_packet pkt, int index);
+    tb_packet retry = new();
+    erm_hdr_t header = '0;
+    header.pkt_type = PKT_RETRY;
+    header.comm = pkt.hdr.comm;
+    header.gen = pkt.hdr.gen;
+    header.seq = pkt.hdr.seq;
+    header.step = pkt.hdr.step;
+    header.chunk = pkt.hdr.chunk;
+    header.dtype = pkt.hdr.dtype;
+    header.op = pkt.hdr.op;
+    header.src_rank = rank_t'(partner[index]);
+    retry.src = pkt.dst;
+    retry.set_header(header);
+    refused[index]++;
+    retries_sent++;
+    retries_out.push_back(retry);
+    transport.inject(retry, dut, cfg.transport_latency + retry_delay);
+  endfunction
 
   function void receive(tb_packet pkt);
     longint unsigned key;
@@ -159,6 +219,16 @@ class tb_peer;
         tb_report::fail($sformatf("peer: step %0d chunk %0d sent twice", pkt.hdr.step, pkt.hdr.chunk
                         ));
     end
+    if (tb_cycle < refuse_until ||
+        (refused[index] == 0 && refuse.exists(step_key(int'(pkt.hdr.step), int'(pkt.hdr.chunk)))))
+      send_retry(pkt, index);
+    else accepted[index]++;
+  endfunction
+
+  function int unsigned unanswered_refusals();
+    int unsigned missing = 0;
+    for (int i = 0; i < count; i++) if (refused[i] != 0 && accepted[i] == 0) missing++;
+    return missing;
   endfunction
 
   function int unsigned missing_sends();
