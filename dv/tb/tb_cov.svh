@@ -54,6 +54,12 @@ class tb_cov;
   longint unsigned abort_seen[longint unsigned];
   bit step_sent[longint unsigned];
 
+  // halving-doubling pairs, by engine, collective, step and chunk or segment
+  bit partner_in[longint unsigned];
+  bit first_out[longint unsigned];
+  bit retry_after_close[longint unsigned];
+  int unsigned segment_sends[longint unsigned];
+
   // interrupt moderation of every queue
   int mod_count[MAX_ENGINES][N_CQ];
   int mod_timer[MAX_ENGINES][N_CQ];
@@ -176,6 +182,7 @@ class tb_cov;
     add_bins("queue", '{"cq_full", "irq_count", "irq_timer"});
     add_bins("inflight", '{"up_to_8", "9_to_32", "33_to_63", "64"});
     add_bins("reset", '{"mid_traffic"});
+    add_bins("hd_pairs", '{"early_refetch_after_close", "early_refetch_in_place", "pair_ahead_of_step"});
   endfunction
 
   // the support table of the interface, written out again here
@@ -486,10 +493,106 @@ class tb_cov;
     return (longint'(engine) << 56) | (longint'(step) << 40) | coll_key;
   endfunction
 
+  static function longint unsigned pair_key(int engine, longint unsigned coll_key, int step,
+                                            int chunk);
+    return (longint'(engine) << 56) | (longint'(step) << 50) | (longint'(chunk) << 34) | coll_key;
+  endfunction
+
+  static function int log2_floor(int value);
+    int bits = 0;
+    while ((2 << bits) <= value) bits++;
+    return bits;
+  endfunction
+
+  // A halving step-0 pair (header step 1 in a full segment) whose ranks are both survivors
+  // that did not take a fold, so its send may leave early.
+  static function bit early_pair(int nranks, bit uses_hd, int chunks, int rank, int step,
+                                 int chunk);
+    int pow2 = pow2_floor(nranks);
+    int folded = nranks - pow2;
+    int survivor;
+    if (!uses_hd || step != 1 || pow2 < 2 || chunk >= chunks / pow2 * pow2) return 1'b0;
+    if (rank < 2 * folded && rank % 2 == 1) return 1'b0;
+    survivor = rank < 2 * folded ? rank / 2 : rank - folded;
+    return survivor >= folded && (survivor ^ (pow2 / 2)) >= folded;
+  endfunction
+
+  // position of a header step in the halving-doubling order, -1 outside it
+  static function int hd_order(int pow2, int step);
+    int levels = log2_floor(pow2);
+    if (step >= 1 && step <= levels) return step - 1;
+    if (step >= 33 && step < 33 + levels) return levels + step - 33;
+    return -1;
+  endfunction
+
+  static function int hd_sends(int pow2, int order);
+    int levels = log2_floor(pow2);
+    return order < levels ? pow2 >> (order + 1) : 1 << (order - levels);
+  endfunction
+
+  function int rank_of(tb_coll coll, int engine);
+    foreach (coll.engines[r]) if (coll.engines[r] == engine) return r;
+    return -1;
+  endfunction
+
+  // Sends of one segment in halving-doubling order: a first send of a step that leaves before
+  // the step ahead of it sent all its blocks, and resends of early step-0 sends.
+  function void hd_tx(tb_packet pkt, tb_coll coll, longint unsigned key);
+    tb_cov_coll info;
+    int pow2 = pow2_floor(coll.nranks);
+    int step = int'(pkt.hdr.step);
+    int chunk = int'(pkt.hdr.chunk);
+    int order = hd_order(pow2, step);
+    int rank = rank_of(coll, pkt.src);
+    if (!coll_info.exists(coll) || rank < 0 || order < 0) return;
+    info = coll_info[coll];
+    if (!info.uses_hd || chunk >= info.chunks / pow2 * pow2) return;
+    if (pkt.hdr.flags[HDR_FLAG_RESEND]) begin
+      if (!early_pair(coll.nranks, 1'b1, info.chunks, rank, step, chunk)) return;
+      if (retry_after_close.exists(pair_key(pkt.src, key, step, chunk)))
+        hit("hd_pairs", "early_refetch_after_close");
+      if (info.in_place) hit("hd_pairs", "early_refetch_in_place");
+      return;
+    end
+    first_out[pair_key(pkt.src, key, step, chunk)] = 1'b1;
+    if (order > 0) begin
+      int previous = step == 33 ? log2_floor(pow2) : step - 1;
+      longint unsigned earlier = pair_key(pkt.src, key, previous, chunk / pow2);
+      int unsigned done = segment_sends.exists(earlier) ? segment_sends[earlier] : 0;
+      if (done < hd_sends(pow2, order - 1)) hit("hd_pairs", "pair_ahead_of_step");
+    end
+    begin
+      longint unsigned here = pair_key(pkt.src, key, step, chunk / pow2);
+      segment_sends[here] = segment_sends.exists(here) ? segment_sends[here] + 1 : 1;
+    end
+  endfunction
+
+  // A retry for an early step-0 send that arrives once the partner's data of the pair is in
+  // and the send has left, which closed the pair under the source-hold rule.
+  function void hd_rx(int engine, tb_packet pkt, tb_coll coll, longint unsigned key);
+    tb_cov_coll info;
+    int pow2 = pow2_floor(coll.nranks);
+    int step = int'(pkt.hdr.step);
+    int chunk = int'(pkt.hdr.chunk);
+    int rank = rank_of(coll, engine);
+    if (!coll_info.exists(coll) || rank < 0) return;
+    info = coll_info[coll];
+    if (!early_pair(coll.nranks, info.uses_hd, info.chunks, rank, step, chunk)) return;
+    if (pkt.hdr.pkt_type == PKT_DATA) begin
+      partner_in[pair_key(engine, key, step, chunk)] = 1'b1;
+    end else if (pkt.hdr.pkt_type == PKT_RETRY) begin
+      // our pair i sends chunk c and receives chunk c XOR p'/2 of the same segment
+      if (first_out.exists(pair_key(engine, key, step, chunk)) &&
+          partner_in.exists(pair_key(engine, key, step, chunk ^ (pow2 / 2))))
+        retry_after_close[pair_key(engine, key, step, chunk)] = 1'b1;
+    end
+  endfunction
+
   function void tx_packet(tb_packet pkt, tb_coll coll);
     int comm = int'(pkt.hdr.comm);
     longint unsigned key = tb_scoreboard::coll_key(comm, int'(pkt.hdr.gen), int'(pkt.hdr.seq));
     if (pkt.hdr.pkt_type == PKT_DATA) begin
+      hd_tx(pkt, coll, key);
       step_sent[sent_key(pkt.src, key, int'(pkt.hdr.step))] = 1'b1;
       if (pkt.hdr.flags[HDR_FLAG_RESEND])
         hit("retry", pkt.hdr.step == STEP_FOLD ? "resend_host_fold" : "resend_scratch");
@@ -510,6 +613,7 @@ class tb_cov;
       if (!abort_seen.exists(engine_key)) abort_seen[engine_key] = tb_cycle;
       return;
     end
+    if (coll != null) hd_rx(engine, pkt, coll, key);
     if (pkt.hdr.pkt_type != PKT_DATA || coll == null) return;
     foreach (coll.engines[r]) if (coll.engines[r] == engine) rank = r;
     if (rank < 0) return;
