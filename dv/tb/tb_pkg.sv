@@ -240,6 +240,7 @@ package tb_pkg;
   `include "tb_tests_perf.svh"
   `include "tb_tests_review.svh"
   `include "tb_tests_errors.svh"
+  `include "tb_tests_early.svh"
   `include "tb_random.svh"
   `include "tb_tests.svh"
 

@@ -1,0 +1,390 @@
+// Directed tests of early halving step-0 sends and per-pair release
+class tb_tests_early;
+  tb_env env;
+  tb_cfg cfg;
+  tb_tests_review review;
+
+  localparam int unsigned SKEW = 1500;
+
+  function new(tb_env env);
+    this.env = env;
+    this.cfg = env.cfg;
+    review = new(env);
+  endfunction
+
+  static function bit owns(string name);
+    string names[$] = '{
+        "hd_early_fold_survivor",
+        "hd_early_in_place",
+        "allgather_retry_own_block",
+        "hd_release_recv_slot_busy",
+        "hd_early_send_retry_order"
+    };
+    foreach (names[i]) if (names[i] == name) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  static task run_named(tb_env env, string name);
+    tb_tests_early tests = new(env);
+    tests.run(name);
+  endtask
+
+  task run(string name);
+    case (name)
+      "hd_early_fold_survivor": fold_survivor();
+      "hd_early_in_place": in_place();
+      "allgather_retry_own_block": own_block();
+      "hd_release_recv_slot_busy": recv_slot_busy();
+      "hd_early_send_retry_order": retry_order();
+      default: tb_report::fail({"unknown test ", name});
+    endcase
+  endtask
+
+  // common steps
+
+  function void peer_defaults();
+    env.peer.hold_until = 0;
+    env.peer.early_step.delete();
+    env.peer.release_after.delete();
+    env.peer.refuse.delete();
+    env.peer.refuse_until = 0;
+    env.peer.retry_delay = 0;
+  endfunction
+
+  function int packets_of(tb_coll coll, pkt_type_e kind, int step = -1, bit resend = 1'b0);
+    int total = 0;
+    foreach (env.transport.tx_log[i]) begin
+      tb_packet pkt = env.transport.tx_log[i];
+      if (pkt.hdr.pkt_type != kind || !tb_tests_review::same_coll(pkt.hdr, coll)) continue;
+      if (step >= 0 && int'(pkt.hdr.step) != step) continue;
+      if (kind == PKT_DATA && pkt.hdr.flags[HDR_FLAG_RESEND] != resend) continue;
+      total++;
+    end
+    return total;
+  endfunction
+
+  // the engine's first send or resend of one step and chunk, null when none left
+  function tb_packet engine_packet(tb_coll coll, int step, int chunk, bit resend);
+    foreach (env.transport.tx_log[i]) begin
+      tb_packet pkt = env.transport.tx_log[i];
+      if (pkt.hdr.pkt_type != PKT_DATA || !tb_tests_review::same_coll(pkt.hdr, coll)) continue;
+      if (int'(pkt.hdr.step) == step && int'(pkt.hdr.chunk) == chunk &&
+          pkt.hdr.flags[HDR_FLAG_RESEND] == resend)
+        return pkt;
+    end
+    return null;
+  endfunction
+
+  function tb_packet peer_released(int step, int chunk);
+    longint unsigned key = tb_peer::step_key(step, chunk);
+    if (!env.peer.in_index.exists(key) || !env.peer.released_pkt.exists(env.peer.in_index[key]))
+      return null;
+    return env.peer.released_pkt[env.peer.in_index[key]];
+  endfunction
+
+  function tb_packet peer_retry(int step, int chunk);
+    foreach (env.peer.retries_out[i]) begin
+      tb_packet pkt = env.peer.retries_out[i];
+      if (int'(pkt.hdr.step) == step && int'(pkt.hdr.chunk) == chunk) return pkt;
+    end
+    return null;
+  endfunction
+
+  // A collective of engine 0 against the peer model, which is set up before the post so
+  // that it can run ahead. Each communicator runs one collective, so its sequence number is 0.
+  task peer_start(tb_comm_cfg cc, int length, output tb_coll coll);
+    coll = env.prepare_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, length);
+    erm_dpi_coll_set_key(coll.model, cc.comm, cc.gen, 0);
+    env.peer.setup(coll.model, cc.peer_rank, 0);
+  endtask
+
+  task peer_finish(tb_comm_cfg cc, tb_coll coll, int unsigned limit);
+    int rank = cc.peer_rank;
+    env.wait_expects('{coll.expects[rank]}, limit);
+    if (env.peer.missing_sends() != 0)
+      tb_report::fail($sformatf(
+                      "comm %0d rank %0d: %0d sends never seen",
+                      cc.comm,
+                      rank,
+                      env.peer.missing_sends()
+                      ));
+    if (env.peer.unanswered_refusals() != 0)
+      tb_report::fail($sformatf(
+                      "comm %0d rank %0d: %0d refused packets never resent",
+                      cc.comm,
+                      rank,
+                      env.peer.unanswered_refusals()
+                      ));
+    review.check_stamp(coll, rank);
+    review.check_resends(coll, rank);
+    review.check_release(coll, rank);
+  endtask
+
+  task expect_no_duplicate(int comm);
+    int unsigned duplicates;
+    review.count(0, comm, CNT_DUPLICATE, duplicates);
+    if (duplicates != 0)
+      tb_report::fail($sformatf("comm %0d: %0d packets counted DUPLICATE", comm, duplicates));
+  endtask
+
+  // fold survivors keep the old order
+
+  task fold_survivor();
+    if (!review.need_engines(5)) return;
+    review.start();
+    env.mem[0].log_reads = 1'b1;
+    fold_survivor_engines();
+    env.sb.check_packets = 1'b0;
+    fold_survivor_peer(9, 40);
+    fold_survivor_peer(17, 50);
+  endtask
+
+  // p = 5 on five engines with quota 0: rank 0 is the fold survivor, so ranks 0 and 3 keep the
+  // old order at halving step 0 while ranks 2 and 4 may send early. One rank at a time posts
+  // far ahead of or behind the others.
+  task fold_survivor_engines();
+    tb_comm_cfg cc = env.make_comm(1, 5);
+    int skewed[5] = '{3, 0, 4, 2, 1};
+    bit late[5] = '{1'b0, 1'b1, 1'b0, 1'b1, 1'b0};
+    cc.hd_threshold = 0;
+    cc.window = 4;
+    cc.chunk_code = 0;
+    cc.quota = 0;
+    env.create_comm(cc);
+    foreach (skewed[i]) begin
+      tb_coll coll = env.prepare_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, 8 * 1024 + 512);
+      if (!late[i]) begin
+        env.post_member(cc, coll, skewed[i]);
+        review.idle(SKEW);
+      end
+      for (int rank = 0; rank < 5; rank++) if (rank != skewed[i]) env.post_member(cc, coll, rank);
+      if (late[i]) begin
+        review.idle(SKEW);
+        env.post_member(cc, coll, skewed[i]);
+      end
+      env.wait_expects(coll.expects, 200000);
+      if (packets_of(coll, PKT_RETRY) == 0)
+        tb_report::fail($sformatf("p=5, rank %0d %s: no packet was refused", skewed[i],
+                                  late[i] ? "late" : "early"));
+      for (int rank = 0; rank < 5; rank++) begin
+        review.check_stamp(coll, rank);
+        review.check_resends(coll, rank);
+      end
+      review.check_release(coll, 0);
+      erm_dpi_coll_free(coll.model);
+      coll.model = null;
+    end
+  endtask
+
+  // The engine plays the fold survivor, the folded rank, the survivor whose step-0 partner is
+  // the fold survivor, and the last rank, whose step-0 pair may go early. The peer starts far
+  // ahead of the engine, or far behind it and refuses whatever arrives before it starts.
+  task fold_survivor_peer(int nranks, int comm_base);
+    int pow2 = nranks >= 16 ? 16 : 8;
+    int ranks[4] = '{0, 1, pow2 / 2 + 1, nranks - 1};
+    foreach (ranks[i]) begin
+      for (int late = 0; late < 2; late++) begin
+        tb_comm_cfg cc = review.peer_comm(comm_base + 2 * i + late, nranks, ranks[i]);
+        tb_coll coll;
+        int unsigned engine_retries = env.peer.retries_seen;
+        int unsigned peer_retries = env.peer.retries_sent;
+        cc.hd_threshold = 0;
+        cc.window = pow2;
+        cc.quota = 0;
+        env.create_comm(cc);
+        peer_defaults();
+        if (late != 0) begin
+          env.peer.hold_until = tb_cycle + SKEW;
+          env.peer.refuse_until = env.peer.hold_until;
+        end else begin
+          env.peer.early_step[0] = 1'b1;
+          env.peer.early_step[1] = 1'b1;
+        end
+        peer_start(cc, (pow2 + 3) * 1024 + 100, coll);
+        if (late == 0) review.idle(SKEW);
+        env.post_member(cc, coll, 0);
+        peer_finish(cc, coll, 100000);
+        // the folded rank receives only the post-fold, which cannot come early
+        if (late == 0 && ranks[i] != 1 && env.peer.retries_seen == engine_retries)
+          tb_report::fail($sformatf("p=%0d rank %0d: the engine refused nothing of the early peer",
+                                    nranks, ranks[i]));
+        if (late != 0 && env.peer.retries_sent == peer_retries)
+          tb_report::fail($sformatf("p=%0d rank %0d: the late peer refused nothing", nranks,
+                                    ranks[i]));
+        peer_defaults();
+        erm_dpi_coll_free(coll.model);
+        coll.model = null;
+      end
+    end
+  endtask
+
+  // in-place bandwidth run
+
+  // Eight ranks, 1 MiB FP32 in place on 16 KiB chunks. A quota of one chunk and staggered
+  // posts refuse many step-0 sends, whose resends read source lines that the last allgather
+  // step of earlier segments is overwriting. The scoreboard compares every resent payload.
+  task in_place();
+    tb_comm_cfg cc;
+    tb_coll coll;
+    int resent;
+    if (!review.need_engines(8)) return;
+    review.start();
+    cc = env.make_comm(1, 8);
+    cc.chunk_code = CHUNK_16K;
+    cc.window = 12;
+    cc.hd_threshold = 64 * 1024;
+    cc.quota = 16;
+    env.create_comm(cc);
+    coll = env.prepare_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, 1 << 20, 1'b0, 0, 0, 1'b1);
+    if (erm_dpi_coll_info(coll.model, INFO_HD) == 0)
+      tb_report::fail("the collective does not run halving-doubling");
+    for (int rank = 0; rank < 8; rank++) begin
+      env.post_member(cc, coll, rank);
+      review.idle(400);
+    end
+    env.wait_expects(coll.expects, cfg.timeout_cycles);
+    resent = packets_of(coll, PKT_DATA, 1, 1'b1);
+    $display("IN_PLACE %0d retries, %0d halving step-0 resends, %0d resends in all",
+             packets_of(coll, PKT_RETRY), resent, packets_of(coll, PKT_DATA, -1, 1'b1));
+    if (resent == 0) tb_report::fail("no halving step-0 send was refused");
+    for (int rank = 0; rank < 8; rank++) begin
+      review.check_resends(coll, rank);
+      review.check_stamp(coll, rank);
+    end
+    erm_dpi_coll_free(coll.model);
+    coll.model = null;
+  endtask
+
+  // own block refused at two allgather steps
+
+  // p' = 8 and rank 5, two segments. The peer refuses the own block's allgather sends at
+  // steps 0 and 1 (blocks 5 and 13), once each, so two resends of one chunk are owed one
+  // after the other while its step-2 send waits.
+  task own_block();
+    int cases[2] = '{5, 2};
+    review.start();
+    env.sb.check_packets = 1'b0;
+    env.sw[0].reg_write(REG_RETRY_HOLDOFF, 1000);
+    foreach (cases[i]) begin
+      int rank = cases[i];
+      tb_comm_cfg cc = review.peer_comm(60 + i, 8, rank);
+      tb_coll coll;
+      cc.hd_threshold = 0;
+      cc.window = 8;
+      env.create_comm(cc);
+      peer_defaults();
+      for (int segment = 0; segment < 2; segment++) begin
+        env.peer.refuse[tb_peer::step_key(33, 8 * segment + rank)] = 1'b1;
+        env.peer.refuse[tb_peer::step_key(34, 8 * segment + rank)] = 1'b1;
+      end
+      peer_start(cc, 16 * 1024, coll);
+      env.post_member(cc, coll, 0);
+      peer_finish(cc, coll, 100000);
+      for (int segment = 0; segment < 2; segment++) begin
+        for (int step = 33; step <= 34; step++) begin
+          if (engine_packet(coll, step, 8 * segment + rank, 1'b1) == null)
+            tb_report::fail($sformatf("rank %0d: no resend of step %0d chunk %0d", rank, step,
+                                      8 * segment + rank));
+        end
+      end
+      expect_no_duplicate(cc.comm);
+      peer_defaults();
+      erm_dpi_coll_free(coll.model);
+      coll.model = null;
+    end
+  endtask
+
+  // posted-receive entry still held
+
+  // p' = 8 and rank 5. The step-1 pair (send block 6, receive block 4) is held open by a
+  // refusal and a holdoff of 4,000 cycles, while step 2 finishes and rank 4's allgather
+  // block 4 arrives. The allgather step-0 pair, which receives block 4 again, must wait for
+  // the step-1 pair to close.
+  task recv_slot_busy();
+    tb_comm_cfg cc;
+    tb_coll coll;
+    tb_packet resend;
+    tb_packet step2_send;
+    tb_packet gather_in;
+    review.start();
+    env.sb.check_packets = 1'b0;
+    env.sw[0].reg_write(REG_RETRY_HOLDOFF, 4000);
+    cc = review.peer_comm(70, 8, 5);
+    cc.hd_threshold = 0;
+    cc.window = 8;
+    env.create_comm(cc);
+    peer_defaults();
+    env.peer.refuse[tb_peer::step_key(2, 6)] = 1'b1;
+    env.peer.release_after[33] = 3;
+    peer_start(cc, 8 * 1024, coll);
+    env.post_member(cc, coll, 0);
+    peer_finish(cc, coll, 100000);
+    expect_no_duplicate(cc.comm);
+
+    resend = engine_packet(coll, 2, 6, 1'b1);
+    step2_send = engine_packet(coll, 3, 4, 1'b0);
+    gather_in = peer_released(33, 4);
+    if (resend == null || step2_send == null || gather_in == null) begin
+      tb_report::fail("the refusal of step 1 block 6 did not happen as planned");
+    end else begin
+      $display("RECV_SLOT resend of block 6 out at %0d, step-2 send out at %0d, block 4 in at %0d",
+               resend.sent_cycle, step2_send.sent_cycle, gather_in.delivered_cycle);
+      if (step2_send.sent_cycle > resend.sent_cycle || gather_in.delivered_cycle == 0 ||
+          gather_in.delivered_cycle > resend.sent_cycle)
+        tb_report::fail("step 2 and the allgather block 4 did not overlap the open step-1 pair");
+    end
+    peer_defaults();
+    erm_dpi_coll_free(coll.model);
+    coll.model = null;
+  endtask
+
+  // retry after the partner's data
+
+  task retry_order();
+    review.start();
+    env.sb.check_packets = 1'b0;
+    retry_order_case(80, 4, 0, 2, 0);
+    retry_order_case(81, 8, 5, 0, 4);
+  endtask
+
+  // The partner of an early step-0 pair sends its chunk before it posts, and refuses ours
+  // with a retry that comes after its data. By then our pair has both halves, and the engine
+  // must answer with a resend read again from host memory.
+  task retry_order_case(int comm, int nranks, int rank, int our_chunk, int their_chunk);
+    tb_comm_cfg cc = review.peer_comm(comm, nranks, rank);
+    tb_coll coll;
+    tb_packet data_in;
+    tb_packet retry_in;
+    int segments = 2;
+    cc.hd_threshold = 0;
+    cc.window = nranks;
+    env.create_comm(cc);
+    peer_defaults();
+    env.peer.early_step[1] = 1'b1;
+    env.peer.retry_delay = 300;
+    for (int segment = 0; segment < segments; segment++)
+      env.peer.refuse[tb_peer::step_key(1, nranks * segment + our_chunk)] = 1'b1;
+    peer_start(cc, segments * nranks * 1024, coll);
+    env.post_member(cc, coll, 0);
+    peer_finish(cc, coll, 100000);
+    for (int segment = 0; segment < segments; segment++) begin
+      int ours = nranks * segment + our_chunk;
+      data_in = peer_released(1, nranks * segment + their_chunk);
+      retry_in = peer_retry(1, ours);
+      if (data_in == null || retry_in == null || retry_in.delivered_cycle == 0) begin
+        tb_report::fail($sformatf("p=%0d: no retry for step 0 chunk %0d", nranks, ours));
+        continue;
+      end
+      $display("RETRY_ORDER p=%0d chunk %0d: partner data in at %0d, retry in at %0d", nranks, ours,
+               data_in.delivered_cycle, retry_in.delivered_cycle);
+      if (data_in.delivered_cycle > retry_in.delivered_cycle)
+        tb_report::fail($sformatf("p=%0d chunk %0d: the retry came before the partner's data",
+                                  nranks, ours));
+      if (engine_packet(coll, 1, ours, 1'b1) == null)
+        tb_report::fail($sformatf("p=%0d: step 0 chunk %0d was not resent", nranks, ours));
+    end
+    peer_defaults();
+    erm_dpi_coll_free(coll.model);
+    coll.model = null;
+  endtask
+endclass
