@@ -116,9 +116,40 @@ class tb_tests_early;
                       env.peer.unanswered_refusals()
                       ));
     review.check_stamp(coll, rank);
-    review.check_resends(coll, rank);
+    check_peer_resends(coll);
     review.check_release(coll, rank);
   endtask
+
+  // Every retry the peer sent got exactly one resend of the named packet.
+  function void check_peer_resends(tb_coll coll);
+    int retries[longint unsigned];
+    int resends[longint unsigned];
+    foreach (env.peer.retries_out[i]) begin
+      tb_packet pkt = env.peer.retries_out[i];
+      longint unsigned key = tb_peer::step_key(int'(pkt.hdr.step), int'(pkt.hdr.chunk));
+      if (!tb_tests_review::same_coll(pkt.hdr, coll)) continue;
+      retries[key] = retries.exists(key) ? retries[key] + 1 : 1;
+    end
+    foreach (env.transport.tx_log[i]) begin
+      tb_packet pkt = env.transport.tx_log[i];
+      longint unsigned key = tb_peer::step_key(int'(pkt.hdr.step), int'(pkt.hdr.chunk));
+      if (pkt.hdr.pkt_type != PKT_DATA || !pkt.hdr.flags[HDR_FLAG_RESEND] ||
+          !tb_tests_review::same_coll(pkt.hdr, coll))
+        continue;
+      resends[key] = resends.exists(key) ? resends[key] + 1 : 1;
+    end
+    foreach (retries[key]) begin
+      int resent = resends.exists(key) ? resends[key] : 0;
+      if (resent != retries[key])
+        tb_report::fail($sformatf(
+                        "%0d resends of step %0d chunk %0d after %0d retries of the peer",
+                        resent,
+                        key >> 32,
+                        key[31:0],
+                        retries[key]
+                        ));
+    end
+  endfunction
 
   task expect_no_duplicate(int comm);
     int unsigned duplicates;
@@ -336,6 +367,20 @@ class tb_tests_early;
     peer_defaults();
     erm_dpi_coll_free(coll.model);
     coll.model = null;
+
+    // A slow source read holds the step-0 send of block 3 and its pair (receive block 7), so
+    // the step-1 pair that sends block 6 and receives block 4 can be released first.
+    cc = review.peer_comm(71, 8, 5);
+    cc.hd_threshold = 0;
+    cc.window = 8;
+    env.create_comm(cc);
+    peer_start(cc, 8 * 1024, coll);
+    env.mem[0].add_slow(coll.src[5] + 3 * 1024, 1024, 3000);
+    env.post_member(cc, coll, 0);
+    peer_finish(cc, coll, 100000);
+    expect_no_duplicate(cc.comm);
+    erm_dpi_coll_free(coll.model);
+    coll.model = null;
   endtask
 
   // retry after the partner's data
@@ -367,6 +412,12 @@ class tb_tests_early;
     peer_start(cc, segments * nranks * 1024, coll);
     env.post_member(cc, coll, 0);
     peer_finish(cc, coll, 100000);
+    begin
+      int unsigned received, stale;
+      review.count(0, comm, CNT_RETRY_RCVD, received);
+      review.count(0, comm, CNT_STALE_DROP, stale);
+      $display("RETRY_ORDER p=%0d: RETRY_RCVD %0d, STALE_DROP %0d", nranks, received, stale);
+    end
     for (int segment = 0; segment < segments; segment++) begin
       int ours = nranks * segment + our_chunk;
       data_in = peer_released(1, nranks * segment + their_chunk);
