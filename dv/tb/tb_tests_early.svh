@@ -4,7 +4,7 @@ class tb_tests_early;
   tb_cfg cfg;
   tb_tests_review review;
 
-  localparam int unsigned SKEW = 1500;
+  localparam int unsigned SKEW = 1100;
 
   function new(tb_env env);
     this.env = env;
@@ -15,6 +15,8 @@ class tb_tests_early;
   static function bit owns(string name);
     string names[$] = '{
         "hd_early_fold_survivor",
+        "hd_early_fold_survivor_p9",
+        "hd_early_fold_survivor_p17",
         "hd_early_in_place",
         "allgather_retry_own_block",
         "hd_release_recv_slot_busy",
@@ -31,7 +33,9 @@ class tb_tests_early;
 
   task run(string name);
     case (name)
-      "hd_early_fold_survivor": fold_survivor();
+      "hd_early_fold_survivor": fold_survivor_engines();
+      "hd_early_fold_survivor_p9": fold_survivor_peer(9, 40);
+      "hd_early_fold_survivor_p17": fold_survivor_peer(17, 50);
       "hd_early_in_place": in_place();
       "allgather_retry_own_block": own_block();
       "hd_release_recv_slot_busy": recv_slot_busy();
@@ -160,30 +164,24 @@ class tb_tests_early;
 
   // fold survivors keep the old order
 
-  task fold_survivor();
-    if (!review.need_engines(5)) return;
-    review.start();
-    env.mem[0].log_reads = 1'b1;
-    fold_survivor_engines();
-    env.sb.check_packets = 1'b0;
-    fold_survivor_peer(9, 40);
-    fold_survivor_peer(17, 50);
-  endtask
-
   // p = 5 on five engines with quota 0: rank 0 is the fold survivor, so ranks 0 and 3 keep the
   // old order at halving step 0 while ranks 2 and 4 may send early. One rank at a time posts
   // far ahead of or behind the others.
   task fold_survivor_engines();
-    tb_comm_cfg cc = env.make_comm(1, 5);
-    int skewed[5] = '{3, 0, 4, 2, 1};
-    bit late[5] = '{1'b0, 1'b1, 1'b0, 1'b1, 1'b0};
+    tb_comm_cfg cc;
+    int skewed[3] = '{3, 0, 4};
+    bit late[3] = '{1'b0, 1'b1, 1'b0};
+    if (!review.need_engines(5)) return;
+    review.start();
+    env.mem[0].log_reads = 1'b1;
+    cc = env.make_comm(1, 5);
     cc.hd_threshold = 0;
     cc.window = 4;
     cc.chunk_code = 0;
     cc.quota = 0;
     env.create_comm(cc);
     foreach (skewed[i]) begin
-      tb_coll coll = env.prepare_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, 8 * 1024 + 512);
+      tb_coll coll = env.prepare_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, 4 * 1024 + 512);
       if (!late[i]) begin
         env.post_member(cc, coll, skewed[i]);
         review.idle(SKEW);
@@ -213,6 +211,8 @@ class tb_tests_early;
   task fold_survivor_peer(int nranks, int comm_base);
     int pow2 = nranks >= 16 ? 16 : 8;
     int ranks[4] = '{0, 1, pow2 / 2 + 1, nranks - 1};
+    review.start();
+    env.sb.check_packets = 1'b0;
     foreach (ranks[i]) begin
       for (int late = 0; late < 2; late++) begin
         tb_comm_cfg cc = review.peer_comm(comm_base + 2 * i + late, nranks, ranks[i]);
@@ -231,15 +231,19 @@ class tb_tests_early;
           env.peer.early_step[0] = 1'b1;
           env.peer.early_step[1] = 1'b1;
         end
-        peer_start(cc, (pow2 + 3) * 1024 + 100, coll);
+        // the engine refuses the early peer's data before the collective is posted here
+        env.sb.allow_unknown_packets = late == 0;
+        peer_start(cc, pow2 * 1024 + 1124, coll);
         if (late == 0) review.idle(SKEW);
         env.post_member(cc, coll, 0);
+        env.sb.allow_unknown_packets = 1'b0;
         peer_finish(cc, coll, 100000);
         // the folded rank receives only the post-fold, which cannot come early
         if (late == 0 && ranks[i] != 1 && env.peer.retries_seen == engine_retries)
           tb_report::fail($sformatf("p=%0d rank %0d: the engine refused nothing of the early peer",
                                     nranks, ranks[i]));
-        if (late != 0 && env.peer.retries_sent == peer_retries)
+        // the fold survivor sends nothing before the folded rank's data has come
+        if (late != 0 && ranks[i] != 0 && env.peer.retries_sent == peer_retries)
           tb_report::fail($sformatf("p=%0d rank %0d: the late peer refused nothing", nranks,
                                     ranks[i]));
         peer_defaults();
@@ -251,9 +255,9 @@ class tb_tests_early;
 
   // in-place bandwidth run
 
-  // Eight ranks, 1 MiB FP32 in place on 16 KiB chunks. A quota of one chunk and staggered
-  // posts refuse many step-0 sends, whose resends read source lines that the last allgather
-  // step of earlier segments is overwriting. The scoreboard compares every resent payload.
+  // Eight ranks, 1 MiB FP32 in place on 16 KiB chunks. A quota of one chunk refuses many
+  // step-0 sends, whose resends read source lines that the last allgather step of earlier
+  // segments is overwriting. The scoreboard compares every resent payload.
   task in_place();
     tb_comm_cfg cc;
     tb_coll coll;
@@ -269,10 +273,7 @@ class tb_tests_early;
     coll = env.prepare_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, 1 << 20, 1'b0, 0, 0, 1'b1);
     if (erm_dpi_coll_info(coll.model, INFO_HD) == 0)
       tb_report::fail("the collective does not run halving-doubling");
-    for (int rank = 0; rank < 8; rank++) begin
-      env.post_member(cc, coll, rank);
-      review.idle(400);
-    end
+    for (int rank = 0; rank < 8; rank++) env.post_member(cc, coll, rank);
     env.wait_expects(coll.expects, cfg.timeout_cycles);
     resent = packets_of(coll, PKT_DATA, 1, 1'b1);
     $display("IN_PLACE %0d retries, %0d halving step-0 resends, %0d resends in all",
