@@ -46,6 +46,12 @@ class tb_tests_early;
 
   // common steps
 
+  // A read of a source line after its completion would show in the host read log.
+  task start();
+    review.start();
+    for (int e = 0; e < env.n; e++) env.mem[e].log_reads = 1'b1;
+  endtask
+
   function void peer_defaults();
     env.peer.hold_until = 0;
     env.peer.early_step.delete();
@@ -172,8 +178,7 @@ class tb_tests_early;
     int skewed[3] = '{3, 0, 4};
     bit late[3] = '{1'b0, 1'b1, 1'b0};
     if (!review.need_engines(5)) return;
-    review.start();
-    env.mem[0].log_reads = 1'b1;
+    start();
     cc = env.make_comm(1, 5);
     cc.hd_threshold = 0;
     cc.window = 4;
@@ -199,7 +204,7 @@ class tb_tests_early;
         review.check_stamp(coll, rank);
         review.check_resends(coll, rank);
       end
-      review.check_release(coll, 0);
+      for (int rank = 0; rank < 5; rank++) review.check_release(coll, rank);
       erm_dpi_coll_free(coll.model);
       coll.model = null;
     end
@@ -211,7 +216,7 @@ class tb_tests_early;
   task fold_survivor_peer(int nranks, int comm_base);
     int pow2 = nranks >= 16 ? 16 : 8;
     int ranks[4] = '{0, 1, pow2 / 2 + 1, nranks - 1};
-    review.start();
+    start();
     env.sb.check_packets = 1'b0;
     foreach (ranks[i]) begin
       for (int late = 0; late < 2; late++) begin
@@ -263,7 +268,7 @@ class tb_tests_early;
     tb_coll coll;
     int resent;
     if (!review.need_engines(8)) return;
-    review.start();
+    start();
     cc = env.make_comm(1, 8);
     cc.chunk_code = CHUNK_16K;
     cc.window = 12;
@@ -282,6 +287,7 @@ class tb_tests_early;
     for (int rank = 0; rank < 8; rank++) begin
       review.check_resends(coll, rank);
       review.check_stamp(coll, rank);
+      review.check_release(coll, rank);
     end
     erm_dpi_coll_free(coll.model);
     coll.model = null;
@@ -294,7 +300,7 @@ class tb_tests_early;
   // after the other while its step-2 send waits.
   task own_block();
     int cases[2] = '{5, 2};
-    review.start();
+    start();
     env.sb.check_packets = 1'b0;
     env.sw[0].reg_write(REG_RETRY_HOLDOFF, 1000);
     foreach (cases[i]) begin
@@ -338,7 +344,7 @@ class tb_tests_early;
     tb_packet resend;
     tb_packet step2_send;
     tb_packet gather_in;
-    review.start();
+    start();
     env.sb.check_packets = 1'b0;
     env.sw[0].reg_write(REG_RETRY_HOLDOFF, 4000);
     cc = review.peer_comm(70, 8, 5);
@@ -387,7 +393,7 @@ class tb_tests_early;
   // retry after the partner's data
 
   task retry_order();
-    review.start();
+    start();
     env.sb.check_packets = 1'b0;
     retry_order_case(80, 4, 0, 2, 0);
     retry_order_case(81, 8, 5, 0, 4);
