@@ -295,9 +295,9 @@ class tb_tests_early;
 
   // own block refused at two allgather steps
 
-  // p' = 8 and rank 5, two segments. The peer refuses the own block's allgather sends at
-  // steps 0 and 1 (blocks 5 and 13), once each, so two resends of one chunk are owed one
-  // after the other while its step-2 send waits.
+  // p' = 8, ranks 5 and 2, two segments. The peer refuses the own block's allgather sends
+  // at steps 0 and 1 of each segment once, so two resends of one chunk are owed one after
+  // the other while its step-2 send waits.
   task own_block();
     int cases[2] = '{5, 2};
     start();
