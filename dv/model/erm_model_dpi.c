@@ -172,6 +172,12 @@ int erm_dpi_abort_status(int first, int next)
     return (int)erm_abort_status((unsigned)first, (unsigned)next);
 }
 
+/* An FP8 collective into FP32 has four destination bytes for each source byte. */
+static uint8_t *result_alloc(const struct erm_coll *c)
+{
+    return (uint8_t *)calloc(erm_coll_dst_bytes(c) + LINE_BYTES, 1);
+}
+
 static struct dpi_coll *coll_alloc(const struct erm_coll *c)
 {
     struct dpi_coll *coll = (struct dpi_coll *)calloc(1, sizeof(struct dpi_coll));
@@ -182,7 +188,7 @@ static struct dpi_coll *coll_alloc(const struct erm_coll *c)
         return NULL;
     coll->c = *c;
     coll->inputs = (uint8_t **)calloc(c->nranks, sizeof(uint8_t *));
-    coll->result = (uint8_t *)calloc(bytes, 1);
+    coll->result = result_alloc(c);
     for (r = 0; r < c->nranks; r++)
         coll->inputs[r] = (uint8_t *)calloc(bytes, 1);
     return coll;
@@ -389,7 +395,8 @@ void erm_dpi_coll_result(void *handle, int offset, svBitVecVal *line)
 
     if (!coll->done)
         erm_dpi_coll_run(handle);
-    line_out(line, coll->result + (offset > 0 ? offset : 0), span(coll->c.length, offset));
+    line_out(line, coll->result + (offset > 0 ? offset : 0),
+             span(erm_coll_dst_bytes(&coll->c), offset));
 }
 
 /* packets in and out of one rank */
