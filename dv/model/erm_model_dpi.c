@@ -61,6 +61,12 @@ void erm_dpi_engine_reset(void *handle)
     erm_engine_reset(&e->model, e->model.ai_build);
 }
 
+/* 0 HPC, 1 AI, ERM_MODEL_AI_FP8 an AI build that takes FP8 commands; kept across resets */
+void erm_dpi_engine_set_build(void *handle, int ai_build)
+{
+    ((struct dpi_engine *)handle)->model.ai_build = ai_build;
+}
+
 int erm_dpi_shadow(void *handle, int comm, int nranks, int rank, int chunk_code, int window,
                    int hd_threshold, int quota, const svBitVecVal *handles)
 {
@@ -234,6 +240,18 @@ void erm_dpi_coll_set_key(void *handle, int comm, int gen, int seq)
     coll->c.seq = (uint16_t)seq;
 }
 
+/* destination format of an FP8 collective: 1 the source's format, 0 FP32 */
+void erm_dpi_coll_set_narrow(void *handle, int narrow)
+{
+    struct dpi_coll *coll = (struct dpi_coll *)handle;
+
+    coll->c.narrow = erm_dtype_is_fp8(coll->c.dtype) && narrow;
+    free(coll->result);
+    coll->result = result_alloc(&coll->c);
+    coll->done = 0;
+    erm_plan_free(&coll->plan);
+}
+
 void erm_dpi_coll_free(void *handle)
 {
     struct dpi_coll *coll = (struct dpi_coll *)handle;
@@ -264,6 +282,8 @@ int erm_dpi_coll_info(void *handle, int field)
     case 7: return (int)coll->c.chunk_bytes;
     case 8: return (int)coll->c.comm;
     case 9: return coll->c.barrier;
+    case 10: return (int)erm_coll_dst_bytes(&coll->c);
+    case 11: return coll->c.narrow;
     default: return -1;
     }
 }
@@ -397,6 +417,51 @@ void erm_dpi_coll_result(void *handle, int offset, svBitVecVal *line)
         erm_dpi_coll_run(handle);
     line_out(line, coll->result + (offset > 0 ? offset : 0),
              span(erm_coll_dst_bytes(&coll->c), offset));
+}
+
+/*
+ * Narrowing cases of an FP8 collective with a narrowed destination, one bit each: 1 a
+ * subnormal result, 2 a finite E4M3 sum saturated to 448, 4 a finite E5M2 sum that became
+ * infinity, 8 a NaN result, 16 an infinite FP32 sum. The FP32 sums come from a second run
+ * with an FP32 destination.
+ */
+int erm_dpi_coll_narrow_cases(void *handle)
+{
+    struct dpi_coll *coll = (struct dpi_coll *)handle;
+    struct erm_coll wide = coll->c;
+    uint8_t *sums;
+    uint32_t i;
+    int cases = 0;
+
+    if (!erm_dtype_is_fp8(coll->c.dtype) || !coll->c.narrow || coll->c.barrier)
+        return 0;
+    if (!coll->done)
+        erm_dpi_coll_run(handle);
+    wide.narrow = 0;
+    sums = (uint8_t *)calloc(erm_coll_dst_bytes(&wide) + 4u, 1);
+    if (!sums)
+        return 0;
+    erm_allreduce(&wide, (const uint8_t *const *)coll->inputs, sums);
+    for (i = 0; i < coll->c.length; i++) {
+        uint32_t x = (uint32_t)sums[4u * i] | (uint32_t)sums[4u * i + 1u] << 8 |
+                     (uint32_t)sums[4u * i + 2u] << 16 | (uint32_t)sums[4u * i + 3u] << 24;
+        uint32_t y = coll->result[i] & 0x7Fu;
+        int x_finite = (x & 0x7F800000u) != 0x7F800000u;
+        int x_nan = !x_finite && (x & 0x7FFFFFu) != 0;
+
+        if (y != 0 && y < (coll->c.dtype == ERM_DT_FP8_E4M3 ? 0x08u : 0x04u))
+            cases |= 1;
+        if (coll->c.dtype == ERM_DT_FP8_E4M3 && x_finite && (x & 0x7FFFFFFFu) > 0x43E00000u)
+            cases |= 2;
+        if (coll->c.dtype == ERM_DT_FP8_E5M2 && x_finite && y == 0x7Cu)
+            cases |= 4;
+        if (x_nan || (coll->c.dtype == ERM_DT_FP8_E4M3 ? y == 0x7Fu : y > 0x7Cu))
+            cases |= 8;
+        if (!x_finite && !x_nan)
+            cases |= 16;
+    }
+    free(sums);
+    return cases;
 }
 
 /* packets in and out of one rank */
