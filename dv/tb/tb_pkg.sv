@@ -119,6 +119,17 @@ package tb_pkg;
     output bit [1023:0] result
   );
 
+  // FP8 sources
+  import "DPI-C" function void erm_dpi_engine_set_build(
+    input chandle engine,
+    input int ai_build
+  );
+  import "DPI-C" function void erm_dpi_coll_set_narrow(
+    input chandle coll,
+    input int narrow
+  );
+  import "DPI-C" function int erm_dpi_coll_narrow_cases(input chandle coll);
+
   // host memory errors
   import "DPI-C" function int erm_dpi_host_err_clients(
     input int area,
@@ -167,6 +178,8 @@ package tb_pkg;
   localparam int INFO_PAGES = 5;
   localparam int INFO_HD = 6;
   localparam int INFO_CHUNK_BYTES = 7;
+  localparam int INFO_DST_BYTES = 10;
+  localparam int INFO_NARROW = 11;
 
   // model command flags
   localparam int CMD_COLLECTIVE = 1;

@@ -159,12 +159,14 @@ class tb_scoreboard;
   function void check_result(tb_coll coll, int rank);
     int e = coll.engines[rank];
     int bad = 0;
+    int length;
     if (coll.barrier || coll.length == 0) return;
-    for (int offset = 0; offset < coll.length; offset += LINE_BYTES) begin
+    length = erm_dpi_coll_info(coll.model, INFO_DST_BYTES);
+    for (int offset = 0; offset < length; offset += LINE_BYTES) begin
       bit [1023:0] expected;
       line_t seen;
       line_t mask;
-      int bytes = (coll.length - offset) < LINE_BYTES ? coll.length - offset : LINE_BYTES;
+      int bytes = (length - offset) < LINE_BYTES ? length - offset : LINE_BYTES;
       erm_dpi_coll_result(coll.model, offset, expected);
       seen = mem[e].read_span(coll.dst[rank] + longint'(offset));
       mask = tb_packet::keep_to_mask(keep_low(bytes));
