@@ -250,6 +250,7 @@ package tb_pkg;
   `include "tb_env.svh"
   `include "tb_port_monitor.svh"
   `include "tb_tx_account.svh"
+  `include "tb_tests_fp8.svh"
   `include "tb_tests_perf.svh"
   `include "tb_tests_review.svh"
   `include "tb_tests_errors.svh"

@@ -42,6 +42,7 @@ class tb_tests;
       else if (tb_tests_perf::owns(name)) tb_tests_perf::run_named(env, name);
       else if (tb_tests_review::owns(name)) tb_tests_review::run_named(env, name);
       else if (tb_tests_errors::owns(name)) tb_tests_errors::run_named(env, name);
+      else if (tb_tests_fp8::owns(name)) tb_tests_fp8::run_named(env, name);
       else if (tb_random::owns(name)) begin
         tb_random scenario = new(env);
         scenario.run();
