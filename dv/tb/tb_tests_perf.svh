@@ -58,6 +58,14 @@ class tb_tests_perf;
   int unsigned writeback_count;
   int unsigned completion_max;
 
+  // FP8 variants: source type, narrowed destination and source bytes. 128 source bytes are
+  // four FP32 lines on the wire, and every packet of up to four lines is sampled.
+  bit fp8;
+  int unsigned sample_bytes = LINE_BYTES;
+  dtype_e fp8_types[4] = '{DT_FP8_E4M3, DT_FP8_E5M2, DT_FP8_E5M2, DT_FP8_E4M3};
+  bit fp8_narrow[4] = '{1'b1, 1'b0, 1'b1, 1'b0};
+  int fp8_lengths[4] = '{128, 128, 32, 128};
+
   function new(tb_env env);
     this.env = env;
     this.cfg = env.cfg;
@@ -86,6 +94,7 @@ class tb_tests_perf;
         monitor[engine].run();
       join_none
     end
+    fp8 = has_prefix(name, "turnaround_fp8");
     if (has_prefix(name, "turnaround")) turnaround();
     else if (has_prefix(name, "bandwidth")) bandwidth(name);
     else reconfig();
@@ -106,6 +115,14 @@ class tb_tests_perf;
   task turnaround();
     int nranks = plusarg_int("ranks", 2);
     standard_start();
+    if (fp8) begin
+      if (!cfg.ai_build) begin
+        tb_report::fail("test needs the AI build");
+        return;
+      end
+      tb_fp8::enable(env);
+      sample_bytes = 4 * LINE_BYTES;
+    end
     if (nranks <= env.n) turnaround_engines(nranks);
     else turnaround_peer(nranks);
 
@@ -146,9 +163,11 @@ class tb_tests_perf;
     int lengths[3] = '{128, 32, 128};
     tb_comm_cfg cc = env.make_comm(1, nranks);
     env.create_comm(cc);
-    foreach (lengths[i]) begin
+    for (int i = 0; i < (fp8 ? 4 : 3); i++) begin
       tb_coll coll;
-      env.start_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, lengths[i], 1'b0, 0, 0, 1'b0, 0, coll);
+      if (fp8) start_fp8(cc, i, coll);
+      else
+        env.start_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, lengths[i], 1'b0, 0, 0, 1'b0, 0, coll);
       env.wait_expects(coll.expects, 50000);
       for (int rank = 0; rank < nranks; rank++) measure_turnaround(coll, rank, coll.engines[rank]);
     end
@@ -167,9 +186,12 @@ class tb_tests_perf;
       cc.peer_rank = ranks[i];
       cc.engines.push_back(0);
       env.create_comm(cc);
-      foreach (lengths[j]) begin
+      for (int j = 0; j < (fp8 ? 3 : 2); j++) begin
         tb_coll coll;
-        env.start_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, lengths[j], 1'b0, 0, 0, 1'b0, 0, coll);
+        if (fp8) start_fp8(cc, j, coll);
+        else
+          env.start_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, lengths[j], 1'b0, 0, 0, 1'b0, 0,
+                         coll);
         env.peer.early_step.delete();
         if (step_one_partner_ahead(cc, ranks[i])) env.peer.early_step[STEP_DOUBLING_BASE] = 1'b1;
         env.peer.hold_until = tb_cycle + 2 * (cfg.read_latency + cfg.read_jitter) + 100;
@@ -181,6 +203,13 @@ class tb_tests_perf;
         measure_turnaround(coll, ranks[i], 0);
       end
     end
+  endtask
+
+  task start_fp8(tb_comm_cfg cc, int variant, output tb_coll coll);
+    coll = tb_fp8::prepare(env, cc, fp8_types[variant], OP_SUM, fp8_lengths[variant],
+                           fp8_narrow[variant], 0);
+    for (int member = 0; member < (cc.peer_rank >= 0 ? 1 : cc.nranks); member++)
+      env.post_member(cc, coll, member);
   endtask
 
   // A rank that takes a fold waits for it, while a step-0 partner without a fold does not.
@@ -217,7 +246,7 @@ class tb_tests_perf;
       tb_port_packet previous = null;
       longint unsigned start = 0;
       string path = "direct";
-      if (outs[o].hdr.payload_bytes > LINE_BYTES) continue;
+      if (outs[o].hdr.payload_bytes > sample_bytes) continue;
       foreach (ins[i]) begin
         if (ins[i].hdr.chunk != outs[o].hdr.chunk || ins[i].hdr.step >= outs[o].hdr.step ||
             ins[i].last_cycle > outs[o].first_cycle)
