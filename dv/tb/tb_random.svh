@@ -30,6 +30,9 @@ class tb_random;
   int unsigned watchdog_default = 32'h0010_0000;
   int reset_kind;
 
+  // +fp8=1 on the AI build: FP8 sources among the collectives
+  bit fp8;
+
   // AXI error responses on source and destination bursts
   bit axi_errors;
   int unsigned error_rate;
@@ -55,9 +58,16 @@ class tb_random;
   endfunction
 
   task run();
+    int value;
+    fp8 = $value$plusargs("fp8=%d", value) && value != 0;
+    if (fp8 && !cfg.ai_build) begin
+      tb_report::fail("+fp8=1 needs the AI build");
+      return;
+    end
     draw_environment();
     env.reset();
     bring_up();
+    if (fp8) tb_fp8::enable(env);
     draw_groups();
     foreach (groups[g]) create_group(groups[g]);
     if (axi_errors) start_errors();
@@ -245,6 +255,11 @@ class tb_random;
   function void draw_type(output dtype_e dtype, output redop_e op);
     int d;
     int o;
+    if (fp8 && $urandom_range(99) < 40) begin
+      dtype = $urandom_range(1) ? DT_FP8_E5M2 : DT_FP8_E4M3;
+      op = redop_e'($urandom_range(2));
+      return;
+    end
     do begin
       d = $urandom_range(0, 7);
       o = $urandom_range(99) < 40 ? 0 : $urandom_range(0, 10);
@@ -285,8 +300,10 @@ class tb_random;
     draw_type(dtype, op);
     elem = tb_cov::elem_bytes(int'(dtype), int'(op));
     length = draw_length(cc, elem);
-    coll = env.prepare_coll(cc, OPC_ALLREDUCE, dtype, op, length, ftz, src_offset, dst_offset,
-                            in_place, mode);
+    // an FP8 vector is four times longer on the wire
+    if (tb_fp8::is_fp8(dtype)) length = (length + 3) / 4;
+    coll = prepare(cc, OPC_ALLREDUCE, dtype, op, length, ftz, src_offset, dst_offset, in_place,
+                   mode);
     post_all(group, cc, coll);
     trace(group, cc, $sformatf(
           "seq %0d p %0d dtype %0d op %0d length %0d ftz %0b mode %0d offsets %0d %0d in place %0b",
@@ -320,9 +337,9 @@ class tb_random;
         int elem;
         draw_type(dtype, op);
         elem = tb_cov::elem_bytes(int'(dtype), int'(op));
-        coll = env.prepare_coll(cc, OPC_ALLREDUCE, dtype, op, elem * $urandom_range(1, 64),
-                                $urandom_range(1), $urandom_range(0, 127), $urandom_range(0, 127),
-                                $urandom_range(99) < 10, pick('{0, 1, 2}));
+        coll = prepare(cc, OPC_ALLREDUCE, dtype, op, elem * $urandom_range(1, 64),
+                       $urandom_range(1), $urandom_range(0, 127), $urandom_range(0, 127),
+                       $urandom_range(99) < 10, pick('{0, 1, 2}));
         if (axi_errors) colls.push_back(coll);
       end
       batch.push_back(coll);
@@ -340,6 +357,17 @@ class tb_random;
       if ($urandom_range(99) < 30) repeat ($urandom_range(1, 1000)) @(posedge env.ctl.clk);
     end
   endtask
+
+  // FP8 sources also draw their destination type
+  function tb_coll prepare(tb_comm_cfg cc, opcode_e opcode, dtype_e dtype, redop_e op, int length,
+                           bit ftz = 1'b0, int src_offset = 0, int dst_offset = 0,
+                           bit in_place = 1'b0, int mode = 0);
+    if (opcode == OPC_ALLREDUCE && tb_fp8::is_fp8(dtype))
+      return tb_fp8::prepare(env, cc, dtype, op, length, 1'($urandom_range(1)), mode, src_offset,
+                             dst_offset, in_place, ftz);
+    return env.prepare_coll(cc, opcode, dtype, op, length, ftz, src_offset, dst_offset, in_place,
+                            mode);
+  endfunction
 
   task barrier(tb_random_group group, tb_comm_cfg cc);
     tb_coll coll = env.prepare_coll(cc, OPC_BARRIER, DT_FP32, OP_SUM, 0);
@@ -444,7 +472,7 @@ class tb_random;
           o = $urandom_range(0, 15);
         end while (tb_cov::supported(
             cfg.ai_build, d, o
-        ) && d < 8 && o < 11);
+        ) && d < 8 && o < 11 || fp8 && d inside {8, 9} && o <= 2);
         cmd = env.sw[e].make_cmd(OPC_ALLREDUCE, cc.comm, cc.cq);
         cmd.dtype = dtype_e'(d);
         cmd.op = redop_e'(o);
@@ -640,11 +668,10 @@ class tb_random;
       draw_type(dtype, op);
       elem   = tb_cov::elem_bytes(int'(dtype), int'(op));
       length = elem * $urandom_range(1, cc.nranks > 256 ? 512 : 4096 / elem * 4);
-      coll = env.prepare_coll(cc, OPC_ALLREDUCE, dtype, op, length, $urandom_range(1),
-                              $urandom_range(0, 127), $urandom_range(0, 127), 1'b0,
-                              pick('{0, 1, 2}));
+      coll = prepare(cc, OPC_ALLREDUCE, dtype, op, length, $urandom_range(1),
+                     $urandom_range(0, 127), $urandom_range(0, 127), 1'b0, pick('{0, 1, 2}));
       env.mem[0].random_skip(coll.src[rank], length);
-      env.mem[0].random_skip(coll.dst[rank], length);
+      env.mem[0].random_skip(coll.dst[rank], erm_dpi_coll_info(coll.model, INFO_DST_BYTES));
       env.post_member(cc, coll, 0);
       env.peer.setup(coll.model, rank, 0);
       $display("[%0d] random: peer comm %0d p %0d rank %0d dtype %0d op %0d length %0d", tb_cycle,
@@ -791,7 +818,9 @@ class tb_random;
       foreach (coll.engines[rank]) begin
         if (coll.engines[rank] != e) continue;
         if (!env.mem[e].burst_touches(burst, coll.src[rank], coll.length) &&
-            !env.mem[e].burst_touches(burst, coll.dst[rank], coll.length))
+            !env.mem[e].burst_touches(
+                burst, coll.dst[rank], erm_dpi_coll_info(coll.model, INFO_DST_BYTES)
+            ))
           continue;
         foreach (hits[i]) begin
           if (hits[i].coll != coll) continue;
