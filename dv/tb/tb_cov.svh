@@ -176,6 +176,21 @@ class tb_cov;
     add_bins("queue", '{"cq_full", "irq_count", "irq_timer"});
     add_bins("inflight", '{"up_to_8", "9_to_32", "33_to_63", "64"});
     add_bins("reset", '{"mid_traffic"});
+    add_bins("fp8",
+             '{
+                 "e4m3",
+                 "e5m2",
+                 "min_max",
+                 "dst_fp32",
+                 "dst_narrowed",
+                 "subnormal_result",
+                 "e4m3_saturation",
+                 "e5m2_overflow",
+                 "nan_result",
+                 "infinity_in",
+                 "in_place_narrowed",
+                 "hd_fold_narrowed"
+             });
   endfunction
 
   // the support table of the interface, written out again here
@@ -389,7 +404,9 @@ class tb_cov;
     info.sampled = 1'b1;
 
     // datatype, operation, flush and values
-    if (!info.barrier) begin
+    if (!info.barrier && info.dtype inside {8, 9}) begin
+      fp8_completed(coll, info);
+    end else if (!info.barrier) begin
       cg_type.sample(info.dtype, info.op, ai_build);
       if (supported(ai_build, info.dtype, info.op))
         hit("type", {ai_build ? "ai." : "hpc.", dtype_name(info.dtype), ".", op_name(info.op)});
@@ -462,8 +479,29 @@ class tb_cov;
       hit("layout", "aligned");
   endfunction
 
+  // Narrowing cases come from the model's FP32 sums, which the engine never shows.
+  function void fp8_completed(tb_coll coll, tb_cov_coll info);
+    int pow2 = pow2_floor(info.nranks);
+    bit narrow;
+    int cases;
+    if (coll.model == null) return;
+    narrow = erm_dpi_coll_info(coll.model, INFO_NARROW) != 0;
+    hit("fp8", info.dtype == 8 ? "e4m3" : "e5m2");
+    if (info.op != 0) hit("fp8", "min_max");
+    hit("fp8", narrow ? "dst_narrowed" : "dst_fp32");
+    if (!narrow) return;
+    if (info.in_place) hit("fp8", "in_place_narrowed");
+    if (info.uses_hd && info.nranks != pow2 && info.chunks >= pow2) hit("fp8", "hd_fold_narrowed");
+    cases = erm_dpi_coll_narrow_cases(coll.model);
+    if (cases[0]) hit("fp8", "subnormal_result");
+    if (cases[1]) hit("fp8", "e4m3_saturation");
+    if (cases[2]) hit("fp8", "e5m2_overflow");
+    if (cases[3]) hit("fp8", "nan_result");
+    if (cases[4]) hit("fp8", "infinity_in");
+  endfunction
+
   static function int elem_bytes(int dtype, int op);
-    int size = dtype inside {0, 6, 7} ? 8 : dtype inside {2, 3} ? 2 : 4;
+    int size = dtype inside {0, 6, 7} ? 8 : dtype inside {2, 3} ? 2 : dtype inside {8, 9} ? 1 : 4;
     if (op >= 9) size *= 2;
     return size;
   endfunction
