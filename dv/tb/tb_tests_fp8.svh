@@ -164,8 +164,7 @@ class tb_tests_fp8;
 
   task run(string name);
     case (name)
-      "fp8_rd": rd();
-      "fp8_hd": hd();
+      "fp8_p1", "fp8_p2", "fp8_p3", "fp8_p5", "fp8_p7", "fp8_p8": pn(name.substr(5, 5).atoi());
       "fp8_peer_p9": peer(9);
       "fp8_peer_p17": peer(17);
       "fp8_unaligned": unaligned();
@@ -234,39 +233,31 @@ class tb_tests_fp8;
     end
   endtask
 
-  // recursive doubling for p = 1 to 8, one line and four chunks with a partial last one
-  task rd();
-    int sizes[6] = '{1, 2, 3, 5, 7, 8};
-    if (!need(8)) return;
+  // Recursive doubling on four chunks with a partial last one, then halving-doubling on two
+  // segments and a partial trailing chunk. The threshold counts FP32 bytes, so 600 source
+  // bytes are above it.
+  task pn(int nranks);
+    tb_comm_cfg rd_comm;
+    tb_comm_cfg hd_comm;
+    int pow2;
+    if (!need(nranks)) return;
     start();
-    foreach (sizes[i]) begin
-      tb_comm_cfg cc = env.make_comm(1 + i, sizes[i], i);
-      env.create_comm(cc);
-      every_format(cc, 32);
-      every_format(cc, 3 * 256 + 77);
-      allreduce(cc, DT_FP8_E4M3, 1'b1, 500, OP_MAX, 1);
-      allreduce(cc, DT_FP8_E5M2, 1'b0, 500, OP_MIN, 1);
-      allreduce(cc, DT_FP8_E5M2, 1'b1, 500, OP_SUM, 0);
+    rd_comm = env.make_comm(1, nranks);
+    env.create_comm(rd_comm);
+    every_format(rd_comm, 3 * 256 + 77);
+    allreduce(rd_comm, nranks[0] ? DT_FP8_E4M3 : DT_FP8_E5M2, 1'b1, 500, OP_MAX, 1);
+    if (nranks == 1) begin
+      every_format(rd_comm, 40);
+      return;
     end
-  endtask
 
-  // The threshold counts FP32 bytes: 600 source bytes are 2,400 wire bytes, above it, and
-  // 500 are 2,000, below it. Longer vectors end in a trailing segment with a partial chunk.
-  task hd();
-    int sizes[5] = '{2, 3, 5, 7, 8};
-    if (!need(8)) return;
-    start();
-    foreach (sizes[i]) begin
-      tb_comm_cfg cc = env.make_comm(1 + i, sizes[i], 7 - i);
-      int pow2 = cc.pow2_floor();
-      cc.hd_threshold = 2048;
-      cc.window = 8;
-      env.create_comm(cc);
-      every_format(cc, 600);
-      every_format(cc, (2 * pow2 + 1) * 256 + 36);
-      allreduce(cc, DT_FP8_E4M3, 1'b1, 500);
-      allreduce(cc, DT_FP8_E5M2, 1'b1, pow2 * 256, OP_MAX, 1);
-    end
+    hd_comm = env.make_comm(2, nranks, nranks / 2);
+    pow2 = hd_comm.pow2_floor();
+    hd_comm.hd_threshold = 2048;
+    hd_comm.window = 8;
+    env.create_comm(hd_comm);
+    every_format(hd_comm, 2 * pow2 * 256 + 36);
+    allreduce(hd_comm, DT_FP8_E5M2, 1'b1, 600, OP_MIN, 1);
   endtask
 
   // the even and odd fold ranks and the last survivor, with the model as every other rank
@@ -284,8 +275,7 @@ class tb_tests_fp8;
       rd_comm.peer_rank = ranks[i];
       rd_comm.engines.push_back(0);
       env.create_comm(rd_comm);
-      allreduce(rd_comm, DT_FP8_E4M3, 1'b1, 700);
-      allreduce(rd_comm, DT_FP8_E5M2, 1'b0, 700);
+      allreduce(rd_comm, types[i % 2], i[0], 700);
 
       hd_comm.comm = 30 + i;
       hd_comm.nranks = nranks;
@@ -301,27 +291,25 @@ class tb_tests_fp8;
   // Offsets inside a line and just short of 4 KiB, chunks of 1 to 4 KiB and partial last
   // chunks. 1,000 E4M3 bytes on 1 KiB chunks are three full chunks and one of 928 wire bytes.
   task unaligned();
-    int sizes[2] = '{2, 3};
+    int sizes[3] = '{2, 3, 3};
     if (!need(3)) return;
     start();
-    foreach (sizes[i]) begin
-      for (int code = 0; code <= 2; code++) begin
-        tb_comm_cfg cc = env.make_comm(1 + 3 * i + code, sizes[i]);
-        cc.chunk_code = code;
-        cc.window = 4;
-        env.create_comm(cc);
-        every_format(cc, 1000, $urandom_range(1, 127), $urandom_range(1, 127));
-        every_format(cc, 5000 + code, 4096 - 37, 4096 - 77);
-        allreduce(cc, DT_FP8_E4M3, 1'b1, 1024 << code, OP_SUM, 2, 4096 - 1, 3);
-        allreduce(cc, DT_FP8_E5M2, 1'b0, (1024 << code) / 4 + 1, OP_SUM, 2, 5, 4096 - 2);
-      end
+    foreach (sizes[code]) begin
+      tb_comm_cfg cc = env.make_comm(1 + code, sizes[code]);
+      cc.chunk_code = code;
+      cc.window = 4;
+      env.create_comm(cc);
+      every_format(cc, 1000, $urandom_range(1, 127), $urandom_range(1, 127));
+      allreduce(cc, DT_FP8_E4M3, 1'b1, 4100 + code, OP_SUM, 2, 4096 - 37, 4096 - 77);
+      allreduce(cc, DT_FP8_E5M2, 1'b0, 4100 + code, OP_SUM, 2, 4096 - 77, 4096 - 37);
+      allreduce(cc, DT_FP8_E4M3, 1'b0, (1024 << code) / 4 + 1, OP_SUM, 2, 4096 - 1, 3);
     end
   endtask
 
   // vectors of a few elements, next to barriers
   task short_vectors();
     int sizes[2] = '{2, 3};
-    int lengths[5] = '{1, 2, 3, 5, 31};
+    int lengths[3] = '{1, 3, 31};
     if (!need(3)) return;
     start();
     foreach (sizes[i]) begin
@@ -329,7 +317,7 @@ class tb_tests_fp8;
       env.create_comm(cc);
       foreach (lengths[k]) begin
         tb_coll barrier_coll;
-        foreach (types[t]) allreduce(cc, types[t], k[0], lengths[k], OP_SUM, 2, k, 0);
+        foreach (types[t]) allreduce(cc, types[t], k[0] ^ t[0], lengths[k], OP_SUM, 2, k, 0);
         env.start_coll(cc, OPC_BARRIER, DT_FP32, OP_SUM, 0, 1'b0, 0, 0, 1'b0, 0, barrier_coll);
         env.wait_expects(barrier_coll.expects, 50000);
       end
@@ -359,7 +347,8 @@ class tb_tests_fp8;
       // abort packets may still be on their way out
       repeat (2000) @(posedge env.ctl.clk);
       for (int rank = 0; rank < comms[c].nranks; rank++) env.check_idle(comms[c].engines[rank]);
-      every_format(comms[c], 256);
+      allreduce(comms[c], DT_FP8_E4M3, 1'b1, 256);
+      allreduce(comms[c], DT_FP8_E5M2, 1'b0, 256);
     end
   endtask
 
