@@ -212,6 +212,8 @@ class tb_tests_fp8;
                       env.peer.missing_sends(),
                       cc.peer_rank
                       ));
+    // the peer stops with the model it plays from
+    if (cc.peer_rank >= 0) env.peer.model = null;
     erm_dpi_coll_free(coll.model);
     coll.model = null;
   endtask
