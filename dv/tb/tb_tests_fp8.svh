@@ -2,7 +2,7 @@
 
 // FP8 collectives: source values by element class, and buffers sized by the destination type
 class tb_fp8;
-  // erm_model.h, ERM_MODEL_AI_FP8
+  // the model's mode for an AI build that takes FP8 commands
   localparam int MODEL_AI_FP8 = 2;
 
   // element classes of the edge mix, shared by every rank of a collective
