@@ -330,7 +330,8 @@ name.
        memory while the context is live. The safety argument is causal and is
        written in the specification (Early step-0 sends).
      - message model under ``make model`` with early sends, a fold survivor and
-       an in-place destination; top-level tests ``hd_early_fold_survivor`` (p =
+       an in-place destination; top-level tests ``hd_early_fold_survivor``,
+       ``hd_early_fold_survivor_p9`` and ``hd_early_fold_survivor_p17`` (p =
        5, 9 and 17, pool full, skewed starts) and ``hd_early_in_place``
    * - 33
      - p = 8, rank 5. With each pair released as its inputs land, the own
@@ -366,16 +367,17 @@ name.
        of the destination is typed by the destination, narrowing what was
        widened from a narrowed value gives the same value, and in place needs
        equal element sizes.
-     - not yet written: FP8 top-level tests with p = 3, 5 and 9, both
-       destination types, a mismatch and an in-place FP8-to-FP32 command
+     - top-level tests ``fp8_p3``, ``fp8_p5``, ``fp8_peer_p9``,
+       ``fp8_mismatch`` and ``fp8_in_place`` on the AI build, written and
+       listed as known issues until FP8 runs in the RTL
    * - 36
      - A 128-byte FP8 vector is four wire lines, and the pool-hit turnaround,
        31 cycles for one line, grows to about 34 at p = 3.
      - medium
      - The turnaround target holds for FP8 vectors up to 128 bytes, and the
        multi-line path is shortened where needed.
-     - not yet written: turnaround tests for p = 1 to 17 with 128-byte FP8
-       vectors on both paths
+     - top-level tests ``turnaround_fp8_p1`` to ``_p17`` on the AI build,
+       written and listed as known issues until FP8 runs in the RTL
    * - 37
      - A destroy aborts a context while its load waits in the DMA load intake.
        The context frees its pages, posts its completion and clears its key
