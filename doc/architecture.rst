@@ -842,6 +842,115 @@ not be reached. The margin
 covers resends, which the full quota makes rare, and short holes while a
 host send waits for its last read.
 
+Measured. The bandwidth test (``make test``, bandwidth, seed 1) reaches 76.0%
+on the lowest rank and 76.0% to 79.7% over the eight ranks, so the target is
+still missed. This is rank 7, the lowest:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Class or port
+     - Cycles
+     - Share of the span
+   * - payload
+     - 14,336
+     - 76.1%
+   * - resent payload
+     - 0
+     - 0.0%
+   * - header or control beat
+     - 111
+     - 0.6%
+   * - idle, no send released
+     - 1,433
+     - 7.6%
+   * - idle, host send waits for its payload while later host sends wait too
+     - 1,498
+     - 7.9%
+   * - idle, host send waits for its payload and no local send is ready
+     - 689
+     - 3.7%
+   * - idle, scratch send waits until all its lines are read
+     - 783
+     - 4.2%
+   * - span
+     - 18,850
+     - 100%
+   * - combine write port, combine or store
+     - 10,240
+     - 54.3%
+   * - load write port, load line written
+     - 3,939
+     - 20.9%
+   * - load write port, line waiting for its bank
+     - 1,825
+     - 9.7%
+   * - read port A, combine operand and write-back
+     - 11,264
+     - 59.8%
+   * - read port B, send payload
+     - 10,240
+     - 54.3%
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Segment (first chunk)
+     - Start (cycle of the first data beat = 0)
+     - Loads done after start
+     - Life to the release of its buffers
+   * - 0
+     - −801
+     - 1,579
+     - 7,668
+   * - 8
+     - −798
+     - 2,701
+     - 8,663
+   * - 16
+     - −795
+     - 3,876
+     - 10,206
+   * - 24
+     - −790
+     - 5,653
+     - 11,965
+   * - 32
+     - 6,870
+     - 1,659
+     - 8,576
+   * - 40
+     - 7,868
+     - 1,593
+     - 8,904
+   * - 48
+     - 9,414
+     - 1,629
+     - 7,859
+   * - 56
+     - 11,178
+     - 1,722
+     - 7,701
+
+The load write port did what it was meant to do: no load line waits for a
+combine, and a later segment's four loads are done about 1,600 cycles after
+its start, against about 2,300 before. Early step-0 sends and per-pair release
+work as well, and no payload was resent. The miss comes from the reads. In
+the first wave the four segments ask for 16 payloads and 16 loads at once, and
+the AXI read stream serves them in order, so the loads of the fourth segment
+are done only 5,653 cycles after its start and that segment lives 11,965
+cycles. A host send can start only when its whole 16 KiB payload is in the
+reorder buffer, so TX waits on reads for 11.6% of the span, and 7.6% more
+passes with no send released while segments wait for their loads or their
+partner's data. Later segments live 7,700 to 8,900 cycles, close to the 7,964
+that 90% allows, so the steady state nearly holds and the first wave and the
+tail are what is left. Two variants were measured and not kept: payload reads
+allowed 88 of the 120 shared reorder-buffer blocks while loads wait (69.7%,
+because the loads then finish later and early sends are refused and resent),
+and a payload queue of two packets in the packet builder (75.9%).
+
 Recursive doubling on the same vector would need 3 B of combines and 1 B of
 loads against a span of 3.33 B. It is printed for information only
 (bandwidth_rd), as are two and four ranks, read jitter and the earlier

@@ -628,3 +628,33 @@ minutes. The sequencer is the first layout of a unit with two-port memories
 since they were tiled from ``fakeregfile_64x64`` and ``fakeregfile_32x46``
 alone, and its router reports no fault near them. It predates the
 sequencer's registered kill.
+
+Units changed after the layouts
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The load write port, the early step-0 sends with per-pair release and the
+dead-work rule for destroys changed ``erm_coll_seq``, ``erm_uxp``,
+``erm_dma``, ``erm_scratch`` and ``erm_pkt_tx``, and touched ``erm_combine``
+(a tag that passes through). Each of the five was synthesized alone on the
+HPC build (``make synth SYNTH_BUILDS=hpc SYNTH_TOPS=unit``), and each meets the
+clock by the estimate.
+
+============ ======== ========== ====== ==================== ================
+Unit         Cells    Area (um2) Macros Estimated slack      Ideal slack
+============ ======== ========== ====== ==================== ================
+erm_coll_seq 161,041  51,621     124    90.1 ps              −860.6 ps
+erm_uxp      234,317  105,743    232    58.9 ps              −260.8 ps
+erm_dma      (not kept)          (not kept)  24.0 ps         (not kept)
+erm_scratch  (not kept)  100,182 (not kept)  142.8 ps        (not kept)
+erm_pkt_tx   36,127   12,485     32     129.6 ps             76.2 ps
+============ ======== ========== ====== ==================== ================
+
+The packet builder now holds a whole payload of 128 lines in a two-port RAM
+(32 macros), and the sequencer's slot RAM carries a 3-bit count of finished
+pairs per block. The worst estimated path of the sequencer runs from its event
+register through the slot decode to the unit-start pending bits, and that of
+the match pipeline from the kill input to the pair-done register. Neither the
+whole block nor the AI build was synthesized again, and none of the changed
+units was laid out again, so the layout table above describes the tree before
+these changes. The whole-block synthesis was started and stopped to leave the
+machine's memory to the test run.

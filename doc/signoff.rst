@@ -1078,3 +1078,32 @@ run, ``make model`` (the protocol models, unchanged since they last passed),
 a regression of more random seeds on the final tree (53 seeds passed on the
 tree before the last merges), and the AI build's synthesis, layout and
 netlist tests after the sequencer's registered kill.
+
+Load write port, early step-0 sends and dead work
+-------------------------------------------------
+
+These checks were run on the tree that adds the load write port into
+scratch, the halving step-0 sends at a segment's start with refetch on retry,
+per-pair release, the dead-work rule in every queue and the packet builder's
+scratch sends that wait for all their lines.
+
+============================================ ==========================================================
+Run                                          Result
+============================================ ==========================================================
+``make lint``, ``make elab``                 pass on both builds
+``make formal``                              45 proofs, covers and simulations pass
+``make mutants``                             29 of 30 killed, 1 proved equivalent, as before
+``make model``                               both protocol models pass, and each of the six rules
+                                             switched off gives its counterexample
+unit tests of the changed units              pass (sequencer, match pipeline, pool, packet builder,
+                                             DMA engine with ``tb_dma_bw`` on seeds 1 to 5 and the
+                                             new ``tb_dma_shares``, scratch, FP8 conversion units)
+synthesis of each changed unit alone         every one meets the clock by the estimate (see
+                                             *Physical design*, Units changed after the layouts)
+============================================ ==========================================================
+
+Not run on this tree: the whole of ``make test`` in one run, ``make coverage``
+and ``.ci/run`` on a clean clone (the machine was shared and the run was cut
+after its first tests, see below), whole-block synthesis of either build,
+``make pnr`` of the changed units and ``make gate``. The top-level tests that
+were run are listed in the README's results with their figures.

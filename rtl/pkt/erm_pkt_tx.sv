@@ -109,6 +109,7 @@ module erm_pkt_tx
   logic scratch_reads;
   logic [PAYLOAD_CNT_W-1:0] reads_in_flight_q;
   logic read_fire;
+  logic read_pending_q;
   logic payload_valid;
   line_t payload_data;
   logic payload_pop;
@@ -248,15 +249,17 @@ module erm_pkt_tx
   assign scratch_beats = beats_of(scratch_send.bytes);
   // The fetcher waits at a dead send that has not started until the builder drops it, and passes
   // a dropped one without reading. A started send is read to its end.
-  assign scratch_hold = scratch_valid && !local_fetch_behind && send_dead(
+  // A read that was offered stays offered with its address until scratch takes it, even when
+  // its send has just died, so the send is dropped only after that read has gone.
+  assign scratch_hold = scratch_valid && !local_fetch_behind && !read_pending_q && send_dead(
       seq_tx_ctx_keys[scratch_send.ctx].aborting,
       seq_tx_ctx_keys[scratch_send.ctx].inc,
       scratch_send.inc
   );
-  assign scratch_reads = scratch_valid && (scratch_send.src == SRC_SCRATCH) &&
-      (scratch_send.bytes != '0) && !scratch_dropped && !scratch_hold;
-  assign tx_scr_rd_valid = scratch_reads &&
-      ((payload_fetched < PAYLOAD_CNT_W'(PAYLOAD_DEPTH)) || payload_pop);
+  assign scratch_reads = read_pending_q || (scratch_valid && (scratch_send.src == SRC_SCRATCH) &&
+      (scratch_send.bytes != '0) && !scratch_dropped && !scratch_hold);
+  assign tx_scr_rd_valid = read_pending_q || (scratch_reads &&
+      ((payload_fetched < PAYLOAD_CNT_W'(PAYLOAD_DEPTH)) || payload_pop));
   assign tx_scr_rd_addr.ctx = scratch_send.ctx;
   assign tx_scr_rd_addr.vline = scratch_send.src_vline + vline_t'(fetch_beat_q);
   assign read_fire = tx_scr_rd_valid && scr_tx_rd_ready;
@@ -267,7 +270,9 @@ module erm_pkt_tx
     if (!rst_n) begin
       fetch_beat_q <= '0;
       reads_in_flight_q <= '0;
+      read_pending_q <= 1'b0;
     end else begin
+      read_pending_q <= tx_scr_rd_valid && !scr_tx_rd_ready;
       if (read_fire) begin
         fetch_beat_q <= scratch_next ? '0 : fetch_beat_q + 1'b1;
       end else if (local_drop && local_fetch_at_head) begin
@@ -359,7 +364,7 @@ module erm_pkt_tx
       seq_tx_ctx_keys[local_head_send.ctx].inc,
       local_head_send.inc
   );
-  assign local_drop = local_dead;
+  assign local_drop = local_dead && !(local_fetch_at_head && read_pending_q);
   // Only lines that fit the payload queue can have been read for a send that has not started.
   assign drop_lines = local_fetch_at_head ? (PAYLOAD_CNT_W + 1)'(fetch_beat_q) :
       (!local_fetch_behind && (local_head_send.src == SRC_SCRATCH)) ?

@@ -8,8 +8,11 @@ host memory and posts one 16-byte completion. It has a 1,024-bit datapath at
 400 MHz, 64 collectives in flight and 1,024 communicators of up to 4,096 ranks,
 in an HPC build and an AI build.
 
-This is release 1.0. It has every feature below, and no data corruption or
-hang is known. The targets it still misses are listed under Known issues.
+This is release 1.0 with the structural changes that followed it. It has
+every feature of the requirements, and no data corruption or hang is known.
+FP8 sources, the first item of later work, are specified and modelled but
+not yet in the RTL. The targets it still misses are listed under Known
+issues.
 
 ```
             AXI4-Lite                                    AXI4 master (host memory)
@@ -104,10 +107,11 @@ ml-dtypes).
 | per-step turnaround, pool-hit path, from the later of the two receives that feed the step | at most 32 cycles | 23 to 31 cycles | `make test` (turnaround_p3 to _p17) |
 | per-step turnaround, pool-hit path, from the step partner's beat alone | information | up to 41 cycles | `make test` (turnaround_p3 to _p17) |
 | p = 2, partner's last beat in to the first result write beat | at most 32 cycles | 24 cycles | `make test` (turnaround_p2) |
-| TX payload cycles, 1 MiB FP32, eight ranks, 16 KiB chunks, 400-cycle reads | at least 90% | 67.1% (lowest rank), 67.1 to 68.7% over the ranks | `make test` (bandwidth) |
-| the same for two and four ranks, recursive doubling, read jitter | information | 72.6%, 76.1%, 66.0%, 63.7% | `make test` (bandwidth_p2, _p4, _rd, _jitter) |
-| RX stall during a commit on another communicator, 200 commits and 20 destroys under load | at most 16 cycles | 14 cycles on seeds 1 to 5 | `make test` (reconfig, reconfig_s1 to _s4) |
-| destroy to abort completions after the last AXI response | at most 512 cycles | 548 to 625 cycles on seeds 1 to 5 (missed) | `make test` (reconfig, reconfig_s1 to _s4) |
+| TX payload cycles, 1 MiB FP32, eight ranks, 16 KiB chunks, 400-cycle reads, W = 16, whole pool as quota | at least 90% | 76.0% (lowest rank), 76.0 to 79.7% over the ranks (missed) | `make test` (bandwidth) |
+| the same with W = 12 and a quota of one chunk, with two and four ranks, recursive doubling, read jitter | information | see `make test` (bandwidth_w12, _p2, _p4, _rd, _jitter) | `make test` |
+| RX stall during a commit on another communicator, 200 commits and 20 destroys under load | at most 16 cycles | 12 to 15 cycles on seeds 1 to 5 | `make test` (reconfig, reconfig_s1 to _s4) |
+| destroy to abort completions after the last AXI response | at most 512 cycles | 550 to 563 cycles on seeds 1, 2, 4 and 5, 132 on seed 3 and 548 on seed 3 in the coverage build (missed) | `make test` (reconfig, reconfig_s1 to _s4) |
+| destroy with the aborted contexts' work queued in the load intake, a send queue, the holdoff queue or behind host sends, during a commit check, under streaming, in a throttled post-fold send | at most 512 cycles (641 with a started packet) | 8 of 10 directed tests meet it, for example 67 cycles behind host sends and 135 in the throttled post-fold send; destroy_mid_load 737 and destroy_dead_work_after_completion 12,642 (missed) | `make test` (destroy_*) |
 | destroy of 64 contexts of a 4,096-rank communicator, one engine against the model | at most 512 cycles | 99 cycles to the last abort completion, 94 cycles to `FREE_COUNT` back to full | `make test` (destroy_p4096) |
 | functional cover points | every bin hit or excluded with a reason | 147 of 148 bins hit over the top-level tests, 1 excluded with its reason | `make coverage` |
 | line and branch coverage of the RTL | 90% of each file | every file at 90% or more, 99.0% of line and 99.0% of branch points, with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
@@ -129,71 +133,82 @@ Each line is a missed target, a failing test, a weakness or a feature not yet
 built. The failing tests stay in the suite and are listed in
 `dv/tests/known_issues.txt`, so they do not fail CI.
 
-- Bandwidth: the 1 MiB FP32 eight-rank allreduce carries payload on 64.5 to
-  68.7% of TX cycles against the 90% target, depending on the run (67.1% on
-  the lowest rank in the last `make test`, bandwidth). Three halving-doubling
-  segments are in flight and each lives about 8,200 cycles, where 90% needs
-  at most about 6,000. The one scratch write port refuses a load beat on about
-  a quarter of the cycles while combines and allgather stores take it, the
-  halving step-0 sends still wait for their host reads, and the test's pool
-  quota of one chunk causes resends. A second write path for loads is the
-  remedy we see. Posting the step-0 sends ahead of their receives was tried
-  and deadlocks, because a retry that arrives after a send-only pair is done
-  finds nothing to resend.
+- Bandwidth: the 1 MiB FP32 eight-rank allreduce carries payload on 76.0% of
+  TX cycles on the lowest rank (76.0 to 79.7% over the ranks) against the 90%
+  target (`make test`, bandwidth, with W = 16 and the whole pool as quota).
+  The structure was changed for it (a load write port into scratch, halving
+  step-0 sends at a segment's start with refetch on retry, each pair released
+  as its inputs land), and the accounting in `doc/architecture.rst` (Budgets,
+  Bandwidth) shows what is left. The first four segments ask for 16 payloads
+  and 16 loads at once, so the last of them waits 5,653 cycles for its loads,
+  and a host send starts only once its whole payload is in the reorder
+  buffer, which leaves TX waiting on reads for 11.6% of the span. Later
+  segments live 7,700 to 8,900 cycles against the 7,964 that 90% allows. Two
+  variants were measured and not kept (a larger reorder-buffer share for
+  payload reads, 69.7%, and a payload queue of two packets, 75.9%).
 - The pool-hit turnaround, counted from the step partner's beat alone, takes
   up to 50 cycles (p = 6). Counted from the later of the two receives that
   feed the step, as the specification counts it, it meets the target.
-- A destroy misses its 512-cycle bound under the reconfiguration load: 548
-  to 625 cycles on seeds 1 to 5 in the last `make test` (566 to 632 in
-  earlier runs) (reconfig, reconfig_s1 to _s4), with no AXI
-  burst of its contexts outstanding. On seeds 1 and 5 the aborted context's
-  last send had left before the destroy and its kill ended about 17 cycles
-  later, but the context then waited about 500 cycles for a load that the DMA
-  engine had accepted before the destroy and that still sat in its load
-  intake behind other contexts' loads. The DMA engine drops an aborted
-  context's requests only at the head of that intake. Answering them wherever
-  they sit is the remedy we see.
-- The kill of an aborted context waits until its sends already queued in the
-  packet builder have left, and such a send may first wait behind other
-  sends, so a destroy can miss its bound while the send queue is long.
+- A destroy still misses its 512-cycle bound under the reconfiguration load:
+  550 to 563 cycles on seeds 1, 2, 4 and 5 and 132 cycles on seed 3 (548
+  in the coverage build) (`make test`, reconfig, reconfig_s1 to _s4), against
+  548 to 632 before
+  the change. Every queue now skips the aborted contexts' work, the sequencer
+  frees pages once the DMA engine and the packet builder show no started work,
+  and the sequencer's checker, which asserts 512 cycles from each abort to
+  the completion handed to the completion writer, never fires in these runs.
+  So the rest of the time lies between the completion writer and the entry in
+  host memory. Our reading is that the entry waits behind other contexts'
+  write bursts on the shared AXI write path, which is a queue the dead-work
+  rule does not cover, but that has not been measured.
+- Two directed destroy tests still miss the bound: destroy_mid_load (737
+  cycles, a destroy while a load's last lines land) and
+  destroy_dead_work_after_completion (12,642 cycles, destroyed contexts whose
+  dead loads sit behind slow loads of other contexts). Neither shows wrong
+  data or a page with two owners. What their contexts wait for has not been
+  found.
+- hd_release_recv_slot_busy cannot check its rule: in its run the sequencer
+  does not release halving step 2 and the allgather pair of block 4 ahead of
+  the open step-1 pair, so the case of two open pairs on one receive slot does
+  not arise.
 - An aborted context keeps its slot until its abort packets have left, at
   most one every second cycle, so after a destroy of 64 contexts of 12
   partners the last slot is free again no sooner than 1,536 cycles later.
-- axi_err_forward no longer meets its fault: it faults destination lines that
-  allgather forwards used to read back, but forwards now come from scratch.
-  The test needs a post-fold read of the destination as its target.
 - A write-back burst issued just before its context aborts may write
   unspecified bytes to the destination. The specification says an aborted
   collective's destination is unspecified.
-- Layout: the equivalence check of the routed `erm_uxp` netlist needs about
-  half of its 3,600 s budget on a lightly loaded machine and did not finish
-  within it on a heavily shared one. The AI build's layouts and whole-block
-  synthesis, and the HPC layouts of the units other than the sequencer and
-  the match pipeline, were run before the registered kill, which changes
-  only the sequencer. Hold repair in `erm_dma` reaches its buffer limit after the
-  clock tree, because the I/O clock takes one latency for both corners, and
-  passes only through the repair after global routing.
+- Layout and whole-block synthesis were not run again after the load write
+  port, the early step-0 sends and the dead-work rule changed `erm_coll_seq`,
+  `erm_uxp`, `erm_dma`, `erm_scratch` and `erm_pkt_tx`. Each of these was
+  synthesized alone and meets the clock by the estimate (`doc/physical.rst`),
+  but the layout figures above are from the tree before the change, and
+  neither build's whole block was synthesized on it. The equivalence check of
+  the routed `erm_uxp` netlist needs about half of its 3,600 s budget on a
+  lightly loaded machine. Hold repair in `erm_dma` reaches its buffer limit
+  after the clock tree, because the I/O clock takes one latency for both
+  corners, and passes only through the repair after global routing.
 - Three combinational chains cross two units in one cycle (combine to
   scratch, completion writer to sequencer, sequencer to communicator table)
   and are timed only by whole-block synthesis.
+- The testbench's SEGMENT lines of the bandwidth test still decode the
+  sequencer's unit phases as they were before per-pair release, so they give
+  a segment's start, loads and end but no longer its step ends.
 - On a netlist the testbench leaves out its TX cycle accounting, which reads
   signals inside units, so the bandwidth tests cannot run on a netlist.
-- `tb_dma_bw` reaches its read-bandwidth figure only on some random read
-  orders (simulator seeds 1 and 4 of 1 to 5).
 - The increment cache of the counters holds the receive port when nearly full,
   so adversarial counter traffic slows reception rather than losing counts.
 - The order of each client's data through the read reorder buffer is proved
-  only to 19 cycles at two IDs and two buffer blocks. Longer traces rely on
+  only to 19 cycles at two IDs and two buffer blocks, and the shares of loads
+  and payload reads in it are asserted in simulation but not proved. Longer traces rely on
   the DMA checker's assertions in simulation. The proofs of the free list,
   context table and match pipeline read registers inside the RTL, so renaming
   them breaks the proofs until their harnesses follow.
-- CI takes about 40 minutes against the half hour it aims at: 2,404 s on a
-  clean clone, with an equivalence check of a layout running beside it
-  (`make test` about 26 minutes, `make coverage` 598 s, `make formal` 70 s,
-  `make mutants` 33 s). The twenty random scenarios take 41% of the test
-  stage's processor time and the four bandwidth runs given for information
-  another 12%. Three files sit at the 90% edge (`erm_cq_moderation`, `erm_dma_err`,
-  `erm_uxp_replay`), so one lost point fails `make coverage`.
+- CI took about 40 minutes against the half hour it aims at before this
+  change, and this change adds about 60 top-level tests (the destroy, early
+  send and FP8 tests), so it takes longer now. The whole of `make test` was
+  not timed on this tree. Three files sat at the 90% coverage edge
+  (`erm_cq_moderation`, `erm_dma_err`, `erm_uxp_replay`), so one lost point
+  fails `make coverage`.
 - Random scenarios draw no error responses on ring fetches or completion
   entries (the directed tests `axi_err_fetch` and `axi_err_cpl` check them),
   1 MiB vectors are rare in them, and when one engine is reset alone the
@@ -203,7 +218,10 @@ built. The failing tests stay in the suite and are listed in
   the AI build answers FP8 commands with `UNSUPPORTED`, and the model predicts
   that until the testbench resets it as an AI build with FP8. The units stay
   out of the build file lists until then, because `make coverage` would grade
-  them as shipped files with no test of theirs in its list.
+  them as shipped files with no test of theirs in its list. The FP8 top-level
+  tests (`fp8_*`, `turnaround_fp8_*`, `random_fp8` on the AI build) are
+  written from the specification and listed as known issues until then, and
+  the units have no planted faults yet.
 - Planted faults 1 and 13 are caught only at the top level or by an assertion
   simulation, not by their unit's own test, and the retry tests
   `retry_first_step` and `retry_cross_post` pass with the resend holdoff read
