@@ -644,10 +644,15 @@ Unit         Cells    Area (um2) Macros Estimated slack      Ideal slack
 ============ ======== ========== ====== ==================== ================
 erm_coll_seq 161,041  51,621     124    90.1 ps              −860.6 ps
 erm_uxp      234,317  105,743    232    58.9 ps              −260.8 ps
-erm_dma      (not kept)          (not kept)  24.0 ps         (not kept)
-erm_scratch  (not kept)  100,182 (not kept)  142.8 ps        (not kept)
-erm_pkt_tx   36,127   12,485     32     129.6 ps             76.2 ps
+erm_dma      278,717  92,296     80     26.4 ps              −508.5 ps
+erm_scratch  47,398   100,182    64     142.8 ps             −817.3 ps
+erm_pkt_tx   39,886   12,903     32     27.1 ps              −35.9 ps
 ============ ======== ========== ====== ==================== ================
+
+The figures come from the tree before the last change to the packet
+builder, which keeps an offered scratch read offered until it is taken (one
+flop and an OR on the read valid). The worst path of ``erm_pkt_tx`` runs
+inside its send queue and does not pass that valid.
 
 The packet builder now holds a whole payload of 128 lines in a two-port RAM
 (32 macros), and the sequencer's slot RAM carries a 3-bit count of finished

@@ -1102,8 +1102,16 @@ synthesis of each changed unit alone         every one meets the clock by the es
                                              *Physical design*, Units changed after the layouts)
 ============================================ ==========================================================
 
-Not run on this tree: the whole of ``make test`` in one run, ``make coverage``
-and ``.ci/run`` on a clean clone (the machine was shared and the run was cut
-after its first tests, see below), whole-block synthesis of either build,
-``make pnr`` of the changed units and ``make gate``. The top-level tests that
-were run are listed in the README's results with their figures.
+The top-level tests were run in groups on the final RTL: the ten destroy
+tests, the seven early-send and per-pair release tests, ``reconfig`` and
+``reconfig_s1`` to ``_s4``, the six bandwidth runs, ``read_interleave`` on
+both builds and with stalls, ``destroy_p4096``, ``hd``, ``unit/pkt`` and
+twelve random scenarios. Every test outside the known-issues list among them
+passed. The README gives their figures and the known issues the ones that
+fail.
+
+Not run on this tree: the whole of ``make test`` in one run and ``.ci/run`` on
+a clean clone (a full run on the shared machine was stopped after about a
+fifth of its tests, because the machine ran out of memory under it and the
+group runs), whole-block synthesis of either build, ``make pnr`` of the
+changed units and ``make gate``.
