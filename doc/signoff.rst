@@ -1102,13 +1102,16 @@ synthesis of each changed unit alone         every one meets the clock by the es
                                              *Physical design*, Units changed after the layouts)
 ============================================ ==========================================================
 
-The top-level tests were run in groups on the final RTL: the ten destroy
-tests, the seven early-send and per-pair release tests, ``reconfig`` and
-``reconfig_s1`` to ``_s4``, the six bandwidth runs, ``read_interleave`` on
-both builds and with stalls, ``destroy_p4096``, ``hd``, ``unit/pkt`` and
-twelve random scenarios. Every test outside the known-issues list among them
-passed. The README gives their figures and the known issues the ones that
-fail.
+The top-level tests were run in groups. On the final RTL: the ten destroy
+tests, the seven early-send and per-pair release tests, ``reconfig``,
+``read_interleave``, ``destroy_behind_host_sends`` and the packet builder's
+unit tests. On the tree just before the packet builder's last fix (an
+offered scratch read stays offered): ``reconfig_s1`` to ``_s4``, the six
+bandwidth runs, ``hd``, six random scenarios and the line and branch
+coverage runs. Every test outside the known-issues list among them passed,
+except two random scenarios on the AI build (``random_103`` and
+``random_110``) that the machine's memory shortage killed before they ended.
+The README gives the figures and the known issues the tests that fail.
 
 Not run on this tree: the whole of ``make test`` in one run and ``.ci/run`` on
 a clean clone (a full run on the shared machine was stopped after about a
