@@ -113,8 +113,8 @@ ml-dtypes).
 | destroy to abort completions after the last AXI response | at most 512 cycles | 550 to 563 cycles on seeds 1, 2, 4 and 5, 132 on seed 3 and 548 on seed 3 in the coverage build (missed) | `make test` (reconfig, reconfig_s1 to _s4) |
 | destroy with the aborted contexts' work queued in the load intake, a send queue, the holdoff queue or behind host sends, during a commit check, under streaming, in a throttled post-fold send | at most 512 cycles (641 with a started packet) | 8 of 10 directed tests meet it, for example 67 cycles behind host sends and 135 in the throttled post-fold send; destroy_mid_load 737 and destroy_dead_work_after_completion 12,642 (missed) | `make test` (destroy_*) |
 | destroy of 64 contexts of a 4,096-rank communicator, one engine against the model | at most 512 cycles | 99 cycles to the last abort completion, 94 cycles to `FREE_COUNT` back to full | `make test` (destroy_p4096) |
-| functional cover points | every bin hit or excluded with a reason | 147 of 148 bins hit over the top-level tests, 1 excluded with its reason | `make coverage` |
-| line and branch coverage of the RTL | 90% of each file | every file at 90% or more, 99.0% of line and 99.0% of branch points, with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
+| functional cover points | every bin hit or excluded with a reason | not counted over a whole `make test` on this tree; the 8 new bins of destroys and early sends are hit in the group runs, and the 12 FP8 bins are excluded until FP8 runs in the RTL | `make coverage` |
+| line and branch coverage of the RTL | 90% of each file | every file at 90% or more, 98.9% of line and 98.9% of branch points, with the exclusions of `dv/coverage/exclusions.txt` (on the tree before the packet builder's last fix) | `make coverage` |
 | planted faults | every one killed or proved equivalent, at most two waived | 29 of 30 killed, 1 proved equivalent, none waived | `make mutants` |
 | proofs | all pass | 20 proofs and 14 covers pass, 11 simulations pass; every proof unbounded but the read reorder buffer's request order (19 cycles) | `make formal` |
 | synthesis of the whole block, ASAP7 slow corner at 2.5 ns | no negative slack | HPC: 1,006,590 cells, 569 macros, +38.4 ps by synthesis's estimate; AI: 999,852 cells, 569 macros, +42.8 ps (before the registered kill) | `make synth` |
