@@ -1104,15 +1104,15 @@ synthesis of each changed unit alone         every one meets the clock by the es
 
 The top-level tests were run in groups. On the final RTL: the ten destroy
 tests, the seven early-send and per-pair release tests, ``reconfig``,
-``read_interleave``, ``destroy_behind_host_sends`` and the packet builder's
-unit tests. On the tree just before the packet builder's last fix (an
-offered scratch read stays offered): ``reconfig_s1`` to ``_s4``, the six
-bandwidth runs, ``hd``, six random scenarios, and the line and branch
-coverage of ``dv/coverage/run.py`` (every file at 90% or more, 98.9% of
-line and 98.9% of branch points, and every coverage run passes but
-``reconfig_s3``, a listed known issue that misses the destroy bound there). Every test outside the known-issues list among them passed,
-except two random scenarios on the AI build (``random_103`` and
-``random_110``) that the machine's memory shortage killed before they ended.
+``read_interleave`` on both builds and with stalls,
+``destroy_behind_host_sends``, ``random_103`` and ``random_110`` on the AI
+build and the packet builder's unit tests. On the tree just before the packet
+builder's last fix (an offered scratch read stays offered): ``reconfig_s1`` to
+``_s4``, the six bandwidth runs, ``hd``, six random scenarios, and the line
+and branch coverage of ``dv/coverage/run.py`` (every file at 90% or more,
+98.9% of line and 98.9% of branch points, and every coverage run passes but
+``reconfig_s3``, a listed known issue that misses the destroy bound there).
+Every test outside the known-issues list among them passed.
 The README gives the figures and the known issues the tests that fail.
 
 Not run on this tree: the whole of ``make test`` in one run and ``.ci/run`` on
