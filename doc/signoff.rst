@@ -1078,3 +1078,45 @@ run, ``make model`` (the protocol models, unchanged since they last passed),
 a regression of more random seeds on the final tree (53 seeds passed on the
 tree before the last merges), and the AI build's synthesis, layout and
 netlist tests after the sequencer's registered kill.
+
+Load write port, early step-0 sends and dead work
+-------------------------------------------------
+
+These checks were run on the tree that adds the load write port into
+scratch, the halving step-0 sends at a segment's start with refetch on retry,
+per-pair release, the dead-work rule in every queue and the packet builder's
+scratch sends that wait for all their lines.
+
+============================================ ==========================================================
+Run                                          Result
+============================================ ==========================================================
+``make lint``, ``make elab``                 pass on both builds
+``make formal``                              45 proofs, covers and simulations pass
+``make mutants``                             29 of 30 killed, 1 proved equivalent, as before
+``make model``                               both protocol models pass, and each of the six rules
+                                             switched off gives its counterexample
+unit tests of the changed units              pass (sequencer, match pipeline, pool, packet builder,
+                                             DMA engine with ``tb_dma_bw`` on seeds 1 to 5 and the
+                                             new ``tb_dma_shares``, scratch, FP8 conversion units)
+synthesis of each changed unit alone         every one meets the clock by the estimate (see
+                                             *Physical design*, Units changed after the layouts)
+============================================ ==========================================================
+
+The top-level tests were run in groups. On the final RTL: the ten destroy
+tests, the seven early-send and per-pair release tests, ``reconfig``,
+``read_interleave`` on both builds and with stalls,
+``destroy_behind_host_sends``, ``random_103`` and ``random_110`` on the AI
+build and the packet builder's unit tests. On the tree just before the packet
+builder's last fix (an offered scratch read stays offered): ``reconfig_s1`` to
+``_s4``, the six bandwidth runs, ``hd``, six random scenarios, and the line
+and branch coverage of ``dv/coverage/run.py`` (every file at 90% or more,
+98.9% of line and 98.9% of branch points, and every coverage run passes but
+``reconfig_s3``, a listed known issue that misses the destroy bound there).
+Every test outside the known-issues list among them passed.
+The README gives the figures and the known issues the tests that fail.
+
+Not run on this tree: the whole of ``make test`` in one run and ``.ci/run`` on
+a clean clone (a full run on the shared machine was stopped after about a
+fifth of its tests, because the machine ran out of memory under it and the
+group runs), whole-block synthesis of either build, ``make pnr`` of the
+changed units and ``make gate``.

@@ -119,10 +119,31 @@ more pages than are free.
 Read port A serves combine operands ahead of write-back reads; read port B
 serves the packet builder. Each read request is a valid/ready transfer, and
 its data returns as an event in request order, at least ``SCRATCH_RD_LAT``
-cycles later. The write port takes combine results and stored receive beats
-(``RCV_STORE``) every cycle (``cmb_scr_wr_valid`` has no ready) and loads when
-neither writes. A read
+cycles later. The combine write port takes combine results and stored receive
+beats (``RCV_STORE``) every cycle (``cmb_scr_wr_valid`` has no ready). A read
 accepted after a write to the same line was accepted returns the new data.
+
+Loads have a write port of their own (``dma_scr_wr_valid``,
+``scr_dma_wr_ready``, ``dma_scr_wr``, ``scr_dma_wr_done``).
+``scr_dma_wr_ready`` comes from a flop (room in scratch's two-entry load
+queue), so it never depends on the other ports in the same cycle. The head of
+the queue is translated like a fourth reader of the page map, and it is
+written to its bank in a cycle in which the combine write stage does not hold
+that bank and no read request on port A or B names it, whether or not the
+read is granted. Judging by requests rather than grants keeps the load write
+off every read path, and a load line never delays the other three ports.
+
+``scr_dma_wr_done`` pulses in the cycle after a load line's bank write, once
+per line and in the order the lines were taken. A read accepted in the cycle
+of the pulse or later returns the loaded data, so the DMA engine reports a load
+done only after the pulse of its last line. A line that has been taken is
+always written and acknowledged, whatever happens to its context, and the
+order of a load line and a combine write to the same line is not defined
+(the sequencer never issues both).
+
+A free takes the page-map port ahead of the readers' misses and prefetches,
+so an aborted context's pages go back one a cycle under any read traffic.
+Only the combine write's lookup, which cannot wait, goes first.
 
 DMA engine
 ----------
@@ -130,7 +151,7 @@ DMA engine
 ``seq_dma_load`` copies ``bytes`` from host address ``src_addr`` (any
 alignment) into scratch lines starting at ``dst_vline``, with the first byte
 at line byte 0. Bytes past the end of the last line are unspecified.
-``dma_seq_load_done`` pulses when the last line is written.
+``dma_seq_load_done`` pulses when scratch has acknowledged the last line.
 
 ``seq_dma_wb`` reads scratch lines from ``src_vline`` and writes ``bytes`` to
 host address ``dst_addr`` (any alignment). ``dma_seq_wb_done`` pulses after
@@ -142,6 +163,12 @@ returns beats in request order on ``dma_tx_beat``, line-aligned, the last one
 flagged. The first beat of a payload is offered only once all of its beats are
 in the buffer, so the packet builder can send it without a bubble.
 
+Reorder-buffer shares. Loads and payload reads reserve their space in blocks of
+8 lines. Command fetch may hold 8 blocks, and loads and payload reads share
+the other 120. A grant never takes a class past 120 blocks, and never past 60
+while the other class has a request at the head of its intake. A request spans
+at most 17 blocks, so one fits in every half.
+
 ``cmb_dma_hostwr`` carries received payload straight to host memory. Each
 beat names the host address of its line byte 0 and the bytes to write
 (``keep``). ``dma_uxp_hostwr_done`` pulses for the pair once the beat marked
@@ -151,32 +178,81 @@ beat names the host address of its line byte 0 and the bytes to write
 once per entry, in request order, after its write response, with
 ``dma_cq_wr_err`` set when that response was an error.
 
-Aborted contexts. ``seq_dma_ctx_abort`` has one bit per context, set while
-the context's key is valid and aborting (it is taken from
-``seq_rx_ctx_keys``). A load or write-back of such a context is taken at the
-port even while the intake is full, and one already in the intake is dropped
-when it reaches the head, with no reorder-buffer reservation and no burst. Its
-done event may then come ahead of the done of an earlier request. A read that
-already holds its reservation issues no further AR, and its remaining bursts
-pass the R path as synthetic bursts, so its done event comes as usual. Load
-lines of an aborting context are not written to scratch. A write-back already
-planned issues no further AW, and its remaining bursts retire at once. Its
-lines enter the return buffer without a scratch read, so a burst issued just
-before the abort may write unspecified bytes. A payload read whose context is
-aborting at its first beat, or that was dropped, has ``err`` on every beat, and
-the packet builder consumes it without sending anything. Bursts already issued
-complete. Every request names its context for this (``erm_txrd_req_t``
-carries ``ctx``).
+Aborted contexts. Every context slot has an incarnation tag (``inc_t``,
+``INC_W`` = 8 bits), which the sequencer advances at each admission into the
+slot and at the abort of its context. The DMA engine takes every slot's current
+tag on ``seq_dma_ctx_inc`` (the ``inc`` fields of ``seq_rx_ctx_keys``).
+Loads, write-backs, payload reads and host-write beats carry the tag of their
+context. ``seq_dma_ctx_abort`` has one bit per context, set while the
+context's key is valid and aborting. A request is dead when its context is
+aborting or its tag differs from the slot's current one, so work of an
+aborted life stays dead after the context's key has been cleared.
+
+Each kind of request starts at a fixed point, and a dead request is treated
+by whether it has started:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 56
+
+   * - Request
+     - Started at
+     - Dead before it started
+   * - load
+     - its reorder-buffer reservation
+     - taken at the port even while the intake is full, or dropped at the
+       intake head, with no reservation, burst or scratch write
+   * - write-back
+     - its acceptance into the plans
+     - taken at the port even while the plans are full and dropped
+   * - payload read
+     - its reorder-buffer reservation
+     - queued like a live one, then dropped at the intake head with no
+       reservation and returned as a single beat with ``err`` and ``last``
+       set, in its place in the order
+   * - host-write burst
+     - its AW
+     - dropped with its lines when the closed burst reaches AW
+
+A dead payload read is not taken while its intake is full, because its beat
+must keep its place among the payloads ahead of it. A started read issues no
+further AR once its context is aborting, and its remaining bursts pass the R
+path as synthetic bursts. Lines of a dead load are dropped before they reach
+scratch, but a line already handed to scratch's load queue is always written
+and acknowledged. A started write-back issues no further AW once it is dead,
+its remaining bursts retire at once, and its lines enter the return buffer
+without a scratch read (a read already offered to scratch stays offered), so
+a burst issued just before the abort may write unspecified bytes. A started
+payload read that is dead at its first beat has ``err`` on every beat, and the
+packet builder consumes it without sending anything. Bursts already issued
+complete.
+
+No done event is sent for a request that is dead when its done event is due,
+whether it started or not. The decision is taken one cycle ahead of the event,
+so an event can still appear in the cycle that the abort or the new tag
+becomes visible.
+
+``dma_seq_ctx_busy`` has one bit per context, set while a started load,
+write-back or host-write burst of the context is unfinished. A load ends at
+the acknowledgement of the last line it handed to scratch, or at its dropped
+last line. A write-back ends when its last scratch line has been read or
+skipped and its last burst has retired, and a host-write burst when it
+retires. Each end is counted in the cycle after the done event it goes with,
+so the bit falls no earlier than the cycle after the context's last done
+event, and the sequencer never sees a done event of a slot's earlier life
+after the bit was clear. Payload reads are left out, because they touch no
+scratch page. A dead payload read that has started drains its reorder-buffer
+lines in its place in the order, at the packet builder's pace.
 
 Host memory errors. Every read ID and every write burst remembers its client,
 its context and its address. A read burst in error is noted on the first beat
 that carries SLVERR or DECERR, and a write burst on its response. For a
 context's load, payload read, write-back or host write, ``dma_seq_abort``
 raises an abort with ``ST_HOST_ERROR`` for that context, at most one per
-cycle, with no event lost when several contexts fail at once. The done event
-of a failed load, write-back or host write waits until ``seq_dma_ctx_abort``
-shows the context, so the sequencer never sees it first, and never posts a
-send from a failed load. Each burst in error also gives one ``dma_regs_err`` event with
+cycle, with no event lost when several contexts fail at once. A failed
+load, write-back or host write holds its done event until the context is dead,
+and then sends none, so the sequencer never sees it and never posts a send from
+a failed load. Each burst in error also gives one ``dma_regs_err`` event with
 its address, kind, client and ring or queue. The reorder buffer keeps an
 error bit per block. A payload read whose blocks hold an error returns its
 first beat with ``err`` set once the context shows as aborting, and the packet
@@ -185,7 +261,13 @@ the payload without sending the packet. ``dma_tx_beat`` carries ``err`` on
 every beat of such a payload. The send still pulses ``tx_uxp_send_done``,
 possibly ahead of the done of a packet still on the stream.
 
-Read data. Each R beat reaches its reorder-buffer line two cycles after it
+Read data. Reads go out in bursts of at most 16 lines that do not cross a
+2 KiB boundary, so the 32 read IDs cover the 400-cycle latency with half the
+reorder buffer, and the other half holds data that returns ahead of older
+reads. The AR issuer sends up to 64 lines at once and then 9 lines per 8
+cycles on average, a little above the R rate, so few reads fall due together
+at the host and the order it picks among them delays the oldest read little.
+Each R beat reaches its reorder-buffer line two cycles after it
 arrives. When a payload read takes the bank in that cycle, the beat waits in
 an eight-line hold queue, and ``m_axi_rready`` falls before that queue can
 fill. The queue keeps its lines in a two-port RAM (``erm_ram_1r1w``) and
@@ -197,9 +279,140 @@ beats are in the reorder buffer, and from then on the DMA engine offers one
 beat every cycle until the last, whatever the interleaving of read data on
 AXI. The packet builder, once it has sent the header of a host-sourced data
 packet, sends its payload beats on consecutive cycles while
-``m_axis_tx_tready`` is high, and its checker asserts exactly that. Packets
-from scratch have no such assertion, because scratch port B may be slower
-than the stream.
+``m_axis_tx_tready`` is high, and its checker asserts exactly that. The same
+holds for packets from scratch, because the packet builder starts one only
+when all of its lines have been read, and the checker asserts it for every
+data packet.
+
+FP8 conversion units
+--------------------
+
+``erm_fp8_widen`` and ``erm_fp8_narrow`` carry out the conversions of
+*Interface specification*, section "FP8 sources". They are to sit behind the
+DMA engine, widening on the read path (loads and host-sourced payloads) and
+narrowing on the write-back path, but they are not wired in yet and not in
+the build file lists. Their unit tests (``dv/unit/fp8``) run them alone.
+Both use the handshake above on each side, carry a tag of any type (the
+``tag_t`` parameter) unchanged, and move one FP32 line per cycle while both
+sides stream. There is no flush input, because a widened FP8 value is never
+an FP32 subnormal and narrowing ignores the flag. A format input other than
+``DT_FP8_E4M3`` or ``DT_FP8_E5M2`` is an error that the checkers catch.
+
+.. list-table:: ``erm_fp8_widen``
+   :header-rows: 1
+   :widths: 30 8 18 44
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``rd_widen_valid``, ``rd_widen_ready``
+     - in, out
+     - ``logic``
+     - handshake of a source line
+   * - ``rd_widen_line``
+     - in
+     - ``line_t``
+     - 128 FP8 elements, element i in byte i
+   * - ``rd_widen_dtype``
+     - in
+     - ``dtype_e``
+     - format of every element of the line
+   * - ``rd_widen_last_quarter``
+     - in
+     - 2 bits
+     - last FP32 line to produce (0 to 3)
+   * - ``rd_widen_tag``
+     - in
+     - ``tag_t``
+     - given back with every FP32 line of the source line
+   * - ``widen_rd_valid``, ``widen_rd_ready``
+     - out, in
+     - ``logic``
+     - handshake of an FP32 line
+   * - ``widen_rd_line``
+     - out
+     - ``line_t``
+     - 32 FP32 elements, from source bytes 32q to 32q + 31
+   * - ``widen_rd_quarter``, ``widen_rd_last``
+     - out
+     - 2 bits, ``logic``
+     - q, and whether q is the last quarter asked for
+   * - ``widen_rd_tag``
+     - out
+     - ``tag_t``
+     - tag of the source line
+
+The source line waits in a holding register while a multiplexer picks its
+quarters in order, and the conversions of a quarter go straight into the
+output register. The first FP32 line is offered two cycles after the source
+line is taken. The next source line is taken in the cycle in which the last
+quarter of the one before goes out, so full lines give an FP32 line every
+cycle. A tail of n source bytes asks for quarters 0 to ⌈n / 32⌉ − 1, and the
+bytes past the vector in its last quarter are converted like any others.
+
+.. list-table:: ``erm_fp8_narrow``
+   :header-rows: 1
+   :widths: 30 8 18 44
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``wr_narrow_valid``, ``wr_narrow_ready``
+     - in, out
+     - ``logic``
+     - handshake of an FP32 line
+   * - ``wr_narrow_line``
+     - in
+     - ``line_t``
+     - 32 FP32 elements
+   * - ``wr_narrow_dtype``
+     - in
+     - ``dtype_e``
+     - target format, the same for every FP32 line of one destination line
+   * - ``wr_narrow_last``
+     - in
+     - ``logic``
+     - this FP32 line closes its destination line before the fourth
+   * - ``wr_narrow_tag``
+     - in
+     - ``tag_t``
+     - tag of the FP32 line
+   * - ``narrow_wr_valid``, ``narrow_wr_ready``
+     - out, in
+     - ``logic``
+     - handshake of a destination line
+   * - ``narrow_wr_line``
+     - out
+     - ``line_t``
+     - FP8 elements of FP32 line k in bytes 32k to 32k + 31, zero past the
+       last FP32 line
+   * - ``narrow_wr_keep``
+     - out
+     - ``keep_t``
+     - bytes that hold elements, 32 for each FP32 line
+   * - ``narrow_wr_tag``
+     - out
+     - ``tag_t``
+     - tag of the FP32 line that closed the destination line
+
+A destination line closes after its fourth FP32 line, or earlier at one
+marked ``wr_narrow_last``. The first stage classifies every element, shifts
+its significand into the FP8 precision (one to four places further in the
+subnormal range) and keeps the guard and sticky bits. The second stage
+rounds to nearest even, lets a carry run into the exponent field, clips
+overflow and writes the quarter into an assembly register. A closed line
+moves to the output register when that is free, so the output is offered
+three cycles after the closing FP32 line is taken and a stream of FP32 lines
+is taken every cycle.
+
+In both units the input ready depends on the output ready in the same
+cycle. Synthesized alone at 2.5 ns on the slow corner, the widening unit has
+6,503 cells with 1,402 registers and the narrowing unit 11,168 cells with
+2,564 registers, and both meet the clock by about 320 ps by synthesis's
+estimate. The worst path of each starts at the output ready port, which the
+constraints give 600 ps, and ends at the enables of the line registers.
 
 Match pipeline, combine path and packets
 ----------------------------------------
@@ -218,6 +431,51 @@ that many retry packets. Control packets win arbitration at packet
 boundaries. Host-sourced sends with payload and local sends wait in separate
 queues, so sends leave in release order within each queue but a local send
 may pass a host send whose payload is not yet in. ``tx_uxp_send_done`` pulses when the last beat of a send has left.
+
+A halving step-0 send posted at a segment's start is marked ``early`` in
+``erm_send_t``, and its post carries no receive. Its send-table entry stays
+after its pair is done, until the sequencer reuses the chunk slot for a later
+unit. A retry that finds such an entry, for a context that is live and not
+aborting, becomes a resend with ``resend`` set, ``src`` = ``SRC_HOST`` and
+the entry's ``src_addr``, whether or not the pair is open. The sequencer posts
+the receive of such a pair later as a post without a send.
+
+The resend belongs to no pair, and nothing waits for it. At its release the
+match pipeline marks its context and pair in the pair tracker, and the
+tracker takes the next ``tx_uxp_send_done`` of that context and pair as the
+resend's own, leaving the owed count of any pair in that slot alone. If a
+later pair of the slot has a send out at the same time, either done may come
+first, and the pair is reported only after both. The partner retries a copy
+only after receiving it, so at most one such resend per slot is out at a
+time. By the causal argument in *Interface specification* (Early step-0
+sends), none is left when a live context completes. The checker asserts both.
+A kill clears the marks of its context, because a dead resend reports no
+done.
+
+Every released send carries its context's incarnation tag. The match
+pipeline passes on the tag of the post, which the sequencer fills at issue,
+and does not read it from the key at release. The tag advances at the abort,
+so a send of the aborted life released after it must keep the old one.
+
+The packet builder takes the context keys (``seq_tx_ctx_keys``, the same as
+``seq_rx_ctx_keys``) and finds a send dead when its context is aborting or
+its tag is not the current one. A dead send sends nothing and pulses no
+``tx_uxp_send_done``. A dead local head is dropped at once, whatever the
+host head is doing. The scratch fetcher does not start a dead send, and the
+lines it had already read for one are thrown away as they reach the head of
+the payload queue, including reads still in flight. Every host send has its
+payload read issued, dead or not, so the host queue stays in step with the
+DMA engine's payload order, and a dead host head drains its payload without a
+packet once no host packet holds the DMA beats. A send counts as started at
+its header beat, and one whose header has left is sent to its end.
+
+``tx_uxp_ctx_busy`` has one bit per context. It is set from the cycle after
+the header beat until the cycle after ``tx_uxp_send_done``, which pulses in
+the cycle after the last beat is accepted on TX. Every scratch line of the
+send has been read by then. The bit is the OR of three one-hot terms: the
+packet being built, a data beat in the output register and the send whose
+done pulses. Two data packets overlap at most, one finishing in the output
+register while the next is built.
 
 ``uxp_seq_pair_done`` pulses when a pair is finished: its receive has been
 combined or stored and written (``cmb_uxp_done``) or written to host
@@ -257,8 +515,20 @@ so that no path runs from the sequencer's kill arbiter into the pair reports of
 the match pipeline in one cycle. In the match pipeline its
 posted receives are cleared, its beats are discarded from that cycle, a drain
 beat follows its last combine, and ``uxp_seq_killed`` pulses once the drain is
-back, no send of the context is in flight and its pool entries are free. The
-pool entries are found by the context's key in ``seq_uxp_ctx_keys`` (the
+back, ``tx_uxp_ctx_busy`` of the context is clear and its pool entries are
+free. The kill does not count send-done pulses, because the packet builder
+pulses none for dead sends. The match pipeline takes the busy bit from a flop
+and reports no kill within three cycles of its arrival, so a send that the
+packet builder starts in the cycle of the kill or the next one is seen. The
+holdoff queue pops a resend whose context is being killed, is aborting or has
+a new tag as soon as it reaches the head, without waiting out the holdoff,
+and the kill does not wait for the queue. Replay jobs of the context that
+have not started leave the replay queue at once, one a cycle, and free their
+pool entries, and a replay already streaming is cut. Kills take the pool's
+second set of comparators ahead of a commit or retired-report check, which
+resumes after them. The sequencer frees the context's pages after
+``uxp_seq_killed`` once ``dma_seq_ctx_busy`` of the context is clear as well.
+The pool entries are found by the context's key in ``seq_uxp_ctx_keys`` (the
 same keys as ``seq_rx_ctx_keys``), so a context that never posted loses its
 entries too. After an ``OK`` commit the pool compares each entry of a retired
 generation with every valid context key, one key a cycle, and frees and counts

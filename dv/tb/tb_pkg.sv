@@ -119,6 +119,17 @@ package tb_pkg;
     output bit [1023:0] result
   );
 
+  // FP8 sources
+  import "DPI-C" function void erm_dpi_engine_set_build(
+    input chandle engine,
+    input int ai_build
+  );
+  import "DPI-C" function void erm_dpi_coll_set_narrow(
+    input chandle coll,
+    input int narrow
+  );
+  import "DPI-C" function int erm_dpi_coll_narrow_cases(input chandle coll);
+
   // host memory errors
   import "DPI-C" function int erm_dpi_host_err_clients(
     input int area,
@@ -167,6 +178,8 @@ package tb_pkg;
   localparam int INFO_PAGES = 5;
   localparam int INFO_HD = 6;
   localparam int INFO_CHUNK_BYTES = 7;
+  localparam int INFO_DST_BYTES = 10;
+  localparam int INFO_NARROW = 11;
 
   // model command flags
   localparam int CMD_COLLECTIVE = 1;
@@ -237,9 +250,12 @@ package tb_pkg;
   `include "tb_env.svh"
   `include "tb_port_monitor.svh"
   `include "tb_tx_account.svh"
+  `include "tb_tests_fp8.svh"
   `include "tb_tests_perf.svh"
   `include "tb_tests_review.svh"
   `include "tb_tests_errors.svh"
+  `include "tb_tests_destroy.svh"
+  `include "tb_tests_early.svh"
   `include "tb_random.svh"
   `include "tb_tests.svh"
 

@@ -11,6 +11,11 @@ package erm_dma_pkg;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam int unsigned BURST_LINES_W = $clog2(AXI_MAX_BEATS) + 1;
 
+  // Reads go out in bursts of at most 16 lines, cut at 2 KiB boundaries, so the 32 read IDs need
+  // only half the reorder buffer and the other half holds data that returns ahead of older reads.
+  localparam int unsigned RD_BURST_LINES = HOST_PAGE_LINES / 2;
+  localparam int unsigned RD_BURST_OFF_W = $clog2(RD_BURST_LINES);
+
   // reorder buffer in 1 KiB blocks of eight lines, line bit 0 picks the bank
   localparam int unsigned ROB_BLOCK_LINES = 8;
   localparam int unsigned ROB_SLOT_W = $clog2(ROB_BLOCK_LINES);
@@ -20,11 +25,14 @@ package erm_dma_pkg;
   localparam int unsigned ROB_BANKS = 2;
   localparam int unsigned ROB_BANK_DEPTH = ROB_LINES / ROB_BANKS;
   localparam int unsigned ROB_BANK_ADDR_W = $clog2(ROB_BANK_DEPTH);
-  localparam int unsigned BURST_MAX_BLOCKS = HOST_PAGE_LINES / ROB_BLOCK_LINES;
+  localparam int unsigned BURST_MAX_BLOCKS = RD_BURST_LINES / ROB_BLOCK_LINES;
+  localparam int unsigned BURST_BLOCK_W = (BURST_MAX_BLOCKS > 1) ? $clog2(BURST_MAX_BLOCKS) : 1;
 
-  // Host packets may hold 96 blocks, which leaves 32 blocks (256 lines) to loads and fetch.
-  localparam int unsigned ROB_TX_MAX_BLOCKS = 96;
+  // Command fetch may hold 8 blocks, and loads and host packets share the other 120. While both
+  // have a request waiting, neither may grow past half of the 120.
   localparam int unsigned ROB_FETCH_MAX_BLOCKS = 8;
+  localparam int unsigned ROB_SHARED_BLOCKS = ROB_BLOCKS - ROB_FETCH_MAX_BLOCKS;
+  localparam int unsigned ROB_HALF_BLOCKS = ROB_SHARED_BLOCKS / 2;
 
   // a request of up to 16 KiB at any alignment spans 129 lines in 17 blocks
   localparam int unsigned REQ_LINES_W = 8;
@@ -107,6 +115,7 @@ package erm_dma_pkg;
   typedef struct packed {
     ctx_id_t  ctx;
     pair_id_t pair;
+    inc_t     inc;
     vline_t   vline;
   } load_tag_t;
 
@@ -125,6 +134,7 @@ package erm_dma_pkg;
   // retire tag, marked when the burst ends a request with a done event
   typedef struct packed {
     logic          mark;
+    inc_t          inc;
     erm_dma_done_t done;
   } retire_tag_t;
 
@@ -140,5 +150,11 @@ package erm_dma_pkg;
     logic       decerr;
     line_addr_t line;
   } wr_resp_t;
+
+  // work of an aborting context, or of an earlier life of its slot
+  function automatic logic work_dead(logic [N_CTX-1:0] ctx_abort, inc_t [N_CTX-1:0] ctx_inc,
+                                     ctx_id_t ctx, inc_t inc);
+    return ctx_abort[ctx] || (ctx_inc[ctx] != inc);
+  endfunction
 
 endpackage

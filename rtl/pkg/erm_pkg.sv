@@ -56,6 +56,7 @@ package erm_pkg;
   localparam int unsigned CHUNK_W = 16;
   localparam int unsigned N_CTX = 64;
   localparam int unsigned CTX_W = $clog2(N_CTX);
+  localparam int unsigned INC_W = 8;
   localparam int unsigned N_PAIRS = 32;
   localparam int unsigned PAIR_W = $clog2(N_PAIRS);
   localparam int unsigned WINDOW_W = 6;
@@ -103,6 +104,7 @@ package erm_pkg;
   typedef logic [KEEP_W-1:0] keep_t;
   typedef logic [COMM_W-1:0] comm_id_t;
   typedef logic [CTX_W-1:0] ctx_id_t;
+  typedef logic [INC_W-1:0] inc_t;
   typedef logic [PAIR_W-1:0] pair_id_t;
   typedef logic [GEN_W-1:0] gen_t;
   typedef logic [SEQ_W-1:0] seq_t;
@@ -130,14 +132,16 @@ package erm_pkg;
 
   // datatypes
   typedef enum logic [3:0] {
-    DT_FP64   = 4'h0,
-    DT_FP32   = 4'h1,
-    DT_FP16   = 4'h2,
-    DT_BF16   = 4'h3,
-    DT_INT32  = 4'h4,
-    DT_UINT32 = 4'h5,
-    DT_INT64  = 4'h6,
-    DT_UINT64 = 4'h7
+    DT_FP64     = 4'h0,
+    DT_FP32     = 4'h1,
+    DT_FP16     = 4'h2,
+    DT_BF16     = 4'h3,
+    DT_INT32    = 4'h4,
+    DT_UINT32   = 4'h5,
+    DT_INT64    = 4'h6,
+    DT_UINT64   = 4'h7,
+    DT_FP8_E4M3 = 4'h8,
+    DT_FP8_E5M2 = 4'h9
   } dtype_e;
 
   // reduction operations
@@ -265,9 +269,13 @@ package erm_pkg;
 
   localparam int unsigned HDR_W = $bits(erm_hdr_t);
 
+  // command flags, bits of the flags byte
+  localparam int unsigned CMD_FLAG_NARROW = 1;
+
   // header flags
   localparam int unsigned HDR_FLAG_RESEND = 0;
   localparam int unsigned HDR_FLAG_FTZ = 1;
+  localparam int unsigned HDR_FLAG_NARROW = 2;
 
   // communicator entry
   typedef struct packed {
@@ -356,6 +364,7 @@ package erm_pkg;
   typedef struct packed {
     logic     valid;
     logic     aborting;
+    inc_t     inc;
     comm_id_t comm;
     gen_t     gen;
     seq_t     seq;
@@ -397,6 +406,8 @@ package erm_pkg;
     addr_t       src_addr;
     logic [15:0] stamp;
     logic        resend;
+    logic        early;
+    inc_t        inc;
   } erm_send_t;
 
   // receive posted with a pair
@@ -415,6 +426,7 @@ package erm_pkg;
     vline_t     operand_vline;
     vline_t     result_vline;
     addr_t      dst_addr;
+    inc_t       inc;
   } erm_recv_t;
 
   // post of one pair, sequencer to match pipeline
@@ -521,6 +533,7 @@ package erm_pkg;
     addr_t      src_addr;
     pkt_bytes_t bytes;
     vline_t     dst_vline;
+    inc_t       inc;
   } erm_load_req_t;
 
   // DMA: scratch to host write-back
@@ -530,6 +543,7 @@ package erm_pkg;
     vline_t     src_vline;
     addr_t      dst_addr;
     pkt_bytes_t bytes;
+    inc_t       inc;
   } erm_wb_req_t;
 
   // DMA: done event for loads, write-backs and host writes
@@ -543,6 +557,7 @@ package erm_pkg;
     ctx_id_t    ctx;
     addr_t      src_addr;
     pkt_bytes_t bytes;
+    inc_t       inc;
   } erm_txrd_req_t;
 
   // err: the payload holds bytes of a failed read, or its context aborted
@@ -556,6 +571,7 @@ package erm_pkg;
   typedef struct packed {
     ctx_id_t  ctx;
     pair_id_t pair;
+    inc_t     inc;
     addr_t    dst_addr;
     logic     last;
     keep_t    keep;

@@ -1,11 +1,13 @@
 // Packet builder. Released sends wait in a host queue and a local queue, and a
 // fetcher walks each ahead of the builder, one reading scratch lines into a
-// small payload queue and one asking the DMA engine for host payloads. At every
+// payload queue and one asking the DMA engine for host payloads. At every
 // packet boundary a queued control packet goes first, otherwise the older of the
 // two queue heads starts if it is ready, and the younger one if only it is. A
 // send is ready once its payload is at hand and the retries it was stamped with
 // have been sent. A host payload flagged as failed is consumed without a packet,
 // and its send still reports done, so the match pipeline does not wait for it.
+// A send whose context is aborting or whose tag is stale is dropped at its head
+// without a packet or a done event.
 module erm_pkt_tx
   import erm_pkg::*;
 (
@@ -51,14 +53,20 @@ module erm_pkt_tx
     output logic    m_axis_tx_tlast,
     output handle_t m_axis_tx_tuser,
     output logic    m_axis_tx_tvalid,
-    input  logic    m_axis_tx_tready
+    input  logic    m_axis_tx_tready,
+
+    // contexts with a started send
+    output logic [N_CTX-1:0] tx_uxp_ctx_busy,
+
+    // context keys, for dead sends
+    input erm_ctx_key_t [N_CTX-1:0] seq_tx_ctx_keys
 );
 
   localparam int unsigned SEND_DEPTH = 8;
   localparam int unsigned CTL_DEPTH = 4;
-  localparam int unsigned PAYLOAD_DEPTH = 4;
+  // the payload queue holds the largest payload (16 KiB)
+  localparam int unsigned PAYLOAD_DEPTH = (1 << (CHUNK_BYTES_W - 1)) / LINE_BYTES;
   localparam int unsigned PAYLOAD_CNT_W = $clog2(PAYLOAD_DEPTH + 1);
-  localparam int unsigned START_BEATS = 2;
   localparam int unsigned BEATS_W = CHUNK_LINES_W + 1;
   localparam int unsigned STAMP_W = 16;
   localparam int unsigned SKIP_DEPTH = 4;
@@ -69,6 +77,7 @@ module erm_pkt_tx
     logic          last;
     handle_t       user;
     logic          send_done;
+    logic          sending;
     erm_dma_done_t done;
   } tx_beat_t;
 
@@ -100,11 +109,14 @@ module erm_pkt_tx
   logic scratch_reads;
   logic [PAYLOAD_CNT_W-1:0] reads_in_flight_q;
   logic read_fire;
+  logic read_pending_q;
   logic payload_valid;
   line_t payload_data;
   logic payload_pop;
   logic payload_push_ready;
   logic [PAYLOAD_CNT_W-1:0] payload_fill;
+  logic payload_tag;
+  logic [PAYLOAD_CNT_W-1:0] payload_fetched;
 
   // builder
   logic [STAMP_W-1:0] retries_sent_q;
@@ -149,8 +161,26 @@ module erm_pkt_tx
   erm_dma_done_t head_done;
   logic out_done;
 
+  // dead sends
+  logic host_dead;
+  logic local_dead;
+  logic scratch_hold;
+  logic local_drop;
+  logic local_fetch_at_head;
+  logic local_fetch_behind;
+  logic scratch_dropped;
+  logic [PAYLOAD_CNT_W:0] drop_lines;
+  logic [PAYLOAD_CNT_W:0] discard_q;
+  logic payload_discard;
+  logic skip_live;
+  logic skip_live_q;
+
   function automatic logic [BEATS_W-1:0] beats_of(pkt_bytes_t bytes);
     return BEATS_W'((bytes + pkt_bytes_t'(LINE_BYTES - 1)) >> BYTE_OFF_W);
+  endfunction
+
+  function automatic logic send_dead(logic aborting, inc_t key_inc, inc_t inc);
+    return aborting || (key_inc != inc);
   endfunction
 
   function automatic keep_t tail_keep_of(logic [BYTE_OFF_W-1:0] tail);
@@ -160,25 +190,29 @@ module erm_pkt_tx
   erm_pkt_tx_sendq #(
       .DEPTH(SEND_DEPTH)
   ) u_sendq (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .push_valid      (uxp_tx_send_valid),
-      .push_ready      (tx_uxp_send_ready),
-      .push_data       (uxp_tx_send),
-      .host_head_valid (host_head_valid),
-      .host_head_data  (host_head_send),
-      .host_head_pop   (host_head_pop),
-      .local_head_valid(local_head_valid),
-      .local_head_data (local_head_send),
-      .local_head_pop  (local_head_pop),
-      .host_first      (host_first),
-      .scratch_valid   (scratch_valid),
-      .scratch_data    (scratch_send),
-      .scratch_next    (scratch_next),
-      .host_valid      (host_valid),
-      .host_data       (host_send),
-      .host_next       (host_next),
-      .queued          (queued)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .push_valid         (uxp_tx_send_valid),
+      .push_ready         (tx_uxp_send_ready),
+      .push_data          (uxp_tx_send),
+      .host_head_valid    (host_head_valid),
+      .host_head_data     (host_head_send),
+      .host_head_pop      (host_head_pop),
+      .local_head_valid   (local_head_valid),
+      .local_head_data    (local_head_send),
+      .local_head_pop     (local_head_pop),
+      .host_first         (host_first),
+      .local_drop         (local_drop),
+      .local_fetch_at_head(local_fetch_at_head),
+      .local_fetch_behind (local_fetch_behind),
+      .scratch_dropped    (scratch_dropped),
+      .scratch_valid      (scratch_valid),
+      .scratch_data       (scratch_send),
+      .scratch_next       (scratch_next),
+      .host_valid         (host_valid),
+      .host_data          (host_send),
+      .host_next          (host_next),
+      .queued             (queued)
   );
 
   erm_pkt_tx_arb #(
@@ -206,30 +240,43 @@ module erm_pkt_tx
   assign tx_dma_rd.ctx = host_send.ctx;
   assign tx_dma_rd.src_addr = host_send.src_addr;
   assign tx_dma_rd.bytes = host_send.bytes;
+  assign tx_dma_rd.inc = host_send.inc;
   assign host_next = dma_tx_rd_ready;
 
   // scratch payload reads
   // A read is issued only when the payload queue can take its data, counting
   // every read in flight, because read data arrives without a ready.
   assign scratch_beats = beats_of(scratch_send.bytes);
-  assign scratch_reads = scratch_valid && (scratch_send.src == SRC_SCRATCH) &&
-      (scratch_send.bytes != '0);
-  assign tx_scr_rd_valid = scratch_reads &&
-      (PAYLOAD_CNT_W'(payload_fill + reads_in_flight_q) < PAYLOAD_CNT_W'(PAYLOAD_DEPTH) ||
-       payload_pop);
+  // The fetcher waits at a dead send that has not started until the builder drops it, and passes
+  // a dropped one without reading. A started send is read to its end.
+  // A read that was offered stays offered with its address until scratch takes it, even when
+  // its send has just died, so the send is dropped only after that read has gone.
+  assign scratch_hold = scratch_valid && !local_fetch_behind && !read_pending_q && send_dead(
+      seq_tx_ctx_keys[scratch_send.ctx].aborting,
+      seq_tx_ctx_keys[scratch_send.ctx].inc,
+      scratch_send.inc
+  );
+  assign scratch_reads = read_pending_q || (scratch_valid && (scratch_send.src == SRC_SCRATCH) &&
+      (scratch_send.bytes != '0) && !scratch_dropped && !scratch_hold);
+  assign tx_scr_rd_valid = read_pending_q || (scratch_reads &&
+      ((payload_fetched < PAYLOAD_CNT_W'(PAYLOAD_DEPTH)) || payload_pop));
   assign tx_scr_rd_addr.ctx = scratch_send.ctx;
   assign tx_scr_rd_addr.vline = scratch_send.src_vline + vline_t'(fetch_beat_q);
   assign read_fire = tx_scr_rd_valid && scr_tx_rd_ready;
   assign scratch_next = scratch_reads ? (read_fire && (fetch_beat_q == scratch_beats - 1'b1)) :
-      1'b1;
+      !scratch_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_beat_q <= '0;
       reads_in_flight_q <= '0;
+      read_pending_q <= 1'b0;
     end else begin
+      read_pending_q <= tx_scr_rd_valid && !scr_tx_rd_ready;
       if (read_fire) begin
         fetch_beat_q <= scratch_next ? '0 : fetch_beat_q + 1'b1;
+      end else if (local_drop && local_fetch_at_head) begin
+        fetch_beat_q <= '0;
       end
       if (read_fire != scr_tx_rd_data_valid) begin
         reads_in_flight_q <= read_fire ? reads_in_flight_q + 1'b1 : reads_in_flight_q - 1'b1;
@@ -237,17 +284,21 @@ module erm_pkt_tx
     end
   end
 
-  erm_fifo #(
+  // payload lines, in a two-port RAM with the oldest two staged in flops
+  erm_dma_hold_queue #(
+      .tag_t (logic),
       .data_t(line_t),
       .DEPTH (PAYLOAD_DEPTH)
-  ) u_payload_fifo (
+  ) u_payload_queue (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(scr_tx_rd_data_valid),
       .push_ready(payload_push_ready),
+      .push_tag  (1'b0),
       .push_data (scr_tx_rd_data),
       .pop_valid (payload_valid),
       .pop_ready (payload_pop),
+      .pop_tag   (payload_tag),
       .pop_data  (payload_data),
       .fill_count(payload_fill)
   );
@@ -257,7 +308,7 @@ module erm_pkt_tx
   // older head's readiness is watched by the checker only.
   assign unused_tx = ^{
       payload_push_ready, head_send, host_head_send, local_head_send, scratch_send, host_send,
-      skip_fill, queued, head_valid, stamp_ok
+      skip_fill, queued, head_valid, stamp_ok, payload_tag
   };
 
   // Start rules at a packet boundary. Host sends hold only nonzero host payloads, so a ready
@@ -266,12 +317,20 @@ module erm_pkt_tx
   assign local_stamp_diff = retries_sent_q - local_head_send.stamp;
   assign host_stamp_ok = !host_stamp_diff[STAMP_W-1];
   assign local_stamp_ok = !local_stamp_diff[STAMP_W-1];
-  assign local_beats = beats_of(local_head_send.bytes);
   assign host_ready = host_head_valid && host_stamp_ok && dma_tx_beat_valid &&
-      !dma_tx_beat.err && !skipping_q;
-  assign local_ready = local_head_valid && local_stamp_ok &&
-      ((local_head_send.bytes == '0) || (BEATS_W'(payload_fill) >= local_beats) ||
-       (payload_fill >= PAYLOAD_CNT_W'(START_BEATS)));
+      !dma_tx_beat.err && !skipping_q && !host_dead;
+
+  // A scratch send starts only once every one of its lines has been read and the first is
+  // queued. Port B can trail a slower read or write stream through the banks and lose every
+  // third cycle or so for a whole packet, so no shorter head start rules out a hole. A read
+  // returns exactly SCRATCH_RD_LAT cycles after it was taken, so a line in flight is as good
+  // as queued, and a short packet starts up to two cycles before its last line is in. Lines
+  // still to be thrown away for a dropped send must leave the queue first.
+  assign local_beats = beats_of(local_head_send.bytes);
+  assign payload_fetched = payload_fill + reads_in_flight_q;
+  assign local_ready = local_head_valid && local_stamp_ok && !local_dead && (discard_q == '0) &&
+      ((local_head_send.bytes == '0) ||
+       ((payload_fill != '0) && (BEATS_W'(payload_fetched) >= local_beats)));
   assign pick_host = host_ready && (host_first || !local_ready);
 
   // the head the builder starts, or else the older one
@@ -286,15 +345,46 @@ module erm_pkt_tx
   assign payload_beat = out_ready && in_packet_q &&
       ((packet_src_q == SRC_HOST) ? dma_tx_beat_valid : payload_valid);
 
-  // a failed host payload is seen on its first beat, before any header
-  assign skip_start = !in_packet_q && !skipping_q && !ctl_valid && host_head_valid &&
-      dma_tx_beat_valid && dma_tx_beat.err && skip_push_ready;
+  // A failed host payload is seen on its first beat, before any header. A dead host head
+  // drains its payload as soon as no host packet holds the DMA beats.
+  assign host_dead = host_head_valid && send_dead(
+      seq_tx_ctx_keys[host_head_send.ctx].aborting,
+      seq_tx_ctx_keys[host_head_send.ctx].inc,
+      host_head_send.inc
+  );
+  assign skip_start = !skipping_q && host_head_valid && dma_tx_beat_valid && skip_push_ready &&
+      (host_dead ? !(in_packet_q && packet_src_q == SRC_HOST) :
+                   (!in_packet_q && !ctl_valid && dma_tx_beat.err));
   assign skip_beat = (skip_start || skipping_q) && dma_tx_beat_valid;
+  assign skip_live = skip_start ? !host_dead : skip_live_q;
+
+  // dead local head: dropped at once, its prefetched lines thrown away
+  assign local_dead = local_head_valid && send_dead(
+      seq_tx_ctx_keys[local_head_send.ctx].aborting,
+      seq_tx_ctx_keys[local_head_send.ctx].inc,
+      local_head_send.inc
+  );
+  assign local_drop = local_dead && !(local_fetch_at_head && read_pending_q);
+  // Only lines that fit the payload queue can have been read for a send that has not started.
+  assign drop_lines = local_fetch_at_head ? (PAYLOAD_CNT_W + 1)'(fetch_beat_q) :
+      (!local_fetch_behind && (local_head_send.src == SRC_SCRATCH)) ?
+      (PAYLOAD_CNT_W + 1)'(local_beats) : '0;
+  assign payload_discard = (discard_q != '0) && payload_valid &&
+      !(in_packet_q && packet_src_q != SRC_HOST);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_q <= '0;
+    end else if (local_drop || payload_discard) begin
+      discard_q <= discard_q + (local_drop ? drop_lines : '0) -
+          (PAYLOAD_CNT_W + 1)'(payload_discard);
+    end
+  end
 
   assign ctl_pop = start_ctl;
   assign host_head_pop = (start_send && pick_host) || skip_start;
   assign local_head_pop = start_send && !pick_host;
-  assign payload_pop = payload_beat && (packet_src_q != SRC_HOST);
+  assign payload_pop = (payload_beat && (packet_src_q != SRC_HOST)) || payload_discard;
   assign tx_dma_beat_ready = (payload_beat && (packet_src_q == SRC_HOST)) || skip_beat;
 
   // data header
@@ -328,6 +418,7 @@ module erm_pkt_tx
       out_beat.last = (head_send.bytes == '0);
       out_beat.user = head_send.handle;
       out_beat.send_done = (head_send.bytes == '0);
+      out_beat.sending = 1'b1;
       out_beat.done.ctx = head_send.ctx;
       out_beat.done.pair = head_send.pair;
     end else begin
@@ -336,6 +427,7 @@ module erm_pkt_tx
       out_beat.keep = out_beat.last ? packet_tail_keep_q : '1;
       out_beat.user = packet_handle_q;
       out_beat.send_done = out_beat.last;
+      out_beat.sending = 1'b1;
       out_beat.done = packet_done_q;
     end
   end
@@ -362,9 +454,11 @@ module erm_pkt_tx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      skipping_q <= 1'b0;
+      skipping_q  <= 1'b0;
+      skip_live_q <= 1'b0;
     end else if (skip_beat) begin
-      skipping_q <= !dma_tx_beat.last;
+      skipping_q  <= !dma_tx_beat.last;
+      skip_live_q <= skip_live;
     end
   end
 
@@ -384,7 +478,7 @@ module erm_pkt_tx
   ) u_skip_done (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(skip_beat && dma_tx_beat.last),
+      .push_valid(skip_beat && dma_tx_beat.last && skip_live),
       .push_ready(skip_push_ready),
       .push_data (skip_start ? head_done : skip_done),
       .pop_valid (skip_valid),
@@ -439,6 +533,22 @@ module erm_pkt_tx
       tx_uxp_send_done <= skip_done_head;
     end else if (out_valid && m_axis_tx_tready) begin
       tx_uxp_send_done <= out_data.done;
+    end
+  end
+
+  // Busy contexts: the packet being built, a data beat in the output register, and the send
+  // whose done goes out this cycle. At most two data packets overlap, one finishing in the
+  // register while the next is built, so three one-hot terms cover every started send.
+  always_comb begin
+    tx_uxp_ctx_busy = '0;
+    if (in_packet_q) begin
+      tx_uxp_ctx_busy[packet_done_q.ctx] = 1'b1;
+    end
+    if (out_valid && out_data.sending) begin
+      tx_uxp_ctx_busy[out_data.done.ctx] = 1'b1;
+    end
+    if (tx_uxp_send_done_valid) begin
+      tx_uxp_ctx_busy[tx_uxp_send_done.ctx] = 1'b1;
     end
   end
 

@@ -19,7 +19,7 @@ module erm_dma_rob_prop
     input logic                            tx_valid,
     input erm_txrd_req_t                   tx_req,
     input logic           [     N_CTX-1:0] ctx_abort,
-    input logic                            drop_space,
+    input inc_t           [     N_CTX-1:0] ctx_inc,
     input logic           [RD_CLIENTS-1:0] path_space,
     input logic           [RD_CLIENTS-1:0] out_ready,
 
@@ -32,81 +32,81 @@ module erm_dma_rob_prop
 
   // design outputs that only some properties read
   // verilator lint_off UNUSEDSIGNAL
-  logic                                          fetch_ready;
-  logic                                          load_ready;
-  logic                                          tx_ready;
-  logic                                          drop_done_valid;
-  erm_dma_done_t                                 drop_done;
-  logic                                          item_valid;
-  logic                                          item_ready;
-  rd_item_t                                      item;
-  logic          [RD_CLIENTS-1:0]                grant;
-  rd_walk_t                                      grant_walk;
-  realign_t                                      grant_realign;
-  ring_id_t                                      grant_ring;
-  load_tag_t                                     grant_load;
-  ctx_id_t                                       grant_tx_ctx;
-  logic          [RD_CLIENTS-1:0]                walk_space;
-  tx_slot_t                                      tx_slot;
-  tx_slot_t                                      fetch_slot;
-  tx_slot_t                                      load_slot;
+  logic                                         fetch_ready;
+  logic                                         load_ready;
+  logic                                         tx_ready;
+  logic                                         tx_dead;
+  inc_t                                         grant_tx_inc;
+  logic                                         item_valid;
+  logic                                         item_ready;
+  rd_item_t                                     item;
+  logic         [RD_CLIENTS-1:0]                grant;
+  rd_walk_t                                     grant_walk;
+  realign_t                                     grant_realign;
+  ring_id_t                                     grant_ring;
+  load_tag_t                                    grant_load;
+  ctx_id_t                                      grant_tx_ctx;
+  logic         [RD_CLIENTS-1:0]                walk_space;
+  tx_slot_t                                     tx_slot;
+  tx_slot_t                                     fetch_slot;
+  tx_slot_t                                     load_slot;
 
-  qpos_t         [RD_CLIENTS-1:0]                block_tail;
-  logic          [RD_CLIENTS-1:0]                block_push;
-  rob_block_t                                    block_pushed;
-  logic          [RD_CLIENTS-1:0]                release_valid;
-  rob_block_t    [RD_CLIENTS-1:0]                release_block;
-  logic                                          id_release_valid;
-  logic          [   RD_ID_W-1:0]                id_release_id;
-  logic                                          id_write_valid;
-  logic          [   RD_ID_W-1:0]                id_write_id;
-  rd_id_entry_t                                  id_write_entry;
-  logic                                          synth_valid;
-  logic                                          synth_ready;
-  synth_burst_t                                  synth_burst;
+  qpos_t        [RD_CLIENTS-1:0]                block_tail;
+  logic         [RD_CLIENTS-1:0]                block_push;
+  rob_block_t                                   block_pushed;
+  logic         [RD_CLIENTS-1:0]                release_valid;
+  rob_block_t   [RD_CLIENTS-1:0]                release_block;
+  logic                                         id_release_valid;
+  logic         [   RD_ID_W-1:0]                id_release_id;
+  logic                                         id_write_valid;
+  logic         [   RD_ID_W-1:0]                id_write_id;
+  rd_id_entry_t                                 id_write_entry;
+  logic                                         synth_valid;
+  logic                                         synth_ready;
+  synth_burst_t                                 synth_burst;
 
-  logic          [  AXI_ID_W-1:0]                arid;
-  addr_t                                         araddr;
-  logic          [ AXI_LEN_W-1:0]                arlen;
-  logic          [           2:0]                arsize;
-  logic          [           1:0]                arburst;
-  logic                                          arvalid;
-  logic          [  AXI_ID_W-1:0]                rid;
-  line_t                                         rdata;
-  logic          [           1:0]                rresp;
-  logic                                          rlast;
-  logic                                          rvalid;
-  logic                                          rready;
+  logic         [  AXI_ID_W-1:0]                arid;
+  addr_t                                        araddr;
+  logic         [ AXI_LEN_W-1:0]                arlen;
+  logic         [           2:0]                arsize;
+  logic         [           1:0]                arburst;
+  logic                                         arvalid;
+  logic         [  AXI_ID_W-1:0]                rid;
+  line_t                                        rdata;
+  logic         [           1:0]                rresp;
+  logic                                         rlast;
+  logic                                         rvalid;
+  logic                                         rready;
 
-  logic                                          rob_wr_valid;
-  logic                                          rob_wr_bank;
-  rob_addr_t                                     rob_wr_addr;
-  line_t                                         rob_wr_data;
-  logic          [RD_CLIENTS-1:0]                fill_valid;
-  qpos_t                                         fill_qpos;
-  logic          [  ROB_SLOT_W:0]                fill_level;
-  logic                                          fill_err;
-  logic                                          arrive_valid;
-  tx_slot_t                                      arrive_slot;
-  logic                                          arrive_err;
-  logic                                          err_valid;
-  rd_client_e                                    err_client;
-  ctx_id_t                                       err_owner;
-  line_addr_t                                    err_line;
-  logic                                          err_decerr;
+  logic                                         rob_wr_valid;
+  logic                                         rob_wr_bank;
+  rob_addr_t                                    rob_wr_addr;
+  line_t                                        rob_wr_data;
+  logic         [RD_CLIENTS-1:0]                fill_valid;
+  qpos_t                                        fill_qpos;
+  logic         [  ROB_SLOT_W:0]                fill_level;
+  logic                                         fill_err;
+  logic                                         arrive_valid;
+  tx_slot_t                                     arrive_slot;
+  logic                                         arrive_err;
+  logic                                         err_valid;
+  rd_client_e                                   err_client;
+  ctx_id_t                                      err_owner;
+  line_addr_t                                   err_line;
+  logic                                         err_decerr;
 
-  logic          [RD_CLIENTS-1:0][ROB_BANKS-1:0] rob_req;
-  rob_addr_t     [RD_CLIENTS-1:0][ROB_BANKS-1:0] rob_addr;
-  logic          [RD_CLIENTS-1:0][ROB_BANKS-1:0] rob_gnt;
-  line_t         [ ROB_BANKS-1:0]                rob_data;
+  logic         [RD_CLIENTS-1:0][ROB_BANKS-1:0] rob_req;
+  rob_addr_t    [RD_CLIENTS-1:0][ROB_BANKS-1:0] rob_addr;
+  logic         [RD_CLIENTS-1:0][ROB_BANKS-1:0] rob_gnt;
+  line_t        [ ROB_BANKS-1:0]                rob_data;
 
-  logic          [RD_CLIENTS-1:0]                out_valid;
-  line_t         [RD_CLIENTS-1:0]                out_data;
-  logic          [RD_CLIENTS-1:0]                out_last;
-  logic          [RD_CLIENTS-1:0]                out_err;
+  logic         [RD_CLIENTS-1:0]                out_valid;
+  line_t        [RD_CLIENTS-1:0]                out_data;
+  logic         [RD_CLIENTS-1:0]                out_last;
+  logic         [RD_CLIENTS-1:0]                out_err;
   // verilator lint_on UNUSEDSIGNAL
 
-  logic                                          active_q;
+  logic                                         active_q;
 
   // read path, wired as in the DMA engine
   always_ff @(posedge clk or negedge rst_n) begin
@@ -131,9 +131,8 @@ module erm_dma_rob_prop
       .dma_tx_rd_ready   (tx_ready),
       .tx_dma_rd         (tx_req),
       .ctx_abort         (ctx_abort),
-      .drop_space        (drop_space),
-      .drop_done_valid   (drop_done_valid),
-      .drop_done         (drop_done),
+      .ctx_inc           (ctx_inc),
+      .tx_dead           (tx_dead),
       .item_valid        (item_valid),
       .item_ready        (item_ready),
       .item              (item),
@@ -143,6 +142,7 @@ module erm_dma_rob_prop
       .grant_ring        (grant_ring),
       .grant_load        (grant_load),
       .grant_tx_ctx      (grant_tx_ctx),
+      .grant_tx_inc      (grant_tx_inc),
       .walk_space        (walk_space),
       .path_space        (path_space),
       .tx_slot           (tx_slot),
@@ -424,11 +424,11 @@ module erm_dma_rob_prop
       end
       if (load_valid) begin
         assume (load_req.bytes != '0 && 32'(load_req.bytes) <= MAX_BYTES &&
-                request_blocks(load_req.src_addr, 32'(load_req.bytes)) <= ROB_BLOCKS);
+                request_blocks(load_req.src_addr, 32'(load_req.bytes)) <= ROB_HALF_BLOCKS);
       end
       if (tx_valid) begin
         assume (tx_req.bytes != '0 && 32'(tx_req.bytes) <= MAX_BYTES &&
-                request_blocks(tx_req.src_addr, 32'(tx_req.bytes)) <= ROB_TX_MAX_BLOCKS);
+                request_blocks(tx_req.src_addr, 32'(tx_req.bytes)) <= ROB_HALF_BLOCKS);
       end
       for (int unsigned c = 0; c < RD_CLIENTS; c++) begin
         if (port_valid[c] && !wait_q[c]) assume (32'(count_q[c]) < SHADOW_DEPTH);
@@ -472,7 +472,9 @@ module erm_dma_rob_prop
       end else begin
         wait_q[c] <= port_valid[c] && !port_fire[c];
         count_q[c] <= count_q[c] + (SHADOW_W + 1)'(port_fire[c]) -
-            (SHADOW_W + 1)'(c == RDC_LOAD && drop_done_valid) -
+            (SHADOW_W + 1)'(c == RDC_LOAD && u_rd_req.load_drop) -
+            (SHADOW_W + 1)'(c == RDC_LOAD && u_rd_req.port_drop) -
+            (SHADOW_W + 1)'(c == RDC_TX && tx_dead) -
             (SHADOW_W + 1)'(out_fire[c] && out_last[c]);
         if (grant[c]) begin
           shadow_tail_q[c] <= shadow_tail_q[c] + 1'b1;

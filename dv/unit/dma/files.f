@@ -25,7 +25,10 @@ rtl/dma/erm_dma_cq.sv
 rtl/dma/erm_dma_err.sv
 rtl/dma/erm_dma_wr.sv
 rtl/dma/erm_dma.sv
+rtl/dma/erm_dma_busy.sv
 rtl/dma/erm_dma_chk.sv
+rtl/dma/erm_dma_dead_chk.sv
+rtl/dma/erm_dma_busy_chk.sv
 rtl/dma/erm_dma_rd_req_chk.sv
 rtl/dma/erm_dma_bind.sv
 rtl/dma/erm_dma_rd_issue_chk.sv
@@ -39,5 +42,6 @@ dv/unit/dma/tb_dma_txflood.sv
 dv/unit/dma/tb_dma_interleave.sv
 dv/unit/dma/tb_dma_reset.sv
 dv/unit/dma/tb_dma_errors.sv
+dv/unit/dma/tb_dma_shares.sv
 rtl/dma/erm_dma_hold_queue_chk.sv
 rtl/dma/erm_dma_hold_queue_bind.sv

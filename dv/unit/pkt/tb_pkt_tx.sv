@@ -1,5 +1,6 @@
 // Packet builder test: header fields, tkeep, scratch and host payload, control priority, stamps,
-// line rate, failed host payloads, local sends passing a host send that waits for its data
+// line rate, failed host payloads, local sends passing a host send that waits for its data,
+// scratch packets behind a slow read port
 module tb_pkt_tx;
   import erm_pkg::*;
 
@@ -73,7 +74,6 @@ module tb_pkt_tx;
   int unsigned retries_decided = 0;
   int unsigned tready_percent = 100;
   int unsigned scr_ready_percent = 100;
-  int unsigned scr_extra_latency = 0;
   int unsigned send_valid_percent = 100;
   int unsigned ctl_valid_percent = 100;
   int unsigned uxp_ctl_hold = 0;
@@ -102,6 +102,11 @@ module tb_pkt_tx;
       $finish;
     end
   end
+
+  // every context live, with the tag the sends carry
+  erm_ctx_key_t [N_CTX-1:0] tx_ctx_keys = '0;
+  logic [N_CTX-1:0] tx_uxp_ctx_busy;
+  erm_send_t last_send;
 
   erm_pkt_tx u_dut (
       .clk                   (clk),
@@ -136,7 +141,9 @@ module tb_pkt_tx;
       .m_axis_tx_tlast       (m_axis_tx_tlast),
       .m_axis_tx_tuser       (m_axis_tx_tuser),
       .m_axis_tx_tvalid      (m_axis_tx_tvalid),
-      .m_axis_tx_tready      (m_axis_tx_tready)
+      .m_axis_tx_tready      (m_axis_tx_tready),
+      .tx_uxp_ctx_busy       (tx_uxp_ctx_busy),
+      .seq_tx_ctx_keys       (tx_ctx_keys)
   );
 
   function automatic line_t scratch_line(erm_scr_addr_t addr);
@@ -210,7 +217,7 @@ module tb_pkt_tx;
     dma_tx_rd_ready  <= ($urandom_range(0, 3) != 0);
   end
 
-  // scratch model: in order, at least two cycles
+  // scratch model: in order, exactly two cycles as the scratch unit answers
   always @(posedge clk) begin
     scr_tx_rd_data_valid <= 1'b0;
     if (reads.size() != 0 && reads[0].due <= cycle) begin
@@ -221,8 +228,7 @@ module tb_pkt_tx;
     if (rst_n && tx_scr_rd_valid && scr_tx_rd_ready) begin
       read_t read;
       read.addr = tx_scr_rd_addr;
-      read.due  = cycle + 1 + $urandom_range(0, scr_extra_latency);
-      if (reads.size() != 0 && reads[$].due > read.due) read.due = reads[$].due;
+      read.due  = cycle + 1;
       reads.push_back(read);
       if (expect_reads.size() == 0 || tx_scr_rd_addr !== expect_reads[0]) begin
         $error("tx: scratch read %p out of order, expected %p (%0d left)", tx_scr_rd_addr,
@@ -390,7 +396,7 @@ module tb_pkt_tx;
     end
   end
 
-  task automatic add_send(send_src_e src, int unsigned bytes, bit fail = 1'b0);
+  task automatic add_send(send_src_e src, int unsigned bytes, bit fail = 1'b0, bit dead = 1'b0);
     erm_send_t send;
     send = '0;
     send.valid = 1'b1;
@@ -412,7 +418,15 @@ module tb_pkt_tx;
     send.src_addr = {$urandom, $urandom};
     send.stamp = 16'(retries_decided);
     send.resend = 1'($urandom);
+    send.inc = dead ? 8'd1 : 8'd0;
     send_queue.push_back(send);
+    last_send = send;
+    if (dead) begin
+      // a dead send still has its host payload read, and nothing else
+      if (src == SRC_HOST && bytes != 0) expect_host.push_back(send);
+      released++;
+      return;
+    end
     if (src == SRC_HOST && bytes != 0 && fail) begin
       host_fail[send.src_addr] = 1'b1;
       expect_skip.push_back('{ctx: send.ctx, pair: send.pair});
@@ -431,6 +445,14 @@ module tb_pkt_tx;
       end
     end
   endtask
+
+  // a started send keeps its context busy until its last beat has left
+  always @(posedge clk) begin
+    if (rst_n && in_packet && !tx_uxp_ctx_busy[cur_send.ctx]) begin
+      $error("tx: context %0d not busy while its packet is on the stream", cur_send.ctx);
+      errors++;
+    end
+  end
 
   task automatic add_ctl(int unsigned source);
     erm_ctl_pkt_t pkt;
@@ -565,7 +587,6 @@ module tb_pkt_tx;
     check_priority = 1'b0;
     tready_percent = 70;
     scr_ready_percent = 60;
-    scr_extra_latency = 4;
     send_valid_percent = 50;
     ctl_valid_percent = 50;
     for (int i = 0; i < 600; i++) begin
@@ -583,6 +604,33 @@ module tb_pkt_tx;
     end
     wait_empty(100000);
 
+    // dead sends leave nothing but their host payload reads
+    for (int i = 0; i < 200; i++) begin
+      add_send(random_src(), random_bytes() % 2000, $urandom_range(0, 5) == 0, $urandom_range(0, 2
+               ) == 0);
+      if ($urandom_range(0, 3) == 0) add_ctl($urandom_range(0, 2));
+    end
+    wait_empty(100000);
+
+    // A local send read ahead while its stamp holds it dies before its header. Its lines are
+    // thrown away, and the next local send carries its own.
+    uxp_ctl_hold = 1;
+    add_ctl(0);
+    add_send(SRC_SCRATCH, 256);
+    repeat (50) @(posedge clk);
+    if (expect_reads.size() != 0) begin
+      $error("tx: %0d lines of the held send not read ahead", expect_reads.size());
+      errors++;
+    end
+    tx_ctx_keys[last_send.ctx].aborting = 1'b1;
+    void'(expect_local_data.pop_back());
+    void'(expect_local_order.pop_back());
+    repeat (5) @(posedge clk);
+    tx_ctx_keys[last_send.ctx].aborting = 1'b0;
+    add_send(SRC_SCRATCH, 384);
+    uxp_ctl_hold = 0;
+    wait_empty(5000);
+
     // local sends pass a host send that waits for its data
     host_latency_min = 300;
     host_latency_max = 300;
@@ -596,8 +644,16 @@ module tb_pkt_tx;
       $error("tx: %0d of 7 local sends passed the waiting host send", local_passes);
       errors++;
     end
-    host_latency_min = 3;
-    host_latency_max = 30;
+    host_latency_min   = 3;
+    host_latency_max   = 30;
+
+    // scratch sends one at a time behind a port B that refuses most reads
+    scr_ready_percent  = 25;
+    send_valid_percent = 100;
+    for (int i = 0; i < 24; i++) begin
+      add_send(SRC_SCRATCH, $urandom_range(1, 16384));
+      wait_empty(100000);
+    end
 
     $display(
         "tb_pkt_tx: %0d data packets, %0d control packets, %0d sends skipped, %0d errors in %0d cycles",
