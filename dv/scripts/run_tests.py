@@ -123,7 +123,8 @@ def main():
     parser.add_argument("--sim", required=True)
     parser.add_argument("--build", default=str(ROOT / "build" / "test"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=1200)
+    # wall-clock limit per simulation; the cycle limit of each test is its +timeout
+    parser.add_argument("--timeout", type=int, default=2400)
     parser.add_argument("--only", default="")
     args = parser.parse_args()
     model_list = ROOT / "dv" / "model" / "model.f"
