@@ -649,6 +649,14 @@ package erm_pkg;
   endfunction
 
   // build support of a datatype and operation
+  // work of an aborting context, or of an earlier life of its slot
+  // Only the abort flag and the tag of the key are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic ctx_work_dead(erm_ctx_key_t key, inc_t inc);
+    return key.aborting || (key.inc != inc);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic logic build_supports(dtype_e dtype, redop_e op);
     logic dtype_ok;
     logic op_ok;

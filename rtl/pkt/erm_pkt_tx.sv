@@ -179,10 +179,6 @@ module erm_pkt_tx
     return BEATS_W'((bytes + pkt_bytes_t'(LINE_BYTES - 1)) >> BYTE_OFF_W);
   endfunction
 
-  function automatic logic send_dead(logic aborting, inc_t key_inc, inc_t inc);
-    return aborting || (key_inc != inc);
-  endfunction
-
   function automatic keep_t tail_keep_of(logic [BYTE_OFF_W-1:0] tail);
     return (tail == '0) ? '1 : ~('1 << tail);
   endfunction
@@ -251,10 +247,8 @@ module erm_pkt_tx
   // a dropped one without reading. A started send is read to its end.
   // A read that was offered stays offered with its address until scratch takes it, even when
   // its send has just died, so the send is dropped only after that read has gone.
-  assign scratch_hold = scratch_valid && !local_fetch_behind && !read_pending_q && send_dead(
-      seq_tx_ctx_keys[scratch_send.ctx].aborting,
-      seq_tx_ctx_keys[scratch_send.ctx].inc,
-      scratch_send.inc
+  assign scratch_hold = scratch_valid && !local_fetch_behind && !read_pending_q && ctx_work_dead(
+      seq_tx_ctx_keys[scratch_send.ctx], scratch_send.inc
   );
   assign scratch_reads = read_pending_q || (scratch_valid && (scratch_send.src == SRC_SCRATCH) &&
       (scratch_send.bytes != '0) && !scratch_dropped && !scratch_hold);
@@ -347,10 +341,8 @@ module erm_pkt_tx
 
   // A failed host payload is seen on its first beat, before any header. A dead host head
   // drains its payload as soon as no host packet holds the DMA beats.
-  assign host_dead = host_head_valid && send_dead(
-      seq_tx_ctx_keys[host_head_send.ctx].aborting,
-      seq_tx_ctx_keys[host_head_send.ctx].inc,
-      host_head_send.inc
+  assign host_dead = host_head_valid && ctx_work_dead(
+      seq_tx_ctx_keys[host_head_send.ctx], host_head_send.inc
   );
   assign skip_start = !skipping_q && host_head_valid && dma_tx_beat_valid && skip_push_ready &&
       (host_dead ? !(in_packet_q && packet_src_q == SRC_HOST) :
@@ -359,10 +351,8 @@ module erm_pkt_tx
   assign skip_live = skip_start ? !host_dead : skip_live_q;
 
   // dead local head: dropped at once, its prefetched lines thrown away
-  assign local_dead = local_head_valid && send_dead(
-      seq_tx_ctx_keys[local_head_send.ctx].aborting,
-      seq_tx_ctx_keys[local_head_send.ctx].inc,
-      local_head_send.inc
+  assign local_dead = local_head_valid && ctx_work_dead(
+      seq_tx_ctx_keys[local_head_send.ctx], local_head_send.inc
   );
   assign local_drop = local_dead && !(local_fetch_at_head && read_pending_q);
   // Only lines that fit the payload queue can have been read for a send that has not started.

@@ -62,8 +62,7 @@ module erm_uxp_retry
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
       entry_dead[i] = ctx_killing[entry_q[i].send.ctx] ||
-          ctx_keys[entry_q[i].send.ctx].aborting ||
-          (ctx_keys[entry_q[i].send.ctx].inc != entry_q[i].send.inc);
+          ctx_work_dead(ctx_keys[entry_q[i].send.ctx], entry_q[i].send.inc);
     end
   end
 
