@@ -4,6 +4,11 @@
 SIM ?= poppy sim
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module erm_top
 
+# Simulator on one thread for build and run. The test runners add it when their
+# jobs already fill every core, because extra threads then cost about twice the
+# processor time of a short test and gain no wall time.
+SIM_ONE_THREAD ?= --threads 1 --build-threads 1
+
 # simulator: a synthesized netlist on the kit's cell models, without their timing
 SIM_NETLIST ?= $(SIM) -nospecify
 
