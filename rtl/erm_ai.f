@@ -56,6 +56,12 @@ rtl/dma/erm_dma_rotate.sv
 rtl/dma/erm_dma_tx_path.sv
 rtl/dma/erm_dma_wb.sv
 rtl/dma/erm_dma_wr.sv
+rtl/dma/erm_fp8_widen.sv
+rtl/dma/erm_fp8_narrow.sv
+rtl/dma/erm_dma_fp8_load.sv
+rtl/dma/erm_dma_fp8_tx.sv
+rtl/dma/erm_dma_fp8_wb.sv
+rtl/dma/erm_dma_fp8_hostwr.sv
 rtl/scratch/erm_combine.sv
 rtl/scratch/erm_combine_operand.sv
 rtl/scratch/erm_scratch.sv

@@ -61,6 +61,7 @@ module erm_dma
     output logic          dma_scr_wr_valid,
     input  logic          scr_dma_wr_ready,
     output erm_scr_wr_t   dma_scr_wr,
+    output inc_t          dma_scr_wr_inc,
 
     // write-back from scratch
     input  logic          seq_dma_wb_valid,
@@ -97,14 +98,14 @@ module erm_dma
     output logic           dma_cq_wr_err,
 
     // aborting contexts and the slots' tags, and the errors of host memory
-    input  logic          [N_CTX-1:0] seq_dma_ctx_abort,
-    input  inc_t          [N_CTX-1:0] seq_dma_ctx_inc,
+    input  erm_ctx_key_t  [N_CTX-1:0] seq_dma_ctx_keys,
     output erm_abort_t                dma_seq_abort,
     output erm_host_err_t             dma_regs_err,
 
     // load lines written by scratch, contexts with started work
     input  logic             scr_dma_wr_done,
-    output logic [N_CTX-1:0] dma_seq_ctx_busy
+    output logic [N_CTX-1:0] dma_seq_ctx_busy,
+    output logic [N_CTX-1:0] dma_seq_ctx_dead
 );
 
   logic                                         active_q;
@@ -121,6 +122,12 @@ module erm_dma
   ctx_id_t                                      request_path_tx_ctx;
   inc_t                                         request_path_tx_inc;
   logic                                         request_path_tx_dead;
+  logic                                         request_busy_load_queued;
+  logic                                         request_busy_load_dropped;
+  logic                                         hostwr_busy_queue_push_valid;
+  ctx_id_t                                      hostwr_busy_queue_push_ctx;
+  logic                                         hostwr_busy_queue_drop_valid;
+  ctx_id_t                                      hostwr_busy_queue_drop_ctx;
   logic                                         path_busy_load_end_valid;
   ctx_id_t                                      path_busy_load_end_ctx;
   logic                                         wb_busy_start_valid;
@@ -212,6 +219,26 @@ module erm_dma
     end
   end
 
+  // FP8 widening and narrowing at the client ports
+  logic             load_fp8_valid;
+  logic             fp8_load_ready;
+  erm_scr_wr_t      load_fp8_line;
+  inc_t             load_fp8_inc;
+  // the HPC build has no widening
+  /* verilator lint_off UNUSEDSIGNAL */
+  widen_t           load_fp8_widen;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             fp8_load_done;
+  logic             tx_request_valid;
+  logic             tx_request_ready;
+  logic             tx_request_space;
+  logic             path_fp8_valid;
+  logic             fp8_path_ready;
+  erm_txrd_beat_t   path_fp8_beat;
+  logic             fp8_hostwr_valid;
+  logic             hostwr_fp8_ready;
+  erm_hostwr_beat_t fp8_hostwr_beat;
+
   // reservation and AR
   erm_dma_rd_req u_rd_req (
       .clk               (clk),
@@ -223,12 +250,13 @@ module erm_dma
       .seq_dma_load_valid(seq_dma_load_valid),
       .dma_seq_load_ready(dma_seq_load_ready),
       .seq_dma_load      (seq_dma_load),
-      .tx_dma_rd_valid   (tx_dma_rd_valid),
-      .dma_tx_rd_ready   (dma_tx_rd_ready),
+      .tx_dma_rd_valid   (tx_request_valid),
+      .dma_tx_rd_ready   (tx_request_ready),
       .tx_dma_rd         (tx_dma_rd),
-      .ctx_abort         (seq_dma_ctx_abort),
-      .ctx_inc           (seq_dma_ctx_inc),
+      .ctx_keys          (seq_dma_ctx_keys),
       .tx_dead           (request_path_tx_dead),
+      .load_queued       (request_busy_load_queued),
+      .load_dropped      (request_busy_load_dropped),
       .item_valid        (request_issue_item_valid),
       .item_ready        (issue_request_item_ready),
       .item              (request_issue_item),
@@ -251,7 +279,7 @@ module erm_dma
       .item_valid      (request_issue_item_valid),
       .item_ready      (issue_request_item_ready),
       .item            (request_issue_item),
-      .ctx_abort       (seq_dma_ctx_abort),
+      .ctx_keys        (seq_dma_ctx_keys),
       .block_tail      (reader_issue_block_tail),
       .block_push      (issue_reader_block_push),
       .block_pushed    (issue_reader_block),
@@ -461,12 +489,13 @@ module erm_dma
       .raw_data               (reader_path_data[RDC_LOAD]),
       .raw_last               (reader_path_last[RDC_LOAD]),
       .raw_err                (reader_path_err[RDC_LOAD]),
-      .ctx_abort              (seq_dma_ctx_abort),
-      .ctx_inc                (seq_dma_ctx_inc),
-      .dma_scr_wr_valid       (dma_scr_wr_valid),
-      .scr_dma_wr_ready       (scr_dma_wr_ready),
-      .dma_scr_wr             (dma_scr_wr),
-      .scr_dma_wr_done        (scr_dma_wr_done),
+      .ctx_keys               (seq_dma_ctx_keys),
+      .dma_scr_wr_valid       (load_fp8_valid),
+      .scr_dma_wr_ready       (fp8_load_ready),
+      .dma_scr_wr             (load_fp8_line),
+      .dma_scr_wr_inc         (load_fp8_inc),
+      .dma_scr_wr_widen       (load_fp8_widen),
+      .scr_dma_wr_done        (fp8_load_done),
       .dma_seq_load_done_valid(dma_seq_load_done_valid),
       .dma_seq_load_done      (dma_seq_load_done),
       .end_valid              (path_busy_load_end_valid),
@@ -482,17 +511,77 @@ module erm_dma
       .info_ctx         (request_path_tx_ctx),
       .info_inc         (request_path_tx_inc),
       .info_space       (path_request_space[RDC_TX]),
-      .ctx_abort        (seq_dma_ctx_abort),
-      .ctx_inc          (seq_dma_ctx_inc),
+      .ctx_keys         (seq_dma_ctx_keys),
       .raw_valid        (reader_path_valid[RDC_TX]),
       .raw_ready        (path_reader_ready[RDC_TX]),
       .raw_data         (reader_path_data[RDC_TX]),
       .raw_last         (reader_path_last[RDC_TX]),
       .raw_err          (reader_path_err[RDC_TX]),
-      .dma_tx_beat_valid(dma_tx_beat_valid),
-      .tx_dma_beat_ready(tx_dma_beat_ready),
-      .dma_tx_beat      (dma_tx_beat)
+      .dma_tx_beat_valid(path_fp8_valid),
+      .tx_dma_beat_ready(fp8_path_ready),
+      .dma_tx_beat      (path_fp8_beat)
   );
+
+  if (ERM_BUILD == ERM_BUILD_AI) begin : g_fp8
+    erm_dma_fp8_load u_fp8_load (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .load_fp8_valid  (load_fp8_valid),
+        .fp8_load_ready  (fp8_load_ready),
+        .load_fp8_line   (load_fp8_line),
+        .load_fp8_inc    (load_fp8_inc),
+        .load_fp8_widen  (load_fp8_widen),
+        .fp8_load_done   (fp8_load_done),
+        .dma_scr_wr_valid(dma_scr_wr_valid),
+        .scr_dma_wr_ready(scr_dma_wr_ready),
+        .dma_scr_wr      (dma_scr_wr),
+        .dma_scr_wr_inc  (dma_scr_wr_inc),
+        .scr_dma_wr_done (scr_dma_wr_done)
+    );
+
+    erm_dma_fp8_tx u_fp8_tx (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .request_valid    (tx_request_valid && tx_request_ready),
+        .request_dtype    (tx_dma_rd.src_dtype),
+        .request_bytes    (tx_dma_rd.bytes),
+        .request_space    (tx_request_space),
+        .path_fp8_valid   (path_fp8_valid),
+        .fp8_path_ready   (fp8_path_ready),
+        .path_fp8_beat    (path_fp8_beat),
+        .dma_tx_beat_valid(dma_tx_beat_valid),
+        .tx_dma_beat_ready(tx_dma_beat_ready),
+        .dma_tx_beat      (dma_tx_beat)
+    );
+
+    erm_dma_fp8_hostwr u_fp8_hostwr (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .cmb_fp8_valid   (cmb_dma_hostwr_valid),
+        .fp8_cmb_ready   (dma_cmb_hostwr_ready),
+        .cmb_fp8_beat    (cmb_dma_hostwr),
+        .fp8_hostwr_valid(fp8_hostwr_valid),
+        .hostwr_fp8_ready(hostwr_fp8_ready),
+        .fp8_hostwr_beat (fp8_hostwr_beat)
+    );
+  end else begin : g_fp32
+    assign dma_scr_wr_valid = load_fp8_valid;
+    assign fp8_load_ready = scr_dma_wr_ready;
+    assign dma_scr_wr = load_fp8_line;
+    assign dma_scr_wr_inc = load_fp8_inc;
+    assign fp8_load_done = scr_dma_wr_done;
+    assign tx_request_space = 1'b1;
+    assign dma_tx_beat_valid = path_fp8_valid;
+    assign fp8_path_ready = tx_dma_beat_ready;
+    assign dma_tx_beat = path_fp8_beat;
+    assign fp8_hostwr_valid = cmb_dma_hostwr_valid;
+    assign dma_cmb_hostwr_ready = hostwr_fp8_ready;
+    assign fp8_hostwr_beat = cmb_dma_hostwr;
+  end
+
+  // payload requests wait while the widening has no room to note them
+  assign tx_request_valid = tx_dma_rd_valid && tx_request_space;
+  assign dma_tx_rd_ready  = tx_request_ready && tx_request_space;
 
   // write clients
   erm_dma_wb u_wb (
@@ -520,8 +609,7 @@ module erm_dma
       .b_idx                (wr_client_b_idx),
       .b_err                (wr_client_b_resp.err),
       .b_ctx                (wb_err_ctx),
-      .ctx_abort            (seq_dma_ctx_abort),
-      .ctx_inc              (seq_dma_ctx_inc),
+      .ctx_keys             (seq_dma_ctx_keys),
       .start_valid          (wb_busy_start_valid),
       .start_ctx            (wb_busy_start_ctx),
       .read_end_valid       (wb_busy_read_end_valid),
@@ -534,9 +622,9 @@ module erm_dma
       .clk                      (clk),
       .rst_n                    (rst_n),
       .active                   (active_q),
-      .cmb_dma_hostwr_valid     (cmb_dma_hostwr_valid),
-      .dma_cmb_hostwr_ready     (dma_cmb_hostwr_ready),
-      .cmb_dma_hostwr           (cmb_dma_hostwr),
+      .cmb_dma_hostwr_valid     (fp8_hostwr_valid),
+      .dma_cmb_hostwr_ready     (hostwr_fp8_ready),
+      .cmb_dma_hostwr           (fp8_hostwr_beat),
       .dma_uxp_hostwr_done_valid(dma_uxp_hostwr_done_valid),
       .dma_uxp_hostwr_done      (dma_uxp_hostwr_done),
       .aw_valid                 (client_wr_aw_valid[WRC_HOST]),
@@ -550,12 +638,15 @@ module erm_dma
       .b_idx                    (wr_client_b_idx),
       .b_err                    (wr_client_b_resp.err),
       .b_ctx                    (hostwr_err_ctx),
-      .ctx_abort                (seq_dma_ctx_abort),
-      .ctx_inc                  (seq_dma_ctx_inc),
+      .ctx_keys                 (seq_dma_ctx_keys),
       .start_valid              (hostwr_busy_start_valid),
       .start_ctx                (hostwr_busy_start_ctx),
       .end_valid                (hostwr_busy_end_valid),
-      .end_ctx                  (hostwr_busy_end_ctx)
+      .end_ctx                  (hostwr_busy_end_ctx),
+      .queue_push_valid         (hostwr_busy_queue_push_valid),
+      .queue_push_ctx           (hostwr_busy_queue_push_ctx),
+      .queue_drop_valid         (hostwr_busy_queue_drop_valid),
+      .queue_drop_ctx           (hostwr_busy_queue_drop_ctx)
   );
 
   erm_dma_cq u_cq (
@@ -636,24 +727,35 @@ module erm_dma
   );
 
   // started work per context
+  // a load leaves the intake at its reservation or its drop, both with the intake head's context
   erm_dma_busy u_busy (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .load_start_valid   (request_reader_grant[RDC_LOAD]),
-      .load_start_ctx     (request_path_load.ctx),
-      .load_end_valid     (path_busy_load_end_valid),
-      .load_end_ctx       (path_busy_load_end_ctx),
-      .wb_start_valid     (wb_busy_start_valid),
-      .wb_start_ctx       (wb_busy_start_ctx),
-      .wb_read_end_valid  (wb_busy_read_end_valid),
-      .wb_read_end_ctx    (wb_busy_read_end_ctx),
-      .wb_retire_end_valid(wb_busy_retire_end_valid),
-      .wb_retire_end_ctx  (wb_busy_retire_end_ctx),
-      .hostwr_start_valid (hostwr_busy_start_valid),
-      .hostwr_start_ctx   (hostwr_busy_start_ctx),
-      .hostwr_end_valid   (hostwr_busy_end_valid),
-      .hostwr_end_ctx     (hostwr_busy_end_ctx),
-      .dma_seq_ctx_busy   (dma_seq_ctx_busy)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ctx_keys               (seq_dma_ctx_keys),
+      .load_queue_push_valid  (request_busy_load_queued),
+      .load_queue_push_ctx    (seq_dma_load.ctx),
+      .load_queue_pop_valid   (request_reader_grant[RDC_LOAD] || request_busy_load_dropped),
+      .load_queue_pop_ctx     (request_path_load.ctx),
+      .load_start_valid       (request_reader_grant[RDC_LOAD]),
+      .load_start_ctx         (request_path_load.ctx),
+      .load_end_valid         (path_busy_load_end_valid),
+      .load_end_ctx           (path_busy_load_end_ctx),
+      .wb_start_valid         (wb_busy_start_valid),
+      .wb_start_ctx           (wb_busy_start_ctx),
+      .wb_read_end_valid      (wb_busy_read_end_valid),
+      .wb_read_end_ctx        (wb_busy_read_end_ctx),
+      .wb_retire_end_valid    (wb_busy_retire_end_valid),
+      .wb_retire_end_ctx      (wb_busy_retire_end_ctx),
+      .hostwr_queue_push_valid(hostwr_busy_queue_push_valid),
+      .hostwr_queue_push_ctx  (hostwr_busy_queue_push_ctx),
+      .hostwr_queue_drop_valid(hostwr_busy_queue_drop_valid),
+      .hostwr_queue_drop_ctx  (hostwr_busy_queue_drop_ctx),
+      .hostwr_start_valid     (hostwr_busy_start_valid),
+      .hostwr_start_ctx       (hostwr_busy_start_ctx),
+      .hostwr_end_valid       (hostwr_busy_end_valid),
+      .hostwr_end_ctx         (hostwr_busy_end_ctx),
+      .dma_seq_ctx_busy       (dma_seq_ctx_busy),
+      .dma_seq_ctx_dead       (dma_seq_ctx_dead)
   );
 
 endmodule

@@ -140,9 +140,11 @@ module erm_dma_chk
   a_ar_id_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_arvalid |-> 32'(m_axi_arid) < AXI_MAX_READS && !read_busy_q[m_axi_arid[RD_ID_W-1:0]]);
+  // completion entries share the last write ID, with several outstanding
   a_aw_id_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_awvalid |-> 32'(m_axi_awid) < AXI_MAX_WRITES && !write_busy_q[m_axi_awid[WR_ID_W-1:0]]);
+    m_axi_awvalid |-> 32'(m_axi_awid) < AXI_MAX_WRITES && (!write_busy_q[m_axi_awid[WR_ID_W-1:0]] ||
+      32'(m_axi_awid) == AXI_MAX_WRITES - 1));
   a_reads_limit :
   assert property (@(posedge clk) disable iff (!rst_n) reads_q <= AXI_MAX_READS);
   a_writes_limit :

@@ -75,6 +75,7 @@ module erm_dma_cq
   assign aw_valid = req_valid && retire_space && wq_ready;
   assign aw_burst.line = req.addr[ADDR_W-1:BYTE_OFF_W];
   assign aw_burst.len = '0;
+  assign aw_burst.narrow = 1'b0;
 
   erm_fifo #(
       .data_t(wdata_t),

@@ -3,14 +3,17 @@
 module erm_dma_dead_chk
   import erm_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-    input inc_t    [N_CTX-1:0] ctx_inc,
-    input logic                wait_valid,
-    input ctx_id_t             wait_ctx,
-    input logic                wait_pop,
-    input logic                act,
-    input logic                act_dead
+    input logic                     clk,
+    input logic                     rst_n,
+    // only the tags of the keys are looked at
+    /* verilator lint_off UNUSEDSIGNAL */
+    input erm_ctx_key_t [N_CTX-1:0] ctx_keys,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                     wait_valid,
+    input ctx_id_t                  wait_ctx,
+    input logic                     wait_pop,
+    input logic                     act,
+    input logic                     act_dead
 );
 
   int unsigned tags_seen_q;
@@ -33,7 +36,7 @@ module erm_dma_dead_chk
       waiting_q <= wait_valid && !wait_pop;
       if (!waiting_q || (waiting_ctx_q != wait_ctx)) begin
         tags_seen_q <= 0;
-      end else if (ctx_inc[wait_ctx] != tag_q) begin
+      end else if (ctx_keys[wait_ctx].inc != tag_q) begin
         tags_seen_q <= tags_seen_q + 1;
       end
       tag_wrap_while_waiting :
@@ -44,7 +47,7 @@ module erm_dma_dead_chk
 
   always_ff @(posedge clk) begin
     waiting_ctx_q <= wait_ctx;
-    tag_q         <= ctx_inc[wait_ctx];
+    tag_q         <= ctx_keys[wait_ctx].inc;
   end
 
 endmodule

@@ -34,14 +34,19 @@ module erm_dma_hostwr
     input  logic        b_err,
     output ctx_id_t     b_ctx,
 
-    input logic [N_CTX-1:0] ctx_abort,
-    input inc_t [N_CTX-1:0] ctx_inc,
+    input erm_ctx_key_t [N_CTX-1:0] ctx_keys,
 
     // bursts on AXI, from AW to their retirement
     output logic    start_valid,
     output ctx_id_t start_ctx,
     output logic    end_valid,
-    output ctx_id_t end_ctx
+    output ctx_id_t end_ctx,
+
+    // closed bursts into their queue and dropped from it
+    output logic    queue_push_valid,
+    output ctx_id_t queue_push_ctx,
+    output logic    queue_drop_valid,
+    output ctx_id_t queue_drop_ctx
 );
 
   localparam int unsigned BUF_DEPTH = 64;
@@ -130,6 +135,8 @@ module erm_dma_hostwr
   logic                                 burst_dead;
   logic                                 burst_drop;
   logic                                 aw_fire;
+  logic             [   RETIRE_IDX_W:0] drops_ahead_q;
+  logic                                 burst_waited_q;
   logic                                 buf_pop;
   logic                                 end_valid_q;
   ctx_id_t                              end_ctx_q;
@@ -142,6 +149,7 @@ module erm_dma_hostwr
   retire_tag_t                          retire_tag;
   logic                                 retire_hold;
   logic             [        N_CTX-1:0] err_ctx_q;
+  logic             [        N_CTX-1:0] ctx_aborting;
   logic                                 done_valid_q;
   erm_dma_done_t                        done_q;
 
@@ -323,15 +331,22 @@ module erm_dma_hostwr
       .fill_count()
   );
 
-  // AW of closed bursts, dead ones dropped here
-  assign burst_dead = work_dead(ctx_abort, ctx_inc, burst.done.ctx, burst.inc);
-  assign aw_valid = burst_valid && retire_space && len_ready && !burst_dead;
+  // AW of closed bursts, dead ones dropped here. A live burst waits until the lines of
+  // dropped bursts ahead of it have left the buffer, or its W beats would wait on them.
+  assign burst_dead = ctx_work_dead(ctx_keys[burst.done.ctx], burst.inc);
+  assign aw_valid = burst_valid && burst_waited_q && retire_space && len_ready && !burst_dead &&
+      (drops_ahead_q == '0);
   assign aw_burst.line = burst.line;
   assign aw_burst.len = burst.len;
+  assign aw_burst.narrow = 1'b0;
   assign aw_fire = aw_valid && aw_ready;
   assign burst_drop = burst_valid && len_ready && burst_dead;
   assign start_valid = aw_fire;
   assign start_ctx = burst.done.ctx;
+  assign queue_push_valid = burst_push && burst_push_ready;
+  assign queue_push_ctx = burst_in.done.ctx;
+  assign queue_drop_valid = burst_drop;
+  assign queue_drop_ctx = burst.done.ctx;
 
   erm_dma_retire u_retire (
       .clk         (clk),
@@ -351,16 +366,39 @@ module erm_dma_hostwr
       .retire_err  ()
   );
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drops_ahead_q <= '0;
+    end else begin
+      drops_ahead_q <= drops_ahead_q + ($bits(drops_ahead_q))'(burst_drop) -
+          ($bits(drops_ahead_q))'(len_valid && len_head.drop && buf_pop && w_beat.last);
+    end
+  end
+
+  // A closed burst asks for AW from its second cycle at the head, when the buffer's RAM can
+  // already hand on its last line, so the beat after a fresh AW never waits for the read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_waited_q <= 1'b0;
+    end else begin
+      burst_waited_q <= burst_valid && !(aw_fire || burst_drop);
+    end
+  end
+
   // contexts with a failed write, until the sequencer shows them aborting
-  assign retire_hold = retire_tag.mark && err_ctx_q[retire_tag.done.ctx] && !work_dead(
-      ctx_abort, ctx_inc, retire_tag.done.ctx, retire_tag.inc
+  assign retire_hold = retire_tag.mark && err_ctx_q[retire_tag.done.ctx] && !ctx_work_dead(
+      ctx_keys[retire_tag.done.ctx], retire_tag.inc
   );
+
+  for (genvar c = 0; c < N_CTX; c++) begin : g_aborting
+    assign ctx_aborting[c] = ctx_keys[c].aborting;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_ctx_q <= '0;
     end else begin
-      err_ctx_q <= (err_ctx_q & ~ctx_abort) | ((b_valid && b_err) ? (N_CTX'(1) << b_ctx) : '0);
+      err_ctx_q <= (err_ctx_q & ~ctx_aborting) | ((b_valid && b_err) ? (N_CTX'(1) << b_ctx) : '0);
     end
   end
 
@@ -401,8 +439,8 @@ module erm_dma_hostwr
       done_valid_q <= 1'b0;
       end_valid_q  <= 1'b0;
     end else begin
-      done_valid_q <= retire_valid && retire_tag.mark && !work_dead(
-          ctx_abort, ctx_inc, retire_tag.done.ctx, retire_tag.inc
+      done_valid_q <= retire_valid && retire_tag.mark && !ctx_work_dead(
+          ctx_keys[retire_tag.done.ctx], retire_tag.inc
       );
       end_valid_q <= retire_valid;
     end

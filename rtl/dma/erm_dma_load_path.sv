@@ -1,10 +1,10 @@
 // Load return, writing realigned lines to consecutive scratch lines with a done event once
 // scratch has acknowledged the last one. The last line of a load with failed data waits until
 // its context shows as dead, so the sequencer never sees that done before the abort. Lines of a
-// dead load are thrown away once the output register is empty. Every line handed to scratch is
-// written and acknowledged, so a small queue follows the lines in scratch in order, and a load
-// ends at the acknowledgement of the last line it handed over, or at its dropped last line.
-// The done event is left out for a load that is dead by then.
+// dead load are thrown away in the output register and behind it. Scratch acknowledges every
+// line handed to it, written or dropped, so a small queue follows the lines in scratch in order,
+// and a load ends at the acknowledgement of the last line it handed over, or at its dropped last
+// line. The done event is left out for a load that is dead by then.
 module erm_dma_load_path
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -23,12 +23,13 @@ module erm_dma_load_path
     input  logic  raw_last,
     input  logic  raw_err,
 
-    input logic [N_CTX-1:0] ctx_abort,
-    input inc_t [N_CTX-1:0] ctx_inc,
+    input erm_ctx_key_t [N_CTX-1:0] ctx_keys,
 
     output logic        dma_scr_wr_valid,
     input  logic        scr_dma_wr_ready,
     output erm_scr_wr_t dma_scr_wr,
+    output inc_t        dma_scr_wr_inc,
+    output widen_t      dma_scr_wr_widen,
     input  logic        scr_dma_wr_done,
 
     output logic          dma_seq_load_done_valid,
@@ -52,6 +53,7 @@ module erm_dma_load_path
     inc_t          inc;
     erm_dma_done_t done;
     erm_scr_wr_t   wr;
+    widen_t        widen;
   } out_t;
 
   // a line in scratch's load queue, or a dropped last line
@@ -88,6 +90,10 @@ module erm_dma_load_path
   logic err_q;
   logic line_dead;
   logic out_valid;
+  logic out_dead;
+  logic out_drop;
+  logic out_take;
+  logic offered_q;
   logic track_space;
   logic track_push;
   track_t track_in;
@@ -150,7 +156,7 @@ module erm_dma_load_path
 
   // failed data of the request so far
   assign line_err = err_q || (line_cur && raw_err);
-  assign line_dead = work_dead(ctx_abort, ctx_inc, info.load.ctx, info.load.inc);
+  assign line_dead = ctx_work_dead(ctx_keys[info.load.ctx], info.load.inc);
   assign line_hold = line_valid && line_last && line_err && !line_dead;
   assign line_discard = line_dead && !out_valid && (track_space || !line_last);
   assign line_ready = line_discard || (!line_dead && out_ready && !line_hold);
@@ -171,8 +177,12 @@ module erm_dma_load_path
   assign out_in.done.ctx = info.load.ctx;
   assign out_in.done.pair = info.load.pair;
   assign out_in.wr.addr.ctx = info.load.ctx;
-  assign out_in.wr.addr.vline = info.load.vline + line_index_q;
+  assign out_in.wr.addr.vline = info.load.vline + (is_fp8(
+      info.load.widen.dtype
+  ) ? (line_index_q << 2) : line_index_q);
   assign out_in.wr.data = line_data;
+  assign out_in.widen.dtype = info.load.widen.dtype;
+  assign out_in.widen.last_quarter = line_last ? info.load.widen.last_quarter : 2'd3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,21 +201,38 @@ module erm_dma_load_path
       .in_ready (out_ready),
       .in_data  (out_in),
       .out_valid(out_valid),
-      .out_ready(scr_dma_wr_ready && track_space),
+      .out_ready(out_take),
       .out_data (out_q)
   );
 
-  assign dma_scr_wr_valid = out_valid && track_space;
+  // A dead line leaves the output register without waiting for scratch, and only a dropped
+  // last line needs a place in the queue behind. A line already offered stays offered, and
+  // scratch drops it at the head of its queue instead.
+  assign out_dead = ctx_work_dead(ctx_keys[out_q.done.ctx], out_q.inc) && !offered_q;
+  assign out_drop = out_valid && out_dead && (track_space || !out_q.last);
+  assign out_take = out_drop || (scr_dma_wr_ready && track_space && !out_dead);
+
+  assign dma_scr_wr_valid = out_valid && track_space && !out_dead;
   assign dma_scr_wr = out_q.wr;
+  assign dma_scr_wr_widen = out_q.widen;
+  assign dma_scr_wr_inc = out_q.inc;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offered_q <= 1'b0;
+    end else begin
+      offered_q <= dma_scr_wr_valid && !scr_dma_wr_ready;
+    end
+  end
 
   // Lines in scratch, in order. A dropped last line never meets a handed one in the same
-  // cycle, because lines are dropped only while the output register is empty.
-  assign track_push = (dma_scr_wr_valid && scr_dma_wr_ready) ||
+  // cycle, because lines behind the output register are dropped only while it is empty.
+  assign track_push = (dma_scr_wr_valid && scr_dma_wr_ready) || (out_drop && out_q.last) ||
       (line_valid && line_discard && line_last);
   assign track_in.written = dma_scr_wr_valid && scr_dma_wr_ready;
-  assign track_in.last = track_in.written ? out_q.last : 1'b1;
-  assign track_in.inc = track_in.written ? out_q.inc : info.load.inc;
-  assign track_in.done = track_in.written ? out_q.done : out_in.done;
+  assign track_in.last = (track_in.written || out_drop) ? out_q.last : 1'b1;
+  assign track_in.inc = (track_in.written || out_drop) ? out_q.inc : info.load.inc;
+  assign track_in.done = (track_in.written || out_drop) ? out_q.done : out_in.done;
 
   erm_fifo #(
       .data_t(track_t),
@@ -240,8 +267,8 @@ module erm_dma_load_path
       done_valid_q <= 1'b0;
       end_valid_q  <= 1'b0;
     end else begin
-      done_valid_q <= track_pop && track_head.last && !work_dead(
-          ctx_abort, ctx_inc, track_head.done.ctx, track_head.inc
+      done_valid_q <= track_pop && track_head.last && !ctx_work_dead(
+          ctx_keys[track_head.done.ctx], track_head.inc
       );
       end_valid_q <= track_pop && track_head.last;
     end

@@ -112,17 +112,26 @@ package erm_dma_pkg;
   } rd_id_entry_t;
 
   // what the load return needs of a load
+  // FP8 widening of a read: source format, and the last FP32 quarter of its last line
+  typedef struct packed {
+    dtype_e     dtype;
+    logic [1:0] last_quarter;
+  } widen_t;
+
   typedef struct packed {
     ctx_id_t  ctx;
     pair_id_t pair;
     inc_t     inc;
     vline_t   vline;
+    widen_t   widen;
   } load_tag_t;
 
   // write burst and beat from a write client
+  // A narrowed burst gets a W beat at most every fourth cycle, from the narrowing unit.
   typedef struct packed {
     line_addr_t           line;
     logic [AXI_LEN_W-1:0] len;
+    logic                 narrow;
   } wr_burst_t;
 
   typedef struct packed {
@@ -151,10 +160,16 @@ package erm_dma_pkg;
     line_addr_t line;
   } wr_resp_t;
 
-  // work of an aborting context, or of an earlier life of its slot
-  function automatic logic work_dead(logic [N_CTX-1:0] ctx_abort, inc_t [N_CTX-1:0] ctx_inc,
-                                     ctx_id_t ctx, inc_t inc);
-    return ctx_abort[ctx] || (ctx_inc[ctx] != inc);
+  // The quarter field sits at the top of the byte offset. The guard keeps the select legal
+  // in the proofs' shrunk package, whose lines are too short to have quarters.
+  localparam int unsigned QUARTER_LSB = (BYTE_OFF_W >= 2) ? BYTE_OFF_W - 2 : 0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic widen_t widen_of(dtype_e dtype, pkt_bytes_t bytes);
+    pkt_bytes_t last_byte;
+    last_byte = bytes - 1'b1;
+    return '{dtype: dtype, last_quarter: last_byte[QUARTER_LSB+:2]};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

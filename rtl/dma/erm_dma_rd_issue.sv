@@ -15,7 +15,7 @@ module erm_dma_rd_issue
     output logic     item_ready,
     input  rd_item_t item,
 
-    input logic [N_CTX-1:0] ctx_abort,
+    input erm_ctx_key_t [N_CTX-1:0] ctx_keys,
 
     // client block queues
     input  qpos_t      [RD_CLIENTS-1:0] block_tail,
@@ -150,7 +150,7 @@ module erm_dma_rd_issue
 
   // block picking and issue
   assign take = cur_valid_q && (picked_q != burst_blocks) && next_valid_q;
-  assign drop = (cur_client_q != RDC_FETCH) && ctx_abort[cur_owner_q];
+  assign drop = (cur_client_q != RDC_FETCH) && ctx_keys[cur_owner_q].aborting;
   assign issue = cur_valid_q && (picked_q == burst_blocks) && id_found && pace_ok &&
       (drop ? synth_ready : ar_ready);
   assign fifo_ready = !cur_valid_q || (issue && burst_last);

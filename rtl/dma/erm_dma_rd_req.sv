@@ -26,9 +26,10 @@ module erm_dma_rd_req
     input  erm_txrd_req_t  tx_dma_rd,
 
     // dead loads and payload reads
-    input  logic [N_CTX-1:0] ctx_abort,
-    input  inc_t [N_CTX-1:0] ctx_inc,
-    output logic             tx_dead,
+    input  erm_ctx_key_t [N_CTX-1:0] ctx_keys,
+    output logic                     tx_dead,
+    output logic                     load_queued,
+    output logic                     load_dropped,
 
     output logic     item_valid,
     input  logic     item_ready,
@@ -175,7 +176,8 @@ module erm_dma_rd_req
         seq_dma_load.ctx,
         seq_dma_load.pair,
         seq_dma_load.inc,
-        seq_dma_load.dst_vline
+        seq_dma_load.dst_vline,
+        widen_of(seq_dma_load.src_dtype, seq_dma_load.bytes)
       }),
       .pop_valid(load_valid),
       .pop_ready(load_pop),
@@ -238,12 +240,16 @@ module erm_dma_rd_req
   end
 
   // dead requests skip the reservation
-  assign load_head_dead = work_dead(ctx_abort, ctx_inc, load_head.load.ctx, load_head.load.inc);
-  assign tx_head_dead = work_dead(ctx_abort, ctx_inc, tx_head.ctx, tx_head.inc);
+  assign load_head_dead = ctx_work_dead(ctx_keys[load_head.load.ctx], load_head.load.inc);
+  assign tx_head_dead = ctx_work_dead(ctx_keys[tx_head.ctx], tx_head.inc);
   assign load_drop = load_valid && load_head_dead;
-  assign port_drop = seq_dma_load_valid && active && work_dead(
-      ctx_abort, ctx_inc, seq_dma_load.ctx, seq_dma_load.inc
+  assign port_drop = seq_dma_load_valid && active && ctx_work_dead(
+      ctx_keys[seq_dma_load.ctx], seq_dma_load.inc
   );
+
+  // loads in and out of the intake, for the dead-work count
+  assign load_queued = seq_dma_load_valid && active && !port_drop && load_push_ready;
+  assign load_dropped = load_drop;
 
   // a dead payload read still owes the packet builder its one flagged beat
   assign tx_dead = tx_valid && tx_head_dead && path_space[RDC_TX];

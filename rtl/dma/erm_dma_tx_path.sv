@@ -18,8 +18,7 @@ module erm_dma_tx_path
     input  inc_t     info_inc,
     output logic     info_space,
 
-    input logic [N_CTX-1:0] ctx_abort,
-    input inc_t [N_CTX-1:0] ctx_inc,
+    input erm_ctx_key_t [N_CTX-1:0] ctx_keys,
 
     input  logic  raw_valid,
     output logic  raw_ready,
@@ -115,7 +114,7 @@ module erm_dma_tx_path
       .out_cur    (beat_cur)
   );
 
-  assign dead = work_dead(ctx_abort, ctx_inc, info.ctx, info.inc);
+  assign dead = ctx_work_dead(ctx_keys[info.ctx], info.inc);
   assign abort_first = first_q && dead;
   assign beat_err = err_q || (beat_cur && raw_err) || abort_first;
   assign beat_hold = beat_valid && beat_err && !dead;

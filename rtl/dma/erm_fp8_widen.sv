@@ -24,7 +24,8 @@ module erm_fp8_widen
     output line_t                 widen_rd_line,
     output logic  [QUARTER_W-1:0] widen_rd_quarter,
     output logic                  widen_rd_last,
-    output tag_t                  widen_rd_tag
+    output tag_t                  widen_rd_tag,
+    output logic                  widen_rd_empty
 );
 
   localparam int unsigned FP8_W = 8;
@@ -154,5 +155,9 @@ module erm_fp8_widen
   assign widen_rd_quarter = out_quarter_q2;
   assign widen_rd_last    = out_last_q2;
   assign widen_rd_tag     = out_tag_q2;
+
+  // A quarter other than the last one leaves its source line in the holding register, so the
+  // unit holds no source line exactly when neither register is valid.
+  assign widen_rd_empty   = !hold_valid_q1 && !out_valid_q2;
 
 endmodule

@@ -21,7 +21,8 @@ module erm_fp8_widen_chk
     input line_t                 widen_rd_line,
     input logic  [QUARTER_W-1:0] widen_rd_quarter,
     input logic                  widen_rd_last,
-    input logic  [    TAG_W-1:0] widen_rd_tag
+    input logic  [    TAG_W-1:0] widen_rd_tag,
+    input logic                  widen_rd_empty
 );
 
   localparam int unsigned DEPTH = 4;
@@ -95,6 +96,9 @@ module erm_fp8_widen_chk
   // The unit holds one source line and one output line, so at most two are open.
   a_two_lines :
   assert property (model_count_q <= COUNT_W'(2));
+
+  a_empty :
+  assert property (widen_rd_empty == (model_count_q == '0));
 
   // order of the quarters
   a_out_expected :

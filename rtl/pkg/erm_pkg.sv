@@ -121,6 +121,7 @@ package erm_pkg;
   typedef logic [RING_W-1:0] ring_id_t;
   typedef logic [CQ_W-1:0] cq_id_t;
   typedef logic [RING_IDX_W-1:0] ring_idx_t;
+  typedef logic [1:0] quarter_t;
 
   // command opcodes
   typedef enum logic [7:0] {
@@ -408,6 +409,8 @@ package erm_pkg;
     logic        resend;
     logic        early;
     inc_t        inc;
+    logic        narrow;
+    dtype_e      host_dtype;
   } erm_send_t;
 
   // receive posted with a pair
@@ -427,6 +430,7 @@ package erm_pkg;
     vline_t     result_vline;
     addr_t      dst_addr;
     inc_t       inc;
+    logic       narrow;
   } erm_recv_t;
 
   // post of one pair, sequencer to match pipeline
@@ -534,6 +538,7 @@ package erm_pkg;
     pkt_bytes_t bytes;
     vline_t     dst_vline;
     inc_t       inc;
+    dtype_e     src_dtype;
   } erm_load_req_t;
 
   // DMA: scratch to host write-back
@@ -544,6 +549,7 @@ package erm_pkg;
     addr_t      dst_addr;
     pkt_bytes_t bytes;
     inc_t       inc;
+    dtype_e     dst_dtype;
   } erm_wb_req_t;
 
   // DMA: done event for loads, write-backs and host writes
@@ -558,6 +564,7 @@ package erm_pkg;
     addr_t      src_addr;
     pkt_bytes_t bytes;
     inc_t       inc;
+    dtype_e     src_dtype;
   } erm_txrd_req_t;
 
   // err: the payload holds bytes of a failed read, or its context aborted
@@ -567,7 +574,8 @@ package erm_pkg;
     line_t data;
   } erm_txrd_beat_t;
 
-  // DMA: received payload straight to host, line-aligned in the vector
+  // DMA: received payload straight to host, line-aligned in the vector. A beat for an FP8
+  // destination names the destination line that its FP32 line narrows into, and its quarter.
   typedef struct packed {
     ctx_id_t  ctx;
     pair_id_t pair;
@@ -576,6 +584,8 @@ package erm_pkg;
     logic     last;
     keep_t    keep;
     line_t    data;
+    dtype_e   dst_dtype;
+    quarter_t quarter;
   } erm_hostwr_beat_t;
 
   // DMA: completion entry write
@@ -657,6 +667,17 @@ package erm_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  function automatic logic is_fp8(dtype_e dtype);
+    return (dtype == DT_FP8_E4M3) || (dtype == DT_FP8_E5M2);
+  endfunction
+
+  // narrowed destination flag of a received header, which only FP8 collectives set
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic hdr_narrow(erm_hdr_t hdr);
+    return hdr.flags[HDR_FLAG_NARROW] && is_fp8(hdr.dtype);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic logic build_supports(dtype_e dtype, redop_e op);
     logic dtype_ok;
     logic op_ok;
@@ -664,7 +685,7 @@ package erm_pkg;
     is_int = (dtype == DT_INT32) || (dtype == DT_UINT32) || (dtype == DT_INT64) ||
         (dtype == DT_UINT64);
     if (ERM_BUILD == ERM_BUILD_AI) begin
-      dtype_ok = (dtype == DT_FP32) || (dtype == DT_FP16) || (dtype == DT_BF16);
+      dtype_ok = (dtype == DT_FP32) || (dtype == DT_FP16) || (dtype == DT_BF16) || is_fp8(dtype);
     end else begin
       dtype_ok = (dtype == DT_FP64) || (dtype == DT_FP32) || is_int;
     end

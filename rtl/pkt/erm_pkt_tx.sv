@@ -55,8 +55,9 @@ module erm_pkt_tx
     output logic    m_axis_tx_tvalid,
     input  logic    m_axis_tx_tready,
 
-    // contexts with a started send
+    // contexts with a started send, slots with queued sends of an aborted life
     output logic [N_CTX-1:0] tx_uxp_ctx_busy,
+    output logic [N_CTX-1:0] tx_seq_ctx_dead,
 
     // context keys, for dead sends
     input erm_ctx_key_t [N_CTX-1:0] seq_tx_ctx_keys
@@ -235,8 +236,9 @@ module erm_pkt_tx
   assign tx_dma_rd_valid = host_valid;
   assign tx_dma_rd.ctx = host_send.ctx;
   assign tx_dma_rd.src_addr = host_send.src_addr;
-  assign tx_dma_rd.bytes = host_send.bytes;
+  assign tx_dma_rd.bytes = is_fp8(host_send.host_dtype) ? (host_send.bytes >> 2) : host_send.bytes;
   assign tx_dma_rd.inc = host_send.inc;
+  assign tx_dma_rd.src_dtype = host_send.host_dtype;
   assign host_next = dma_tx_rd_ready;
 
   // scratch payload reads
@@ -383,6 +385,7 @@ module erm_pkt_tx
     data_hdr.pkt_type = PKT_DATA;
     data_hdr.flags[HDR_FLAG_RESEND] = head_send.resend;
     data_hdr.flags[HDR_FLAG_FTZ] = head_send.ftz;
+    data_hdr.flags[HDR_FLAG_NARROW] = head_send.narrow;
     data_hdr.comm = head_send.comm;
     data_hdr.gen = head_send.gen;
     data_hdr.seq = head_send.seq;
@@ -540,6 +543,40 @@ module erm_pkt_tx
     if (tx_uxp_send_done_valid) begin
       tx_uxp_ctx_busy[tx_uxp_send_done.ctx] = 1'b1;
     end
+  end
+
+  // Queued sends per slot. They count as dead once the slot's key shows aborting, and the slot
+  // is not admitted again before they have left, so their tags cannot come round.
+  localparam int unsigned QUEUED_W = $clog2(2 * SEND_DEPTH + 1);
+
+  typedef logic [QUEUED_W-1:0] queued_t;
+
+  queued_t queued_q[N_CTX];
+  logic    queue_push;
+  logic    host_queue_pop;
+  logic    local_queue_pop;
+
+  assign queue_push = uxp_tx_send_valid && tx_uxp_send_ready;
+  assign host_queue_pop = host_head_pop && host_head_valid;
+  assign local_queue_pop = (local_head_pop || local_drop) && local_head_valid;
+
+  for (genvar c = 0; c < N_CTX; c++) begin : g_queued
+    queued_t up;
+    queued_t down;
+
+    assign up = queued_t'(queue_push && (uxp_tx_send.ctx == ctx_id_t'(c)));
+    assign down = queued_t'(host_queue_pop && (host_head_send.ctx == ctx_id_t'(c))) +
+        queued_t'(local_queue_pop && (local_head_send.ctx == ctx_id_t'(c)));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        queued_q[c] <= '0;
+      end else if ((up != '0) || (down != '0)) begin
+        queued_q[c] <= queued_q[c] + up - down;
+      end
+    end
+
+    assign tx_seq_ctx_dead[c] = seq_tx_ctx_keys[c].aborting && (queued_q[c] != '0);
   end
 
 endmodule

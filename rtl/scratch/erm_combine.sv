@@ -97,7 +97,10 @@ module erm_combine
   assign beat = uxp_cmb_beat;
   assign payload = !beat.announce && !beat.drain;
   assign result_vline = beat.recv.result_vline + vline_t'(beat.beat);
-  assign host_addr = beat.recv.dst_addr + addr_t'({beat.beat, BYTE_OFF_W'(0)});
+  // four FP32 lines narrow into one destination line
+  assign host_addr = beat.recv.dst_addr + (beat.recv.narrow ?
+      addr_t'({beat.beat[CHUNK_LINES_W-1:2], BYTE_OFF_W'(0)}) :
+      addr_t'({beat.beat, BYTE_OFF_W'(0)}));
 
   // A drain waits until earlier host beats have left, and a combining beat until its operand is here.
   always_comb begin
@@ -170,7 +173,11 @@ module erm_combine
 
   // ALU issue
   assign cmb_alu_valid = take;
-  assign cmb_alu_ctl = '{dtype: beat.recv.dtype, op: beat.recv.op, ftz: beat.recv.ftz};
+  assign cmb_alu_ctl = '{
+          dtype: is_fp8(beat.recv.dtype) ? DT_FP32 : beat.recv.dtype,
+          op: beat.recv.op,
+          ftz: beat.recv.ftz
+      };
   assign cmb_alu_left = beat.recv.local_left ? operand : beat.data;
   assign cmb_alu_right = beat.recv.local_left ? beat.data : operand;
   assign cmb_alu_tag = '{
@@ -286,7 +293,9 @@ module erm_combine
           dst_addr: host_addr,
           last: beat.last,
           keep: beat.keep,
-          data: beat.data
+          data: beat.data,
+          dst_dtype: beat.recv.narrow ? beat.recv.dtype : DT_FP32,
+          quarter: beat.beat[1:0]
       }
       ),
       .pop_valid(cmb_dma_hostwr_valid),

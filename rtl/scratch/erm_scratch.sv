@@ -37,13 +37,20 @@ module erm_scratch
     input  logic        dma_scr_wr_valid,
     output logic        scr_dma_wr_ready,
     input  erm_scr_wr_t dma_scr_wr,
+    input  inc_t        dma_scr_wr_inc,
     output logic        scr_dma_wr_done,
+
+    // keys for dead load lines, of which only the abort flags and tags are looked at
+    /* verilator lint_off UNUSEDSIGNAL */
+    input erm_ctx_key_t [N_CTX-1:0] seq_scr_ctx_keys,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // page reservation
     input  logic          seq_scr_alloc_valid,
     output logic          scr_seq_alloc_ready,
     input  erm_page_req_t seq_scr_alloc,
     output logic          scr_seq_alloc_done,
+    output npages_t       scr_seq_alloc_pages,
     input  logic          seq_scr_free_valid,
     output logic          scr_seq_free_ready,
     input  erm_page_req_t seq_scr_free,
@@ -70,6 +77,14 @@ module erm_scratch
   erm_scr_wr_t       load_tail_q;
   logic              load_room_q;
   logic              load_done_q;
+  inc_t              load_head_inc_q;
+  inc_t              load_tail_inc_q;
+  logic              load_dead_q;
+  logic              load_drop;
+  erm_scr_wr_t       load_next;
+  inc_t              load_next_inc;
+  logic              load_head_dead;
+  logic              load_next_dead;
   logic        [1:0] load_count;
   logic        [1:0] load_count_next;
 
@@ -83,22 +98,36 @@ module erm_scratch
       load_tail_valid_q <= 1'b0;
       load_room_q       <= 1'b0;
       load_done_q       <= 1'b0;
+      load_dead_q       <= 1'b0;
     end else begin
       load_head_valid_q <= (load_count_next != '0);
       load_tail_valid_q <= (load_count_next == 2'd2);
       load_room_q       <= init_done && (load_count_next != 2'd2);
       load_done_q       <= load_pop;
+      load_dead_q       <= (load_pop || !load_head_valid_q) ? load_next_dead : load_head_dead;
     end
   end
+
+  // A dead head leaves without its bank or page and is acknowledged like a written line. Its
+  // flag is judged a cycle ahead for both candidates of the next head, so only a two-way pick
+  // follows the bank decision. The slot is not admitted again before the acknowledgement, so
+  // the tag cannot come round meanwhile.
+  assign load_drop = load_head_valid_q && load_dead_q;
+  assign load_next = load_tail_valid_q ? load_tail_q : dma_scr_wr;
+  assign load_next_inc = load_tail_valid_q ? load_tail_inc_q : dma_scr_wr_inc;
+  assign load_head_dead = ctx_work_dead(seq_scr_ctx_keys[load_head_q.addr.ctx], load_head_inc_q);
+  assign load_next_dead = ctx_work_dead(seq_scr_ctx_keys[load_next.addr.ctx], load_next_inc);
 
   // An empty or leaving head always loads, and the tail loads behind any valid head, so the
   // late bank decision reaches only the head's enable.
   always_ff @(posedge clk) begin
     if (load_pop || !load_head_valid_q) begin
-      load_head_q <= load_tail_valid_q ? load_tail_q : dma_scr_wr;
+      load_head_q     <= load_next;
+      load_head_inc_q <= load_next_inc;
     end
     if (load_push && load_head_valid_q) begin
-      load_tail_q <= dma_scr_wr;
+      load_tail_q     <= dma_scr_wr;
+      load_tail_inc_q <= dma_scr_wr_inc;
     end
   end
 
@@ -116,9 +145,11 @@ module erm_scratch
   line_t                       port_b_data;
   page_t                       wr_ppage_s1;
 
-  assign rd_valid = {load_head_valid_q, tx_scr_rd_valid, dma_scr_rd_valid, cmb_scr_rd_valid};
+  assign rd_valid = {
+    load_head_valid_q && !load_drop, tx_scr_rd_valid, dma_scr_rd_valid, cmb_scr_rd_valid
+  };
   assign rd_addr = {load_head_q.addr, tx_scr_rd_addr, dma_scr_rd_addr, cmb_scr_rd_addr};
-  assign load_pop = rd_fire[LOAD];
+  assign load_pop = rd_fire[LOAD] || load_drop;
 
   assign scr_cmb_rd_ready = rd_fire[0];
   assign scr_dma_rd_ready = rd_fire[1];
@@ -130,9 +161,11 @@ module erm_scratch
   assign scr_dma_rd_data = port_a_data;
   assign scr_tx_rd_data = port_b_data;
 
-  // allocation jobs on the page map
+  // allocation jobs on the page map, stopped by the abort of their context
+  logic    [      N_CTX-1:0] ctx_aborting;
   logic                      freelist_map_valid;
   logic                      freelist_map_write;
+  logic                      freelist_map_ahead;
   logic    [MAP_INDEX_W-1:0] freelist_map_index;
   page_t                     freelist_map_wdata;
   logic                      map_freelist_grant;
@@ -152,11 +185,11 @@ module erm_scratch
       .rd_hit       (rd_hit),
       .rd_ppage     (rd_ppage),
       .wr_valid     (cmb_scr_wr_valid),
-      .wr_source    (1'b0),
       .wr_addr      (cmb_scr_wr.addr),
       .wr_ppage_s1  (wr_ppage_s1),
       .job_valid    (freelist_map_valid),
       .job_write    (freelist_map_write),
+      .job_ahead    (freelist_map_ahead),
       .job_index    (freelist_map_index),
       .job_wdata    (freelist_map_wdata),
       .job_grant    (map_freelist_grant),
@@ -179,7 +212,7 @@ module erm_scratch
       .rd_hit       (rd_hit[READERS-1:0]),
       .rd_ppage     (rd_ppage[READERS-1:0]),
       .rd_fire      (rd_fire[READERS-1:0]),
-      .ld_valid     (load_head_valid_q),
+      .ld_valid     (load_head_valid_q && !load_drop),
       .ld_offset    (load_head_q.addr.vline[PAGE_OFF_W-1:0]),
       .ld_data      (load_head_q.data),
       .ld_hit       (rd_hit[LOAD]),
@@ -190,28 +223,37 @@ module erm_scratch
       .port_b_data  (port_b_data)
   );
 
+  always_comb begin
+    for (int c = 0; c < N_CTX; c++) begin
+      ctx_aborting[c] = seq_scr_ctx_keys[c].aborting;
+    end
+  end
+
   erm_scratch_freelist u_freelist (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .alloc_valid  (seq_scr_alloc_valid),
-      .alloc_ready  (scr_seq_alloc_ready),
-      .alloc        (seq_scr_alloc),
-      .alloc_done   (scr_seq_alloc_done),
-      .free_valid   (seq_scr_free_valid),
-      .free_ready   (scr_seq_free_ready),
-      .free         (seq_scr_free),
-      .free_done    (scr_seq_free_done),
-      .free_pages   (scr_seq_free_pages),
-      .init_done    (init_done),
-      .map_valid    (freelist_map_valid),
-      .map_write    (freelist_map_write),
-      .map_index    (freelist_map_index),
-      .map_wdata    (freelist_map_wdata),
-      .map_grant    (map_freelist_grant),
-      .map_rsp_valid(map_freelist_rsp_valid),
-      .map_rsp_page (map_freelist_rsp_page),
-      .inv_valid    (freelist_map_inv_valid),
-      .inv_ctx      (freelist_map_inv_ctx)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_valid     (seq_scr_alloc_valid),
+      .alloc_ready     (scr_seq_alloc_ready),
+      .alloc           (seq_scr_alloc),
+      .alloc_done      (scr_seq_alloc_done),
+      .alloc_done_pages(scr_seq_alloc_pages),
+      .free_valid      (seq_scr_free_valid),
+      .free_ready      (scr_seq_free_ready),
+      .free            (seq_scr_free),
+      .free_done       (scr_seq_free_done),
+      .free_pages      (scr_seq_free_pages),
+      .init_done       (init_done),
+      .ctx_aborting    (ctx_aborting),
+      .map_valid       (freelist_map_valid),
+      .map_write       (freelist_map_write),
+      .map_ahead       (freelist_map_ahead),
+      .map_index       (freelist_map_index),
+      .map_wdata       (freelist_map_wdata),
+      .map_grant       (map_freelist_grant),
+      .map_rsp_valid   (map_freelist_rsp_valid),
+      .map_rsp_page    (map_freelist_rsp_page),
+      .inv_valid       (freelist_map_inv_valid),
+      .inv_ctx         (freelist_map_inv_ctx)
   );
 
   assign scr_all_init_done = init_done;

@@ -30,6 +30,17 @@ module erm_scratch_chk
     input npages_t       scr_seq_free_pages,
     input logic          scr_all_init_done,
 
+    // load queue head, and the keys it is judged by
+    // only the abort flags and tags of the keys are looked at
+    /* verilator lint_off UNUSEDSIGNAL */
+    input erm_ctx_key_t [N_CTX-1:0] seq_scr_ctx_keys,
+    input erm_scr_wr_t              load_head_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input inc_t                     load_head_inc_q,
+    input logic                     load_head_valid_q,
+    input logic                     load_pop,
+    input logic                     load_drop,
+
     // internal, of which only addresses and the context of a map index are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input erm_scr_wr_t                                 cmb_scr_wr,
@@ -55,6 +66,30 @@ module erm_scratch_chk
   default disable iff (!rst_n);
   /* verilator lint_on SYNCASYNCNET */
 
+  // A head of a dead load leaves in the cycle after scratch sees it dead, without its bank.
+  logic head_dead;
+  logic head_dead_q;
+
+  assign head_dead = load_head_valid_q && ctx_work_dead(
+      seq_scr_ctx_keys[load_head_q.addr.ctx], load_head_inc_q
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_dead_q <= 1'b0;
+    end else begin
+      head_dead_q <= head_dead && !load_pop;
+    end
+  end
+
+  scratch_load_stage :
+  assert property (head_dead && head_dead_q |-> load_drop)
+  else
+    $error(
+        "scratch load stage: context %0d line of a dead load still waits at the load queue head",
+        load_head_q.addr.ctx
+    );
+
   // valid held with stable data until ready
   cmb_rd_stable :
   assert property (cmb_scr_rd_valid && !scr_cmb_rd_ready |=> cmb_scr_rd_valid && $stable(
@@ -72,10 +107,13 @@ module erm_scratch_chk
   assert property (dma_scr_wr_valid && !scr_dma_wr_ready |=> dma_scr_wr_valid && $stable(
       dma_scr_wr
   ));
+  // a waiting allocation is withdrawn when its context aborts
   alloc_stable :
-  assert property (seq_scr_alloc_valid && !scr_seq_alloc_ready |=> seq_scr_alloc_valid && $stable(
+  assert property (seq_scr_alloc_valid && !scr_seq_alloc_ready |=> (seq_scr_alloc_valid && $stable(
       seq_scr_alloc
-  ));
+  )) || seq_scr_ctx_keys[$past(
+      seq_scr_alloc.ctx
+  )].aborting);
   free_stable :
   assert property (seq_scr_free_valid && !scr_seq_free_ready |=> seq_scr_free_valid && $stable(
       seq_scr_free
@@ -164,6 +202,37 @@ module erm_scratch_chk
         if (rd_fire[i] && rd_hit[i] && owner[rd_ppage[i]] != int'(rd_addr[i].ctx)) begin
           $error("scratch: context %0d %s page %0d held by %0d", rd_addr[i].ctx,
                  (i == 3) ? "loads into" : "reads", rd_ppage[i], owner[rd_ppage[i]]);
+        end
+      end
+    end
+  end
+
+  // Accesses stay below the pages mapped in the context's current allocation, so the entries
+  // that a stopped allocation left from an earlier life are never translated for them.
+  localparam int unsigned VPAGE_W = LINE_W - PAGE_OFF_W;
+
+  int mapped[N_CTX];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < N_CTX; c++) mapped[c] <= 0;
+    end else begin
+      if (seq_scr_alloc_valid && scr_seq_alloc_ready) begin
+        mapped[seq_scr_alloc.ctx] <= 0;
+      end
+      if (map_freelist_grant && freelist_map_write) begin
+        mapped[freelist_map_index[CTX_W+VPAGE_W-1-:CTX_W]] <=
+            int'(freelist_map_index[VPAGE_W-1:0]) + 1;
+      end
+      if (cmb_scr_wr_valid && (int'(cmb_scr_wr.addr.vline >> PAGE_OFF_W) >=
+                               mapped[cmb_scr_wr.addr.ctx])) begin
+        $error("scratch: context %0d writes line %0d beyond its %0d mapped pages",
+               cmb_scr_wr.addr.ctx, cmb_scr_wr.addr.vline, mapped[cmb_scr_wr.addr.ctx]);
+      end
+      for (int i = 0; i < 4; i++) begin
+        if (rd_fire[i] && (int'(rd_addr[i].vline >> PAGE_OFF_W) >= mapped[rd_addr[i].ctx])) begin
+          $error("scratch: context %0d %s line %0d beyond its %0d mapped pages", rd_addr[i].ctx,
+                 (i == 3) ? "loads into" : "reads", rd_addr[i].vline, mapped[rd_addr[i].ctx]);
         end
       end
     end

@@ -1,8 +1,9 @@
 // Free-page list and the allocation and free jobs that move pages between it and the page map.
 // After reset the list is filled with pages 0 to 255, one a cycle. An allocation pops one page a
 // cycle into page-map entries 0 to n-1 of its context, and a free reads those entries back and
-// pushes them. One job runs at a time, and it uses the page map only in cycles that no
-// translation needs.
+// pushes them. One job runs at a time. A free takes the page map ahead of translations, and so
+// does an allocation while a free waits behind it. An allocation whose context aborts stops early
+// and reports the pages it mapped, which are the ones its free will ask for.
 module erm_scratch_freelist
   import erm_pkg::*;
 #(
@@ -16,6 +17,7 @@ module erm_scratch_freelist
     output logic          alloc_ready,
     input  erm_page_req_t alloc,
     output logic          alloc_done,
+    output npages_t       alloc_done_pages,
     input  logic          free_valid,
     output logic          free_ready,
     input  erm_page_req_t free,
@@ -23,9 +25,13 @@ module erm_scratch_freelist
     output npages_t       free_pages,
     output logic          init_done,
 
+    // abort flags of the context keys
+    input logic [N_CTX-1:0] ctx_aborting,
+
     // page map port
     output logic                    map_valid,
     output logic                    map_write,
+    output logic                    map_ahead,
     output logic  [MAP_INDEX_W-1:0] map_index,
     output page_t                   map_wdata,
     input  logic                    map_grant,
@@ -99,11 +105,16 @@ module erm_scratch_freelist
   page_t   job_entry_q;
   logic    free_last_q1;
   logic    alloc_done_q;
+  npages_t alloc_done_pages_q;
   logic    free_done_q;
+  logic    job_abort_q;
+  logic    free_wait_q;
   logic    free_fire;
   logic    alloc_fire;
   logic    job_step;
   logic    job_last;
+  logic    job_stop;
+  ctx_id_t abort_ctx;
 
   // A free waits out the cycle the last page of the one before comes back, because a 0-page free
   // taken then would share its done pulse.
@@ -113,6 +124,11 @@ module erm_scratch_freelist
   assign alloc_fire  = alloc_valid && alloc_ready;
   assign job_step    = job_busy_q && map_grant;
   assign job_last    = job_left_q == npages_t'(1);
+
+  // The abort reaches the job through job_abort_q, so the page map request sees only a flop. A
+  // page mapped in the cycle the key first shows the abort still counts, and none follows it.
+  assign abort_ctx   = job_busy_q ? job_ctx_q : alloc.ctx;
+  assign job_stop    = job_busy_q && job_alloc_q && job_abort_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,9 +140,14 @@ module erm_scratch_freelist
       free_last_q1 <= 1'b0;
       alloc_done_q <= 1'b0;
       free_done_q  <= 1'b0;
+      job_abort_q  <= 1'b0;
+      free_wait_q  <= 1'b0;
     end else begin
-      alloc_done_q <= (alloc_fire && (alloc.pages == '0)) || (job_step && job_alloc_q && job_last);
-      free_done_q  <= (free_fire && (free.pages == '0)) || (map_rsp_valid && free_last_q1);
+      free_wait_q <= free_valid;
+      job_abort_q <= ctx_aborting[abort_ctx];
+      alloc_done_q <= (alloc_fire && (alloc.pages == '0)) || (job_step && job_alloc_q && job_last) ||
+          job_stop;
+      free_done_q <= (free_fire && (free.pages == '0)) || (map_rsp_valid && free_last_q1);
       free_last_q1 <= job_step && !job_alloc_q && job_last;
 
       if (free_fire || alloc_fire) begin
@@ -135,6 +156,8 @@ module erm_scratch_freelist
         job_ctx_q   <= free_fire ? free.ctx : alloc.ctx;
         job_left_q  <= free_fire ? free.pages : alloc.pages;
         job_entry_q <= '0;
+      end else if (job_stop) begin
+        job_busy_q <= 1'b0;
       end else if (job_step) begin
         job_busy_q  <= !job_last;
         job_left_q  <= job_left_q - 1'b1;
@@ -143,24 +166,34 @@ module erm_scratch_freelist
     end
   end
 
-  assign map_valid  = job_busy_q && (fifo_pop_valid || !job_alloc_q);
+  // pages mapped by the allocation that ends
+  always_ff @(posedge clk) begin
+    if (alloc_fire || job_stop || (job_step && job_alloc_q)) begin
+      alloc_done_pages_q <= alloc_fire ? '0 : npages_t'(job_entry_q) + npages_t'(job_step);
+    end
+  end
+
+  assign map_valid  = job_busy_q && !job_stop && (fifo_pop_valid || !job_alloc_q);
   assign map_write  = job_alloc_q;
+  assign map_ahead  = job_alloc_q && free_wait_q;
   assign map_index  = {job_ctx_q, job_entry_q};
   assign map_wdata  = fifo_pop_page;
   assign fifo_pop   = job_step && job_alloc_q;
   assign alloc_done = alloc_done_q;
+  assign alloc_done_pages = alloc_done_pages_q;
   assign free_done  = free_done_q;
   assign inv_valid  = job_busy_q && job_alloc_q;
   assign inv_ctx    = job_ctx_q;
 
-  // free count seen by the sequencer
+  // free count seen by the sequencer, which gets back the pages a stopped allocation left
   npages_t free_pages_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_pages_q <= '0;
-    end else if (fifo_push || alloc_fire) begin
-      free_pages_q <= free_pages_q + npages_t'(fifo_push) - (alloc_fire ? alloc.pages : '0);
+    end else if (fifo_push || alloc_fire || job_stop) begin
+      free_pages_q <= free_pages_q + npages_t'(fifo_push) - (alloc_fire ? alloc.pages : '0) +
+          (job_stop ? job_left_q : '0);
     end
   end
 

@@ -1,7 +1,10 @@
 // Page ownership and free-list assertions: every page is in the list or in one context's map
 module erm_scratch_freelist_chk
   import erm_pkg::*;
-(
+#(
+    // cycles an allocation may still run once its context shows the abort
+    parameter int unsigned ALLOC_STOP_CYCLES = 2
+) (
     input logic    clk,
     input logic    rst_n,
     input logic    init_busy_q,
@@ -21,7 +24,19 @@ module erm_scratch_freelist_chk
     input logic    free_valid,
     input logic    free_ready,
     input logic    free_last_q1,
-    input logic    free_done_q
+    input logic    free_done_q,
+    input logic    free_fire,
+    input erm_page_req_t free,
+    input logic    alloc_fire,
+    input erm_page_req_t alloc,
+    input logic    alloc_done_q,
+    input npages_t alloc_done_pages_q,
+    input logic    job_stop,
+    input logic    job_step,
+    input logic    job_last,
+    input page_t   job_entry_q,
+    input page_t   map_rsp_page,
+    input logic    [N_CTX-1:0] ctx_aborting
 );
 
   default clocking cb @(posedge clk);
@@ -81,6 +96,104 @@ module erm_scratch_freelist_chk
 
   list_matches_owners :
   assert property (free_seen == int'(fifo_count));
+
+  // A free gives back exactly the pages its context holds, which after a stopped allocation are
+  // fewer than it reserved.
+  function automatic int held_by(int ctx);
+    int held;
+    held = 0;
+    for (int p = 0; p < N_PAGES; p++) begin
+      if (owner[p] == ctx) held++;
+    end
+    return held;
+  endfunction
+
+  free_of_held_pages :
+  assert property (free_fire |-> int'(free.pages) == held_by(int'(free.ctx)))
+  else
+    $error(
+        "scratch: free of %0d pages for context %0d, which holds %0d",
+        free.pages,
+        free.ctx,
+        held_by(
+            int'(free.ctx)
+        )
+    );
+
+  // allocation of an aborting context
+  logic    [N_CTX-1:0] aborting_q1;
+  logic                aborted_job;
+  int                  aborted_run;
+  int                  popped;
+  npages_t             asked;
+
+  assign aborted_job = job_busy_q && job_alloc_q && ctx_aborting[job_ctx_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aborting_q1 <= '0;
+      aborted_run <= 0;
+      popped      <= 0;
+      asked       <= '0;
+    end else begin
+      aborting_q1 <= ctx_aborting;
+      aborted_run <= aborted_job ? aborted_run + 1 : 0;
+      if (alloc_fire) begin
+        popped <= 0;
+        asked  <= alloc.pages;
+      end else if (fifo_pop) begin
+        popped <= popped + 1;
+      end
+    end
+  end
+
+  alloc_stops_at_abort :
+  assert property (aborted_job |-> aborted_run < int'(ALLOC_STOP_CYCLES))
+  else $error("scratch: allocation of aborting context %0d still runs", job_ctx_q);
+
+  stop_only_at_own_abort :
+  assert property (job_stop |-> aborting_q1[job_ctx_q]);
+
+  free_runs_to_end :
+  assert property ($fell(job_busy_q) && !$past(job_alloc_q) |-> $past(job_step && job_last));
+
+  pages_conserved :
+  assert property (int'(free_pages) + (N_PAGES - free_seen) +
+                   ((job_busy_q && job_alloc_q) ? int'(job_left_q) : 0) == N_PAGES);
+
+  no_page_after_abort :
+  assert property (fifo_pop |-> !aborting_q1[job_ctx_q])
+  else $error("scratch: page mapped to context %0d after its abort", job_ctx_q);
+
+  alloc_reports_mapped :
+  assert property (alloc_done_q |-> int'(alloc_done_pages_q) == popped &&
+                   alloc_done_pages_q <= asked)
+  else
+    $error(
+        "scratch: allocation reports %0d pages, %0d mapped of %0d",
+        alloc_done_pages_q,
+        popped,
+        asked
+    );
+
+  // Page-map entries hold the pages popped into them, which a free reads back in entry order.
+  page_t map_shadow[N_CTX][N_PAGES];
+  page_t read_expect_q;
+
+  always_ff @(posedge clk) begin
+    if (fifo_pop) begin
+      map_shadow[job_ctx_q][job_entry_q] <= fifo_pop_page;
+    end
+    if (job_step && !job_alloc_q) begin
+      read_expect_q <= map_shadow[job_ctx_q][job_entry_q];
+    end
+  end
+
+  free_reads_mapped_pages :
+  assert property (map_rsp_valid |-> map_rsp_page == read_expect_q);
+
+  alloc_stopped_cover :
+  cover property (alloc_done_q && alloc_done_pages_q != asked && alloc_done_pages_q != '0);
 
   // every free taken gets a done of its own
   int frees_open;

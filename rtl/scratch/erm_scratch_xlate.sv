@@ -1,9 +1,9 @@
 // Scratch page translation: the page map RAM, its single port and a small translation cache.
-// Each read client keeps its current page and a prefetched next page, each write source its last
+// Each read client keeps its current page and a prefetched next page, the write port its last
 // page, and any client may hit any entry. A read waits for its miss to be filled, while a write
 // looks its page up in its first stage and uses the answer in its second. A free takes the
 // page map port ahead of the readers, and an allocation only in cycles that no translation
-// needs.
+// needs unless a free waits behind it.
 module erm_scratch_xlate
   import erm_pkg::*;
 #(
@@ -20,15 +20,15 @@ module erm_scratch_xlate
     output logic          [READERS-1:0] rd_hit,
     output page_t         [READERS-1:0] rd_ppage,
 
-    // write channel, source 0 combine and 1 DMA
+    // combine write
     input  logic          wr_valid,
-    input  logic          wr_source,
     input  erm_scr_addr_t wr_addr,
     output page_t         wr_ppage_s1,
 
     // allocation and free
     input  logic                    job_valid,
     input  logic                    job_write,
+    input  logic                    job_ahead,
     input  logic  [MAP_INDEX_W-1:0] job_index,
     input  page_t                   job_wdata,
     output logic                    job_grant,
@@ -41,13 +41,13 @@ module erm_scratch_xlate
 );
 
   localparam int unsigned VPAGE_W = LINE_W - PAGE_OFF_W;
-  localparam int unsigned ENTRIES = 2 * READERS + 2;
-  localparam int unsigned WRITE_BASE = 2 * READERS;
+  localparam int unsigned ENTRIES = 2 * READERS + 1;
+  localparam int unsigned WRITE_ENTRY = 2 * READERS;
   localparam int unsigned READER_W = (READERS > 1) ? $clog2(READERS) : 1;
 
   typedef logic [VPAGE_W-1:0] vpage_t;
 
-  // cache entries: reader r owns 2r (current) and 2r+1 (next), writers own the last two
+  // cache entries: reader r owns 2r (current) and 2r+1 (next), the write port the last one
   logic    [ENTRIES-1:0] entry_valid_q;
   ctx_id_t               entry_ctx_q     [ENTRIES];
   vpage_t                entry_vpage_q   [ENTRIES];
@@ -68,7 +68,6 @@ module erm_scratch_xlate
 
   // write channel, stage 1
   logic                  wr_valid_q1;
-  logic                  wr_source_q1;
   ctx_id_t               wr_ctx_q1;
   vpage_t                wr_vpage_q1;
   logic                  wr_hit_q1;
@@ -149,7 +148,7 @@ module erm_scratch_xlate
   logic [MAP_INDEX_W-1:0] map_index;
   logic [    READERS-1:0] map_reader;
   logic                   map_prefetch;
-  logic                   free_first;
+  logic                   job_first;
 
   erm_rr_arb #(
       .N(READERS)
@@ -157,18 +156,19 @@ module erm_scratch_xlate
       .clk       (clk),
       .rst_n     (rst_n),
       .req       (demand),
-      .gnt_accept(!wr_lookup && !free_first),
+      .gnt_accept(!wr_lookup && !job_first),
       .gnt       (demand_grant),
       .gnt_idx   (demand_index),
       .gnt_valid (demand_any)
   );
 
   // Frees go ahead of reader misses, so an aborted context's pages return one a cycle under
-  // any traffic. The combine write cannot wait, so its lookup still comes first.
-  assign free_first = job_valid && !job_write;
+  // any traffic, and so does an allocation that a free waits behind. The combine write cannot
+  // wait, so its lookup still comes first.
+  assign job_first = job_valid && (!job_write || job_ahead);
   assign prefetch_grant = prefetch & ~(prefetch - 1'b1);
   assign prefetch_any = (prefetch != '0);
-  assign job_grant = job_valid && !wr_lookup && (free_first || !demand_any);
+  assign job_grant = job_valid && !wr_lookup && (job_first || !demand_any);
 
   always_comb begin
     map_req      = 1'b1;
@@ -178,7 +178,8 @@ module erm_scratch_xlate
     map_prefetch = 1'b0;
     if (wr_lookup) begin
       map_index = {wr_addr.ctx, wr_vpage};
-    end else if (free_first) begin
+    end else if (job_first) begin
+      map_we    = job_write;
       map_index = job_index;
     end else if (demand_any) begin
       map_reader = demand_grant;
@@ -249,11 +250,10 @@ module erm_scratch_xlate
 
   always_ff @(posedge clk) begin
     if (wr_valid) begin
-      wr_source_q1 <= wr_source;
-      wr_ctx_q1    <= wr_addr.ctx;
-      wr_vpage_q1  <= wr_vpage;
-      wr_hit_q1    <= wr_hit;
-      wr_ppage_q1  <= wr_ppage;
+      wr_ctx_q1   <= wr_addr.ctx;
+      wr_vpage_q1 <= wr_vpage;
+      wr_hit_q1   <= wr_hit;
+      wr_ppage_q1 <= wr_ppage;
     end
   end
 
@@ -289,10 +289,10 @@ module erm_scratch_xlate
     end
 
     if (wr_valid_q1 && !wr_hit_q1) begin
-      entry_valid_d[WRITE_BASE+wr_source_q1] = 1'b1;
-      entry_ctx_d[WRITE_BASE+wr_source_q1]   = wr_ctx_q1;
-      entry_vpage_d[WRITE_BASE+wr_source_q1] = wr_vpage_q1;
-      entry_ppage_d[WRITE_BASE+wr_source_q1] = map_rdata;
+      entry_valid_d[WRITE_ENTRY] = 1'b1;
+      entry_ctx_d[WRITE_ENTRY]   = wr_ctx_q1;
+      entry_vpage_d[WRITE_ENTRY] = wr_vpage_q1;
+      entry_ppage_d[WRITE_ENTRY] = map_rdata;
     end
 
     // allocation rewrites the map, so nothing of that context may stay cached

@@ -55,6 +55,7 @@ module erm_coll_seq
     input  logic          scr_seq_alloc_ready,
     output erm_page_req_t seq_scr_alloc,
     input  logic          scr_seq_alloc_done,
+    input  npages_t       scr_seq_alloc_pages,
     output logic          seq_scr_free_valid,
     input  logic          scr_seq_free_ready,
     output erm_page_req_t seq_scr_free,
@@ -117,8 +118,10 @@ module erm_coll_seq
     output logic                   seq_regs_idle,
     output logic         [CTX_W:0] seq_regs_live_count,
 
-    // contexts with started DMA work
-    input logic [N_CTX-1:0] dma_seq_ctx_busy
+    // contexts with started DMA work, slots with dead work in the DMA engine or the packet builder
+    input logic [N_CTX-1:0] dma_seq_ctx_busy,
+    input logic [N_CTX-1:0] dma_seq_ctx_dead,
+    input logic [N_CTX-1:0] tx_seq_ctx_dead
 );
 
   // context set-up
@@ -148,6 +151,7 @@ module erm_coll_seq
   dtype_e                        admit_dtype;
   redop_e                        admit_op;
   logic                          admit_ftz;
+  logic                          admit_narrow;
   addr_t                         admit_src_addr;
   addr_t                         admit_dst_addr;
   logic         [          63:0] admit_user_tag;
@@ -155,6 +159,7 @@ module erm_coll_seq
   ring_idx_t                     admit_sq_head;
   logic                          alloc_accept_valid;
   ctx_id_t                       alloc_accept_ctx;
+  logic                          alloc_skip_valid;
   logic                          free_ctx_valid;
   ctx_id_t                       free_ctx;
 
@@ -213,6 +218,8 @@ module erm_coll_seq
   logic                          wb_drop_valid;
   ctx_id_t                       wb_drop_ctx;
   logic         [      PAGE_W:0] wb_drop_count;
+  logic         [     N_CTX-1:0] work_dead;
+  logic         [     N_CTX-1:0] ctx_dead;
   logic                          post_early;
   logic                          post_push;
   post_item_t                    post_item;
@@ -294,6 +301,7 @@ module erm_coll_seq
       .scr_seq_alloc_ready   (scr_seq_alloc_ready),
       .seq_scr_alloc         (seq_scr_alloc),
       .scr_seq_free_pages    (scr_seq_free_pages),
+      .ctx_abort             (ctx_abort),
       .free_ctx_valid        (free_ctx_valid),
       .free_ctx              (free_ctx),
       .imm_busy              (imm_busy),
@@ -327,6 +335,7 @@ module erm_coll_seq
       .admit_dtype           (admit_dtype),
       .admit_op              (admit_op),
       .admit_ftz             (admit_ftz),
+      .admit_narrow          (admit_narrow),
       .admit_src_addr        (admit_src_addr),
       .admit_dst_addr        (admit_dst_addr),
       .admit_user_tag        (admit_user_tag),
@@ -334,6 +343,7 @@ module erm_coll_seq
       .admit_sq_head         (admit_sq_head),
       .alloc_accept_valid    (alloc_accept_valid),
       .alloc_accept_ctx      (alloc_accept_ctx),
+      .alloc_skip_valid      (alloc_skip_valid),
       .seq_wd_start_valid    (seq_wd_start_valid),
       .seq_wd_start_ctx      (seq_wd_start_ctx),
       .imm_valid             (imm_valid),
@@ -372,6 +382,9 @@ module erm_coll_seq
       .drop_valid   (early_drop)
   );
 
+  // dead work of a slot in any unit
+  assign ctx_dead = dma_seq_ctx_dead | tx_seq_ctx_dead | work_dead;
+
   erm_seq_ctx u_ctx (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -388,7 +401,9 @@ module erm_coll_seq
       .admit_early_abort     (admit_early_abort),
       .alloc_accept_valid    (alloc_accept_valid),
       .alloc_accept_ctx      (alloc_accept_ctx),
+      .alloc_skip_valid      (alloc_skip_valid),
       .scr_seq_alloc_done    (scr_seq_alloc_done),
+      .scr_seq_alloc_pages   (scr_seq_alloc_pages),
       .free_ctx_valid        (free_ctx_valid),
       .free_ctx              (free_ctx),
       .ctx_run               (ctx_run),
@@ -397,6 +412,7 @@ module erm_coll_seq
       .ctx_quiet             (ctx_quiet),
       .post_hold             (post_hold),
       .dma_seq_ctx_busy      (dma_seq_ctx_busy),
+      .ctx_dead              (ctx_dead),
       .abort_req             (abort_req),
       .abort_reason          (abort_reason),
       .ctx_keys              (ctx_keys),
@@ -580,6 +596,7 @@ module erm_coll_seq
       .wb_drop_valid    (wb_drop_valid),
       .wb_drop_ctx      (wb_drop_ctx),
       .wb_drop_count    (wb_drop_count),
+      .work_dead        (work_dead),
       .post_valid       (post_valid),
       .post_live        (post_live),
       .post             (post),
@@ -604,6 +621,7 @@ module erm_coll_seq
       .snap_dtype        (admit_dtype),
       .snap_op           (admit_op),
       .snap_ftz          (admit_ftz),
+      .snap_narrow       (admit_narrow),
       .snap_src_addr     (admit_src_addr),
       .snap_dst_addr     (admit_dst_addr),
       .snap_chunk_code   (admit_chunk_code),

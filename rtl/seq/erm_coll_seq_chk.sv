@@ -14,6 +14,7 @@ module erm_coll_seq_chk
     input logic                        scr_seq_alloc_ready,
     input erm_page_req_t               seq_scr_alloc,
     input npages_t                     scr_seq_free_pages,
+    input logic            [N_CTX-1:0] ctx_abort,
     input logic                        seq_scr_free_valid,
     input logic                        scr_seq_free_ready,
     input erm_page_req_t               seq_scr_free,
@@ -50,12 +51,15 @@ module erm_coll_seq_chk
       seq_comm_commit_valid && $stable(
       seq_comm_commit
   ));
+  // a waiting request is withdrawn when its context aborts
   a_alloc_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_scr_alloc_valid && !scr_seq_alloc_ready |=>
-      seq_scr_alloc_valid && $stable(
+      (seq_scr_alloc_valid && $stable(
       seq_scr_alloc
-  ));
+  )) || ctx_abort[$past(
+      seq_scr_alloc.ctx
+  )]);
   a_free_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_scr_free_valid && !scr_seq_free_ready |=> seq_scr_free_valid && $stable(

@@ -44,6 +44,9 @@ module erm_seq_admit
     output erm_page_req_t seq_scr_alloc,
     input  npages_t       scr_seq_free_pages,
 
+    // abort flag of every context
+    input logic [N_CTX-1:0] ctx_abort,
+
     // resources
     input  logic                free_ctx_valid,
     input  ctx_id_t             free_ctx,
@@ -80,6 +83,7 @@ module erm_seq_admit
     output dtype_e                       admit_dtype,
     output redop_e                       admit_op,
     output logic                         admit_ftz,
+    output logic                         admit_narrow,
     output addr_t                        admit_src_addr,
     output addr_t                        admit_dst_addr,
     output logic        [          63:0] admit_user_tag,
@@ -87,6 +91,7 @@ module erm_seq_admit
     output ring_idx_t                    admit_sq_head,
     output logic                         alloc_accept_valid,
     output ctx_id_t                      alloc_accept_ctx,
+    output logic                         alloc_skip_valid,
     output logic                         seq_wd_start_valid,
     output ctx_id_t                      seq_wd_start_ctx,
 
@@ -99,6 +104,7 @@ module erm_seq_admit
   localparam int unsigned PAGE_SHIFT = 10;
   localparam int unsigned CLAIM_AGE_W = 8;
   localparam int unsigned BIG_LEN_W = LEN_W + 1;
+  localparam int unsigned WIRE_LEN_W = LEN_W + 2;
   localparam npages_t PAGES_NEVER = '1;
 
   typedef enum logic [3:0] {
@@ -124,6 +130,7 @@ module erm_seq_admit
   ring_idx_t head_q;
   erm_comm_rsp_t rsp_q;
   logic destroyed_q;
+  logic alloc_abort_q;
 
   // outcome
   logic result_taken_q;
@@ -175,6 +182,7 @@ module erm_seq_admit
     unique case (dtype)
       DT_FP64, DT_INT64, DT_UINT64: bytes = 5'd8;
       DT_FP16, DT_BF16: bytes = 5'd2;
+      DT_FP8_E4M3, DT_FP8_E5M2: bytes = 5'd1;
       default: bytes = 5'd4;
     endcase
     if ((op == OP_MINLOC) || (op == OP_MAXLOC)) begin
@@ -200,9 +208,13 @@ module erm_seq_admit
   // ---------------------------------------------------------------------------
 
   logic [4:0] chunk_shift;
-  logic [LEN_W-1:0] len_minus_one;
-  logic [LEN_W-1:0] chunk_mask;
-  logic [LEN_W-1:0] buf_bytes_minus_one;
+  logic fp8;
+  logic narrow;
+  logic fp8_in_place;
+  logic [WIRE_LEN_W-1:0] wire_length;
+  logic [WIRE_LEN_W-1:0] len_minus_one;
+  logic [WIRE_LEN_W-1:0] chunk_mask;
+  logic [WIRE_LEN_W-1:0] buf_bytes_minus_one;
   logic [3:0] steps_next;
   nranks_t nranks;
   rank_t rank;
@@ -215,9 +227,16 @@ module erm_seq_admit
   nranks_t step0_partner;
 
   assign nranks = comm_seq_rsp.entry.nranks;
-  assign chunk_shift = 5'(PAGE_SHIFT) + 5'(rsp_q.entry.chunk_code);
-  assign len_minus_one = cmd_q.length - 1'b1;
-  assign chunk_mask = (LEN_W'(1) << chunk_shift) - 1'b1;
+  // an invalid communicator counts chunks of 16 KiB, so the length check still comes first
+  assign chunk_shift = 5'(PAGE_SHIFT) + (rsp_q.valid ? 5'(rsp_q.entry.chunk_code) : 5'(CHUNK_16K));
+
+  // FP8 vectors are sized in FP32 bytes, four per source byte
+  assign fp8 = is_fp8(cmd_q.dtype);
+  assign narrow = fp8 && cmd_q.reserved_flags[CMD_FLAG_NARROW-1];
+  assign fp8_in_place = fp8 && !narrow && (cmd_q.dst_addr == cmd_q.src_addr);
+  assign wire_length = fp8 ? {cmd_q.length, 2'b00} : WIRE_LEN_W'(cmd_q.length);
+  assign len_minus_one = wire_length - 1'b1;
+  assign chunk_mask = (WIRE_LEN_W'(1) << chunk_shift) - 1'b1;
   assign buf_bytes_minus_one = (len_minus_one < chunk_mask) ? len_minus_one : chunk_mask;
   assign steps_next = log2_floor(nranks);
 
@@ -299,7 +318,7 @@ module erm_seq_admit
                 imm_pending_q <= 1'b1;
               end else if ((cmd_q.length == '0) || ((cmd_q.length & element_mask(
                       cmd_q.dtype, cmd_q.op
-                  )) != '0)) begin
+                  )) != '0) || fp8_in_place) begin
                 status_q <= ST_BAD_COMMAND;
                 imm_pending_q <= 1'b1;
               end else begin
@@ -340,15 +359,15 @@ module erm_seq_admit
         end
 
         AD_DECIDE: begin
-          if (decide_invalid) begin
-            state_q <= AD_RESULT;
-            result_taken_q <= 1'b1;
-            status_q <= ST_INVALID_COMM;
-            imm_pending_q <= 1'b1;
-          end else if (too_many_chunks) begin
+          if (too_many_chunks) begin
             state_q <= AD_RESULT;
             result_taken_q <= 1'b1;
             status_q <= ST_BAD_COMMAND;
+            imm_pending_q <= 1'b1;
+          end else if (decide_invalid) begin
+            state_q <= AD_RESULT;
+            result_taken_q <= 1'b1;
+            status_q <= ST_INVALID_COMM;
             imm_pending_q <= 1'b1;
           end else if (decide_ready) begin
             state_q <= AD_ALLOC;
@@ -363,7 +382,7 @@ module erm_seq_admit
         end
 
         AD_ALLOC: begin
-          if (scr_seq_alloc_ready) begin
+          if (alloc_abort_q || scr_seq_alloc_ready) begin
             state_q <= AD_IDLE;
           end
         end
@@ -435,11 +454,11 @@ module erm_seq_admit
       fold_ranks_q <= (nranks - (nranks_t'(1) << steps_next)) << 1;
     end
     if (state_q == AD_SIZE) begin
-      last_chunk_wide_q <= barrier ? '0 : (len_minus_one >> chunk_shift);
+      last_chunk_wide_q <= barrier ? '0 : LEN_W'(len_minus_one >> chunk_shift);
       last_bytes_q <= barrier ? '0 : pkt_bytes_t'((len_minus_one & chunk_mask) + 1'b1);
       buf_pages_q <= barrier ? 5'd1 : 5'((buf_bytes_minus_one >> PAGE_SHIFT) + 1'b1);
       copy_q <= (rsp_q.entry.nranks == nranks_t'(1));
-      hd_select_q <= !barrier && (cmd_q.length > rsp_q.entry.hd_threshold) &&
+      hd_select_q <= !barrier && (wire_length > WIRE_LEN_W'(rsp_q.entry.hd_threshold)) &&
           (steps_q != '0) && ((nranks_t'(1) << steps_q) <= nranks_t'(rsp_q.entry.window));
     end
     if (state_q == AD_PLAN) begin
@@ -530,6 +549,7 @@ module erm_seq_admit
   assign admit_dtype = barrier ? DT_FP64 : cmd_q.dtype;
   assign admit_op = barrier ? OP_SUM : cmd_q.op;
   assign admit_ftz = barrier ? 1'b0 : cmd_q.ftz;
+  assign admit_narrow = !barrier && narrow;
   assign admit_src_addr = cmd_q.src_addr;
   assign admit_dst_addr = cmd_q.dst_addr;
   assign admit_user_tag = cmd_q.user_tag;
@@ -550,9 +570,23 @@ module erm_seq_admit
     end
   end
 
-  assign seq_scr_alloc_valid = (state_q == AD_ALLOC);
+  // A request whose context aborts while it waits is withdrawn, and the context goes on with no
+  // pages, so its kill does not wait for the scratch manager's jobs ahead. The flag comes from a
+  // register, and a request taken in the cycle the abort shows is stopped by the scratch manager.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_abort_q <= 1'b0;
+    end else if (admit_valid) begin
+      alloc_abort_q <= admit_early_abort;
+    end else if (state_q == AD_ALLOC) begin
+      alloc_abort_q <= alloc_abort_q || ctx_abort[alloc_accept_ctx];
+    end
+  end
+
+  assign seq_scr_alloc_valid = (state_q == AD_ALLOC) && !alloc_abort_q;
   assign seq_scr_alloc = '{ctx: alloc_accept_ctx, pages: pages_q};
   assign alloc_accept_valid = seq_scr_alloc_valid && scr_seq_alloc_ready;
+  assign alloc_skip_valid = (state_q == AD_ALLOC) && alloc_abort_q;
 
   // result to the ring and completion at admission
   assign result_fire = seq_sq_result_valid;

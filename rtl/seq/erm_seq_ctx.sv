@@ -27,7 +27,9 @@ module erm_seq_ctx
     input  logic           admit_early_abort,
     input  logic           alloc_accept_valid,
     input  ctx_id_t        alloc_accept_ctx,
+    input  logic           alloc_skip_valid,
     input  logic           scr_seq_alloc_done,
+    input  npages_t        scr_seq_alloc_pages,
     output logic           free_ctx_valid,
     output ctx_id_t        free_ctx,
 
@@ -38,6 +40,7 @@ module erm_seq_ctx
     input  logic [N_CTX-1:0] ctx_quiet,
     input  logic [N_CTX-1:0] post_hold,
     input  logic [N_CTX-1:0] dma_seq_ctx_busy,
+    input  logic [N_CTX-1:0] ctx_dead,
 
     // aborts
     input  logic         [N_CTX-1:0] abort_req,
@@ -118,9 +121,12 @@ module erm_seq_ctx
   erm_ctx_key_t [               N_CTX-1:0] keys_q;
   logic         [       BUSY_MARGIN_W-1:0] abort_age_q      [N_CTX];
   logic         [               N_CTX-1:0] dma_busy_q;
+  logic         [               N_CTX-1:0] dead_q;
+  logic         [               N_CTX-1:0] admit_free;
 
   logic         [               N_CTX-1:0] is_free;
   logic         [               N_CTX-1:0] in_notice;
+  logic         [               N_CTX-1:0] in_kill;
   logic         [               N_CTX-1:0] free_want;
   logic         [               N_CTX-1:0] cpl_want;
 
@@ -199,6 +205,7 @@ module erm_seq_ctx
   for (genvar c = 0; c < N_CTX; c++) begin : g_ctx
     logic admit_here;
     logic alloc_here;
+    logic skip_here;
     logic kill_here;
     logic killed_here;
     logic free_here;
@@ -211,7 +218,9 @@ module erm_seq_ctx
     logic notice_free_here;
 
     assign admit_here = admit_valid && (admit_ctx == ctx_id_t'(c));
-    assign alloc_here = alloc_done_valid && scr_seq_alloc_done && (alloc_done_ctx == ctx_id_t'(c));
+    assign skip_here = alloc_skip_valid && (alloc_accept_ctx == ctx_id_t'(c));
+    assign alloc_here = skip_here ||
+        (alloc_done_valid && scr_seq_alloc_done && (alloc_done_ctx == ctx_id_t'(c)));
     assign kill_here = seq_uxp_kill_valid && (seq_uxp_kill_ctx == ctx_id_t'(c));
     assign killed_here = uxp_seq_killed_valid && (uxp_seq_killed_ctx == ctx_id_t'(c));
     assign free_here = free_take && (free_pick == ctx_id_t'(c));
@@ -297,6 +306,7 @@ module erm_seq_ctx
           CTX_ALLOC: begin
             if (alloc_here) begin
               state_q[c] <= CTX_RUN;
+              pages_q[c] <= skip_here ? '0 : scr_seq_alloc_pages;
             end
           end
           CTX_RUN: begin
@@ -336,11 +346,12 @@ module erm_seq_ctx
 
     assign is_free[c] = (state_q[c] == CTX_FREE);
     assign in_notice[c] = (state_q[c] == CTX_NOTIFY);
+    assign in_kill[c] = (state_q[c] == CTX_KILL);
     assign ctx_run[c] = (state_q[c] == CTX_RUN) && !aborting_q[c];
     assign ctx_abort[c] = aborting_q[c];
     assign ctx_abortable[c] = ((state_q[c] == CTX_ALLOC) || (state_q[c] == CTX_RUN)) &&
         !aborting_q[c];
-    assign kill_want[c] = (state_q[c] == CTX_KILL) && !kill_sent_q[c] && !post_hold[c];
+    assign kill_want[c] = in_kill[c] && !kill_sent_q[c];
     assign free_want[c] = (state_q[c] == CTX_PAGES) && !free_sent_q[c];
     // a context without partners starts out notified
     assign notify_want[c] = aborting_q[c] && !notified_q[c] &&
@@ -353,10 +364,18 @@ module erm_seq_ctx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dma_busy_q <= '0;
+      dead_q     <= '0;
     end else begin
       dma_busy_q <= dma_seq_ctx_busy;
+      dead_q     <= ctx_dead | post_hold;
     end
   end
+
+  // A free slot with dead work left is kept from admission, so its tag cannot come round while
+  // the work waits. Posts of its aborted life still on their way to the match pipeline count as
+  // such work, since the kill does not wait for them. The slot still counts as free everywhere
+  // else.
+  assign admit_free = is_free & ~dead_q;
 
   assign ctx_keys = keys_q;
   assign ctx_fold = fold_q;
@@ -480,9 +499,9 @@ module erm_seq_ctx
       seq_regs_live_count <= '0;
       seq_regs_idle       <= 1'b1;
     end else begin
-      free_ctx_valid <= |is_free;
+      free_ctx_valid <= |admit_free;
       for (int c = N_CTX - 1; c >= 0; c--) begin
-        if (is_free[c]) begin
+        if (admit_free[c]) begin
           free_ctx <= ctx_id_t'(c);
         end
       end

@@ -20,6 +20,7 @@ module erm_seq_issue
     input dtype_e                        snap_dtype,
     input redop_e                        snap_op,
     input logic                          snap_ftz,
+    input logic                          snap_narrow,
     input addr_t                         snap_src_addr,
     input addr_t                         snap_dst_addr,
     input chunk_code_e                   snap_chunk_code,
@@ -97,6 +98,7 @@ module erm_seq_issue
     dtype_e                   dtype;
     redop_e                   op;
     logic                     ftz;
+    logic                     narrow;
     addr_t                    src_addr;
     addr_t                    dst_addr;
     chunk_t                   last_chunk;
@@ -144,7 +146,7 @@ module erm_seq_issue
   snap_t                                    snap_wdata;
   logic          [              SNAP_W-1:0] snap_rdata;
   snap_t                                    snap;
-  chunk_code_e                              chunk_code_q[N_CTX];
+  chunk_code_e                              chunk_code_q    [N_CTX];
 
   logic                                     i1_valid_q;
   item_t                                    i1_q;
@@ -169,6 +171,15 @@ module erm_seq_issue
   logic          [                     4:0] shift;
   addr_t                                    send_offset;
   addr_t                                    recv_offset;
+  logic                                     fp8;
+  logic                                     narrow;
+  dtype_e                                   dst_dtype;
+  dtype_e                                   send_dtype;
+  addr_t                                    src_offset;
+  addr_t                                    dst_send_offset;
+  addr_t                                    dst_recv_offset;
+  pkt_bytes_t                               src_bytes;
+  pkt_bytes_t                               dst_bytes;
   addr_t                                    src_at;
   addr_t                                    dst_at;
   pkt_bytes_t                               full_bytes;
@@ -196,6 +207,7 @@ module erm_seq_issue
           dtype: snap_dtype,
           op: snap_op,
           ftz: snap_ftz,
+          narrow: snap_narrow,
           src_addr: snap_src_addr,
           dst_addr: snap_dst_addr,
           last_chunk: snap_last_chunk,
@@ -339,9 +351,21 @@ module erm_seq_issue
   assign send_bytes = (i1_q.pair.send_chunk == snap.last_chunk) ? snap.last_bytes : full_bytes;
   assign recv_bytes = (i1_q.pair.recv_chunk == snap.last_chunk) ? snap.last_bytes : full_bytes;
 
+  // FP8 source and narrowed destination offsets are a quarter of the FP32 ones
+  assign fp8 = is_fp8(snap.dtype);
+  assign narrow = fp8 && snap.narrow;
+  assign dst_dtype = narrow ? snap.dtype : DT_FP32;
+  assign src_offset = fp8 ? (send_offset >> 2) : send_offset;
+  assign dst_send_offset = narrow ? (send_offset >> 2) : send_offset;
+  assign dst_recv_offset = narrow ? (recv_offset >> 2) : recv_offset;
+  assign src_bytes = fp8 ? (send_bytes >> 2) : send_bytes;
+  assign dst_bytes = narrow ? (send_bytes >> 2) : send_bytes;
+
   // sends re-read the destination for chunks that were gathered earlier
-  assign src_at = (i1_q.pair.send_from_dst ? snap.dst_addr : snap.src_addr) + send_offset;
-  assign dst_at = snap.dst_addr + ((i1_q.kind == REQ_WB) ? send_offset : recv_offset);
+  assign send_dtype = i1_q.pair.send_from_dst ? dst_dtype : snap.dtype;
+  assign src_at = i1_q.pair.send_from_dst ? (snap.dst_addr + dst_send_offset) :
+      (snap.src_addr + src_offset);
+  assign dst_at = snap.dst_addr + ((i1_q.kind == REQ_WB) ? dst_send_offset : dst_recv_offset);
 
   assign partner = (i1_q.kind == REQ_CTL) ? i1_q.slot : i1_q.pair.handle_slot;
   assign handle = (32'(partner) < N_PARTNERS) ? snap.handles[partner] : '0;
@@ -383,15 +407,19 @@ module erm_seq_issue
     post_desc.send.src_addr = src_at;
     post_desc.send.early = i1_q.pair.send_early;
     post_desc.send.inc = i1_q.inc;
+    post_desc.send.narrow = narrow;
+    post_desc.send.host_dtype = send_dtype;
     post_desc.recv.inc = i1_q.inc;
+    post_desc.recv.narrow = narrow;
 
     load_desc = '{
         ctx: i1_q.pair.ctx,
         pair: i1_q.pair.send_chunk[PAIR_W-1:0],
         src_addr: src_at,
-        bytes: send_bytes,
+        bytes: src_bytes,
         dst_vline: buffer_line(i1_q.pair.result_buf, snap.buf_lines),
-        inc: i1_q.inc
+        inc: i1_q.inc,
+        src_dtype: snap.dtype
     };
 
     wb_desc = '{
@@ -399,8 +427,9 @@ module erm_seq_issue
         pair: i1_q.pair.send_chunk[PAIR_W-1:0],
         src_vline: buffer_line(i1_q.pair.send_buf, snap.buf_lines),
         dst_addr: dst_at,
-        bytes: send_bytes,
-        inc: i1_q.inc
+        bytes: dst_bytes,
+        inc: i1_q.inc,
+        dst_dtype: dst_dtype
     };
 
     ctl_desc = '0;
@@ -499,8 +528,9 @@ module erm_seq_issue
       .fill_count(ctl_fill)
   );
 
-  // Posts still on their way to the match pipeline hold back the kill of their
-  // context, so a killed context never sees a late post.
+  // Posts counted from the pick to their hand-off to the match pipeline. Once the
+  // context aborts, the count keeps its free slot from admission, so a late post
+  // always finds its context aborting and is dropped as dead.
   for (genvar c = 0; c < N_CTX; c++) begin : g_hold
     logic [HOLD_W-1:0] count_q;
     logic enter;

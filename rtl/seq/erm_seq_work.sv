@@ -30,14 +30,15 @@ module erm_seq_work
     output logic       load_room,
 
     // retired and dropped work
-    output logic               post_retire_valid,
-    output ctx_id_t            post_retire_ctx,
-    output logic               load_drop_valid,
-    output ctx_id_t            load_drop_ctx,
-    output logic    [PAGE_W:0] load_drop_count,
-    output logic               wb_drop_valid,
-    output ctx_id_t            wb_drop_ctx,
-    output logic    [PAGE_W:0] wb_drop_count,
+    output logic                post_retire_valid,
+    output ctx_id_t             post_retire_ctx,
+    output logic                load_drop_valid,
+    output ctx_id_t             load_drop_ctx,
+    output logic    [ PAGE_W:0] load_drop_count,
+    output logic                wb_drop_valid,
+    output ctx_id_t             wb_drop_ctx,
+    output logic    [ PAGE_W:0] wb_drop_count,
+    output logic    [N_CTX-1:0] work_dead,
 
     // to the issue pipeline
     output logic       post_valid,
@@ -313,5 +314,7 @@ module erm_seq_work
       .drop_ctx   (wb_drop_ctx),
       .drop_count (wb_drop_count)
   );
+
+  assign work_dead = load_dead_any | wb_dead_any;
 
 endmodule

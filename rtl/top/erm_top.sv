@@ -175,6 +175,7 @@ module erm_top
   logic scr_seq_alloc_ready;
   erm_page_req_t seq_scr_alloc;
   logic scr_seq_alloc_done;
+  npages_t scr_seq_alloc_pages;
   logic seq_scr_free_valid;
   logic scr_seq_free_ready;
   erm_page_req_t seq_scr_free;
@@ -203,6 +204,9 @@ module erm_top
   logic [N_CTX-1:0] dma_seq_ctx_busy;
   logic [N_CTX-1:0] tx_uxp_ctx_busy;
   erm_scr_wr_t dma_scr_wr;
+  inc_t dma_scr_wr_inc;
+  logic [N_CTX-1:0] dma_seq_ctx_dead;
+  logic [N_CTX-1:0] tx_seq_ctx_dead;
 
   // loads and write-backs
   logic seq_dma_load_valid;
@@ -295,8 +299,6 @@ module erm_top
   logic [1:0] cq_regs_drop_count;
   erm_host_err_t dma_regs_err;
   erm_abort_t dma_seq_abort;
-  logic [N_CTX-1:0] seq_dma_ctx_abort;
-  inc_t [N_CTX-1:0] seq_dma_ctx_inc;
   logic regs_top_err_irq;
   logic [N_CQ-1:0] cq_top_irq;
   logic [QUOTA_W-1:0] uxp_regs_free_blocks;
@@ -522,6 +524,7 @@ module erm_top
       .scr_seq_alloc_ready    (scr_seq_alloc_ready),
       .seq_scr_alloc          (seq_scr_alloc),
       .scr_seq_alloc_done     (scr_seq_alloc_done),
+      .scr_seq_alloc_pages    (scr_seq_alloc_pages),
       .seq_scr_free_valid     (seq_scr_free_valid),
       .scr_seq_free_ready     (scr_seq_free_ready),
       .seq_scr_free           (seq_scr_free),
@@ -569,7 +572,9 @@ module erm_top
       .seq_cnt_evt            (seq_cnt_evt),
       .seq_regs_idle          (seq_regs_idle),
       .seq_regs_live_count    (seq_regs_live_count),
-      .dma_seq_ctx_busy       (dma_seq_ctx_busy)
+      .dma_seq_ctx_busy       (dma_seq_ctx_busy),
+      .dma_seq_ctx_dead       (dma_seq_ctx_dead),
+      .tx_seq_ctx_dead        (tx_seq_ctx_dead)
   );
 
   erm_uxp u_uxp (
@@ -694,10 +699,13 @@ module erm_top
       .scr_dma_wr_ready     (scr_dma_wr_ready),
       .scr_dma_wr_done      (scr_dma_wr_done),
       .dma_scr_wr           (dma_scr_wr),
+      .dma_scr_wr_inc       (dma_scr_wr_inc),
+      .seq_scr_ctx_keys     (seq_rx_ctx_keys),
       .seq_scr_alloc_valid  (seq_scr_alloc_valid),
       .scr_seq_alloc_ready  (scr_seq_alloc_ready),
       .seq_scr_alloc        (seq_scr_alloc),
       .scr_seq_alloc_done   (scr_seq_alloc_done),
+      .scr_seq_alloc_pages  (scr_seq_alloc_pages),
       .seq_scr_free_valid   (seq_scr_free_valid),
       .scr_seq_free_ready   (scr_seq_free_ready),
       .seq_scr_free         (seq_scr_free),
@@ -752,6 +760,7 @@ module erm_top
       .dma_scr_wr_valid         (dma_scr_wr_valid),
       .scr_dma_wr_ready         (scr_dma_wr_ready),
       .dma_scr_wr               (dma_scr_wr),
+      .dma_scr_wr_inc           (dma_scr_wr_inc),
       .seq_dma_wb_valid         (seq_dma_wb_valid),
       .dma_seq_wb_ready         (dma_seq_wb_ready),
       .seq_dma_wb               (seq_dma_wb),
@@ -778,21 +787,13 @@ module erm_top
       .cq_dma_wr                (cq_dma_wr),
       .dma_cq_wr_done           (dma_cq_wr_done),
       .dma_cq_wr_err            (dma_cq_wr_err),
-      .seq_dma_ctx_abort        (seq_dma_ctx_abort),
-      .seq_dma_ctx_inc          (seq_dma_ctx_inc),
+      .seq_dma_ctx_keys         (seq_rx_ctx_keys),
       .dma_seq_abort            (dma_seq_abort),
       .dma_regs_err             (dma_regs_err),
       .scr_dma_wr_done          (scr_dma_wr_done),
-      .dma_seq_ctx_busy         (dma_seq_ctx_busy)
+      .dma_seq_ctx_busy         (dma_seq_ctx_busy),
+      .dma_seq_ctx_dead         (dma_seq_ctx_dead)
   );
-
-  // the DMA engine skips the queued requests of aborting contexts and earlier lives
-  always_comb begin
-    for (int unsigned c = 0; c < N_CTX; c++) begin
-      seq_dma_ctx_abort[c] = seq_rx_ctx_keys[c].valid && seq_rx_ctx_keys[c].aborting;
-      seq_dma_ctx_inc[c]   = seq_rx_ctx_keys[c].inc;
-    end
-  end
 
   erm_pkt_tx u_pkt_tx (
       .clk                   (clk),
@@ -829,6 +830,7 @@ module erm_top
       .m_axis_tx_tvalid      (m_axis_tx_tvalid),
       .m_axis_tx_tready      (m_axis_tx_tready),
       .tx_uxp_ctx_busy       (tx_uxp_ctx_busy),
+      .tx_seq_ctx_dead       (tx_seq_ctx_dead),
       .seq_tx_ctx_keys       (seq_rx_ctx_keys)
   );
 

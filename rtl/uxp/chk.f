@@ -1,4 +1,5 @@
 rtl/uxp/erm_uxp_chk.sv
+rtl/uxp/erm_uxp_kill_chk.sv
 rtl/uxp/erm_uxp_bind.sv
 rtl/uxp/erm_uxp_pool_chk.sv
 rtl/uxp/erm_uxp_pool_bind.sv

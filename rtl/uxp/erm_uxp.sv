@@ -141,6 +141,7 @@ module erm_uxp
   logic [POOL_ID_W-1:0] pool_hit_id_m1;
   dtype_e pool_hit_dtype_m1;
   redop_e pool_hit_op_m1;
+  logic pool_hit_narrow_m1;
   pkt_bytes_t pool_hit_bytes_m1;
   logic [POOL_COUNT_W-1:0] pool_comm_blocks_m1;
   logic [POOL_COUNT_W-1:0] pool_free_blocks;
@@ -298,6 +299,7 @@ module erm_uxp
       .pool_hit_id_m1     (pool_hit_id_m1),
       .pool_hit_dtype_m1  (pool_hit_dtype_m1),
       .pool_hit_op_m1     (pool_hit_op_m1),
+      .pool_hit_narrow_m1 (pool_hit_narrow_m1),
       .pool_hit_bytes_m1  (pool_hit_bytes_m1),
       .pool_comm_blocks_m1(pool_comm_blocks_m1),
       .pool_free_blocks   (pool_free_blocks),
@@ -369,6 +371,7 @@ module erm_uxp
       .hit_id_m1        (pool_hit_id_m1),
       .hit_dtype_m1     (pool_hit_dtype_m1),
       .hit_op_m1        (pool_hit_op_m1),
+      .hit_narrow_m1    (pool_hit_narrow_m1),
       .hit_bytes_m1     (pool_hit_bytes_m1),
       .comm_blocks_m1   (pool_comm_blocks_m1),
       .free_blocks      (pool_free_blocks),
@@ -381,6 +384,7 @@ module erm_uxp
       .admit_chunk      (admit_hdr.chunk),
       .admit_dtype      (admit_hdr.dtype),
       .admit_op         (admit_hdr.op),
+      .admit_narrow     (hdr_narrow(admit_hdr)),
       .admit_bytes      (pkt_bytes_t'(admit_hdr.payload_bytes)),
       .admit_blocks     (admit_blocks),
       .admit_payload    (admit_payload),

@@ -14,6 +14,9 @@
 //
 // An early step-0 send keeps its send-table entry after its pair is done. A retry for it becomes a
 // resend from host memory that belongs to no pair, and the pair tracker is told so at release.
+//
+// A post whose context is aborting or whose tag has moved on is dead. It leaves the port without
+// waiting for send-queue or replay room and sets no table bit, so the kill never waits for it.
 module erm_uxp_match
   import erm_pkg::*;
 #(
@@ -84,6 +87,7 @@ module erm_uxp_match
     input  logic       [     POOL_ID_W-1:0] pool_hit_id_m1,
     input  dtype_e                          pool_hit_dtype_m1,
     input  redop_e                          pool_hit_op_m1,
+    input  logic                            pool_hit_narrow_m1,
     input  pkt_bytes_t                      pool_hit_bytes_m1,
     input  logic       [  POOL_COUNT_W-1:0] pool_comm_blocks_m1,
     input  logic       [  POOL_COUNT_W-1:0] pool_free_blocks,
@@ -167,6 +171,9 @@ module erm_uxp_match
   logic recv_valid_m0;
   logic received_m0;
   logic send_valid_m0;
+  logic post_dead_m0;
+  logic post_dead_q;
+  logic post_drop;
 
   // stage 1
   match_op_e op_m1;
@@ -175,6 +182,7 @@ module erm_uxp_match
   logic rx_payload_m1;
   erm_post_t post_m1;
   logic post_early_m1;
+  logic post_dead_m1;
   slot_t slot_m1;
   logic recv_valid_m1;
   logic received_m1;
@@ -263,7 +271,7 @@ module erm_uxp_match
       (32'(ctl_fill) + 32'(op_m1 == OP_ARRIVE) < CTL_DEPTH) &&
       (32'(holdoff_fill) + 32'(op_m1 == OP_ARRIVE) < HOLDOFF_DEPTH) &&
       (32'(cnt_fill_q) + 4 <= CNT_DEPTH);
-  assign post_ok = post_valid && replay_room &&
+  assign post_ok = post_valid && !post_dead_q && replay_room &&
       (32'(send_fill) + 32'(op_m1 == OP_POST || op_m1 == OP_RESEND) < SEND_DEPTH);
   assign resend_ok = holdoff_due &&
       (32'(send_fill) + 32'(op_m1 == OP_POST || op_m1 == OP_RESEND) < SEND_DEPTH);
@@ -279,8 +287,25 @@ module erm_uxp_match
     end
   end
 
-  assign post_ready = (op_m0 == OP_POST);
+  assign post_ready = (op_m0 == OP_POST) || post_drop;
   assign header_pop = (op_m0 == OP_ARRIVE);
+
+  // dead posts
+  // The key read only reaches flops, so it stays off the pool lookup, the table writes and the
+  // loop through the sequencer's post queue. The flag is good for the next cycle only because a
+  // post not taken stays at the port and a queued post never turns live again, its slot being
+  // kept from admission until the post has left. A dead post that wins stage 0 in its first cycle
+  // may write a table entry, but stage 1 drops it like a killed post, so no valid bit is set.
+  assign post_dead_m0 = ctx_work_dead(ctx_keys[post.send.ctx], post.send.inc);
+  assign post_drop = post_valid && post_dead_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      post_dead_q <= 1'b0;
+    end else begin
+      post_dead_q <= post_valid && post_dead_m0 && !post_ready;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -376,6 +401,7 @@ module erm_uxp_match
       rx_payload_m1 <= !rx_last;
       post_m1 <= post;
       post_early_m1 <= post_early;
+      post_dead_m1 <= post_dead_m0;
       slot_m1 <= rx_slot;
       recv_valid_m1 <= recv_valid_m0;
       received_m1 <= received_m0;
@@ -392,7 +418,7 @@ module erm_uxp_match
   always_comb begin
     case (op_m1)
       OP_ARRIVE: killed_m1 = rx_hdr_m1.ctx_hit && (ctx_killing[rx_hdr_m1.ctx] || !rx_ctx_live_m1);
-      OP_POST:   killed_m1 = ctx_killing[post_ctx_m1];
+      OP_POST:   killed_m1 = ctx_killing[post_ctx_m1] || post_dead_m1;
       OP_RESEND: killed_m1 = ctx_killing[post_m1.send.ctx];
       default:   killed_m1 = 1'b0;
     endcase
@@ -408,7 +434,9 @@ module erm_uxp_match
   assign older_m1 = recv_valid_m1 && recv_key_hit_m1 &&
       (recv_entry_m1.chunk == rx_hdr_m1.hdr.chunk) && (rx_hdr_m1.hdr.step < recv_entry_m1.step);
   assign mismatch_m1 = (recv_entry_m1.dtype != rx_hdr_m1.hdr.dtype) ||
-      (recv_entry_m1.op != rx_hdr_m1.hdr.op) ||
+      (recv_entry_m1.narrow != hdr_narrow(
+      rx_hdr_m1.hdr
+  )) || (recv_entry_m1.op != rx_hdr_m1.hdr.op) ||
       (32'(recv_entry_m1.bytes) != rx_hdr_m1.hdr.payload_bytes);
   assign retry_key_m1 = send_valid_m1 && send_key_hit_m1 &&
       (send_entry_m1.step == rx_hdr_m1.hdr.step) && (send_entry_m1.chunk == rx_hdr_m1.hdr.chunk);
@@ -466,6 +494,7 @@ module erm_uxp_match
   // stage 1: posts that find their arrival in the pool
   assign claim_m1 = (op_m1 == OP_POST) && !killed_m1 && post_m1.recv.valid && pool_hit_m1;
   assign claim_mismatch_m1 = (pool_hit_dtype_m1 != post_m1.recv.dtype) ||
+      (pool_hit_narrow_m1 != post_m1.recv.narrow) ||
       (pool_hit_op_m1 != post_m1.recv.op) || (pool_hit_bytes_m1 != post_m1.recv.bytes);
   assign claim_valid = claim_m1;
   assign claim_id = pool_hit_id_m1;

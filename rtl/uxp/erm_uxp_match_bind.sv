@@ -15,5 +15,20 @@ bind erm_uxp_match erm_uxp_match_chk u_match_chk (
     .send_slot_m1     (send_slot_m1),
     .pair_active      (pair_active),
     .kill_valid       (kill_valid),
-    .kill_ctx         (kill_ctx)
+    .kill_ctx         (kill_ctx),
+    .ctx_keys         (ctx_keys),
+    .post_valid       (post_valid),
+    .post_ready       (post_ready),
+    .post             (post),
+    .post_dead_m0     (post_dead_m0),
+    .post_drop        (post_drop),
+    .post_dead_m1     (post_dead_m1),
+    .send_push_m1     (send_push_m1),
+    .init_valid       (init_valid),
+    .claim_valid      (claim_valid),
+    .match_done_valid (match_done_valid),
+    .mismatch_valid   (mismatch_valid),
+    .recv_valid_q     (recv_valid_q),
+    .received_q       (received_q),
+    .send_valid_q     (send_valid_q)
 );

@@ -28,6 +28,7 @@ module erm_uxp_pool
     output logic       [   POOL_ID_W-1:0] hit_id_m1,
     output dtype_e                        hit_dtype_m1,
     output redop_e                        hit_op_m1,
+    output logic                          hit_narrow_m1,
     output pkt_bytes_t                    hit_bytes_m1,
     output logic       [POOL_COUNT_W-1:0] comm_blocks_m1,
     output logic       [POOL_COUNT_W-1:0] free_blocks,
@@ -42,6 +43,7 @@ module erm_uxp_pool
     input chunk_t                          admit_chunk,
     input dtype_e                          admit_dtype,
     input redop_e                          admit_op,
+    input logic                            admit_narrow,
     input pkt_bytes_t                      admit_bytes,
     input logic       [ENTRY_BLOCKS_W-1:0] admit_blocks,
     input logic                            admit_payload,
@@ -121,6 +123,7 @@ module erm_uxp_pool
 
   typedef struct packed {
     dtype_e                    dtype;
+    logic                      narrow;
     redop_e                    op;
     pkt_bytes_t                bytes;
     logic [ENTRY_BLOCKS_W-1:0] blocks;
@@ -262,6 +265,7 @@ module erm_uxp_pool
   assign hit_m1 = ((key_match_m1 & valid_q & ~doomed_q) != '0);
   assign hit_dtype_m1 = info_q[hit_id_m1].dtype;
   assign hit_op_m1 = info_q[hit_id_m1].op;
+  assign hit_narrow_m1 = info_q[hit_id_m1].narrow;
   assign hit_bytes_m1 = info_q[hit_id_m1].bytes;
 
   always_comb begin
@@ -518,6 +522,7 @@ module erm_uxp_pool
       key_q[admit_id] <= admit_key;
       info_q[admit_id].dtype <= admit_dtype;
       info_q[admit_id].op <= admit_op;
+      info_q[admit_id].narrow <= admit_narrow;
       info_q[admit_id].bytes <= admit_bytes;
       info_q[admit_id].blocks <= admit_blocks;
     end
