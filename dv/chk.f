@@ -8,3 +8,4 @@
 -f rtl/sq/chk.f
 -f rtl/uxp/chk.f
 -f rtl/dma/chk.f
+-f rtl/top/chk.f

@@ -419,11 +419,33 @@ void erm_dpi_coll_result(void *handle, int offset, svBitVecVal *line)
              span(erm_coll_dst_bytes(&coll->c), offset));
 }
 
+/* an FP32 value that lies exactly halfway between two FP8 neighbours, up to the overflow bound */
+static int narrow_tie(unsigned dtype, uint32_t x)
+{
+    int e4m3 = dtype == ERM_DT_FP8_E4M3;
+    int fraction_bits = e4m3 ? 3 : 2;
+    int bias = e4m3 ? 7 : 15;
+    uint32_t exponent = (x >> 23) & 0xFFu;
+    uint32_t bound = e4m3 ? 0x43E80000u : 0x47700000u;
+    uint64_t significand = (x & 0x7FFFFFu) | 0x800000u;
+    int scale = (int)exponent - 127;
+    int kept_scale = scale < 1 - bias ? 1 - bias : scale;
+    unsigned shift;
+
+    if (exponent == 0 || exponent == 0xFFu || (x & 0x7FFFFFFFu) > bound)
+        return 0;
+    shift = 23u - (unsigned)fraction_bits + (unsigned)(kept_scale - scale);
+    if (shift > 40u)
+        return 0;
+    return (significand & ((1ull << shift) - 1u)) == 1ull << (shift - 1u);
+}
+
 /*
  * Narrowing cases of an FP8 collective with a narrowed destination, one bit each: 1 a
  * subnormal result, 2 a finite E4M3 sum saturated to 448, 4 a finite E5M2 sum that became
- * infinity, 8 a NaN result, 16 an infinite FP32 sum. The FP32 sums come from a second run
- * with an FP32 destination.
+ * infinity, 8 a NaN result, 16 an infinite FP32 sum, 32 a sum halfway between two FP8 values
+ * (the bounds 464 and 61,440 included). The FP32 sums come from a second run with an FP32
+ * destination.
  */
 int erm_dpi_coll_narrow_cases(void *handle)
 {
@@ -459,6 +481,8 @@ int erm_dpi_coll_narrow_cases(void *handle)
             cases |= 8;
         if (!x_finite && !x_nan)
             cases |= 16;
+        if (narrow_tie(coll->c.dtype, x))
+            cases |= 32;
     }
     free(sums);
     return cases;

@@ -30,16 +30,22 @@ class Unit:
     share: int
     control: int
     tests: dict
+    exclude: list = dataclasses.field(default_factory=list)
 
 
-# The 30 mutants go 4 each to the sequencer, DMA and matcher, 3 each to the ALU
+# The first 30 mutants go 4 each to the sequencer, DMA and matcher, 3 each to the ALU
 # and the communicator table and 2 to every other unit, 15 of them on control lines.
+# The FP8 widening and narrowing units came later and take 4 each, half on control lines.
+# The DMA pattern leaves them out, so a DMA refill never lands in them. The DMA engine's four
+# FP8 wrappers came after that and take 3 each, 2 on control lines, and the DMA unit excludes
+# them for the same reason.
 UNITS = {
     "sq": Unit(["rtl/sq/*.sv"], 2, 1, {"": "unit/sq/tb_sq/1"}),
     "cq": Unit(["rtl/cq/*.sv"], 2, 1, {"": "unit/cq/tb_cq/1"}),
     "comm": Unit(["rtl/comm/*.sv"], 3, 2, {"": "unit/comm/tb_comm/1"}),
     "seq": Unit(["rtl/seq/*.sv"], 4, 2, {"": "unit/seq/tb_seq/1"}),
-    "dma": Unit(["rtl/dma/*.sv"], 4, 2, {"": "unit/dma/tb_dma/1"}),
+    "dma": Unit(["rtl/dma/erm_dma*.sv"], 4, 2, {"": "unit/dma/tb_dma/1"},
+                exclude=["rtl/dma/erm_dma_fp8_*.sv"]),
     "scratch": Unit(["rtl/scratch/*.sv"], 2, 1, {
         "erm_combine": "unit/scratch/tb_combine/1",
         "": "unit/scratch/tb_scratch/1"}),
@@ -51,6 +57,18 @@ UNITS = {
         "erm_counters": "unit/regs/tb_counters/1",
         "erm_watchdog": "unit/regs/tb_watchdog/1",
         "": "unit/regs/tb_regs/1"}),
+    "fp8_widen": Unit(["rtl/dma/erm_fp8_widen.sv"], 4, 2, {"": "unit/fp8/tb_fp8_widen/2/ERM_BUILD_AI"}),
+    "fp8_narrow": Unit(["rtl/dma/erm_fp8_narrow.sv"], 4, 2, {"": "unit/fp8/tb_fp8_narrow/2/ERM_BUILD_AI"}),
+    "dma_fp8_load": Unit(["rtl/dma/erm_dma_fp8_load.sv"], 3, 2,
+                         {"": "unit/fp8/tb_dma_fp8_load/1/ERM_BUILD_AI"}),
+    # its only datapath lines were the source-line counter, which moved into the widening
+    # unit, so its refill draws control lines only
+    "dma_fp8_tx": Unit(["rtl/dma/erm_dma_fp8_tx.sv"], 3, 3,
+                       {"": "unit/fp8/tb_dma_fp8_tx/1/ERM_BUILD_AI"}),
+    "dma_fp8_wb": Unit(["rtl/dma/erm_dma_fp8_wb.sv"], 3, 2,
+                       {"": "unit/fp8/tb_dma_fp8_wb/1/ERM_BUILD_AI"}),
+    "dma_fp8_hostwr": Unit(["rtl/dma/erm_dma_fp8_hostwr.sv"], 3, 2,
+                           {"": "unit/fp8/tb_dma_fp8_hostwr/1/ERM_BUILD_AI"}),
 }
 
 CONTROL_WORDS = re.compile(
@@ -162,6 +180,8 @@ def unit_lines(unit, revision):
     for path in tracked:
         name = pathlib.PurePosixPath(path).name
         if not any(fnmatch.fnmatch(path, pattern) for pattern in unit.files):
+            continue
+        if any(fnmatch.fnmatch(path, pattern) for pattern in unit.exclude):
             continue
         if name.endswith("_chk.sv") or name.endswith("_bind.sv"):
             continue

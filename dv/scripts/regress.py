@@ -23,7 +23,8 @@ def random_test(seed, build, timeout_cycles, extra):
             f"+timeout={timeout_cycles}"] + extra
     if build == "ai":
         args.append("+define+ERM_BUILD_AI")
-    files = [ROOT / "rtl" / f"erm_{build}.f", ROOT / "dv" / "chk.f", ROOT / "dv" / "tb" / "tb.f"]
+    checkers = "chk_ai.f" if build == "ai" else "chk.f"
+    files = [ROOT / "rtl" / f"erm_{build}.f", ROOT / "dv" / checkers, ROOT / "dv" / "tb" / "tb.f"]
     return dict(name=f"top/{name}" + ("/ai" if build == "ai" else ""), files=files, top="tb_top",
                 seed=str(seed), args=args, model=True)
 
@@ -53,8 +54,11 @@ def main():
         futures = [pool.submit(run_tests.run, t, args.sim, build_dir, args.timeout, model)
                    for t in tests]
         for future in concurrent.futures.as_completed(futures):
-            name, ok, code, seconds, summary, log, _ = future.result()
-            print(f"{name:40s} {'PASS' if ok else 'FAIL'} {seconds:6.1f}s", flush=True)
+            result = future.result()
+            name, ok, code, seconds = (result[key] for key in ("name", "passed", "code", "seconds"))
+            summary, log = result["summary"], result["log"]
+            print(f"{name:40s} {'PASS' if ok else 'FAIL'} {seconds:6.1f}s {result['cpu']:6.1f}s cpu",
+                  flush=True)
             reason = ""
             if not ok:
                 failed.append((name, log))

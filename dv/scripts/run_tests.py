@@ -7,8 +7,10 @@ import os
 import pathlib
 import re
 import shlex
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -43,8 +45,18 @@ def unit_tests():
     return tests
 
 
-def top_tests():
-    listing = ROOT / "dv" / "tests" / "list.txt"
+LISTS = [ROOT / "dv" / "tests" / "list.txt", ROOT / "dv" / "tests" / "perf.txt"]
+
+
+def cores():
+    """Cores this process may run on, which taskset and CI's cgroup limit."""
+    return len(os.sched_getaffinity(0))
+
+
+def top_tests(listing=None):
+    """The tests of one list, or of every list for the coverage and mutant runs."""
+    if listing is None:
+        return [test for path in LISTS for test in top_tests(path)]
     tests = []
     if not listing.exists():
         return tests
@@ -58,7 +70,8 @@ def top_tests():
         for word in args:
             if word.startswith("+seed="):
                 seed = word.split("=", 1)[1]
-        files = [ROOT / "rtl" / f"erm_{build}.f", ROOT / "dv" / "chk.f", ROOT / "dv" / "tb" / "tb.f"]
+        checkers = "chk_ai.f" if build == "ai" else "chk.f"
+        files = [ROOT / "rtl" / f"erm_{build}.f", ROOT / "dv" / checkers, ROOT / "dv" / "tb" / "tb.f"]
         tests.append(dict(name=f"top/{name}" + ("/ai" if build == "ai" else ""), files=files,
                           top="tb_top", seed=seed,
                           args=[f"+test={name}"] + [a for a in args if a != "+define+ERM_BUILD_AI"] +
@@ -101,28 +114,50 @@ def run(test, sim, build_dir, timeout, model_sources):
         cmd += model_sources + ["-I", str(ROOT / "include"), "-I", str(ROOT / "dv" / "model")]
     cmd += ["--top", test["top"], "--seed", test["seed"]]
     cmd += test["args"]
+    log = work / "log.txt"
     start = time.time()
-    try:
-        proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
-        output = proc.stdout + proc.stderr
-        code = proc.returncode
-    except subprocess.TimeoutExpired as err:
-        output = (err.stdout or b"").decode(errors="replace") if isinstance(err.stdout, bytes) else (err.stdout or "")
+    with log.open("w") as out:
+        out.write(" ".join(shlex.quote(c) for c in cmd) + "\n")
+        out.flush()
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+        timer = threading.Timer(timeout, stop, (proc.pid,))
+        timer.start()
+        _, status, usage = os.wait4(proc.pid, 0)
+        timer.cancel()
+    seconds = time.time() - start
+    cpu = usage.ru_utime + usage.ru_stime
+    code = os.waitstatus_to_exitcode(status)
+    output = log.read_text(errors="replace")
+    if seconds >= timeout:
         output += f"\nwall-clock limit of {timeout} s reached\n"
+        log.write_text(output)
         code = -1
-    (work / "log.txt").write_text(" ".join(shlex.quote(c) for c in cmd) + "\n" + output)
     passed = code == 0 and not FAIL_LINE.search(output) and (
         PASS_LINE.search(output) is not None or test["name"].startswith("unit/"))
     summary = [l for l in output.splitlines() if l.startswith(("TEST ", "BANDWIDTH", "RECONFIG"))
                or "turnaround" in l.lower()]
-    return test["name"], passed, code, time.time() - start, summary, work / "log.txt", bool(FAIL_LINE.search(output))
+    return dict(name=test["name"], passed=passed, code=code, seconds=seconds, cpu=cpu,
+                summary=summary, log=log, failed=bool(FAIL_LINE.search(output)))
+
+
+def stop(pid):
+    try:
+        os.killpg(pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
 
 
 def main():
+    began = time.time()
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", required=True)
     parser.add_argument("--build", default=str(ROOT / "build" / "test"))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--list", default=str(LISTS[0]), help="top-level tests to run")
+    parser.add_argument("--no-unit", action="store_true", help="leave out the unit tests")
+    parser.add_argument("--jobs", type=int, default=cores())
+    parser.add_argument("--one-thread", default="",
+                        help="simulator options for one thread, used when runs share the cores")
     # wall-clock limit per simulation; the cycle limit of each test is its +timeout
     parser.add_argument("--timeout", type=int, default=2400)
     parser.add_argument("--only", default="")
@@ -131,7 +166,7 @@ def main():
     args.model = [str(ROOT / l.strip()) for l in model_list.read_text().splitlines()
                   if l.strip()] if model_list.exists() else []
 
-    tests = unit_tests() + top_tests()
+    tests = ([] if args.no_unit else unit_tests()) + top_tests(pathlib.Path(args.list))
     if args.only:
         tests = [t for t in tests if re.search(args.only, t["name"])]
     # the longest runs start first, so the last ones to finish are short
@@ -139,28 +174,37 @@ def main():
     known = known_issues()
     build_dir = pathlib.Path(args.build)
     build_dir.mkdir(parents=True, exist_ok=True)
+    sim = args.sim
+    if args.one_thread and args.jobs > 1 and len(tests) > 1:
+        sim += " " + args.one_thread
 
     passed = failed = expected = 0
+    cpu = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run, t, args.sim, build_dir, args.timeout, args.model) for t in tests]
+        futures = [pool.submit(run, t, sim, build_dir, args.timeout, args.model) for t in tests]
         for future in concurrent.futures.as_completed(futures):
-            name, ok, code, seconds, summary, log, test_failed = future.result()
+            result = future.result()
+            name, log = result["name"], result["log"]
+            cpu += result["cpu"]
             issue = known.get(name)
-            if ok:
+            if result["passed"]:
                 passed += 1
                 state = "PASS" if issue is None else "PASS (listed as a known issue: remove it)"
-            elif issue is not None and test_failed:
+            elif issue is not None and result["failed"]:
                 expected += 1
                 state = f"KNOWN ISSUE ({issue})"
             else:
                 failed += 1
-                state = f"FAIL (exit {code}, log {log.relative_to(ROOT) if log.is_relative_to(ROOT) else log})"
-            print(f"{name:60s} {state} {seconds:6.1f}s", flush=True)
-            for line in summary:
+                where = log.relative_to(ROOT) if log.is_relative_to(ROOT) else log
+                state = f"FAIL (exit {result['code']}, log {where})"
+            print(f"{name:52s} {result['cpu']:7.1f}s cpu {result['seconds']:7.1f}s wall  {state}",
+                  flush=True)
+            for line in result["summary"]:
                 print(f"    {line}")
 
     print(f"known issues failing as listed: {expected}")
-    print(f"{passed} passed, {failed} failed")
+    print(f"{passed} passed, {failed} failed, {len(tests)} runs, {cpu:.0f} s of processor time, "
+          f"{time.time() - began:.0f} s of wall time on {args.jobs} jobs")
     return 1 if failed or not tests else 0
 
 

@@ -5,6 +5,8 @@ class tb_axil_drv;
   int engine;
   bit busy;
   int unsigned accept_cycles;
+  // cycle of the latest write's address and data handshake
+  longint unsigned accepted_at;
 
   // response a test expects of its next accesses, and the latest one seen
   bit [1:0] expect_resp = 2'b00;
@@ -64,6 +66,7 @@ class tb_axil_drv;
       vif.bready <= !cfg.stalled();
     end
     accept_cycles = int'(tb_cycle - start);
+    accepted_at = tb_cycle;
     forever begin
       if (vif.bvalid && vif.bready) break;
       @(posedge vif.clk);

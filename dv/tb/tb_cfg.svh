@@ -12,6 +12,8 @@ class tb_cfg;
   int unsigned write_latency = 16;
   bit reorder = 1'b1;
   bit interleave = 1'b1;
+  // at most one AW accepted per this many cycles, 0 for no limit
+  int unsigned aw_interval = 0;
 
   // transport
   int unsigned transport_latency = 100;
@@ -33,6 +35,7 @@ class tb_cfg;
     if ($value$plusargs("write_latency=%d", value)) write_latency = value;
     if ($value$plusargs("reorder=%d", value)) reorder = value[0];
     if ($value$plusargs("interleave=%d", value)) interleave = value[0];
+    if ($value$plusargs("aw_interval=%d", value)) aw_interval = value;
     if ($value$plusargs("latency=%d", value)) transport_latency = value;
     if ($value$plusargs("stall=%d", value)) stall = value;
     if ($value$plusargs("poll=%d", value)) poll_interval = value;

@@ -198,7 +198,12 @@ class tb_cov;
                  "nan_result",
                  "infinity_in",
                  "in_place_narrowed",
-                 "hd_fold_narrowed"
+                 "hd_fold_narrowed",
+                 "round_tie",
+                 "e4m3_to_fp32",
+                 "e4m3_to_e4m3",
+                 "e5m2_to_fp32",
+                 "e5m2_to_e5m2"
              });
   endfunction
 
@@ -498,6 +503,8 @@ class tb_cov;
     hit("fp8", info.dtype == 8 ? "e4m3" : "e5m2");
     if (info.op != 0) hit("fp8", "min_max");
     hit("fp8", narrow ? "dst_narrowed" : "dst_fp32");
+    hit("fp8", {info.dtype == 8 ? "e4m3_to_" : "e5m2_to_",
+                narrow ? (info.dtype == 8 ? "e4m3" : "e5m2") : "fp32"});
     if (!narrow) return;
     if (info.in_place) hit("fp8", "in_place_narrowed");
     if (info.uses_hd && info.nranks != pow2 && info.chunks >= pow2) hit("fp8", "hd_fold_narrowed");
@@ -507,6 +514,7 @@ class tb_cov;
     if (cases[2]) hit("fp8", "e5m2_overflow");
     if (cases[3]) hit("fp8", "nan_result");
     if (cases[4]) hit("fp8", "infinity_in");
+    if (cases[5]) hit("fp8", "round_tie");
   endfunction
 
   static function int elem_bytes(int dtype, int op);

@@ -69,6 +69,7 @@ class tb_axi_burst;
   longint unsigned resp_cycle;
   longint unsigned lines[$];
   keep_t strobes[$];
+  longint unsigned beat_cycles[$];
 endclass
 
 // An error response for the next bursts that touch a byte range
@@ -96,6 +97,7 @@ class tb_host_mem;
   tb_region regions[$];
   tb_region dst_by_tag[longint unsigned];
   longint unsigned cpl_write_cycle[longint unsigned];
+  longint unsigned cpl_ack_cycle[longint unsigned];
 
   // read side
   tb_axi_burst read_q[64][$];
@@ -111,6 +113,12 @@ class tb_host_mem;
   tb_axi_burst b_q[64][$];
   tb_axi_burst b_shown;
   longint unsigned write_due_last[64];
+
+  longint unsigned aw_last;
+
+  // write bursts in AW order, while log_writes is set
+  bit log_writes;
+  tb_axi_burst write_log[$];
 
   // read bursts in AR order, while log_reads is set
   bit log_reads;
@@ -235,6 +243,29 @@ class tb_host_mem;
     slow_first.push_back(addr);
     slow_last.push_back(addr + longint'(bytes) - 1);
     slow_extra.push_back(extra);
+  endfunction
+
+  // Reads of the range lose their extra latency. Bursts already accepted are answered after the
+  // plain read latency from now, and the per-ID floor is lowered with them so that later
+  // bursts of the same ID are not held to the old due cycle.
+  function void end_slow(longint unsigned addr, int unsigned bytes);
+    for (int i = slow_first.size() - 1; i >= 0; i--) begin
+      if (slow_first[i] > addr + longint'(bytes) - 1 || slow_last[i] < addr) continue;
+      slow_first.delete(i);
+      slow_last.delete(i);
+      slow_extra.delete(i);
+    end
+    foreach (read_q[id]) begin
+      longint unsigned latest = tb_cycle;
+      for (int k = 0; k < read_q[id].size(); k++) begin
+        tb_axi_burst burst = read_q[id][k];
+        if (burst_touches(burst, addr, bytes) && burst.due > tb_cycle + cfg.read_latency)
+          burst.due = tb_cycle + cfg.read_latency;
+        if (k > 0 && burst.due < read_q[id][k-1].due) burst.due = read_q[id][k-1].due;
+        if (burst.due > latest) latest = burst.due;
+      end
+      read_due_last[id] = latest;
+    end
   endfunction
 
   // a range that random errors leave alone
@@ -425,9 +456,12 @@ class tb_host_mem;
       burst.resp = decide_resp(burst);
       note_error(burst);
       aw_q.push_back(burst);
+      if (log_writes) write_log.push_back(burst);
       write_bursts++;
+      aw_last = tb_cycle;
     end
-    vif.awready <= !cfg.stalled();
+    vif.awready <= !cfg.stalled() &&
+        (cfg.aw_interval == 0 || tb_cycle + 1 >= aw_last + cfg.aw_interval);
   endfunction
 
   function void step_write_data();
@@ -469,6 +503,7 @@ class tb_host_mem;
       end
       burst.lines.push_back(index);
       burst.strobes.push_back(strobe);
+      burst.beat_cycles.push_back(tb_cycle);
       burst.beat++;
       if (burst.beat > burst.len) begin
         longint unsigned due = tb_cycle + cfg.write_latency;
@@ -554,11 +589,44 @@ class tb_host_mem;
         for (int b = 0; b < KEEP_W; b++) begin
           if (!burst.strobes[beat][b] || !regions[i].contains(first + b)) continue;
           regions[i].ack(first + b);
-          if (regions[i].is_cq && (first + b - regions[i].base) % CPL_BYTES == 0)
+          if (regions[i].is_cq && (first + b - regions[i].base) % CPL_BYTES == 0) begin
             regions[i].slot_acks[(first + b - regions[i].base) / CPL_BYTES]++;
+            note_entry_ack(first + b);
+          end
         end
       end
     end
+  endfunction
+
+  // the first write response of each completion entry, by its tag
+  function void note_entry_ack(longint unsigned addr);
+    line_t line = read_line(addr >> 7);
+    erm_cpl_t entry = line[8*int'(addr[6:0])+:CPL_BYTES*8];
+    if (!cpl_ack_cycle.exists(entry.user_tag)) cpl_ack_cycle[entry.user_tag] = tb_cycle;
+  endfunction
+
+  // The first cycle at or after a given one in which a logged write puts a strobed byte into a
+  // range. A burst whose AW touches the range and whose beats are still to come counts as now.
+  function longint unsigned write_into(longint unsigned addr, int unsigned bytes,
+                                       longint unsigned after);
+    longint unsigned found = 0;
+    foreach (write_log[i]) begin
+      tb_axi_burst burst = write_log[i];
+      if (!burst_touches(burst, addr, bytes)) continue;
+      if (burst.beat <= burst.len) begin
+        if (found == 0 || tb_cycle < found) found = tb_cycle;
+      end
+      foreach (burst.lines[beat]) begin
+        longint unsigned first = burst.lines[beat] << 7;
+        if (burst.beat_cycles[beat] < after) continue;
+        for (int b = 0; b < KEEP_W; b++) begin
+          if (!burst.strobes[beat][b] || first + b < addr || first + b >= addr + bytes) continue;
+          if (found == 0 || burst.beat_cycles[beat] < found) found = burst.beat_cycles[beat];
+          break;
+        end
+      end
+    end
+    return found;
   endfunction
 
   function void step_write_response();

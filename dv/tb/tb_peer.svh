@@ -13,9 +13,9 @@ class tb_peer;
   longint unsigned hold_until;
   bit early_step[int];
 
-  // Receives of a step in release_after go once the engine sent every packet of the step
-  // named, whatever their own pair does.
-  int release_after[int];
+  // A receive in release_on goes once the engine sent the packet it names (both as step_key),
+  // whatever its own pair does.
+  longint unsigned release_on[longint unsigned];
 
   // The peer answers an engine packet with a retry instead of taking it: every packet named in
   // refuse once, and every packet that arrives before refuse_until. A refusing rank holds its
@@ -107,6 +107,7 @@ class tb_peer;
   function bit ready_to_release(int index);
     longint unsigned same_pair = step_key(int'(hdr[index].step), pair[index]);
     int step = int'(hdr[index].step);
+    longint unsigned own = step_key(step, int'(hdr[index].chunk));
     if (tb_cycle < hold_until) return 1'b0;
     for (int i = 0; i < count && retries_sent != 0; i++) begin
       if (outgoing[i] != 0 && refused[i] != 0 && accepted[i] == 0 && partner[i] == partner[index] &&
@@ -114,17 +115,19 @@ class tb_peer;
         return 1'b0;
     end
     if (early_step.exists(step)) return 1'b1;
-    if (release_after.exists(step)) return all_sent(release_after[step]);
+    if (release_on.exists(own)) return sent_once(release_on[own]);
     if (out_index.exists(same_pair)) return seen[out_index[same_pair]] != 0;
     if (hdr[index].step == STEP_POSTFOLD && out_index.exists(step_key(0, pair[index])))
       return seen[out_index[step_key(0, pair[index])]] != 0;
     return 1'b1;
   endfunction
 
-  function bit all_sent(int step);
-    for (int i = 0; i < count; i++)
-      if (outgoing[i] != 0 && int'(hdr[i].step) == step && seen[i] == 0) return 1'b0;
-    return 1'b1;
+  function bit sent_once(longint unsigned key);
+    for (int i = 0; i < count; i++) begin
+      if (outgoing[i] != 0 && step_key(int'(hdr[i].step), int'(hdr[i].chunk)) == key)
+        return seen[i] != 0;
+    end
+    return 1'b0;
   endfunction
 
   task run();

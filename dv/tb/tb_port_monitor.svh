@@ -14,6 +14,8 @@ class tb_port_watch;
   longint unsigned first_response;
   longint unsigned last_response;
   int unsigned bursts;
+  // latest AR or AW that touched the range
+  longint unsigned last_request;
 endclass
 
 // a run of cycles: an RX stall or a TX gap
@@ -187,6 +189,7 @@ class tb_port_monitor;
       id = int'(axi_vif.arid);
       read_first[id] = axi_vif.araddr >> 7;
       read_last[id] = (axi_vif.araddr >> 7) + longint'(axi_vif.arlen);
+      request(read_first[id], read_last[id]);
     end
     if (axi_vif.rvalid === 1'b1 && axi_vif.rready === 1'b1) read_beats++;
     if (axi_vif.rvalid === 1'b1 && axi_vif.rready === 1'b1 && axi_vif.rlast === 1'b1) begin
@@ -208,6 +211,7 @@ class tb_port_monitor;
       aw_len.push_back(int'(axi_vif.awlen));
       b_first[id].push_back(axi_vif.awaddr >> 7);
       b_last[id].push_back((axi_vif.awaddr >> 7) + longint'(axi_vif.awlen));
+      request(axi_vif.awaddr >> 7, (axi_vif.awaddr >> 7) + longint'(axi_vif.awlen));
     end
     if (axi_vif.wvalid === 1'b1 && axi_vif.wready === 1'b1) begin
       write_beats++;
@@ -239,6 +243,13 @@ class tb_port_monitor;
         watches[i].last_response = tb_cycle;
         watches[i].bursts++;
       end
+    end
+  endfunction
+
+  function void request(longint unsigned first_line, longint unsigned last_line);
+    foreach (watches[i]) begin
+      if (first_line <= watches[i].last_line && last_line >= watches[i].first_line)
+        watches[i].last_request = tb_cycle;
     end
   endfunction
 

@@ -30,7 +30,7 @@ class tb_random;
   int unsigned watchdog_default = 32'h0010_0000;
   int reset_kind;
 
-  // +fp8=1 on the AI build: FP8 sources among the collectives
+  // FP8 sources among the collectives, on the AI build unless +fp8=0
   bit fp8;
 
   // AXI error responses on source and destination bursts
@@ -59,7 +59,8 @@ class tb_random;
 
   task run();
     int value;
-    fp8 = $value$plusargs("fp8=%d", value) && value != 0;
+    fp8 = cfg.ai_build;
+    if ($value$plusargs("fp8=%d", value)) fp8 = value != 0;
     if (fp8 && !cfg.ai_build) begin
       tb_report::fail("+fp8=1 needs the AI build");
       return;
@@ -273,6 +274,7 @@ class tb_random;
   function int draw_length(tb_comm_cfg cc, int elem);
     int roll = $urandom_range(999);
     int bytes;
+    int cap;
     if (roll < 350) bytes = elem * $urandom_range(1, 32);
     else if (roll < 700) bytes = $urandom_range(1, 4096);
     else if (roll < 920) bytes = $urandom_range(4096, 40000);
@@ -281,6 +283,14 @@ class tb_random;
     if (large_left > 0 && cc.nranks <= 4 && roll >= 997) begin
       large_left--;
       bytes = $urandom_range(99) < 50 ? 1024 * 1024 : $urandom_range(600000, 1024 * 1024);
+    end
+    // With a quota of zero every early packet is refused and sent again after the holdoff, and
+    // small chunks multiply that, so the length is capped in chunks. The cap draws nothing, so
+    // the rest of the scenario keeps its draws.
+    cap = (cc.quota == 0 ? 32 : 256) * (1024 << cc.chunk_code);
+    if (bytes > cap) begin
+      $display("[%0d] random: comm %0d: length %0d capped to %0d", tb_cycle, cc.comm, bytes, cap);
+      bytes = cap;
     end
     bytes = bytes / elem * elem;
     return bytes < elem ? elem : bytes;
@@ -482,6 +492,14 @@ class tb_random;
         cmd = env.sw[e].make_cmd(OPC_ALLREDUCE, cc.comm, cc.cq);
         cmd.dtype = cfg.ai_build ? DT_FP16 : DT_FP64;
         cmd.length = pick('{0, 3, 32'h4000_0400});
+        // FP8 in place into FP32, or more than 256 MiB of FP8
+        if (fp8 && $urandom_range(1)) begin
+          cmd.dtype = $urandom_range(1) ? DT_FP8_E5M2 : DT_FP8_E4M3;
+          cmd.length = pick('{256, 32'h1000_0001});
+          cmd.reserved_flags[0] = cmd.length != 256;
+          cmd.src_addr = 64'h0000_0C00_0000_0000;
+          cmd.dst_addr = cmd.src_addr;
+        end
       end
       4: begin
         cmd = env.sw[e].make_cmd($urandom_range(1) ? OPC_ALLREDUCE : OPC_BARRIER, 1000 + e, cc.cq);

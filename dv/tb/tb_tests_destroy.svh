@@ -9,6 +9,7 @@ class tb_tests_destroy;
   localparam int unsigned STARTED_PACKET = 129;
   localparam int PAGES = 256;
   localparam int BLOCKS = 64;
+  localparam int CONTEXTS = 64;
   localparam bit [31:0] HOLDOFF_DEFAULT = 64;
 
   // the contexts the next destroy aborts, all on engine 0
@@ -26,7 +27,7 @@ class tb_tests_destroy;
   function new(tb_env env);
     this.env = env;
     this.cfg = env.cfg;
-    errors = new(env);
+    errors   = new(env);
   endfunction
 
   static function bit owns(string name);
@@ -40,7 +41,10 @@ class tb_tests_destroy;
         "destroy_during_holdoff",
         "destroy_under_stream",
         "destroy_during_commit_check",
-        "destroy_mid_load"
+        "destroy_mid_load",
+        "destroy_slot_reuse_dead_load",
+        "destroy_mid_alloc",
+        "destroy_behind_posts"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
@@ -63,6 +67,9 @@ class tb_tests_destroy;
       "destroy_under_stream": under_stream();
       "destroy_during_commit_check": during_commit_check();
       "destroy_mid_load": mid_load();
+      "destroy_slot_reuse_dead_load": slot_reuse_dead_load();
+      "destroy_mid_alloc": mid_alloc();
+      "destroy_behind_posts": behind_posts();
       default: tb_report::fail({"unknown test ", name});
     endcase
   endtask
@@ -97,8 +104,8 @@ class tb_tests_destroy;
   // Victim collectives with one doorbell. Their sources read +extra cycles slower.
   task post_victims(tb_comm_cfg cc, int count, int length, int unsigned extra = 0);
     tb_raw_coll batch[$];
-    erm_cmd_t cmds[$];
-    tb_expect list[$];
+    erm_cmd_t   cmds [$];
+    tb_expect   list [$];
     for (int i = 0; i < count; i++) begin
       tb_raw_coll raw = errors.prepare_raw(cc, length);
       if (extra != 0) env.mem[0].add_slow(raw.src, length, extra);
@@ -155,15 +162,16 @@ class tb_tests_destroy;
   // in one fetch matters, because the others' slow loads soon hold every AXI read slot and a
   // later fetch would wait for them.
   task post_batch_behind(tb_comm_cfg others[$], int count, int length, int unsigned extra,
-                         tb_comm_cfg cc, int victim_count, int victim_length,
-                         ref tb_coll held[$]);
+                         tb_comm_cfg cc, int victim_count, int victim_length, ref tb_coll held[$],
+                         input bit page_aligned = 1'b0);
     erm_cmd_t cmds[$];
     tb_expect list[$];
     tb_coll batch[$];
     tb_raw_coll raws[$];
     for (int i = 0; i < count; i++) begin
-      tb_coll coll = env.prepare_coll(others[i%others.size()], OPC_ALLREDUCE, DT_FP32, OP_SUM,
-                                      length);
+      tb_coll coll;
+      if (page_aligned) env.sw[0].next_addr = (env.sw[0].next_addr + 4095) & ~64'hFFF;
+      coll = env.prepare_coll(others[i%others.size()], OPC_ALLREDUCE, DT_FP32, OP_SUM, length);
       if (extra != 0) env.mem[0].add_slow(coll.src[0], length, extra);
       batch.push_back(coll);
       cmds.push_back(coll.cmds[0]);
@@ -175,7 +183,7 @@ class tb_tests_destroy;
     end
     errors.post_batch(0, 0, cmds, list);
     foreach (batch[i]) begin
-      tb_coll coll = batch[i];
+      tb_coll   coll = batch[i];
       tb_expect ex = list[i];
       ex.rank = 0;
       coll.expects[0] = ex;
@@ -198,9 +206,20 @@ class tb_tests_destroy;
 
   // pages that the model reserves for one collective
   static function int reserved_pages(tb_comm_cfg cc, int length);
-    chandle model = erm_dpi_coll_new(cc.nranks, 1024 << cc.chunk_code, cc.window,
-                                     cc.hd_threshold, length, int'(DT_FP32), int'(OP_SUM), 0, 0,
-                                     cc.comm, 0, 0);
+    chandle model = erm_dpi_coll_new(
+        cc.nranks,
+        1024 << cc.chunk_code,
+        cc.window,
+        cc.hd_threshold,
+        length,
+        int'(DT_FP32),
+        int'(OP_SUM),
+        0,
+        0,
+        cc.comm,
+        0,
+        0
+    );
     int pages = erm_dpi_coll_info(model, INFO_PAGES);
     erm_dpi_coll_free(model);
     return pages;
@@ -224,7 +243,9 @@ class tb_tests_destroy;
 
   task wait_sent(tb_raw_coll raw, int step, int chunk, int unsigned limit);
     longint unsigned start_cycle = tb_cycle;
-    while (!sent_data(0, raw.comm, raw.ex.gen, raw.ex.seq, step, chunk)) begin
+    while (!sent_data(
+        0, raw.comm, raw.ex.gen, raw.ex.seq, step, chunk
+    )) begin
       if (tb_cycle - start_cycle > limit) begin
         tb_report::fail($sformatf(
                         "comm %0d seq %0d sent no step %0d chunk %0d within %0d cycles",
@@ -245,8 +266,7 @@ class tb_tests_destroy;
     int total = 0;
     foreach (env.transport.tx_log[i]) begin
       tb_packet pkt = env.transport.tx_log[i];
-      if (pkt.src != raw.engine || pkt.hdr.pkt_type != PKT_DATA || pkt.sent_cycle > cycle)
-        continue;
+      if (pkt.src != raw.engine || pkt.hdr.pkt_type != PKT_DATA || pkt.sent_cycle > cycle) continue;
       if (int'(pkt.hdr.comm) == raw.comm && int'(pkt.hdr.seq) == raw.ex.seq) total++;
     end
     return total;
@@ -276,6 +296,17 @@ class tb_tests_destroy;
     return 0;
   endfunction
 
+  // read bursts of engine 0 into a range that still wait for their last beat
+  function int reads_pending(longint unsigned addr, int unsigned bytes);
+    int total = 0;
+    foreach (env.mem[0].read_q[id]) begin
+      for (int k = 0; k < env.mem[0].read_q[id].size(); k++) begin
+        if (env.mem[0].burst_touches(env.mem[0].read_q[id][k], addr, bytes)) total++;
+      end
+    end
+    return total;
+  endfunction
+
   // a header-only packet from a silent endpoint, a retry or the like
   function tb_packet control_packet(int src, pkt_type_e kind, tb_raw_coll raw, int step, int chunk,
                                     int src_rank);
@@ -299,13 +330,10 @@ class tb_tests_destroy;
     while (value < expected) begin
       errors.count(0, comm, CNT_RETRY_RCVD, value);
       if (tb_cycle - start_cycle > limit) begin
-        tb_report::fail($sformatf(
-                        "comm %0d: RETRY_RCVD %0d after %0d cycles, expected %0d",
-                        comm,
-                        value,
-                        limit,
-                        expected
-                        ));
+        tb_report::fail(
+            $sformatf(
+            "comm %0d: RETRY_RCVD %0d after %0d cycles, expected %0d", comm, value, limit, expected
+            ));
         return;
       end
     end
@@ -321,8 +349,8 @@ class tb_tests_destroy;
     env.transport.tx_hold[0]  = 1'b0;
     env.transport.tx_stall[0] = 0;
     env.sw[0].reg_write(REG_COMM_ID, 32'(comm));
-    written = tb_cycle;
     env.sw[0].reg_write(REG_COMM_CMD, 32'(COMM_CMD_DESTROY));
+    written = env.axil[0].accepted_at;
     env.sw[0].wait_comm_idle(status);
     effective = tb_cycle;
     erm_dpi_destroy(env.sw[0].model, comm);
@@ -351,6 +379,21 @@ class tb_tests_destroy;
     return total;
   endfunction
 
+  // a p = 1 collective on engine 0 that must reserve exactly want pages
+  task post_follower(tb_comm_cfg follow, int want, output tb_coll follower);
+    env.create_comm(follow);
+    follower = env.prepare_coll(follow, OPC_ALLREDUCE, DT_FP32, OP_SUM, want * 1024);
+    if (erm_dpi_coll_info(follower.model, INFO_PAGES) != want)
+      tb_report::fail($sformatf(
+                      "testbench: follower reserves %0d pages, not %0d",
+                      erm_dpi_coll_info(
+                          follower.model, INFO_PAGES
+                      ),
+                      want
+                      ));
+    env.post_member(follow, follower, 0);
+  endtask
+
   // The abort entries and the page free against the bound, counted from the later of the
   // DESTROY write, the last AXI response to the victims' buffers and ready_from. A data
   // packet of a victim that had started adds 129 cycles.
@@ -367,10 +410,20 @@ class tb_tests_destroy;
     env.wait_expects(list, 40000);
     foreach (victims[i]) begin
       tb_raw_coll raw = victims[i];
+      if (raw.src_watch.last_request > effective || raw.dst_watch.last_request > effective)
+        tb_report::fail($sformatf(
+                        "destroy %s: comm %0d seq %0d issued an AXI burst %0d cycles after the destroy",
+                        label,
+                        raw.comm,
+                        raw.ex.seq,
+                        (raw.src_watch.last_request > raw.dst_watch.last_request ?
+                         raw.src_watch.last_request : raw.dst_watch.last_request) - effective
+                        ));
       if (raw.src_watch.last_response > last_response) last_response = raw.src_watch.last_response;
       if (raw.dst_watch.last_response > last_response) last_response = raw.dst_watch.last_response;
-      if (env.mem[0].cpl_write_cycle.exists(raw.ex.tag) &&
-          env.mem[0].cpl_write_cycle[raw.ex.tag] > last_entry)
+      if (env.mem[0].cpl_write_cycle.exists(
+              raw.ex.tag
+          ) && env.mem[0].cpl_write_cycle[raw.ex.tag] > last_entry)
         last_entry = env.mem[0].cpl_write_cycle[raw.ex.tag];
       foreach (env.transport.tx_log[k]) begin
         tb_packet pkt = env.transport.tx_log[k];
@@ -388,12 +441,12 @@ class tb_tests_destroy;
     if (last_response > from) from = last_response;
     if (ready_from > from) from = ready_from;
     entry_took = last_entry > from ? last_entry - from : 0;
-    free_took = free_at > from ? free_at - from : 0;
+    free_took  = free_at > from ? free_at - from : 0;
     $display(
         "DESTROY %s: DESTROY at %0d, last AXI response of its contexts at %0d, last abort entry %0d cycles and %s after the later of the two, bound %0d%s",
-        label, written, last_response, entry_took,
-        free_graded ? $sformatf("pages and blocks back %0d cycles", free_took) :
-        "FREE_COUNT checked once the other contexts are done,", bound,
+        label, written, last_response, entry_took, free_graded ? $sformatf
+        ("pages and blocks back %0d cycles", free_took)
+        : "FREE_COUNT checked once the other contexts are done,", bound,
         started ? " (a data packet had started)" : "");
     if (last_entry == 0) tb_report::fail({"destroy ", label, ": no abort entry written"});
     if (entry_took > bound)
@@ -429,8 +482,8 @@ class tb_tests_destroy;
     longint unsigned start_cycle = tb_cycle;
     int unsigned limit = 4 * partners * victims.size() + 2000;
     foreach (victims[i]) begin
-      while (abort_packets(victims[i]) < partners && tb_cycle - start_cycle < limit)
-        repeat (16) @(posedge env.ctl.clk);
+      while (abort_packets(victims[i]) < partners &&
+             tb_cycle - start_cycle < limit) repeat (16) @(posedge env.ctl.clk);
     end
     foreach (victims[i]) begin
       tb_raw_coll raw = victims[i];
@@ -525,10 +578,9 @@ class tb_tests_destroy;
     $display("DESTROY queued_load: %0d loads of other contexts ahead of victim Q at the destroy",
              ahead);
     if (ahead < 32)
-      tb_report::fail($sformatf(
-                      "only %0d loads of other contexts were ahead of victim Q, the case needs 32",
-                      ahead
-                      ));
+      tb_report::fail(
+          $sformatf(
+          "only %0d loads of other contexts were ahead of victim Q, the case needs 32", ahead));
 
     pages = victim_pages(cc, length);
     begin
@@ -610,8 +662,8 @@ class tb_tests_destroy;
     begin
       bit [31:0] status;
       env.sw[0].reg_write(REG_COMM_ID, 32'(cc.comm));
-      written = tb_cycle;
       env.sw[0].reg_write(REG_COMM_CMD, 32'(COMM_CMD_DESTROY));
+      written = env.axil[0].accepted_at;
       env.sw[0].wait_comm_idle(status);
       effective = tb_cycle;
       erm_dpi_destroy(env.sw[0].model, cc.comm);
@@ -620,12 +672,15 @@ class tb_tests_destroy;
     env.transport.tx_stall[0] = 0;
     ready_from = tb_cycle;
     env.wait_expects(coll.expects, 40000);
-    while (first_read(follower.src[0], follower.length, written) == 0 &&
-           tb_cycle - written < 40000)
+    while (first_read(
+        follower.src[0], follower.length, written
+    ) == 0 && tb_cycle - written < 40000)
       @(posedge env.ctl.clk);
     free_at = first_read(follower.src[0], follower.length, written);
 
     // the follower needs every page, so its first source read shows them all free
+    if (src_watch.last_request > effective || dst_watch.last_request > effective)
+      tb_report::fail("destroy postfold_throttled: rank 0 issued an AXI burst after the destroy");
     last_response = src_watch.last_response > dst_watch.last_response ?
         src_watch.last_response : dst_watch.last_response;
     entry = env.mem[0].cpl_write_cycle.exists(coll.expects[0].tag) ?
@@ -638,12 +693,17 @@ class tb_tests_destroy;
         written, last_response, ready_from, entry > from ? entry - from : 0,
         free_at > from ? free_at - from : 0, bound);
     if (entry == 0 || (entry > from && entry - from > bound))
-      tb_report::fail($sformatf("destroy postfold_throttled: abort entry %0d cycles late, bound %0d",
-                                entry > from ? entry - from : 0, bound));
+      tb_report::fail($sformatf(
+                      "destroy postfold_throttled: abort entry %0d cycles late, bound %0d",
+                      entry > from ? entry - from : 0,
+                      bound
+                      ));
     if (free_at == 0 || (free_at > from && free_at - from > bound))
       tb_report::fail($sformatf(
                       "destroy postfold_throttled: follower's first read %0d cycles late, bound %0d",
-                      free_at > from ? free_at - from : 0, bound));
+                      free_at > from ? free_at - from : 0,
+                      bound
+                      ));
     errors.monitor[0].unwatch(src_watch);
     errors.monitor[0].unwatch(dst_watch);
     finish();
@@ -698,12 +758,7 @@ class tb_tests_destroy;
            ((want >> follow.chunk_code) > 63 || (want % (1 << follow.chunk_code)) != 0))
       follow.chunk_code++;
     follow.window = want >> follow.chunk_code;
-    env.create_comm(follow);
-    follower = env.prepare_coll(follow, OPC_ALLREDUCE, DT_FP32, OP_SUM, want * 1024);
-    if (erm_dpi_coll_info(follower.model, INFO_PAGES) != want)
-      tb_report::fail($sformatf("testbench: follower reserves %0d pages, not %0d",
-                                erm_dpi_coll_info(follower.model, INFO_PAGES), want));
-    env.post_member(follow, follower, 0);
+    post_follower(follow, want, follower);
     env.wait_expects(follower.expects, 100000);
     check_victims(12);
     check_aborts_counted(cc.comm);
@@ -830,8 +885,8 @@ class tb_tests_destroy;
     for (int i = 0; i < 8; i++) post_half(others[i%4], 15 * 1024, 0, held);
     errors.wait_live(0, 9, 20000);
     idle(3 * (cfg.read_latency + cfg.read_jitter));
-    partner = errors.data_packet(PEER_BASE + 1, cc.comm, raw.ex.gen, raw.ex.seq,
-                                 STEP_DOUBLING_BASE, 0, 1024, 1);
+    partner = errors.data_packet(PEER_BASE + 1, cc.comm, raw.ex.gen, raw.ex.seq, STEP_DOUBLING_BASE,
+                                 0, 1024, 1);
     env.transport.inject(partner, 0, 1);
     errors.wait_taken('{partner}, 5000);
     idle(200);
@@ -941,11 +996,13 @@ class tb_tests_destroy;
     destroy(cc.comm);
     begin
       bit [31:0] value;
-      do read_free(0, value);
+      do
+      read_free(0, value);
       while (int'(value[8:0]) < PAGES - 2 * count && tb_cycle - written < 20000);
       free_at = tb_cycle;
-      $display("DESTROY under_stream: FREE_COUNT at %0d pages or more %0d cycles after the DESTROY (information)",
-               PAGES - 2 * count, free_at - written);
+      $display(
+          "DESTROY under_stream: FREE_COUNT at %0d pages or more %0d cycles after the DESTROY (information)",
+          PAGES - 2 * count, free_at - written);
     end
     report("under_stream", 1'b0);
     idle(3000);
@@ -1089,5 +1146,376 @@ class tb_tests_destroy;
     check_victims(1);
     check_aborts_counted(cc.comm);
     finish();
+  endtask
+  // destroy_slot_reuse_dead_load
+
+  // Engine 0 holds 62 barriers of a communicator with a silent partner and a p = 1 collective
+  // whose seven 16 KiB loads wait for held host reads, so they fill the load share of the
+  // reorder buffer. The p = 1 victim's load queues behind them, and the destroy leaves its
+  // context as the one free context of the engine. Short barriers of engines 0 and 1 then take
+  // that context again and again while the dead load waits, which wraps an 8-bit tag of the
+  // context after 255 admissions or fewer. A follower of the free pages comes last, and only
+  // then do the held reads return. A dead load that came alive would read the victim's source
+  // or write pages of a later owner.
+  //
+  // A design may keep the context from new admissions until its dead work is gone. The barriers
+  // then make no progress, so the held loads are let go after 20,000 cycles without one and the
+  // barriers follow them.
+  task slot_reuse_dead_load();
+    tb_comm_cfg held_comm;
+    tb_comm_cfg slow_comm;
+    tb_comm_cfg cc;
+    tb_comm_cfg short_comm;
+    tb_comm_cfg follow;
+    tb_coll slow;
+    tb_coll follower;
+    tb_coll barriers[$];
+    tb_raw_coll raw;
+    tb_expect held[$];
+    tb_expect list[$];
+    erm_cmd_t cmds[$];
+    bit [31:0] value;
+    bit released = 1'b0;
+    longint unsigned released_at = 0;
+    int rounds = errors.plusarg_int("barriers", 304) / 8;
+    int done_before = 0;
+    int done_total = 0;
+    int pages;
+    int want;
+    bit follower_live = 1'b0;
+    start();
+    held_comm = errors.peer_comm(64, 2, 0);
+    env.create_comm(held_comm);
+    slow_comm = env.make_comm(65, 1);
+    slow_comm.chunk_code = CHUNK_16K;
+    slow_comm.window = 7;
+    env.create_comm(slow_comm);
+    victim_comm(66, 1, 0, CHUNK_16K, 2, cc);
+    short_comm = env.make_comm(67, 2);
+    env.create_comm(short_comm);
+
+    // 62 held barriers, the slow collective and the victim, taken in one fetch. Only the first
+    // line of each slow chunk is held. Its burst keeps the whole load's reservation, while the
+    // other bursts return and leave AXI read IDs for command fetch.
+    align_ring(0);
+    slow = env.prepare_coll(slow_comm, OPC_ALLREDUCE, DT_FP32, OP_SUM, 7 * 16384);
+    for (int i = 0; i < 7; i++)
+      env.mem[0].add_slow(slow.src[0] + longint'(i * 16384), LINE_BYTES, 10_000_000);
+    raw = errors.prepare_raw(cc, 16384);
+    for (int i = 0; i < CONTEXTS - 2; i++)
+      cmds.push_back(env.sw[0].make_cmd(OPC_BARRIER, held_comm.comm, held_comm.cq));
+    cmds.push_back(slow.cmds[0]);
+    cmds.push_back(raw.cmd);
+    errors.post_batch(0, 0, cmds, list);
+    for (int i = 0; i < CONTEXTS - 2; i++) begin
+      list[i].allowed = '{ST_ABORT_DESTROY};
+      held.push_back(list[i]);
+    end
+    begin
+      tb_expect ex = list[CONTEXTS-2];
+      ex.rank = 0;
+      slow.expects[0] = ex;
+      slow.gen = ex.gen;
+      slow.seq = ex.seq;
+      erm_dpi_coll_set_key(slow.model, slow.comm, ex.gen, ex.seq);
+      env.sb.add_coll(slow);
+      ex.coll = slow;
+      slow.posted++;
+    end
+    raw.ex = list[CONTEXTS-1];
+    raw.ex.allowed = '{ST_ABORT_DESTROY};
+    victims.push_back(raw);
+    errors.wait_live(0, CONTEXTS, 40000);
+    idle(4 * (cfg.read_latency + cfg.read_jitter));
+    if (reads_between(slow.src[0], slow.length, 0, tb_cycle) == 0)
+      tb_report::fail("the slow collective issued no load before the destroy");
+    if (reads_between(raw.src, raw.length, 0, tb_cycle) != 0)
+      tb_report::fail("the victim read its source before the destroy, the case was missed");
+    else note_case("queued_load");
+
+    pages = victim_pages(cc, 16384);
+    read_free(0, value);
+    destroy(cc.comm, int'(value[8:0]) + pages, int'(value[22:16]));
+    report("slot_reuse_dead_load", 1'b1);
+    check_victims(0);
+    check_aborts_counted(cc.comm);
+
+    // Barriers in rounds of eight, engine 1 first, so engine 0 finds each partner packet in its
+    // pool and its context is free again within a few tens of cycles.
+    for (int round = 0; round < rounds; round++) begin
+      longint unsigned round_start = tb_cycle;
+      tb_coll batch[$];
+      for (int i = 0; i < 8; i++)
+      batch.push_back(env.prepare_coll(short_comm, OPC_BARRIER, DT_FP32, OP_SUM, 0));
+      foreach (batch[i]) env.post_member(short_comm, batch[i], 1);
+      foreach (batch[i]) env.post_member(short_comm, batch[i], 0);
+      foreach (batch[i]) begin
+        while (!batch[i].expects[0].done || !batch[i].expects[1].done) begin
+          if (!released && tb_cycle - round_start > 20000)
+            release_slow(slow, released, released_at);
+          if (tb_cycle - round_start > 200000) break;
+          @(posedge env.ctl.clk);
+        end
+        if (!batch[i].expects[0].done) begin
+          tb_report::fail($sformatf("barrier %0d of engine 0 not done", 8 * round + i));
+          break;
+        end
+        done_total++;
+      end
+      foreach (batch[i]) barriers.push_back(batch[i]);
+    end
+
+    // the follower takes every free page and the one free context
+    read_free(0, value);
+    want = int'(value[8:0]);
+    if (want > 32) want = 32;
+    follow = env.make_comm(68, 1);
+    follow.window = want;
+    post_follower(follow, want, follower);
+    if (!released) begin
+      longint unsigned posted = tb_cycle;
+      while (!follower_live && tb_cycle - posted < 5000) begin
+        env.sw[0].reg_read(REG_STATUS, value);
+        follower_live = int'(value[14:8]) == CONTEXTS;
+      end
+      idle(2 * (cfg.read_latency + cfg.read_jitter));
+      release_slow(slow, released, released_at);
+    end
+    foreach (barriers[i]) if (barriers[i].expects[0].done_cycle < released_at) done_before++;
+    $display(
+        "DESTROY slot_reuse_dead_load: %0d of %0d barriers of engine 0 done while the dead load waited, follower of %0d pages %s, held loads let go %0d cycles after the destroy (information)",
+        done_before, done_total, want, follower_live ? "live before them" : "not live before them",
+        released_at - written);
+
+    env.wait_expects(slow.expects, 100000);
+    env.wait_expects(follower.expects, 100000);
+    if (reads_between(raw.src, raw.length, effective + 1, tb_cycle) != 0)
+      tb_report::fail("the victim's dead load read its source after the destroy");
+    if (raw.dst_watch.last_request > effective)
+      tb_report::fail("the victim wrote its destination after the destroy");
+
+    env.sw[0].destroy(held_comm.comm);
+    env.wait_expects(held, 20000);
+    finish();
+  endtask
+
+  task release_slow(tb_coll slow, output bit released, output longint unsigned released_at);
+    env.mem[0].end_slow(slow.src[0], slow.length);
+    released = 1'b1;
+    released_at = tb_cycle;
+  endtask
+
+  // destroy_mid_alloc
+
+  // One collective that reserves every page is the only work of engine 0: rank 0 of two with a
+  // silent partner, 16 KiB chunks, W = 16 and 128 KiB, so min(W, 2n) = 16 buffers of 16 pages.
+  // Each run gets a new communicator and is destroyed a set number of cycles after SQ_HEAD shows
+  // it admitted, while its pages are being mapped. We time from SQ_HEAD and not from the slot
+  // read, because a destroy between the read and the admission is legal and leaves the command
+  // to complete with INVALID_COMM.
+  task mid_alloc();
+    int delays[$] = '{5, 20, 60, 150, 250};
+    int length = 128 * 1024;
+    int in_alloc = 0;
+    string figures[$];
+    start();
+    foreach (delays[i]) begin
+      tb_comm_cfg cc;
+      tb_raw_coll raw;
+      tb_port_watch slot;
+      erm_cmd_t cmds[$];
+      tb_expect list[$];
+      bit [31:0] head;
+      bit [15:0] head_reg;
+      longint unsigned fetched;
+      longint unsigned admitted = 0;
+      longint unsigned first_load;
+      longint unsigned from;
+      longint unsigned entry;
+      longint unsigned start_cycle;
+      string where;
+      int pages;
+
+      victims.delete();
+      victim_comm(60 + i, 2, 0, CHUNK_16K, 16, cc);
+      pages = reserved_pages(cc, length);
+      if (pages != PAGES) begin
+        tb_report::fail($sformatf(
+                        "testbench: the collective reserves %0d pages, not %0d", pages, PAGES));
+        return;
+      end
+      raw = errors.prepare_raw(cc, length);
+      slot = errors.monitor[0].watch(
+          env.sw[0].ring_base[cc.ring] + longint'(env.sw[0].ring_tail[cc.ring]) * CMD_BYTES,
+          CMD_BYTES
+      );
+      head_reg = REG_SQ_BASE + 16'(cc.ring) * RING_STRIDE + SQ_HEAD;
+      env.sw[0].reg_write(REG_COMM_ID, 32'(cc.comm));
+      cmds.push_back(raw.cmd);
+      errors.post_batch(0, cc.ring, cmds, list);
+      raw.ex = list[0];
+      raw.ex.allowed = '{ST_ABORT_DESTROY};
+      victims.push_back(raw);
+
+      // SQ_HEAD past the slot, then the delay
+      start_cycle = tb_cycle;
+      while (admitted == 0 && tb_cycle - start_cycle < 20000) begin
+        env.sw[0].reg_read(head_reg, head);
+        if (int'(head[15:0]) == raw.ex.sq_head) admitted = tb_cycle;
+      end
+      fetched = slot.first_response;
+      errors.monitor[0].unwatch(slot);
+      if (admitted == 0) begin
+        tb_report::fail($sformatf("mid_alloc run %0d: the command was never taken", i));
+        return;
+      end
+      // the write is accepted a cycle after it starts
+      while (tb_cycle + 1 < admitted + longint'(delays[i])) @(posedge env.ctl.clk);
+      destroy_command(cc.comm);
+      while (free_at == 0 && tb_cycle - written < 20000) begin
+        bit [31:0] value;
+        read_free(0, value);
+        if (int'(value[8:0]) == PAGES && int'(value[22:16]) == BLOCKS) free_at = tb_cycle;
+      end
+      first_load = first_read(raw.src, length, 0);
+
+      report($sformatf("mid_alloc %0d", written - admitted), 1'b1);
+      check_victims(1);
+      check_aborts_counted(cc.comm);
+      errors.wait_idle(0, 5000, 5000);
+
+      // figures of the run, counted as report counts them
+      from = written;
+      if (raw.src_watch.last_response > from) from = raw.src_watch.last_response;
+      entry = env.mem[0].cpl_write_cycle.exists(raw.ex.tag) ?
+          env.mem[0].cpl_write_cycle[raw.ex.tag] : 0;
+      if (first_load == 0 || first_load > written) begin
+        where = "before its first source read";
+        in_alloc++;
+      end else begin
+        where = $sformatf("%0d cycles after its first source read", written - first_load);
+      end
+      figures.push_back($sformatf(
+                        "DESTROY mid_alloc: DESTROY %0d cycles after SQ_HEAD showed the admission (%0d after the slot read), %s, abort entry %0d and FREE_COUNT full %0d cycles after the later of the DESTROY and the last AXI response",
+                        written - admitted,
+                        written - fetched,
+                        where,
+                        entry > from ? entry - from : 0,
+                        free_at > from ? free_at - from : 0
+                        ));
+    end
+
+    foreach (figures[i]) $display("%s", figures[i]);
+    if (in_alloc < 3)
+      tb_report::fail($sformatf(
+                      "only %0d destroys came before their collective's first source read, the case needs 3",
+                      in_alloc
+                      ));
+    finish();
+  endtask
+
+  // DESTROY with COMM_ID already written, timed from the cycle the write is accepted
+  task destroy_command(int comm);
+    bit [31:0] status;
+    env.sw[0].reg_write(REG_COMM_CMD, 32'(COMM_CMD_DESTROY));
+    written = env.axil[0].accepted_at;
+    env.sw[0].wait_comm_idle(status);
+    effective = tb_cycle;
+    erm_dpi_destroy(env.sw[0].model, comm);
+    free_at = 0;
+  endtask
+
+  // destroy_behind_posts
+
+  // Twelve halving-doubling collectives of two-rank communicators of engines 0 and 1 send their
+  // step-0 block from host memory as soon as they start, and each read of their sources takes
+  // +source_delay cycles more than the others. Twelve fill the packet builder's host queue
+  // (eight) and the match pipeline's send queue (four). Victim A at rank 0 of two runs
+  // recursive doubling and comes last in the same fetch, so its one send is released once its
+  // load is back, long before the others' payloads. TX and the host accept all the time.
+  // Sources start on a 4 KiB boundary, so each block is one AXI burst and the slow reads leave
+  // read IDs for A's load.
+  task behind_posts();
+    tb_comm_cfg cc;
+    tb_comm_cfg others[$];
+    tb_coll held[$];
+    tb_raw_coll raw;
+    longint unsigned start_cycle;
+    longint unsigned ready_at;
+    longint unsigned first_other = 0;
+    int count = errors.plusarg_int("senders", 12);
+    int extra = errors.plusarg_int("source_delay", 1100);
+    int settle = errors.plusarg_int("settle", 150);
+    int block = 2048;
+    int length = 4096;
+    int unsent = 0;
+    int slow_reads = 0;
+    int pages;
+    bit loaded = 1'b0;
+    bit [31:0] value;
+    start();
+    victim_comm(59, 2, 0, CHUNK_4K, 2, cc);
+    for (int i = 0; i < count; i++) begin
+      tb_comm_cfg other = env.make_comm(10 + i, 2);
+      other.chunk_code = CHUNK_2K;
+      other.window = 2;
+      other.hd_threshold = 0;
+      env.create_comm(other, 1'b0);
+      others.push_back(other);
+    end
+    env.wait_all(40000);
+
+    align_ring(0);
+    post_batch_behind(others, count, 2 * block, extra, cc, 1, length, held, 1'b1);
+    raw = victims[0];
+    errors.wait_live(0, count + 1, 40000);
+
+    // A's load back, so its send is ready
+    start_cycle = tb_cycle;
+    while (!loaded && tb_cycle - start_cycle < 20000) begin
+      @(posedge env.ctl.clk);
+      loaded = raw.src_watch.bursts != 0 && reads_pending(raw.src, length) == 0;
+    end
+    ready_at = raw.src_watch.last_response;
+    idle(settle);
+
+    // the case: A unsent with TX free, every other send unsent and their reads out
+    foreach (held[i]) begin
+      if (!sent_data(0, held[i].comm, held[i].gen, held[i].seq, STEP_DOUBLING_BASE, 1)) unsent++;
+      if (reads_pending(held[i].src[0], 2 * block) != 0) slow_reads++;
+    end
+    $display(
+        "DESTROY behind_posts: A's load back %0d cycles before the DESTROY, A's source read %0d times, %0d host sends of other communicators unsent, %0d of them with reads out",
+        tb_cycle - ready_at, reads_between(raw.src, length, 0, tb_cycle), unsent, slow_reads);
+    if (!loaded || reads_pending(raw.src, length) != 0)
+      tb_report::fail("A's load was not back before the others' payloads, the case was missed");
+    else if (data_sent_by(raw, tb_cycle) != 0)
+      tb_report::fail("A sent data before the destroy, the case was missed");
+    else if (unsent < count || slow_reads < count)
+      tb_report::fail(
+          "the other sends were not all waiting for their payload, the case was missed");
+    else note_case("queued_send");
+
+    pages = victim_pages(cc, length);
+    read_free(0, value);
+    destroy(cc.comm, int'(value[8:0]) + pages, int'(value[22:16]));
+    report("behind_posts", 1'b1);
+    check_victims(1);
+    check_aborts_counted(cc.comm);
+    release_half(others, held);
+    finish();
+    foreach (env.transport.tx_log[i]) begin
+      tb_packet pkt = env.transport.tx_log[i];
+      if (pkt.src == 0 && pkt.hdr.pkt_type == PKT_DATA && int'(pkt.hdr.comm) != cc.comm) begin
+        first_other = pkt.sent_cycle;
+        break;
+      end
+    end
+    $display(
+        "DESTROY behind_posts: first data packet of another communicator %0d cycles after the DESTROY",
+        first_other > written ? first_other - written : 0);
+    if (first_other < written + BOUND)
+      tb_report::fail(
+          "another communicator sent data within the bound after the destroy, the case was missed");
   endtask
 endclass

@@ -5,6 +5,7 @@ class tb_tests_early;
   tb_tests_review review;
 
   localparam int unsigned SKEW = 1100;
+  localparam int unsigned SLOT_HOLDOFF = 400;
 
   function new(tb_env env);
     this.env = env;
@@ -55,7 +56,7 @@ class tb_tests_early;
   function void peer_defaults();
     env.peer.hold_until = 0;
     env.peer.early_step.delete();
-    env.peer.release_after.delete();
+    env.peer.release_on.delete();
     env.peer.refuse.delete();
     env.peer.refuse_until = 0;
     env.peer.retry_delay = 0;
@@ -332,63 +333,138 @@ class tb_tests_early;
     end
   endtask
 
-  // posted-receive entry still held
+  // two open pairs on one receive entry
 
-  // p' = 8 and rank 5. The step-1 pair (send block 6, receive block 4) is held open by a
-  // refusal and a holdoff of 4,000 cycles, while step 2 finishes and rank 4's allgather
-  // block 4 arrives. The allgather step-0 pair, which receives block 4 again, must wait for
-  // the step-1 pair to close.
+  // p' = 8, rank 5, five segments. The peer refuses segment 0's step-1 send of block 6 once, so
+  // that pair, which receives chunk 4, stays open through the holdoff. Two later pairs would need
+  // posted-receive entry (context, 4) meanwhile: allgather step 0, which receives chunk 4 again,
+  // and the step-0 receive of chunk 36 once segment 4 starts. Rank 4 sends its allgather block 4
+  // as soon as our step-2 send of block 4 is in, ahead of its own pair.
   task recv_slot_busy();
     tb_comm_cfg cc;
     tb_coll coll;
+    tb_port_monitor monitor;
+    tb_port_watch load;
+    tb_packet refused;
     tb_packet resend;
-    tb_packet step2_send;
-    tb_packet gather_in;
     start();
     env.sb.check_packets = 1'b0;
-    env.sw[0].reg_write(REG_RETRY_HOLDOFF, 4000);
+    env.sw[0].reg_write(REG_RETRY_HOLDOFF, SLOT_HOLDOFF);
+    monitor = new(0, env.transport.tx_vif[0], env.transport.rx_vif[0], env.mem[0].vif);
+    fork
+      monitor.run();
+    join_none
     cc = review.peer_comm(70, 8, 5);
     cc.hd_threshold = 0;
-    cc.window = 8;
+    cc.window = 32;
     env.create_comm(cc);
     peer_defaults();
     env.peer.refuse[tb_peer::step_key(2, 6)] = 1'b1;
-    env.peer.release_after[33] = 3;
-    peer_start(cc, 8 * 1024, coll);
+    env.peer.release_on[tb_peer::step_key(33, 4)] = tb_peer::step_key(3, 4);
+    peer_start(cc, 40 * 1024, coll);
+    load = monitor.watch(coll.src[5] + 36 * 1024, 1024);
     env.post_member(cc, coll, 0);
-    peer_finish(cc, coll, 100000);
+    peer_finish(cc, coll, 40000);
     expect_no_duplicate(cc.comm);
 
-    resend = engine_packet(coll, 2, 6, 1'b1);
-    step2_send = engine_packet(coll, 3, 4, 1'b0);
-    gather_in = peer_released(33, 4);
-    if (resend == null || step2_send == null || gather_in == null) begin
-      tb_report::fail("the refusal of step 1 block 6 did not happen as planned");
-    end else begin
-      $display("RECV_SLOT resend of block 6 out at %0d, step-2 send out at %0d, block 4 in at %0d",
-               resend.sent_cycle, step2_send.sent_cycle, gather_in.delivered_cycle);
-      if (step2_send.sent_cycle > resend.sent_cycle || gather_in.delivered_cycle == 0 ||
-          gather_in.delivered_cycle > resend.sent_cycle)
-        tb_report::fail("step 2 and the allgather block 4 did not overlap the open step-1 pair");
-    end
+    refused = engine_packet(coll, 2, 6, 1'b0);
+    resend  = engine_packet(coll, 2, 6, 1'b1);
+    if (refused == null || resend == null)
+      tb_report::fail("the step-1 send of block 6 was not refused and resent");
+    else check_slot_wait(cc, coll, refused.sent_cycle, resend.sent_cycle, load.last_response);
     peer_defaults();
     erm_dpi_coll_free(coll.model);
     coll.model = null;
-
-    // A slow source read holds the step-0 send of block 3 and its pair (receive block 7), so
-    // the step-1 pair that sends block 6 and receives block 4 can be released first.
-    cc = review.peer_comm(71, 8, 5);
-    cc.hd_threshold = 0;
-    cc.window = 8;
-    env.create_comm(cc);
-    peer_start(cc, 8 * 1024, coll);
-    env.mem[0].add_slow(coll.src[5] + 3 * 1024, 1024, 3000);
-    env.post_member(cc, coll, 0);
-    peer_finish(cc, coll, 100000);
-    expect_no_duplicate(cc.comm);
-    erm_dpi_coll_free(coll.model);
-    coll.model = null;
   endtask
+
+  // The step-1 pair closes no earlier than its resend. Allgather step 0 is due once the step-2
+  // pair of block 4 has sent and received, and segment 4 once its first early send has left and
+  // chunk 36 is loaded.
+  task check_slot_wait(tb_comm_cfg cc, tb_coll coll, longint unsigned opened,
+                       longint unsigned closed, longint unsigned loaded);
+    tb_packet step2_send = engine_packet(coll, 3, 4, 1'b0);
+    tb_packet step2_in = peer_released(3, 5);
+    tb_packet segment_send = engine_packet(coll, 1, 32, 1'b0);
+    longint unsigned gather_due = 0;
+    longint unsigned segment_due = 0;
+    int unsigned pooled;
+    int unsigned retried;
+    if (step2_send != null && step2_in != null && step2_in.delivered_cycle != 0)
+      gather_due = later(step2_send.sent_cycle, step2_in.delivered_cycle);
+    if (segment_send != null && loaded != 0) segment_due = later(segment_send.sent_cycle, loaded);
+    review.count(0, cc.comm, CNT_POOL_ADMIT, pooled);
+    review.count(0, cc.comm, CNT_RETRY_SENT, retried);
+    $display("RECV_SLOT pair receiving chunk 4 open from %0d to %0d, chunk 4 in at %0d", opened,
+             closed, arrival_cycle(peer_released(2, 4)));
+    $display("RECV_SLOT step-2 send of block 4 at %0d, allgather step 0 due at %0d",
+             step2_send == null ? 0 : step2_send.sent_cycle, gather_due);
+    $display("RECV_SLOT segment 4 due at %0d, last chunk of segment 0 in at %0d", segment_due,
+             last_arrival(0, 8));
+    $display("RECV_SLOT POOL_ADMIT %0d, RETRY_SENT %0d", pooled, retried);
+    if (due_before_close(gather_due, closed))
+      check_held(coll, "allgather step 0", closed, 33, 5, 33, 4, pooled);
+    if (due_before_close(segment_due, closed))
+      check_held(coll, "segment 4", closed, 2, 38, 1, 36, pooled);
+    if (!due_before_close(gather_due, closed) && !due_before_close(segment_due, closed))
+      tb_report::fail({
+                      "the case did not arise: allgather step 0 and segment 4 were due only ",
+                      "after the pair receiving chunk 4 had closed"
+                      });
+  endtask
+
+  static function longint unsigned later(longint unsigned first, longint unsigned second);
+    return first > second ? first : second;
+  endfunction
+
+  function longint unsigned last_arrival(int first_chunk, int chunks);
+    longint unsigned last = 0;
+    foreach (env.peer.released_pkt[i]) begin
+      tb_packet pkt = env.peer.released_pkt[i];
+      if (int'(pkt.hdr.chunk) >= first_chunk && int'(pkt.hdr.chunk) < first_chunk + chunks)
+        last = later(last, pkt.delivered_cycle);
+    end
+    return last;
+  endfunction
+
+  static function longint unsigned arrival_cycle(tb_packet pkt);
+    return pkt == null ? 0 : pkt.delivered_cycle;
+  endfunction
+
+  static function bit due_before_close(longint unsigned due, longint unsigned closed);
+    return due != 0 && due < closed;
+  endfunction
+
+  // A held pair is posted after the close, so the send that waits for its receive leaves after
+  // it, and its partner's chunk, if it came earlier, was pooled or refused.
+  function void check_held(tb_coll coll, string name, longint unsigned closed, int gated_step,
+                           int gated_chunk, int in_step, int in_chunk, int unsigned pooled);
+    tb_packet gated = engine_packet(coll, gated_step, gated_chunk, 1'b0);
+    tb_packet arrival = peer_released(in_step, in_chunk);
+    bit early = arrival != null && arrival.delivered_cycle < closed;
+    bit kept = pooled != 0 || engine_retry(coll, in_step, in_chunk) != null;
+    $display("RECV_SLOT %s arose: step %0d chunk %0d out at %0d, step %0d chunk %0d in at %0d",
+             name, gated_step, gated_chunk, gated == null ? 0 : gated.sent_cycle, in_step,
+             in_chunk, arrival == null ? 0 : arrival.delivered_cycle);
+    if (gated == null || gated.sent_cycle < closed)
+      tb_report::fail($sformatf(
+                      "%s: step %0d chunk %0d left while chunk 4 was still posted",
+                      name,
+                      gated_step,
+                      gated_chunk
+                      ));
+    if (early && !kept)
+      tb_report::fail(
+          $sformatf("%s: chunk %0d came early and was neither pooled nor refused", name, in_chunk));
+  endfunction
+
+  function tb_packet engine_retry(tb_coll coll, int step, int chunk);
+    foreach (env.transport.tx_log[i]) begin
+      tb_packet pkt = env.transport.tx_log[i];
+      if (pkt.hdr.pkt_type != PKT_RETRY || !tb_tests_review::same_coll(pkt.hdr, coll)) continue;
+      if (int'(pkt.hdr.step) == step && int'(pkt.hdr.chunk) == chunk) return pkt;
+    end
+    return null;
+  endfunction
 
   // retry after the partner's data
 

@@ -237,8 +237,17 @@ class tb_tests_errors;
     end
   endtask
 
-  task wait_idle(int e, int unsigned limit);
-    wait_live(e, 0, limit);
+  // STATUS.IDLE also waits for abort packets still owed, and these may leave well after the
+  // last completion (768 of them take about 1,536 cycles), so the wait for it after the live
+  // count has reached 0 has a limit of its own.
+  task wait_idle(int e, int unsigned live_limit, int unsigned idle_limit);
+    bit [31:0] status;
+    longint unsigned start_cycle;
+    wait_live(e, 0, live_limit);
+    start_cycle = tb_cycle;
+    do
+      env.sw[e].reg_read(REG_STATUS, status);
+    while (!status[1] && tb_cycle - start_cycle < idle_limit);
     env.check_idle(e);
   endtask
 
@@ -508,7 +517,7 @@ class tb_tests_errors;
     live_cycle = tb_cycle;
     destroy_timed(0, cc.comm, PAGES, POOL_BLOCKS_ALL, destroy_cycle, effective_cycle, free_cycle);
     env.wait_expects(list, 40000);
-    wait_idle(0, 5000);
+    wait_idle(0, 5000, 40000);
 
     foreach (colls[i]) begin
       tb_raw_coll raw = colls[i];
@@ -566,8 +575,8 @@ class tb_tests_errors;
     bit [31:0] status;
     bit [31:0] value;
     env.sw[e].reg_write(REG_COMM_ID, 32'(comm));
-    written = tb_cycle;
     env.sw[e].reg_write(REG_COMM_CMD, 32'(COMM_CMD_DESTROY));
+    written = env.axil[e].accepted_at;
     env.sw[e].wait_comm_idle(status);
     effective = tb_cycle;
     erm_dpi_destroy(env.sw[e].model, comm);
@@ -718,7 +727,7 @@ class tb_tests_errors;
     cc.gen = 3;
     env.create_comm(cc);
     pool_probe(cc);
-    wait_idle(0, 2000);
+    wait_idle(0, 2000, 2000);
     check_free(0, PAGES, POOL_BLOCKS_ALL, "at the end");
   endtask
 
@@ -781,7 +790,7 @@ class tb_tests_errors;
     foreach (comms[i]) quota_probe(comms[i]);
     commit_in_stream(comms);
     pool_probe(whole);
-    wait_idle(0, 2000);
+    wait_idle(0, 2000, 2000);
     check_free(0, PAGES, POOL_BLOCKS_ALL, "at the end");
   endtask
 
@@ -1161,7 +1170,7 @@ class tb_tests_errors;
     env.wait_all(limit);
     check_no_error_bytes();
     for (int e = 0; e < env.n; e++) begin
-      wait_idle(e, 5000);
+      wait_idle(e, 5000, 5000);
       check_free(e, PAGES, POOL_BLOCKS_ALL, "at the end");
     end
   endtask
@@ -1414,10 +1423,11 @@ class tb_tests_errors;
       tb_report::fail($sformatf("engine %0d: no failed burst at %0h", e, addr));
       return;
     end
-    burst = env.mem[e].error_log[failed];
-    written = monitor[e].first_write.exists(addr >> 7) ? monitor[e].first_write[addr >> 7] : 0;
-    $display("FORWARD engine %0d: read of destination %0h failed at %0d, its line first written at %0d",
-             e, burst.addr, burst.accept_cycle, written);
+    burst   = env.mem[e].error_log[failed];
+    written = monitor[e].first_write.exists(addr >> 7) ? monitor[e].first_write[addr>>7] : 0;
+    $display(
+        "FORWARD engine %0d: read of destination %0h failed at %0d, its line first written at %0d",
+        e, burst.addr, burst.accept_cycle, written);
     if (burst.is_write || written == 0 || burst.accept_cycle < written)
       tb_report::fail($sformatf(
                       "engine %0d: the failed burst at %0h is not a read of a written destination line",

@@ -167,6 +167,10 @@ class tb_tests_fp8;
       "fp8_p1", "fp8_p2", "fp8_p3", "fp8_p5", "fp8_p7", "fp8_p8": pn(name.substr(5, 5).atoi());
       "fp8_peer_p9": peer(9);
       "fp8_peer_p17": peer(17);
+      "fp8_hd_p3": hd(3);
+      "fp8_hd_p5": hd(5);
+      "fp8_peer_hd_p9": peer_hd(9);
+      "fp8_mixed": mixed();
       "fp8_unaligned": unaligned();
       "fp8_short": short_vectors();
       "fp8_mismatch": mismatch();
@@ -220,9 +224,9 @@ class tb_tests_fp8;
 
   task allreduce(tb_comm_cfg cc, dtype_e dtype, bit narrow, int length, redop_e op = OP_SUM,
                  int mode = 2, int src_offset = 0, int dst_offset = 0, bit in_place = 1'b0,
-                 int unsigned limit = 200000);
+                 int unsigned limit = 200000, bit ftz = 1'b0);
     tb_coll coll = tb_fp8::prepare(env, cc, dtype, op, length, narrow, mode, src_offset, dst_offset,
-                                   in_place);
+                                   in_place, ftz);
     post(cc, coll);
     finish(cc, coll, limit);
   endtask
@@ -287,6 +291,98 @@ class tb_tests_fp8;
       hd_comm.window = pow2;
       env.create_comm(hd_comm);
       every_format(hd_comm, ((pow2 + 3) * 1024 + 100) / 4);
+    end
+  endtask
+
+  // Halving-doubling with a fold on two segments of 1 KiB chunks, the last chunk partial. A
+  // survivor reads back from the destination the blocks it did not keep at halving step 0, so
+  // a narrowed destination is widened on that read. E5M2 puts a 4 KiB boundary into the first
+  // chunk's source and destination, E4M3 into those of the partial last chunk. The last two
+  // add MIN and MAX, flush to zero and one type each.
+  task hd(int nranks);
+    tb_comm_cfg cc;
+    int length;
+    int last;
+    if (!need(nranks)) return;
+    start();
+    cc = env.make_comm(1, nranks);
+    cc.hd_threshold = 0;
+    cc.window = 8;
+    env.create_comm(cc);
+    length = (2 * cc.pow2_floor() * 1024 - 200) / 4;
+    last = (length - 1) / 256 * 256;
+    foreach (types[t]) begin
+      for (int narrow = 0; narrow < 2; narrow++) begin
+        int split = t == 0 ? last + 50 : 50;
+        int dst_split = narrow ? split - 10 : 4 * split + 100;
+        allreduce(cc, types[t], narrow[0], length, OP_SUM, 2, 4096 - split,
+                  (4096 - dst_split % 4096) % 4096, 1'b0, 60000);
+      end
+    end
+    allreduce(cc, DT_FP8_E5M2, 1'b0, length, OP_MIN, 1, 3, 4096 - 5, 1'b0, 60000, 1'b1);
+    allreduce(cc, DT_FP8_E4M3, 1'b1, length, OP_MAX, 1, 4096 - 5, 3, 1'b0, 60000, 1'b1);
+  endtask
+
+  // The fold pair and the last rank of p = 9 in turn, the model playing every other rank, on
+  // one halving-doubling segment with buffers across 4 KiB, each rank with every type and
+  // destination type and one of SUM, MIN and MAX.
+  task peer_hd(int nranks);
+    int ranks[3] = '{0, 1, nranks - 1};
+    int length = (8 * 1024 - 100) / 4;
+    if (!need(1)) return;
+    start();
+    env.sb.check_packets = 1'b0;
+    foreach (ranks[i]) begin
+      tb_comm_cfg cc = new();
+      cc.comm = 40 + i;
+      cc.nranks = nranks;
+      cc.peer_rank = ranks[i];
+      cc.engines.push_back(0);
+      cc.hd_threshold = 0;
+      cc.window = 8;
+      env.create_comm(cc);
+      foreach (types[t]) begin
+        for (int narrow = 0; narrow < 2; narrow++)
+          allreduce(cc, types[t], narrow[0], length, redop_e'((i + t + narrow) % 3), 2,
+                    4096 - 60 + 20 * t, 4096 - 30 - 40 * narrow, 1'b0, 60000, 1'(i));
+      end
+    end
+  endtask
+
+  // FP8 collectives of both types and destination types in flight together with FP32, FP16
+  // and BF16 ones on the same ranks, so each line of the DMA paths must take its own
+  // context's conversion.
+  task mixed();
+    dtype_e dtypes[8] = '{
+        DT_FP8_E4M3, DT_FP32, DT_FP8_E5M2, DT_BF16, DT_FP8_E5M2, DT_FP16, DT_FP8_E4M3, DT_FP32
+    };
+    bit narrow[8] = '{1'b1, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0};
+    tb_comm_cfg cc;
+    tb_coll colls[$];
+    tb_expect list[$];
+    if (!need(3)) return;
+    start();
+    cc = env.make_comm(1, 3);
+    cc.hd_threshold = 4096;
+    env.create_comm(cc);
+    foreach (dtypes[k]) begin
+      tb_coll coll;
+      int length = 700 + 333 * k;
+      if (tb_fp8::is_fp8(dtypes[k]))
+        coll = tb_fp8::prepare(env, cc, dtypes[k], OP_SUM, length, narrow[k], 2, 5 * k, 77 - k);
+      else
+        coll = env.prepare_coll(cc, OPC_ALLREDUCE, dtypes[k], OP_SUM, length / 4 * 4, 1'b0, 5 * k,
+                                77 - k, 1'b0, 2);
+      colls.push_back(coll);
+    end
+    // every rank posts all of them, ranks in turn
+    for (int member = 0; member < cc.nranks; member++)
+      foreach (colls[k]) env.post_member(cc, colls[k], member);
+    foreach (colls[k]) tb_fp8::posted_expects(colls[k], list);
+    env.wait_expects(list, 150000);
+    foreach (colls[k]) begin
+      erm_dpi_coll_free(colls[k].model);
+      colls[k].model = null;
     end
   endtask
 

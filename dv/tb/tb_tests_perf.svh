@@ -17,9 +17,11 @@ class tb_perf_abort;
   int engine;
   tb_expect ex;
   longint unsigned destroyed;
+  longint unsigned effective;
   tb_port_watch src;
   tb_port_watch dst;
   longint unsigned last_response;
+  longint unsigned last_request;
   bit settled;
 endclass
 
@@ -44,6 +46,11 @@ class tb_tests_perf;
   localparam int unsigned PAYLOAD_TARGET_PERCENT = 90;
   localparam int unsigned COMMIT_STALL_TARGET = 16;
   localparam int unsigned DESTROY_TARGET = 512;
+  localparam bit [15:0] REG_FREE_COUNT = 16'h0090;
+
+  // the last reconfig destroy, which has FREE_COUNT to come back to full
+  longint unsigned free_destroyed;
+  longint unsigned free_cycle;
 
   // twice one segment's 1,810 TX cycles, from Architecture, Budgets, Bandwidth
   localparam int unsigned SEGMENT_ESTIMATE = 3620;
@@ -302,6 +309,7 @@ class tb_tests_perf;
     bit doubling = name == "bandwidth_rd";
     bit narrow = name == "bandwidth_w12";
     int worst = 1000;
+    longint unsigned last_completion = 0;
     tb_comm_cfg cc;
     tb_coll coll;
     tb_tx_account account[MAX_ENGINES];
@@ -358,6 +366,17 @@ class tb_tests_perf;
                         span
                         ));
     end
+    // doorbell to the completion entry in host memory, so a later first beat cannot hide
+    foreach (coll.expects[i]) begin
+      tb_expect ex = coll.expects[i];
+      longint unsigned written = ex.done_cycle;
+      if (env.mem[ex.engine].cpl_write_cycle.exists(ex.tag))
+        written = env.mem[ex.engine].cpl_write_cycle[ex.tag];
+      if (written - ex.post_cycle > last_completion) last_completion = written - ex.post_cycle;
+      $display("BANDWIDTH rank %0d doorbell to completion %0d cycles", ex.rank,
+               written - ex.post_cycle);
+    end
+    $display("BANDWIDTH doorbell to the last completion %0d cycles", last_completion);
     if (!doubling)
       $display(
           "BANDWIDTH a segment's chain from start to its last write response is estimated at about %0d cycles",
@@ -584,7 +603,7 @@ class tb_tests_perf;
       end
     end
     foreach (b.cc.engines[rank]) begin
-      destroy_engine(b, rank, b.destroy_event, abort_log);
+      destroy_engine(b, rank, b.destroy_event, abort_log, !both && rank == 0);
       if (rank == 0) repeat (100) @(posedge env.ctl.clk);
     end
     b.destroy_event = -1;
@@ -600,7 +619,8 @@ class tb_tests_perf;
     end
   endtask
 
-  task destroy_engine(tb_perf_busy b, int rank, int event_index, ref tb_perf_abort abort_log[$]);
+  task destroy_engine(tb_perf_busy b, int rank, int event_index, ref tb_perf_abort abort_log[$],
+                      input bit timed_free = 1'b0);
     int e = b.cc.engines[rank];
     bit [31:0] status;
     tb_perf_abort records[$];
@@ -618,12 +638,29 @@ class tb_tests_perf;
     end
     env.sw[e].reg_write(REG_COMM_ID, 32'(b.cc.comm));
     env.sw[e].reg_write(REG_COMM_CMD, 32'(COMM_CMD_DESTROY));
+    env.sw[e].wait_comm_idle(status);
     foreach (records[i]) begin
-      records[i].destroyed = tb_cycle;
+      records[i].destroyed = env.axil[e].accepted_at;
+      records[i].effective = tb_cycle;
       abort_log.push_back(records[i]);
     end
-    env.sw[e].wait_comm_idle(status);
     erm_dpi_destroy(env.sw[e].model, b.cc.comm);
+    if (timed_free) begin
+      free_destroyed = env.axil[e].accepted_at;
+      free_cycle = 0;
+      fork
+        poll_free(e);
+      join_none
+    end
+  endtask
+
+  // FREE_COUNT read back to back until it shows every page and pool block
+  task poll_free(int e);
+    bit [31:0] value;
+    while (free_cycle == 0 && tb_cycle - free_destroyed < 20000) begin
+      env.sw[e].reg_read(REG_FREE_COUNT, value);
+      if (int'(value[8:0]) == N_PAGES && int'(value[22:16]) == 64) free_cycle = tb_cycle;
+    end
   endtask
 
   // Keep what the watches saw once their commit or context is done, and drop the watches.
@@ -640,6 +677,8 @@ class tb_tests_perf;
       if (record.settled || !record.ex.done) continue;
       record.last_response = record.src.last_response > record.dst.last_response ?
           record.src.last_response : record.dst.last_response;
+      record.last_request = record.src.last_request > record.dst.last_request ?
+          record.src.last_request : record.dst.last_request;
       monitor[record.engine].unwatch(record.src);
       monitor[record.engine].unwatch(record.dst);
       record.settled = 1'b1;
@@ -691,6 +730,9 @@ class tb_tests_perf;
     int unsigned baseline_rx = 0;
     int unsigned baseline_tx = 0;
     int unsigned destroy_max = 0;
+    int unsigned late_bursts = 0;
+    longint unsigned free_from = free_destroyed;
+    longint unsigned free_took;
     int unsigned destroy_aborts = 0;
     int unsigned peer_aborts = 0;
     int unsigned invalid = 0;
@@ -735,6 +777,9 @@ class tb_tests_perf;
       if (record.ex.seen.status == ST_INVALID_COMM) invalid++;
       if (record.ex.seen.status != ST_ABORT_DESTROY) continue;
       destroy_aborts++;
+      if (record.last_request > record.effective) late_bursts++;
+      if (e == 0 && record.destroyed == free_destroyed && record.last_response > free_from)
+        free_from = record.last_response;
       hit[record.event_index] = 1'b1;
       if (!env.mem[e].cpl_write_cycle.exists(record.ex.tag)) continue;
       written = env.mem[e].cpl_write_cycle[record.ex.tag];
@@ -766,6 +811,16 @@ class tb_tests_perf;
     $display(
         "RECONFIG destroys: %0d ABORT_DESTROY, %0d PEER_ABORT and %0d INVALID_COMM completions, abort entry at most %0d cycles after the destroy and its last AXI response, target %0d",
         destroy_aborts, peer_aborts, invalid, destroy_max, DESTROY_TARGET);
+    free_took = free_cycle > free_from ? free_cycle - free_from : 0;
+    $display(
+        "RECONFIG last destroy: FREE_COUNT full %0d cycles after the destroy and its last AXI response, target %0d",
+        free_took, DESTROY_TARGET);
+    if (free_destroyed != 0 && (free_cycle == 0 || free_took > DESTROY_TARGET))
+      tb_report::fail($sformatf("FREE_COUNT full %0d cycles after the last destroy, target %0d",
+                                free_took, DESTROY_TARGET));
+    if (late_bursts != 0)
+      tb_report::fail($sformatf("%0d destroyed contexts issued an AXI burst after their destroy",
+                                late_bursts));
     if (idle_commits != 0)
       tb_report::fail($sformatf("%0d commits found their communicator idle", idle_commits));
     if (hit.size() < destroys_done)

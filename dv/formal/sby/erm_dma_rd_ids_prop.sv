@@ -6,12 +6,12 @@ module erm_dma_rd_ids_prop
     input logic clk,
     input logic rst_n,
 
-    input logic                        item_valid,
-    input rd_item_t                    item,
-    input logic       [     N_CTX-1:0] ctx_abort,
-    input logic       [RD_CLIENTS-1:0] release_valid,
-    input rob_block_t [RD_CLIENTS-1:0] release_block,
-    input logic       [ ROB_BANKS-1:0] tx_bank_req,
+    input logic                          item_valid,
+    input rd_item_t                      item,
+    input erm_ctx_key_t [     N_CTX-1:0] ctx_keys,
+    input logic         [RD_CLIENTS-1:0] release_valid,
+    input rob_block_t   [RD_CLIENTS-1:0] release_block,
+    input logic         [ ROB_BANKS-1:0] tx_bank_req,
 
     // memory: AR backpressure, and the ID, response and timing of each R beat
     input logic               arready,
@@ -70,7 +70,7 @@ module erm_dma_rd_ids_prop
       .item_valid      (item_valid),
       .item_ready      (item_ready),
       .item            (item),
-      .ctx_abort       (ctx_abort),
+      .ctx_keys        (ctx_keys),
       .block_tail      (block_tail),
       .block_push      (block_push),
       .block_pushed    (block_pushed),

@@ -40,7 +40,7 @@ module erm_dma_rd_issue_prop
       .item_valid      (item_valid),
       .item_ready      (item_ready),
       .item            (item),
-      .ctx_abort       ('0),
+      .ctx_keys        ('0),
       .block_tail      (block_tail),
       .block_push      (block_push),
       .block_pushed    (block_pushed),

@@ -18,8 +18,7 @@ module erm_dma_rob_prop
     input erm_load_req_t                   load_req,
     input logic                            tx_valid,
     input erm_txrd_req_t                   tx_req,
-    input logic           [     N_CTX-1:0] ctx_abort,
-    input inc_t           [     N_CTX-1:0] ctx_inc,
+    input erm_ctx_key_t   [     N_CTX-1:0] ctx_keys,
     input logic           [RD_CLIENTS-1:0] path_space,
     input logic           [RD_CLIENTS-1:0] out_ready,
 
@@ -36,6 +35,8 @@ module erm_dma_rob_prop
   logic                                         load_ready;
   logic                                         tx_ready;
   logic                                         tx_dead;
+  logic                                         load_queued;
+  logic                                         load_dropped;
   inc_t                                         grant_tx_inc;
   logic                                         item_valid;
   logic                                         item_ready;
@@ -130,9 +131,10 @@ module erm_dma_rob_prop
       .tx_dma_rd_valid   (tx_valid),
       .dma_tx_rd_ready   (tx_ready),
       .tx_dma_rd         (tx_req),
-      .ctx_abort         (ctx_abort),
-      .ctx_inc           (ctx_inc),
+      .ctx_keys          (ctx_keys),
       .tx_dead           (tx_dead),
+      .load_queued       (load_queued),
+      .load_dropped      (load_dropped),
       .item_valid        (item_valid),
       .item_ready        (item_ready),
       .item              (item),
@@ -155,7 +157,7 @@ module erm_dma_rob_prop
       .item_valid      (item_valid),
       .item_ready      (item_ready),
       .item            (item),
-      .ctx_abort       (ctx_abort),
+      .ctx_keys        (ctx_keys),
       .block_tail      (block_tail),
       .block_push      (block_push),
       .block_pushed    (block_pushed),

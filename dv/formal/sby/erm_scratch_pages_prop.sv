@@ -5,18 +5,18 @@ module erm_scratch_pages_prop
     localparam int unsigned MAP_INDEX_W = CTX_W + LINE_W - PAGE_OFF_W,
     localparam int unsigned COUNT_W = $clog2(N_PAGES + 1)
 ) (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          alloc_valid,
-    input erm_page_req_t alloc,
-    input logic          free_valid,
-    input erm_page_req_t free,
-    input logic          rd_valid,
-    input erm_scr_addr_t rd_addr,
-    input logic          rd_fire,
-    input logic          wr_valid,
-    input logic          wr_source,
-    input erm_scr_addr_t wr_addr
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      alloc_valid,
+    input erm_page_req_t             alloc,
+    input logic          [N_CTX-1:0] ctx_aborting,
+    input logic                      free_valid,
+    input erm_page_req_t             free,
+    input logic                      rd_valid,
+    input erm_scr_addr_t             rd_addr,
+    input logic                      rd_fire,
+    input logic                      wr_valid,
+    input erm_scr_addr_t             wr_addr
 );
 
   typedef enum logic [1:0] {
@@ -35,12 +35,14 @@ module erm_scratch_pages_prop
 
   logic                      alloc_ready;
   logic                      alloc_done;
+  npages_t                   alloc_done_pages;
   logic                      free_ready;
   logic                      free_done;
   npages_t                   free_pages;
   logic                      init_done;
   logic                      map_valid;
   logic                      map_write;
+  logic                      map_ahead;
   logic    [MAP_INDEX_W-1:0] map_index;
   page_t                     map_wdata;
   logic                      map_grant;
@@ -50,27 +52,30 @@ module erm_scratch_pages_prop
   ctx_id_t                   inv_ctx;
 
   erm_scratch_freelist u_freelist (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .alloc_valid  (alloc_valid),
-      .alloc_ready  (alloc_ready),
-      .alloc        (alloc),
-      .alloc_done   (alloc_done),
-      .free_valid   (free_valid),
-      .free_ready   (free_ready),
-      .free         (free),
-      .free_done    (free_done),
-      .free_pages   (free_pages),
-      .init_done    (init_done),
-      .map_valid    (map_valid),
-      .map_write    (map_write),
-      .map_index    (map_index),
-      .map_wdata    (map_wdata),
-      .map_grant    (map_grant),
-      .map_rsp_valid(map_rsp_valid),
-      .map_rsp_page (map_rsp_page),
-      .inv_valid    (inv_valid),
-      .inv_ctx      (inv_ctx)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_valid     (alloc_valid),
+      .alloc_ready     (alloc_ready),
+      .alloc           (alloc),
+      .alloc_done      (alloc_done),
+      .alloc_done_pages(alloc_done_pages),
+      .free_valid      (free_valid),
+      .free_ready      (free_ready),
+      .free            (free),
+      .free_done       (free_done),
+      .free_pages      (free_pages),
+      .init_done       (init_done),
+      .ctx_aborting    (ctx_aborting),
+      .map_valid       (map_valid),
+      .map_write       (map_write),
+      .map_ahead       (map_ahead),
+      .map_index       (map_index),
+      .map_wdata       (map_wdata),
+      .map_grant       (map_grant),
+      .map_rsp_valid   (map_rsp_valid),
+      .map_rsp_page    (map_rsp_page),
+      .inv_valid       (inv_valid),
+      .inv_ctx         (inv_ctx)
   );
 
   erm_scratch_xlate #(
@@ -84,11 +89,11 @@ module erm_scratch_pages_prop
       .rd_hit       (rd_hit),
       .rd_ppage     (rd_ppage),
       .wr_valid     (wr_valid),
-      .wr_source    (wr_source),
       .wr_addr      (wr_addr),
       .wr_ppage_s1  (wr_ppage_s1),
       .job_valid    (map_valid),
       .job_write    (map_write),
+      .job_ahead    (map_ahead),
       .job_index    (map_index),
       .job_wdata    (map_wdata),
       .job_grant    (map_grant),
@@ -122,7 +127,8 @@ module erm_scratch_pages_prop
   assign pop        = map_valid && map_write && map_grant;
   assign read_step  = map_valid && !map_write && map_grant;
 
-  // requests hold until taken
+  // Requests hold until taken, but the sequencer may withdraw an allocation whose context
+  // aborts. The abort flags are left free.
   logic          alloc_wait_q;
   logic          free_wait_q;
   erm_page_req_t alloc_held_q;
@@ -144,7 +150,7 @@ module erm_scratch_pages_prop
   end
 
   always_comb begin
-    if (rst_n && alloc_wait_q) assume (alloc_valid && alloc == alloc_held_q);
+    if (rst_n && alloc_wait_q) assume (!alloc_valid || alloc == alloc_held_q);
     if (rst_n && free_wait_q) assume (free_valid && free == free_held_q);
   end
 
@@ -156,6 +162,7 @@ module erm_scratch_pages_prop
   npages_t    [  N_CTX-1:0] held_q;
   npages_t                  reserve_q;
   ctx_id_t                  read_ctx_q;
+  logic       [  N_CTX-1:0] aborting_q1;
 
   // open jobs in order of acceptance, at most two of each kind
   ctx_id_t    [        1:0] alloc_open_q;
@@ -190,6 +197,7 @@ module erm_scratch_pages_prop
     if (!rst_n) begin
       in_list_q          <= '1;
       reserve_q          <= '0;
+      aborting_q1        <= '0;
       alloc_open_count_q <= '0;
       free_open_count_q  <= '0;
       alloc_idle_q       <= '0;
@@ -206,7 +214,12 @@ module erm_scratch_pages_prop
       if (map_rsp_valid) begin
         in_list_q[map_rsp_page] <= 1'b1;
       end
-      reserve_q <= reserve_q + (alloc_fire ? alloc.pages : '0) - npages_t'(pop);
+      reserve_q <= reserve_q + (alloc_fire ? alloc.pages : '0) - npages_t'(pop) -
+          (u_freelist.job_stop ? u_freelist.job_left_q : '0);
+      aborting_q1 <= ctx_aborting;
+      if (u_freelist.job_stop) begin
+        held_q[u_freelist.job_ctx_q] <= npages_t'(u_freelist.job_entry_q);
+      end
 
       // allocations
       if (alloc_done) begin
@@ -286,11 +299,8 @@ module erm_scratch_pages_prop
   a_alloc_done_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
       !alloc_done || (alloc_open_count_q != '0 &&
-      alloc_owned == COUNT_W'(held_q[alloc_open_q[0]])));
-
-  a_free_done_all_back :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !free_done || (free_open_count_q != '0 && free_owned == '0));
+      alloc_owned == COUNT_W'(held_q[alloc_open_q[0]]) &&
+      alloc_done_pages == held_q[alloc_open_q[0]]));
 
   // counts
   a_free_count :
@@ -323,6 +333,7 @@ module erm_scratch_pages_prop
   npages_t               job_left;
   npages_t               job_entry;
   logic                  init_busy;
+  logic                  job_stop;
 
   assign fifo_count = COUNT_W'(u_freelist.u_fifo.count_q);
   assign in_flight  = u_xlate.u_map.rsp_rdata;
@@ -332,6 +343,7 @@ module erm_scratch_pages_prop
   assign job_left   = u_freelist.job_left_q;
   assign job_entry  = npages_t'(u_freelist.job_entry_q);
   assign init_busy  = u_freelist.init_busy_q;
+  assign job_stop   = u_freelist.job_stop;
 
   always_comb begin
     // live page-map entries
@@ -474,6 +486,23 @@ module erm_scratch_pages_prop
   a_inv_idle :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_idle_q == '0 && free_idle_q == '0);
 
+
+  // An allocation stops in the cycle after its context's flag is seen, and only then, and maps
+  // no page in that cycle.
+  a_stop_own_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(job_busy && job_alloc) || u_freelist.job_abort_q == aborting_q1[job_ctx]);
+
+  a_no_pop_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) !pop || !aborting_q1[pop_ctx]);
+
+  a_stop_at_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(job_busy && job_alloc && aborting_q1[job_ctx]) || job_stop);
+
+  a_free_done_all_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !free_done || (free_open_count_q != '0 && free_owned == '0));
 
   // reachability
   c_all_held :

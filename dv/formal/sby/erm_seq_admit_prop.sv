@@ -21,7 +21,8 @@ module erm_seq_admit_prop
     input logic free_ctx_valid,
     input ctx_id_t free_ctx,
     input logic [N_CQ-1:0] imm_busy,
-    input logic early_hit
+    input logic early_hit,
+    input logic [N_CTX-1:0] ctx_abort
 );
 
   // only the admission strobe is checked here
@@ -75,6 +76,7 @@ module erm_seq_admit_prop
   ring_idx_t admit_sq_head;
   logic alloc_accept_valid;
   ctx_id_t alloc_accept_ctx;
+  logic alloc_skip_valid;
   logic seq_wd_start_valid;
   ctx_id_t seq_wd_start_ctx;
   logic imm_valid;
@@ -112,6 +114,7 @@ module erm_seq_admit_prop
       .scr_seq_alloc_ready(scr_seq_alloc_ready),
       .seq_scr_alloc(seq_scr_alloc),
       .scr_seq_free_pages(scr_seq_free_pages),
+      .ctx_abort(ctx_abort),
       .free_ctx_valid(free_ctx_valid),
       .free_ctx(free_ctx),
       .imm_busy(imm_busy),
@@ -152,6 +155,7 @@ module erm_seq_admit_prop
       .admit_sq_head(admit_sq_head),
       .alloc_accept_valid(alloc_accept_valid),
       .alloc_accept_ctx(alloc_accept_ctx),
+      .alloc_skip_valid(alloc_skip_valid),
       .seq_wd_start_valid(seq_wd_start_valid),
       .seq_wd_start_ctx(seq_wd_start_ctx),
       .imm_valid(imm_valid),
@@ -179,19 +183,24 @@ module erm_seq_admit_prop
     end
   end
 
-  // an allocation request for every admission, taken once, before the next admission
+  // An allocation request for every admission, taken or withdrawn once, before the next
+  // admission. It is withdrawn only once the context shows the abort.
   logic alloc_wanted_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_wanted_q <= 1'b0;
-    end else if (admit_valid || alloc_accept_valid) begin
+    end else if (admit_valid || alloc_accept_valid || alloc_skip_valid) begin
       alloc_wanted_q <= admit_valid;
     end
   end
 
   a_alloc_once :
   assert property (@(posedge clk) disable iff (!rst_n) !alloc_accept_valid || alloc_wanted_q);
+
+  a_skip_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !alloc_skip_valid || (alloc_wanted_q && !alloc_accept_valid && !seq_scr_alloc_valid));
 
   a_admit_after_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) !admit_valid || !alloc_wanted_q);

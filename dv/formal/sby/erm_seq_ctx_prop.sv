@@ -1,4 +1,4 @@
-// Proof harness for the sequencer's context table: no context given twice
+// Proof harness for the sequencer's context table: no context given twice, no kill held by a post
 module erm_seq_ctx_prop
   import erm_pkg::*;
 (
@@ -11,11 +11,14 @@ module erm_seq_ctx_prop
     input npages_t             admit_pages,
     input cq_id_t              admit_cq,
     input logic                alloc_accept_valid,
+    input logic                alloc_skip_valid,
     input logic                scr_seq_alloc_done,
+    input npages_t             scr_seq_alloc_pages,
     input logic    [N_CTX-1:0] ctx_done,
     input logic    [N_CTX-1:0] ctx_quiet,
     input logic    [N_CTX-1:0] post_hold,
     input logic    [N_CTX-1:0] dma_seq_ctx_busy,
+    input logic    [N_CTX-1:0] ctx_dead,
     input logic    [N_CTX-1:0] abort_req,
     input logic                seq_uxp_kill_valid,
     input ctx_id_t             seq_uxp_kill_ctx,
@@ -87,7 +90,9 @@ module erm_seq_ctx_prop
       .admit_early_abort     (admit_early_abort),
       .alloc_accept_valid    (alloc_accept_valid),
       .alloc_accept_ctx      (alloc_accept_ctx),
+      .alloc_skip_valid      (alloc_skip_valid),
       .scr_seq_alloc_done    (scr_seq_alloc_done),
+      .scr_seq_alloc_pages   (scr_seq_alloc_pages),
       .free_ctx_valid        (free_ctx_valid),
       .free_ctx              (free_ctx),
       .ctx_run               (ctx_run),
@@ -96,6 +101,7 @@ module erm_seq_ctx_prop
       .ctx_quiet             (ctx_quiet),
       .post_hold             (post_hold),
       .dma_seq_ctx_busy      (dma_seq_ctx_busy),
+      .ctx_dead              (ctx_dead),
       .abort_req             (abort_req),
       .abort_reason          (abort_reason),
       .ctx_keys              (ctx_keys),
@@ -170,6 +176,7 @@ module erm_seq_ctx_prop
     if (rst_n) begin
       if (admit_valid) assume (free_ctx_valid && !admit_last_q && !alloc_wanted_q);
       if (alloc_accept_valid) assume (alloc_wanted_q && allocs_open_q < PEND_W'(4));
+      if (alloc_skip_valid) assume (alloc_wanted_q && !alloc_accept_valid);
       if (scr_seq_alloc_done) assume (allocs_open_q != '0);
       if (scr_seq_free_done) assume (frees_open_q != '0);
       if (seq_uxp_kill_valid) assume (kill_want[seq_uxp_kill_ctx]);
@@ -211,6 +218,11 @@ module erm_seq_ctx_prop
       if (alloc_accept_valid) begin
         alloc_wanted_q <= 1'b0;
         alloc_order_q[allocs_open_q-PEND_W'(scr_seq_alloc_done)] <= alloc_accept_ctx;
+      end
+      // a withdrawn request leaves the context with no pages, which it still frees
+      if (alloc_skip_valid) begin
+        alloc_wanted_q <= 1'b0;
+        pages_held_q[alloc_accept_ctx] <= 1'b1;
       end
       allocs_open_q <= allocs_open_q + PEND_W'(alloc_accept_valid) - PEND_W'(scr_seq_alloc_done);
 
@@ -352,6 +364,36 @@ module erm_seq_ctx_prop
         !(in_free_queue[c] && requested));
   end
 `endif
+
+  // Posts on their way to the match pipeline never hold a kill, and a slot is offered for
+  // admission only two cycles after its last post has left.
+  localparam logic [2:0] STATE_KILLING = 3'd3;
+
+  logic [N_CTX-1:0] post_hold_q;
+  logic [N_CTX-1:0] post_hold_qq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      post_hold_q  <= '0;
+      post_hold_qq <= '0;
+    end else begin
+      post_hold_q  <= post_hold;
+      post_hold_qq <= post_hold_q;
+    end
+  end
+
+  a_no_offer_under_post :
+  assert property (@(posedge clk) disable iff (!rst_n) !free_ctx_valid || !post_hold_qq[free_ctx]);
+
+  for (genvar c = 0; c < N_CTX; c++) begin : g_kill
+    a_kill_not_held_by_post :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(u_ctx.state_q[c] == STATE_KILLING && !u_ctx.kill_sent_q[c]) || kill_want[c]);
+  end
+
+  c_kill_with_post_queued :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seq_uxp_kill_valid && post_hold[seq_uxp_kill_ctx]);
 
   // Invariants of the context table that make the properties above inductive
   localparam logic [2:0] STATE_FREE = 3'd0;

@@ -1,4 +1,4 @@
-// Proof harness for the match pipeline: an arrival and a post of one key never both miss
+// Proof harness for the match pipeline: an arrival and a post of one key never both miss, dead posts
 module erm_uxp_match_prop
   import erm_pkg::*;
 #(
@@ -21,6 +21,9 @@ module erm_uxp_match_prop
     input logic [15:0] retry_holdoff,
     input logic rx_valid,
     input logic rx_last,
+    input logic kill_in,
+    input ctx_id_t kill_ctx_in,
+    input logic [N_CTX-1:0] kill_done_in,
     input logic post_valid,
     input logic post_early,
     input logic [N_CTX*N_PAIRS-1:0] pair_active,
@@ -90,6 +93,8 @@ module erm_uxp_match_prop
   erm_rx_hdr_t rx_hdr;
   erm_post_t post;
   logic pool_hit_m1;
+  logic [N_CTX-1:0] ctx_killing;
+  logic kill_valid;
 
   erm_uxp_match u_match (
       .clk(clk),
@@ -105,9 +110,9 @@ module erm_uxp_match_prop
       .post_ready(post_ready),
       .post(post),
       .post_early(post_early),
-      .ctx_killing('0),
-      .kill_valid(1'b0),
-      .kill_ctx('0),
+      .ctx_killing(ctx_killing),
+      .kill_valid(kill_valid),
+      .kill_ctx(kill_ctx_in),
       .ctx_keys(ctx_keys),
       .pair_active(pair_active),
       .init_valid(init_valid),
@@ -223,6 +228,49 @@ module erm_uxp_match_prop
   assign post_watched_m1 = (u_match.op_m1 == 2'd2) && post_watched(u_match.post_m1);
   assign arrive_watched_m1 = (u_match.op_m1 == 2'd1) && hdr_watched(u_match.rx_hdr_m1.hdr);
 
+  // Kills. Without KILLS none comes. With it the harness keeps the kill state of erm_uxp: a kill
+  // comes only for an aborting context, which stays aborting with its tag from then on, and the
+  // kill is reported at any later cycle.
+  logic [N_CTX-1:0] killing_q;
+  logic [N_CTX-1:0] killed_once_q;
+  inc_t             killed_inc_q  [N_CTX];
+  logic [N_CTX-1:0] kill_hot;
+
+`ifdef KILLS
+  assign kill_valid  = kill_in && !killing_q[kill_ctx_in];
+  assign ctx_killing = killing_q | (kill_in ? (N_CTX'(1) << kill_ctx_in) : '0);
+
+  always_comb begin
+    if (rst_n) begin
+      if (kill_in) assume (ctx_keys[kill_ctx_in].aborting);
+      for (int c = 0; c < N_CTX; c++) begin
+        if (killed_once_q[c]) assume (ctx_keys[c].aborting && ctx_keys[c].inc == killed_inc_q[c]);
+      end
+    end
+  end
+`else
+  assign kill_valid  = 1'b0;
+  assign ctx_killing = '0;
+`endif
+
+  assign kill_hot = kill_valid ? (N_CTX'(1) << kill_ctx_in) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      killing_q     <= '0;
+      killed_once_q <= '0;
+    end else begin
+      killing_q     <= (killing_q | kill_hot) & ~(kill_done_in & ~kill_hot);
+      killed_once_q <= killed_once_q | kill_hot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (kill_valid) begin
+      killed_inc_q[kill_ctx_in] <= ctx_keys[kill_ctx_in].inc;
+    end
+  end
+
   // shadow of the watched key
   logic posted_q;
   logic in_pool_q;
@@ -256,6 +304,14 @@ module erm_uxp_match_prop
         assume (post_watched(post) && !posted_q);
       end
       if (post_valid && post_watched(post)) assume (post.recv.ctx == watch_ctx_q);
+      // Both halves of a post name one context and tag. The watched post is live, and the keys
+      // are free for every other post.
+      if (post_valid && post.recv.valid) begin
+        assume (post.recv.ctx == post.send.ctx && post.recv.inc == post.send.inc);
+      end
+      if (post_valid && post_watched(post)) begin
+        assume (!ctx_work_dead(ctx_keys[post.send.ctx], post.send.inc));
+      end
     end
   end
 
@@ -296,6 +352,7 @@ module erm_uxp_match_prop
     post_held_q <= post;
   end
 
+`ifndef KILLS
   // an arrival and a post of the watched key never both miss
   a_not_both_missed :
   assert property (@(posedge clk) disable iff (!rst_n) !(post_waiting_q && in_pool_q));
@@ -343,6 +400,56 @@ module erm_uxp_match_prop
 
   a_inv_pool :
   assert property (@(posedge clk) disable iff (!rst_n) !in_pool_q || hit_watched_q);
+`endif
+
+  // Dead posts. One seen dead at the port is taken in the next cycle at the latest, room or not,
+  // and leaves nothing behind in stage 1.
+  logic post_dead;
+  assign post_dead = ctx_work_dead(ctx_keys[post.send.ctx], post.send.inc);
+
+  logic dead_waiting_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dead_waiting_q <= 1'b0;
+    end else begin
+      dead_waiting_q <= post_valid && post_dead && !post_ready;
+    end
+  end
+
+  a_dead_post_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n) !dead_waiting_q || post_ready);
+
+  a_dead_post_commits_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !((u_match.op_m1 == 2'd2) && u_match.post_dead_m1) ||
+      !(init_valid || u_match.send_push_m1 || claim_valid || u_match.set_recv_valid_m1 ||
+        u_match.set_send_valid_m1 || u_match.set_received_m1 || match_done_valid ||
+        mismatch_valid));
+
+  c_dead_post_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_match.post_drop && (32'(u_match.send_fill) == 4));
+
+`ifdef KILLS
+  // Once a context's kill has entered, it has no receive or send-table bit, and no post of it
+  // commits live, whichever cycle its key turned in.
+  logic [N_CTX-1:0] killed_with_bits;
+
+  always_comb begin
+    for (int c = 0; c < N_CTX; c++) begin
+      killed_with_bits[c] = killed_once_q[c] &&
+          ((u_match.recv_valid_q[c*N_PAIRS+:N_PAIRS] | u_match.send_valid_q[c*N_PAIRS+:N_PAIRS]) != '0);
+    end
+  end
+
+  a_kill_clears_tables :
+  assert property (@(posedge clk) disable iff (!rst_n) killed_with_bits == '0);
+
+  a_no_live_post_after_kill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !((u_match.op_m1 == 2'd2) && !u_match.killed_m1) || !killed_once_q[u_match.post_ctx_m1]);
+`endif
 
   // reachability
   c_post_first :

@@ -129,6 +129,16 @@ module tb_dma_bench
   logic dma_cq_wr_err;
   logic [N_CTX-1:0] ctx_abort = '0;
   inc_t [N_CTX-1:0] ctx_inc = '0;
+  erm_ctx_key_t [N_CTX-1:0] ctx_keys;
+
+  always_comb begin
+    for (int c = 0; c < N_CTX; c++) begin
+      ctx_keys[c] = '0;
+      ctx_keys[c].valid = 1'b1;
+      ctx_keys[c].aborting = ctx_abort[c];
+      ctx_keys[c].inc = ctx_inc[c];
+    end
+  end
   logic [N_CTX-1:0] dma_seq_ctx_busy;
   logic scr_dma_wr_done;
   erm_abort_t dma_seq_abort;
@@ -277,8 +287,7 @@ module tb_dma_bench
       .cq_dma_wr                (cq_dma_wr),
       .dma_cq_wr_done           (dma_cq_wr_done),
       .dma_cq_wr_err            (dma_cq_wr_err),
-      .seq_dma_ctx_abort        (ctx_abort),
-      .seq_dma_ctx_inc          (ctx_inc),
+      .seq_dma_ctx_keys         (ctx_keys),
       .scr_dma_wr_done          (scr_dma_wr_done),
       .dma_seq_ctx_busy         (dma_seq_ctx_busy),
       .dma_seq_abort            (dma_seq_abort),
@@ -443,6 +452,8 @@ module tb_dma_bench
       b.inc = '0;
       b.dst_addr = dst + k * LINE_BYTES;
       b.last = (k == beats - 1);
+      b.dst_dtype = DT_FP32;
+      b.quarter = '0;
       for (int unsigned j = 0; j < DATA_W / 32; j++) b.data[j*32+:32] = $urandom;
       for (int unsigned i = 0; i < LINE_BYTES; i++) begin
         b.keep[i] = (k * LINE_BYTES + i < bytes);
@@ -547,6 +558,7 @@ module tb_dma_bench
         seq_dma_load.bytes <= pkt_bytes_t'(load_q[0].bytes);
         seq_dma_load.dst_vline <= vline_t'(load_q[0].vline);
         seq_dma_load.inc <= ctx_inc[load_q[0].ctx];
+        seq_dma_load.src_dtype <= DT_FP32;
       end else begin
         seq_dma_load_valid <= 1'b0;
       end
@@ -558,6 +570,7 @@ module tb_dma_bench
         tx_dma_rd.src_addr <= tx_q[0].src;
         tx_dma_rd.bytes <= pkt_bytes_t'(tx_q[0].bytes);
         tx_dma_rd.inc <= ctx_inc[tx_q[0].ctx];
+        tx_dma_rd.src_dtype <= DT_FP32;
       end else begin
         tx_dma_rd_valid <= 1'b0;
       end
@@ -571,6 +584,7 @@ module tb_dma_bench
         seq_dma_wb.dst_addr <= wb_q[0].dst;
         seq_dma_wb.bytes <= pkt_bytes_t'(wb_q[0].bytes);
         seq_dma_wb.inc <= ctx_inc[wb_q[0].ctx];
+        seq_dma_wb.dst_dtype <= DT_FP32;
       end else begin
         seq_dma_wb_valid <= 1'b0;
       end

@@ -1,5 +1,6 @@
-// DMA read bandwidth: streams of 4 KiB loads and of 4 KiB host packets against 400-cycle reads,
-// with no backpressure, measured from the first AR to the last R beat
+// DMA bandwidth: streams of 4 KiB loads and of 4 KiB host packets against 400-cycle reads,
+// measured from the first AR to the last R beat, and a stream of 4 KiB write-backs, measured
+// from the first AW to the last W beat, all with no backpressure
 module tb_dma_bw;
   import erm_pkg::*;
 
@@ -14,6 +15,8 @@ module tb_dma_bw;
   real tx_stream;
   int unsigned load_max_out;
   int unsigned tx_max_out;
+  real wb_beats;
+  longint unsigned w_beats;
 
   // bytes per cycle from the first AR, and once the first data is back
   task automatic measure(output real bw, output real stream, output int unsigned max_out);
@@ -47,6 +50,17 @@ module tb_dma_bw;
     end
     measure(tx_bw, tx_stream, tx_max_out);
 
+    // write-backs, W beats per cycle
+    w_beats = u_bench.u_mem.w_beats;
+    u_bench.u_mem.first_aw_cycle = 0;
+    for (int unsigned i = 0; i < READS; i++) begin
+      u_bench.add_wb(u_bench.take_write(READ_BYTES), READ_BYTES);
+    end
+    u_bench.drain(100000);
+    w_beats = u_bench.u_mem.w_beats - w_beats;
+    wb_beats = real'(w_beats) /
+        real'(u_bench.u_mem.last_w_cycle - u_bench.u_mem.first_aw_cycle + 1);
+
     // once data flows, loads must keep the R channel busy
     if (load_stream < 0.95 * LINE_BYTES) begin
       $error("tb_dma_bw: loads stream %.1f bytes/cycle", load_stream);
@@ -55,13 +69,16 @@ module tb_dma_bw;
       $error("tb_dma_bw: loads reached %0d outstanding reads, not %0d", load_max_out,
              AXI_MAX_READS);
     end
+    if (wb_beats < 0.95) begin
+      $error("tb_dma_bw: write-backs send %.3f W beats a cycle", wb_beats);
+    end
     if (u_bench.u_mem.errors != 0 || u_bench.errors != 0) begin
       $error("tb_dma_bw: %0d bench and %0d host memory errors", u_bench.errors,
              u_bench.u_mem.errors);
     end
     $display(
-        "tb_dma_bw: 4 KiB reads at 400 cycles, bytes/cycle from first AR (after first R): loads %.1f (%.1f) with %0d outstanding, host packets %.1f (%.1f) with %0d outstanding, %0d errors",
-        load_bw, load_stream, load_max_out, tx_bw, tx_stream, tx_max_out,
+        "tb_dma_bw: 4 KiB reads at 400 cycles, bytes/cycle from first AR (after first R): loads %.1f (%.1f) with %0d outstanding, host packets %.1f (%.1f) with %0d outstanding; 4 KiB write-backs %.3f W beats/cycle from first AW; %0d errors",
+        load_bw, load_stream, load_max_out, tx_bw, tx_stream, tx_max_out, wb_beats,
         u_bench.errors + u_bench.u_mem.errors);
     $finish;
   end

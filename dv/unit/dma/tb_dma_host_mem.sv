@@ -74,6 +74,8 @@ module tb_dma_host_mem
   longint unsigned       r_beats = 0;
   longint unsigned       w_beats = 0;
   longint unsigned       first_ar_cycle = 0;
+  longint unsigned       first_aw_cycle = 0;
+  longint unsigned       last_w_cycle = 0;
   longint unsigned       first_r_cycle = 0;
   longint unsigned       last_r_cycle = 0;
   int unsigned           reads_out = 0;
@@ -228,7 +230,10 @@ module tb_dma_host_mem
       if (m_axi_awvalid && m_axi_awready) begin
         burst_t b;
         check_burst("AW", m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst);
-        if (write_id_busy.exists(m_axi_awid)) fail($sformatf("AW reuses busy ID %0d", m_axi_awid));
+        if (first_aw_cycle == 0) first_aw_cycle = cycle;
+        // completion entries share the last ID, every other burst has its own
+        if (write_id_busy.exists(m_axi_awid) && m_axi_awid != AXI_ID_W'(AXI_MAX_WRITES - 1))
+          fail($sformatf("AW reuses busy ID %0d", m_axi_awid));
         write_id_busy[m_axi_awid] = 1'b1;
         b.id = m_axi_awid;
         b.addr = m_axi_awaddr;
@@ -251,6 +256,7 @@ module tb_dma_host_mem
         w.last = m_axi_wlast;
         wq.push_back(w);
         w_beats++;
+        last_w_cycle = cycle;
       end
       while (aws.size() != 0 && wq.size() != 0) begin
         longint unsigned line;
@@ -286,21 +292,27 @@ module tb_dma_host_mem
         end
       end
 
-      // write responses in any order
+      // write responses in any order between IDs, in order within one
       if (m_axi_bvalid && m_axi_bready) begin
+        bit others;
+        others = 1'b0;
         foreach (bq[i]) begin
           if (bq[i].id == m_axi_bid) begin
             bq.delete(i);
             break;
           end
         end
-        write_id_busy.delete(m_axi_bid);
+        foreach (bq[i]) if (bq[i].id == m_axi_bid) others = 1'b1;
+        foreach (aws[i]) if (aws[i].id == m_axi_bid) others = 1'b1;
+        if (!others) write_id_busy.delete(m_axi_bid);
         writes_out--;
       end
       if (!m_axi_bvalid || m_axi_bready) begin
-        automatic int due[$];
+        automatic int due [$];
+        automatic bit seen[int unsigned];
         foreach (bq[i]) begin
-          if (bq[i].due <= cycle) due.push_back(i);
+          if (bq[i].due <= cycle && !seen.exists(bq[i].id)) due.push_back(i);
+          seen[bq[i].id] = 1'b1;
         end
         if (due.size() != 0 && ($urandom_range(1, 100) <= b_valid_pct)) begin
           int pick;

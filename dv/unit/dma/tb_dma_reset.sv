@@ -46,11 +46,13 @@ module tb_dma_reset;
       u_bench.seq_dma_load.bytes = pkt_bytes_t'(u_bench.load_q[0].bytes);
       u_bench.seq_dma_load.dst_vline = vline_t'(u_bench.load_q[0].vline);
       u_bench.seq_dma_load.inc = u_bench.ctx_inc[u_bench.load_q[0].ctx];
+      u_bench.seq_dma_load.src_dtype = DT_FP32;
       u_bench.tx_dma_rd_valid = 1'b1;
       u_bench.tx_dma_rd.ctx = ctx_id_t'(u_bench.tx_q[0].ctx);
       u_bench.tx_dma_rd.src_addr = u_bench.tx_q[0].src;
       u_bench.tx_dma_rd.bytes = pkt_bytes_t'(u_bench.tx_q[0].bytes);
       u_bench.tx_dma_rd.inc = u_bench.ctx_inc[u_bench.tx_q[0].ctx];
+      u_bench.tx_dma_rd.src_dtype = DT_FP32;
       u_bench.rst_n = 1'b1;
       u_bench.drain(20000);
     end

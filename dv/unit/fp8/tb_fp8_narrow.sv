@@ -82,23 +82,7 @@ module tb_fp8_narrow;
   longint      steady_last = -1;
   int unsigned steady_lines = 0;
 
-  function automatic int unsigned gap_percent(int unsigned phase);
-    case (phase)
-      0: return 0;
-      1: return 30;
-      2: return 10;
-      default: return 5;
-    endcase
-  endfunction
-
-  function automatic int unsigned stall_percent(int unsigned phase);
-    case (phase)
-      0: return 0;
-      1: return 30;
-      2: return 75;
-      default: return 10;
-    endcase
-  endfunction
+  `include "tb_fp8_phases.svh"
 
   function automatic dtype_e fp8_type(int unsigned index);
     return index[0] ? DT_FP8_E5M2 : DT_FP8_E4M3;

@@ -43,6 +43,7 @@ module tb_fp8_widen;
   logic   [QUARTER_W-1:0] widen_rd_quarter;
   logic                   widen_rd_last;
   tag_t                   widen_rd_tag;
+  logic                   widen_rd_empty;
 
   always #1 clk = ~clk;
 
@@ -62,7 +63,8 @@ module tb_fp8_widen;
       .widen_rd_line        (widen_rd_line),
       .widen_rd_quarter     (widen_rd_quarter),
       .widen_rd_last        (widen_rd_last),
-      .widen_rd_tag         (widen_rd_tag)
+      .widen_rd_tag         (widen_rd_tag),
+      .widen_rd_empty       (widen_rd_empty)
   );
 
   stimulus_t   stimuli           [$];
@@ -76,25 +78,9 @@ module tb_fp8_widen;
   longint      steady_first = -1;
   longint      steady_last = -1;
   int unsigned steady_lines = 0;
+  int unsigned empty_cycles = 0;
 
-  // phases: 0 streaming, 1 gaps and stalls, 2 mostly stalled, 3 rare gaps
-  function automatic int unsigned gap_percent(int unsigned phase);
-    case (phase)
-      0: return 0;
-      1: return 30;
-      2: return 10;
-      default: return 5;
-    endcase
-  endfunction
-
-  function automatic int unsigned stall_percent(int unsigned phase);
-    case (phase)
-      0: return 0;
-      1: return 30;
-      2: return 75;
-      default: return 10;
-    endcase
-  endfunction
+  `include "tb_fp8_phases.svh"
 
   function automatic dtype_e fp8_type(int unsigned index);
     return index[0] ? DT_FP8_E5M2 : DT_FP8_E4M3;
@@ -163,6 +149,17 @@ module tb_fp8_widen;
   // scoreboard, on the values sampled at the edge
   always @(posedge clk) begin
     cycle <= cycle + 1;
+
+    // empty while no source line has FP32 lines still to come
+    if (rst_n && widen_rd_empty !== (waiting.size() == 0)) begin
+      errors++;
+      if (errors <= 20) begin
+        $error("tb_fp8_widen: empty %0b with %0d FP32 lines to come", widen_rd_empty,
+               waiting.size());
+      end
+    end
+    if (rst_n && widen_rd_empty) empty_cycles++;
+
     if (rst_n && rd_widen_valid && rd_widen_ready) begin
       lines_in++;
       for (int quarter = 0; quarter <= int'(rd_widen_last_quarter); quarter++) begin
@@ -226,6 +223,11 @@ module tb_fp8_widen;
                  values_seen[kind][value]);
         end
       end
+    end
+
+    if (empty_cycles == 0) begin
+      errors++;
+      $error("tb_fp8_widen: the unit never showed empty");
     end
 
     // streaming: one FP32 line every cycle

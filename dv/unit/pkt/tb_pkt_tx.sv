@@ -106,6 +106,7 @@ module tb_pkt_tx;
   // every context live, with the tag the sends carry
   erm_ctx_key_t [N_CTX-1:0] tx_ctx_keys = '0;
   logic [N_CTX-1:0] tx_uxp_ctx_busy;
+  logic [N_CTX-1:0] tx_seq_ctx_dead;
   erm_send_t last_send;
 
   erm_pkt_tx u_dut (
@@ -143,6 +144,7 @@ module tb_pkt_tx;
       .m_axis_tx_tvalid      (m_axis_tx_tvalid),
       .m_axis_tx_tready      (m_axis_tx_tready),
       .tx_uxp_ctx_busy       (tx_uxp_ctx_busy),
+      .tx_seq_ctx_dead       (tx_seq_ctx_dead),
       .seq_tx_ctx_keys       (tx_ctx_keys)
   );
 

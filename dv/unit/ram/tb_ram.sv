@@ -228,7 +228,7 @@ module tb_ram;
 
   tb_ram_1r1w_check #(
       .WIDTH(1024),
-      .DEPTH(16)
+      .DEPTH(64)
   ) u_line_buffer (
       .clk          (clk),
       .done         (done_1r1w[12]),
@@ -269,7 +269,7 @@ module tb_ram;
     tiles += $bits(u_command_staging.u_dut.g_macros.g_row[0].g_col[7].g_64x64.u_macro.rdata_out);
     tiles += $bits(u_write_buffer.u_dut.g_macros.g_row[0].g_col[17].g_64x64.u_macro.rdata_out);
     tiles += $bits(u_combine_store.u_dut.g_macros.g_row[0].g_col[22].g_32x46.u_macro.rdata_out);
-    tiles += $bits(u_line_buffer.u_dut.g_macros.g_row[0].g_col[22].g_32x46.u_macro.rdata_out);
+    tiles += $bits(u_line_buffer.u_dut.g_macros.g_row[0].g_col[15].g_64x64.u_macro.rdata_out);
     tiles += $bits(u_flops_1p.u_dut.g_flops.mem_q[0]);
     tiles += $bits(u_edge_1p.u_dut.g_flops.mem_q[0]);
     tiles += $bits(u_flops_1r1w.u_dut.g_flops.mem_q[0]);

@@ -75,6 +75,7 @@ module tb_combine_scratch
   logic             scr_seq_alloc_ready;
   erm_page_req_t    seq_scr_alloc;
   logic             scr_seq_alloc_done;
+  npages_t          scr_seq_alloc_pages;
   logic             seq_scr_free_valid;
   logic             scr_seq_free_ready;
   erm_page_req_t    seq_scr_free;
@@ -162,11 +163,14 @@ module tb_combine_scratch
       .dma_scr_wr_valid     (dma_scr_wr_valid),
       .scr_dma_wr_ready     (scr_dma_wr_ready),
       .dma_scr_wr           (dma_scr_wr),
+      .dma_scr_wr_inc       ('0),
+      .seq_scr_ctx_keys     ('0),
       .scr_dma_wr_done      (scr_dma_wr_done),
       .seq_scr_alloc_valid  (seq_scr_alloc_valid),
       .scr_seq_alloc_ready  (scr_seq_alloc_ready),
       .seq_scr_alloc        (seq_scr_alloc),
       .scr_seq_alloc_done   (scr_seq_alloc_done),
+      .scr_seq_alloc_pages  (scr_seq_alloc_pages),
       .seq_scr_free_valid   (seq_scr_free_valid),
       .scr_seq_free_ready   (scr_seq_free_ready),
       .seq_scr_free         (seq_scr_free),

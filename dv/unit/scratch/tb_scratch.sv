@@ -29,37 +29,42 @@ module tb_scratch;
   end
 
   // DUT ports
-  logic          cmb_scr_rd_valid;
-  logic          scr_cmb_rd_ready;
-  erm_scr_addr_t cmb_scr_rd_addr;
-  logic          scr_cmb_rd_data_valid;
-  line_t         scr_cmb_rd_data;
-  logic          dma_scr_rd_valid;
-  logic          scr_dma_rd_ready;
-  erm_scr_addr_t dma_scr_rd_addr;
-  logic          scr_dma_rd_data_valid;
-  line_t         scr_dma_rd_data;
-  logic          tx_scr_rd_valid;
-  logic          scr_tx_rd_ready;
-  erm_scr_addr_t tx_scr_rd_addr;
-  logic          scr_tx_rd_data_valid;
-  line_t         scr_tx_rd_data;
-  logic          cmb_scr_wr_valid;
-  erm_scr_wr_t   cmb_scr_wr;
-  logic          dma_scr_wr_valid;
-  logic          scr_dma_wr_ready;
-  erm_scr_wr_t   dma_scr_wr;
-  logic          scr_dma_wr_done;
-  logic          seq_scr_alloc_valid;
-  logic          scr_seq_alloc_ready;
-  erm_page_req_t seq_scr_alloc;
-  logic          scr_seq_alloc_done;
-  logic          seq_scr_free_valid;
-  logic          scr_seq_free_ready;
-  erm_page_req_t seq_scr_free;
-  logic          scr_seq_free_done;
-  npages_t       scr_seq_free_pages;
-  logic          scr_all_init_done;
+  logic                      cmb_scr_rd_valid;
+  logic                      scr_cmb_rd_ready;
+  erm_scr_addr_t             cmb_scr_rd_addr;
+  logic                      scr_cmb_rd_data_valid;
+  line_t                     scr_cmb_rd_data;
+  logic                      dma_scr_rd_valid;
+  logic                      scr_dma_rd_ready;
+  erm_scr_addr_t             dma_scr_rd_addr;
+  logic                      scr_dma_rd_data_valid;
+  line_t                     scr_dma_rd_data;
+  logic                      tx_scr_rd_valid;
+  logic                      scr_tx_rd_ready;
+  erm_scr_addr_t             tx_scr_rd_addr;
+  logic                      scr_tx_rd_data_valid;
+  line_t                     scr_tx_rd_data;
+  logic                      cmb_scr_wr_valid;
+  erm_scr_wr_t               cmb_scr_wr;
+  logic                      dma_scr_wr_valid;
+  logic                      scr_dma_wr_ready;
+  erm_scr_wr_t               dma_scr_wr;
+  logic                      scr_dma_wr_done;
+  logic                      seq_scr_alloc_valid;
+  logic                      scr_seq_alloc_ready;
+  erm_page_req_t             seq_scr_alloc;
+  logic                      scr_seq_alloc_done;
+  npages_t                   scr_seq_alloc_pages;
+  logic                      seq_scr_free_valid;
+  logic                      scr_seq_free_ready;
+  erm_page_req_t             seq_scr_free;
+  logic                      scr_seq_free_done;
+  npages_t                   scr_seq_free_pages;
+  logic                      scr_all_init_done;
+
+  // keys and tags of dead load lines
+  inc_t                      dma_scr_wr_inc = '0;
+  erm_ctx_key_t  [N_CTX-1:0] seq_scr_ctx_keys = '0;
 
   erm_scratch u_dut (
       .clk                  (clk),
@@ -84,11 +89,14 @@ module tb_scratch;
       .dma_scr_wr_valid     (dma_scr_wr_valid),
       .scr_dma_wr_ready     (scr_dma_wr_ready),
       .dma_scr_wr           (dma_scr_wr),
+      .dma_scr_wr_inc       (dma_scr_wr_inc),
+      .seq_scr_ctx_keys     (seq_scr_ctx_keys),
       .scr_dma_wr_done      (scr_dma_wr_done),
       .seq_scr_alloc_valid  (seq_scr_alloc_valid),
       .scr_seq_alloc_ready  (scr_seq_alloc_ready),
       .seq_scr_alloc        (seq_scr_alloc),
       .scr_seq_alloc_done   (scr_seq_alloc_done),
+      .scr_seq_alloc_pages  (scr_seq_alloc_pages),
       .seq_scr_free_valid   (seq_scr_free_valid),
       .scr_seq_free_ready   (scr_seq_free_ready),
       .seq_scr_free         (seq_scr_free),
@@ -111,6 +119,7 @@ module tb_scratch;
     int    key;
     line_t data;
     int    cycle;
+    bit    dead;
   } load_t;
 
   load_t loads_pending[$];
@@ -146,6 +155,7 @@ module tb_scratch;
   int bank_waits;
   int misses;
   int allocs;
+  int allocs_stopped;
   int frees;
   int resets;
   int max_wait;
@@ -256,6 +266,7 @@ module tb_scratch;
     alloc_queue.delete();
     free_queue.delete();
     loads_pending.delete();
+    seq_scr_ctx_keys <= '0;
     recent_cmb_keys.delete();
     free_model = N_PAGES;
     last_wr_ctx = -1;
@@ -309,8 +320,8 @@ module tb_scratch;
           $error("scratch: %0d free pages after init", scr_seq_free_pages);
       end
 
-      // free count, whenever no free is pushing pages back
-      if (init_seen && free_queue.size() == 0 && !scr_seq_free_done &&
+      // free count, whenever no free is pushing pages back and no allocation ends
+      if (init_seen && free_queue.size() == 0 && !scr_seq_free_done && !scr_seq_alloc_done &&
           int'(scr_seq_free_pages) != free_model) begin
         $error("scratch: free pages %0d, model %0d", scr_seq_free_pages, free_model);
       end
@@ -343,7 +354,7 @@ module tb_scratch;
         end else begin
           load_t done;
           done = loads_pending.pop_front();
-          write_model(done.key, done.data);
+          if (!done.dead) write_model(done.key, done.data);
           loads_done++;
           if (cycle - done.cycle > load_max_wait) load_max_wait = cycle - done.cycle;
           // a free of all 256 pages holds every translation miss for as many cycles
@@ -384,6 +395,7 @@ module tb_scratch;
         taken.key   = int'(dma_scr_wr.addr.ctx) * SCRATCH_LINES + int'(dma_scr_wr.addr.vline);
         taken.data  = dma_scr_wr.data;
         taken.cycle = cycle;
+        taken.dead  = ctx_work_dead(seq_scr_ctx_keys[dma_scr_wr.addr.ctx], dma_scr_wr_inc);
         loads_pending.push_back(taken);
         dw_valid = 0;
       end
@@ -400,9 +412,23 @@ module tb_scratch;
         seq_scr_free_valid <= 1'b0;
         frees++;
       end
+      // An allocation whose context aborted may end early, and its context then holds and
+      // frees only the pages it reports.
       if (scr_seq_alloc_done) begin
         int ctx;
+        int mapped;
         ctx = alloc_queue.pop_front();
+        mapped = int'(scr_seq_alloc_pages);
+        if (mapped > ctx_pages[ctx] || (!seq_scr_ctx_keys[ctx].aborting && mapped != ctx_pages[ctx]))
+          $error(
+              "scratch: context %0d allocation reports %0d of %0d pages",
+              ctx,
+              mapped,
+              ctx_pages[ctx]
+          );
+        if (mapped != ctx_pages[ctx]) allocs_stopped++;
+        free_model += ctx_pages[ctx] - mapped;
+        ctx_pages[ctx] = mapped;
         clear_context(ctx);
         ctx_state[ctx] = LIVE;
       end
@@ -411,6 +437,7 @@ module tb_scratch;
         ctx = free_queue.pop_front();
         free_model += ctx_pages[ctx];
         ctx_state[ctx] = IDLE;
+        if (random_on) seq_scr_ctx_keys[ctx] <= '0;
       end
 
       // new stimulus
@@ -478,6 +505,13 @@ module tb_scratch;
             dw_vline = vline;
             dw_data  = random_line();
           end
+        end
+
+        // the abort of a context whose allocation waits or runs
+        if ($urandom_range(0, 199) == 0) begin
+          int ctx;
+          ctx = pick_state(ALLOCATING);
+          if (ctx >= 0) seq_scr_ctx_keys[ctx] <= '{valid: 1'b1, aborting: 1'b1, default: '0};
         end
 
         if (!seq_scr_alloc_valid && $urandom_range(0, 99) < 3) begin
@@ -633,6 +667,166 @@ module tb_scratch;
     end
   endtask
 
+  // Lines of an aborted load: one at the queue head and one behind it, then the key is cleared
+  // while the tag stays stale. Both must be acknowledged without a write, and reads of their
+  // lines still return what the live load wrote.
+  task automatic directed_dead_load();
+    directed_alloc(6, 1);
+    directed_write(6, 2);
+    directed_write(6, 3);
+    seq_scr_ctx_keys[6] <= '{valid: 1'b1, aborting: 1'b1, inc: inc_t'(1), default: '0};
+    @(posedge clk);
+    dma_scr_wr_valid <= 1'b1;
+    dma_scr_wr <= '{addr: '{ctx: ctx_id_t'(6), vline: vline_t'(2)}, data: random_line()};
+    do @(posedge clk); while (!scr_dma_wr_ready);
+    dma_scr_wr <= '{addr: '{ctx: ctx_id_t'(6), vline: vline_t'(3)}, data: random_line()};
+    seq_scr_ctx_keys[6] <= '{valid: 1'b0, aborting: 1'b0, inc: inc_t'(1), default: '0};
+    do @(posedge clk); while (!scr_dma_wr_ready);
+    dma_scr_wr_valid <= 1'b0;
+    repeat (8) @(posedge clk);
+    if (loads_pending.size() != 0)
+      $error("scratch: %0d lines of a dead load not acknowledged", loads_pending.size());
+    directed_read(0, 6, 2);
+    directed_read(1, 6, 3);
+    repeat (4) @(posedge clk);
+    seq_scr_ctx_keys[6] <= '0;
+    directed_free(6);
+  endtask
+
+  // An allocation whose context aborts after a given number of its pages has been mapped: -1
+  // aborts before the request, 0 in the cycle the first page is mapped, pages - 1 in the cycle of
+  // the last one. No translation traffic runs, so one page is mapped in every cycle of the job,
+  // and the pages mapped up to and in the cycle the key first shows the abort are reported.
+  task automatic directed_alloc_abort(int ctx, int pages, int after);
+    int popped;
+    int expected;
+    expected = (after < 0) ? 0 : ((after + 1 < pages) ? after + 1 : pages);
+    if (after < 0) begin
+      seq_scr_ctx_keys[ctx] <= '{valid: 1'b1, aborting: 1'b1, default: '0};
+      @(posedge clk);
+    end
+    ctx_state[ctx] = ALLOCATING;
+    ctx_pages[ctx] = pages;
+    seq_scr_alloc_valid <= 1'b1;
+    seq_scr_alloc <= '{ctx: ctx_id_t'(ctx), pages: npages_t'(pages)};
+    do @(posedge clk); while (!scr_seq_alloc_ready);
+    seq_scr_alloc_valid <= 1'b0;
+    popped = 0;
+    while (after >= 0 && popped < after && !scr_seq_alloc_done) begin
+      @(posedge clk);
+      if (u_dut.u_freelist.fifo_pop) popped++;
+    end
+    if (after >= 0) seq_scr_ctx_keys[ctx] <= '{valid: 1'b1, aborting: 1'b1, default: '0};
+    while (!scr_seq_alloc_done) @(posedge clk);
+    if (int'(scr_seq_alloc_pages) != expected)
+      $error(
+          "scratch: abort after %0d of %0d pages, %0d mapped, %0d expected",
+          after,
+          pages,
+          scr_seq_alloc_pages,
+          expected
+      );
+    @(posedge clk);
+    directed_free(ctx);
+    seq_scr_ctx_keys[ctx] <= '0;
+    @(posedge clk);
+    if (scr_seq_free_pages != npages_t'(N_PAGES))
+      $error("scratch: %0d free pages after an aborted allocation", scr_seq_free_pages);
+  endtask
+
+  // A request that waits behind a free while its context aborts takes no page. The slot is then
+  // allocated again in full, and loads to its last page must be read back from the new pages.
+  task automatic directed_abort_waiting();
+    directed_alloc(4, 200);
+    ctx_state[4] = FREEING;
+    seq_scr_free_valid <= 1'b1;
+    seq_scr_free <= '{ctx: ctx_id_t'(4), pages: npages_t'(200)};
+    do @(posedge clk); while (!scr_seq_free_ready);
+    seq_scr_free_valid <= 1'b0;
+    ctx_state[5] = ALLOCATING;
+    ctx_pages[5] = 40;
+    seq_scr_alloc_valid <= 1'b1;
+    seq_scr_alloc <= '{ctx: ctx_id_t'(5), pages: npages_t'(40)};
+    repeat (20) @(posedge clk);
+    seq_scr_ctx_keys[5] <= '{valid: 1'b1, aborting: 1'b1, default: '0};
+    do @(posedge clk); while (!scr_seq_alloc_ready);
+    seq_scr_alloc_valid <= 1'b0;
+    do @(posedge clk); while (!scr_seq_alloc_done);
+    if (scr_seq_alloc_pages != '0)
+      $error(
+          "scratch: waiting request of an aborted context mapped %0d pages", scr_seq_alloc_pages
+      );
+    @(posedge clk);
+    while (free_queue.size() != 0) @(posedge clk);
+    directed_free(5);
+    seq_scr_ctx_keys[5] <= '0;
+    @(posedge clk);
+    directed_alloc(5, 40);
+    directed_write(5, 8 * 40 - 1);
+    directed_write(5, 8 * 20);
+    directed_read(0, 5, 8 * 40 - 1);
+    directed_read(2, 5, 8 * 20);
+    repeat (4) @(posedge clk);
+    directed_free(5);
+    if (scr_seq_free_pages != npages_t'(N_PAGES))
+      $error("scratch: %0d free pages after the slot was used again", scr_seq_free_pages);
+  endtask
+
+  // A live allocation taken in the cycle after a job of an aborting context ends, once behind a
+  // stopped allocation and once behind a free, must still get every page it asks for. The
+  // monitor checks the count of every allocation whose key is not aborting.
+  task automatic directed_back_to_back();
+    for (int kind = 0; kind < 2; kind++) begin
+      if (kind == 1) begin
+        directed_alloc(9, 60);
+        seq_scr_ctx_keys[9] <= '{valid: 1'b1, aborting: 1'b1, default: '0};
+        ctx_state[9] = FREEING;
+        seq_scr_free_valid <= 1'b1;
+        seq_scr_free <= '{ctx: ctx_id_t'(9), pages: npages_t'(60)};
+        do @(posedge clk); while (!scr_seq_free_ready);
+        seq_scr_free_valid <= 1'b0;
+      end else begin
+        ctx_state[9] = ALLOCATING;
+        ctx_pages[9] = 60;
+        seq_scr_alloc_valid <= 1'b1;
+        seq_scr_alloc <= '{ctx: ctx_id_t'(9), pages: npages_t'(60)};
+        do @(posedge clk); while (!scr_seq_alloc_ready);
+        seq_scr_alloc_valid <= 1'b0;
+        @(posedge clk);
+      end
+      ctx_state[10] = ALLOCATING;
+      ctx_pages[10] = 50;
+      seq_scr_alloc_valid <= 1'b1;
+      seq_scr_alloc <= '{ctx: ctx_id_t'(10), pages: npages_t'(50)};
+      if (kind == 0) begin
+        repeat (20) @(posedge clk);
+        seq_scr_ctx_keys[9] <= '{valid: 1'b1, aborting: 1'b1, default: '0};
+      end
+      do @(posedge clk); while (!scr_seq_alloc_ready);
+      seq_scr_alloc_valid <= 1'b0;
+      do
+      @(posedge clk);
+      while (!(scr_seq_alloc_done && u_dut.u_freelist.job_ctx_q == ctx_id_t'(10)));
+      if (scr_seq_alloc_pages != npages_t'(50))
+        $error(
+            "scratch: live allocation behind an aborted job got %0d of 50 pages",
+            scr_seq_alloc_pages
+        );
+      @(posedge clk);
+      while (free_queue.size() != 0) @(posedge clk);
+      @(posedge clk);
+      if (kind == 0) directed_free(9);
+      seq_scr_ctx_keys[9] <= '0;
+      directed_free(10);
+      @(posedge clk);
+    end
+  endtask
+
+  // the abort swept over every cycle of a 32-page allocation
+  task automatic directed_abort_sweep();
+    for (int after = -1; after <= 32; after++) directed_alloc_abort(11, 32, after);
+  endtask
+
   task automatic hold_idle();
     cmb_scr_rd_valid    <= 1'b0;
     dma_scr_rd_valid    <= 1'b0;
@@ -657,6 +851,16 @@ module tb_scratch;
     do @(posedge clk); while (!scr_all_init_done);
     directed_reuse();
     directed_free_pairs();
+    directed_dead_load();
+    directed_alloc_abort(7, 256, -1);
+    directed_alloc_abort(7, 256, 0);
+    directed_alloc_abort(7, 256, 21);
+    directed_alloc_abort(7, 256, 254);
+    directed_alloc_abort(7, 256, 255);
+    directed_alloc_abort(8, 1, 0);
+    directed_abort_waiting();
+    directed_back_to_back();
+    directed_abort_sweep();
     random_on = 1;
     repeat (RESET_AT) @(posedge clk);
 
@@ -675,11 +879,12 @@ module tb_scratch;
     if (forwards < 20) $error("scratch: only %0d forwarded reads", forwards);
     if (allocs < 40 || frees < 30)
       $error("scratch: only %0d allocations, %0d frees", allocs, frees);
+    if (allocs_stopped < 3) $error("scratch: only %0d allocations cut short", allocs_stopped);
     if (loads_done < 2000) $error("scratch: only %0d load lines acknowledged", loads_done);
     $display(
-        "tb_scratch: %0d reads checked (%0d unwritten), fired %0d/%0d/%0d, %0d forwarded, %0d bank waits, %0d translation waits, longest wait %0d, %0d load lines (longest wait %0d), %0d allocs, %0d frees, %0d resets",
+        "tb_scratch: %0d reads checked (%0d unwritten), fired %0d/%0d/%0d, %0d forwarded, %0d bank waits, %0d translation waits, longest wait %0d, %0d load lines (longest wait %0d), %0d allocs (%0d cut short by an abort), %0d frees, %0d resets",
         checked, unknown_reads, fired[0], fired[1], fired[2], forwards, bank_waits, misses,
-        max_wait, loads_done, load_max_wait, allocs, frees, resets);
+        max_wait, loads_done, load_max_wait, allocs, allocs_stopped, frees, resets);
     $finish;
   end
 

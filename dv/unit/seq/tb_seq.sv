@@ -17,6 +17,8 @@ module tb_seq;
   localparam int TURN_COMM = 107;
   localparam int MASS_COMM = 108;
   localparam int HOST_ERR_COMM = 109;
+  localparam int ALLOC_COMM = 110;
+  localparam int STALL_COMM = 111;
   localparam int EARLY_FLOOD_COMM = 120;
   localparam int EARLY_FLOOD_MAX = 20000;
   localparam int EARLY_MEETS = 4;
@@ -73,6 +75,7 @@ module tb_seq;
   logic scr_seq_alloc_ready;
   erm_page_req_t seq_scr_alloc;
   logic scr_seq_alloc_done;
+  npages_t scr_seq_alloc_pages;
   logic seq_scr_free_valid;
   logic scr_seq_free_ready;
   erm_page_req_t seq_scr_free;
@@ -124,6 +127,8 @@ module tb_seq;
   logic seq_regs_idle;
   logic [CTX_W:0] seq_regs_live_count;
   logic [N_CTX-1:0] dma_seq_ctx_busy;
+  logic [N_CTX-1:0] dma_seq_ctx_dead = '0;
+  logic [N_CTX-1:0] tx_seq_ctx_dead = '0;
 
   // communicator table ports
   logic regs_comm_cmd_valid;
@@ -274,6 +279,8 @@ module tb_seq;
   int max_open_segments;
   int mass_destroy_cycles;
   int mass_destroy_16;
+  int alloc_abort_cycles[4];
+  int alloc_abort_pages[4];
   int hd_posts;
 
   function automatic string send_key(int step, int chunk, string src, int slot);
@@ -511,18 +518,56 @@ module tb_seq;
   int dma_dropped;
   int max_latency;
   bit always_ready;
+  bit post_stall;
+  bit dead_head;
+  int dead_posts;
+  int kills_behind_posts;
 
   always @(posedge clk) cycle++;
 
-  // scratch manager: pages and done pulses
+  // Scratch manager: one allocation at a time maps one page a cycle. As in the free list, an
+  // allocation ends without its next page once its context's key showed the abort in the cycle
+  // before, gives the unmapped pages back and reports the pages it mapped in the next cycle.
+  typedef struct {
+    int ctx;
+    int asked;
+    int mapped;
+  } alloc_job_t;
+
+  alloc_job_t alloc_jobs[$];
+  int alloc_done_pages[$];
+  bit [N_CTX-1:0] aborting_q1;
+  bit alloc_hold;
+  int allocs_cut;
+  int alloc_mapped[N_CTX];
+
   always @(posedge clk) begin
     if (rst_n) begin
+      automatic int returned = 0;
+      if (alloc_jobs.size() != 0) begin
+        if (alloc_jobs[0].mapped == alloc_jobs[0].asked || aborting_q1[alloc_jobs[0].ctx]) begin
+          automatic alloc_job_t job = alloc_jobs.pop_front();
+          returned = job.asked - job.mapped;
+          pages_used -= returned;
+          ctx_pages[job.ctx] = job.mapped;
+          alloc_mapped[job.ctx] = job.mapped;
+          if (returned != 0) allocs_cut++;
+          alloc_due.push_back(cycle);
+          alloc_done_pages.push_back(job.mapped);
+        end else begin
+          alloc_jobs[0].mapped++;
+        end
+      end
+      for (int c = 0; c < N_CTX; c++) aborting_q1[c] = seq_rx_ctx_keys[c].aborting;
       if (seq_scr_alloc_valid && scr_seq_alloc_ready) begin
         check(int'(seq_scr_alloc.pages) <= int'(scr_seq_free_pages), "alloc above free pages");
         pages_used += int'(seq_scr_alloc.pages);
-        ctx_pages[seq_scr_alloc.ctx] = int'(seq_scr_alloc.pages);
-        scr_seq_free_pages <= scr_seq_free_pages - seq_scr_alloc.pages;
-        alloc_due.push_back(cycle + 3);
+        alloc_jobs.push_back('{ctx: int'(seq_scr_alloc.ctx), asked: int'(seq_scr_alloc.pages),
+                             mapped: 0});
+      end
+      if (returned != 0 || (seq_scr_alloc_valid && scr_seq_alloc_ready)) begin
+        scr_seq_free_pages <= scr_seq_free_pages + npages_t'(returned) -
+            ((seq_scr_alloc_valid && scr_seq_alloc_ready) ? seq_scr_alloc.pages : '0);
       end
       if (seq_scr_free_valid && scr_seq_free_ready) begin
         check(int'(seq_scr_free.pages) == ctx_pages[seq_scr_free.ctx], "free of other page count");
@@ -540,7 +585,8 @@ module tb_seq;
     scr_seq_free_done  <= 1'b0;
     if (alloc_due.size() != 0 && alloc_due[0] <= cycle) begin
       void'(alloc_due.pop_front());
-      scr_seq_alloc_done <= 1'b1;
+      scr_seq_alloc_done  <= 1'b1;
+      scr_seq_alloc_pages <= npages_t'(alloc_done_pages.pop_front());
     end
     if (free_due.size() != 0 && free_due[0] <= cycle) begin
       void'(free_due.pop_front());
@@ -548,11 +594,14 @@ module tb_seq;
       scr_seq_free_pages <= scr_seq_free_pages + npages_t'(free_ctx_pend.pop_front());
       scr_seq_free_done  <= 1'b1;
     end
-    scr_seq_alloc_ready <= ($urandom_range(0, 3) != 0);
+    scr_seq_alloc_ready <= !alloc_hold && (alloc_jobs.size() == 0) && ($urandom_range(0, 3) != 0);
     scr_seq_free_ready <= ($urandom_range(0, 3) != 0);
     dma_seq_load_ready <= ($urandom_range(0, 3) != 0);
     dma_seq_wb_ready <= ($urandom_range(0, 3) != 0);
-    uxp_seq_post_ready <= always_ready || ($urandom_range(0, 4) != 0);
+    // A stall stands for live posts of other contexts ahead of the port. Without one, dead posts
+    // are taken at once, as the match pipeline takes them.
+    dead_head = seq_uxp_post_valid && post_dead(seq_uxp_post);
+    uxp_seq_post_ready <= !post_stall && (always_ready || ($urandom_range(0, 4) != 0) || dead_head);
     tx_seq_ctl_ready <= always_ready || ($urandom_range(0, 2) != 0);
     for (int q = 0; q < N_CQ; q++) cq_seq_ready[q] <= always_ready || ($urandom_range(0, 5) != 0);
   end
@@ -757,15 +806,17 @@ module tb_seq;
     check(!post.send.valid || post.send.chunk == chunk_t'(chunk), {where, ": one chunk per pair"});
   endtask
 
-  // match pipeline: accept posts, answer pair done later, kill on request
+  // match pipeline: accept posts, drop dead ones, answer pair done later, kill on request
   always @(posedge clk) begin
-    if (rst_n && seq_uxp_post_valid && uxp_seq_post_ready) begin
+    if (rst_n && seq_uxp_post_valid && uxp_seq_post_ready && post_dead(seq_uxp_post)) begin
+      dead_posts++;
+    end else if (rst_n && seq_uxp_post_valid && uxp_seq_post_ready) begin
       int ctx;
       int pair;
       pending_t item;
       ctx  = seq_uxp_post.recv.valid ? int'(seq_uxp_post.recv.ctx) : int'(seq_uxp_post.send.ctx);
       pair = seq_uxp_post.recv.valid ? int'(seq_uxp_post.recv.pair) : int'(seq_uxp_post.send.pair);
-      check(!ctx_killed[ctx], "post after kill");
+      check(!ctx_killed[ctx], "live post after kill");
       check(!pair_post.exists(ctx * 32 + pair), "two pairs in flight on one pair index");
       foreach (pair_post[open]) begin
         if (open / 32 == ctx && pair_post[open].send.valid && seq_uxp_post.send.valid &&
@@ -786,6 +837,7 @@ module tb_seq;
       pair_pend.push_back(item);
     end
     if (rst_n && seq_uxp_kill_valid) begin
+      if (u_dut.post_hold[seq_uxp_kill_ctx]) kills_behind_posts++;
       ctx_killed[seq_uxp_kill_ctx] = 1'b1;
       // the match pipeline forgets every pair of a killed context
       for (int i = pair_pend.size() - 1; i >= 0; i--) begin
@@ -879,6 +931,12 @@ module tb_seq;
     return u_dut.ctx_abort[ctx] || (inc != seq_rx_ctx_keys[ctx].inc);
   endfunction
 
+  // The match pipeline drops a post as dead by the same rule, from the keys.
+  function automatic bit post_dead(erm_post_t post);
+    return seq_rx_ctx_keys[post.send.ctx].aborting ||
+        (post.send.inc != seq_rx_ctx_keys[post.send.ctx].inc);
+  endfunction
+
   // DMA engine: loads and write-backs finish out of order
   always @(posedge clk) begin
     if (rst_n && seq_dma_load_valid && dma_seq_load_ready && dma_dead(
@@ -910,6 +968,7 @@ module tb_seq;
           src_vline: seq_dma_load.dst_vline,
           dst_addr: 64'(chunk),
           bytes: '0,
+          dst_dtype: DT_FP32,
           inc: seq_dma_load.inc
       };
     end
@@ -1073,6 +1132,8 @@ module tb_seq;
       check(u_dut.admit_segmented == ctx_hd[ctx], $sformatf(
             "comm %0d length %0d: halving-doubling choice", comm, ctx_len[ctx]));
       ctx_chunks_done[ctx] = 0;
+      ctx_pages[ctx] = 0;
+      alloc_mapped[ctx] = 0;
       ctx_killed[ctx] = 1'b0;
       ctx_killed_back[ctx] = 1'b0;
       for (int c = 0; c < 65536 / 32; c++) begin
@@ -1191,10 +1252,13 @@ module tb_seq;
     return buffers * buf_pages;
   endfunction
 
+  // requests taken, so a phase can tell that a waiting one was withdrawn
   int alloc_log[$];
+  bit alloc_taken[N_CTX];
   always @(posedge clk) begin
     if (rst_n && seq_scr_alloc_valid && scr_seq_alloc_ready) begin
       automatic int ctx = int'(seq_scr_alloc.ctx);
+      alloc_taken[ctx] = 1'b1;
       check(int'(seq_scr_alloc.pages) == reservation(ctx_comm[ctx], ctx_len[ctx], ctx_barrier[ctx]),
             $sformatf(
             "comm %0d length %0d: reservation %0d pages",
@@ -1228,6 +1292,9 @@ module tb_seq;
     hd_posts = 0;
     max_open_segments = 0;
     always_ready = 1'b0;
+    post_stall = 1'b0;
+    dead_posts = 0;
+    kills_behind_posts = 0;
     turn_ctx = -1;
     max_latency = 40;
     pages_used = 0;
@@ -1363,15 +1430,20 @@ module tb_seq;
 
     claim_phase();
     abort_phase();
+    post_stall_phase();
     turnaround_phase();
     mass_destroy_phase(16);
     mass_destroy_16 = mass_destroy_cycles;
     mass_destroy_phase(64);
+    alloc_abort_phase();
 
     $display(
-        "tb_seq: %0d checks, %0d errors, %0d deferrals, %0d abort packets (%0d completions ahead of theirs), %0d segment posts, %0d segments open at most, pair done to post %0d cycles, destroy of 16 in %0d cycles and of 64 in %0d, %s",
+        "tb_seq: %0d checks, %0d errors, %0d deferrals, %0d abort packets (%0d completions ahead of theirs), %0d segment posts, %0d segments open at most, pair done to post %0d cycles, destroy of 16 in %0d cycles and of 64 in %0d, destroy of a 256-page context before its allocation, at its first, middle and last page in %0d, %0d, %0d and %0d cycles with %0d, %0d, %0d and %0d pages mapped, %0d dead posts, %0d kills with a post queued, %s",
         checks, errors, deferrals, abort_packets, owed_at_cpl, hd_posts, max_open_segments,
-        turn_max, mass_destroy_16, mass_destroy_cycles, (errors == 0) ? "PASS" : "FAIL");
+        turn_max, mass_destroy_16, mass_destroy_cycles, alloc_abort_cycles[0],
+        alloc_abort_cycles[1], alloc_abort_cycles[2], alloc_abort_cycles[3], alloc_abort_pages[0],
+        alloc_abort_pages[1], alloc_abort_pages[2], alloc_abort_pages[3], dead_posts,
+        kills_behind_posts, (errors == 0) ? "PASS" : "FAIL");
     $finish;
   end
 
@@ -1597,6 +1669,63 @@ module tb_seq;
     cpls.delete();
   endtask
 
+  // A post held at the match pipeline's port does not hold its context's kill back. The context
+  // completes and is freed with the post still queued, and its slot is offered for admission
+  // only once the post has left as dead.
+  task automatic post_stall_phase();
+    int ctx;
+    int start;
+    int waited;
+    int dead_before;
+    create_comm(STALL_COMM, 4, 2, 8, 0);
+    abort_packets = 0;
+    foreach (comm_abort_packets[c]) comm_abort_packets[c] = 0;
+    post_index.delete();
+    post_cmd(STALL_COMM % N_RINGS, allreduce(STALL_COMM, 40000, 64'h3900, 1'b0));
+    wait_posts(STALL_COMM, 4);
+    ctx = comm_ctx[STALL_COMM];
+    @(negedge clk);
+    post_stall = 1'b1;
+    waited = 0;
+    while (!u_dut.post_hold[ctx] && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(u_dut.post_hold[ctx], "post stall: a post waits at the port");
+
+    regs_comm_cmd_valid <= 1'b1;
+    regs_comm_cmd <= '{op: COMM_CMD_DESTROY, comm: comm_id_t'(STALL_COMM), entry: '0};
+    do @(posedge clk); while (!comm_regs_cmd_ready);
+    @(negedge clk);
+    regs_comm_cmd_valid <= 1'b0;
+    start = cycle;
+    dead_before = dead_posts;
+    waited = 0;
+    while (cpls.size() == 0 && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    $display("tb_seq post stall: abort completion %0d cycles after the destroy, a post held",
+             cycle - start);
+    expect_abort(STALL_COMM, ST_ABORT_DESTROY, start, "post stall");
+    check(cycle - start < 512 + 2 * max_latency + 20, $sformatf(
+          "post stall: destroy took %0d cycles", cycle - start));
+    check(u_dut.post_hold[ctx] && dead_posts == dead_before,
+          "post stall: destroy ended with the post still queued");
+    check(!u_dut.u_ctx.admit_free[ctx], "post stall: slot kept from admission");
+
+    post_stall = 1'b0;
+    waited = 0;
+    while (u_dut.post_hold[ctx] && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (4) @(negedge clk);
+    check(!u_dut.post_hold[ctx] && dead_posts > dead_before, $sformatf(
+          "post stall: %0d queued posts dropped as dead", dead_posts - dead_before));
+    check(u_dut.u_ctx.admit_free[ctx], "post stall: slot offered again once the post has left");
+  endtask
+
   // Abort packets for collectives that never come, one a cycle while completions leave. The
   // first EARLY_ENTRIES fill the early-abort table and every later one pushes the oldest out,
   // so a drop often meets a completion in the same cycle and its count has to wait.
@@ -1657,6 +1786,65 @@ module tb_seq;
           turn_max
           ));
     always_ready = 1'b0;
+  endtask
+
+  // A 256-page collective (two ranks, window 16, 16 KiB chunks) destroyed while its page request
+  // waits in admission, once its first page is mapped, in the middle of its pages and once its
+  // last one is. The context must free only the pages it was given, and the destroy must end
+  // within 512 cycles.
+
+  task automatic alloc_abort_phase();
+    max_latency = 40;
+    for (int k = 0; k < 4; k++) begin
+      automatic int at_page = (k == 0) ? -1 : (k == 1) ? 1 : (k == 2) ? 128 : 256;
+      automatic int ctx;
+      automatic int start;
+      automatic int waited = 0;
+      create_comm(ALLOC_COMM, 2, 0, 16, 4);
+      abort_packets = 0;
+      foreach (comm_abort_packets[c]) comm_abort_packets[c] = 0;
+      post_index.delete();
+      alloc_hold = (at_page < 0);
+      post_cmd(ALLOC_COMM % N_RINGS, allreduce(ALLOC_COMM, 262144, 64'h4100 + 64'(k), 1'b0));
+      while (!u_dut.seq_scr_alloc_valid && waited < 20000) begin
+        @(negedge clk);
+        waited++;
+      end
+      ctx = int'(u_dut.seq_scr_alloc.ctx);
+      alloc_taken[ctx] = 1'b0;
+      check(int'(u_dut.seq_scr_alloc.pages) == 256, $sformatf(
+            "allocation abort: %0d pages asked", u_dut.seq_scr_alloc.pages));
+      while (at_page > 0 && !(alloc_jobs.size() != 0 && alloc_jobs[0].ctx == ctx &&
+                              alloc_jobs[0].mapped >= at_page) && waited < 20000) begin
+        @(negedge clk);
+        waited++;
+      end
+      regs_comm_cmd_valid <= 1'b1;
+      regs_comm_cmd <= '{op: COMM_CMD_DESTROY, comm: comm_id_t'(ALLOC_COMM), entry: '0};
+      do @(posedge clk); while (!comm_regs_cmd_ready);
+      @(negedge clk);
+      regs_comm_cmd_valid <= 1'b0;
+      start = cycle;
+      if (at_page < 0) begin
+        while (!u_dut.ctx_abort[ctx]) @(negedge clk);
+        repeat (2) @(negedge clk);
+        alloc_hold = 1'b0;
+      end
+      while (cpls.size() == 0 && waited < 40000) begin
+        @(negedge clk);
+        waited++;
+      end
+      alloc_abort_cycles[k] = cycle - start;
+      alloc_abort_pages[k]  = alloc_mapped[ctx];
+      check(at_page >= 0 || !alloc_taken[ctx], "allocation abort: a waiting request is withdrawn");
+      check(alloc_abort_pages[k] <= ((at_page < 0) ? 0 : at_page + 40), $sformatf(
+            "allocation abort at page %0d: %0d pages mapped", at_page, alloc_abort_pages[k]));
+      expect_abort(ALLOC_COMM, ST_ABORT_DESTROY, start, "allocation abort");
+      check(alloc_abort_cycles[k] < 512, $sformatf(
+            "allocation abort at page %0d: destroy took %0d cycles", at_page, alloc_abort_cycles[k]
+            ));
+    end
+    check(allocs_cut >= 2, $sformatf("allocation abort: %0d allocations cut short", allocs_cut));
   endtask
 
   // Sixteen live collectives of one communicator on 4,096 ranks (12 partners

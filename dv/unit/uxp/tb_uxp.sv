@@ -1,4 +1,4 @@
-// Matcher test: posts and arrivals in both orders, retries, resends, duplicates, mismatch, kill, pair done, pool frees
+// Matcher test: posts and arrivals in both orders, retries, resends, duplicates, mismatch, kill, pair done, pool frees, dead posts
 module tb_uxp;
   import erm_pkg::*;
 
@@ -87,6 +87,8 @@ module tb_uxp;
   int unsigned users_down = 0;
   int unsigned sends_out[N_CTX];
   logic [N_CTX-1:0] ctx_aborting = '0;
+  inc_t ctx_inc[N_CTX] = '{default: 8'd9};
+  logic [N_CTX-1:0] ctx_gone = '0;
 
   // observations
   erm_cmb_beat_t cmb_seen[$];
@@ -127,9 +129,9 @@ module tb_uxp;
   always_comb begin
     for (int c = 0; c < N_CTX; c++) begin
       seq_uxp_ctx_keys[c] = '{
-          valid: 1'b1,
+          valid: !ctx_gone[c],
           aborting: ctx_aborting[c],
-          inc: 8'd9,
+          inc: ctx_inc[c],
           comm: comm_id_t'(c + 3),
           gen: 8'd5,
           seq: seq_t'(c * 7 + seq_offset)
@@ -417,6 +419,7 @@ module tb_uxp;
   `include "tb_uxp_frees.svh"
   `include "tb_uxp_retry_burst.svh"
   `include "tb_uxp_early.svh"
+  `include "tb_uxp_dead.svh"
 
   initial begin
     int index;
@@ -639,6 +642,7 @@ module tb_uxp;
     run_pool();
     run_frees();
     run_retry_burst();
+    run_dead_posts();
 
     run_random(120, 70);
     seq_offset = 1000;

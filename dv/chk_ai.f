@@ -1,0 +1,2 @@
+-f dv/chk.f
+-f rtl/dma/chk_ai.f
