@@ -8,7 +8,7 @@ BUILD_DIR := build
 PYTHON ?= python3
 VENV := $(BUILD_DIR)/venv
 
-.PHONY: all lint elab test model mutants coverage functional regress formal clean
+.PHONY: all lint elab test perf model mutants coverage functional regress formal clean
 
 all: lint elab test
 
@@ -34,15 +34,21 @@ $(VENV)/stamp: dv/scripts/requirements.txt
 
 # unit and top-level tests, then the model's arithmetic against the Python references
 test: $(VENV)/stamp
-	$(PYTHON) dv/scripts/run_tests.py --sim "$(SIM)" --build $(BUILD_DIR)/test $(if $(ONLY),--only '$(ONLY)')
+	$(PYTHON) dv/scripts/run_tests.py --sim "$(SIM)" --one-thread "$(SIM_ONE_THREAD)" \
+	  --build $(BUILD_DIR)/test $(if $(JOBS_TEST),--jobs $(JOBS_TEST)) $(if $(ONLY),--only '$(ONLY)')
 	$(if $(ONLY),,mkdir -p $(BUILD_DIR)/dv && cc -std=c99 -O2 -I include -I dv/model dv/model/erm_model.c \
 	  dv/model/erm_model_test.c -o $(BUILD_DIR)/dv/erm_model_test -lm && $(BUILD_DIR)/dv/erm_model_test)
 	$(if $(ONLY),,$(VENV)/bin/python dv/scripts/check_arith.py --build $(BUILD_DIR)/dv/model)
 
+# bandwidth runs printed for information, outside CI
+perf:
+	$(PYTHON) dv/scripts/run_tests.py --sim "$(SIM)" --one-thread "$(SIM_ONE_THREAD)" \
+	  --build $(BUILD_DIR)/perf --list dv/tests/perf.txt --no-unit $(if $(ONLY),--only '$(ONLY)')
+
 # planted faults, each in its own copy of rtl/, against the tests named in the table
 MUTANT_JOBS ?= $(shell nproc)
 mutants:
-	$(PYTHON) dv/mutants/run.py --sim "$(SIM)" --build-check "$(SIM_BUILD_CHECK)" \
+	$(PYTHON) dv/mutants/run.py --sim "$(SIM) $(SIM_ONE_THREAD)" --build-check "$(SIM_BUILD_CHECK)" \
 	  --build $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS) $(if $(ONLY),--only '$(ONLY)')
 
 # line and branch coverage in Verilator, of the unit tests and the top-level
@@ -70,7 +76,7 @@ regress:
 # proofs of the common blocks and of the engine's own units at small sizes,
 # and the simulations that check the same properties
 formal:
-	$(PYTHON) dv/formal/sby/run.py --sim "$(SIM)" --build $(BUILD_DIR)/formal
+	$(PYTHON) dv/formal/sby/run.py --sim "$(SIM) $(SIM_ONE_THREAD)" --build $(BUILD_DIR)/formal
 
 # protocol models, outside CI
 model:

@@ -182,10 +182,11 @@ meets its traffic with the ports it has.
      - 16,384 x 8 bits (64 contexts x 256 pages), fakeram
      - Each reader keeps its current and next page in a translation cache and
        each writer its last page, so lookups come once per page crossing.
-       Allocation and the free of a context that completed use the port only
-       in cycles no lookup needs. The free of an aborted context takes the
-       port ahead of lookups, one page a cycle, so a destroy does not depend
-       on the traffic of other contexts. Lookups wait during that free.
+       An allocation uses the port only in cycles no lookup needs, unless a
+       free waits behind it. A free takes the port ahead of lookups, one page
+       a cycle, so a destroy does not depend on the traffic of other
+       contexts. Lookups wait during a free and during an allocation that a
+       free waits behind.
    * - free-page list
      - 2,048 bits
      - 256 x 8 bits, flops
@@ -299,7 +300,16 @@ host-sourced sends and one for local sends (scratch payload or none), and a
 fetcher runs ahead of the builder on each. The local one reads scratch lines
 through port B into a payload queue. The host one asks the DMA engine
 for a host payload, which is offered only when all of it is in the reorder
-buffer, so a host-sourced packet never has a bubble.
+buffer, so a host-sourced packet never has a bubble. The match pipeline
+hands sends over in release order through one queue, so a host send that
+finds the host queue full holds back the local sends released after it.
+
+A host-sourced payload of an FP8 collective is read in its host format and
+widened on its way to the packet builder, so the packet carries FP32. The
+source is always FP8. A post-fold send read back from the destination is
+widened only when the destination is narrowed, and an FP32 destination is sent
+as it is. The widening adds two cycles before the first beat and none between
+beats.
 
 A retry for a halving step-0 send that left early (see Halving-doubling
 segments) is answered from the send table even when its pair is closed. The
@@ -380,6 +390,13 @@ to 480 lines less the load's own size, and later sends are held until then. A
 request of up to 16 KiB at any alignment takes at most 136 lines (17 blocks),
 so one packet or load always fits in a half and neither class can starve.
 
+An FP8 load reads a quarter of its chunk's wire bytes, and its reservation is
+sized by those source bytes. After the realigner each source line goes through
+the widening unit and becomes four FP32 lines (fewer for a short last line) at
+consecutive scratch lines, so scratch holds FP32 exactly as for an FP32
+collective. The load's done event still follows the acknowledgement of its
+last scratch line.
+
 Write-back
 ~~~~~~~~~~
 
@@ -389,10 +406,63 @@ address and splits at 4 KiB boundaries. A segment writes back its own block
 at the end of halving and each block it stored during the allgather once
 that block is in scratch, and it frees its buffers only when every one of
 these write-backs is done. Results that arrive straight from the
-network skip scratch. The DMA engine reports a write-back or host write done
+network skip scratch. For a narrowed FP8 destination both routes pass the
+narrowing unit, four FP32 lines to one destination line, ahead of the
+realignment to the host address, and they write a quarter of the wire bytes.
+The DMA engine reports a write-back or host write done
 only after every write response, and the sequencer posts the completion only
 after that and after every send and resend of the collective has been read
 out.
+
+Write-backs, host writes of received payload and completion entries share the
+AXI write channel. W beats must follow AW order, so a beat can only be put
+ahead of others at AW, and we order AWs as follows:
+
+* A completion entry wins the next AW. Write-backs and host writes take turns
+  round robin when no entry is waiting. After four entries in a row, a write
+  burst that may be granted goes next, so a stream of entries cannot hold
+  write bursts back.
+* A write-back or host-write burst asks for AW only when every line it writes
+  is in its client's buffer and no lines of a dropped burst of the same
+  client are ahead of them. A granted burst therefore never waits on scratch
+  and sends its W beats at one a cycle. The exception is a write-back to a
+  narrowed FP8 destination, whose beats leave the narrowing unit one every
+  four cycles. Its lines are counted as the FP32 lines it takes from the
+  return buffer, four to a destination line, and its bursts stop at 1 KiB,
+  so eight beats take about as long on W as 32 beats of any other burst.
+* Such a burst is granted only while the W beats still owed by every granted
+  AW, completion entries included, total at most two. At most one whole burst
+  therefore waits behind the one finishing, and a completion entry waits
+  behind at most 34 W beats (one burst of 32 and two beats granted before
+  it).
+
+The two beats of overlap cover the cycles from an AW grant to its first W
+beat, so back-to-back bursts still leave no gap on W. Write-backs read their
+lines from scratch into a 64-line return buffer, which holds the next 32-line
+burst while the one before it finishes. For example, a 16 KiB write-back to
+a page-aligned address becomes four bursts of 32 lines, and the second
+burst's AW is granted once its 32 lines are buffered and the first burst has
+two beats to go.
+
+Completion entries have write ID 15 to themselves. Their responses come back
+in order, so several entries can be outstanding on the one ID and their done
+events stay in request order. Write-back and host-write bursts take the
+lowest free of IDs 0 to 11, one burst each, so at least four of the 16
+outstanding writes are always left to completion entries. Note that the
+16-write limit makes entries wait for write responses when many come
+together and the host answers slowly (see Budgets, Destroy).
+
+Once its context is aborting or the tag has moved on, a dead write-back's
+lines are dropped wherever they stand. A line not yet read from scratch is
+not read, and a buffered line whose burst has not been granted leaves the
+buffer without a W beat. A dead burst leaves without waiting for an AW turn.
+The W beats of a burst already granted are not dropped. They finish, and the
+destroy budget counts them. Note that a dead write-back that was accepted
+into the plans behind a live one skips its lines only once the live one has
+finished its scratch reads, and its context shows busy until then. Two live
+plans of up to 128 lines each can be ahead of it, at the rate that combine
+reads leave on read port A, and the destroy budget has no row for this wait
+yet.
 
 Halving-doubling segments
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -473,62 +543,139 @@ Aborted contexts
 ~~~~~~~~~~~~~~~~
 
 A destroy must finish within a fixed time whatever other contexts have
-queued, so no queue may hold an aborted context's work behind other work. The
-rule is the same for every queue that can hold a context's work: the
-sequencer's post, load and write-back queues, the DMA engine's load,
-write-back and payload-read intakes and its host-write buffer, the packet
-builder's two send queues and the pool's replay queue. An entry that has not
-started when its context aborts is counted off at once, and when it later
-reaches the head it is skipped without touching host memory, scratch or TX.
-Work that has started is finished. A packet already started on TX is sent to
-its end, a burst already issued on AXI retires, and a write-back burst that
-has started to read scratch finishes reading.
+queued, so no queue may hold any part of the destroy behind other work. Every
+queue that can hold a context's work keeps the work of an aborted context in
+one of two kinds. Work that has started is finished or cut short in a bounded
+time and keeps its context busy until then. Work that has not started is dead
+from the abort on. It leaves the context's busy state in the abort cycle and
+is discarded whenever it reaches the head of its queue, without touching host
+memory, scratch or TX. Nothing of the destroy waits for dead work. Only a new
+admission into the same context slot does.
 
 Entries are told apart by an incarnation tag. The sequencer keeps an 8-bit
 tag per context slot and advances it when the context aborts and again at
-every admission into the slot. Each post, load, write-back and released send
-carries its context's tag, and the sequencer broadcasts every slot's tag with
-the context keys. An entry is dead at a head when its context is aborting or
-its tag is not the slot's current one. Advancing the tag at the abort matters,
-because an aborted context posts its completion and clears its key while its
-slot still sends abort packets. Without it, a load queued before the abort
-would look live again once the key was cleared, and it would write pages that
-another context may already own. The sequencer issues no work for a context
-after its abort.
+every admission into the slot. Each post, load, write-back, host-write beat
+and released send carries its context's tag, and the sequencer broadcasts
+every slot's tag with the context keys. An entry is dead when its context is
+aborting or its tag is not the slot's current one. Advancing the tag at the
+abort matters, because an aborted context posts its completion and clears its
+key while its slot still sends abort packets. Without it, a load queued before
+the abort would look live again once the key was cleared, and it would write
+pages that another context may already own.
 
-A slot can be admitted again while dead entries of its earlier life still
-wait, and the tag keeps them dead as long as it does not wrap. Each life of a
-slot takes at least two tag values and lasts at least 20 cycles (admission,
-abort and completion each pass a pipeline), so 256 values cover at least
-2,560 cycles. The deepest queue that can hold a dead entry is the DMA
-engine's load intake, whose entries each wait for one reservation of at most
-16 KiB (128 lines at one line a cycle), so with its 16 entries no entry waits
-longer than about 2,100 cycles when AXI reads return at full rate. A host that
-stalls reads for longer can break this argument, so each unit's checker
-asserts that no waiting entry sees its slot's tag come round again.
+The tag alone cannot keep dead work dead, because it wraps. Suppose a dead
+load waits in the DMA engine behind a slow load of another context, while a
+barrier collective is admitted into the same slot and completes, 255 times
+over. The 256th life has the tag of the dead load, which would then come alive
+and write pages of another collective. So the queues that can hold an entry
+for longer than a slot's shortest life count their entries per slot. While
+the slot's context is live the count is queued work. From the cycle the queue
+sees the context aborting, the same count is the slot's dead count, and every
+dead entry that leaves the queue takes one off. A slot goes back to the free
+list only when every dead count for it is zero, and until then its tag stays
+where the abort put it, so no dead entry can see its tag come round again.
+The hold keeps the slot from admission only. The slot is free as far as
+``STATUS.IDLE``, ``QUIESCED``, the drain of its generation and a commit that
+creates its communicator again are concerned, because dead work sends no
+packet and writes no host memory.
 
-A unit that owes nothing for dead entries no longer reports them. Instead the
-DMA engine and the packet builder each show, per context, whether any work of
-the context that can touch its pages has started and not finished. For the
-DMA engine that is a load until scratch has acknowledged the last line handed
-to it, a write-back until its last scratch line is read and its bursts have
-retired, and a host write with a burst out. For the packet builder it is a
-send from its header beat until its last beat is on TX and its last scratch
-line read. A send whose header has not left is dropped at once when it is
-dead, also at the head of the local queue while the host queue is busy, and
-its prefetched lines are flushed. Payload reads from host memory touch no
-page, so they are not part of the busy bits. A skipped host send whose payload
-read was already issued still drains its reorder-buffer lines in order, with
-``err`` set, so the buffer stays in step, but nothing in the destroy waits for
-that drain. A load line that has reached scratch's load queue is always
-written and acknowledged, so a started load ends cleanly.
+The table lists every queue, where its work starts and how it treats an
+aborted context's entries. The figures are the stage bounds that the queue's
+checker asserts. Each checker counts from the cycle its own unit sees the
+abort on its key input, so the units' key registers do not enter the
+figures.
 
-The sequencer's own post, load and write-back queues count, per context, the
-items that are live and the items that are dead. At an abort the live count
-moves to the dead count in one step, one aborting context a cycle, and an item
-whose context still has dead items is skipped at the head. Dead items are the
-oldest items of their context, so a context admitted again before its dead
-items have left never loses a new one.
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 26 30
+
+   * - Queue
+     - Started at
+     - Dead entries
+     - Started work of an aborted context
+   * - sequencer post, load and write-back queues
+     - issue
+     - live count moves to the dead count, one aborting context a cycle (64
+       cycles at most)
+     - none
+   * - sequencer post hand-off, from the issue pick to the match pipeline's
+       port
+     - stage 0 of the match pipeline
+     - dropped at the match pipeline's port at most one cycle after it shows
+       there as dead, counted per slot from the pick (``post_hold``)
+     - a post taken before the match pipeline sees the abort commits, and the
+       kill clears it
+   * - DMA load intake
+     - reorder-buffer reservation
+     - dropped at the head, counted per slot
+     - none
+   * - DMA load reader and load path
+     - reorder-buffer reservation
+     - not applicable
+     - leaves the busy bit at the abort, lines dropped where they wait,
+       counted per slot until the last line is dropped or acknowledged
+   * - scratch load queue
+     - taken from the DMA engine
+     - a dead head leaves at the latest in the cycle after scratch sees it
+       dead, with its acknowledgement
+     - a line already at its bank is written in that cycle
+   * - DMA write-back plans and return buffer
+     - acceptance into the plans
+     - dropped at the port
+     - no further AW or scratch read, remaining bursts retire at once
+   * - DMA host-write burst queue
+     - AW
+     - dropped at the head without AW, counted per slot
+     - the burst retires
+   * - packet builder send queues, with the DMA payload intake and reader
+     - header beat on TX
+     - dropped at the head, counted per slot
+     - at most 129 cycles with the transport accepting
+   * - match pipeline holdoff queue
+     - release of the resend
+     - marked dead in the cycle the queue sees the abort, popped at the head
+     - none
+
+A send stays in the packet builder's queue until its payload read has
+drained, so the builder's count also covers the read in the DMA engine. The
+builder issues a payload read for every host send, dead or not, to keep the
+DMA engine's payload order, so the payload intake can take a dead read after
+the abort. That is the one place where dead work joins a queue after the
+abort, and the send's count covers it. The holdoff queue needs no count,
+because each entry keeps its dead mark from the first cycle it sees the abort,
+and a marked entry never comes alive again.
+
+A started load is dead work as far as its later lines go. Each line of a dead
+load is dropped wherever it waits: when the load reader reaches it, in the
+realigner and output register of the load path, and in scratch's two-entry
+load queue. Lines in the load queue carry their tag, and scratch drops a dead
+head without waiting for its bank or its page map entry, and acknowledges it
+as if it had been written. Scratch judges the next head a cycle ahead, so a
+head found dead leaves in the following cycle at the latest. The load path
+counts acknowledgements to find the end of the load, so none may be lost. A
+line that left the queue head before scratch saw the abort is written in that
+same cycle, since the load write port writes its bank in the cycle it takes
+it. The sequencer looks at a context's busy bit only from the eighth cycle
+after its abort and frees pages only after that, so no line of a dead load can
+reach a page that has been freed. The load stays in the DMA engine's dead
+count until its last line has been dropped or acknowledged, and its
+reorder-buffer blocks are released in their usual order while the slot waits.
+
+The W beats of an AW already issued and the beats of a packet already started
+on TX are never dropped. They finish, and the destroy budget counts them.
+Payload reads touch no page, so they are not part of the busy bits. A host
+memory error of a dead load, found after the context has completed, raises an
+abort request for a slot whose context still shows aborting, because the
+slot is not admitted again before the load has left the dead count. The
+sequencer ignores an abort request for a context that is already aborting, so
+the collective gets one completion only.
+
+Each queue's checker asserts, for an aborting context, that no unstarted
+entry of the queue counts in the busy bit from the cycle the queue sees the
+abort, and that the context's started work ends within the figure in the
+table. Its message names the stage and the context, so a destroy that misses
+its bound points at the stage that held it. The sequencer's checker asserts
+that no context is admitted into a slot that still has a dead count.
 
 A page is freed only when nothing can still read or write it. The sequencer
 frees an aborted context's pages once the drain beat behind its last combine
@@ -537,7 +684,8 @@ context are clear. The match pipeline's kill waits in the same way for the
 packet builder's busy bit instead of a count of send-done pulses, and a kill
 takes the pool's second set of comparators ahead of a commit or retired-report
 check, which resumes afterwards. Resends that wait in the holdoff queue for a
-dead context are dropped at once. Without
+dead context are dropped when they reach its head, without waiting out the
+holdoff, and the kill does not wait for them. Without
 this, a destroy during a post-fold send with TX throttled would free the page
 to another communicator, whose load could land in it while the packet still
 carries it to the odd rank.
@@ -603,10 +751,13 @@ the write-back of the last step reads the result from scratch.
 
 An aborting context is killed in the same pipeline. Its posted receives are
 cleared, its later beats are discarded, and a drain beat follows its last
-combine. Its pool entries are found by the sequencer's key of the context, so
-they go even if the context never posted. When the drain beat has been
-written, no send of the context is in flight and its pool entries are free,
-the sequencer frees its pages and posts the abort completion.
+combine. The kill does not wait for the context's posts that are still on
+their way. They are dead by the context's key and tag when they reach the
+pipeline, which drops them at its port without waiting for room. Its pool
+entries are found by the sequencer's key of the context, so they go even if
+the context never posted. When the drain beat has been written, no send of
+the context is in flight and its pool entries are free, the sequencer frees
+its pages and posts the abort completion.
 
 Abort packets
 -------------
@@ -745,6 +896,27 @@ the count from its own last beat grows by the difference. The turnaround
 tests give both figures, and the target is met from the later of the two
 beats, since no design can start the step before its own fold data is in.
 
+FP8 vectors of up to 128 source bytes are four FP32 lines on the wire, and
+the turnaround tests measure them with the same bound. Neither widening nor
+narrowing lies between two steps, because every step after the loads works
+on FP32 in scratch. The extra lines cost cycles where a step waits for a
+whole chunk. On the direct path the last of four beats enters the ALU three
+cycles after the first, so the last doubling step takes 24 cycles instead of
+23. On the pool-hit path the replay of four beats adds three cycles and the
+packet builder one more, because it starts a scratch-sourced send only once
+all four lines are read, which gives 34 to 35 cycles with p = 3, 5, 7 and 17
+against the target of 32 (``make test``, turnaround_fp8_p3 to _p17). With
+p = 2 the narrowing sits on the path to the first write beat, and the DMA
+engine reads four FP32 lines and narrows them before the realigner, which
+gives 30 cycles.
+
+We tried reporting the last doubling step done when its last beat enters the
+ALU, as the earlier steps are. That takes the six ALU cycles off the
+pool-hit path, but the write-back of the result then reads its scratch line
+in the cycle of the ALU write, and narrowed results came out wrong in the
+turnaround tests, so the change was not kept. A version that delays only the
+write-back request by a few cycles is the next step.
+
 Bandwidth
 ~~~~~~~~~
 
@@ -808,39 +980,259 @@ of the step before. With three segments in flight (W = 12) each lived about
 load write port, step-0 sends at the segment's start, and the release of each
 pair as its inputs land.
 
-Steady state. Four segments carry 4 × 1,792 payload lines, so each segment
-may live at most 4 × 1,792 / 0.9 = 7,964 cycles from its start to the release
-of its buffers. Its reads take 1,024 cycles of the AXI read rate. Its step-0
-sends (512 lines) leave as their reads land, its loads go into scratch at the
-read rate, and its later 1,280 payload lines come from scratch. A segment is
-then limited by TX alone, which is shared by the four segments.
+Slots. Four segments are in flight, each on its own four buffers, and
+segment k + 4 starts when segment k frees them. We call the buffers of a
+segment and its successor a slot. The span from the first to the last data
+beat is then set by the slot whose two segments live longest, less the
+roughly 800 cycles from admission to the first data beat. For 90% every slot
+must be done within about 15,929 + 800 = 16,700 cycles of admission. Four
+segments share TX, so a segment that starts in the second wave may live at
+most 4 × 1,792 / 0.9 = 7,964 cycles.
 
-First wave. The four segments of the first wave start together and request
-16 step-0 payloads and 16 loads, 4,096 lines of reads. The reorder buffer
-gives loads and payload reads each a guaranteed share, and both intakes are
-served in request order, so segment 0's reads come first, then segment 1's,
-and so on. Counting from the first data beat, which leaves when the first
-payload is whole in the reorder buffer (about 530 cycles after admission),
-segment 0's reads end about 900 cycles later. In that time TX has only the 512
-step-0 lines of segment 0 and the first of segment 1 to carry, so the first
-wave costs about 400 idle cycles. From then on segment 0's scratch sends and
-the step-0 sends of the later segments keep TX busy.
+A segment's life is made of three parts:
 
-Tail. The last segment starts when the first one frees its buffers, and the
-final segments end with a chain of steps that each wait for the partner's
-data (100 cycles of transport, the packet and about 30 cycles of turnaround).
-While other segments still send, these waits are hidden. The last segment
-alone leaves about five such waits uncovered, so the tail costs about 650
-idle cycles.
+- the wait for its reads. Its four loads and four step-0 payloads go
+  through the reorder-buffer shares and the 400-cycle read stream, which
+  every segment that is still reading shares with it.
+- its chain of steps. Each later pair waits for the partner's packet, which
+  the transport forwards only after its last beat, so a step costs 100
+  cycles of transport and 129 beats on RX after the partner's last beat,
+  then the combine or store and the next post. The testbench prints about
+  3,620 cycles for the whole chain.
+- its share of TX. It sends 14 packets of 129 beats, queued in release order
+  behind the sends of the other three segments.
 
-Budget. 112 header beats, about 400 idle cycles in the first wave and about
-650 in the tail add up to about 1,160 of the 1,593 cycles that 90% leaves,
-which is 92.5% payload if every other cycle carries payload. The budget
-holds for the test's 100 cycles of transport. With the 250 cycles of the
-turnaround tests the tail alone would take about 1,400 cycles and 90% would
-not be reached. The margin
-covers resends, which the full quota makes rare, and short holes while a
-host send waits for its last read.
+These parts meet in shared queues, so the budget comes from a cycle model of
+one rank (``dv/scripts/bandwidth_budget.py``). It is a design aid run by
+hand and no make target runs it, so its fit must be checked against the
+tree again whenever the budget is redone. The model holds the reorder-buffer
+grant with its 60-block shares, the 32 read IDs and the AR pacing, the
+in-order R stream, the match pipeline's single release queue, the packet
+builder's two queues with the older-ready-head rule, port B's fetch into its
+128-line payload queue, the pair release rules of Halving-doubling segments,
+write-backs on the AXI write path, the pool with its quota of four chunks
+and a store-and-forward transport with one packet at a time on RX. In the
+first wave the single release queue holds segment 0's halving step 1 until
+eight of the 16 early sends have started. A host queue of 16 gains nothing
+in the model, however (77.1% against 77.5%), so TX is kept busy by other
+sends meanwhile.
+
+The model runs one rank and mirrors its partners, and four terms are fitted
+to this tree rather than derived:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Term
+     - Value
+     - Reason
+   * - partner's packet behind our own mirror packet
+     - 0 to 400 cycles, uniform, one seed per rank
+     - the partner's TX queue holds other segments' sends
+   * - R stream while a host packet reads the reorder buffer
+     - 0.8 lines a cycle
+     - packet reads take their bank first and R beats wait in the hold
+       queue
+   * - port B
+     - 0.93 lines a cycle
+     - trails port A's streams through the banks
+   * - load write port
+     - 0.7 lines a cycle
+     - takes only banks that the other three ports leave free
+
+The table compares the model's lowest of eight seeds with the lowest rank of
+the bandwidth test (``make test``, bandwidth, seed 1, rank 7).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Model
+     - Measured
+   * - loads done after the start, segments 0 to 3
+     - 1,494, 2,610, 3,635, 4,726
+     - 1,579, 2,701, 3,876, 5,653
+   * - loads done after the start, segments 4 to 7
+     - 1,546, 2,131, 1,477, 1,589
+     - 1,659, 1,593, 1,629, 1,722
+   * - slot 0
+     - 8,589 + 8,341 = 16,930
+     - 7,668 + 8,576 = 16,244
+   * - slot 1
+     - 9,099 + 8,341 = 17,440
+     - 8,663 + 8,904 = 17,567
+   * - slot 2
+     - 10,755 + 7,732 = 18,487
+     - 10,206 + 7,859 = 18,065
+   * - slot 3
+     - 11,815 + 8,066 = 19,881
+     - 11,965 + 7,701 = 19,666
+   * - last buffer release after the last data beat
+     - 618
+     - 29
+   * - idle, no send released
+     - 5.2%
+     - 7.6%
+   * - idle, host send waits for its payload
+     - 11.0%
+     - 11.6%
+   * - idle, scratch send waits for its lines
+     - 5.7%
+     - 4.2%
+   * - payload on the lowest rank
+     - 77.5%
+     - 76.0%
+   * - payload over the ranks
+     - 77.5% to 80.6%
+     - 76.0% to 79.7%
+
+The slot sums agree within 4.2% and the lowest rank within 1.5 points, but
+only because errors cancel. Single segments differ by up to 12% in their
+lives and up to 34% in their loads (segment 5), the model releases its last
+buffers 618 cycles after its last data beat where the tree takes 29, and it
+has less time with no send released and more with a scratch send waiting.
+The lowest rank of the tree is the one whose partners run ahead of it, while
+the model's partners lag by a drawn amount whatever the rank does, so its
+last step always waits for a partner. Counted from its last release less the
+measured 29 cycles, the model's lowest rank would be 75.0%.
+
+The tree itself varies as much from seed to seed. Seeds 1 to 4 of the
+bandwidth test on this tree give a lowest rank of 76.0%, 80.5%, 77.7% and
+73.5%, and a last completion 20,935, 19,872, 20,459 and 21,549 cycles after
+the doorbell. A change is therefore judged by the tree on the same seed and
+by the mean over the eight ranks as well as the lowest, and the model is used
+only to rank candidates.
+
+The budget written before this structure predicted 92.5% from about 400 idle
+cycles in the first wave and 650 in the tail. It left out the single release
+queue, the reorder-buffer shares, the slower R stream during host packets and
+the store-and-forward transport, and those cost the 16 points it missed by.
+
+Changes. Each candidate was first run through the model, and an RTL change
+was to be kept only if the bandwidth test on the same seed raised the lowest
+rank and the mean over the ranks without moving the last completion later.
+A share that rises only because the first data beat comes later is no faster
+allreduce. The model's last buffer release, counted from admission, stands
+in for the time from the doorbell to the last completion. Model figures are
+the lowest and the mean of its eight seeds, tree figures the lowest and the
+mean of the eight ranks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Change
+     - Model: lowest (mean), last release
+     - Tree: lowest (mean), last completion
+     - Outcome
+   * - none (this tree), seed 1
+     - 77.5% (79.3%), 19,895
+     - 76.0% (78.3%), 20,935
+     -
+   * - none, seed 2
+     -
+     - 80.5% (81.3%), 19,872
+     -
+   * - reorder-buffer shares of 68 blocks for payload reads and 52 for
+       loads, seed 1
+     - 77.0% (80.3%), 20,001
+     - 72.0% (74.4%), 21,950
+     - not kept
+   * - the same with loads and payload reads granted in step, seed 1
+     - 80.3% (81.9%), 19,291
+     - 72.0% (74.4%), 21,950
+     - not kept, no grant changed
+   * - shares of 52 blocks for payload reads and 68 for loads, seeds 1 and 2
+     - 78.9% (79.4%), 19,719
+     - 66.7% (68.7%), 23,530 and 75.1% (79.1%), 21,101
+     - not kept
+   * - TX and reads favouring the oldest segment after the last admission
+     - 77.6% (78.7%), 19,867
+     - not built
+     - no gain in the model
+   * - a host queue of 16 sends, so early sends never block the release
+       queue
+     - 77.1% (79.0%), 19,802
+     - not built
+     - no gain in the model
+   * - port B at a line a cycle, scratch sends after all lines are read
+     - 79.1% (80.9%), 19,453
+     - not built
+     - small gain, large change
+   * - port B at a line a cycle, scratch sends after eight lines
+     - 82.4% (83.5%), 18,976
+     - not built
+     - withdrawn, no hole-free form found
+   * - experiment, not a design: scratch sends after eight lines with port B
+       as it is, seeds 1, 2 and 4
+     -
+     - 80.1% (82.1%), 19,961; 80.8% (82.1%), 19,817; 77.2% (80.9%), 20,616
+     - shows what a hole-free early start is worth
+   * - experiment, not a design: the same with port B ahead of port A, seed 1
+     -
+     - 80.4% (82.6%), 20,224
+     - port B's lost banks cost little once sends start early
+   * - R stream at full rate while a host packet reads the reorder buffer
+     - 76.4% (78.7%), 20,167
+     - not built
+     - the faster payloads fill the pool in the model
+
+Shares. With 60 blocks each, three 16 KiB payloads sit in the reorder
+buffer while loads wait, each for at least 656 cycles (400 cycles of
+latency, 128 beats in and 128 out), which caps host payload at about 0.59
+lines a cycle in the first wave. The first wave is bound by the R stream,
+however, so a larger payload share only moves payloads ahead of loads. With
+68 and 52, the loads of the first three segments of the lowest rank (rank
+5) were done 178 to 764 cycles later than on this tree and those of the
+fourth 117 cycles sooner. No step-0 chunk was refused, host sends waited as
+long as before (12.4% of the span) and scratch sends waited longer (7.1%).
+With 52 and 68 rank 7's first-wave loads were done up to 425 cycles sooner
+(1,579, 2,579, 3,622 and 5,228 cycles after their starts), but host sends
+starved and one first-wave segment lived 12,374 cycles. The even split
+stays. Granting loads
+and payload reads in step, the deadline order when each load is due with the
+payload of the same index, changed no grant in this test, because the
+round robin already alternates whenever both classes may be granted.
+
+Scratch streams. A window of four lines would let port B take whichever of
+its next lines has a free bank and so read a line every cycle on a
+sequential stream, and a scratch send could then start after a short head
+start. We found no form of it that cannot leave a hole in a started packet.
+Port A and the combine write can take the bank of port B's next line on
+alternate cycles for as long as a flood of 128-byte collectives lasts, and
+the combine write has no ready, so no bound on port B's wait can be given
+without parking writes, which missed the clock by 215 ps before. A free of
+an aborted context can also hold the page map across one of the 15 page
+crossings of a 128-line packet. The head start and the windows were
+therefore withdrawn, and a scratch send still starts only with all of its
+lines read.
+
+To see what is at stake we ran the tree with scratch sends started after
+eight lines, accepting that a packet could have a hole. On seeds 1, 2 and 4
+none did. On seed 1 the lowest rank rose from 76.0% to 80.1% and the last
+completion came 974 cycles sooner (seed 2: 80.5% to 80.8%, 55 cycles
+sooner; seed 4: 73.5% to 77.2%, 933 cycles sooner), with the scratch waits of rank 7 down from 783 to 53
+cycles. Giving port B its bank ahead of port A on top of that added little
+(80.4%). An early start is therefore worth about four points here, and what
+it lacks is a guarantee, not speed. Either combine writes that lose a bank to
+port B are parked in a form that meets the clock, or the combine write's
+bank rate is bounded so that a port B line that has waited wins its bank.
+
+Tail. The tail was left as it is. In the model, favouring the oldest
+segment from the last admission on gains nothing (77.6% against 77.5%).
+
+Where 90% lies. The kept tree is the one measured below. The model puts the
+remaining idle time in the first wave's read stream, the host waits that it
+causes, and scratch sends that wait for their lines. The reorder buffer's two
+one-port banks serve R writes, packet reads and load reads, and three streams
+on two ports slow the loads whenever a host packet streams. More
+reorder-buffer banks, a load write port that takes a line a cycle and a
+scratch send that starts early without a hole (parked combine writes that
+meet the clock) are the structural changes left. Together they give 85.9%
+on the model's lowest seed (87.4% mean), so even they need a better fitted
+model, or more, before 90% can be promised.
 
 Measured. The bandwidth test (``make test``, bandwidth, seed 1) reaches 76.0%
 on the lowest rank and 76.0% to 79.7% over the eight ranks, so the target is
@@ -960,42 +1352,168 @@ Destroy
 ~~~~~~~
 
 A destroy is bounded from the later of the destroy and the last AXI response
-of its contexts to the last abort completion and ``FREE_COUNT`` back to full,
-with the transport accepting and with room in the completion queues. Because
-no queue holds the contexts' work behind other work, the bound is a sum of
-fixed stage latencies, whatever the rest of the engine has queued.
+of its contexts to the W handshake of its last abort entry, which is when the
+entry is in host memory, with ``FREE_COUNT`` back to full by then. The
+transport and the host must accept as the specification assumes (Abort,
+destroy and watchdog, Destroy), and the completion queues must have room.
+Where no queue holds the contexts' work behind other work, the bound is a sum
+of fixed stage latencies, whatever the rest of the engine has queued. Two
+waits still break that rule, and they are listed after the table together
+with the post hand-off and the page allocation of a context aborted while
+it is admitted, which are bounded. Each stage
+has a checker that asserts its figure, so a destroy that runs late names the
+stage that took the time.
 
 .. list-table::
    :header-rows: 1
-   :widths: 70 30
+   :widths: 50 16 34
 
    * - Stage
      - Cycles at most
-   * - destroy command to the sequencer, abort of 64 contexts one a cycle,
-       and the last kill out of its flop, with kills ahead of any pool check
-     - 16 + 64 + 2
-   * - drain beat behind the last combine leaves the write pipeline
-     - 12
-   * - in parallel with the two rows above, a packet started on TX before the
-       abort finishes
+     - Checker
+   * - destroy command to the sequencer
+     - 16
+     - communicator table (``erm_comm_table_chk``)
+   * - abort of 64 contexts one a cycle, and the last kill out of its flop,
+       with kills ahead of any pool check
+     - 64 + 2
+     - top-level destroy checker (``erm_top_destroy_chk``), with the rows
+       below
+   * - either the drain beat behind the last context's last combine leaves
+       the write pipeline (12), or a packet that started on TX just before
+       its abort finishes (129)
      - 129
+     - context table (``erm_seq_ctx_chk``), from each context's abort or the
+       fall of its DMA busy bit to its completion, for this row and the three
+       below
    * - busy bits seen clear, kill reported
      - 4
+     - context table
    * - pages pushed back to the free list, one a cycle, ahead of lookups
-     - 256
+     - 193
+     - context table
    * - last completion handed to its queue, in a cycle that no abort packet
        takes
      - 6
-   * - total, taking the longer of the parallel paths
-     - 395
+     - context table
+   * - completion writer's address stage and output register
+     - 3
+     - top-level destroy checker
+   * - from the hand-off to the DMA engine to the entry's W handshake: the
+       next AW, and the W beat behind at most 34 beats
+     - 37
+     - completion hand-off (``erm_dma_cq_chk``), per entry
+   * - total
+     - 454
+     - top-level destroy checker, against the specification's 512
 
-Payload reads of dead sends drain their reorder-buffer lines in order, and a
-load or write-back that had started finishes before its last AXI response, so
-neither adds a stage after that response. The last row counts 256 pages, the whole of scratch. A destroy that frees
-fewer pages ends sooner. The sequencer's checker measures every aborting
-context from the later of its abort and its last AXI response to its
-completion and its pages back, and asserts the 512 cycles of the
-specification.
+The pages row counts the pages of the last context to finish. With a started
+packet, that context frees its pages after the other 63, which hold at least
+one page each and free them while the packet is sent, so it frees at most
+256 − 63 = 193. Without one, the path takes the 12-cycle drain and all 256
+pages, 16 + 66 + 12 + 4 + 256 + 6 + 3 + 37 = 400 cycles. A destroy that frees
+fewer pages ends sooner. Each free also takes two cycles beyond its pages,
+which the row leaves out. In ``destroy_cq_write_latency`` the completions of
+its four-page contexts come six cycles apart (``make test``, with
+``+destroy_stages``). Payload reads of dead sends drain their
+reorder-buffer lines in order, and a load or write-back that had started
+finishes before its last AXI response, so neither adds a stage after that
+response. The W beats of a write burst granted before the abort are part of
+the 34 beats of the hand-off row.
+
+The rows hold for the host that the specification assumes (Abort, destroy and
+watchdog, Destroy), which never lets the limit of 16 writes hold an entry
+back. Write bursts of other collectives can hold 12 of the 16 places. An
+entry then holds one of the other four for three cycles more than its
+response takes from AW, and entries can come one every three cycles (a
+barrier's one page and the two cycles of its free), so four places keep up
+only while responses come within 9 cycles of AW. The specification gives how
+long entries wait when the host is slower.
+
+The table below lists four waits on the way to a context's kill report.
+The post hand-off does not hold the kill and adds nothing to the sum. The
+page allocation takes a few cycles and is asserted. The drain beat falls
+in the match pipeline's kill stage and is not in the sum. The last wait
+holds the pages row instead: an allocation of another communicator that
+starts between two frees of the destroy, as the allocation row says.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Wait
+     - Held by, and its bound
+     - Checker
+   * - post hand-off
+     - A post issued before the abort can still wait in the sequencer's
+       four-entry post queue, behind live posts of other contexts that wait
+       for room in the match pipeline's send queue, but the kill does not
+       wait for it. The match pipeline drops it as dead at its port within
+       one cycle, room or not, and the slot is not admitted again until it
+       has left (see Aborted contexts). The destroy waits 0 cycles for
+       posts.
+     - context table (``a_kill_not_held_by_post``, and the kill stage
+       assertion also counts the cycles with a post queued), match pipeline
+       (``erm_uxp_match_chk``, a dead post leaves the port within one cycle
+       and commits nothing)
+   * - page allocation of a context aborted while it is admitted
+     - A context is admitted before its pages are mapped and reaches its
+       kill state once its allocation is done. If its request still waits
+       in admission when the key shows the abort, admission withdraws it in
+       the next cycle and the context goes on with no pages. A running
+       allocation ends in the cycle after the key shows the abort and
+       reports the pages mapped so far, which the context later frees in the
+       pages row. Either way the kill state comes at most 4 cycles after the
+       abort. An allocation of another communicator is not cut short, but
+       while a free waits it takes the page map ahead of lookups, so a free
+       waits at most for its remaining pages, which together with the
+       destroy's own pages stay within the 256 of the pages row. One that
+       starts in a gap between two frees of the destroy, when none waits,
+       adds its pages and is not bounded by the rows.
+     - context table (``a_alloc_abort_kill``), 4 cycles from the abort to
+       the kill state, and scratch free list (``alloc_stops_at_abort``),
+       asserted
+   * - drain beat
+     - The drain beat enters the combine path only in a cycle in which no
+       receive holds the path and neither RX steering nor a pool replay asks
+       for it. A receive of another collective holds the path from its
+       announce to its last beat, at the rate RX delivers its beats and the
+       DMA engine takes its host beats, and every receive that asks first
+       goes first. At the combine input the drain beat then waits until the
+       two-beat queue to the DMA engine's host-write unit is empty, which
+       needs room in that unit's 64-line buffer, and that room comes only as
+       earlier host-write bursts leave on W or are dropped. Nothing bounds
+       the turn on the path.
+     - match pipeline's kill checker (``erm_uxp_kill_chk``), 12 + 4 + 64 = 80
+       cycles from the kill for the whole stage, started sends left out, so
+       a long wait for the path fires it
+
+The hand-off checker counts, for every completion entry, the cycles from its
+hand-off on ``cq_dma_wr`` to its W handshake, and asserts 37. It leaves out
+cycles in which the host holds ``m_axi_awready`` or ``m_axi_wready`` low
+while the engine offers an address or a beat, and cycles in which the entry's
+AW waits because all 16 writes wait for their responses. These are the
+cycles that the specification's host assumptions rule out, so under them the
+count is the time on the clock. It follows the beats through the write hub's
+W register, because W carries no ID. The top-level checker follows every
+context of a destroyed communicator from the destroy, holds the count at 0
+while any context of the communicator has an AXI burst between its address
+handshake and its last response, and ends at its entry's W handshake. It also
+fires while a completion is still awaited once the count passes the bound, so
+a completion that never comes is caught. Until the completion is accepted for
+writing, it leaves out the same host stalls, stalls of the transport and
+cycles in which the completion's queue does not take it. A queue also refuses
+while the completion writer holds four entries that the DMA engine has not
+taken, so that part of a slow host's delay is left out too. From the
+acceptance to the W handshake every cycle counts, and cycles at the write
+limit are not left out. The checker asserts the specification's 512 cycles,
+which also holds with a started packet, and with ``+destroy_stages`` it
+prints the stage times of every destroyed context. The tests measure the same
+interval from the outside, on the clock, and print it (``make test``, tests
+``reconfig`` and ``destroy_*``). Outside the host assumptions the two
+measures differ. In ``destroy_cq_write_latency`` the checker's totals stay
+at 424 cycles or less while the test measures 670 to the last entry
+(``make test``, with ``+destroy_stages``).
 
 Commit under load
 ~~~~~~~~~~~~~~~~~

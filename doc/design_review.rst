@@ -13,10 +13,21 @@ readies about 215 ps past their budget, and the bandwidth test moved from
 67.1% to 66.8%, so the rows stand for a later attempt. Rows 32 to 36 were
 found when the load write port, the early step-0 sends, the dead-work rule for
 destroys and FP8 inputs were planned, before the plans were written into the
-architecture, and rows 37 to 47 when the written change was reviewed again. Each row gives a
-case that fails, how bad it is, what changed, and the test or run that covers
-it. A test marked "not yet written" is the one we intend to add under that
-name.
+architecture, and rows 37 to 47 when the written change was reviewed again.
+Rows 48 to 53 were found when the per-slot dead counts and the early end of
+dead loads were reviewed, and row 48 replaces the fix of row 1. Rows 54 to 60
+were found in the write channel order for completion entries and in the
+destroy budget that goes with it, and rows 61 to 68 in the bandwidth budget
+rebuilt from the slot arithmetic and in the changes it proposed. Rows 69 to
+73 were found when the third bandwidth change and the destroy fix were
+planned, before either was written into the architecture, and rows 74 to 77
+when the host assumptions of the destroy bound and the waits outside the
+destroy budget were written down. Rows 78 to 98 were found when the two
+destroy changes that followed, the allocation that stops at its context's
+abort and the dead post dropped by the match pipeline, were reviewed before
+their RTL was written. Each row gives a case that fails, how bad it is, what
+changed, and the test or run that covers it. A test marked "not yet written"
+is the one we intend to add under that name.
 
 .. list-table::
    :header-rows: 1
@@ -480,3 +491,583 @@ name.
      - The row and the Orderings section give the exception for early step-0
        pairs.
      - top-level test ``hd_early_send_retry_order``
+   * - 48
+     - A dead load line waits in scratch's load queue behind a live line that
+       waits for bank 0 under port A and B reads. The load has left the busy
+       bit at the abort, so the context completes, its key is cleared and its
+       page is given to another context. The line then looks live and is
+       written through the stale page map entry into the new owner's page.
+     - high
+     - Load lines carry their tag into scratch, which drops a dead head in the
+       cycle it is the head, acknowledges it, and does not wait for its bank
+       or page map entry. The load stays in the DMA engine's dead count until
+       its last acknowledgement, so the slot is not admitted again and the tag
+       stays stale. A line that left the head before the abort was seen is
+       written in that cycle, eight cycles ahead of the first page free.
+     - top-level tests ``destroy_mid_load`` and ``destroy_load_behind_bank0``,
+       scratch unit test ``tb_scratch`` (a dead load line behind a live one)
+   * - 49
+     - A closed host-write burst of an aborted context waits for its AW while
+       completion entries of a barrier ring take every AW, and the barriers
+       are admitted into the same slot 255 times. The burst's tag then
+       matches again and it writes the destination of the aborted collective.
+       A dead load behind a slow load of another context does the same.
+     - high
+     - The DMA engine counts per slot its queued loads, its started loads and
+       its closed host-write bursts, and the packet builder its queued sends.
+       A slot with any dead count is not admitted again. Write-backs start at
+       acceptance into the plans and stay in the busy bit until they end.
+     - top-level tests ``destroy_dead_work_after_completion``,
+       ``destroy_slot_reuse_dead_load``, ``destroy_dead_hostwr_tag_wrap`` and
+       ``destroy_dead_wb_plan_tag_wrap``
+   * - 50
+     - A slot held for a dead payload read kept ``STATUS.IDLE`` clear for about
+       400 cycles after the last completion, with no live context and no
+       abort packet owed.
+     - medium
+     - The hold keeps the slot from admission only. ``STATUS``, the drain of a
+       generation and a commit do not see it.
+     - top-level test ``destroy_idle_dead_payload``
+   * - 51
+     - A dead load's burst returns SLVERR after the context has completed, and
+       the DMA engine raises ``HOST_ERROR`` for its slot, which could give the
+       collective a second completion.
+     - medium
+     - No change. The sequencer keeps a context aborting until the slot is
+       admitted again and ignores later abort requests, and the slot is not
+       admitted while the load is in the dead count. The rule is stated in
+       *Unit interfaces*.
+     - top-level test ``destroy_mid_load_slverr``
+   * - 52
+     - The packet builder issues a payload read for every host send, so a
+       dead read joins the DMA payload intake after the abort, and a checker
+       that says dead counts only fall fails a legal run.
+     - medium
+     - The exception is stated, and the payload intake is covered by the
+       packet builder's count of the send, which leaves its queue only after
+       the payload has drained.
+     - top-level test ``destroy_behind_host_sends``
+   * - 53
+     - The checkers were to assert stage bounds that the destroy budget does
+       not give for most queues, and to start in the cycle after the abort,
+       which some units see several cycles later through their key
+       registers.
+     - medium
+     - *Architecture* lists every queue with its start point and figure, and
+       each checker counts from the cycle its unit sees the abort.
+     - the stage checkers in every destroy, abort and watchdog test
+   * - 54
+     - Under the reconfiguration load, write-back AWs were granted round robin
+       before their lines were read from scratch, so an abort entry's AW
+       could follow a dozen 32-beat bursts whose W beats trickled in behind
+       combine reads. Giving the entry priority on W instead breaks AXI,
+       because W must follow AW order.
+     - high
+     - Completion entries win the next AW. A write burst asks for AW only
+       with all its lines buffered (a 64-line write-back buffer) and is
+       granted only while every granted AW owes at most two W beats. Entries
+       keep write ID 15 to themselves. The budget gains the hand-off row.
+     - top-level tests ``reconfig`` and ``reconfig_s1`` to ``_s4``, the
+       completion hand-off checker, ``tb_dma_bw`` for the write-back rate
+   * - 55
+     - A stream of completion entries with strict priority could hold a
+       write burst back without bound.
+     - low
+     - After four entries in a row, a write burst that can go now takes the
+       next AW.
+     - the write hub's checker (its cover of the turn)
+   * - 56
+     - A kill cuts a host-write payload short, and no beat marked ``last``
+       reaches the DMA engine. If its open burst never closed, every later
+       host write would wait behind it.
+     - high
+     - No change. A burst already closes at the next beat that does not
+       continue it or after 16 cycles without a beat, and a closed dead burst
+       leaves without an AW turn. The unit interfaces now say so.
+     - top-level test ``destroy_mid_host_write``
+   * - 57
+     - 64 abort entries come one every four cycles while 12 write bursts are
+       outstanding and the host answers writes in 100 cycles. Four entries
+       in flight cannot keep up, and the last entry's AW comes hundreds of
+       cycles after its hand-off.
+     - high
+     - Partly fixed. The budget ends at the entry's W handshake, states that
+       the hand-off row assumes write responses within 16 cycles, and the
+       hand-off checker leaves out cycles in which every write waits for its
+       response. Writing waiting entries of one queue as one burst is not
+       done.
+     - top-level test ``destroy_cq_write_latency`` (fails, listed in the
+       known issues), DMA unit test ``tb_dma_cq_cap`` (not yet written)
+   * - 58
+     - The top-level checker started at the fall of the DMA busy bit, which
+       comes long after the last AXI response when dead load lines wait for
+       scratch banks, so it passed ``destroy_mid_load`` while the test
+       measured 737 cycles.
+     - medium
+     - The checker starts at the abort or the destroy of the communicator and
+       restarts at every AXI response of the context.
+     - top-level test ``destroy_mid_load``
+   * - 59
+     - The 129-cycle packet row ran in parallel with the abort of all 64
+       contexts, but the last context can start a packet just before its own
+       abort, and along the rows the total was 515.
+     - low
+     - The packet row starts at the last abort, and the pages row counts the
+       pages of the last context, at most 193 after a packet. The total is
+       454.
+     - top-level test ``destroy_p4096``
+   * - 60
+     - Read per burst, "two W beats left" lets an entry wait 35 beats when a
+       burst and an entry both owe beats as a new burst is granted.
+     - low
+     - The rule counts the beats owed by every granted AW, entries included,
+       and the write hub's checker asserts it.
+     - the write hub's checker
+   * - 61
+     - The bandwidth model's payload figures do not follow from its own
+       release times. It releases its last buffers 618 cycles after its last
+       data beat, where the tree takes 29, so every predicted gain read off
+       the slot sums is 3 to 5 points too high.
+     - medium
+     - The budget gives the gap as a compared figure and the lowest rank
+       counted from the model's last release as well. The model ranks
+       candidates only, and a change is kept on the tree's figures.
+     - bandwidth test on seeds 1 to 4, model comparison table
+   * - 62
+     - The model's slot sums agree with the tree only because errors cancel.
+       Single segments differ by up to 12% in life and 34% in loads done, and
+       both proposed changes act on the terms that fit worst.
+     - medium
+     - The comparison table has a row per segment. No change is credited from
+       the model alone.
+     - model comparison table, bandwidth test on seeds 1 to 4
+   * - 63
+     - The first wave is bound by the R stream, so a larger payload share only
+       moves payloads ahead of loads. Late loads fill the pool with the
+       partners' step-0 chunks, as the earlier 88-block variant showed.
+     - medium
+     - Measured with 68 payload and 52 load blocks: first-wave loads ended up
+       to 822 cycles later, no chunk was refused, and the lowest rank fell from
+       76.0% to 72.0%. The share was not kept.
+     - bandwidth test, seed 1, with the shares alone
+   * - 64
+     - Shares of 72 and 48 blocks hold four payloads but only two loads when
+       sources are not aligned to 1 KiB, because every 16 KiB request then
+       spans 17 blocks.
+     - medium
+     - Any share tried is a multiple of 17 blocks for the class it protects
+       (68 and 52, then 52 and 68).
+     - ``tb_dma_shares`` with 17-block requests; a bandwidth test at unaligned
+       offsets is not yet written (``bandwidth_unaligned``)
+   * - 65
+     - A scratch send started after three lines has a hole when port A and
+       the combine write take its next line's bank on alternate cycles (a
+       flood of 128-byte collectives on bank 0), or when a free holds the
+       page map at one of its 15 page crossings. The combine write has no
+       ready, so no bound on port B's wait can be given without parking
+       writes.
+     - medium
+     - The head start and the read windows were withdrawn. A scratch send
+       still starts only with all of its lines read.
+     - none needed for the tree as it stands; ``destroy_under_stream`` and
+       ``small_many`` mixed with 16 KiB scratch sends would be the tests for
+       a later attempt
+   * - 66
+     - The deadline order that was evaluated put every load of a segment
+       ahead of its payloads, which delays the first data beat by definition,
+       and its reason for rejection did not match its own figures.
+     - medium
+     - Loads and payloads were granted in step instead (fewer grants first,
+       a load on a tie), which is the deadline order when each load is due
+       with the payload of the same index. In the bandwidth test no grant
+       changed, and it was not kept.
+     - bandwidth test, seed 1, with the shares of row 63
+   * - 67
+     - Oldest-segment-first was run over the whole collective, though it was
+       meant for the tail.
+     - medium
+     - The model ran it from the last segment's admission only: 77.6% against
+       77.5%, so it was not built.
+     - model run
+   * - 68
+     - The units text on the load write port contradicted the proposed
+       four-line window, and the pick chain behind port B ran through the
+       region that missed timing before.
+     - low
+     - Withdrawn with row 65, and the units text is as before.
+     - none
+   * - 69
+     - Under the reconfiguration load, write-back AWs were granted round robin
+       before their lines were read from scratch, so an abort entry's AW came
+       after a dozen 32-beat bursts. Giving the entry priority on W instead
+       breaks AXI, because W beats must follow AW order.
+     - high
+     - Completion entries win the next AW, a write burst's AW waits until its
+       lines are buffered and at most one granted burst still has W beats to
+       go, entries keep one write ID, and the destroy budget has a row for the
+       hand-off to W.
+     - top-level tests ``reconfig`` and ``reconfig_s1`` to ``_s4`` within 512
+       cycles, with the completion hand-off checker bounding the hand-off
+   * - 70
+     - A dead load waits behind a slow load of another context while its slot
+       is admitted again 255 times by short barriers. The 8-bit incarnation
+       tag wraps, the load looks live again and writes pages of another
+       collective.
+     - medium
+     - Every queue keeps a dead count per slot, and a slot is admitted again
+       only when its dead counts are zero, so only the admission waits and
+       never the destroy.
+     - top-level test ``destroy_slot_reuse_dead_load``
+   * - 71
+     - Combining a load into a partner chunk that landed first: with 70 of 128
+       load lines acknowledged when the partner's header is decided, either
+       rule overwrites or combines stale lines, and the post-after-load rule
+       that the pipeline model needed is lost.
+     - high
+     - Ruled out. A pair that combines into a loaded buffer is still posted
+       only after its load, and the first wave is to be served by read order
+       instead.
+     - top-level test ``skew_start`` and the early-send tests keep passing,
+       and the bandwidth budget gives the read order's figure
+   * - 72
+     - A later segment admitted block by block reuses the send-table entries
+       (chunk low bits) that an earlier segment's early sends still need. A
+       retry for chunk 4 finds chunk 36 and is dropped, and the partner
+       hangs.
+     - high
+     - Ruled out. A segment's buffers and chunk slots are released together.
+     - the early-send retry tests with a full pool
+       (``hd_early_fold_survivor``, ``allgather_retry_own_block``) keep
+       passing
+   * - 73
+     - The bandwidth budget counted 26% idle where the tree shows 23.4%,
+       and removing every host and scratch wait alone gives 90.3%, a margin
+       of about 50 cycles. Payloads got 60 blocks while loads waited, which
+       caps host payload near 0.59 lines a cycle in the first wave, two
+       second-wave segments already lived longer than 90% allows, and the
+       tail was left out.
+     - medium
+     - The budget is rebuilt from the slot arithmetic and first reproduces
+       the measured tree, the reorder-buffer shares are planned again with
+       the payload read-ahead, and the tail gets its levers and a figure.
+     - *Architecture*, Budgets, Bandwidth: the predictions beside the measured
+       per-slot sums
+   * - 74
+     - A destroy lands at the start of the page allocation of a context that
+       reserves 256 pages. The context reaches its kill state only once the
+       allocation is done and then frees the same pages, so by the budget's
+       rows the destroy takes 81 + 2n cycles, more than 512 above 215 pages.
+     - high
+     - A running allocation now ends in the cycle after the key shows the
+       abort and reports the pages it has mapped, and the context frees only
+       those. A request still waiting in admission is withdrawn, so the kill
+       state comes at most 4 cycles after the abort (rows 78 to 88). Before
+       the change, ``destroy_mid_alloc`` measured 533 and 515 cycles for
+       destroys 6 and 21 cycles after admission.
+     - make test (``destroy_mid_alloc``), ``tb_scratch`` and ``tb_seq``
+       (``alloc_abort_phase``)
+   * - 75
+     - A post issued before the abort waits behind posts of other contexts
+       for room in the match pipeline's send queue, which drains only as
+       packets of other collectives start, and the kill waits for the post.
+       Four starts behind 129-cycle packets alone pass 512.
+     - high
+     - The kill no longer waits for posts. The match pipeline drops a post
+       of an aborted context at its port within one cycle of seeing it dead,
+       whether or not the send queue has room, and the slot is not offered
+       for admission while a post of its aborted life is still queued (rows
+       89 to 98).
+     - ``destroy_behind_posts`` (41 cycles), ``tb_uxp`` (``run_dead_posts``)
+       and ``tb_seq`` (``post_stall_phase``)
+   * - 76
+     - The kill's drain beat takes the combine path only in a cycle in which
+       no receive or pool replay asks for it, so a steady stream of other
+       receives holds it without bound.
+     - medium
+     - None yet. The budget lists the wait. Giving a waiting drain beat the
+       path ahead of a new receive would leave only the receive that holds
+       the path ahead of it.
+     - the match pipeline's kill checker; a test with a stream of pool
+       replays is not yet written (``destroy_drain_behind_replays``)
+   * - 77
+     - The specification's destroy bound said nothing of the host's writes,
+       though the abort entries are writes, so ``destroy_cq_write_latency``
+       and the AW-throttled tag-wrap tests could not be judged against it.
+       The top-level checker also leaves out the cycles in which a
+       completion waits for the completion writer's full entry FIFO, which
+       slow writes cause, and passes ``destroy_cq_write_latency`` with at
+       most 424 cycles where the test measures 670.
+     - medium
+     - The specification states what the bound assumes of the host and how
+       long each entry waits beyond that, and the architecture says what
+       each checker leaves out. The checker is unchanged.
+     - ``destroy_cq_write_latency``, ``destroy_dead_hostwr_tag_wrap`` and
+       ``destroy_dead_wb_plan_tag_wrap`` (fail, listed in the known issues)
+   * - 78
+     - A stopped allocation of an aborting context, or a free of one, is
+       followed at once by the allocation of a live context.
+       ``job_abort_q`` still holds the previous job's flag, so the live
+       allocation maps no page, reports 0 and runs on stale page-map entries.
+     - high
+     - This is not a fault, because a job starts only in a cycle with
+       ``job_busy_q`` low, in which ``job_abort_q`` loads the flag of the new
+       job's own context and the stop cannot fire. The checks were added anyway
+       (``stop_only_at_own_abort``, ``free_runs_to_end``), and the unit test
+       holds every allocation of a context that is not aborting to its full
+       count.
+     - ``tb_scratch`` (``directed_back_to_back``, behind a stopped allocation
+       and behind a free of an aborting context), ``a_stop_own_abort`` in
+       ``erm_scratch_pages.sby``. ``destroy_mid_alloc`` with a second
+       communicator's admission waiting is not yet written
+   * - 79
+     - The free list takes waiting frees first, and frees of completed
+       contexts and a running allocation of another communicator use the page
+       map only in cycles with no lookup. A 0-page request of the destroyed
+       context and the destroy's own frees wait behind them without bound.
+     - high
+     - A request waiting in admission is now withdrawn when its context aborts
+       (``alloc_skip_valid``), so no 0-page request waits for the free list.
+       While a free waits, a running allocation takes the page map ahead of
+       reader misses (``map_ahead``), so the destroy's frees wait at most for
+       its remaining pages, one a cycle. An allocation of another communicator
+       that starts between two frees of the destroy, when no free waits, is
+       still not bounded, and the budget says so.
+     - ``tb_scratch`` (``directed_abort_waiting``, random aborts under full
+       lookup traffic), ``erm_scratch_pages.sby``. ``destroy_mid_alloc`` with
+       another communicator streaming scratch reads or running an allocation is
+       not yet written
+   * - 80
+     - A request that waits in admission behind every free of the destroyed
+       communicator reaches its completion about 488 − n cycles after the
+       destroy. That leaves 24 cycles of margin, and the time is counted
+       apart, not asserted.
+     - medium
+     - The withdrawal removes this path, because the request no longer waits
+       behind any free. The time from the abort to the kill state is asserted
+       as a whole at 4 cycles (``a_alloc_abort_kill``), whether the request
+       waited or ran.
+     - ``a_alloc_abort_kill`` in ``tb_seq`` (``alloc_abort_phase``, destroy
+       before the request is taken) and in make test (``destroy_mid_alloc``)
+   * - 81
+     - The stop takes 4 cycles from the cycle in which scratch's key shows the
+       abort, while the context table's checker counts from the sequencer's
+       abort. The assertion fails by the key lag.
+     - medium
+     - The keys reach scratch straight from the context table's ``keys_q``, and
+       ``ctx_abort`` is that register's abort flag, so the lag is 0.
+       ``a_alloc_abort_kill`` counts from the cycle in which the key shows the
+       abort and asserts at most 4 cycles, and the fault-case figure was
+       dropped from the text.
+     - ``tb_seq`` (``alloc_abort_phase``, destroy at the first, middle and last
+       page), ``tb_scratch`` (``directed_alloc_abort``, abort at the first page
+       and at the last two pages)
+   * - 82
+     - ``alloc_abort_q`` is reloaded in every cycle of ``AD_ALLOC``. An abort
+       event, or an early abort not yet shown, lets the page count rise back
+       from 0 to n while the request waits.
+     - medium
+     - ``alloc_abort_q`` now comes from ``aborting_q``, which holds until the
+       next admission, and is ORed into itself until the request leaves
+       admission. An early-abort admission loads it from ``admit_early_abort``.
+       The page count of a waiting request never changes, and the valid may
+       fall only when the context shows the abort (``a_alloc_stable``,
+       ``alloc_stable``).
+     - ``a_alloc_stable`` and ``alloc_stable`` in the unit and top-level runs,
+       the early-abort case of ``tb_seq``. A destroy in the admission cycle is
+       not yet written as a directed case
+   * - 83
+     - The page count may now fall while the allocation request waits. The
+       free list's proof harness, any pipe register on the port and the
+       testbench models still assume stable data.
+     - medium
+     - With the withdrawal the count never changes, and the withdrawal is
+       stated as the exception of the port in the unit interfaces (Scratch).
+       ``erm_top`` wires the port with no register, the free-list harness
+       assumes only that a request still valid keeps its data, and the models
+       of both unit tests take the held count from the reported one.
+     - ``erm_scratch_pages.sby``, ``tb_scratch`` (``directed_abort_waiting``),
+       ``tb_seq``
+   * - 84
+     - The listed checks agree with one another in the case of row 78, so
+       none would show a lost or double-owned page.
+     - medium
+     - The free list's checker gains ``pages_conserved``,
+       ``free_reads_mapped_pages`` and ``free_runs_to_end``, and the scratch
+       checker flags any read, load or combine write of a context at or above
+       its mapped pages. ``FREE_COUNT`` after a destroy is read back by the
+       top-level destroy tests.
+     - ``tb_scratch`` (``directed_abort_sweep`` over every cycle of a 32-page
+       allocation without lookups, random aborts under full lookup traffic),
+       make test (``destroy_mid_alloc``, ``FREE_COUNT`` back to 256 pages and
+       64 blocks)
+   * - 85
+     - The description does not say which context's ``pages_q`` a done pulse
+       loads while the next admission's request is already out.
+     - low
+     - A done pulse loads ``pages_q`` of the context at the head of the table's
+       queue of allocations in flight (``alloc_done_ctx``), never the
+       admission's context, and a withdrawal loads 0 for ``alloc_accept_ctx``.
+     - ``a_alloc_pages_kept``, ``a_skip_no_pages`` and ``a_free_mapped_pages``
+       in ``tb_seq`` and make test
+   * - 86
+     - The fault-case figures do not add up (81 + 2 × 256 − 22 is about 571,
+       not 517 to 522). The allocation row is called asserted, though the
+       time in admission is counted apart, and the post change's edit of the
+       same table disagrees.
+     - low
+     - The budget now gives the terms of the bound and quotes no fault-case
+       figure. The two changes' edits of the waits table were merged, so its
+       lead-in and its allocation row agree that the allocation is asserted
+       and that an allocation of another communicator starting between two
+       frees of a destroy is not bounded by the rows.
+     - make test (``destroy_mid_alloc``). A run with ``+destroy_stages``
+       checked against the budget table is not yet done
+   * - 87
+     - ``job_abort_q`` and ``alloc_abort_q`` take 64:1 selects whose inputs
+       may come straight from other units.
+     - low
+     - Both selects run flop to flop. ``alloc.ctx`` is ``alloc_accept_ctx``, a
+       register in admission, ``ctx_aborting`` is taken from the context
+       table's ``keys_q`` with no logic between, and ``ctx_abort`` is
+       ``aborting_q``. Synthesis of the two units alone has not been run.
+     - synthesis of ``erm_scratch`` and ``erm_coll_seq`` alone at 2.5 ns, slow
+       corner (not yet run)
+   * - 88
+     - No test is named for the allocation stop.
+     - medium
+     - Scratch's unit test aborts an allocation before its request, at its
+       first page, at page 22, at its last two pages, while it waits, back to
+       back, in a sweep and at random. The sequencer's unit test destroys a
+       256-page context before its request is taken and at its first, middle
+       and last page. ``destroy_mid_alloc`` sweeps a destroy across a 256-page
+       allocation at 6, 21, 61, 151 and 251 cycles after admission.
+     - ``tb_scratch``, ``tb_seq`` (``alloc_abort_phase``), make test
+       (``destroy_mid_alloc``). Top-level cases of a live allocation behind a
+       stopped one, an early-abort admission, a 256-page life admitted again
+       with results compared bit for bit, and sustained lookups of other
+       contexts are not yet written
+   * - 89
+     - A dead post can reach the port after its context has completed and
+       cleared its key. The new check "stale tag implies aborting key" then
+       fires on a correct design.
+     - medium
+     - The premise does not hold, because the completion clears only the key's
+       valid bit, and ``aborting`` and the tag stay until the next admission
+       rewrites the key. A dead post that arrives after the completion
+       therefore still finds ``aborting`` set. The check was kept and now also
+       asserts that the key's tag is the post's tag plus one
+       (``a_stale_post_aborting``).
+     - ``tb_uxp`` (dead post after ``ctx_gone``), ``tb_seq``
+       (``post_stall_phase``, post held past the completion and the slot not
+       offered until it has gone), ``a_stale_post_aborting`` in every top-level
+       test
+   * - 90
+     - The tag test needs every post of the aborted life to carry the old
+       tag. A post picked after the tag advances looks live once the key is
+       cleared and releases a send from freed pages. Nothing asserts this.
+     - medium
+     - No post is picked with the advanced tag. ``aborting_q`` and the tag move
+       on the same edge, and from that edge the scheduler's post push is gated
+       by ``ctx_abort`` and the post queue drops its head on it, so a post
+       picked in the abort cycle carries the old tag. ``a_current_post_live``
+       asserts at the port that a post with the key's tag has a valid key that
+       is not aborting.
+     - ``a_current_post_live`` and ``a_stale_post_aborting`` in every top-level
+       test, ``tb_uxp`` (``run_abort_sweep``). A destroy of 64 contexts with
+       posts at the pick in and after the abort cycle is not yet written
+   * - 91
+     - A post taken live before the match pipeline sees the abort is safe only
+       while the key lag is shorter than the abort-to-kill latency. This is
+       not asserted, and a late live post leaves table bits for the slot's
+       next life.
+     - medium
+     - ``a_no_live_post_after_kill`` in ``erm_uxp_match_chk`` asserts that no
+       post of a context is taken live from the cycle its kill enters until the
+       key shows a new life. The ``kill`` task of ``erm_uxp_match.sby`` proves
+       this and ``a_kill_clears_tables`` unbounded, with the kill left free to
+       come in any cycle after the key turns aborting.
+     - ``erm_uxp_match.sby`` (task ``kill``), ``tb_uxp`` (``run_abort_sweep``,
+       the key moved from 2 cycles before to 4 after the post's first port
+       cycle with the kill 3 cycles behind)
+   * - 92
+     - A dead post that wins ``OP_POST`` is gated only by a list. The list
+       leaves out pool-entry release, the ``MISMATCH`` abort, counters and
+       forwarding, and a release beside the kill's sweep frees the blocks
+       twice.
+     - medium
+     - This does not hold, because every stage-1 effect of an ``OP_POST`` is
+       gated by the one qualifier ``killed_m1``, into which ``post_dead_m1`` is
+       ORed, and counter events come only from arrivals. A release needs a
+       claim, so no pool block is freed twice. The checker now also asserts
+       that a dead post raises no ``match_done`` or mismatch, and
+       ``a_dead_post_tables_unchanged`` compares the tables before and after.
+     - ``tb_uxp`` (``run_dead_pool_posts``, a dead post meeting a matching and
+       a contradicting pooled arrival with the kill behind them)
+   * - 93
+     - The dead term may drive the table write enables in stage 0, behind the
+       key mux and at the end of the ``op_m0`` path.
+     - medium
+     - The stage-0 gate on the table write enables was removed, so the dead
+       term reaches only flops (``post_dead_q``, ``post_dead_m1``), and it
+       reads ``send.ctx`` and ``send.inc``, which removes the select between
+       receive and send. A dead post that wins stage 0 may write RAM contents
+       but sets no valid bit, and no reader uses an entry without it. Synthesis
+       of ``erm_uxp`` alone has not been run.
+     - synthesis of ``erm_uxp`` alone at 2.5 ns, slow corner (not yet run)
+   * - 94
+     - ``post_dead_q`` drops the next post if the port's data ever changes
+       without a transfer.
+     - low
+     - The dependency is stated where the flag is set. ``a_post_stable``
+       asserts that a post holds still while valid is high and ready low, and
+       ``a_post_one_context`` that its receive and send halves name the same
+       context and tag.
+     - ``a_post_stable`` and ``a_post_one_context`` in ``tb_uxp`` and every
+       top-level run, the random runs included
+   * - 95
+     - The match-pipeline proof assumes the watched post live, so the
+       abort-cycle races of its own context are not covered.
+     - medium
+     - A separate ``kill`` task of ``erm_uxp_match.sby`` lets the watched
+       context's kill come in any cycle after its key turns aborting and keeps
+       the kill state as a shadow. It proves ``a_kill_clears_tables`` and
+       ``a_no_live_post_after_kill``, while the existing task keeps the watched
+       post live for its own invariants.
+     - ``erm_uxp_match.sby`` (tasks ``prove`` and ``kill``)
+   * - 96
+     - ``dead_q`` now includes ``post_hold``, which is high for live contexts.
+       Any reader besides the free-slot offer would count live contexts as
+       dead.
+     - low
+     - This does not hold. ``dead_q`` feeds only ``admit_free``, the free-slot
+       offer behind ``seq_sq_ctx_avail`` and ``free_ctx``, while ``STATUS``,
+       the live count, idle, drain and commits read ``is_free`` or
+       ``in_notice``. A live context has ``is_free`` low, so its ``post_hold``
+       changes nothing.
+     - ``a_admit_no_dead_work``, make test (``reconfig`` and the drain tests)
+   * - 97
+     - The post hand-off leaves the waits table but gets no row in the queue
+       table under Aborted contexts. The kill's description and the list of
+       unbounded waits do not match the allocation change.
+     - low
+     - The queue table under Aborted contexts has a row for the post hand-off,
+       and the ``seq_uxp_kill`` paragraph of the unit interfaces says that a
+       post of the aborted life can arrive after the kill and is dropped. The
+       waits table keeps a post row of 0 cycles, and the two changes' edits of
+       it were merged so that its lead-in and the allocation row agree.
+     - read-through of Budgets and Aborted contexts after the merge
+   * - 98
+     - The tests do not cover a dead post after its context's completion, the
+       abort-cycle post, a dead post with a pool match, a held slot, or a
+       destroy with the send queue full.
+     - medium
+     - The unit tests cover a dead post after its context's completion, posts
+       in and around the abort cycle, a dead post winning ``OP_POST`` with pool
+       matches, a destroy with the post held, and the cover of a kill sent with
+       ``post_hold`` up. ``destroy_behind_posts`` destroys a collective whose
+       send waits behind twelve slow host sends, which fill the send queue. The
+       barrier run that holds a slot with a queued post and then compares
+       results bit for bit on every rank is not yet written.
+     - ``tb_seq`` (``post_stall_phase``), ``tb_uxp`` (``run_abort_sweep``,
+       ``run_dead_pool_posts``), ``destroy_behind_posts`` (41 cycles). The
+       held-slot barrier run is not yet written

@@ -1070,6 +1070,14 @@ not free), its communicator is valid and enough
 scratch pages (256 pages of 1 KiB) are free for its reservation. At admission
 it takes the next sequence number and a copy of the active entry.
 
+A context whose collective was aborted is not admitted into while work of
+that collective that never started still waits inside the engine (for example
+a load queued behind reads of other collectives, or a send whose payload read
+has not drained). Such work touches no scratch page, writes no host memory
+and sends no packet, and it leaves as soon as the work ahead of it does. So
+when every other context is busy, an admission can wait for it. ``STATUS``,
+the drain of a generation and a commit do not count such a context.
+
 With chunk bytes C, vector length L, chunk count n = ⌈L / C⌉ and buffer size b
 = ⌈min(C, L) / 1024⌉ pages, the reservation is:
 
@@ -1853,14 +1861,46 @@ generation, with ``ABORT_DESTROY``. It frees the communicator's pool entries,
 clears its early-abort records and drain state, marks the shadow unwritten
 and makes the communicator invalid. Its counters keep their values until it is
 created again. A destroy of an invalid communicator does nothing more than
-take its register-command time. A destroy finishes within 512 cycles after the
-last AXI burst issued for its contexts has retired, with the transport
-accepting, and by then every page and pool block of the communicator is free
-again. The bound holds whatever other communicators have queued in the
-engine. A data packet that had started on TX before the abort is sent to its
-end first, which adds at most 129 cycles with the transport accepting. The abort completions may wait longer for room in their completion
-queues. The bound does not depend on the number of abort packets, which may
-still be leaving after it.
+take its register-command time.
+
+A destroy has finished when the W beat of its last abort entry has been
+accepted, and by then every page and pool block of the communicator is free
+again. It finishes within 512 cycles after the destroy command or, if later,
+after the last AXI burst issued for its contexts has retired. The bound holds
+whatever other communicators have queued in the engine. A data packet that
+had started on TX before the abort is sent to its end first, which adds at
+most 129 cycles. The abort completions may wait longer for room in their
+completion queues. The bound does not depend on the number of abort packets,
+which may still be leaving after it.
+
+The bound assumes that the transport and the host take what the engine offers
+without delay, from the destroy command until the destroy has finished:
+
+* ``m_axis_tx_tready`` is high in every cycle in which ``m_axis_tx_tvalid``
+  is high.
+* ``m_axi_awready`` is high in every cycle in which ``m_axi_awvalid`` is
+  high, and ``m_axi_wready`` in every cycle in which ``m_axi_wvalid`` is high.
+* Write responses come soon enough that at most 13 writes are outstanding at
+  the ports in every cycle, counting the AW handshakes up to that cycle less
+  the B handshakes up to it. The engine frees the place of a write among its
+  16 only in the second cycle after the B handshake, so 13 at the ports is its
+  limit.
+
+Outside these assumptions the abort entries wait for the host, and the
+destroy finishes that much later. Each entry is a write of its own, with one
+AW and one W beat, and entries are written in the order of their
+completions. A cycle in which the host holds ``m_axi_awready`` or
+``m_axi_wready`` low while the engine offers an address or a beat delays the
+entries behind it by up to one cycle. A host that accepts one AW every N cycles
+therefore takes N cycles per entry, or 5N/4 while write bursts of other
+collectives also wait, because such a burst may take every fifth AW. At the
+write limit an entry waits for the next write response. Write bursts of other
+collectives hold at most 12 of the 16 places, so at least four entries are
+in flight, and each holds its place for R + 3 cycles when its response comes
+R cycles after its AW handshake. With k write bursts of other collectives
+outstanding, 16 − k entries are written every R + 3 cycles. For example, the
+64 entries of a destroy behind 12 such bursts, with responses 100 cycles
+after AW, take 16 rounds of 103 cycles, about 1,650 cycles.
 
 Watchdog
 ~~~~~~~~

@@ -59,8 +59,8 @@ and pin escape. The two-port kinds are ``fakeregfile_64x64`` and
 ``fakeregfile_32x46``, with the write mask tied high. They are weighed by the
 footprint of their abstract with the 2 um halo (396 um2 and 210 um2), because
 the halo nearly doubles the small kind. A deep array then takes half as many
-``fakeregfile_64x64`` macros, and only the 1,024-bit arrays of 8 and 16
-words stay on ``fakeregfile_32x46``. ``fakeregfile_128x64`` is never used,
+``fakeregfile_64x64`` macros, and only the 1,024-bit arrays of 8 words stay
+on ``fakeregfile_32x46``. ``fakeregfile_128x64`` is never used,
 because the router cannot reach its pins cleanly (see Register-file pins).
 
 The simulation models are ``rtl/common/erm_fakeram_*.sv``. A model gives X
@@ -129,10 +129,10 @@ every size below, and checks by instance name the kind that each picks.
      - 128
    * - pair slots
      - 1R1W
-     - 2,048 x 44
+     - 2,048 x 139
      - fakeregfile_64x64
-     - 1 x 32
-     - 32
+     - 3 x 32
+     - 96
    * - communicator state
      - 1R1W
      - 1,024 x 100
@@ -153,10 +153,10 @@ every size below, and checks by instance name the kind that each picks.
      - 16
    * - post queue
      - 1R1W
-     - 256 x 102
+     - 512 x 114
      - fakeregfile_64x64
-     - 2 x 4
-     - 8
+     - 2 x 8
+     - 16
    * - write-back queue
      - 1R1W
      - 256 x 27
@@ -195,14 +195,22 @@ every size below, and checks by instance name the kind that each picks.
      - 23
    * - write-back line buffer
      - 1R1W
-     - 16 x 1,024
-     - fakeregfile_32x46
-     - 23 x 1
-     - 23
+     - 64 x 1,024
+     - fakeregfile_64x64
+     - 16 x 1
+     - 16
+   * - packet builder payload
+     - 1R1W
+     - 128 x 1,024
+     - fakeregfile_64x64
+     - 16 x 2
+     - 32
 
-That is 575 macros when every unit is synthesized alone. In the whole block
+That is 672 macros when every unit is synthesized alone. In the whole block
 six of the command staging macros go, because no unit reads the command bits
-they hold. Every other array is 4,096 bits or less and stays in flops.
+they hold, which leaves 666. ``make synth`` counts exactly these in both
+builds (see Results). Every other array is 4,096 bits or less and stays in
+flops.
 
 Constraints
 -----------
@@ -245,7 +253,9 @@ A unit's path from an input port straight to an output port gets the
 these paths in ``io_paths.txt`` beside its netlist. They are ready signals
 that answer a valid or an address in the same cycle, operands on their way to
 the ALU, selects from settled configuration, the reset of the register port,
-and the pool's user events. Registering any of them would move a handshake or
+the pool's user events, and the dead-work flags, busy bits and scratch
+valids that the DMA engine and the packet builder derive from the
+sequencer's context keys. Registering any of them would move a handshake or
 a result by a cycle at the unit's ports, so they keep their budget, and the
 constraint file says so.
 
@@ -270,44 +280,53 @@ layout of ``erm_uxp`` with these changes is given under Layout.
 The table gives the synthesis slack of the worst path of each pair, from
 ``make synth`` on the HPC build with wires estimated by fan-out. The rows of
 ``erm_coll_seq``, ``erm_comm_table`` and ``erm_uxp`` come from the tree
-before the RAM retiling, and the others from the tree of the synthesis
-tables under Results. Units that are
-not listed (``erm_alu``, ``erm_counters``, ``erm_dma``, ``erm_sq_fetch``,
-``erm_watchdog``) have no such path.
+before the RAM retiling, the rows of ``erm_dma`` from the synthesis step of
+``make pnr PNR_UNITS=erm_dma`` on this tree, and the others from the tree of
+the synthesis tables under Results. Units that are not listed
+(``erm_alu``, ``erm_counters``, ``erm_sq_fetch``, ``erm_watchdog``) have no
+such path.
 
 ============== ============================ ================================= ==========
 Unit           From                         To                                Slack
 ============== ============================ ================================= ==========
-erm_coll_seq   ``cq_seq_ready``             ``seq_cq_cpl``, ``_valid``        131.9 ps
-erm_coll_seq   ``scr_seq_free_pages``,      ``seq_comm_admit_valid``,         590.1 ps
-               ``comm_all_destroy_comm``    ``seq_wd_start_valid``
-erm_coll_seq   ``scr_seq_free_pages``       ``seq_sq_free_pages``             1,188.1 ps
-erm_combine    ``uxp_cmb_beat``             ``cmb_alu_left``, ``_right``,     71.5 ps
-                                            ``_tag``
-erm_combine    ``scr_cmb_rd_data_valid``    ``cmb_scr_rd_valid``,             211.6 ps
+erm_coll_seq   ``cq_seq_ready``             ``seq_cq_cpl``, ``_valid``        156.9 ps
+erm_coll_seq   ``comm_all_destroy_comm``    ``seq_wd_start_valid``,           727.6 ps
+                                            ``seq_comm_admit_valid``
+erm_coll_seq   ``scr_seq_free_pages``       ``seq_sq_free_pages``             1,192.1 ps
+erm_combine    ``uxp_cmb_beat``             ``cmb_alu_tag``                   44.9 ps
+erm_combine    ``uxp_cmb_beat``             ``cmb_scr_rd_valid``,             199.9 ps
                                             ``cmb_scr_rd_addr``
-erm_comm_table ``seq_comm_admit_valid``     ``comm_regs_cmd_ready``,          678.3 ps
-                                            ``comm_seq_*_ready``
+erm_combine    ``uxp_cmb_beat``             ``cmb_alu_left``, ``_right``      539.5 ps
+erm_comm_table ``seq_comm_admit_valid``     ``comm_seq_*_ready``,             674.8 ps
+                                            ``comm_regs_cmd_ready``
 erm_cq_writer  ``regs_cq_cfg``              ``cq_seq_ready``                  937.8 ps
+erm_dma        ``seq_dma_wb``,              ``dma_seq_wb_ready``,             319.5 ps
+               ``seq_dma_load``             ``dma_seq_load_ready``
+erm_dma        ``seq_dma_ctx_keys``         ``dma_scr_rd_valid``,             585.8 ps
+                                            ``dma_scr_wr_valid``
+erm_dma        ``seq_dma_ctx_keys``         ``dma_seq_ctx_dead``,             1,080.7 ps
+                                            ``dma_seq_ctx_busy``
 erm_pkt_rx     ``cnt_rx_hold``              ``s_axis_rx_tready``              1,180.1 ps
-erm_pkt_tx     ``uxp_tx_ctl_valid``,        ``tx_*_ctl_ready``,               794.8 ps
-               ``dma_tx_beat_valid``,       ``tx_dma_beat_ready``,
-               ``uxp_tx_send``              ``tx_uxp_send_ready``,
+erm_pkt_tx     ``seq_tx_ctx_keys``          ``tx_dma_beat_ready``,            400.4 ps
                                             ``tx_scr_rd_valid``
+erm_pkt_tx     ``uxp_tx_ctl_valid``,        ``tx_*_ctl_ready``,               852.3 ps
+               ``uxp_tx_send``              ``tx_uxp_send_ready``
+erm_pkt_tx     ``seq_tx_ctx_keys``          ``tx_seq_ctx_dead``               1,198.8 ps
 erm_regs       ``rst_n``                    ``s_axil_awready``, ``wready``,   1,035.9 ps
                                             ``arready``
-erm_scratch    ``cmb_scr_rd_addr``          ``scr_*_rd_ready``                28.2 ps
-erm_scratch    ``cmb_scr_wr_valid``,        ``scr_dma_wr_ready``,             1,094.7 ps
-               ``seq_scr_free_valid``       ``scr_seq_alloc_ready``
-erm_uxp        ``seq_uxp_kill_ctx``         ``uxp_comm_user_*``,              427.0 ps
+erm_scratch    ``cmb_scr_rd_addr``          ``scr_*_rd_ready``                69.6 ps
+erm_scratch    ``seq_scr_free_valid``       ``scr_seq_alloc_ready``           1,166.9 ps
+erm_uxp        ``seq_uxp_kill_valid``       ``uxp_seq_post_ready``,           162.9 ps
+                                            ``uxp_rx_beat_ready``
+erm_uxp        ``seq_uxp_kill_valid``       ``uxp_comm_user_*``,              364.4 ps
                                             ``uxp_tx_send_valid``
-erm_uxp        ``regs_all_ctl``             ``uxp_rx_beat_ready``,            561.3 ps
-                                            ``uxp_seq_post_ready``
 ============== ============================ ================================= ==========
 
 The table names the start of the worst path to each output. Other inputs
 reach the same outputs, for example every ``*_ctl_valid`` of ``erm_pkt_tx``
-and the read valids of ``erm_scratch``.
+and the read valids of ``erm_scratch``. In the AI build ``erm_dma`` has one
+more, from ``cmb_dma_hostwr`` to ``dma_cmb_hostwr_ready`` through the FP8
+host-write wrapper, with 754.5 ps.
 
 Three chains cross two units in one cycle, so the unit budgets do not bound
 them, and only the whole-block synthesis times them end to end:
@@ -361,7 +380,9 @@ writes, the reorder buffer and the hold queue. With that, repair after the
 clock tree again stopped at its limit (65,218 buffers, -135.2 ps left at
 ``m_axi_rdata``), but repair after global routing cleared every hold miss with
 7,319 more buffers, and the routed layout meets hold at both corners (see
-Layout below).
+Layout below). On this tree the repair after the clock tree stopped at
+70,601 buffers, two short of its limit, with one endpoint left that the
+next pass repaired, and repair after global routing added 7,785 more.
 
 Register-file pins
 ~~~~~~~~~~~~~~~~~~
@@ -396,69 +417,83 @@ Results
 -------
 
 Synthesis figures come from ``make synth`` against the slow corner (SS,
-0.63 V, 100 C), on the tree with the DMA engine's hold queue behind the
-two-port RAM wrapper and the two-port memories tiled from the smaller
-register files. The estimated slack times the netlist as layout will see it,
-with buffered nets and a clock tree. The ideal slack in
+0.63 V, 100 C), on the tree with the FP8 wrappers in the DMA engine and the
+destroy fix (commit 5028491). The estimated slack times the netlist as layout
+will see it, with buffered nets and a clock tree. The ideal slack in
 ``build/syn/summary.rst`` takes wires by fan-out before any repair and is far
 more pessimistic on nets of high fan-out, so it is only a pointer to paths.
-The whole block needs about 7 GB of memory in synthesis, and ``make synth``
-took 32 minutes for both builds on four threads. It fails when the block or
-a unit alone misses the clock by the estimate.
+The whole block needs about 7 GB of memory in synthesis. ``make synth`` took
+1 hour 55 minutes for both builds on three threads of a heavily shared
+machine, about half an hour of it for each whole block, against 32 minutes
+on four threads of a quieter one before. It fails when the block or a unit alone
+misses the clock by the estimate.
 
 =================================== ============ ============ ===============
 Figure                              HPC build    AI build     Measured by
 =================================== ============ ============ ===============
-cells in the block                  1,006,590    999,852      ``make synth``
-registers in the block              198,200      195,749      ``make synth``
-macros in the block                 569          569          ``make synth``
-area in the block (um2)             432,658      431,024      ``make synth``
-estimated setup slack of the block  38.4 ps      42.8 ps      ``make synth``
+cells in the block                  1,082,631    1,101,498    ``make synth``
+registers in the block              206,836      213,463      ``make synth``
+macros in the block                 666          666          ``make synth``
+area in the block (um2)             468,402      471,413      ``make synth``
+estimated setup slack of the block  7.5 ps       59.5 ps      ``make synth``
 layout of the whole block           not run      not run
 top-level test on the netlist       pass         pass         ``make gate``
 netlist reset from X                pass         pass         ``make gate``
 =================================== ============ ============ ===============
 
-The HPC block first missed the clock by 2.1 ps on four paths from the
-sequencer's kill arbiter (``u_coll_seq/u_abort.u_kill_arb.mask_q[39]``) to
-``u_uxp/u_pairs.done``. The path spent about 900 ps in the arbiter's pick
-inside ``erm_coll_seq`` and the rest in the pair table of ``erm_uxp``, in the
-same cycle, so neither unit alone showed it. The kill now leaves the
-sequencer from a flop, and the HPC figures of the block and of
-``erm_coll_seq`` in these tables come from ``make synth SYNTH_BUILDS=hpc
-SYNTH_TOPS="erm_top erm_coll_seq"`` on that tree, where the block meets the
-clock with 38.4 ps to spare. The AI figures and the other units' HPC figures
-come from the full ``make synth`` run on the tree before that change. In the
-AI build the worst path of the block ends at the same ``u_pairs.done`` flops,
-from the sequencer's issue counters, with 42.8 ps to spare.
+The AI block is now the larger of the two, because the FP8 wrappers add about
+40,000 cells to its DMA engine. In both builds the worst paths of the block
+end at the match pipeline's pair-done register (``u_uxp/u_pairs.done``).
+In the HPC build the worst starts at the read pointer of the pipeline's own
+combine FIFO (``u_uxp/u_cmb_fifo.rd_ptr_q[0]``) and meets the clock by
+7.5 ps, with the next one from the receive table's registered row select
+(``u_uxp/u_match.u_recv_table`` ``rd_row_q[3]``) at 11.4 ps. In the AI
+build the same FIFO pointer gives 59.5 ps and the sequencer's kill register
+(``u_coll_seq/u_abort.kill_ctx_q[5]``) 60.1 ps. The HPC path starts and ends inside ``erm_uxp``, whose worst path alone
+(from ``seq_uxp_kill_ctx`` to the same register) has 50.7 ps, so the
+unit-alone figures do not bound it. Any growth of the pair-done logic must be
+checked in the whole block.
 
-Each unit synthesized alone as a top gives the next table. Only the ALU,
-the sequencer and the register block differ between the builds.
+The kill leaves the sequencer from a flop because the HPC block once missed
+the clock by 2.1 ps on paths from the sequencer's kill arbiter to
+``u_uxp/u_pairs.done``, which spent about 900 ps in the arbiter's pick inside
+``erm_coll_seq`` and the rest in the pair table of ``erm_uxp`` in the same
+cycle, so neither unit alone showed them.
+
+Each unit synthesized alone as a top gives the next table, from the same
+run. The ALU, the sequencer, the register block and the DMA engine (with its
+FP8 wrappers) differ between the builds.
 
 ============== ========== ========== =========== ====== ============= =============
 Unit           Cells HPC  Cells AI   Area (um2)  Macros Slack HPC     Slack AI
 ============== ========== ========== =========== ====== ============= =============
-erm_alu        159,144    145,951    21,995      0      12.9 ps       3.8 ps
-erm_coll_seq   149,889    146,489    33,241      52     10.7 ps       3.3 ps
-erm_combine    32,898     32,898     6,536       23     34.8 ps       34.8 ps
+erm_alu        159,144    146,032    21,995      0      12.9 ps       32.6 ps
+erm_coll_seq   162,934    163,021    51,796      124    82.5 ps       72.6 ps
+erm_combine    33,002     33,002     6,552       23     10.4 ps       10.4 ps
 erm_comm_table 24,727     24,727     45,981      104    32.4 ps       32.4 ps
 erm_counters   11,093     11,093     12,495      4      208.1 ps      208.1 ps
 erm_cq_writer  15,024     15,024     2,167       0      20.0 ps       20.0 ps
-erm_dma        267,392    267,392    90,873      80     18.3 ps       18.3 ps
-erm_pkt_rx     31,417     31,417     4,619       0      136.8 ps      136.8 ps
-erm_pkt_tx     36,880     36,880     5,490       0      132.7 ps      132.7 ps
+erm_dma        289,249    330,209    95,764      73     2.3 ps        6.2 ps
+erm_pkt_rx     31,340     31,340     4,625       0      219.7 ps      219.7 ps
+erm_pkt_tx     40,149     40,149     13,115      32     13.6 ps       13.6 ps
 erm_regs       17,801     17,789     2,820       0      392.1 ps      537.6 ps
-erm_scratch    32,095     32,095     98,127      64     43.4 ps       43.4 ps
+erm_scratch    48,028     48,028     100,255     64     9.2 ps        9.2 ps
 erm_sq_fetch   16,378     16,378     5,871       16     19.3 ps       19.3 ps
-erm_uxp        217,734    217,734    103,697     232    40.4 ps       40.4 ps
+erm_uxp        235,615    235,615    105,901     232    50.7 ps       50.7 ps
 erm_watchdog   7,136      7,136      1,225       0      137.4 ps      137.4 ps
 ============== ========== ========== =========== ====== ============= =============
 
 Every unit alone meets the clock by the estimate in both builds. Area and
-macros are those of the HPC build, and the AI build's differ only in
-``erm_alu`` (20,037 um2), ``erm_coll_seq`` (33,061 um2) and ``erm_regs``
-(2,824 um2). The units alone hold 575 macros, six more than the block,
-because the block drops the command staging macros whose bits no unit reads.
+macros are those of the HPC build, and the AI build's area differs in
+``erm_alu`` (20,040 um2), ``erm_coll_seq`` (51,805 um2), ``erm_regs``
+(2,824 um2) and ``erm_dma`` (101,673 um2). The units alone hold 672 macros,
+six more than the block, because the block drops the command staging macros
+whose bits no unit reads (see Memory mapping). The thinnest margins alone are
+those of ``erm_dma`` (2.3 ps in the HPC build, from the host-write unit's
+input register ``u_hostwr.u_in.main_data_q[1159]`` to the per-context busy
+counts ``u_busy.queued_q``), ``erm_scratch`` (9.2 ps, from
+``cmb_scr_rd_addr`` to the page map's entry register) and ``erm_combine``
+(10.4 ps, from ``uxp_cmb_beat`` to ``cmb_alu_tag``).
 
 Netlist tests
 ~~~~~~~~~~~~~
@@ -484,20 +519,21 @@ inside the units. Those feed only the TX cycle accounting of the bandwidth
 tests, which therefore cannot run on a netlist, and the log of a netlist run
 says so. No check of ``p2_one_chunk`` depends on them.
 
-The netlists are those of ``make synth`` in the table above. The HPC rows
-were run again on the HPC netlist with the registered kill and gave the same
-results. The AI rows come from the netlist before that change.
+The netlists are those of ``make synth`` in the table above, and both
+builds ran ``make gate`` on them (``make gate`` and
+``make gate GATE_BUILD=ai``). The wall times are those of a heavily shared
+machine.
 
 =========================== ======= ========== ================================= ==========
 Test                        Build   Design     Result                            Wall time
 =========================== ======= ========== ================================= ==========
-reset from X                HPC     RTL        pass, 6,541 output checks         1 s
-reset from X                HPC     netlist    pass, 6,541 output checks         25 s
-``p2_one_chunk``            HPC     netlist    pass, 2,040 cycles, 2 packets,    1.5 min
+reset from X                HPC     RTL        pass, 6,541 output checks         7 s
+reset from X                HPC     netlist    pass, 6,541 output checks         1.4 min
+``p2_one_chunk``            HPC     netlist    pass, 2,056 cycles, 2 packets,    6.7 min
                                                4 completions
-reset from X                AI      RTL        pass, 6,541 output checks         1 s
-reset from X                AI      netlist    pass, 6,541 output checks         18 s
-``p2_one_chunk``            AI      netlist    pass, 2,040 cycles, 2 packets,    1.5 min
+reset from X                AI      RTL        pass, 6,541 output checks         13 s
+reset from X                AI      netlist    pass, 6,541 output checks         3.2 min
+``p2_one_chunk``            AI      netlist    pass, 2,056 cycles, 2 packets,    11.4 min
                                                4 completions
 =========================== ======= ========== ================================= ==========
 
@@ -512,14 +548,14 @@ worst at either corner, and the table after this one gives each corner.
 Unit            Cells    Macros Die (um2)   Setup slack  Hold slack  DRC    Equivalence
 =============== ======== ====== =========== ============ =========== ====== ============
 erm_alu         189,626  0      50,662      184.2 ps     17.4 ps     0      proved
-erm_combine     56,648   23     16,545      180.3 ps     8.0 ps      0      proved
+erm_combine     61,752   23     16,582      75.5 ps      2.1 ps      0      proved
 erm_counters    14,912   4      29,490      777.0 ps     24.7 ps     0      proved
 erm_cq_writer   19,765   0      5,387       564.9 ps     15.2 ps     0      proved
-erm_dma         398,762  80     209,251     178.3 ps     2.5 ps      0      proved
+erm_dma         429,769  73     219,370     75.3 ps      8.6 ps      0      proved
 erm_pkt_rx      44,496   0      11,091      845.8 ps     10.3 ps     0      proved
-erm_pkt_tx      50,495   0      13,101      770.1 ps     13.1 ps     0      proved
+erm_pkt_tx      71,797   32     30,872      223.3 ps     5.1 ps      0      proved
 erm_regs        30,595   0      6,915       762.2 ps     11.3 ps     0      proved
-erm_scratch     104,975  64     225,016     122.5 ps     2.7 ps      0      proved
+erm_scratch     stopped  64     229,785     not run      not run     --     not run
 erm_sq_fetch    26,561   16     14,152      223.9 ps     19.0 ps     0      proved
 erm_watchdog    8,461    0      3,155       1,053.3 ps   15.0 ps     0      proved
 erm_comm_table  46,566   104    106,722     158.9 ps     11.9 ps     0      proved
@@ -527,58 +563,122 @@ erm_coll_seq    200,939  52     76,617      220.6 ps     14.0 ps     0      prov
 erm_uxp         334,524  232    237,416     84.0 ps      12.3 ps     0      proved
 =============== ======== ====== =========== ============ =========== ====== ============
 
-Thirteen units pass, with every signal net routed. The ten units other than
-``erm_dma``, ``erm_comm_table``, ``erm_coll_seq`` and ``erm_uxp`` pass. Their layouts come from
-commit 627afdf, before the DMA engine's hold queue moved behind the RAM
-wrapper and the two-port memories were retiled, so the packet builder and
-scratch are those of that commit. Their worst slack at each corner is the
-following, where WC is the slow corner (SS, 0.63 V, 100 C) and BC the fast
-one (FF, 0.77 V, 0 C).
+The rows come from three kinds of tree.
+
+* ``erm_combine``, ``erm_dma`` and ``erm_pkt_tx`` were laid out on this tree,
+  each with its own ``make pnr PNR_UNITS=<unit>``. All three pass, with
+  every signal net routed. ``make pnr PNR_UNITS=erm_scratch`` on this tree
+  stopped in the floorplan (see Scratch floorplan below), so the scratch row
+  gives only its macros and die.
+* ``erm_coll_seq`` and ``erm_uxp`` come from the tree with the sequencer's
+  registered kill, and ``erm_comm_table`` from the tree with the two-port
+  memories tiled from the smaller register files. The sequencer and the
+  match pipeline have changed since (see Units changed after the layouts).
+* The other seven come from commit 627afdf. Their RTL is the same on this
+  tree, but for two details that leave their logic as it was. The two-port
+  RAM wrapper no longer offers ``fakeregfile_128x64``, and still gives
+  ``erm_sq_fetch`` the same ``fakeregfile_64x64`` tiles. The shared package
+  has gained types and fields, and the only one that reaches these units is
+  the 8-bit tag per context in the keys into ``erm_pkt_rx``
+  (``seq_rx_ctx_keys``), which the receive parser does not read.
+
+The worst slack at each corner is given below, where WC is the slow corner
+(SS, 0.63 V, 100 C) and BC the fast one (FF, 0.77 V, 0 C). The split by
+corner of ``erm_comm_table`` was not kept.
 
 =============== ============ ============ =========== ===========
 Unit            Setup WC     Setup BC     Hold WC     Hold BC
 =============== ============ ============ =========== ===========
 erm_alu         184.2 ps     917.8 ps     31.8 ps     17.4 ps
-erm_combine     180.3 ps     676.8 ps     12.1 ps     8.0 ps
+erm_combine     75.5 ps      621.1 ps     5.7 ps      2.1 ps
 erm_counters    777.0 ps     1,482.8 ps   48.9 ps     24.7 ps
 erm_cq_writer   564.9 ps     1,045.6 ps   37.3 ps     15.2 ps
+erm_dma         75.3 ps      567.4 ps     34.9 ps     8.6 ps
 erm_pkt_rx      845.8 ps     1,066.0 ps   18.4 ps     10.3 ps
-erm_pkt_tx      770.1 ps     978.5 ps     19.3 ps     13.1 ps
+erm_pkt_tx      223.3 ps     734.6 ps     16.8 ps     5.1 ps
 erm_regs        762.2 ps     1,059.5 ps   34.0 ps     11.3 ps
-erm_scratch     122.5 ps     574.4 ps     55.7 ps     2.7 ps
 erm_sq_fetch    223.9 ps     960.8 ps     22.5 ps     19.0 ps
-erm_watchdog    1,053.3 ps   1,387.3 ps   42.6 ps     15.0 ps 
+erm_watchdog    1,053.3 ps   1,387.3 ps   42.6 ps     15.0 ps
+erm_coll_seq    220.6 ps     676.1 ps     45.4 ps     14.0 ps
+erm_uxp         84.0 ps      595.9 ps     41.6 ps     12.3 ps
 =============== ============ ============ =========== ===========
 
-The ten layouts took 42 minutes of synthesis, layout and equivalence on four
-threads. Their corner figures were written by rerunning the flow's final
-report step on the finished layouts with the corner report added, which left
-the routed netlists unchanged.
+The corner figures of the seven units from commit 627afdf were written by
+rerunning the flow's final report step on the finished layouts with the
+corner report added, which left the routed netlists unchanged.
 
-The rows of ``erm_comm_table``, ``erm_coll_seq`` and ``erm_uxp`` come from
-the tree with the two-port memories tiled from the smaller register files,
-and the router left no DRC violation in any of them. The row of
-``erm_coll_seq`` comes from ``make pnr PNR_UNITS=erm_coll_seq`` on the tree
-with the sequencer's registered kill to the match pipeline (setup 220.6 ps at
-the slow corner and 676.1 ps at the fast one, hold 45.4 ps and 14.0 ps).
-Every signal net of every finished layout is routed, and every unit passes.
+Layouts of this tree
+^^^^^^^^^^^^^^^^^^^^
 
-The row of ``erm_dma`` comes from ``make pnr PNR_UNITS=erm_dma`` on the tree
-with its hold queue in a register file and the constraints under Layout
-settings. It meets setup at the slow corner with 178.3 ps and hold at the
-fast corner with 2.5 ps, from ``u_tx_path.u_out.main_data_q[139]`` to
-``dma_tx_beat[139]``, and its routed netlist is proved equal to its RTL.
+In ``erm_dma`` the worst setup path now runs from an input straight to an
+output, from ``seq_dma_load[113]`` to ``dma_seq_load_ready``, with 75.3 ps
+at the slow corner. The load intake drops the loads of dead work at its
+port, so its ready answers the dead-work test of the incoming request in the
+same cycle. The worst hold path runs from
+``u_wr.u_w_reg.main_data_q[1135]`` to ``m_axi_wstrb[111]`` with 8.6 ps at
+the fast corner. Hold repair after the clock tree again stopped at its
+buffer limit (see Layout settings), and repair after global routing added
+7,785 buffers. The layout has 101,464 repair buffers in all. It has 73
+macros where the last layout had 80, because the write-back line buffer,
+now 64 lines deep, takes 16 ``fakeregfile_64x64`` macros instead of 23
+``fakeregfile_32x46``.
 
-In ``erm_uxp`` the worst setup path now runs from ``u_pool.key_match_m1[63]``
+The packet builder now holds a whole payload in ``fakeregfile_64x64``
+macros, which take its die from 13,101 um2 to 30,872 um2. Its worst setup
+path runs from ``u_sendq.local_fetch_q[2]`` to ``tx_scr_rd_valid`` with
+223.3 ps at the slow corner, and its worst hold path from
+``u_payload_queue.wr_ptr_q[3]`` into a payload macro with 5.1 ps at the fast
+corner.
+
+In ``erm_combine`` the worst setup path runs from ``uxp_cmb_beat[1163]`` to
+``cmb_alu_tag[193]``, the top bit of the destination address, with 75.5 ps
+at the slow corner, where the last layout had 180.3 ps. The address now
+takes its line offset through a mux on the beat's narrow flag before the
+add. The worst hold path runs from ``u_operand.u_lines.mem_q[2][102]`` to
+``cmb_alu_left[102]`` with 2.1 ps at the fast corner.
+
+Scratch floorplan
+^^^^^^^^^^^^^^^^^
+
+``make pnr PNR_UNITS=erm_scratch`` on this tree stops while building the
+power grid, before placement, so ``erm_scratch`` has no layout, no timing
+and no equivalence result on this tree. The macro placer left a strip of
+four rows, 4.4 um wide, between the top edge of the core and one of the page
+map's ``fakeram_512x8`` macros (``u_xlate.u_map`` row 8, at x = 78.6 um),
+closed in on both sides by the halos of its neighbours. No strap reaches the
+strip, so its eight end cells stay cut off from VSS at x = 78.5 to 82.9 um,
+y = 476.0 to 477.1 um, and the power grid step stops with an error. The placer had already
+warned that four pieces of rows between macros might be out of reach of the
+straps, and that about 78 more wires must pass between macros than there is
+room for. The die is 479.4 um square at 45% utilization, against 225,016
+um2 for the last layout of the unit.
+
+The unit itself synthesizes with 9.2 ps of estimated slack, and its RTL and
+constraints were left as they are. A placement blockage over such strips,
+or a wider halo on the page-map macros, is the next thing to try, and both
+are layout settings. The last layout of ``erm_scratch`` (commit 627afdf,
+122.5 ps and 574.4 ps of setup slack, 55.7 ps and 2.7 ps of hold slack at
+the slow and fast corners) no longer describes its RTL.
+
+Earlier runs
+^^^^^^^^^^^^
+
+The row of ``erm_coll_seq`` comes from ``make pnr PNR_UNITS=erm_coll_seq``
+on the tree with the sequencer's registered kill to the match pipeline. The
+rows of ``erm_comm_table``, ``erm_coll_seq`` and ``erm_uxp`` are the first
+laid out with the two-port memories tiled from the smaller register files,
+and the router left no DRC violation in any of them.
+
+In ``erm_uxp`` the worst setup path runs from ``u_pool.key_match_m1[63]``
 to ``u_pairs.done[10]`` with 84.0 ps of slack at the slow corner. The path
 from ``seq_uxp_kill_ctx`` to ``uxp_rx_beat_ready``, which missed by 50.6 ps
-after global routing before the kill changes, now has 188.4 ps at the slow
+after global routing before the kill changes, has 188.4 ps at the slow
 corner and 613.1 ps at the fast one. Those two figures and the next come
 from a timing report of that path on the routed layout of ``make pnr`` with
-its extracted wires, which the target itself does not print. The kill also reaches ``u_pairs.done`` in the same cycle,
-with 92.6 ps. After the clock tree that path missed by 1.9 ps and repair
-after global routing recovered it, so it is the first place to look if
-``erm_uxp`` grows.
+its extracted wires, which the target itself does not print. The kill also
+reaches ``u_pairs.done`` in the same cycle, with 92.6 ps. After the clock
+tree that path missed by 1.9 ps and repair after global routing recovered
+it, so it is the first place to look if ``erm_uxp`` grows.
 
 On a first run, on a heavily shared machine, the equivalence checker used its
 whole budget of 3,600 s on the routed netlist of ``erm_uxp`` and left 15,628
@@ -586,80 +686,122 @@ compare points undecided, most of them in the cones of
 ``uxp_comm_user_comm`` (about 41,000 gates over 5,981 inputs and registers
 each). A second ``make pnr PNR_UNITS=erm_uxp`` on the tree with the
 sequencer's registered kill, on three threads of a less loaded machine, gave
-the same layout figures (84.0 ps and 595.9 ps of setup slack, 41.6 ps and
-12.3 ps of hold slack at the slow and fast corners, no router fault) and the
-proof ended equal after about 30 minutes of its budget.
+the same layout figures and the proof ended equal after about 30 minutes of
+its budget.
 
+Run times
+^^^^^^^^^
 
-On 8 threads ``erm_coll_seq``, ``erm_uxp`` and ``erm_dma`` took 21 minutes
-of synthesis, layout and equivalence together, and the other eleven units
-25 minutes. On four threads of a shared machine, with the smaller register
-files, ``erm_coll_seq`` took 24 minutes, ``erm_comm_table`` 5 minutes and
-``erm_uxp`` 38 minutes to the end of layout and then the whole hour of the
-equivalence budget.
-``make synth`` takes about 25 minutes for both builds. On three threads of
-a shared machine, ``erm_uxp`` reached detailed routing after about 50 minutes,
-and three layouts of 3 to 5 GB were stopped when the machine ran out of
-memory.
+On this tree, on three threads of a machine shared with simulations and the
+whole-block synthesis, ``erm_dma`` took 1 h 42 min (4 minutes of synthesis,
+85 minutes of layout and 13 minutes of equivalence), ``erm_pkt_tx`` 9
+minutes, ``erm_combine`` 5 minutes, and ``erm_scratch`` stopped after 6
+minutes. Of the earlier runs, the ten units of commit 627afdf took 42
+minutes on four threads, and on 8 threads ``erm_coll_seq``, ``erm_uxp`` and
+``erm_dma`` took 21 minutes of synthesis, layout and equivalence together,
+and the other eleven units 25 minutes. On four threads of a shared machine,
+with the smaller register files, ``erm_coll_seq`` took 24 minutes,
+``erm_comm_table`` 5 minutes and ``erm_uxp`` 38 minutes to the end of
+layout. ``make synth`` takes about 25 minutes for both builds. On three
+threads of a shared machine, ``erm_uxp`` reached detailed routing after
+about 50 minutes, and three layouts of 3 to 5 GB were stopped when the
+machine ran out of memory.
 
 ``make pnr`` proves the routed netlist of every finished layout equal to its
-RTL. In the table that is every unit but ``erm_uxp``, whose proof is not
-decided.
+RTL, and every row of the table with a layout is proved.
 
 AI build
 ^^^^^^^^
 
-Only the ALU, the sequencer and the register block differ between the
-builds, so only those are laid out from the AI build, with
-``make pnr PNR_BUILD=ai``, on the tree of the synthesis tables under
-Results (commit 566f6b5).
+Four units differ between the builds: the ALU, the sequencer, the register
+block and, since the FP8 wrappers, the DMA engine. Only these need a layout
+from the AI build (``make pnr PNR_BUILD=ai``). The row of ``erm_alu``
+comes from ``make pnr PNR_BUILD=ai PNR_UNITS=erm_alu`` on the tree of the
+synthesis tables under Results (commit 5028491). The row of ``erm_regs``
+comes from commit 566f6b5. Its RTL
+has not changed since, and synthesis of it alone on this tree gives the same
+cells, area and slack, so it was not laid out again.
 
 =============== ======== ====== =========== ============ ============ =========== =========== ====== ============
 Unit            Cells    Macros Die (um2)   Setup WC     Setup BC     Hold WC     Hold BC     DRC    Equivalence
 =============== ======== ====== =========== ============ ============ =========== =========== ====== ============
-erm_alu         180,605  0      46,230      169.1 ps     898.7 ps     31.6 ps     21.9 ps     0      proved
+erm_alu         180,476  0      46,238      168.3 ps     893.9 ps     32.0 ps     18.8 ps     0      proved
 erm_regs        30,772   0      6,925       778.4 ps     974.6 ps     39.8 ps     13.2 ps     0      proved
-erm_coll_seq    205,570  52     76,209      157.8 ps     638.9 ps     46.3 ps     15.6 ps     0      proved
 =============== ======== ====== =========== ============ ============ =========== =========== ====== ============
 
-All three pass, with every signal net routed. The ALU and the register
-block took 10 minutes together on four threads, and the sequencer 16
-minutes. The sequencer is the first layout of a unit with two-port memories
-since they were tiled from ``fakeregfile_64x64`` and ``fakeregfile_32x46``
-alone, and its router reports no fault near them. It predates the
-sequencer's registered kill.
+The ALU's own RTL has not changed since its last layout either, but the
+build's datatype check in the package now accepts the FP8 codes. In the ALU
+those codes now select the integer lane array, which the AI build does not
+have, so its result is still zero, but the netlist gains 81 cells, and the
+ALU was laid out again. It passes with every one of its 180,683 signal nets
+routed, and took 29 minutes of synthesis, layout and equivalence on three
+threads of a heavily shared machine.
+
+The sequencer has no row, because its layout on this tree
+(``make pnr PNR_BUILD=ai PNR_UNITS=erm_coll_seq``) had not finished when
+these figures were taken. A first run was terminated during global routing by
+a signal from outside the flow, and a second one is under way. Both show the
+same trouble after the clock tree. Before hold repair 5,181 endpoints miss
+hold, the worst by 170.9 ps at ``u_abort.peer_q[37]``, which captures the
+input ``rx_seq_abort`` directly. Repair stops at its limit of 41,767 buffers,
+and the cells it moves leave setup 27.7 ps short from ``cq_seq_ready[12]`` to
+``seq_cq_cpl[16]``, a path from input to output with 229.3 ps in the AI
+build's synthesis.
+In the first run, repair after global routing still had 1,562 hold misses and
+setup at about -88 ps on ``seq_cq_cpl`` when it was stopped. It looks like
+the false hold miss at the ports that ``erm_dma`` shows (see Layout
+settings), now in the sequencer as well. The
+sequencer's last AI layout, from commit 566f6b5 and before the registered
+kill, met every check (157.8 ps of setup and 15.6 ps of hold slack).
+
+``erm_dma`` has no AI layout. Its FP8 wrappers add about 40,000 cells to the
+HPC engine, whose layout already needs hold repair close to its buffer limit
+(see Layout settings).
 
 Units changed after the layouts
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The load write port, the early step-0 sends with per-pair release and the
-dead-work rule for destroys changed ``erm_coll_seq``, ``erm_uxp``,
-``erm_dma``, ``erm_scratch`` and ``erm_pkt_tx``, and touched ``erm_combine``
-(a tag that passes through). Each of the five was synthesized alone on the
-HPC build (``make synth SYNTH_BUILDS=hpc SYNTH_TOPS=unit``), and each meets the
-clock by the estimate.
+The load write port, the early step-0 sends with per-pair release, the
+dead-work rule for destroys and the FP8 paths changed the RTL of
+``erm_coll_seq``, ``erm_uxp``, ``erm_dma``, ``erm_scratch``, ``erm_pkt_tx``
+and ``erm_combine`` after the trees of their last layouts. In
+``erm_combine`` the change is the FP8 destination address and the tag fields
+that pass through to the host writes. The RTL of ``erm_cq_writer`` is that
+of commit 627afdf, and ``erm_pkt_rx`` differs only in the context tags that
+it does not read, so neither was laid out again.
 
-============ ======== ========== ====== ==================== ================
-Unit         Cells    Area (um2) Macros Estimated slack      Ideal slack
-============ ======== ========== ====== ==================== ================
-erm_coll_seq 161,041  51,621     124    90.1 ps              −860.6 ps
-erm_uxp      234,317  105,743    232    58.9 ps              −260.8 ps
-erm_dma      278,717  92,296     80     26.4 ps              −508.5 ps
-erm_scratch  47,398   100,182    64     142.8 ps             −817.3 ps
-erm_pkt_tx   39,886   12,903     32     27.1 ps              −35.9 ps
-============ ======== ========== ====== ==================== ================
+Each changed unit is laid out again with ``make pnr PNR_UNITS=<unit>``, one
+at a time. The synthesis step of each run gives the first columns of the
+next table, by the estimate that times the netlist as layout will see it.
 
-The figures come from the tree before the last change to the packet
-builder, which keeps an offered scratch read offered until it is taken (one
-flop and an OR on the read valid). The worst path of ``erm_pkt_tx`` runs
-inside its send queue and does not pass that valid.
+============ ======== ========== ====== ========== =========== ===========================
+Unit         Cells    Area (um2) Macros Estimated  Ideal       Layout on this tree
+                                        slack      slack
+============ ======== ========== ====== ========== =========== ===========================
+erm_dma      289,249  95,764     73     2.3 ps     −352.8 ps   passes
+erm_scratch  48,028   100,255    64     9.2 ps     −928.7 ps   stopped in the floorplan
+erm_pkt_tx   40,149   13,115     32     13.6 ps    17.3 ps     passes
+erm_combine  33,002   6,552      23     10.4 ps    −56.1 ps    passes
+erm_coll_seq 162,934  51,796     124    82.5 ps    −744.3 ps   not finished
+erm_uxp      234,317  105,743    232    58.9 ps    −260.8 ps   not run
+============ ======== ========== ====== ========== =========== ===========================
 
-The packet builder now holds a whole payload of 128 lines in a two-port RAM
-(32 macros), and the sequencer's slot RAM carries a 3-bit count of finished
-pairs per block. The worst estimated path of the sequencer runs from its event
-register through the slot decode to the unit-start pending bits, and that of
-the match pipeline from the kill input to the pair-done register. Neither the
-whole block nor the AI build was synthesized again, and none of the changed
-units was laid out again, so the layout table above describes the tree before
-these changes. The whole-block synthesis was started and stopped to leave the
-machine's memory to the test run.
+The row of ``erm_uxp`` comes from ``make synth SYNTH_BUILDS=hpc
+SYNTH_TOPS=erm_uxp`` on the tree before the packet builder's last change,
+because its layout was not reached. The worst estimated path of
+``erm_dma`` runs from the host-write intake's register
+(``u_hostwr.u_in.main_data_q[1159]``) to the per-context busy counts
+(``u_busy.queued_q``), that of the sequencer from its event register through
+the slot decode to the unit-start pending bits, and that of the scratch from
+``cmb_scr_rd_addr`` to the page translation's entry registers. The
+sequencer's slot RAM now carries a 3-bit count of finished pairs per block,
+and the packet builder holds a whole payload of 128 lines in a two-port RAM
+(32 macros).
+
+Until ``erm_scratch``, ``erm_coll_seq`` and ``erm_uxp`` have layouts of this
+tree, their rows in the layout table describe older RTL. The allocation stop
+and the dead-post drop changed these three units again after the runs above,
+and they were not synthesized again after it. The whole block was not laid
+out. In the AI build the ALU was laid out again on this tree, the
+sequencer's layout had not finished, and the DMA engine was not laid out
+(see AI build).

@@ -34,22 +34,34 @@ gone or the fault does not build, and ``draw.py --refill UNIT`` then draws a
 replacement, so later draws only add rows. A unit is drawn in the landing
 where its own unit tests first pass.
 
-==================== ===== ======= ========
-Unit                 Share Control Datapath
-==================== ===== ======= ========
-Collective sequencer     4       2        2
-DMA engine               4       2        2
-Matcher (uxp)            4       2        2
-Reduction ALU            3       1        2
-Communicator table       3       2        1
-Command fetch            2       1        1
-Completion writer        2       1        1
-Scratch manager          2       1        1
-Packet builder           2       1        1
-Receive parser           2       1        1
-Registers                2       1        1
-Total                   30      15       15
-==================== ===== ======= ========
+====================== ===== ======= ========
+Unit                   Share Control Datapath
+====================== ===== ======= ========
+Collective sequencer       4       2        2
+DMA engine                 4       2        2
+Matcher (uxp)              4       2        2
+Reduction ALU              3       1        2
+Communicator table         3       2        1
+Command fetch              2       1        1
+Completion writer          2       1        1
+Scratch manager            2       1        1
+Packet builder             2       1        1
+Receive parser             2       1        1
+Registers                  2       1        1
+FP8 widening unit          4       2        2
+FP8 narrowing unit         4       2        2
+FP8 load wrapper           3       2        1
+FP8 payload wrapper        3       2        1
+FP8 write-back wrapper     3       2        1
+FP8 host-write wrapper     3       2        1
+Total                     50      27       23
+====================== ===== ======= ========
+
+The two FP8 conversion units were drawn after the others, as units of their
+own, so their rows start at 33. The DMA engine's four FP8 wrappers followed
+once their unit tests passed, as rows 41 to 52. The DMA engine's share is
+drawn from its ``erm_dma*`` files only, and a refill of it leaves the
+``erm_dma_fp8_*`` wrappers out.
 
 Each row names the tests that catch it, and only those run. Where several
 tests catch a row, the table names the shortest, so a unit test comes before a
@@ -165,6 +177,16 @@ completion writer, which are kept for margin.
    * - ``unit/dma/tb_dma/1``, ``tb_dma_interleave/1``, ``unit/pkt/tb_pkt_rx/1``
      - host write carries that the engine's traffic does not make, and a bad
        beat in the receive parser
+   * - ``unit/fp8/tb_fp8_widen/2`` and ``tb_fp8_narrow/2`` (AI build)
+     - every FP8 code and every rounding boundary of the two conversion
+       units, with stalls on both sides, which the top-level runs reach only
+       in part
+   * - ``unit/fp8/tb_dma_fp8_load/1``, ``tb_dma_fp8_tx/1``,
+       ``tb_dma_fp8_wb/1`` and ``tb_dma_fp8_hostwr/1`` (AI build)
+     - the four FP8 wrappers of the DMA engine alone, with stalls on both
+       sides and every format mixed. They joined the list without a ranking
+       run, and each wrapper reaches 100% of its lines and branches on its
+       own unit test
    * - ``formal/tb_alu_sva/1``
      - the default arm of the integer lane's operation decode, which the
        free operands of the assertion simulation reach
@@ -185,10 +207,19 @@ completion writer, which are kept for margin.
        ``duplicate``, ``stale_flood``, ``stale_pool``
      - stalls, full queues, retries and the drop paths of the pool
    * - ``mismatch``, ``watchdog_abort``, ``claim_starvation``,
-       ``commit_skew``, ``destroy_p4096``, ``reconfig_s3``
+       ``commit_skew``, ``destroy_p4096``, ``reconfig_s3``,
+       ``destroy_cq_write_latency``
      - aborts, page claims, commits under load and destroys.
-       ``reconfig_s3`` is a known issue of the test list and adds three
-       points that no other run reaches
+       ``destroy_cq_write_latency`` is a known issue of the test list (its
+       destroy misses the bound) and is the only run that keeps all 16
+       writes outstanding, which the write hub's cover point asks for
+   * - ``fp8_p3``, ``fp8_unaligned``, ``fp8_in_place``, ``fp8_mismatch``,
+       all on the AI build
+     - the FP8 wrappers of the DMA engine and the conversion units in the
+       build: widened loads and payloads, narrowed write-backs and host
+       writes, destination read-backs of both types and the narrow flag in
+       the match. They joined the list without a ranking run, and with them
+       every FP8 wrapper is at 100% of its lines and branches
 
 Every other test still runs in ``make test``, and ``COVERAGE_ALL=1`` brings
 the rest back into the coverage run.
@@ -262,6 +293,12 @@ collective was allowed ``HOST_ERROR`` and the test failed with 77 errors in
 Verilator. The list, the pending bursts and the stop flag are now members of
 the test object. The other forks of the testbench pass only loop indices
 copied into automatic variables, or share state through members.
+
+A third difference touches the RTL's figures rather than the testbenches.
+Verilator 5.052 puts the line point of a ``return`` statement behind the
+return, so a ``return`` inside an if or case arm is never counted, and neither
+is the branch point of that arm. A function written with one result variable
+and a single ``return`` at its end is counted in full.
 
 Functional coverage
 -------------------
@@ -379,6 +416,16 @@ point need not exclude each other.
    * - ``reset``
      - ``mid_traffic``
      - reset is asserted while a completion is outstanding
+   * - ``fp8``
+     - ``e4m3``, ``e5m2``, ``min_max``, ``dst_fp32``, ``dst_narrowed``, each
+       source type with each destination type, and with a narrowed
+       destination ``subnormal_result``, ``e4m3_saturation``,
+       ``e5m2_overflow``, ``nan_result``, ``infinity_in`` (an infinite FP32
+       sum), ``round_tie`` (a sum halfway between two FP8 values, 464 and
+       61,440 included), ``in_place_narrowed`` and ``hd_fold_narrowed``
+     - an FP8 collective completes with ``OK`` on its first rank. The
+       narrowing cases come from the model's FP32 sums, which the engine
+       never shows
 
 Functional coverage results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -948,10 +995,15 @@ Random regression
 The random test (``random_N``, described in the test guide under Random
 scenarios) is the testbench's widest net. Each seed draws one whole scenario
 and checks every completion, result byte and data packet against the
-reference model. Twenty seeds run in ``make test`` (``random_1`` to
-``random_10`` on the HPC build, ``random_101`` to ``random_110`` on the AI
-build), and ``make regress SEEDS=N FIRST_SEED=S BUILD=hpc|ai JOBS=2`` runs any
-number of further seeds outside CI. A seed that fails is rerun alone with the
+reference model. Eleven seeds run in ``make test`` (``random_1``, ``_3``,
+``_4``, ``_8``, ``_9`` and ``_10`` on the HPC build, ``random_103`` to
+``_106`` and ``random_108`` on the AI build), and
+``make regress SEEDS=N FIRST_SEED=S BUILD=hpc|ai JOBS=2`` runs any number of
+further seeds outside CI. The other nine seeds of the first twenty left CI to
+keep it within its time (see CI time) and run with
+``make regress SEEDS=10 FIRST_SEED=1 BUILD=hpc`` and
+``make regress SEEDS=10 FIRST_SEED=101 BUILD=ai``, which also run the kept
+seeds. A seed that fails is rerun alone with the
 same command, and ``+reset=0|1|2`` or ``+axi_errors`` force the reset or the
 error part of its scenario.
 
@@ -1047,6 +1099,223 @@ reader and stayed first under their line's key, so a later read of the same
 line was compared with them. It now accepts any kept beat of the line, and
 seed 2 passes (``make test ONLY='top/random_2$'``).
 
+CI time
+-------
+
+CI runs ``.ci/run`` on a clean clone. The script installs what the checks
+need and then runs the README's test command one target at a time, printing
+the wall and processor time of each. A run must end within 120 minutes on a
+developer's machine, which may have only two cores. We aim at 90 minutes on
+two cores and about 30 on eight.
+
+How the runs use the cores
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every runner (tests, coverage, formal proofs and planted faults) takes its
+default job count from the cores the process may run on, so ``taskset`` and a
+container's CPU limit are honoured. The simulator uses several threads by
+default, which on a short test cost about twice the processor time of one
+thread and gained no wall time once the jobs filled the cores. The runners
+therefore ask for one thread per simulation (``SIM_ONE_THREAD`` in the tools'
+make include) whenever they run more than one job.
+
+``make test`` prints each run's processor time beside its wall time, and the
+sum in the tally. The processor time comes from the kernel for the
+simulation and all its children, and it is the figure to compare between
+runs, because a loaded machine stretches the wall time of a run but hardly its
+processor time. The wall-clock limit of 2,400 s per simulation stays, and a
+run that reaches it fails.
+
+Builds
+~~~~~~
+
+The simulator compiles and runs in one call. We found no way to build the
+top-level testbench once and run many tests on it in four-state simulation
+with the reference model linked in through DPI. The simulator's two-state
+build does run many tests from one build, but X checks never fire in it and
+its random scenarios differ, so it cannot stand in for the tests. The site
+tools' README gives the details (section Simulation builds and threads).
+Each simulation of ``make test``, ``make formal`` and ``make mutants``
+therefore builds its own. The build is most of the 6 to 8 s of processor
+time that a one-beat top-level test takes on one thread.
+
+The coverage runs in Verilator already build once per file list, top and
+defines, so the two top-level builds (HPC and AI) and one build per unit
+testbench serve every run of that build. A planted fault changes its copy of
+``rtl/``, so its runs cannot share a build with anything.
+
+The long runs
+~~~~~~~~~~~~~
+
+We profiled the longest runs alone on one core before cutting anything.
+
+``random_109`` (AI build, six engines) took 559,000 cycles and 770 s of
+processor time. Of those, 400,000 cycles went into one collective of 862 KB
+on 1 KiB chunks with a window of two and a quota of zero, where every early
+packet is refused and sent again after the holdoff, and another 100,000 into
+a 122 KB one on the same settings. The scenario generator now caps a
+collective at 256 chunks of its communicator, or 32 under a quota of zero.
+The cap draws no random number, so every other draw of a scenario stays as it
+was. ``random_109`` then took 92,000 cycles and 218 s, and lost only the
+``length.over_64k`` and ``length.over_512k`` bins, which the bandwidth and
+directed halving-doubling tests also hit. The cap shortened seeds 2, 3, 4, 7,
+108 and 109, whose logs print ``capped``.
+
+``hd_early_in_place`` (eight engines) takes 24,000 cycles and 161 s alone,
+all of it traffic of the 1 MiB in-place allreduce. At 512 KiB no halving
+step-0 send was refused and the test failed its own check, so it keeps 1 MiB.
+``random_7`` (eight engines, 92,000 cycles, 1,040 completions),
+``random_103`` (eight engines, 45,000 cycles, 250 s on the pair of cores) and
+``random_2`` (80,000 cycles, 730 completions) are long because they are busy,
+not idle. So are ``bandwidth`` (the 1 MiB eight-rank allreduce, 176 s) and the
+five ``reconfig`` runs (120 to 180 s each), which run the 200 commits and 20
+destroys that the requirement names. The two ``axi_err_random`` runs took 20
+and 25 s.
+
+What left CI
+~~~~~~~~~~~~
+
+Nothing was dropped. These runs left CI and still run outside it:
+
+=============================================== ===============================================
+Runs                                            Target that runs them
+=============================================== ===============================================
+``bandwidth_w12``, ``_p2``, ``_p4``, ``_rd``    ``make perf`` (``dv/tests/perf.txt``)
+and ``_jitter``, printed for information
+random seeds 2, 5, 6 and 7 (HPC build)          ``make regress SEEDS=10 FIRST_SEED=1 BUILD=hpc``
+random seeds 101, 102, 107, 109 and 110 (AI     ``make regress SEEDS=10 FIRST_SEED=101 BUILD=ai``
+build)
+=============================================== ===============================================
+
+The nine seeds cost 1,900 s of processor time in a first run of
+``make test`` on two cores, about 16 minutes there. The five reconfiguration
+runs (``reconfig`` and ``reconfig_s1`` to ``_s4``) cost about 900 s, but they
+stay, because they check the commit stall and the destroy bound that the
+requirements name. The eleven seeds that stay
+run one, two, three, four, five and eight engines on the two builds, and every functional bin that
+the nine hit is also hit by a test that stays (checked on the logs of that
+run). ``bandwidth_p2`` stays in the coverage list, which runs it in Verilator.
+
+Cycle limits
+~~~~~~~~~~~~
+
+A test's ``+timeout`` is its hang limit, and a test that hangs costs its whole
+limit, at about 0.6 ms of processor time per engine and cycle. The random
+scenarios take at most 92,000 cycles and now stop at 500,000 instead of
+2,000,000. The FP8 tests took 10,000 to 26,000 cycles where FP8 is wired, and
+their limits of 1,000,000 to 3,000,000 are now 200,000 (400,000 for
+``fp8_unaligned`` and the two peer tests). Every other top-level test now
+stops at five times the cycles it took in the two-core run below, rounded up
+to 100,000 and at least 200,000. For example ``hd`` went from 2,000,000 to
+200,000 against 26,000 taken, and ``reconfig`` from 1,000,000 to 400,000
+against 69,000. These limits came after the measured commit, and they change
+nothing in a run that passes.
+
+Measured time
+~~~~~~~~~~~~~
+
+The two-core figure was measured on a fresh clone of commit 60287bd, pinned
+to two cores of the shared eight-core machine that no other measurement used,
+so every runner took two jobs. From the clone's root::
+
+  env -i PATH="$PATH" HOME= taskset -c 0,1 .ci/run
+
+The earlier figures are those of ``.ci/run`` on a clean clone of the tree
+before these changes, on eight cores.
+
+================ ============================== =================== ==============================
+Target           Before, eight cores            Two cores, wall     Two cores, processor
+================ ============================== =================== ==============================
+``make lint``    not timed alone                35 s                35 s
+``make elab``    not timed alone                2 s                 2 s
+``make test``    about 30 min, with about 200   47 min 48 s         5,392 s, of which 5,371 s in
+                 min of top-level run time                          the 207 simulations
+``make           670 s, with 2,751 s of builds  37 min 0 s          4,174 s, with 3,346 s of
+coverage``       and 846 s of runs                                  builds and 825 s of runs
+``make formal``  not timed alone                200 s               268 s
+``make mutants`` not timed alone                129 s               170 s
+``.ci/run``      41 min 51 s, about 265 min of  90 min 53 s, passed 10,041 s (167 min)
+                 processor time
+================ ============================== =================== ==============================
+
+The run passed, with every test passing or failing as listed, every file at
+90% line and branch coverage or more, no functional bin or cover point
+missed, 45 proofs, covers and simulations passing and 29 of 30 planted faults
+killed and one proved equivalent. It took 53 s more than the 90 minutes we
+aim at. That tree did not yet run the FP8 tests for real, nor the ten new
+destroy tests. Processor times varied by up to half between two runs of
+the same test on the shared machine (``hd_early_in_place`` took 220 s in one
+run and 344 s in the other), and the whole ``make test`` took 15% more in the
+measured run than in the first one.
+
+The tree with the FP8 wiring and the first destroy fix (before the FP8
+wrapper tests, the allocation stop and the dead-post drop) was measured on
+eight cores, on a fresh clone of main with the same command and no
+``taskset``, with nothing else running on the machine. It passed:
+
+================ =================== ==============================
+Target           Eight cores, wall   Eight cores, processor
+================ =================== ==============================
+``make lint``    28 s                29 s
+``make elab``    2 s                 2 s
+``make test``    11 min 25 s         5,274 s, of which 5,258 s in
+                                     the 222 simulations
+``make           6 min 22 s          2,551 s, with 2,045 s of
+coverage``                           builds and 504 s of runs
+``make formal``  42 s                134 s
+``make mutants`` 43 s                138 s
+``.ci/run``      19 min 42 s         8,128 s (135 min)
+================ =================== ==============================
+
+No two-core run was made on that tree. By its processor time it would need about 68 minutes of two cores, but that is an estimate. The
+earlier tree needed about as much processor time for ``make test`` on two
+cores (5,392 s) as the final tree on eight, and an earlier run of the final
+tree on eight cores, while other simulations still ran on the machine, took
+9,995 s for ``make test`` and 4,851 s for ``make coverage``, so processor
+times on this machine vary by nearly a factor of two with its load. The
+FP8 tests, which now run for real, and the new destroy tests took 2,142 s
+and 940 s of that loaded run.
+
+The final tree was measured again on a later day, when the same simulations
+took about twice the processor time, on a fresh clone of main with the same
+commands. A two-core run (``taskset -c 0,1``) with nothing else on the
+machine was stopped after the first eight runs of ``make test``, which took
+25 minutes, so that the eight-core run below could use the machine.
+Its runs took 297 s (``bandwidth``), 315 to 352 s (the six ``reconfig``
+runs) and 408 s (``random_103`` on the AI build), against 176 s and 120 to
+180 s in the profile above.
+
+The eight-core run used the same command without ``taskset``, with nothing
+else running on the machine:
+
+================ =================== ==============================
+Target           Eight cores, wall   Eight cores, processor
+================ =================== ==============================
+``make lint``    43 s                43 s
+``make elab``    4 s                 4 s
+``make test``    39 min 4 s          18,078 s, of which 18,041 s in
+                                     the 228 simulations
+``make           16 min 48 s         6,628 s, with 5,441 s of
+coverage``                           builds and 1,182 s of runs
+================ =================== ==============================
+
+``make test`` passed with the nine known issues failing as listed. ``make
+coverage`` failed, with ``erm_scratch_freelist.sv`` at 87.5% of its lines and
+the free list's cover point for an allocation stopped by an abort never hit,
+because no run of the coverage list stopped an allocation. ``destroy_mid_alloc``
+was then added to the list, and its run on the same builds brought the file
+to 100% and hit the point. The run stopped at that failure, so ``make formal``
+and ``make mutants`` were run on their own afterwards on a clean clone.
+There ``make formal`` passed all 46 proofs, covers and simulations in 118 s,
+and ``make mutants`` ran 50 rows in 100 s on eight jobs, with 49 killed and
+one proved equivalent.
+
+At these processor times the final tree would need about 160
+minutes on two cores, which is past the 90 minutes we aim at and past the
+120-minute limit, and the eight-core run took about an hour
+against the 30 minutes we aim at. Both are listed as known issues in the
+README.
+
 Release 1.0
 -----------
 
@@ -1119,4 +1388,123 @@ Not run on this tree: the whole of ``make test`` in one run and ``.ci/run`` on
 a clean clone (a full run on the shared machine was stopped after about a
 fifth of its tests, because the machine ran out of memory under it and the
 group runs), whole-block synthesis of either build, ``make pnr`` of the
-changed units and ``make gate``.
+changed units and ``make gate``. Synthesis and the netlist tests were run
+later on the tree with the FP8 wrappers and the destroy fix (see Synthesis,
+layout and netlist tests).
+
+The changed units were laid out again later, one at a time, on the tree that
+also has the FP8 paths of the DMA engine and the destroy changes.
+``make pnr PNR_UNITS=erm_dma``, ``make pnr PNR_UNITS=erm_pkt_tx`` and
+``make pnr PNR_UNITS=erm_combine`` pass, with every net routed, no DRC
+violation, positive slack at both corners and the routed netlist proved equal
+to its RTL. ``make pnr PNR_UNITS=erm_scratch`` stops in the floorplan, while
+it builds the power grid, so the scratch has no layout of that tree. The
+layouts of ``erm_coll_seq`` and ``erm_uxp`` were not finished when these
+results were taken. The figures are in *Physical design*, Layout.
+
+FP8 sources
+-----------
+
+These checks were run for FP8 sources on a tree that merges the FP8 tests
+with the FP8 RTL of the AI build, as first wired into the DMA engine and
+again after the admission fix for FP8 lengths on an invalid communicator.
+
+Planted faults of the conversion units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two conversion units were drawn as units of their own, four rows each
+and half of them on control lines, before any run. Every row was killed by the
+unit test of its own unit on the AI build, and ``make mutants
+ONLY='fp8_.*'`` took 30 seconds on two slots.
+
+===  ==========  ========  =======================  ============================================
+Row  Unit        Class     Operator                 Result
+===  ==========  ========  =======================  ============================================
+33   widening    control   drop_enable_term         killed, FP32 lines lost and out of order
+34   widening    control   invert_condition         killed, wrong FP32 values
+35   widening    datapath  assign_reset_value       killed, wrong quarter numbers and a checker
+36   widening    datapath  sized_constant_plus_one  killed, wrong FP32 values
+37   narrowing   control   assign_reset_value       killed by the testbench's cycle watchdog
+38   narrowing   control   invert_condition         killed, wrong FP8 codes
+39   narrowing   datapath  swap_mux_arms            killed, wrong FP8 codes
+40   narrowing   datapath  swap_mux_arms            killed, wrong FP8 codes
+===  ==========  ========  =======================  ============================================
+
+Coverage of the conversion units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The AI runs of both unit tests are in ``dv/coverage/tests.txt``. Their file
+list names the model's C source, so ``dv/coverage/run.py`` gives Verilator the
+C include paths for any such list. Run alone, they reach 100% of the lines
+and branches of ``erm_fp8_narrow.sv``, but only 41.7% of the lines and 81.8%
+of the branches of ``erm_fp8_widen.sv``. Every point it misses is a
+``return`` inside an if or case arm of its two conversion functions, which
+Verilator never counts (see Verilator differences). Those lines do run: the
+unit test checks all 512 codes, and rows 34 and 36 sit on them and are
+killed. The file fails ``make coverage`` until its functions return once at
+their end. No exclusion was added, because it would hide real arms of the
+conversion.
+
+FP8 cover point
+~~~~~~~~~~~~~~~
+
+The FP8 point has 17 bins. With FP8 in the RTL every one of them is hit by the
+FP8 tests, so none is excluded any more. ``round_tie`` and the four bins of
+source type by destination type are new.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+============================================ ==========================================================
+Tests                                        Result
+============================================ ==========================================================
+``fp8_p1`` to ``fp8_p8``, ``fp8_peer_p9``,   all pass, in 3,500 to 53,300 cycles each
+``fp8_peer_p17``, ``fp8_hd_p3``,
+``fp8_hd_p5``, ``fp8_peer_hd_p9``,
+``fp8_unaligned``, ``fp8_short``,
+``fp8_mixed``, ``fp8_mismatch``,
+``fp8_in_place``, ``fp8_hpc_reject``
+``fp8_checks``                               passes since the admission fix. Before it, an FP8
+                                             length over 256 MiB on an invalid communicator gave
+                                             ``INVALID_COMM``
+``turnaround_fp8_p1`` to ``_p17``            13 pass. p = 3, 5, 7 and 17 miss the target on the
+                                             pool-hit path (35, 34, 34 and 34 cycles), the direct
+                                             path takes 17 to 24 cycles and p = 2 takes 30 cycles
+                                             to the first result write
+``random_101`` to ``_110`` and               all pass on the AI build, with 3 to 22 FP8 collectives
+``random_fp8``                               traced in each besides its floods
+============================================ ==========================================================
+
+The cycle limits of the FP8 tests are about four times what each run took.
+
+Synthesis, layout and netlist tests
+-----------------------------------
+
+These were run on the tree with the FP8 wrappers in the DMA engine and the
+destroy fix (commit 5028491), with three tool threads on a shared machine.
+*Physical design* gives the tables.
+
+============================================ ==========================================================
+Run                                          Result
+============================================ ==========================================================
+``make synth``, both builds, block and       pass. The HPC block meets the clock by 7.5 ps and the AI
+every unit                                   block by 59.5 ps, both at ``u_uxp/u_pairs.done``. Every
+                                             unit alone meets it, the HPC DMA engine by 2.3 ps
+``make gate``                                reset from X and ``p2_one_chunk`` pass on the HPC netlist
+``make gate GATE_BUILD=ai``                  reset from X and ``p2_one_chunk`` pass on the AI netlist
+``make pnr PNR_BUILD=ai``, sequencer         not finished. After the clock tree, hold repair stopped at
+                                             its buffer limit with setup 27.7 ps short from
+                                             ``cq_seq_ready[12]`` to ``seq_cq_cpl[16]``
+``make pnr PNR_BUILD=ai``, ALU               pass, 168.3 ps of setup and 18.8 ps of hold slack at
+                                             worst, no DRC violation, every net routed, routed
+                                             netlist proved equal to its RTL
+============================================ ==========================================================
+
+The sequencer's layout was still running when this table was written.
+Not run on this tree: the AI layout of ``erm_dma``, which now differs
+between the builds because of its FP8 wrappers, and the AI layout of
+``erm_regs``, whose RTL is unchanged and whose synthesis alone gives the
+same cells, area and slack as before its last layout (17,789 cells,
+2,824 um2, 537.6 ps). The whole block is not laid out, because it is too
+large for one layout. The HPC unit layouts of this tree are not part of these
+runs.

@@ -110,11 +110,72 @@ Scratch lines are addressed per context as ``erm_scr_addr_t`` (context,
 virtual line). Virtual line ``v`` lies in page ``v / 8`` of the context's page
 map. ``seq_scr_alloc`` pops the requested number of pages into page-map
 entries 0 up to n-1 of the context and pulses ``scr_seq_alloc_done`` when they
-are in place. ``seq_scr_free`` pushes entries 0 up to n-1 back and pulses
+are in place, with the number of pages it mapped in ``scr_seq_alloc_pages``.
+``seq_scr_free`` pushes entries 0 up to n-1 back and pulses
 ``scr_seq_free_done``. Every request gets a done pulse of its own, a request
-for 0 pages included. ``scr_seq_free_pages`` drops by n when an allocation is
-accepted and rises when pages are pushed back. The sequencer never asks for
-more pages than are free.
+for 0 pages included, and the pulses of each kind come in request order.
+``scr_seq_free_pages`` drops by n when an allocation is accepted and rises
+when pages are pushed back. The sequencer never asks for more pages than are
+free.
+
+.. list-table:: Page ports of ``erm_scratch``
+   :header-rows: 1
+   :widths: 30 8 18 44
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``seq_scr_alloc_valid``, ``scr_seq_alloc_ready``
+     - in, out
+     - ``logic``
+     - handshake of an allocation, which the sequencer may withdraw (below)
+   * - ``seq_scr_alloc``
+     - in
+     - ``erm_page_req_t``
+     - context and the n pages it reserved
+   * - ``scr_seq_alloc_done``
+     - out
+     - ``logic``
+     - the allocation has ended and its pages are in the map
+   * - ``scr_seq_alloc_pages``
+     - out
+     - ``npages_t``
+     - pages mapped, entries 0 up to this number less one, valid with the done
+       pulse
+   * - ``seq_scr_free_valid``, ``scr_seq_free_ready``
+     - in, out
+     - ``logic``
+     - handshake of a free
+   * - ``seq_scr_free``
+     - in
+     - ``erm_page_req_t``
+     - context and the pages it holds, which is the count its allocation
+       reported
+   * - ``scr_seq_free_done``
+     - out
+     - ``logic``
+     - every page of the free is back in the list
+   * - ``scr_seq_free_pages``
+     - out
+     - ``npages_t``
+     - pages free for new allocations
+
+An allocation ends early when its context aborts. Scratch reads the
+``aborting`` flag of the context's key (``seq_scr_ctx_keys``) through one
+register, so a page may still be mapped in the cycle in which the key first
+shows the abort, and none is mapped after it. The job ends in the next cycle,
+``scr_seq_alloc_done`` pulses in the cycle after that with the pages mapped so
+far, and the pages it did not map go back into ``scr_seq_free_pages`` in the
+same cycle. For example, a 256-page allocation whose key shows the abort in
+the cycle of its 23rd page reports 23 pages, and the context later frees
+those 23. An allocation taken in the cycle the key shows the abort maps none.
+
+A waiting allocation request is the one exception to the handshake rule
+above: when its context aborts, the sequencer lowers ``seq_scr_alloc_valid``
+without a transfer and the context goes on with no pages. The fields never
+change while the request is valid, and scratch reads the count only in the
+cycle it takes the request.
 
 Read port A serves combine operands ahead of write-back reads; read port B
 serves the packet builder. Each read request is a valid/ready transfer, and
@@ -137,13 +198,18 @@ off every read path, and a load line never delays the other three ports.
 per line and in the order the lines were taken. A read accepted in the cycle
 of the pulse or later returns the loaded data, so the DMA engine reports a load
 done only after the pulse of its last line. A line that has been taken is
-always written and acknowledged, whatever happens to its context, and the
-order of a load line and a combine write to the same line is not defined
-(the sequencer never issues both).
+always acknowledged, once, and in order. Each line carries its load's tag
+(``dma_scr_wr_inc``). It is written unless it is dead against
+``seq_scr_ctx_keys`` while it is the head, in which case it leaves the queue
+in that cycle without a bank write or a page map lookup, so a dead load never
+waits for a bank. The order of a load line and a combine write to the same
+line is not defined (the sequencer never issues both).
 
 A free takes the page-map port ahead of the readers' misses and prefetches,
-so an aborted context's pages go back one a cycle under any read traffic.
-Only the combine write's lookup, which cannot wait, goes first.
+so an aborted context's pages go back one a cycle under any read traffic. A
+running allocation does the same while a free waits behind it, so the free
+waits at most for the allocation's remaining pages. Only the combine write's
+lookup, which cannot wait, goes first.
 
 DMA engine
 ----------
@@ -166,27 +232,32 @@ in the buffer, so the packet builder can send it without a bubble.
 Reorder-buffer shares. Loads and payload reads reserve their space in blocks of
 8 lines. Command fetch may hold 8 blocks, and loads and payload reads share
 the other 120. A grant never takes a class past 120 blocks, and never past 60
-while the other class has a request at the head of its intake. A request spans
-at most 17 blocks, so one fits in every half.
+while the other class has a request at the head of its intake. A class that
+is already past 60 when the other starts to wait gets nothing more until it
+is below. A request spans at most 17 blocks, so one fits in every half.
 
 ``cmb_dma_hostwr`` carries received payload straight to host memory. Each
 beat names the host address of its line byte 0 and the bytes to write
 (``keep``). ``dma_uxp_hostwr_done`` pulses for the pair once the beat marked
-``last`` and all before it have their write responses.
+``last`` and all before it have their write responses. Lines gather into
+bursts, and a burst closes at a 4 KiB page end, at the beat marked ``last``,
+at the next beat that does not continue it, or after 16 cycles without a
+beat, so a payload cut short by a kill still closes its last burst.
 
-``cq_dma_wr`` writes one 16-byte completion entry. ``dma_cq_wr_done`` pulses
-once per entry, in request order, after its write response, with
-``dma_cq_wr_err`` set when that response was an error.
+``cq_dma_wr`` writes one 16-byte completion entry as a one-beat burst on
+the write ID kept for completions. ``dma_cq_wr_done`` pulses once per entry,
+in request order, after its write response, with ``dma_cq_wr_err`` set when
+that response was an error.
 
 Aborted contexts. Every context slot has an incarnation tag (``inc_t``,
 ``INC_W`` = 8 bits), which the sequencer advances at each admission into the
-slot and at the abort of its context. The DMA engine takes every slot's current
-tag on ``seq_dma_ctx_inc`` (the ``inc`` fields of ``seq_rx_ctx_keys``).
-Loads, write-backs, payload reads and host-write beats carry the tag of their
-context. ``seq_dma_ctx_abort`` has one bit per context, set while the
-context's key is valid and aborting. A request is dead when its context is
-aborting or its tag differs from the slot's current one, so work of an
-aborted life stays dead after the context's key has been cleared.
+slot and at the abort of its context. The DMA engine takes the context keys on
+``seq_dma_ctx_keys`` (the same keys as ``seq_rx_ctx_keys``). Loads,
+write-backs, payload reads and host-write beats carry the tag of their
+context. A request is dead when the ``aborting`` bit of its slot's key is set
+or its tag differs from the slot's current one (``ctx_work_dead`` of
+``erm_pkg``), so work of an aborted life stays dead after the context's key
+has been cleared.
 
 Each kind of request starts at a fixed point, and a dead request is treated
 by whether it has started:
@@ -217,32 +288,44 @@ by whether it has started:
 A dead payload read is not taken while its intake is full, because its beat
 must keep its place among the payloads ahead of it. A started read issues no
 further AR once its context is aborting, and its remaining bursts pass the R
-path as synthetic bursts. Lines of a dead load are dropped before they reach
-scratch, but a line already handed to scratch's load queue is always written
-and acknowledged. A started write-back issues no further AW once it is dead,
-its remaining bursts retire at once, and its lines enter the return buffer
-without a scratch read (a read already offered to scratch stays offered), so
-a burst issued just before the abort may write unspecified bytes. A started
-payload read that is dead at its first beat has ``err`` on every beat, and the
-packet builder consumes it without sending anything. Bursts already issued
-complete.
+path as synthetic bursts. Every line of a dead load is dropped where it is:
+when the load reader reaches it, in the load path and in scratch's load
+queue. Scratch acknowledges a line that it drops as one it has written. A
+started write-back issues no further AW once it is dead, and its remaining
+bursts retire at once. Its unread lines enter the return buffer without a
+scratch read (a read already offered to scratch stays offered), and lines
+of a burst without AW leave the buffer with no W beat. A burst granted
+before the abort has all its lines read already and sends them. A started
+payload read that is dead at its first beat has ``err`` on every beat, and
+the packet builder consumes it without sending anything. Bursts already
+issued complete, and the W beats of an issued AW are sent in full.
 
 No done event is sent for a request that is dead when its done event is due,
 whether it started or not. The decision is taken one cycle ahead of the event,
 so an event can still appear in the cycle that the abort or the new tag
 becomes visible.
 
-``dma_seq_ctx_busy`` has one bit per context, set while a started load,
-write-back or host-write burst of the context is unfinished. A load ends at
-the acknowledgement of the last line it handed to scratch, or at its dropped
-last line. A write-back ends when its last scratch line has been read or
-skipped and its last burst has retired, and a host-write burst when it
-retires. Each end is counted in the cycle after the done event it goes with,
-so the bit falls no earlier than the cycle after the context's last done
-event, and the sequencer never sees a done event of a slot's earlier life
-after the bit was clear. Payload reads are left out, because they touch no
+``dma_seq_ctx_busy`` has one bit per context, set while started work of the
+context that can still touch its pages is unfinished. The engine counts per
+slot the loads it has reserved and not ended, the write-backs and the
+host-write bursts. While the slot's context is live, every started request
+counts in the busy bit. From the cycle the key shows ``aborting``, the loads
+count in ``dma_seq_ctx_dead`` instead, because their lines are dropped from
+then on. Write-backs and host-write bursts stay in the busy bit until they
+end. A load ends at the acknowledgement of the last line it handed to
+scratch, or at its dropped last line. A write-back ends when its last scratch
+line has been read or skipped and its last burst has retired, and a
+host-write burst when it retires. Each end is counted in the cycle after the
+done event it goes with, so the bit falls no earlier than the cycle after the
+context's last done event. Payload reads are left out, because they touch no
 scratch page. A dead payload read that has started drains its reorder-buffer
 lines in its place in the order, at the packet builder's pace.
+
+``dma_seq_ctx_dead`` has one bit per context slot. It is set while the load
+intake, the load reader and load path, or the queue of closed host-write
+bursts holds work of an aborted life of the slot. Each of these counts its
+entries per slot, and the count shows in this bit instead of as queued work
+once the slot's key shows ``aborting``.
 
 Host memory errors. Every read ID and every write burst remembers its client,
 its context and its address. A read burst in error is noted on the first beat
@@ -274,6 +357,17 @@ fill. The queue keeps its lines in a two-port RAM (``erm_ram_1r1w``) and
 reads the oldest two ahead into flops, so a waiting beat still goes to the
 buffer in the first cycle its bank is free.
 
+Write channel. Completion entries win the next AW, and a write-back or
+host-write burst asks for AW only once all of its lines are buffered. A dead
+burst leaves its client without an AW turn. A write-back burst to a narrowed
+FP8 destination is flagged ``narrow`` in its AW request and is at most eight
+lines, and the hub's checker lets its W beats wait on the narrowing unit. The
+FP8 load wrapper hands every FP32 line to scratch with the incarnation tag of
+its source line, so scratch drops the lines of a dead load as it does for
+FP32. The rules for the grant and the
+write IDs are given in *Architecture*, Write-back, and the write hub's
+checker asserts them.
+
 Host payloads. The first beat of a payload is offered only once all of its
 beats are in the reorder buffer, and from then on the DMA engine offers one
 beat every cycle until the last, whatever the interleaving of read data on
@@ -288,15 +382,64 @@ FP8 conversion units
 --------------------
 
 ``erm_fp8_widen`` and ``erm_fp8_narrow`` carry out the conversions of
-*Interface specification*, section "FP8 sources". They are to sit behind the
-DMA engine, widening on the read path (loads and host-sourced payloads) and
-narrowing on the write-back path, but they are not wired in yet and not in
-the build file lists. Their unit tests (``dv/unit/fp8``) run them alone.
-Both use the handshake above on each side, carry a tag of any type (the
-``tag_t`` parameter) unchanged, and move one FP32 line per cycle while both
-sides stream. There is no flush input, because a widened FP8 value is never
-an FP32 subnormal and narrowing ignores the flag. A format input other than
-``DT_FP8_E4M3`` or ``DT_FP8_E5M2`` is an error that the checkers catch.
+*Interface specification*, section "FP8 sources". Both use the handshake
+above on each side, carry a tag of any type (the ``tag_t`` parameter)
+unchanged, and move one FP32 line per cycle while both sides stream. There is
+no flush input, because a widened FP8 value is never an FP32 subnormal and
+narrowing ignores the flag. A format input other than ``DT_FP8_E4M3`` or
+``DT_FP8_E5M2`` is an error that the checkers catch. Their unit tests
+(``dv/unit/fp8``) run them alone.
+
+In the AI build the DMA engine places one instance at each client boundary
+where host data changes format. Every request names the format of the host
+side, and the sequencer sizes it in host bytes, so the read and write machinery
+in between does not change. Lines of other formats pass a wrapper unchanged
+once its unit is empty, so lines never overtake each other. The HPC build
+contains none of these modules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 52
+
+   * - Wrapper
+     - Placed between
+     - Operation
+   * - ``erm_dma_fp8_load``
+     - load path and scratch's load port
+     - Widens each realigned source line into up to four FP32 lines at
+       consecutive scratch lines. The load path steps its scratch line by
+       four per source line. Scratch acknowledges every FP32 line, and the
+       wrapper passes on one acknowledgement per source line, at its last
+       quarter.
+   * - ``erm_dma_fp8_tx``
+     - payload path and the packet builder
+     - Notes the format and last quarter of each payload request as it is
+       taken and widens the returned beats. The unit takes the next source
+       beat in the cycle that the last quarter of the previous one leaves, so
+       a payload still streams without a bubble.
+   * - ``erm_dma_fp8_wb``
+     - write-back return buffer and its realigner
+     - Narrows four FP32 lines into one destination line and closes the last
+       line of a request early. Once the last line of a request is in the
+       unit, it takes nothing more until the realigner pops that request's
+       plan, because the plan gives the format and the line count. In that
+       gap the wrapper may offer the next request's first line with the old
+       routing and withdraw it at the pop, so the realigner must take no line
+       of a request before it has popped the plan of the one before.
+   * - ``erm_dma_fp8_hostwr``
+     - combine path and ``erm_dma_hostwr``
+     - Narrows received beats for an FP8 destination. The combine path gives
+       each beat the address of its destination line and its quarter
+       (``dst_dtype``, ``quarter`` in ``erm_hostwr_beat_t``), and the wrapper
+       builds the line's byte enables from the FP32 enables, one byte per
+       element. The FP32 enables of a beat must cover whole elements from
+       element 0 up. A narrowed beat leaves with ``dst_dtype`` set to
+       ``DT_FP32`` and ``quarter`` 0, which ``erm_dma_hostwr`` ignores.
+
+The request fields are ``src_dtype`` in ``erm_load_req_t`` and
+``erm_txrd_req_t`` and ``dst_dtype`` in ``erm_wb_req_t``. A payload read of a
+post-fold send that comes from the destination carries the destination's
+format, so an FP32 destination is read back as it is.
 
 .. list-table:: ``erm_fp8_widen``
    :header-rows: 1
@@ -342,6 +485,10 @@ an FP32 subnormal and narrowing ignores the flag. A format input other than
      - out
      - ``tag_t``
      - tag of the source line
+   * - ``widen_rd_empty``
+     - out
+     - ``logic``
+     - no source line is in the unit, from flops
 
 The source line waits in a holding register while a multiplexer picks its
 quarters in order, and the conversions of a quarter go straight into the
@@ -350,6 +497,12 @@ line is taken. The next source line is taken in the cycle in which the last
 quarter of the one before goes out, so full lines give an FP32 line every
 cycle. A tail of n source bytes asks for quarters 0 to ⌈n / 32⌉ − 1, and the
 bytes past the vector in its last quarter are converted like any others.
+
+A source line is in the unit from the cycle after it is taken until its last
+quarter leaves the output register. ``widen_rd_empty`` is high when neither
+register is valid, which is the same, because a quarter other than the last
+one leaves its line in the holding register. The load and payload wrappers
+let a line of another format pass only while it is high.
 
 .. list-table:: ``erm_fp8_narrow``
    :header-rows: 1
@@ -457,6 +610,24 @@ pipeline passes on the tag of the post, which the sequencer fills at issue,
 and does not read it from the key at release. The tag advances at the abort,
 so a send of the aborted life released after it must keep the old one.
 
+A post is dead when its context's key in ``seq_uxp_ctx_keys`` shows
+``aborting`` or a tag other than the post's (``ctx_work_dead``, with
+``send.ctx`` and ``send.inc``). The match pipeline takes a dead post from
+``seq_uxp_post`` at most one cycle after it first shows there as dead,
+whether or not the send queue and the replay queue have room. The cycle goes
+to a register between the key read and ``uxp_seq_post_ready``, which keeps
+the read off the pool lookup and off the loop through the sequencer's post
+queue. A dead post that wins the match pipeline's first stage is dropped in
+the second like a post of a killed context. It sets no table bit, claims or
+releases no pool entry, starts no pair, raises no ``MISMATCH`` and releases
+no send, so a retry can never find it. A post taken in the cycle of its
+context's abort still sees the old key and is taken live. It commits a cycle
+later, at least two cycles before the kill can arrive, and the kill clears
+it like any other post, while its released send carries the old tag and is
+dropped by the packet builder. A dead post behind a live post of another
+context in the sequencer's four-entry post queue waits for that post, which
+delays only the next admission of its slot (see the rules below).
+
 The packet builder takes the context keys (``seq_tx_ctx_keys``, the same as
 ``seq_rx_ctx_keys``) and finds a send dead when its context is aborting or
 its tag is not the current one. A dead send sends nothing and pulses no
@@ -476,6 +647,12 @@ send has been read by then. The bit is the OR of three one-hot terms: the
 packet being built, a data beat in the output register and the send whose
 done pulses. Two data packets overlap at most, one finishing in the output
 register while the next is built.
+
+``tx_seq_ctx_dead`` has one bit per context slot, set while either send queue
+holds a send of an aborted life of the slot. Each queue counts its sends per
+slot, and the count shows in this bit instead of as queued work once the
+slot's key shows ``aborting``. The count covers the send's payload read too,
+since a host send leaves its queue only after its payload has drained.
 
 ``uxp_seq_pair_done`` pulses when a pair is finished: its receive has been
 combined or stored and written (``cmb_uxp_done``) or written to host
@@ -516,10 +693,13 @@ the match pipeline in one cycle. In the match pipeline its
 posted receives are cleared, its beats are discarded from that cycle, a drain
 beat follows its last combine, and ``uxp_seq_killed`` pulses once the drain is
 back, ``tx_uxp_ctx_busy`` of the context is clear and its pool entries are
-free. The kill does not count send-done pulses, because the packet builder
-pulses none for dead sends. The match pipeline takes the busy bit from a flop
-and reports no kill within three cycles of its arrival, so a send that the
-packet builder starts in the cycle of the kill or the next one is seen. The
+free. The kill does not wait for posts of the context, and a post of the
+aborted life that reaches the match pipeline after the kill, or after the
+context's completion, is dropped as dead. The kill does not count send-done
+pulses, because the packet builder pulses none for dead sends. The match
+pipeline takes the busy bit from a flop and reports no kill within three
+cycles of its arrival, so a send that the packet builder starts in the cycle
+of the kill or the next one is seen. The
 holdoff queue pops a resend whose context is being killed, is aborting or has
 a new tag as soon as it reaches the head, without waiting out the holdoff,
 and the kill does not wait for the queue. Replay jobs of the context that
@@ -591,7 +771,23 @@ The following rules come out of the unit designs and bind every client:
   ``RCV_STORE`` whose beat marked ``last`` was taken, in the order of those
   beats.
 * A scratch client touches only lines inside its context's allocation, between
-  ``scr_seq_alloc_done`` and the free.
+  ``scr_seq_alloc_done`` and the free, and below the pages that
+  ``scr_seq_alloc_pages`` reported. Page-map entries above that count may
+  still hold pages of an earlier life, so nothing may translate them.
+* A context slot is offered for admission only while ``dma_seq_ctx_dead``,
+  ``tx_seq_ctx_dead`` and the sequencer's own dead counts are all clear for
+  it, and no post of its aborted life is between the issue stage and
+  ``uxp_seq_post_ready``. Until then its tag stays where the abort put it, so
+  a dead entry or post never sees its tag come round again and always finds
+  its key aborting. The hold does not count in ``STATUS``, the drain of a
+  generation or a commit.
+* Scratch drops the head of its load queue when ``ctx_work_dead`` finds it
+  dead against ``seq_scr_ctx_keys`` and the line's tag (``dma_scr_wr_inc``),
+  and pulses ``scr_dma_wr_done`` for it as for a written line.
+* The sequencer takes the first abort request of a context and ignores later
+  ones, also after the context's completion, until the slot is admitted
+  again. A host memory error of a dead load found after the completion
+  therefore changes nothing but ``HOST_ERR_*``.
 * ``comm_seq_rsp_valid`` also pulses together with ``comm_seq_commit_done`` and
   carries the state the commit saw, so the sequencer can tell
   ``INVALID_COMM`` from ``BAD_COMMAND`` and report the active generation with
@@ -603,9 +799,11 @@ The following rules come out of the unit designs and bind every client:
   the data event on every port. A read and a write of one line accepted in the
   same cycle return the old data, and a read accepted one cycle after the write
   returns the new data.
-* Every post fills ``send.comm``, ``gen``, ``seq`` and ``src_rank``, even a
-  post without a send, because the match pipeline keys its tables and its
-  refusals on them.
+* Every post fills ``send.ctx``, ``comm``, ``gen``, ``seq``, ``src_rank``
+  and ``inc``, even a post without a send, because the match pipeline keys
+  its tables and its refusals on them and judges the post dead by
+  ``send.ctx`` and ``send.inc``. A post with a receive carries the same
+  context and tag in ``recv``.
 * Sent chunks in flight in one context have distinct low five bits, as
   received chunks do.
 * Barrier posts on every rank carry the same datatype and operation (the

@@ -10,9 +10,8 @@ in an HPC build and an AI build.
 
 This is release 1.0 with the structural changes that followed it. It has
 every feature of the requirements, and no data corruption or hang is known.
-FP8 sources, the first item of later work, are specified and modelled but
-not yet in the RTL. The targets it still misses are listed under Known
-issues.
+FP8 sources, the first item of later work, now run in the AI build. The
+targets it still misses are listed under Known issues.
 
 ```
             AXI4-Lite                                    AXI4 master (host memory)
@@ -47,10 +46,12 @@ issues.
   bitwise and logical operations and MINLOC/MAXLOC. AI build: FP32, FP16 and
   BF16 with sum, min and max. Round to nearest even and optional flush to zero.
 - FP8 E4M3 and E5M2 sources with FP32 accumulation and an FP32 or narrowed
-  FP8 destination, for the AI build: specified, in the reference model (checked
-  against ml-dtypes), and with widening and narrowing units whose unit tests
-  cover every FP8 value and every rounding boundary. The RTL still rejects FP8
-  commands (see Known issues).
+  FP8 destination, for the AI build. Each rank widens its source as it enters
+  the engine, scratch, packets and every combine hold FP32, and a narrowed
+  destination is rounded to nearest even from the final FP32 result. The
+  widening and narrowing units sit at the DMA engine's client boundaries
+  (`doc/units.rst`, FP8 conversion units), and the HPC build answers FP8
+  commands with `UNSUPPORTED`.
 - 16 submission rings with weighted round robin, 16 completion queues with
   phase bits and interrupt moderation, source and destination at any byte
   alignment.
@@ -81,10 +82,11 @@ make lint elab test coverage formal mutants
 `make lint` runs Verilator and slang on both builds, and `make elab` runs the
 synthesis front end for latches, loops and undriven or multiply driven nets.
 `make test` runs every unit test and every top-level test against the C
-reference model (directed tests, the twenty random scenarios `random_N` and
-the performance tests), prints one tally, and then runs the model's own
-self-test and its lane arithmetic and FP8 conversions against softfloatpy
-and ml-dtypes.
+reference model (directed tests, eleven random scenarios `random_N` on fixed
+seeds, the turnaround and reconfiguration tests and the bandwidth test
+against its target), prints one tally with the processor time of every run,
+and then runs the model's own self-test and its lane arithmetic and FP8
+conversions against softfloatpy and ml-dtypes.
 `make coverage` grades line and branch coverage of the RTL in Verilator over
 the unit tests and the top-level runs named in `dv/coverage/tests.txt`, and
 the functional cover points from the logs of `make test`, so it runs after
@@ -94,34 +96,47 @@ properties. `make mutants` runs the planted faults of
 `rtl/`, each against the tests that catch it. Outside CI,
 `make regress SEEDS=N` runs more random scenarios, `make model` the Murphi
 protocol models, `make synth` and `make pnr` synthesis and layout, and
-`make gate` the netlist checks. The tools behind each target and their
-versions are in `tools/README.rst`. Where a Python package named in the
-requirements is used, it is the one of that name on PyPI (softfloatpy,
-ml-dtypes).
+`make gate` the netlist checks, and `make perf` the bandwidth runs that are
+printed for information only (`bandwidth_w12`, `_p2`, `_p4`, `_rd` and
+`_jitter`, listed in `dv/tests/perf.txt`). The sign-off checks, section CI
+time, give the time CI takes on two and on eight cores and what runs outside
+it. The tools behind each target and their versions are in
+`tools/README.rst`. Where a Python package named in the requirements is used,
+it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 
 ## Measured results
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | per-step turnaround, direct path, p = 3 to 17 | at most 32 cycles | 17 to 23 cycles | `make test` (turnaround_p3 to _p17) |
-| per-step turnaround, pool-hit path, from the later of the two receives that feed the step | at most 32 cycles | 23 to 31 cycles | `make test` (turnaround_p3 to _p17) |
+| per-step turnaround, pool-hit path, from the later of the two receives that feed the step | at most 32 cycles | 21 to 31 cycles | `make test` (turnaround_p3 to _p17) |
 | per-step turnaround, pool-hit path, from the step partner's beat alone | information | up to 41 cycles | `make test` (turnaround_p3 to _p17) |
 | p = 2, partner's last beat in to the first result write beat | at most 32 cycles | 24 cycles | `make test` (turnaround_p2) |
-| TX payload cycles, 1 MiB FP32, eight ranks, 16 KiB chunks, 400-cycle reads, W = 16, whole pool as quota | at least 90% | 76.0% (lowest rank), 76.0 to 79.7% over the ranks (missed) | `make test` (bandwidth) |
-| the same with W = 12 and a quota of one chunk, with two and four ranks, recursive doubling, read jitter | information | see `make test` (bandwidth_w12, _p2, _p4, _rd, _jitter) | `make test` |
-| RX stall during a commit on another communicator, 200 commits and 20 destroys under load | at most 16 cycles | 12 to 15 cycles on seeds 1 to 5 | `make test` (reconfig, reconfig_s1 to _s4) |
-| destroy to abort completions after the last AXI response | at most 512 cycles | 550 to 563 cycles on seeds 1, 2, 4 and 5, 132 on seed 3 and 548 on seed 3 in the coverage build (missed) | `make test` (reconfig, reconfig_s1 to _s4) |
-| destroy with the aborted contexts' work queued in the load intake, a send queue, the holdoff queue or behind host sends, during a commit check, under streaming, in a throttled post-fold send | at most 512 cycles (641 with a started packet) | 8 of 10 directed tests meet it, for example 67 cycles behind host sends and 135 in the throttled post-fold send; destroy_mid_load 737 and destroy_dead_work_after_completion 12,642 (missed) | `make test` (destroy_*) |
-| destroy of 64 contexts of a 4,096-rank communicator, one engine against the model | at most 512 cycles | 99 cycles to the last abort completion, 94 cycles to `FREE_COUNT` back to full | `make test` (destroy_p4096) |
-| functional cover points | every bin hit or excluded with a reason | not counted over a whole `make test` on this tree; the 8 new bins of destroys and early sends are hit in the group runs, and the 12 FP8 bins are excluded until FP8 runs in the RTL | `make coverage` |
-| line and branch coverage of the RTL | 90% of each file | every file at 90% or more, 98.9% of line and 98.9% of branch points, with the exclusions of `dv/coverage/exclusions.txt` (on the tree before the packet builder's last fix) | `make coverage` |
-| planted faults | every one killed or proved equivalent, at most two waived | 29 of 30 killed, 1 proved equivalent, none waived | `make mutants` |
-| proofs | all pass | 20 proofs and 14 covers pass, 11 simulations pass; every proof unbounded but the read reorder buffer's request order (19 cycles) | `make formal` |
-| synthesis of the whole block, ASAP7 slow corner at 2.5 ns | no negative slack | HPC: 1,006,590 cells, 569 macros, +38.4 ps by synthesis's estimate; AI: 999,852 cells, 569 macros, +42.8 ps (before the registered kill) | `make synth` |
-| layout unit by unit, HPC build, both corners | every net routed, no DRC violation, no negative slack, routed netlist equal to its RTL | 14 of 14 units pass | `make pnr` |
-| layout of the AI build's own units (ALU, sequencer, registers) | as above | 3 of 3 pass (before the registered kill) | `make pnr PNR_BUILD=ai` |
-| netlist from unknown state leaves reset with every output known | pass | pass on both builds | `make gate` |
-| two-rank one-chunk test on the whole block's netlist | pass | pass on both builds | `make gate` |
+| FP8 collectives against the model on the AI build: p = 1, 2, 3, 5, 7, 8, 9 and 17, recursive doubling and halving-doubling, both destination types, subnormals, overflow on narrowing, NaNs, unaligned buffers and 4 KiB splits, short vectors next to barriers, mismatched destination types, in place, the admission checks, FP8 in the random scenario, rejection by the HPC build | every test passes | all pass | `make test` (fp8_*, random_fp8) |
+| FP8 per-step turnaround, 128 source bytes (four wire lines) or less, direct path, p = 3 to 17 | at most 32 cycles | 18 to 24 cycles | `make test` (turnaround_fp8_p3 to _p17) |
+| FP8 per-step turnaround, pool-hit path, from the later of the two receives | at most 32 cycles | 25 cycles with p = 6 and 30 with p = 9, but 34 with p = 5, 7 and 17 and 35 with p = 3 (missed) | `make test` (turnaround_fp8_p3 to _p17) |
+| FP8 with p = 2, partner's last beat in to the first write beat of the narrowed or FP32 result | at most 32 cycles | 30 cycles | `make test` (turnaround_fp8_p2) |
+| TX payload cycles, 1 MiB FP32, eight ranks, 16 KiB chunks, 400-cycle reads, W = 16, whole pool as quota | at least 90% | 77.4% (lowest rank), 77.4 to 81.3% over the ranks (missed) | `make test` (bandwidth) |
+| the same, doorbell to the last completion | information | 20,576 cycles (19,811 to 20,576 over the ranks) | `make test` (bandwidth) |
+| the same with W = 12 and a quota of one chunk, with two and four ranks, recursive doubling, read jitter | information | see `make perf` (bandwidth_w12, _p2, _p4, _rd, _jitter) | `make perf` |
+| RX stall during a commit on another communicator, 200 commits and 20 destroys under load | at most 16 cycles | 13 to 15 cycles on seeds 1 to 5 and on seed 5 in the AI build | `make test` (reconfig, reconfig_s1 to _s4, reconfig on the AI build) |
+| destroy to abort completions after the last AXI response, under the reconfiguration load | at most 512 cycles | 73 to 96 cycles to the last abort entry on seeds 1 to 5 and on seed 5 in the AI build, `FREE_COUNT` full 3 to 23 cycles after the last destroy | `make test` (reconfig, reconfig_s1 to _s4, reconfig on the AI build) |
+| destroy with the aborted contexts' work queued in the load intake, a send queue, the holdoff queue or behind host sends, during a commit check, under streaming, in a throttled post-fold send, mid-load, mid host write, after the contexts' completion, with the slot admitted again | at most 512 cycles (641 with a started packet) | every such test meets it: destroy_mid_load 88 cycles and destroy_dead_work_after_completion 47 on both builds, destroy_queued_load 156, destroy_postfold_throttled 134 (bound 641), destroy_slot_reuse_dead_load 49, destroy_mid_host_write 52 | `make test` (destroy_*) |
+| destroy of a 256-page collective during its page allocation, 6 to 251 cycles after its admission | at most 512 cycles | 50, 68, 108, 198 and 289 cycles to the abort entry (533 and 515 at 6 and 21 cycles before the allocation stopped at the abort) | `make test` (destroy_mid_alloc) |
+| destroy of a collective whose send waits behind twelve host sends with 1,200-cycle reads | at most 512 cycles | 41 cycles to the abort entry, 34 to `FREE_COUNT` full | `make test` (destroy_behind_posts) |
+| destroy of 64 contexts of a 4,096-rank communicator, one engine against the model | at most 512 cycles | every abort entry and `FREE_COUNT` full before the last AXI response of the contexts | `make test` (destroy_p4096) |
+| destroy with slow host writes: 100 to 200-cycle write responses with six write bursts out, or AW accepted once every 100 cycles | at most 512 cycles | 670 cycles, and 6,280 cycles with the throttled AW (missed) | `make test` (destroy_cq_write_latency, destroy_dead_hostwr_tag_wrap, destroy_dead_wb_plan_tag_wrap) |
+| completion entry from its hand-off to the DMA engine to its AXI W handshake, under the reconfiguration load | at most 37 cycles (destroy budget) | at most 10 cycles on seed 5, against up to 37 before completion entries won the next AW | `make test` (reconfig, with `+destroy_stages`) |
+| functional cover points | every bin hit or excluded with a reason | 173 bins over 178 top-level tests, every one hit or excluded with its reason, the 17 FP8 bins all hit | `make coverage` |
+| line and branch coverage of the RTL | 90% of each file | 98.9% of line and 98.9% of branch points with the exclusions of `dv/coverage/exclusions.txt`, every FP8 wrapper at 100%; in the eight-core CI run of this tree `erm_scratch_freelist.sv` had 87.5% of its lines and the stopped-allocation cover point was missed, and adding `destroy_mid_alloc` to the coverage list brought it to 100% on the same builds, but the whole coverage run was not repeated | `make coverage` |
+| planted faults | every one killed or proved equivalent, at most two waived | 49 of 50 killed and 1 proved equivalent, none waived, on this tree (rows 33 to 55 in the FP8 conversion units and wrappers; rows 41, 44 and 46 left with their lines and were refilled as 53 to 55) | `make mutants` |
+| proofs | all pass | 46 proofs, covers and simulations pass on this tree; every proof unbounded but the read reorder buffer's request order (19 cycles) | `make formal` |
+| synthesis of the whole block, ASAP7 slow corner at 2.5 ns | no negative slack | on the tree before the allocation stop and the dead-post drop: HPC 1,082,631 cells, 666 macros, 468,402 um2, +7.5 ps by synthesis's estimate; AI 1,101,498 cells, 666 macros, 471,413 um2, +59.5 ps; every unit alone meets the clock in both builds, the closest being the HPC DMA engine at +2.3 ps | `make synth` |
+| layout of the units changed since their last layout, HPC build, both corners | every net routed, no DRC violation, no negative slack, routed netlist equal to its RTL | the DMA engine, packet builder and combine path pass on this tree (worst setup 75.3, 223.3 and 75.5 ps, worst hold 8.6, 5.1 and 2.1 ps), but the scratch layout stops in its floorplan at the power grid (missed) | `make pnr PNR_UNITS=erm_dma`, `make pnr PNR_UNITS=erm_pkt_tx`, `make pnr PNR_UNITS=erm_combine`, `make pnr PNR_UNITS=erm_scratch` |
+| layout of the other units, HPC build, both corners | as above | the seven units whose logic has not changed since commit 627afdf and the communicator table pass; the sequencer and match pipeline pass on the tree with the registered kill, but have changed since and were not laid out again on this tree | `make pnr` |
+| layout of the AI build's own units (ALU, sequencer, registers, DMA engine) | as above | ALU passes on this tree (168.3 ps setup and 18.8 ps hold slack at worst, proved equal); the sequencer's layout on this tree had not finished, and after the clock tree its hold repair stopped at the buffer limit with setup 27.7 ps short; the registers are unchanged since they passed; the DMA engine, which differs between the builds since the FP8 wrappers, was not laid out | `make pnr PNR_BUILD=ai` |
+| netlist from unknown state leaves reset with every output known | pass | pass on both builds, 6,541 output checks each | `make gate`, `make gate GATE_BUILD=ai` |
+| two-rank one-chunk test on the whole block's netlist | pass | pass on both builds, 2,056 cycles, 2 packets and 4 completions each | `make gate`, `make gate GATE_BUILD=ai` |
 
 The whole block is too large for one layout, so `make pnr` takes it unit by
 unit from one configuration and constraint file. `doc/physical.rst` gives
@@ -133,95 +148,146 @@ Each line is a missed target, a failing test, a weakness or a feature not yet
 built. The failing tests stay in the suite and are listed in
 `dv/tests/known_issues.txt`, so they do not fail CI.
 
-- Bandwidth: the 1 MiB FP32 eight-rank allreduce carries payload on 76.0% of
-  TX cycles on the lowest rank (76.0 to 79.7% over the ranks) against the 90%
-  target (`make test`, bandwidth, with W = 16 and the whole pool as quota).
-  The structure was changed for it (a load write port into scratch, halving
-  step-0 sends at a segment's start with refetch on retry, each pair released
-  as its inputs land), and the accounting in `doc/architecture.rst` (Budgets,
-  Bandwidth) shows what is left. The first four segments ask for 16 payloads
-  and 16 loads at once, so the last of them waits 5,653 cycles for its loads,
-  and a host send starts only once its whole payload is in the reorder
-  buffer, which leaves TX waiting on reads for 11.6% of the span. Later
-  segments live 7,700 to 8,900 cycles against the 7,964 that 90% allows. Two
-  variants were measured and not kept (a larger reorder-buffer share for
-  payload reads, 69.7%, and a payload queue of two packets, 75.9%).
+- Bandwidth: the 1 MiB FP32 eight-rank allreduce carries payload on 77.4% of
+  TX cycles on the lowest rank (77.4 to 81.3% over the ranks) against the 90%
+  target (`make test`, bandwidth, with W = 16 and the whole pool as quota),
+  and the last completion comes 20,576 cycles after the doorbell. The write
+  channel order for completion entries moved the lowest rank from 76.0% to
+  77.4%. Over seeds 1 to 5 the tree before it gave 73.5% to 80.5%. The budget
+  in `doc/architecture.rst` (Budgets, Bandwidth) now comes from a cycle model
+  of one rank (`dv/scripts/bandwidth_budget.py`, run by hand) that matches
+  the measured per-slot sums within 4.2% (16,930, 17,440, 18,487 and 19,881
+  cycles against 16,244, 17,567, 18,065 and 19,666 measured) and the lowest
+  rank within 1.5 points, though single segments differ by up to 12%. No
+  structural change was kept: reorder-buffer shares of 68 and 52 blocks gave
+  72.0%, the same with loads and payload reads granted in step 72.0%, shares
+  of 52 and 68 66.7%. A scratch send that starts after a short head start
+  gave 80.1% as an experiment, but no form of it was found that cannot leave a
+  hole in a started packet, so it was withdrawn. The model finds no change
+  within reach above about 86%, because loads and host payloads share the read
+  stream in the first wave. The per-slot sums and the cause are in the
+  architecture.
+- A destroy misses the required 512 cycles when the host holds back writes:
+  with 100 to 200-cycle write responses and six or more write bursts out, the
+  last of 52 abort entries reaches W 606 to 684 cycles after the destroy
+  (destroy_cq_write_latency), and with AW accepted once every 100 cycles, 63
+  abort entries take 6,280 cycles (destroy_dead_hostwr_tag_wrap,
+  destroy_dead_wb_plan_tag_wrap, whose own checks pass). Each entry is a
+  write of its own, with its own AW and its own place among the 16
+  outstanding writes, and writing the waiting entries of one queue as one
+  burst is not built. The interface specification (Abort, destroy and
+  watchdog, Destroy) gives what its bound assumes of the host and how long
+  each entry waits beyond that, and these runs lie outside those assumptions.
+- FP8 turnaround on the pool-hit path misses the target for four-line
+  vectors: 34 cycles with p = 5, 7 and 17 and 35 with p = 3, against 32
+  (`make test`, turnaround_fp8_*). The replay of four beats and the read of
+  four scratch lines before the post-fold send add four cycles to the 31 of a
+  one-line chunk. Reporting the last doubling step done as its last beat
+  enters the ALU took six cycles off, but narrowed results came out wrong, so
+  it was not kept.
+- A write-back to a narrowed FP8 destination sends its W beats one every four
+  cycles, as the narrowing unit makes them, so its bursts stop at 1 KiB to keep
+  a completion entry's wait behind one burst within the hand-off row of the
+  destroy budget. The write hub's checker exempts such bursts from its
+  one-beat-a-cycle rule.
 - The pool-hit turnaround, counted from the step partner's beat alone, takes
   up to 50 cycles (p = 6). Counted from the later of the two receives that
   feed the step, as the specification counts it, it meets the target.
-- A destroy still misses its 512-cycle bound under the reconfiguration load:
-  550 to 563 cycles on seeds 1, 2, 4 and 5 and 132 cycles on seed 3 (548
-  in the coverage build) (`make test`, reconfig, reconfig_s1 to _s4), against
-  548 to 632 before
-  the change. Every queue now skips the aborted contexts' work, the sequencer
-  frees pages once the DMA engine and the packet builder show no started work,
-  and the sequencer's checker, which asserts 512 cycles from each abort to
-  the completion handed to the completion writer, never fires in these runs.
-  So the rest of the time lies between the completion writer and the entry in
-  host memory. Our reading is that the entry waits behind other contexts'
-  write bursts on the shared AXI write path, which is a queue the dead-work
-  rule does not cover, but that has not been measured.
-- Two directed destroy tests still miss the bound: destroy_mid_load (737
-  cycles, a destroy while a load's last lines land) and
-  destroy_dead_work_after_completion (12,642 cycles, destroyed contexts whose
-  dead loads sit behind slow loads of other contexts). Neither shows wrong
-  data or a page with two owners. What their contexts wait for has not been
-  found.
-- hd_release_recv_slot_busy cannot check its rule: in its run the sequencer
-  does not release halving step 2 and the allgather pair of block 4 ahead of
-  the open step-1 pair, so the case of two open pairs on one receive slot does
-  not arise.
+- Two waits before a context's kill report are left out of the destroy
+  budget's sum (architecture, Budgets, Destroy). A killed context's drain
+  beat gets its turn on the combine path only when no other receive asks
+  for it, and then waits for host-write beats ahead of it (82 cycles after
+  a kill), and nothing in the design bounds that turn. An allocation of
+  another communicator that starts between two frees of a destroy holds the
+  frees behind it for its pages, which the budget does not count. A post
+  issued for an aborted context no longer holds its kill, and a context
+  aborted while it is admitted reaches its kill state within 4 cycles and
+  frees only the pages it was given (destroy_mid_alloc).
+- A context slot whose aborted life still has dead work queued is not
+  admitted again until that work has left, which can take as long as the
+  slow loads of other contexts ahead of it, or the live posts of other
+  contexts ahead of its dead posts in the sequencer's post queue. The
+  specification states the rule but gives no bound for that wait.
+- hd_release_recv_slot_busy cannot check the rule that holds a pair back
+  while an open pair of its context receives a chunk with the same low five
+  bits, because the case does not arise at the ports. A later pair that
+  receives the same chunk descends from the open pair, which is done only
+  after the resend it owes has left, so allgather step 0 waits through halving
+  step 2. A segment whose chunks share the low five bits with an open one
+  (chunk 36 with chunk 4) starts only after the older segment has freed its
+  chunk slots. The rule can only be checked inside the engine, by an
+  assertion on the posted-receive table or a unit test of the sequencer.
 - An aborted context keeps its slot until its abort packets have left, at
   most one every second cycle, so after a destroy of 64 contexts of 12
   partners the last slot is free again no sooner than 1,536 cycles later.
 - A write-back burst issued just before its context aborts may write
   unspecified bytes to the destination. The specification says an aborted
   collective's destination is unspecified.
-- Layout and whole-block synthesis were not run again after the load write
-  port, the early step-0 sends and the dead-work rule changed `erm_coll_seq`,
-  `erm_uxp`, `erm_dma`, `erm_scratch` and `erm_pkt_tx`. Each of these was
-  synthesized alone and meets the clock by the estimate (`doc/physical.rst`),
-  but the layout figures above are from the tree before the change, and
-  neither build's whole block was synthesized on it. The equivalence check of
-  the routed `erm_uxp` netlist needs about half of its 3,600 s budget on a
-  lightly loaded machine. Hold repair in `erm_dma` reaches its buffer limit
-  after the clock tree, because the I/O clock takes one latency for both
-  corners, and passes only through the repair after global routing.
+- Synthesis of both builds and the netlist tests ran on the tree before the
+  allocation stop and the dead-post drop, and not every layout did. The HPC
+  block meets the clock by only 7.5 ps by synthesis's estimate, on a path
+  inside the match pipeline from its combine FIFO's read pointer to the
+  pair-done register, and the HPC DMA engine alone by 2.3 ps, from the
+  host-write unit's input register to the per-context busy counts. In the
+  AI build the ALU passes its layout, but the sequencer's layout had not
+  finished. After its clock tree, hold repair stopped at its limit of 41,767
+  buffers and left setup 27.7 ps short from `cq_seq_ready[12]` to
+  `seq_cq_cpl[16]`, which looks like the false hold miss at the ports of
+  `erm_dma`. The DMA engine, which differs between the builds since the FP8
+  wrappers, has no AI layout. The allocation stop and the dead-post drop
+  changed the sequencer, scratch and match pipeline after these runs, and
+  none of the three was synthesized or laid out again after them.
+- The scratch has no layout of this tree. `make pnr PNR_UNITS=erm_scratch`
+  stops while it builds the power grid, because the macros leave a strip of
+  four rows between the core's top edge and a page-map macro that no strap
+  reaches (see Physical design, Scratch floorplan). Its RTL and constraints
+  were left as they are, and a placement blockage or a wider halo on those
+  macros is the next thing to try.
+- The sequencer and the match pipeline were not laid out again after the
+  load write port, per-pair release, the dead-work rule and the abort
+  changes, so their layout
+  figures are from the tree with the registered kill. Their layouts were
+  not finished when these figures were taken.
+- Hold repair in `erm_dma` reaches its buffer limit after the clock tree,
+  because the I/O clock takes one latency for both corners, and passes only
+  through the repair steps that follow (70,601 buffers at the clock tree and
+  7,785 after global routing on this tree).
+- In every FP8 wrapper the input ready follows the output ready in the same
+  cycle, so the packet builder's ready reaches the payload path and the
+  host-write unit's ready reaches the combine path's host queue through a
+  conversion unit.
 - Three combinational chains cross two units in one cycle (combine to
   scratch, completion writer to sequencer, sequencer to communicator table)
   and are timed only by whole-block synthesis.
+- CI misses its time targets on this tree. `.ci/run` took about an hour on
+  eight cores, against about 30 minutes, and by its processor time it would
+  take about 160 minutes on two, against 90 and a limit of 120. On
+  the day of that run every simulation took about twice the processor time
+  it took when the tree before the last destroy changes passed in 19 min
+  42 s on eight cores. The only complete two-core run (90 min 53 s) was made
+  on an older tree. The tests still build one simulation each, because no
+  four-state build is shared between runs (see `doc/signoff.rst`, CI time).
+- Random scenarios draw no error responses on ring fetches or completion
+  entries (the directed tests `axi_err_fetch` and `axi_err_cpl` check them),
+  1 MiB vectors are rare in them, a collective is capped at 256 chunks, and
+  when one engine is reset alone the transport model drops its packets in
+  flight instead of delivering them. The random seeds kept in CI run one to
+  five and eight engines, never six or seven.
 - The testbench's SEGMENT lines of the bandwidth test still decode the
   sequencer's unit phases as they were before per-pair release, so they give
   a segment's start, loads and end but no longer its step ends.
 - On a netlist the testbench leaves out its TX cycle accounting, which reads
-  signals inside units, so the bandwidth tests cannot run on a netlist.
+  signals inside units, so the bandwidth tests cannot run on a netlist. The
+  top-level destroy checker also reads registers inside the sequencer, the
+  completion writer and the DMA engine.
 - The increment cache of the counters holds the receive port when nearly full,
   so adversarial counter traffic slows reception rather than losing counts.
 - The order of each client's data through the read reorder buffer is proved
   only to 19 cycles at two IDs and two buffer blocks, and the shares of loads
-  and payload reads in it are asserted in simulation but not proved. Longer traces rely on
-  the DMA checker's assertions in simulation. The proofs of the free list,
-  context table and match pipeline read registers inside the RTL, so renaming
-  them breaks the proofs until their harnesses follow.
-- CI took about 40 minutes against the half hour it aims at before this
-  change, and this change adds about 60 top-level tests (the destroy, early
-  send and FP8 tests), so it takes longer now. The whole of `make test` was
-  not timed on this tree. Three files sat at the 90% coverage edge
-  (`erm_cq_moderation`, `erm_dma_err`, `erm_uxp_replay`), so one lost point
-  fails `make coverage`.
-- Random scenarios draw no error responses on ring fetches or completion
-  entries (the directed tests `axi_err_fetch` and `axi_err_cpl` check them),
-  1 MiB vectors are rare in them, and when one engine is reset alone the
-  transport model drops its packets in flight instead of delivering them.
-- FP8 sources are a feature not yet built. The conversion units
-  (`erm_fp8_widen`, `erm_fp8_narrow`) are not wired into the DMA engine, so
-  the AI build answers FP8 commands with `UNSUPPORTED`, and the model predicts
-  that until the testbench resets it as an AI build with FP8. The units stay
-  out of the build file lists until then, because `make coverage` would grade
-  them as shipped files with no test of theirs in its list. The FP8 top-level
-  tests (`fp8_*`, `turnaround_fp8_*`, `random_fp8` on the AI build) are
-  written from the specification and listed as known issues until then, and
-  the units have no planted faults yet.
+  and payload reads in it are asserted in simulation but not proved. The
+  proofs of the free list, context table and match pipeline read registers
+  inside the RTL, so renaming them breaks the proofs until their harnesses
+  follow.
 - Planted faults 1 and 13 are caught only at the top level or by an assertion
   simulation, not by their unit's own test, and the retry tests
   `retry_first_step` and `retry_cross_post` pass with the resend holdoff read
