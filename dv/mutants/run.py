@@ -17,6 +17,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 HERE = ROOT / "dv" / "mutants"
 sys.path.insert(0, str(ROOT / "dv" / "scripts"))
 import run_tests  # noqa: E402
+from cores import Cores, pinned  # noqa: E402
 
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "operator", "test"]
 MAX_WAIVERS = 2
@@ -193,6 +194,7 @@ class Runner:
     def __init__(self, args):
         self.args = args
         self.slots = Slots(args.jobs)
+        self.cores = Cores(args.jobs)
         self.clean = {}
 
     def limit(self, test):
@@ -208,7 +210,8 @@ class Runner:
         taken = self.slots.take(1, priority)
         try:
             start = time.time()
-            with log.open("w") as out:
+            with log.open("w") as out, self.cores.one() as core:
+                cmd = pinned(core, cmd)
                 out.write(" ".join(shlex.quote(c) for c in cmd) + "\n")
                 out.flush()
                 proc = subprocess.Popen(cmd, cwd=work, stdout=out, stderr=subprocess.STDOUT,
@@ -243,8 +246,9 @@ class Runner:
         taken = self.slots.take(1, cost(test))
         start = time.time()
         try:
-            check = subprocess.run(command(self.args.build_check, test, work), cwd=work,
-                                   capture_output=True, text=True)
+            with self.cores.one() as core:
+                check = subprocess.run(pinned(core, command(self.args.build_check, test, work)),
+                                       cwd=work, capture_output=True, text=True)
         finally:
             self.slots.give(taken)
         with log.open("a") as out:

@@ -8,6 +8,7 @@ import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import run_tests  # noqa: E402
+from cores import Cores  # noqa: E402
 
 ROOT = run_tests.ROOT
 
@@ -51,7 +52,8 @@ def main():
     failed = []
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_tests.run, t, args.sim, build_dir, args.timeout, model)
+        cores = Cores(args.jobs)
+        futures = [pool.submit(run_tests.run, t, args.sim, build_dir, args.timeout, model, cores)
                    for t in tests]
         for future in concurrent.futures.as_completed(futures):
             result = future.result()

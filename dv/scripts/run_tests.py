@@ -13,6 +13,8 @@ import sys
 import threading
 import time
 
+from cores import Cores, pinned
+
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 PASS_LINE = re.compile(r"^TEST\s+(\S+)\s+PASS\b", re.M)
 FAIL_LINE = re.compile(r"^TEST\s+(\S+)\s+FAIL\b", re.M)
@@ -104,10 +106,15 @@ def expected_cost(test):
     return engines * cycles if test.get("model") else 0
 
 
-def run(test, sim, build_dir, timeout, model_sources):
+def run(test, sim, build_dir, timeout, model_sources, cores):
+    with cores.one() as core:
+        return run_on(core, test, sim, build_dir, timeout, model_sources)
+
+
+def run_on(core, test, sim, build_dir, timeout, model_sources):
     work = build_dir / test["name"].replace("/", "_")
     work.mkdir(parents=True, exist_ok=True)
-    cmd = shlex.split(sim)
+    cmd = pinned(core, shlex.split(sim))
     for flist in test["files"]:
         cmd += ["-f", str(flist)]
     if test.get("model"):
@@ -180,8 +187,10 @@ def main():
 
     passed = failed = expected = 0
     cpu = 0.0
+    slots = Cores(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run, t, sim, build_dir, args.timeout, args.model) for t in tests]
+        futures = [pool.submit(run, t, sim, build_dir, args.timeout, args.model, slots)
+                   for t in tests]
         for future in concurrent.futures.as_completed(futures):
             result = future.result()
             name, log = result["name"], result["log"]

@@ -14,6 +14,8 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 HERE = ROOT / "dv" / "formal" / "sby"
+sys.path.insert(0, str(ROOT / "dv" / "scripts"))
+from cores import Cores, pinned  # noqa: E402
 
 
 def job_tasks(path):
@@ -120,7 +122,7 @@ def known_failures():
     return known
 
 
-def run_sim(sim, words, build, timeout):
+def run_sim(sim, words, build, timeout, cores):
     top, seed, flist, extra = words[0], words[1], words[2], words[3:]
     name = "/".join([top, seed] + [word.replace("+define+", "") for word in extra])
     cmd = shlex.split(sim) + ["-f", str(ROOT / flist), "+incdir+" + str(ROOT / "include"),
@@ -128,7 +130,9 @@ def run_sim(sim, words, build, timeout):
     start = time.time()
     log = build / (name.replace("/", "_") + ".log")
     try:
-        proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+        with cores.one() as core:
+            cmd = pinned(core, cmd)
+            proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
         log.write_text(" ".join(shlex.quote(c) for c in cmd) + "\n" + proc.stdout + proc.stderr)
         status = "PASS" if proc.returncode == 0 else f"FAIL (exit {proc.returncode})"
     except subprocess.TimeoutExpired:
@@ -159,7 +163,9 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = [pool.submit(run_job, path, build, args.timeout, args.sby_jobs)
                 for path in sorted(HERE.glob("*.sby"))]
-        runs = [pool.submit(run_sim, args.sim, words, build, args.timeout) for words in sims]
+        cores = Cores(args.jobs)
+        runs = [pool.submit(run_sim, args.sim, words, build, args.timeout, cores)
+                for words in sims]
         for job in jobs:
             rows += job.result()
         rows += [run.result() for run in runs]
