@@ -50,8 +50,8 @@ targets it still misses are listed under Known issues.
   the engine, scratch, packets and every combine hold FP32, and a narrowed
   destination is rounded to nearest even from the final FP32 result. The
   widening and narrowing units sit at the DMA engine's client boundaries
-  (`doc/units.rst`, FP8 conversion units), and the HPC build answers FP8
-  commands with `UNSUPPORTED`.
+  (see the unit interfaces, section FP8 conversion units), and the HPC build
+  answers FP8 commands with `UNSUPPORTED`.
 - 16 submission rings with weighted round robin, 16 completion queues with
   phase bits and interrupt moderation, source and destination at any byte
   alignment.
@@ -63,13 +63,13 @@ targets it still misses are listed under Known issues.
 - AXI error responses end the collective with `HOST_ERROR`, or stop the ring
   or completion queue they hit, and the first one is held in registers.
 
-The specification is `doc/interface.rst`, the microarchitecture
-`doc/architecture.rst`, the unit interfaces `doc/units.rst`, the design review
-`doc/design_review.rst`, the protocol models `doc/protocol_models.rst`,
-synthesis and layout `doc/physical.rst`, and sign-off checks
-`doc/signoff.rst`. The register header for software is
-`include/erm_regs.h`. Everything that names the site's simulator, synthesis,
-layout and equivalence tools is in `tools/`.
+The documents are in `doc/`: the interface specification
+(`interface.rst`), the architecture (`architecture.rst`), the unit interfaces
+(`units.rst`), the design review (`design_review.rst`), the protocol models
+(`protocol_models.rst`), the physical design with synthesis and layout
+(`physical.rst`) and the sign-off checks (`signoff.rst`). The register header
+for software is `include/erm_regs.h`. Everything that names the site's
+simulator, synthesis, layout and equivalence tools is in `tools/`.
 
 ## Running
 
@@ -125,9 +125,9 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | destroy of a 256-page collective during its page allocation, 6 to 251 cycles after its admission | at most 512 cycles | 50, 68, 108, 198 and 289 cycles to the abort entry (533 and 515 at 6 and 21 cycles before the allocation stopped at the abort) | `make test` (destroy_mid_alloc) |
 | destroy of a collective whose send waits behind twelve host sends with 1,200-cycle reads | at most 512 cycles | 41 cycles to the abort entry, 34 to `FREE_COUNT` full | `make test` (destroy_behind_posts) |
 | destroy of 64 contexts of a 4,096-rank communicator, one engine against the model | at most 512 cycles | every abort entry and `FREE_COUNT` full before the last AXI response of the contexts | `make test` (destroy_p4096) |
-| destroy with slow host writes: 100 to 200-cycle write responses with six write bursts out, or AW accepted once every 100 cycles | at most 512 cycles | 670 cycles, and 6,280 cycles with the throttled AW (missed) | `make test` (destroy_cq_write_latency, destroy_dead_hostwr_tag_wrap, destroy_dead_wb_plan_tag_wrap) |
+| destroy with slow host writes: 100 to 200-cycle write responses with six write bursts out, or AW accepted once every 100 cycles | at most 512 cycles | 670 cycles, and 6,280 and 6,284 cycles with the throttled AW (missed) | `make test` (destroy_cq_write_latency, destroy_dead_hostwr_tag_wrap, destroy_dead_wb_plan_tag_wrap) |
 | completion entry from its hand-off to the DMA engine to its AXI W handshake, under the reconfiguration load | at most 37 cycles (destroy budget) | at most 10 cycles on seed 5, against up to 37 before completion entries won the next AW | `make test` (reconfig, with `+destroy_stages`) |
-| functional cover points | every bin hit or excluded with a reason | 173 bins over 178 top-level tests, every one hit or excluded with its reason, the 17 FP8 bins all hit | `make coverage` |
+| functional cover points | every bin hit or excluded with a reason | 173 bins over the 180 top-level tests of the test list (127 HPC, 53 AI), every one hit or excluded with its reason, the 17 FP8 bins all hit | `make coverage` |
 | line and branch coverage of the RTL | 90% of each file | 98.9% of line and 98.9% of branch points with the exclusions of `dv/coverage/exclusions.txt`, every FP8 wrapper at 100%; in the eight-core CI run of this tree `erm_scratch_freelist.sv` had 87.5% of its lines and the stopped-allocation cover point was missed, and adding `destroy_mid_alloc` to the coverage list brought it to 100% on the same builds, but the whole coverage run was not repeated | `make coverage` |
 | planted faults | every one killed or proved equivalent, at most two waived | 49 of 50 killed and 1 proved equivalent, none waived, on this tree (rows 33 to 55 in the FP8 conversion units and wrappers; rows 41, 44 and 46 left with their lines and were refilled as 53 to 55) | `make mutants` |
 | proofs | all pass | 46 proofs, covers and simulations pass on this tree; every proof unbounded but the read reorder buffer's request order (19 cycles) | `make formal` |
@@ -139,8 +139,8 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | two-rank one-chunk test on the whole block's netlist | pass | pass on both builds, 2,056 cycles, 2 packets and 4 completions each | `make gate`, `make gate GATE_BUILD=ai` |
 
 The whole block is too large for one layout, so `make pnr` takes it unit by
-unit from one configuration and constraint file. `doc/physical.rst` gives
-the tables and `doc/signoff.rst` the sign-off results.
+unit from one configuration and constraint file. The physical design
+document gives the tables and the sign-off checks give the sign-off results.
 
 ## Known issues
 
@@ -149,30 +149,40 @@ built. The failing tests stay in the suite and are listed in
 `dv/tests/known_issues.txt`, so they do not fail CI.
 
 - Bandwidth: the 1 MiB FP32 eight-rank allreduce carries payload on 77.4% of
-  TX cycles on the lowest rank (77.4 to 81.3% over the ranks) against the 90%
-  target (`make test`, bandwidth, with W = 16 and the whole pool as quota),
-  and the last completion comes 20,576 cycles after the doorbell. The write
-  channel order for completion entries moved the lowest rank from 76.0% to
-  77.4%. Over seeds 1 to 5 the tree before it gave 73.5% to 80.5%. The budget
-  in `doc/architecture.rst` (Budgets, Bandwidth) now comes from a cycle model
-  of one rank (`dv/scripts/bandwidth_budget.py`, run by hand) that matches
-  the measured per-slot sums within 4.2% (16,930, 17,440, 18,487 and 19,881
-  cycles against 16,244, 17,567, 18,065 and 19,666 measured) and the lowest
-  rank within 1.5 points, though single segments differ by up to 12%. No
-  structural change was kept: reorder-buffer shares of 68 and 52 blocks gave
+  TX cycles on the lowest rank (77.4 to 81.3% over the ranks) on seed 1
+  against the 90% target (`make test`, bandwidth, with W = 16 and the whole
+  pool as quota), and the last completion comes 20,576 cycles after the
+  doorbell. Over seeds 1 to 5 the lowest rank is 73.5% to 80.5%. The first
+  wave of segments is bound by the AXI read stream, the reorder buffer's two
+  banks slow the loads while a host packet streams, host sends wait for whole
+  payloads, and scratch sends wait until all their lines are read. The write
+  channel order for completion entries moved the lowest rank on seed 1 from
+  76.0% to 77.4%. The budget in the architecture document (section Budgets,
+  Bandwidth) now comes from a cycle model of one rank
+  (`dv/scripts/bandwidth_budget.py`, run by hand) that matches the per-slot
+  sums measured on the tree before that change within 4.2% (16,930, 17,440,
+  18,487 and 19,881 cycles against 16,244, 17,567, 18,065 and 19,666
+  measured) and its lowest rank within 1.5 points, though single segments
+  differ by up to 12%.
+  No structural change was kept: reorder-buffer shares of 68 and 52 blocks gave
   72.0%, the same with loads and payload reads granted in step 72.0%, shares
   of 52 and 68 66.7%. A scratch send that starts after a short head start
   gave 80.1% as an experiment, but no form of it was found that cannot leave a
   hole in a started packet, so it was withdrawn. The model finds no change
-  within reach above about 86%, because loads and host payloads share the read
-  stream in the first wave. The per-slot sums and the cause are in the
+  within reach above about 86%. The per-slot sums and the causes are in the
   architecture.
 - A destroy misses the required 512 cycles when the host holds back writes:
   with 100 to 200-cycle write responses and six or more write bursts out, the
   last of 52 abort entries reaches W 606 to 684 cycles after the destroy
-  (destroy_cq_write_latency), and with AW accepted once every 100 cycles, 63
-  abort entries take 6,280 cycles (destroy_dead_hostwr_tag_wrap,
-  destroy_dead_wb_plan_tag_wrap, whose own checks pass). Each entry is a
+  (destroy_cq_write_latency). With AW accepted once every 100 cycles, the 63
+  fillers destroyed post their abort entries up to 6,280 cycles after the
+  destroy in destroy_dead_hostwr_tag_wrap and their last one 6,284 cycles
+  after it in destroy_dead_wb_plan_tag_wrap, one AW per entry. The victim's
+  checks of destroy_dead_wb_plan_tag_wrap pass, but the victim check of
+  destroy_dead_hostwr_tag_wrap fails: the victim's write burst whose AW was
+  granted before the destroy is accepted by the host 84 cycles after it,
+  because an AW stays valid until accepted, and the test counts that as a
+  burst issued after the destroy. Each entry is a
   write of its own, with its own AW and its own place among the 16
   outstanding writes, and writing the waiting entries of one queue as one
   burst is not built. The interface specification (Abort, destroy and
@@ -191,7 +201,7 @@ built. The failing tests stay in the suite and are listed in
   destroy budget. The write hub's checker exempts such bursts from its
   one-beat-a-cycle rule.
 - The pool-hit turnaround, counted from the step partner's beat alone, takes
-  up to 50 cycles (p = 6). Counted from the later of the two receives that
+  up to 41 cycles. Counted from the later of the two receives that
   feed the step, as the specification counts it, it meets the target.
 - Two waits before a context's kill report are left out of the destroy
   budget's sum (architecture, Budgets, Destroy). A killed context's drain
