@@ -1,33 +1,17 @@
 Design review
 =============
 
-Rows 1 to 12 are the faults found when the plan was first reviewed, rows
-13 to 18 those found when the fixed plan was reviewed again, and rows 19 to 22
-those found in the change that keeps allgather blocks in scratch and splits the
-send queue. Rows 23 to 26 were found in the change that sends an aborted
-context's abort packets after its completion. Rows 27 to 31 were found in a
-change that gave scratch read port B its bank ahead of port A and parked a
-write that lost its bank. That change was not kept, because synthesis of
-``erm_scratch`` alone put its port paths from ``tx_scr_rd_addr`` to the port A
-readies about 215 ps past their budget, and the bandwidth test moved from
-67.1% to 66.8%, so the rows stand for a later attempt. Rows 32 to 36 were
-found when the load write port, the early step-0 sends, the dead-work rule for
-destroys and FP8 inputs were planned, before the plans were written into the
-architecture, and rows 37 to 47 when the written change was reviewed again.
-Rows 48 to 53 were found when the per-slot dead counts and the early end of
-dead loads were reviewed, and row 48 replaces the fix of row 1. Rows 54 to 60
-were found in the write channel order for completion entries and in the
-destroy budget that goes with it, and rows 61 to 68 in the bandwidth budget
-rebuilt from the slot arithmetic and in the changes it proposed. Rows 69 to
-73 were found when the third bandwidth change and the destroy fix were
-planned, before either was written into the architecture, and rows 74 to 77
-when the host assumptions of the destroy bound and the waits outside the
-destroy budget were written down. Rows 78 to 98 were found when the two
-destroy changes that followed, the allocation that stops at its context's
-abort and the dead post dropped by the match pipeline, were reviewed before
-their RTL was written. Each row gives a case that fails, how bad it is, what
-changed, and the test or run that covers it. A test marked "not yet written"
-is the one we intend to add under that name.
+The table lists the faults that review found in the engine's design and in
+its later changes. Each row gives a case that fails, how bad it is, the fix
+and where it is made, and the test or run that covers it. A test marked "not
+yet written" is the one we intend to add under that name.
+
+Rows 27 to 31 belong to a change that gave scratch read port B its bank
+ahead of port A and parked a write that lost its bank. That change was not
+kept, because synthesis of ``erm_scratch`` alone put its port paths from
+``tx_scr_rd_addr`` to the port A readies about 215 ps past their budget, and
+the bandwidth test moved from 67.1% to 66.8%, so the rows stand for a later
+attempt. Row 48 replaces the fix of row 1.
 
 .. list-table::
    :header-rows: 1
@@ -136,9 +120,10 @@ is the one we intend to add under that name.
      - Each memory's port organisation is stated, with a state copy for the
        receive parser, 1R1W macros for state, and a flop cache in front of
        the counter RAM.
-     - top-level test ``stale_flood`` with exact counter values,
-       full-design synthesis mapping every array to a macro (not
-       yet run)
+     - top-level test ``stale_flood`` with exact counter values, and
+       whole-block synthesis (``make synth``), which maps the arrays to 666
+       macros in both builds on the tree before the allocation stop and the
+       dead-post drop
    * - 11
      - p = 3. The survivor posts step 0 after its fold combine, so the
        partner's chunk usually takes the pool-hit path, which the turnaround
