@@ -1018,7 +1018,9 @@ in the model, however (77.1% against 77.5%), so TX is kept busy by other
 sends meanwhile.
 
 The model runs one rank and mirrors its partners, and four terms are fitted
-to this tree rather than derived:
+rather than derived. They were fitted to the tree before the write channel
+order for completion entries, called the earlier tree below, whose lowest
+rank on seed 1 was 76.0%:
 
 .. list-table::
    :header-rows: 1
@@ -1042,7 +1044,8 @@ to this tree rather than derived:
      - takes only banks that the other three ports leave free
 
 The table compares the model's lowest of eight seeds with the lowest rank of
-the bandwidth test (``make test``, bandwidth, seed 1, rank 7).
+the bandwidth test on the earlier tree (``make test``, bandwidth, seed 1,
+rank 7).
 
 .. list-table::
    :header-rows: 1
@@ -1099,11 +1102,13 @@ last step always waits for a partner. Counted from its last release less the
 measured 29 cycles, the model's lowest rank would be 75.0%.
 
 The tree itself varies as much from seed to seed. Seeds 1 to 4 of the
-bandwidth test on this tree give a lowest rank of 76.0%, 80.5%, 77.7% and
-73.5%, and a last completion 20,935, 19,872, 20,459 and 21,549 cycles after
-the doorbell. A change is therefore judged by the tree on the same seed and
-by the mean over the eight ranks as well as the lowest, and the model is used
-only to rank candidates.
+bandwidth test on the earlier tree gave a lowest rank of 76.0%, 80.5%, 77.7%
+and 73.5%, and a last completion 20,935, 19,872, 20,459 and 21,549 cycles
+after the doorbell. On the current tree seed 1 gives 77.4% on the lowest rank
+(77.4% to 81.3% over the ranks) and the last completion at 20,576 cycles, and
+the lowest rank lies between 73.5% and 80.5% over seeds 1 to 5. A change is
+therefore judged by the tree on the same seed and by the mean over the eight
+ranks as well as the lowest, and the model is used only to rank candidates.
 
 The budget written before this structure predicted 92.5% from about 400 idle
 cycles in the first wave and 650 in the tail. It left out the single release
@@ -1127,11 +1132,11 @@ mean of the eight ranks.
      - Model: lowest (mean), last release
      - Tree: lowest (mean), last completion
      - Outcome
-   * - none (this tree), seed 1
+   * - none (the earlier tree), seed 1
      - 77.5% (79.3%), 19,895
      - 76.0% (78.3%), 20,935
      -
-   * - none, seed 2
+   * - none (the earlier tree), seed 2
      -
      - 80.5% (81.3%), 19,872
      -
@@ -1179,22 +1184,21 @@ mean of the eight ranks.
      - not built
      - the faster payloads fill the pool in the model
 
-Shares. With 60 blocks each, three 16 KiB payloads sit in the reorder
-buffer while loads wait, each for at least 656 cycles (400 cycles of
-latency, 128 beats in and 128 out), which caps host payload at about 0.59
-lines a cycle in the first wave. The first wave is bound by the R stream,
-however, so a larger payload share only moves payloads ahead of loads. With
-68 and 52, the loads of the first three segments of the lowest rank (rank
-5) were done 178 to 764 cycles later than on this tree and those of the
-fourth 117 cycles sooner. No step-0 chunk was refused, host sends waited as
-long as before (12.4% of the span) and scratch sends waited longer (7.1%).
-With 52 and 68 rank 7's first-wave loads were done up to 425 cycles sooner
-(1,579, 2,579, 3,622 and 5,228 cycles after their starts), but host sends
-starved and one first-wave segment lived 12,374 cycles. The even split
-stays. Granting loads
+Shares. With 60 blocks each, three 16 KiB payloads sit in the reorder buffer
+while loads wait, each for at least 656 cycles (400 cycles of latency, 128
+beats in and 128 out), which caps host payload at about 0.59 lines a cycle in
+the first wave. The first wave is bound by the R stream, however, so a larger
+payload share only moves payloads ahead of loads. With 68 and 52, the loads of
+the first three segments of the lowest rank (rank 5) were done 178 to 764
+cycles later than on the earlier tree and those of the fourth 117 cycles
+sooner. No step-0 chunk was refused, host sends waited as long as before
+(12.4% of the span) and scratch sends waited longer (7.1%). With 52 and 68
+rank 7's first-wave loads were done up to 425 cycles sooner (1,579, 2,579,
+3,622 and 5,228 cycles after their starts), but host sends starved and one
+first-wave segment lived 12,374 cycles. The even split stays. Granting loads
 and payload reads in step, the deadline order when each load is due with the
-payload of the same index, changed no grant in this test, because the
-round robin already alternates whenever both classes may be granted.
+payload of the same index, changed no grant in this test, because the round
+robin already alternates whenever both classes may be granted.
 
 Scratch streams. A window of four lines would let port B take whichever of
 its next lines has a free bank and so read a line every cycle on a
@@ -1209,34 +1213,37 @@ crossings of a 128-line packet. The head start and the windows were
 therefore withdrawn, and a scratch send still starts only with all of its
 lines read.
 
-To see what is at stake we ran the tree with scratch sends started after
-eight lines, accepting that a packet could have a hole. On seeds 1, 2 and 4
-none did. On seed 1 the lowest rank rose from 76.0% to 80.1% and the last
-completion came 974 cycles sooner (seed 2: 80.5% to 80.8%, 55 cycles
-sooner; seed 4: 73.5% to 77.2%, 933 cycles sooner), with the scratch waits of rank 7 down from 783 to 53
-cycles. Giving port B its bank ahead of port A on top of that added little
-(80.4%). An early start is therefore worth about four points here, and what
-it lacks is a guarantee, not speed. Either combine writes that lose a bank to
-port B are parked in a form that meets the clock, or the combine write's
-bank rate is bounded so that a port B line that has waited wins its bank.
+To see what is at stake we ran the earlier tree with scratch sends started
+after eight lines, accepting that a packet could have a hole. On seeds 1, 2
+and 4 none did. On seed 1 the lowest rank rose from 76.0% to 80.1% and the
+last completion came 974 cycles sooner (seed 2: 80.5% to 80.8%, 55 cycles
+sooner; seed 4: 73.5% to 77.2%, 933 cycles sooner), with the scratch waits of
+rank 7 down from 783 to 53 cycles. Giving port B its bank ahead of port A on
+top of that added little (80.4%). An early start is therefore worth about four
+points here, and what it lacks is a guarantee, not speed. Either combine
+writes that lose a bank to port B are parked in a form that meets the clock,
+or the combine write's bank rate is bounded so that a port B line that has
+waited wins its bank.
 
 Tail. The tail was left as it is. In the model, favouring the oldest
 segment from the last admission on gains nothing (77.6% against 77.5%).
 
-Where 90% lies. The kept tree is the one measured below. The model puts the
-remaining idle time in the first wave's read stream, the host waits that it
-causes, and scratch sends that wait for their lines. The reorder buffer's two
-one-port banks serve R writes, packet reads and load reads, and three streams
-on two ports slow the loads whenever a host packet streams. More
-reorder-buffer banks, a load write port that takes a line a cycle and a
-scratch send that starts early without a hole (parked combine writes that
-meet the clock) are the structural changes left. Together they give 85.9%
-on the model's lowest seed (87.4% mean), so even they need a better fitted
-model, or more, before 90% can be promised.
+Where 90% lies. The model puts the remaining idle time in the first wave's
+read stream, the host waits that it causes, and scratch sends that wait for
+their lines. The reorder buffer's two one-port banks serve R writes, packet
+reads and load reads, and three streams on two ports slow the loads whenever a
+host packet streams. More reorder-buffer banks, a load write port that takes a
+line a cycle and a scratch send that starts early without a hole (parked
+combine writes that meet the clock) are the structural changes left. Together
+they give 85.9% on the model's lowest seed (87.4% mean), so even they need a
+better fitted model, or more, before 90% can be promised.
 
-Measured. The bandwidth test (``make test``, bandwidth, seed 1) reaches 76.0%
-on the lowest rank and 76.0% to 79.7% over the eight ranks, so the target is
-still missed. This is rank 7, the lowest:
+Measured. On the current tree the bandwidth test (``make test``, bandwidth,
+seed 1) reaches 77.4% on the lowest rank and 77.4% to 81.3% over the eight
+ranks, with the last completion 20,576 cycles after the doorbell, so the
+target is still missed. The breakdown below is of the earlier tree, on which
+the slot sums above were measured. It reached 76.0% on the lowest rank and
+76.0% to 79.7% over the ranks, and this is its rank 7, the lowest:
 
 .. list-table::
    :header-rows: 1
@@ -1358,11 +1365,12 @@ transport and the host must accept as the specification assumes (Abort,
 destroy and watchdog, Destroy), and the completion queues must have room.
 Where no queue holds the contexts' work behind other work, the bound is a sum
 of fixed stage latencies, whatever the rest of the engine has queued. Two
-waits still break that rule, and they are listed after the table together
-with the post hand-off and the page allocation of a context aborted while
-it is admitted, which are bounded. Each stage
-has a checker that asserts its figure, so a destroy that runs late names the
-stage that took the time.
+waits still break that rule: the drain beat's turn on the combine path, and an
+allocation of another communicator that starts between two frees of the
+destroy. Both are described in the table of waits after the budget, together
+with the post hand-off and the page allocation of a context aborted while it
+is admitted, which are bounded. Each stage has a checker that asserts its
+figure, so a destroy that runs late names the stage that took the time.
 
 .. list-table::
    :header-rows: 1
@@ -1430,12 +1438,13 @@ barrier's one page and the two cycles of its free), so four places keep up
 only while responses come within 9 cycles of AW. The specification gives how
 long entries wait when the host is slower.
 
-The table below lists four waits on the way to a context's kill report.
+The table below lists three waits on the way to a context's kill report.
 The post hand-off does not hold the kill and adds nothing to the sum. The
-page allocation takes a few cycles and is asserted. The drain beat falls
-in the match pipeline's kill stage and is not in the sum. The last wait
-holds the pages row instead: an allocation of another communicator that
-starts between two frees of the destroy, as the allocation row says.
+page allocation takes a few cycles and is asserted. The drain beat falls in
+the match pipeline's kill stage and is not in the sum. The allocation row
+also gives a wait that holds the pages row rather than the kill: an
+allocation of another communicator that starts between two frees of the
+destroy.
 
 .. list-table::
    :header-rows: 1
