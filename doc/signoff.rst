@@ -786,22 +786,22 @@ The table below covers rows 1 to 32. ``make mutants MUTANT_JOBS=2`` ran
 those 30 rows on an earlier tree, the one after the sequencer work queues, the
 matcher and DMA changes, the DMA read response's hold queue, the two-port RAM
 tiling, the DMA checker's read-path assertions and the sequencer's registered
-kill. No drawn line was
-gone, so no row was drawn again, and 17 rows sit on other line numbers than
-drawn. 29 rows were killed and row 4 was proved equivalent. No row is waived.
+kill. No drawn line was gone, so no row was drawn again, and 17 rows sit on
+other line numbers than drawn. 29 rows were killed and row 4 was proved equivalent. No row is waived.
 
 The run took 72 seconds of wall time on two slots, while other work kept the
 machine at a load near 22, and its runs took 111 seconds together. The
 longest, row 4 with its proof, took 25 seconds, so the eight slots of CI
 cannot finish sooner than that. Eight slots were not run on their own here.
 The table gives each row's line on that tree and the time of its own runs.
+
 Rows 33 to 40, in the FP8 conversion units, are under FP8 sources. Rows 41 to
 55, in the DMA engine's FP8 wrappers (41, 44 and 46 have left), are in
-``dv/mutants/table.tsv``, each caught by its wrapper's unit test on the AI
-build, and ``make mutants`` ran them with every other row on this tree. Of the
-50 rows, 49 were killed and row 4 was proved equivalent, as the README gives
-it, so every wrapper row was killed. No per-row lines or times of that run
-are given here.
+``dv/mutants/table.tsv``, each with its wrapper's unit test on the AI build as
+the test that catches it, and ``make mutants`` ran them with every other row
+on this tree. Of the 50 rows, 49 were killed and row 4 was proved equivalent,
+as the README gives it, so every wrapper row was killed. No per-row lines or
+times of that run are recorded.
 
 === ======= ======== ============================ ================== ================ ========== =======
 Row Unit    Class    File and line                Operator           Test             Result     Seconds
