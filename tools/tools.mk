@@ -9,6 +9,11 @@ SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module erm_top
 # processor time of a short test and gain no wall time.
 SIM_ONE_THREAD ?= --threads 1 --build-threads 1
 
+# Simulator option for a run that is over before the simulator's faster program would pay
+# for its build: the run keeps to one path on one core with nothing built beside it.
+# The runs long enough to repay that build are listed in dv/tests/long_runs.txt.
+SIM_SHORT_RUN ?= --repeat
+
 # simulator: a synthesized netlist on the kit's cell models, without their timing
 SIM_NETLIST ?= $(SIM) -nospecify
 
