@@ -172,9 +172,13 @@ def split_args(test):
     return compile_args, plusargs
 
 
-def build(test, folder, threads):
+def build(test, folder, threads, engine_copies):
     compile_args, _ = split_args(test)
     cmd = list(VERILATOR)
+    # The simulator model repeats the code of the whole engine for each copy, so a top-level
+    # build has only as many copies as the most that its runs ask for.
+    if test.get("model"):
+        cmd += [f"-GN_ENGINES={engine_copies}"]
     # A unit testbench compiles in about a fifth less processor time as one file group,
     # because each group loads the precompiled header again.
     if not test.get("model"):
@@ -378,7 +382,8 @@ def main():
                     if args.reuse and (build_dir / name / f"V{members[name][0]['top']}").exists():
                         future = pool.submit(lambda: (True, 0.0, 0.0, 0.0))
                     else:
-                        future = pool.submit(build, members[name][0], build_dir / name, threads)
+                        future = pool.submit(build, members[name][0], build_dir / name, threads,
+                                             max(run_tests.engines(t) for t in members[name]))
                     active[future] = ("build", name)
                 done, _ = concurrent.futures.wait(active,
                                                   return_when=concurrent.futures.FIRST_COMPLETED)

@@ -195,7 +195,12 @@ class Runner:
         self.args = args
         self.slots = Slots(args.jobs)
         self.cores = Cores(args.jobs)
+        self.long = run_tests.long_runs()
         self.clean = {}
+
+    def sim_for(self, test):
+        """The simulator's command for a run, with the short-run options unless it is long."""
+        return " ".join(run_tests.simulator(self.args.sim, self.args.short_run, test, self.long))
 
     def limit(self, test):
         """Wall-clock limit of a mutated run: SLOWDOWN times its clean run, at least
@@ -239,7 +244,7 @@ class Runner:
         """The test on an unmutated copy: its outcome and run time."""
         work = self.args.build / "clean" / test["name"].replace("/", "_")
         copy_tree(work)
-        return self.simulate(command(self.args.sim, test, work), work, work / "log.txt", test,
+        return self.simulate(command(self.sim_for(test), test, work), work, work / "log.txt", test,
                              lambda test: self.args.timeout * SLOWDOWN, cost(test))
 
     def build_error(self, test, work, log):
@@ -287,7 +292,7 @@ class Runner:
         verdict = "survived"
         for index, test in enumerate(tests):
             log = work / f"log{index}.txt"
-            outcome, seconds = self.simulate(command(self.args.sim, test, work), work, log,
+            outcome, seconds = self.simulate(command(self.sim_for(test), test, work), work, log,
                                              test, self.limit,
                                              cost(test) + 1000 * (row["id"] in equivalent))
             busy += seconds
@@ -326,6 +331,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", required=True)
     parser.add_argument("--build-check", required=True)
+    parser.add_argument("--short-run", default="",
+                        help="simulator options for every run that the long-run list leaves out")
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=120,

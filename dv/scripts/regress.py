@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import pathlib
+import shlex
 import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
@@ -53,8 +54,8 @@ def main():
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         cores = Cores(args.jobs)
-        futures = [pool.submit(run_tests.run, t, args.sim, build_dir, args.timeout, model, cores)
-                   for t in tests]
+        futures = [pool.submit(run_tests.run, t, shlex.split(args.sim), build_dir,
+                               args.timeout, model, cores) for t in tests]
         for future in concurrent.futures.as_completed(futures):
             result = future.result()
             name, ok, code, seconds = (result[key] for key in ("name", "passed", "code", "seconds"))

@@ -48,6 +48,20 @@ def unit_tests():
 
 
 LISTS = [ROOT / "dv" / "tests" / "list.txt", ROOT / "dv" / "tests" / "perf.txt"]
+LONG_RUNS = ROOT / "dv" / "tests" / "long_runs.txt"
+
+
+def long_runs():
+    """Runs long enough to repay the simulator's faster program; every other run is short."""
+    if not LONG_RUNS.exists():
+        return set()
+    return {words[0] for words in (line.split("#", 1)[0].split()
+                                   for line in LONG_RUNS.read_text().splitlines()) if words}
+
+
+def simulator(sim, short_run, test, long):
+    """The simulator's command for one run, with the short-run options unless it is long."""
+    return shlex.split(sim) + ([] if test["name"] in long else shlex.split(short_run))
 
 
 def cores():
@@ -93,20 +107,27 @@ def known_issues():
     return known
 
 
+def engines(test):
+    """Engine copies a top-level test asks for, two when it names none, as in the testbench."""
+    for word in test["args"]:
+        if word.startswith("+engines="):
+            return int(word.split("=", 1)[1])
+    return 2
+
+
 def expected_cost(test):
     """Full-size performance tests first, then engines times the cycle limit."""
     if test["name"].startswith(("top/bandwidth", "top/reconfig")):
         return float("inf")
-    engines, cycles = 2, 400000
+    cycles = 400000
     for word in test["args"]:
-        if word.startswith("+engines="):
-            engines = int(word.split("=", 1)[1])
-        elif word.startswith("+timeout="):
+        if word.startswith("+timeout="):
             cycles = int(word.split("=", 1)[1])
-    return engines * cycles if test.get("model") else 0
+    return engines(test) * cycles if test.get("model") else 0
 
 
 def run(test, sim, build_dir, timeout, model_sources, cores):
+    """One run on a core of its own; sim is the simulator's command as a list."""
     with cores.one() as core:
         return run_on(core, test, sim, build_dir, timeout, model_sources)
 
@@ -114,7 +135,7 @@ def run(test, sim, build_dir, timeout, model_sources, cores):
 def run_on(core, test, sim, build_dir, timeout, model_sources):
     work = build_dir / test["name"].replace("/", "_")
     work.mkdir(parents=True, exist_ok=True)
-    cmd = pinned(core, shlex.split(sim))
+    cmd = pinned(core, sim)
     for flist in test["files"]:
         cmd += ["-f", str(flist)]
     if test.get("model"):
@@ -163,6 +184,8 @@ def main():
     parser.add_argument("--list", default=str(LISTS[0]), help="top-level tests to run")
     parser.add_argument("--no-unit", action="store_true", help="leave out the unit tests")
     parser.add_argument("--jobs", type=int, default=cores())
+    parser.add_argument("--short-run", default="",
+                        help="simulator options for every run that the long-run list leaves out")
     parser.add_argument("--one-thread", default="",
                         help="simulator options for one thread, used when runs share the cores")
     # wall-clock limit per simulation; the cycle limit of each test is its +timeout
@@ -189,8 +212,9 @@ def main():
     cpu = 0.0
     slots = Cores(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run, t, sim, build_dir, args.timeout, args.model, slots)
-                   for t in tests]
+        long = long_runs()
+        futures = [pool.submit(run, t, simulator(sim, args.short_run, t, long), build_dir,
+                               args.timeout, args.model, slots) for t in tests]
         for future in concurrent.futures.as_completed(futures):
             result = future.result()
             name, log = result["name"], result["log"]

@@ -230,7 +230,11 @@ module tb_top;
     cfg = new();
     cfg.load();
     cfg.ai_build = ERM_BUILD == ERM_BUILD_AI;
-    if (cfg.n_engines > N_ENGINES) cfg.n_engines = N_ENGINES;
+    if (cfg.n_engines > N_ENGINES) begin
+      tb_report::fail($sformatf("%0d engines asked for, this build has %0d", cfg.n_engines,
+                                N_ENGINES));
+      cfg.n_engines = N_ENGINES;
+    end
     for (int e = 0; e < N_ENGINES; e++) engine_on[e] = e < int'(cfg.n_engines);
     ctl.rst_n = 1'b0;
     ctl.engine_rst_n = '1;
