@@ -35,7 +35,7 @@ $(VENV)/stamp: dv/scripts/requirements.txt
 # unit and top-level tests, then the model's arithmetic against the Python references
 test: $(VENV)/stamp
 	$(PYTHON) dv/scripts/run_tests.py --sim "$(SIM)" --one-thread "$(SIM_ONE_THREAD)" \
-	  --short-run "$(SIM_SHORT_RUN)" --build $(BUILD_DIR)/test \
+	  --short-run="$(SIM_SHORT_RUN)" --build $(BUILD_DIR)/test \
 	  $(if $(JOBS_TEST),--jobs $(JOBS_TEST)) $(if $(ONLY),--only '$(ONLY)')
 	$(if $(ONLY),,mkdir -p $(BUILD_DIR)/dv && cc -std=c99 -O2 -I include -I dv/model dv/model/erm_model.c \
 	  dv/model/erm_model_test.c -o $(BUILD_DIR)/dv/erm_model_test -lm && $(BUILD_DIR)/dv/erm_model_test)
@@ -44,14 +44,14 @@ test: $(VENV)/stamp
 # bandwidth runs printed for information, outside CI
 perf:
 	$(PYTHON) dv/scripts/run_tests.py --sim "$(SIM)" --one-thread "$(SIM_ONE_THREAD)" \
-	  --short-run "$(SIM_SHORT_RUN)" --build $(BUILD_DIR)/perf --list dv/tests/perf.txt --no-unit \
+	  --short-run="$(SIM_SHORT_RUN)" --build $(BUILD_DIR)/perf --list dv/tests/perf.txt --no-unit \
 	  $(if $(ONLY),--only '$(ONLY)')
 
 # planted faults, each in its own copy of rtl/, against the tests named in the table
 MUTANT_JOBS ?= $(shell nproc)
 mutants:
 	$(PYTHON) dv/mutants/run.py --sim "$(SIM) $(SIM_ONE_THREAD)" --build-check "$(SIM_BUILD_CHECK)" \
-	  --short-run "$(SIM_SHORT_RUN)" \
+	  --short-run="$(SIM_SHORT_RUN)" \
 	  --build $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS) $(if $(ONLY),--only '$(ONLY)')
 
 # line and branch coverage in Verilator, of the unit tests and the top-level
