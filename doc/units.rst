@@ -434,7 +434,11 @@ contains none of these modules.
        builds the line's byte enables from the FP32 enables, one byte per
        element. The FP32 enables of a beat must cover whole elements from
        element 0 up. A narrowed beat leaves with ``dst_dtype`` set to
-       ``DT_FP32`` and ``quarter`` 0, which ``erm_dma_hostwr`` ignores.
+       ``DT_FP32`` and ``quarter`` 0, which ``erm_dma_hostwr`` ignores. A
+       payload cut short by a kill leaves its line open, so the next beat at
+       quarter 0, or the next beat that passes through, first closes that
+       line with the bytes it holds and ``last`` clear. The context is dead
+       by then and ``erm_dma_hostwr`` drops the line.
 
 The request fields are ``src_dtype`` in ``erm_load_req_t`` and
 ``erm_txrd_req_t`` and ``dst_dtype`` in ``erm_wb_req_t``. A payload read of a

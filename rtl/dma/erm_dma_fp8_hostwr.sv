@@ -2,8 +2,9 @@
 // go through the narrowing unit, four FP32 beats to a destination line, and a line closes
 // early at the pair's last beat. The combine path gives each such beat the address of its
 // destination line and its quarter, and we gather the byte enables of the line's quarters
-// here, one destination byte per FP32 element. Other beats pass straight through once the
-// unit is empty.
+// here, one destination byte per FP32 element. A payload cut short by a kill leaves its line
+// open, so the next beat that does not continue it first closes the line with no new bytes.
+// Other beats pass straight through once the unit is empty.
 module erm_dma_fp8_hostwr
   import erm_pkg::*;
 (
@@ -47,9 +48,16 @@ module erm_dma_fp8_hostwr
   logic                          unit_empty;
   logic                          flight_in;
   logic                          flight_out;
+  logic                          line_take;
+  logic                          line_open_q;
+  line_tag_t                     line_tag_q;
+  dtype_e                        line_dtype_q;
+  line_tag_t                     close_tag;
+  logic                          beat_continues;
+  logic                          cut_short;
 
   assign narrow_in = is_fp8(cmb_fp8_beat.dst_dtype);
-  assign narrow_in_valid = cmb_fp8_valid && narrow_in;
+  assign narrow_in_valid = (cmb_fp8_valid && narrow_in) || cut_short;
   assign narrow_in_close = cmb_fp8_beat.last || (cmb_fp8_beat.quarter == 2'd3);
   assign unit_empty = (flight_q == '0);
 
@@ -72,9 +80,42 @@ module erm_dma_fp8_hostwr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       keep_q <= '0;
+    end else if (cut_short && narrow_in_ready) begin
+      keep_q <= '0;
     end else if (narrow_in_valid && narrow_in_ready) begin
       keep_q <= narrow_in_close ? '0 : narrow_in_tag.keep;
     end
+  end
+
+  // open line and the tag it closes with
+  assign line_take = cmb_fp8_valid && fp8_cmb_ready && narrow_in;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_open_q <= 1'b0;
+    end else if (line_take) begin
+      line_open_q <= !narrow_in_close;
+    end else if (cut_short && narrow_in_ready) begin
+      line_open_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_take) begin
+      line_tag_q   <= narrow_in_tag;
+      line_dtype_q <= cmb_fp8_beat.dst_dtype;
+    end
+  end
+
+  // A new pair starts at quarter 0, so a beat at quarter 0 or one to pass through finds the
+  // open line cut short. Its context is dead by then and the host-write unit drops the line.
+  assign beat_continues = narrow_in && (cmb_fp8_beat.quarter != 2'd0);
+  assign cut_short = line_open_q && cmb_fp8_valid && !beat_continues;
+
+  always_comb begin
+    close_tag = line_tag_q;
+    close_tag.last = 1'b0;
+    close_tag.keep = keep_q;
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -86,9 +127,9 @@ module erm_dma_fp8_hostwr
       .wr_narrow_valid(narrow_in_valid),
       .wr_narrow_ready(narrow_in_ready),
       .wr_narrow_line (cmb_fp8_beat.data),
-      .wr_narrow_dtype(cmb_fp8_beat.dst_dtype),
-      .wr_narrow_last (narrow_in_close),
-      .wr_narrow_tag  (narrow_in_tag),
+      .wr_narrow_dtype(cut_short ? line_dtype_q : cmb_fp8_beat.dst_dtype),
+      .wr_narrow_last (narrow_in_close || cut_short),
+      .wr_narrow_tag  (cut_short ? close_tag : narrow_in_tag),
       .narrow_wr_valid(narrow_out_valid),
       .narrow_wr_ready(narrow_out_ready),
       .narrow_wr_line (narrow_out_line),
@@ -98,7 +139,7 @@ module erm_dma_fp8_hostwr
   /* verilator lint_on PINCONNECTEMPTY */
 
   // destination lines inside the unit, open or closed
-  assign flight_in  = narrow_in_valid && narrow_in_ready && (cmb_fp8_beat.quarter == 2'd0);
+  assign flight_in  = line_take && (cmb_fp8_beat.quarter == 2'd0);
   assign flight_out = narrow_out_valid && narrow_out_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -111,7 +152,7 @@ module erm_dma_fp8_hostwr
 
   assign narrow_out_ready = hostwr_fp8_ready;
   assign fp8_hostwr_valid = narrow_out_valid || (cmb_fp8_valid && !narrow_in && unit_empty);
-  assign fp8_cmb_ready = narrow_in ? narrow_in_ready : (unit_empty && hostwr_fp8_ready);
+  assign fp8_cmb_ready = !cut_short && (narrow_in ? narrow_in_ready : (unit_empty && hostwr_fp8_ready));
 
   always_comb begin
     if (narrow_out_valid) begin

@@ -25,6 +25,7 @@ module tb_dma_fp8_hostwr;
     inc_t        inc;
     addr_t       base;
     int unsigned beats;
+    int unsigned sent;
     int unsigned phase;
     int unsigned segment;
   } pair_t;
@@ -64,6 +65,9 @@ module tb_dma_fp8_hostwr;
   int unsigned      in_pair = 0;
   int unsigned      in_beat = 0;
   erm_hostwr_beat_t open_line;
+  expected_t        cut_entry;
+  logic             cut_open = 1'b0;
+  int unsigned      cut_lines = 0;
   int unsigned      errors = 0;
   int unsigned      beats_in = 0;
   int unsigned      beats_out = 0;
@@ -105,6 +109,7 @@ module tb_dma_fp8_hostwr;
     item.inc = inc_t'($urandom);
     item.base = {16'd0, $urandom, 16'($urandom)};
     item.beats = beats;
+    item.sent = beats;
     item.phase = phase;
     item.segment = segment;
     pairs.push_back(item);
@@ -136,6 +141,11 @@ module tb_dma_fp8_hostwr;
       );
       if ($urandom_range(0, 49) == 0) beats = 128;
       push_pair(random_dtype(70), beats, $urandom_range(1, 3), 0);
+
+      // now and then a kill cuts the payload short, never on the last pair
+      if (index != RANDOM_PAIRS - 1 && beats > 1 && $urandom_range(0, 19) == 0) begin
+        if (is_fp8(pairs[$].dtype)) pairs[$].sent = $urandom_range(1, beats - 1);
+      end
     end
   endtask
 
@@ -184,6 +194,14 @@ module tb_dma_fp8_hostwr;
       hostwr_fp8_ready <= 1'b0;
     end else begin
 
+      // A line left open by a payload cut short leaves once the next beat is offered, ahead
+      // of that beat.
+      if (cut_open && cmb_fp8_valid) begin
+        waiting.push_back(cut_entry);
+        cut_open = 1'b0;
+        cut_lines++;
+      end
+
       // received beats in
       if (cmb_fp8_valid && fp8_cmb_ready) begin
         automatic pair_t item = pairs[in_pair];
@@ -214,6 +232,13 @@ module tb_dma_fp8_hostwr;
             entry.pair = in_pair;
             waiting.push_back(entry);
             if (quarter != QUARTERS - 1) partial_lines++;
+          end else if (in_beat == item.sent - 1 && item.sent != item.beats) begin
+            cut_entry.beat = cmb_fp8_beat;
+            cut_entry.beat.data = open_line.data;
+            cut_entry.beat.keep = open_line.keep;
+            cut_entry.narrowed = 1'b1;
+            cut_entry.pair = in_pair;
+            cut_open = 1'b1;
           end
         end else begin
           expected_t entry;
@@ -228,7 +253,7 @@ module tb_dma_fp8_hostwr;
           segment_beats[segment]++;
         end
         in_beat++;
-        if (in_beat == item.beats) begin
+        if (in_beat == item.sent) begin
           in_pair++;
           in_beat = 0;
         end
@@ -312,7 +337,7 @@ module tb_dma_fp8_hostwr;
           cmb_fp8_valid <= 1'b1;
           cmb_fp8_beat  <= make_beat(pairs[drive_pair], drive_beat);
           drive_beat++;
-          if (drive_beat == pairs[drive_pair].beats) begin
+          if (drive_beat == pairs[drive_pair].sent) begin
             drive_pair++;
             drive_beat = 0;
           end
@@ -349,6 +374,7 @@ module tb_dma_fp8_hostwr;
       end
     end
     if (partial_lines < 100) fail($sformatf("only %0d short destination lines", partial_lines));
+    if (cut_lines < 10) fail($sformatf("only %0d lines cut short", cut_lines));
 
     // streaming: one FP32 beat taken every cycle
     for (int segment = 1; segment <= STEADY_SEGMENTS; segment++) begin
@@ -362,8 +388,8 @@ module tb_dma_fp8_hostwr;
                segment_beats[segment], span);
     end
     $display(
-        "tb_dma_fp8_hostwr: %0d pairs (%0d FP8), %0d beats in, %0d beats checked (%0d short destination lines)",
-        pairs.size(), fp8_pairs, beats_in, beats_out, partial_lines);
+        "tb_dma_fp8_hostwr: %0d pairs (%0d FP8), %0d beats in, %0d beats checked (%0d short destination lines, %0d cut short)",
+        pairs.size(), fp8_pairs, beats_in, beats_out, partial_lines, cut_lines);
     if (beats_out == 0) fail("no beat checked");
     if (errors == 0) $display("TEST tb_dma_fp8_hostwr PASS");
     else $display("TEST tb_dma_fp8_hostwr FAIL (%0d errors)", errors);
