@@ -281,8 +281,8 @@ The table gives the synthesis slack of the worst path of each pair, from
 ``make synth`` on the HPC build with wires estimated by fan-out. The rows of
 ``erm_coll_seq``, ``erm_comm_table`` and ``erm_uxp`` come from the tree
 before the RAM retiling, the rows of ``erm_dma`` from the synthesis step of
-``make pnr PNR_UNITS=erm_dma`` on this tree, and the others from the tree of
-the synthesis tables under Results. Units that are not listed
+``make pnr PNR_UNITS=erm_dma`` on commit 5028491, and the others from
+``make synth`` on that commit. Units that are not listed
 (``erm_alu``, ``erm_counters``, ``erm_sq_fetch``, ``erm_watchdog``) have no
 such path.
 
@@ -380,9 +380,12 @@ writes, the reorder buffer and the hold queue. With that, repair after the
 clock tree again stopped at its limit (65,218 buffers, -135.2 ps left at
 ``m_axi_rdata``), but repair after global routing cleared every hold miss with
 7,319 more buffers, and the routed layout meets hold at both corners (see
-Layout below). On this tree the repair after the clock tree stopped at
+Layout below). On commit 5028491 the repair after the clock tree stopped at
 70,601 buffers, two short of its limit, with one endpoint left that the
-next pass repaired, and repair after global routing added 7,785 more.
+next pass repaired, and repair after global routing added 7,785 more. The AI
+engine with its FP8 wrappers, on commit 9c765e7, misses hold at the fast
+corner after routing, with its worst miss at an output port (see AI
+build).
 
 Register-file pins
 ~~~~~~~~~~~~~~~~~~
@@ -417,42 +420,46 @@ Results
 -------
 
 Synthesis figures come from ``make synth`` against the slow corner (SS,
-0.63 V, 100 C), on the tree with the FP8 wrappers in the DMA engine and the
-destroy fix (commit 5028491). The estimated slack times the netlist as layout
-will see it, with buffered nets and a clock tree. The ideal slack in
+0.63 V, 100 C) on commit 9c765e7, the final RTL with the allocation stop at
+an abort, the dead-post drop in the match pipeline and the FP8 wrappers in
+the DMA engine. The estimated slack times the netlist as layout will see it,
+with buffered nets and a clock tree. The ideal slack in
 ``build/syn/summary.rst`` takes wires by fan-out before any repair and is far
 more pessimistic on nets of high fan-out, so it is only a pointer to paths.
-The whole block needs about 7 GB of memory in synthesis. ``make synth`` took
-1 hour 55 minutes for both builds on three threads of a heavily shared
-machine, about half an hour of it for each whole block, against 32 minutes
-on four threads of a quieter one before. It fails when the block or a unit alone
-misses the clock by the estimate.
+The whole block needs about 7 GB of memory in synthesis. ``make synth``
+fails when the block or a unit alone misses the clock by the estimate, and on
+this commit it passed in both builds (see Run times for its wall time).
 
 =================================== ============ ============ ===============
 Figure                              HPC build    AI build     Measured by
 =================================== ============ ============ ===============
-cells in the block                  1,082,631    1,101,498    ``make synth``
-registers in the block              206,836      213,463      ``make synth``
+cells in the block                  1,078,064    1,111,191    ``make synth``
+registers in the block              206,850      213,473      ``make synth``
 macros in the block                 666          666          ``make synth``
-area in the block (um2)             468,402      471,413      ``make synth``
-estimated setup slack of the block  7.5 ps       59.5 ps      ``make synth``
+area in the block (um2)             468,123      472,045      ``make synth``
+estimated setup slack of the block  42.3 ps      30.2 ps      ``make synth``
 layout of the whole block           not run      not run
-top-level test on the netlist       pass         pass         ``make gate``
-netlist reset from X                pass         pass         ``make gate``
+top-level test on the netlist       not run      not run      ``make gate``
+netlist reset from X                not run      not run      ``make gate``
 =================================== ============ ============ ===============
 
-The AI block is now the larger of the two, because the FP8 wrappers add about
-40,000 cells to its DMA engine. In both builds the worst paths of the block
-end at the match pipeline's pair-done register (``u_uxp/u_pairs.done``).
-In the HPC build the worst starts at the read pointer of the pipeline's own
-combine FIFO (``u_uxp/u_cmb_fifo.rd_ptr_q[0]``) and meets the clock by
-7.5 ps, with the next one from the receive table's registered row select
-(``u_uxp/u_match.u_recv_table`` ``rd_row_q[3]``) at 11.4 ps. In the AI
-build the same FIFO pointer gives 59.5 ps and the sequencer's kill register
-(``u_coll_seq/u_abort.kill_ctx_q[5]``) 60.1 ps. The HPC path starts and ends inside ``erm_uxp``, whose worst path alone
-(from ``seq_uxp_kill_ctx`` to the same register) has 50.7 ps, so the
-unit-alone figures do not bound it. Any growth of the pair-done logic must be
-checked in the whole block.
+The netlists of commit 9c765e7 were not run in the simulator. ``make gate``
+passed both rows in both builds on the netlists of commit 5028491 (see
+Netlist tests).
+
+The AI block is the larger of the two, because the FP8 wrappers add about
+41,000 cells to its DMA engine. In both builds the worst paths of the block
+end in the match pipeline's pair table (``u_uxp/u_pairs``). In the HPC build
+the worst starts at the receive table's registered row select
+(``u_uxp/u_match.u_recv_table`` ``g_macros.g_row_sel.rd_row_q[0]``), ends at
+``u_uxp/u_pairs.done[0]`` and meets the clock by 42.3 ps, and the next ends at
+``u_uxp/u_pairs.fast_slot_q[4]`` with 43.6 ps. In the AI build the worst
+starts at the pool's key match (``u_uxp/u_pool.key_match_m1[63]``) with
+30.2 ps, and the next at the read pointer of the pipeline's combine FIFO
+(``u_uxp/u_cmb_fifo.rd_ptr_q[0]``) with 35.0 ps. These paths start and end
+inside ``erm_uxp``, whose worst path alone runs from ``seq_uxp_kill_ctx`` to
+``u_pairs.done[8]`` with 12.6 ps, so the unit-alone figures do not bound
+them. Any growth of the pair-done logic must be checked in the whole block.
 
 The kill leaves the sequencer from a flop because the HPC block once missed
 the clock by 2.1 ps on paths from the sequencer's kill arbiter to
@@ -468,32 +475,40 @@ FP8 wrappers) differ between the builds.
 Unit           Cells HPC  Cells AI   Area (um2)  Macros Slack HPC     Slack AI
 ============== ========== ========== =========== ====== ============= =============
 erm_alu        159,144    146,032    21,995      0      12.9 ps       32.6 ps
-erm_coll_seq   162,934    163,021    51,796      124    82.5 ps       72.6 ps
+erm_coll_seq   163,201    163,237    51,856      124    3.2 ps        72.1 ps
 erm_combine    33,002     33,002     6,552       23     10.4 ps       10.4 ps
 erm_comm_table 24,727     24,727     45,981      104    32.4 ps       32.4 ps
 erm_counters   11,093     11,093     12,495      4      208.1 ps      208.1 ps
 erm_cq_writer  15,024     15,024     2,167       0      20.0 ps       20.0 ps
-erm_dma        289,249    330,209    95,764      73     2.3 ps        6.2 ps
+erm_dma        289,249    330,171    95,764      73     2.3 ps        4.0 ps
 erm_pkt_rx     31,340     31,340     4,625       0      219.7 ps      219.7 ps
 erm_pkt_tx     40,149     40,149     13,115      32     13.6 ps       13.6 ps
 erm_regs       17,801     17,789     2,820       0      392.1 ps      537.6 ps
-erm_scratch    48,028     48,028     100,255     64     9.2 ps        9.2 ps
+erm_scratch    48,043     48,043     100,262     64     164.1 ps      164.1 ps
 erm_sq_fetch   16,378     16,378     5,871       16     19.3 ps       19.3 ps
-erm_uxp        235,615    235,615    105,901     232    50.7 ps       50.7 ps
+erm_uxp        234,751    234,751    105,901     232    12.6 ps       12.6 ps
 erm_watchdog   7,136      7,136      1,225       0      137.4 ps      137.4 ps
 ============== ========== ========== =========== ====== ============= =============
 
 Every unit alone meets the clock by the estimate in both builds. Area and
 macros are those of the HPC build, and the AI build's area differs in
-``erm_alu`` (20,040 um2), ``erm_coll_seq`` (51,805 um2), ``erm_regs``
-(2,824 um2) and ``erm_dma`` (101,673 um2). The units alone hold 672 macros,
+``erm_alu`` (20,040 um2), ``erm_coll_seq`` (51,863 um2), ``erm_regs``
+(2,824 um2) and ``erm_dma`` (101,658 um2). The units alone hold 672 macros,
 six more than the block, because the block drops the command staging macros
-whose bits no unit reads (see Memory mapping). The thinnest margins alone are
-those of ``erm_dma`` (2.3 ps in the HPC build, from the host-write unit's
-input register ``u_hostwr.u_in.main_data_q[1159]`` to the per-context busy
-counts ``u_busy.queued_q``), ``erm_scratch`` (9.2 ps, from
-``cmb_scr_rd_addr`` to the page map's entry register) and ``erm_combine``
-(10.4 ps, from ``uxp_cmb_beat`` to ``cmb_alu_tag``).
+whose bits no unit reads (see Memory mapping).
+
+The thinnest margins alone are those of ``erm_dma`` and the HPC sequencer.
+In the HPC build ``erm_dma`` has 2.3 ps from the host-write unit's input
+register (``u_hostwr.u_in.main_data_q[1159]``) to the per-context busy counts
+(``u_busy.queued_q``), and in the AI build 4.0 ps from the read pointer of
+the load FIFO (``u_rd_req.u_load_fifo.rd_ptr_q``) to the same counts. The
+HPC ``erm_coll_seq`` has 3.2 ps from its event register
+(``u_sched.e1_evt_q[31]``) to the unit-start pending bits
+(``u_start.pending_q``), against 72.1 ps in the AI build. Next come
+``erm_combine`` (10.4 ps, from ``uxp_cmb_beat`` to ``cmb_alu_tag``) and
+``erm_uxp`` (12.6 ps). On commit 5028491, before the allocation stop and
+the dead-post drop, the HPC sequencer had 82.5 ps, ``erm_uxp`` 50.7 ps and
+``erm_scratch`` 9.2 ps, where it now has 164.1 ps.
 
 Netlist tests
 ~~~~~~~~~~~~~
@@ -519,10 +534,10 @@ inside the units. Those feed only the TX cycle accounting of the bandwidth
 tests, which therefore cannot run on a netlist, and the log of a netlist run
 says so. No check of ``p2_one_chunk`` depends on them.
 
-The netlists are those of ``make synth`` in the table above, and both
+The netlists were those of ``make synth`` on commit 5028491, and both
 builds ran ``make gate`` on them (``make gate`` and
 ``make gate GATE_BUILD=ai``). The wall times are those of a heavily shared
-machine.
+machine. ``make gate`` was not run on the netlists of commit 9c765e7.
 
 =========================== ======= ========== ================================= ==========
 Test                        Build   Design     Result                            Wall time
@@ -559,32 +574,39 @@ erm_scratch     stopped  64     229,785     not run      not run     --     not 
 erm_sq_fetch    26,561   16     14,152      223.9 ps     19.0 ps     0      proved
 erm_watchdog    8,461    0      3,155       1,053.3 ps   15.0 ps     0      proved
 erm_comm_table  46,566   104    106,722     158.9 ps     11.9 ps     0      proved
-erm_coll_seq    200,939  52     76,617      220.6 ps     14.0 ps     0      proved
-erm_uxp         334,524  232    237,416     84.0 ps      12.3 ps     0      proved
+erm_coll_seq    258,807  124    119,292     51.3 ps      −0.1 ps     0      proved
+erm_uxp         stopped  232    242,356     not run      not run     --     not run
 =============== ======== ====== =========== ============ =========== ====== ============
 
-The rows come from three kinds of tree.
+The rows come from four kinds of tree.
 
-* ``erm_combine``, ``erm_dma`` and ``erm_pkt_tx`` were laid out on this tree,
-  each with its own ``make pnr PNR_UNITS=<unit>``. All three pass, with
-  every signal net routed. ``make pnr PNR_UNITS=erm_scratch`` on this tree
-  stopped in the floorplan (see Scratch floorplan below), so the scratch row
-  gives only its macros and die.
-* ``erm_coll_seq`` and ``erm_uxp`` come from the tree with the sequencer's
-  registered kill, and ``erm_comm_table`` from the tree with the two-port
-  memories tiled from the smaller register files. The sequencer and the
-  match pipeline have changed since (see Units changed after the layouts).
-* The other seven come from commit 627afdf. Their RTL is the same on this
-  tree, but for two details that leave their logic as it was. The two-port
+* ``erm_coll_seq`` and ``erm_uxp`` were laid out on commit 9c765e7, the final
+  RTL, each with its own ``make pnr PNR_UNITS=<unit>``. Neither passes. The
+  sequencer misses hold by 0.1 ps at the fast corner, and the layout of
+  ``erm_uxp`` stopped in global routing, so its row gives only its macros and
+  die (see Layouts of commit 9c765e7 below).
+* ``erm_combine``, ``erm_dma`` and ``erm_pkt_tx`` were laid out on commit
+  5028491, each with its own ``make pnr PNR_UNITS=<unit>``. All three pass,
+  with every signal net routed. Synthesis of each alone gives the same cells,
+  area and slack on commit 9c765e7. ``make pnr PNR_UNITS=erm_scratch`` on
+  commit 5028491 stopped in the floorplan (see Scratch floorplan below), so
+  the scratch row gives only its macros and die.
+* ``erm_comm_table`` comes from the tree with the two-port memories tiled
+  from the smaller register files.
+* The other seven come from commit 627afdf. Their RTL is the same on commit
+  5028491, but for two details that leave their logic as it was. The two-port
   RAM wrapper no longer offers ``fakeregfile_128x64``, and still gives
   ``erm_sq_fetch`` the same ``fakeregfile_64x64`` tiles. The shared package
   has gained types and fields, and the only one that reaches these units is
   the 8-bit tag per context in the keys into ``erm_pkt_rx``
-  (``seq_rx_ctx_keys``), which the receive parser does not read.
+  (``seq_rx_ctx_keys``), which the receive parser does not read. Synthesis
+  of each alone gives the same cells and slack on commits 5028491 and
+  9c765e7.
 
 The worst slack at each corner is given below, where WC is the slow corner
 (SS, 0.63 V, 100 C) and BC the fast one (FF, 0.77 V, 0 C). The split by
-corner of ``erm_comm_table`` was not kept.
+corner of ``erm_comm_table`` was not kept, and ``erm_uxp`` has no final
+timing on commit 9c765e7.
 
 =============== ============ ============ =========== ===========
 Unit            Setup WC     Setup BC     Hold WC     Hold BC
@@ -599,16 +621,47 @@ erm_pkt_tx      223.3 ps     734.6 ps     16.8 ps     5.1 ps
 erm_regs        762.2 ps     1,059.5 ps   34.0 ps     11.3 ps
 erm_sq_fetch    223.9 ps     960.8 ps     22.5 ps     19.0 ps
 erm_watchdog    1,053.3 ps   1,387.3 ps   42.6 ps     15.0 ps
-erm_coll_seq    220.6 ps     676.1 ps     45.4 ps     14.0 ps
-erm_uxp         84.0 ps      595.9 ps     41.6 ps     12.3 ps
+erm_coll_seq    51.3 ps      543.4 ps     33.8 ps     −0.1 ps
 =============== ============ ============ =========== ===========
 
 The corner figures of the seven units from commit 627afdf were written by
 rerunning the flow's final report step on the finished layouts with the
 corner report added, which left the routed netlists unchanged.
 
-Layouts of this tree
-^^^^^^^^^^^^^^^^^^^^
+Layouts of commit 9c765e7
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The sequencer routes with every one of its 256,020 signal nets and no DRC
+violation, and its routed netlist is proved equal to its RTL. One endpoint
+misses hold at the fast corner, by 0.1 ps, from ``u_admit.rsp_q[207]`` into
+a ``fakeregfile_64x64`` macro of the snapshot RAM
+(``u_issue.u_snap_ram``, column 6), so the unit fails. After the clock tree
+5,264 endpoints missed hold, the worst by 159.0 ps at the output
+``seq_cnt_evt[4]``. Repair reached its buffer limit at 41,928 buffers, and
+the step ended with hold met and setup 1.2 ps short from ``cq_seq_ready[3]``
+to ``seq_cq_cpl[50]``.
+Repair after global routing added 7,893 buffers and ended with 27 endpoints
+short by up to 3.5 ps, the worst on the context keys to the receive parser
+(``seq_rx_ctx_keys[1858]``). The worst setup path runs from
+``cq_seq_ready[3]`` to ``seq_cq_cpl[53]`` with 51.3 ps at the slow corner.
+
+The layout of ``erm_uxp`` stopped in global routing, because the wires asked
+for more tracks than the die holds. The worst crowding lies at the bottom
+edge of the die, at x = 302 to 312 um, beside the macros of the receive
+table (``u_match.u_recv_table``), where about 3,500 nets must cross an edge
+of about 2,000 tracks, and about 5% of the die was over capacity. The die is
+242,356 um2 at 45% utilization, against 237,416 um2 for the last layout.
+Timing was already short after the clock tree, with setup 256.2 ps short
+from ``seq_uxp_kill_ctx[1]`` to ``uxp_seq_post_ready`` at the slow corner
+and hold 130.2 ps short from ``u_cmb_fifo.mem_q[0][247]`` to
+``uxp_cmb_beat[247]`` at the fast one. Repair after the clock tree left the
+pair table's done bits (``u_pairs.done``) about 136 ps short of setup. Its
+RTL and constraints were left as they are. A wider spacing of the
+receive-table macros, or a larger die, is the next thing to try, and both
+are layout settings.
+
+Layouts of commit 5028491
+^^^^^^^^^^^^^^^^^^^^^^^^^
 
 In ``erm_dma`` the worst setup path now runs from an input straight to an
 output, from ``seq_dma_load[113]`` to ``dma_seq_load_ready``, with 75.3 ps
@@ -640,9 +693,10 @@ add. The worst hold path runs from ``u_operand.u_lines.mem_q[2][102]`` to
 Scratch floorplan
 ^^^^^^^^^^^^^^^^^
 
-``make pnr PNR_UNITS=erm_scratch`` on this tree stops while building the
-power grid, before placement, so ``erm_scratch`` has no layout, no timing
-and no equivalence result on this tree. The macro placer left a strip of
+``make pnr PNR_UNITS=erm_scratch`` on commit 5028491 stopped while building
+the power grid, before placement, so ``erm_scratch`` has no layout, no
+timing and no equivalence result on that commit, and it was not laid out on
+commit 9c765e7. The macro placer left a strip of
 four rows, 4.4 um wide, between the top edge of the core and one of the page
 map's ``fakeram_512x8`` macros (``u_xlate.u_map`` row 8, at x = 78.6 um),
 closed in on both sides by the halos of its neighbours. No strap reaches the
@@ -653,8 +707,9 @@ straps, and that about 78 more wires must pass between macros than there is
 room for. The die is 479.4 um square at 45% utilization, against 225,016
 um2 for the last layout of the unit.
 
-The unit itself synthesizes with 9.2 ps of estimated slack, and its RTL and
-constraints were left as they are. A placement blockage over such strips,
+The unit itself synthesized with 9.2 ps of estimated slack on commit
+5028491 and with 164.1 ps on commit 9c765e7, and its constraints were left
+as they are. A placement blockage over such strips,
 or a wider halo on the page-map macros, is the next thing to try, and both
 are layout settings. The last layout of ``erm_scratch`` (commit 627afdf,
 122.5 ps and 574.4 ps of setup slack, 55.7 ps and 2.7 ps of hold slack at
@@ -663,22 +718,28 @@ the slow and fast corners) no longer describes its RTL.
 Earlier runs
 ^^^^^^^^^^^^
 
-The row of ``erm_coll_seq`` comes from ``make pnr PNR_UNITS=erm_coll_seq``
-on the tree with the sequencer's registered kill to the match pipeline. The
-rows of ``erm_comm_table``, ``erm_coll_seq`` and ``erm_uxp`` are the first
+Before the final RTL, ``erm_coll_seq`` and ``erm_uxp`` were laid out on the
+tree with the sequencer's registered kill to the match pipeline, and both
+passed. The sequencer had 200,939 cells and 52 macros on 76,617 um2, with
+220.6 ps and 676.1 ps of setup slack and 45.4 ps and 14.0 ps of hold slack
+at the slow and fast corners. ``erm_uxp`` had 334,524 cells and 232 macros
+on 237,416 um2, with 84.0 ps and 595.9 ps of setup slack and 41.6 ps and
+12.3 ps of hold slack. With ``erm_comm_table`` they were the first units
 laid out with the two-port memories tiled from the smaller register files,
 and the router left no DRC violation in any of them.
 
-In ``erm_uxp`` the worst setup path runs from ``u_pool.key_match_m1[63]``
-to ``u_pairs.done[10]`` with 84.0 ps of slack at the slow corner. The path
-from ``seq_uxp_kill_ctx`` to ``uxp_rx_beat_ready``, which missed by 50.6 ps
-after global routing before the kill changes, has 188.4 ps at the slow
-corner and 613.1 ps at the fast one. Those two figures and the next come
-from a timing report of that path on the routed layout of ``make pnr`` with
-its extracted wires, which the target itself does not print. The kill also
-reaches ``u_pairs.done`` in the same cycle, with 92.6 ps. After the clock
+In that layout of ``erm_uxp`` the worst setup path ran from
+``u_pool.key_match_m1[63]`` to ``u_pairs.done[10]`` with 84.0 ps of slack at
+the slow corner. The path from ``seq_uxp_kill_ctx`` to
+``uxp_rx_beat_ready``, which missed by 50.6 ps after global routing before
+the kill changes, had 188.4 ps at the slow corner and 613.1 ps at the fast
+one. Those two figures and the next come from a timing report of that path
+on the routed layout of ``make pnr`` with its extracted wires, which the
+target itself does not print. The kill also
+reached ``u_pairs.done`` in the same cycle, with 92.6 ps. After the clock
 tree that path missed by 1.9 ps and repair after global routing recovered
-it, so it is the first place to look if ``erm_uxp`` grows.
+it. On commit 9c765e7 the kill and the done bits are again where setup
+fails after the clock tree (see Layouts of commit 9c765e7).
 
 On a first run, on a heavily shared machine, the equivalence checker used its
 whole budget of 3,600 s on the routed netlist of ``erm_uxp`` and left 15,628
@@ -692,42 +753,95 @@ its budget.
 Run times
 ^^^^^^^^^
 
-On this tree, on three threads of a machine shared with simulations and the
-whole-block synthesis, ``erm_dma`` took 1 h 42 min (4 minutes of synthesis,
-85 minutes of layout and 13 minutes of equivalence), ``erm_pkt_tx`` 9
-minutes, ``erm_combine`` 5 minutes, and ``erm_scratch`` stopped after 6
-minutes. Of the earlier runs, the ten units of commit 627afdf took 42
-minutes on four threads, and on 8 threads ``erm_coll_seq``, ``erm_uxp`` and
-``erm_dma`` took 21 minutes of synthesis, layout and equivalence together,
-and the other eleven units 25 minutes. On four threads of a shared machine,
-with the smaller register files, ``erm_coll_seq`` took 24 minutes,
-``erm_comm_table`` 5 minutes and ``erm_uxp`` 38 minutes to the end of
-layout. ``make synth`` takes about 25 minutes for both builds. On three
-threads of a shared machine, ``erm_uxp`` reached detailed routing after
-about 50 minutes, and three layouts of 3 to 5 GB were stopped when the
-machine ran out of memory.
+The runs on commit 9c765e7 used four threads on four cores of their own,
+while other jobs kept the machine's other four cores busy. They ran one at a
+time, in this order.
+
+=================================================== ========== ==========================================
+Run                                                 Wall time  Parts
+=================================================== ========== ==========================================
+``make pnr PNR_BUILD=ai PNR_UNITS=erm_dma``         36 min     1 min synthesis, 32 min layout,
+                                                               3 min equivalence
+``make synth`` (both builds)                        16 min     about 5 min for each whole block
+``make pnr PNR_UNITS=erm_coll_seq``                 14 min     12 min layout, 2 min equivalence
+``make pnr PNR_UNITS=erm_uxp``                      19 min     stopped in global routing
+=================================================== ========== ==========================================
+
+Of the 32 minutes of layout of the AI ``erm_dma``, the clock tree with its
+repair took 10, global routing with its repair 9 and detailed routing 7, and
+the layout peaked at 7.2 GB.
+
+On commit 5028491, on three threads of a machine shared with simulations and
+the whole-block synthesis, the HPC ``erm_dma`` took 1 h 42 min (4 minutes of
+synthesis, 85 minutes of layout and 13 minutes of equivalence),
+``erm_pkt_tx`` 9 minutes, ``erm_combine`` 5 minutes, and ``erm_scratch``
+stopped after 6 minutes. ``make synth`` on that commit took 1 hour 55 minutes
+for both builds on three threads of a heavily shared machine, about half an
+hour of it for each whole block. Of the earlier runs, the ten units of commit
+627afdf took 42 minutes on four threads, and on 8 threads ``erm_coll_seq``,
+``erm_uxp`` and ``erm_dma`` took 21 minutes of synthesis, layout and
+equivalence together, and the other eleven units 25 minutes. On four threads
+of a shared machine, with the smaller register files, ``erm_coll_seq`` took 24
+minutes, ``erm_comm_table`` 5 minutes and ``erm_uxp`` 38 minutes to the end
+of layout, and ``make synth`` once took 32 minutes for both builds. On three
+threads of a shared machine, ``erm_uxp`` reached detailed routing after about
+50 minutes, and three layouts of 3 to 5 GB were stopped when the machine ran
+out of memory.
 
 ``make pnr`` proves the routed netlist of every finished layout equal to its
-RTL, and every row of the table with a layout is proved.
+RTL, and every row of the tables with a layout is proved, including the two
+that fail on hold (``erm_coll_seq`` above and the AI ``erm_dma``).
 
 AI build
 ^^^^^^^^
 
 Four units differ between the builds: the ALU, the sequencer, the register
 block and, since the FP8 wrappers, the DMA engine. Only these need a layout
-from the AI build (``make pnr PNR_BUILD=ai``). The row of ``erm_alu``
-comes from ``make pnr PNR_BUILD=ai PNR_UNITS=erm_alu`` on the tree of the
-synthesis tables under Results (commit 5028491). The row of ``erm_regs``
-comes from commit 566f6b5. Its RTL
-has not changed since, and synthesis of it alone on this tree gives the same
-cells, area and slack, so it was not laid out again.
+from the AI build (``make pnr PNR_BUILD=ai``). The row of ``erm_dma``
+comes from ``make pnr PNR_BUILD=ai PNR_UNITS=erm_dma`` on commit 9c765e7.
+The row of ``erm_alu`` comes from ``make pnr PNR_BUILD=ai PNR_UNITS=erm_alu``
+on commit 5028491, and synthesis of the ALU alone on commit 9c765e7 gives the
+same cells and slack (see Results). The row of ``erm_regs`` comes from commit
+566f6b5. Its RTL has not changed since, and synthesis of it alone on commit
+9c765e7 gives the same cells, area and slack, so it was not laid out again.
 
 =============== ======== ====== =========== ============ ============ =========== =========== ====== ============
 Unit            Cells    Macros Die (um2)   Setup WC     Setup BC     Hold WC     Hold BC     DRC    Equivalence
 =============== ======== ====== =========== ============ ============ =========== =========== ====== ============
+erm_dma         486,192  73     232,577     10.9 ps      497.9 ps     14.8 ps     −32.6 ps    0      proved
 erm_alu         180,476  0      46,238      168.3 ps     893.9 ps     32.0 ps     18.8 ps     0      proved
 erm_regs        30,772   0      6,925       778.4 ps     974.6 ps     39.8 ps     13.2 ps     0      proved
 =============== ======== ====== =========== ============ ============ =========== =========== ====== ============
+
+``erm_dma`` fails, because it misses hold at the fast corner. Every one of
+its 474,226 signal nets is routed, the router left no DRC violation, and the
+routed netlist is proved equal to its RTL. At the fast corner 2,366
+endpoints miss hold, with a total negative slack of 21,644.7 ps. The worst
+runs from ``u_load_path.u_out.main_data_q[660]`` to the output
+``dma_scr_wr[654]`` with −32.6 ps, although ten hold buffers already sit on
+it. Its flop is clocked at 261.8 ps at the fast corner, and the output's
+check captures at 540.5 ps, the one latency that ``clk_io`` takes for both
+corners, so this is the false miss at the ports described under Layout
+settings. Not every miss is at a port, because the hold queue's write data
+(``u_rd_resp.w_data_q2[1010]`` into a ``fakeregfile_32x46`` macro) misses
+by 0.6 ps between registers. The worst setup path runs from
+``seq_dma_wb[109]`` to ``dma_seq_wb_ready`` with 10.9 ps at the slow
+corner. The final report also lists 54 pins over the 320 ps slew limit, the
+worst at 452.7 ps on the output of a hold buffer.
+
+After the clock tree 11,540 endpoints missed hold, the worst by 193.2 ps at
+the write data of the write-back line buffer (``u_wb.u_buf``), which
+``scr_dma_rd_data`` writes directly. The first pass of hold repair stopped
+at 37,635 buffers with that miss still open, because the rows there were
+full. The later passes cleared nearly all of them, and the step ended with
+67,080 hold buffers, seven endpoints short of hold by at most 0.02 ps and
+2.8 ps of setup slack. Repair after global routing added 20,807 hold
+buffers, and the step ended with 3,902 endpoints short of hold (−42.5 ps worst, again at ``dma_scr_wr``) and setup
+19.0 ps short from ``seq_dma_wb[109]``. With the extracted wires of the
+routed layout, setup meets and hold still misses. The layout holds 110,877
+repair buffers, against 101,464 in the HPC engine, and its die is
+232,577 um2 against 219,370 um2. Giving ``clk_io`` its own latency at each
+corner remains the first thing to try, and it is a layout setting.
 
 The ALU's own RTL has not changed since its last layout either, but the
 build's datatype check in the package now accepts the FP8 codes. In the ALU
@@ -737,10 +851,11 @@ ALU was laid out again. It passes with every one of its 180,683 signal nets
 routed, and took 29 minutes of synthesis, layout and equivalence on three
 threads of a heavily shared machine.
 
-The sequencer has no row, because its layout on this tree
+The sequencer has no row, because its layout on commit 5028491
 (``make pnr PNR_BUILD=ai PNR_UNITS=erm_coll_seq``) had not finished when
-these figures were taken. A first run was terminated during global routing by
-a signal from outside the flow, and a second one is under way. Both show the
+those figures were taken, and it was not laid out on commit 9c765e7. A first
+run was terminated during global routing by a signal from outside the flow,
+and a second one was then under way. Both show the
 same trouble after the clock tree. Before hold repair 5,181 endpoints miss
 hold, the worst by 170.9 ps at ``u_abort.peer_q[37]``, which captures the
 input ``rx_seq_abort`` directly. Repair stops at its limit of 41,767 buffers,
@@ -753,10 +868,6 @@ the false hold miss at the ports that ``erm_dma`` shows (see Layout
 settings), now in the sequencer as well. The
 sequencer's last AI layout, from commit 566f6b5 and before the registered
 kill, met every check (157.8 ps of setup and 15.6 ps of hold slack).
-
-``erm_dma`` has no AI layout. Its FP8 wrappers add about 40,000 cells to the
-HPC engine, whose layout already needs hold repair close to its buffer limit
-(see Layout settings).
 
 Units changed after the layouts
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -773,35 +884,37 @@ it does not read, so neither was laid out again.
 Each changed unit is laid out again with ``make pnr PNR_UNITS=<unit>``, one
 at a time. The synthesis step of each run gives the first columns of the
 next table, by the estimate that times the netlist as layout will see it.
+The rows of ``erm_coll_seq`` and ``erm_uxp`` come from commit 9c765e7, and
+the others from commit 5028491.
 
 ============ ======== ========== ====== ========== =========== ===========================
-Unit         Cells    Area (um2) Macros Estimated  Ideal       Layout on this tree
+Unit         Cells    Area (um2) Macros Estimated  Ideal       Layout
                                         slack      slack
 ============ ======== ========== ====== ========== =========== ===========================
 erm_dma      289,249  95,764     73     2.3 ps     −352.8 ps   passes
 erm_scratch  48,028   100,255    64     9.2 ps     −928.7 ps   stopped in the floorplan
 erm_pkt_tx   40,149   13,115     32     13.6 ps    17.3 ps     passes
 erm_combine  33,002   6,552      23     10.4 ps    −56.1 ps    passes
-erm_coll_seq 162,934  51,796     124    82.5 ps    −744.3 ps   not finished
-erm_uxp      234,317  105,743    232    58.9 ps    −260.8 ps   not run
+erm_coll_seq 163,201  51,856     124    3.2 ps     −776.6 ps   misses hold by 0.1 ps
+erm_uxp      234,751  105,901    232    12.6 ps    −252.9 ps   stopped in global routing
 ============ ======== ========== ====== ========== =========== ===========================
 
-The row of ``erm_uxp`` comes from ``make synth SYNTH_BUILDS=hpc
-SYNTH_TOPS=erm_uxp`` on the tree before the packet builder's last change,
-because its layout was not reached. The worst estimated path of
-``erm_dma`` runs from the host-write intake's register
-(``u_hostwr.u_in.main_data_q[1159]``) to the per-context busy counts
-(``u_busy.queued_q``), that of the sequencer from its event register through
-the slot decode to the unit-start pending bits, and that of the scratch from
-``cmb_scr_rd_addr`` to the page translation's entry registers. The
-sequencer's slot RAM now carries a 3-bit count of finished pairs per block,
-and the packet builder holds a whole payload of 128 lines in a two-port RAM
-(32 macros).
+The worst estimated path of ``erm_dma`` runs from the host-write intake's
+register (``u_hostwr.u_in.main_data_q[1159]``) to the per-context busy
+counts (``u_busy.queued_q``), that of the sequencer from its event register
+through the slot decode to the unit-start pending bits, and that of the
+scratch from ``cmb_scr_rd_addr`` to the page translation's entry registers.
+That of ``erm_uxp`` runs from ``seq_uxp_kill_ctx`` to the pair table's done
+bits (``u_pairs.done``). The sequencer's slot RAM now carries a 3-bit count
+of finished pairs per block, and the packet builder holds a whole payload of
+128 lines in a two-port RAM (32 macros).
 
-Until ``erm_scratch``, ``erm_coll_seq`` and ``erm_uxp`` have layouts of this
-tree, their rows in the layout table describe older RTL. The allocation stop
-and the dead-post drop changed these three units again after the runs above,
-and they were not synthesized again after it. The whole block was not laid
-out. In the AI build the ALU was laid out again on this tree, the
-sequencer's layout had not finished, and the DMA engine was not laid out
-(see AI build).
+The allocation stop and the dead-post drop changed ``erm_scratch``,
+``erm_coll_seq`` and ``erm_uxp`` again after the runs of commit 5028491.
+On commit 9c765e7 the sequencer's layout misses hold by 0.1 ps and that of
+``erm_uxp`` stopped in global routing, and ``erm_scratch`` was not laid out,
+so none of the three has a passing layout of the final RTL. The whole block
+was not laid out. In the AI build the DMA engine was laid out on commit
+9c765e7 and misses hold at the fast corner, the ALU's layout is that of
+commit 5028491, and the sequencer has no layout of either commit (see AI
+build).
