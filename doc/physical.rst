@@ -281,7 +281,7 @@ The table gives the synthesis slack of the worst path of each pair, from
 ``make synth`` on the HPC build with wires estimated by fan-out. The rows of
 ``erm_coll_seq``, ``erm_comm_table`` and ``erm_uxp`` come from the tree
 before the RAM retiling, the rows of ``erm_dma`` from the synthesis step of
-``make pnr PNR_UNITS=erm_dma`` on commit 5028491, and the others from
+``make pnr PNR_UNITS=erm_dma`` on the earlier FP8 tree, and the others from
 ``make synth`` on that commit. Units that are not listed
 (``erm_alu``, ``erm_counters``, ``erm_sq_fetch``, ``erm_watchdog``) have no
 such path.
@@ -380,7 +380,7 @@ writes, the reorder buffer and the hold queue. With that, repair after the
 clock tree again stopped at its limit (65,218 buffers, -135.2 ps left at
 ``m_axi_rdata``), but repair after global routing cleared every hold miss with
 7,319 more buffers, and the routed layout meets hold at both corners (see
-Layout below). On commit 5028491 the repair after the clock tree stopped at
+Layout below). On the earlier FP8 tree the repair after the clock tree stopped at
 70,601 buffers, two short of its limit, with one endpoint left that the
 next pass repaired, and repair after global routing added 7,785 more. The AI
 engine with its FP8 wrappers, on commit 9c765e7, misses hold at the fast
@@ -420,9 +420,12 @@ Results
 -------
 
 Synthesis figures come from ``make synth`` against the slow corner (SS,
-0.63 V, 100 C) on commit 9c765e7, the final RTL with the allocation stop at
-an abort, the dead-post drop in the match pipeline and the FP8 wrappers in
-the DMA engine. The estimated slack times the netlist as layout will see it,
+0.63 V, 100 C) on commit 9c765e7, with the allocation stop at an abort, the
+dead-post drop in the match pipeline and the FP8 wrappers in the DMA engine.
+The later close of a cut-short line in the FP8 host-write wrapper changed
+only ``erm_dma_fp8_hostwr`` and was not synthesized or laid out. The
+earlier FP8 tree named below is the tree with the FP8 wrappers and the first
+destroy fix, before the allocation stop and the dead-post drop. The estimated slack times the netlist as layout will see it,
 with buffered nets and a clock tree. The ideal slack in
 ``build/syn/summary.rst`` takes wires by fan-out before any repair and is far
 more pessimistic on nets of high fan-out, so it is only a pointer to paths.
@@ -444,7 +447,7 @@ netlist reset from X                not run      not run      ``make gate``
 =================================== ============ ============ ===============
 
 The netlists of commit 9c765e7 were not run in the simulator. ``make gate``
-passed both rows in both builds on the netlists of commit 5028491 (see
+passed both rows in both builds on the netlists of the earlier FP8 tree (see
 Netlist tests).
 
 The AI block is the larger of the two, because the FP8 wrappers add about
@@ -506,7 +509,7 @@ HPC ``erm_coll_seq`` has 3.2 ps from its event register
 (``u_sched.e1_evt_q[31]``) to the unit-start pending bits
 (``u_start.pending_q``), against 72.1 ps in the AI build. Next come
 ``erm_combine`` (10.4 ps, from ``uxp_cmb_beat`` to ``cmb_alu_tag``) and
-``erm_uxp`` (12.6 ps). On commit 5028491, before the allocation stop and
+``erm_uxp`` (12.6 ps). On the earlier FP8 tree, before the allocation stop and
 the dead-post drop, the HPC sequencer had 82.5 ps, ``erm_uxp`` 50.7 ps and
 ``erm_scratch`` 9.2 ps, where it now has 164.1 ps.
 
@@ -534,7 +537,7 @@ inside the units. Those feed only the TX cycle accounting of the bandwidth
 tests, which therefore cannot run on a netlist, and the log of a netlist run
 says so. No check of ``p2_one_chunk`` depends on them.
 
-The netlists were those of ``make synth`` on commit 5028491, and both
+The netlists were those of ``make synth`` on the earlier FP8 tree, and both
 builds ran ``make gate`` on them (``make gate`` and
 ``make gate GATE_BUILD=ai``). The wall times are those of a heavily shared
 machine. ``make gate`` was not run on the netlists of commit 9c765e7.
@@ -585,22 +588,22 @@ The rows come from four kinds of tree.
   sequencer misses hold by 0.1 ps at the fast corner, and the layout of
   ``erm_uxp`` stopped in global routing, so its row gives only its macros and
   die (see Layouts of commit 9c765e7 below).
-* ``erm_combine``, ``erm_dma`` and ``erm_pkt_tx`` were laid out on commit
-  5028491, each with its own ``make pnr PNR_UNITS=<unit>``. All three pass,
+* ``erm_combine``, ``erm_dma`` and ``erm_pkt_tx`` were laid out on the earlier FP8
+  tree, each with its own ``make pnr PNR_UNITS=<unit>``. All three pass,
   with every signal net routed. Synthesis of each alone gives the same cells,
   area and slack on commit 9c765e7. ``make pnr PNR_UNITS=erm_scratch`` on
-  commit 5028491 stopped in the floorplan (see Scratch floorplan below), so
+  the earlier FP8 tree stopped in the floorplan (see Scratch floorplan below), so
   the scratch row gives only its macros and die.
 * ``erm_comm_table`` comes from the tree with the two-port memories tiled
   from the smaller register files.
-* The other seven come from commit 627afdf. Their RTL is the same on commit
-  5028491, but for two details that leave their logic as it was. The two-port
+* The other seven come from commit 627afdf. Their RTL is the same on the
+  earlier FP8 tree, but for two details that leave their logic as it was. The two-port
   RAM wrapper no longer offers ``fakeregfile_128x64``, and still gives
   ``erm_sq_fetch`` the same ``fakeregfile_64x64`` tiles. The shared package
   has gained types and fields, and the only one that reaches these units is
   the 8-bit tag per context in the keys into ``erm_pkt_rx``
   (``seq_rx_ctx_keys``), which the receive parser does not read. Synthesis
-  of each alone gives the same cells and slack on commits 5028491 and
+  of each alone gives the same cells and slack on the earlier FP8 tree and
   9c765e7.
 
 The worst slack at each corner is given below, where WC is the slow corner
@@ -660,8 +663,8 @@ RTL and constraints were left as they are. A wider spacing of the
 receive-table macros, or a larger die, is the next thing to try, and both
 are layout settings.
 
-Layouts of commit 5028491
-^^^^^^^^^^^^^^^^^^^^^^^^^
+Layouts of the earlier FP8 tree
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 In ``erm_dma`` the worst setup path now runs from an input straight to an
 output, from ``seq_dma_load[113]`` to ``dma_seq_load_ready``, with 75.3 ps
@@ -693,7 +696,7 @@ add. The worst hold path runs from ``u_operand.u_lines.mem_q[2][102]`` to
 Scratch floorplan
 ^^^^^^^^^^^^^^^^^
 
-``make pnr PNR_UNITS=erm_scratch`` on commit 5028491 stopped while building
+``make pnr PNR_UNITS=erm_scratch`` on the earlier FP8 tree stopped while building
 the power grid, before placement, so ``erm_scratch`` has no layout, no
 timing and no equivalence result on that commit, and it was not laid out on
 commit 9c765e7. The macro placer left a strip of
@@ -707,8 +710,8 @@ straps, and that about 78 more wires must pass between macros than there is
 room for. The die is 479.4 um square at 45% utilization, against 225,016
 um2 for the last layout of the unit.
 
-The unit itself synthesized with 9.2 ps of estimated slack on commit
-5028491 and with 164.1 ps on commit 9c765e7, and its constraints were left
+The unit itself synthesized with 9.2 ps of estimated slack on the
+earlier FP8 tree and with 164.1 ps on commit 9c765e7, and its constraints were left
 as they are. A placement blockage over such strips,
 or a wider halo on the page-map macros, is the next thing to try, and both
 are layout settings. The last layout of ``erm_scratch`` (commit 627afdf,
@@ -771,7 +774,7 @@ Of the 32 minutes of layout of the AI ``erm_dma``, the clock tree with its
 repair took 10, global routing with its repair 9 and detailed routing 7, and
 the layout peaked at 7.2 GB.
 
-On commit 5028491, on three threads of a machine shared with simulations and
+On the earlier FP8 tree, on three threads of a machine shared with simulations and
 the whole-block synthesis, the HPC ``erm_dma`` took 1 h 42 min (4 minutes of
 synthesis, 85 minutes of layout and 13 minutes of equivalence),
 ``erm_pkt_tx`` 9 minutes, ``erm_combine`` 5 minutes, and ``erm_scratch``
@@ -800,7 +803,7 @@ block and, since the FP8 wrappers, the DMA engine. Only these need a layout
 from the AI build (``make pnr PNR_BUILD=ai``). The row of ``erm_dma``
 comes from ``make pnr PNR_BUILD=ai PNR_UNITS=erm_dma`` on commit 9c765e7.
 The row of ``erm_alu`` comes from ``make pnr PNR_BUILD=ai PNR_UNITS=erm_alu``
-on commit 5028491, and synthesis of the ALU alone on commit 9c765e7 gives the
+on the earlier FP8 tree, and synthesis of the ALU alone on commit 9c765e7 gives the
 same cells and slack (see Results). The row of ``erm_regs`` comes from commit
 566f6b5. Its RTL has not changed since, and synthesis of it alone on commit
 9c765e7 gives the same cells, area and slack, so it was not laid out again.
@@ -851,7 +854,7 @@ ALU was laid out again. It passes with every one of its 180,683 signal nets
 routed, and took 29 minutes of synthesis, layout and equivalence on three
 threads of a heavily shared machine.
 
-The sequencer has no row, because its layout on commit 5028491
+The sequencer has no row, because its layout on the earlier FP8 tree
 (``make pnr PNR_BUILD=ai PNR_UNITS=erm_coll_seq``) had not finished when
 those figures were taken, and it was not laid out on commit 9c765e7. A first
 run was terminated during global routing by a signal from outside the flow,
@@ -885,7 +888,7 @@ Each changed unit is laid out again with ``make pnr PNR_UNITS=<unit>``, one
 at a time. The synthesis step of each run gives the first columns of the
 next table, by the estimate that times the netlist as layout will see it.
 The rows of ``erm_coll_seq`` and ``erm_uxp`` come from commit 9c765e7, and
-the others from commit 5028491.
+the others from the earlier FP8 tree.
 
 ============ ======== ========== ====== ========== =========== ===========================
 Unit         Cells    Area (um2) Macros Estimated  Ideal       Layout
@@ -910,11 +913,11 @@ of finished pairs per block, and the packet builder holds a whole payload of
 128 lines in a two-port RAM (32 macros).
 
 The allocation stop and the dead-post drop changed ``erm_scratch``,
-``erm_coll_seq`` and ``erm_uxp`` again after the runs of commit 5028491.
+``erm_coll_seq`` and ``erm_uxp`` again after the runs of the earlier FP8 tree.
 On commit 9c765e7 the sequencer's layout misses hold by 0.1 ps and that of
 ``erm_uxp`` stopped in global routing, and ``erm_scratch`` was not laid out,
 so none of the three has a passing layout of the final RTL. The whole block
 was not laid out. In the AI build the DMA engine was laid out on commit
 9c765e7 and misses hold at the fast corner, the ALU's layout is that of
-commit 5028491, and the sequencer has no layout of either commit (see AI
+the earlier FP8 tree, and the sequencer has no layout of either commit (see AI
 build).
