@@ -151,8 +151,9 @@ def pnr(root, units):
             # slacks after global routing, where the layout got that far
             grt = logs / "5_1_grt.json"
             slacks = ["", ""]
-            if grt.exists():
-                metrics = json.loads(grt.read_text())
+            metrics = json.loads(grt.read_text()) if grt.exists() else {}
+            # a route that stops on congestion leaves the file without its timing
+            if "globalroute__timing__setup__ws" in metrics:
                 slacks = [f"{metrics['globalroute__timing__setup__ws']:.1f} (global route)",
                           f"{metrics['globalroute__timing__hold__ws']:.1f} (global route)"]
             rows.append([unit, f"stopped in {last_stage(logs)}", "", "", *slacks, drc, routing,
