@@ -131,15 +131,17 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | line and branch coverage of the RTL | 90% of each file | 98.9% of line and 98.9% of branch points with the exclusions of `dv/coverage/exclusions.txt`, every FP8 wrapper at 100%; in the eight-core CI run of this tree `erm_scratch_freelist.sv` had 87.5% of its lines and the stopped-allocation cover point was missed, and adding `destroy_mid_alloc` to the coverage list brought it to 100% on the same builds, but the whole coverage run was not repeated | `make coverage` |
 | planted faults | every one killed or proved equivalent, at most two waived | 49 of 50 killed and 1 proved equivalent, none waived, on this tree (rows 33 to 55 in the FP8 conversion units and wrappers; rows 41, 44 and 46 left with their lines and were refilled as 53 to 55) | `make mutants` |
 | proofs | all pass | 46 proofs, covers and simulations pass on this tree; every proof unbounded but the read reorder buffer's request order (19 cycles) | `make formal` |
-| synthesis of the whole block, ASAP7 slow corner at 2.5 ns | no negative slack | on the tree before the allocation stop and the dead-post drop: HPC 1,082,631 cells, 666 macros, 468,402 um2, +7.5 ps by synthesis's estimate; AI 1,101,498 cells, 666 macros, 471,413 um2, +59.5 ps; every unit alone meets the clock in both builds, the closest being the HPC DMA engine at +2.3 ps | `make synth` |
-| layout of the units changed since their last layout, HPC build, both corners | every net routed, no DRC violation, no negative slack, routed netlist equal to its RTL | the DMA engine, packet builder and combine path pass on this tree (worst setup 75.3, 223.3 and 75.5 ps, worst hold 8.6, 5.1 and 2.1 ps), but the scratch layout stops in its floorplan at the power grid (missed) | `make pnr PNR_UNITS=erm_dma`, `make pnr PNR_UNITS=erm_pkt_tx`, `make pnr PNR_UNITS=erm_combine`, `make pnr PNR_UNITS=erm_scratch` |
-| layout of the other units, HPC build, both corners | as above | the seven units whose logic has not changed since commit 627afdf and the communicator table pass; the sequencer and match pipeline pass on the tree with the registered kill, but have changed since and were not laid out again on this tree | `make pnr` |
-| layout of the AI build's own units (ALU, sequencer, registers, DMA engine) | as above | ALU passes on this tree (168.3 ps setup and 18.8 ps hold slack at worst, proved equal); the sequencer's layout on this tree had not finished, and after the clock tree its hold repair stopped at the buffer limit with setup 27.7 ps short; the registers are unchanged since they passed; the DMA engine, which differs between the builds since the FP8 wrappers, was not laid out | `make pnr PNR_BUILD=ai` |
-| netlist from unknown state leaves reset with every output known | pass | pass on both builds, 6,541 output checks each | `make gate`, `make gate GATE_BUILD=ai` |
-| two-rank one-chunk test on the whole block's netlist | pass | pass on both builds, 2,056 cycles, 2 packets and 4 completions each | `make gate`, `make gate GATE_BUILD=ai` |
+| synthesis of the whole block, ASAP7 slow corner at 2.5 ns | no negative slack | HPC 1,078,064 cells, 666 macros, 468,123 um2, +42.3 ps by synthesis's estimate; AI 1,111,191 cells, 666 macros, 472,045 um2, +30.2 ps; every unit alone meets the clock in both builds, the closest being the HPC DMA engine at +2.3 ps and the HPC sequencer at +3.2 ps (commit 9c765e7, before the FP8 host-write close) | `make synth` |
+| layout of the units changed since their last layout, HPC build, both corners | every net routed, no DRC violation, no negative slack, routed netlist equal to its RTL | the sequencer misses hold at the fast corner by 0.1 ps on one path into a RAM macro (setup 51.3 ps, DRC 0, proved equal), and the match pipeline stops in global routing on congestion beside its receive-table macros, with setup 256.2 ps short after the clock tree (commit 9c765e7, missed); the scratch layout stops in its floorplan at the power grid (missed); the DMA engine, packet builder and combine path pass on the earlier FP8 tree (worst setup 75.3, 223.3 and 75.5 ps, worst hold 8.6, 5.1 and 2.1 ps) | `make pnr PNR_UNITS=erm_coll_seq`, `make pnr PNR_UNITS=erm_uxp`, `make pnr PNR_UNITS=erm_scratch`, `make pnr PNR_UNITS=erm_dma` |
+| layout of the other units, HPC build, both corners | as above | the seven units whose logic has not changed since commit 627afdf and the communicator table pass | `make pnr` |
+| layout of the AI build's own units (ALU, sequencer, registers, DMA engine) | as above | the DMA engine with its FP8 wrappers routes with no DRC violation and is proved equal, with setup 10.9 ps, but misses hold at the fast corner by up to 32.6 ps on 2,366 endpoints, nearly all at its ports, and by 0.6 ps on one path into a hold-queue macro (commit 9c765e7, missed); the ALU passes on the earlier FP8 tree (168.3 ps setup and 18.8 ps hold slack at worst, proved equal); the registers are unchanged since they passed; the AI sequencer was not laid out on this tree | `make pnr PNR_BUILD=ai` |
+| netlist from unknown state leaves reset with every output known | pass | pass on both builds on the netlists of the earlier FP8 tree, 6,541 output checks each; not run on the netlists of commit 9c765e7 | `make gate`, `make gate GATE_BUILD=ai` |
+| two-rank one-chunk test on the whole block's netlist | pass | pass on both builds on the netlists of the earlier FP8 tree, 2,056 cycles, 2 packets and 4 completions each; not run on the netlists of commit 9c765e7 | `make gate`, `make gate GATE_BUILD=ai` |
 
-The whole block is too large for one layout, so `make pnr` takes it unit by
-unit from one configuration and constraint file. The physical design
+The earlier FP8 tree is the tree with the FP8 wrappers and the first destroy
+fix, before the allocation stop and the dead-post drop. The whole block is
+too large for one layout, so `make pnr` takes it unit by unit from one
+configuration and constraint file. The physical design
 document gives the tables and the sign-off checks give the sign-off results.
 
 ## Known issues
@@ -233,31 +235,27 @@ built. The failing tests stay in the suite and are listed in
 - A write-back burst issued just before its context aborts may write
   unspecified bytes to the destination. The specification says an aborted
   collective's destination is unspecified.
-- Synthesis of both builds and the netlist tests ran on the tree before the
-  allocation stop and the dead-post drop, and not every layout did. The HPC
-  block meets the clock by only 7.5 ps by synthesis's estimate, on a path
-  inside the match pipeline from its combine FIFO's read pointer to the
-  pair-done register, and the HPC DMA engine alone by 2.3 ps, from the
-  host-write unit's input register to the per-context busy counts. In the
-  AI build the ALU passes its layout, but the sequencer's layout had not
-  finished. After its clock tree, hold repair stopped at its limit of 41,767
-  buffers and left setup 27.7 ps short from `cq_seq_ready[12]` to
-  `seq_cq_cpl[16]`, which looks like the false hold miss at the ports of
-  `erm_dma`. The DMA engine, which differs between the builds since the FP8
-  wrappers, has no AI layout. The allocation stop and the dead-post drop
-  changed the sequencer, scratch and match pipeline after these runs, and
-  none of the three was synthesized or laid out again after them.
-- The scratch has no layout of this tree. `make pnr PNR_UNITS=erm_scratch`
+- Layouts of commit 9c765e7 miss. The HPC sequencer misses hold at the fast
+  corner by 0.1 ps on one path from `u_admit.rsp_q` into a snapshot RAM
+  macro, after hold repair reached its limit of 41,928 buffers. The HPC match
+  pipeline stops in global routing, because about 3,500 nets must pass
+  about 2,000 tracks beside its receive-table macros, and after the clock
+  tree it was already 256.2 ps short of setup from `seq_uxp_kill_ctx` to
+  `uxp_seq_post_ready`. The AI DMA engine misses hold at the fast corner on
+  2,366 endpoints by up to 32.6 ps, nearly all at its ports, where the I/O
+  clock takes one latency for both corners, and by 0.6 ps on one path into
+  a hold-queue macro. A latency of the I/O clock per corner and a wider
+  spacing of the match pipeline's macros are the next things to try. The AI
+  sequencer, the scratch and the whole block were not laid out on this
+  tree, and the netlist tests were not run on its netlists. The close of a
+  cut-short line in the FP8 host-write wrapper came after these runs and
+  was not synthesized.
+- The scratch has no layout. `make pnr PNR_UNITS=erm_scratch`
   stops while it builds the power grid, because the macros leave a strip of
   four rows between the core's top edge and a page-map macro that no strap
   reaches (see Physical design, Scratch floorplan). Its RTL and constraints
   were left as they are, and a placement blockage or a wider halo on those
   macros is the next thing to try.
-- The sequencer and the match pipeline were not laid out again after the
-  load write port, per-pair release, the dead-work rule and the abort
-  changes, so their layout
-  figures are from the tree with the registered kill. Their layouts were
-  not finished when these figures were taken.
 - Hold repair in `erm_dma` reaches its buffer limit after the clock tree,
   because the I/O clock takes one latency for both corners, and passes only
   through the repair steps that follow (70,601 buffers at the clock tree and
