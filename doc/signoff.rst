@@ -478,10 +478,8 @@ Point        Bins Least-hit bins
 On an earlier tree, whose ``make test`` ran twenty seeds (1 to 10 and 101 to
 110), those seeds took 3,321 seconds of simulation in all, 22 to 419 each, run
 two at a time while the machine carried a load average of 60 to 100 on 8
-cores. The test list now holds twelve random scenarios (``random_1``, ``_3``,
-``_4``, ``_8``, ``_9`` and ``_10`` on the HPC build, ``random_103`` to
-``_106``, ``_108`` and ``random_fp8`` on the AI build), and CI time gives the
-times of this tree's runs.
+cores. The test list holds the same twenty seeds again and ``random_fp8``,
+and CI time gives the times of this tree's runs.
 
 Formal proofs
 -------------
@@ -1051,16 +1049,11 @@ Random regression
 The random test (``random_N``, described in Top-level tests, section Random
 scenarios) is the testbench's widest net. Each seed draws one whole scenario
 and checks every completion, result byte and data packet against the
-reference model. Eleven seeds run in ``make test`` (``random_1``, ``_3``,
-``_4``, ``_8``, ``_9`` and ``_10`` on the HPC build, ``random_103`` to
-``_106`` and ``random_108`` on the AI build), beside ``random_fp8`` (seed 111
-with FP8 collectives on the AI build), and
+reference model. Twenty seeds run in ``make test`` (``random_1`` to ``_10``
+on the HPC build and ``random_101`` to ``_110`` on the AI build), beside
+``random_fp8`` (seed 111 with FP8 collectives on the AI build), and
 ``make regress SEEDS=N FIRST_SEED=S BUILD=hpc|ai JOBS=2`` runs any number of
-further seeds outside CI. The other nine seeds of the first twenty left CI to
-keep it within its time (see CI time) and run with
-``make regress SEEDS=10 FIRST_SEED=1 BUILD=hpc`` and
-``make regress SEEDS=10 FIRST_SEED=101 BUILD=ai``, which also run the kept
-seeds. A seed that fails is rerun alone with the
+further seeds outside CI. A seed that fails is rerun alone with the
 same command, and ``+reset=0|1|2`` or ``+axi_errors`` force the reset or the
 error part of its scenario.
 

@@ -82,9 +82,9 @@ make lint elab test coverage formal mutants
 `make lint` runs Verilator and slang on both builds, and `make elab` runs the
 synthesis front end for latches, loops and undriven or multiply driven nets.
 `make test` runs every unit test and every top-level test against the C
-reference model (directed tests, eleven random scenarios `random_N` on fixed
-seeds, the turnaround and reconfiguration tests and the bandwidth test
-against its target), prints one tally with the processor time of every run,
+reference model (directed tests, twenty random scenarios `random_N` on fixed
+seeds, ten on each build, and an FP8 one, the turnaround and reconfiguration
+tests and the bandwidth test against its target), prints one tally with the processor time of every run,
 and then runs the model's own self-test and its lane arithmetic and FP8
 conversions against softfloatpy and ml-dtypes.
 `make coverage` grades line and branch coverage of the RTL in Verilator over
@@ -279,8 +279,7 @@ built. The failing tests stay in the suite and are listed in
   entries (the directed tests `axi_err_fetch` and `axi_err_cpl` check them),
   1 MiB vectors are rare in them, a collective is capped at 256 chunks, and
   when one engine is reset alone the transport model drops its packets in
-  flight instead of delivering them. The random seeds kept in CI run one to
-  five and eight engines, never six or seven.
+  flight instead of delivering them.
 - The testbench's SEGMENT lines of the bandwidth test still decode the
   sequencer's unit phases as they were before per-pair release, so they give
   a segment's start, loads and end but no longer its step ends.
