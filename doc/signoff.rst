@@ -74,7 +74,7 @@ missed it.
 Running them
 ~~~~~~~~~~~~
 
-``make mutants`` runs every row with ``dv/mutants/run.py`` and runs in CI
+``make mutants``    1 min 42 s    190 s        1 min 5 s     227 s
 after the proofs. The runner copies ``rtl/``, ``dv/`` and ``include/`` into
 the row's folder, plants the fault and runs the row's tests there in order,
 with the same simulator command as ``make test``. It stops at the first test
@@ -133,7 +133,7 @@ and keep the register and its valid out of the matched cut points
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of the RTL in Verilator.
+``make coverage``   28 min 47 s   3,442 s      9 min 24 s    3,431 s
 It builds the unit testbenches, the simulations of the formal properties and
 the top-level testbench of both builds with ``--coverage-line`` and
 ``--coverage-user`` (the line option also gives Verilator's branch points),
@@ -484,7 +484,7 @@ and CI time gives the times of this tree's runs.
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys jobs in ``dv/formal/sby/`` and then the
+``make formal``     2 min 21 s    262 s        1 min 11 s    245 s
 simulations of the same properties. A proof harness (``*_prop.sv``)
 instantiates the block at a small size, holds reset in the first cycle and
 leaves every input free afterwards, resets included. Each property is a
@@ -770,11 +770,9 @@ Check                               Target            Result
 21 proofs and 14 cover jobs         ``make formal``   all pass
 11 assertion simulations            ``make formal``   all pass
 50 planted faults                   ``make mutants``  49 killed, 1 proved equivalent, none waived
-Line and branch coverage            ``make coverage`` 98.9% of line and 98.9% of branch points.
-                                                      ``erm_scratch_freelist.sv`` was at 87.5% of
-                                                      its lines until ``destroy_mid_alloc`` joined
-                                                      the list and brought it to 100%, and the whole
-                                                      run was not repeated after that
+Line and branch coverage            ``make coverage`` 99.0% of line and 98.9% of branch points,
+                                                      every shipped file at 90% or more, no cover
+                                                      point missed (both CI runs of CI time)
 =================================== ================= ===============================================
 
 Fault results
@@ -1167,17 +1165,30 @@ How the runs use the cores
 
 Every runner (tests, coverage, formal proofs and planted faults) takes its
 default job count from the cores the process may run on, so ``taskset`` and a
-container's CPU limit are honoured. The simulator uses several threads by
-default, which on a short test cost about twice the processor time of one
-thread and gained no wall time once the jobs filled the cores. The runners
-therefore ask for one thread per simulation (``SIM_ONE_THREAD`` in the tools'
-make include) whenever they run more than one job.
+container's CPU limit are honoured. The test, regression, proof and mutant
+runners also hold each simulation to one core of its own
+(``dv/scripts/cores.py``). The simulator keeps a second thread busy beside
+the one that simulates, and where both threads could spread over the cores a
+short top-level test took five times the processor time and the eight-engine
+``hd`` three times. That spread, which grows with the load of the machine, is
+why the same simulations took up to twice the processor time from one earlier
+run to the next.
 
-``make test`` prints each run's processor time beside its wall time, and the
-sum in the tally. The processor time comes from the kernel for the
-simulation and all its children, and it is the figure to compare between
-runs, because a loaded machine stretches the wall time of a run but hardly its
-processor time. The wall-clock limit of 2,400 s per simulation stays, and a
+On its own core the second thread builds a faster program while the run goes
+on. That build costs about 40 s of processor time and pays only on runs
+longer than about a minute, so every run gets the simulator's short-run
+option (``SIM_SHORT_RUN`` in the tools' make include), which keeps it to one
+path with nothing built beside it, except the runs of
+``dv/tests/long_runs.txt``. Those are the 25 runs that took more than about
+a minute with the option and the nine random seeds that came back to CI
+(below), which took 55 to 109 s without it. Both modes give the same results line for line, and the Site
+tools document (section Simulation builds and threads) gives the times that
+chose them. With every run in the short mode, and before the nine seeds
+came back, ``make test`` took 5,094 s of processor time on three cores, of
+which the 25 long runs took 2,879 s.
+
+``make test``       35 min 11 s   4,197 s      9 min 33 s    4,405 s
+sum in the tally. The wall-clock limit of 2,400 s per simulation stays, and a
 run that reaches it fails.
 
 Builds
@@ -1187,188 +1198,104 @@ The simulator compiles and runs in one call. We found no way to build the
 top-level testbench once and run many tests on it in four-state simulation
 with the reference model linked in through DPI. The simulator's two-state
 build does run many tests from one build, but X checks never fire in it and
-its random scenarios differ, so it cannot stand in for the tests. The site
-tools' README gives the details (section Simulation builds and threads).
+its random scenarios differ, so it cannot stand in for the tests. The Site
+tools document gives the details (section Simulation builds and threads).
 Each simulation of ``make test``, ``make formal`` and ``make mutants``
-therefore builds its own. The build is most of the 6 to 8 s of processor
-time that a one-beat top-level test takes on one thread.
+therefore builds its own, which is most of the 6 to 7 s that a one-beat
+top-level test takes on one core.
 
-The coverage runs in Verilator already build once per file list, top and
-defines, so the two top-level builds (HPC and AI) and one build per unit
-testbench serve every run of that build. A planted fault changes its copy of
-``rtl/``, so its runs cannot share a build with anything.
+The coverage runs in Verilator build once per file list, top and defines,
+so the two top-level builds (HPC and AI) and one build per unit testbench
+serve every run of that build. The Verilator model repeats the code of the
+whole engine for each engine copy of the testbench, because the sampled
+values of the checkers' assertions sit at its top, and the HPC top-level
+build with eight copies took 1,214 s of processor time. Each top-level build
+therefore holds only as many copies as the most that its runs ask for (five
+for HPC and four for AI), and the testbench fails a run that asks for more
+engines than its build has. A two-copy AI build took 508 s. A planted fault
+changes its copy of ``rtl/``, so its runs cannot share a build with anything.
 
 The long runs
 ~~~~~~~~~~~~~
 
-We profiled the longest runs alone on one core before cutting anything.
+The scenario generator caps a collective at 256 chunks of its communicator,
+or 32 under a quota of zero, because ``random_109`` once spent 400,000 of its
+559,000 cycles in one 862 KB collective on 1 KiB chunks with a window of two
+and a quota of zero, where every early packet is refused and sent again after
+the holdoff. The cap draws no random number, so every other draw of a
+scenario stays as it was. ``hd_early_in_place`` keeps its 1 MiB in-place
+allreduce, because at 512 KiB no halving step-0 send was refused and the test
+failed its own check. The reconfiguration runs, ``bandwidth`` and the busy
+random seeds are long because they are busy, not idle, and they check the
+figures and features that the requirements name.
 
-``random_109`` (AI build, six engines) took 559,000 cycles and 770 s of
-processor time. Of those, 400,000 cycles went into one collective of 862 KB
-on 1 KiB chunks with a window of two and a quota of zero, where every early
-packet is refused and sent again after the holdoff, and another 100,000 into
-a 122 KB one on the same settings. The scenario generator now caps a
-collective at 256 chunks of its communicator, or 32 under a quota of zero.
-The cap draws no random number, so every other draw of a scenario stays as it
-was. ``random_109`` then took 92,000 cycles and 218 s, and lost only the
-``length.over_64k`` and ``length.over_512k`` bins, which the bandwidth and
-directed halving-doubling tests also hit. The cap shortened seeds 2, 3, 4, 7,
-108 and 109, whose logs print ``capped``.
+What runs outside CI
+~~~~~~~~~~~~~~~~~~~~
 
-``hd_early_in_place`` (eight engines) takes 24,000 cycles and 161 s alone,
-all of it traffic of the 1 MiB in-place allreduce. At 512 KiB no halving
-step-0 send was refused and the test failed its own check, so it keeps 1 MiB.
-``random_7`` (eight engines, 92,000 cycles, 1,040 completions),
-``random_103`` (eight engines, 45,000 cycles, 250 s on the pair of cores) and
-``random_2`` (80,000 cycles, 730 completions) are long because they are busy,
-not idle. So are ``bandwidth`` (the 1 MiB eight-rank allreduce, 176 s) and the
-five ``reconfig`` runs (120 to 180 s each), which run the 200 commits and 20
-destroys that the requirement names. The two ``axi_err_random`` runs took 20
-and 25 s.
-
-What left CI
-~~~~~~~~~~~~
-
-Nothing was dropped. These runs left CI and still run outside it:
-
-=============================================== ===============================================
-Runs                                            Target that runs them
-=============================================== ===============================================
-``bandwidth_w12``, ``_p2``, ``_p4``, ``_rd``    ``make perf`` (``dv/tests/perf.txt``)
-and ``_jitter``, printed for information
-random seeds 2, 5, 6 and 7 (HPC build)          ``make regress SEEDS=10 FIRST_SEED=1 BUILD=hpc``
-random seeds 101, 102, 107, 109 and 110 (AI     ``make regress SEEDS=10 FIRST_SEED=101 BUILD=ai``
-build)
-=============================================== ===============================================
-
-The nine seeds cost 1,900 s of processor time in a first run of
-``make test`` on two cores, about 16 minutes there. The five reconfiguration
-runs (``reconfig`` and ``reconfig_s1`` to ``_s4``) cost about 900 s, but they
-stay, because they check the commit stall and the destroy bound that the
-requirements name. The eleven seeds that stay
-run one, two, three, four, five and eight engines on the two builds, and every functional bin that
-the nine hit is also hit by a test that stays (checked on the logs of that
-run). ``bandwidth_p2`` stays in the coverage list, which runs it in Verilator.
+Only the bandwidth runs printed for information: ``bandwidth_w12``, ``_p2``,
+``_p4``, ``_rd`` and ``_jitter`` run with ``make perf``
+(``dv/tests/perf.txt``), and ``bandwidth_p2`` is also in the coverage list.
+The nine random seeds that had left CI (2, 5, 6, 7, 101, 102, 107, 109 and
+110) are in ``make test`` again, so it runs seeds 1 to 10 and 101 to 110 and
+``random_fp8``. Seed 109 hung when it came back. It found a fault in the FP8
+host-write wrapper, where a narrowed line left open by a payload cut short by
+a kill held every later host write of its engine, and the wrapper now closes
+such a line (see the unit interfaces, section FP8 conversion units).
 
 Cycle limits
 ~~~~~~~~~~~~
 
 A test's ``+timeout`` is its hang limit, and a test that hangs costs its whole
-limit, at about 0.6 ms of processor time per engine and cycle. The random
-scenarios take at most 92,000 cycles and now stop at 500,000 instead of
-2,000,000. The FP8 tests took 10,000 to 26,000 cycles where FP8 is wired, and
-their limits of 1,000,000 to 3,000,000 are now 200,000 (400,000 for
-``fp8_unaligned`` and the two peer tests). Every other top-level test now
-stops at five times the cycles it took in the two-core run below, rounded up
-to 100,000 and at least 200,000. For example ``hd`` went from 2,000,000 to
-200,000 against 26,000 taken, and ``reconfig`` from 1,000,000 to 400,000
-against 69,000. These limits came after the measured commit, and they change
-nothing in a run that passes.
+limit. The random scenarios take at most 92,000 cycles and stop at 500,000.
+The FP8 tests stop at 30,000 to 600,000 cycles, and every other top-level
+test at about five times the cycles it took when the limits were set, at
+least 200,000 for most. For example ``hd`` stops at 200,000 against 26,000
+taken, and ``reconfig`` at 400,000 against 69,000.
 
 Measured time
 ~~~~~~~~~~~~~
 
-The two-core figure was measured on a fresh clone of commit 60287bd, pinned
-to two cores of the shared eight-core machine that no other measurement used,
-so every runner took two jobs. From the clone's root::
+Both figures were measured on a fresh clone of main with nothing else running
+on the cores they used. From the clone's root, on two cores::
 
   env -i PATH="$PATH" HOME= taskset -c 0,1 .ci/run
 
-The earlier figures are those of ``.ci/run`` on a clean clone of the tree
-before these changes, on eight cores.
+and on eight cores the same command without ``taskset``.
 
-================ ============================== =================== ==============================
-Target           Before, eight cores            Two cores, wall     Two cores, processor
-================ ============================== =================== ==============================
-``make lint``    not timed alone                35 s                35 s
-``make elab``    not timed alone                2 s                 2 s
-``make test``    about 30 min, with about 200   47 min 48 s         5,392 s, of which 5,371 s in
-                 min of top-level run time                          the 207 simulations
-``make           670 s, with 2,751 s of builds  37 min 0 s          4,174 s, with 3,346 s of
-coverage``       and 846 s of runs                                  builds and 825 s of runs
-``make formal``  not timed alone                200 s               268 s
-``make mutants`` not timed alone                129 s               170 s
-``.ci/run``      41 min 51 s, about 265 min of  90 min 53 s, passed 10,041 s (167 min)
-                 processor time
-================ ============================== =================== ==============================
+=================== ============= ============ ============= ============
+Target              Two cores,    Two cores,   Eight cores,  Eight cores,
+                    wall          processor    wall          processor
+=================== ============= ============ ============= ============
+``make lint``       26 s          26 s         27 s          28 s
+``make elab``       2 s           2 s          2 s           2 s
+``make test``       35 min 11 s   4,197 s      9 min 33 s    4,405 s
+``make coverage``   28 min 47 s   3,442 s      9 min 24 s    3,431 s
+``make formal``     2 min 21 s    262 s        1 min 11 s    245 s
+``make mutants``    1 min 42 s    190 s        1 min 5 s     227 s
+``.ci/run``         68 min 30 s   8,120 s      21 min 42 s   8,339 s
+=================== ============= ============ ============= ============
 
-The run passed, with every test passing or failing as listed, every file at
-90% line and branch coverage or more, no functional bin or cover point
-missed, 45 proofs, covers and simulations passing and 29 of 30 planted faults
-killed and one proved equivalent. It took 53 s more than the 90 minutes we
-aim at. That tree did not yet run the FP8 tests for real, nor the ten new
-destroy tests. Processor times varied by up to half between two runs of
-the same test on the shared machine (``hd_early_in_place`` took 220 s in one
-run and 344 s in the other), and the whole ``make test`` took 15% more in the
-measured run than in the first one.
+The two-core run was made on commit 5c73308, on which ``random_109`` on the
+AI build still hung and ran to its cycle limit as a listed known issue. The
+commits after it close the cut-short line in the FP8 host-write wrapper and
+change documents. The eight-core run was made on commit a453a36, the tree
+with that fix. Both runs passed, with every test passing or failing as
+listed, every shipped RTL file at 90% or more (99.0% of lines and 98.9% of
+branches over all of them), no functional bin or cover point missed, 46
+proofs, covers and simulations passing, and 49 of 50 planted faults killed
+and one proved equivalent. On two cores ``make test`` ran 237 simulations,
+and ``make coverage`` spent 2,582 s of its processor time on builds.
 
-The tree with the FP8 wiring and the first destroy fix (before the FP8
-wrapper tests, the allocation stop and the dead-post drop) was measured on
-eight cores, on a fresh clone of main with the same command and no
-``taskset``, with nothing else running on the machine. It passed:
+Earlier runs
+~~~~~~~~~~~~
 
-================ =================== ==============================
-Target           Eight cores, wall   Eight cores, processor
-================ =================== ==============================
-``make lint``    28 s                29 s
-``make elab``    2 s                 2 s
-``make test``    11 min 25 s         5,274 s, of which 5,258 s in
-                                     the 222 simulations
-``make           6 min 22 s          2,551 s, with 2,045 s of
-coverage``                           builds and 504 s of runs
-``make formal``  42 s                134 s
-``make mutants`` 43 s                138 s
-``.ci/run``      19 min 42 s         8,128 s (135 min)
-================ =================== ==============================
-
-No two-core run was made on that tree. By its processor time it would need about 68 minutes of two cores, but that is an estimate. The
-earlier tree needed about as much processor time for ``make test`` on two
-cores (5,392 s) as the final tree on eight, and an earlier run of the final
-tree on eight cores, while other simulations still ran on the machine, took
-9,995 s for ``make test`` and 4,851 s for ``make coverage``, so processor
-times on this machine vary by nearly a factor of two with its load. The
-FP8 tests, which now run for real, and the new destroy tests took 2,142 s
-and 940 s of that loaded run.
-
-The final tree was measured again on a later day, when the same simulations
-took about twice the processor time, on a fresh clone of main with the same
-commands. A two-core run (``taskset -c 0,1``) with nothing else on the
-machine was stopped after the first eight runs of ``make test``, which took
-25 minutes, so that the eight-core run below could use the machine.
-Its runs took 297 s (``bandwidth``), 315 to 352 s (the six ``reconfig``
-runs) and 408 s (``random_103`` on the AI build), against 176 s and 120 to
-180 s in the profile above.
-
-The eight-core run used the same command without ``taskset``, with nothing
-else running on the machine:
-
-================ =================== ==============================
-Target           Eight cores, wall   Eight cores, processor
-================ =================== ==============================
-``make lint``    43 s                43 s
-``make elab``    4 s                 4 s
-``make test``    39 min 4 s          18,078 s, of which 18,041 s in
-                                     the 228 simulations
-``make           16 min 48 s         6,628 s, with 5,441 s of
-coverage``                           builds and 1,182 s of runs
-================ =================== ==============================
-
-``make test`` passed with the nine known issues failing as listed. ``make
-coverage`` failed, with ``erm_scratch_freelist.sv`` at 87.5% of its lines and
-the free list's cover point for an allocation stopped by an abort never hit,
-because no run of the coverage list stopped an allocation. ``destroy_mid_alloc``
-was then added to the list, and its run on the same builds brought the file
-to 100% and hit the point. The run stopped at that failure, so ``make formal``
-and ``make mutants`` were run on their own afterwards on a clean clone.
-There ``make formal`` passed all 46 proofs, covers and simulations in 118 s,
-and ``make mutants`` ran 50 rows in 100 s on eight jobs, with 49 killed and
-one proved equivalent.
-
-At these processor times the final tree would need about 160
-minutes on two cores, which is past the 90 minutes we aim at and past the
-120-minute limit, and the eight-core run took about an hour
-against the 30 minutes we aim at. Both are listed as known issues in the
-README.
+Before the runners held each simulation to one core, ``.ci/run`` on a clean
+clone took 41 min 51 s on eight cores with about 265 minutes of processor
+time, and a later tree took 19 min 42 s with 135 minutes on a quiet day. A
+two-core run of an older tree took 90 min 53 s. On the tree before the
+allocation stop and the dead-post drop, ``make test`` alone took 39 min 4 s
+and 18,078 s of processor time on eight cores, and by that processor time
+the whole ``.ci/run`` would have needed about 160 minutes on two cores.
 
 Release 1.0
 -----------
@@ -1417,8 +1344,8 @@ scratch sends that wait for all their lines.
 Run                                          Result
 ============================================ ==========================================================
 ``make lint``, ``make elab``                 pass on both builds
-``make formal``                              45 proofs, covers and simulations pass
-``make mutants``                             29 of 30 killed, 1 proved equivalent, as before
+``make formal``     2 min 21 s    262 s        1 min 11 s    245 s
+``make mutants``    1 min 42 s    190 s        1 min 5 s     227 s
 ``make model``                               both protocol models pass, and each of the six rules
                                              switched off gives its counterexample
 unit tests of the changed units              pass (sequencer, match pipeline, pool, packet builder,
