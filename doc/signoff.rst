@@ -455,9 +455,9 @@ point need not exclude each other.
 Functional coverage results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The points have 173 bins, and ``make functional`` reads the logs of the 180
-top-level tests of the test list (127 on the HPC build and 53 on the AI
-build, the twelve random scenarios among them). On this tree every bin was hit
+The points have 173 bins, and ``make functional`` reads the logs of the 189
+top-level tests of the test list (131 on the HPC build and 58 on the AI
+build, the twenty-one random scenarios among them). On this tree every bin was hit
 except ``early.post_fold``, which is excluded with its reason, and the 17 FP8
 bins are all hit (``make coverage``, as the README's Measured results give
 it). The least-hit bins below are from a run of 101 tests on an earlier tree.

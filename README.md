@@ -127,7 +127,7 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | destroy of 64 contexts of a 4,096-rank communicator, one engine against the model | at most 512 cycles | every abort entry and `FREE_COUNT` full before the last AXI response of the contexts | `make test` (destroy_p4096) |
 | destroy with slow host writes: 100 to 200-cycle write responses with six write bursts out, or AW accepted once every 100 cycles | at most 512 cycles | 670 cycles, and 6,280 and 6,284 cycles with the throttled AW (missed) | `make test` (destroy_cq_write_latency, destroy_dead_hostwr_tag_wrap, destroy_dead_wb_plan_tag_wrap) |
 | completion entry from its hand-off to the DMA engine to its AXI W handshake, under the reconfiguration load | at most 37 cycles (destroy budget) | at most 10 cycles on seed 5, against up to 37 before completion entries won the next AW | `make test` (reconfig, with `+destroy_stages`) |
-| functional cover points | every bin hit or excluded with a reason | 173 bins over the 180 top-level tests of the test list (127 HPC, 53 AI), every one hit or excluded with its reason, the 17 FP8 bins all hit | `make coverage` |
+| functional cover points | every bin hit or excluded with a reason | 173 bins over the 189 top-level tests of the test list (131 HPC, 58 AI), every one hit or excluded with its reason, the 17 FP8 bins all hit | `make coverage` |
 | line and branch coverage of the RTL | 90% of each file | 99.0% of line and 98.9% of branch points over all shipped RTL with the exclusions of `dv/coverage/exclusions.txt`, every file at 90% or more, every FP8 wrapper at 100% | `make coverage` |
 | planted faults | every one killed or proved equivalent, at most two waived | 49 of 50 killed and 1 proved equivalent, none waived, on this tree (rows 33 to 55 in the FP8 conversion units and wrappers; rows 41, 44 and 46 left with their lines and were refilled as 53 to 55) | `make mutants` |
 | proofs | all pass | 46 proofs, covers and simulations pass on this tree; every proof unbounded but the read reorder buffer's request order (19 cycles) | `make formal` |
