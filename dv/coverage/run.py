@@ -22,6 +22,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 HERE = ROOT / "dv" / "coverage"
 sys.path.insert(0, str(ROOT / "dv" / "scripts"))
 import run_tests  # noqa: E402
+from cores import available  # noqa: E402
 
 TARGET = 90.0
 TEST_PREFIXES = ("unit/", "top/", "formal/")
@@ -177,11 +178,11 @@ def build(test, folder, threads, engine_copies):
     cmd = list(VERILATOR)
     # The simulator model repeats the code of the whole engine for each copy, so a top-level
     # build has only as many copies as the most that its runs ask for.
-    if test.get("model"):
-        cmd += [f"-GN_ENGINES={engine_copies}"]
     # A unit testbench compiles in about a fifth less processor time as one file group,
     # because each group loads the precompiled header again.
-    if not test.get("model"):
+    if test.get("model"):
+        cmd += [f"-GN_ENGINES={engine_copies}"]
+    else:
         cmd[cmd.index("--output-groups") + 1] = "1"
     for flist in test["files"]:
         cmd += ["-f", str(pathlib.Path(flist).relative_to(ROOT))]
@@ -293,7 +294,7 @@ def percent(hit, total):
 
 def main():
     began = time.time()
-    cores = len(os.sched_getaffinity(0))
+    cores = available()
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build" / "coverage"))
     parser.add_argument("--jobs", type=int, default=cores,

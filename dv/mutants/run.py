@@ -17,7 +17,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 HERE = ROOT / "dv" / "mutants"
 sys.path.insert(0, str(ROOT / "dv" / "scripts"))
 import run_tests  # noqa: E402
-from cores import Cores, pinned  # noqa: E402
+from cores import Cores, available, pinned  # noqa: E402
 
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "operator", "test"]
 MAX_WAIVERS = 2
@@ -334,12 +334,12 @@ def main():
     parser.add_argument("--short-run", default="",
                         help="simulator options for every run that the long-run list leaves out")
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
-    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--jobs", type=int, default=available())
     parser.add_argument("--timeout", type=int, default=120,
                         help="least wall-clock limit of a mutated run in seconds")
     parser.add_argument("--only", default="", help="regular expression on id or unit")
     parser.add_argument("--table", default=str(HERE / "table.tsv"))
-    parser.add_argument("--eqy-jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--eqy-jobs", type=int, default=available())
     parser.add_argument("--eqy-timeout", type=int, default=900)
     args = parser.parse_args()
     args.build = pathlib.Path(args.build).resolve()

@@ -5,6 +5,11 @@ import os
 import queue
 
 
+def available():
+    """Cores this process may run on, which taskset and CI's cgroup limit."""
+    return len(os.sched_getaffinity(0))
+
+
 class Cores:
     """Hands each job a core of its own among those this process may run on. The simulator
     keeps a second thread busy beside the one that simulates, and when the scheduler can

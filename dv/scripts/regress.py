@@ -25,9 +25,8 @@ def random_test(seed, build, timeout_cycles, extra):
             f"+timeout={timeout_cycles}"] + extra
     if build == "ai":
         args.append("+define+ERM_BUILD_AI")
-    checkers = "chk_ai.f" if build == "ai" else "chk.f"
-    files = [ROOT / "rtl" / f"erm_{build}.f", ROOT / "dv" / checkers, ROOT / "dv" / "tb" / "tb.f"]
-    return dict(name=f"top/{name}" + ("/ai" if build == "ai" else ""), files=files, top="tb_top",
+    return dict(name=f"top/{name}" + ("/ai" if build == "ai" else ""),
+                files=run_tests.top_files(build), top="tb_top",
                 seed=str(seed), args=args, model=True)
 
 

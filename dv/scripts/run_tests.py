@@ -13,7 +13,7 @@ import sys
 import threading
 import time
 
-from cores import Cores, pinned
+from cores import Cores, available, pinned
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 PASS_LINE = re.compile(r"^TEST\s+(\S+)\s+PASS\b", re.M)
@@ -64,9 +64,10 @@ def simulator(sim, short_run, test, long):
     return shlex.split(sim) + ([] if test["name"] in long else shlex.split(short_run))
 
 
-def cores():
-    """Cores this process may run on, which taskset and CI's cgroup limit."""
-    return len(os.sched_getaffinity(0))
+def top_files(build):
+    """File lists of the top-level testbench on one build, with that build's checkers."""
+    checkers = "chk_ai.f" if build == "ai" else "chk.f"
+    return [ROOT / "rtl" / f"erm_{build}.f", ROOT / "dv" / checkers, ROOT / "dv" / "tb" / "tb.f"]
 
 
 def top_tests(listing=None):
@@ -86,9 +87,8 @@ def top_tests(listing=None):
         for word in args:
             if word.startswith("+seed="):
                 seed = word.split("=", 1)[1]
-        checkers = "chk_ai.f" if build == "ai" else "chk.f"
-        files = [ROOT / "rtl" / f"erm_{build}.f", ROOT / "dv" / checkers, ROOT / "dv" / "tb" / "tb.f"]
-        tests.append(dict(name=f"top/{name}" + ("/ai" if build == "ai" else ""), files=files,
+        tests.append(dict(name=f"top/{name}" + ("/ai" if build == "ai" else ""),
+                          files=top_files(build),
                           top="tb_top", seed=seed,
                           args=[f"+test={name}"] + [a for a in args if a != "+define+ERM_BUILD_AI"] +
                           (["+define+ERM_BUILD_AI"] if build == "ai" else []),
@@ -183,7 +183,7 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "test"))
     parser.add_argument("--list", default=str(LISTS[0]), help="top-level tests to run")
     parser.add_argument("--no-unit", action="store_true", help="leave out the unit tests")
-    parser.add_argument("--jobs", type=int, default=cores())
+    parser.add_argument("--jobs", type=int, default=available())
     parser.add_argument("--short-run", default="",
                         help="simulator options for every run that the long-run list leaves out")
     parser.add_argument("--one-thread", default="",
@@ -210,11 +210,11 @@ def main():
 
     passed = failed = expected = 0
     cpu = 0.0
-    slots = Cores(args.jobs)
+    cores = Cores(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         long = long_runs()
         futures = [pool.submit(run, t, simulator(sim, args.short_run, t, long), build_dir,
-                               args.timeout, args.model, slots) for t in tests]
+                               args.timeout, args.model, cores) for t in tests]
         for future in concurrent.futures.as_completed(futures):
             result = future.result()
             name, log = result["name"], result["log"]

@@ -15,7 +15,7 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 HERE = ROOT / "dv" / "formal" / "sby"
 sys.path.insert(0, str(ROOT / "dv" / "scripts"))
-from cores import Cores, pinned  # noqa: E402
+from cores import Cores, available, pinned  # noqa: E402
 
 
 def job_tasks(path):
@@ -144,7 +144,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", required=True)
     parser.add_argument("--build", default=str(ROOT / "build" / "formal"))
-    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--jobs", type=int, default=available())
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--sby-jobs", type=int, default=0,
                         help="solver processes per job, 0 for one per task")
