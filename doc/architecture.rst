@@ -289,7 +289,7 @@ takes the written line, so a combine may follow the one that produces its
 operand without a gap. The write port has no ready, so
 combine results always get it. Beats for steps that only gather are either
 stored in scratch through the same port, at the slot of a combine result, or
-go to the DMA engine as host writes (see Halving-doubling segments below).
+go to the DMA engine as host writes (see Halving-doubling chunks below).
 
 Send path
 ~~~~~~~~~
@@ -301,25 +301,35 @@ fetcher runs ahead of the builder on each. The local one reads scratch lines
 through port B into a payload queue. The host one asks the DMA engine
 for a host payload, which is offered only when all of it is in the reorder
 buffer, so a host-sourced packet never has a bubble. The match pipeline
-hands sends over in release order through one queue, so a host send that
-finds the host queue full holds back the local sends released after it.
+hands sends over on two paths, one for host sends and one for local sends,
+each a queue in release order. A host send that finds the host queue full
+therefore never holds back a local send released after it. This matters at
+the start of a halving-doubling collective, when every chunk in flight posts
+its early step-0 send at once and those sends wait for the read stream,
+while the first chunks' later steps are ready in scratch.
 
 A host-sourced payload of an FP8 collective is read in its host format and
 widened on its way to the packet builder, so the packet carries FP32. The
-source is always FP8. A post-fold send read back from the destination is
-widened only when the destination is narrowed, and an FP32 destination is sent
-as it is. The widening adds two cycles before the first beat and none between
-beats.
+source is always FP8, because no send reads the destination. The widening
+adds two cycles before the first beat and none between beats.
 
-A retry for a halving step-0 send that left early (see Halving-doubling
-segments) is answered from the send table even when its pair is closed. The
-match pipeline keeps such an entry until the segment's chunk slot is freed and
-turns the retry into a resend read from host memory again, as long as the
-context is live and not aborting. The resend belongs to no pair, and the pair
-tracker ignores its send-done pulse. It is not counted either. By the causal
-argument of the specification none can still be queued when the context
-completes normally, and a dead one is skipped in the packet builder like any
-dead send, while one that has started holds the context's busy bit.
+An early step-0 send (see Halving-doubling chunks) belongs to no pair. Its
+chunk's later steps use the same chunk slot in the match pipeline's tables,
+so by the time a retry for the early send arrives, the send table may hold
+the chunk's step-1 or allgather send instead. The match pipeline therefore
+never looks an early send up in the send table. Each chunk slot keeps an
+early-send bit, set when the early send is posted and cleared when the slot
+is taken by the next chunk, and the match pipeline keeps a copy of the
+context's source address, chunk size, datatype and survivor half, written at
+admission. A retry whose key names halving step 0 of a slot with the bit set
+becomes a resend read from host memory, with its address and length formed
+from that copy by shifts and its handle taken from the retry's own
+connection, as long as the context is live and not aborting. The resend
+belongs to no pair, and the pair tracker ignores its send-done pulse. It is
+not counted either. By the causal argument of the specification none can
+still be queued when the context completes normally, and a dead one is
+skipped in the packet builder like any dead send, while one that has started
+holds the context's busy bit.
 
 A scratch-sourced packet must not outrun its own reads, and port B gives way
 to port A and to the write. Each of the two write sources and the two port A
@@ -378,14 +388,14 @@ posts a pair that combines into a loaded buffer only after its load is done,
 and a pool entry that matches such a pair waits in the pool until then.
 
 Loads and host payload reads both reserve reorder-buffer space before their
-first AR, and with several halving-doubling segments in flight either class
-could fill the buffer and hold the other back. So each class is guaranteed
+first AR, and with many halving-doubling chunks in flight either class could
+fill the buffer and hold the other back. So each class is guaranteed
 half of the 960 lines that command fetch leaves. A class may use all 960
 while the other has nothing waiting at the DMA intake, but while the other
 has a request waiting, no grant takes it past 480. A class that is already
 past 480 when the other starts to wait gets nothing more until it has
-drained below. For example, if the step-0 sends of three segments hold 900
-lines when a load arrives, the load is granted once the sends have drained
+drained below. For example, if the early step-0 sends of several chunks hold
+900 lines when a load arrives, the load is granted once the sends have drained
 to 480 lines less the load's own size, and later sends are held until then. A
 request of up to 16 KiB at any alignment takes at most 136 lines (17 blocks),
 so one packet or load always fits in a half and neither class can starve.
@@ -402,10 +412,10 @@ Write-back
 
 Final results in scratch go to the destination through read port A (behind
 combine reads) and the DMA write path, which realigns them to the host
-address and splits at 4 KiB boundaries. A segment writes back its own block
-at the end of halving and each block it stored during the allgather once
-that block is in scratch, and it frees its buffers only when every one of
-these write-backs is done. Results that arrive straight from the
+address and splits at 4 KiB boundaries. A halving-doubling chunk writes back
+the range it holds in scratch once the range is complete (see
+Halving-doubling chunks), and it frees its buffer only when that write-back
+is done. Results that arrive straight from the
 network skip scratch. For a narrowed FP8 destination both routes pass the
 narrowing unit, four FP32 lines to one destination line, ahead of the
 realignment to the host address, and they write a quarter of the wire bytes.
@@ -464,78 +474,98 @@ plans of up to 128 lines each can be ahead of it, at the rate that combine
 reads leave on read port A, and the destroy budget has no row for this wait
 yet.
 
-Halving-doubling segments
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Halving-doubling chunks
+~~~~~~~~~~~~~~~~~~~~~~~
 
-A segment of p' chunks is one unit of the sequencer. It takes a run of
-buffers and one chunk slot per chunk and holds both until its last step is
-done. A rank that does not fold holds p'/2 buffers, one per block of the half
-it keeps at halving step 0, and a fold survivor holds p' buffers. The work of
-a segment runs in this order:
+Each halving-doubling chunk is one unit of the sequencer, exactly like a
+recursive-doubling chunk. It owns the chunk slot of its low five bits and one
+buffer, and its slot state holds a phase and a step counter that walks
+through the fold, log2(p') halving steps, log2(p') allgather steps and the
+post-fold. Every pair of the chunk is posted when the pair of the step before
+is done, so a chunk never waits for another chunk, and the chunks of a
+context meet only in the window. The blocks of a chunk are never named one by
+one. A step's send and receive are each one range of whole lines, found from
+the survivor index and the step by shifts of the chunk size.
 
-1. At the segment's start the kept half is loaded. In the same cycle, when
-   neither this rank nor its step-0 partner is a fold survivor, the halving
-   step-0 sends of the other half are posted as sends alone and leave from
-   the source in host memory. Their receives are posted as each loaded chunk
-   lands. A fold survivor, or a rank whose step-0 partner is one, posts each
-   step-0 pair whole once its chunk is loaded, and a fold survivor sends from
-   its fold buffers.
-2. Each later pair, of halving steps 1 to log2(p') − 1, of every allgather
-   step and of post-fold, is posted as soon as the pairs before it that
-   wrote or sent its blocks are done, so a pair never waits for the other
-   pairs of its step. By then no open pair of the context sends the same
-   chunk, and no open pair receives a chunk with the same low five bits.
-3. At the end of halving the own block is written back.
-4. Allgather steps 0 to log2(p') − 2 store each received block in the
-   buffer that held its partial, and each stored block gets its own
-   write-back as soon as its pair is done. The last allgather step receives
-   the other half and writes it straight to the destination.
-5. Every allgather send comes from scratch. A post-fold send of a kept-half
-   block comes from scratch too, because that block's write-back may still be
-   queued. Only the other half is read back from the destination, after the
-   write response of its receive.
-6. The buffers are freed when the last pair is done and the count of open
-   write-backs is zero.
+The buffer is half a chunk on a survivor that does not fold. Take p' = 8, C =
+16 KiB and survivor 5, so blocks are 2 KiB (16 lines):
 
-The send table of the match pipeline has one entry per context and chunk
-slot, so two open pairs that send the same chunk would share an entry, and a
-retry for the older send would find the younger one and be dropped. The own
-block is the case in point: it is sent at every allgather step. Step 2 above
-therefore holds a pair back while another open pair of the context sends its
-chunk, which orders the own block's sends one after the other. The receive
-rule matters when a resend holds a pair open. With p' = 8 and own block 5, a
-refused send of block 6 at halving step 1 keeps that pair, which receives
-block 4, open through the holdoff, while step 2 finishes without block 6.
-The allgather step-0 pair, which also receives block 4, must wait for it,
-because the posted-receive table has one entry per chunk slot. The early
-step-0 sends keep their entries after their pairs close (see Send path), and
-no later pair of the segment sends a chunk of the other half, so those
-entries are never shared.
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 27 28
 
-The scheduler keeps, per block, the number of pair-done events the block has
-seen. The pairs that carry a block's number finish in a fixed order (its fold,
-its halving receives, its allgather store, its post-fold send), so the count
-names the step of each done. The event then reads the count of the other
-block of the next pair, and whichever of the two events comes second releases
-that pair. A gather pair that stores a block releases two pairs of the next
-step at once, one that sends the stored block and one that sends the pair's
-own sent block again, and they are formed one per cycle at the post queue
-head. The last allgather pair of a rank that sent early also waits for the
-early send of the block it receives, because both carry that block's pair
-index.
+   * - Step
+     - Send
+     - Receive
+     - Buffer after the step
+   * - start
+     - blocks 0 to 3 from host, early
+     - none
+     - blocks 4 to 7 loaded
+   * - halving 0 (step 1)
+     - (sent at the start)
+     - blocks 4 to 7 from survivor 1, combined in place
+     - 4 to 7 reduced over {1, 5}
+   * - halving 1 (step 2)
+     - blocks 6, 7 from scratch
+     - blocks 4, 5 from survivor 7, combined in place
+     - 4, 5 reduced over {1, 3, 5, 7}
+   * - halving 2 (step 3)
+     - block 4 from scratch
+     - block 5 from survivor 4, combined in place
+     - block 5 final
+   * - allgather 0 (step 33)
+     - block 5 from scratch
+     - block 4 from survivor 4, stored
+     - blocks 4, 5 final
+   * - allgather 1 (step 34)
+     - blocks 4, 5 from scratch
+     - blocks 6, 7 from survivor 7, stored
+     - blocks 4 to 7 final, written back
+   * - allgather 2 (step 35)
+     - blocks 4 to 7 from scratch
+     - blocks 0 to 3 from survivor 1, straight to the destination
+     -
 
-Take p' = 8 and own block 5. Halving keeps blocks 4 to 7 in buffers 0 to 3.
-Allgather step 0 stores block 4 in buffer 0, step 1 sends blocks 4 and 5
-from buffers 0 and 1 and stores blocks 6 and 7 in buffers 2 and 3, and step 2
-sends buffers 0 to 3 and writes blocks 0 to 3 to the destination. Four
-write-backs are queued in all (blocks 5, 4, 6 and 7). The halving step-1
-pair that receives block 4 and sends block 6 is posted when the step-0
-receives of blocks 4 and 6 are both done, whatever the step-0 receives of
-blocks 5 and 7 are doing.
+The early send leaves at the chunk's start only when neither rank of halving
+step 0 is a fold survivor. The load of the kept half starts in the same
+cycle, and the step-0 receive is posted once that load is done. A rank whose
+step-0 partner is a fold survivor posts its step-0 pair whole after the load
+and reads the given-up half from host memory at that point. The write-back
+of the kept half is queued when the second-to-last allgather step is done
+(at the end of halving when p' = 2) and runs beside the last step's send,
+since both only read the buffer. The buffer is freed when the last pair is
+done and the write-back is done.
 
-A store overwrites a buffer whose block this rank sent at an earlier halving
-step. No send or resend can still read it, because the block arrives from the
-rank that reduced it, which needed our send to have reached it first. Stores
+A fold survivor holds the whole chunk. It loads it, folds the odd rank's
+chunk into it in place and runs halving step 0 from that buffer, sending the
+given-up half from scratch. At the last allgather step it stores the received
+half over the half it gave up at halving step 0. The whole final chunk is then
+in scratch, so the post-fold is one scratch packet of C bytes and the
+write-back is one write of the whole chunk. Nothing is ever read back from the
+destination.
+
+A trailing chunk shorter than C runs recursive doubling with two buffers of
+its own size. On a survivor that does not fold such a buffer takes two
+half-chunk buffers when the chunk is longer than C / 2, which is why the
+reservation holds at least four half-chunk buffers then. A chunk starts when
+its slot is free (chunk c − 32 has left) and a run of free buffers of the size
+it needs is at the head of the context's buffer ring.
+
+Reads of a chunk's source. The early send and the load of a chunk are handed
+out in the same cycle, and chunks start in order, so the reorder buffer and
+the load path see the source in chunk order, half as host payload and half as
+a load. With W = 16 the first wave asks for 16 payloads and 16 loads of 8
+KiB, which the read stream serves in about 2,000 cycles while TX carries the
+first early sends. Each later chunk starts as an earlier one frees its
+buffer, so after the first wave the reads are spread over the run.
+
+Stores overwrite only lines that no send or resend can still read. A
+survivor that does not fold stores into the kept half, whose earlier sends
+were all read out before the pair that precedes the store was done. A fold
+survivor stores over the half it gave up at halving step 0, which was sent
+from scratch with its pair, and that pair was done, with every retry for the
+send answered, before the chunk could reach its last allgather step. Stores
 of an aborting context are dropped like its combines, and its queued
 write-backs are dropped and counted off like any other.
 

@@ -171,9 +171,8 @@ errors, which are handled as described under Host memory errors.
 
 The engine reads only ring slots between head and tail, the source vectors and
 the destination vectors of live collectives. A read may cover the whole
-128-byte lines that hold those bytes. Destination chunks of the half that a
-survivor receives at the last allgather step are read back after they have
-been written, because post-fold sends take them from there. The engine writes only destination bytes and completion
+128-byte lines that hold those bytes. The engine never reads the destination
+except where it is also the source (in place). It writes only destination bytes and completion
 entries, with ``wstrb`` set for exactly those bytes. Software must leave the
 source unchanged and must not touch the destination from the doorbell until
 the completion. The destination may equal the source (in place). Any other
@@ -1079,30 +1078,50 @@ when every other context is busy, an admission can wait for it. ``STATUS``,
 the drain of a generation and a commit do not count such a context.
 
 With chunk bytes C, vector length L, chunk count n = ⌈L / C⌉ and buffer size b
-= ⌈min(C, L) / 1024⌉ pages, the reservation is:
+= ⌈min(C, L) / 1024⌉ pages, the reservation is given below. A collective
+counts as halving-doubling here when at least one of its chunks runs
+halving-doubling (see Algorithms, Halving-doubling), and n\ :sub:`h` = ⌊L /
+C⌋ is the number of such chunks.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 26 20 20
 
    * - Case
      - Buffers reserved
+     - Buffer size in pages
      - Chunks in flight
    * - ``BARRIER``
      - one page in all
+     -
      - 1
    * - p = 1
      - min(W, n)
+     - b
      - up to W
-   * - halving-doubling
-     - W
+   * - halving-doubling, a survivor that is not a fold survivor
+     - max(min(W, n\ :sub:`h`), t)
+     - ⌈C / 2048⌉
      - not specified
-   * - fold and recursive doubling
+   * - halving-doubling, fold survivor (rank 2i, i < r)
+     - max(min(W, n\ :sub:`h`), t)
+     - ⌈C / 1024⌉
+     - not specified
+   * - fold and recursive doubling, and rank 2i + 1 of a fold in every case
      - min(W, 2n)
+     - b
      - max(1, ⌊W / 2⌋)
 
-The reservation in pages is buffers × b, and it never exceeds 256 pages
-because of the window check. The chunks-in-flight limits change timing, not
+A halving-doubling chunk needs one buffer, half a chunk on a survivor that
+does not fold and a whole chunk on a fold survivor. t is the number of those
+buffers that the trailing chunk's recursive doubling needs: 0 when L is a
+multiple of C, 2 on a fold survivor, and on any other survivor 2 when the
+trailing chunk has at most C / 2 bytes and 4 otherwise. For example, with p =
+8, C = 16 KiB, W = 2 and L = 1 MiB + 9,000 bytes, each rank reserves max(2, 4)
+buffers of 8 pages, so the trailing chunk's two 9-page buffers fit.
+
+The reservation in pages is buffers × buffer size, and it never exceeds 256
+pages because of the window check. The chunks-in-flight limits change timing, not
 results.
 
 Page claim. The ring head that has waited longest for pages places a claim
@@ -1153,40 +1172,56 @@ destination unchanged.
 Halving-doubling
 ~~~~~~~~~~~~~~~~
 
-Halving-doubling is used when L is greater than the communicator's threshold,
-p' ≥ 2 and p' ≤ W. Otherwise fold and recursive doubling are used for the whole
-vector. The choice depends only on the entry and L, so every rank makes the
-same one.
+A collective runs halving-doubling chunk by chunk. Chunk j runs
+halving-doubling when all of these hold, and fold and recursive doubling
+otherwise:
 
-The chunks are split into segments of p' consecutive chunks, and in each
-segment chunk j of the segment is block j. A trailing segment with fewer than
-p' chunks runs fold and recursive doubling instead.
+* the command is an ``ALLREDUCE`` and L is greater than the communicator's
+  threshold,
+* p' ≥ 2 and C ≥ 128 × p', so a chunk splits into p' blocks of whole 128-byte
+  lines,
+* the chunk is whole, (j + 1) × C ≤ L.
+
+So only a trailing chunk shorter than C runs recursive doubling inside a
+halving-doubling collective, and every chunk does when p' is above C / 128.
+The choice depends only on the entry, L and j, so every rank makes the same
+one. Block i of a chunk (i = 0 to p' − 1) is its bytes i × C / p' to (i + 1)
+× C / p' − 1.
 
 Reduce-scatter by recursive halving, step k (k = 0 to log2(p') − 1), uses mask
-m = p' >> (k + 1) and partner s XOR m. Survivor s holds a block range, at
-first all p' blocks. It keeps the lower half of its range if (s AND m) = 0 and
-the upper half otherwise, sends the other half to the partner and combines the
-partner's copy of its kept half into its own, lower rank on the left. After
-the last step survivor s holds the reduced block s.
+m = p' >> (k + 1) and partner s XOR m. Survivor s holds a range of blocks of
+the chunk, at first all p' of them. It keeps the lower half of its range if (s
+AND m) = 0 and the upper half otherwise. It sends the other half to the
+partner as one packet and combines the partner's copy of its kept half into
+its own, lower rank on the left. After the last step survivor s holds the
+reduced block s.
 
 Allgather, step k (k = 0 to log2(p') − 1), uses mask m = 1 << k and partner s
-XOR m. Each survivor sends its current range and receives the partner's range
-without combining. Received blocks and the survivor's own reduced block are
-written to the destination. Blocks received before the last step are also
-kept in the survivor's scratch, and its later forwards are sent from there.
+XOR m. Survivor s holds blocks (s AND NOT (m − 1)) to (s OR (m − 1)). It sends
+that whole range as one packet and receives the partner's range, which is the
+adjacent one, without combining. After the last step it holds every block.
 
-With a fold, rank 2i + 1 sends the whole segment to rank 2i first, rank 2i
-combines it, and halving step 0 of rank 2i sends from and combines into that
-folded segment. Rank 2i + 1 receives the final segment by post-fold.
+So a halving-doubling chunk crosses 2 log2(p') steps with one packet each way
+per step. The payload of halving step k is C / 2\ :sup:`k+1` bytes and that of
+allgather step k is C / 2\ :sup:`log2(p')−k` bytes. With p' = 8 and C = 16
+KiB the six packets a rank sends for a chunk carry 8, 4, 2, 2, 4 and 8 KiB,
+and the header's ``chunk`` field is j in every one of them.
+
+With a fold, rank 2i + 1 sends the whole chunk to rank 2i first and rank 2i
+combines it, as in recursive doubling. Rank 2i then runs the halving and
+allgather steps of the chunk, and after the last allgather step it sends the
+whole final chunk to rank 2i + 1 as one post-fold packet.
 
 Pairs
 ~~~~~
 
-At each step, pair i joins the i-th chunk this rank sends with the i-th chunk
-it expects, both in ascending chunk order. A send or a receive without a
-counterpart at that step forms a pair alone. The one exception is rank 2i + 1
-of a fold, whose fold send of chunk j and post-fold receive of chunk j form one
-pair. Pairs matter for the retry rules below.
+At each step, the pair of chunk j joins the packet of chunk j that this rank
+sends at that step with the one it expects. A send or a receive without a
+counterpart at that step forms a pair alone: the fold receive of rank 2i and
+the post-fold send of rank 2i. The one exception is rank 2i + 1 of a fold,
+whose fold send of chunk j and post-fold receive of chunk j form one pair.
+Early step-0 sends (see Early step-0 sends) are not part of any pair. Pairs
+matter for the retry rules below.
 
 Step numbers and handle slots
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1295,8 +1330,10 @@ a2), (send t, receive u) and the post-fold send alone. Rank 1 has one pair
 Example of halving-doubling with p' = 4
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Four ranks, no fold, a vector of four chunks above the threshold and W ≥ 4.
-The survivor index equals the rank, and ar[j] is rank r's chunk j.
+Four ranks, no fold, a vector above the threshold, and C at least 512 bytes,
+so each whole chunk splits into four blocks. The survivor index equals the
+rank, and ar[i] is block i of rank r's chunk. Every arrow is one packet of the
+same chunk.
 
 .. list-table::
    :header-rows: 1
@@ -1308,28 +1345,27 @@ The survivor index equals the rank, and ar[j] is rank r's chunk j.
      - Results
    * - halving k = 0, m = 2
      - 1
-     - 0 → 2: chunks 2, 3. 2 → 0: chunks 0, 1. 1 → 3: chunks 2, 3.
-       3 → 1: chunks 0, 1.
-     - rank 0 keeps {0, 1}: a0[j] ⊕ a2[j]. Rank 2 keeps {2, 3}: a0[j] ⊕
-       a2[j]. Rank 1 keeps {0, 1} and rank 3 keeps {2, 3}: a1[j] ⊕ a3[j].
+     - 0 → 2: blocks 2, 3. 2 → 0: blocks 0, 1. 1 → 3: blocks 2, 3.
+       3 → 1: blocks 0, 1.
+     - rank 0 keeps {0, 1}: a0[i] ⊕ a2[i]. Rank 2 keeps {2, 3}: a0[i] ⊕
+       a2[i]. Rank 1 keeps {0, 1} and rank 3 keeps {2, 3}: a1[i] ⊕ a3[i].
    * - halving k = 1, m = 1
      - 2
-     - 0 → 1: chunk 1. 1 → 0: chunk 0. 2 → 3: chunk 3. 3 → 2: chunk 2.
-     - rank j holds block j = (a0[j] ⊕ a2[j]) ⊕ (a1[j] ⊕ a3[j])
+     - 0 → 1: block 1. 1 → 0: block 0. 2 → 3: block 3. 3 → 2: block 2.
+     - rank i holds block i = (a0[i] ⊕ a2[i]) ⊕ (a1[i] ⊕ a3[i])
    * - allgather k = 0, m = 1
      - 33
-     - 0 ↔ 1 and 2 ↔ 3, one chunk each way
+     - 0 ↔ 1 and 2 ↔ 3, one block each way
      - ranks 0 and 1 hold {0, 1}, ranks 2 and 3 hold {2, 3}
    * - allgather k = 1, m = 2
      - 34
-     - 0 ↔ 2 and 1 ↔ 3, two chunks each way
+     - 0 ↔ 2 and 1 ↔ 3, two blocks each way
      - every rank holds all four blocks
 
-Note that the tree differs from recursive doubling, which would give (a0[j] ⊕
-a1[j]) ⊕ (a2[j] ⊕ a3[j]). At halving step 0 rank 0 has two pairs, (send 2,
-receive 0) and (send 3, receive 1). With six chunks instead of four, chunks 0
-to 3 form a segment as above and chunks 4 and 5 form a trailing segment that
-runs recursive doubling.
+Note that the tree differs from recursive doubling, which would give (a0[i] ⊕
+a1[i]) ⊕ (a2[i] ⊕ a3[i]). With C = 4 KiB and L = 10 KiB, chunks 0 and 1 run
+the steps above with 1 KiB blocks, and chunk 2, which holds 2 KiB, runs
+recursive doubling. Each rank reserves max(min(W, 2), 2) buffers of 2 pages.
 
 Datatypes and arithmetic
 ------------------------
@@ -1522,26 +1558,10 @@ a NaN comes out in the form above.
 With p = 1 the destination is the widened source, or the source narrowed
 back, which is the source itself except that E5M2 NaNs become 0x7E or 0xFE.
 
-Reads of the destination. Post-fold sends of the halving-doubling blocks
-that a survivor did not keep at halving step 0 are read back from the
-destination (see Host memory). An FP32 destination is read as it is, and a
-narrowed one is widened, so such a packet carries widen(narrow(x)), where x
-is the FP32 result. Every other post-fold packet comes from scratch and
-carries x. The fold partner narrows either one, and gets narrow(x), because
-
-   narrow(widen(narrow(x))) = narrow(x) for every FP32 x.
-
-To see this, let y = narrow(x). If y is finite (a zero, a subnormal, a
-normal or the saturated ±448), widen(y) is exactly y with y's sign, and
-narrowing a value that the format represents leaves it unchanged, because
-rounding does not move it and \|y\| is at most the largest finite value. If
-y is an E5M2 infinity, widen(y) is the FP32 infinity of the same sign, which
-narrows back to y. If y is a NaN, it is the single NaN of its sign that
-narrowing produces (E4M3 0x7F or 0xFF, E5M2 0x7E or 0xFE), widen(y) is an
-FP32 NaN with that sign, and narrowing any FP32 NaN of that sign gives y
-again. So every rank writes the same destination bits. Note that
-widen(narrow(x)) itself usually differs from x, which is why the packet's
-source decides its payload.
+Post-fold packets. Every post-fold packet, of recursive doubling and of
+halving-doubling alike, is sent from the fold survivor's scratch and carries
+the FP32 result x, and the fold partner narrows it to narrow(x) itself. So
+every rank writes the same destination bits.
 
 Integers
 ~~~~~~~~
@@ -1811,23 +1831,28 @@ reason. Its source is host memory, which it reads again for each resend.
 Early step-0 sends
 ~~~~~~~~~~~~~~~~~~
 
-In halving-doubling, a halving step-0 pair whose two ranks both send from host
-memory (neither rank is a fold survivor) sends its chunk as soon as the segment
-starts, before this rank's own receive of the pair is posted and before its
-loads are done. Where either rank of the pair is a fold survivor, the step-0
-send leaves only with its pair, after the loads, as for every other step.
+In a halving-doubling chunk whose halving step-0 ranks are both survivors
+that do not fold, each of the two sends the half it gives up straight from
+host memory as soon as the chunk starts, before its own receive of the step
+is posted and before the half it keeps is loaded. Where either rank of the
+step is a fold survivor, the step-0 send leaves with its pair, after the
+loads, as at every other step. A rank that is not a fold survivor then reads
+the half it gives up from host memory, and a fold survivor sends it from its
+scratch copy of the folded chunk.
 
 An early send may reach its partner before the partner has posted, so it is
 more often refused. A retry for an early send is answered with one resend read
-again from host memory whenever the context is live and not aborting, whether
-or not the pair is still open. This does not rely on the stamp rule or on the
-order of connections, because it is causal. Every retry for the chunk reaches
-us before we send the copy that the partner accepts. That acceptance comes
-before the partner's allgather data for the chunk, and our last write to the
-destination and our completion come after that data. So a resend never reads
-a source line that our destination write has replaced, which matters for an
-in-place command, whose last allgather step writes exactly the source lines
-that the step-0 sends read.
+again from host memory whenever the context is live and not aborting, whatever
+step the chunk has reached. The retry can arrive after the partner's step-0
+data and after the chunk's later steps have been posted, and it is still
+answered. This does not rely on the stamp rule or on the order of
+connections, because it is causal. Every retry for the send reaches us before
+we send the copy that the partner accepts. That acceptance comes before the
+partner's last allgather packet of the chunk, and our last write of the chunk
+to the destination and our completion come after that packet. So a resend
+never reads a source line that our destination write has replaced, which
+matters for an in-place command, whose last allgather step writes exactly the
+source lines that the early send reads.
 
 Abort, destroy and watchdog
 ---------------------------
@@ -1955,8 +1980,8 @@ What happens next depends on the client of the burst:
        may still be taken. Doorbells are still recorded.
        Writing ``SQ_CTRL`` with bit 0 set clears ``ERROR``, and the ring then
        fetches again from ``SQ_HEAD``.
-   * - load, host-sourced send payload (a resend and a post-fold send
-       included), write-back, received payload written to host
+   * - load, host-sourced send payload (a resend included), write-back,
+       received payload written to host
      - The collective's context aborts with ``HOST_ERROR`` exactly as under
        Abort: abort packets to its partners, every page and pool block freed,
        and a completion with ``HOST_ERROR``. This holds even when every pair
