@@ -433,6 +433,25 @@ package erm_pkg;
     logic       narrow;
   } erm_recv_t;
 
+  // Context copy for host refetches of early step-0 sends, sequencer to match
+  // pipeline at admission. Chunks below hd_chunks run halving-doubling.
+  typedef struct packed {
+    ctx_id_t     ctx;
+    logic        early_sends;
+    logic        give_upper;
+    chunk_t      hd_chunks;
+    chunk_code_e chunk_code;
+    addr_t       src_addr;
+    dtype_e      dtype;
+    redop_e      op;
+    logic        ftz;
+    logic        narrow;
+    rank_t       src_rank;
+  } erm_early_snap_t;
+
+  // early step-0 posts that can be between the sequencer's pick and the match pipeline
+  localparam int unsigned EARLY_POSTS_IN_FLIGHT = 8;
+
   // post of one pair, sequencer to match pipeline
   typedef struct packed {
     erm_recv_t recv;

@@ -79,6 +79,9 @@ module erm_coll_seq
     input  logic          uxp_seq_post_ready,
     output erm_post_t     seq_uxp_post,
     output logic          seq_uxp_post_early,
+    input  logic          uxp_seq_early_room,
+    output logic            seq_uxp_snap_valid,
+    output erm_early_snap_t seq_uxp_snap,
     input  logic          uxp_seq_pair_done_valid,
     input  erm_dma_done_t uxp_seq_pair_done,
     output logic          seq_uxp_kill_valid,
@@ -693,5 +696,13 @@ module erm_coll_seq
       .cq_seq_ready    (cq_seq_ready),
       .seq_cnt_evt     (seq_cnt_evt)
   );
+
+  // early-send copy for the match pipeline, filled at admission
+  assign seq_uxp_snap_valid = 1'b0;
+  assign seq_uxp_snap = '0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic early_room_unused;
+  assign early_room_unused = uxp_seq_early_room;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

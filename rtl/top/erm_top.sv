@@ -225,6 +225,9 @@ module erm_top
   logic uxp_seq_post_ready;
   erm_post_t seq_uxp_post;
   logic seq_uxp_post_early;
+  logic uxp_seq_early_room;
+  logic seq_uxp_snap_valid;
+  erm_early_snap_t seq_uxp_snap;
   logic uxp_seq_pair_done_valid;
   erm_dma_done_t uxp_seq_pair_done;
   logic seq_uxp_kill_valid;
@@ -544,6 +547,9 @@ module erm_top
       .uxp_seq_post_ready     (uxp_seq_post_ready),
       .seq_uxp_post           (seq_uxp_post),
       .seq_uxp_post_early     (seq_uxp_post_early),
+      .uxp_seq_early_room     (uxp_seq_early_room),
+      .seq_uxp_snap_valid     (seq_uxp_snap_valid),
+      .seq_uxp_snap           (seq_uxp_snap),
       .uxp_seq_pair_done_valid(uxp_seq_pair_done_valid),
       .uxp_seq_pair_done      (uxp_seq_pair_done),
       .seq_uxp_kill_valid     (seq_uxp_kill_valid),
@@ -585,6 +591,9 @@ module erm_top
       .uxp_seq_post_ready       (uxp_seq_post_ready),
       .seq_uxp_post             (seq_uxp_post),
       .seq_uxp_post_early       (seq_uxp_post_early),
+      .uxp_seq_early_room       (uxp_seq_early_room),
+      .seq_uxp_snap_valid       (seq_uxp_snap_valid),
+      .seq_uxp_snap             (seq_uxp_snap),
       .uxp_seq_pair_done_valid  (uxp_seq_pair_done_valid),
       .uxp_seq_pair_done        (uxp_seq_pair_done),
       .seq_uxp_kill_valid       (seq_uxp_kill_valid),

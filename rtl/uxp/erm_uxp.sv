@@ -18,6 +18,9 @@ module erm_uxp
     output logic          uxp_seq_post_ready,
     input  erm_post_t     seq_uxp_post,
     input  logic          seq_uxp_post_early,
+    output logic            uxp_seq_early_room,
+    input  logic            seq_uxp_snap_valid,
+    input  erm_early_snap_t seq_uxp_snap,
     output logic          uxp_seq_pair_done_valid,
     output erm_dma_done_t uxp_seq_pair_done,
     input  logic          seq_uxp_kill_valid,
@@ -721,5 +724,12 @@ module erm_uxp
     track_head_ctx,
     rx_ctx_key.inc
   };
+
+  // early-send copy of each context and the host path's room
+  assign uxp_seq_early_room = 1'b1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic snap_unused;
+  assign snap_unused = seq_uxp_snap_valid ^ (^seq_uxp_snap);
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
