@@ -318,18 +318,32 @@ chunk's later steps use the same chunk slot in the match pipeline's tables,
 so by the time a retry for the early send arrives, the send table may hold
 the chunk's step-1 or allgather send instead. The match pipeline therefore
 never looks an early send up in the send table. Each chunk slot keeps an
-early-send bit, set when the early send is posted and cleared when the slot
-is taken by the next chunk, and the match pipeline keeps a copy of the
-context's source address, chunk size, datatype and survivor half, written at
-admission. A retry whose key names halving step 0 of a slot with the bit set
-becomes a resend read from host memory, with its address and length formed
-from that copy by shifts and its handle taken from the retry's own
-connection, as long as the context is live and not aborting. The resend
+early-send bit and the upper eleven bits of the chunk number. Both are
+written once, by the first post of each new chunk that takes the slot, with
+the chunk's early flag as the bit, and every slot of a context is cleared at
+admission, so a chunk's set and the next chunk's clear never meet in one
+cycle. The match pipeline also keeps a copy of each context's source
+address, chunk size, datatype, operation, flush and narrowed flags, rank,
+survivor half, number of halving-doubling chunks and step-0 handle, written
+at admission. A retry whose key names halving step 0 of a halving-doubling
+chunk whose slot has the bit set and the same upper chunk bits becomes a
+resend read from host memory, with its address and length formed from that
+copy by shifts, as long as the context is live and not aborting. The resend
 belongs to no pair, and the pair tracker ignores its send-done pulse. It is
 not counted either. By the causal argument of the specification none can
 still be queued when the context completes normally, and a dead one is
 skipped in the packet builder like any dead send, while one that has started
 holds the context's busy bit.
+
+The host path is kept from filling with early sends by a credit. The
+sequencer keeps early posts in a queue of their own and picks one only while
+the match pipeline shows room on its host path for every early post that can
+be in flight (``EARLY_POSTS_IN_FLIGHT``). A post whose host send finds the
+host path full waits at the post port, never inside the match pipeline, so
+received packets are never held by it. Resends wait in the holdoff queue
+until the host path has room. Only the odd rank of a fold and a step-0 pair
+facing a fold survivor post host sends through the post queue, so only they
+can hold a later local post of their own rank behind a full host path.
 
 A scratch-sourced packet must not outrun its own reads, and port B gives way
 to port A and to the write. Each of the two write sources and the two port A
@@ -550,7 +564,10 @@ its own size. On a survivor that does not fold such a buffer takes two
 half-chunk buffers when the chunk is longer than C / 2, which is why the
 reservation holds at least four half-chunk buffers then. A chunk starts when
 its slot is free (chunk c − 32 has left) and a run of free buffers of the size
-it needs is at the head of the context's buffer ring.
+it needs is at the head of the context's buffer ring. A run of two or four
+buffers starts at a ring index that is a multiple of its length and never
+wraps, so the trailing chunk waits for the ring head to reach such an index.
+Its buffers are then whole runs of pages inside the reservation.
 
 Reads of a chunk's source. The early send and the load of a chunk are handed
 out in the same cycle, and chunks start in order, so the reorder buffer and

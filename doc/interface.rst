@@ -171,8 +171,8 @@ errors, which are handled as described under Host memory errors.
 
 The engine reads only ring slots between head and tail, the source vectors and
 the destination vectors of live collectives. A read may cover the whole
-128-byte lines that hold those bytes. The engine never reads the destination
-except where it is also the source (in place). It writes only destination bytes and completion
+128-byte lines that hold those bytes. The engine reads no destination byte
+except as part of such a source line or in place. It writes only destination bytes and completion
 entries, with ``wstrb`` set for exactly those bytes. Software must leave the
 source unchanged and must not touch the destination from the doorbell until
 the completion. The destination may equal the source (in place). Any other
@@ -537,7 +537,13 @@ a destroy or an abort returned every buffer.
    * - 6:4
      - ``CLIENT``
      - 0 command fetch, 1 load, 2 host-sourced send payload, 3 write-back,
-       4 received payload written to host, 5 completion entry
+       4 received payload written to host, 5 completion entry. Results
+       that a survivor writes from scratch (the kept half of a
+       halving-doubling chunk, the whole chunk on a fold survivor, and
+       every recursive-doubling chunk) are write-backs, and the half that a
+       survivor that is not a fold survivor receives at the last allgather
+       step, and every post-fold packet on rank 2i + 1, are received
+       payload
    * - 11:8
      - ``INDEX``
      - ring for a command fetch, queue for a completion entry, 0 otherwise
@@ -925,7 +931,10 @@ communicator is invalid after reset.
      - any
      - connection handles (see Handle slots)
 
-Software computes the handles. The engine does not check them.
+Software computes the handles. The engine does not check them. The rank
+count, chunk code and threshold must be the same in every rank's entry of a
+communicator, because each rank picks the algorithm of every chunk from
+them and the packet lengths follow from that pick.
 
 Shadow write
 ~~~~~~~~~~~~
@@ -1217,8 +1226,9 @@ Pairs
 
 At each step, the pair of chunk j joins the packet of chunk j that this rank
 sends at that step with the one it expects. A send or a receive without a
-counterpart at that step forms a pair alone: the fold receive of rank 2i and
-the post-fold send of rank 2i. The one exception is rank 2i + 1 of a fold,
+counterpart at that step forms a pair alone: the fold receive of rank 2i, the
+post-fold send of rank 2i, and the halving step-0 receive of a rank whose
+step-0 send left early. The one exception is rank 2i + 1 of a fold,
 whose fold send of chunk j and post-fold receive of chunk j form one pair.
 Early step-0 sends (see Early step-0 sends) are not part of any pair. Pairs
 matter for the retry rules below.
@@ -1644,17 +1654,19 @@ Packet types
    * - Type
      - Contents
    * - data
-     - One chunk of one pair. ``comm``, ``gen``, ``seq``, ``dtype_op`` and
-       the flush flag are the collective's, ``step`` and ``chunk`` name the
-       chunk, ``src_rank`` is the sender's rank, ``reason`` is 0 and
-       ``payload_bytes`` is the chunk's length. An FP8 collective sends its
+     - One step's range of one chunk. ``comm``, ``gen``, ``seq``,
+       ``dtype_op`` and the flush flag are the collective's, ``step`` and
+       ``chunk`` name the step and the chunk, ``src_rank`` is the sender's
+       rank, ``reason`` is 0 and ``payload_bytes`` is the length of the
+       range: the whole chunk for fold, recursive doubling and post-fold, and
+       the step's blocks for halving-doubling (see Algorithms). An FP8 collective sends its
        source code (8 or 9) in ``dtype_op`` and sets flag bit 2 when its
        destination is narrowed. Its payload is FP32 and ``payload_bytes``
        counts FP32 bytes. Other datatypes send flag bit 2 clear. A barrier
        sends ``dtype_op`` 0, flag bits 1 and 2 clear and ``payload_bytes``
        0. The
-       payload is the chunk's bytes in order from line byte 0 of the first
-       payload beat. Resent packets have flag bit 0 set and carry the same
+       payload is the range's bytes in ascending order from line byte 0 of
+       the first payload beat. Resent packets have flag bit 0 set and carry the same
        payload.
    * - retry
      - Copies ``comm``, ``gen``, ``seq``, ``step``, ``chunk`` and
@@ -1758,13 +1770,14 @@ A data packet for a live context is matched to the context's pairs by
 ``step`` and ``chunk``:
 
 * If the receive of that pair is posted, the payload is combined with the
-  context's partial, or, when the step only gathers, stored in scratch and
-  written to the destination (steps before the last allgather step) or
-  written to the destination alone (the last step).
+  context's partial, or, at an allgather step, stored in scratch, except at
+  the last allgather step of a survivor that is not a fold survivor, where it
+  is written straight to the destination. Rank 2i + 1 of a fold writes its
+  post-fold packets straight to the destination.
 * If that pair was already received, the packet is dropped and counted
   (``DUPLICATE``). It is never combined.
 * If its datatype, operation or ``payload_bytes`` differs from what the
-  context expects for that chunk, or flag bit 2 differs from the context's
+  context expects for that step and chunk, or flag bit 2 differs from the context's
   own destination format, the context aborts with ``MISMATCH``.
 * Otherwise the pair is not posted yet and the packet is unexpected.
 
@@ -1845,7 +1858,13 @@ more often refused. A retry for an early send is answered with one resend read
 again from host memory whenever the context is live and not aborting, whatever
 step the chunk has reached. The retry can arrive after the partner's step-0
 data and after the chunk's later steps have been posted, and it is still
-answered. This does not rely on the stamp rule or on the order of
+answered. The resend leaves on the handle of halving step 0 (slot log2(p')),
+carries the flush and narrowed-destination flags of the collective with flag
+bit 0 set, and reads exactly the bytes of the early send. A retry that names
+halving step 0 of a chunk that this collective sent early is the only one
+answered this way. A retry that names any other chunk or step gets a resend
+only if it names a send that the context still holds, as for every retry.
+This does not rely on the stamp rule or on the order of
 connections, because it is causal. Every retry for the send reaches us before
 we send the copy that the partner accepts. That acceptance comes before the
 partner's last allgather packet of the chunk, and our last write of the chunk
@@ -2197,10 +2216,11 @@ Where requests meet
    * - retry and data of the same pair
      - The partner's retry for our send always arrives before the partner's
        data of that pair (stamp rule). The pair finishes only after the
-       resend has been read out. Early step-0 sends are the exception: the
-       partner's data of such a pair leaves before its receive is posted, so
-       its retry for our early send may come after its data, and we answer it
-       while the context is live.
+       resend has been read out. Early step-0 sends are the exception. They
+       belong to no pair, the partner's step-0 data may leave before its
+       receive is posted, and its retry for our early send may come after
+       that data and after our later steps of the chunk. We answer it while
+       the context is live.
    * - full completion queue
      - Completions for it are held without loss and the others go on. A
        collective keeps its context (live) until its entry is accepted, but
