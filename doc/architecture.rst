@@ -324,8 +324,8 @@ the chunk's early flag as the bit, and every slot of a context is cleared at
 admission, so a chunk's set and the next chunk's clear never meet in one
 cycle. The match pipeline also keeps a copy of each context's source
 address, chunk size, datatype, operation, flush and narrowed flags, rank,
-survivor half, number of halving-doubling chunks and step-0 handle, written
-at admission. A retry whose key names halving step 0 of a halving-doubling
+survivor half and number of halving-doubling chunks, written at admission.
+The resend leaves on the handle the retry arrived on. A retry whose key names halving step 0 of a halving-doubling
 chunk whose slot has the bit set and the same upper chunk bits becomes a
 resend read from host memory, with its address and length formed from that
 copy by shifts, as long as the context is live and not aborting. The resend

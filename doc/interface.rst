@@ -1858,8 +1858,8 @@ more often refused. A retry for an early send is answered with one resend read
 again from host memory whenever the context is live and not aborting, whatever
 step the chunk has reached. The retry can arrive after the partner's step-0
 data and after the chunk's later steps have been posted, and it is still
-answered. The resend leaves on the handle of halving step 0 (slot log2(p')),
-carries the flush and narrowed-destination flags of the collective with flag
+answered. The resend leaves on the handle the retry arrived on, which the
+transport requirement makes the connection of halving step 0, carries the flush and narrowed-destination flags of the collective with flag
 bit 0 set, and reads exactly the bytes of the early send. A retry that names
 halving step 0 of a chunk that this collective sent early is the only one
 answered this way. A retry that names any other chunk or step gets a resend
