@@ -367,7 +367,7 @@ point need not exclude each other.
      - as ``type``
    * - ``algorithm``
      - ``barrier``, ``copy_p1``, ``fold``, ``doubling``, ``halving_doubling``,
-       ``trailing_segment``, ``hd_with_fold``, ``post_fold``
+       ``hd_with_fold``, ``post_fold``
      - as ``type``, from p and the model's chunk count and choice of
        halving-doubling
    * - ``length``
@@ -435,12 +435,20 @@ point need not exclude each other.
        writes the destroy (``destroy_*``)
    * - ``hd_pairs``
      - ``early_refetch_after_close`` (a resend of an early step-0 send
-       answers a retry that came after the partner's data of the pair was in
+       answers a retry that came after the partner's data of the step was in
        and the send had left), ``early_refetch_in_place`` (a resend of an
-       early step-0 send in an in-place collective), ``pair_ahead_of_step``
-       (a first send of a step leaves before the step ahead of it has sent
-       all its blocks of the segment)
-     - an engine sends a data packet of a halving-doubling segment on TX
+       early step-0 send in an in-place collective)
+     - an engine sends a data packet of a whole halving-doubling chunk on TX
+   * - ``hd_chunk``
+     - ``halving_0``, ``halving_later``, ``allgather_last`` (a whole chunk
+       reaches that step), ``seven_levels`` (halving or allgather step 6 at
+       p' = 128), ``early_retry_after_later_step`` (a retry for an early
+       step-0 send arrives after the engine sent a later step of the chunk),
+       ``trailing_doubling`` (a halving-doubling collective whose trailing
+       chunk runs recursive doubling), ``postfold_whole_chunk`` (a post-fold
+       packet of a whole chunk carries the chunk's full length)
+     - an engine's data packet of a whole chunk on TX or RX, and completed
+       collectives for ``trailing_doubling``
    * - ``fp8``
      - ``e4m3``, ``e5m2``, ``min_max``, ``dst_fp32``, ``dst_narrowed``, each
        source type with each destination type, and with a narrowed

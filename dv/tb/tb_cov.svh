@@ -54,11 +54,11 @@ class tb_cov;
   longint unsigned abort_seen[longint unsigned];
   bit step_sent[longint unsigned];
 
-  // halving-doubling pairs, by engine, collective, step and chunk or segment
+  // halving-doubling chunks, by engine, collective, step and chunk
   bit partner_in[longint unsigned];
   bit first_out[longint unsigned];
   bit retry_after_close[longint unsigned];
-  int unsigned segment_sends[longint unsigned];
+  bit later_step_out[longint unsigned];
 
   // interrupt moderation of every queue
   int mod_count[MAX_ENGINES][N_CQ];
@@ -134,7 +134,6 @@ class tb_cov;
                  "fold",
                  "doubling",
                  "halving_doubling",
-                 "trailing_segment",
                  "hd_with_fold",
                  "post_fold"
              });
@@ -184,7 +183,17 @@ class tb_cov;
     add_bins("reset", '{"mid_traffic"});
     add_bins("destroy",
              '{"queued_load", "queued_send", "queued_holdoff", "started_packet", "commit_check"});
-    add_bins("hd_pairs", '{"early_refetch_after_close", "early_refetch_in_place", "pair_ahead_of_step"});
+    add_bins("hd_pairs", '{"early_refetch_after_close", "early_refetch_in_place"});
+    add_bins("hd_chunk",
+             '{
+                 "halving_0",
+                 "halving_later",
+                 "allgather_last",
+                 "seven_levels",
+                 "early_retry_after_later_step",
+                 "trailing_doubling",
+                 "postfold_whole_chunk"
+             });
     add_bins("fp8",
              '{
                  "e4m3",
@@ -461,8 +470,8 @@ class tb_cov;
       if (info.uses_hd) begin
         hit("algorithm", "halving_doubling");
         if (p != pow2) hit("algorithm", "hd_with_fold");
-        if (info.chunks % pow2 != 0) begin
-          hit("algorithm", "trailing_segment");
+        if (info.length % info.chunk_bytes != 0) begin
+          hit("hd_chunk", "trailing_doubling");
           if (pow2 >= 2) hit("algorithm", "doubling");
         end
       end else if (pow2 >= 2) begin
@@ -533,7 +542,7 @@ class tb_cov;
     if (step >= 33) return "allgather";
     if (!coll_info.exists(coll)) return "doubling";
     info = coll_info[coll];
-    if (info.uses_hd && int'(hdr.chunk) < info.chunks / pow2 * pow2) return "halving";
+    if (info.uses_hd && int'(hdr.chunk) < info.length / info.chunk_bytes) return "halving";
     return "doubling";
   endfunction
 
@@ -552,30 +561,17 @@ class tb_cov;
     return bits;
   endfunction
 
-  // A halving step-0 pair (header step 1 in a full segment) whose ranks are both survivors
-  // that did not take a fold, so its send may leave early.
-  static function bit early_pair(int nranks, bit uses_hd, int chunks, int rank, int step,
+  // A halving step-0 send (header step 1 of a whole chunk) whose ranks are both survivors
+  // that did not take a fold, so it may leave early. whole is the number of whole chunks.
+  static function bit early_pair(int nranks, bit uses_hd, int whole, int rank, int step,
                                  int chunk);
     int pow2 = pow2_floor(nranks);
     int folded = nranks - pow2;
     int survivor;
-    if (!uses_hd || step != 1 || pow2 < 2 || chunk >= chunks / pow2 * pow2) return 1'b0;
+    if (!uses_hd || step != 1 || pow2 < 2 || chunk >= whole) return 1'b0;
     if (rank < 2 * folded && rank % 2 == 1) return 1'b0;
     survivor = rank < 2 * folded ? rank / 2 : rank - folded;
     return survivor >= folded && (survivor ^ (pow2 / 2)) >= folded;
-  endfunction
-
-  // position of a header step in the halving-doubling order, -1 outside it
-  static function int hd_order(int pow2, int step);
-    int levels = log2_floor(pow2);
-    if (step >= 1 && step <= levels) return step - 1;
-    if (step >= 33 && step < 33 + levels) return levels + step - 33;
-    return -1;
-  endfunction
-
-  static function int hd_sends(int pow2, int order);
-    int levels = log2_floor(pow2);
-    return order < levels ? pow2 >> (order + 1) : 1 << (order - levels);
   endfunction
 
   function int rank_of(tb_coll coll, int engine);
@@ -583,56 +579,54 @@ class tb_cov;
     return -1;
   endfunction
 
-  // Sends of one segment in halving-doubling order: a first send of a step that leaves before
-  // the step ahead of it sent all its blocks, and resends of early step-0 sends.
+  // Steps that whole chunks reach, the post-fold of a whole chunk, and resends of early
+  // step-0 sends.
   function void hd_tx(tb_packet pkt, tb_coll coll, longint unsigned key);
     tb_cov_coll info;
     int pow2 = pow2_floor(coll.nranks);
+    int levels = log2_floor(pow2);
     int step = int'(pkt.hdr.step);
     int chunk = int'(pkt.hdr.chunk);
-    int order = hd_order(pow2, step);
     int rank = rank_of(coll, pkt.src);
-    if (!coll_info.exists(coll) || rank < 0 || order < 0) return;
+    int whole;
+    if (!coll_info.exists(coll) || rank < 0) return;
     info = coll_info[coll];
-    if (!info.uses_hd || chunk >= info.chunks / pow2 * pow2) return;
+    whole = info.length / info.chunk_bytes;
+    if (!info.uses_hd || chunk >= whole) return;
     if (pkt.hdr.flags[HDR_FLAG_RESEND]) begin
-      if (!early_pair(coll.nranks, 1'b1, info.chunks, rank, step, chunk)) return;
+      if (!early_pair(coll.nranks, 1'b1, whole, rank, step, chunk)) return;
       if (retry_after_close.exists(pair_key(pkt.src, key, step, chunk)))
         hit("hd_pairs", "early_refetch_after_close");
       if (info.in_place) hit("hd_pairs", "early_refetch_in_place");
       return;
     end
-    first_out[pair_key(pkt.src, key, step, chunk)] = 1'b1;
-    if (order > 0) begin
-      int previous = step == 33 ? log2_floor(pow2) : step - 1;
-      longint unsigned earlier = pair_key(pkt.src, key, previous, chunk / pow2);
-      int unsigned done = segment_sends.exists(earlier) ? segment_sends[earlier] : 0;
-      if (done < hd_sends(pow2, order - 1)) hit("hd_pairs", "pair_ahead_of_step");
-    end
-    begin
-      longint unsigned here = pair_key(pkt.src, key, step, chunk / pow2);
-      segment_sends[here] = segment_sends.exists(here) ? segment_sends[here] + 1 : 1;
-    end
+    if (step == 1) first_out[pair_key(pkt.src, key, step, chunk)] = 1'b1;
+    else if (step != STEP_FOLD) later_step_out[pair_key(pkt.src, key, 1, chunk)] = 1'b1;
+    if (step == 1) hit("hd_chunk", "halving_0");
+    else if (step >= 2 && step <= levels) hit("hd_chunk", "halving_later");
+    else if (step == 32 + levels) hit("hd_chunk", "allgather_last");
+    if (levels >= 7 && (step == 7 || step == 39)) hit("hd_chunk", "seven_levels");
+    if (step == STEP_POSTFOLD && int'(pkt.hdr.payload_bytes) == info.chunk_bytes)
+      hit("hd_chunk", "postfold_whole_chunk");
   endfunction
 
-  // A retry for an early step-0 send that arrives once the partner's data of the pair is in
-  // and the send has left, which closed the pair under the source-hold rule.
+  // A retry for an early step-0 send that arrives once the partner's data of the step is in
+  // and the send has left, and one that arrives after a later step of the chunk was sent.
   function void hd_rx(int engine, tb_packet pkt, tb_coll coll, longint unsigned key);
     tb_cov_coll info;
-    int pow2 = pow2_floor(coll.nranks);
     int step = int'(pkt.hdr.step);
     int chunk = int'(pkt.hdr.chunk);
     int rank = rank_of(coll, engine);
+    longint unsigned here = pair_key(engine, key, step, chunk);
     if (!coll_info.exists(coll) || rank < 0) return;
     info = coll_info[coll];
-    if (!early_pair(coll.nranks, info.uses_hd, info.chunks, rank, step, chunk)) return;
+    if (!early_pair(coll.nranks, info.uses_hd, info.length / info.chunk_bytes, rank, step, chunk))
+      return;
     if (pkt.hdr.pkt_type == PKT_DATA) begin
-      partner_in[pair_key(engine, key, step, chunk)] = 1'b1;
+      partner_in[here] = 1'b1;
     end else if (pkt.hdr.pkt_type == PKT_RETRY) begin
-      // our pair i sends chunk c and receives chunk c XOR p'/2 of the same segment
-      if (first_out.exists(pair_key(engine, key, step, chunk)) &&
-          partner_in.exists(pair_key(engine, key, step, chunk ^ (pow2 / 2))))
-        retry_after_close[pair_key(engine, key, step, chunk)] = 1'b1;
+      if (first_out.exists(here) && partner_in.exists(here)) retry_after_close[here] = 1'b1;
+      if (later_step_out.exists(here)) hit("hd_chunk", "early_retry_after_later_step");
     end
   endfunction
 

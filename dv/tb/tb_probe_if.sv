@@ -40,7 +40,6 @@ interface tb_probe_if (
 
   // sequencer: unit starts and ends
   logic seq_start;
-  logic seq_start_seg;
   int unsigned seq_start_ctx;
   int unsigned seq_start_base;
   int unsigned seq_start_chunk;
@@ -53,7 +52,6 @@ interface tb_probe_if (
   int unsigned seq_event_kind;
   int unsigned seq_event_ctx;
   int unsigned seq_event_chunk;
-  logic seq_slot_seg;
   int unsigned seq_phase_old;
   int unsigned seq_phase_new;
   int unsigned seq_step_old;

@@ -45,6 +45,7 @@ class tb_tests;
       else if (tb_tests_destroy::owns(name)) tb_tests_destroy::run_named(env, name);
       else if (tb_tests_dead_work::owns(name)) tb_tests_dead_work::run_named(env, name);
       else if (tb_tests_early::owns(name)) tb_tests_early::run_named(env, name);
+      else if (tb_tests_hd::owns(name)) tb_tests_hd::run_named(env, name);
       else if (tb_tests_fp8::owns(name)) tb_tests_fp8::run_named(env, name);
       else if (tb_random::owns(name)) begin
         tb_random scenario = new(env);

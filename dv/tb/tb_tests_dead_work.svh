@@ -390,8 +390,9 @@ class tb_tests_dead_work;
     post_aligned_victim(cc, length, raw);
     errors.wait_live(0, 64, 40000);
 
-    // the partner's data up to the victim's last host write
-    packet = partner_packet(raw, STEP_DOUBLING_BASE, 0, 16384);
+    // The partner's data up to the victim's last host write. Halving-doubling splits chunk 0
+    // into two 8 KiB blocks, and rank 0 keeps block 0 and receives block 1 at the last step.
+    packet = partner_packet(raw, STEP_DOUBLING_BASE, 0, host_write ? 8192 : 16384);
     env.transport.inject(packet, 0, 1);
     errors.wait_taken('{packet}, 20000);
     target = raw.dst;
@@ -399,14 +400,14 @@ class tb_tests_dead_work;
       longint unsigned start_cycle = tb_cycle;
       base.wait_sent(raw, STEP_ALLGATHER_BASE, 0, 20000);
       while (!env.mem[0].dst_by_tag[raw.ex.tag].all_acked(
-          raw.dst, 16384
+          raw.dst, 8192
       ) && tb_cycle - start_cycle < 20000)
       @(posedge env.ctl.clk);
-      packet = partner_packet(raw, STEP_ALLGATHER_BASE, 1, 16384);
+      packet = partner_packet(raw, STEP_ALLGATHER_BASE, 0, 8192);
       env.transport.inject(packet, 0, 1);
-      target = raw.dst + 16384;
+      target = raw.dst + 8192;
     end
-    wait_aw(target, 16384, 0, 20000, aw_cycle);
+    wait_aw(target, host_write ? 8192 : 16384, 0, 20000, aw_cycle);
     if (aw_cycle == 0) begin
       tb_report::fail({label, ": the victim wrote nothing to its destination, the case was missed"
                       });
@@ -445,10 +446,11 @@ class tb_tests_dead_work;
 
   // destroy_mid_host_write
 
-  // The victim at rank 0 of two runs halving-doubling, and its partner's block at the last
-  // allgather step goes straight to the destination. The destroy comes after line 40 of that
-  // 16 KiB packet, so the burst of lines 32 to 63 is never whole. Meanwhile a halving-doubling
-  // communicator of engines 0 and 1 streams its own last-step host writes behind it.
+  // The victim at rank 0 of two runs halving-doubling on 16 KiB chunks, and its partner's
+  // block 1 of chunk 0 at the last allgather step goes straight to the destination. The
+  // destroy comes after line 40 of that 8 KiB packet, so the burst of lines 32 to 63 is never
+  // whole. Meanwhile a halving-doubling communicator of engines 0 and 1 streams its own
+  // last-step host writes behind it.
   task mid_host_write();
     tb_comm_cfg cc;
     tb_comm_cfg streams[$];
@@ -466,14 +468,14 @@ class tb_tests_dead_work;
     idle(3000);
 
     post_aligned_victim(cc, 32768, raw);
-    packet = partner_packet(raw, STEP_DOUBLING_BASE, 0, 16384);
+    packet = partner_packet(raw, STEP_DOUBLING_BASE, 0, 8192);
     env.transport.inject(packet, 0, 1);
     errors.wait_taken('{packet}, 20000);
     base.wait_sent(raw, STEP_ALLGATHER_BASE, 0, 20000);
 
     // the last-step block arrives slowly, and the destroy lands in it
     env.sw[0].reg_write(REG_COMM_ID, 32'(cc.comm));
-    packet = partner_packet(raw, STEP_ALLGATHER_BASE, 1, 16384);
+    packet = partner_packet(raw, STEP_ALLGATHER_BASE, 0, 8192);
     env.transport.rx_gap[0] = 3;
     env.transport.inject(packet, 0, 1);
     start_cycle = tb_cycle;
@@ -490,7 +492,7 @@ class tb_tests_dead_work;
       int bursts = 0;
       foreach (env.mem[0].write_log[i]) begin
         if (env.mem[0].write_log[i].accept_cycle <= base.written && env.mem[0].burst_touches(
-                env.mem[0].write_log[i], raw.dst + 16384, 16384
+                env.mem[0].write_log[i], raw.dst + 8192, 8192
             ))
           bursts++;
       end

@@ -768,9 +768,10 @@ class tb_tests_destroy;
 
   // destroy_queued_early_resend
 
-  // A halving-doubling victim at rank 0 of four has sent its step-0 chunk 2. With engine 0's
-  // TX held and host sends of other contexts queued, a retry for that chunk comes in, so its
-  // resend waits out the holdoff and then queues behind them when the destroy comes.
+  // A halving-doubling victim at rank 0 of four, four chunks of 1 KiB, has sent the early
+  // step-0 halves of all four. With engine 0's TX held and host sends of other contexts queued,
+  // a retry for chunk 2's comes in, so its resend waits out the holdoff and then queues behind
+  // them when the destroy comes.
   task queued_early_resend();
     tb_comm_cfg cc;
     tb_comm_cfg others[$];
@@ -787,8 +788,7 @@ class tb_tests_destroy;
     end
     post_victims(cc, 1, 4096);
     raw = victims[0];
-    wait_sent(raw, STEP_DOUBLING_BASE, 2, 20000);
-    wait_sent(raw, STEP_DOUBLING_BASE, 3, 20000);
+    for (int chunk = 0; chunk < 4; chunk++) wait_sent(raw, STEP_DOUBLING_BASE, chunk, 20000);
 
     env.transport.tx_hold[0] = 1'b1;
     for (int i = 0; i < 4; i++) post_half(others[i], 15 * 1024, 0, held);
@@ -798,7 +798,7 @@ class tb_tests_destroy;
     env.transport.inject(retry, 0, 1);
     wait_retry_taken(cc.comm, 1, 5000);
     idle(HOLDOFF_DEFAULT + 200);
-    if (data_sent_by(raw, tb_cycle) != 2)
+    if (data_sent_by(raw, tb_cycle) != 4)
       tb_report::fail("the victim's sends are not as the case needs them");
     else note_case("queued_send");
 

@@ -1,4 +1,4 @@
-// Directed tests of early halving step-0 sends and per-pair release
+// Directed tests of early halving step-0 sends and per-pair release in each chunk
 class tb_tests_early;
   tb_env env;
   tb_cfg cfg;
@@ -226,7 +226,8 @@ class tb_tests_early;
         int unsigned engine_retries = env.peer.retries_seen;
         int unsigned peer_retries = env.peer.retries_sent;
         cc.hd_threshold = 0;
-        cc.window = pow2;
+        cc.chunk_code = pow2 >= 16 ? 1 : 0;
+        cc.window = 4;
         cc.quota = 0;
         env.create_comm(cc);
         peer_defaults();
@@ -239,7 +240,9 @@ class tb_tests_early;
         end
         // the engine refuses the early peer's data before the collective is posted here
         env.sb.allow_unknown_packets = late == 0;
-        peer_start(cc, pow2 * 1024 + 1124, coll);
+        peer_start(cc, 4 * (1024 << cc.chunk_code) + (512 << cc.chunk_code) + 100, coll);
+        if (erm_dpi_coll_info(coll.model, INFO_HD) == 0)
+          tb_report::fail($sformatf("p=%0d: the collective does not run halving-doubling", nranks));
         if (late == 0) review.idle(SKEW);
         env.post_member(cc, coll, 0);
         env.sb.allow_unknown_packets = 1'b0;
@@ -262,8 +265,8 @@ class tb_tests_early;
   // in-place bandwidth run
 
   // Eight ranks, 1 MiB FP32 in place on 16 KiB chunks. A quota of one chunk refuses many
-  // step-0 sends, whose resends read source lines that the last allgather step of earlier
-  // segments is overwriting. The scoreboard compares every resent payload.
+  // early step-0 sends, whose resends read the source lines that the last allgather step of
+  // the same chunk overwrites. The scoreboard compares every resent payload.
   task in_place();
     tb_comm_cfg cc;
     tb_coll coll;
@@ -296,9 +299,9 @@ class tb_tests_early;
 
   // own block refused at two allgather steps
 
-  // p' = 8, ranks 5 and 2, two segments. The peer refuses the own block's allgather sends
-  // at steps 0 and 1 of each segment once, so two resends of one chunk are owed one after
-  // the other while its step-2 send waits.
+  // p' = 8, ranks 5 and 2, four chunks of 1 KiB. The peer refuses the allgather step-0 and
+  // step-1 sends of chunks 0 and 1 once, so two resends of one chunk are owed one after the
+  // other while its step-2 send waits.
   task own_block();
     int cases[2] = '{5, 2};
     start();
@@ -309,21 +312,26 @@ class tb_tests_early;
       tb_comm_cfg cc = review.peer_comm(60 + i, 8, rank);
       tb_coll coll;
       cc.hd_threshold = 0;
-      cc.window = 8;
+      cc.window = 4;
       env.create_comm(cc);
       peer_defaults();
-      for (int segment = 0; segment < 2; segment++) begin
-        env.peer.refuse[tb_peer::step_key(33, 8 * segment + rank)] = 1'b1;
-        env.peer.refuse[tb_peer::step_key(34, 8 * segment + rank)] = 1'b1;
+      for (int chunk = 0; chunk < 2; chunk++) begin
+        env.peer.refuse[tb_peer::step_key(33, chunk)] = 1'b1;
+        env.peer.refuse[tb_peer::step_key(34, chunk)] = 1'b1;
       end
-      peer_start(cc, 16 * 1024, coll);
+      peer_start(cc, 4 * 1024, coll);
       env.post_member(cc, coll, 0);
       peer_finish(cc, coll, 100000);
-      for (int segment = 0; segment < 2; segment++) begin
+      for (int chunk = 0; chunk < 2; chunk++) begin
         for (int step = 33; step <= 34; step++) begin
-          if (engine_packet(coll, step, 8 * segment + rank, 1'b1) == null)
+          tb_packet resend = engine_packet(coll, step, chunk, 1'b1);
+          tb_packet next = engine_packet(coll, step + 1, chunk, 1'b0);
+          if (resend == null)
             tb_report::fail($sformatf("rank %0d: no resend of step %0d chunk %0d", rank, step,
-                                      8 * segment + rank));
+                                      chunk));
+          else if (next == null)
+            tb_report::fail($sformatf("rank %0d: no step %0d send of chunk %0d", rank, step + 1,
+                                      chunk));
         end
       end
       expect_no_duplicate(cc.comm);
@@ -333,83 +341,65 @@ class tb_tests_early;
     end
   endtask
 
-  // two open pairs on one receive entry
+  // a chunk slot held by an open pair
 
-  // p' = 8, rank 5, five segments. The peer refuses segment 0's step-1 send of block 6 once, so
-  // that pair, which receives chunk 4, stays open through the holdoff. Two later pairs would need
-  // posted-receive entry (context, 4) meanwhile: allgather step 0, which receives chunk 4 again,
-  // and the step-0 receive of chunk 36 once segment 4 starts. Rank 4 sends its allgather block 4
-  // as soon as our step-2 send of block 4 is in, ahead of its own pair.
+  // p' = 8, rank 5, 40 chunks of 1 KiB and W = 32. Chunk c takes chunk slot c mod 32, so chunk
+  // 32 may start only once chunk 0 has left. The peer refuses chunk 0's halving step-1 send
+  // once, which keeps chunk 0 open through a holdoff of 400 cycles while later chunks finish
+  // and free their buffers. Chunk 32 must then wait for chunk 0's slot, and it must not send
+  // anything before chunk 0's last packet from the peer is in.
   task recv_slot_busy();
     tb_comm_cfg cc;
     tb_coll coll;
-    tb_port_monitor monitor;
-    tb_port_watch load;
     tb_packet refused;
     tb_packet resend;
+    tb_packet first_of_32 = null;
+    longint unsigned chunk0_in;
+    longint unsigned earliest_done = 0;
     start();
     env.sb.check_packets = 1'b0;
     env.sw[0].reg_write(REG_RETRY_HOLDOFF, SLOT_HOLDOFF);
-    monitor = new(0, env.transport.tx_vif[0], env.transport.rx_vif[0], env.mem[0].vif);
-    fork
-      monitor.run();
-    join_none
     cc = review.peer_comm(70, 8, 5);
     cc.hd_threshold = 0;
     cc.window = 32;
     env.create_comm(cc);
     peer_defaults();
-    env.peer.refuse[tb_peer::step_key(2, 6)] = 1'b1;
-    env.peer.release_on[tb_peer::step_key(33, 4)] = tb_peer::step_key(3, 4);
+    env.peer.refuse[tb_peer::step_key(2, 0)] = 1'b1;
     peer_start(cc, 40 * 1024, coll);
-    load = monitor.watch(coll.src[5] + 36 * 1024, 1024);
     env.post_member(cc, coll, 0);
-    peer_finish(cc, coll, 40000);
+    peer_finish(cc, coll, 60000);
     expect_no_duplicate(cc.comm);
 
-    refused = engine_packet(coll, 2, 6, 1'b0);
-    resend  = engine_packet(coll, 2, 6, 1'b1);
-    if (refused == null || resend == null)
-      tb_report::fail("the step-1 send of block 6 was not refused and resent");
-    else check_slot_wait(cc, coll, refused.sent_cycle, resend.sent_cycle, load.last_response);
+    refused = engine_packet(coll, 2, 0, 1'b0);
+    resend  = engine_packet(coll, 2, 0, 1'b1);
+    if (refused == null || resend == null) begin
+      tb_report::fail("the halving step-1 send of chunk 0 was not refused and resent");
+      return;
+    end
+    chunk0_in = last_arrival(0, 1);
+    for (int chunk = 1; chunk < 32; chunk++) begin
+      longint unsigned done = last_arrival(chunk, 1);
+      if (done != 0 && (earliest_done == 0 || done < earliest_done)) earliest_done = done;
+    end
+    foreach (env.transport.tx_log[i]) begin
+      tb_packet pkt = env.transport.tx_log[i];
+      if (pkt.hdr.pkt_type == PKT_DATA && tb_tests_review::same_coll(pkt.hdr, coll) &&
+          int'(pkt.hdr.chunk) == 32 && first_of_32 == null)
+        first_of_32 = pkt;
+    end
+    $display("RECV_SLOT chunk 0 refused at %0d, resent at %0d, last packet in at %0d", refused.sent_cycle,
+             resend.sent_cycle, chunk0_in);
+    $display("RECV_SLOT first chunk of 1 to 31 done at %0d, chunk 32 first send at %0d", earliest_done,
+             first_of_32 == null ? 0 : first_of_32.sent_cycle);
+    if (earliest_done == 0 || earliest_done >= chunk0_in)
+      tb_report::fail("the case did not arise: no later chunk was done before chunk 0");
+    else if (first_of_32 == null) tb_report::fail("chunk 32 sent nothing");
+    else if (first_of_32.sent_cycle <= chunk0_in)
+      tb_report::fail($sformatf("chunk 32 sent at %0d, before chunk 0 had left at %0d or later",
+                                first_of_32.sent_cycle, chunk0_in));
     peer_defaults();
     erm_dpi_coll_free(coll.model);
     coll.model = null;
-  endtask
-
-  // The step-1 pair closes no earlier than its resend. Allgather step 0 is due once the step-2
-  // pair of block 4 has sent and received, and segment 4 once its first early send has left and
-  // chunk 36 is loaded.
-  task check_slot_wait(tb_comm_cfg cc, tb_coll coll, longint unsigned opened,
-                       longint unsigned closed, longint unsigned loaded);
-    tb_packet step2_send = engine_packet(coll, 3, 4, 1'b0);
-    tb_packet step2_in = peer_released(3, 5);
-    tb_packet segment_send = engine_packet(coll, 1, 32, 1'b0);
-    longint unsigned gather_due = 0;
-    longint unsigned segment_due = 0;
-    int unsigned pooled;
-    int unsigned retried;
-    if (step2_send != null && step2_in != null && step2_in.delivered_cycle != 0)
-      gather_due = later(step2_send.sent_cycle, step2_in.delivered_cycle);
-    if (segment_send != null && loaded != 0) segment_due = later(segment_send.sent_cycle, loaded);
-    review.count(0, cc.comm, CNT_POOL_ADMIT, pooled);
-    review.count(0, cc.comm, CNT_RETRY_SENT, retried);
-    $display("RECV_SLOT pair receiving chunk 4 open from %0d to %0d, chunk 4 in at %0d", opened,
-             closed, arrival_cycle(peer_released(2, 4)));
-    $display("RECV_SLOT step-2 send of block 4 at %0d, allgather step 0 due at %0d",
-             step2_send == null ? 0 : step2_send.sent_cycle, gather_due);
-    $display("RECV_SLOT segment 4 due at %0d, last chunk of segment 0 in at %0d", segment_due,
-             last_arrival(0, 8));
-    $display("RECV_SLOT POOL_ADMIT %0d, RETRY_SENT %0d", pooled, retried);
-    if (due_before_close(gather_due, closed))
-      check_held(coll, "allgather step 0", closed, 33, 5, 33, 4, pooled);
-    if (due_before_close(segment_due, closed))
-      check_held(coll, "segment 4", closed, 2, 38, 1, 36, pooled);
-    if (!due_before_close(gather_due, closed) && !due_before_close(segment_due, closed))
-      tb_report::fail({
-                      "the case did not arise: allgather step 0 and segment 4 were due only ",
-                      "after the pair receiving chunk 4 had closed"
-                      });
   endtask
 
   static function longint unsigned later(longint unsigned first, longint unsigned second);
@@ -426,73 +416,34 @@ class tb_tests_early;
     return last;
   endfunction
 
-  static function longint unsigned arrival_cycle(tb_packet pkt);
-    return pkt == null ? 0 : pkt.delivered_cycle;
-  endfunction
-
-  static function bit due_before_close(longint unsigned due, longint unsigned closed);
-    return due != 0 && due < closed;
-  endfunction
-
-  // A held pair is posted after the close, so the send that waits for its receive leaves after
-  // it, and its partner's chunk, if it came earlier, was pooled or refused.
-  function void check_held(tb_coll coll, string name, longint unsigned closed, int gated_step,
-                           int gated_chunk, int in_step, int in_chunk, int unsigned pooled);
-    tb_packet gated = engine_packet(coll, gated_step, gated_chunk, 1'b0);
-    tb_packet arrival = peer_released(in_step, in_chunk);
-    bit early = arrival != null && arrival.delivered_cycle < closed;
-    bit kept = pooled != 0 || engine_retry(coll, in_step, in_chunk) != null;
-    $display("RECV_SLOT %s arose: step %0d chunk %0d out at %0d, step %0d chunk %0d in at %0d",
-             name, gated_step, gated_chunk, gated == null ? 0 : gated.sent_cycle, in_step,
-             in_chunk, arrival == null ? 0 : arrival.delivered_cycle);
-    if (gated == null || gated.sent_cycle < closed)
-      tb_report::fail($sformatf(
-                      "%s: step %0d chunk %0d left while chunk 4 was still posted",
-                      name,
-                      gated_step,
-                      gated_chunk
-                      ));
-    if (early && !kept)
-      tb_report::fail(
-          $sformatf("%s: chunk %0d came early and was neither pooled nor refused", name, in_chunk));
-  endfunction
-
-  function tb_packet engine_retry(tb_coll coll, int step, int chunk);
-    foreach (env.transport.tx_log[i]) begin
-      tb_packet pkt = env.transport.tx_log[i];
-      if (pkt.hdr.pkt_type != PKT_RETRY || !tb_tests_review::same_coll(pkt.hdr, coll)) continue;
-      if (int'(pkt.hdr.step) == step && int'(pkt.hdr.chunk) == chunk) return pkt;
-    end
-    return null;
-  endfunction
-
   // retry after the partner's data
 
   task retry_order();
     start();
     env.sb.check_packets = 1'b0;
-    retry_order_case(80, 4, 0, 2, 0);
-    retry_order_case(81, 8, 5, 0, 4);
+    retry_order_case(80, 4, 0);
+    retry_order_case(81, 8, 5);
   endtask
 
-  // The partner of an early step-0 pair sends its chunk before it posts, and refuses ours
-  // with a retry that comes after its data. By then our pair has both halves, and the engine
-  // must answer with a resend read again from host memory.
-  task retry_order_case(int comm, int nranks, int rank, int our_chunk, int their_chunk);
+  // The partner of an early step-0 send sends its own chunk before it posts, and refuses ours
+  // with a retry that comes after its data. By then our step-0 receive has been combined and
+  // the chunk's later steps are posted, and the engine must answer with a resend read again
+  // from host memory.
+  task retry_order_case(int comm, int nranks, int rank);
     tb_comm_cfg cc = review.peer_comm(comm, nranks, rank);
     tb_coll coll;
     tb_packet data_in;
     tb_packet retry_in;
-    int segments = 2;
+    int chunks = 2;
     cc.hd_threshold = 0;
-    cc.window = nranks;
+    cc.window = 2;
     env.create_comm(cc);
     peer_defaults();
     env.peer.early_step[1] = 1'b1;
     env.peer.retry_delay = 300;
-    for (int segment = 0; segment < segments; segment++)
-      env.peer.refuse[tb_peer::step_key(1, nranks * segment + our_chunk)] = 1'b1;
-    peer_start(cc, segments * nranks * 1024, coll);
+    for (int chunk = 0; chunk < chunks; chunk++)
+      env.peer.refuse[tb_peer::step_key(1, chunk)] = 1'b1;
+    peer_start(cc, chunks * 1024, coll);
     env.post_member(cc, coll, 0);
     peer_finish(cc, coll, 100000);
     begin
@@ -501,21 +452,20 @@ class tb_tests_early;
       review.count(0, comm, CNT_STALE_DROP, stale);
       $display("RETRY_ORDER p=%0d: RETRY_RCVD %0d, STALE_DROP %0d", nranks, received, stale);
     end
-    for (int segment = 0; segment < segments; segment++) begin
-      int ours = nranks * segment + our_chunk;
-      data_in = peer_released(1, nranks * segment + their_chunk);
-      retry_in = peer_retry(1, ours);
+    for (int chunk = 0; chunk < chunks; chunk++) begin
+      data_in = peer_released(1, chunk);
+      retry_in = peer_retry(1, chunk);
       if (data_in == null || retry_in == null || retry_in.delivered_cycle == 0) begin
-        tb_report::fail($sformatf("p=%0d: no retry for step 0 chunk %0d", nranks, ours));
+        tb_report::fail($sformatf("p=%0d: no retry for step 0 chunk %0d", nranks, chunk));
         continue;
       end
-      $display("RETRY_ORDER p=%0d chunk %0d: partner data in at %0d, retry in at %0d", nranks, ours,
-               data_in.delivered_cycle, retry_in.delivered_cycle);
+      $display("RETRY_ORDER p=%0d chunk %0d: partner data in at %0d, retry in at %0d", nranks,
+               chunk, data_in.delivered_cycle, retry_in.delivered_cycle);
       if (data_in.delivered_cycle > retry_in.delivered_cycle)
         tb_report::fail($sformatf("p=%0d chunk %0d: the retry came before the partner's data",
-                                  nranks, ours));
-      if (engine_packet(coll, 1, ours, 1'b1) == null)
-        tb_report::fail($sformatf("p=%0d: step 0 chunk %0d was not resent", nranks, ours));
+                                  nranks, chunk));
+      if (engine_packet(coll, 1, chunk, 1'b1) == null)
+        tb_report::fail($sformatf("p=%0d: step 0 chunk %0d was not resent", nranks, chunk));
     end
     peer_defaults();
     erm_dpi_coll_free(coll.model);

@@ -1363,12 +1363,12 @@ class tb_tests_errors;
     check_host_err(1, "after the fold send error");
     clear_host_err(1);
 
-    // chunk 2 of rank 0 goes to rank 2 at halving step 0
+    // the upper half of chunk 2 of rank 0 (lines 20 to 23) goes to rank 2 at halving step 0
     halving = env.make_comm(2, 4);
     halving.hd_threshold = 0;
     halving.window = 4;
     env.create_comm(halving);
-    fault_coll(halving, 4 * 1024, 0, 1'b0, 1'b0, 17, tb_host_mem::AXI_RESP_DECERR, 1'b1, coll);
+    fault_coll(halving, 4 * 1024, 0, 1'b0, 1'b0, 21, tb_host_mem::AXI_RESP_DECERR, 1'b1, coll);
     check_abort_reason(coll, 0, 2);
     check_host_err(0, "after the halving send error");
     clear_host_err(0);
@@ -1377,16 +1377,16 @@ class tb_tests_errors;
     finish_all(20000);
   endtask
 
-  // Reads of the destination for post-fold sends at p = 3 with halving-doubling: p' = 2, so
-  // each segment is chunks 2j (block 0) and 2j + 1 (block 1). Rank 0 (survivor 0) keeps block 0
-  // and receives block 1 from rank 2 at allgather step 0, the last step, so it sends chunks 1
-  // and 3 to rank 1 at post-fold from its destination, after their write responses. A read
-  // error there ends rank 0 with HOST_ERROR and two abort packets (rank 1 and rank 2); rank 1,
-  // which waits for the post-fold, must end with PEER_ABORT.
+  // Post-fold at p = 3 with halving-doubling on 1 KiB chunks. Rank 0, the fold survivor,
+  // loads each whole chunk and sends the post-fold from scratch, so a fault armed on a line of
+  // its destination is never hit. A read error on the load of chunk 1 or chunk 3 then ends
+  // rank 0 with HOST_ERROR and two abort packets (rank 1 and rank 2), and rank 1, which waits
+  // for the post-fold, must end with PEER_ABORT.
   task axi_err_forward();
     tb_comm_cfg fold;
     tb_coll coll;
-    // chunk 1 (lines 8 to 15) and chunk 3 (lines 24 to 31) of rank 0's destination
+    tb_axi_fault unread;
+    // chunk 1 (lines 8 to 15) and chunk 3 (lines 24 to 31) of rank 0's source
     int lines[2] = '{9, 26};
     int waiting = 1;
     if (!need_engines(3)) return;
@@ -1395,11 +1395,20 @@ class tb_tests_errors;
     fold.hd_threshold = 0;
     fold.window = 4;
     env.create_comm(fold);
+
+    coll = env.prepare_coll(fold, OPC_ALLREDUCE, DT_FP32, OP_SUM, 4 * 1024);
+    unread = env.mem[fold.engines[0]].add_fault(1'b0, coll.dst[0] + 9 * LINE_BYTES, LINE_BYTES,
+                                                tb_host_mem::AXI_RESP_SLVERR);
+    for (int member = 0; member < 3; member++) env.post_member(fold, coll, member);
+    env.wait_expects(coll.expects, 100000);
+    if (unread.hits != 0)
+      tb_report::fail("the fold survivor read its destination for the post-fold");
+    env.mem[fold.engines[0]].clear_faults();
+    check_host_err(fold.engines[0], "after a post-fold with a fault on the destination");
+
     foreach (lines[i]) begin
-      int failed = env.mem[fold.engines[0]].error_log.size();
-      fault_coll(fold, 4 * 1024, 0, 1'b1, 1'b0, lines[i],
-                 i == 0 ? tb_host_mem::AXI_RESP_SLVERR : tb_host_mem::AXI_RESP_DECERR, 1'b0, coll);
-      check_read_back(fold.engines[0], coll.dst[0] + longint'(lines[i]) * LINE_BYTES, failed);
+      fault_coll(fold, 4 * 1024, 0, 1'b0, 1'b0, lines[i],
+                 i == 0 ? tb_host_mem::AXI_RESP_SLVERR : tb_host_mem::AXI_RESP_DECERR, 1'b1, coll);
       check_abort_reason(coll, 0, 2);
       if (coll.expects[waiting].done && coll.expects[waiting].seen.status != ST_PEER_ABORT)
         tb_report::fail($sformatf(
@@ -1407,34 +1416,12 @@ class tb_tests_errors;
                         waiting,
                         coll.expects[waiting].seen.status
                         ));
-      check_host_err(fold.engines[0], "after the post-fold read error");
+      check_host_err(fold.engines[0], "after the fold survivor's load error");
       clear_host_err(fold.engines[0]);
     end
     env.allreduce(fold, 4 * 1024);
     finish_all(20000);
   endtask
-
-  // The failed burst read the destination line back after the line had been written, as the
-  // post-fold send of a block received at the last allgather step does.
-  function void check_read_back(int e, longint unsigned addr, int failed);
-    tb_axi_burst burst;
-    longint unsigned written;
-    if (env.mem[e].error_log.size() <= failed) begin
-      tb_report::fail($sformatf("engine %0d: no failed burst at %0h", e, addr));
-      return;
-    end
-    burst   = env.mem[e].error_log[failed];
-    written = monitor[e].first_write.exists(addr >> 7) ? monitor[e].first_write[addr>>7] : 0;
-    $display(
-        "FORWARD engine %0d: read of destination %0h failed at %0d, its line first written at %0d",
-        e, burst.addr, burst.accept_cycle, written);
-    if (burst.is_write || written == 0 || burst.accept_cycle < written)
-      tb_report::fail($sformatf(
-                      "engine %0d: the failed burst at %0h is not a read of a written destination line",
-                      e,
-                      burst.addr
-                      ));
-  endfunction
 
   // A failed result write ends its rank with HOST_ERROR even when every pair has finished.
   task axi_err_result();

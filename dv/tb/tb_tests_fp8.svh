@@ -239,9 +239,9 @@ class tb_tests_fp8;
     end
   endtask
 
-  // Recursive doubling on four chunks with a partial last one, then halving-doubling on two
-  // segments and a partial trailing chunk. The threshold counts FP32 bytes, so 600 source
-  // bytes are above it.
+  // Recursive doubling on four chunks with a partial last one, then halving-doubling on the
+  // whole chunks and doubling on a partial trailing chunk. The threshold counts FP32 bytes,
+  // so 600 source bytes are above it.
   task pn(int nranks);
     tb_comm_cfg rd_comm;
     tb_comm_cfg hd_comm;
@@ -294,11 +294,11 @@ class tb_tests_fp8;
     end
   endtask
 
-  // Halving-doubling with a fold on two segments of 1 KiB chunks, the last chunk partial. A
-  // survivor reads back from the destination the blocks it did not keep at halving step 0, so
-  // a narrowed destination is widened on that read. E5M2 puts a 4 KiB boundary into the first
-  // chunk's source and destination, E4M3 into those of the partial last chunk. The last two
-  // add MIN and MAX, flush to zero and one type each.
+  // Halving-doubling with a fold on 1 KiB chunks, the last chunk partial. The fold survivor
+  // sends the post-fold from its scratch copy, so nothing is read back from a narrowed
+  // destination. E5M2 puts a 4 KiB boundary into the first chunk's source and destination,
+  // E4M3 into those of the partial last chunk. The last two add MIN and MAX, flush to zero
+  // and one type each.
   task hd(int nranks);
     tb_comm_cfg cc;
     int length;
@@ -324,7 +324,7 @@ class tb_tests_fp8;
   endtask
 
   // The fold pair and the last rank of p = 9 in turn, the model playing every other rank, on
-  // one halving-doubling segment with buffers across 4 KiB, each rank with every type and
+  // halving-doubling chunks with buffers across 4 KiB, each rank with every type and
   // destination type and one of SUM, MIN and MAX.
   task peer_hd(int nranks);
     int ranks[3] = '{0, 1, nranks - 1};

@@ -52,9 +52,6 @@ class tb_tests_perf;
   longint unsigned free_destroyed;
   longint unsigned free_cycle;
 
-  // twice one segment's 1,810 TX cycles, from Architecture, Budgets, Bandwidth
-  localparam int unsigned SEGMENT_ESTIMATE = 3620;
-
   // turnaround samples
   int unsigned direct_max;
   int unsigned direct_count;
@@ -299,13 +296,15 @@ class tb_tests_perf;
 
   // +length=L bytes, FP32 sum, 16 KiB chunks, W = 16 and the whole pool as quota, as software
   // sets up one large allreduce on an idle engine. The target is set for eight ranks with
-  // halving-doubling. bandwidth_p2 and bandwidth_p4 take two and four ranks, bandwidth_rd
-  // runs recursive doubling, bandwidth_w12 keeps W = 12 and a quota of one chunk, and those
-  // print the figures only.
+  // halving-doubling, and bandwidth_s2 to bandwidth_s5 hold the same run to it on seeds 2
+  // to 5. bandwidth_p2 and bandwidth_p4 take two and four ranks, bandwidth_rd runs recursive
+  // doubling, bandwidth_w12 keeps W = 12 and a quota of one chunk, bandwidth_fill_tail is the
+  // graded run printed for its fill and tail, and those print the figures only.
   task bandwidth(string name);
     int length = plusarg_int("length", 1 << 20);
     int nranks = plusarg_int("ranks", 8);
-    bit graded = name == "bandwidth";
+    bit graded = name == "bandwidth" || has_prefix(name, "bandwidth_s");
+    int sum_permille = 0;
     bit doubling = name == "bandwidth_rd";
     bit narrow = name == "bandwidth_w12";
     int worst = 1000;
@@ -336,7 +335,11 @@ class tb_tests_perf;
         account[engine].run();
       join_none
     end
-    env.start_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, length, 1'b0, 0, 0, 1'b0, 0, coll);
+    coll = env.prepare_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, length);
+    for (int rank = 0; rank < nranks; rank++)
+      account[coll.engines[rank]].watch_destination(monitor[coll.engines[rank]], coll.dst[rank],
+                                                    1024 << cc.chunk_code, length);
+    for (int rank = 0; rank < nranks; rank++) env.post_member(cc, coll, rank);
     if ((erm_dpi_coll_info(coll.model, INFO_HD) == 0) != doubling)
       tb_report::fail(
           doubling ? "the collective runs halving-doubling" :
@@ -349,6 +352,7 @@ class tb_tests_perf;
       int permille = int'((longint'(m.tx_payload_beats) * 1000) / span);
       if (m.tx_payload_beats == 0) permille = 0;
       if (permille < worst) worst = permille;
+      sum_permille += permille;
       $display(
           "BANDWIDTH rank %0d payload on %0d of %0d cycles (%0d.%0d%%), %0d resent and %0d header or control beats",
           rank, m.tx_payload_beats, span, permille / 10, permille % 10, m.tx_resend_beats,
@@ -377,11 +381,10 @@ class tb_tests_perf;
                written - ex.post_cycle);
     end
     $display("BANDWIDTH doorbell to the last completion %0d cycles", last_completion);
-    if (!doubling)
-      $display(
-          "BANDWIDTH a segment's chain from start to its last write response is estimated at about %0d cycles",
-          SEGMENT_ESTIMATE
-      );
+    $display(
+        "BANDWIDTH seed %0d: lowest rank %0d.%0d%%, mean over the ranks %0d.%0d%%, doorbell to the last completion %0d cycles",
+        cfg.seed, worst / 10, worst % 10, sum_permille / nranks / 10, sum_permille / nranks % 10,
+        last_completion);
     $display(
         "BANDWIDTH %0d bytes, %0d ranks, %s, lowest rank %0d.%0d%% of cycles carry payload, target %0d%%%s",
         length, nranks, doubling ? "recursive doubling" : "halving-doubling", worst / 10,

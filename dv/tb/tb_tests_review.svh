@@ -249,12 +249,13 @@ class tb_tests_review;
   // ordering checks
 
   // Each retry an engine sent for a pair left ahead of its own data of that pair. Early
-  // step-0 pairs are left out, because their data leaves before the pair is posted.
+  // step-0 sends belong to no pair and leave before the step is posted, so they are left out.
   function void check_stamp(tb_coll coll, int rank);
     int e = coll.engines[rank];
     int entries = erm_dpi_coll_plan(coll.model, rank);
     bit uses_hd = erm_dpi_coll_info(coll.model, INFO_HD) != 0;
-    int chunks = erm_dpi_coll_info(coll.model, INFO_CHUNKS);
+    int whole = erm_dpi_coll_info(coll.model, INFO_LENGTH) /
+        erm_dpi_coll_info(coll.model, INFO_CHUNK_BYTES);
     int our_chunk[longint unsigned];
     int their_pair[longint unsigned];
     bit sent[longint unsigned];
@@ -276,7 +277,7 @@ class tb_tests_review;
       key  = tb_peer::step_key(step, int'(pkt.hdr.chunk));
       if (pkt.hdr.pkt_type == PKT_DATA && !pkt.hdr.flags[HDR_FLAG_RESEND]) sent[key] = 1'b1;
       if (pkt.hdr.pkt_type != PKT_RETRY || !their_pair.exists(key)) continue;
-      if (tb_cov::early_pair(coll.nranks, uses_hd, chunks, rank, step, int'(pkt.hdr.chunk)))
+      if (tb_cov::early_pair(coll.nranks, uses_hd, whole, rank, step, int'(pkt.hdr.chunk)))
         continue;
       // rank 2i + 1 of a fold pairs its post-fold receive with its fold send
       if (step == STEP_POSTFOLD && !our_chunk.exists(tb_peer::step_key(step, their_pair[key])))
@@ -382,15 +383,14 @@ class tb_tests_review;
 
   // nothing left behind
 
-  // Every scratch page of both engines is free: halving-doubling reserves all 16 buffers of
-  // 16 KiB, which is every page, for a vector of two chunks.
+  // Every scratch page of both engines is free: recursive doubling on eight chunks of 16 KiB
+  // with W = 16 reserves min(W, 2n) = 16 buffers of 16 pages, which is every page.
   task scratch_probe(int comm, int first, int second);
     tb_comm_cfg cc = pair_comm(comm, first, second);
     cc.chunk_code = 4;
     cc.window = 16;
-    cc.hd_threshold = 0;
     env.create_comm(cc);
-    env.allreduce(cc, 2 * 16384, 60000);
+    env.allreduce(cc, 8 * 16384, 100000);
   endtask
 
   // The whole pool of engine late is free: four 16 KiB chunks from engine early, 64 blocks
@@ -544,7 +544,7 @@ class tb_tests_review;
     env.create_comm(cc);
     env.allreduce(cc, 9 * 2048 + 136, 100000, DT_FP64, OP_SUM, 1'b0, 5, 0);
 
-    // ranks moved across the engines, three segments and a trailing chunk
+    // ranks moved across the engines, twelve whole chunks and a trailing chunk
     cc = env.make_comm(2, 5, 2);
     cc.hd_threshold = 0;
     cc.window = 8;
@@ -697,8 +697,9 @@ class tb_tests_review;
 
   // page claim and posting order
 
-  // The bulk collective needs 200 of the 256 pages, and the stream of small ones on the
-  // other ring always holds more than 56 unless the bulk one's claim holds them back.
+  // The bulk collective needs 200 of the 256 pages (recursive doubling, 25 buffers of 8 KiB),
+  // and the stream of small ones on the other ring always holds more than 56 unless the bulk
+  // one's claim holds them back.
   task claim_starvation();
     tb_comm_cfg stream_comm;
     tb_comm_cfg bulk_comm;
@@ -714,7 +715,6 @@ class tb_tests_review;
     bulk_comm.ring = 1;
     bulk_comm.chunk_code = 3;
     bulk_comm.window = 25;
-    bulk_comm.hd_threshold = 0;
     env.create_comm(stream_comm);
     env.create_comm(bulk_comm);
     fork
@@ -733,8 +733,11 @@ class tb_tests_review;
       end
       begin
         idle(2000);
-        env.start_coll(bulk_comm, OPC_ALLREDUCE, DT_FP32, OP_SUM, 4 * 8192, 1'b0, 0, 0, 1'b0, 0,
+        env.start_coll(bulk_comm, OPC_ALLREDUCE, DT_FP32, OP_SUM, 13 * 8192, 1'b0, 0, 0, 1'b0, 0,
                        big);
+        if (erm_dpi_coll_info(big.model, INFO_PAGES) != 200)
+          tb_report::fail($sformatf("testbench: the bulk collective reserves %0d pages, not 200",
+                                    erm_dpi_coll_info(big.model, INFO_PAGES)));
         env.wait_expects(big.expects, 100000);
         bulk_done = 1'b1;
       end
@@ -759,8 +762,8 @@ class tb_tests_review;
   endfunction
 
   // Two linked communicators admitted in opposite orders on the two ranks, each needing 200
-  // pages (halving-doubling reserves all 25 buffers of 8 KiB): only the watchdog ends it, and
-  // then every page and pool block is free again.
+  // pages (recursive doubling on 13 chunks reserves all 25 buffers of 8 KiB): only the
+  // watchdog ends it, and then every page and pool block is free again.
   task order_violation();
     tb_comm_cfg first;
     tb_comm_cfg second;
@@ -774,14 +777,12 @@ class tb_tests_review;
     second = env.make_comm(2, 2);
     first.chunk_code = 3;
     first.window = 25;
-    first.hd_threshold = 0;
     second.chunk_code = 3;
     second.window = 25;
-    second.hd_threshold = 0;
     env.create_comm(first);
     env.create_comm(second);
-    one = env.prepare_coll(first, OPC_ALLREDUCE, DT_FP32, OP_SUM, 2 * 8192);
-    two = env.prepare_coll(second, OPC_ALLREDUCE, DT_FP32, OP_SUM, 2 * 8192);
+    one = env.prepare_coll(first, OPC_ALLREDUCE, DT_FP32, OP_SUM, 13 * 8192);
+    two = env.prepare_coll(second, OPC_ALLREDUCE, DT_FP32, OP_SUM, 13 * 8192);
     fork
       begin
         env.post_member(first, one, 0);
@@ -902,12 +903,12 @@ class tb_tests_review;
     big = env.make_comm(comm + 1, 2);
     big.chunk_code = 4;
     big.window = 16;
-    big.hd_threshold = 0;
     env.create_comm(cc);
     env.create_comm(big);
     env.sw[0].reg_write(REG_WATCHDOG_LIMIT, by_destroy ? WATCHDOG_DEFAULT : 2600);
     victim = env.prepare_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, 16384);
-    follower = env.prepare_coll(big, OPC_ALLREDUCE, DT_FP32, OP_SUM, 2 * 16384);
+    // recursive doubling on eight chunks with W = 16 takes every page
+    follower = env.prepare_coll(big, OPC_ALLREDUCE, DT_FP32, OP_SUM, 8 * 16384);
     env.transport.rx_gap[0] = by_destroy ? 24 : 40;
     env.post_member(cc, victim, 0);
     env.post_member(big, follower, 0);
@@ -1587,8 +1588,8 @@ class tb_tests_review;
 
   // linked communicators
 
-  // X = {0, 1}, Y = {1, 2} and Z = {2, 0}, each needing more than half of scratch, posted
-  // in the order X, Y, Z on every engine at its own pace.
+  // X = {0, 1}, Y = {1, 2} and Z = {2, 0}, each needing more than half of scratch (recursive
+  // doubling, 17 buffers of 8 KiB), posted in the order X, Y, Z on every engine at its own pace.
   task linked_order();
     tb_comm_cfg comms[3];
     if (!need_engines(3)) return;
@@ -1597,14 +1598,13 @@ class tb_tests_review;
       comms[i] = env.make_comm(1 + i, 2, i);
       comms[i].chunk_code = 3;
       comms[i].window = 17;
-      comms[i].hd_threshold = 0;
       env.create_comm(comms[i]);
     end
     for (int round = 0; round < 2; round++) begin
       tb_coll colls[3];
       foreach (comms[i])
       colls[i] = env.prepare_coll(comms[i], OPC_ALLREDUCE, DT_FP32, OP_SUM,
-                                  (2 + round) * 8192 - 4 * round);
+                                  (9 + round) * 8192 - 4 * round);
       for (int e = 0; e < 3; e++) begin
         automatic int engine = e;
         fork

@@ -1,7 +1,7 @@
-// Where one engine's TX cycles go, and how its halving-doubling segments overlap
+// Where one engine's TX cycles go, and how its chunks overlap
 
-// one halving-doubling segment, from its start to the release of its buffers
-class tb_tx_segment;
+// one chunk, from its start to the release of its buffer
+class tb_tx_chunk;
   int unsigned ctx;
   int unsigned base;
   int unsigned chunk;
@@ -10,6 +10,7 @@ class tb_tx_segment;
   longint unsigned ended;
   int unsigned loads;
   string marks;
+  tb_port_watch destination;
 endclass
 
 class tb_tx_account;
@@ -78,8 +79,24 @@ class tb_tx_account;
   longint unsigned host_grants;
   longint unsigned host_starts;
 
-  tb_tx_segment open_segments[$];
-  tb_tx_segment segments[$];
+  tb_tx_chunk open_chunks[$];
+  tb_tx_chunk chunks[$];
+
+  // destination ranges of the chunks, watched on the host memory ports
+  tb_port_monitor monitor;
+  longint unsigned dst_base;
+  int unsigned chunk_bytes;
+  int unsigned length;
+
+  // Idle cycles before the first send of a later step (fill) and after the last chunk start
+  // (tail), as counts of every idle class taken when each mark was passed.
+  longint unsigned idle_running;
+  longint unsigned idle_total;
+  longint unsigned fill_idle;
+  longint unsigned fill_cycle;
+  bit fill_done;
+  longint unsigned idle_at_last_start;
+  longint unsigned last_start;
 
   function new(int engine, virtual tb_axis_if tx_vif, virtual tb_probe_if probe);
     this.engine = engine;
@@ -110,8 +127,29 @@ class tb_tx_account;
     packet_open = 1'b0;
     host_grants = 0;
     host_starts = 0;
-    open_segments.delete();
-    segments.delete();
+    open_chunks.delete();
+    chunks.delete();
+    idle_running = 0;
+    idle_total = 0;
+    fill_idle = 0;
+    fill_cycle = 0;
+    fill_done = 1'b0;
+    idle_at_last_start = 0;
+    last_start = 0;
+  endfunction
+
+  // Chunk j's destination write is the last host write response into its range.
+  function void watch_destination(tb_port_monitor monitor, longint unsigned dst_base,
+                                  int unsigned chunk_bytes, int unsigned length);
+    this.monitor = monitor;
+    this.dst_base = dst_base;
+    this.chunk_bytes = chunk_bytes;
+    this.length = length;
+  endfunction
+
+  static function bit idle_class(tx_class_e c);
+    return c inside {TX_NO_SEND, TX_HOST_DATA, TX_HOST_BLOCKING, TX_HOST_BYPASS, TX_ROB_REFUSED,
+                     TX_HOLDOFF, TX_SCRATCH, TX_BUILDER};
   endfunction
 
   static function string class_name(tx_class_e c);
@@ -141,7 +179,7 @@ class tb_tx_account;
         continue;
       end
       sample_tx();
-      sample_segments();
+      sample_chunks();
     end
   endtask
 
@@ -159,6 +197,11 @@ class tb_tx_account;
       packet_data = hdr.pkt_type == PKT_DATA;
       packet_resend = hdr.flags[HDR_FLAG_RESEND];
       packet_open = tx_vif.tlast !== 1'b1;
+      if (packet_data && !packet_resend && int'(hdr.step) != 1 && seen_payload && !fill_done) begin
+        fill_done  = 1'b1;
+        fill_idle  = idle_running;
+        fill_cycle = tb_cycle;
+      end
     end else if (beat) begin
       if (!packet_data) now = TX_HEADER;
       else if (packet_resend) now = TX_RESEND;
@@ -176,6 +219,7 @@ class tb_tx_account;
     end
     if (seen_payload) begin
       running[now]++;
+      if (idle_class(now)) idle_running++;
       units_running[bin(probe.seq_units)]++;
       if (probe.scr_cmb_write === 1'b1) ports_running[PORT_CMB_WRITE]++;
       if (probe.scr_load_write === 1'b1) ports_running[PORT_LOAD_WRITE]++;
@@ -192,6 +236,7 @@ class tb_tx_account;
       units_hist = units_running;
       buffers_hist = buffers_running;
       ports = ports_running;
+      idle_total = idle_running;
     end
 
     // The output register delays every beat by one cycle, so the builder's state
@@ -248,41 +293,41 @@ class tb_tx_account;
     return (value < HIST_BINS) ? value : HIST_BINS - 1;
   endfunction
 
-  // segment starts, scheduler events and the release of the segment's buffers
-  function void sample_segments();
-    tb_tx_segment seg;
-    if (probe.seq_start === 1'b1 && probe.seq_start_seg === 1'b1) begin
-      seg = new();
-      seg.ctx = probe.seq_start_ctx;
-      seg.base = probe.seq_start_base;
-      seg.chunk = probe.seq_start_chunk;
-      seg.started = tb_cycle;
-      seg.marks = "";
-      open_segments.push_back(seg);
-      segments.push_back(seg);
+  // chunk starts, scheduler events and the release of the chunk's buffer
+  function void sample_chunks();
+    tb_tx_chunk unit;
+    if (probe.seq_start === 1'b1) begin
+      unit = new();
+      unit.ctx = probe.seq_start_ctx;
+      unit.base = probe.seq_start_base;
+      unit.chunk = probe.seq_start_chunk;
+      unit.started = tb_cycle;
+      unit.marks = "";
+      if (monitor != null && chunk_bytes != 0) begin
+        longint unsigned first = longint'(unit.chunk) * chunk_bytes;
+        longint unsigned bytes = first + chunk_bytes > length ? length - first : chunk_bytes;
+        unit.destination = monitor.watch(dst_base + first, int'(bytes));
+      end
+      open_chunks.push_back(unit);
+      chunks.push_back(unit);
+      last_start = tb_cycle;
+      idle_at_last_start = idle_running;
     end
 
-    if (probe.seq_event === 1'b1 && probe.seq_slot_seg === 1'b1 &&
-        probe.seq_event_kind != EVENT_START) begin
-      foreach (open_segments[i]) begin
-        seg = open_segments[i];
-        if (seg.ctx != probe.seq_event_ctx || seg.chunk != probe.seq_event_chunk) continue;
+    if (probe.seq_event === 1'b1 && probe.seq_event_kind != EVENT_START) begin
+      foreach (open_chunks[i]) begin
+        unit = open_chunks[i];
+        if (unit.ctx != probe.seq_event_ctx || unit.chunk != probe.seq_event_chunk) continue;
         if (probe.seq_event_kind == EVENT_LOAD) begin
-          seg.loads++;
-          seg.last_load = tb_cycle;
+          unit.loads++;
+          unit.last_load = tb_cycle;
         end else if (probe.seq_event_kind == EVENT_PAIR &&
                      (probe.seq_phase_new != probe.seq_phase_old ||
                       probe.seq_step_new != probe.seq_step_old)) begin
-          seg.marks = {
-            seg.marks,
-            $sformatf(
-                " %s%0d %0d",
-                phase_name(
-                    probe.seq_phase_old
-                ),
-                probe.seq_step_old,
-                tb_cycle - seg.started
-            )
+          unit.marks = {
+            unit.marks,
+            $sformatf(" %s%0d +%0d", phase_name(probe.seq_phase_old), probe.seq_step_old,
+                      tb_cycle - unit.started)
           };
         end
         break;
@@ -290,12 +335,12 @@ class tb_tx_account;
     end
 
     if (probe.seq_free === 1'b1) begin
-      foreach (open_segments[i]) begin
-        seg = open_segments[i];
-        if (seg.ctx == probe.seq_free_ctx && probe.seq_free_buf_mask[seg.base] &&
-            (probe.seq_free_buf_mask & ((32'd1 << seg.base) - 1)) == 0) begin
-          seg.ended = tb_cycle;
-          open_segments.delete(i);
+      foreach (open_chunks[i]) begin
+        unit = open_chunks[i];
+        if (unit.ctx == probe.seq_free_ctx && probe.seq_free_buf_mask[unit.base] &&
+            (probe.seq_free_buf_mask & ((32'd1 << unit.base) - 1)) == 0) begin
+          unit.ended = tb_cycle;
+          open_chunks.delete(i);
           break;
         end
       end
@@ -356,15 +401,31 @@ class tb_tx_account;
     $display("%s rank %0d buffers held, cycles at each count:%s (mean %0.2f)", tag, rank, line,
              samples == 0 ? 0.0 : mean / samples);
 
-    foreach (segments[i]) begin
-      tb_tx_segment seg = segments[i];
+    foreach (chunks[i]) begin
+      tb_tx_chunk unit = chunks[i];
+      longint unsigned written = unit.destination == null ? 0 : unit.destination.last_response;
       $display(
-          "SEGMENT %s rank %0d at chunk %0d buffer %0d starts %0d, loads done +%0d, step ends%s, buffers freed +%0d",
-          tag, rank, seg.chunk, seg.base, longint'(seg.started) - longint'(first_payload),
-          seg.last_load - seg.started, seg.marks,
-          seg.ended == 0 ? 0 : seg.ended - seg.started);
+          "CHUNK %s rank %0d chunk %0d buffer %0d starts %0d, load done +%0d, step ends%s, destination written +%0d, buffer freed +%0d",
+          tag, rank, unit.chunk, unit.base, longint'(unit.started) - longint'(first_payload),
+          unit.loads == 0 ? 0 : unit.last_load - unit.started, unit.marks,
+          written > unit.started ? written - unit.started : 0,
+          unit.ended == 0 ? 0 : unit.ended - unit.started);
     end
+    report_fill_tail(tag, rank);
     return total == cycles && counts[TX_UNKNOWN] == 0;
+  endfunction
+
+  // Fill and tail side by side with the idle classes that make them up over the whole span.
+  function void report_fill_tail(string tag, int rank);
+    longint unsigned tail = last_start <= last_payload ? idle_total - idle_at_last_start : 0;
+    int unsigned host = counts[TX_HOST_DATA] + counts[TX_HOST_BLOCKING] + counts[TX_HOST_BYPASS] +
+        counts[TX_ROB_REFUSED];
+    $display(
+        "FILL_TAIL %s rank %0d fill %0d idle cycles to the first later step at %0d, tail %0d idle cycles from the last chunk start at %0d, host waits %0d, scratch waits %0d, headers %0d, idle in all %0d, span %0d",
+        tag, rank, fill_done ? fill_idle : idle_total,
+        fill_done ? longint'(fill_cycle) - longint'(first_payload) : -1, tail,
+        longint'(last_start) - longint'(first_payload), host, counts[TX_SCRATCH], counts[TX_HEADER],
+        idle_total, span());
   endfunction
 
   function int unsigned payload_permille();
