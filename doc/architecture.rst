@@ -972,19 +972,18 @@ chunks and 400 cycles of host read latency. The requirements leave the window,
 the threshold and the pool quota free, so the bandwidth test sets them as
 software would for one large allreduce on an otherwise idle engine: W = 16,
 a threshold of 64 KiB and the whole pool (64 blocks) as the communicator's
-quota. Halving-doubling then runs on eight segments of eight chunks, and a
-rank that does not fold holds four buffers per segment, so four segments are
-in flight. The transport adds 100 cycles.
+quota. The transport adds 100 cycles.
 
-Per segment a rank sends 4 + 2 + 1 chunks in the halving steps and 1 + 2 + 4
-in the allgather, of which only the four of halving step 0 read host memory.
-It loads its kept half (4 chunks), combines 4 + 2 + 1 chunks, stores 1 + 2
-allgather chunks, writes back 4 chunks from scratch and writes the 4 chunks of
-the last allgather step straight to the destination. With B = 8,192 lines for
-the whole vector, TX carries 112 chunks, which is 1.75 B = 14,336 payload
-lines and 112 header beats. For payload on 90% of the cycles the span from
-the first to the last data beat may be at most 1.75 B / 0.9 = 15,929 cycles,
-which leaves 1,593 cycles for headers, control packets and idle time.
+Each of the 64 chunks runs halving-doubling on its own (see Halving-doubling
+chunks). A rank sends one packet per step, of 8, 4 and 2 KiB in the halving
+steps and 2, 4 and 8 KiB in the allgather, and only the first, the early
+step-0 send, reads host memory. The kept half is loaded into one half-chunk
+buffer, so W = 16 buffers hold 16 chunks in flight, and chunk c + 16 starts
+when chunk c frees its buffer. With B = 8,192 lines for the whole vector, a
+chunk puts 224 payload lines and 6 headers on TX, and the vector 1.75 B =
+14,336 payload lines and 384 headers. For payload on 90% of the cycles the
+span from the first to the last data beat may be at most 14,336 / 0.9 =
+15,929 cycles, which leaves 1,209 idle cycles once the headers are counted.
 
 .. list-table::
    :header-rows: 1
@@ -994,8 +993,11 @@ which leaves 1,593 cycles for headers, control packets and idle time.
      - Work over the vector
      - Use of the 15,929-cycle span
    * - TX
-     - 1.75 B payload + 112 headers and a few control beats
-     - 90% payload, 90.8% busy
+     - 1.75 B payload + 384 headers
+     - 90% payload, 92.4% busy
+   * - AXI reads
+     - 0.5 B early step-0 sends + 0.5 B loads = 1 B
+     - 51%
    * - scratch combine write port
      - 0.875 B combines + 0.375 B stores = 1.25 B
      - 64%
@@ -1008,66 +1010,42 @@ which leaves 1,593 cycles for headers, control packets and idle time.
    * - scratch read port B
      - 1.25 B scratch sends
      - 64%
-   * - scratch banks
-     - 4.375 B accesses over 8 banks
-     - 28% of the bank cycles
-   * - AXI reads
-     - 0.5 B halving step-0 sends + 0.5 B loads = 1 B
-     - 51%
    * - AXI writes
      - 0.5 B write-backs + 0.5 B received straight to the destination = 1 B
      - 51%
 
-Before this structure, loads shared the one write port with combines and
-stores and came last, so a load beat was refused on about a quarter of the
-cycles, and the four loads of a segment took about 2,300 cycles. Halving
-step 0 was posted only after the loads, and each step waited for every pair
-of the step before. With three segments in flight (W = 12) each lived about
-8,190 cycles, where 90% allows 5,973. Three changes remove these waits: the
-load write port, step-0 sends at the segment's start, and the release of each
-pair as its inputs land.
+No resource is near its limit, so the figure is set by how well the chunks
+keep TX fed. Sixteen chunks in flight carry 16 × 224 = 3,584 payload lines,
+so in the steady state a chunk may live at most 3,584 / 0.9 = 3,982 cycles
+from its start to the release of its buffer. A chunk's life has three parts:
 
-Slots. Four segments are in flight, each on its own four buffers, and
-segment k + 4 starts when segment k frees them. We call the buffers of a
-segment and its successor a slot. The span from the first to the last data
-beat is then set by the slot whose two segments live longest, less the
-roughly 800 cycles from admission to the first data beat. For 90% every slot
-must be done within about 15,929 + 800 = 16,700 cycles of admission. Four
-segments share TX, so a segment that starts in the second wave may live at
-most 4 × 1,792 / 0.9 = 7,964 cycles.
+- its reads. The early send waits for its 8 KiB payload in the reorder
+  buffer (400 cycles of latency and 64 beats at best), and the load of the
+  kept half goes through the load write port.
+- its chain of six steps. Each step waits for the partner's packet, which
+  the transport forwards only after its last beat, so a step costs 100 cycles
+  of transport and the packet's beats on RX after the partner's last beat,
+  then the combine or store and the next post.
+- its share of TX. Its sends queue behind those of the other 15 chunks.
 
-A segment's life is made of three parts:
+The budget comes from a cycle model of one rank
+(``dv/scripts/bandwidth_budget.py``), a design aid that is run by hand and
+that no make target runs. It holds the AXI read stream with 32 read IDs, AR
+pacing and 400 cycles of latency, the reorder-buffer grant with its shares of
+60 blocks, the two reorder-buffer banks that R writes, packet reads and load
+reads share, the load write port, port B's fetch into its 128-line payload
+queue, TX with a header beat per packet, the match pipeline's two release
+paths, the packet builder's host and local queues of eight with the
+older-ready-head rule, the post and release latency, the pool with its quota
+of 512 lines, the write path shared by write-backs and the last allgather
+step, and a store-and-forward transport with one packet at a time on RX. It
+runs one rank and mirrors its partners. The step table of each chunk is that
+of Halving-doubling chunks for a survivor that does not fold.
 
-- the wait for its reads. Its four loads and four step-0 payloads go
-  through the reorder-buffer shares and the 400-cycle read stream, which
-  every segment that is still reading shares with it.
-- its chain of steps. Each later pair waits for the partner's packet, which
-  the transport forwards only after its last beat, so a step costs 100
-  cycles of transport and 129 beats on RX after the partner's last beat,
-  then the combine or store and the next post. The testbench prints about
-  3,620 cycles for the whole chain.
-- its share of TX. It sends 14 packets of 129 beats, queued in release order
-  behind the sends of the other three segments.
-
-These parts meet in shared queues, so the budget comes from a cycle model of
-one rank (``dv/scripts/bandwidth_budget.py``). It is a design aid run by
-hand and no make target runs it, so its fit must be checked against the
-tree again whenever the budget is redone. The model holds the reorder-buffer
-grant with its 60-block shares, the 32 read IDs and the AR pacing, the
-in-order R stream, the match pipeline's single release queue, the packet
-builder's two queues with the older-ready-head rule, port B's fetch into its
-128-line payload queue, the pair release rules of Halving-doubling segments,
-write-backs on the AXI write path, the pool with its quota of four chunks
-and a store-and-forward transport with one packet at a time on RX. In the
-first wave the single release queue holds segment 0's halving step 1 until
-eight of the 16 early sends have started. A host queue of 16 gains nothing
-in the model, however (77.1% against 77.5%), so TX is kept busy by other
-sends meanwhile.
-
-The model runs one rank and mirrors its partners, and four terms are fitted
-rather than derived. They were fitted to the tree before the write channel
-order for completion entries, called the earlier tree below, whose lowest
-rank on seed 1 was 76.0%:
+Five terms are fitted rather than derived. They were fitted to an earlier
+tree that ran halving-doubling on segments of eight whole chunks, before the
+write channel order for completion entries, and the per-chunk model reuses
+them unchanged:
 
 .. list-table::
    :header-rows: 1
@@ -1078,7 +1056,7 @@ rank on seed 1 was 76.0%:
      - Reason
    * - partner's packet behind our own mirror packet
      - 0 to 400 cycles, uniform, one seed per rank
-     - the partner's TX queue holds other segments' sends
+     - the partner's TX queue holds other chunks' sends
    * - R stream while a host packet reads the reorder buffer
      - 0.8 lines a cycle
      - packet reads take their bank first and R beats wait in the hold
@@ -1089,313 +1067,163 @@ rank on seed 1 was 76.0%:
    * - load write port
      - 0.7 lines a cycle
      - takes only banks that the other three ports leave free
+   * - doorbell to admission and last release to completion entry
+     - 1,040 cycles
+     - the model's last release on seed 1 (19,895) against the tree's last
+       completion (20,935)
 
-The table compares the model's lowest of eight seeds with the lowest rank of
-the bandwidth test on the earlier tree (``make test``, bandwidth, seed 1,
-rank 7).
+On that segment tree the model matched the measured lives of the four pairs
+of segments that shared buffers within 4.2% and the lowest rank within 1.5
+points (77.5% against 76.0%, ``make test``, bandwidth, seed 1), while single
+segments differed by up to 12%. The current tree still runs segments. It
+reaches 77.4% on the lowest rank of seed 1, 77.4% to 81.3% over the ranks and
+73.5% to 80.5% on the lowest rank over seeds 1 to 5, with the last
+completion 20,576 cycles after the doorbell (``make test``, bandwidth). The
+model is refitted against the per-chunk lines of the bandwidth test once the
+per-chunk tree runs, the lag first.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Figure
-     - Model
-     - Measured
-   * - loads done after the start, segments 0 to 3
-     - 1,494, 2,610, 3,635, 4,726
-     - 1,579, 2,701, 3,876, 5,653
-   * - loads done after the start, segments 4 to 7
-     - 1,546, 2,131, 1,477, 1,589
-     - 1,659, 1,593, 1,629, 1,722
-   * - slot 0
-     - 8,589 + 8,341 = 16,930
-     - 7,668 + 8,576 = 16,244
-   * - slot 1
-     - 9,099 + 8,341 = 17,440
-     - 8,663 + 8,904 = 17,567
-   * - slot 2
-     - 10,755 + 7,732 = 18,487
-     - 10,206 + 7,859 = 18,065
-   * - slot 3
-     - 11,815 + 8,066 = 19,881
-     - 11,965 + 7,701 = 19,666
-   * - last buffer release after the last data beat
-     - 618
-     - 29
-   * - idle, no send released
-     - 5.2%
-     - 7.6%
-   * - idle, host send waits for its payload
-     - 11.0%
-     - 11.6%
-   * - idle, scratch send waits for its lines
-     - 5.7%
-     - 4.2%
-   * - payload on the lowest rank
-     - 77.5%
-     - 76.0%
-   * - payload over the ranks
-     - 77.5% to 80.6%
-     - 76.0% to 79.7%
-
-The slot sums agree within 4.2% and the lowest rank within 1.5 points, but
-only because errors cancel. Single segments differ by up to 12% in their
-lives and up to 34% in their loads (segment 5), the model releases its last
-buffers 618 cycles after its last data beat where the tree takes 29, and it
-has less time with no send released and more with a scratch send waiting.
-The lowest rank of the tree is the one whose partners run ahead of it, while
-the model's partners lag by a drawn amount whatever the rank does, so its
-last step always waits for a partner. Counted from its last release less the
-measured 29 cycles, the model's lowest rank would be 75.0%.
-
-The tree itself varies as much from seed to seed. Seeds 1 to 4 of the
-bandwidth test on the earlier tree gave a lowest rank of 76.0%, 80.5%, 77.7%
-and 73.5%, and a last completion 20,935, 19,872, 20,459 and 21,549 cycles
-after the doorbell. On the current tree seed 1 gives 77.4% on the lowest rank
-(77.4% to 81.3% over the ranks) and the last completion at 20,576 cycles, and
-the lowest rank lies between 73.5% and 80.5% over seeds 1 to 5. A change is
-therefore judged by the tree on the same seed and by the mean over the eight
-ranks as well as the lowest, and the model is used only to rank candidates.
-
-The budget written before this structure predicted 92.5% from about 400 idle
-cycles in the first wave and 650 in the tail. It left out the single release
-queue, the reorder-buffer shares, the slower R stream during host packets and
-the store-and-forward transport, and those cost the 16 points it missed by.
-
-Changes. Each candidate was first run through the model, and an RTL change
-was to be kept only if the bandwidth test on the same seed raised the lowest
-rank and the mean over the ranks without moving the last completion later.
-A share that rises only because the first data beat comes later is no faster
-allreduce. The model's last buffer release, counted from admission, stands
-in for the time from the doorbell to the last completion. Model figures are
-the lowest and the mean of its eight seeds, tree figures the lowest and the
-mean of the eight ranks.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 22 22 22
-
-   * - Change
-     - Model: lowest (mean), last release
-     - Tree: lowest (mean), last completion
-     - Outcome
-   * - none (the earlier tree), seed 1
-     - 77.5% (79.3%), 19,895
-     - 76.0% (78.3%), 20,935
-     -
-   * - none (the earlier tree), seed 2
-     -
-     - 80.5% (81.3%), 19,872
-     -
-   * - reorder-buffer shares of 68 blocks for payload reads and 52 for
-       loads, seed 1
-     - 77.0% (80.3%), 20,001
-     - 72.0% (74.4%), 21,950
-     - not kept
-   * - the same with loads and payload reads granted in step, seed 1
-     - 80.3% (81.9%), 19,291
-     - 72.0% (74.4%), 21,950
-     - not kept, no grant changed
-   * - shares of 52 blocks for payload reads and 68 for loads, seeds 1 and 2
-     - 78.9% (79.4%), 19,719
-     - 66.7% (68.7%), 23,530 and 75.1% (79.1%), 21,101
-     - not kept
-   * - TX and reads favouring the oldest segment after the last admission
-     - 77.6% (78.7%), 19,867
-     - not built
-     - no gain in the model
-   * - a host queue of 16 sends, so early sends never block the release
-       queue
-     - 77.1% (79.0%), 19,802
-     - not built
-     - no gain in the model
-   * - port B at a line a cycle, scratch sends after all lines are read
-     - 79.1% (80.9%), 19,453
-     - not built
-     - small gain, large change
-   * - port B at a line a cycle, scratch sends after eight lines
-     - 82.4% (83.5%), 18,976
-     - not built
-     - withdrawn, no hole-free form found
-   * - experiment, not a design: scratch sends after eight lines with port B
-       as it is, seeds 1, 2 and 4
-     -
-     - 80.1% (82.1%), 19,961; 80.8% (82.1%), 19,817; 77.2% (80.9%), 20,616
-     - shows what a hole-free early start is worth
-   * - experiment, not a design: the same with port B ahead of port A, seed 1
-     -
-     - 80.4% (82.6%), 20,224
-     - port B's lost banks cost little once sends start early
-   * - R stream at full rate while a host packet reads the reorder buffer
-     - 76.4% (78.7%), 20,167
-     - not built
-     - the faster payloads fill the pool in the model
-
-Shares. With 60 blocks each, three 16 KiB payloads sit in the reorder buffer
-while loads wait, each for at least 656 cycles (400 cycles of latency, 128
-beats in and 128 out), which caps host payload at about 0.59 lines a cycle in
-the first wave. The first wave is bound by the R stream, however, so a larger
-payload share only moves payloads ahead of loads. With 68 and 52, the loads of
-the first three segments of the lowest rank (rank 5) were done 178 to 764
-cycles later than on the earlier tree and those of the fourth 117 cycles
-sooner. No step-0 chunk was refused, host sends waited as long as before
-(12.4% of the span) and scratch sends waited longer (7.1%). With 52 and 68
-rank 7's first-wave loads were done up to 425 cycles sooner (1,579, 2,579,
-3,622 and 5,228 cycles after their starts), but host sends starved and one
-first-wave segment lived 12,374 cycles. The even split stays. Granting loads
-and payload reads in step, the deadline order when each load is due with the
-payload of the same index, changed no grant in this test, because the round
-robin already alternates whenever both classes may be granted.
-
-Scratch streams. A window of four lines would let port B take whichever of
-its next lines has a free bank and so read a line every cycle on a
-sequential stream, and a scratch send could then start after a short head
-start. We found no form of it that cannot leave a hole in a started packet.
-Port A and the combine write can take the bank of port B's next line on
-alternate cycles for as long as a flood of 128-byte collectives lasts, and
-the combine write has no ready, so no bound on port B's wait can be given
-without parking writes, which missed the clock by 215 ps before. A free of
-an aborted context can also hold the page map across one of the 15 page
-crossings of a 128-line packet. The head start and the windows were
-therefore withdrawn, and a scratch send still starts only with all of its
-lines read.
-
-To see what is at stake we ran the earlier tree with scratch sends started
-after eight lines, accepting that a packet could have a hole. On seeds 1, 2
-and 4 none did. On seed 1 the lowest rank rose from 76.0% to 80.1% and the
-last completion came 974 cycles sooner (seed 2: 80.5% to 80.8%, 55 cycles
-sooner; seed 4: 73.5% to 77.2%, 933 cycles sooner), with the scratch waits of
-rank 7 down from 783 to 53 cycles. Giving port B its bank ahead of port A on
-top of that added little (80.4%). An early start is therefore worth about four
-points here, and what it lacks is a guarantee, not speed. Either combine
-writes that lose a bank to port B are parked in a form that meets the clock,
-or the combine write's bank rate is bounded so that a port B line that has
-waited wins its bank.
-
-Tail. The tail was left as it is. In the model, favouring the oldest
-segment from the last admission on gains nothing (77.6% against 77.5%).
-
-Where 90% lies. The model puts the remaining idle time in the first wave's
-read stream, the host waits that it causes, and scratch sends that wait for
-their lines. The reorder buffer's two one-port banks serve R writes, packet
-reads and load reads, and three streams on two ports slow the loads whenever a
-host packet streams. More reorder-buffer banks, a load write port that takes a
-line a cycle and a scratch send that starts early without a hole (parked
-combine writes that meet the clock) are the structural changes left. Together
-they give 85.9% on the model's lowest seed (87.4% mean), so even they need a
-better fitted model, or more, before 90% can be promised.
-
-Measured. On the current tree the bandwidth test (``make test``, bandwidth,
-seed 1) reaches 77.4% on the lowest rank and 77.4% to 81.3% over the eight
-ranks, with the last completion 20,576 cycles after the doorbell, so the
-target is still missed. The breakdown below is of the earlier tree, on which
-the slot sums above were measured. It reached 76.0% on the lowest rank and
-76.0% to 79.7% over the ranks, and this is its rank 7, the lowest:
+Prediction. The model's lowest of its eight seeds, with today's
+older-ready-head rule:
 
 .. list-table::
    :header-rows: 1
    :widths: 60 20 20
 
-   * - Class or port
-     - Cycles
-     - Share of the span
-   * - payload
-     - 14,336
-     - 76.1%
-   * - resent payload
-     - 0
-     - 0.0%
-   * - header or control beat
-     - 111
-     - 0.6%
+   * - Figure
+     - Model
+     - 90% allows
+   * - payload on the lowest rank
+     - 76.6%
+     - 90%
+   * - payload over the ranks, mean
+     - 76.6% to 78.5%, 77.5%
+     -
+   * - span from the first to the last data beat
+     - 18,727
+     - 15,929
+   * - doorbell to the last completion
+     - about 20,800
+     -
+   * - chunk life, first wave (chunks 0 to 15)
+     - 4,014 to 6,535, mean 5,230
+     -
+   * - chunk life, chunks 16 to 47
+     - mean 4,421
+     - 3,982
+   * - idle, fill (before the first local send starts)
+     - 303
+     -
+   * - idle, host send waits for its reads
+     - 1,477
+     -
+   * - idle, local send waits for its scratch lines
+     - 703
+     -
    * - idle, no send released
-     - 1,433
-     - 7.6%
-   * - idle, host send waits for its payload while later host sends wait too
-     - 1,498
-     - 7.9%
-   * - idle, host send waits for its payload and no local send is ready
-     - 689
-     - 3.7%
-   * - idle, scratch send waits until all its lines are read
-     - 783
-     - 4.2%
-   * - span
-     - 18,850
-     - 100%
-   * - combine write port, combine or store
-     - 10,240
-     - 54.3%
-   * - load write port, load line written
-     - 3,939
-     - 20.9%
-   * - load write port, line waiting for its bank
-     - 1,825
-     - 9.7%
-   * - read port A, combine operand and write-back
-     - 11,264
-     - 59.8%
-   * - read port B, send payload
-     - 10,240
-     - 54.3%
+     - 250
+     -
+   * - idle, tail (after the last chunk starts)
+     - 1,275
+     -
+   * - idle, total
+     - 4,008
+     - 1,209
+   * - header beats in the span
+     - 383
+     - 384
+
+The first header leaves before the first data beat, so the span holds 383 of
+the 384. The steady state misses first. Chunks 16 to 47 live about 4,420
+cycles, about 10% more than 3,982, because each of the five later steps takes
+about 600 cycles (a queue wait of about 90 cycles for the local send, its
+beats, 100 cycles of transport, the partner's lag and the beats on RX), and
+halving step 0 is done only about 1,150 cycles after the start, when the
+partner's early send has come through its own read and TX queue. A chunk adds
+no TX work for about 500 cycles after its start, while its early send waits
+for its reads, and these waits are the host waits of the table. The loads are
+done 493 to 622 cycles after the start, long before the partner's half
+lands, so no half goes to the pool and none is refused. The tail then holds
+the last chunk's whole chain of about 4,100 cycles, over which the 15 chunks
+before it have too little left to send.
+
+The figure depends most on the partner's lag. With a lag of 0 to 200 cycles
+the model gives 88.1% on the lowest seed (88.7% mean), and with none 94.6%.
+The lag was fitted where a local send waited about 400 cycles in the
+builder's queue, and in the per-chunk model it waits about 90 cycles, so the
+reused lag may well be too long. The model is therefore used to rank orders,
+and the 90% question is left to the bandwidth test.
+
+Order. The builder sees its two queue heads, and every host send is an early
+step-0 send or a resend. Among the two heads, most steps left is therefore
+the same as host first, and the model gives exactly today's figures for it.
+The options were run with the fitted lag and with a lag of 0 to 200 cycles,
+lowest seed (mean) and the last completion after the doorbell:
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 25 25 25
+   :widths: 40 22 22 16
 
-   * - Segment (first chunk)
-     - Start (cycle of the first data beat = 0)
-     - Loads done after start
-     - Life to the release of its buffers
-   * - 0
-     - −801
-     - 1,579
-     - 7,668
-   * - 8
-     - −798
-     - 2,701
-     - 8,663
-   * - 16
-     - −795
-     - 3,876
-     - 10,206
-   * - 24
-     - −790
-     - 5,653
-     - 11,965
-   * - 32
-     - 6,870
-     - 1,659
-     - 8,576
-   * - 40
-     - 7,868
-     - 1,593
-     - 8,904
-   * - 48
-     - 9,414
-     - 1,629
-     - 7,859
-   * - 56
-     - 11,178
-     - 1,722
-     - 7,701
+   * - TX order
+     - Model, lag 0 to 400
+     - Model, lag 0 to 200
+     - Tail idle
+   * - older head first (today)
+     - 76.6% (77.5%), 20,782
+     - 88.1% (88.7%), 18,148
+     - 1,275
+   * - most steps left, the two heads
+     - 76.6% (77.5%), 20,782
+     -
+     - 1,275
+   * - oldest chunk first, the two heads
+     - 77.8% (78.6%), 20,569
+     - 87.1% (88.5%), 18,415
+     - 1,269
+   * - oldest chunk first, the two heads, from the last start on
+     - 76.6% (77.5%), 20,782
+     -
+     - 1,275
+   * - most steps left, every queued send
+     - 79.0% (80.0%), 20,423
+     - 88.6% (91.5%), 18,038
+     - 851
+   * - most steps left, every queued send, from the last start on
+     - 77.6% (78.4%), 20,458
+     -
+     - 1,160
+   * - oldest chunk first, every queued send
+     - 68.7% (70.4%), 22,887
+     -
+     -
 
-The load write port did what it was meant to do: no load line waits for a
-combine, and a later segment's four loads are done about 1,600 cycles after
-its start, against about 2,300 before. Early step-0 sends and per-pair release
-work as well, and no payload was resent. The miss comes from the reads. In
-the first wave the four segments ask for 16 payloads and 16 loads at once, and
-the AXI read stream serves them in order, so the loads of the fourth segment
-are done only 5,653 cycles after its start and that segment lives 11,965
-cycles. A host send can start only when its whole 16 KiB payload is in the
-reorder buffer, so TX waits on reads for 11.6% of the span, and 7.6% more
-passes with no send released while segments wait for their loads or their
-partner's data. Later segments live 7,700 to 8,900 cycles, close to the 7,964
-that 90% allows, so the steady state nearly holds and the first wave and the
-tail are what is left. Two variants were measured and not kept: payload reads
-allowed 88 of the 120 shared reorder-buffer blocks while loads wait (69.7%,
-because the loads then finish later and early sends are refused and resent),
-and a payload queue of two packets in the packet builder (75.9%).
+For the reads, the reorder buffer grants a chunk's load and its early send's
+payload read in different cycles, because the load is handed to the DMA
+engine at the start and the payload read only when the send reaches the host
+queue. In the model no cycle has both classes eligible at once, so loads
+first, early sends first and both by chunk give exactly today's figures. The
+shares decide, not the order, and the early sends are on the chain while the
+loads are not.
+
+We keep the older-head rule on the two heads. Oldest chunk first gains 1.2
+points with the fitted lag but loses 1.0 with the shorter one (2.9 with no
+lag), because it delays the early sends of new chunks and so their chains.
+The order that keeps the last chunks' chains overlapped is most steps left
+over every queued local send. It starts each new chunk's steps ahead of the
+old chunks' allgather sends, which cuts the tail's cycles with no send
+released from 606 to 130, and it gains 2.4 points with the fitted lag and 0.5
+with the shorter one (2.8 on the mean). The cost is in the packet builder.
+Each local entry needs its step, the builder must pick the ready entry with
+the lowest step over eight entries (release order on a tie), port B must
+fetch in that order, and the payload queue must hand out the lines of any
+send it holds rather than the oldest. Local sends would then no longer leave
+in release order. The receiver matches every data packet on its key and the
+stamp rule holds for each send on its own, so that is allowed. Applied only
+from the last chunk's start it gains 1.0 point, because by then the chains of
+the last chunks are already set.
+
+None of the orders reaches 90% with the fitted lag. The idle left is spread
+over the steady state's host waits, the scratch waits behind port B and the
+tail, and what would close it is a shorter chunk chain, not an order.
 
 Recursive doubling on the same vector would need 3 B of combines and 1 B of
 loads against a span of 3.33 B. It is printed for information only

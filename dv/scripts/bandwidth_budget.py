@@ -6,13 +6,22 @@ import heapq
 import itertools
 import random
 
-LINES = 128
+CHUNK_LINES = 128
 BLOCK_LINES = 8
-CHUNK_BLOCKS = LINES // BLOCK_LINES
-SEGMENTS = 8
-SLOTS = 4
+CHUNKS = 64
+WINDOW = 16
 
-# what the tree does today
+# lines sent and received at each step, and what the receive does
+STEPS = (
+    ("halve0", 64, "combine"),
+    ("halve1", 32, "combine"),
+    ("halve2", 16, "combine"),
+    ("gather0", 16, "store"),
+    ("gather1", 32, "store"),
+    ("gather2", 64, "direct"),
+)
+LAST = len(STEPS) - 1
+
 BASE = dict(
     read_latency=400,
     transport=100,
@@ -24,366 +33,281 @@ BASE = dict(
     ar_credit=64,
     ar_rate=9 / 8,
     r_rate=1.0,
-    head_start=None,
-    order="request",
-    lead_max=8,
-    payload_share=None,
-    oldest_first=False,
-    starts=(0, 3, 6, 11),
-    admit=3,
-    load_issue=1,
     send_depth=8,
-    early_release=3,
-    seed=1,
     pool_lines=512,
+    start_gap=3,
+    load_issue=1,
+    early_release=3,
+    admit=3,
     release=4,
-    offer=3,
     builder=2,
-    combine=3,
-    alu=9,
+    offer=3,
+    post=3,
+    receive=7,
     store=8,
-    pair_done=2,
-    free=3,
     wb_start=3,
     wb_tail=26,
+    free=3,
+    seed=1,
 
-    # fitted to the tree rather than derived
+    # orders under study
+    tx_order="older",
+    read_order="alternate",
+    tail_only=False,
+    whole_queue=False,
+
+    # fitted to the segment tree rather than derived
     r_rate_host=0.8,
     load_rate=0.7,
     port_b_rate=0.93,
     lag_low=0,
     lag_high=400,
+    completion=1040,
 )
 
 
 class Request:
-    def __init__(self, kind, seg, index, key):
-        self.kind, self.seg, self.index, self.key = kind, seg, index, key
-        self.granted = None
-        self.issued = 0
+    def __init__(self, kind, chunk, lines):
+        self.kind, self.chunk, self.lines = kind, chunk, lines
+        self.blocks = lines // BLOCK_LINES
         self.arrived = 0
         self.written = 0
-        self.sent = 0
-        self.blocks = CHUNK_BLOCKS
-        self.held = 0
         self.whole = None
-        self.done = None
-        self.on_done = None
 
 
 class Send:
-    def __init__(self, seg, name, host, order):
-        self.seg, self.name, self.host, self.order = seg, name, host, order
-        self.request = None
+    def __init__(self, chunk, step, host, lines):
+        self.chunk, self.step, self.host, self.lines = chunk, step, host, lines
+        self.request = Request("pay", chunk, lines) if host else None
+        self.resend = False
+        self.order = None
         self.released = None
         self.read = 0
         self.start = None
         self.end = None
-        self.resend = False
-        self.on_end = []
+        self.on_end = None
 
 
-class Segment:
+class Chunk:
     def __init__(self, index):
         self.index = index
-        self.slot = index % SLOTS
         self.start = None
-        self.loads = [None] * 4
+        self.load = Request("load", self, CHUNK_LINES // 2)
         self.load_done = None
-        self.h0 = [None] * 4
-        self.h0_arrival = [None] * 4
-        self.pooled = [False] * 4
-        self.h1 = [None] * 2
-        self.g1 = [None] * 2
-        self.pending_wb = 0
-        self.g2_left = 4
+        self.arrival = None
+        self.pooled = False
+        self.done = [None] * len(STEPS)
+        self.write_backs = 0
+        self.gathered = False
         self.freed = None
 
 
 class Model:
     def __init__(self, params):
-        self.p = dict(BASE)
-        self.p.update(params)
+        self.p = dict(BASE, **params)
         self.t = 0
         self.events = []
         self.counter = itertools.count()
-        self.segments = [Segment(i) for i in range(SEGMENTS)]
-        self.order = itertools.count()
-        self.load_intake = []
-        self.payload_intake = []
-        self.class_blocks = {"load": 0, "pay": 0}
-        self.free_blocks = self.p["rob_shared"]
+        self.orders = itertools.count()
+        self.random = random.Random(self.p["seed"])
+        self.chunks = [Chunk(i) for i in range(CHUNKS)]
+        self.next_chunk = 0
+
+        # DMA reads
+        self.intake = {"load": [], "pay": []}
+        self.held = {"load": 0, "pay": 0}
         self.turn = "load"
-        self.lead = 0
         self.ar_queue = []
         self.ar_credit = self.p["ar_credit"]
         self.in_flight = []
         self.r_credit = 0.0
         self.load_queue = []
         self.load_credit = 0.0
-        self.host_queue = []
-        self.local_queue = []
+        self.rob_accesses = 0
+
+        # send paths, packet builder and TX
+        self.paths = {True: [], False: []}
+        self.queues = {True: [], False: []}
         self.payload_queue = 0
         self.fetch_credit = 0.0
         self.packet = None
-        self.packet_beats = 0
+        self.beats = 0
+        self.first_local = None
+        self.waits = {True: [], False: []}
+
+        # network, pool and write path
+        self.rx_free = 0
         self.write_free = 0
+        self.pool = 0
+        self.pool_peak = 0
+        self.refused = 0
+
         self.first_beat = None
         self.last_beat = None
         self.payload_beats = 0
-        self.classes = dict(payload=0, resend=0, header=0, no_send=0, host_wait=0, scratch_wait=0)
-        self.running = dict(self.classes)
-        self.rob_accesses = 0
-        self.release_queue = []
-        self.rx_free = 0
-        self.pool_lines = 0
-        self.pool_peak = 0
-        self.refused = 0
-        self.random = random.Random(self.p["seed"])
+        self.running = {}
+        self.classes = {}
 
-    # event queue
     def at(self, when, action):
         heapq.heappush(self.events, (max(when, self.t + 1), next(self.counter), action))
 
-    # segment start: four loads and the four early step-0 sends
-    def start_segment(self, seg):
-        seg.start = self.t
-        for j in range(4):
-            load = Request("load", seg, j, self.read_key("load", seg, j))
-            load.on_done = lambda s=seg, j=j: self.load_finished(s, j)
-            seg.loads[j] = load
-            self.at(self.t + self.p["load_issue"] + j, lambda r=load: self.intake_load(r))
-        for j in range(4):
-            send = Send(seg, "h0", True, next(self.order))
-            request = Request("pay", seg, j, self.read_key("pay", seg, j))
-            send.request = request
-            send.on_end.append(lambda snd, s=seg, j=j: self.partner_h0(s, j, snd))
-            self.at(self.t + self.p["early_release"], lambda snd=send: self.release(snd))
+    # Chunk c takes the ring buffer of chunk c - 16, and chunks start in order.
+    def start_next(self):
+        if self.next_chunk == CHUNKS:
+            return
+        chunk = self.chunks[self.next_chunk]
+        if chunk.index >= WINDOW and self.chunks[chunk.index - WINDOW].freed is None:
+            return
+        self.next_chunk += 1
+        chunk.start = self.t
+        self.at(self.t + self.p["load_issue"], lambda: self.intake["load"].append(chunk.load))
+        send = Send(chunk, 0, True, STEPS[0][1])
+        send.on_end = lambda s: self.partner_early(chunk, s)
+        self.at(self.t + self.p["early_release"], lambda: self.release(send))
+        self.at(self.t + self.p["start_gap"], self.start_next)
 
-    def intake_load(self, load):
-        self.load_intake.append(load)
-        self.load_intake.sort(key=lambda r: r.key)
-
-    def read_key(self, kind, seg, index):
-        order = self.p["order"]
-        if order in ("request", "in_step"):
-            return (0, seg.index, index)
-        if order == "segment":
-            return (seg.index, 0 if kind == "load" else 1, index)
-        if order == "loads_first":
-            return (0 if kind == "load" else 1, seg.index, index)
-        if order == "deadline":
-            # a load is due when the partner's step-0 chunk for its block lands, which is when
-            # our own payload of the same index leaves
-            return (seg.index, index, 0 if kind == "load" else 1)
-        raise ValueError(order)
-
-    # The match pipeline releases sends in one queue, so a host send that finds the host queue
-    # full holds back the local sends behind it.
     def release(self, send):
-        send.order = next(self.order)
-        self.release_queue.append(send)
+        send.order = next(self.orders)
+        self.paths[send.host].append(send)
 
+    # Host and local sends reach the packet builder on separate paths.
     def enter_builder(self):
-        if not self.release_queue:
-            return
-        send = self.release_queue[0]
-        queue = self.host_queue if send.host else self.local_queue
-        if len(queue) >= self.p["send_depth"]:
-            return
-        self.release_queue.pop(0)
-        send.released = self.t
-        queue.append(send)
-        if send.host:
-            self.payload_intake.append(send.request)
+        for host, path in self.paths.items():
+            if path and len(self.queues[host]) < self.p["send_depth"]:
+                send = path.pop(0)
+                send.released = self.t
+                self.queues[host].append(send)
+                if host:
+                    self.intake["pay"].append(send.request)
 
-    # halving step 0: the partner's early send of our kept block j lands as ours leaves
-    def partner_h0(self, seg, j, send):
-        start, end = self.arrive(send)
-        self.at(start, lambda: self.h0_land(seg, j, start, end))
-
-    # A chunk that lands before its receive is posted waits in the pool. With the quota full it
-    # is refused, and the partner resends it from host memory after the retry comes back.
-    def h0_land(self, seg, j, start, end):
-        load = seg.loads[j]
-        posted = load.done is not None and load.done + self.p["combine"] <= self.t
-        if not posted:
-            if self.pool_lines + LINES > self.p["pool_lines"]:
-                self.refused += 1
-                self.at(end + self.p["transport"], lambda: self.resend(seg, j))
-                return
-            self.pool_lines += LINES
-            self.pool_peak = max(self.pool_peak, self.pool_lines)
-            seg.pooled[j] = True
-        seg.h0_arrival[j] = (start, end)
-        self.at(end, lambda: self.h0_check(seg, j))
-
-    def resend(self, seg, j):
-        send = Send(seg, "resend", True, 0)
-        send.resend = True
-        send.request = Request("pay", seg, j, self.read_key("pay", seg, j))
-        send.on_end.append(lambda snd: self.partner_h0(seg, j, snd))
-        self.release(send)
-
-    # The partner's mirror packet leaves when ours does. The transport forwards a packet once its
-    # last beat is in, and RX takes one packet at a time.
+    # The partner mirrors our sends, so its packet of a step leaves after ours by a drawn lag.
+    # The transport forwards a packet once its last beat is in, and RX takes one at a time.
     def arrive(self, send):
         lag = self.random.randint(self.p["lag_low"], self.p["lag_high"])
         ready = send.end + self.p["transport"] + lag
         start = max(ready, self.rx_free)
-        self.rx_free = start + LINES + 1
-        return start + 1, start + LINES + 1
+        self.rx_free = start + send.lines + 1
+        return start + 1, start + send.lines + 1
 
-    def load_finished(self, seg, j):
-        seg.loads[j].done = self.t
-        if all(l.done is not None for l in seg.loads):
-            seg.load_done = self.t
-        self.h0_check(seg, j)
+    # halving step 0: the partner's early send of our kept half
+    def partner_early(self, chunk, send):
+        start, end = self.arrive(send)
+        self.at(start, lambda: self.early_land(chunk, start, end))
 
-    def h0_check(self, seg, j):
-        arrivals = seg.h0_arrival
-        if seg.loads[j].done is None or arrivals[j] is None or seg.h0[j] is not None:
+    # A half that lands before its receive is posted waits in the pool. With the quota full it
+    # is refused, and the partner resends it from host memory once the retry is back.
+    def early_land(self, chunk, start, end):
+        posted = chunk.load_done is not None and chunk.load_done + self.p["post"] <= self.t
+        if not posted:
+            if self.pool + STEPS[0][1] > self.p["pool_lines"]:
+                self.refused += 1
+                self.at(end + self.p["transport"], lambda: self.resend(chunk))
+                return
+            self.pool += STEPS[0][1]
+            self.pool_peak = max(self.pool_peak, self.pool)
+            chunk.pooled = True
+        chunk.arrival = (start, end)
+        self.at(end, lambda: self.early_combine(chunk))
+
+    def resend(self, chunk):
+        send = Send(chunk, 0, True, STEPS[0][1])
+        send.resend = True
+        send.on_end = lambda s: self.partner_early(chunk, s)
+        self.release(send)
+
+    def early_combine(self, chunk):
+        if chunk.load_done is None or chunk.arrival is None or chunk.done[0] is not None:
             return
-        if arrivals[j][1] > self.t:
+        if chunk.arrival[1] > self.t:
             return
-        posted = seg.loads[j].done + self.p["combine"]
-        start, end = arrivals[j]
-        if posted <= start:
-            done = end + self.p["combine"]
-        else:
-            pooled = min(LINES, posted - start)
-            done = max(end, posted + pooled) + self.p["combine"]
-        seg.h0[j] = done
-        if seg.pooled[j]:
+        posted = chunk.load_done + self.p["post"]
+        start, end = chunk.arrival
+        replay = max(0, min(STEPS[0][1], posted - start))
+        done = max(end, posted + replay) + self.p["receive"]
+        chunk.done[0] = done
+        if chunk.pooled:
             self.at(done, self.pool_free)
-        self.at(done, lambda: self.h1_check(seg))
+        self.at(done, lambda: self.post(chunk, 1))
 
     def pool_free(self):
-        self.pool_lines -= LINES
+        self.pool -= STEPS[0][1]
 
-    # halving step 1: pair i sends block i + 2 and combines into block i
-    def h1_check(self, seg):
-        for i in range(2):
-            if seg.h1[i] is not None:
-                continue
-            if seg.h0[i] is None or seg.h0[i + 2] is None:
-                continue
-            if self.t < max(seg.h0[i], seg.h0[i + 2]):
-                continue
-            seg.h1[i] = "open"
-            self.post(seg, "h1", lambda snd, s=seg, i=i: self.h1_sent(s, i, snd))
-
-    def post(self, seg, name, on_end):
-        send = Send(seg, name, False, 0)
-        send.on_end.append(on_end)
+    # later steps: one local send and one receive each
+    def post(self, chunk, step):
+        send = Send(chunk, step, False, STEPS[step][1])
+        send.on_end = lambda s: self.received(chunk, step, s)
         self.at(self.t + self.p["admit"] + self.p["release"], lambda: self.release(send))
 
-    def h1_sent(self, seg, i, send):
-        done = self.arrive(send)[1] + self.p["pair_done"]
-        self.at(done, lambda: self.h1_done(seg, i))
-
-    def h1_done(self, seg, i):
-        seg.h1[i] = self.t
-        if all(isinstance(x, int) for x in seg.h1):
-            self.post(seg, "h2", lambda snd: self.h2_sent(seg, snd))
-
-    def h2_sent(self, seg, send):
-        done = self.arrive(send)[1] + self.p["alu"]
-        self.at(done, lambda: self.h2_done(seg))
-
-    def h2_done(self, seg):
-        self.write_back(seg)
-        self.post(seg, "g0", lambda snd: self.stored(seg, snd, self.g0_done))
-
-    def stored(self, seg, send, then):
-        done = self.arrive(send)[1] + self.p["store"]
-        self.at(done, lambda: then(seg))
-
-    def g0_done(self, seg):
-        self.write_back(seg)
-        for i in range(2):
-            self.post(seg, "g1", lambda snd, i=i: self.stored(seg, snd, lambda s, i=i: self.g1_done(s, i)))
-
-    def g1_done(self, seg, i):
-        self.write_back(seg)
-        for _ in range(2):
-            self.post(seg, "g2", lambda snd: self.g2_sent(seg, snd))
-
-    # the last allgather step writes each beat to the destination as it lands
-    def g2_sent(self, seg, send):
+    def received(self, chunk, step, send):
         start, end = self.arrive(send)
-        end = max(end, self.write_free + LINES)
-        self.write_free = end
-        self.at(end + self.p["write_latency"] + self.p["wb_tail"], lambda: self.g2_done(seg))
+        kind = STEPS[step][2]
+        if kind == "direct":
+            end = max(end, self.write_free + send.lines)
+            self.write_free = end
+            self.at(end + self.p["write_latency"] + self.p["wb_tail"], lambda: self.gathered(chunk))
+            return
+        done = end + self.p["receive" if kind == "combine" else "store"]
+        self.at(done, lambda: self.step_done(chunk, step))
 
-    def g2_done(self, seg):
-        seg.g2_left -= 1
-        self.try_free(seg)
+    def step_done(self, chunk, step):
+        chunk.done[step] = self.t
+        if step == LAST - 1:
+            self.write_back(chunk)
+        self.post(chunk, step + 1)
 
-    def write_back(self, seg):
-        seg.pending_wb += 1
+    # the kept half goes back beside the last step's send
+    def write_back(self, chunk):
+        chunk.write_backs += 1
         start = max(self.t + self.p["wb_start"], self.write_free)
-        end = start + LINES
-        self.write_free = end
-        self.at(end + self.p["write_latency"] + self.p["wb_tail"], lambda: self.wb_done(seg))
+        self.write_free = start + CHUNK_LINES // 2
+        self.at(self.write_free + self.p["write_latency"] + self.p["wb_tail"],
+                lambda: self.written_back(chunk))
 
-    def wb_done(self, seg):
-        seg.pending_wb -= 1
-        self.try_free(seg)
+    def written_back(self, chunk):
+        chunk.write_backs -= 1
+        self.try_free(chunk)
 
-    def try_free(self, seg):
-        if seg.g2_left == 0 and seg.pending_wb == 0 and seg.freed is None:
-            seg.freed = self.t
-            nxt = seg.index + SLOTS
-            if nxt < SEGMENTS:
-                self.at(self.t + self.p["free"], lambda: self.start_segment(self.segments[nxt]))
+    def gathered(self, chunk):
+        chunk.done[LAST] = self.t
+        chunk.gathered = True
+        self.try_free(chunk)
 
-    # reorder-buffer grant, one request a cycle
+    def try_free(self, chunk):
+        if chunk.gathered and chunk.write_backs == 0 and chunk.freed is None:
+            chunk.freed = self.t
+            self.at(self.t + self.p["free"], self.start_next)
+
+    # loads, sends, chunk_loads or chunk_sends, where the chunk orders go by chunk first
+    def read_key(self, request):
+        order = self.p["read_order"]
+        first = 0 if (request.kind == "load") == order.endswith("loads") else 1
+        if order.startswith("chunk"):
+            return (request.chunk.index, first)
+        return (first,)
+
+    # reorder-buffer grant, one request a cycle, each class held to its half while both wait
     def grant(self):
-        heads = {}
-        if self.load_intake:
-            heads["load"] = self.load_intake[0]
-        if self.payload_intake:
-            heads["pay"] = self.payload_intake[0]
+        heads = {kind: queue[0] for kind, queue in self.intake.items() if queue}
         eligible = []
         for kind, request in heads.items():
-            other = "pay" if kind == "load" else "load"
-            limit = self.p["rob_shared"]
-            if other in heads:
-                limit = self.p["rob_half"]
-                if kind == "pay" and self.p["payload_share"] is not None:
-                    limit = self.p["payload_share"]
-                if kind == "load" and self.p["payload_share"] is not None:
-                    limit = self.p["rob_shared"] - self.p["payload_share"]
-            if self.class_blocks[kind] + request.blocks <= limit and self.free_blocks >= request.blocks:
+            limit = self.p["rob_half"] if len(heads) == 2 else self.p["rob_shared"]
+            free = self.p["rob_shared"] - sum(self.held.values())
+            if self.held[kind] + request.blocks <= limit and free >= request.blocks:
                 eligible.append(kind)
         if not eligible:
             return
-        if self.p["order"] == "request":
+        if self.p["read_order"] == "alternate" or len(eligible) == 1:
             kind = self.turn if self.turn in eligible else eligible[0]
             self.turn = "pay" if kind == "load" else "load"
-        elif self.p["order"] == "in_step":
-            # the class with fewer grants goes first, loads on a tie, with the lead saturating
-            kind = eligible[0]
-            if len(eligible) == 2:
-                kind = "load" if self.lead <= 0 else "pay"
-            step = 1 if kind == "load" else -1
-            self.lead = max(-self.p["lead_max"], min(self.p["lead_max"], self.lead + step))
         else:
-            kind = min(eligible, key=lambda k: heads[k].key)
-        request = heads[kind]
-        (self.load_intake if kind == "load" else self.payload_intake).pop(0)
-        request.granted = self.t
-        request.held = request.blocks
-        self.class_blocks[kind] += request.blocks
-        self.free_blocks -= request.blocks
-        for first in range(0, LINES, self.p["burst"]):
+            kind = min(eligible, key=lambda k: self.read_key(heads[k]))
+        request = self.intake[kind].pop(0)
+        self.held[kind] += request.blocks
+        for _ in range(0, request.lines, self.p["burst"]):
             self.ar_queue.append([request, self.p["burst"], None])
 
     def release_block(self, request):
-        request.held -= 1
-        self.class_blocks[request.kind] -= 1
-        self.free_blocks += 1
+        self.held[request.kind] -= 1
 
     # AR pacing, read IDs and the in-order R stream
     def read_stream(self):
@@ -393,9 +317,7 @@ class Model:
             burst[2] = self.t + self.p["read_latency"]
             self.ar_credit -= self.p["burst"]
             self.in_flight.append(burst)
-        rate = self.p["r_rate"]
-        if self.packet is not None and self.packet.host:
-            rate = self.p["r_rate_host"]
+        rate = self.p["r_rate_host"] if self.packet is not None and self.packet.host else self.p["r_rate"]
         self.r_credit = min(1.0 + rate, self.r_credit + rate)
         if self.in_flight and self.in_flight[0][2] <= self.t and self.r_credit >= 1.0:
             self.r_credit -= 1.0
@@ -406,94 +328,102 @@ class Model:
             request.arrived += 1
             if request.kind == "load":
                 self.load_queue.append(request)
-            elif request.arrived == LINES:
+            elif request.arrived == request.lines:
                 request.whole = self.t + self.p["offer"]
             if burst[1] == 0:
                 self.in_flight.pop(0)
 
-    # load lines into scratch, at the rate the banks leave the load write port
+    # The load write port takes only banks the other ports leave free, and the reorder buffer's
+    # two banks serve R writes and packet reads first.
     def load_write(self):
         self.load_credit = min(1.0 + self.p["load_rate"], self.load_credit + self.p["load_rate"])
-        if self.rob_accesses >= 2:
+        if self.rob_accesses >= 2 or not self.load_queue or self.load_credit < 1.0:
             return
-        if self.load_queue and self.load_credit >= 1.0:
-            self.load_credit -= 1.0
-            request = self.load_queue.pop(0)
-            request.written += 1
-            if request.written % BLOCK_LINES == 0:
-                self.release_block(request)
-            if request.written == LINES:
-                self.at(self.t + 2, request.on_done)
+        self.load_credit -= 1.0
+        request = self.load_queue.pop(0)
+        request.written += 1
+        if request.written % BLOCK_LINES == 0:
+            self.release_block(request)
+        if request.written == request.lines:
+            self.at(self.t + 2, lambda: self.loaded(request.chunk))
 
-    # port B: reads ahead of the builder into a payload queue of one packet
+    def loaded(self, chunk):
+        chunk.load_done = self.t
+        self.early_combine(chunk)
+
+    # port B reads ahead of the builder into a payload queue of 128 lines
     def port_b(self):
         self.fetch_credit = min(1.0 + self.p["port_b_rate"], self.fetch_credit + self.p["port_b_rate"])
-        sends = self.local_queue
+        sends = self.queues[False]
+        if self.p["whole_queue"]:
+            sends = sorted(sends, key=self.preference)
         if self.packet is not None and not self.packet.host:
             sends = [self.packet] + sends
-        fetch = next((s for s in sends if s.read < LINES), None)
-        if fetch is None or self.payload_queue >= LINES:
+        fetch = next((s for s in sends if s.read < s.lines), None)
+        if fetch is None or self.payload_queue >= CHUNK_LINES or self.fetch_credit < 1.0:
             return
-        if self.fetch_credit >= 1.0:
-            self.fetch_credit -= 1.0
-            fetch.read += 1
-            self.payload_queue += 1
+        self.fetch_credit -= 1.0
+        fetch.read += 1
+        self.payload_queue += 1
 
     def ready(self, send):
         if send.host:
             return send.request.whole is not None and send.request.whole <= self.t
-        if send.released + self.p["builder"] > self.t:
-            return False
-        need = LINES if self.p["head_start"] is None else min(LINES, self.p["head_start"])
-        return send.read >= need
+        return send.released + self.p["builder"] <= self.t and send.read >= send.lines
 
-    def pick(self):
-        heads = [q[0] for q in (self.host_queue, self.local_queue) if q]
-        oldest = self.p["oldest_first"]
-        if oldest == "tail":
-            oldest = self.segments[-1].start is not None
-        if oldest:
-            heads = sorted(heads, key=lambda s: (s.seg.index, s.order))
+    # The builder sees the two queue heads, or every queued send with whole_queue, and starts
+    # the preferred one if it is ready, else the next that is.
+    def heads(self):
+        if self.p["whole_queue"]:
+            heads = self.queues[True] + self.queues[False]
         else:
-            heads = sorted(heads, key=lambda s: s.order)
-        for send in heads:
-            if self.ready(send):
-                return send
-        return None
+            heads = [queue[0] for queue in self.queues.values() if queue]
+        return sorted(heads, key=self.preference)
+
+    def preference(self, send):
+        order = self.p["tx_order"]
+        if self.p["tail_only"] and self.chunks[-1].start is None:
+            order = "older"
+        if order == "chunk":
+            return (send.chunk.index, send.order)
+        if order == "steps":
+            return (send.step, send.order)
+        return (send.order,)
 
     def idle_class(self):
-        if not self.host_queue and not self.local_queue and not self.release_queue:
-            return "no_send"
-        host = self.host_queue[0] if self.host_queue else None
-        local = self.local_queue[0] if self.local_queue else None
-        if host is not None and (local is None or host.order < local.order):
-            return "host_wait"
-        if local is not None:
-            return "scratch_wait"
-        return "host_wait"
+        heads = self.heads()
+        if not heads:
+            cause = "no send"
+        else:
+            cause = "host wait" if heads[0].host else "scratch wait"
+        if self.first_local is None:
+            return "fill, " + cause
+        if self.chunks[-1].start is not None:
+            return "tail, " + cause
+        return cause
 
     # TX: a header beat, then the payload beats
     def tx(self):
         if self.packet is None:
-            send = self.pick()
+            send = next((s for s in self.heads() if self.ready(s)), None)
             if send is None:
                 self.count(self.idle_class())
                 return
+            self.queues[send.host].remove(send)
             self.packet = send
-            self.packet_beats = 0
+            self.beats = 0
             send.start = self.t
-            (self.host_queue if send.host else self.local_queue).remove(send)
+            self.waits[send.host].append(self.t - send.released)
+            if not send.host and self.first_local is None:
+                self.first_local = self.t
             self.count("header")
             return
         send = self.packet
-        if not send.host and send.read <= self.packet_beats:
-            self.count("scratch_wait")
-            return
-        self.packet_beats += 1
-        if not send.resend:
-            self.payload_beats += 1
+        self.beats += 1
         if send.host:
             self.rob_accesses += 1
+            if self.beats % BLOCK_LINES == 0:
+                self.release_block(send.request)
         else:
             self.payload_queue -= 1
         if self.first_beat is None:
@@ -501,31 +431,27 @@ class Model:
         if send.resend:
             self.count("resend")
         else:
+            self.payload_beats += 1
             self.last_beat = self.t
             self.count("payload")
-        if send.host and self.packet_beats % BLOCK_LINES == 0:
-            self.release_block(send.request)
-        if self.packet_beats == LINES:
+        if self.beats == send.lines:
             send.end = self.t
             self.packet = None
-            for action in send.on_end:
-                action(send)
+            send.on_end(send)
 
     def count(self, name):
         if self.first_beat is None:
             return
-        self.running[name] += 1
+        self.running[name] = self.running.get(name, 0) + 1
         if name == "payload":
             self.classes = dict(self.running)
 
     def run(self, limit=60000):
-        for seg, when in zip(self.segments[:SLOTS], self.p["starts"]):
-            self.at(when, lambda s=seg: self.start_segment(s))
-        while self.t < limit:
+        self.at(0, self.start_next)
+        while self.t < limit and any(c.freed is None for c in self.chunks):
             self.t += 1
             while self.events and self.events[0][0] <= self.t:
-                _, _, action = heapq.heappop(self.events)
-                action()
+                heapq.heappop(self.events)[2]()
             self.rob_accesses = 0
             self.enter_builder()
             self.tx()
@@ -533,38 +459,50 @@ class Model:
             self.read_stream()
             self.load_write()
             self.port_b()
-            if all(s.freed is not None for s in self.segments):
-                break
         return self
 
-    def report(self):
-        span = self.last_beat - self.first_beat + 1
+    def span(self):
+        return self.last_beat - self.first_beat + 1
+
+    def share(self):
+        return self.payload_beats / self.span()
+
+    def last_free(self):
+        return max(c.freed for c in self.chunks)
+
+    def report(self, chunks):
         base = self.first_beat
         lines = []
-        for seg in self.segments:
-            life = seg.freed - seg.start
-            lines.append(f"segment {seg.index} slot {seg.slot} start {seg.start - base:6d} "
-                         f"loads done +{seg.load_done - seg.start:5d} life {life:6d}")
-        for slot in range(SLOTS):
-            first, second = self.segments[slot], self.segments[slot + SLOTS]
-            total = (first.freed - first.start) + (second.freed - second.start)
-            lines.append(f"slot {slot} lives {first.freed - first.start} + "
-                         f"{second.freed - second.start} = {total}")
-        for name, cycles in self.classes.items():
-            lines.append(f"{name:14s} {cycles:6d} {100 * cycles / span:5.1f}%")
-        lines.append(f"span {span}, payload {100 * self.payload_beats / span:.1f}%, "
-                     f"first beat {base}, last free {max(s.freed for s in self.segments)}, "
-                     f"{self.refused} step-0 chunks refused, pool peak {self.pool_peak} lines, "
-                     f"last release {max(s.freed for s in self.segments) - self.last_beat} "
-                     f"cycles after the last data beat")
+        if chunks:
+            for c in self.chunks:
+                ends = " ".join(f"{name} {done - c.start}" for (name, _, _), done in zip(STEPS, c.done))
+                lines.append(f"chunk {c.index:2d} starts {c.start - base:6d}, loads done "
+                             f"+{c.load_done - c.start}, step ends {ends}, freed +{c.freed - c.start}")
+        lives = [c.freed - c.start for c in self.chunks]
+        lines.append(f"chunk lives {min(lives)} to {max(lives)}, mean {sum(lives) / len(lives):.0f}, "
+                     f"first wave mean {sum(lives[:WINDOW]) / WINDOW:.0f}")
+        idle = 0
+        for name in sorted(self.classes):
+            cycles = self.classes[name]
+            if name not in ("payload", "header", "resend"):
+                idle += cycles
+            lines.append(f"{name:20s} {cycles:6d} {100 * cycles / self.span():5.1f}%")
+        lines.append(f"{'idle':20s} {idle:6d} {100 * idle / self.span():5.1f}%")
+        waits = [sum(w) / len(w) for w in (self.waits[True], self.waits[False])]
+        lines.append(f"mean wait from the builder's queue to the header, host {waits[0]:.0f}, "
+                     f"local {waits[1]:.0f}")
+        lines.append(f"span {self.span()}, payload {100 * self.share():.1f}%, first beat {base}, "
+                     f"last chunk starts {self.chunks[-1].start - base}, last free {self.last_free()}, "
+                     f"{self.refused} early halves refused, pool peak {self.pool_peak} lines")
         return "\n".join(lines)
 
 
 def main():
-    # for example: bandwidth_budget.py --set payload_share=68 --set order=in_step
+    # for example: bandwidth_budget.py --set tx_order=chunk --set read_order=loads
     parser = argparse.ArgumentParser()
     parser.add_argument("--set", action="append", default=[], help="name=value")
     parser.add_argument("--ranks", type=int, default=8)
+    parser.add_argument("--chunks", action="store_true", help="print every chunk of the lowest rank")
     args = parser.parse_args()
     params = {}
     for item in args.set:
@@ -574,15 +512,15 @@ def main():
         except (NameError, SyntaxError):
             params[name] = value
 
-    # one seed of partner lags per rank; the lowest rank is shown in full
+    # one seed of partner lags per rank, and the lowest rank in full
     models = [Model(dict(params, seed=rank + 1)).run() for rank in range(args.ranks)]
-    figures = [m.payload_beats / (m.last_beat - m.first_beat + 1) for m in models]
-    lowest = min(range(len(models)), key=lambda i: figures[i])
-    print(models[lowest].report())
-    finish = [max(s.freed for s in m.segments) for m in models]
-    print(f"ranks {100 * min(figures):.1f}% to {100 * max(figures):.1f}%, "
-          f"mean {100 * sum(figures) / len(figures):.1f}%, "
-          f"lowest rank {lowest}, last buffers freed {max(finish)} cycles after admission")
+    lowest = min(models, key=Model.share)
+    print(lowest.report(args.chunks))
+    shares = [100 * m.share() for m in models]
+    last = max(m.last_free() for m in models)
+    print(f"ranks {min(shares):.1f}% to {max(shares):.1f}%, mean {sum(shares) / len(shares):.1f}%, "
+          f"lowest rank {models.index(lowest)}, last free {last} cycles after admission, "
+          f"doorbell to the last completion about {last + lowest.p['completion']}")
 
 
 if __name__ == "__main__":
