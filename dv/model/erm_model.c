@@ -528,35 +528,66 @@ uint32_t erm_coll_chunks(const struct erm_coll *c)
     return (wire + c->chunk_bytes - 1u) / c->chunk_bytes;
 }
 
-int erm_coll_uses_hd(const struct erm_coll *c)
+/* whole chunks of a collective that runs halving-doubling, 0 when it runs none */
+uint32_t erm_coll_hd_chunks(const struct erm_coll *c)
 {
     uint32_t pp = erm_pow2_floor(c->nranks);
+    uint32_t wire = erm_coll_wire_bytes(c);
 
-    if (c->barrier)
+    if (c->barrier || wire <= c->hd_threshold || pp < 2 || c->chunk_bytes < 128u * pp)
         return 0;
-    return erm_coll_wire_bytes(c) > c->hd_threshold && pp >= 2 && pp <= c->window;
+    return wire / c->chunk_bytes;
 }
 
-uint32_t erm_coll_pages(const struct erm_coll *c)
+int erm_coll_chunk_hd(const struct erm_coll *c, uint32_t chunk)
+{
+    return chunk < erm_coll_hd_chunks(c);
+}
+
+int erm_coll_uses_hd(const struct erm_coll *c)
+{
+    return erm_coll_hd_chunks(c) != 0;
+}
+
+static uint32_t pages_of(uint32_t bytes)
+{
+    return (bytes + ERM_MODEL_PAGE_BYTES - 1u) / ERM_MODEL_PAGE_BYTES;
+}
+
+static uint32_t min_u32(uint32_t a, uint32_t b)
+{
+    return a < b ? a : b;
+}
+
+uint32_t erm_coll_pages(const struct erm_coll *c, uint32_t rank)
 {
     uint32_t chunks = erm_coll_chunks(c);
-    uint32_t buffer_bytes, pages, buffers;
+    uint32_t folded = c->nranks - erm_pow2_floor(c->nranks);
+    uint32_t hd_chunks = erm_coll_hd_chunks(c);
+    uint32_t wire = erm_coll_wire_bytes(c);
+    uint32_t buffer = pages_of(min_u32(c->chunk_bytes, wire));
+    uint32_t trailing = wire - hd_chunks * c->chunk_bytes;
+    uint32_t buffers, trailing_buffers;
 
     if (c->barrier)
-        pages = 1;
-    else {
-        uint32_t wire = erm_coll_wire_bytes(c);
-
-        buffer_bytes = c->chunk_bytes < wire ? c->chunk_bytes : wire;
-        pages = (buffer_bytes + ERM_MODEL_PAGE_BYTES - 1u) / ERM_MODEL_PAGE_BYTES;
-    }
+        return 1;
     if (c->nranks == 1)
-        buffers = c->window < chunks ? c->window : chunks;
-    else if (erm_coll_uses_hd(c))
-        buffers = c->window;
-    else
-        buffers = c->window < 2u * chunks ? c->window : 2u * chunks;
-    return pages * buffers;
+        return min_u32(c->window, chunks) * buffer;
+    if (hd_chunks == 0 || (rank < 2u * folded && (rank & 1u)))
+        return min_u32(c->window, 2u * chunks) * buffer;
+
+    /* halving-doubling: one buffer per chunk, half a chunk unless the rank takes a fold */
+    buffers = min_u32(c->window, hd_chunks);
+    if (rank < 2u * folded) {
+        trailing_buffers = trailing ? 2u : 0u;
+        buffer = pages_of(c->chunk_bytes);
+    } else {
+        trailing_buffers = trailing == 0 ? 0u : trailing <= c->chunk_bytes / 2u ? 2u : 4u;
+        buffer = pages_of(c->chunk_bytes / 2u);
+    }
+    if (buffers < trailing_buffers)
+        buffers = trailing_buffers;
+    return buffers * buffer;
 }
 
 struct tree_ctx {
@@ -637,7 +668,7 @@ static void allreduce_wire(const struct erm_coll *c, const uint8_t *const *input
     unsigned steps = log2_exact(pp);
     unsigned rd_order[16], hd_order[16];
     uint32_t chunks = erm_coll_chunks(c);
-    uint32_t hd_chunks = erm_coll_uses_hd(c) ? (chunks / pp) * pp : 0;
+    uint32_t hd_chunks = erm_coll_hd_chunks(c);
     uint32_t chunk;
 
     if (c->barrier || c->length == 0)
@@ -752,12 +783,38 @@ struct plan_builder {
     int                    failed;
 };
 
+/* one packet of a chunk, its payload the wire bytes offset to offset + bytes - 1 */
+struct plan_span {
+    uint32_t chunk;
+    uint32_t offset;
+    uint32_t bytes;
+};
+
+static struct plan_span whole_chunk(const struct erm_coll *c, uint32_t chunk)
+{
+    struct chunk_span s = chunk_span_of(c, chunk);
+    struct plan_span span = {chunk, s.offset, s.bytes};
+
+    return span;
+}
+
+static struct plan_span chunk_blocks(const struct erm_coll *c, uint32_t chunk, uint32_t first,
+                                     uint32_t count)
+{
+    uint32_t block = c->chunk_bytes / erm_pow2_floor(c->nranks);
+    struct plan_span span;
+
+    span.chunk = chunk;
+    span.offset = chunk * c->chunk_bytes + first * block;
+    span.bytes = count * block;
+    return span;
+}
+
 static struct erm_pkt *plan_add(struct plan_builder *b, int outgoing, uint32_t peer, unsigned step,
-                                unsigned slot, uint32_t chunk)
+                                unsigned slot, struct plan_span span)
 {
     struct erm_plan *plan = b->plan;
     struct erm_pkt *pkt;
-    struct chunk_span s = chunk_span_of(b->c, chunk);
 
     if (plan->count == plan->capacity) {
         uint32_t capacity = plan->capacity ? 2u * plan->capacity : 64u;
@@ -776,6 +833,7 @@ static struct erm_pkt *plan_add(struct plan_builder *b, int outgoing, uint32_t p
     pkt->outgoing = outgoing;
     pkt->peer = peer;
     pkt->slot = slot;
+    pkt->offset = span.offset;
     pkt->hdr.type = ERM_PKT_DATA;
     if (!b->coll->barrier && b->coll->ftz)
         pkt->hdr.flags |= ERM_HDR_FLAG_FTZ;
@@ -785,81 +843,43 @@ static struct erm_pkt *plan_add(struct plan_builder *b, int outgoing, uint32_t p
     pkt->hdr.gen = b->coll->gen;
     pkt->hdr.step = (uint8_t)step;
     pkt->hdr.seq = b->coll->seq;
-    pkt->hdr.chunk = (uint16_t)chunk;
+    pkt->hdr.chunk = (uint16_t)span.chunk;
     pkt->hdr.dtype_op = b->coll->barrier ? 0u : (uint8_t)(b->coll->dtype | (b->coll->op << 4));
     pkt->hdr.src_rank = (uint16_t)(outgoing ? b->rank : peer);
-    pkt->hdr.payload_bytes = s.bytes;
-    pkt->payload = s.bytes ? (uint8_t *)malloc(s.bytes) : NULL;
-    if (s.bytes && !pkt->payload)
+    pkt->hdr.payload_bytes = span.bytes;
+    pkt->payload = span.bytes ? (uint8_t *)malloc(span.bytes) : NULL;
+    if (span.bytes && !pkt->payload)
         b->failed = 1;
     return pkt;
 }
 
 static void plan_input(struct plan_builder *b, int outgoing, uint32_t peer, unsigned step,
-                       unsigned slot, uint32_t chunk, uint32_t owner)
+                       unsigned slot, struct plan_span span, uint32_t owner)
 {
-    struct erm_pkt *pkt = plan_add(b, outgoing, peer, step, slot, chunk);
-    struct chunk_span s = chunk_span_of(b->c, chunk);
+    struct erm_pkt *pkt = plan_add(b, outgoing, peer, step, slot, span);
 
     if (pkt && pkt->payload)
-        memcpy(pkt->payload, b->tree.inputs[owner] + s.offset, s.bytes);
+        memcpy(pkt->payload, b->tree.inputs[owner] + span.offset, span.bytes);
 }
 
+/* the FP32 result, also on a post-fold packet to a narrowed destination */
 static void plan_final(struct plan_builder *b, int outgoing, uint32_t peer, unsigned step,
-                       unsigned slot, uint32_t chunk)
+                       unsigned slot, struct plan_span span)
 {
-    struct erm_pkt *pkt = plan_add(b, outgoing, peer, step, slot, chunk);
-    struct chunk_span s = chunk_span_of(b->c, chunk);
+    struct erm_pkt *pkt = plan_add(b, outgoing, peer, step, slot, span);
 
     if (pkt && pkt->payload)
-        memcpy(pkt->payload, b->final + s.offset, s.bytes);
-}
-
-/*
- * A post-fold send of a halving-doubling block that the survivor did not keep at halving
- * step 0 is read back from the destination. A narrowed FP8 destination is widened on that
- * read, so such a packet carries widen(narrow(x)).
- */
-static int postfold_from_destination(const struct erm_coll *c, uint32_t survivor, uint32_t chunk)
-{
-    uint32_t pp = erm_pow2_floor(c->nranks);
-    uint32_t half = pp / 2u;
-    uint32_t hd_chunks = erm_coll_uses_hd(c) ? (erm_coll_chunks(c) / pp) * pp : 0;
-
-    if (chunk >= hd_chunks)
-        return 0;
-    return ((chunk % pp) >= half) != ((survivor & half) != 0);
-}
-
-static void plan_postfold(struct plan_builder *b, int outgoing, uint32_t peer, uint32_t chunk,
-                          uint32_t survivor)
-{
-    struct erm_pkt *pkt = plan_add(b, outgoing, peer, ERM_STEP_POSTFOLD, 0, chunk);
-    struct chunk_span s = chunk_span_of(b->c, chunk);
-    uint32_t i;
-
-    if (!pkt || !pkt->payload)
-        return;
-    memcpy(pkt->payload, b->final + s.offset, s.bytes);
-    if (!erm_dtype_is_fp8(b->coll->dtype) || !b->coll->narrow ||
-        !postfold_from_destination(b->c, survivor, chunk))
-        return;
-    for (i = 0; i + 4u <= s.bytes; i += 4u) {
-        uint32_t narrow = erm_fp8_narrow(b->coll->dtype, (uint32_t)load_le(pkt->payload + i, 4));
-
-        store_le(pkt->payload + i, erm_fp8_widen(b->coll->dtype, narrow), 4);
-    }
+        memcpy(pkt->payload, b->final + span.offset, span.bytes);
 }
 
 static void plan_partial(struct plan_builder *b, int outgoing, uint32_t peer, unsigned step,
-                         unsigned slot, uint32_t chunk, uint32_t survivor, const unsigned *order,
-                         unsigned depth)
+                         unsigned slot, struct plan_span span, uint32_t survivor,
+                         const unsigned *order, unsigned depth)
 {
-    struct erm_pkt *pkt = plan_add(b, outgoing, peer, step, slot, chunk);
-    struct chunk_span s = chunk_span_of(b->c, chunk);
+    struct erm_pkt *pkt = plan_add(b, outgoing, peer, step, slot, span);
 
     if (pkt && pkt->payload)
-        tree_reduce(&b->tree, survivor, order, depth, s.offset, s.bytes, pkt->payload);
+        tree_reduce(&b->tree, survivor, order, depth, span.offset, span.bytes, pkt->payload);
 }
 
 static int pkt_compare(const void *x, const void *y)
@@ -876,76 +896,73 @@ static int pkt_compare(const void *x, const void *y)
     return 0;
 }
 
-static void plan_survivor(struct plan_builder *b, uint32_t survivor)
+static void plan_doubling(struct plan_builder *b, uint32_t survivor, uint32_t chunk,
+                          const unsigned *order, unsigned steps)
+{
+    const struct erm_coll *c = b->c;
+    struct plan_span span = whole_chunk(c, chunk);
+    unsigned k;
+
+    for (k = 0; k < steps; k++) {
+        uint32_t partner = survivor ^ (1u << k);
+        uint32_t peer = erm_survivor_rank(c->nranks, partner);
+        unsigned step = ERM_STEP_DOUBLING + k;
+
+        plan_partial(b, 1, peer, step, 1u + k, span, survivor, order, k);
+        plan_partial(b, 0, peer, step, 1u + k, span, partner, order, k);
+    }
+}
+
+/* one packet each way per step, blocks of C / p' bytes */
+static void plan_halving_doubling(struct plan_builder *b, uint32_t survivor, uint32_t chunk,
+                                  const unsigned *order, unsigned steps)
 {
     const struct erm_coll *c = b->c;
     uint32_t pp = erm_pow2_floor(c->nranks);
-    unsigned steps = log2_exact(pp);
-    unsigned rd_order[16], hd_order[16];
-    uint32_t chunks = erm_coll_chunks(c);
-    uint32_t hd_chunks = erm_coll_uses_hd(c) ? (chunks / pp) * pp : 0;
-    uint32_t chunk, segment;
+    uint32_t low = 0, high = pp;
     unsigned k;
 
-    make_orders(steps, rd_order, hd_order);
+    for (k = 0; k < steps; k++) {
+        uint32_t mask = pp >> (k + 1u);
+        uint32_t partner = survivor ^ mask;
+        uint32_t peer = erm_survivor_rank(c->nranks, partner);
+        uint32_t half = (high - low) / 2u;
+        uint32_t keep = (survivor & mask) == 0 ? low : low + half;
+        uint32_t give = (survivor & mask) == 0 ? low + half : low;
+        unsigned step = ERM_STEP_DOUBLING + k;
+        unsigned slot = steps - k;
 
-    /* recursive doubling chunks */
-    for (chunk = hd_chunks; chunk < chunks; chunk++) {
-        for (k = 0; k < steps; k++) {
-            uint32_t partner = survivor ^ (1u << k);
-            uint32_t peer = erm_survivor_rank(c->nranks, partner);
-            unsigned step = ERM_STEP_DOUBLING + k;
-
-            plan_partial(b, 1, peer, step, 1u + k, chunk, survivor, rd_order, k);
-            plan_partial(b, 0, peer, step, 1u + k, chunk, partner, rd_order, k);
-        }
+        plan_partial(b, 1, peer, step, slot, chunk_blocks(c, chunk, give, half), survivor, order,
+                     k);
+        plan_partial(b, 0, peer, step, slot, chunk_blocks(c, chunk, keep, half), partner, order,
+                     k);
+        low = keep;
+        high = keep + half;
     }
 
-    /* halving-doubling segments, block j is chunk segment + j */
-    for (segment = 0; segment < hd_chunks; segment += pp) {
-        uint32_t low = 0, high = pp, j;
+    for (k = 0; k < steps; k++) {
+        uint32_t mask = 1u << k;
+        uint32_t partner = survivor ^ mask;
+        uint32_t peer = erm_survivor_rank(c->nranks, partner);
+        unsigned step = ERM_STEP_ALLGATHER + k;
 
-        for (k = 0; k < steps; k++) {
-            uint32_t mask = pp >> (k + 1u);
-            uint32_t partner = survivor ^ mask;
-            uint32_t peer = erm_survivor_rank(c->nranks, partner);
-            uint32_t middle = low + (high - low) / 2u;
-            uint32_t keep_low, keep_high, send_low, send_high;
-            unsigned step = ERM_STEP_DOUBLING + k;
-            unsigned slot = 1u + (steps - 1u - k);
+        plan_final(b, 1, peer, step, 1u + k, chunk_blocks(c, chunk, survivor & ~(mask - 1u), mask));
+        plan_final(b, 0, peer, step, 1u + k, chunk_blocks(c, chunk, partner & ~(mask - 1u), mask));
+    }
+}
 
-            if ((survivor & mask) == 0) {
-                keep_low = low;
-                keep_high = middle;
-                send_low = middle;
-                send_high = high;
-            } else {
-                keep_low = middle;
-                keep_high = high;
-                send_low = low;
-                send_high = middle;
-            }
-            for (j = send_low; j < send_high; j++)
-                plan_partial(b, 1, peer, step, slot, segment + j, survivor, hd_order, k);
-            for (j = keep_low; j < keep_high; j++)
-                plan_partial(b, 0, peer, step, slot, segment + j, partner, hd_order, k);
-            low = keep_low;
-            high = keep_high;
-        }
+static void plan_survivor(struct plan_builder *b, uint32_t survivor, uint32_t chunks)
+{
+    unsigned steps = log2_exact(erm_pow2_floor(b->c->nranks));
+    unsigned rd_order[16], hd_order[16];
+    uint32_t chunk;
 
-        for (k = 0; k < steps; k++) {
-            uint32_t mask = 1u << k;
-            uint32_t partner = survivor ^ mask;
-            uint32_t peer = erm_survivor_rank(c->nranks, partner);
-            uint32_t own_base = survivor & ~(mask - 1u);
-            uint32_t partner_base = partner & ~(mask - 1u);
-            unsigned step = ERM_STEP_ALLGATHER + k;
-
-            for (j = 0; j < mask; j++)
-                plan_final(b, 1, peer, step, 1u + k, segment + own_base + j);
-            for (j = 0; j < mask; j++)
-                plan_final(b, 0, peer, step, 1u + k, segment + partner_base + j);
-        }
+    make_orders(steps, rd_order, hd_order);
+    for (chunk = 0; chunk < chunks; chunk++) {
+        if (erm_coll_chunk_hd(b->c, chunk))
+            plan_halving_doubling(b, survivor, chunk, hd_order, steps);
+        else
+            plan_doubling(b, survivor, chunk, rd_order, steps);
     }
 }
 
@@ -957,19 +974,19 @@ static void plan_packets(struct plan_builder *b, uint32_t chunks, uint32_t folde
     if (rank < 2u * folded && (rank & 1u)) {
         /* odd fold rank: send the input, receive the result */
         for (chunk = 0; chunk < chunks; chunk++)
-            plan_input(b, 1, rank - 1u, ERM_STEP_FOLD, 0, chunk, rank);
+            plan_input(b, 1, rank - 1u, ERM_STEP_FOLD, 0, whole_chunk(b->c, chunk), rank);
         for (chunk = 0; chunk < chunks; chunk++)
-            plan_postfold(b, 0, rank - 1u, chunk, rank / 2u);
+            plan_final(b, 0, rank - 1u, ERM_STEP_POSTFOLD, 0, whole_chunk(b->c, chunk));
     } else {
         uint32_t survivor = rank < 2u * folded ? rank / 2u : rank - folded;
 
         if (rank < 2u * folded)
             for (chunk = 0; chunk < chunks; chunk++)
-                plan_input(b, 0, rank + 1u, ERM_STEP_FOLD, 0, chunk, rank + 1u);
-        plan_survivor(b, survivor);
+                plan_input(b, 0, rank + 1u, ERM_STEP_FOLD, 0, whole_chunk(b->c, chunk), rank + 1u);
+        plan_survivor(b, survivor, chunks);
         if (rank < 2u * folded)
             for (chunk = 0; chunk < chunks; chunk++)
-                plan_postfold(b, 1, rank + 1u, chunk, survivor);
+                plan_final(b, 1, rank + 1u, ERM_STEP_POSTFOLD, 0, whole_chunk(b->c, chunk));
     }
 }
 

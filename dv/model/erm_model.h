@@ -99,8 +99,10 @@ uint32_t erm_coll_wire_bytes(const struct erm_coll *c);
 uint32_t erm_coll_dst_bytes(const struct erm_coll *c);
 
 uint32_t erm_coll_chunks(const struct erm_coll *c);
+uint32_t erm_coll_hd_chunks(const struct erm_coll *c);
+int erm_coll_chunk_hd(const struct erm_coll *c, uint32_t chunk);
 int erm_coll_uses_hd(const struct erm_coll *c);
-uint32_t erm_coll_pages(const struct erm_coll *c);
+uint32_t erm_coll_pages(const struct erm_coll *c, uint32_t rank);
 uint32_t erm_pow2_floor(uint32_t p);
 uint32_t erm_survivor_rank(uint32_t nranks, uint32_t survivor);
 
@@ -114,6 +116,7 @@ struct erm_pkt {
     uint32_t       peer;     /* rank at the other end */
     unsigned       slot;     /* handle slot of the rank's communicator entry */
     unsigned       pair;     /* index among the rank's pairs of this step */
+    uint32_t       offset;   /* wire byte of the vector where the payload starts */
     uint8_t       *payload;  /* hdr.payload_bytes bytes */
 };
 

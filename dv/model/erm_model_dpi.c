@@ -267,6 +267,7 @@ void erm_dpi_coll_free(void *handle)
     free(coll);
 }
 
+/* field 5 is the reservation of rank p - 1, which never takes a fold */
 int erm_dpi_coll_info(void *handle, int field)
 {
     struct dpi_coll *coll = (struct dpi_coll *)handle;
@@ -277,15 +278,24 @@ int erm_dpi_coll_info(void *handle, int field)
     case 2: return (int)coll->c.seq;
     case 3: return (int)coll->c.gen;
     case 4: return (int)erm_coll_chunks(&coll->c);
-    case 5: return (int)erm_coll_pages(&coll->c);
+    case 5: return (int)erm_coll_pages(&coll->c, coll->c.nranks - 1u);
     case 6: return erm_coll_uses_hd(&coll->c);
     case 7: return (int)coll->c.chunk_bytes;
     case 8: return (int)coll->c.comm;
     case 9: return coll->c.barrier;
     case 10: return (int)erm_coll_dst_bytes(&coll->c);
     case 11: return coll->c.narrow;
+    case 12: return (int)erm_coll_hd_chunks(&coll->c);
     default: return -1;
     }
+}
+
+/* The reservation depends on the rank, because a fold survivor holds whole chunks. */
+int erm_dpi_coll_pages(void *handle, int rank)
+{
+    struct dpi_coll *coll = (struct dpi_coll *)handle;
+
+    return (int)erm_coll_pages(&coll->c, (uint32_t)rank);
 }
 
 static uint32_t next_random(uint64_t *state)

@@ -238,10 +238,12 @@ static void test_trees(void)
     CHECK_EQ("p4 halving chunk 0", get_f32(out), 0x40000000);
     CHECK_EQ("p4 halving chunk 3", get_f32(out + 3072), 0x40000000);
     c.window = 2;
-    CHECK_EQ("p4 window too small", erm_coll_uses_hd(&c), 0);
+    CHECK_EQ("p4 window 2 halving", erm_coll_uses_hd(&c), 1);
     c.window = 8;
     c.length = 4096 + 8;
     CHECK_EQ("p4 chunks", erm_coll_chunks(&c), 5);
+    CHECK_EQ("p4 whole chunks halving", erm_coll_hd_chunks(&c), 4);
+    CHECK_EQ("p4 trailing chunk doubling", erm_coll_chunk_hd(&c, 4), 0);
 
     /* p = 1 copies */
     c.nranks = 1;
@@ -256,11 +258,11 @@ static void test_trees(void)
     c.chunk_bytes = 16384;
     c.length = 128;
     c.window = 4;
-    CHECK_EQ("pages small", erm_coll_pages(&c), 2);
+    CHECK_EQ("pages small", erm_coll_pages(&c, 0), 2);
     c.length = 65536;
-    CHECK_EQ("pages big", erm_coll_pages(&c), 64);
+    CHECK_EQ("pages big", erm_coll_pages(&c, 1), 64);
     c.barrier = 1;
-    CHECK_EQ("pages barrier", erm_coll_pages(&c), 2);
+    CHECK_EQ("pages barrier", erm_coll_pages(&c, 0), 1);
 }
 
 static void test_plan_small(void)
@@ -339,7 +341,7 @@ static void test_plan_consistency(void)
     for (n = 0; n < sizeof(rank_counts) / sizeof(rank_counts[0]); n++) {
         unsigned variant;
 
-        for (variant = 0; variant < 3; variant++) {
+        for (variant = 0; variant < 4; variant++) {
             struct erm_coll c;
             uint32_t p = rank_counts[n];
             uint8_t **in = (uint8_t **)calloc(p, sizeof(uint8_t *));
@@ -350,8 +352,8 @@ static void test_plan_consistency(void)
             c.nranks = p;
             c.dtype = ERM_DT_FP32;
             c.op = ERM_OP_SUM;
-            c.chunk_bytes = 1024;
-            c.window = 32;
+            c.chunk_bytes = variant == 3 ? 4096 : 1024;
+            c.window = variant == 3 ? 2 : 32;
             c.hd_threshold = variant == 0 ? 0xFFFFFFFFu : 0;
             c.length = variant == 2 ? 0 : 1024u * (1u + (unsigned)rand() % 40u) - 4u * (unsigned)(rand() % 3);
             c.barrier = variant == 2;
@@ -406,6 +408,537 @@ static void test_plan_consistency(void)
             free(plans);
         }
     }
+}
+
+/* one expected packet of a plan, every payload element equal to value */
+struct want_pkt {
+    int      outgoing;
+    unsigned step;
+    uint32_t chunk;
+    uint32_t peer;
+    unsigned slot;
+    uint32_t offset;
+    uint32_t bytes;
+    uint32_t value;
+};
+
+static const struct erm_pkt *find_pkt(const struct erm_plan *plan, int outgoing, unsigned step,
+                                      uint32_t chunk)
+{
+    uint32_t i;
+
+    for (i = 0; i < plan->count; i++) {
+        const struct erm_pkt *pkt = &plan->pkts[i];
+
+        if (pkt->outgoing == outgoing && pkt->hdr.step == step && pkt->hdr.chunk == chunk)
+            return pkt;
+    }
+    return NULL;
+}
+
+/* drops the packets of every other chunk */
+static void only_chunk(struct erm_plan *plan, uint32_t chunk)
+{
+    uint32_t i, kept = 0;
+
+    for (i = 0; i < plan->count; i++) {
+        if (plan->pkts[i].hdr.chunk == chunk) {
+            struct erm_pkt keep = plan->pkts[i];
+
+            plan->pkts[i] = plan->pkts[kept];
+            plan->pkts[kept++] = keep;
+        }
+    }
+    for (i = kept; i < plan->count; i++)
+        free(plan->pkts[i].payload);
+    plan->count = kept;
+}
+
+static void check_plan(const char *name, const struct erm_plan *plan, const struct want_pkt *want,
+                       unsigned count, uint32_t rank)
+{
+    char what[96];
+    unsigned i;
+
+    snprintf(what, sizeof(what), "%s count", name);
+    CHECK_EQ(what, plan->count, count);
+    for (i = 0; i < count; i++) {
+        const struct want_pkt *w = &want[i];
+        const struct erm_pkt *pkt = find_pkt(plan, w->outgoing, w->step, w->chunk);
+        uint32_t j, odd = 0;
+
+        snprintf(what, sizeof(what), "%s %s step %u chunk %u", name, w->outgoing ? "send" : "receive",
+                 w->step, (unsigned)w->chunk);
+        CHECK_EQ(what, pkt != NULL, 1);
+        if (!pkt)
+            continue;
+        CHECK_EQ(what, pkt->peer, w->peer);
+        CHECK_EQ(what, pkt->slot, w->slot);
+        CHECK_EQ(what, pkt->offset, w->offset);
+        CHECK_EQ(what, pkt->hdr.payload_bytes, w->bytes);
+        CHECK_EQ(what, pkt->hdr.src_rank, w->outgoing ? rank : w->peer);
+        for (j = 0; j + 4u <= pkt->hdr.payload_bytes; j += 4u)
+            odd += get_f32(pkt->payload + j) != w->value;
+        snprintf(what, sizeof(what), "%s %s step %u chunk %u payload", name,
+                 w->outgoing ? "send" : "receive", w->step, (unsigned)w->chunk);
+        CHECK_EQ(what, odd, 0);
+        if (odd)
+            printf("  first element 0x%x expected 0x%x\n", get_f32(pkt->payload), w->value);
+    }
+}
+
+/* UINT32 sums of rank weights 1 << rank, so a partial names the ranks it holds */
+struct weighted {
+    struct erm_coll c;
+    uint8_t       **in;
+    uint32_t        nranks;
+};
+
+static void weighted_open(struct weighted *w, uint32_t nranks, uint32_t chunk_bytes,
+                          uint32_t length, int unit)
+{
+    uint32_t r, i;
+
+    memset(&w->c, 0, sizeof(w->c));
+    w->c.nranks = nranks;
+    w->c.chunk_bytes = chunk_bytes;
+    w->c.window = 4;
+    w->c.hd_threshold = 0;
+    w->c.length = length;
+    w->c.dtype = ERM_DT_UINT32;
+    w->c.op = ERM_OP_SUM;
+    w->nranks = nranks;
+    w->in = (uint8_t **)calloc(nranks, sizeof(uint8_t *));
+    for (r = 0; r < nranks; r++) {
+        w->in[r] = (uint8_t *)malloc(length);
+        for (i = 0; i < length; i += 4)
+            set_f32(w->in[r] + i, unit ? 1u : 1u << r);
+    }
+}
+
+static void weighted_plan(struct weighted *w, const char *name, uint32_t rank,
+                          const struct want_pkt *want, unsigned count)
+{
+    struct erm_plan plan;
+
+    CHECK_EQ(name, erm_plan_rank(&w->c, rank, (const uint8_t *const *)w->in, &plan), 0);
+    check_plan(name, &plan, want, count, rank);
+    erm_plan_free(&plan);
+}
+
+static void weighted_close(struct weighted *w)
+{
+    uint32_t r;
+
+    for (r = 0; r < w->nranks; r++)
+        free(w->in[r]);
+    free(w->in);
+}
+
+#define COUNT_OF(a) (sizeof(a) / sizeof((a)[0]))
+
+static void test_hd_plans(void)
+{
+    struct weighted w;
+
+    /* p = 2, two whole chunks of two 512-byte blocks and a 512-byte chunk by doubling */
+    static const struct want_pkt p2_rank0[] = {
+        {1, 1, 0, 1, 1, 512, 512, 0x1},     {0, 1, 0, 1, 1, 0, 512, 0x2},
+        {1, 33, 0, 1, 1, 0, 512, 0x3},      {0, 33, 0, 1, 1, 512, 512, 0x3},
+        {1, 1, 1, 1, 1, 1536, 512, 0x1},    {0, 1, 1, 1, 1, 1024, 512, 0x2},
+        {1, 33, 1, 1, 1, 1024, 512, 0x3},   {0, 33, 1, 1, 1, 1536, 512, 0x3},
+        {1, 1, 2, 1, 1, 2048, 512, 0x1},    {0, 1, 2, 1, 1, 2048, 512, 0x2},
+    };
+    /* p = 3, rank 1 folds into rank 0 */
+    static const struct want_pkt p3_rank0[] = {
+        {0, 0, 0, 1, 0, 0, 1024, 0x2},      {1, 1, 0, 2, 1, 512, 512, 0x3},
+        {0, 1, 0, 2, 1, 0, 512, 0x4},       {1, 33, 0, 2, 1, 0, 512, 0x7},
+        {0, 33, 0, 2, 1, 512, 512, 0x7},    {1, 63, 0, 1, 0, 0, 1024, 0x7},
+    };
+    static const struct want_pkt p3_rank1[] = {
+        {1, 0, 0, 0, 0, 0, 1024, 0x2},      {0, 63, 0, 0, 0, 0, 1024, 0x7},
+    };
+    static const struct want_pkt p3_rank2[] = {
+        {1, 1, 0, 0, 1, 0, 512, 0x4},       {0, 1, 0, 0, 1, 512, 512, 0x3},
+        {1, 33, 0, 0, 1, 512, 512, 0x7},    {0, 33, 0, 0, 1, 0, 512, 0x7},
+    };
+    /* p = 5, rank 3 is survivor 2, blocks of 256 bytes */
+    static const struct want_pkt p5_rank3[] = {
+        {1, 1, 0, 0, 2, 0, 512, 0x08},      {0, 1, 0, 0, 2, 512, 512, 0x03},
+        {1, 2, 0, 4, 1, 768, 256, 0x0B},    {0, 2, 0, 4, 1, 512, 256, 0x14},
+        {1, 33, 0, 4, 1, 512, 256, 0x1F},   {0, 33, 0, 4, 1, 768, 256, 0x1F},
+        {1, 34, 0, 0, 2, 512, 512, 0x1F},   {0, 34, 0, 0, 2, 0, 512, 0x1F},
+    };
+    /* p = 8, rank 5, chunk 1 of two, blocks of 128 bytes */
+    static const struct want_pkt p8_rank5[] = {
+        {1, 1, 1, 1, 3, 1024, 512, 0x20},   {0, 1, 1, 1, 3, 1536, 512, 0x02},
+        {1, 2, 1, 7, 2, 1792, 256, 0x22},   {0, 2, 1, 7, 2, 1536, 256, 0x88},
+        {1, 3, 1, 4, 1, 1536, 128, 0xAA},   {0, 3, 1, 4, 1, 1664, 128, 0x55},
+        {1, 33, 1, 4, 1, 1664, 128, 0xFF},  {0, 33, 1, 4, 1, 1536, 128, 0xFF},
+        {1, 34, 1, 7, 2, 1536, 256, 0xFF},  {0, 34, 1, 7, 2, 1792, 256, 0xFF},
+        {1, 35, 1, 1, 3, 1536, 512, 0xFF},  {0, 35, 1, 1, 3, 1024, 512, 0xFF},
+    };
+    /* p = 9, the fold survivor rank 0 */
+    static const struct want_pkt p9_rank0[] = {
+        {0, 0, 0, 1, 0, 0, 1024, 0x002},    {1, 1, 0, 5, 3, 512, 512, 0x003},
+        {0, 1, 0, 5, 3, 0, 512, 0x020},     {1, 2, 0, 3, 2, 256, 256, 0x023},
+        {0, 2, 0, 3, 2, 0, 256, 0x088},     {1, 3, 0, 2, 1, 128, 128, 0x0AB},
+        {0, 3, 0, 2, 1, 0, 128, 0x154},     {1, 33, 0, 2, 1, 0, 128, 0x1FF},
+        {0, 33, 0, 2, 1, 128, 128, 0x1FF},  {1, 34, 0, 3, 2, 0, 256, 0x1FF},
+        {0, 34, 0, 3, 2, 256, 256, 0x1FF},  {1, 35, 0, 5, 3, 0, 512, 0x1FF},
+        {0, 35, 0, 5, 3, 512, 512, 0x1FF},  {1, 63, 0, 1, 0, 0, 1024, 0x1FF},
+    };
+    /* p = 17, rank 16 is survivor 15, 2 KiB chunks of sixteen lines */
+    static const struct want_pkt p17_rank16[] = {
+        {1, 1, 0, 8, 4, 0, 1024, 0x10000},     {0, 1, 0, 8, 4, 1024, 1024, 0x00100},
+        {1, 2, 0, 12, 3, 1024, 512, 0x10100},  {0, 2, 0, 12, 3, 1536, 512, 0x01010},
+        {1, 3, 0, 14, 2, 1536, 256, 0x11110},  {0, 3, 0, 14, 2, 1792, 256, 0x04444},
+        {1, 4, 0, 15, 1, 1792, 128, 0x15554},  {0, 4, 0, 15, 1, 1920, 128, 0x0AAAB},
+        {1, 33, 0, 15, 1, 1920, 128, 0x1FFFF}, {0, 33, 0, 15, 1, 1792, 128, 0x1FFFF},
+        {1, 34, 0, 14, 2, 1792, 256, 0x1FFFF}, {0, 34, 0, 14, 2, 1536, 256, 0x1FFFF},
+        {1, 35, 0, 12, 3, 1536, 512, 0x1FFFF}, {0, 35, 0, 12, 3, 1024, 512, 0x1FFFF},
+        {1, 36, 0, 8, 4, 1024, 1024, 0x1FFFF}, {0, 36, 0, 8, 4, 0, 1024, 0x1FFFF},
+    };
+    struct erm_plan plan;
+    const struct erm_pkt *pkt;
+
+    weighted_open(&w, 2, 1024, 2560, 0);
+    CHECK_EQ("p2 hd chunks", erm_coll_hd_chunks(&w.c), 2);
+    weighted_plan(&w, "p2 rank 0", 0, p2_rank0, COUNT_OF(p2_rank0));
+    weighted_close(&w);
+
+    weighted_open(&w, 3, 1024, 1024, 0);
+    weighted_plan(&w, "p3 rank 0", 0, p3_rank0, COUNT_OF(p3_rank0));
+    weighted_plan(&w, "p3 rank 1", 1, p3_rank1, COUNT_OF(p3_rank1));
+    weighted_plan(&w, "p3 rank 2", 2, p3_rank2, COUNT_OF(p3_rank2));
+    weighted_close(&w);
+
+    weighted_open(&w, 5, 1024, 1024, 0);
+    weighted_plan(&w, "p5 rank 3", 3, p5_rank3, COUNT_OF(p5_rank3));
+    weighted_close(&w);
+
+    /* chunk 1 is the pair after chunk 0 at every step */
+    weighted_open(&w, 8, 1024, 2048, 0);
+    CHECK_EQ("p8 plan", erm_plan_rank(&w.c, 5, (const uint8_t *const *)w.in, &plan), 0);
+    CHECK_EQ("p8 rank 5 count", plan.count, 24);
+    pkt = find_pkt(&plan, 1, 3, 1);
+    CHECK_EQ("p8 chunk 1 pair", pkt ? pkt->pair : 99, 1);
+    pkt = find_pkt(&plan, 0, 35, 1);
+    CHECK_EQ("p8 chunk 1 receive pair", pkt ? pkt->pair : 99, 1);
+    only_chunk(&plan, 1);
+    check_plan("p8 rank 5 chunk 1", &plan, p8_rank5, COUNT_OF(p8_rank5), 5);
+    erm_plan_free(&plan);
+    weighted_close(&w);
+
+    weighted_open(&w, 9, 1024, 1024, 0);
+    weighted_plan(&w, "p9 rank 0", 0, p9_rank0, COUNT_OF(p9_rank0));
+    weighted_close(&w);
+
+    weighted_open(&w, 17, 2048, 2048, 0);
+    weighted_plan(&w, "p17 rank 16", 16, p17_rank16, COUNT_OF(p17_rank16));
+    weighted_close(&w);
+}
+
+/* p' = 128 on 16 KiB chunks: blocks of one line, survivor 0 keeps the low half throughout */
+static void test_hd_one_line_blocks(void)
+{
+    struct weighted w;
+    struct want_pkt want[28];
+    unsigned k, n = 0;
+
+    for (k = 0; k < 7; k++) {
+        uint32_t bytes = 16384u >> (k + 1u);
+        uint32_t partner = 64u >> k;
+
+        want[n++] = (struct want_pkt){1, 1u + k, 0, partner, 7u - k, bytes, bytes, 1u << k};
+        want[n++] = (struct want_pkt){0, 1u + k, 0, partner, 7u - k, 0, bytes, 1u << k};
+    }
+    for (k = 0; k < 7; k++) {
+        uint32_t bytes = 128u << k;
+
+        want[n++] = (struct want_pkt){1, 33u + k, 0, 1u << k, 1u + k, 0, bytes, 128};
+        want[n++] = (struct want_pkt){0, 33u + k, 0, 1u << k, 1u + k, bytes, bytes, 128};
+    }
+    weighted_open(&w, 128, 16384, 16384, 1);
+    CHECK_EQ("p128 halving", erm_coll_hd_chunks(&w.c), 1);
+    weighted_plan(&w, "p128 rank 0", 0, want, n);
+    CHECK_EQ("p128 pages", erm_coll_pages(&w.c, 0), 1u * 8u);
+    weighted_close(&w);
+}
+
+/* p' above C / 128: every chunk by recursive doubling, whole chunks at steps 1 to log2 p' */
+static void test_hd_too_many_ranks(void)
+{
+    static const struct want_pkt p17_rank16[] = {
+        {1, 1, 1, 15, 1, 1024, 1024, 0x10000}, {0, 1, 1, 15, 1, 1024, 1024, 0x08000},
+        {1, 2, 1, 14, 2, 1024, 1024, 0x18000}, {0, 2, 1, 14, 2, 1024, 1024, 0x06000},
+        {1, 3, 1, 12, 3, 1024, 1024, 0x1E000}, {0, 3, 1, 12, 3, 1024, 1024, 0x01E00},
+        {1, 4, 1, 8, 4, 1024, 1024, 0x1FE00},  {0, 4, 1, 8, 4, 1024, 1024, 0x001FF},
+    };
+    struct weighted w;
+    struct erm_plan plan;
+    unsigned i, late = 0;
+
+    weighted_open(&w, 17, 1024, 2048, 0);
+    CHECK_EQ("p17 1k doubling", erm_coll_uses_hd(&w.c), 0);
+    CHECK_EQ("p17 1k pages", erm_coll_pages(&w.c, 16), 4);
+    erm_plan_rank(&w.c, 16, (const uint8_t *const *)w.in, &plan);
+    CHECK_EQ("p17 1k count", plan.count, 16);
+    for (i = 0; i < plan.count; i++)
+        late += plan.pkts[i].hdr.step >= ERM_STEP_ALLGATHER;
+    CHECK_EQ("p17 1k no allgather", late, 0);
+    for (i = 0; i < COUNT_OF(p17_rank16); i++) {
+        const struct erm_pkt *pkt = find_pkt(&plan, p17_rank16[i].outgoing, p17_rank16[i].step, 1);
+
+        CHECK_EQ("p17 1k packet", pkt != NULL, 1);
+        if (!pkt)
+            continue;
+        CHECK_EQ("p17 1k peer", pkt->peer, p17_rank16[i].peer);
+        CHECK_EQ("p17 1k slot", pkt->slot, p17_rank16[i].slot);
+        CHECK_EQ("p17 1k bytes", pkt->hdr.payload_bytes, 1024);
+        CHECK_EQ("p17 1k value", get_f32(pkt->payload + 1020), p17_rank16[i].value);
+    }
+    erm_plan_free(&plan);
+
+    /* C = 128 p' exactly still splits */
+    w.c.nranks = 16;
+    w.c.chunk_bytes = 2048;
+    CHECK_EQ("p16 2k halving", erm_coll_hd_chunks(&w.c), 1);
+    w.c.chunk_bytes = 1024;
+    w.c.nranks = 8;
+    CHECK_EQ("p8 1k halving", erm_coll_hd_chunks(&w.c), 2);
+    weighted_close(&w);
+}
+
+static uint32_t pages_for(uint32_t nranks, uint32_t rank, uint32_t window, uint32_t length)
+{
+    struct erm_coll c;
+
+    memset(&c, 0, sizeof(c));
+    c.nranks = nranks;
+    c.chunk_bytes = 16384;
+    c.window = window;
+    c.hd_threshold = 0;
+    c.length = length;
+    c.dtype = ERM_DT_FP32;
+    c.op = ERM_OP_SUM;
+    return erm_coll_pages(&c, rank);
+}
+
+static void test_hd_reservation(void)
+{
+    struct erm_coll c;
+
+    /* trailing 9 KiB and 13 KiB need four half-chunk buffers off a fold, two whole ones on it */
+    CHECK_EQ("9k w2 p8", pages_for(8, 3, 2, 16384 + 9216), 4 * 8);
+    CHECK_EQ("9k w2 p8 two chunks", pages_for(8, 7, 2, 2 * 16384 + 9216), 4 * 8);
+    CHECK_EQ("9k w2 p5 fold survivor", pages_for(5, 0, 2, 16384 + 9216), 2 * 16);
+    CHECK_EQ("9k w2 p5 fold partner", pages_for(5, 1, 2, 16384 + 9216), 2 * 16);
+    CHECK_EQ("9k w2 p5 survivor", pages_for(5, 4, 2, 16384 + 9216), 4 * 8);
+    CHECK_EQ("9k w3 p8", pages_for(8, 0, 3, 16384 + 9216), 4 * 8);
+    CHECK_EQ("13k w3 p8", pages_for(8, 0, 3, 3 * 16384 + 13312), 4 * 8);
+    CHECK_EQ("13k w3 p8 five chunks", pages_for(8, 0, 3, 5 * 16384 + 13312), 4 * 8);
+    CHECK_EQ("13k w2 p8", pages_for(8, 2, 2, 3 * 16384 + 13312), 4 * 8);
+    CHECK_EQ("13k w3 p5 fold survivor", pages_for(5, 0, 3, 3 * 16384 + 13312), 3 * 16);
+    CHECK_EQ("13k w3 p5 fold partner", pages_for(5, 1, 3, 3 * 16384 + 13312), 3 * 16);
+    CHECK_EQ("13k w2 p3 fold survivor", pages_for(3, 0, 2, 3 * 16384 + 13312), 2 * 16);
+    CHECK_EQ("13k w3 p3 survivor", pages_for(3, 2, 3, 3 * 16384 + 13312), 4 * 8);
+
+    /* a trailing half chunk fits two half-chunk buffers, none without a trailing chunk */
+    CHECK_EQ("8k w3 p8", pages_for(8, 0, 3, 3 * 16384 + 8192), 3 * 8);
+    CHECK_EQ("8k w2 p8 one chunk", pages_for(8, 0, 2, 16384 + 8192), 2 * 8);
+    CHECK_EQ("whole w3 p8", pages_for(8, 0, 3, 5 * 16384), 3 * 8);
+    CHECK_EQ("whole w3 p8 one chunk", pages_for(8, 0, 3, 16384), 1 * 8);
+    CHECK_EQ("whole w3 p5 fold survivor", pages_for(5, 0, 3, 5 * 16384), 3 * 16);
+    CHECK_EQ("whole w3 p5 fold partner", pages_for(5, 1, 3, 5 * 16384), 3 * 16);
+    CHECK_EQ("whole w2 p5 one chunk fold survivor", pages_for(5, 0, 2, 16384), 1 * 16);
+    CHECK_EQ("whole w2 p5 one chunk fold partner", pages_for(5, 1, 2, 16384), 2 * 16);
+
+    /* the example of Admission and scratch, and one of p' = 4 */
+    CHECK_EQ("example p8 1 MiB + 9000", pages_for(8, 6, 2, 1048576 + 9000), 4 * 8);
+    memset(&c, 0, sizeof(c));
+    c.nranks = 4;
+    c.chunk_bytes = 4096;
+    c.window = 2;
+    c.length = 10240;
+    c.dtype = ERM_DT_FP32;
+    c.op = ERM_OP_SUM;
+    CHECK_EQ("example p4 10 KiB", erm_coll_pages(&c, 1), 2 * 2);
+    c.window = 8;
+    CHECK_EQ("example p4 10 KiB w8", erm_coll_pages(&c, 1), 2 * 2);
+
+    /* below the threshold, p = 1 and the barrier keep their rules */
+    c.hd_threshold = 10240;
+    CHECK_EQ("p4 doubling", erm_coll_pages(&c, 1), 6 * 4);
+    c.nranks = 1;
+    c.hd_threshold = 0;
+    CHECK_EQ("p1", erm_coll_pages(&c, 0), 3 * 4);
+    c.nranks = 4;
+    c.barrier = 1;
+    c.length = 0;
+    CHECK_EQ("barrier", erm_coll_pages(&c, 0), 1);
+}
+
+static void test_hd_threshold(void)
+{
+    struct erm_coll c;
+
+    memset(&c, 0, sizeof(c));
+    c.nranks = 4;
+    c.chunk_bytes = 1024;
+    c.window = 4;
+    c.length = 4096;
+    c.dtype = ERM_DT_FP32;
+    c.op = ERM_OP_SUM;
+    c.hd_threshold = 4096;
+    CHECK_EQ("at threshold", erm_coll_hd_chunks(&c), 0);
+    CHECK_EQ("at threshold pages", erm_coll_pages(&c, 0), 4);
+    c.hd_threshold = 4095;
+    CHECK_EQ("one byte above", erm_coll_hd_chunks(&c), 4);
+    CHECK_EQ("one byte above pages", erm_coll_pages(&c, 0), 4);
+    c.barrier = 1;
+    c.length = 0;
+    c.hd_threshold = 0;
+    CHECK_EQ("barrier never halves", erm_coll_uses_hd(&c), 0);
+
+    /* FP8 lengths count FP32 wire bytes */
+    c.barrier = 0;
+    c.dtype = ERM_DT_FP8_E5M2;
+    c.length = 1024;
+    c.hd_threshold = 4096;
+    CHECK_EQ("fp8 at threshold", erm_coll_hd_chunks(&c), 0);
+    c.hd_threshold = 4095;
+    CHECK_EQ("fp8 one byte above", erm_coll_hd_chunks(&c), 4);
+    c.hd_threshold = 1024;
+    CHECK_EQ("fp8 source bytes at threshold", erm_coll_hd_chunks(&c), 4);
+}
+
+/* E4M3 on three ranks: the post-fold packet carries the FP32 sum, not its narrowed value */
+static void test_hd_fp8(void)
+{
+    struct erm_coll c;
+    uint8_t in[3][512];
+    const uint8_t *inputs[3] = {in[0], in[1], in[2]};
+    static const struct want_pkt rank0[] = {
+        {0, 0, 1, 1, 0, 1024, 1024, 0x3E000000}, {1, 1, 1, 2, 1, 1536, 512, 0x3F900000},
+        {0, 1, 1, 2, 1, 1024, 512, 0x3D800000},  {1, 33, 1, 2, 1, 1024, 512, 0x3F980000},
+        {0, 33, 1, 2, 1, 1536, 512, 0x3F980000}, {1, 63, 1, 1, 0, 1024, 1024, 0x3F980000},
+    };
+    struct erm_plan plan;
+    unsigned i, narrowed = 0;
+
+    memset(in[0], 0x38, 512);
+    memset(in[1], 0x20, 512);
+    memset(in[2], 0x18, 512);
+    memset(&c, 0, sizeof(c));
+    c.nranks = 3;
+    c.chunk_bytes = 1024;
+    c.window = 4;
+    c.length = 512;
+    c.dtype = ERM_DT_FP8_E4M3;
+    c.op = ERM_OP_SUM;
+    c.narrow = 1;
+    CHECK_EQ("fp8 hd chunks", erm_coll_hd_chunks(&c), 2);
+    CHECK_EQ("fp8 fold survivor pages", erm_coll_pages(&c, 0), 2);
+    CHECK_EQ("fp8 fold partner pages", erm_coll_pages(&c, 1), 4);
+    CHECK_EQ("fp8 survivor pages", erm_coll_pages(&c, 2), 2);
+
+    erm_plan_rank(&c, 0, inputs, &plan);
+    CHECK_EQ("fp8 rank 0 count", plan.count, 12);
+    for (i = 0; i < plan.count; i++)
+        narrowed += plan.pkts[i].hdr.flags == ERM_HDR_FLAG_NARROW &&
+                    plan.pkts[i].hdr.dtype_op == ERM_DT_FP8_E4M3;
+    CHECK_EQ("fp8 headers", narrowed, 12);
+    only_chunk(&plan, 1);
+    check_plan("fp8 rank 0 chunk 1", &plan, rank0, COUNT_OF(rank0), 0);
+    CHECK_EQ("fp8 rank 0 length", plan.length, 512);
+    CHECK_EQ("fp8 1.1875 ties to 1.25", plan.result[300], 0x3A);
+    erm_plan_free(&plan);
+
+    erm_plan_rank(&c, 1, inputs, &plan);
+    CHECK_EQ("fp8 rank 1 count", plan.count, 4);
+    CHECK_EQ("fp8 rank 1 post-fold", get_f32(find_pkt(&plan, 0, 63, 1)->payload + 1020), 0x3F980000);
+    CHECK_EQ("fp8 rank 1 fold send", get_f32(find_pkt(&plan, 1, 0, 0)->payload), 0x3E000000);
+    CHECK_EQ("fp8 rank 1 result", plan.result[511], 0x3A);
+    erm_plan_free(&plan);
+
+    c.narrow = 0;
+    erm_plan_rank(&c, 2, inputs, &plan);
+    CHECK_EQ("fp8 fp32 length", plan.length, 2048);
+    CHECK_EQ("fp8 fp32 result", get_f32(plan.result + 2044), 0x3F980000);
+    CHECK_EQ("fp8 fp32 step 1 bytes", find_pkt(&plan, 1, 1, 0)->hdr.payload_bytes, 512);
+    CHECK_EQ("fp8 fp32 flags", find_pkt(&plan, 1, 33, 0)->hdr.flags, 0);
+    erm_plan_free(&plan);
+}
+
+/*
+ * In place, the last allgather step writes exactly the lines that the step-0 send read from
+ * the source, and that send is the rank's own input.
+ */
+static void test_hd_in_place(void)
+{
+    static const uint32_t rank_counts[] = {4, 5, 8};
+    static const unsigned step_counts[] = {2, 2, 3};
+    static struct erm_engine_model e;
+    struct erm_comm_entry entry;
+    struct erm_cmd cmd;
+    struct erm_cpl cpl;
+    struct erm_coll coll;
+    unsigned n;
+
+    for (n = 0; n < COUNT_OF(rank_counts); n++) {
+        struct weighted w;
+        uint32_t rank;
+        unsigned steps = step_counts[n];
+
+        weighted_open(&w, rank_counts[n], 1024, 2048, 0);
+        for (rank = 0; rank < w.c.nranks; rank++) {
+            struct erm_plan plan;
+            const struct erm_pkt *early, *last;
+            uint32_t chunk;
+
+            if (rank == 1 && w.c.nranks == 5)
+                continue;
+            erm_plan_rank(&w.c, rank, (const uint8_t *const *)w.in, &plan);
+            for (chunk = 0; chunk < 2; chunk++) {
+                early = find_pkt(&plan, 1, 1, chunk);
+                last = find_pkt(&plan, 0, ERM_STEP_ALLGATHER + steps - 1u, chunk);
+                CHECK_EQ("in place packets", early && last, 1);
+                if (!early || !last)
+                    continue;
+                CHECK_EQ("in place offset", last->offset, early->offset);
+                CHECK_EQ("in place bytes", last->hdr.payload_bytes, 512);
+                CHECK_EQ("in place early bytes", early->hdr.payload_bytes, 512);
+                if (!(w.c.nranks == 5 && rank == 0))
+                    CHECK_EQ("in place early from source",
+                             memcmp(early->payload, w.in[rank] + early->offset, 512), 0);
+            }
+            erm_plan_free(&plan);
+        }
+        weighted_close(&w);
+    }
+
+    /* the engine takes in-place commands of every equal-size type */
+    memset(&entry, 0, sizeof(entry));
+    entry.nranks = 8;
+    entry.rank = 5;
+    entry.chunk_code = 0;
+    entry.window = 2;
+    entry.quota = 16;
+    erm_engine_reset(&e, 0);
+    erm_engine_shadow(&e, 3, &entry);
+    memset(&cmd, 0, sizeof(cmd));
+    cmd.opcode = ERM_OPC_COMMIT;
+    cmd.comm = 3;
+    cmd.new_gen = 1;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    cmd.opcode = ERM_OPC_ALLREDUCE;
+    cmd.dtype_op = ERM_DT_UINT32 | (ERM_OP_SUM << 4);
+    cmd.length = 2048;
+    cmd.src_addr = cmd.dst_addr = 0x40000;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("in place ok", cpl.status, ERM_ST_OK);
+    CHECK_EQ("in place halving with W < p'", erm_coll_hd_chunks(&coll), 2);
 }
 
 static void test_engine(void)
@@ -681,8 +1214,8 @@ static void test_fp8_collective(void)
             uint8_t **wide = (uint8_t **)calloc(p, sizeof(uint8_t *));
             struct erm_plan *plans = (struct erm_plan *)calloc(p, sizeof(struct erm_plan));
             struct erm_coll fp32;
-            uint8_t *expected;
-            uint32_t r, i, total_out = 0, matched = 0, wrong = 0, resent = 0;
+            uint8_t *expected, *sums;
+            uint32_t r, i, total_out = 0, matched = 0, wrong = 0, postfold_wrong = 0;
 
             memset(&c, 0, sizeof(c));
             c.nranks = p;
@@ -706,7 +1239,9 @@ static void test_fp8_collective(void)
                 }
             }
             expected = (uint8_t *)malloc(fp32.length);
+            sums = (uint8_t *)malloc(fp32.length);
             erm_allreduce(&fp32, (const uint8_t *const *)wide, expected);
+            memcpy(sums, expected, fp32.length);
             if (c.narrow)
                 for (i = 0; i < c.length; i++)
                     expected[i] = (uint8_t)erm_fp8_narrow(c.dtype, get_f32(expected + 4u * i));
@@ -725,12 +1260,9 @@ static void test_fp8_collective(void)
                     if (!out->outgoing)
                         continue;
                     total_out++;
-                    if (out->hdr.step == ERM_STEP_POSTFOLD && c.narrow)
-                        for (j = 0; j + 4u <= out->hdr.payload_bytes; j += 4u) {
-                            uint32_t v = get_f32(out->payload + j);
-
-                            resent += v != erm_fp8_widen(c.dtype, erm_fp8_narrow(c.dtype, v));
-                        }
+                    if (out->hdr.step == ERM_STEP_POSTFOLD &&
+                        memcmp(out->payload, sums + out->offset, out->hdr.payload_bytes) != 0)
+                        postfold_wrong++;
                     for (j = 0; j < peer->count; j++) {
                         struct erm_pkt *in_pkt = &peer->pkts[j];
 
@@ -746,15 +1278,14 @@ static void test_fp8_collective(void)
             }
             CHECK_EQ("fp8 results", wrong, 0);
             CHECK_EQ("fp8 sends matched", matched, total_out);
-            /* kept blocks leave from scratch unrounded, so only the others are fixed points */
-            if (p == 3 && c.hd_threshold == 0 && c.op == ERM_OP_SUM && c.narrow)
-                CHECK_EQ("fp8 post-fold mixes scratch and destination", resent != 0, 1);
+            CHECK_EQ("fp8 post-fold carries the fp32 sums", postfold_wrong, 0);
             for (r = 0; r < p; r++) {
                 erm_plan_free(&plans[r]);
                 free(src[r]);
                 free(wide[r]);
             }
             free(expected);
+            free(sums);
             free(src);
             free(wide);
             free(plans);
@@ -887,6 +1418,13 @@ int main(void)
     test_trees();
     test_plan_small();
     test_plan_consistency();
+    test_hd_plans();
+    test_hd_one_line_blocks();
+    test_hd_too_many_ranks();
+    test_hd_reservation();
+    test_hd_threshold();
+    test_hd_fp8();
+    test_hd_in_place();
     test_engine();
     test_host_errors();
     test_fp8_convert();

@@ -14,6 +14,7 @@ class tb_cov_coll;
   int nranks;
   int chunk_bytes;
   int chunks;
+  int hd_chunks;
   bit uses_hd;
   bit barrier;
   int src_offset;
@@ -54,11 +55,11 @@ class tb_cov;
   longint unsigned abort_seen[longint unsigned];
   bit step_sent[longint unsigned];
 
-  // halving-doubling pairs, by engine, collective, step and chunk or segment
+  // halving-doubling pairs, by engine, collective, step and chunk
   bit partner_in[longint unsigned];
   bit first_out[longint unsigned];
   bit retry_after_close[longint unsigned];
-  int unsigned segment_sends[longint unsigned];
+  bit chunk_sends[longint unsigned];
 
   // interrupt moderation of every queue
   int mod_count[MAX_ENGINES][N_CQ];
@@ -314,6 +315,7 @@ class tb_cov;
     info.chunk_bytes = chunk_bytes;
     info.chunks = erm_dpi_coll_info(coll.model, INFO_CHUNKS);
     info.uses_hd = erm_dpi_coll_info(coll.model, INFO_HD) != 0;
+    info.hd_chunks = erm_dpi_coll_info(coll.model, INFO_HD_CHUNKS);
     info.barrier = barrier;
     info.src_offset = src_offset;
     info.dst_offset = dst_offset;
@@ -461,7 +463,7 @@ class tb_cov;
       if (info.uses_hd) begin
         hit("algorithm", "halving_doubling");
         if (p != pow2) hit("algorithm", "hd_with_fold");
-        if (info.chunks % pow2 != 0) begin
+        if (info.hd_chunks < info.chunks) begin
           hit("algorithm", "trailing_segment");
           if (pow2 >= 2) hit("algorithm", "doubling");
         end
@@ -507,7 +509,7 @@ class tb_cov;
                 narrow ? (info.dtype == 8 ? "e4m3" : "e5m2") : "fp32"});
     if (!narrow) return;
     if (info.in_place) hit("fp8", "in_place_narrowed");
-    if (info.uses_hd && info.nranks != pow2 && info.chunks >= pow2) hit("fp8", "hd_fold_narrowed");
+    if (info.uses_hd && info.nranks != pow2) hit("fp8", "hd_fold_narrowed");
     cases = erm_dpi_coll_narrow_cases(coll.model);
     if (cases[0]) hit("fp8", "subnormal_result");
     if (cases[1]) hit("fp8", "e4m3_saturation");
@@ -533,7 +535,7 @@ class tb_cov;
     if (step >= 33) return "allgather";
     if (!coll_info.exists(coll)) return "doubling";
     info = coll_info[coll];
-    if (info.uses_hd && int'(hdr.chunk) < info.chunks / pow2 * pow2) return "halving";
+    if (int'(hdr.chunk) < info.hd_chunks) return "halving";
     return "doubling";
   endfunction
 
@@ -552,14 +554,13 @@ class tb_cov;
     return bits;
   endfunction
 
-  // A halving step-0 pair (header step 1 in a full segment) whose ranks are both survivors
-  // that did not take a fold, so its send may leave early.
-  static function bit early_pair(int nranks, bit uses_hd, int chunks, int rank, int step,
-                                 int chunk);
+  // A halving step-0 pair (header step 1 of a whole chunk that runs halving-doubling) whose
+  // ranks are both survivors that did not take a fold, so its send may leave early.
+  static function bit early_pair(int nranks, int hd_chunks, int rank, int step, int chunk);
     int pow2 = pow2_floor(nranks);
     int folded = nranks - pow2;
     int survivor;
-    if (!uses_hd || step != 1 || pow2 < 2 || chunk >= chunks / pow2 * pow2) return 1'b0;
+    if (step != 1 || pow2 < 2 || chunk >= hd_chunks) return 1'b0;
     if (rank < 2 * folded && rank % 2 == 1) return 1'b0;
     survivor = rank < 2 * folded ? rank / 2 : rank - folded;
     return survivor >= folded && (survivor ^ (pow2 / 2)) >= folded;
@@ -573,18 +574,13 @@ class tb_cov;
     return -1;
   endfunction
 
-  static function int hd_sends(int pow2, int order);
-    int levels = log2_floor(pow2);
-    return order < levels ? pow2 >> (order + 1) : 1 << (order - levels);
-  endfunction
-
   function int rank_of(tb_coll coll, int engine);
     foreach (coll.engines[r]) if (coll.engines[r] == engine) return r;
     return -1;
   endfunction
 
-  // Sends of one segment in halving-doubling order: a first send of a step that leaves before
-  // the step ahead of it sent all its blocks, and resends of early step-0 sends.
+  // Sends of one chunk in halving-doubling order: a first send of a step that leaves before
+  // the chunk's send of the step ahead of it, and resends of early step-0 sends.
   function void hd_tx(tb_packet pkt, tb_coll coll, longint unsigned key);
     tb_cov_coll info;
     int pow2 = pow2_floor(coll.nranks);
@@ -594,9 +590,9 @@ class tb_cov;
     int rank = rank_of(coll, pkt.src);
     if (!coll_info.exists(coll) || rank < 0 || order < 0) return;
     info = coll_info[coll];
-    if (!info.uses_hd || chunk >= info.chunks / pow2 * pow2) return;
+    if (chunk >= info.hd_chunks) return;
     if (pkt.hdr.flags[HDR_FLAG_RESEND]) begin
-      if (!early_pair(coll.nranks, 1'b1, info.chunks, rank, step, chunk)) return;
+      if (!early_pair(coll.nranks, info.hd_chunks, rank, step, chunk)) return;
       if (retry_after_close.exists(pair_key(pkt.src, key, step, chunk)))
         hit("hd_pairs", "early_refetch_after_close");
       if (info.in_place) hit("hd_pairs", "early_refetch_in_place");
@@ -605,33 +601,27 @@ class tb_cov;
     first_out[pair_key(pkt.src, key, step, chunk)] = 1'b1;
     if (order > 0) begin
       int previous = step == 33 ? log2_floor(pow2) : step - 1;
-      longint unsigned earlier = pair_key(pkt.src, key, previous, chunk / pow2);
-      int unsigned done = segment_sends.exists(earlier) ? segment_sends[earlier] : 0;
-      if (done < hd_sends(pow2, order - 1)) hit("hd_pairs", "pair_ahead_of_step");
+      if (!chunk_sends.exists(pair_key(pkt.src, key, previous, chunk)))
+        hit("hd_pairs", "pair_ahead_of_step");
     end
-    begin
-      longint unsigned here = pair_key(pkt.src, key, step, chunk / pow2);
-      segment_sends[here] = segment_sends.exists(here) ? segment_sends[here] + 1 : 1;
-    end
+    chunk_sends[pair_key(pkt.src, key, step, chunk)] = 1'b1;
   endfunction
 
   // A retry for an early step-0 send that arrives once the partner's data of the pair is in
   // and the send has left, which closed the pair under the source-hold rule.
   function void hd_rx(int engine, tb_packet pkt, tb_coll coll, longint unsigned key);
     tb_cov_coll info;
-    int pow2 = pow2_floor(coll.nranks);
     int step = int'(pkt.hdr.step);
     int chunk = int'(pkt.hdr.chunk);
     int rank = rank_of(coll, engine);
     if (!coll_info.exists(coll) || rank < 0) return;
     info = coll_info[coll];
-    if (!early_pair(coll.nranks, info.uses_hd, info.chunks, rank, step, chunk)) return;
+    if (!early_pair(coll.nranks, info.hd_chunks, rank, step, chunk)) return;
     if (pkt.hdr.pkt_type == PKT_DATA) begin
       partner_in[pair_key(engine, key, step, chunk)] = 1'b1;
     end else if (pkt.hdr.pkt_type == PKT_RETRY) begin
-      // our pair i sends chunk c and receives chunk c XOR p'/2 of the same segment
       if (first_out.exists(pair_key(engine, key, step, chunk)) &&
-          partner_in.exists(pair_key(engine, key, step, chunk ^ (pow2 / 2))))
+          partner_in.exists(pair_key(engine, key, step, chunk)))
         retry_after_close[pair_key(engine, key, step, chunk)] = 1'b1;
     end
   endfunction

@@ -66,6 +66,10 @@ package tb_pkg;
     input chandle coll,
     input int field
   );
+  import "DPI-C" function int erm_dpi_coll_pages(
+    input chandle coll,
+    input int rank
+  );
   import "DPI-C" function void erm_dpi_coll_fill(
     input chandle coll,
     input int rank,
@@ -180,6 +184,7 @@ package tb_pkg;
   localparam int INFO_CHUNK_BYTES = 7;
   localparam int INFO_DST_BYTES = 10;
   localparam int INFO_NARROW = 11;
+  localparam int INFO_HD_CHUNKS = 12;
 
   // model command flags
   localparam int CMD_COLLECTIVE = 1;

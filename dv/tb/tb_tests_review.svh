@@ -253,8 +253,7 @@ class tb_tests_review;
   function void check_stamp(tb_coll coll, int rank);
     int e = coll.engines[rank];
     int entries = erm_dpi_coll_plan(coll.model, rank);
-    bit uses_hd = erm_dpi_coll_info(coll.model, INFO_HD) != 0;
-    int chunks = erm_dpi_coll_info(coll.model, INFO_CHUNKS);
+    int hd_chunks = erm_dpi_coll_info(coll.model, INFO_HD_CHUNKS);
     int our_chunk[longint unsigned];
     int their_pair[longint unsigned];
     bit sent[longint unsigned];
@@ -276,7 +275,7 @@ class tb_tests_review;
       key  = tb_peer::step_key(step, int'(pkt.hdr.chunk));
       if (pkt.hdr.pkt_type == PKT_DATA && !pkt.hdr.flags[HDR_FLAG_RESEND]) sent[key] = 1'b1;
       if (pkt.hdr.pkt_type != PKT_RETRY || !their_pair.exists(key)) continue;
-      if (tb_cov::early_pair(coll.nranks, uses_hd, chunks, rank, step, int'(pkt.hdr.chunk)))
+      if (tb_cov::early_pair(coll.nranks, hd_chunks, rank, step, int'(pkt.hdr.chunk)))
         continue;
       // rank 2i + 1 of a fold pairs its post-fold receive with its fold send
       if (step == STEP_POSTFOLD && !our_chunk.exists(tb_peer::step_key(step, their_pair[key])))
