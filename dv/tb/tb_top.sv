@@ -101,7 +101,7 @@ module tb_top;
 
     assign u_probe.seq_start = u_dut.u_coll_seq.u_start.start_valid &&
         u_dut.u_coll_seq.u_start.start_take;
-    assign u_probe.seq_start_seg = u_dut.u_coll_seq.u_start.start_seg;
+    assign u_probe.seq_start_seg = u_dut.u_coll_seq.u_start.start_hd;
     assign u_probe.seq_start_ctx = u_dut.u_coll_seq.u_start.start_ctx;
     assign u_probe.seq_start_base = u_dut.u_coll_seq.u_start.start_base;
     assign u_probe.seq_start_chunk = u_dut.u_coll_seq.u_start.start_chunk;
@@ -113,7 +113,7 @@ module tb_top;
     assign u_probe.seq_event_kind = u_dut.u_coll_seq.u_sched.e1_evt_q.kind;
     assign u_probe.seq_event_ctx = u_dut.u_coll_seq.u_sched.e1_evt_q.ctx;
     assign u_probe.seq_event_chunk = u_dut.u_coll_seq.u_sched.base_slot.chunk;
-    assign u_probe.seq_slot_seg = u_dut.u_coll_seq.u_sched.base_slot.seg;
+    assign u_probe.seq_slot_seg = u_dut.u_coll_seq.u_sched.base_slot.hd;
     assign u_probe.seq_phase_old = u_dut.u_coll_seq.u_sched.base_slot.phase;
     assign u_probe.seq_phase_new = u_dut.u_coll_seq.u_sched.new_slot.phase;
     assign u_probe.seq_step_old = u_dut.u_coll_seq.u_sched.base_slot.step;

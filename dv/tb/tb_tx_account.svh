@@ -45,9 +45,9 @@ class tb_tx_account;
   } port_class_e;
 
   // scheduler phases and events, as numbered in the sequencer
-  localparam int unsigned PHASE_FINAL = 3;
-  localparam int unsigned PHASE_HALVE = 6;
-  localparam int unsigned PHASE_GATHER = 7;
+  localparam int unsigned PHASE_FINAL = 5;
+  localparam int unsigned PHASE_HALVE = 3;
+  localparam int unsigned PHASE_GATHER = 4;
   localparam int unsigned PHASE_POSTFOLD = 8;
   localparam int unsigned EVENT_LOAD = 0;
   localparam int unsigned EVENT_PAIR = 2;

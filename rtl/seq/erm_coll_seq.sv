@@ -1,9 +1,9 @@
 // Collective sequencer: admission, 64 contexts, the pair schedule, completion and abort
 //
 // Admission checks and sizes each ring command and sets up a context. The
-// scheduler runs every context as units (single chunks, or halving-doubling
-// segments) through loads, fold, steps and write-back, one event per cycle,
-// and the issue pipeline turns its work into posts, loads and write-backs.
+// scheduler runs every chunk through loads, fold, recursive-doubling or
+// halving-doubling steps and write-back, one event per cycle, and the issue
+// pipeline turns its work into posts, early sends, loads and write-backs.
 // The context table ends each collective with the kill on abort, the pages
 // back and the completion, and an aborted one sends its abort packets from
 // the kill on.
@@ -75,21 +75,21 @@ module erm_coll_seq
     input  erm_dma_done_t dma_seq_wb_done,
 
     // match pipeline
-    output logic          seq_uxp_post_valid,
-    input  logic          uxp_seq_post_ready,
-    output erm_post_t     seq_uxp_post,
-    output logic          seq_uxp_post_early,
-    input  logic          uxp_seq_early_room,
+    output logic            seq_uxp_post_valid,
+    input  logic            uxp_seq_post_ready,
+    output erm_post_t       seq_uxp_post,
+    output logic            seq_uxp_post_early,
+    input  logic            uxp_seq_early_room,
     output logic            seq_uxp_snap_valid,
     output erm_early_snap_t seq_uxp_snap,
-    input  logic          uxp_seq_pair_done_valid,
-    input  erm_dma_done_t uxp_seq_pair_done,
-    output logic          seq_uxp_kill_valid,
-    output ctx_id_t       seq_uxp_kill_ctx,
-    input  logic          uxp_seq_killed_valid,
-    input  ctx_id_t       uxp_seq_killed_ctx,
-    input  erm_abort_t    uxp_seq_abort,
-    input  erm_abort_t    dma_seq_abort,
+    input  logic            uxp_seq_pair_done_valid,
+    input  erm_dma_done_t   uxp_seq_pair_done,
+    output logic            seq_uxp_kill_valid,
+    output ctx_id_t         seq_uxp_kill_ctx,
+    input  logic            uxp_seq_killed_valid,
+    input  ctx_id_t         uxp_seq_killed_ctx,
+    input  erm_abort_t      uxp_seq_abort,
+    input  erm_abort_t      dma_seq_abort,
 
     // abort packets to partners
     output logic         seq_tx_ctl_valid,
@@ -139,8 +139,11 @@ module erm_coll_seq
   logic                          admit_fold_odd;
   logic                          admit_fold_even;
   logic                          admit_barrier;
-  logic                          admit_segmented;
+  logic                          admit_halving;
+  logic                          admit_tail;
+  logic                          admit_tail_wide;
   logic         [           3:0] admit_steps;
+  logic         [           2:0] admit_block_log;
   count_t                        admit_buffers;
   chunk_t                        admit_last_chunk;
   pkt_bytes_t                    admit_last_bytes;
@@ -149,6 +152,8 @@ module erm_coll_seq
   rank_t                         admit_rank;
   rank_t                         admit_survivor;
   logic                          admit_early_sends;
+  logic                          admit_give_upper;
+  chunk_t                        admit_hd_chunks;
   chunk_code_e                   admit_chunk_code;
   logic                          admit_early_abort;
   dtype_e                        admit_dtype;
@@ -194,7 +199,6 @@ module erm_coll_seq
 
   // scheduler and its work
   ctx_cfg_t                      ctx_cfg            [N_CTX];
-  logic         [     N_CTX-1:0] tail_started;
   inc_t                          ctx_inc            [N_CTX];
   logic                          load_room;
   logic                          start_valid;
@@ -202,19 +206,21 @@ module erm_coll_seq
   ctx_id_t                       start_ctx;
   chunk_t                        start_chunk;
   buf_t                          start_base;
-  logic                          start_seg;
+  logic                          start_hd;
   logic                          start_pending;
   logic                          free_valid;
   ctx_id_t                       free_ctx_id;
   logic         [   N_PAIRS-1:0] free_buf_mask;
-  logic         [   N_PAIRS-1:0] free_slot_mask;
+  pair_id_t                      free_slot;
   logic                          add_valid;
   ctx_id_t                       add_ctx;
-  logic         [           6:0] add_amount;
+  logic         [           2:0] add_amount;
   logic                          done_valid;
   ctx_id_t                       done_ctx;
   logic                          post_retire_valid;
   ctx_id_t                       post_retire_ctx;
+  logic                          early_retire_valid;
+  ctx_id_t                       early_retire_ctx;
   logic                          load_drop_valid;
   ctx_id_t                       load_drop_ctx;
   logic         [      PAGE_W:0] load_drop_count;
@@ -225,7 +231,9 @@ module erm_coll_seq
   logic         [     N_CTX-1:0] ctx_dead;
   logic                          post_early;
   logic                          post_push;
-  post_item_t                    post_item;
+  pair_item_t                    post_item;
+  logic                          early_push;
+  pair_item_t                    early_item;
   logic                          load_push;
   load_item_t                    load_item;
   logic                          wb_push;
@@ -234,11 +242,12 @@ module erm_coll_seq
   logic                          post_live;
   pair_item_t                    post;
   logic                          post_ready;
+  logic                          early_valid;
+  pair_item_t                    early;
+  logic                          early_ready;
   logic                          load_valid;
   logic                          load_ready;
-  ctx_id_t                       load_ctx;
-  chunk_t                        load_chunk;
-  buf_t                          load_buf;
+  load_item_t                    load;
   logic                          wb_valid;
   logic                          wb_ready;
   wb_item_t                      wb;
@@ -323,8 +332,11 @@ module erm_coll_seq
       .admit_fold_odd        (admit_fold_odd),
       .admit_fold_even       (admit_fold_even),
       .admit_barrier         (admit_barrier),
-      .admit_segmented       (admit_segmented),
+      .admit_halving         (admit_halving),
+      .admit_tail            (admit_tail),
+      .admit_tail_wide       (admit_tail_wide),
       .admit_steps           (admit_steps),
+      .admit_block_log       (admit_block_log),
       .admit_buffers         (admit_buffers),
       .admit_last_chunk      (admit_last_chunk),
       .admit_last_bytes      (admit_last_bytes),
@@ -333,6 +345,8 @@ module erm_coll_seq
       .admit_rank            (admit_rank),
       .admit_survivor        (admit_survivor),
       .admit_early_sends     (admit_early_sends),
+      .admit_give_upper      (admit_give_upper),
+      .admit_hd_chunks       (admit_hd_chunks),
       .admit_chunk_code      (admit_chunk_code),
       .admit_early_abort     (admit_early_abort),
       .admit_dtype           (admit_dtype),
@@ -486,54 +500,58 @@ module erm_coll_seq
   );
 
   erm_seq_start u_start (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .admit_valid      (admit_valid),
-      .admit_ctx        (admit_ctx),
-      .admit_copy       (admit_copy),
-      .admit_fold_odd   (admit_fold_odd),
-      .admit_fold_even  (admit_fold_even),
-      .admit_barrier    (admit_barrier),
-      .admit_segmented  (admit_segmented),
-      .admit_steps      (admit_steps),
-      .admit_buffers    (admit_buffers),
-      .admit_last_chunk (admit_last_chunk),
-      .admit_survivor   (admit_survivor),
-      .admit_early_sends(admit_early_sends),
-      .ctx_run          (ctx_run),
-      .ctx_abort        (ctx_abort),
-      .ctx_done         (ctx_done),
-      .ctx_quiet        (ctx_quiet),
-      .ctx_cfg          (ctx_cfg),
-      .tail_started     (tail_started),
-      .load_room        (load_room),
-      .start_valid      (start_valid),
-      .start_take       (start_take),
-      .start_ctx        (start_ctx),
-      .start_chunk      (start_chunk),
-      .start_base       (start_base),
-      .start_seg        (start_seg),
-      .free_valid       (free_valid),
-      .free_ctx         (free_ctx_id),
-      .free_buf_mask    (free_buf_mask),
-      .free_slot_mask   (free_slot_mask),
-      .add_valid        (add_valid),
-      .add_ctx          (add_ctx),
-      .add_amount       (add_amount),
-      .done_valid       (done_valid),
-      .done_ctx         (done_ctx),
-      .post_retire_valid(post_retire_valid),
-      .post_retire_ctx  (post_retire_ctx),
-      .load_issue_valid (load_ready),
-      .load_issue_ctx   (load_ctx),
-      .wb_issue_valid   (wb_ready),
-      .wb_issue_ctx     (wb.ctx),
-      .load_drop_valid  (load_drop_valid),
-      .load_drop_ctx    (load_drop_ctx),
-      .load_drop_count  (load_drop_count),
-      .wb_drop_valid    (wb_drop_valid),
-      .wb_drop_ctx      (wb_drop_ctx),
-      .wb_drop_count    (wb_drop_count)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .admit_valid       (admit_valid),
+      .admit_ctx         (admit_ctx),
+      .admit_copy        (admit_copy),
+      .admit_fold_odd    (admit_fold_odd),
+      .admit_fold_even   (admit_fold_even),
+      .admit_barrier     (admit_barrier),
+      .admit_halving     (admit_halving),
+      .admit_tail        (admit_tail),
+      .admit_tail_wide   (admit_tail_wide),
+      .admit_steps       (admit_steps),
+      .admit_block_log   (admit_block_log),
+      .admit_buffers     (admit_buffers),
+      .admit_last_chunk  (admit_last_chunk),
+      .admit_survivor    (admit_survivor),
+      .admit_early_sends (admit_early_sends),
+      .ctx_run           (ctx_run),
+      .ctx_abort         (ctx_abort),
+      .ctx_done          (ctx_done),
+      .ctx_quiet         (ctx_quiet),
+      .ctx_cfg           (ctx_cfg),
+      .load_room         (load_room),
+      .start_valid       (start_valid),
+      .start_take        (start_take),
+      .start_ctx         (start_ctx),
+      .start_chunk       (start_chunk),
+      .start_base        (start_base),
+      .start_hd          (start_hd),
+      .free_valid        (free_valid),
+      .free_ctx          (free_ctx_id),
+      .free_buf_mask     (free_buf_mask),
+      .free_slot         (free_slot),
+      .add_valid         (add_valid),
+      .add_ctx           (add_ctx),
+      .add_amount        (add_amount),
+      .done_valid        (done_valid),
+      .done_ctx          (done_ctx),
+      .post_retire_valid (post_retire_valid),
+      .post_retire_ctx   (post_retire_ctx),
+      .early_retire_valid(early_retire_valid),
+      .early_retire_ctx  (early_retire_ctx),
+      .load_issue_valid  (load_ready),
+      .load_issue_ctx    (load.ctx),
+      .wb_issue_valid    (wb_ready),
+      .wb_issue_ctx      (wb.ctx),
+      .load_drop_valid   (load_drop_valid),
+      .load_drop_ctx     (load_drop_ctx),
+      .load_drop_count   (load_drop_count),
+      .wb_drop_valid     (wb_drop_valid),
+      .wb_drop_ctx       (wb_drop_ctx),
+      .wb_drop_count     (wb_drop_count)
   );
 
   erm_seq_sched u_sched (
@@ -541,14 +559,13 @@ module erm_coll_seq
       .rst_n                  (rst_n),
       .ctx_abort              (ctx_abort),
       .ctx_cfg                (ctx_cfg),
-      .tail_started           (tail_started),
       .ctx_inc                (ctx_inc),
       .start_valid            (start_valid),
       .start_take             (start_take),
       .start_ctx              (start_ctx),
       .start_chunk            (start_chunk),
       .start_base             (start_base),
-      .start_seg              (start_seg),
+      .start_hd               (start_hd),
       .start_pending          (start_pending),
       .dma_seq_load_done_valid(dma_seq_load_done_valid),
       .dma_seq_load_done      (dma_seq_load_done),
@@ -561,10 +578,12 @@ module erm_coll_seq
       .free_valid             (free_valid),
       .free_ctx               (free_ctx_id),
       .free_buf_mask          (free_buf_mask),
-      .free_slot_mask         (free_slot_mask),
+      .free_slot              (free_slot),
       .post_early             (post_early),
       .post_push              (post_push),
       .post_item              (post_item),
+      .early_push             (early_push),
+      .early_item             (early_item),
       .load_push              (load_push),
       .load_item              (load_item),
       .wb_push                (wb_push),
@@ -577,41 +596,45 @@ module erm_coll_seq
   );
 
   erm_seq_work u_work (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .ctx_abort        (ctx_abort),
-      .ctx_cfg          (ctx_cfg),
-      .post_early       (post_early),
-      .post_push        (post_push),
-      .post_item        (post_item),
-      .load_push        (load_push),
-      .load_item        (load_item),
-      .wb_push          (wb_push),
-      .wb_item          (wb_item),
-      .start_pending    (start_pending),
-      .start_queued     (start_valid),
-      .load_room        (load_room),
-      .post_retire_valid(post_retire_valid),
-      .post_retire_ctx  (post_retire_ctx),
-      .load_drop_valid  (load_drop_valid),
-      .load_drop_ctx    (load_drop_ctx),
-      .load_drop_count  (load_drop_count),
-      .wb_drop_valid    (wb_drop_valid),
-      .wb_drop_ctx      (wb_drop_ctx),
-      .wb_drop_count    (wb_drop_count),
-      .work_dead        (work_dead),
-      .post_valid       (post_valid),
-      .post_live        (post_live),
-      .post             (post),
-      .post_ready       (post_ready),
-      .load_valid       (load_valid),
-      .load_ctx         (load_ctx),
-      .load_chunk       (load_chunk),
-      .load_buf         (load_buf),
-      .load_ready       (load_ready),
-      .wb_valid         (wb_valid),
-      .wb               (wb),
-      .wb_ready         (wb_ready)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctx_abort         (ctx_abort),
+      .post_early        (post_early),
+      .post_push         (post_push),
+      .post_item         (post_item),
+      .early_push        (early_push),
+      .early_item        (early_item),
+      .load_push         (load_push),
+      .load_item         (load_item),
+      .wb_push           (wb_push),
+      .wb_item           (wb_item),
+      .start_pending     (start_pending),
+      .start_queued      (start_valid),
+      .load_room         (load_room),
+      .post_retire_valid (post_retire_valid),
+      .post_retire_ctx   (post_retire_ctx),
+      .early_retire_valid(early_retire_valid),
+      .early_retire_ctx  (early_retire_ctx),
+      .load_drop_valid   (load_drop_valid),
+      .load_drop_ctx     (load_drop_ctx),
+      .load_drop_count   (load_drop_count),
+      .wb_drop_valid     (wb_drop_valid),
+      .wb_drop_ctx       (wb_drop_ctx),
+      .wb_drop_count     (wb_drop_count),
+      .work_dead         (work_dead),
+      .post_valid        (post_valid),
+      .post_live         (post_live),
+      .post              (post),
+      .post_ready        (post_ready),
+      .early_valid       (early_valid),
+      .early             (early),
+      .early_ready       (early_ready),
+      .load_valid        (load_valid),
+      .load              (load),
+      .load_ready        (load_ready),
+      .wb_valid          (wb_valid),
+      .wb                (wb),
+      .wb_ready          (wb_ready)
   );
 
   erm_seq_issue u_issue (
@@ -640,10 +663,11 @@ module erm_coll_seq
       .post_live         (post_live),
       .post              (post),
       .post_ready        (post_ready),
+      .early_valid       (early_valid),
+      .early             (early),
+      .early_ready       (early_ready),
       .load_valid        (load_valid),
-      .load_ctx          (load_ctx),
-      .load_chunk        (load_chunk),
-      .load_buf          (load_buf),
+      .load              (load),
       .load_ready        (load_ready),
       .wb_valid          (wb_valid),
       .wb                (wb),
@@ -661,6 +685,7 @@ module erm_coll_seq
       .uxp_seq_post_ready(uxp_seq_post_ready),
       .seq_uxp_post      (seq_uxp_post),
       .seq_uxp_post_early(seq_uxp_post_early),
+      .uxp_seq_early_room(uxp_seq_early_room),
       .post_hold         (post_hold),
       .seq_dma_load_valid(seq_dma_load_valid),
       .dma_seq_load_ready(dma_seq_load_ready),
@@ -697,12 +722,20 @@ module erm_coll_seq
       .seq_cnt_evt     (seq_cnt_evt)
   );
 
-  // early-send copy for the match pipeline, filled at admission
-  assign seq_uxp_snap_valid = 1'b0;
-  assign seq_uxp_snap = '0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic early_room_unused;
-  assign early_room_unused = uxp_seq_early_room;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // early-send copy for the match pipeline, written at admission
+  assign seq_uxp_snap_valid = admit_valid;
+  assign seq_uxp_snap = '{
+          ctx: admit_ctx,
+          early_sends: admit_early_sends,
+          give_upper: admit_give_upper,
+          hd_chunks: admit_hd_chunks,
+          chunk_code: admit_chunk_code,
+          src_addr: admit_src_addr,
+          dtype: admit_dtype,
+          op: admit_op,
+          ftz: admit_ftz,
+          narrow: admit_narrow,
+          src_rank: admit_rank
+      };
 
 endmodule

@@ -68,8 +68,11 @@ module erm_seq_admit
     output logic                         admit_fold_odd,
     output logic                         admit_fold_even,
     output logic                         admit_barrier,
-    output logic                         admit_segmented,
+    output logic                         admit_halving,
+    output logic                         admit_tail,
+    output logic                         admit_tail_wide,
     output logic        [           3:0] admit_steps,
+    output logic        [           2:0] admit_block_log,
     output logic        [      PAIR_W:0] admit_buffers,
     output chunk_t                       admit_last_chunk,
     output pkt_bytes_t                   admit_last_bytes,
@@ -78,6 +81,8 @@ module erm_seq_admit
     output rank_t                        admit_rank,
     output rank_t                        admit_survivor,
     output logic                         admit_early_sends,
+    output logic                         admit_give_upper,
+    output chunk_t                       admit_hd_chunks,
     output chunk_code_e                  admit_chunk_code,
     output logic                         admit_early_abort,
     output dtype_e                       admit_dtype,
@@ -114,6 +119,7 @@ module erm_seq_admit
     AD_WAIT_RSP,
     AD_SIZE,
     AD_PLAN,
+    AD_PLAN2,
     AD_DECIDE,
     AD_ALLOC,
     AD_COMMIT,
@@ -145,6 +151,9 @@ module erm_seq_admit
   logic [LEN_W-1:0] last_chunk_wide_q;
   pkt_bytes_t last_bytes_q;
   logic [4:0] buf_pages_q;
+  logic [4:0] hd_pages_q;
+  logic tail_q;
+  logic tail_big_q;
   logic copy_q;
   logic fold_odd_q;
   logic fold_even_q;
@@ -154,6 +163,8 @@ module erm_seq_admit
   npages_t pages_q;
   logic barrier;
   logic hd_select_q;
+  logic halving_q;
+  logic [PAIR_W:0] hd_buffers_q;
 
   // claim of the oldest waiting ring head
   logic claim_valid_q;
@@ -216,12 +227,16 @@ module erm_seq_admit
   logic [WIRE_LEN_W-1:0] chunk_mask;
   logic [WIRE_LEN_W-1:0] buf_bytes_minus_one;
   logic [3:0] steps_next;
+  logic [5:0] chunk_pages;
   nranks_t nranks;
   rank_t rank;
   logic [BIG_LEN_W-1:0] chunks;
   logic [BIG_LEN_W-1:0] twice_chunks;
   logic [BIG_LEN_W-1:0] window;
+  logic [BIG_LEN_W-1:0] whole_chunks;
   logic [PAIR_W:0] buffers;
+  logic [PAIR_W:0] tail_buffers;
+  logic [PAIR_W:0] hd_buffers;
   logic in_fold;
   rank_t survivor;
   nranks_t step0_partner;
@@ -239,22 +254,40 @@ module erm_seq_admit
   assign chunk_mask = (WIRE_LEN_W'(1) << chunk_shift) - 1'b1;
   assign buf_bytes_minus_one = (len_minus_one < chunk_mask) ? len_minus_one : chunk_mask;
   assign steps_next = log2_floor(nranks);
+  assign chunk_pages = 6'(1) << (chunk_shift - 5'(PAGE_SHIFT));
 
   assign rank = rsp_q.entry.rank;
   assign in_fold = (nranks_t'(rank) < fold_ranks_q);
   assign survivor = in_fold ? (rank >> 1) : rank_t'(nranks_t'(rank) - (fold_ranks_q >> 1));
 
   // survivor index of the halving step-0 partner, a fold survivor when below r
-  assign step0_partner = nranks_t'(survivor) ^ (nranks_t'(1) << (steps_q - 4'd1));
+  assign step0_partner = nranks_t'(survivor_q) ^ (nranks_t'(1) << (steps_q - 4'd1));
   assign chunks = BIG_LEN_W'(last_chunk_wide_q) + 1'b1;
   assign twice_chunks = chunks << 1;
   assign window = BIG_LEN_W'(rsp_q.entry.window);
-  // halving-doubling takes the whole window, the other algorithms what they can use
+  assign whole_chunks = chunks - BIG_LEN_W'(tail_q);
+
+  // A halving-doubling chunk takes one buffer and the trailing chunk two of
+  // its own size, which are two half-chunk buffers each above C / 2.
+  always_comb begin
+    if (!tail_q) begin
+      tail_buffers = '0;
+    end else if (fold_even_q || !tail_big_q) begin
+      tail_buffers = (PAIR_W + 1)'(2);
+    end else begin
+      tail_buffers = (PAIR_W + 1)'(4);
+    end
+    hd_buffers = (PAIR_W + 1)'((window < whole_chunks) ? window : whole_chunks);
+    if (hd_buffers < tail_buffers) begin
+      hd_buffers = tail_buffers;
+    end
+  end
+
   always_comb begin
     if (copy_q) begin
       buffers = (PAIR_W + 1)'((window < chunks) ? window : chunks);
-    end else if (hd_select_q) begin
-      buffers = (PAIR_W + 1)'(window);
+    end else if (halving_q) begin
+      buffers = hd_buffers_q;
     end else begin
       buffers = (PAIR_W + 1)'((window < twice_chunks) ? window : twice_chunks);
     end
@@ -355,6 +388,10 @@ module erm_seq_admit
         end
 
         AD_PLAN: begin
+          state_q <= AD_PLAN2;
+        end
+
+        AD_PLAN2: begin
           state_q <= AD_DECIDE;
         end
 
@@ -453,21 +490,32 @@ module erm_seq_admit
       steps_q <= steps_next;
       fold_ranks_q <= (nranks - (nranks_t'(1) << steps_next)) << 1;
     end
+    // A chunk runs halving-doubling when it is whole and splits into p'
+    // blocks of whole lines, which is C >= 128 p'.
     if (state_q == AD_SIZE) begin
       last_chunk_wide_q <= barrier ? '0 : LEN_W'(len_minus_one >> chunk_shift);
       last_bytes_q <= barrier ? '0 : pkt_bytes_t'((len_minus_one & chunk_mask) + 1'b1);
       buf_pages_q <= barrier ? 5'd1 : 5'((buf_bytes_minus_one >> PAGE_SHIFT) + 1'b1);
+      hd_pages_q <= (in_fold && !rank[0]) ? 5'(chunk_pages) :
+          ((chunk_pages == 6'd1) ? 5'd1 : 5'(chunk_pages >> 1));
+      tail_q <= !barrier && ((len_minus_one & chunk_mask) != chunk_mask);
+      tail_big_q <= ((len_minus_one & chunk_mask) > (chunk_mask >> 1));
       copy_q <= (rsp_q.entry.nranks == nranks_t'(1));
       hd_select_q <= !barrier && (wire_length > WIRE_LEN_W'(rsp_q.entry.hd_threshold)) &&
-          (steps_q != '0) && ((nranks_t'(1) << steps_q) <= nranks_t'(rsp_q.entry.window));
-    end
-    if (state_q == AD_PLAN) begin
+          (steps_q != '0) && ((5'(steps_q) + 5'd7) <= chunk_shift) && (len_minus_one >= chunk_mask);
       fold_odd_q <= in_fold && rank[0];
       fold_even_q <= in_fold && !rank[0];
       survivor_q <= survivor;
-      early_sends_q <= hd_select_q && !in_fold && (step0_partner >= (fold_ranks_q >> 1));
+    end
+    if (state_q == AD_PLAN) begin
+      halving_q <= hd_select_q && !fold_odd_q;
+      hd_buffers_q <= hd_buffers;
+      early_sends_q <= hd_select_q && !fold_odd_q && !fold_even_q &&
+          (step0_partner >= (fold_ranks_q >> 1));
+    end
+    if (state_q == AD_PLAN2) begin
       buffers_q <= buffers;
-      pages_q <= NPAGES_W'(buffers) * NPAGES_W'(buf_pages_q);
+      pages_q   <= NPAGES_W'(buffers) * NPAGES_W'(halving_q ? hd_pages_q : buf_pages_q);
     end
   end
 
@@ -533,8 +581,11 @@ module erm_seq_admit
   assign admit_fold_odd = fold_odd_q;
   assign admit_fold_even = fold_even_q;
   assign admit_barrier = barrier;
-  assign admit_segmented = hd_select_q;
+  assign admit_halving = halving_q;
+  assign admit_tail = tail_q;
+  assign admit_tail_wide = halving_q && !fold_even_q && tail_big_q;
   assign admit_steps = steps_q;
+  assign admit_block_log = 3'(chunk_shift - 5'(PAGE_SHIFT) + 5'd3 - 5'(steps_q));
   assign admit_buffers = buffers_q;
   assign admit_last_chunk = chunk_t'(last_chunk_wide_q);
   assign admit_last_bytes = last_bytes_q;
@@ -543,6 +594,8 @@ module erm_seq_admit
   assign admit_rank = rsp_q.entry.rank;
   assign admit_survivor = survivor_q;
   assign admit_early_sends = early_sends_q;
+  assign admit_give_upper = (nranks_t'(survivor_q) & (nranks_t'(1) << (steps_q - 4'd1))) == '0;
+  assign admit_hd_chunks = hd_select_q ? chunk_t'(whole_chunks) : '0;
   assign admit_chunk_code = rsp_q.entry.chunk_code;
   assign admit_early_abort = early_hit;
   // a barrier carries no data, so its headers show datatype, operation and flags as 0

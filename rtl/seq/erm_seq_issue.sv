@@ -1,10 +1,12 @@
 // Issue pipeline of the sequencer: descriptors for posts, loads, write-backs, abort packets and completions
 //
 // One work item per cycle is picked, abort packets first and the rest
-// round-robin among requesters whose output queue has room. The pick reads
-// the context snapshot written at admission, and one cycle later the item
-// leaves as a full descriptor with its addresses, byte counts, buffer lines
-// and partner handle.
+// round-robin among requesters whose output queue has room. An early step-0
+// send is picked only while the match pipeline's host path has room and
+// fewer than EARLY_POSTS_IN_FLIGHT of them are between the pick and the port.
+// The pick reads the context snapshot written at admission, and one cycle
+// later the item leaves as a full descriptor with its addresses, byte counts,
+// buffer lines and partner handle.
 module erm_seq_issue
   import erm_pkg::*;
   import erm_seq_pkg::*;
@@ -38,10 +40,11 @@ module erm_seq_issue
     input  logic       post_live,
     input  pair_item_t post,
     output logic       post_ready,
+    input  logic       early_valid,
+    input  pair_item_t early,
+    output logic       early_ready,
     input  logic       load_valid,
-    input  ctx_id_t    load_ctx,
-    input  chunk_t     load_chunk,
-    input  buf_t       load_buf,
+    input  load_item_t load,
     output logic       load_ready,
     input  logic       wb_valid,
     input  wb_item_t   wb,
@@ -63,6 +66,7 @@ module erm_seq_issue
     input  logic                      uxp_seq_post_ready,
     output erm_post_t                 seq_uxp_post,
     output logic                      seq_uxp_post_early,
+    input  logic                      uxp_seq_early_room,
     output logic          [N_CTX-1:0] post_hold,
     output logic                      seq_dma_load_valid,
     input  logic                      dma_seq_load_ready,
@@ -78,7 +82,8 @@ module erm_seq_issue
     output erm_cpl_req_t              cpl_out
 );
 
-  localparam int unsigned N_REQ = 4;
+  localparam int unsigned N_REQ = 5;
+  localparam int unsigned EARLY_W = $clog2(EARLY_POSTS_IN_FLIGHT + 1);
   localparam int unsigned POST_DEPTH = 4;
   localparam int unsigned SIDE_DEPTH = 4;
   localparam int unsigned HOLD_W = 3;
@@ -89,6 +94,7 @@ module erm_seq_issue
     REQ_LOAD,
     REQ_WB,
     REQ_CPL,
+    REQ_EARLY,
     REQ_CTL
   } req_e;
 
@@ -110,10 +116,9 @@ module erm_seq_issue
     cq_id_t                   cq;
   } snap_t;
 
-  // A load keeps its chunk in send_chunk and its buffer in result_buf, a
-  // write-back its chunk and buffer in the send fields. The tag is taken at
-  // the pick, because an abort in the next cycle moves the context's tag on
-  // and the descriptor must stay dead.
+  // A load keeps its range in the receive fields, a write-back in the send
+  // fields. The tag is taken at the pick, because an abort in the next cycle
+  // moves the context's tag on and the descriptor must stay dead.
   typedef struct packed {
     req_e        kind;
     inc_t        inc;
@@ -150,6 +155,7 @@ module erm_seq_issue
 
   logic                                     i1_valid_q;
   item_t                                    i1_q;
+  logic                                     i1_post;
   logic          [$clog2(POST_DEPTH+1)-1:0] post_fill;
   logic          [$clog2(SIDE_DEPTH+1)-1:0] load_fill;
   logic          [$clog2(SIDE_DEPTH+1)-1:0] wb_fill;
@@ -159,6 +165,9 @@ module erm_seq_issue
   logic                                     room_load;
   logic                                     room_wb;
   logic                                     room_ctl;
+  logic          [             EARLY_W-1:0] early_count_q;
+  logic                                     early_pick;
+  logic                                     early_leave;
 
   erm_post_t                                post_desc;
   erm_load_req_t                            load_desc;
@@ -178,13 +187,17 @@ module erm_seq_issue
   addr_t                                    src_offset;
   addr_t                                    dst_send_offset;
   addr_t                                    dst_recv_offset;
-  pkt_bytes_t                               src_bytes;
   pkt_bytes_t                               dst_bytes;
   addr_t                                    src_at;
   addr_t                                    dst_at;
   pkt_bytes_t                               full_bytes;
   pkt_bytes_t                               send_bytes;
   pkt_bytes_t                               recv_bytes;
+  pkt_bytes_t                               src_recv_bytes;
+  addr_t                                    src_recv_offset;
+  vline_t                                   send_vline;
+  vline_t                                   operand_vline;
+  vline_t                                   result_vline;
   logic          [                     3:0] partner;
   handle_t                                  handle;
   logic                                     recv_valid;
@@ -244,7 +257,7 @@ module erm_seq_issue
   // ---------------------------------------------------------------------------
 
   // the item in stage 1 counts against its queue's room
-  assign room_post = (32'(post_fill) + 32'(i1_valid_q && (i1_q.kind == REQ_POST))) < POST_DEPTH;
+  assign room_post = (32'(post_fill) + 32'(i1_valid_q && i1_post)) < POST_DEPTH;
   assign room_load = (32'(load_fill) + 32'(i1_valid_q && (i1_q.kind == REQ_LOAD))) < SIDE_DEPTH;
   assign room_wb = (32'(wb_fill) + 32'(i1_valid_q && (i1_q.kind == REQ_WB))) < SIDE_DEPTH;
   assign room_ctl = (32'(ctl_fill) + 32'(i1_valid_q && (i1_q.kind == REQ_CTL))) < SIDE_DEPTH;
@@ -254,10 +267,12 @@ module erm_seq_issue
   // completions within its time limit, whatever the other contexts are doing.
   assign ctl_pick = ctl_valid && room_ctl;
   assign cpl_first = cpl_valid && !cpl_busy && !ctl_pick;
-  assign req[2'(REQ_POST)] = post_valid && room_post && !ctl_pick && !cpl_first;
-  assign req[2'(REQ_LOAD)] = load_valid && room_load && !ctl_pick && !cpl_first;
-  assign req[2'(REQ_WB)] = wb_valid && room_wb && !ctl_pick && !cpl_first;
-  assign req[2'(REQ_CPL)] = cpl_first;
+  assign req[3'(REQ_POST)] = post_valid && room_post && !ctl_pick && !cpl_first;
+  assign req[3'(REQ_LOAD)] = load_valid && room_load && !ctl_pick && !cpl_first;
+  assign req[3'(REQ_WB)] = wb_valid && room_wb && !ctl_pick && !cpl_first;
+  assign req[3'(REQ_CPL)] = cpl_first;
+  assign req[3'(REQ_EARLY)] = early_valid && room_post && uxp_seq_early_room &&
+      (early_count_q < EARLY_W'(EARLY_POSTS_IN_FLIGHT)) && !ctl_pick && !cpl_first;
 
   erm_rr_arb #(
       .N(N_REQ)
@@ -272,12 +287,13 @@ module erm_seq_issue
   );
 
   assign pick_valid = ctl_pick || rr_valid;
-  assign pick_kind  = ctl_pick ? REQ_CTL : req_e'(rr_idx);
+  assign pick_kind = ctl_pick ? REQ_CTL : req_e'(rr_idx);
   assign post_ready = rr_valid && (pick_kind == REQ_POST);
+  assign early_ready = rr_valid && (pick_kind == REQ_EARLY);
   assign load_ready = rr_valid && (pick_kind == REQ_LOAD);
-  assign wb_ready   = rr_valid && (pick_kind == REQ_WB);
-  assign cpl_ready  = rr_valid && (pick_kind == REQ_CPL);
-  assign ctl_ready  = ctl_pick;
+  assign wb_ready = rr_valid && (pick_kind == REQ_WB);
+  assign cpl_ready = rr_valid && (pick_kind == REQ_CPL);
+  assign ctl_ready = ctl_pick;
 
   always_comb begin
     pick = '0;
@@ -288,15 +304,22 @@ module erm_seq_issue
         pick.pair = post;
         pick_live = post_live;
       end
+      REQ_EARLY: begin
+        pick.pair = early;
+      end
       REQ_LOAD: begin
-        pick.pair.ctx = load_ctx;
-        pick.pair.send_chunk = load_chunk;
-        pick.pair.result_buf = load_buf;
+        pick.pair.ctx = load.ctx;
+        pick.pair.recv_chunk = load.chunk;
+        pick.pair.result_buf = load.buffer;
+        pick.pair.recv_line = load.line;
+        pick.pair.recv_lines = load.lines;
       end
       REQ_WB: begin
         pick.pair.ctx = wb.ctx;
         pick.pair.send_chunk = wb.chunk;
         pick.pair.send_buf = wb.buffer;
+        pick.pair.send_line = wb.line;
+        pick.pair.send_lines = wb.lines;
       end
       REQ_CTL: begin
         pick.pair.ctx = ctl_ctx;
@@ -332,6 +355,20 @@ module erm_seq_issue
     end
   end
 
+  // Early posts counted from the pick to the match pipeline's port, where a
+  // dead one is taken as well.
+  assign early_pick = early_ready;
+  assign early_leave = seq_uxp_post_valid && uxp_seq_post_ready && seq_uxp_post.send.valid &&
+      seq_uxp_post.send.early;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_count_q <= '0;
+    end else if (early_pick != early_leave) begin
+      early_count_q <= early_pick ? early_count_q + 1'b1 : early_count_q - 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Stage 1: sizes, buffers, partner, addresses
   // ---------------------------------------------------------------------------
@@ -341,31 +378,56 @@ module erm_seq_issue
   endfunction
 
   assign snap = snap_t'(snap_rdata);
+  assign i1_post = (i1_q.kind == REQ_POST) || (i1_q.kind == REQ_EARLY);
   assign key_comm = ctx_keys[i1_q.pair.ctx].comm;
   assign key_gen = ctx_keys[i1_q.pair.ctx].gen;
   assign key_seq = ctx_keys[i1_q.pair.ctx].seq;
+  // A range of a halving-doubling chunk starts at a line of the chunk, and a
+  // count of 0 lines stands for the whole chunk.
   assign shift = 5'(PAGE_SHIFT) + 5'(i1_q.chunk_code);
-  assign send_offset = addr_t'(i1_q.pair.send_chunk) << shift;
-  assign recv_offset = addr_t'(i1_q.pair.recv_chunk) << shift;
+  assign send_offset = (addr_t'(i1_q.pair.send_chunk) << shift) +
+      (addr_t'(i1_q.pair.send_line) << BYTE_OFF_W);
+  assign recv_offset = (addr_t'(i1_q.pair.recv_chunk) << shift) +
+      (addr_t'(i1_q.pair.recv_line) << BYTE_OFF_W);
   assign full_bytes = pkt_bytes_t'(1) << shift;
-  assign send_bytes = (i1_q.pair.send_chunk == snap.last_chunk) ? snap.last_bytes : full_bytes;
-  assign recv_bytes = (i1_q.pair.recv_chunk == snap.last_chunk) ? snap.last_bytes : full_bytes;
+  always_comb begin
+    if (i1_q.pair.send_lines != '0) begin
+      send_bytes = pkt_bytes_t'(i1_q.pair.send_lines) << BYTE_OFF_W;
+    end else begin
+      send_bytes = (i1_q.pair.send_chunk == snap.last_chunk) ? snap.last_bytes : full_bytes;
+    end
+    if (i1_q.pair.recv_lines != '0) begin
+      recv_bytes = pkt_bytes_t'(i1_q.pair.recv_lines) << BYTE_OFF_W;
+    end else begin
+      recv_bytes = (i1_q.pair.recv_chunk == snap.last_chunk) ? snap.last_bytes : full_bytes;
+    end
+  end
 
   // FP8 source and narrowed destination offsets are a quarter of the FP32 ones
   assign fp8 = is_fp8(snap.dtype);
   assign narrow = fp8 && snap.narrow;
   assign dst_dtype = narrow ? snap.dtype : DT_FP32;
   assign src_offset = fp8 ? (send_offset >> 2) : send_offset;
+  assign src_recv_offset = fp8 ? (recv_offset >> 2) : recv_offset;
   assign dst_send_offset = narrow ? (send_offset >> 2) : send_offset;
   assign dst_recv_offset = narrow ? (recv_offset >> 2) : recv_offset;
-  assign src_bytes = fp8 ? (send_bytes >> 2) : send_bytes;
+  assign src_recv_bytes = fp8 ? (recv_bytes >> 2) : recv_bytes;
   assign dst_bytes = narrow ? (send_bytes >> 2) : send_bytes;
 
-  // sends re-read the destination for chunks that were gathered earlier
-  assign send_dtype = i1_q.pair.send_from_dst ? dst_dtype : snap.dtype;
-  assign src_at = i1_q.pair.send_from_dst ? (snap.dst_addr + dst_send_offset) :
-      (snap.src_addr + src_offset);
+  // no send reads the destination, so a host send always reads the source
+  assign send_dtype = snap.dtype;
+  assign src_at = snap.src_addr + ((i1_q.kind == REQ_LOAD) ? src_recv_offset : src_offset);
   assign dst_at = snap.dst_addr + ((i1_q.kind == REQ_WB) ? dst_send_offset : dst_recv_offset);
+
+  assign send_vline = buffer_line(
+      i1_q.pair.send_buf, snap.buf_lines
+  ) + vline_t'(i1_q.pair.send_off);
+  assign operand_vline = buffer_line(
+      i1_q.pair.operand_buf, snap.buf_lines
+  ) + vline_t'(i1_q.pair.recv_off);
+  assign result_vline = buffer_line(
+      i1_q.pair.result_buf, snap.buf_lines
+  ) + vline_t'(i1_q.pair.recv_off);
 
   assign partner = (i1_q.kind == REQ_CTL) ? i1_q.slot : i1_q.pair.handle_slot;
   assign handle = (32'(partner) < N_PARTNERS) ? snap.handles[partner] : '0;
@@ -384,8 +446,8 @@ module erm_seq_issue
     post_desc.recv.dtype = snap.dtype;
     post_desc.recv.op = snap.op;
     post_desc.recv.ftz = snap.ftz;
-    post_desc.recv.operand_vline = buffer_line(i1_q.pair.operand_buf, snap.buf_lines);
-    post_desc.recv.result_vline = buffer_line(i1_q.pair.result_buf, snap.buf_lines);
+    post_desc.recv.operand_vline = operand_vline;
+    post_desc.recv.result_vline = result_vline;
     post_desc.recv.dst_addr = dst_at;
     post_desc.send.valid = (i1_q.pair.send_src != SRC_NONE);
     post_desc.send.ctx = i1_q.pair.ctx;
@@ -403,7 +465,7 @@ module erm_seq_issue
     post_desc.send.src_rank = snap.rank;
     post_desc.send.bytes = send_bytes;
     post_desc.send.src = i1_q.pair.send_src;
-    post_desc.send.src_vline = buffer_line(i1_q.pair.send_buf, snap.buf_lines);
+    post_desc.send.src_vline = send_vline;
     post_desc.send.src_addr = src_at;
     post_desc.send.early = i1_q.pair.send_early;
     post_desc.send.inc = i1_q.inc;
@@ -414,10 +476,10 @@ module erm_seq_issue
 
     load_desc = '{
         ctx: i1_q.pair.ctx,
-        pair: i1_q.pair.send_chunk[PAIR_W-1:0],
+        pair: i1_q.pair.recv_chunk[PAIR_W-1:0],
         src_addr: src_at,
-        bytes: src_bytes,
-        dst_vline: buffer_line(i1_q.pair.result_buf, snap.buf_lines),
+        bytes: src_recv_bytes,
+        dst_vline: result_vline,
         inc: i1_q.inc,
         src_dtype: snap.dtype
     };
@@ -425,7 +487,7 @@ module erm_seq_issue
     wb_desc = '{
         ctx: i1_q.pair.ctx,
         pair: i1_q.pair.send_chunk[PAIR_W-1:0],
-        src_vline: buffer_line(i1_q.pair.send_buf, snap.buf_lines),
+        src_vline: send_vline,
         dst_addr: dst_at,
         bytes: dst_bytes,
         inc: i1_q.inc,
@@ -474,7 +536,7 @@ module erm_seq_issue
   ) u_post_out (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(i1_valid_q && (i1_q.kind == REQ_POST)),
+      .push_valid(i1_valid_q && i1_post),
       .push_ready(post_room),
       .push_data ('{post: post_desc, early: i1_q.pair.early_done}),
       .pop_valid (seq_uxp_post_valid),
@@ -536,7 +598,8 @@ module erm_seq_issue
     logic enter;
     logic leave;
 
-    assign enter = post_ready && post_live && (post.ctx == ctx_id_t'(c));
+    assign enter = (post_ready && post_live && (post.ctx == ctx_id_t'(c))) ||
+        (early_ready && (early.ctx == ctx_id_t'(c)));
     assign leave = seq_uxp_post_valid && uxp_seq_post_ready &&
         (seq_uxp_post.recv.valid ? seq_uxp_post.recv.ctx : seq_uxp_post.send.ctx) ==
         ctx_id_t'(c);

@@ -1,30 +1,22 @@
-// Sequencer work items and the pair rules of halving-doubling segments
+// Sequencer work items and the pair rules of recursive and halving-doubling chunks
 package erm_seq_pkg;
   import erm_pkg::*;
 
-  // buffers of a context, and counts of buffers, chunks or pairs up to 32
+  // buffers of a context, and counts of buffers or chunks up to 32
   localparam int unsigned BUF_W = PAIR_W;
   localparam int unsigned COUNT_W = PAIR_W + 1;
-  localparam int unsigned BLOCK_W = PAIR_W;
-  localparam int unsigned SLOT_SEL_W = 4;
 
-  // pair-done events a block of a segment has seen
-  localparam int unsigned STAGE_W = 3;
+  // blocks of a halving-doubling chunk, at most 128 with p' <= C / 128
+  localparam int unsigned BLOCK_W = 8;
+
+  localparam int unsigned SLOT_SEL_W = 4;
 
   typedef logic [BUF_W-1:0] buf_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [BLOCK_W-1:0] block_t;
-  typedef logic [STAGE_W-1:0] stage_t;
 
-  // Segment pairs expanded at the post queue head: one pair, or two of one
-  // step, or every early step-0 send of a segment
-  typedef enum logic [2:0] {
-    WALK_NONE,
-    WALK_HALVE,
-    WALK_GATHER,
-    WALK_POSTFOLD,
-    WALK_EARLY
-  } walk_e;
+  // line of a chunk or buffer, and a line count where 0 stands for the whole chunk
+  typedef logic [CHUNK_LINES_W-1:0] lines_t;
 
   // per-context settings the scheduler and its work queues share
   typedef struct packed {
@@ -32,27 +24,33 @@ package erm_seq_pkg;
     logic       fold_odd;
     logic       fold_even;
     logic       barrier;
-    logic       segmented;
+    logic       halving;
+    logic       tail;
+    logic       tail_wide;
     logic       one_buffer;
     logic       early_sends;
     logic [3:0] steps;
+    logic [2:0] block_log;
     count_t     buffers;
     chunk_t     last_chunk;
     rank_t      survivor;
-    block_t     seg_mask;
-    block_t     tail_block;
   } ctx_cfg_t;
 
-  // One pair, before addresses and handles are looked up. early_done marks a combining pair
-  // whose done is answered only with a post, so the match pipeline may report it done before
-  // its result is written. send_early marks a halving step-0 send posted at the segment's start.
+  // One pair, before addresses and handles are looked up. A halving-doubling
+  // pair names one range of lines of its chunk for each half, in the chunk
+  // (line) and in its buffer (off), and a count of 0 lines is the whole chunk.
+  // early_done marks a combining pair whose done is answered only with a post,
+  // so the match pipeline may report it done before its result is written.
+  // send_early marks a halving step-0 send posted at the chunk's start.
   typedef struct packed {
     ctx_id_t               ctx;
     chunk_t                send_chunk;
     step_t                 send_step;
     send_src_e             send_src;
-    logic                  send_from_dst;
     buf_t                  send_buf;
+    lines_t                send_line;
+    lines_t                send_off;
+    lines_t                send_lines;
     logic [SLOT_SEL_W-1:0] handle_slot;
     chunk_t                recv_chunk;
     step_t                 recv_step;
@@ -60,68 +58,63 @@ package erm_seq_pkg;
     logic                  local_left;
     buf_t                  operand_buf;
     buf_t                  result_buf;
+    lines_t                recv_line;
+    lines_t                recv_off;
+    lines_t                recv_lines;
     logic                  early_done;
     logic                  send_early;
   } pair_item_t;
 
-  // Post queue entry: a ready pair, or segment pairs formed at the queue head.
-  // A walk names its pair by index as segment_pair does, and a twin pair
-  // follows at index ^ twin unless twin is 0.
-  typedef struct packed {
-    pair_item_t pair;
-    walk_e      walk;
-    logic [2:0] step;
-    chunk_t     first;
-    buf_t       base;
-    block_t     index;
-    block_t     twin;
-  } post_item_t;
-
-  // load queue entry: count loads of consecutive chunks into consecutive buffers
+  // load of one range of a chunk into its buffer
   typedef struct packed {
     ctx_id_t ctx;
     chunk_t  chunk;
     buf_t    buffer;
-    count_t  count;
+    lines_t  line;
+    lines_t  lines;
   } load_item_t;
 
+  // write-back of one range of a chunk from the start of its buffer
   typedef struct packed {
     ctx_id_t ctx;
     chunk_t  chunk;
     buf_t    buffer;
+    lines_t  line;
+    lines_t  lines;
   } wb_item_t;
 
-  // run of 2^log buffers or chunk slots
-  function automatic logic [N_PAIRS-1:0] run_mask(logic [2:0] log);
+  // run of 2^log buffers
+  function automatic logic [N_PAIRS-1:0] run_mask(logic [1:0] log);
     unique case (log)
-      3'd0: return N_PAIRS'(32'h0000_0001);
-      3'd1: return N_PAIRS'(32'h0000_0003);
-      3'd2: return N_PAIRS'(32'h0000_000F);
-      3'd3: return N_PAIRS'(32'h0000_00FF);
-      3'd4: return N_PAIRS'(32'h0000_FFFF);
-      default: return N_PAIRS'(32'hFFFF_FFFF);
+      2'd0: return N_PAIRS'(32'h0000_0001);
+      2'd1: return N_PAIRS'(32'h0000_0003);
+      default: return N_PAIRS'(32'h0000_000F);
     endcase
   endfunction
 
-  // doubling step k of steps from the partial in buffer base + cur
+  // Doubling step k of steps from the partial in buffer base + cur * stride,
+  // where a stride of two units holds a trailing chunk above C / 2.
   function automatic pair_item_t step_pair(ctx_id_t ctx, rank_t survivor, chunk_t chunk, buf_t base,
-                                           logic [3:0] step, logic [3:0] steps, logic cur);
+                                           logic wide, logic [3:0] step, logic [3:0] steps,
+                                           logic cur);
     pair_item_t item;
     logic [15:0] survivor_bits;
+    buf_t stride;
     survivor_bits = 16'(survivor);
+    stride = wide ? buf_t'(2) : buf_t'(1);
     item = '0;
     item.ctx = ctx;
     item.send_chunk = chunk;
     item.recv_chunk = chunk;
     item.send_step = STEP_DOUBLING_BASE + step_t'(step);
     item.send_src = SRC_SCRATCH;
-    item.send_buf = base + buf_t'(cur);
+    item.send_buf = base + (cur ? stride : '0);
     item.handle_slot = 4'(HANDLE_DOUBLING_BASE) + step;
     item.recv_step = item.send_step;
     item.recv_kind = RCV_COMBINE;
     item.local_left = !survivor_bits[step];
-    item.operand_buf = base + buf_t'(cur);
-    item.result_buf = base + buf_t'(!cur);
+    item.operand_buf = item.send_buf;
+    item.result_buf = base + (cur ? '0 : stride);
     item.early_done = (5'(step) + 5'd1) < 5'(steps);
     return item;
   endfunction
@@ -174,70 +167,60 @@ package erm_seq_pkg;
     return item;
   endfunction
 
-  // Buffer of a block: a fold survivor keeps the whole segment, any other
-  // survivor only the half it keeps at halving step 0.
-  function automatic buf_t block_buf(logic fold_even, block_t seg_mask, buf_t base, block_t block);
-    return base + (fold_even ? block : (block & (seg_mask >> 1)));
-  endfunction
-
-  // Pair of a segment at a halving, allgather or post-fold step. For halving
-  // the index picks the received block and for allgather and post-fold the
-  // sent block, both counted within the own range in ascending order.
-  function automatic pair_item_t segment_pair(
-      ctx_id_t ctx, logic fold_even, logic [3:0] steps, block_t own, block_t seg_mask, walk_e walk,
-      logic [2:0] step, chunk_t first, buf_t base, block_t index);
+  // Pair of a halving-doubling chunk at halving step k (gather = 0) or
+  // allgather step k (gather = 1). Ranges start at a block of own with the
+  // bits below the step's span cleared, so both halves are found by masks and
+  // one shift by the block size. A survivor that does not fold keeps only its
+  // half of the chunk, so its buffer offsets drop the half bit. At the last
+  // allgather step it takes the other half straight to the destination, and a
+  // fold survivor stores it over the half it gave up at halving step 0.
+  function automatic pair_item_t hd_pair(ctx_id_t ctx, chunk_t chunk, buf_t base, logic fold_even,
+                                         logic early_sends, block_t own, logic [3:0] steps,
+                                         logic [2:0] block_log, logic gather, logic [3:0] step);
     pair_item_t item;
-    block_t distance;
+    block_t span;
+    block_t half;
+    block_t keep_mask;
     block_t send_block;
     block_t recv_block;
+    half = block_t'(1) << (steps - 4'd1);
+    keep_mask = fold_even ? '1 : ~half;
     item = '0;
     item.ctx = ctx;
-    unique case (walk)
-      WALK_HALVE: begin
-        distance = block_t'(1) << (steps - 4'd1 - 4'(step));
-        recv_block = (own & ~(distance - 1'b1)) | (index & (distance - 1'b1));
-        send_block = recv_block ^ distance;
-        item.send_step = STEP_DOUBLING_BASE + step_t'(step);
-        item.recv_step = item.send_step;
-        item.handle_slot = steps - 4'(step);
-        item.recv_kind = RCV_COMBINE;
-        item.local_left = ((own & distance) == '0);
-        item.operand_buf = block_buf(fold_even, seg_mask, base, recv_block);
-        item.result_buf = item.operand_buf;
-        item.send_buf = block_buf(fold_even, seg_mask, base, send_block);
-        item.send_src = ((step == '0) && !fold_even) ? SRC_HOST : SRC_SCRATCH;
-        item.early_done = (4'(step) + 4'd1) < steps;
+    item.send_chunk = chunk;
+    item.recv_chunk = chunk;
+    item.send_buf = base;
+    item.operand_buf = base;
+    item.result_buf = base;
+    item.send_src = SRC_SCRATCH;
+    if (!gather) begin
+      span = block_t'(1) << (steps - 4'd1 - step);
+      recv_block = own & ~(span - 1'b1);
+      send_block = recv_block ^ span;
+      item.send_step = STEP_DOUBLING_BASE + step_t'(step);
+      item.handle_slot = steps - step;
+      item.recv_kind = RCV_COMBINE;
+      item.local_left = ((own & span) == '0);
+      // With steps >= 2 the done of every halving step only posts the next pair.
+      item.early_done = (steps >= 4'd2);
+      if ((step == '0) && !fold_even) begin
+        item.send_src = early_sends ? SRC_NONE : SRC_HOST;
       end
-      WALK_GATHER: begin
-        // Blocks received before the last step land in the kept half, so they are stored in their
-        // own buffers and every forward is sent from scratch.
-        distance = block_t'(1) << step;
-        send_block = (own & ~(distance - 1'b1)) | (index & (distance - 1'b1));
-        recv_block = send_block ^ distance;
-        item.send_step = STEP_ALLGATHER_BASE + step_t'(step);
-        item.recv_step = item.send_step;
-        item.handle_slot = 4'(HANDLE_DOUBLING_BASE) + 4'(step);
-        item.recv_kind = ((4'(step) + 4'd1) < steps) ? RCV_STORE : RCV_HOST;
-        item.result_buf = block_buf(fold_even, seg_mask, base, recv_block);
-        item.send_buf = block_buf(fold_even, seg_mask, base, send_block);
-        item.send_src = SRC_SCRATCH;
-      end
-      default: begin
-        // A kept-half block is still held in scratch and its write-back may not be done yet, so
-        // only the other half, written straight to the destination at the last step, is read
-        // back from there.
-        send_block = index;
-        recv_block = '0;
-        item.send_step = STEP_POSTFOLD;
-        item.handle_slot = 4'(HANDLE_FOLD);
-        item.recv_kind = RCV_NONE;
-        item.send_buf = block_buf(fold_even, seg_mask, base, send_block);
-        item.send_from_dst = ((send_block ^ own) & ~(seg_mask >> 1)) != '0;
-        item.send_src = item.send_from_dst ? SRC_HOST : SRC_SCRATCH;
-      end
-    endcase
-    item.send_chunk = first | chunk_t'(send_block);
-    item.recv_chunk = first | chunk_t'(recv_block);
+    end else begin
+      span = block_t'(1) << step;
+      send_block = own & ~(span - 1'b1);
+      recv_block = send_block ^ span;
+      item.send_step = STEP_ALLGATHER_BASE + step_t'(step);
+      item.handle_slot = 4'(HANDLE_DOUBLING_BASE) + step;
+      item.recv_kind = (((step + 4'd1) == steps) && !fold_even) ? RCV_HOST : RCV_STORE;
+    end
+    item.recv_step  = item.send_step;
+    item.send_line  = lines_t'(send_block << block_log);
+    item.recv_line  = lines_t'(recv_block << block_log);
+    item.send_off   = lines_t'((send_block & keep_mask) << block_log);
+    item.recv_off   = lines_t'((recv_block & keep_mask) << block_log);
+    item.send_lines = lines_t'(span << block_log);
+    item.recv_lines = item.send_lines;
     return item;
   endfunction
 

@@ -1,13 +1,12 @@
-// Pair scheduler: per-unit state of every context and the work it releases
+// Pair scheduler: per-chunk state of every context and the work it releases
 //
-// A unit is one chunk, or one halving-doubling segment of p' chunks, and owns
-// the slot of its first chunk. One event per cycle (load done, write-back
-// done, pair done or a unit start) reads the slot, advances it and pushes at
-// most one post item, one load and one write-back. A chunk walks through load,
-// fold, doubling steps and write-back or post-fold. A segment keeps per block
-// the number of its pair-done events, which tells which step a done belongs
-// to, and releases each next pair as soon as the blocks it needs have reached
-// their step, so a pair never waits for the rest of its step.
+// Every chunk owns the slot of its low five bits. One event per cycle (load
+// done, write-back done, pair done or a chunk start) reads the slot, advances
+// it and pushes at most one post, one early send, one load and one write-back.
+// A recursive-doubling chunk walks through load, fold, doubling steps and
+// write-back or post-fold, and a halving-doubling chunk through load, fold,
+// halving steps, allgather steps and post-fold. Each next pair is posted when
+// the chunk's pair before it is done, so a chunk never waits for another.
 module erm_seq_sched
   import erm_pkg::*;
   import erm_seq_pkg::*;
@@ -17,17 +16,16 @@ module erm_seq_sched
 
     // context state
     input logic     [N_CTX-1:0] ctx_abort,
-    input ctx_cfg_t             ctx_cfg     [N_CTX],
-    input logic     [N_CTX-1:0] tail_started,
-    input inc_t                 ctx_inc     [N_CTX],
+    input ctx_cfg_t             ctx_cfg  [N_CTX],
+    input inc_t                 ctx_inc  [N_CTX],
 
-    // unit starts
+    // chunk starts
     input  logic    start_valid,
     output logic    start_take,
     input  ctx_id_t start_ctx,
     input  chunk_t  start_chunk,
     input  buf_t    start_base,
-    input  logic    start_seg,
+    input  logic    start_hd,
     output logic    start_pending,
 
     // events
@@ -40,23 +38,25 @@ module erm_seq_sched
     output logic          progress_valid,
     output ctx_id_t       progress_ctx,
 
-    // end of a unit
-    output logic                  free_valid,
-    output ctx_id_t               free_ctx,
-    output logic    [N_PAIRS-1:0] free_buf_mask,
-    output logic    [N_PAIRS-1:0] free_slot_mask,
+    // end of a chunk
+    output logic                   free_valid,
+    output ctx_id_t                free_ctx,
+    output logic     [N_PAIRS-1:0] free_buf_mask,
+    output pair_id_t               free_slot,
 
     // work
     output logic             post_early,
     output logic             post_push,
-    output post_item_t       post_item,
+    output pair_item_t       post_item,
+    output logic             early_push,
+    output pair_item_t       early_item,
     output logic             load_push,
     output load_item_t       load_item,
     output logic             wb_push,
     output wb_item_t         wb_item,
     output logic             add_valid,
     output ctx_id_t          add_ctx,
-    output logic       [6:0] add_amount,
+    output logic       [2:0] add_amount,
     output logic             done_valid,
     output ctx_id_t          done_ctx
 );
@@ -70,24 +70,21 @@ module erm_seq_sched
     PH_LOAD,
     PH_FOLD,
     PH_STEP,
+    PH_HALVE,
+    PH_GATHER,
     PH_FINAL,
-    PH_HOST,
-    PH_SEG
+    PH_HOST
   } phase_e;
 
-  // A segment counts the pairs of its last step (post-fold for a fold
-  // survivor) in count, and keeps its block stages beside.
   typedef struct packed {
-    chunk_t               chunk;
-    buf_t                 base;
-    logic                 seg;
-    phase_e               phase;
-    logic [3:0]           step;
-    logic                 cur;
-    count_t               wb_open;
-    logic                 pf_open;
-    count_t               count;
-    stage_t [N_PAIRS-1:0] stage;
+    chunk_t     chunk;
+    buf_t       base;
+    logic       hd;
+    phase_e     phase;
+    logic [3:0] step;
+    logic       cur;
+    logic       wb_open;
+    logic       pf_open;
   } slot_t;
 
   typedef enum logic [1:0] {
@@ -104,13 +101,12 @@ module erm_seq_sched
   } tagged_done_t;
 
   typedef struct packed {
-    event_e            kind;
-    inc_t              inc;
-    ctx_id_t           ctx;
-    chunk_t            chunk;
-    logic [PAIR_W-1:0] slot;
-    buf_t              base;
-    logic              seg;
+    event_e  kind;
+    inc_t    inc;
+    ctx_id_t ctx;
+    chunk_t  chunk;
+    buf_t    base;
+    logic    hd;
   } event_t;
 
   localparam int unsigned SLOT_W = $bits(slot_t);
@@ -133,8 +129,6 @@ module erm_seq_sched
   // stage 0
   logic e0_valid;
   event_t e0_evt;
-  logic e0_seg_ctx;
-  logic [PAIR_W-1:0] e0_block_base;
 
   // stage 1
   logic e1_valid_q;
@@ -157,32 +151,20 @@ module erm_seq_sched
   logic slot_free;
   logic load_event;
   logic wb_event;
-  block_t e1_block;
-  block_t e1_own;
-  block_t e1_kept_first;
-  count_t seg_pairs;
-  count_t seg_half;
-  count_t count_left;
-  count_t wb_left;
-
-  // block stages of a segment
-  block_t half_bit;
-  block_t block_diff;
-  logic [2:0] diff_top;
-  logic block_own;
-  logic block_other;
-  logic [3:0] kept_steps;
-  stage_t stage_here;
-  stage_t stage_step;
-  stage_t stage_flip[2**3];
-  stage_t stage_two;
-  stage_t stage_partner;
-  stage_t stage_pred;
-  logic [2:0] partner_bit;
   logic fold_even;
-  logic early_sends;
-  stage_t gather_done;
-  logic last_pair;
+  logic step_last;
+  logic wide;
+  chunk_t e1_chunk;
+  buf_t e1_base;
+
+  // halving-doubling ranges
+  block_t own;
+  block_t half;
+  lines_t kept_line;
+  lines_t half_lines;
+  logic next_gather;
+  logic [3:0] next_step;
+  pair_item_t hd_next;
 
   // Queue room is watched by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -301,20 +283,9 @@ module erm_seq_sched
       e0_evt.ctx   = start_ctx;
       e0_evt.chunk = start_chunk;
       e0_evt.base  = start_base;
-      e0_evt.seg   = start_seg;
+      e0_evt.hd    = start_hd;
     end else begin
       e0_valid = 1'b0;
-    end
-
-    // Every chunk of a segment shares the slot of the segment's first chunk,
-    // except in the trailing block once its single chunks have started.
-    e0_block_base = e0_evt.chunk[PAIR_W-1:0] & ~ctx_cfg[e0_evt.ctx].seg_mask;
-    e0_seg_ctx = ctx_cfg[e0_evt.ctx].segmented &&
-        !(tail_started[e0_evt.ctx] && (e0_block_base == ctx_cfg[e0_evt.ctx].tail_block));
-    if ((e0_evt.kind == EV_START) || !e0_seg_ctx) begin
-      e0_evt.slot = e0_evt.chunk[PAIR_W-1:0];
-    end else begin
-      e0_evt.slot = e0_block_base;
     end
   end
 
@@ -329,7 +300,7 @@ module erm_seq_sched
       .wr_addr(e1_slot_idx),
       .wr_data(new_slot),
       .rd_en  (e0_valid),
-      .rd_addr({e0_evt.ctx, e0_evt.slot}),
+      .rd_addr({e0_evt.ctx, e0_evt.chunk[PAIR_W-1:0]}),
       .rd_data(slot_rdata)
   );
 
@@ -354,7 +325,7 @@ module erm_seq_sched
 
   // A done event whose tag is not the slot's current one belongs to an
   // earlier life of the context and is dropped.
-  assign e1_slot_idx = {e1_evt_q.ctx, e1_evt_q.slot};
+  assign e1_slot_idx = {e1_evt_q.ctx, e1_evt_q.chunk[PAIR_W-1:0]};
   assign e1_abort = ctx_abort[e1_evt_q.ctx];
   assign e1_stale = (e1_evt_q.kind != EV_START) && (e1_evt_q.inc != ctx_inc[e1_evt_q.ctx]);
   assign e1_live = e1_valid_q && !e1_abort && !e1_stale;
@@ -372,97 +343,79 @@ module erm_seq_sched
     end
   end
 
-  // segment sizes: pairs of the fold, and of halving step 0
-  assign seg_pairs = count_t'(e1_cfg_q.seg_mask) + 1'b1;
-  assign seg_half = seg_pairs >> 1;
-  assign e1_block = e1_evt_q.chunk[PAIR_W-1:0] & e1_cfg_q.seg_mask;
-  assign e1_own = block_t'(e1_cfg_q.survivor) & e1_cfg_q.seg_mask;
-  assign e1_kept_first = e1_own & block_t'(seg_half);
-  assign count_left = base_slot.count - 1'b1;
-  assign wb_left = base_slot.wb_open - 1'b1;
   assign fold_even = e1_cfg_q.fold_even;
-  assign early_sends = e1_cfg_q.early_sends;
+  assign step_last = (base_slot.step + 1'b1) == e1_cfg_q.steps;
 
-  // Where a block stands. A block of the kept half is combined at halving
-  // steps 0 to kept_steps - 1, sent at step kept_steps and stored at allgather
-  // step diff_top, where diff_top is its highest bit that differs from the own
-  // block. The own block is combined at every halving step.
-  assign half_bit = block_t'(seg_half);
-  assign block_diff = e1_block ^ e1_own;
-  assign block_own = (block_diff == '0);
-  assign block_other = (block_diff & half_bit) != '0;
+  // the trailing chunk of a halving-doubling context may take two units per buffer
+  assign wide = e1_cfg_q.halving && e1_cfg_q.tail_wide;
 
+  // a start names its chunk and buffer, any other event finds them in the slot
+  assign e1_chunk = (e1_evt_q.kind == EV_START) ? e1_evt_q.chunk : base_slot.chunk;
+  assign e1_base = (e1_evt_q.kind == EV_START) ? e1_evt_q.base : base_slot.base;
+
+  // The survivor that does not fold keeps the half of the chunk that holds its
+  // own block, and loads and writes back only that half.
+  assign own = block_t'(e1_cfg_q.survivor) & ((block_t'(1) << e1_cfg_q.steps) - 1'b1);
+  assign half = block_t'(1) << (e1_cfg_q.steps - 4'd1);
+  assign kept_line = lines_t'((own & half) << e1_cfg_q.block_log);
+  assign half_lines = lines_t'(half << e1_cfg_q.block_log);
+
+  // Next halving-doubling pair of the chunk. The start and the load open
+  // halving step 0, and the fold survivor's fold done does too.
   always_comb begin
-    diff_top = '0;
-    for (int b = 0; b < BLOCK_W; b++) begin
-      if (block_diff[b]) begin
-        diff_top = 3'(b);
-      end
+    next_gather = 1'b0;
+    next_step   = '0;
+    if ((e1_evt_q.kind == EV_PAIR) && (base_slot.phase == PH_HALVE)) begin
+      next_gather = step_last;
+      next_step   = step_last ? '0 : (base_slot.step + 1'b1);
+    end else if ((e1_evt_q.kind == EV_PAIR) && (base_slot.phase == PH_GATHER)) begin
+      next_gather = 1'b1;
+      next_step   = base_slot.step + 1'b1;
     end
   end
 
-  assign kept_steps = block_own ? e1_cfg_q.steps : (e1_cfg_q.steps - 4'd1 - 4'(diff_top));
+  assign hd_next = hd_pair(
+      e1_evt_q.ctx,
+      e1_chunk,
+      e1_base,
+      fold_even,
+      e1_cfg_q.early_sends,
+      own,
+      e1_cfg_q.steps,
+      e1_cfg_q.block_log,
+      next_gather,
+      next_step
+  );
 
-  // Stages of this block and of the blocks one or two bits away. Every
-  // partner of a release check is among them, so no index depends on the
-  // slot data.
-  assign stage_here = base_slot.stage[e1_block];
-  assign stage_step = stage_here - stage_t'(fold_even);
-  assign stage_two  = base_slot.stage[e1_block^half_bit^(half_bit>>1)];
-
-  // a partner index past the segment reads as a block that saw no event
-  for (genvar b = 0; b < 2 ** 3; b++) begin : g_flip
-    if (b < BLOCK_W) begin : g_block
-      assign stage_flip[b] = base_slot.stage[e1_block^(block_t'(1)<<b)];
-    end else begin : g_none
-      assign stage_flip[b] = '0;
-    end
+  // the early send gives up the other half from host and belongs to no pair
+  always_comb begin
+    early_item = hd_next;
+    early_item.send_src = SRC_HOST;
+    early_item.send_early = 1'b1;
+    early_item.recv_kind = RCV_NONE;
+    early_item.early_done = 1'b0;
   end
 
-  // halving partner of the next step, and the block whose store precedes an
-  // early send's last allgather pair
-  assign partner_bit = 3'(e1_cfg_q.steps - 4'd2 - 4'(stage_step));
-  assign stage_partner = stage_flip[partner_bit];
-  assign stage_pred = (block_diff & (half_bit >> 1)) != '0 ? stage_flip[3'(e1_cfg_q.steps-4'd1)] :
-      stage_two;
-
-  assign pair_overrun = e1_live && (e1_evt_q.kind == EV_PAIR) && base_slot.seg &&
-      ((base_slot.phase != PH_SEG) || (stage_here == '1));
-
-  // The segment counts the pairs of its last step down: the last allgather
-  // step, or post-fold on a fold survivor.
-  assign gather_done = stage_t'(fold_even) + stage_t'(early_sends);
+  assign pair_overrun = e1_live && (e1_evt_q.kind == EV_PAIR) &&
+      ((base_slot.phase == PH_LOAD) || ((base_slot.phase == PH_FINAL) && !base_slot.pf_open));
 
   always_comb begin
-    if (!fold_even) begin
-      last_pair = block_other && (stage_here == gather_done);
-    end else if (block_other) begin
-      last_pair = (stage_here == (gather_done + 1'b1));
-    end else if (block_own) begin
-      last_pair = (4'(stage_step) == kept_steps);
-    end else begin
-      last_pair = (4'(stage_step) == (kept_steps + 4'd1));
-    end
-  end
-
-  always_comb begin
-    logic last_ready;
-    logic twin_ready;
     new_slot = base_slot;
     slot_write = 1'b0;
     slot_free = 1'b0;
     post_push = 1'b0;
-    post_item = '0;
-    post_item.pair.ctx = e1_evt_q.ctx;
-    post_item.first = base_slot.chunk;
-    post_item.base = base_slot.base;
-    post_item.index = e1_block;
+    post_item = hd_next;
+    early_push = 1'b0;
     load_push = 1'b0;
-    load_item = '{ctx: e1_evt_q.ctx, chunk: base_slot.chunk, buffer: '0, count: count_t'(1)};
+    load_item = '{ctx: e1_evt_q.ctx, chunk: e1_chunk, buffer: e1_base, line: '0, lines: '0};
     wb_push = 1'b0;
-    wb_item = '{ctx: e1_evt_q.ctx, chunk: base_slot.chunk, buffer: '0};
-    last_ready = 1'b0;
-    twin_ready = 1'b0;
+    wb_item = '{ctx: e1_evt_q.ctx, chunk: e1_chunk, buffer: e1_base, line: '0, lines: '0};
+    if (!fold_even) begin
+      load_item.line  = kept_line;
+      load_item.lines = half_lines;
+      wb_item.line    = kept_line;
+      wb_item.lines   = half_lines;
+    end
 
     if (e1_live) begin
       unique case (e1_evt_q.kind)
@@ -471,117 +424,91 @@ module erm_seq_sched
           new_slot = '{
               chunk: e1_evt_q.chunk,
               base: e1_evt_q.base,
-              seg: e1_evt_q.seg,
+              hd: e1_evt_q.hd,
               phase: PH_LOAD,
               step: '0,
               cur: 1'b0,
-              wb_open: '0,
-              pf_open: 1'b0,
-              count: '0,
-              stage: '0
+              wb_open: 1'b0,
+              pf_open: 1'b0
           };
-          load_item.chunk = e1_evt_q.chunk;
-          load_item.buffer = e1_evt_q.base;
-          if (e1_evt_q.seg) begin
-            // A fold survivor loads the whole segment, any other survivor its
-            // kept half, and sends the other half from host at once when its
-            // step-0 partner is no fold survivor either.
-            load_push = 1'b1;
-            new_slot.phase = PH_SEG;
-            post_item.first = e1_evt_q.chunk;
-            post_item.base = e1_evt_q.base;
-            if (fold_even) begin
-              new_slot.count = seg_pairs;
-            end else begin
-              new_slot.count = seg_half;
-              load_item.chunk = e1_evt_q.chunk | chunk_t'(e1_kept_first);
-              post_push = early_sends;
-              post_item.walk = WALK_EARLY;
-            end
-            load_item.count = new_slot.count;
-          end else if (e1_cfg_q.copy) begin
-            if (e1_cfg_q.barrier) begin
-              slot_free = 1'b1;
+          if (e1_evt_q.hd) begin
+            // load the kept half, or the whole chunk on a fold survivor, and
+            // send the other half at once when the step-0 partner is no fold
+            // survivor either
+            load_push  = 1'b1;
+            early_push = e1_cfg_q.early_sends;
+          end else begin
+            load_item.line  = '0;
+            load_item.lines = '0;
+            if (e1_cfg_q.copy) begin
+              if (e1_cfg_q.barrier) begin
+                slot_free = 1'b1;
+              end else begin
+                load_push = 1'b1;
+              end
+            end else if (e1_cfg_q.fold_odd) begin
+              new_slot.phase = PH_HOST;
+              post_push = 1'b1;
+              post_item = odd_pair(e1_evt_q.ctx, e1_evt_q.chunk);
+            end else if (e1_cfg_q.barrier) begin
+              // nothing to load: the first buffer stands for the own contribution
+              post_push = 1'b1;
+              if (fold_even) begin
+                new_slot.phase = PH_FOLD;
+                post_item =
+                    fold_pair(e1_evt_q.ctx, e1_evt_q.chunk, e1_evt_q.base, e1_evt_q.base + 1'b1);
+              end else begin
+                new_slot.phase = PH_STEP;
+                post_item = step_pair(
+                  e1_evt_q.ctx,
+                  e1_cfg_q.survivor,
+                  e1_evt_q.chunk,
+                  e1_evt_q.base,
+                  1'b0,
+                  '0,
+                  e1_cfg_q.steps,
+                  1'b0
+                );
+              end
             end else begin
               load_push = 1'b1;
             end
-          end else if (e1_cfg_q.fold_odd) begin
-            new_slot.phase = PH_HOST;
-            post_push = 1'b1;
-            post_item.pair = odd_pair(e1_evt_q.ctx, e1_evt_q.chunk);
-          end else if (e1_cfg_q.barrier) begin
-            // nothing to load: the first buffer stands for the own contribution
-            post_push = 1'b1;
-            if (fold_even) begin
-              new_slot.phase = PH_FOLD;
-              post_item.pair =
-                  fold_pair(e1_evt_q.ctx, e1_evt_q.chunk, e1_evt_q.base, e1_evt_q.base + 1'b1);
-            end else begin
-              new_slot.phase = PH_STEP;
-              post_item.pair = step_pair(
-                e1_evt_q.ctx,
-                e1_cfg_q.survivor,
-                e1_evt_q.chunk,
-                e1_evt_q.base,
-                '0,
-                e1_cfg_q.steps,
-                1'b0
-              );
-            end
-          end else begin
-            load_push = 1'b1;
           end
         end
 
         EV_LOAD: begin
           slot_write = 1'b1;
-          post_push  = base_slot.seg || !e1_cfg_q.copy;
-          if (base_slot.seg) begin
-            // Each loaded chunk posts its fold, or its halving step-0 pair.
-            // After early sends that pair is the receive alone.
+          post_push  = !e1_cfg_q.copy;
+          if (base_slot.hd) begin
+            // the fold combines in place, and halving step 0 follows it
             if (fold_even) begin
-              post_item.pair = fold_pair(
-                e1_evt_q.ctx,
-                base_slot.chunk | chunk_t'(e1_block),
-                block_buf(
-                  fold_even, e1_cfg_q.seg_mask, base_slot.base, e1_block
-                ),
-                block_buf(
-                  fold_even, e1_cfg_q.seg_mask, base_slot.base, e1_block)
-              );
+              new_slot.phase = PH_FOLD;
+              post_item = fold_pair(e1_evt_q.ctx, base_slot.chunk, base_slot.base, base_slot.base);
             end else begin
-              post_item.pair = segment_pair(
-                e1_evt_q.ctx,
-                fold_even,
-                e1_cfg_q.steps,
-                e1_own,
-                e1_cfg_q.seg_mask,
-                WALK_HALVE,
-                '0,
-                base_slot.chunk,
-                base_slot.base,
-                e1_block
-              );
-              if (early_sends) begin
-                post_item.pair.send_src = SRC_NONE;
-              end
+              new_slot.phase = PH_HALVE;
             end
           end else if (e1_cfg_q.copy) begin
             new_slot.phase = PH_FINAL;
-            new_slot.wb_open = count_t'(1);
-            wb_item.buffer = base_slot.base;
+            new_slot.wb_open = 1'b1;
+            wb_item.line = '0;
+            wb_item.lines = '0;
             wb_push = 1'b1;
           end else if (fold_even) begin
             new_slot.phase = PH_FOLD;
-            post_item.pair =
-                fold_pair(e1_evt_q.ctx, base_slot.chunk, base_slot.base, base_slot.base + 1'b1);
+            post_item = fold_pair(
+              e1_evt_q.ctx,
+              base_slot.chunk,
+              base_slot.base,
+              base_slot.base + (wide ? buf_t'(2) : buf_t'(1))
+            );
           end else begin
             new_slot.phase = PH_STEP;
-            post_item.pair = step_pair(
+            post_item = step_pair(
               e1_evt_q.ctx,
               e1_cfg_q.survivor,
               base_slot.chunk,
               base_slot.base,
+              wide,
               '0,
               e1_cfg_q.steps,
               1'b0
@@ -591,144 +518,111 @@ module erm_seq_sched
 
         EV_WB: begin
           slot_write = 1'b1;
-          new_slot.wb_open = wb_left;
-          if (base_slot.seg) begin
-            slot_free = (base_slot.phase == PH_FINAL) && (wb_left == '0);
-          end else begin
-            slot_free = !base_slot.pf_open;
-          end
+          new_slot.wb_open = 1'b0;
+          slot_free = (base_slot.phase == PH_FINAL) && !base_slot.pf_open;
         end
 
         EV_PAIR: begin
           slot_write = 1'b1;
-          post_item.step = 3'(base_slot.step) + 1'b1;
           unique case (base_slot.phase)
             PH_HOST: begin
               slot_free = 1'b1;
             end
             PH_FOLD: begin
-              new_slot.phase = PH_STEP;
-              new_slot.cur = 1'b1;
               post_push = 1'b1;
-              post_item.pair = step_pair(
-                e1_evt_q.ctx,
-                e1_cfg_q.survivor,
-                base_slot.chunk,
-                base_slot.base,
-                '0,
-                e1_cfg_q.steps,
-                1'b1
-              );
-            end
-            PH_STEP: begin
-              new_slot.cur = !base_slot.cur;
-              if ((base_slot.step + 1'b1) < e1_cfg_q.steps) begin
-                new_slot.step = base_slot.step + 1'b1;
-                post_push = 1'b1;
-                post_item.pair = step_pair(
+              if (base_slot.hd) begin
+                new_slot.phase = PH_HALVE;
+              end else begin
+                new_slot.phase = PH_STEP;
+                new_slot.cur = 1'b1;
+                post_item = step_pair(
                   e1_evt_q.ctx,
                   e1_cfg_q.survivor,
                   base_slot.chunk,
                   base_slot.base,
+                  wide,
+                  '0,
+                  e1_cfg_q.steps,
+                  1'b1
+                );
+              end
+            end
+            PH_STEP: begin
+              new_slot.cur = !base_slot.cur;
+              if (!step_last) begin
+                new_slot.step = base_slot.step + 1'b1;
+                post_push = 1'b1;
+                post_item = step_pair(
+                  e1_evt_q.ctx,
+                  e1_cfg_q.survivor,
+                  base_slot.chunk,
+                  base_slot.base,
+                  wide,
                   base_slot.step + 1'b1,
                   e1_cfg_q.steps,
                   !base_slot.cur
                 );
               end else begin
                 new_slot.phase = PH_FINAL;
-                wb_item.buffer = base_slot.base + buf_t'(!base_slot.cur);
+                wb_item.buffer = base_slot.base +
+                    (base_slot.cur ? buf_t'(0) : (wide ? buf_t'(2) : buf_t'(1)));
+                wb_item.line = '0;
+                wb_item.lines = '0;
                 if (!e1_cfg_q.barrier) begin
-                  new_slot.wb_open = count_t'(1);
+                  new_slot.wb_open = 1'b1;
                   wb_push = 1'b1;
                 end
                 if (fold_even) begin
                   new_slot.pf_open = 1'b1;
                   post_push = 1'b1;
-                  post_item.pair = postfold_pair(e1_evt_q.ctx, base_slot.chunk,
-                                                 base_slot.base + buf_t'(!base_slot.cur));
+                  post_item = postfold_pair(e1_evt_q.ctx, base_slot.chunk, wb_item.buffer);
                 end
                 slot_free = e1_cfg_q.barrier && !fold_even;
               end
             end
-            PH_FINAL: begin
-              if (base_slot.seg) begin
-                slot_write = 1'b0;
+
+            // Halving, then allgather. The kept half is complete once the
+            // second-to-last allgather step is done, so its write-back runs
+            // beside the last step, which only reads it.
+            PH_HALVE: begin
+              post_push = 1'b1;
+              if (!step_last) begin
+                new_slot.step = base_slot.step + 1'b1;
               end else begin
-                new_slot.pf_open = 1'b0;
-                slot_free = (base_slot.wb_open == '0);
+                new_slot.phase = PH_GATHER;
+                new_slot.step  = '0;
+                if ((e1_cfg_q.steps == 4'd1) && !fold_even) begin
+                  new_slot.wb_open = 1'b1;
+                  wb_push = 1'b1;
+                end
               end
             end
-
-            // Segments: the stage of the block says which pair is done.
-            // Each check sees the stage of the other block of the next pair,
-            // so of two events that finish a pair's inputs exactly the second
-            // releases it.
-            PH_SEG: begin
-              new_slot.stage[e1_block] = stage_here + 1'b1;
-              if (fold_even && (stage_here == '0)) begin
-                // fold done: halving step 0 needs both folds of its pair
-                post_item.walk = WALK_HALVE;
-                post_item.step = '0;
-                post_push = (stage_flip[3'(e1_cfg_q.steps-4'd1)] != '0);
-              end else if (!block_other && (4'(stage_step) < kept_steps)) begin
-                if ((4'(stage_step) + 4'd1) < e1_cfg_q.steps) begin
-                  // halving step done: the next step needs its partner block too
-                  post_item.walk = WALK_HALVE;
-                  post_item.step = 3'(stage_step) + 1'b1;
-                  post_push = (stage_partner == (stage_here + 1'b1));
-                end else begin
-                  // the own block is reduced: write it back and start the allgather
-                  new_slot.wb_open = base_slot.wb_open + 1'b1;
+            PH_GATHER: begin
+              if (!step_last) begin
+                new_slot.step = base_slot.step + 1'b1;
+                post_push = 1'b1;
+                if (((base_slot.step + 4'd2) == e1_cfg_q.steps) && !fold_even) begin
+                  new_slot.wb_open = 1'b1;
                   wb_push = 1'b1;
-                  wb_item.chunk = base_slot.chunk | chunk_t'(e1_own);
-                  wb_item.buffer = block_buf(fold_even, e1_cfg_q.seg_mask, base_slot.base, e1_own);
-                  post_item.walk = WALK_GATHER;
-                  post_item.step = '0;
-                  post_push = !early_sends || (e1_cfg_q.steps != 4'd1) || (stage_flip[0] != '0);
                 end
-              end else if (!block_other && !block_own && (4'(stage_step) == kept_steps)) begin
-                // Allgather store done: write the block back and send it and
-                // its pair's sent block at the next step. Before an early
-                // send's last allgather pair, that send's own pair must be done.
-                new_slot.wb_open = base_slot.wb_open + 1'b1;
-                wb_push = 1'b1;
-                wb_item.chunk = base_slot.chunk | chunk_t'(e1_block);
-                wb_item.buffer = block_buf(fold_even, e1_cfg_q.seg_mask, base_slot.base, e1_block);
-                post_item.walk = WALK_GATHER;
-                post_item.step = diff_top + 1'b1;
-                if (early_sends && ((4'(diff_top) + 4'd2) == e1_cfg_q.steps)) begin
-                  last_ready = (stage_flip[3'(e1_cfg_q.steps-4'd1)] != '0);
-                  twin_ready = (stage_two != '0);
+              end else begin
+                // A fold survivor now holds the whole final chunk and sends it to
+                // its odd rank in one packet.
+                new_slot.phase = PH_FINAL;
+                if (fold_even) begin
+                  new_slot.pf_open = 1'b1;
+                  new_slot.wb_open = 1'b1;
+                  post_push = 1'b1;
+                  post_item = postfold_pair(e1_evt_q.ctx, base_slot.chunk, base_slot.base);
+                  wb_push = 1'b1;
                 end else begin
-                  last_ready = 1'b1;
-                  twin_ready = 1'b1;
-                end
-                post_push = last_ready || twin_ready;
-                post_item.index = last_ready ? e1_block : (e1_block ^ (block_t'(1) << diff_top));
-                post_item.twin = (last_ready && twin_ready) ? (block_t'(1) << diff_top) : '0;
-              end else if (block_other && early_sends && (stage_here == '0)) begin
-                // early send done: its last allgather pair also waits for the store before it
-                post_item.walk = WALK_GATHER;
-                post_item.step = 3'(e1_cfg_q.steps - 4'd1);
-                if (e1_cfg_q.steps == 4'd1) begin
-                  post_push = (stage_flip[0] == stage_t'(1));
-                end else begin
-                  post_push = (stage_pred == stage_t'(2));
-                end
-              end else if (block_other && (stage_here == gather_done)) begin
-                // last allgather step done: the fold survivor sends both blocks to its odd rank
-                post_item.walk = WALK_POSTFOLD;
-                post_item.step = '0;
-                post_item.twin = half_bit;
-                post_push = fold_even;
-              end
-              if (last_pair) begin
-                new_slot.count = count_left;
-                if (count_left == '0) begin
-                  new_slot.phase = PH_FINAL;
-                  slot_free = (base_slot.wb_open == '0);
+                  slot_free = !base_slot.wb_open;
                 end
               end
+            end
+            PH_FINAL: begin
+              new_slot.pf_open = 1'b0;
+              slot_free = !base_slot.wb_open;
             end
             default: begin
               slot_write = 1'b0;
@@ -743,40 +637,30 @@ module erm_seq_sched
   end
 
   // ---------------------------------------------------------------------------
-  // Unit release and open work
+  // Chunk release and open work
   // ---------------------------------------------------------------------------
 
   always_comb begin
-    logic [2:0] need_log;
-    logic [2:0] len_log;
-    buf_t base;
-    block_t first;
-    if (e1_evt_q.kind == EV_START) begin
-      base  = e1_evt_q.base;
-      first = e1_evt_q.chunk[PAIR_W-1:0];
+    logic [1:0] need_log;
+    logic hd;
+    hd = (e1_evt_q.kind == EV_START) ? e1_evt_q.hd : base_slot.hd;
+    if (hd || e1_cfg_q.one_buffer) begin
+      need_log = 2'd0;
     end else begin
-      base  = base_slot.base;
-      first = base_slot.chunk[PAIR_W-1:0];
+      need_log = wide ? 2'd2 : 2'd1;
     end
-    if (base_slot.seg && (e1_evt_q.kind != EV_START)) begin
-      need_log = e1_cfg_q.fold_even ? 3'(e1_cfg_q.steps) : 3'(e1_cfg_q.steps - 4'd1);
-      len_log  = 3'(e1_cfg_q.steps);
-    end else begin
-      need_log = e1_cfg_q.one_buffer ? 3'd0 : 3'd1;
-      len_log  = 3'd0;
-    end
-    free_buf_mask  = run_mask(need_log) << base;
-    free_slot_mask = run_mask(len_log) << first;
+    free_buf_mask = run_mask(need_log) << e1_base;
   end
 
   assign free_valid = slot_free;
-  assign free_ctx   = e1_evt_q.ctx;
+  assign free_ctx = e1_evt_q.ctx;
+  assign free_slot = e1_chunk[PAIR_W-1:0];
 
-  assign add_valid  = e1_valid_q;
-  assign add_ctx    = e1_evt_q.ctx;
-  assign add_amount = 7'(post_push) + (load_push ? 7'(load_item.count) : 7'd0) + 7'(wb_push);
+  assign add_valid = e1_valid_q;
+  assign add_ctx = e1_evt_q.ctx;
+  assign add_amount = 3'(post_push) + 3'(early_push) + 3'(load_push) + 3'(wb_push);
   assign done_valid = load_event || wb_event;
-  assign done_ctx   = e1_evt_q.ctx;
+  assign done_ctx = e1_evt_q.ctx;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,12 +1,13 @@
-// Work queues of the pair scheduler: posts, loads and write-backs
+// Work queues of the pair scheduler: posts, early sends, loads and write-backs
 //
-// Each queue head hands one item per cycle to the issue pipeline. Segment
-// pairs are formed at the post queue head, one per cycle, and a load item
-// expands into its run of loads. Loads and write-backs of an aborting context are
-// counted done as soon as it aborts, wherever they sit, and skipped when they
-// reach the head. Posts of an aborting context are dropped at the head. While
-// the post queue is empty, a post that the scheduler forms in
-// stage 1 goes to the issue pipeline in the same cycle instead of the queue.
+// Each queue head hands one item per cycle to the issue pipeline. Early
+// step-0 sends wait in a queue of their own, so a send that waits for room on
+// the match pipeline's host path never holds back a later step whose data is
+// ready. Loads and write-backs of an aborting context are counted done as soon
+// as it aborts, wherever they sit, and skipped when they reach the head. Posts
+// and early sends of an aborting context are dropped at the head. While the
+// post queue is empty, a post that the scheduler forms in stage 1 goes to the
+// issue pipeline in the same cycle instead of the queue.
 module erm_seq_work
   import erm_pkg::*;
   import erm_seq_pkg::*;
@@ -14,13 +15,14 @@ module erm_seq_work
     input logic clk,
     input logic rst_n,
 
-    input logic     [N_CTX-1:0] ctx_abort,
-    input ctx_cfg_t             ctx_cfg  [N_CTX],
+    input logic [N_CTX-1:0] ctx_abort,
 
     // from the scheduler
     input  logic       post_early,
     input  logic       post_push,
-    input  post_item_t post_item,
+    input  pair_item_t post_item,
+    input  logic       early_push,
+    input  pair_item_t early_item,
     input  logic       load_push,
     input  load_item_t load_item,
     input  logic       wb_push,
@@ -32,6 +34,8 @@ module erm_seq_work
     // retired and dropped work
     output logic                post_retire_valid,
     output ctx_id_t             post_retire_ctx,
+    output logic                early_retire_valid,
+    output ctx_id_t             early_retire_ctx,
     output logic                load_drop_valid,
     output ctx_id_t             load_drop_ctx,
     output logic    [ PAGE_W:0] load_drop_count,
@@ -45,10 +49,11 @@ module erm_seq_work
     output logic       post_live,
     output pair_item_t post,
     input  logic       post_ready,
+    output logic       early_valid,
+    output pair_item_t early,
+    input  logic       early_ready,
     output logic       load_valid,
-    output ctx_id_t    load_ctx,
-    output chunk_t     load_chunk,
-    output buf_t       load_buf,
+    output load_item_t load,
     input  logic       load_ready,
     output logic       wb_valid,
     output wb_item_t   wb,
@@ -58,11 +63,12 @@ module erm_seq_work
   localparam int unsigned LOAD_DEPTH = 4;
   localparam int unsigned WORK_DEPTH = N_PAGES;
 
-  // A segment holds at least one page per buffer and never has more than twice
-  // as many post items queued as buffers: its early sends and the receives of
-  // its loads wait together, one item per kept block and one for the sends.
-  localparam int unsigned POST_DEPTH = 2 * N_PAGES;
-  localparam int unsigned POST_ITEM_W = $bits(post_item_t);
+  // Every chunk in flight holds at least one page and has at most one post and
+  // one early send queued. Dead items keep their context's pages until they
+  // leave, because the pages go back only once the context's queues are quiet.
+  localparam int unsigned POST_DEPTH = N_PAGES;
+  localparam int unsigned EARLY_DEPTH = N_PAGES;
+  localparam int unsigned POST_ITEM_W = $bits(pair_item_t);
   localparam int unsigned WB_ITEM_W = $bits(wb_item_t);
 
   typedef logic [PAGE_W:0] drop_t;
@@ -71,29 +77,24 @@ module erm_seq_work
   logic                                  post_q_valid;
   logic                                  post_q_ready;
   logic       [         POST_ITEM_W-1:0] post_q_raw;
-  post_item_t                            post_q_item;
+  pair_item_t                            post_q_item;
   logic                                  post_q_empty;
   logic                                  post_drop;
-  block_t                                walk_index_q;
-  // a walk needs only part of the settings
-  /* verilator lint_off UNUSEDSIGNAL */
-  ctx_cfg_t                              head_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                  walk_last;
-  pair_item_t                            walk_pair;
   logic                                  direct_ok;
-  logic                                  direct_item;
   logic                                  direct_take;
   logic                                  head_take;
+
+  logic                                  early_q_valid;
+  logic                                  early_q_ready;
+  logic       [         POST_ITEM_W-1:0] early_q_raw;
+  pair_item_t                            early_q_item;
+  logic                                  early_drop;
 
   logic                                  load_q_valid;
   logic                                  load_q_ready;
   load_item_t                            load_q_item;
   logic                                  load_dead;
   logic                                  load_hold;
-  block_t                                load_index_q;
-  logic                                  load_last;
-  count_t                                load_left;
   logic       [$clog2(LOAD_DEPTH+1)-1:0] load_fill;
 
   logic                                  wb_q_valid;
@@ -104,12 +105,13 @@ module erm_seq_work
   logic                                  wb_hold;
 
   logic       [               N_CTX-1:0] load_dead_any;
-
   logic       [               N_CTX-1:0] wb_dead_any;
 
   // Queue room is watched by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                  post_q_full;
+  logic                                  early_q_full;
+  logic                                  early_q_empty;
   logic                                  wb_q_full;
   logic                                  wb_q_empty;
   logic                                  load_q_room;
@@ -136,71 +138,49 @@ module erm_seq_work
       .empty     (post_q_empty)
   );
 
-  assign post_q_item = post_item_t'(post_q_raw);
-
-  assign head_cfg = ctx_cfg[post_q_item.pair.ctx];
-
-  // The early sends of a segment are its halving step-0 pairs without their
-  // receives, one per kept block, and a twin follows its first pair.
-  always_comb begin
-    block_t index;
-    walk_e  walk;
-    if (post_q_item.walk == WALK_EARLY) begin
-      index = walk_index_q;
-      walk = WALK_HALVE;
-      walk_last = (count_t'(walk_index_q) + 1'b1) == (count_t'(head_cfg.seg_mask) >> 1) + 1'b1;
-    end else begin
-      index = (walk_index_q == '0) ? post_q_item.index : (post_q_item.index ^ post_q_item.twin);
-      walk = post_q_item.walk;
-      walk_last = (walk_index_q != '0) || (post_q_item.twin == '0);
-    end
-    walk_pair = segment_pair(
-      post_q_item.pair.ctx,
-      head_cfg.fold_even,
-      head_cfg.steps,
-      block_t'(head_cfg.survivor) & head_cfg.seg_mask,
-      head_cfg.seg_mask,
-      walk,
-      post_q_item.step,
-      post_q_item.first,
-      post_q_item.base,
-      index
-    );
-    if (post_q_item.walk == WALK_EARLY) begin
-      walk_pair.recv_kind  = RCV_NONE;
-      walk_pair.early_done = 1'b0;
-      walk_pair.send_early = 1'b1;
-    end
-    if (post_q_item.walk == WALK_NONE) begin
-      walk_pair = post_q_item.pair;
-      walk_last = 1'b1;
-    end
-  end
+  assign post_q_item = pair_item_t'(post_q_raw);
 
   // The direct request goes up before stage 1 knows whether it posts, so a
-  // grant may find nothing to take. Walks always go through the queue.
-  assign post_drop = post_q_valid && ctx_abort[post_q_item.pair.ctx];
+  // grant may find nothing to take.
+  assign post_drop = post_q_valid && ctx_abort[post_q_item.ctx];
   assign direct_ok = post_q_empty && post_early;
-  assign direct_item = post_push && (post_item.walk == WALK_NONE);
   assign post_valid = (post_q_valid && !post_drop) || direct_ok;
-  assign post_live = post_q_valid || direct_item;
-  assign post = post_q_valid ? walk_pair : post_item.pair;
-  assign direct_take = direct_ok && post_ready && direct_item;
+  assign post_live = post_q_valid || post_push;
+  assign post = post_q_valid ? post_q_item : post_item;
+  assign direct_take = direct_ok && post_ready && post_push;
   assign head_take = post_q_valid && !post_drop && post_ready;
-  assign post_q_ready = post_drop || (head_take && walk_last);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_index_q <= '0;
-    end else if (post_q_ready) begin
-      walk_index_q <= '0;
-    end else if (head_take) begin
-      walk_index_q <= walk_index_q + 1'b1;
-    end
-  end
+  assign post_q_ready = post_drop || head_take;
 
   assign post_retire_valid = (post_q_valid && post_q_ready) || direct_take;
-  assign post_retire_ctx = post_q_valid ? post_q_item.pair.ctx : post_item.pair.ctx;
+  assign post_retire_ctx = post_q_valid ? post_q_item.ctx : post_item.ctx;
+
+  // ---------------------------------------------------------------------------
+  // Early step-0 sends
+  // ---------------------------------------------------------------------------
+
+  erm_seq_queue #(
+      .WIDTH(POST_ITEM_W),
+      .DEPTH(EARLY_DEPTH)
+  ) u_early_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(early_push),
+      .push_data (early_item),
+      .pop_valid (early_q_valid),
+      .pop_ready (early_q_ready),
+      .pop_data  (early_q_raw),
+      .full      (early_q_full),
+      .empty     (early_q_empty)
+  );
+
+  assign early_q_item = pair_item_t'(early_q_raw);
+  assign early_drop = early_q_valid && ctx_abort[early_q_item.ctx];
+  assign early_valid = early_q_valid && !early_drop;
+  assign early = early_q_item;
+  assign early_q_ready = early_drop || (early_valid && early_ready);
+
+  assign early_retire_valid = early_q_valid && early_q_ready;
+  assign early_retire_ctx = early_q_item.ctx;
 
   // ---------------------------------------------------------------------------
   // Loads
@@ -231,25 +211,9 @@ module erm_seq_work
   // one cycle per aborting context.
   assign load_dead = load_q_valid && load_dead_any[load_q_item.ctx];
   assign load_hold = load_q_valid && !load_dead && ctx_abort[load_q_item.ctx];
-
-  // the chunks of a run start aligned to its length
-  assign load_last = (count_t'(load_index_q) + 1'b1) == load_q_item.count;
-  assign load_q_ready = load_dead || (load_ready && load_last);
+  assign load_q_ready = load_dead || load_ready;
   assign load_valid = load_q_valid && !load_dead && !load_hold;
-  assign load_ctx = load_q_item.ctx;
-  assign load_chunk = load_q_item.chunk | chunk_t'(load_index_q);
-  assign load_buf = load_q_item.buffer + load_index_q;
-  assign load_left = load_q_item.count - count_t'(load_index_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      load_index_q <= '0;
-    end else if (load_q_ready) begin
-      load_index_q <= '0;
-    end else if (load_ready) begin
-      load_index_q <= load_index_q + 1'b1;
-    end
-  end
+  assign load = load_q_item;
 
   erm_seq_drop_count u_load_count (
       .clk        (clk),
@@ -257,12 +221,12 @@ module erm_seq_work
       .ctx_abort  (ctx_abort),
       .push_valid (load_push),
       .push_ctx   (load_item.ctx),
-      .push_amount(drop_t'(load_item.count)),
+      .push_amount(drop_t'(1)),
       .issue_valid(load_ready),
       .issue_ctx  (load_q_item.ctx),
       .skip_valid (load_dead),
       .skip_ctx   (load_q_item.ctx),
-      .skip_amount(drop_t'(load_left)),
+      .skip_amount(drop_t'(1)),
       .dead_any   (load_dead_any),
       .drop_valid (load_drop_valid),
       .drop_ctx   (load_drop_ctx),

@@ -3,21 +3,22 @@ module erm_seq_work_chk
   import erm_pkg::*;
   import erm_seq_pkg::*;
 (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       post_q_push,
-    input logic       post_q_full,
-    input logic       wb_push,
-    input logic       wb_q_full,
-    input logic       load_push,
-    input logic       load_q_room,
-    input load_item_t load_item,
-    input logic       direct_take,
-    input logic       post_q_valid,
-    input logic       load_dead,
-    input logic       load_ready,
-    input logic       wb_dead,
-    input logic       wb_ready
+    input logic clk,
+    input logic rst_n,
+    input logic post_q_push,
+    input logic post_q_full,
+    input logic wb_push,
+    input logic wb_q_full,
+    input logic load_push,
+    input logic load_q_room,
+    input logic early_push,
+    input logic early_q_full,
+    input logic direct_take,
+    input logic post_q_valid,
+    input logic load_dead,
+    input logic load_ready,
+    input logic wb_dead,
+    input logic wb_ready
 );
 
   // work queues hold every chunk in flight
@@ -27,11 +28,8 @@ module erm_seq_work_chk
   assert property (@(posedge clk) disable iff (!rst_n) wb_push |-> !wb_q_full);
   a_load_room :
   assert property (@(posedge clk) disable iff (!rst_n) load_push |-> load_q_room);
-
-  // a run of loads starts aligned to its length, so its chunks are formed by OR
-  a_load_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    load_push |-> (load_item.chunk & chunk_t'(load_item.count - 1'b1)) == '0);
+  a_early_room :
+  assert property (@(posedge clk) disable iff (!rst_n) early_push |-> !early_q_full);
 
   // a post taken directly never passes a queued one
   a_direct_in_order :
