@@ -589,7 +589,7 @@ module erm_seq_admit
   assign admit_buffers = buffers_q;
   assign admit_last_chunk = chunk_t'(last_chunk_wide_q);
   assign admit_last_bytes = last_bytes_q;
-  assign admit_buf_lines = 8'(buf_pages_q) << PAGE_OFF_W;
+  assign admit_buf_lines = 8'(halving_q ? hd_pages_q : buf_pages_q) << PAGE_OFF_W;
   assign admit_handles = rsp_q.entry.handles;
   assign admit_rank = rsp_q.entry.rank;
   assign admit_survivor = survivor_q;

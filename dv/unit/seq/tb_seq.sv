@@ -98,6 +98,9 @@ module tb_seq;
   /* verilator lint_off UNUSEDSIGNAL */
   logic seq_uxp_post_early;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic uxp_seq_early_room;
+  logic seq_uxp_snap_valid;
+  erm_early_snap_t seq_uxp_snap;
   logic uxp_seq_pair_done_valid;
   erm_dma_done_t uxp_seq_pair_done;
   logic seq_uxp_kill_valid;
@@ -215,7 +218,7 @@ module tb_seq;
     return (t < r) ? (3 << (2 * t)) : (1 << (t + r));
   endfunction
 
-  // Ranks in a survivor's segment block before halving step k: every survivor
+  // Ranks in a survivor's kept range before halving step k: every survivor
   // that agrees with it in the low log2(p') - k bits.
   function automatic int hd_partial(int p, int s, int k);
     automatic int pp = pow2_floor(p);
@@ -225,19 +228,24 @@ module tb_seq;
     return mask;
   endfunction
 
-  // the algorithm rule: halving-doubling above the threshold when p' fits the window
+  // The algorithm rule: whole chunks run halving-doubling above the threshold
+  // when a chunk splits into p' blocks of whole lines, and at least one chunk is whole.
   function automatic bit uses_hd(int comm, int len, bit barrier);
     automatic int pp = pow2_floor(comm_p[comm]);
+    automatic int cb = 1024 << comm_code[comm];
     return !barrier && (longint'(len) > longint'(comm_thr[comm])) && (pp >= 2) &&
-        (pp <= comm_window[comm]);
+        (cb >= 128 * pp) && (len >= cb);
   endfunction
 
   // ---------------------------------------------------------------------------
   // Scratch model: symbolic buffer contents
   // ---------------------------------------------------------------------------
 
+  // A buffer of a recursive-doubling chunk is tracked at its first line, a
+  // halving-doubling chunk line by line, with the line's place in its chunk.
   typedef struct {
     int chunk;
+    int line;
     int mask;
   } content_t;
 
@@ -245,7 +253,7 @@ module tb_seq;
   int pages_used;
   int ctx_pages[N_CTX];
   int ctx_comm[N_CTX];
-  int ctx_chunks_done[N_CTX];
+  int ctx_bytes_done[N_CTX];
   int ctx_chunks[N_CTX];
   int ctx_len[N_CTX];
   int ctx_open[N_CTX];
@@ -273,10 +281,9 @@ module tb_seq;
   bit ctx_hd[N_CTX];
   int ctx_full[N_CTX];
   bit host_written[N_CTX][int];
-  int seg_left[N_CTX][int];
-  bit seg_started[N_CTX][int];
-  int open_segments[N_CTX];
-  int max_open_segments;
+  int hd_open[N_CTX];
+  int max_hd_open;
+  int early_posts;
   int mass_destroy_cycles;
   int mass_destroy_16;
   int alloc_abort_cycles[4];
@@ -315,11 +322,38 @@ module tb_seq;
     return steps + ((rank < 2 * r) ? 2 : 0);
   endfunction
 
-  // Halving-doubling on the segment of chunks c0 to c0 + p' - 1. At each step
-  // the sends and the receives are listed in ascending order and paired.
-  // Allgather steps before the last store their blocks, and post-fold reads
-  // only the other half from the destination.
-  function automatic int expect_segment(int ctx, int comm, int c0);
+  // Range of a halving-doubling step as (first line, lines) of the chunk: the
+  // kept range (recv = 1) or the given-up one at halving step k, the own range
+  // (recv = 0) or the partner's at allgather step k.
+  function automatic void hd_range(int comm, int s, bit gather, int k, bit recv, output int line,
+                                   output int lines);
+    automatic int pp = pow2_floor(comm_p[comm]);
+    automatic int steps = log2_of(pp);
+    automatic int block = (8 << comm_code[comm]) / pp;
+    int span;
+    int first;
+    s = s & (pp - 1);
+    if (!gather) begin
+      span  = pp >> (k + 1);
+      first = s & ~(span - 1);
+      if (!recv) first ^= span;
+    end else begin
+      span  = 1 << k;
+      first = s & ~(span - 1);
+      if (recv) first ^= span;
+    end
+    line  = first * block;
+    lines = span * block;
+  endfunction
+
+  function automatic string range_key(int line, int lines);
+    return $sformatf("@%0d+%0d", line, lines);
+  endfunction
+
+  // Halving-doubling inside chunk c: fold, halving steps, allgather steps and
+  // post-fold, one packet each way per step. The step-0 send leaves at the
+  // chunk's start, alone, when neither rank of the step is a fold survivor.
+  function automatic int expect_hd_chunk(int ctx, int comm, int c);
     automatic int p = comm_p[comm];
     automatic int rank = comm_rank[comm];
     automatic int pp = pow2_floor(p);
@@ -328,90 +362,73 @@ module tb_seq;
     automatic int s = survivor_of(p, rank);
     automatic bit even = (rank < 2 * r);
     automatic int pairs = 0;
-    if (rank < 2 * r && rank % 2 == 1) begin
-      for (int b = 0; b < pp; b++) pairs += expect_chunk(ctx, comm, c0 + b);
-      return pairs;
-    end
+    int sl;
+    int sn;
+    int rl;
+    int rn;
+    if (rank < 2 * r && rank % 2 == 1) return expect_chunk(ctx, comm, c);
     if (even) begin
-      for (int b = 0; b < pp; b++) expect_pair(ctx, "-", recv_key(STEP_FOLD, c0 + b, "C"));
-      pairs += pp;
+      expect_pair(ctx, "-", recv_key(STEP_FOLD, c, "C"));
+      pairs++;
     end
     for (int k = 0; k < steps; k++) begin
-      automatic int half = pp >> (k + 1);
-      automatic int lo = s & ~(2 * half - 1);
-      int kept[$];
-      int sent[$];
-      for (int b = lo; b < lo + 2 * half; b++) begin
-        if ((b & half) == (s & half)) kept.push_back(b);
-        else sent.push_back(b);
+      hd_range(comm, s, 1'b0, k, 1'b0, sl, sn);
+      hd_range(comm, s, 1'b0, k, 1'b1, rl, rn);
+      if (k == 0 && !even && (s ^ (pp >> 1)) >= r) begin
+        expect_pair(ctx, {send_key(1, c, "HE", steps), range_key(sl, sn)}, "-");
+        expect_pair(ctx, "-", {recv_key(1, c, "C"), range_key(rl, rn)});
+      end else begin
+        expect_pair(
+            ctx, {send_key(1 + k, c, (k == 0 && !even) ? "HS" : "SC", steps - k), range_key(sl, sn)
+            }, {recv_key(1 + k, c, "C"), range_key(rl, rn)});
       end
-      // Step 0 splits into sends at the segment's start and lone receives
-      // when neither this rank nor its partner is a fold survivor.
-      if (k == 0 && !even && (s ^ half) >= r) begin
-        foreach (kept[i]) begin
-          expect_pair(ctx, send_key(1, c0 + sent[i], "HE", steps), "-");
-          expect_pair(ctx, "-", recv_key(1, c0 + kept[i], "C"));
-        end
-        pairs += 2 * half;
-        continue;
-      end
-      foreach (kept[i]) begin
-        expect_pair(ctx, send_key(1 + k, c0 + sent[i], (k == 0 && !even) ? "HS" : "SC", steps - k),
-                    recv_key(1 + k, c0 + kept[i], "C"));
-      end
-      pairs += half;
+      pairs++;
     end
-    for (int j = 0; j < steps; j++) begin
-      automatic int width = 1 << j;
-      automatic int own = s & ~(width - 1);
-      for (int i = 0; i < width; i++) begin
-        expect_pair(ctx, send_key(33 + j, c0 + own + i, "SC", 1 + j), recv_key(
-                    33 + j, c0 + (own ^ width) + i, (j + 1 < steps) ? "S" : "H"));
-      end
-      pairs += width;
+    for (int k = 0; k < steps; k++) begin
+      hd_range(comm, s, 1'b1, k, 1'b0, sl, sn);
+      hd_range(comm, s, 1'b1, k, 1'b1, rl, rn);
+      expect_pair(ctx, {send_key(33 + k, c, "SC", 1 + k), range_key(sl, sn)}, {
+                  recv_key(33 + k, c, (k + 1 < steps || even) ? "S" : "H"), range_key(rl, rn)});
+      pairs++;
     end
     if (even) begin
-      for (int b = 0; b < pp; b++) begin
-        expect_pair(ctx, send_key(
-                    STEP_POSTFOLD, c0 + b, (((b ^ s) & (pp >> 1)) == 0) ? "SC" : "HD", HANDLE_FOLD),
-                    "-");
-      end
-      pairs += pp;
+      expect_pair(ctx, send_key(STEP_POSTFOLD, c, "SC", HANDLE_FOLD), "-");
+      pairs++;
     end
     return pairs;
   endfunction
 
   function automatic void expect_collective(int ctx, int comm, int len, bit barrier);
     automatic int p = comm_p[comm];
-    automatic int pp = pow2_floor(p);
     automatic int cb = 1024 << comm_code[comm];
     automatic int chunks = barrier ? 1 : (len + cb - 1) / cb;
     sched_left[ctx].delete();
     host_written[ctx].delete();
-    seg_left[ctx].delete();
-    seg_started[ctx].delete();
-    open_segments[ctx] = 0;
-    ctx_hd[ctx] = uses_hd(comm, len, barrier);
-    ctx_full[ctx] = ctx_hd[ctx] ? (chunks / pp) * pp : 0;
+    hd_open[ctx]  = 0;
+    ctx_hd[ctx]   = uses_hd(comm, len, barrier);
+    ctx_full[ctx] = ctx_hd[ctx] ? len / cb : 0;
     if (p == 1) return;
-    for (int c0 = 0; c0 < ctx_full[ctx]; c0 += pp)
-    seg_left[ctx][c0/pp] = expect_segment(ctx, comm, c0);
+    for (int c = 0; c < ctx_full[ctx]; c++) void'(expect_hd_chunk(ctx, comm, c));
     for (int c = ctx_full[ctx]; c < chunks; c++) void'(expect_chunk(ctx, comm, c));
   endfunction
 
-  function automatic string post_key(erm_post_t post, int comm);
+  // a halving-doubling pair names its ranges by line and line count
+  function automatic string post_key(erm_post_t post, int comm, bit hd);
     string send;
     string recv;
     string src;
+    automatic int cb = 1024 << comm_code[comm];
     send = "-";
     recv = "-";
     if (post.send.valid) begin
       if (post.send.src == SRC_SCRATCH) src = "SC";
       else if (post.send.early) src = "HE";
-      else if (post.send.src_addr >= DST_BASE) src = "HD";
       else src = "HS";
       send = send_key(post.send.step, post.send.chunk, src,
                       int'(post.send.handle) - int'(handle_for(comm, 0)));
+      if (hd && post.send.step != STEP_POSTFOLD) begin
+        send = {send, range_key(send_line_of(post, comm), int'(post.send.bytes) / 128)};
+      end
     end
     if (post.recv.valid) begin
       recv = recv_key(
@@ -420,12 +437,37 @@ module tb_seq;
           (post.recv.kind == RCV_COMBINE) ? "C" : (post.recv.kind == RCV_HOST) ? "H" :
           (post.recv.kind == RCV_STORE) ? "S" : "?"
       );
+      if (hd && post.recv.step != STEP_FOLD) begin
+        recv = {recv, range_key(recv_line_of(post, comm), int'(post.recv.bytes) / 128)};
+      end
     end
     return {send, "/", recv};
   endfunction
 
-  // a segment chunk of a survivor runs halving-doubling, any other chunk runs per chunk
-  function automatic bit segment_chunk(int ctx, int chunk);
+  // Line of the chunk that a range starts at: from the host address, or from
+  // its scratch line and the line where the chunk's load put line 0.
+  int hd_origin[int];  // key: ctx * 65536 + chunk
+
+  function automatic int send_line_of(erm_post_t post, int comm);
+    automatic int cb = 1024 << comm_code[comm];
+    automatic int key = int'(post.send.ctx) * 65536 + int'(post.send.chunk);
+    if (post.send.src == SRC_HOST) begin
+      return int'(post.send.src_addr - SRC_BASE - 64'(post.send.chunk) * 64'(cb)) / 128;
+    end
+    return hd_origin.exists(key) ? int'(post.send.src_vline) - hd_origin[key] : -1000;
+  endfunction
+
+  function automatic int recv_line_of(erm_post_t post, int comm);
+    automatic int cb = 1024 << comm_code[comm];
+    automatic int key = int'(post.recv.ctx) * 65536 + int'(post.recv.chunk);
+    if (post.recv.kind == RCV_HOST) begin
+      return int'(post.recv.dst_addr - DST_BASE - 64'(post.recv.chunk) * 64'(cb)) / 128;
+    end
+    return hd_origin.exists(key) ? int'(post.recv.result_vline) - hd_origin[key] : -1000;
+  endfunction
+
+  // a whole chunk of a survivor runs halving-doubling, any other chunk recursive doubling
+  function automatic bit hd_chunk(int ctx, int chunk);
     automatic int comm = ctx_comm[ctx];
     automatic int p = comm_p[comm];
     automatic int r = p - pow2_floor(p);
@@ -438,8 +480,23 @@ module tb_seq;
     return buffer.exists(key) && buffer[key].chunk == chunk && buffer[key].mask == mask;
   endfunction
 
-  // buffer contents and sources of a halving, allgather, fold or post-fold pair
-  task automatic check_segment_post(erm_post_t post, int ctx, string where);
+  // every line of a range holds the chunk's consecutive lines at one partial
+  function automatic bit holds_range(ctx_id_t ctx, vline_t vline, int lines, int chunk, int line,
+                                     int mask);
+    for (int i = 0; i < lines; i++) begin
+      automatic int key = buffer_key(ctx, vline + vline_t'(i));
+      if (!buffer.exists(
+              key
+          ) || buffer[key].chunk != chunk || buffer[key].line != line + i ||
+              buffer[key].mask != mask) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // buffer contents of a halving, allgather, fold or post-fold pair
+  task automatic check_hd_post(erm_post_t post, int ctx, string where);
     automatic int comm = ctx_comm[ctx];
     automatic int p = comm_p[comm];
     automatic int rank = comm_rank[comm];
@@ -447,47 +504,64 @@ module tb_seq;
     automatic int s = survivor_of(p, rank);
     automatic int all = (1 << p) - 1;
     automatic int chunk = post.recv.valid ? int'(post.recv.chunk) : int'(post.send.chunk);
-    automatic int c0 = chunk - chunk % pp;
-    automatic int rb = int'(post.recv.chunk) - c0;
-    automatic int sb = int'(post.send.chunk) - c0;
+    automatic int chunk_lines = 8 << comm_code[comm];
+    automatic int send_lines = int'(post.send.bytes) / 128;
+    automatic int recv_lines = int'(post.recv.bytes) / 128;
     hd_posts++;
-    if (!seg_started[ctx].exists(c0 / pp)) begin
-      seg_started[ctx][c0/pp] = 1'b1;
-      open_segments[ctx]++;
-      if (open_segments[ctx] > max_open_segments) max_open_segments = open_segments[ctx];
-    end
     if (!post.recv.valid && post.send.early) begin
-      check(
-          post.send.step == STEP_DOUBLING_BASE && post.send.src == SRC_HOST && ((sb ^ s) & (pp >> 1)) != 0,
-          {where, ": early send of the other half at halving step 0"});
+      early_posts++;
+      check(post.send.step == STEP_DOUBLING_BASE && post.send.src == SRC_HOST, {
+            where, ": early send at halving step 0 from host"});
     end else if (post.recv.valid && post.recv.step == STEP_FOLD) begin
-      check(post.recv.local_left && holds(post.recv.ctx, post.recv.operand_vline, chunk, 1 << rank),
-            {where, ": segment fold combines into the loaded chunk"});
+      check(
+          post.recv.local_left && post.recv.operand_vline == post.recv.result_vline && holds_range(
+          post.recv.ctx, post.recv.operand_vline, chunk_lines, chunk, 0, 1 << rank), {
+          where, ": fold combines in place into the loaded chunk"});
     end else if (post.recv.valid && post.recv.kind == RCV_COMBINE) begin
       automatic int k = int'(post.recv.step) - int'(STEP_DOUBLING_BASE);
       automatic int half = pp >> (k + 1);
+      int line;
+      int lines;
+      hd_range(comm, s, 1'b0, k, 1'b1, line, lines);
       check(post.recv.local_left == ((s & half) == 0), {where, ": halving operand order"});
-      check(holds(post.recv.ctx, post.recv.operand_vline, chunk, hd_partial(p, s, k)), $sformatf(
-            "%s: halving step %0d combines into block %0d at its partial", where, k, rb));
+      check(post.recv.operand_vline == post.recv.result_vline, {where, ": halving in place"});
+      check(holds_range(
+            post.recv.ctx, post.recv.operand_vline, recv_lines, chunk, line, hd_partial(p, s, k)),
+            $sformatf(
+            "%s: halving step %0d combines into lines %0d to %0d at their partial",
+            where,
+            k,
+            line,
+            line + lines - 1
+            ));
       if (post.send.src == SRC_SCRATCH) begin
-        check(holds(post.send.ctx, post.send.src_vline, int'(post.send.chunk), hd_partial(p, s, k)),
-              $sformatf("%s: halving step %0d sends block %0d at its partial", where, k, sb));
+        hd_range(comm, s, 1'b0, k, 1'b0, line, lines);
+        check(holds_range(
+              post.send.ctx, post.send.src_vline, send_lines, chunk, line, hd_partial(p, s, k)),
+              $sformatf(
+              "%s: halving step %0d sends lines %0d to %0d at their partial",
+              where,
+              k,
+              line,
+              line + lines - 1
+              ));
       end
     end else if (post.recv.valid) begin
-      check(post.send.src == SRC_SCRATCH && holds(
-            post.send.ctx, post.send.src_vline, int'(post.send.chunk), all), {
-            where, ": allgather sends a reduced block from scratch"});
+      automatic int k = int'(post.recv.step) - int'(STEP_ALLGATHER_BASE);
+      int line;
+      int lines;
+      hd_range(comm, s, 1'b1, k, 1'b0, line, lines);
+      check(post.send.src == SRC_SCRATCH && holds_range(
+            post.send.ctx, post.send.src_vline, send_lines, chunk, line, all), {
+            where, ": allgather sends its reduced range from scratch"});
       if (post.recv.kind == RCV_STORE) begin
-        check(buffer.exists(buffer_key(ctx, post.recv.result_vline)) && buffer[buffer_key(
-              ctx, post.recv.result_vline)].chunk == int'(post.recv.chunk), {
-              where, ": allgather stores a block in the buffer of its partial"});
+        hd_range(comm, s, 1'b1, k, 1'b1, line, lines);
+        check(recv_line_of(post, comm) == line, {where, ": allgather stores beside the own range"});
       end
-    end else if (post.send.src == SRC_SCRATCH) begin
-      check(holds(post.send.ctx, post.send.src_vline, int'(post.send.chunk), all), {
-            where, ": post-fold sends a reduced kept-half block"});
     end else begin
-      check(host_written[ctx].exists(int'(post.send.chunk)), {
-            where, ": post-fold re-reads a block before its write"});
+      check(post.send.src == SRC_SCRATCH && post.send.step == STEP_POSTFOLD && holds_range(
+            post.send.ctx, post.send.src_vline, chunk_lines, chunk, 0, all), {
+            where, ": post-fold sends the whole reduced chunk"});
     end
   endtask
 
@@ -602,6 +676,7 @@ module tb_seq;
     // are taken at once, as the match pipeline takes them.
     dead_head = seq_uxp_post_valid && post_dead(seq_uxp_post);
     uxp_seq_post_ready <= !post_stall && (always_ready || ($urandom_range(0, 4) != 0) || dead_head);
+    uxp_seq_early_room <= always_ready || ($urandom_range(0, 7) != 0);
     tx_seq_ctl_ready <= always_ready || ($urandom_range(0, 2) != 0);
     for (int q = 0; q < N_CQ; q++) cq_seq_ready[q] <= always_ready || ($urandom_range(0, 5) != 0);
   end
@@ -684,50 +759,53 @@ module tb_seq;
     automatic int s = survivor_of(p, rank);
     automatic logic [63:0] offset = 64'(chunk) * 64'(1024 << comm_code[comm]);
     automatic int cb = 1024 << comm_code[comm];
-    automatic string key = post_key(post, comm);
+    automatic bit hd = hd_chunk(ctx, chunk);
+    automatic string key = post_key(post, comm, hd);
     int k;
     string where;
     where = $sformatf("comm %0d (p %0d rank %0d) chunk %0d post %0d", comm, p, rank, chunk, idx);
     check(p > 1, {where, ": post for p = 1"});
 
-    // every pair of the schedule exactly once, with its host addresses and sizes
+    // Every pair of the schedule exactly once, with its host addresses and
+    // sizes. A halving-doubling pair's ranges are part of its key.
     check(sched_left[ctx].exists(key) && sched_left[ctx][key] > 0, {
           where, ": pair ", key, " is not in the schedule"});
     if (sched_left[ctx].exists(key)) sched_left[ctx][key]--;
-    if (post.send.valid && post.send.src == SRC_HOST) begin
-      check(
-          post.send.src_addr == ((post.send.src_addr >= DST_BASE) ? DST_BASE : SRC_BASE) +
-            64'(post.send.chunk) * 64'(cb),
-          {where, ": host send address"});
+    if (post.send.valid && post.send.src == SRC_HOST && !hd) begin
+      check(post.send.src_addr == SRC_BASE + 64'(post.send.chunk) * 64'(cb), {
+            where, ": host send address"});
     end
-    if (post.recv.valid && post.recv.kind == RCV_HOST) begin
+    if (post.recv.valid && post.recv.kind == RCV_HOST && !hd) begin
       check(post.recv.dst_addr == DST_BASE + 64'(post.recv.chunk) * 64'(cb), {
             where, ": host receive address"});
     end
     if (post.send.valid) begin
-      check(post.send.bytes == pkt_bytes_t'(chunk_bytes(
-            comm, int'(post.send.chunk), ctx_len[ctx], ctx_barrier[ctx]
-            )) && post.send.src_rank == rank_t'(rank) && post.send.comm == comm_id_t'(comm), {
+      check((hd && post.send.step != STEP_POSTFOLD) || post.send.bytes == pkt_bytes_t'(chunk_bytes(
+            comm, int'(post.send.chunk), ctx_len[ctx], ctx_barrier[ctx])), {where, ": send bytes"});
+      check(post.send.src_rank == rank_t'(rank) && post.send.comm == comm_id_t'(comm), {
             where, ": send fields"});
       check(post.recv.valid || post.send.pair == post.send.chunk[PAIR_W-1:0], {
             where, ": pair index of a lone send"});
     end
     if (post.recv.valid) begin
-      check(post.recv.bytes == pkt_bytes_t'(chunk_bytes(
+      check((hd && post.recv.step != STEP_FOLD) || post.recv.bytes == pkt_bytes_t'(chunk_bytes(
             comm, int'(post.recv.chunk), ctx_len[ctx], ctx_barrier[ctx])), {where, ": receive bytes"
             });
       check(!post.send.valid || post.send.pair == post.recv.pair, {where, ": one pair index"});
     end
     if (!tracked(comm)) return;
-    if (segment_chunk(ctx, chunk)) begin
-      check_segment_post(post, ctx, where);
-      // a stored block never lands in a buffer that a pair in flight still sends from
+    if (hd) begin
+      check_hd_post(post, ctx, where);
+      // a store never lands on lines that a pair in flight still sends from
       if (post.recv.valid && post.recv.kind == RCV_STORE) begin
-        foreach (pair_post[key]) begin
-          if (key / 32 == ctx && pair_post[key].send.valid &&
-              pair_post[key].send.src == SRC_SCRATCH &&
-              pair_post[key].send.src_vline == post.recv.result_vline) begin
-            check(0, {where, ": allgather store over a buffer with a send in flight"});
+        foreach (pair_post[open]) begin
+          if (open / 32 == ctx && pair_post[open].send.valid &&
+              pair_post[open].send.src == SRC_SCRATCH &&
+              int'(post.recv.result_vline) < int'(pair_post[open].send.src_vline) +
+                int'(pair_post[open].send.bytes) / 128 &&
+              int'(pair_post[open].send.src_vline) < int'(post.recv.result_vline) +
+                int'(post.recv.bytes) / 128) begin
+            check(0, {where, ": allgather store over lines with a send in flight"});
           end
         end
       end
@@ -737,7 +815,7 @@ module tb_seq;
     post_index[ctx*65536+chunk] = idx + 1;
     // a barrier loads nothing: its first buffer starts as the own contribution
     if (ctx_barrier[ctx] && idx == 0 && post.recv.valid && post.recv.kind == RCV_COMBINE) begin
-      buffer[buffer_key(ctx, post.recv.operand_vline)] = '{chunk: chunk, mask: 1 << rank};
+      buffer[buffer_key(ctx, post.recv.operand_vline)] = '{chunk: chunk, line: 0, mask: 1 << rank};
     end
     if (rank < 2 * r && rank % 2 == 1) begin
       // odd fold rank: one pair, input from host, result to host
@@ -810,6 +888,10 @@ module tb_seq;
   always @(posedge clk) begin
     if (rst_n && seq_uxp_post_valid && uxp_seq_post_ready && post_dead(seq_uxp_post)) begin
       dead_posts++;
+    end else if (rst_n && seq_uxp_post_valid && uxp_seq_post_ready && seq_uxp_post.send.early) begin
+      // an early send belongs to no pair and gets no done
+      check(!ctx_killed[int'(seq_uxp_post.send.ctx)], "live early send after kill");
+      check_post(seq_uxp_post);
     end else if (rst_n && seq_uxp_post_valid && uxp_seq_post_ready) begin
       int ctx;
       int pair;
@@ -863,7 +945,8 @@ module tb_seq;
     int partner;
     int k;
     int chunk;
-    int seg;
+    int lines;
+    bit hd;
     pair_post.delete(ctx * 32 + int'(done.pair));
     pending_pairs[ctx]--;
     if (post.send.valid && post.send.src == SRC_SCRATCH && tracked(comm)) begin
@@ -871,32 +954,29 @@ module tb_seq;
             "send source overwritten before its pair finished");
     end
     chunk = post.recv.valid ? int'(post.recv.chunk) : int'(post.send.chunk);
+    hd = hd_chunk(ctx, chunk);
+    lines = hd ? (int'(post.recv.bytes) + 127) / 128 : 1;
     if (post.recv.valid && post.recv.kind == RCV_COMBINE && tracked(comm)) begin
       k = int'(post.recv.step) - int'(STEP_DOUBLING_BASE);
       if (post.recv.step == STEP_FOLD) partner = 1 << (rank + 1);
-      else if (segment_chunk(ctx, chunk))
-        partner = hd_partial(p, s ^ (pow2_floor(p) >> (k + 1)), k);
+      else if (hd) partner = hd_partial(p, s ^ (pow2_floor(p) >> (k + 1)), k);
       else partner = partial(p, s ^ (1 << k), k);
-      buffer[buffer_key(
-          done.ctx, post.recv.result_vline
-      )] =
-      '{
-          chunk: int'(post.recv.chunk),
-          mask: buffer[buffer_key(done.ctx, post.recv.operand_vline)].mask | partner
-      };
+      for (int i = 0; i < lines; i++) begin
+        automatic content_t was = buffer[buffer_key(done.ctx, post.recv.operand_vline+vline_t'(i))];
+        buffer[buffer_key(done.ctx, post.recv.result_vline+vline_t'(i))] = '{
+            chunk: int'(post.recv.chunk), line: was.line, mask: was.mask | partner};
+      end
     end
     if (post.recv.valid && post.recv.kind == RCV_HOST) begin
-      ctx_chunks_done[ctx]++;
+      ctx_bytes_done[ctx] += int'(post.recv.bytes);
       host_written[ctx][int'(post.recv.chunk)] = 1'b1;
     end
     if (post.recv.valid && post.recv.kind == RCV_STORE && tracked(comm)) begin
-      buffer[buffer_key(done.ctx, post.recv.result_vline)] = '{chunk: int'(post.recv.chunk),
-                                                               mask: (1 << p) - 1};
-    end
-    if (segment_chunk(ctx, chunk)) begin
-      seg = chunk / pow2_floor(p);
-      seg_left[ctx][seg]--;
-      if (seg_left[ctx][seg] == 0) open_segments[ctx]--;
+      automatic int first = recv_line_of(post, comm);
+      for (int i = 0; i < lines; i++) begin
+        buffer[buffer_key(done.ctx, post.recv.result_vline+vline_t'(i))] = '{
+            chunk: int'(post.recv.chunk), line: first + i, mask: (1 << p) - 1};
+      end
     end
   endtask
 
@@ -937,7 +1017,30 @@ module tb_seq;
         (post.send.inc != seq_rx_ctx_keys[post.send.ctx].inc);
   endfunction
 
+  // Expected range of a halving-doubling load or write-back: the kept half on
+  // a survivor that does not fold, the whole chunk on a fold survivor.
+  function automatic void hd_half(int ctx, output int line, output int lines);
+    automatic int comm = ctx_comm[ctx];
+    automatic int pp = pow2_floor(comm_p[comm]);
+    automatic int s = survivor_of(comm_p[comm], comm_rank[comm]);
+    automatic bit even = comm_rank[comm] < 2 * (comm_p[comm] - pp);
+    automatic int chunk_lines = 8 << comm_code[comm];
+    line  = (even || ((s & (pp >> 1)) == 0)) ? 0 : chunk_lines / 2;
+    lines = even ? chunk_lines : chunk_lines / 2;
+  endfunction
+
   // DMA engine: loads and write-backs finish out of order
+  typedef struct {
+    ctx_id_t ctx;
+    vline_t vline;
+    int chunk;
+    int line;
+    int lines;
+  } range_req_t;
+
+  range_req_t load_req[int];
+  range_req_t wb_range[int];
+
   always @(posedge clk) begin
     if (rst_n && seq_dma_load_valid && dma_seq_load_ready && dma_dead(
             seq_dma_load.ctx, seq_dma_load.inc
@@ -947,29 +1050,52 @@ module tb_seq;
       pending_t item;
       automatic int ctx = int'(seq_dma_load.ctx);
       automatic int comm = ctx_comm[ctx];
+      automatic int cb = 1024 << comm_code[comm];
       logic [63:0] offset;
       int chunk;
+      int line;
+      int lines;
       item.due  = cycle + $urandom_range(4, max_latency);
       item.done = '{ctx: seq_dma_load.ctx, pair: seq_dma_load.pair};
       item.kind = 1;
       load_pend.push_back(item);
       pending_dma[ctx]++;
       offset = seq_dma_load.src_addr - SRC_BASE;
-      chunk  = int'(offset / 64'(1024 << comm_code[comm]));
+      chunk  = int'(offset / 64'(cb));
       check(chunk[PAIR_W-1:0] == seq_dma_load.pair, "load pair is the chunk's low bits");
-      check(seq_dma_load.bytes == pkt_bytes_t'(chunk_bytes(comm, chunk, ctx_len[ctx], 1'b0)),
-            "load bytes");
+      if (hd_chunk(ctx, chunk)) begin
+        hd_half(ctx, line, lines);
+        check(int'(offset % 64'(cb)) == line * 128 && int'(seq_dma_load.bytes) == lines * 128,
+              $sformatf("comm %0d chunk %0d: load of the kept range", comm, chunk));
+        hd_origin[ctx*65536+chunk] = int'(seq_dma_load.dst_vline) - line;
+      end else begin
+        line  = 0;
+        lines = 1;
+        check(seq_dma_load.bytes == pkt_bytes_t'(chunk_bytes(comm, chunk, ctx_len[ctx], 1'b0)),
+              "load bytes");
+      end
       check(int'(seq_dma_load.dst_vline) * 128 + int'(seq_dma_load.bytes) <= ctx_pages[ctx] * 1024,
-            "load outside the reservation");
-      buffer[buffer_key(seq_dma_load.ctx, seq_dma_load.dst_vline)] = '{chunk: -1, mask: 0};
-      wb_req[ctx*32+int'(seq_dma_load.pair)+4096] = '{
+            $sformatf(
+            "comm %0d chunk %0d: load of %0d bytes at line %0d outside the %0d pages (%p len %0d W %0d)",
+            comm,
+            chunk,
+            seq_dma_load.bytes,
+            seq_dma_load.dst_vline,
+            ctx_pages[ctx],
+            u_dut.u_start.cfg_q[ctx],
+            ctx_len[ctx],
+            comm_window[comm]
+            ));
+      for (int i = 0; i < lines; i++) begin
+        buffer[buffer_key(seq_dma_load.ctx, seq_dma_load.dst_vline+vline_t'(i))] = '{
+            chunk: -1, line: -1, mask: 0};
+      end
+      load_req[ctx*32+int'(seq_dma_load.pair)] = '{
           ctx: seq_dma_load.ctx,
-          pair: seq_dma_load.pair,
-          src_vline: seq_dma_load.dst_vline,
-          dst_addr: 64'(chunk),
-          bytes: '0,
-          dst_dtype: DT_FP32,
-          inc: seq_dma_load.inc
+          vline: seq_dma_load.dst_vline,
+          chunk: chunk,
+          line: line,
+          lines: lines
       };
     end
     if (rst_n && seq_dma_wb_valid && dma_seq_wb_ready && dma_dead(
@@ -980,21 +1106,41 @@ module tb_seq;
       pending_t item;
       automatic int ctx = int'(seq_dma_wb.ctx);
       automatic int comm = ctx_comm[ctx];
-      automatic int chunk = int'((seq_dma_wb.dst_addr - DST_BASE) / 64'(1024 << comm_code[comm]));
+      automatic int cb = 1024 << comm_code[comm];
+      automatic int chunk = int'((seq_dma_wb.dst_addr - DST_BASE) / 64'(cb));
       automatic int want = (comm_p[comm] == 1) ? 1 : (1 << comm_p[comm]) - 1;
+      int line;
+      int lines;
       item.due  = cycle + $urandom_range(4, max_latency);
       item.done = '{ctx: seq_dma_wb.ctx, pair: seq_dma_wb.pair};
       item.kind = 2;
       wb_pend.push_back(item);
       pending_dma[ctx]++;
-      check(!tracked(comm) || buffer.exists(buffer_key(seq_dma_wb.ctx, seq_dma_wb.src_vline)
-            ) && buffer[buffer_key(seq_dma_wb.ctx, seq_dma_wb.src_vline
-            )].mask == want && buffer[buffer_key(seq_dma_wb.ctx, seq_dma_wb.src_vline
-            )].chunk == chunk, $sformatf(
-            "comm %0d chunk %0d: write-back of an incomplete result", comm, chunk));
-      check(seq_dma_wb.bytes == pkt_bytes_t'(chunk_bytes(comm, chunk, ctx_len[ctx], 1'b0)),
-            "write-back bytes");
+      if (hd_chunk(ctx, chunk)) begin
+        hd_half(ctx, line, lines);
+        check(
+            int'((seq_dma_wb.dst_addr - DST_BASE) % 64'(cb)) == line * 128 &&
+              int'(seq_dma_wb.bytes) == lines * 128,
+            $sformatf("comm %0d chunk %0d: write-back of the kept range", comm, chunk));
+        check(!tracked(comm) || holds_range(
+              seq_dma_wb.ctx, seq_dma_wb.src_vline, lines, chunk, line, want), $sformatf(
+              "comm %0d chunk %0d: write-back of an incomplete range", comm, chunk));
+      end else begin
+        line  = 0;
+        lines = 1;
+        check(!tracked(comm) || holds(seq_dma_wb.ctx, seq_dma_wb.src_vline, chunk, want), $sformatf(
+              "comm %0d chunk %0d: write-back of an incomplete result", comm, chunk));
+        check(seq_dma_wb.bytes == pkt_bytes_t'(chunk_bytes(comm, chunk, ctx_len[ctx], 1'b0)),
+              "write-back bytes");
+      end
       wb_req[ctx*32+int'(seq_dma_wb.pair)] = seq_dma_wb;
+      wb_range[ctx*32+int'(seq_dma_wb.pair)] = '{
+          ctx: seq_dma_wb.ctx,
+          vline: seq_dma_wb.src_vline,
+          chunk: chunk,
+          line: line,
+          lines: lines
+      };
     end
   end
 
@@ -1015,11 +1161,19 @@ module tb_seq;
       end
       if (load_pend[i].due <= cycle) begin
         automatic
-        erm_wb_req_t
-        info = wb_req[int'(load_pend[i].done.ctx)*32+int'(load_pend[i].done.pair)+4096];
+        range_req_t
+        info = load_req[int'(load_pend[i].done.ctx)*32+int'(load_pend[i].done.pair)];
         automatic int comm = ctx_comm[load_pend[i].done.ctx];
-        buffer[buffer_key(info.ctx, info.src_vline)] = '{
-            chunk: int'(info.dst_addr), mask: (comm_p[comm] == 1) ? 1 : (1 << comm_rank[comm])};
+        for (int l = 0; l < info.lines; l++) begin
+          buffer[buffer_key(
+            info.ctx, info.vline+vline_t'(l)
+          )] =
+          '{
+              chunk: info.chunk,
+              line: info.line + l,
+              mask: (comm_p[comm] == 1) ? 1 : (1 << comm_rank[comm])
+          };
+        end
         dma_seq_load_done_valid <= 1'b1;
         dma_seq_load_done <= load_pend[i].done;
         pending_dma[load_pend[i].done.ctx]--;
@@ -1038,13 +1192,16 @@ module tb_seq;
         automatic
         erm_wb_req_t
         req = wb_req[int'(wb_pend[i].done.ctx)*32+int'(wb_pend[i].done.pair)];
+        automatic
+        range_req_t
+        info = wb_range[int'(wb_pend[i].done.ctx)*32+int'(wb_pend[i].done.pair)];
         automatic int comm = ctx_comm[wb_pend[i].done.ctx];
         automatic int want = (comm_p[comm] == 1) ? 1 : (1 << comm_p[comm]) - 1;
-        check(!tracked(comm) || buffer[buffer_key(req.ctx, req.src_vline)].mask == want,
+        check(!tracked(comm) || (info.lines == 1 ? holds(info.ctx, info.vline, info.chunk, want
+              ) : holds_range(info.ctx, info.vline, info.lines, info.chunk, info.line, want)),
               "write-back source changed before the write-back finished");
-        ctx_chunks_done[wb_pend[i].done.ctx]++;
-        host_written[wb_pend[i].done.ctx][int'((req.dst_addr - DST_BASE) /
-            64'(1024 << comm_code[comm]))] = 1'b1;
+        ctx_bytes_done[wb_pend[i].done.ctx] += int'(req.bytes);
+        host_written[wb_pend[i].done.ctx][info.chunk] = 1'b1;
         dma_seq_wb_done_valid <= 1'b1;
         dma_seq_wb_done <= wb_pend[i].done;
         pending_dma[wb_pend[i].done.ctx]--;
@@ -1129,9 +1286,23 @@ module tb_seq;
       ctx_len[ctx] = int'(u_dut.u_admit.cmd_q.length);
       ctx_barrier[ctx] = u_dut.admit_barrier;
       expect_collective(ctx, comm, ctx_len[ctx], ctx_barrier[ctx]);
-      check(u_dut.admit_segmented == ctx_hd[ctx], $sformatf(
+      check(u_dut.u_admit.hd_select_q == ctx_hd[ctx], $sformatf(
             "comm %0d length %0d: halving-doubling choice", comm, ctx_len[ctx]));
-      ctx_chunks_done[ctx] = 0;
+      begin
+        automatic int p = comm_p[comm];
+        automatic int pp = pow2_floor(p);
+        automatic int s = survivor_of(p, comm_rank[comm]);
+        automatic int r = p - pp;
+        automatic bit plain = ctx_hd[ctx] && comm_rank[comm] >= 2 * r && (s ^ (pp >> 1)) >= r;
+        check(
+            seq_uxp_snap_valid && seq_uxp_snap.ctx == ctx_id_t'(ctx) &&
+              seq_uxp_snap.early_sends == plain &&
+              (!plain || seq_uxp_snap.give_upper == ((s & (pp >> 1)) == 0)) &&
+              seq_uxp_snap.hd_chunks == chunk_t'(ctx_full[ctx]) &&
+              seq_uxp_snap.src_addr == SRC_BASE,
+            $sformatf("comm %0d length %0d: early-send context copy", comm, ctx_len[ctx]));
+      end
+      ctx_bytes_done[ctx] = 0;
       ctx_pages[ctx] = 0;
       alloc_mapped[ctx] = 0;
       ctx_killed[ctx] = 1'b0;
@@ -1245,10 +1416,22 @@ module tb_seq;
     automatic int chunks = barrier ? 1 : (len + cb - 1) / cb;
     automatic int buf_pages = barrier ? 1 : ((len < cb ? len : cb) + 1023) / 1024;
     automatic int w = comm_window[comm];
+    automatic int p = comm_p[comm];
+    automatic int rank = comm_rank[comm];
+    automatic int r = p - pow2_floor(p);
+    automatic bit even = rank < 2 * r && rank % 2 == 0;
+    automatic bit odd = rank < 2 * r && rank % 2 == 1;
+    automatic int whole = len / cb;
+    automatic int trailing = len % cb;
+    automatic int tail;
     automatic int buffers;
     if (comm_p[comm] == 1) buffers = (w < chunks) ? w : chunks;
-    else if (uses_hd(comm, len, barrier)) buffers = w;
-    else buffers = (w < 2 * chunks) ? w : 2 * chunks;
+    else if (uses_hd(comm, len, barrier) && !odd) begin
+      tail = (trailing == 0) ? 0 : (even || 2 * trailing <= cb) ? 2 : 4;
+      buffers = (w < whole) ? w : whole;
+      if (buffers < tail) buffers = tail;
+      buf_pages = even ? cb / 1024 : (cb + 2047) / 2048;
+    end else buffers = (w < 2 * chunks) ? w : 2 * chunks;
     return buffers * buf_pages;
   endfunction
 
@@ -1290,7 +1473,8 @@ module tb_seq;
     foreach (ctx_handed[c]) ctx_handed[c] = 0;
     foreach (ctx_owed[c]) ctx_owed[c] = 0;
     hd_posts = 0;
-    max_open_segments = 0;
+    max_hd_open = 0;
+    early_posts = 0;
     always_ready = 1'b0;
     post_stall = 1'b0;
     dead_posts = 0;
@@ -1328,6 +1512,7 @@ module tb_seq;
     dma_seq_wb_done_valid = 1'b0;
     dma_seq_wb_done = '0;
     uxp_seq_post_ready = 1'b0;
+    uxp_seq_early_room = 1'b0;
     uxp_seq_pair_done_valid = 1'b0;
     uxp_seq_pair_done = '0;
     uxp_seq_killed_valid = 1'b0;
@@ -1377,8 +1562,8 @@ module tb_seq;
         if (hd_p[t] > 8 && !(rank < 2 || rank == hd_p[t] / 2 + 1 || rank == hd_p[t] - 1)) continue;
         comm_p[n_comm] = hd_p[t];
         comm_rank[n_comm] = rank;
-        comm_window[n_comm] = $urandom_range(pp, (3 * pp > 32) ? 32 : 3 * pp);
-        comm_code[n_comm] = $urandom_range(0, 1);
+        comm_window[n_comm] = $urandom_range(2, 12);
+        comm_code[n_comm] = $urandom_range(0, 2);
         comm_thr[n_comm] = 32'(1024 * (($urandom_range(0, 2) == 0) ? 0 : $urandom_range(2, 8)));
         expected_seq[n_comm] = 0;
         reg_shadow(n_comm, hd_p[t], rank, comm_window[n_comm], comm_code[n_comm]);
@@ -1438,12 +1623,12 @@ module tb_seq;
     alloc_abort_phase();
 
     $display(
-        "tb_seq: %0d checks, %0d errors, %0d deferrals, %0d abort packets (%0d completions ahead of theirs), %0d segment posts, %0d segments open at most, pair done to post %0d cycles, destroy of 16 in %0d cycles and of 64 in %0d, destroy of a 256-page context before its allocation, at its first, middle and last page in %0d, %0d, %0d and %0d cycles with %0d, %0d, %0d and %0d pages mapped, %0d dead posts, %0d kills with a post queued, %s",
-        checks, errors, deferrals, abort_packets, owed_at_cpl, hd_posts, max_open_segments,
-        turn_max, mass_destroy_16, mass_destroy_cycles, alloc_abort_cycles[0],
-        alloc_abort_cycles[1], alloc_abort_cycles[2], alloc_abort_cycles[3], alloc_abort_pages[0],
-        alloc_abort_pages[1], alloc_abort_pages[2], alloc_abort_pages[3], dead_posts,
-        kills_behind_posts, (errors == 0) ? "PASS" : "FAIL");
+        "tb_seq: %0d checks, %0d errors, %0d deferrals, %0d abort packets (%0d completions ahead of theirs), %0d halving-doubling posts of which %0d early sends, pair done to post %0d cycles, destroy of 16 in %0d cycles and of 64 in %0d, destroy of a 256-page context before its allocation, at its first, middle and last page in %0d, %0d, %0d and %0d cycles with %0d, %0d, %0d and %0d pages mapped, %0d dead posts, %0d kills with a post queued, %s",
+        checks, errors, deferrals, abort_packets, owed_at_cpl, hd_posts, early_posts, turn_max,
+        mass_destroy_16, mass_destroy_cycles, alloc_abort_cycles[0], alloc_abort_cycles[1],
+        alloc_abort_cycles[2], alloc_abort_cycles[3], alloc_abort_pages[0], alloc_abort_pages[1],
+        alloc_abort_pages[2], alloc_abort_pages[3], dead_posts, kills_behind_posts,
+        (errors == 0) ? "PASS" : "FAIL");
     $finish;
   end
 
@@ -1949,11 +2134,12 @@ module tb_seq;
               ));
       end
       if (!u_dut.ctx_abort[ctx] && !ctx_barrier[ctx]) begin
-        check(
-            ctx_chunks_done[ctx] == (ctx_len[ctx] + (1024 << comm_code[ctx_comm[ctx]]) - 1) /
-              (1024 << comm_code[ctx_comm[ctx]]),
-            $sformatf("comm %0d: completion after %0d chunks", ctx_comm[ctx], ctx_chunks_done[ctx]
-            ));
+        check(ctx_bytes_done[ctx] == ctx_len[ctx], $sformatf(
+              "comm %0d: completion after %0d of %0d bytes written",
+              ctx_comm[ctx],
+              ctx_bytes_done[ctx],
+              ctx_len[ctx]
+              ));
       end
     end
   end
