@@ -545,6 +545,16 @@ in scratch, so the post-fold is one scratch packet of C bytes and the
 write-back is one write of the whole chunk. Nothing is ever read back from the
 destination.
 
+Ranges are counted in lines. With block size B = C / (128 p') lines, halving
+step k keeps the range that starts at block s with its low log2(p') − k − 1
+bits cleared and gives up the one beside it, and allgather step k sends the
+range that starts at block s with its low k bits cleared and receives the
+one beside it. Both ranges are 2\ :sup:`log2(p')−k−1` or 2\ :sup:`k` blocks
+long, so the sequencer finds them with a mask and one shift by log2(B). A
+survivor that does not fold clears the half bit to get the line in its buffer.
+Every halving step is reported done early (``seq_uxp_post_early``) when p' ≥
+4, the last one included, because its done only posts allgather step 0.
+
 A trailing chunk shorter than C runs recursive doubling with two buffers of
 its own size. On a survivor that does not fold such a buffer takes two
 half-chunk buffers when the chunk is longer than C / 2, which is why the
@@ -552,10 +562,15 @@ reservation holds at least four half-chunk buffers then. A chunk starts when
 its slot is free (chunk c − 32 has left) and a run of free buffers of the size
 it needs is at the head of the context's buffer ring.
 
-Reads of a chunk's source. The early send and the load of a chunk are handed
-out in the same cycle, and chunks start in order, so the reorder buffer and
-the load path see the source in chunk order, half as host payload and half as
-a load. With W = 16 the first wave asks for 16 payloads and 16 loads of 8
+Reads of a chunk's source. The scheduler queues the early send and the load
+of a chunk in the same cycle, and chunks start in order, so the reorder buffer
+and the load path see the source in chunk order, half as host payload and half
+as a load. The early sends wait in a queue of their own in the sequencer, and
+the issue stage takes one only while ``uxp_seq_early_room`` is set and fewer
+than ``EARLY_POSTS_IN_FLIGHT`` (8) early posts are between its pick and the
+match pipeline's port. An early send held back in this way therefore never
+delays a later step whose data is in scratch, because those steps go through
+the post queue. With W = 16 the first wave asks for 16 payloads and 16 loads of 8
 KiB, which the read stream serves in about 2,000 cycles while TX carries the
 first early sends. Each later chunk starts as an earlier one frees its
 buffer, so after the first wave the reads are spread over the run.

@@ -667,13 +667,24 @@ cycle the pair would be reported holds the done back until the resend has
 left.
 The sequencer marks a post with ``seq_uxp_post_early`` when it will answer
 the pair's done only with posts, never with a write-back or a free: a fold
-pair, a doubling step before the last and a halving step before the last.
+pair, a doubling step before the last, and every halving step when p' ≥ 4,
+since even the last one is answered only with allgather step 0.
 For such a pair the receive counts as done in the cycle its last beat is
 taken by the combine path, so the pair is reported done as soon as its sends
 have left too, while the result may still be in the ALU. A later receive that
 combines onto that result gets it from the combine path (see the rules
 below), and a send from scratch of the same context waits in the match
 pipeline until the result has been written.
+
+Early step-0 sends reach the match pipeline on ``seq_uxp_post`` like any
+post, with ``send.early`` set and no receive. The sequencer offers one only
+while ``uxp_seq_early_room`` is set, and it never has more than
+``EARLY_POSTS_IN_FLIGHT`` of them between its issue pick and the port, dead
+ones included. The match pipeline sets ``uxp_seq_early_room`` while its host
+release path has room for that many. Such a send gets no
+``uxp_seq_pair_done``. At admission ``seq_uxp_snap_valid`` pulses with the
+context's ``erm_early_snap_t`` in ``seq_uxp_snap``, one cycle before the
+context's key turns valid.
 
 The receive parser forwards each classified packet as ``erm_rx_beat_t``
 beats. The first beat carries the decoded header and no payload. Payload
