@@ -54,8 +54,11 @@ module erm_seq_admit_prop
   logic admit_fold_odd;
   logic admit_fold_even;
   logic admit_barrier;
-  logic admit_segmented;
+  logic admit_halving;
+  logic admit_tail;
+  logic admit_tail_wide;
   logic [3:0] admit_steps;
+  logic [2:0] admit_block_log;
   logic [PAIR_W:0] admit_buffers;
   chunk_t admit_last_chunk;
   pkt_bytes_t admit_last_bytes;
@@ -64,6 +67,8 @@ module erm_seq_admit_prop
   rank_t admit_rank;
   rank_t admit_survivor;
   logic admit_early_sends;
+  logic admit_give_upper;
+  chunk_t admit_hd_chunks;
   chunk_code_e admit_chunk_code;
   logic admit_early_abort;
   dtype_e admit_dtype;
@@ -133,8 +138,11 @@ module erm_seq_admit_prop
       .admit_fold_odd(admit_fold_odd),
       .admit_fold_even(admit_fold_even),
       .admit_barrier(admit_barrier),
-      .admit_segmented(admit_segmented),
+      .admit_halving(admit_halving),
+      .admit_tail(admit_tail),
+      .admit_tail_wide(admit_tail_wide),
       .admit_steps(admit_steps),
+      .admit_block_log(admit_block_log),
       .admit_buffers(admit_buffers),
       .admit_last_chunk(admit_last_chunk),
       .admit_last_bytes(admit_last_bytes),
@@ -143,6 +151,8 @@ module erm_seq_admit_prop
       .admit_rank(admit_rank),
       .admit_survivor(admit_survivor),
       .admit_early_sends(admit_early_sends),
+      .admit_give_upper(admit_give_upper),
+      .admit_hd_chunks(admit_hd_chunks),
       .admit_chunk_code(admit_chunk_code),
       .admit_early_abort(admit_early_abort),
       .admit_dtype(admit_dtype),
