@@ -560,7 +560,9 @@ its own size. On a survivor that does not fold such a buffer takes two
 half-chunk buffers when the chunk is longer than C / 2, which is why the
 reservation holds at least four half-chunk buffers then. A chunk starts when
 its slot is free (chunk c − 32 has left) and a run of free buffers of the size
-it needs is at the head of the context's buffer ring.
+it needs is at the head of the context's buffer ring. Whole chunks wrap round
+the first min(W, n\ :sub:`h`) buffers of the ring, so at most that many are in
+flight even when the trailing chunk's share makes the ring longer.
 
 Reads of a chunk's source. The scheduler queues the early send and the load
 of a chunk in the same cycle, and chunks start in order, so the reorder buffer

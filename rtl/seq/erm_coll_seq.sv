@@ -145,6 +145,7 @@ module erm_coll_seq
   logic         [           3:0] admit_steps;
   logic         [           2:0] admit_block_log;
   count_t                        admit_buffers;
+  count_t                        admit_hd_window;
   chunk_t                        admit_last_chunk;
   pkt_bytes_t                    admit_last_bytes;
   logic         [           7:0] admit_buf_lines;
@@ -338,6 +339,7 @@ module erm_coll_seq
       .admit_steps           (admit_steps),
       .admit_block_log       (admit_block_log),
       .admit_buffers         (admit_buffers),
+      .admit_hd_window       (admit_hd_window),
       .admit_last_chunk      (admit_last_chunk),
       .admit_last_bytes      (admit_last_bytes),
       .admit_buf_lines       (admit_buf_lines),
@@ -514,6 +516,7 @@ module erm_coll_seq
       .admit_steps       (admit_steps),
       .admit_block_log   (admit_block_log),
       .admit_buffers     (admit_buffers),
+      .admit_hd_window   (admit_hd_window),
       .admit_last_chunk  (admit_last_chunk),
       .admit_survivor    (admit_survivor),
       .admit_early_sends (admit_early_sends),

@@ -74,6 +74,7 @@ module erm_seq_admit
     output logic        [           3:0] admit_steps,
     output logic        [           2:0] admit_block_log,
     output logic        [      PAIR_W:0] admit_buffers,
+    output logic        [      PAIR_W:0] admit_hd_window,
     output chunk_t                       admit_last_chunk,
     output pkt_bytes_t                   admit_last_bytes,
     output logic        [           7:0] admit_buf_lines,
@@ -165,6 +166,7 @@ module erm_seq_admit
   logic hd_select_q;
   logic halving_q;
   logic [PAIR_W:0] hd_buffers_q;
+  logic [PAIR_W:0] hd_window_q;
 
   // claim of the oldest waiting ring head
   logic claim_valid_q;
@@ -237,6 +239,7 @@ module erm_seq_admit
   logic [PAIR_W:0] buffers;
   logic [PAIR_W:0] tail_buffers;
   logic [PAIR_W:0] hd_buffers;
+  logic [PAIR_W:0] hd_window;
   logic in_fold;
   rank_t survivor;
   nranks_t step0_partner;
@@ -277,7 +280,8 @@ module erm_seq_admit
     end else begin
       tail_buffers = (PAIR_W + 1)'(4);
     end
-    hd_buffers = (PAIR_W + 1)'((window < whole_chunks) ? window : whole_chunks);
+    hd_window  = (PAIR_W + 1)'((window < whole_chunks) ? window : whole_chunks);
+    hd_buffers = hd_window;
     if (hd_buffers < tail_buffers) begin
       hd_buffers = tail_buffers;
     end
@@ -510,6 +514,7 @@ module erm_seq_admit
     if (state_q == AD_PLAN) begin
       halving_q <= hd_select_q && !fold_odd_q;
       hd_buffers_q <= hd_buffers;
+      hd_window_q <= hd_window;
       early_sends_q <= hd_select_q && !fold_odd_q && !fold_even_q &&
           (step0_partner >= (fold_ranks_q >> 1));
     end
@@ -587,6 +592,7 @@ module erm_seq_admit
   assign admit_steps = steps_q;
   assign admit_block_log = 3'(chunk_shift - 5'(PAGE_SHIFT) + 5'd3 - 5'(steps_q));
   assign admit_buffers = buffers_q;
+  assign admit_hd_window = hd_window_q;
   assign admit_last_chunk = chunk_t'(last_chunk_wide_q);
   assign admit_last_bytes = last_bytes_q;
   assign admit_buf_lines = 8'(halving_q ? hd_pages_q : buf_pages_q) << PAGE_OFF_W;

@@ -32,6 +32,7 @@ package erm_seq_pkg;
     logic [3:0] steps;
     logic [2:0] block_log;
     count_t     buffers;
+    count_t     hd_window;
     chunk_t     last_chunk;
     rank_t      survivor;
   } ctx_cfg_t;

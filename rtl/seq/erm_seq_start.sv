@@ -28,6 +28,7 @@ module erm_seq_start
     input logic    [3:0] admit_steps,
     input logic    [2:0] admit_block_log,
     input count_t        admit_buffers,
+    input count_t        admit_hd_window,
     input chunk_t        admit_last_chunk,
     input rank_t         admit_survivor,
     input logic          admit_early_sends,
@@ -145,6 +146,7 @@ module erm_seq_start
     admit_cfg.steps = admit_steps;
     admit_cfg.block_log = admit_block_log;
     admit_cfg.buffers = admit_buffers;
+    admit_cfg.hd_window = admit_hd_window;
     admit_cfg.last_chunk = admit_last_chunk;
     admit_cfg.survivor = admit_survivor;
   end
@@ -202,23 +204,24 @@ module erm_seq_start
   // ---------------------------------------------------------------------------
 
   for (genvar c = 0; c < N_CTX; c++) begin : g_ctx
-    logic                  admit_here;
-    logic                  start_here;
-    logic                  free_here;
-    logic                  hd_next;
-    logic  [    LOG_W-1:0] next_need_log;
-    logic  [    COUNT_W:0] need_end;
-    buf_t                  base_next;
-    logic  [    LOG_W-1:0] need_log;
-    mask_t                 buf_mask;
-    mask_t                 slot_mask;
-    logic                  fits;
-    logic  [PENDING_W-1:0] pending_add;
-    logic  [PENDING_W-1:0] pending_sub;
-    logic                  load_issue_here;
-    logic                  wb_issue_here;
-    logic  [ ISSUED_W-1:0] issued_add;
-    logic  [ ISSUED_W-1:0] issued_sub;
+    logic                   admit_here;
+    logic                   start_here;
+    logic                   free_here;
+    logic                   hd_next;
+    count_t                 ring_end;
+    logic   [    LOG_W-1:0] next_need_log;
+    logic   [    COUNT_W:0] need_end;
+    buf_t                   base_next;
+    logic   [    LOG_W-1:0] need_log;
+    mask_t                  buf_mask;
+    mask_t                  slot_mask;
+    logic                   fits;
+    logic   [PENDING_W-1:0] pending_add;
+    logic   [PENDING_W-1:0] pending_sub;
+    logic                   load_issue_here;
+    logic                   wb_issue_here;
+    logic   [ ISSUED_W-1:0] issued_add;
+    logic   [ ISSUED_W-1:0] issued_sub;
 
     assign admit_here = admit_valid && (admit_ctx == ctx_id_t'(c));
     assign start_here = grant && (grant_ctx == ctx_id_t'(c));
@@ -231,7 +234,9 @@ module erm_seq_start
         !(cfg_q[c].tail && (next_chunk_q[c] == cfg_q[c].last_chunk));
     assign next_need_log = need_of(hd_next, cfg_q[c].one_buffer, cfg_q[c].tail_wide);
     assign need_end = {1'b0, next_buf_q[c]} + {1'b0, count_t'(1) << next_need_log};
-    assign base_next = (need_end > {1'b0, cfg_q[c].buffers}) ? '0 : buf_t'(next_buf_q[c]);
+    // halving-doubling chunks keep to the first min(W, n_h) buffers of the ring
+    assign ring_end = hd_next ? cfg_q[c].hd_window : cfg_q[c].buffers;
+    assign base_next = (need_end > {1'b0, ring_end}) ? '0 : buf_t'(next_buf_q[c]);
 
     assign need_log = need_of(unit_hd_q[c], cfg_q[c].one_buffer, cfg_q[c].tail_wide);
     assign buf_mask = run_mask(need_log) << unit_base_q[c];

@@ -60,6 +60,7 @@ module erm_seq_admit_prop
   logic [3:0] admit_steps;
   logic [2:0] admit_block_log;
   logic [PAIR_W:0] admit_buffers;
+  logic [PAIR_W:0] admit_hd_window;
   chunk_t admit_last_chunk;
   pkt_bytes_t admit_last_bytes;
   logic [7:0] admit_buf_lines;
@@ -144,6 +145,7 @@ module erm_seq_admit_prop
       .admit_steps(admit_steps),
       .admit_block_log(admit_block_log),
       .admit_buffers(admit_buffers),
+      .admit_hd_window(admit_hd_window),
       .admit_last_chunk(admit_last_chunk),
       .admit_last_bytes(admit_last_bytes),
       .admit_buf_lines(admit_buf_lines),
