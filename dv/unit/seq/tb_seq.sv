@@ -1076,15 +1076,12 @@ module tb_seq;
       end
       check(int'(seq_dma_load.dst_vline) * 128 + int'(seq_dma_load.bytes) <= ctx_pages[ctx] * 1024,
             $sformatf(
-            "comm %0d chunk %0d: load of %0d bytes at line %0d outside the %0d pages (%p len %0d W %0d)",
+            "comm %0d chunk %0d: load of %0d bytes at line %0d outside the %0d pages",
             comm,
             chunk,
             seq_dma_load.bytes,
             seq_dma_load.dst_vline,
-            ctx_pages[ctx],
-            u_dut.u_start.cfg_q[ctx],
-            ctx_len[ctx],
-            comm_window[comm]
+            ctx_pages[ctx]
             ));
       for (int i = 0; i < lines; i++) begin
         buffer[buffer_key(seq_dma_load.ctx, seq_dma_load.dst_vline+vline_t'(i))] = '{
