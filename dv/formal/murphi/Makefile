@@ -3,7 +3,7 @@
 MODELS := $(wildcard *.m)
 OUT := ../../../build/model
 RULES := match_pipe:FORWARD match_pipe:SEND_AT_COMMIT match_pipe:STAMP_RULE \
-  match_pipe:POST_AFTER_LOAD retry_msg:EARLY_ONLY_HOST_PAIRS retry_msg:REFETCH_WITHOUT_PAIR
+  match_pipe:POST_AFTER_LOAD retry_msg:EARLY_ONLY_HOST_PAIRS retry_msg:EARLY_SEND_BIT
 CEX := $(foreach rule,$(RULES),$(OUT)/$(subst :,_no_,$(rule)).cex)
 
 # a state with no rule left to fire is a deadlock: both models keep a rule

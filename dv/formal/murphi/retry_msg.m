@@ -1,8 +1,8 @@
--- Retry protocol at message level, halving-doubling in place on three ranks
+-- Retry protocol at message level, halving-doubling in place inside one chunk
 
 const
   EARLY_ONLY_HOST_PAIRS: true;
-  REFETCH_WITHOUT_PAIR: true;
+  EARLY_SEND_BIT: true;
   NRANKS: 3;
   CAP: 5;
   RCAP: 2;
@@ -15,6 +15,8 @@ type
   step_t: enum { FOLD, HALF, GATHER, POST };
   kind_t: enum { DATA, RETRY, ABORT };
   phase_t: enum { IDLE, RUN, DONE, ABORTED };
+  entry_t: enum { EMPTY, PAIRED, EARLY };
+  sched_t: 0..2;
 
   msg_t: record
     kind: kind_t;
@@ -44,7 +46,7 @@ type
   end;
 
 var
-  fold_gen: gen_t;
+  fold_gen: sched_t;
   ch: array [rank_t] of array [rank_t] of chan_t;
   rc: array [rank_t] of array [rank_t] of rchan_t;
   coll: array [rank_t] of gen_t;
@@ -52,9 +54,12 @@ var
   val: array [rank_t] of set_t;
   posted: array [rank_t] of array [step_t] of boolean;
   rcvd: array [rank_t] of array [step_t] of boolean;
-  held: array [rank_t] of array [step_t] of boolean;
-  sent: array [rank_t] of array [step_t] of set_t;
   owed: array [rank_t] of array [step_t] of boolean;
+  entry: array [rank_t] of entry_t;
+  entry_step: array [rank_t] of step_t;
+  entry_val: array [rank_t] of set_t;
+  early_bit: array [rank_t] of boolean;
+  bit_written: array [rank_t] of boolean;
   written: array [rank_t] of array [line_t] of boolean;
   pool: array [rank_t] of pool_t;
   abort_rec: array [rank_t] of array [gen_t] of boolean;
@@ -66,9 +71,15 @@ var
 
 -- schedules
 
+-- schedule 2 folds in neither collective, which leaves rank 1 out
 function folds(g: gen_t): boolean;
 begin
   return g = fold_gen;
+end;
+
+function two_ranks(): boolean;
+begin
+  return fold_gen = 2;
 end;
 
 function bit(r: rank_t): set_t;
@@ -143,6 +154,31 @@ begin
   endif;
 end;
 
+-- chunk slot
+
+-- the first post of a chunk writes the slot's early bit
+procedure first_post(r: rank_t);
+begin
+  assert !bit_written[r] "early bit written twice in one chunk";
+  bit_written[r] := true;
+  early_bit[r] := early(coll[r], r);
+end;
+
+procedure write_entry(r: rank_t; e: entry_t; s: step_t; v: set_t);
+begin
+  assert entry[r] != PAIRED "post overwrites a send its pair still holds";
+  entry[r] := e;
+  entry_step[r] := s;
+  entry_val[r] := v;
+end;
+
+procedure clear_entry(r: rank_t);
+begin
+  entry[r] := EMPTY;
+  undefine entry_step[r];
+  undefine entry_val[r];
+end;
+
 -- channels
 
 procedure send(src: rank_t; dst: rank_t; k: kind_t; g: gen_t; s: step_t; v: set_t);
@@ -199,13 +235,14 @@ begin
   for s: step_t do
     posted[r][s] := false;
     rcvd[r][s] := false;
-    held[r][s] := false;
     owed[r][s] := false;
-    undefine sent[r][s];
   endfor;
   for l: line_t do
     written[r][l] := false;
   endfor;
+  clear_entry(r);
+  early_bit[r] := false;
+  bit_written[r] := false;
 end;
 
 procedure free_pool(r: rank_t);
@@ -250,14 +287,16 @@ end;
 -- send released with its pair
 procedure post_send(r: rank_t; s: step_t);
 begin
-  sent[r][s] := val[r];
-  held[r][s] := true;
+  write_entry(r, PAIRED, s, val[r]);
   send(r, partner(r, s), DATA, coll[r], s, val[r]);
 end;
 
+-- The early send is written to the send table like any send, but belongs to
+-- no pair, so nothing holds it there and the next send of the chunk
+-- overwrites it.
 procedure early_send(r: rank_t);
 begin
-  sent[r][HALF] := val[r];
+  write_entry(r, EARLY, HALF, val[r]);
   send(r, partner(r, HALF), DATA, coll[r], HALF, val[r]);
 end;
 
@@ -283,19 +322,27 @@ end;
 procedure take_retry(q: rank_t; r: rank_t; g: gen_t; s: step_t);
 begin
   if phase[r] = RUN & g = coll[r] then
-    if s = HALF & early(g, r) then
-      cover "retry for an early send before its pair is posted" !posted[r][HALF];
-      cover "retry for an early send after its pair is done" posted[r][HALF] & !held[r][HALF];
-      -- without the refetch rule a retry that finds no open pair is dropped
-      if REFETCH_WITHOUT_PAIR | held[r][HALF] then
-        assert !owed[r][s] "second retry before the resend";
-        owed[r][s] := true;
-      endif;
-    else
-      cover "retry for the fold survivor's step-0 send" r = 0 & s = HALF & folds(g);
-      assert held[r][s] "retry finds its source released";
+    if EARLY_SEND_BIT & s = HALF & early_bit[r] then
+      assert early(g, r) "early bit set on a chunk that sent no early send";
+      cover "retry for an early send before its receive is posted" !posted[r][HALF];
+      cover "retry for an early send after the partner's step-0 data"
+        rcvd[r][HALF] & !posted[r][GATHER];
+      cover "retry for an early send after the next send took the slot"
+        rcvd[r][HALF] & posted[r][GATHER] & entry[r] = PAIRED & entry_step[r] = GATHER;
+      cover "late retry for an early send on two ranks"
+        two_ranks() & posted[r][GATHER] & entry[r] = PAIRED;
+      assert !rcvd[r][GATHER] "retry for an early send after the partner's last data";
       assert !owed[r][s] "second retry before the resend";
       owed[r][s] := true;
+    elsif entry[r] != EMPTY & entry_step[r] = s then
+      -- send table, by step
+      cover "retry for the fold survivor's step-0 send" r = 0 & s = HALF & folds(g);
+      assert !owed[r][s] "second retry before the resend";
+      owed[r][s] := true;
+    -- The engine drops a retry that finds no entry. Only an early send can
+    -- get here, and only with the bit rule switched off.
+    elsif !(s = HALF & early(g, r)) then
+      assert false "retry finds its source released";
     endif;
   else
     assert !((coll[r] > g | phase[r] = DONE) & !aborted_in[r][g] &
@@ -306,7 +353,7 @@ begin
   endif;
 end;
 
-ruleset a: boolean; f: gen_t do
+ruleset a: boolean; f: sched_t do
   startstate
   begin
     fold_gen := f;
@@ -333,6 +380,10 @@ ruleset a: boolean; f: gen_t do
       endfor;
       undefine owe_gen[r];
     endfor;
+    if two_ranks() then
+      coll[1] := 1;
+      phase[1] := DONE;
+    endif;
     armed := a;
     aborted_any := false;
   end;
@@ -346,6 +397,10 @@ ruleset r: rank_t do
   begin
     phase[r] := RUN;
     val[r] := bit(r);
+    -- slot cleared at admission
+    clear_entry(r);
+    early_bit[r] := false;
+    bit_written[r] := false;
     if abort_rec[r][coll[r]] then
       abort_rec[r][coll[r]] := false;
       abort_rank(r);
@@ -353,13 +408,17 @@ ruleset r: rank_t do
       phase[r] := DONE;
       undefine val[r];
     elsif early(coll[r], r) then
+      first_post(r);
       early_send(r);
     elsif r = 0 then
+      first_post(0);
       post_recv(0, FOLD);
     elsif r = 1 then
+      first_post(1);
       post_send(1, FOLD);
       post_recv(1, POST);
     else
+      first_post(2);
       post_send(2, HALF);
       post_recv(2, HALF);
     endif;
@@ -372,7 +431,6 @@ ruleset r: rank_t do
     phase[r] = RUN & early(coll[r], r) & !posted[r][HALF]
   ==>
   begin
-    held[r][HALF] := true;
     post_recv(r, HALF);
   end;
 endruleset;
@@ -387,20 +445,20 @@ begin
 end;
 
 -- pair done
-ruleset r: rank_t; s: step_t do
+ruleset r: rank_t do
   rule "release source"
-    phase[r] = RUN & held[r][s] & !owed[r][s] &
-    (rcvd[r][s] | (r = 1 & s = FOLD & rcvd[1][POST]))
+    phase[r] = RUN & entry[r] = PAIRED & !owed[r][entry_step[r]] &
+    (rcvd[r][entry_step[r]] | (r = 1 & entry_step[r] = FOLD & rcvd[1][POST]))
   ==>
   begin
-    held[r][s] := false;
+    clear_entry(r);
   end;
 endruleset;
 
 -- own block written back, last allgather step posted
 ruleset r: rank_t do
   rule "allgather post"
-    phase[r] = RUN & r != 1 & rcvd[r][HALF] & !held[r][HALF] &
+    phase[r] = RUN & r != 1 & rcvd[r][HALF] & entry[r] != PAIRED &
     !posted[r][GATHER]
   ==>
   begin
@@ -412,7 +470,7 @@ endruleset;
 
 -- post-fold send, released once it has left
 rule "post-fold send"
-  phase[0] = RUN & folds(coll[0]) & rcvd[0][GATHER] & !held[0][GATHER] &
+  phase[0] = RUN & folds(coll[0]) & rcvd[0][GATHER] & entry[0] != PAIRED &
   !posted[0][POST]
 ==>
 begin
@@ -424,9 +482,9 @@ ruleset r: rank_t do
   rule "complete"
     phase[r] = RUN &
     ((r = 0 & folds(coll[0]) & posted[0][POST]) |
-     (r = 1 & rcvd[1][POST] & !held[1][FOLD]) |
+     (r = 1 & rcvd[1][POST] & entry[1] != PAIRED) |
      (r != 1 & !(r = 0 & folds(coll[0])) & rcvd[r][GATHER] &
-      !held[r][GATHER] & !owed[r][HALF]))
+      entry[r] != PAIRED & !owed[r][HALF]))
   ==>
   begin
     assert written[r][0] & written[r][1] "destination not written";
@@ -480,7 +538,16 @@ ruleset r: rank_t; s: step_t do
   rule "resend"
     phase[r] = RUN & owed[r][s]
   ==>
+  var v: set_t;
   begin
+    -- An early send is read again from the source, which still holds the
+    -- rank's own contribution. Every other resend repeats its table entry.
+    if s = HALF & early(coll[r], r) then
+      v := bit(r);
+    else
+      assert entry[r] = PAIRED & entry_step[r] = s "resend of a send no longer held";
+      v := entry_val[r];
+    endif;
     if host_sourced(coll[r], r, s) then
       cover "refetch after the own block's write-back" s = HALF & written[r][kept(r)];
       if s = FOLD then
@@ -490,7 +557,7 @@ ruleset r: rank_t; s: step_t do
       endif;
     endif;
     owed[r][s] := false;
-    send(r, partner(r, s), DATA, coll[r], s, sent[r][s]);
+    send(r, partner(r, s), DATA, coll[r], s, v);
   end;
 endruleset;
 
@@ -598,6 +665,11 @@ cover "partner's step-0 chunk waits in the fold survivor's pool"
 
 invariant "no pool entry of an older generation"
   forall r: rank_t do pool[r].valid -> pool[r].m.gen >= coll[r] endforall;
+
+invariant "early bit only on a chunk that sent early"
+  forall r: rank_t do
+    early_bit[r] -> (phase[r] = RUN & early(coll[r], r) & bit_written[r])
+  endforall;
 
 liveness "the run can end"
   forall r: rank_t do coll[r] = 1 & (phase[r] = DONE | phase[r] = ABORTED) endforall &
