@@ -11,7 +11,11 @@ ahead of port A and parked a write that lost its bank. That change was not
 kept, because synthesis of ``erm_scratch`` alone put its port paths from
 ``tx_scr_rd_addr`` to the port A readies about 215 ps past their budget, and
 the bandwidth test moved from 67.1% to 66.8%, so the rows stand for a later
-attempt. Row 48 replaces the fix of row 1.
+attempt. Row 48 replaces the fix of row 1. Rows 99 to 113 belong to the
+change that runs halving-doubling inside each whole chunk instead of on
+segments of p' chunks. Rows 99 to 102 were found in the plan of that change
+and rows 103 to 113 in the written specification and architecture, before
+their RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1056,3 +1060,143 @@ attempt. Row 48 replaces the fix of row 1.
      - ``tb_seq`` (``post_stall_phase``), ``tb_uxp`` (``run_abort_sweep``,
        ``run_dead_pool_posts``), ``destroy_behind_posts`` (41 cycles). The
        held-slot barrier run is not yet written
+   * - 99
+     - p = 2, rank 1's load late and its pool full. Rank 0's early step-0
+       send is refused, but rank 1's step-0 data reaches rank 0 first, and
+       rank 0 posts allgather step 0 of the same chunk, whose send takes the
+       chunk slot's send-table entry. The retry finds no send and is dropped,
+       and both ranks end on the watchdog.
+     - high
+     - Early sends belong to no pair. Each chunk slot keeps an early-send bit,
+       and a retry for an early send is answered by a host refetch formed
+       from the context's copy in the match pipeline, never from the send
+       table (Architecture, Send path).
+     - ``hd_early_retry_late_load``, ``hd_chunk_retry_every_step``, ``tb_uxp``
+       (refetch after the chunk's later steps), and the message model with
+       ``EARLY_SEND_BIT`` off (deadlock) and on (``make model``)
+   * - 100
+     - p = 3, 5, 7, 9 and 17. The fold survivor's post-fold would be half
+       from scratch and half re-read from the destination under one key. The
+       packet builder has no mixed packet, and two half packets with one key
+       give ``MISMATCH`` or a dropped duplicate and a hang.
+     - high
+     - The fold survivor holds the whole chunk, stores the last allgather
+       half over the half it gave up, sends the post-fold as one scratch
+       packet and writes the chunk back from scratch. Nothing reads the
+       destination any more.
+     - ``hd_postfold_p3_p17`` on both builds (FP8 on the AI build),
+       ``hd_chunk_peer_p9_p12``, ``hd_chunk_peer_p13_p17``
+   * - 101
+     - Bandwidth fill. Sixteen early host sends posted at once fill the host
+       queue of a single release path, so chunk 0's step-1 send waits until
+       about cycle 960 to 1,200, 440 to 670 idle cycles instead of about 250.
+     - high
+     - Host and local sends are released on separate paths, and early posts
+       wait in a sequencer queue of their own and are picked only while the
+       host path has room (``uxp_seq_early_room``).
+     - the bandwidth test's ``FILL_TAIL`` lines (``make test``, bandwidth)
+       beside the cycle model's classes (Budgets, Bandwidth)
+   * - 102
+     - p = 8, W = 2, L = 1 MiB + 9,000 bytes. Two half-chunk buffers (16
+       pages) cannot hold the trailing chunk's recursive doubling (two
+       buffers of 9 pages), so it never starts and the watchdog aborts.
+     - medium
+     - The reservation is at least the buffers of the trailing chunk's
+       doubling (the t of Admission and scratch).
+     - ``hd_trailing_reservation`` (trailing chunks of 9 and 13 KiB with W = 2
+       and 3, a short vector with W = 16, ``FREE_COUNT`` against the table),
+       the model's self-test
+   * - 103
+     - W = 32. Chunk 32 takes slot 0, which would clear its early-send bit,
+       and posts its early send, which sets it, in the same cycle. If the
+       clear wins, a retry for chunk 32 finds the bit clear, is dropped, and
+       both ranks end on the watchdog.
+     - high
+     - The bit is written once, by the first post of each chunk that takes
+       the slot, with the chunk's early flag as its value, and every slot is
+       cleared at admission.
+     - ``tb_uxp`` (the bit cleared by the next chunk, by a trailing chunk and
+       by admission), ``hd_chunk_retry_every_step``
+   * - 104
+     - A retry is checked only against the slot's bit. A later collective in
+       the same context, or chunk c + 32 while the slot holds chunk c, would
+       answer a retry with a host read outside its source.
+     - medium
+     - The slot keeps the upper eleven bits of the chunk number beside the
+       bit, and only a retry naming halving step 0 of a halving-doubling
+       chunk with the same upper bits is answered by a refetch.
+     - ``tb_uxp`` (refetch checks), ``a_refetch_only_early`` in the match
+       checker
+   * - 105
+     - The context copy had no header flags, so a refetch of an FP8 early send
+       with a narrowed destination would leave with flag bit 2 clear and the
+       partner would abort with ``MISMATCH``.
+     - medium
+     - The copy holds the flush and narrowed flags, and the specification
+       names the source of every header field of the refetch (Early step-0
+       sends).
+     - ``tb_uxp`` (FP8 refetch), ``hd_chunk_fp8`` on the AI build
+   * - 106
+     - The architecture sent the refetch on the retry's connection while the
+       specification sent data on the entry's handle.
+     - medium
+     - The specification states that the refetch leaves on the handle the
+       retry arrived on, which the transport requirement makes the step-0
+       connection.
+     - ``hd_early_retry_late_load`` (handle checked by the testbench)
+   * - 107
+     - p = 3. The half that a survivor receives at the last allgather step
+       was described as written straight to the destination, but the fold
+       survivor stores it and writes it back, so a write error on it named
+       client 4 in one document and client 3 in the other.
+     - medium
+     - ``HOST_ERR_STATUS`` gives the client of each range, and Delivery to a
+       context says which steps store and which write straight to the
+       destination.
+     - text read against the sequencer; no error test on that range is
+       written
+   * - 108
+     - W = 2, C = 16 KiB, L = 63 x 16 KiB + 9,000. The trailing chunk's
+       first 9-page buffer would be made of half-chunk buffers 3 and 0 across
+       the ring's end, and its 9th page would lie outside the reservation.
+     - medium
+     - A run of two or four buffers never wraps. It starts at buffer 0 when
+       it would pass the ring's end.
+     - ``hd_trailing_reservation``, ``tb_seq`` (buffers never owned twice)
+   * - 109
+     - W = 32. Thirty-two early sends and up to thirty-two resends meet a
+       host path whose depth and full case were not given. A stall inside
+       the match pipeline would hold RX and local sends.
+     - medium
+     - Early posts are picked only while the host path has room for
+       ``EARLY_POSTS_IN_FLIGHT`` more, a post whose host send finds the path
+       full waits at the post port, and resends wait in the holdoff queue.
+     - ``tb_uxp`` (a local post with the host path full, the early room)
+   * - 110
+     - The bandwidth target did not state the window, threshold, quota or
+       transport latency that the per-chunk algorithm depends on.
+     - medium
+     - Budgets, Bandwidth gives the test's entry (W = 16, threshold 64 KiB,
+       the whole pool as quota) and 100 cycles of transport.
+     - ``make test`` (bandwidth)
+   * - 111
+     - The data-packet row, the lone pairs, the meeting table and the
+       ``MISMATCH`` rule still spoke of whole chunks and pairs.
+     - low
+     - Reworded for ranges of a step and for early sends outside pairs.
+     - text
+   * - 112
+     - "The engine never reads the destination" is wrong where the
+       destination shares a line with the source's last bytes.
+     - low
+     - The engine reads no destination byte except as part of a source line
+       or in place.
+     - text
+   * - 113
+     - Ranks whose entries differ in threshold, chunk size or rank count
+       pick different algorithms for a chunk, and one aborts with
+       ``MISMATCH`` on a packet length no rule predicts.
+     - low
+     - The specification requires the rank count, chunk code and threshold
+       to be the same in every rank's entry (Entry).
+     - text
