@@ -67,6 +67,7 @@ rtl/uxp/erm_uxp_pairs.sv
 rtl/uxp/erm_uxp_pool.sv
 rtl/uxp/erm_uxp_replay.sv
 rtl/uxp/erm_uxp_retry.sv
+rtl/uxp/erm_uxp_release.sv
 rtl/uxp/erm_uxp_steer.sv
 rtl/alu/erm_alu.sv
 rtl/alu/erm_alu_fadd.sv

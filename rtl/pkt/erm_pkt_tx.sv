@@ -14,12 +14,17 @@ module erm_pkt_tx
     input logic clk,
     input logic rst_n,
 
-    // data packets released by the match pipeline
-    input  logic          uxp_tx_send_valid,
-    output logic          tx_uxp_send_ready,
-    input  erm_send_t     uxp_tx_send,
-    output logic          tx_uxp_send_done_valid,
-    output erm_dma_done_t tx_uxp_send_done,
+    // data packets released by the match pipeline, host-sourced and local
+    input  logic                uxp_tx_host_send_valid,
+    output logic                tx_uxp_host_send_ready,
+    input  erm_send_t           uxp_tx_host_send,
+    input  logic                uxp_tx_local_send_valid,
+    output logic                tx_uxp_local_send_ready,
+    input  erm_send_t           uxp_tx_local_send,
+    input  logic          [5:0] uxp_tx_local_ahead,
+    output logic                tx_uxp_host_start,
+    output logic                tx_uxp_send_done_valid,
+    output erm_dma_done_t       tx_uxp_send_done,
 
     // control packets: retries, abort answers, aborts to partners
     input  logic         uxp_tx_ctl_valid,
@@ -189,9 +194,13 @@ module erm_pkt_tx
   ) u_sendq (
       .clk                (clk),
       .rst_n              (rst_n),
-      .push_valid         (uxp_tx_send_valid),
-      .push_ready         (tx_uxp_send_ready),
-      .push_data          (uxp_tx_send),
+      .host_push_valid    (uxp_tx_host_send_valid),
+      .host_push_ready    (tx_uxp_host_send_ready),
+      .host_push_data     (uxp_tx_host_send),
+      .local_push_valid   (uxp_tx_local_send_valid),
+      .local_push_ready   (tx_uxp_local_send_ready),
+      .local_push_data    (uxp_tx_local_send),
+      .local_push_ahead   (uxp_tx_local_ahead),
       .host_head_valid    (host_head_valid),
       .host_head_data     (host_head_send),
       .host_head_pop      (host_head_pop),
@@ -552,19 +561,26 @@ module erm_pkt_tx
   typedef logic [QUEUED_W-1:0] queued_t;
 
   queued_t queued_q[N_CTX];
-  logic    queue_push;
+  logic    host_queue_push;
+  logic    local_queue_push;
   logic    host_queue_pop;
   logic    local_queue_pop;
 
-  assign queue_push = uxp_tx_send_valid && tx_uxp_send_ready;
+  assign host_queue_push = uxp_tx_host_send_valid && tx_uxp_host_send_ready;
+  assign local_queue_push = uxp_tx_local_send_valid && tx_uxp_local_send_ready;
   assign host_queue_pop = host_head_pop && host_head_valid;
   assign local_queue_pop = (local_head_pop || local_drop) && local_head_valid;
+
+  // Host starts, dead ones included, keep the match pipeline's count of host sends ahead of
+  // each local send.
+  assign tx_uxp_host_start = host_queue_pop;
 
   for (genvar c = 0; c < N_CTX; c++) begin : g_queued
     queued_t up;
     queued_t down;
 
-    assign up = queued_t'(queue_push && (uxp_tx_send.ctx == ctx_id_t'(c)));
+    assign up = queued_t'(host_queue_push && (uxp_tx_host_send.ctx == ctx_id_t'(c))) +
+        queued_t'(local_queue_push && (uxp_tx_local_send.ctx == ctx_id_t'(c)));
     assign down = queued_t'(host_queue_pop && (host_head_send.ctx == ctx_id_t'(c))) +
         queued_t'(local_queue_pop && (local_head_send.ctx == ctx_id_t'(c)));
 

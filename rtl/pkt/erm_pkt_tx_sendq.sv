@@ -1,17 +1,23 @@
-// Released sends in two queues, host-sourced and local, each read in release order by the
-// builder and by its own payload fetcher. A local entry counts the host sends released before
-// it that the builder has not started yet, so the builder can tell which head is older.
+// Released sends in two queues, host-sourced and local, each filled from its own release path
+// and read in release order by the builder and by its own payload fetcher. A local entry counts
+// the host sends released before it that the builder has not started yet, so the builder can
+// tell which head is older. The match pipeline hands that count over with the send.
 module erm_pkt_tx_sendq
   import erm_pkg::*;
 #(
-    parameter int unsigned DEPTH = 8
+    parameter  int unsigned DEPTH   = 8,
+    localparam int unsigned AHEAD_W = 6
 ) (
     input logic clk,
     input logic rst_n,
 
-    input  logic      push_valid,
-    output logic      push_ready,
-    input  erm_send_t push_data,
+    input  logic                    host_push_valid,
+    output logic                    host_push_ready,
+    input  erm_send_t               host_push_data,
+    input  logic                    local_push_valid,
+    output logic                    local_push_ready,
+    input  erm_send_t               local_push_data,
+    input  logic      [AHEAD_W-1:0] local_push_ahead,
 
     output logic      host_head_valid,
     output erm_send_t host_head_data,
@@ -43,9 +49,11 @@ module erm_pkt_tx_sendq
   // pointers carry one wrap bit
   typedef logic [PTR_W:0] ptr_t;
 
+  typedef logic [AHEAD_W-1:0] ahead_t;
+
   erm_send_t host_q[DEPTH];
   erm_send_t local_q[DEPTH];
-  ptr_t local_ahead_q[DEPTH];
+  ahead_t local_ahead_q[DEPTH];
   logic [DEPTH-1:0] local_dropped_q;
   ptr_t host_write_q;
   ptr_t host_head_q;
@@ -53,7 +61,6 @@ module erm_pkt_tx_sendq
   ptr_t local_write_q;
   ptr_t local_head_q;
   ptr_t local_fetch_q;
-  logic push_host;
   logic host_push;
   logic local_push;
   logic host_pop;
@@ -65,11 +72,11 @@ module erm_pkt_tx_sendq
   logic host_room;
   logic local_room;
 
-  // routing by source
-  assign push_host = (push_data.src == SRC_HOST) && (push_data.bytes != '0);
-  assign push_ready = push_host ? host_room : local_room;
-  assign host_push = push_valid && push_host && host_room;
-  assign local_push = push_valid && !push_host && local_room;
+  // one path each
+  assign host_push_ready = host_room;
+  assign local_push_ready = local_room;
+  assign host_push = host_push_valid && host_room;
+  assign local_push = local_push_valid && local_room;
   assign host_pop = host_head_pop && host_head_valid;
   assign local_pop = (local_head_pop || local_drop) && local_head_valid;
 
@@ -117,10 +124,10 @@ module erm_pkt_tx_sendq
 
   always_ff @(posedge clk) begin
     if (host_push) begin
-      host_q[host_write_q[PTR_W-1:0]] <= push_data;
+      host_q[host_write_q[PTR_W-1:0]] <= host_push_data;
     end
     if (local_push) begin
-      local_q[local_write_q[PTR_W-1:0]] <= push_data;
+      local_q[local_write_q[PTR_W-1:0]] <= local_push_data;
     end
   end
 
@@ -133,7 +140,7 @@ module erm_pkt_tx_sendq
     end else begin
       for (int unsigned i = 0; i < DEPTH; i++) begin
         if (local_push && (local_write_q[PTR_W-1:0] == PTR_W'(i))) begin
-          local_ahead_q[i] <= host_count - ptr_t'(host_pop);
+          local_ahead_q[i] <= local_push_ahead - ahead_t'(host_pop && (local_push_ahead != '0));
         end else if (host_pop && (local_ahead_q[i] != '0)) begin
           local_ahead_q[i] <= local_ahead_q[i] - 1'b1;
         end

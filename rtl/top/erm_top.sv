@@ -262,9 +262,14 @@ module erm_top
   erm_dma_done_t dma_uxp_hostwr_done;
 
   // packets
-  logic uxp_tx_send_valid;
-  logic tx_uxp_send_ready;
-  erm_send_t uxp_tx_send;
+  logic uxp_tx_host_send_valid;
+  logic tx_uxp_host_send_ready;
+  erm_send_t uxp_tx_host_send;
+  logic uxp_tx_local_send_valid;
+  logic tx_uxp_local_send_ready;
+  erm_send_t uxp_tx_local_send;
+  logic [5:0] uxp_tx_local_ahead;
+  logic tx_uxp_host_start;
   logic tx_uxp_send_done_valid;
   erm_dma_done_t tx_uxp_send_done;
   logic uxp_tx_ctl_valid;
@@ -613,9 +618,14 @@ module erm_top
       .cmb_uxp_drained_ctx      (cmb_uxp_drained_ctx),
       .dma_uxp_hostwr_done_valid(dma_uxp_hostwr_done_valid),
       .dma_uxp_hostwr_done      (dma_uxp_hostwr_done),
-      .uxp_tx_send_valid        (uxp_tx_send_valid),
-      .tx_uxp_send_ready        (tx_uxp_send_ready),
-      .uxp_tx_send              (uxp_tx_send),
+      .uxp_tx_host_send_valid   (uxp_tx_host_send_valid),
+      .tx_uxp_host_send_ready   (tx_uxp_host_send_ready),
+      .uxp_tx_host_send         (uxp_tx_host_send),
+      .uxp_tx_local_send_valid  (uxp_tx_local_send_valid),
+      .tx_uxp_local_send_ready  (tx_uxp_local_send_ready),
+      .uxp_tx_local_send        (uxp_tx_local_send),
+      .uxp_tx_local_ahead       (uxp_tx_local_ahead),
+      .tx_uxp_host_start        (tx_uxp_host_start),
       .tx_uxp_send_done_valid   (tx_uxp_send_done_valid),
       .tx_uxp_send_done         (tx_uxp_send_done),
       .uxp_tx_ctl_valid         (uxp_tx_ctl_valid),
@@ -805,42 +815,47 @@ module erm_top
   );
 
   erm_pkt_tx u_pkt_tx (
-      .clk                   (clk),
-      .rst_n                 (core_rst_n),
-      .uxp_tx_send_valid     (uxp_tx_send_valid),
-      .tx_uxp_send_ready     (tx_uxp_send_ready),
-      .uxp_tx_send           (uxp_tx_send),
-      .tx_uxp_send_done_valid(tx_uxp_send_done_valid),
-      .tx_uxp_send_done      (tx_uxp_send_done),
-      .uxp_tx_ctl_valid      (uxp_tx_ctl_valid),
-      .tx_uxp_ctl_ready      (tx_uxp_ctl_ready),
-      .uxp_tx_ctl            (uxp_tx_ctl),
-      .rx_tx_ctl_valid       (rx_tx_ctl_valid),
-      .tx_rx_ctl_ready       (tx_rx_ctl_ready),
-      .rx_tx_ctl             (rx_tx_ctl),
-      .seq_tx_ctl_valid      (seq_tx_ctl_valid),
-      .tx_seq_ctl_ready      (tx_seq_ctl_ready),
-      .seq_tx_ctl            (seq_tx_ctl),
-      .tx_scr_rd_valid       (tx_scr_rd_valid),
-      .scr_tx_rd_ready       (scr_tx_rd_ready),
-      .tx_scr_rd_addr        (tx_scr_rd_addr),
-      .scr_tx_rd_data_valid  (scr_tx_rd_data_valid),
-      .scr_tx_rd_data        (scr_tx_rd_data),
-      .tx_dma_rd_valid       (tx_dma_rd_valid),
-      .dma_tx_rd_ready       (dma_tx_rd_ready),
-      .tx_dma_rd             (tx_dma_rd),
-      .dma_tx_beat_valid     (dma_tx_beat_valid),
-      .tx_dma_beat_ready     (tx_dma_beat_ready),
-      .dma_tx_beat           (dma_tx_beat),
-      .m_axis_tx_tdata       (m_axis_tx_tdata),
-      .m_axis_tx_tkeep       (m_axis_tx_tkeep),
-      .m_axis_tx_tlast       (m_axis_tx_tlast),
-      .m_axis_tx_tuser       (m_axis_tx_tuser),
-      .m_axis_tx_tvalid      (m_axis_tx_tvalid),
-      .m_axis_tx_tready      (m_axis_tx_tready),
-      .tx_uxp_ctx_busy       (tx_uxp_ctx_busy),
-      .tx_seq_ctx_dead       (tx_seq_ctx_dead),
-      .seq_tx_ctx_keys       (seq_rx_ctx_keys)
+      .clk                    (clk),
+      .rst_n                  (core_rst_n),
+      .uxp_tx_host_send_valid (uxp_tx_host_send_valid),
+      .tx_uxp_host_send_ready (tx_uxp_host_send_ready),
+      .uxp_tx_host_send       (uxp_tx_host_send),
+      .uxp_tx_local_send_valid(uxp_tx_local_send_valid),
+      .tx_uxp_local_send_ready(tx_uxp_local_send_ready),
+      .uxp_tx_local_send      (uxp_tx_local_send),
+      .uxp_tx_local_ahead     (uxp_tx_local_ahead),
+      .tx_uxp_host_start      (tx_uxp_host_start),
+      .tx_uxp_send_done_valid (tx_uxp_send_done_valid),
+      .tx_uxp_send_done       (tx_uxp_send_done),
+      .uxp_tx_ctl_valid       (uxp_tx_ctl_valid),
+      .tx_uxp_ctl_ready       (tx_uxp_ctl_ready),
+      .uxp_tx_ctl             (uxp_tx_ctl),
+      .rx_tx_ctl_valid        (rx_tx_ctl_valid),
+      .tx_rx_ctl_ready        (tx_rx_ctl_ready),
+      .rx_tx_ctl              (rx_tx_ctl),
+      .seq_tx_ctl_valid       (seq_tx_ctl_valid),
+      .tx_seq_ctl_ready       (tx_seq_ctl_ready),
+      .seq_tx_ctl             (seq_tx_ctl),
+      .tx_scr_rd_valid        (tx_scr_rd_valid),
+      .scr_tx_rd_ready        (scr_tx_rd_ready),
+      .tx_scr_rd_addr         (tx_scr_rd_addr),
+      .scr_tx_rd_data_valid   (scr_tx_rd_data_valid),
+      .scr_tx_rd_data         (scr_tx_rd_data),
+      .tx_dma_rd_valid        (tx_dma_rd_valid),
+      .dma_tx_rd_ready        (dma_tx_rd_ready),
+      .tx_dma_rd              (tx_dma_rd),
+      .dma_tx_beat_valid      (dma_tx_beat_valid),
+      .tx_dma_beat_ready      (tx_dma_beat_ready),
+      .dma_tx_beat            (dma_tx_beat),
+      .m_axis_tx_tdata        (m_axis_tx_tdata),
+      .m_axis_tx_tkeep        (m_axis_tx_tkeep),
+      .m_axis_tx_tlast        (m_axis_tx_tlast),
+      .m_axis_tx_tuser        (m_axis_tx_tuser),
+      .m_axis_tx_tvalid       (m_axis_tx_tvalid),
+      .m_axis_tx_tready       (m_axis_tx_tready),
+      .tx_uxp_ctx_busy        (tx_uxp_ctx_busy),
+      .tx_seq_ctx_dead        (tx_seq_ctx_dead),
+      .seq_tx_ctx_keys        (seq_rx_ctx_keys)
   );
 
   erm_pkt_rx u_pkt_rx (

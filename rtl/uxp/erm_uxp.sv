@@ -14,20 +14,20 @@ module erm_uxp
     input erm_ctl_t regs_all_ctl,
 
     // posts from the sequencer
-    input  logic          seq_uxp_post_valid,
-    output logic          uxp_seq_post_ready,
-    input  erm_post_t     seq_uxp_post,
-    input  logic          seq_uxp_post_early,
+    input  logic            seq_uxp_post_valid,
+    output logic            uxp_seq_post_ready,
+    input  erm_post_t       seq_uxp_post,
+    input  logic            seq_uxp_post_early,
     output logic            uxp_seq_early_room,
     input  logic            seq_uxp_snap_valid,
     input  erm_early_snap_t seq_uxp_snap,
-    output logic          uxp_seq_pair_done_valid,
-    output erm_dma_done_t uxp_seq_pair_done,
-    input  logic          seq_uxp_kill_valid,
-    input  ctx_id_t       seq_uxp_kill_ctx,
-    output logic          uxp_seq_killed_valid,
-    output ctx_id_t       uxp_seq_killed_ctx,
-    output erm_abort_t    uxp_seq_abort,
+    output logic            uxp_seq_pair_done_valid,
+    output erm_dma_done_t   uxp_seq_pair_done,
+    input  logic            seq_uxp_kill_valid,
+    input  ctx_id_t         seq_uxp_kill_ctx,
+    output logic            uxp_seq_killed_valid,
+    output ctx_id_t         uxp_seq_killed_ctx,
+    output erm_abort_t      uxp_seq_abort,
 
     // received packets
     input  logic         rx_uxp_beat_valid,
@@ -45,15 +45,20 @@ module erm_uxp
     input  logic          dma_uxp_hostwr_done_valid,
     input  erm_dma_done_t dma_uxp_hostwr_done,
 
-    // sends and retries
-    output logic          uxp_tx_send_valid,
-    input  logic          tx_uxp_send_ready,
-    output erm_send_t     uxp_tx_send,
-    input  logic          tx_uxp_send_done_valid,
-    input  erm_dma_done_t tx_uxp_send_done,
-    output logic          uxp_tx_ctl_valid,
-    input  logic          tx_uxp_ctl_ready,
-    output erm_ctl_pkt_t  uxp_tx_ctl,
+    // sends on two release paths, and retries
+    output logic                uxp_tx_host_send_valid,
+    input  logic                tx_uxp_host_send_ready,
+    output erm_send_t           uxp_tx_host_send,
+    output logic                uxp_tx_local_send_valid,
+    input  logic                tx_uxp_local_send_ready,
+    output erm_send_t           uxp_tx_local_send,
+    output logic          [5:0] uxp_tx_local_ahead,
+    input  logic                tx_uxp_host_start,
+    input  logic                tx_uxp_send_done_valid,
+    input  erm_dma_done_t       tx_uxp_send_done,
+    output logic                uxp_tx_ctl_valid,
+    input  logic                tx_uxp_ctl_ready,
+    output erm_ctl_pkt_t        uxp_tx_ctl,
 
     // communicator events and live context keys
     input  logic                     comm_all_destroy_valid,
@@ -99,6 +104,8 @@ module erm_uxp
 
   // kill state per context
   logic [N_CTX-1:0] killing_q;
+  logic kill_in_valid_q;
+  ctx_id_t kill_ctx;
   logic [N_CTX-1:0] drain_request_q;
   logic [N_CTX-1:0] drained_q;
   logic [N_CTX-1:0] kill_hot;
@@ -237,12 +244,27 @@ module erm_uxp
   logic [N_CTX-1:0] ctx_writing;
   logic cmb_done_pair;
 
+  // The kill takes effect a cycle after it arrives, which keeps the port off the post decision.
+  // Only stage 1 of the match pipeline sees it in its arrival cycle, so that no post of the
+  // context commits once the kill is in.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_in_valid_q <= 1'b0;
+      kill_ctx <= '0;
+    end else begin
+      kill_in_valid_q <= seq_uxp_kill_valid;
+      if (seq_uxp_kill_valid) begin
+        kill_ctx <= seq_uxp_kill_ctx;
+      end
+    end
+  end
+
   // a kill for a context already being killed changes nothing
-  assign kill_valid = seq_uxp_kill_valid && !killing_q[seq_uxp_kill_ctx];
-  assign kill_hot = kill_valid ? (N_CTX'(1) << seq_uxp_kill_ctx) : '0;
+  assign kill_valid = kill_in_valid_q && !killing_q[kill_ctx];
+  assign kill_hot = kill_valid ? (N_CTX'(1) << kill_ctx) : '0;
   // A repeated kill adds nothing to ctx_killing, so the lookup in kill_valid is
-  // left out of it to shorten the paths from the kill input.
-  assign ctx_killing = killing_q | (seq_uxp_kill_valid ? (N_CTX'(1) << seq_uxp_kill_ctx) : '0);
+  // left out of it.
+  assign ctx_killing = killing_q | (kill_in_valid_q ? (N_CTX'(1) << kill_ctx) : '0);
 
   // An arrival classified for a context that has since begun to abort, or whose slot now holds
   // another collective, belongs to no live context. Its kill may already have scanned the pool,
@@ -268,8 +290,12 @@ module erm_uxp
       .post_early         (seq_uxp_post_early),
       .ctx_killing        (ctx_killing),
       .kill_valid         (kill_valid),
-      .kill_ctx           (seq_uxp_kill_ctx),
+      .kill_ctx           (kill_ctx),
+      .kill_arrive_valid  (seq_uxp_kill_valid),
+      .kill_arrive_ctx    (seq_uxp_kill_ctx),
       .ctx_keys           (seq_uxp_ctx_keys),
+      .snap_valid         (seq_uxp_snap_valid),
+      .snap               (seq_uxp_snap),
       .pair_active        (pair_active),
       .init_valid         (init_valid),
       .init_ctx           (init_ctx),
@@ -317,9 +343,15 @@ module erm_uxp
       .replay_room        (replay_room),
       .replay_push        (replay_job_push),
       .replay_recv        (replay_recv),
-      .send_valid         (uxp_tx_send_valid),
-      .send_ready         (tx_uxp_send_ready),
-      .send               (uxp_tx_send),
+      .host_send_valid    (uxp_tx_host_send_valid),
+      .host_send_ready    (tx_uxp_host_send_ready),
+      .host_send          (uxp_tx_host_send),
+      .local_send_valid   (uxp_tx_local_send_valid),
+      .local_send_ready   (tx_uxp_local_send_ready),
+      .local_send         (uxp_tx_local_send),
+      .local_ahead        (uxp_tx_local_ahead),
+      .host_start         (tx_uxp_host_start),
+      .early_room         (uxp_seq_early_room),
       .ctl_valid          (uxp_tx_ctl_valid),
       .ctl_ready          (tx_uxp_ctl_ready),
       .ctl                (uxp_tx_ctl),
@@ -338,8 +370,8 @@ module erm_uxp
       .start_mode       (steer_mode),
       .start_recv       (steer_recv),
       .ctx_killing      (killing_q),
-      .kill_valid       (seq_uxp_kill_valid),
-      .kill_ctx         (seq_uxp_kill_ctx),
+      .kill_valid       (kill_in_valid_q),
+      .kill_ctx         (kill_ctx),
       .idle             (steer_idle),
       .rx_valid         (rx_uxp_beat_valid),
       .rx_first         (rx_uxp_beat.first),
@@ -412,7 +444,7 @@ module erm_uxp
       .destroy_valid    (comm_all_destroy_valid),
       .destroy_comm     (comm_all_destroy_comm),
       .kill_valid       (kill_valid),
-      .kill_ctx         (seq_uxp_kill_ctx),
+      .kill_ctx         (kill_ctx),
       .ctx_keys         (seq_uxp_ctx_keys),
       .ctx_pool_busy    (ctx_pool_busy),
       .commit_valid     (comm_uxp_commit_valid),
@@ -570,7 +602,7 @@ module erm_uxp
       .pairless_ctx     (pairless_ctx),
       .pairless_pair    (pairless_pair),
       .kill_valid       (kill_valid),
-      .kill_ctx         (seq_uxp_kill_ctx),
+      .kill_ctx         (kill_ctx),
       .pair_active      (pair_active),
       .done_valid       (uxp_seq_pair_done_valid),
       .done             (uxp_seq_pair_done)
@@ -724,12 +756,5 @@ module erm_uxp
     track_head_ctx,
     rx_ctx_key.inc
   };
-
-  // early-send copy of each context and the host path's room
-  assign uxp_seq_early_room = 1'b1;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic snap_unused;
-  assign snap_unused = seq_uxp_snap_valid ^ (^seq_uxp_snap);
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

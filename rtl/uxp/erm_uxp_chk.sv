@@ -7,9 +7,15 @@ module erm_uxp_chk
     input logic                      uxp_cmb_beat_valid,
     input logic                      cmb_uxp_beat_ready,
     input erm_cmb_beat_t             uxp_cmb_beat,
-    input logic                      uxp_tx_send_valid,
-    input logic                      tx_uxp_send_ready,
-    input erm_send_t                 uxp_tx_send,
+    input logic                      uxp_tx_host_send_valid,
+    input logic                      tx_uxp_host_send_ready,
+    input erm_send_t                 uxp_tx_host_send,
+    input logic                      uxp_tx_local_send_valid,
+    input logic                      tx_uxp_local_send_ready,
+    input erm_send_t                 uxp_tx_local_send,
+    input logic                      uxp_seq_early_room,
+    input logic                      seq_uxp_post_valid,
+    input erm_post_t                 seq_uxp_post,
     input logic                      uxp_tx_ctl_valid,
     input logic                      tx_uxp_ctl_ready,
     input erm_ctl_pkt_t              uxp_tx_ctl,
@@ -63,11 +69,27 @@ module erm_uxp_chk
       uxp_cmb_beat
   ));
 
-  a_send_stable :
+  a_host_send_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    uxp_tx_send_valid && !tx_uxp_send_ready |=> uxp_tx_send_valid && $stable(
-      uxp_tx_send
+    uxp_tx_host_send_valid && !tx_uxp_host_send_ready |=> uxp_tx_host_send_valid && $stable(
+      uxp_tx_host_send
   ));
+
+  a_local_send_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    uxp_tx_local_send_valid && !tx_uxp_local_send_ready |=> uxp_tx_local_send_valid && $stable(
+      uxp_tx_local_send
+  ));
+
+  // each path carries only its own sends
+  a_host_path_sends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    uxp_tx_host_send_valid |-> uxp_tx_host_send.src == SRC_HOST && uxp_tx_host_send.bytes != '0);
+
+  a_local_path_sends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    uxp_tx_local_send_valid |-> !(uxp_tx_local_send.src == SRC_HOST &&
+        uxp_tx_local_send.bytes != '0));
 
   a_ctl_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -84,8 +106,28 @@ module erm_uxp_chk
     !(steer_grant && steer_push && replay_grant && replay_cmb_push));
 
   a_send_room :
+  assert property (@(posedge clk) disable iff (!rst_n) u_match.send_push_m1 |-> (u_match.host_path(
+      u_match.send_push_beat_m1.src, u_match.send_push_beat_m1.bytes
+  ) ? (u_match.u_release.host_fill != ($bits(
+      u_match.u_release.host_fill
+  ))'(u_match.HOST_SEND_DEPTH)) : (u_match.u_release.local_fill != ($bits(
+      u_match.u_release.local_fill
+  ))'(u_match.LOCAL_SEND_DEPTH))));
+
+  // A post whose send is local, or that has none, waits only for its own room, never for the
+  // host path's.
+  a_local_never_waits_for_host :
   assert property (@(posedge clk) disable iff (!rst_n)
-    u_match.send_push_m1 |-> u_match.send_push_ready);
+    seq_uxp_post_valid && !u_match.post_dead_q && u_match.replay_room &&
+        !(seq_uxp_post.send.valid && u_match.host_path(
+      seq_uxp_post.send.src, seq_uxp_post.send.bytes
+  )) && (!seq_uxp_post.send.valid || u_match.local_room_m0) |-> u_match.post_ok);
+
+  // The early room leaves a place for every early post that may be on its way.
+  a_early_room_honest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    uxp_seq_early_room |-> 32'(u_match.HOST_SEND_DEPTH) - 32'(u_match.u_release.host_fill) -
+        32'(u_match.host_maybe_m1) >= EARLY_POSTS_IN_FLIGHT);
 
   a_ctl_room :
   assert property (@(posedge clk) disable iff (!rst_n)

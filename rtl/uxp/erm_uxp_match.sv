@@ -12,8 +12,10 @@
 // and either its new pool entry is forwarded into the post's lookup or its
 // retry is already counted in the stamp of the post's send.
 //
-// An early step-0 send keeps its send-table entry after its pair is done. A retry for it becomes a
-// resend from host memory that belongs to no pair, and the pair tracker is told so at release.
+// An early step-0 send belongs to no pair and takes no send-table entry. Its chunk slot keeps an
+// early-send bit until the next chunk of the slot posts, and a retry for halving step 0 of that
+// chunk becomes a resend read again from host memory, formed from the context's copy at
+// admission. The pair tracker is told at release that neither send counts for a pair.
 //
 // A post whose context is aborting or whose tag has moved on is dead. It leaves the port without
 // waiting for send-queue or replay room and sets no table bit, so the kill never waits for it.
@@ -44,11 +46,18 @@ module erm_uxp_match
     input  erm_post_t post,
     input  logic      post_early,
 
-    // kill state: contexts being killed, this cycle's kill included
+    // Kill state: contexts being killed, with the registered kill included, and the kill that
+    // has just arrived at the unit, which only stage 1 sees.
     input logic         [N_CTX-1:0] ctx_killing,
     input logic                     kill_valid,
     input ctx_id_t                  kill_ctx,
+    input logic                     kill_arrive_valid,
+    input ctx_id_t                  kill_arrive_ctx,
     input erm_ctx_key_t [N_CTX-1:0] ctx_keys,
+
+    // context copy for early-send refetches, written at admission
+    input logic            snap_valid,
+    input erm_early_snap_t snap,
 
     // pair state
     input  logic          [N_CTX*N_PAIRS-1:0] pair_active,
@@ -106,12 +115,18 @@ module erm_uxp_match
     output erm_recv_t replay_recv,
 
     // packets
-    output logic         send_valid,
-    input  logic         send_ready,
-    output erm_send_t    send,
-    output logic         ctl_valid,
-    input  logic         ctl_ready,
-    output erm_ctl_pkt_t ctl,
+    output logic               host_send_valid,
+    input  logic               host_send_ready,
+    output erm_send_t          host_send,
+    output logic               local_send_valid,
+    input  logic               local_send_ready,
+    output erm_send_t          local_send,
+    output logic         [5:0] local_ahead,
+    input  logic               host_start,
+    output logic               early_room,
+    output logic               ctl_valid,
+    input  logic               ctl_ready,
+    output erm_ctl_pkt_t       ctl,
 
     // stale drops freed by the pool, merged into the counter events
     input  logic     stale_valid,
@@ -123,7 +138,12 @@ module erm_uxp_match
 
   localparam int unsigned N_SLOTS = N_CTX * N_PAIRS;
   localparam int unsigned SLOT_W = CTX_W + PAIR_W;
-  localparam int unsigned SEND_DEPTH = 4;
+  localparam int unsigned HOST_SEND_DEPTH = 16;
+  localparam int unsigned LOCAL_SEND_DEPTH = 4;
+  localparam int unsigned HOST_CNT_W = $clog2(HOST_SEND_DEPTH + 1);
+  localparam int unsigned LOCAL_CNT_W = $clog2(LOCAL_SEND_DEPTH + 1);
+  localparam int unsigned CHUNK_SHIFT_BASE = 10;
+  localparam int unsigned SHIFT_W = 5;
   localparam int unsigned CTL_DEPTH = 4;
   localparam int unsigned HOLDOFF_DEPTH = 8;
   localparam int unsigned CNT_DEPTH = 8;
@@ -174,9 +194,31 @@ module erm_uxp_match
   logic post_dead_m0;
   logic post_dead_q;
   logic post_drop;
+  logic post_host_m0;
+  logic resend_host_m0;
+  logic host_room_m0;
+  logic local_room_m0;
+  logic post_room_m0;
+  logic resend_room_m0;
+  logic early_m0;
+  slot_vec_t early_clear_mask;
 
   // stage 1
   match_op_e op_m1;
+  logic host_maybe_m1;
+  logic local_maybe_m1;
+  logic early_m1;
+  inc_t rx_key_inc_m1;
+  erm_early_snap_t snap_m1;
+  logic early_post_m1;
+  chunk_t post_chunk_m1;
+  logic refetch_m1;
+  logic [SHIFT_W-1:0] chunk_shift_m1;
+  addr_t refetch_offset_m1;
+  erm_send_t refetch_send_m1;
+  slot_vec_t early_set_hot;
+  slot_vec_t early_post_hot;
+  logic kill_arrive_hit_m1;
   erm_rx_hdr_t rx_hdr_m1;
   logic rx_ctx_live_m1;
   logic rx_payload_m1;
@@ -206,7 +248,6 @@ module erm_uxp_match
   logic pool_full_m1;
   logic retry_key_m1;
   logic retry_ok_m1;
-  logic refetch_ok_m1;
   logic [ENTRY_BLOCKS_W-1:0] blocks_m1;
   logic [POOL_COUNT_W:0] quota_need_m1;
   logic claim_m1;
@@ -232,14 +273,16 @@ module erm_uxp_match
   slot_vec_t recv_valid_q;
   slot_vec_t received_q;
   slot_vec_t send_valid_q;
+  slot_vec_t early_q;
+  slot_vec_t early_tag_q;
   slot_vec_t kill_mask;
   rank_t [N_CTX-1:0] own_rank_q;
   logic [N_CTX-1:0] ctx_known_q;
   logic [STAMP_W-1:0] retries_decided_q;
 
   // queues
-  logic send_push_ready;
-  logic [$clog2(SEND_DEPTH+1)-1:0] send_fill;
+  logic [HOST_CNT_W-1:0] host_fill;
+  logic [LOCAL_CNT_W-1:0] local_fill;
   logic ctl_push_ready;
   logic [$clog2(CTL_DEPTH+1)-1:0] ctl_fill;
   logic holdoff_room;
@@ -253,15 +296,15 @@ module erm_uxp_match
   logic [1:0] cnt_pushes;
   logic cnt_pop;
   logic stale_turn_q;
-  logic send_head_valid;
-  logic send_pass;
-  logic send_hold;
-  logic send_shown_q;
-  erm_send_t send_offer;
   logic unused_match;
 
   function automatic slot_t slot_of(ctx_id_t ctx, logic [PAIR_W-1:0] chunk_low);
     return {ctx, chunk_low};
+  endfunction
+
+  // the release path a send takes, as the packet builder sorts its queues
+  function automatic logic host_path(send_src_e src, pkt_bytes_t bytes);
+    return (src == SRC_HOST) && (bytes != '0);
   endfunction
 
   // operation choice
@@ -271,10 +314,15 @@ module erm_uxp_match
       (32'(ctl_fill) + 32'(op_m1 == OP_ARRIVE) < CTL_DEPTH) &&
       (32'(holdoff_fill) + 32'(op_m1 == OP_ARRIVE) < HOLDOFF_DEPTH) &&
       (32'(cnt_fill_q) + 4 <= CNT_DEPTH);
-  assign post_ok = post_valid && !post_dead_q && replay_room &&
-      (32'(send_fill) + 32'(op_m1 == OP_POST || op_m1 == OP_RESEND) < SEND_DEPTH);
-  assign resend_ok = holdoff_due &&
-      (32'(send_fill) + 32'(op_m1 == OP_POST || op_m1 == OP_RESEND) < SEND_DEPTH);
+  // Each release path has its own room, so a post whose send is local never waits for host room.
+  assign host_room_m0 = (32'(host_fill) + 32'(host_maybe_m1) < HOST_SEND_DEPTH);
+  assign local_room_m0 = (32'(local_fill) + 32'(local_maybe_m1) < LOCAL_SEND_DEPTH);
+  assign post_host_m0 = host_path(post.send.src, post.send.bytes);
+  assign resend_host_m0 = host_path(holdoff_send.src, holdoff_send.bytes);
+  assign post_room_m0 = !post.send.valid || (post_host_m0 ? host_room_m0 : local_room_m0);
+  assign resend_room_m0 = resend_host_m0 ? host_room_m0 : local_room_m0;
+  assign post_ok = post_valid && !post_dead_q && replay_room && post_room_m0;
+  assign resend_ok = holdoff_due && resend_room_m0;
 
   always_comb begin
     op_m0 = OP_NONE;
@@ -337,6 +385,8 @@ module erm_uxp_match
   assign post_recv_slot = slot_of(post.recv.ctx, post.recv.chunk[PAIR_W-1:0]);
   assign post_send_slot = slot_of(post.send.ctx, post.send.chunk[PAIR_W-1:0]);
   assign kill_mask = kill_valid ? (slot_vec_t'({N_PAIRS{1'b1}}) << {kill_ctx, pair_id_t'(0)}) : '0;
+  assign early_clear_mask = kill_mask |
+      (snap_valid ? (slot_vec_t'({N_PAIRS{1'b1}}) << {snap.ctx, pair_id_t'(0)}) : '0);
 
   always_comb begin
     recv_valid_m0 = recv_valid_q[rx_slot];
@@ -355,6 +405,19 @@ module erm_uxp_match
     if (kill_mask[rx_slot]) begin
       recv_valid_m0 = 1'b0;
       send_valid_m0 = 1'b0;
+    end
+  end
+
+  // The early-send bit of the slot, for the chunk the header names. Chunks that share a slot
+  // start 32 apart, so bit 5 of the chunk number tells the slot's present chunk from the last.
+  always_comb begin
+    early_m0 = early_q[rx_slot] && (early_tag_q[rx_slot] == rx_hdr.hdr.chunk[PAIR_W]);
+    if (early_post_hot[rx_slot]) begin
+      early_m0 = (early_set_hot[rx_slot] || early_m0) &&
+          (post_chunk_m1[PAIR_W] == rx_hdr.hdr.chunk[PAIR_W]);
+    end
+    if (early_clear_mask[rx_slot]) begin
+      early_m0 = 1'b0;
     end
   end
 
@@ -378,7 +441,7 @@ module erm_uxp_match
       .DEPTH(N_SLOTS)
   ) u_send_table (
       .clk    (clk),
-      .wr_en  (op_m0 == OP_POST && post.send.valid),
+      .wr_en  (op_m0 == OP_POST && post.send.valid && !post.send.early),
       .wr_addr(post_send_slot),
       .wr_data(post.send),
       .rd_en  (op_m0 == OP_ARRIVE),
@@ -386,11 +449,31 @@ module erm_uxp_match
       .rd_data(send_entry_m1)
   );
 
+  // context copies for refetches, read by arrivals
+  erm_ram_1r1w #(
+      .WIDTH($bits(erm_early_snap_t)),
+      .DEPTH(N_CTX)
+  ) u_snap_table (
+      .clk    (clk),
+      .wr_en  (snap_valid),
+      .wr_addr(snap.ctx),
+      .wr_data(snap),
+      .rd_en  (op_m0 == OP_ARRIVE),
+      .rd_addr(rx_hdr.ctx),
+      .rd_data(snap_m1)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       op_m1 <= OP_NONE;
+      host_maybe_m1 <= 1'b0;
+      local_maybe_m1 <= 1'b0;
     end else begin
       op_m1 <= op_m0;
+      host_maybe_m1 <= ((op_m0 == OP_POST) && post.send.valid && post_host_m0) ||
+          ((op_m0 == OP_RESEND) && resend_host_m0);
+      local_maybe_m1 <= ((op_m0 == OP_POST) && post.send.valid && !post_host_m0) ||
+          ((op_m0 == OP_RESEND) && !resend_host_m0);
     end
   end
 
@@ -406,6 +489,8 @@ module erm_uxp_match
       recv_valid_m1 <= recv_valid_m0;
       received_m1 <= received_m0;
       send_valid_m1 <= send_valid_m0;
+      early_m1 <= early_m0;
+      rx_key_inc_m1 <= ctx_keys[rx_hdr.ctx].inc;
     end
     if (op_m0 == OP_RESEND) begin
       post_m1.send <= holdoff_send;
@@ -415,12 +500,26 @@ module erm_uxp_match
   // stage 1: arrivals
   assign post_ctx_m1 = post_m1.recv.valid ? post_m1.recv.ctx : post_m1.send.ctx;
 
+  // The kill that arrives now is compared, not decoded, because it comes straight from the port.
   always_comb begin
     case (op_m1)
-      OP_ARRIVE: killed_m1 = rx_hdr_m1.ctx_hit && (ctx_killing[rx_hdr_m1.ctx] || !rx_ctx_live_m1);
-      OP_POST:   killed_m1 = ctx_killing[post_ctx_m1] || post_dead_m1;
-      OP_RESEND: killed_m1 = ctx_killing[post_m1.send.ctx];
-      default:   killed_m1 = 1'b0;
+      OP_ARRIVE: begin
+        kill_arrive_hit_m1 = kill_arrive_valid && (kill_arrive_ctx == rx_hdr_m1.ctx);
+        killed_m1 = rx_hdr_m1.ctx_hit &&
+            (ctx_killing[rx_hdr_m1.ctx] || kill_arrive_hit_m1 || !rx_ctx_live_m1);
+      end
+      OP_POST: begin
+        kill_arrive_hit_m1 = kill_arrive_valid && (kill_arrive_ctx == post_ctx_m1);
+        killed_m1 = ctx_killing[post_ctx_m1] || kill_arrive_hit_m1 || post_dead_m1;
+      end
+      OP_RESEND: begin
+        kill_arrive_hit_m1 = kill_arrive_valid && (kill_arrive_ctx == post_m1.send.ctx);
+        killed_m1 = ctx_killing[post_m1.send.ctx] || kill_arrive_hit_m1;
+      end
+      default: begin
+        kill_arrive_hit_m1 = 1'b0;
+        killed_m1 = 1'b0;
+      end
     endcase
   end
 
@@ -440,11 +539,45 @@ module erm_uxp_match
       (32'(recv_entry_m1.bytes) != rx_hdr_m1.hdr.payload_bytes);
   assign retry_key_m1 = send_valid_m1 && send_key_hit_m1 &&
       (send_entry_m1.step == rx_hdr_m1.hdr.step) && (send_entry_m1.chunk == rx_hdr_m1.hdr.chunk);
-  assign retry_ok_m1 = retry_key_m1 && !send_entry_m1.early &&
+  assign retry_ok_m1 = retry_key_m1 && !refetch_m1 &&
       pair_active[{rx_hdr_m1.ctx, send_entry_m1.pair}];
 
-  // The context of a retry that reaches here is live and not aborting, as killed_m1 checks.
-  assign refetch_ok_m1 = retry_key_m1 && send_entry_m1.early && rx_hdr_m1.ctx_hit;
+  // A retry for halving step 0 of a chunk whose slot still has its early send is answered from
+  // host memory. The context of a retry that reaches here unkilled is live and not aborting.
+  assign refetch_m1 = rx_hdr_m1.ctx_hit && early_m1 && (rx_hdr_m1.hdr.step == STEP_DOUBLING_BASE) &&
+      (rx_hdr_m1.hdr.chunk < snap_m1.hd_chunks);
+
+  // The given-up half of the chunk, by shifts of the chunk size. FP8 sources hold a quarter of
+  // the wire bytes, and the packet carries FP32.
+  assign chunk_shift_m1 = SHIFT_W'(CHUNK_SHIFT_BASE) + SHIFT_W'(snap_m1.chunk_code);
+  assign refetch_offset_m1 = (addr_t'(rx_hdr_m1.hdr.chunk) << chunk_shift_m1) |
+      (snap_m1.give_upper ? (addr_t'(1) << (chunk_shift_m1 - 1'b1)) : '0);
+
+  always_comb begin
+    refetch_send_m1 = '0;
+    refetch_send_m1.valid = 1'b1;
+    refetch_send_m1.ctx = rx_hdr_m1.ctx;
+    refetch_send_m1.pair = rx_hdr_m1.hdr.chunk[PAIR_W-1:0];
+    refetch_send_m1.handle = rx_hdr_m1.handle;
+    refetch_send_m1.comm = rx_hdr_m1.hdr.comm;
+    refetch_send_m1.gen = rx_hdr_m1.hdr.gen;
+    refetch_send_m1.seq = rx_hdr_m1.hdr.seq;
+    refetch_send_m1.step = STEP_DOUBLING_BASE;
+    refetch_send_m1.chunk = rx_hdr_m1.hdr.chunk;
+    refetch_send_m1.dtype = snap_m1.dtype;
+    refetch_send_m1.op = snap_m1.op;
+    refetch_send_m1.ftz = snap_m1.ftz;
+    refetch_send_m1.src_rank = snap_m1.src_rank;
+    refetch_send_m1.bytes = pkt_bytes_t'(1) << (chunk_shift_m1 - 1'b1);
+    refetch_send_m1.src = SRC_HOST;
+    refetch_send_m1.src_addr = snap_m1.src_addr +
+        (is_fp8(snap_m1.dtype) ? (refetch_offset_m1 >> 2) : refetch_offset_m1);
+    refetch_send_m1.resend = 1'b1;
+    refetch_send_m1.early = 1'b1;
+    refetch_send_m1.inc = rx_key_inc_m1;
+    refetch_send_m1.narrow = is_fp8(snap_m1.dtype) && snap_m1.narrow;
+    refetch_send_m1.host_dtype = snap_m1.dtype;
+  end
 
   // The pool takes the whole payload or nothing, within the quota and the free blocks.
   assign blocks_m1 = ENTRY_BLOCKS_W'((rx_hdr_m1.hdr.payload_bytes + 32'((1 << BLOCK_SHIFT) - 1)) >> BLOCK_SHIFT);
@@ -538,15 +671,44 @@ module erm_uxp_match
   end
 
   // table writes
+  assign early_post_m1 = post_m1.send.valid && post_m1.send.early;
   assign set_recv_valid_m1 = (op_m1 == OP_POST) && !killed_m1 && post_m1.recv.valid;
   assign recv_slot_m1 = slot_of(post_m1.recv.ctx, post_m1.recv.chunk[PAIR_W-1:0]);
-  assign set_send_valid_m1 = (op_m1 == OP_POST) && !killed_m1 && post_m1.send.valid;
+  assign set_send_valid_m1 = (op_m1 == OP_POST) && !killed_m1 && post_m1.send.valid &&
+      !early_post_m1;
   assign send_slot_m1 = slot_of(post_m1.send.ctx, post_m1.send.chunk[PAIR_W-1:0]);
   assign set_received_m1 = accept_m1 || claim_m1;
   assign received_slot_m1 = claim_m1 ? recv_slot_m1 : slot_m1;
   assign recv_set_hot = set_recv_valid_m1 ? (slot_vec_t'(1) << recv_slot_m1) : '0;
   assign received_set_hot = set_received_m1 ? (slot_vec_t'(1) << received_slot_m1) : '0;
   assign send_set_hot = set_send_valid_m1 ? (slot_vec_t'(1) << send_slot_m1) : '0;
+
+  // Early-send bits. An early post sets its slot's bit with bit 5 of its chunk, and any other
+  // post clears it when it names the slot's next chunk. A trailing recursive-doubling chunk is
+  // such a next chunk too, since it starts 32 after the chunk that last had the slot.
+  assign post_chunk_m1 = post_m1.recv.valid ? post_m1.recv.chunk : post_m1.send.chunk;
+  assign early_post_hot = ((op_m1 == OP_POST) && !killed_m1) ? (slot_vec_t'(1) << slot_of(
+      post_ctx_m1, post_chunk_m1[PAIR_W-1:0]
+  )) : '0;
+  assign early_set_hot = early_post_m1 ? early_post_hot : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_q <= '0;
+      early_tag_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < N_SLOTS; i++) begin
+        if (early_clear_mask[i]) begin
+          early_q[i] <= 1'b0;
+        end else if (early_set_hot[i]) begin
+          early_q[i] <= 1'b1;
+          early_tag_q[i] <= post_chunk_m1[PAIR_W];
+        end else if (early_post_hot[i] && (early_tag_q[i] != post_chunk_m1[PAIR_W])) begin
+          early_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -578,8 +740,8 @@ module erm_uxp_match
     end
   end
 
-  // pair events
-  assign init_valid = (op_m1 == OP_POST) && !killed_m1;
+  // pair events, none for an early send
+  assign init_valid = (op_m1 == OP_POST) && !killed_m1 && !early_post_m1;
   assign init_ctx = post_ctx_m1;
   assign init_pair = post_m1.recv.valid ? post_m1.recv.pair : post_m1.send.pair;
   assign init_recv = post_m1.recv.valid;
@@ -612,20 +774,20 @@ module erm_uxp_match
     send_push_beat_m1.stamp = retries_decided_q;
   end
 
-  // a resend of an early send belongs to no pair
-  assign pairless_valid = (op_m1 == OP_RESEND) && !killed_m1 && post_m1.send.early;
+  // an early send and its resends belong to no pair
+  assign pairless_valid = send_push_m1 && post_m1.send.early;
   assign pairless_ctx = post_m1.send.ctx;
   assign pairless_pair = post_m1.send.pair;
 
   // received retries wait out the holdoff
   assign holdoff_push_m1 = (op_m1 == OP_ARRIVE) && !killed_m1 &&
-      (rx_hdr_m1.rx_class == RXC_RETRY) && (retry_ok_m1 || refetch_ok_m1);
+      (rx_hdr_m1.rx_class == RXC_RETRY) && (retry_ok_m1 || refetch_m1);
 
   always_comb begin
     holdoff_send_m1 = send_entry_m1;
     holdoff_send_m1.resend = 1'b1;
-    if (send_entry_m1.early) begin
-      holdoff_send_m1.src = SRC_HOST;
+    if (refetch_m1) begin
+      holdoff_send_m1 = refetch_send_m1;
     end
   end
 
@@ -707,39 +869,29 @@ module erm_uxp_match
     end
   end
 
-  // output queues
-  // A send released into an empty queue is offered in the same cycle and queued only if the
-  // packet builder does not take it.
-  assign send_pass = send_push_m1 && !send_head_valid;
-
-  erm_fifo #(
-      .data_t(erm_send_t),
-      .DEPTH (SEND_DEPTH)
-  ) u_send_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(send_push_m1 && !(send_pass && send_valid && send_ready)),
-      .push_ready(send_push_ready),
-      .push_data (send_push_beat_m1),
-      .pop_valid (send_head_valid),
-      .pop_ready (send_head_valid && send_valid && send_ready),
-      .pop_data  (send_offer),
-      .fill_count(send_fill)
+  // release paths
+  erm_uxp_release #(
+      .HOST_DEPTH (HOST_SEND_DEPTH),
+      .LOCAL_DEPTH(LOCAL_SEND_DEPTH)
+  ) u_release (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .push_valid      (send_push_m1),
+      .push_send       (send_push_beat_m1),
+      .host_fill       (host_fill),
+      .local_fill      (local_fill),
+      .pending_host    (host_maybe_m1),
+      .early_room      (early_room),
+      .ctx_writing     (ctx_writing),
+      .host_send_valid (host_send_valid),
+      .host_send_ready (host_send_ready),
+      .host_send       (host_send),
+      .local_send_valid(local_send_valid),
+      .local_send_ready(local_send_ready),
+      .local_send      (local_send),
+      .local_ahead     (local_ahead),
+      .host_start      (host_start)
   );
-
-  // A scratch send waits while its context has a result reported early and not yet written, as
-  // its payload may be that result. Once offered, it stays offered.
-  assign send = send_head_valid ? send_offer : send_push_beat_m1;
-  assign send_hold = (send.src == SRC_SCRATCH) && ctx_writing[send.ctx] && !send_shown_q;
-  assign send_valid = (send_head_valid || send_pass) && !send_hold;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      send_shown_q <= 1'b0;
-    end else begin
-      send_shown_q <= send_valid && !send_ready;
-    end
-  end
 
   erm_fifo #(
       .data_t(erm_ctl_pkt_t),
@@ -757,6 +909,6 @@ module erm_uxp_match
   );
 
   // Room for every push is reserved in stage 0, so the push-side readies are never low.
-  assign unused_match = ^{send_push_ready, ctl_push_ready, holdoff_room};
+  assign unused_match = ^{ctl_push_ready, holdoff_room, snap_m1.ctx, snap_m1.early_sends};
 
 endmodule

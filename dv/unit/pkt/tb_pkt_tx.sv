@@ -18,9 +18,14 @@ module tb_pkt_tx;
 
   logic clk = 1'b0;
   logic rst_n;
-  logic uxp_tx_send_valid;
-  logic tx_uxp_send_ready;
-  erm_send_t uxp_tx_send;
+  logic uxp_tx_host_send_valid;
+  logic tx_uxp_host_send_ready;
+  erm_send_t uxp_tx_host_send;
+  logic uxp_tx_local_send_valid;
+  logic tx_uxp_local_send_ready;
+  erm_send_t uxp_tx_local_send;
+  logic [5:0] uxp_tx_local_ahead;
+  logic tx_uxp_host_start;
   logic tx_uxp_send_done_valid;
   erm_dma_done_t tx_uxp_send_done;
   logic [N_CTL_SOURCES-1:0] ctl_valid;
@@ -46,6 +51,14 @@ module tb_pkt_tx;
 
   // stimulus queues
   erm_send_t send_queue[$];
+
+  // release paths as the match pipeline keeps them, each local send with the host sends
+  // released before it and not started
+  erm_send_t host_path[$];
+  erm_send_t local_path[$];
+  int unsigned local_path_ahead[$];
+  int unsigned host_open = 0;
+  bit host_path_hold = 1'b0;
   erm_ctl_pkt_t ctl_queue[N_CTL_SOURCES][$];
   // expectations
   erm_send_t expect_host_data[$];
@@ -110,42 +123,47 @@ module tb_pkt_tx;
   erm_send_t last_send;
 
   erm_pkt_tx u_dut (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .uxp_tx_send_valid     (uxp_tx_send_valid),
-      .tx_uxp_send_ready     (tx_uxp_send_ready),
-      .uxp_tx_send           (uxp_tx_send),
-      .tx_uxp_send_done_valid(tx_uxp_send_done_valid),
-      .tx_uxp_send_done      (tx_uxp_send_done),
-      .uxp_tx_ctl_valid      (ctl_valid[0]),
-      .tx_uxp_ctl_ready      (ctl_ready[0]),
-      .uxp_tx_ctl            (ctl_data[0]),
-      .rx_tx_ctl_valid       (ctl_valid[1]),
-      .tx_rx_ctl_ready       (ctl_ready[1]),
-      .rx_tx_ctl             (ctl_data[1]),
-      .seq_tx_ctl_valid      (ctl_valid[2]),
-      .tx_seq_ctl_ready      (ctl_ready[2]),
-      .seq_tx_ctl            (ctl_data[2]),
-      .tx_scr_rd_valid       (tx_scr_rd_valid),
-      .scr_tx_rd_ready       (scr_tx_rd_ready),
-      .tx_scr_rd_addr        (tx_scr_rd_addr),
-      .scr_tx_rd_data_valid  (scr_tx_rd_data_valid),
-      .scr_tx_rd_data        (scr_tx_rd_data),
-      .tx_dma_rd_valid       (tx_dma_rd_valid),
-      .dma_tx_rd_ready       (dma_tx_rd_ready),
-      .tx_dma_rd             (tx_dma_rd),
-      .dma_tx_beat_valid     (dma_tx_beat_valid),
-      .tx_dma_beat_ready     (tx_dma_beat_ready),
-      .dma_tx_beat           (dma_tx_beat),
-      .m_axis_tx_tdata       (m_axis_tx_tdata),
-      .m_axis_tx_tkeep       (m_axis_tx_tkeep),
-      .m_axis_tx_tlast       (m_axis_tx_tlast),
-      .m_axis_tx_tuser       (m_axis_tx_tuser),
-      .m_axis_tx_tvalid      (m_axis_tx_tvalid),
-      .m_axis_tx_tready      (m_axis_tx_tready),
-      .tx_uxp_ctx_busy       (tx_uxp_ctx_busy),
-      .tx_seq_ctx_dead       (tx_seq_ctx_dead),
-      .seq_tx_ctx_keys       (tx_ctx_keys)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .uxp_tx_host_send_valid (uxp_tx_host_send_valid),
+      .tx_uxp_host_send_ready (tx_uxp_host_send_ready),
+      .uxp_tx_host_send       (uxp_tx_host_send),
+      .uxp_tx_local_send_valid(uxp_tx_local_send_valid),
+      .tx_uxp_local_send_ready(tx_uxp_local_send_ready),
+      .uxp_tx_local_send      (uxp_tx_local_send),
+      .uxp_tx_local_ahead     (uxp_tx_local_ahead),
+      .tx_uxp_host_start      (tx_uxp_host_start),
+      .tx_uxp_send_done_valid (tx_uxp_send_done_valid),
+      .tx_uxp_send_done       (tx_uxp_send_done),
+      .uxp_tx_ctl_valid       (ctl_valid[0]),
+      .tx_uxp_ctl_ready       (ctl_ready[0]),
+      .uxp_tx_ctl             (ctl_data[0]),
+      .rx_tx_ctl_valid        (ctl_valid[1]),
+      .tx_rx_ctl_ready        (ctl_ready[1]),
+      .rx_tx_ctl              (ctl_data[1]),
+      .seq_tx_ctl_valid       (ctl_valid[2]),
+      .tx_seq_ctl_ready       (ctl_ready[2]),
+      .seq_tx_ctl             (ctl_data[2]),
+      .tx_scr_rd_valid        (tx_scr_rd_valid),
+      .scr_tx_rd_ready        (scr_tx_rd_ready),
+      .tx_scr_rd_addr         (tx_scr_rd_addr),
+      .scr_tx_rd_data_valid   (scr_tx_rd_data_valid),
+      .scr_tx_rd_data         (scr_tx_rd_data),
+      .tx_dma_rd_valid        (tx_dma_rd_valid),
+      .dma_tx_rd_ready        (dma_tx_rd_ready),
+      .tx_dma_rd              (tx_dma_rd),
+      .dma_tx_beat_valid      (dma_tx_beat_valid),
+      .tx_dma_beat_ready      (tx_dma_beat_ready),
+      .dma_tx_beat            (dma_tx_beat),
+      .m_axis_tx_tdata        (m_axis_tx_tdata),
+      .m_axis_tx_tkeep        (m_axis_tx_tkeep),
+      .m_axis_tx_tlast        (m_axis_tx_tlast),
+      .m_axis_tx_tuser        (m_axis_tx_tuser),
+      .m_axis_tx_tvalid       (m_axis_tx_tvalid),
+      .m_axis_tx_tready       (m_axis_tx_tready),
+      .tx_uxp_ctx_busy        (tx_uxp_ctx_busy),
+      .tx_seq_ctx_dead        (tx_seq_ctx_dead),
+      .seq_tx_ctx_keys        (tx_ctx_keys)
   );
 
   function automatic line_t scratch_line(erm_scr_addr_t addr);
@@ -193,19 +211,46 @@ module tb_pkt_tx;
   // drivers: pop what was taken, then offer the next item
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (uxp_tx_send_valid && tx_uxp_send_ready) void'(send_queue.pop_front());
+    if (uxp_tx_host_send_valid && tx_uxp_host_send_ready) void'(host_path.pop_front());
+    if (uxp_tx_local_send_valid && tx_uxp_local_send_ready) begin
+      void'(local_path.pop_front());
+      void'(local_path_ahead.pop_front());
+    end
+    if (tx_uxp_host_start) begin
+      if (host_open != 0) host_open--;
+      foreach (local_path_ahead[i]) if (local_path_ahead[i] != 0) local_path_ahead[i]--;
+    end
+    // one release a cycle
+    if (send_queue.size() != 0) begin
+      erm_send_t released_send;
+      released_send = send_queue.pop_front();
+      if (released_send.src == SRC_HOST && released_send.bytes != 0) begin
+        host_path.push_back(released_send);
+        host_open++;
+      end else begin
+        local_path.push_back(released_send);
+        local_path_ahead.push_back(host_open);
+      end
+    end
     for (int s = 0; s < N_CTL_SOURCES; s++) begin
       if (ctl_valid[s] && ctl_ready[s]) begin
         void'(ctl_queue[s].pop_front());
         ctl_accept_time[s].push_back(cycle);
       end
     end
-    if (!uxp_tx_send_valid || tx_uxp_send_ready) begin
-      uxp_tx_send_valid <= (send_queue.size() != 0) && ($urandom_range(
+    if (!uxp_tx_host_send_valid || tx_uxp_host_send_ready) begin
+      uxp_tx_host_send_valid <= (host_path.size() != 0) && !host_path_hold && ($urandom_range(
           1, 100
       ) <= send_valid_percent);
-      uxp_tx_send <= (send_queue.size() != 0) ? send_queue[0] : '0;
+      uxp_tx_host_send <= (host_path.size() != 0) ? host_path[0] : '0;
     end
+    if (!uxp_tx_local_send_valid || tx_uxp_local_send_ready) begin
+      uxp_tx_local_send_valid <= (local_path.size() != 0) && ($urandom_range(
+          1, 100
+      ) <= send_valid_percent);
+      uxp_tx_local_send <= (local_path.size() != 0) ? local_path[0] : '0;
+    end
+    uxp_tx_local_ahead <= (local_path.size() != 0) ? 6'(local_path_ahead[0]) : 6'(host_open);
     for (int s = 0; s < N_CTL_SOURCES; s++) begin
       if (!ctl_valid[s] || ctl_ready[s]) begin
         ctl_valid[s] <= (ctl_queue[s].size() != 0) && ($urandom_range(
@@ -485,10 +530,14 @@ module tb_pkt_tx;
     return $urandom_range(1, 16384);
   endfunction
 
+  function automatic int unsigned pending_sends();
+    return send_queue.size() + host_path.size() + local_path.size();
+  endfunction
+
   task automatic wait_empty(int unsigned limit);
     int unsigned cycles;
     cycles = 0;
-    while ((send_queue.size() != 0 || (expect_host_data.size() + expect_local_data.size()) != 0 || expect_done.size() != 0 ||
+    while ((pending_sends() != 0 || (expect_host_data.size() + expect_local_data.size()) != 0 || expect_done.size() != 0 ||
             expect_skip.size() != 0 || in_packet ||
             expect_ctl[0].size() != 0 || expect_ctl[1].size() != 0 || expect_ctl[2].size() != 0) &&
            cycles < limit) begin
@@ -496,7 +545,7 @@ module tb_pkt_tx;
       cycles++;
     end
     repeat (4) @(posedge clk);
-    if (send_queue.size() != 0 || (expect_host_data.size() + expect_local_data.size()) != 0 || expect_done.size() != 0 ||
+    if (pending_sends() != 0 || (expect_host_data.size() + expect_local_data.size()) != 0 || expect_done.size() != 0 ||
         expect_skip.size() != 0 || expect_ctl[0].size() != 0 || expect_ctl[1].size() != 0 ||
         expect_ctl[2].size() != 0) begin
       $error("tx: packets missing (data %0d, control %0d %0d %0d, done %0d, skipped %0d)",
@@ -508,7 +557,9 @@ module tb_pkt_tx;
 
   initial begin
     rst_n = 1'b0;
-    uxp_tx_send_valid = 1'b0;
+    uxp_tx_host_send_valid = 1'b0;
+    uxp_tx_local_send_valid = 1'b0;
+    uxp_tx_local_ahead = '0;
     ctl_valid = '0;
     m_axis_tx_tready = 1'b0;
     scr_tx_rd_ready = 1'b0;
@@ -522,7 +573,7 @@ module tb_pkt_tx;
     begin
       int unsigned accepted;
       add_send(SRC_SCRATCH, 0);
-      while (!(uxp_tx_send_valid && tx_uxp_send_ready)) @(posedge clk);
+      while (!(uxp_tx_local_send_valid && tx_uxp_local_send_ready)) @(posedge clk);
       accepted = cycle;
       @(posedge clk);
       while (!m_axis_tx_tvalid) @(posedge clk);
@@ -576,7 +627,7 @@ module tb_pkt_tx;
     for (int i = 0; i < 100; i++) add_ctl($urandom_range(0, 2));
     repeat (40) @(posedge clk);
     measure = 1'b1;
-    while (send_queue.size() > 4 || expect_local_data.size() > 12) @(posedge clk);
+    while (pending_sends() > 4 || expect_local_data.size() > 12) @(posedge clk);
     measure = 1'b0;
     wait_empty(20000);
     if (idle_cycles != 0) begin
@@ -594,7 +645,7 @@ module tb_pkt_tx;
     for (int i = 0; i < 600; i++) begin
       add_send(random_src(), random_bytes(), $urandom_range(0, 9) == 0);
       if ($urandom_range(0, 1) == 0) add_ctl($urandom_range(0, 2));
-      if (send_queue.size() > 16) while (send_queue.size() > 4) @(posedge clk);
+      if (pending_sends() > 16) while (pending_sends() > 4) @(posedge clk);
     end
     wait_empty(400000);
 
@@ -646,8 +697,26 @@ module tb_pkt_tx;
       $error("tx: %0d of 7 local sends passed the waiting host send", local_passes);
       errors++;
     end
-    host_latency_min   = 3;
-    host_latency_max   = 30;
+    host_latency_min = 3;
+    host_latency_max = 30;
+
+    // A host path that takes nothing holds back no local send released after its sends.
+    begin
+      int unsigned packets_before;
+      host_path_hold = 1'b1;
+      packets_before = data_packets;
+      for (int i = 0; i < 3; i++) add_send(SRC_HOST, 512);
+      for (int i = 0; i < 5; i++) add_send(SRC_SCRATCH, 256);
+      add_send(SRC_NONE, 0);
+      repeat (400) @(posedge clk);
+      if (data_packets - packets_before != 6 || host_path.size() != 3) begin
+        $error("tx: %0d local packets left while the host path held, 6 expected",
+               data_packets - packets_before);
+        errors++;
+      end
+      host_path_hold = 1'b0;
+      wait_empty(5000);
+    end
 
     // scratch sends one at a time behind a port B that refuses most reads
     scr_ready_percent  = 25;

@@ -4,6 +4,7 @@ rtl/common/erm_ram_1r1w.sv
 rtl/common/erm_ram_1p.sv
 rtl/common/erm_rr_arb.sv
 rtl/uxp/erm_uxp_retry.sv
+rtl/uxp/erm_uxp_release.sv
 rtl/uxp/erm_uxp_pairs.sv
 rtl/uxp/erm_uxp_match.sv
 rtl/uxp/erm_uxp_steer.sv

@@ -13,6 +13,7 @@ module tb_uxp;
   typedef struct {
     erm_send_t   send;
     int unsigned cycle;
+    int unsigned ahead;
   } sent_t;
 
   typedef struct {
@@ -47,9 +48,17 @@ module tb_uxp;
   ctx_id_t cmb_uxp_drained_ctx;
   logic dma_uxp_hostwr_done_valid;
   erm_dma_done_t dma_uxp_hostwr_done;
-  logic uxp_tx_send_valid;
-  logic tx_uxp_send_ready;
-  erm_send_t uxp_tx_send;
+  logic uxp_tx_host_send_valid;
+  logic tx_uxp_host_send_ready;
+  erm_send_t uxp_tx_host_send;
+  logic uxp_tx_local_send_valid;
+  logic tx_uxp_local_send_ready;
+  erm_send_t uxp_tx_local_send;
+  logic [5:0] uxp_tx_local_ahead;
+  logic tx_uxp_host_start;
+  logic uxp_seq_early_room;
+  logic seq_uxp_snap_valid;
+  erm_early_snap_t seq_uxp_snap;
   logic tx_uxp_send_done_valid;
   erm_dma_done_t tx_uxp_send_done;
   logic uxp_tx_ctl_valid;
@@ -80,6 +89,7 @@ module tb_uxp;
   int unsigned cycle = 0;
   int unsigned cmb_ready_percent = 100;
   int unsigned tx_ready_percent = 100;
+  int unsigned host_ready_percent = 100;
   int unsigned tx_done_delay = 6;
   int unsigned arrival_quota = 0;
   int unsigned seq_offset = 0;
@@ -124,6 +134,9 @@ module tb_uxp;
   end
 
   erm_uxp u_dut (.*);
+
+  // the packet builder model starts a host send as it takes it
+  assign tx_uxp_host_start = uxp_tx_host_send_valid && tx_uxp_host_send_ready;
 
   // every context is live, keyed as the posts and arrivals below key it
   always_comb begin
@@ -198,21 +211,34 @@ module tb_uxp;
       void'(drained_due.pop_front());
     end
 
-    // packet builder model
-    if (uxp_tx_send_valid && tx_uxp_send_ready) begin
-      sends_seen.push_back('{uxp_tx_send, cycle});
-      send_done_pending.push_back('{'{uxp_tx_send.ctx, uxp_tx_send.pair}, cycle + tx_done_delay});
+    // packet builder model: a host send starts as it is taken
+    if (uxp_tx_host_send_valid && tx_uxp_host_send_ready) begin
+      sends_seen.push_back('{uxp_tx_host_send, cycle, 0});
+      send_done_pending.push_back('{'{uxp_tx_host_send.ctx, uxp_tx_host_send.pair},
+                                  cycle + tx_done_delay});
+    end
+    if (uxp_tx_local_send_valid && tx_uxp_local_send_ready) begin
+      sends_seen.push_back('{uxp_tx_local_send, cycle, uxp_tx_local_ahead});
+      send_done_pending.push_back('{'{uxp_tx_local_send.ctx, uxp_tx_local_send.pair},
+                                  cycle + tx_done_delay});
     end
     if (uxp_tx_ctl_valid && tx_uxp_ctl_ready) begin
       retries_seen.push_back('{uxp_tx_ctl, retries_total, cycle});
       retries_total++;
     end
-    if (uxp_tx_send_valid && tx_uxp_send_ready) release_cycle <= cycle;
+    if ((uxp_tx_host_send_valid && tx_uxp_host_send_ready) ||
+        (uxp_tx_local_send_valid && tx_uxp_local_send_ready))
+      release_cycle <= cycle;
     if (uxp_cmb_beat_valid && cmb_uxp_beat_ready && uxp_cmb_beat.announce) announce_cycle <= cycle;
     if (seq_uxp_post_valid && uxp_seq_post_ready) post_accept_cycle <= cycle;
     if (u_dut.u_match.op_m0 == 3'd1) arrive_issue_cycle <= cycle;
     if (u_dut.u_match.op_m0 == 3'd2) post_issue_cycle <= cycle;
-    tx_uxp_send_ready <= ($urandom_range(1, 100) <= tx_ready_percent);
+    tx_uxp_local_send_ready <= ($urandom_range(1, 100) <= tx_ready_percent);
+    tx_uxp_host_send_ready <= ($urandom_range(
+        1, 100
+    ) <= tx_ready_percent) && ($urandom_range(
+        1, 100
+    ) <= host_ready_percent);
     tx_uxp_ctl_ready <= ($urandom_range(1, 100) <= tx_ready_percent);
     tx_uxp_send_done_valid <= 1'b0;
     if (send_done_pending.size() != 0 && send_done_pending[0].due <= cycle) begin
@@ -222,14 +248,13 @@ module tb_uxp;
 
     // every send taken counts as started until its done has gone out
     for (int c = 0; c < N_CTX; c++) begin
-      if ((uxp_tx_send_valid && tx_uxp_send_ready && uxp_tx_send.ctx == c) &&
-          !(tx_uxp_send_done_valid && tx_uxp_send_done.ctx == c))
-        sends_out[c]++;
-      else if (!(uxp_tx_send_valid && tx_uxp_send_ready && uxp_tx_send.ctx == c) &&
-               (tx_uxp_send_done_valid && tx_uxp_send_done.ctx == c))
-        sends_out[c]--;
-      tx_uxp_ctx_busy[c] <= (sends_out[c] != 0) ||
-          (uxp_tx_send_valid && tx_uxp_send_ready && uxp_tx_send.ctx == c);
+      int taken;
+      taken = int'(uxp_tx_host_send_valid && tx_uxp_host_send_ready &&
+                   uxp_tx_host_send.ctx == c) +
+          int'(uxp_tx_local_send_valid && tx_uxp_local_send_ready && uxp_tx_local_send.ctx == c);
+      sends_out[c] = sends_out[c] + taken -
+          int'(tx_uxp_send_done_valid && tx_uxp_send_done.ctx == c);
+      tx_uxp_ctx_busy[c] <= (sends_out[c] != 0) || (taken != 0);
     end
 
     // events
@@ -445,8 +470,11 @@ module tb_uxp;
     tx_uxp_send_done = '0;
     tx_uxp_ctx_busy = '0;
     foreach (sends_out[c]) sends_out[c] = 0;
-    tx_uxp_send_ready  = 1'b0;
-    tx_uxp_ctl_ready   = 1'b0;
+    tx_uxp_host_send_ready = 1'b0;
+    tx_uxp_local_send_ready = 1'b0;
+    seq_uxp_snap_valid = 1'b0;
+    seq_uxp_snap = '0;
+    tx_uxp_ctl_ready = 1'b0;
     cmb_uxp_beat_ready = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;

@@ -45,7 +45,7 @@ task automatic run_dead_posts();
     post_queue.push_back(make_post(LIVE_CTX, p, 0, 70 + p, 2, 128, 0, 1));
   end
   wait_idle(10);
-  check(u_dut.u_match.send_fill == 4, "dead posts: send queue full");
+  check(u_dut.u_match.u_release.local_fill == 4, "dead posts: send queue full");
 
   // A post picked before its context's abort, and the same after the context's completion has
   // cleared the key, are taken with the queue full.
@@ -59,7 +59,7 @@ task automatic run_dead_posts();
   post_timed(make_post(DEAD_CTX, 1, 6, 7, 2, 128, 1, 1), took);
   check(took <= DEAD_TAKE_CYCLES, $sformatf(
         "dead posts: post after the completion taken %0d cycles after its offer", took));
-  check(u_dut.u_match.send_fill == 4, "dead posts: nothing added to the send queue");
+  check(u_dut.u_match.u_release.local_fill == 4, "dead posts: nothing added to the send queue");
 
   // a live post still waits for room
   post_queue.push_back(make_post(LIVE_CTX, 4, 0, 74, 2, 128, 0, 1));

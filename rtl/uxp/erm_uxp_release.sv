@@ -1,0 +1,188 @@
+// Release paths to the packet builder. Sends released by the match pipeline go to a host queue or
+// a local queue, each in release order, so a host send that waits for room in the builder never
+// holds back a local send. Each local entry counts the host sends released before it that the
+// builder has not started, and hands that count over with the send so the builder can tell which
+// of its heads is older.
+module erm_uxp_release
+  import erm_pkg::*;
+#(
+    parameter  int unsigned HOST_DEPTH  = 16,
+    parameter  int unsigned LOCAL_DEPTH = 4,
+    localparam int unsigned HOST_CNT_W  = $clog2(HOST_DEPTH + 1),
+    localparam int unsigned LOCAL_CNT_W = $clog2(LOCAL_DEPTH + 1),
+    localparam int unsigned AHEAD_W     = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // released send, stamped
+    input logic      push_valid,
+    input erm_send_t push_send,
+
+    // room, for the match pipeline's stage 0
+    output logic [ HOST_CNT_W-1:0] host_fill,
+    output logic [LOCAL_CNT_W-1:0] local_fill,
+
+    // host sends that stage 1 may release this cycle, for the early-send room
+    input  logic pending_host,
+    output logic early_room,
+
+    // contexts with an early result not yet written
+    input logic [N_CTX-1:0] ctx_writing,
+
+    // to the packet builder
+    output logic                    host_send_valid,
+    input  logic                    host_send_ready,
+    output erm_send_t               host_send,
+    output logic                    local_send_valid,
+    input  logic                    local_send_ready,
+    output erm_send_t               local_send,
+    output logic      [AHEAD_W-1:0] local_ahead,
+    input  logic                    host_start
+);
+
+  localparam int unsigned LOCAL_PTR_W = $clog2(LOCAL_DEPTH);
+
+  typedef logic [AHEAD_W-1:0] ahead_t;
+
+  logic push_host;
+  logic push_local;
+  logic host_head_valid;
+  erm_send_t host_head;
+  logic host_pass;
+  logic host_push_ready;
+  ahead_t host_open_q;
+  ahead_t ahead_now;
+  logic [HOST_CNT_W:0] host_free;
+
+  erm_send_t local_q[LOCAL_DEPTH];
+  ahead_t local_ahead_q[LOCAL_DEPTH];
+  logic [LOCAL_PTR_W-1:0] local_write_q;
+  logic [LOCAL_PTR_W-1:0] local_read_q;
+  logic [LOCAL_CNT_W-1:0] local_count_q;
+  logic local_head_valid;
+  logic local_pass;
+  logic local_fire;
+  logic local_store;
+  logic local_hold;
+  logic local_shown_q;
+  logic unused_release;
+
+  // routing, as the packet builder sorts its queues
+  assign push_host  = push_valid && (push_send.src == SRC_HOST) && (push_send.bytes != '0);
+  assign push_local = push_valid && !push_host;
+
+  // host sends released and not yet started by the builder
+  assign ahead_now  = host_open_q - ahead_t'(host_start && (host_open_q != '0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_open_q <= '0;
+    end else if (push_host || host_start) begin
+      host_open_q <= ahead_now + ahead_t'(push_host);
+    end
+  end
+
+  // host path
+  // A send released into an empty queue is offered in the same cycle and queued only if the
+  // packet builder does not take it.
+  assign host_pass = push_host && !host_head_valid;
+  assign host_send_valid = host_head_valid || host_pass;
+  assign host_send = host_head_valid ? host_head : push_send;
+
+  erm_fifo #(
+      .data_t(erm_send_t),
+      .DEPTH (HOST_DEPTH)
+  ) u_host_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push_host && !(host_pass && host_send_ready)),
+      .push_ready(host_push_ready),
+      .push_data (push_send),
+      .pop_valid (host_head_valid),
+      .pop_ready (host_head_valid && host_send_ready),
+      .pop_data  (host_head),
+      .fill_count(host_fill)
+  );
+
+  // The room stays for the early posts that the sequencer may have picked already. The flop
+  // keeps one more place back, because one more host send can enter stage 1 before it updates.
+  assign host_free = (HOST_CNT_W + 1)'(HOST_DEPTH) - (HOST_CNT_W + 1)'(host_fill) -
+      (HOST_CNT_W + 1)'(pending_host);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_room <= 1'b0;
+    end else begin
+      early_room <= (32'(host_free) >= EARLY_POSTS_IN_FLIGHT + 1);
+    end
+  end
+
+  // local path
+  assign local_head_valid = (local_count_q != '0);
+  assign local_pass = push_local && !local_head_valid;
+  assign local_send = local_head_valid ? local_q[local_read_q] : push_send;
+  assign local_ahead = local_head_valid ? local_ahead_q[local_read_q] : host_open_q;
+
+  // A scratch send waits while its context has a result reported early and not yet written, as
+  // its payload may be that result. Once offered, it stays offered.
+  assign local_hold = (local_send.src == SRC_SCRATCH) && ctx_writing[local_send.ctx] &&
+      !local_shown_q;
+  assign local_send_valid = (local_head_valid || local_pass) && !local_hold;
+  assign local_fire = local_send_valid && local_send_ready;
+  assign local_store = push_local && !(local_pass && local_fire);
+  assign local_fill = local_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_shown_q <= 1'b0;
+    end else begin
+      local_shown_q <= local_send_valid && !local_send_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (local_store) begin
+      local_q[local_write_q] <= push_send;
+    end
+  end
+
+  // Every host start takes one off each local entry still behind a host send.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < LOCAL_DEPTH; i++) begin
+        local_ahead_q[i] <= '0;
+      end
+    end else begin
+      for (int unsigned i = 0; i < LOCAL_DEPTH; i++) begin
+        if (local_store && (local_write_q == LOCAL_PTR_W'(i))) begin
+          local_ahead_q[i] <= ahead_now;
+        end else if (host_start && (local_ahead_q[i] != '0)) begin
+          local_ahead_q[i] <= local_ahead_q[i] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_write_q <= '0;
+      local_read_q  <= '0;
+      local_count_q <= '0;
+    end else begin
+      if (local_store) begin
+        local_write_q <= local_write_q + 1'b1;
+      end
+      if (local_head_valid && local_fire) begin
+        local_read_q <= local_read_q + 1'b1;
+      end
+      if (local_store != (local_head_valid && local_fire)) begin
+        local_count_q <= local_store ? local_count_q + 1'b1 : local_count_q - 1'b1;
+      end
+    end
+  end
+
+  // Stage 0 reserves room for every push, so the FIFO never refuses one.
+  assign unused_release = host_push_ready;
+
+endmodule
