@@ -34,7 +34,15 @@ module erm_pkt_tx_chk
     input send_src_e           packet_src_q,
     input logic                host_dead,
     input logic                local_dead,
-    input logic          [8:0] discard_q
+    input logic          [8:0] discard_q,
+    input logic                uxp_tx_host_send_valid,
+    // only the source and size of a released send are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input erm_send_t           uxp_tx_host_send,
+    input erm_send_t           uxp_tx_local_send,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                uxp_tx_local_send_valid,
+    input logic                tx_uxp_local_send_ready
 );
 
   logic first_q;
@@ -127,6 +135,22 @@ module erm_pkt_tx_chk
 
   a_payload_back_to_back :
   assert property (@(posedge clk) disable iff (!rst_n) data_open_q |-> m_axis_tx_tvalid);
+
+  // each release path brings its own kind of send
+  a_host_path_sends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    uxp_tx_host_send_valid |-> uxp_tx_host_send.src == SRC_HOST && uxp_tx_host_send.bytes != '0);
+
+  a_local_path_sends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    uxp_tx_local_send_valid |-> !(uxp_tx_local_send.src == SRC_HOST &&
+        uxp_tx_local_send.bytes != '0));
+
+  // A local send waits only for room in the local queue, never for the host queue's.
+  a_local_never_waits_for_host :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    uxp_tx_local_send_valid && (u_sendq.local_count != 4'(u_sendq.DEPTH)) &&
+        (u_sendq.local_fetch_count != 4'(u_sendq.DEPTH)) |-> tx_uxp_local_send_ready);
 
   // no transfer in reset
   a_quiet_in_reset :

@@ -1,47 +1,60 @@
-// Assertions of the match pipeline, of the sequencer's use of the send table and of dead posts
+// Assertions of the match pipeline, of the sequencer's use of the send table, of early sends and
+// of dead posts
 module erm_uxp_match_chk
   import erm_pkg::*;
 #(
     localparam int unsigned N_SLOTS = N_CTX * N_PAIRS,
     localparam int unsigned SLOT_W  = CTX_W + PAIR_W
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic         [        1:0] op_m1,
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic            [        1:0] op_m1,
     // only the class, context and key of an arrival are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input erm_rx_hdr_t                rx_hdr_m1,
+    input erm_rx_hdr_t                   rx_hdr_m1,
     /* verilator lint_on UNUSEDSIGNAL */
-    input erm_post_t                  post_m1,
-    input logic         [ SLOT_W-1:0] slot_m1,
-    input logic                       killed_m1,
-    input logic                       slot_hit_m1,
-    input logic                       set_recv_valid_m1,
-    input logic                       set_received_m1,
-    input logic         [ SLOT_W-1:0] received_slot_m1,
-    input logic                       set_send_valid_m1,
-    input logic         [ SLOT_W-1:0] send_slot_m1,
-    input logic         [N_SLOTS-1:0] pair_active,
-    input logic                       kill_valid,
-    input ctx_id_t                    kill_ctx,
+    input erm_post_t                     post_m1,
+    input logic            [ SLOT_W-1:0] slot_m1,
+    input logic                          killed_m1,
+    input logic                          slot_hit_m1,
+    input logic                          set_recv_valid_m1,
+    input logic                          set_received_m1,
+    input logic            [ SLOT_W-1:0] received_slot_m1,
+    input logic                          set_send_valid_m1,
+    input logic            [ SLOT_W-1:0] send_slot_m1,
+    input logic            [N_SLOTS-1:0] pair_active,
+    input logic                          kill_valid,
+    input ctx_id_t                       kill_ctx,
+    input logic                          kill_arrive_valid,
+    input ctx_id_t                       kill_arrive_ctx,
+    input logic            [  N_CTX-1:0] ctx_killing,
+    input logic                          snap_valid,
+    // only the context of the copy is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input erm_early_snap_t               snap,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                          refetch_m1,
+    input logic                          holdoff_push_m1,
+    input logic                          pairless_valid,
+    input logic                          early_post_m1,
     // only the abort flag and tag of a key are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input erm_ctx_key_t [  N_CTX-1:0] ctx_keys,
-    input logic                       post_valid,
-    input logic                       post_ready,
-    input erm_post_t                  post,
+    input erm_ctx_key_t    [  N_CTX-1:0] ctx_keys,
+    input logic                          post_valid,
+    input logic                          post_ready,
+    input erm_post_t                     post,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                       post_dead_m0,
-    input logic                       post_drop,
-    input logic                       post_dead_m1,
-    input logic                       send_push_m1,
-    input logic                       init_valid,
-    input logic                       claim_valid,
-    input logic                       match_done_valid,
-    input logic                       mismatch_valid,
-    input logic         [N_SLOTS-1:0] recv_valid_q,
-    input logic         [N_SLOTS-1:0] received_q,
-    input logic         [N_SLOTS-1:0] send_valid_q
+    input logic                          post_dead_m0,
+    input logic                          post_drop,
+    input logic                          post_dead_m1,
+    input logic                          send_push_m1,
+    input logic                          init_valid,
+    input logic                          claim_valid,
+    input logic                          match_done_valid,
+    input logic                          mismatch_valid,
+    input logic            [N_SLOTS-1:0] recv_valid_q,
+    input logic            [N_SLOTS-1:0] received_q,
+    input logic            [N_SLOTS-1:0] send_valid_q
 );
 
   default clocking cb @(posedge clk);
@@ -54,6 +67,7 @@ module erm_uxp_match_chk
 
   localparam logic [1:0] OP_ARRIVE = 2'd1;
   localparam logic [1:0] OP_POST = 2'd2;
+  localparam logic [1:0] OP_RESEND = 2'd3;
 
   typedef struct packed {
     comm_id_t comm;
@@ -119,45 +133,27 @@ module erm_uxp_match_chk
   a_arrival_sees_post :
   assert property (arrival_posted |-> slot_hit_m1);
 
-  // Send-table sharing. A send-table entry belongs to the open pair that wrote it, and an early
-  // entry outlives its pair until a later chunk of the context takes its slot.
-  typedef struct packed {
-    comm_id_t comm;
-    gen_t     gen;
-    seq_t     seq;
-    chunk_t   chunk;
-  } send_key_t;
+  ctx_id_t post_ctx_m1;
+  assign post_ctx_m1 = post_m1.recv.valid ? post_m1.recv.ctx : post_m1.send.ctx;
 
-  logic      [N_SLOTS-1:0] sender_open_q;
-  pair_id_t                sender_pair_q     [N_SLOTS];
-  logic      [N_SLOTS-1:0] early_q;
-  send_key_t               early_key_q       [N_SLOTS];
-  send_key_t               send_key;
-  logic                    sender_busy;
-  logic                    early_taken_again;
+  // Send-table sharing. A send-table entry belongs to the open pair that wrote it. Early sends
+  // take no entry and no pair.
+  logic     [N_SLOTS-1:0] sender_open_q;
+  pair_id_t               sender_pair_q [N_SLOTS];
+  logic                   sender_busy;
 
-  assign send_key = '{
-          comm: post_m1.send.comm,
-          gen: post_m1.send.gen,
-          seq: post_m1.send.seq,
-          chunk: post_m1.send.chunk
-      };
   assign sender_busy = sender_open_q[send_slot_m1] &&
       pair_active[{send_slot_m1[SLOT_W-1:PAIR_W], sender_pair_q[send_slot_m1]}];
-  assign early_taken_again = early_q[send_slot_m1] && (early_key_q[send_slot_m1] == send_key);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sender_open_q <= '0;
-      early_q <= '0;
     end else begin
       for (int s = 0; s < N_SLOTS; s++) begin
         if (kill_valid && (s / N_PAIRS == int'(kill_ctx))) begin
           sender_open_q[s] <= 1'b0;
-          early_q[s] <= 1'b0;
         end else if (set_send_valid_m1 && send_slot_m1 == SLOT_W'(s)) begin
           sender_open_q[s] <= 1'b1;
-          early_q[s] <= post_m1.send.early;
         end else if (!pair_active[{SLOT_W'(s)>>PAIR_W, sender_pair_q[s]}]) begin
           sender_open_q[s] <= 1'b0;
         end
@@ -168,25 +164,95 @@ module erm_uxp_match_chk
   always_ff @(posedge clk) begin
     if (set_send_valid_m1) begin
       sender_pair_q[send_slot_m1] <= post_m1.send.pair;
-      early_key_q[send_slot_m1]   <= send_key;
     end
   end
 
   a_send_slot_shared :
   assert property (set_send_valid_m1 |-> !sender_busy);
 
-  a_early_entry_overwritten :
-  assert property (set_send_valid_m1 |-> !early_taken_again);
+  a_early_post_alone :
+  assert property ((op_m1 == OP_POST) && early_post_m1 |-> !post_m1.recv.valid);
+
+  a_early_post_no_pair :
+  assert property ((op_m1 == OP_POST) && early_post_m1 |-> !init_valid && !set_send_valid_m1);
+
+  // Early sends per slot, kept here with the whole chunk number: set by the early post, cleared
+  // by a post of another chunk in the slot, by the context's admission and by its kill.
+  logic         [N_SLOTS-1:0] early_open_q;
+  chunk_t                     early_chunk_q  [N_SLOTS];
+  logic         [ SLOT_W-1:0] post_slot_any;
+  chunk_t                     post_chunk_any;
+  logic                       post_commit;
+  logic         [ SLOT_W-1:0] retry_slot;
+  // only the abort flag, valid bit and tag of a key are checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  erm_ctx_key_t               retry_key;
+  erm_ctx_key_t               resend_key;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign post_commit = (op_m1 == OP_POST) && !killed_m1;
+  assign post_chunk_any = post_m1.recv.valid ? post_m1.recv.chunk : post_m1.send.chunk;
+  assign post_slot_any = {post_ctx_m1, post_chunk_any[PAIR_W-1:0]};
+  assign retry_slot = {rx_hdr_m1.ctx, rx_hdr_m1.hdr.chunk[PAIR_W-1:0]};
+  assign retry_key = ctx_keys[rx_hdr_m1.ctx];
+  assign resend_key = ctx_keys[post_m1.send.ctx];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_open_q <= '0;
+    end else begin
+      for (int s = 0; s < N_SLOTS; s++) begin
+        if ((kill_valid && (s / N_PAIRS == int'(kill_ctx))) ||
+            (snap_valid && (s / N_PAIRS == int'(snap.ctx)))) begin
+          early_open_q[s] <= 1'b0;
+        end else if (post_commit && post_slot_any == SLOT_W'(s)) begin
+          if (early_post_m1) begin
+            early_open_q[s] <= 1'b1;
+          end else if (early_chunk_q[s] != post_chunk_any) begin
+            early_open_q[s] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (post_commit && early_post_m1) begin
+      early_chunk_q[post_slot_any] <= post_chunk_any;
+    end
+  end
+
+  // A refetch answers only the early send of the chunk that has the slot, in a live context.
+  a_refetch_early_slot :
+  assert property (holdoff_push_m1 && refetch_m1 |->
+      early_open_q[retry_slot] && (early_chunk_q[retry_slot] == rx_hdr_m1.hdr.chunk) &&
+      (rx_hdr_m1.hdr.step == STEP_DOUBLING_BASE) && rx_hdr_m1.ctx_hit &&
+      retry_key.valid && !retry_key.aborting && !ctx_killing[rx_hdr_m1.ctx] &&
+      !(kill_arrive_valid && kill_arrive_ctx == rx_hdr_m1.ctx))
+  else
+    $error(
+        "uxp match: refetch of chunk %0d step %0d without its early send in a live context",
+        rx_hdr_m1.hdr.chunk,
+        rx_hdr_m1.hdr.step
+    );
+
+  // An early resend released from the holdoff queue still belongs to a live context.
+  a_refetch_release_live :
+  assert property ((op_m1 == OP_RESEND) && send_push_m1 && post_m1.send.early |->
+      resend_key.valid && !resend_key.aborting && (resend_key.inc == post_m1.send.inc))
+  else $error("uxp match: early resend of context %0d released after its abort", post_m1.send.ctx);
+
+  // every early send and early resend is marked as belonging to no pair
+  a_early_pairless :
+  assert property (send_push_m1 && post_m1.send.early |-> pairless_valid);
 
   // Dead posts. One seen dead at the port leaves it in the next cycle at the latest, room or
   // not, and leaves the tables, the pool, the pair tracker and the send queue as they were.
-  ctx_id_t      post_ctx_m1;
   // only the flags and tag of the key are read
   /* verilator lint_off UNUSEDSIGNAL */
   erm_ctx_key_t port_key;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign post_ctx_m1 = post_m1.recv.valid ? post_m1.recv.ctx : post_m1.send.ctx;
   assign port_key = ctx_keys[post.send.ctx];
 
   // the dead flag of the port is only good while the post stands still
@@ -257,6 +323,12 @@ module erm_uxp_match_chk
   a_no_live_post_after_kill :
   assert property ((op_m1 == OP_POST) && !killed_m1 |-> !killed_since_q[post_ctx_m1])
   else $error("uxp match: post of context %0d committed live after its kill", post_ctx_m1);
+
+  // The kill is registered on its way in, and stage 1 sees it from the cycle it arrives.
+  a_no_live_post_at_kill :
+  assert property ((op_m1 == OP_POST) && kill_arrive_valid && (kill_arrive_ctx == post_ctx_m1) |->
+      killed_m1)
+  else $error("uxp match: post of context %0d committed live as its kill arrived", post_ctx_m1);
 
   c_dead_post_dropped :
   cover property (post_drop);

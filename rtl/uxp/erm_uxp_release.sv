@@ -72,14 +72,15 @@ module erm_uxp_release
   assign push_host  = push_valid && (push_send.src == SRC_HOST) && (push_send.bytes != '0);
   assign push_local = push_valid && !push_host;
 
-  // host sends released and not yet started by the builder
-  assign ahead_now  = host_open_q - ahead_t'(host_start && (host_open_q != '0));
+  // Host sends released and not yet started by the builder. A local send is never released in
+  // the cycle of a host send, so its count is the open sends less this cycle's start.
+  assign ahead_now  = host_open_q - ahead_t'(host_start);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_open_q <= '0;
     end else if (push_host || host_start) begin
-      host_open_q <= ahead_now + ahead_t'(push_host);
+      host_open_q <= host_open_q + ahead_t'(push_host) - ahead_t'(host_start);
     end
   end
 

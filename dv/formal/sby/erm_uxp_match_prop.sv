@@ -38,7 +38,11 @@ module erm_uxp_match_prop
     input logic [POOL_COUNT_W-1:0] pool_free_blocks,
     input logic pool_entry_free,
     input logic replay_room,
-    input logic send_ready,
+    input logic host_send_ready,
+    input logic local_send_ready,
+    input logic host_start,
+    input logic snap_valid,
+    input erm_early_snap_t snap,
     input logic ctl_ready,
     input logic stale_valid,
     input comm_id_t stale_comm
@@ -82,8 +86,12 @@ module erm_uxp_match_prop
   logic claim_release;
   logic replay_push;
   erm_recv_t replay_recv;
-  logic send_valid;
-  erm_send_t send;
+  logic host_send_valid;
+  erm_send_t host_send;
+  logic local_send_valid;
+  erm_send_t local_send;
+  logic [5:0] local_ahead;
+  logic early_room;
   logic ctl_valid;
   erm_ctl_pkt_t ctl;
   logic stale_ready;
@@ -95,6 +103,9 @@ module erm_uxp_match_prop
   logic pool_hit_m1;
   logic [N_CTX-1:0] ctx_killing;
   logic kill_valid;
+  logic kill_arrive_valid;
+  logic kill_q;
+  ctx_id_t kill_ctx_q;
 
   erm_uxp_match u_match (
       .clk(clk),
@@ -112,8 +123,12 @@ module erm_uxp_match_prop
       .post_early(post_early),
       .ctx_killing(ctx_killing),
       .kill_valid(kill_valid),
-      .kill_ctx(kill_ctx_in),
+      .kill_ctx(kill_ctx_q),
+      .kill_arrive_valid(kill_arrive_valid),
+      .kill_arrive_ctx(kill_ctx_in),
       .ctx_keys(ctx_keys),
+      .snap_valid(snap_valid),
+      .snap(snap),
       .pair_active(pair_active),
       .init_valid(init_valid),
       .init_ctx(init_ctx),
@@ -160,9 +175,15 @@ module erm_uxp_match_prop
       .replay_room(replay_room),
       .replay_push(replay_push),
       .replay_recv(replay_recv),
-      .send_valid(send_valid),
-      .send_ready(send_ready),
-      .send(send),
+      .host_send_valid(host_send_valid),
+      .host_send_ready(host_send_ready),
+      .host_send(host_send),
+      .local_send_valid(local_send_valid),
+      .local_send_ready(local_send_ready),
+      .local_send(local_send),
+      .local_ahead(local_ahead),
+      .host_start(host_start),
+      .early_room(early_room),
       .ctl_valid(ctl_valid),
       .ctl_ready(ctl_ready),
       .ctl(ctl),
@@ -229,44 +250,55 @@ module erm_uxp_match_prop
   assign arrive_watched_m1 = (u_match.op_m1 == 2'd1) && hdr_watched(u_match.rx_hdr_m1.hdr);
 
   // Kills. Without KILLS none comes. With it the harness keeps the kill state of erm_uxp: a kill
-  // comes only for an aborting context, which stays aborting with its tag from then on, and the
-  // kill is reported at any later cycle.
+  // comes only for an aborting context, which stays aborting with its tag from then on, it takes
+  // effect through a register a cycle after it arrives, and it is reported at any later cycle.
   logic [N_CTX-1:0] killing_q;
+  logic [N_CTX-1:0] seen_once_q;
   logic [N_CTX-1:0] killed_once_q;
   inc_t             killed_inc_q  [N_CTX];
   logic [N_CTX-1:0] kill_hot;
+  logic [N_CTX-1:0] arrive_hot;
 
 `ifdef KILLS
-  assign kill_valid  = kill_in && !killing_q[kill_ctx_in];
-  assign ctx_killing = killing_q | (kill_in ? (N_CTX'(1) << kill_ctx_in) : '0);
+  assign kill_arrive_valid = kill_in;
+  assign kill_valid = kill_q && !killing_q[kill_ctx_q];
+  assign ctx_killing = killing_q | (kill_q ? (N_CTX'(1) << kill_ctx_q) : '0);
 
   always_comb begin
     if (rst_n) begin
       if (kill_in) assume (ctx_keys[kill_ctx_in].aborting);
       for (int c = 0; c < N_CTX; c++) begin
-        if (killed_once_q[c]) assume (ctx_keys[c].aborting && ctx_keys[c].inc == killed_inc_q[c]);
+        if (seen_once_q[c]) assume (ctx_keys[c].aborting && ctx_keys[c].inc == killed_inc_q[c]);
       end
     end
   end
 `else
-  assign kill_valid  = 1'b0;
+  assign kill_arrive_valid = 1'b0;
+  assign kill_valid = 1'b0;
   assign ctx_killing = '0;
 `endif
 
-  assign kill_hot = kill_valid ? (N_CTX'(1) << kill_ctx_in) : '0;
+  assign kill_hot = kill_valid ? (N_CTX'(1) << kill_ctx_q) : '0;
+  assign arrive_hot = kill_arrive_valid ? (N_CTX'(1) << kill_ctx_in) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      kill_q        <= 1'b0;
+      kill_ctx_q    <= '0;
       killing_q     <= '0;
+      seen_once_q   <= '0;
       killed_once_q <= '0;
     end else begin
+      kill_q        <= kill_arrive_valid;
+      kill_ctx_q    <= kill_ctx_in;
       killing_q     <= (killing_q | kill_hot) & ~(kill_done_in & ~kill_hot);
+      seen_once_q   <= seen_once_q | arrive_hot;
       killed_once_q <= killed_once_q | kill_hot;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (kill_valid) begin
+    if (kill_arrive_valid && !seen_once_q[kill_ctx_in]) begin
       killed_inc_q[kill_ctx_in] <= ctx_keys[kill_ctx_in].inc;
     end
   end
@@ -429,26 +461,34 @@ module erm_uxp_match_prop
 
   c_dead_post_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n)
-      u_match.post_drop && (32'(u_match.send_fill) == 4));
+      u_match.post_drop && (32'(u_match.u_release.local_fill) == 4));
 
 `ifdef KILLS
-  // Once a context's kill has entered, it has no receive or send-table bit, and no post of it
-  // commits live, whichever cycle its key turned in.
+  // Once a context's registered kill has entered, it has no receive, send-table or early-send
+  // bit. No post of it commits live from the cycle the kill arrives, whichever cycle its key
+  // turned in.
   logic [N_CTX-1:0] killed_with_bits;
 
   always_comb begin
     for (int c = 0; c < N_CTX; c++) begin
       killed_with_bits[c] = killed_once_q[c] &&
-          ((u_match.recv_valid_q[c*N_PAIRS+:N_PAIRS] | u_match.send_valid_q[c*N_PAIRS+:N_PAIRS]) != '0);
+          ((u_match.recv_valid_q[c*N_PAIRS+:N_PAIRS] | u_match.send_valid_q[c*N_PAIRS+:N_PAIRS] |
+            u_match.early_q[c*N_PAIRS+:N_PAIRS]) != '0);
     end
   end
+
+  // induction invariants of the harness's kill state
+  a_inv_kill_seen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((killed_once_q | killing_q) & ~seen_once_q) == '0 && (!kill_q || seen_once_q[kill_ctx_q]));
 
   a_kill_clears_tables :
   assert property (@(posedge clk) disable iff (!rst_n) killed_with_bits == '0);
 
   a_no_live_post_after_kill :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !((u_match.op_m1 == 2'd2) && !u_match.killed_m1) || !killed_once_q[u_match.post_ctx_m1]);
+      !((u_match.op_m1 == 2'd2) && !u_match.killed_m1) ||
+      !(seen_once_q[u_match.post_ctx_m1] || arrive_hot[u_match.post_ctx_m1]));
 `endif
 
   // reachability

@@ -1,4 +1,4 @@
-// Matcher test: posts and arrivals in both orders, retries, resends, duplicates, mismatch, kill, pair done, pool frees, dead posts
+// Matcher test: posts and arrivals in both orders, retries, resends, duplicates, mismatch, kill, pair done, pool frees, dead posts, early sends, release paths
 module tb_uxp;
   import erm_pkg::*;
 
@@ -445,6 +445,7 @@ module tb_uxp;
   `include "tb_uxp_retry_burst.svh"
   `include "tb_uxp_early.svh"
   `include "tb_uxp_dead.svh"
+  `include "tb_uxp_paths.svh"
 
   initial begin
     int index;
@@ -667,6 +668,8 @@ module tb_uxp;
     clear_seen();
 
     run_early();
+    run_paths();
+    run_kill_register();
     run_pool();
     run_frees();
     run_retry_burst();
