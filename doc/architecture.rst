@@ -306,7 +306,13 @@ each a queue in release order. A host send that finds the host queue full
 therefore never holds back a local send released after it. This matters at
 the start of a halving-doubling collective, when every chunk in flight posts
 its early step-0 send at once and those sends wait for the read stream,
-while the first chunks' later steps are ready in scratch.
+while the first chunks' later steps are ready in scratch. The host path holds
+16 sends in the match pipeline, and the sequencer picks an early post only
+while eight places are left, counting the posts it may already have on their
+way. An early post therefore waits at the post port only when refetches
+took those places in the meantime. Other host sends may wait there for host
+room, which delays the posts behind them in the sequencer's queue but never a
+released local send.
 
 A host-sourced payload of an FP8 collective is read in its host format and
 widened on its way to the packet builder, so the packet carries FP32. The
@@ -319,7 +325,11 @@ so by the time a retry for the early send arrives, the send table may hold
 the chunk's step-1 or allgather send instead. The match pipeline therefore
 never looks an early send up in the send table. Each chunk slot keeps an
 early-send bit, set when the early send is posted and cleared when the slot
-is taken by the next chunk, and the match pipeline keeps a copy of the
+is taken by the next chunk. The bit keeps bit 5 of its chunk number with it,
+which is enough to tell the chunks of one slot apart because they start 32
+apart. A trailing recursive-doubling chunk also takes its slot from an
+earlier halving-doubling chunk this way, and its step-1 retries find its own
+pair in the send table. The match pipeline keeps a copy of the
 context's source address, chunk size, datatype and survivor half, written at
 admission. A retry whose key names halving step 0 of a slot with the bit set
 becomes a resend read from host memory, with its address and length formed

@@ -581,33 +581,119 @@ post and an arrival of the same key. Posted receives are indexed by context
 and the low five bits of the received chunk number, so the sequencer never
 has two pairs in flight whose received chunks share those bits.
 
-A send is released to ``erm_pkt_tx`` at the stage where its post commits,
-stamped with the number of retry packets the match pipeline has decided so
-far. The packet builder starts a data packet only when it has sent at least
-that many retry packets. Control packets win arbitration at packet
-boundaries. Host-sourced sends with payload and local sends wait in separate
-queues, so sends leave in release order within each queue but a local send
-may pass a host send whose payload is not yet in. ``tx_uxp_send_done`` pulses when the last beat of a send has left.
+A send is released at the stage where its post commits, stamped with the
+number of retry packets the match pipeline has decided so far. The packet
+builder starts a data packet only when it has sent at least that many retry
+packets. Control packets win arbitration at packet boundaries.
 
-A halving step-0 send posted at a segment's start is marked ``early`` in
-``erm_send_t``, and its post carries no receive. Its send-table entry stays
-after its pair is done, until the sequencer reuses the chunk slot for a later
-unit. A retry that finds such an entry, for a context that is live and not
-aborting, becomes a resend with ``resend`` set, ``src`` = ``SRC_HOST`` and
-the entry's ``src_addr``, whether or not the pair is open. The sequencer posts
-the receive of such a pair later as a post without a send.
+Released sends go to ``erm_pkt_tx`` on two paths, one for host-sourced sends
+with payload (``src`` = ``SRC_HOST`` and ``bytes`` other than 0) and one for
+local sends (scratch payload or none). Each path is a queue in release order
+in the match pipeline, 16 host sends and four local sends deep, and feeds
+the packet builder's queue of the same kind. A host send that waits for room
+in the builder therefore never holds back a local send released after it,
+and a post whose send is local waits only for local room. Sends leave in
+release order within each path, and a local send may pass a host send whose
+payload is not yet in. ``tx_uxp_send_done`` pulses when the last beat of a
+send has left.
 
-The resend belongs to no pair, and nothing waits for it. At its release the
-match pipeline marks its context and pair in the pair tracker, and the
-tracker takes the next ``tx_uxp_send_done`` of that context and pair as the
-resend's own, leaving the owed count of any pair in that slot alone. If a
-later pair of the slot has a send out at the same time, either done may come
-first, and the pair is reported only after both. The partner retries a copy
-only after receiving it, so at most one such resend per slot is out at a
-time. By the causal argument in *Interface specification* (Early step-0
-sends), none is left when a live context completes. The checker asserts both.
-A kill clears the marks of its context, because a dead resend reports no
-done.
+.. list-table:: Release paths of ``erm_uxp`` to ``erm_pkt_tx``
+   :header-rows: 1
+   :widths: 32 12 56
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``uxp_tx_host_send_valid``, ``_ready``, ``uxp_tx_host_send``
+     - out
+     - host-sourced send with payload
+   * - ``uxp_tx_local_send_valid``, ``_ready``, ``uxp_tx_local_send``
+     - out
+     - local send, scratch payload or none
+   * - ``uxp_tx_local_ahead``
+     - out
+     - host sends released before the local send and not yet started,
+       valid with ``uxp_tx_local_send_valid``
+   * - ``tx_uxp_host_start``
+     - in
+     - the builder took the head of its host queue, to send or to drop
+   * - ``uxp_seq_early_room``
+     - out
+     - the host path has room for ``EARLY_POSTS_IN_FLIGHT`` more host sends
+
+The packet builder starts the older of its two heads when both are ready, by
+release order. Each local send counts the host sends released before it that
+have not started, in the match pipeline while it waits there and in the
+builder after it is handed over, and one comes off the count at every
+``tx_uxp_host_start``. Host sends start in release order, so the count is
+exact without a release number that could wrap.
+
+``uxp_seq_early_room`` comes from a flop and is high only while the host path
+of the match pipeline has room for ``EARLY_POSTS_IN_FLIGHT`` (8) more host
+sends, counting those it holds and one that may be in its decide stage. The
+sequencer picks an early post only while it is high. Other host sends may
+still wait at ``seq_uxp_post`` for room on the host path.
+
+An early step-0 send is a post with ``send.early`` set and no receive. It
+belongs to no pair: it takes no send-table entry, starts no pair and never
+leads to ``uxp_seq_pair_done``. Each chunk slot keeps an early-send bit with
+bit 5 of the chunk number. The early post sets it. A later post of the slot
+with another bit 5 clears it, because the chunks that share a slot start 32
+apart, and so does the trailing recursive-doubling chunk of a
+halving-doubling context, which takes a slot after an earlier
+halving-doubling chunk. The admission of the context (``seq_uxp_snap_valid``)
+and its kill clear every bit of the context.
+
+At admission the sequencer writes a copy of the context (``erm_early_snap_t``:
+source address, chunk size, datatype and operation, flush and narrow flags,
+own rank, the half it gives up and ``hd_chunks``, the number of its
+halving-doubling chunks) into a 64-entry table in the match pipeline. A
+retry whose key names header step 1 of chunk j, with j below ``hd_chunks``,
+in a slot whose bit is set for j, becomes one resend read again from host
+memory, whatever step the chunk has reached. The send table is not read for
+it. It is formed from the copy by shifts of the chunk size C:
+
+.. list-table:: Refetch of an early send
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Value
+   * - ``src_addr``
+     - source address + (j × C + C / 2 if the upper half is given up), the
+       offset a quarter as large for an FP8 source
+   * - ``bytes``
+     - C / 2, FP32 bytes for an FP8 collective
+   * - ``host_dtype``, ``dtype``
+     - the source datatype
+   * - ``handle``
+     - the handle the retry arrived on
+   * - ``comm``, ``gen``, ``seq``, ``inc``
+     - the context key, ``step`` 1, ``chunk`` j, ``pair`` the low five bits
+       of j
+   * - ``resend``, ``early``
+     - 1
+
+The refetch waits out ``RETRY_HOLDOFF`` in the holdoff queue like every
+resend and is answered only while the context is live and not aborting. It
+is not counted as owed by any pair.
+
+The early send and its resends belong to no pair, and nothing waits for
+them. At each release the match pipeline marks the context and slot in the
+pair tracker, and the tracker takes the next ``tx_uxp_send_done`` of that
+context and slot as that send's own, leaving the owed count of any pair in
+the slot alone. If a later pair of the slot has a send out at the same time,
+either done may come first, and the pair is reported only after both. The
+partner retries a copy only after receiving it, so at most one such send per
+slot is out at a time. By the causal argument in *Interface specification*
+(Early step-0 sends), none is left when a live context completes. The
+checker asserts both. A kill clears the marks of its context, because a dead
+send reports no done.
+
+No packet of the match pipeline or the packet builder assumes a whole chunk.
+Halving-doubling steps carry C / 2 down to C / p' bytes, and the pool, the
+receive check against ``payload_bytes``, the replay and the builder all work
+from each packet's own length.
 
 Every released send carries its context's incarnation tag. The match
 pipeline passes on the tag of the post, which the sequencer fills at issue,
@@ -693,17 +779,20 @@ earlier beat has been written.
 ``seq_uxp_kill`` starts the abort of a context in the match pipeline. It
 leaves the sequencer from a flop, a cycle after its arbiter picks the context,
 so that no path runs from the sequencer's kill arbiter into the pair reports of
-the match pipeline in one cycle. In the match pipeline its
-posted receives are cleared, its beats are discarded from that cycle, a drain
-beat follows its last combine, and ``uxp_seq_killed`` pulses once the drain is
-back, ``tx_uxp_ctx_busy`` of the context is clear and its pool entries are
-free. The kill does not wait for posts of the context, and a post of the
+the match pipeline in one cycle. The match pipeline registers it again before
+it acts on it, which keeps the kill off ``uxp_seq_post_ready``. Only the
+decide stage compares the arriving kill with its own context, so a post of
+the context that reaches that stage in the kill's arrival cycle commits
+nothing. From the next cycle its posted receives, send-table entries and
+early-send bits are cleared, its beats are discarded, a drain beat follows
+its last combine, and ``uxp_seq_killed`` pulses once the drain is back,
+``tx_uxp_ctx_busy`` of the context is clear and its pool entries are free. The kill does not wait for posts of the context, and a post of the
 aborted life that reaches the match pipeline after the kill, or after the
 context's completion, is dropped as dead. The kill does not count send-done
 pulses, because the packet builder pulses none for dead sends. The match
-pipeline takes the busy bit from a flop and reports no kill within three
+pipeline takes the busy bit from a flop and reports no kill within four
 cycles of its arrival, so a send that the packet builder starts in the cycle
-of the kill or the next one is seen. The
+of the kill or the next two is seen. The
 holdoff queue pops a resend whose context is being killed, is aborting or has
 a new tag as soon as it reaches the head, without waiting out the holdoff,
 and the kill does not wait for the queue. Replay jobs of the context that
@@ -809,7 +898,15 @@ The following rules come out of the unit designs and bind every client:
   ``send.ctx`` and ``send.inc``. A post with a receive carries the same
   context and tag in ``recv``.
 * Sent chunks in flight in one context have distinct low five bits, as
-  received chunks do.
+  received chunks do. A chunk takes its slot only after the chunk 32 below
+  it has left.
+* Every admission writes the context's copy on ``seq_uxp_snap`` before the
+  context's first post, whether or not it sends early, because the write
+  also clears the early-send bits of the context's last life.
+* An early post carries a send and no receive. The sequencer picks one only
+  while ``uxp_seq_early_room`` is high, and at most
+  ``EARLY_POSTS_IN_FLIGHT`` posts are between its pick and
+  ``uxp_seq_post_ready``.
 * Barrier posts on every rank carry the same datatype and operation (the
   sequencer sends 0 for both), or the match pipeline reports ``MISMATCH``.
 * A forwarded packet that turns out malformed in mid-payload is closed with an

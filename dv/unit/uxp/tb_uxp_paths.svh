@@ -45,6 +45,10 @@ task automatic run_paths();
   for (int c = 10; c < 17; c++) post_queue.push_back(make_host_post(PATH_CTX, c, 1'b0));
   repeat (30) @(posedge clk);
   check(u_dut.u_match.u_release.host_fill == 16 && post_queue.size() == 0, "paths: host path full");
+  post_queue.push_back(make_post(PATH_CTX, 20, 20, 20, 1, 128, 1, 1));
+  repeat (10) @(posedge clk);
+  check(post_queue.size() == 0 && find_send(PATH_CTX, 20, 0) >= 0,
+        "paths: local post taken with the host path full");
   post_queue.push_back(make_host_post(PATH_CTX, 17, 1'b0));
   repeat (20) @(posedge clk);
   check(post_queue.size() == 1, "paths: host send waits for host room at the port");
@@ -60,7 +64,7 @@ task automatic run_paths();
       last_chunk = sends_seen[s].send.chunk;
     end
   end
-  check(in_order && count_ctx_sends(PATH_CTX) == 18, "paths: host sends leave in release order");
+  check(in_order && count_ctx_sends(PATH_CTX) == 19, "paths: host sends leave in release order");
   check(uxp_seq_early_room, "paths: early room back with the host path empty");
   check(pair_done_seen.size() == 0, "paths: early sends report no pair");
   ctx_aborting[PATH_CTX] = 1'b1;
