@@ -59,6 +59,8 @@ module tb_pkt_tx;
   int unsigned local_path_ahead[$];
   int unsigned host_open = 0;
   bit host_path_hold = 1'b0;
+  // data packets in the order they left, 1 for a host send
+  bit kinds_seen[$];
   erm_ctl_pkt_t ctl_queue[N_CTL_SOURCES][$];
   // expectations
   erm_send_t expect_host_data[$];
@@ -341,11 +343,13 @@ module tb_pkt_tx;
                   expect_host_data[0]
               )) && m_axis_tx_tuser === expect_host_data[0].handle) begin
             cur_send = expect_host_data.pop_front();
+            kinds_seen.push_back(1'b1);
             void'(expect_host_order.pop_front());
             matched = 1'b1;
           end else if (expect_local_data.size() != 0) begin
             if (expect_host_order.size() != 0 && expect_host_order[0] < expect_local_order[0])
               local_passes++;
+            kinds_seen.push_back(1'b0);
             cur_send = expect_local_data.pop_front();
             void'(expect_local_order.pop_front());
             matched = 1'b1;
@@ -697,8 +701,26 @@ module tb_pkt_tx;
       $error("tx: %0d of 7 local sends passed the waiting host send", local_passes);
       errors++;
     end
-    host_latency_min = 3;
-    host_latency_max = 30;
+    host_latency_min   = 3;
+    host_latency_max   = 30;
+
+    // With both heads ready at one packet boundary, the one released first starts first.
+    send_valid_percent = 100;
+    for (int older_host = 0; older_host < 2; older_host++) begin
+      kinds_seen.delete();
+      uxp_ctl_hold = 1;
+      add_ctl(0);
+      add_send(older_host ? SRC_HOST : SRC_SCRATCH, 256);
+      add_send(older_host ? SRC_SCRATCH : SRC_HOST, 256);
+      repeat (200) @(posedge clk);
+      uxp_ctl_hold = 0;
+      wait_empty(5000);
+      if (kinds_seen.size() != 2 || kinds_seen[0] != 1'(older_host)) begin
+        $error("tx: the younger head started first with both ready (older is %s)",
+               older_host ? "host" : "local");
+        errors++;
+      end
+    end
 
     // A host path that takes nothing holds back no local send released after its sends.
     begin

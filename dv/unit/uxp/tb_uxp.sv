@@ -90,6 +90,7 @@ module tb_uxp;
   int unsigned cmb_ready_percent = 100;
   int unsigned tx_ready_percent = 100;
   int unsigned host_ready_percent = 100;
+  int unsigned local_ready_percent = 100;
   int unsigned tx_done_delay = 6;
   int unsigned arrival_quota = 0;
   int unsigned seq_offset = 0;
@@ -233,7 +234,11 @@ module tb_uxp;
     if (seq_uxp_post_valid && uxp_seq_post_ready) post_accept_cycle <= cycle;
     if (u_dut.u_match.op_m0 == 3'd1) arrive_issue_cycle <= cycle;
     if (u_dut.u_match.op_m0 == 3'd2) post_issue_cycle <= cycle;
-    tx_uxp_local_send_ready <= ($urandom_range(1, 100) <= tx_ready_percent);
+    tx_uxp_local_send_ready <= ($urandom_range(
+        1, 100
+    ) <= tx_ready_percent) && ($urandom_range(
+        1, 100
+    ) <= local_ready_percent);
     tx_uxp_host_send_ready <= ($urandom_range(
         1, 100
     ) <= tx_ready_percent) && ($urandom_range(

@@ -66,6 +66,35 @@ task automatic run_paths();
   end
   check(in_order && count_ctx_sends(PATH_CTX) == 19, "paths: host sends leave in release order");
   check(uxp_seq_early_room, "paths: early room back with the host path empty");
+
+  // A local send queued behind a stalled builder keeps its count of host sends ahead, and each
+  // host start takes one off while it waits.
+  host_ready_percent  = 0;
+  local_ready_percent = 0;
+  post_queue.push_back(make_host_post(PATH_CTX, 21, 1'b0));
+  post_queue.push_back(make_host_post(PATH_CTX, 22, 1'b0));
+  post_queue.push_back(make_post(PATH_CTX, 23, 23, 23, 1, 128, 1, 1));
+  wait_idle(10);
+  local_ready_percent = 100;
+  wait_idle(10);
+  index = find_send(PATH_CTX, 23, 0);
+  check(index >= 0 && sends_seen[index].ahead == 2,
+        "paths: queued local send counts the two host sends ahead");
+  local_ready_percent = 0;
+  post_queue.push_back(make_post(PATH_CTX, 24, 24, 24, 1, 128, 1, 1));
+  wait_idle(10);
+  host_ready_percent = 100;
+  wait_idle(10);
+  host_ready_percent = 0;
+  post_queue.push_back(make_host_post(PATH_CTX, 25, 1'b0));
+  wait_idle(10);
+  local_ready_percent = 100;
+  wait_idle(10);
+  index = find_send(PATH_CTX, 24, 0);
+  check(index >= 0 && sends_seen[index].ahead == 0,
+        "paths: host starts counted off a waiting local send, later host sends not counted");
+  host_ready_percent = 100;
+  wait_idle(10);
   check(pair_done_seen.size() == 0, "paths: early sends report no pair");
   ctx_aborting[PATH_CTX] = 1'b1;
   seq_uxp_kill_valid <= 1'b1;
