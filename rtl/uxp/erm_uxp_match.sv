@@ -539,8 +539,7 @@ module erm_uxp_match
       (32'(recv_entry_m1.bytes) != rx_hdr_m1.hdr.payload_bytes);
   assign retry_key_m1 = send_valid_m1 && send_key_hit_m1 &&
       (send_entry_m1.step == rx_hdr_m1.hdr.step) && (send_entry_m1.chunk == rx_hdr_m1.hdr.chunk);
-  assign retry_ok_m1 = retry_key_m1 && !refetch_m1 &&
-      pair_active[{rx_hdr_m1.ctx, send_entry_m1.pair}];
+  assign retry_ok_m1 = retry_key_m1 && pair_active[{rx_hdr_m1.ctx, send_entry_m1.pair}];
 
   // A retry for halving step 0 of a chunk whose slot still has its early send is answered from
   // host memory. The context of a retry that reaches here unkilled is live and not aborting.

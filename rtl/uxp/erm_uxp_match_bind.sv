@@ -22,6 +22,7 @@ bind erm_uxp_match erm_uxp_match_chk u_match_chk (
     .snap_valid       (snap_valid),
     .snap             (snap),
     .refetch_m1       (refetch_m1),
+    .retry_ok_m1      (retry_ok_m1),
     .holdoff_push_m1  (holdoff_push_m1),
     .pairless_valid   (pairless_valid),
     .early_post_m1    (early_post_m1),

@@ -34,6 +34,7 @@ module erm_uxp_match_chk
     input erm_early_snap_t               snap,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                          refetch_m1,
+    input logic                          retry_ok_m1,
     input logic                          holdoff_push_m1,
     input logic                          pairless_valid,
     input logic                          early_post_m1,
@@ -235,6 +236,11 @@ module erm_uxp_match_chk
         rx_hdr_m1.hdr.chunk,
         rx_hdr_m1.hdr.step
     );
+
+  // Early posts take no send-table entry and the chunk's later sends name other steps, so a
+  // retry is never both a pair resend and a refetch. The pair tracker's owed count relies on it.
+  a_refetch_not_pair_resend :
+  assert property (holdoff_push_m1 && refetch_m1 |-> !retry_ok_m1);
 
   // An early resend released from the holdoff queue still belongs to a live context.
   a_refetch_release_live :
