@@ -617,6 +617,9 @@ send has left.
    * - ``tx_uxp_host_start``
      - in
      - the builder took the head of its host queue, to send or to drop
+   * - ``uxp_tx_ctx_queued``
+     - out
+     - one bit per context, a send of it waits on either path
    * - ``uxp_seq_early_room``
      - out
      - the host path has room for ``EARLY_POSTS_IN_FLIGHT`` more host sends
@@ -742,7 +745,11 @@ register while the next is built.
 holds a send of an aborted life of the slot. Each queue counts its sends per
 slot, and the count shows in this bit instead of as queued work once the
 slot's key shows ``aborting``. The count covers the send's payload read too,
-since a host send leaves its queue only after its payload has drained.
+since a host send leaves its queue only after its payload has drained. The
+release paths of the match pipeline count their sends per slot as well and
+report them on ``uxp_tx_ctx_queued``, which the packet builder adds to the
+bit, because a host send can wait there for a long time while the builder's
+host queue is full.
 
 ``uxp_seq_pair_done`` pulses when a pair is finished: its receive has been
 combined or stored and written (``cmb_uxp_done``) or written to host

@@ -15,16 +15,17 @@ module erm_pkt_tx
     input logic rst_n,
 
     // data packets released by the match pipeline, host-sourced and local
-    input  logic                uxp_tx_host_send_valid,
-    output logic                tx_uxp_host_send_ready,
-    input  erm_send_t           uxp_tx_host_send,
-    input  logic                uxp_tx_local_send_valid,
-    output logic                tx_uxp_local_send_ready,
-    input  erm_send_t           uxp_tx_local_send,
-    input  logic          [5:0] uxp_tx_local_ahead,
-    output logic                tx_uxp_host_start,
-    output logic                tx_uxp_send_done_valid,
-    output erm_dma_done_t       tx_uxp_send_done,
+    input  logic                      uxp_tx_host_send_valid,
+    output logic                      tx_uxp_host_send_ready,
+    input  erm_send_t                 uxp_tx_host_send,
+    input  logic                      uxp_tx_local_send_valid,
+    output logic                      tx_uxp_local_send_ready,
+    input  erm_send_t                 uxp_tx_local_send,
+    input  logic          [      5:0] uxp_tx_local_ahead,
+    output logic                      tx_uxp_host_start,
+    input  logic          [N_CTX-1:0] uxp_tx_ctx_queued,
+    output logic                      tx_uxp_send_done_valid,
+    output erm_dma_done_t             tx_uxp_send_done,
 
     // control packets: retries, abort answers, aborts to partners
     input  logic         uxp_tx_ctl_valid,
@@ -592,7 +593,8 @@ module erm_pkt_tx
       end
     end
 
-    assign tx_seq_ctx_dead[c] = seq_tx_ctx_keys[c].aborting && (queued_q[c] != '0);
+    assign tx_seq_ctx_dead[c] = seq_tx_ctx_keys[c].aborting &&
+        ((queued_q[c] != '0) || uxp_tx_ctx_queued[c]);
   end
 
 endmodule

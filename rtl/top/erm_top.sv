@@ -270,6 +270,7 @@ module erm_top
   erm_send_t uxp_tx_local_send;
   logic [5:0] uxp_tx_local_ahead;
   logic tx_uxp_host_start;
+  logic [N_CTX-1:0] uxp_tx_ctx_queued;
   logic tx_uxp_send_done_valid;
   erm_dma_done_t tx_uxp_send_done;
   logic uxp_tx_ctl_valid;
@@ -626,6 +627,7 @@ module erm_top
       .uxp_tx_local_send        (uxp_tx_local_send),
       .uxp_tx_local_ahead       (uxp_tx_local_ahead),
       .tx_uxp_host_start        (tx_uxp_host_start),
+      .uxp_tx_ctx_queued        (uxp_tx_ctx_queued),
       .tx_uxp_send_done_valid   (tx_uxp_send_done_valid),
       .tx_uxp_send_done         (tx_uxp_send_done),
       .uxp_tx_ctl_valid         (uxp_tx_ctl_valid),
@@ -825,6 +827,7 @@ module erm_top
       .uxp_tx_local_send      (uxp_tx_local_send),
       .uxp_tx_local_ahead     (uxp_tx_local_ahead),
       .tx_uxp_host_start      (tx_uxp_host_start),
+      .uxp_tx_ctx_queued      (uxp_tx_ctx_queued),
       .tx_uxp_send_done_valid (tx_uxp_send_done_valid),
       .tx_uxp_send_done       (tx_uxp_send_done),
       .uxp_tx_ctl_valid       (uxp_tx_ctl_valid),

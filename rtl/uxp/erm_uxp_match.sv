@@ -115,18 +115,19 @@ module erm_uxp_match
     output erm_recv_t replay_recv,
 
     // packets
-    output logic               host_send_valid,
-    input  logic               host_send_ready,
-    output erm_send_t          host_send,
-    output logic               local_send_valid,
-    input  logic               local_send_ready,
-    output erm_send_t          local_send,
-    output logic         [5:0] local_ahead,
-    input  logic               host_start,
-    output logic               early_room,
-    output logic               ctl_valid,
-    input  logic               ctl_ready,
-    output erm_ctl_pkt_t       ctl,
+    output logic                     host_send_valid,
+    input  logic                     host_send_ready,
+    output erm_send_t                host_send,
+    output logic                     local_send_valid,
+    input  logic                     local_send_ready,
+    output erm_send_t                local_send,
+    output logic         [      5:0] local_ahead,
+    input  logic                     host_start,
+    output logic                     early_room,
+    output logic         [N_CTX-1:0] ctx_queued,
+    output logic                     ctl_valid,
+    input  logic                     ctl_ready,
+    output erm_ctl_pkt_t             ctl,
 
     // stale drops freed by the pool, merged into the counter events
     input  logic     stale_valid,
@@ -889,7 +890,8 @@ module erm_uxp_match
       .local_send_ready(local_send_ready),
       .local_send      (local_send),
       .local_ahead     (local_ahead),
-      .host_start      (host_start)
+      .host_start      (host_start),
+      .ctx_queued      (ctx_queued)
   );
 
   erm_fifo #(

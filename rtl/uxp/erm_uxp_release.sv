@@ -38,7 +38,10 @@ module erm_uxp_release
     input  logic                    local_send_ready,
     output erm_send_t               local_send,
     output logic      [AHEAD_W-1:0] local_ahead,
-    input  logic                    host_start
+    input  logic                    host_start,
+
+    // contexts with a send waiting on either path
+    output logic [N_CTX-1:0] ctx_queued
 );
 
   localparam int unsigned LOCAL_PTR_W = $clog2(LOCAL_DEPTH);
@@ -67,6 +70,9 @@ module erm_uxp_release
   logic local_hold;
   logic local_shown_q;
   logic unused_release;
+  logic host_store;
+  logic host_pop;
+  logic local_pop;
 
   // routing, as the packet builder sorts its queues
   assign push_host  = push_valid && (push_send.src == SRC_HOST) && (push_send.bytes != '0);
@@ -90,6 +96,8 @@ module erm_uxp_release
   assign host_pass = push_host && !host_head_valid;
   assign host_send_valid = host_head_valid || host_pass;
   assign host_send = host_head_valid ? host_head : push_send;
+  assign host_store = push_host && !(host_pass && host_send_ready);
+  assign host_pop = host_head_valid && host_send_ready;
 
   erm_fifo #(
       .data_t(erm_send_t),
@@ -97,11 +105,11 @@ module erm_uxp_release
   ) u_host_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(push_host && !(host_pass && host_send_ready)),
+      .push_valid(host_store),
       .push_ready(host_push_ready),
       .push_data (push_send),
       .pop_valid (host_head_valid),
-      .pop_ready (host_head_valid && host_send_ready),
+      .pop_ready (host_pop),
       .pop_data  (host_head),
       .fill_count(host_fill)
   );
@@ -132,6 +140,7 @@ module erm_uxp_release
   assign local_send_valid = (local_head_valid || local_pass) && !local_hold;
   assign local_fire = local_send_valid && local_send_ready;
   assign local_store = push_local && !(local_pass && local_fire);
+  assign local_pop = local_head_valid && local_fire;
   assign local_fill = local_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -181,6 +190,30 @@ module erm_uxp_release
         local_count_q <= local_store ? local_count_q + 1'b1 : local_count_q - 1'b1;
       end
     end
+  end
+
+  // Sends waiting per context. The packet builder shows them with its own as queued work of an
+  // aborted life, so that the slot is not admitted again while one of them may still be here.
+  localparam int unsigned QUEUED_W = $clog2(HOST_DEPTH + LOCAL_DEPTH + 1);
+
+  for (genvar c = 0; c < N_CTX; c++) begin : g_queued
+    logic [QUEUED_W-1:0] queued_q;
+    logic up;
+    logic [1:0] down;
+
+    assign up = (host_store || local_store) && (push_send.ctx == ctx_id_t'(c));
+    assign down = 2'(host_pop && (host_head.ctx == ctx_id_t'(c))) +
+        2'(local_pop && (local_q[local_read_q].ctx == ctx_id_t'(c)));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        queued_q <= '0;
+      end else if (up || (down != '0)) begin
+        queued_q <= queued_q + QUEUED_W'(up) - QUEUED_W'(down);
+      end
+    end
+
+    assign ctx_queued[c] = (queued_q != '0);
   end
 
   // Stage 0 reserves room for every push, so the FIFO never refuses one.

@@ -92,6 +92,7 @@ module erm_uxp_match_prop
   erm_send_t local_send;
   logic [5:0] local_ahead;
   logic early_room;
+  logic [N_CTX-1:0] ctx_queued;
   logic ctl_valid;
   erm_ctl_pkt_t ctl;
   logic stale_ready;
@@ -184,6 +185,7 @@ module erm_uxp_match_prop
       .local_ahead(local_ahead),
       .host_start(host_start),
       .early_room(early_room),
+      .ctx_queued(ctx_queued),
       .ctl_valid(ctl_valid),
       .ctl_ready(ctl_ready),
       .ctl(ctl),

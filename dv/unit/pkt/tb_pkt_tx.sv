@@ -26,6 +26,7 @@ module tb_pkt_tx;
   erm_send_t uxp_tx_local_send;
   logic [5:0] uxp_tx_local_ahead;
   logic tx_uxp_host_start;
+  logic [N_CTX-1:0] uxp_tx_ctx_queued = '0;
   logic tx_uxp_send_done_valid;
   erm_dma_done_t tx_uxp_send_done;
   logic [N_CTL_SOURCES-1:0] ctl_valid;
@@ -135,6 +136,7 @@ module tb_pkt_tx;
       .uxp_tx_local_send      (uxp_tx_local_send),
       .uxp_tx_local_ahead     (uxp_tx_local_ahead),
       .tx_uxp_host_start      (tx_uxp_host_start),
+      .uxp_tx_ctx_queued      (uxp_tx_ctx_queued),
       .tx_uxp_send_done_valid (tx_uxp_send_done_valid),
       .tx_uxp_send_done       (tx_uxp_send_done),
       .uxp_tx_ctl_valid       (ctl_valid[0]),
@@ -747,6 +749,22 @@ module tb_pkt_tx;
       add_send(SRC_SCRATCH, $urandom_range(1, 16384));
       wait_empty(100000);
     end
+
+    // a send of an aborted life still in the match pipeline keeps its slot dead
+    tx_ctx_keys[5].aborting = 1'b1;
+    uxp_tx_ctx_queued[5] = 1'b1;
+    @(posedge clk);
+    if (!tx_seq_ctx_dead[5]) begin
+      $error("tx: slot with a send waiting in the match pipeline not shown dead");
+      errors++;
+    end
+    uxp_tx_ctx_queued[5] = 1'b0;
+    @(posedge clk);
+    if (tx_seq_ctx_dead[5]) begin
+      $error("tx: slot shown dead with no send of it waiting");
+      errors++;
+    end
+    tx_ctx_keys[5].aborting = 1'b0;
 
     $display(
         "tb_pkt_tx: %0d data packets, %0d control packets, %0d sends skipped, %0d errors in %0d cycles",

@@ -56,6 +56,7 @@ module tb_uxp;
   erm_send_t uxp_tx_local_send;
   logic [5:0] uxp_tx_local_ahead;
   logic tx_uxp_host_start;
+  logic [N_CTX-1:0] uxp_tx_ctx_queued;
   logic uxp_seq_early_room;
   logic seq_uxp_snap_valid;
   erm_early_snap_t seq_uxp_snap;

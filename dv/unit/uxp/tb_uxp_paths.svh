@@ -26,6 +26,8 @@ task automatic run_paths();
   for (int c = 0; c < 3; c++) post_queue.push_back(make_host_post(PATH_CTX, c, 1'b1));
   wait_idle(10);
   check(u_dut.u_match.u_release.host_fill == 3, "paths: host sends wait for the builder");
+  check(uxp_tx_ctx_queued == (N_CTX'(1) << PATH_CTX),
+        "paths: waiting sends shown for their context");
   post_queue.push_back(make_post(PATH_CTX, 3, 3, 3, 1, 256, 1, 1));
   wait_idle(10);
   index = find_send(PATH_CTX, 3, 0);
@@ -66,6 +68,7 @@ task automatic run_paths();
   end
   check(in_order && count_ctx_sends(PATH_CTX) == 19, "paths: host sends leave in release order");
   check(uxp_seq_early_room, "paths: early room back with the host path empty");
+  check(uxp_tx_ctx_queued == '0, "paths: no send shown waiting");
 
   // A local send queued behind a stalled builder keeps its count of host sends ahead, and each
   // host start takes one off while it waits.
