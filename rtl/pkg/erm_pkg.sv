@@ -413,6 +413,10 @@ package erm_pkg;
     dtype_e      host_dtype;
   } erm_send_t;
 
+  // host sends released ahead of a local send and not yet started, up to both host queues
+  localparam int unsigned SEND_AHEAD_W = 6;
+  typedef logic [SEND_AHEAD_W-1:0] send_ahead_t;
+
   // receive posted with a pair
   typedef struct packed {
     logic       valid;

@@ -21,7 +21,7 @@ module erm_pkt_tx
     input  logic                      uxp_tx_local_send_valid,
     output logic                      tx_uxp_local_send_ready,
     input  erm_send_t                 uxp_tx_local_send,
-    input  logic          [      5:0] uxp_tx_local_ahead,
+    input  send_ahead_t               uxp_tx_local_ahead,
     output logic                      tx_uxp_host_start,
     input  logic          [N_CTX-1:0] uxp_tx_ctx_queued,
     output logic                      tx_uxp_send_done_valid,

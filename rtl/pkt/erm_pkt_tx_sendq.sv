@@ -5,19 +5,18 @@
 module erm_pkt_tx_sendq
   import erm_pkg::*;
 #(
-    parameter  int unsigned DEPTH   = 8,
-    localparam int unsigned AHEAD_W = 6
+    parameter int unsigned DEPTH = 8
 ) (
     input logic clk,
     input logic rst_n,
 
-    input  logic                    host_push_valid,
-    output logic                    host_push_ready,
-    input  erm_send_t               host_push_data,
-    input  logic                    local_push_valid,
-    output logic                    local_push_ready,
-    input  erm_send_t               local_push_data,
-    input  logic      [AHEAD_W-1:0] local_push_ahead,
+    input  logic        host_push_valid,
+    output logic        host_push_ready,
+    input  erm_send_t   host_push_data,
+    input  logic        local_push_valid,
+    output logic        local_push_ready,
+    input  erm_send_t   local_push_data,
+    input  send_ahead_t local_push_ahead,
 
     output logic      host_head_valid,
     output erm_send_t host_head_data,
@@ -49,11 +48,9 @@ module erm_pkt_tx_sendq
   // pointers carry one wrap bit
   typedef logic [PTR_W:0] ptr_t;
 
-  typedef logic [AHEAD_W-1:0] ahead_t;
-
   erm_send_t host_q[DEPTH];
   erm_send_t local_q[DEPTH];
-  ahead_t local_ahead_q[DEPTH];
+  send_ahead_t local_ahead_q[DEPTH];
   logic [DEPTH-1:0] local_dropped_q;
   ptr_t host_write_q;
   ptr_t host_head_q;
@@ -140,7 +137,7 @@ module erm_pkt_tx_sendq
     end else begin
       for (int unsigned i = 0; i < DEPTH; i++) begin
         if (local_push && (local_write_q[PTR_W-1:0] == PTR_W'(i))) begin
-          local_ahead_q[i] <= local_push_ahead - ahead_t'(host_pop && (local_push_ahead != '0));
+          local_ahead_q[i] <= local_push_ahead - send_ahead_t'(host_pop && (local_push_ahead != '0));
         end else if (host_pop && (local_ahead_q[i] != '0)) begin
           local_ahead_q[i] <= local_ahead_q[i] - 1'b1;
         end

@@ -268,7 +268,7 @@ module erm_top
   logic uxp_tx_local_send_valid;
   logic tx_uxp_local_send_ready;
   erm_send_t uxp_tx_local_send;
-  logic [5:0] uxp_tx_local_ahead;
+  send_ahead_t uxp_tx_local_ahead;
   logic tx_uxp_host_start;
   logic [N_CTX-1:0] uxp_tx_ctx_queued;
   logic tx_uxp_send_done_valid;

@@ -52,7 +52,7 @@ module erm_uxp
     output logic                      uxp_tx_local_send_valid,
     input  logic                      tx_uxp_local_send_ready,
     output erm_send_t                 uxp_tx_local_send,
-    output logic          [      5:0] uxp_tx_local_ahead,
+    output send_ahead_t               uxp_tx_local_ahead,
     input  logic                      tx_uxp_host_start,
     output logic          [N_CTX-1:0] uxp_tx_ctx_queued,
     input  logic                      tx_uxp_send_done_valid,

@@ -121,7 +121,7 @@ module erm_uxp_match
     output logic                     local_send_valid,
     input  logic                     local_send_ready,
     output erm_send_t                local_send,
-    output logic         [      5:0] local_ahead,
+    output send_ahead_t              local_ahead,
     input  logic                     host_start,
     output logic                     early_room,
     output logic         [N_CTX-1:0] ctx_queued,

@@ -9,8 +9,7 @@ module erm_uxp_release
     parameter  int unsigned HOST_DEPTH  = 16,
     parameter  int unsigned LOCAL_DEPTH = 4,
     localparam int unsigned HOST_CNT_W  = $clog2(HOST_DEPTH + 1),
-    localparam int unsigned LOCAL_CNT_W = $clog2(LOCAL_DEPTH + 1),
-    localparam int unsigned AHEAD_W     = 6
+    localparam int unsigned LOCAL_CNT_W = $clog2(LOCAL_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,14 +30,14 @@ module erm_uxp_release
     input logic [N_CTX-1:0] ctx_writing,
 
     // to the packet builder
-    output logic                    host_send_valid,
-    input  logic                    host_send_ready,
-    output erm_send_t               host_send,
-    output logic                    local_send_valid,
-    input  logic                    local_send_ready,
-    output erm_send_t               local_send,
-    output logic      [AHEAD_W-1:0] local_ahead,
-    input  logic                    host_start,
+    output logic        host_send_valid,
+    input  logic        host_send_ready,
+    output erm_send_t   host_send,
+    output logic        local_send_valid,
+    input  logic        local_send_ready,
+    output erm_send_t   local_send,
+    output send_ahead_t local_ahead,
+    input  logic        host_start,
 
     // contexts with a send waiting on either path
     output logic [N_CTX-1:0] ctx_queued
@@ -46,20 +45,18 @@ module erm_uxp_release
 
   localparam int unsigned LOCAL_PTR_W = $clog2(LOCAL_DEPTH);
 
-  typedef logic [AHEAD_W-1:0] ahead_t;
-
   logic push_host;
   logic push_local;
   logic host_head_valid;
   erm_send_t host_head;
   logic host_pass;
   logic host_push_ready;
-  ahead_t host_open_q;
-  ahead_t ahead_now;
+  send_ahead_t host_open_q;
+  send_ahead_t ahead_now;
   logic [HOST_CNT_W:0] host_free;
 
   erm_send_t local_q[LOCAL_DEPTH];
-  ahead_t local_ahead_q[LOCAL_DEPTH];
+  send_ahead_t local_ahead_q[LOCAL_DEPTH];
   logic [LOCAL_PTR_W-1:0] local_write_q;
   logic [LOCAL_PTR_W-1:0] local_read_q;
   logic [LOCAL_CNT_W-1:0] local_count_q;
@@ -80,13 +77,13 @@ module erm_uxp_release
 
   // Host sends released and not yet started by the builder. A local send is never released in
   // the cycle of a host send, so its count is the open sends less this cycle's start.
-  assign ahead_now  = host_open_q - ahead_t'(host_start);
+  assign ahead_now  = host_open_q - send_ahead_t'(host_start);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_open_q <= '0;
     end else if (push_host || host_start) begin
-      host_open_q <= host_open_q + ahead_t'(push_host) - ahead_t'(host_start);
+      host_open_q <= host_open_q + send_ahead_t'(push_host) - send_ahead_t'(host_start);
     end
   end
 

@@ -90,7 +90,7 @@ module erm_uxp_match_prop
   erm_send_t host_send;
   logic local_send_valid;
   erm_send_t local_send;
-  logic [5:0] local_ahead;
+  send_ahead_t local_ahead;
   logic early_room;
   logic [N_CTX-1:0] ctx_queued;
   logic ctl_valid;
