@@ -309,8 +309,10 @@ its early step-0 send at once and those sends wait for the read stream,
 while the first chunks' later steps are ready in scratch. The host path holds
 16 sends in the match pipeline, and the sequencer picks an early post only
 while eight places are left, counting the posts it may already have on their
-way. An early post therefore waits at the post port only when refetches
-took those places in the meantime. Other host sends may wait there for host
+way and the host resends waiting out the holdoff. An early post therefore
+waits at the post port only when refetches of later retries took those
+places in the meantime. Resends wait out the holdoff in one queue per path
+as well. Other host sends may wait there for host
 room, which delays the posts behind them in the sequencer's queue but never a
 released local send.
 

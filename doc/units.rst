@@ -592,7 +592,11 @@ local sends (scratch payload or none). Each path is a queue in release order
 in the match pipeline, 16 host sends and four local sends deep, and feeds
 the packet builder's queue of the same kind. A host send that waits for room
 in the builder therefore never holds back a local send released after it,
-and a post whose send is local waits only for local room. Sends leave in
+and a post whose send is not host-sourced waits only for local room. A
+host-sourced post waits for room on both paths, because a host send of no
+bytes takes the local one and the check looks at ``src`` alone. Received
+retries wait out ``RETRY_HOLDOFF`` in two queues of eight, one per path, so
+a host resend that finds no host room never holds back a local resend either. Sends leave in
 release order within each path, and a local send may pass a host send whose
 payload is not yet in. ``tx_uxp_send_done`` pulses when the last beat of a
 send has left.
@@ -633,7 +637,9 @@ exact without a release number that could wrap.
 
 ``uxp_seq_early_room`` comes from a flop and is high only while the host path
 of the match pipeline has room for ``EARLY_POSTS_IN_FLIGHT`` (8) more host
-sends, counting those it holds and one that may be in its decide stage. The
+sends, counting those it holds, one that may be in its decide stage and the
+host resends waiting out the holdoff. A retry that arrives after the flop
+was last updated can still take a place, after its holdoff. The
 sequencer picks an early post only while it is high. Other host sends may
 still wait at ``seq_uxp_post`` for room on the host path.
 

@@ -114,20 +114,19 @@ module erm_uxp_chk
       u_match.u_release.local_fill
   ))'(u_match.LOCAL_SEND_DEPTH))));
 
-  // A post whose send is local, or that has none, waits only for its own room, never for the
-  // host path's.
+  // A post whose send is not host-sourced, or that has none, waits only for local room, never
+  // for the host path's.
   a_local_never_waits_for_host :
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_uxp_post_valid && !u_match.post_dead_q && u_match.replay_room &&
-        !(seq_uxp_post.send.valid && u_match.host_path(
-      seq_uxp_post.send.src, seq_uxp_post.send.bytes
-  )) && (!seq_uxp_post.send.valid || u_match.local_room_m0) |-> u_match.post_ok);
+        (seq_uxp_post.send.src != SRC_HOST) && u_match.local_room_m0 |-> u_match.post_ok);
 
   // The early room leaves a place for every early post that may be on its way.
   a_early_room_honest :
   assert property (@(posedge clk) disable iff (!rst_n)
-    uxp_seq_early_room |-> 32'(u_match.HOST_SEND_DEPTH) - 32'(u_match.u_release.host_fill) -
-        32'(u_match.host_maybe_m1) >= EARLY_POSTS_IN_FLIGHT);
+    uxp_seq_early_room |-> int'(u_match.HOST_SEND_DEPTH) - int'(u_match.u_release.host_fill) -
+        int'(u_match.host_maybe_m1) - int'(u_match.holdoff_host_fill) >=
+        int'(EARLY_POSTS_IN_FLIGHT));
 
   a_ctl_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -135,7 +134,8 @@ module erm_uxp_chk
 
   a_holdoff_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    u_match.holdoff_push_m1 |-> u_match.holdoff_room);
+    u_match.holdoff_push_m1 |-> (u_match.holdoff_host_m1 ? u_match.holdoff_host_room :
+        u_match.holdoff_local_room));
 
   // owed sends stay within two bits and never go below zero
   a_owed_overflow :

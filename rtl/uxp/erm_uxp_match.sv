@@ -200,7 +200,6 @@ module erm_uxp_match
   logic host_room_m0;
   logic local_room_m0;
   logic post_room_m0;
-  logic resend_room_m0;
   logic early_m0;
   slot_vec_t early_clear_mask;
 
@@ -286,10 +285,20 @@ module erm_uxp_match
   logic [LOCAL_CNT_W-1:0] local_fill;
   logic ctl_push_ready;
   logic [$clog2(CTL_DEPTH+1)-1:0] ctl_fill;
-  logic holdoff_room;
-  logic [$clog2(HOLDOFF_DEPTH+1)-1:0] holdoff_fill;
-  logic holdoff_due;
+  logic holdoff_host_room;
+  logic holdoff_local_room;
+  logic [$clog2(HOLDOFF_DEPTH+1)-1:0] holdoff_host_fill;
+  logic [$clog2(HOLDOFF_DEPTH+1)-1:0] holdoff_local_fill;
+  logic [$clog2(2*HOLDOFF_DEPTH+1)-1:0] holdoff_fill;
+  logic holdoff_host_due;
+  logic holdoff_local_due;
+  erm_send_t holdoff_host_send;
+  erm_send_t holdoff_local_send;
   erm_send_t holdoff_send;
+  logic holdoff_host_m1;
+  logic host_resend_ok;
+  logic local_resend_ok;
+  logic prefer_host_resend_q;
   erm_cnt_evt_t cnt_queue_q[CNT_DEPTH];
   logic [CNT_PTR_W-1:0] cnt_write_q;
   logic [CNT_PTR_W-1:0] cnt_read_q;
@@ -313,17 +322,24 @@ module erm_uxp_match
   // what it will, to keep its decision off the stage 0 timing path.
   assign arrive_ok = rx_valid && rx_first && steer_idle &&
       (32'(ctl_fill) + 32'(op_m1 == OP_ARRIVE) < CTL_DEPTH) &&
-      (32'(holdoff_fill) + 32'(op_m1 == OP_ARRIVE) < HOLDOFF_DEPTH) &&
+      (32'(holdoff_host_fill) + 32'(op_m1 == OP_ARRIVE) < HOLDOFF_DEPTH) &&
+      (32'(holdoff_local_fill) + 32'(op_m1 == OP_ARRIVE) < HOLDOFF_DEPTH) &&
       (32'(cnt_fill_q) + 4 <= CNT_DEPTH);
   // Each release path has its own room, so a post whose send is local never waits for host room.
   assign host_room_m0 = (32'(host_fill) + 32'(host_maybe_m1) < HOST_SEND_DEPTH);
   assign local_room_m0 = (32'(local_fill) + 32'(local_maybe_m1) < LOCAL_SEND_DEPTH);
   assign post_host_m0 = host_path(post.send.src, post.send.bytes);
-  assign resend_host_m0 = host_path(holdoff_send.src, holdoff_send.bytes);
-  assign post_room_m0 = !post.send.valid || (post_host_m0 ? host_room_m0 : local_room_m0);
-  assign resend_room_m0 = resend_host_m0 ? host_room_m0 : local_room_m0;
+  // The room check looks at the source alone, which keeps the post's size off the path to the
+  // ready. A host send of no bytes takes the local path, so a host-sourced post waits for both.
+  assign post_room_m0 = local_room_m0 && ((post.send.src != SRC_HOST) || host_room_m0);
   assign post_ok = post_valid && !post_dead_q && replay_room && post_room_m0;
-  assign resend_ok = holdoff_due && resend_room_m0;
+
+  // Resends wait on two holdoff queues, one per release path, and take turns when both are due.
+  assign host_resend_ok = holdoff_host_due && host_room_m0;
+  assign local_resend_ok = holdoff_local_due && local_room_m0;
+  assign resend_host_m0 = host_resend_ok && (!local_resend_ok || prefer_host_resend_q);
+  assign resend_ok = host_resend_ok || local_resend_ok;
+  assign holdoff_send = resend_host_m0 ? holdoff_host_send : holdoff_local_send;
 
   always_comb begin
     op_m0 = OP_NONE;
@@ -361,6 +377,14 @@ module erm_uxp_match
       prefer_post_q <= 1'b0;
     end else if (op_m0 == OP_ARRIVE || op_m0 == OP_POST) begin
       prefer_post_q <= (op_m0 == OP_ARRIVE);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefer_host_resend_q <= 1'b0;
+    end else if (op_m0 == OP_RESEND) begin
+      prefer_host_resend_q <= !resend_host_m0;
     end
   end
 
@@ -791,19 +815,43 @@ module erm_uxp_match
     end
   end
 
+  assign holdoff_host_m1 = host_path(holdoff_send_m1.src, holdoff_send_m1.bytes);
+  assign holdoff_fill = ($bits(
+      holdoff_fill
+  ))'(holdoff_host_fill) + ($bits(
+      holdoff_fill
+  ))'(holdoff_local_fill);
+
   erm_uxp_retry #(
       .DEPTH(HOLDOFF_DEPTH)
-  ) u_holdoff (
+  ) u_holdoff_host (
       .clk          (clk),
       .rst_n        (rst_n),
       .retry_holdoff(retry_holdoff),
-      .push_valid   (holdoff_push_m1),
+      .push_valid   (holdoff_push_m1 && holdoff_host_m1),
       .push_send    (holdoff_send_m1),
-      .push_room    (holdoff_room),
-      .fill         (holdoff_fill),
-      .due_valid    (holdoff_due),
-      .due_send     (holdoff_send),
-      .due_pop      (op_m0 == OP_RESEND),
+      .push_room    (holdoff_host_room),
+      .fill         (holdoff_host_fill),
+      .due_valid    (holdoff_host_due),
+      .due_send     (holdoff_host_send),
+      .due_pop      ((op_m0 == OP_RESEND) && resend_host_m0),
+      .ctx_killing  (ctx_killing),
+      .ctx_keys     (ctx_keys)
+  );
+
+  erm_uxp_retry #(
+      .DEPTH(HOLDOFF_DEPTH)
+  ) u_holdoff_local (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .retry_holdoff(retry_holdoff),
+      .push_valid   (holdoff_push_m1 && !holdoff_host_m1),
+      .push_send    (holdoff_send_m1),
+      .push_room    (holdoff_local_room),
+      .fill         (holdoff_local_fill),
+      .due_valid    (holdoff_local_due),
+      .due_send     (holdoff_local_send),
+      .due_pop      ((op_m0 == OP_RESEND) && !resend_host_m0),
       .ctx_killing  (ctx_killing),
       .ctx_keys     (ctx_keys)
   );
@@ -871,8 +919,9 @@ module erm_uxp_match
 
   // release paths
   erm_uxp_release #(
-      .HOST_DEPTH (HOST_SEND_DEPTH),
-      .LOCAL_DEPTH(LOCAL_SEND_DEPTH)
+      .HOST_DEPTH  (HOST_SEND_DEPTH),
+      .LOCAL_DEPTH (LOCAL_SEND_DEPTH),
+      .RESEND_DEPTH(HOLDOFF_DEPTH)
   ) u_release (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -881,6 +930,7 @@ module erm_uxp_match
       .host_fill       (host_fill),
       .local_fill      (local_fill),
       .pending_host    (host_maybe_m1),
+      .host_resends    (holdoff_host_fill),
       .early_room      (early_room),
       .ctx_writing     (ctx_writing),
       .host_send_valid (host_send_valid),
@@ -909,7 +959,15 @@ module erm_uxp_match
       .fill_count(ctl_fill)
   );
 
-  // Room for every push is reserved in stage 0, so the push-side readies are never low.
-  assign unused_match = ^{ctl_push_ready, holdoff_room, snap_m1.ctx, snap_m1.early_sends};
+  // Room for every push is reserved in stage 0, so the push-side readies are never low. The
+  // total of the holdoff queues is for the testbenches' probes.
+  assign unused_match = ^{
+    ctl_push_ready,
+    holdoff_host_room,
+    holdoff_local_room,
+    holdoff_fill,
+    snap_m1.ctx,
+    snap_m1.early_sends
+  };
 
 endmodule

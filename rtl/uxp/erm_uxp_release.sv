@@ -6,10 +6,12 @@
 module erm_uxp_release
   import erm_pkg::*;
 #(
-    parameter  int unsigned HOST_DEPTH  = 16,
-    parameter  int unsigned LOCAL_DEPTH = 4,
-    localparam int unsigned HOST_CNT_W  = $clog2(HOST_DEPTH + 1),
-    localparam int unsigned LOCAL_CNT_W = $clog2(LOCAL_DEPTH + 1)
+    parameter  int unsigned HOST_DEPTH   = 16,
+    parameter  int unsigned LOCAL_DEPTH  = 4,
+    parameter  int unsigned RESEND_DEPTH = 8,
+    localparam int unsigned HOST_CNT_W   = $clog2(HOST_DEPTH + 1),
+    localparam int unsigned LOCAL_CNT_W  = $clog2(LOCAL_DEPTH + 1),
+    localparam int unsigned RESEND_CNT_W = $clog2(RESEND_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,8 +24,10 @@ module erm_uxp_release
     output logic [ HOST_CNT_W-1:0] host_fill,
     output logic [LOCAL_CNT_W-1:0] local_fill,
 
-    // host sends that stage 1 may release this cycle, for the early-send room
-    input  logic pending_host,
+    // host sends that stage 1 may release this cycle and host resends waiting out the holdoff,
+    // for the early-send room
+    input logic pending_host,
+    input logic [RESEND_CNT_W-1:0] host_resends,
     output logic early_room,
 
     // contexts with an early result not yet written
@@ -54,6 +58,7 @@ module erm_uxp_release
   send_ahead_t host_open_q;
   send_ahead_t ahead_now;
   logic [HOST_CNT_W:0] host_free;
+  logic [HOST_CNT_W:0] host_used;
 
   erm_send_t local_q[LOCAL_DEPTH];
   send_ahead_t local_ahead_q[LOCAL_DEPTH];
@@ -111,10 +116,13 @@ module erm_uxp_release
       .fill_count(host_fill)
   );
 
-  // The room stays for the early posts that the sequencer may have picked already. The flop
-  // keeps one more place back, because one more host send can enter stage 1 before it updates.
-  assign host_free = (HOST_CNT_W + 1)'(HOST_DEPTH) - (HOST_CNT_W + 1)'(host_fill) -
-      (HOST_CNT_W + 1)'(pending_host);
+  // The room stays for the early posts that the sequencer may have picked already, after the
+  // host resends already waiting. The flop keeps one more place back, because one more host
+  // send can enter stage 1 before it updates.
+  assign host_used = (HOST_CNT_W + 1)'(host_fill) + (HOST_CNT_W + 1)'(pending_host) +
+      (HOST_CNT_W + 1)'(host_resends);
+  assign host_free = (host_used >= (HOST_CNT_W + 1)'(HOST_DEPTH)) ? '0 :
+      (HOST_CNT_W + 1)'(HOST_DEPTH) - host_used;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -51,6 +51,15 @@ task automatic run_paths();
   repeat (10) @(posedge clk);
   check(post_queue.size() == 0 && find_send(PATH_CTX, 20, 0) >= 0,
         "paths: local post taken with the host path full");
+
+  // A refetch waiting for host room holds back no local resend that is due after it. The
+  // refetch answers the FP8 context's early send of chunk 5, which has left long ago.
+  add_arrival(RXC_RETRY, FP8_CTX, 5, 1, 0);
+  add_arrival(RXC_RETRY, PATH_CTX, 20, 1, 0);
+  wait_idle(HOLDOFF + 20);
+  check(find_send(PATH_CTX, 20, 1) >= 0 && u_dut.u_match.holdoff_host_fill == 1,
+        "paths: local resend passes a refetch that waits for host room");
+  check(!uxp_seq_early_room, "paths: no early room with a refetch waiting");
   post_queue.push_back(make_host_post(PATH_CTX, 17, 1'b0));
   repeat (20) @(posedge clk);
   check(post_queue.size() == 1, "paths: host send waits for host room at the port");
@@ -66,7 +75,9 @@ task automatic run_paths();
       last_chunk = sends_seen[s].send.chunk;
     end
   end
-  check(in_order && count_ctx_sends(PATH_CTX) == 19, "paths: host sends leave in release order");
+  check(in_order && count_ctx_sends(PATH_CTX) == 20, "paths: host sends leave in release order");
+  check(count_sends(FP8_CTX, 5, 1) == 1, "paths: the waiting refetch left");
+  write_snap(FP8_CTX, DT_FP8_E4M3, 1'b0);
   check(uxp_seq_early_room, "paths: early room back with the host path empty");
   check(uxp_tx_ctx_queued == '0, "paths: no send shown waiting");
 
