@@ -106,7 +106,7 @@ module erm_uxp
   // kill state per context
   logic [N_CTX-1:0] killing_q;
   logic kill_in_valid_q;
-  ctx_id_t kill_ctx;
+  ctx_id_t kill_ctx_q;
   logic [N_CTX-1:0] drain_request_q;
   logic [N_CTX-1:0] drained_q;
   logic [N_CTX-1:0] kill_hot;
@@ -251,21 +251,21 @@ module erm_uxp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kill_in_valid_q <= 1'b0;
-      kill_ctx <= '0;
+      kill_ctx_q <= '0;
     end else begin
       kill_in_valid_q <= seq_uxp_kill_valid;
       if (seq_uxp_kill_valid) begin
-        kill_ctx <= seq_uxp_kill_ctx;
+        kill_ctx_q <= seq_uxp_kill_ctx;
       end
     end
   end
 
   // a kill for a context already being killed changes nothing
-  assign kill_valid = kill_in_valid_q && !killing_q[kill_ctx];
-  assign kill_hot = kill_valid ? (N_CTX'(1) << kill_ctx) : '0;
+  assign kill_valid = kill_in_valid_q && !killing_q[kill_ctx_q];
+  assign kill_hot = kill_valid ? (N_CTX'(1) << kill_ctx_q) : '0;
   // A repeated kill adds nothing to ctx_killing, so the lookup in kill_valid is
   // left out of it.
-  assign ctx_killing = killing_q | (kill_in_valid_q ? (N_CTX'(1) << kill_ctx) : '0);
+  assign ctx_killing = killing_q | (kill_in_valid_q ? (N_CTX'(1) << kill_ctx_q) : '0);
 
   // An arrival classified for a context that has since begun to abort, or whose slot now holds
   // another collective, belongs to no live context. Its kill may already have scanned the pool,
@@ -291,7 +291,7 @@ module erm_uxp
       .post_early         (seq_uxp_post_early),
       .ctx_killing        (ctx_killing),
       .kill_valid         (kill_valid),
-      .kill_ctx           (kill_ctx),
+      .kill_ctx           (kill_ctx_q),
       .kill_arrive_valid  (seq_uxp_kill_valid),
       .kill_arrive_ctx    (seq_uxp_kill_ctx),
       .ctx_keys           (seq_uxp_ctx_keys),
@@ -373,7 +373,7 @@ module erm_uxp
       .start_recv       (steer_recv),
       .ctx_killing      (killing_q),
       .kill_valid       (kill_in_valid_q),
-      .kill_ctx         (kill_ctx),
+      .kill_ctx         (kill_ctx_q),
       .idle             (steer_idle),
       .rx_valid         (rx_uxp_beat_valid),
       .rx_first         (rx_uxp_beat.first),
@@ -446,7 +446,7 @@ module erm_uxp
       .destroy_valid    (comm_all_destroy_valid),
       .destroy_comm     (comm_all_destroy_comm),
       .kill_valid       (kill_valid),
-      .kill_ctx         (kill_ctx),
+      .kill_ctx         (kill_ctx_q),
       .ctx_keys         (seq_uxp_ctx_keys),
       .ctx_pool_busy    (ctx_pool_busy),
       .commit_valid     (comm_uxp_commit_valid),
@@ -604,7 +604,7 @@ module erm_uxp
       .pairless_ctx     (pairless_ctx),
       .pairless_pair    (pairless_pair),
       .kill_valid       (kill_valid),
-      .kill_ctx         (kill_ctx),
+      .kill_ctx         (kill_ctx_q),
       .pair_active      (pair_active),
       .done_valid       (uxp_seq_pair_done_valid),
       .done             (uxp_seq_pair_done)
