@@ -14,6 +14,7 @@ module erm_uxp_chk
     input logic                      tx_uxp_local_send_ready,
     input erm_send_t                 uxp_tx_local_send,
     input logic                      uxp_seq_early_room,
+    input logic                      uxp_seq_post_ready,
     input logic                      seq_uxp_post_valid,
     input erm_post_t                 seq_uxp_post,
     input logic                      uxp_tx_ctl_valid,
@@ -114,12 +115,16 @@ module erm_uxp_chk
       u_match.u_release.local_fill
   ))'(u_match.LOCAL_SEND_DEPTH))));
 
-  // A post whose send is not host-sourced, or that has none, waits only for local room, never
-  // for the host path's.
+  // A post without a host payload waits for host room at most one cycle, then only for local
+  // room.
   a_local_never_waits_for_host :
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_uxp_post_valid && !u_match.post_dead_q && u_match.replay_room &&
-        (seq_uxp_post.send.src != SRC_HOST) && u_match.local_room_m0 |-> u_match.post_ok);
+        !(seq_uxp_post.send.valid && u_match.host_path(
+      seq_uxp_post.send.src, seq_uxp_post.send.bytes
+  )) && u_match.local_room_m0 && $past(
+      seq_uxp_post_valid && !uxp_seq_post_ready
+  ) |-> u_match.post_ok);
 
   // The early room leaves a place for every early post that may be on its way.
   a_early_room_honest :

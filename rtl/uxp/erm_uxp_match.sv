@@ -200,6 +200,7 @@ module erm_uxp_match
   logic host_room_m0;
   logic local_room_m0;
   logic post_room_m0;
+  logic post_local_q;
   logic early_m0;
   slot_vec_t early_clear_mask;
 
@@ -329,9 +330,10 @@ module erm_uxp_match
   assign host_room_m0 = (32'(host_fill) + 32'(host_maybe_m1) < HOST_SEND_DEPTH);
   assign local_room_m0 = (32'(local_fill) + 32'(local_maybe_m1) < LOCAL_SEND_DEPTH);
   assign post_host_m0 = host_path(post.send.src, post.send.bytes);
-  // The room check looks at the source alone, which keeps the post's size off the path to the
-  // ready. A host send of no bytes takes the local path, so a host-sourced post waits for both.
-  assign post_room_m0 = local_room_m0 && ((post.send.src != SRC_HOST) || host_room_m0);
+  // A post's own fields stay off the path to the ready. Without host room a post waits a cycle,
+  // and a post still at the port then goes on local room alone if it has no host payload, as a
+  // flop has found. A post not taken stays at the port, so the flag holds for the next cycle.
+  assign post_room_m0 = local_room_m0 && (host_room_m0 || post_local_q);
   assign post_ok = post_valid && !post_dead_q && replay_room && post_room_m0;
 
   // Resends wait on two holdoff queues, one per release path, and take turns when both are due.
@@ -366,9 +368,11 @@ module erm_uxp_match
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      post_dead_q <= 1'b0;
+      post_dead_q  <= 1'b0;
+      post_local_q <= 1'b0;
     end else begin
-      post_dead_q <= post_valid && post_dead_m0 && !post_ready;
+      post_dead_q  <= post_valid && post_dead_m0 && !post_ready;
+      post_local_q <= post_valid && !(post.send.valid && post_host_m0) && !post_ready;
     end
   end
 
