@@ -592,9 +592,11 @@ local sends (scratch payload or none). Each path is a queue in release order
 in the match pipeline, 16 host sends and four local sends deep, and feeds
 the packet builder's queue of the same kind. A host send that waits for room
 in the builder therefore never holds back a local send released after it,
-and a post whose send is not host-sourced waits only for local room. A
-host-sourced post waits for room on both paths, because a host send of no
-bytes takes the local one and the check looks at ``src`` alone. Received
+and a post without a host payload waits for local room alone. To keep the
+post's fields off the path to ``uxp_seq_post_ready``, the first cycle of a
+post at the port asks for room on both paths, and a flop tells from the next
+cycle on whether the post has a host payload. So such a post waits at most
+one cycle while only host room is missing. Received
 retries wait out ``RETRY_HOLDOFF`` in two queues of eight, one per path, so
 a host resend that finds no host room never holds back a local resend either. Sends leave in
 release order within each path, and a local send may pass a host send whose
