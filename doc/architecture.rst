@@ -306,7 +306,15 @@ each a queue in release order. A host send that finds the host queue full
 therefore never holds back a local send released after it. This matters at
 the start of a halving-doubling collective, when every chunk in flight posts
 its early step-0 send at once and those sends wait for the read stream,
-while the first chunks' later steps are ready in scratch.
+while the first chunks' later steps are ready in scratch. The host path holds
+16 sends in the match pipeline, and the sequencer picks an early post only
+while eight places are left, counting the posts it may already have on their
+way and the host resends waiting out the holdoff. An early post therefore
+waits at the post port only when refetches of later retries took those
+places in the meantime. Resends wait out the holdoff in one queue per path
+as well. Other host sends may wait there for host
+room, which delays the posts behind them in the sequencer's queue but never a
+released local send.
 
 A host-sourced payload of an FP8 collective is read in its host format and
 widened on its way to the packet builder, so the packet carries FP32. The
@@ -318,17 +326,22 @@ chunk's later steps use the same chunk slot in the match pipeline's tables,
 so by the time a retry for the early send arrives, the send table may hold
 the chunk's step-1 or allgather send instead. The match pipeline therefore
 never looks an early send up in the send table. Each chunk slot keeps an
-early-send bit and the upper eleven bits of the chunk number. Both are
-written once, by the first post of each new chunk that takes the slot, with
-the chunk's early flag as the bit, and every slot of a context is cleared at
-admission, so a chunk's set and the next chunk's clear never meet in one
-cycle. The match pipeline also keeps a copy of each context's source
+early-send bit, set when the early send is posted and cleared when the slot
+is taken by the next chunk. The bit keeps bit 5 of its chunk number with it,
+which is enough to tell the chunks of one slot apart because they start 32
+apart and a retry for a chunk always comes before that chunk leaves. The
+early post is a chunk's first post, so the next chunk's clear and its own set
+are one write, and admission and the kill clear every bit of a context. A
+trailing recursive-doubling chunk also takes its slot from an earlier
+halving-doubling chunk this way, and its step-1 retries find its own pair in
+the send table. The match pipeline keeps a copy of the context's source
 address, chunk size, datatype, operation, flush and narrowed flags, rank,
-survivor half and number of halving-doubling chunks, written at admission.
-The resend leaves on the handle the retry arrived on. A retry whose key names halving step 0 of a halving-doubling
-chunk whose slot has the bit set and the same upper chunk bits becomes a
-resend read from host memory, with its address and length formed from that
-copy by shifts, as long as the context is live and not aborting. The resend
+survivor half and number of halving-doubling chunks, written at every
+admission. A retry whose key names halving step 0 of a halving-doubling chunk
+whose slot has the bit set becomes a resend read from host memory, with its
+address and length formed from that copy by shifts and its handle taken from
+the retry's own connection, as long as the context is live and not aborting.
+The resend
 belongs to no pair, and the pair tracker ignores its send-done pulse. It is
 not counted either. By the causal argument of the specification none can
 still be queued when the context completes normally, and a dead one is
