@@ -443,7 +443,7 @@ package erm_pkg;
     ctx_id_t     ctx;
     logic        early_sends;
     logic        give_upper;
-    chunk_t      hd_chunks;
+    logic [CHUNK_W:0] hd_chunks;
     chunk_code_e chunk_code;
     addr_t       src_addr;
     dtype_e      dtype;

@@ -154,7 +154,7 @@ module erm_coll_seq
   rank_t                         admit_survivor;
   logic                          admit_early_sends;
   logic                          admit_give_upper;
-  chunk_t                        admit_hd_chunks;
+  logic          [CHUNK_W:0]     admit_hd_chunks;
   chunk_code_e                   admit_chunk_code;
   logic                          admit_early_abort;
   dtype_e                        admit_dtype;

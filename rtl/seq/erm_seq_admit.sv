@@ -83,7 +83,7 @@ module erm_seq_admit
     output rank_t                        admit_survivor,
     output logic                         admit_early_sends,
     output logic                         admit_give_upper,
-    output chunk_t                       admit_hd_chunks,
+    output logic         [CHUNK_W:0]     admit_hd_chunks,
     output chunk_code_e                  admit_chunk_code,
     output logic                         admit_early_abort,
     output dtype_e                       admit_dtype,
@@ -601,7 +601,7 @@ module erm_seq_admit
   assign admit_survivor = survivor_q;
   assign admit_early_sends = early_sends_q;
   assign admit_give_upper = (nranks_t'(survivor_q) & (nranks_t'(1) << (steps_q - 4'd1))) == '0;
-  assign admit_hd_chunks = hd_select_q ? chunk_t'(whole_chunks) : '0;
+  assign admit_hd_chunks = hd_select_q ? (CHUNK_W + 1)'(whole_chunks) : '0;
   assign admit_chunk_code = rsp_q.entry.chunk_code;
   assign admit_early_abort = early_hit;
   // a barrier carries no data, so its headers show datatype, operation and flags as 0

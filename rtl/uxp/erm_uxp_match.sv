@@ -573,7 +573,7 @@ module erm_uxp_match
   // A retry for halving step 0 of a chunk whose slot still has its early send is answered from
   // host memory. The context of a retry that reaches here unkilled is live and not aborting.
   assign refetch_m1 = rx_hdr_m1.ctx_hit && early_m1 && (rx_hdr_m1.hdr.step == STEP_DOUBLING_BASE) &&
-      (rx_hdr_m1.hdr.chunk < snap_m1.hd_chunks);
+      ((CHUNK_W + 1)'(rx_hdr_m1.hdr.chunk) < snap_m1.hd_chunks);
 
   // The given-up half of the chunk, by shifts of the chunk size. FP8 sources hold a quarter of
   // the wire bytes, and the packet carries FP32.
