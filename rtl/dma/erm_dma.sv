@@ -90,12 +90,15 @@ module erm_dma
     output logic             dma_uxp_hostwr_done_valid,
     output erm_dma_done_t    dma_uxp_hostwr_done,
 
-    // completion entries
-    input  logic           cq_dma_wr_valid,
-    output logic           dma_cq_wr_ready,
-    input  erm_cplwr_req_t cq_dma_wr,
-    output logic           dma_cq_wr_done,
-    output logic           dma_cq_wr_err,
+    // completion bursts
+    input  logic            cq_dma_wr_valid,
+    output logic            dma_cq_wr_ready,
+    input  erm_cplwr_req_t  cq_dma_wr,
+    input  logic            cq_dma_beat_valid,
+    output logic            dma_cq_beat_ready,
+    input  erm_cplwr_beat_t cq_dma_beat,
+    output logic            dma_cq_wr_done,
+    output logic            dma_cq_wr_err,
 
     // aborting contexts and the slots' tags, and the errors of host memory
     input  erm_ctx_key_t  [N_CTX-1:0] seq_dma_ctx_keys,
@@ -656,6 +659,9 @@ module erm_dma
       .cq_dma_wr_valid(cq_dma_wr_valid),
       .dma_cq_wr_ready(dma_cq_wr_ready),
       .cq_dma_wr      (cq_dma_wr),
+      .cq_dma_beat_valid(cq_dma_beat_valid),
+      .dma_cq_beat_ready(dma_cq_beat_ready),
+      .cq_dma_beat    (cq_dma_beat),
       .dma_cq_wr_done (dma_cq_wr_done),
       .dma_cq_wr_err  (dma_cq_wr_err),
       .aw_valid       (client_wr_aw_valid[WRC_CQ]),

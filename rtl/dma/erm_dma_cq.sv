@@ -1,6 +1,6 @@
-// Completion entry writes, one single-beat burst with 16 strobes per entry and a done pulse
-// per entry in request order once its write response is back, flagged when that response
-// was an error
+// Completion bursts: an AW per burst from the completion writer, its beats passed through to
+// W in order, and a done pulse per burst in request order once its write response is back,
+// flagged when that response was an error
 module erm_dma_cq
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -9,11 +9,14 @@ module erm_dma_cq
     input logic rst_n,
     input logic active,
 
-    input  logic           cq_dma_wr_valid,
-    output logic           dma_cq_wr_ready,
-    input  erm_cplwr_req_t cq_dma_wr,
-    output logic           dma_cq_wr_done,
-    output logic           dma_cq_wr_err,
+    input  logic            cq_dma_wr_valid,
+    output logic            dma_cq_wr_ready,
+    input  erm_cplwr_req_t  cq_dma_wr,
+    input  logic            cq_dma_beat_valid,
+    output logic            dma_cq_beat_ready,
+    input  erm_cplwr_beat_t cq_dma_beat,
+    output logic            dma_cq_wr_done,
+    output logic            dma_cq_wr_err,
 
     output logic        aw_valid,
     output wr_burst_t   aw_burst,
@@ -30,21 +33,10 @@ module erm_dma_cq
     output ctx_id_t     b_owner
 );
 
-  localparam int unsigned LANES = LINE_BYTES / CPL_BYTES;
-  localparam int unsigned LANE_W = $clog2(LANES);
-
-  typedef struct packed {
-    logic [LANE_W-1:0] lane;
-    erm_cpl_t          entry;
-  } wdata_t;
-
   logic           req_ready;
   logic           req_valid;
   erm_cplwr_req_t req;
   logic           retire_space;
-  logic           wq_ready;
-  logic           wq_valid;
-  wdata_t         wq;
   logic           retire_valid;
   logic           retire_err;
   retire_tag_t    push_tag;
@@ -71,40 +63,19 @@ module erm_dma_cq
 
   assign dma_cq_wr_ready = active && req_ready;
 
-  // one beat per entry
-  assign aw_valid = req_valid && retire_space && wq_ready;
+  // one AW per burst
+  assign aw_valid = req_valid && retire_space;
   assign aw_burst.line = req.addr[ADDR_W-1:BYTE_OFF_W];
-  assign aw_burst.len = '0;
+  assign aw_burst.len = req.len;
   assign aw_burst.narrow = 1'b0;
 
-  erm_fifo #(
-      .data_t(wdata_t),
-      .DEPTH (4)
-  ) u_wq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(aw_valid && aw_ready),
-      .push_ready(wq_ready),
-      .push_data ({req.addr[BYTE_OFF_W-1:$clog2(CPL_BYTES)], req.entry}),
-      .pop_valid (wq_valid),
-      .pop_ready (w_ready),
-      .pop_data  (wq),
-      .fill_count()
-  );
-
-  assign w_valid = wq_valid;
-  assign w_beat.last = 1'b1;
-
-  always_comb begin
-    w_beat.data = '0;
-    w_beat.strb = '0;
-    for (int unsigned i = 0; i < LANES; i++) begin
-      if (wq.lane == LANE_W'(i)) begin
-        w_beat.data[i*CPL_BYTES*8+:CPL_BYTES*8] = wq.entry;
-        w_beat.strb[i*CPL_BYTES+:CPL_BYTES] = '1;
-      end
-    end
-  end
+  // The writer hands a burst over with its first beat already buffered and streams the rest,
+  // so the beats go straight to the hub.
+  assign w_valid = cq_dma_beat_valid;
+  assign w_beat.last = cq_dma_beat.last;
+  assign w_beat.strb = cq_dma_beat.strb;
+  assign w_beat.data = cq_dma_beat.data;
+  assign dma_cq_beat_ready = w_ready;
 
   // the queue rides in the context field of the tag, for the error record
   always_comb begin

@@ -8,7 +8,8 @@ bind erm_dma erm_dma_cq_chk u_cq_chk (
     .m_axi_awready(m_axi_awready),
     .m_axi_wvalid(m_axi_wvalid),
     .m_axi_wready(m_axi_wready),
-    .cap_wait(u_wr.aw_valid[erm_dma_pkg::WRC_CQ] && (u_wr.writes_q == 5'(AXI_MAX_WRITES))),
+    .m_axi_wlast(m_axi_wlast),
+    .cap_wait(u_wr.aw_valid[erm_dma_pkg::WRC_CQ] && !u_wr.cq_ready),
     .w_reg_take(u_wr.w_sel_valid && u_wr.w_reg_ready),
     .cq_beat_take(u_wr.w_sel_valid && u_wr.w_reg_ready && (u_wr.order_head == erm_dma_pkg::WRC_CQ))
 );

@@ -1,8 +1,9 @@
-// Completion hand-off: every entry reaches its AXI W handshake within a fixed number of cycles
-// after the completion writer hands it over, not counting cycles in which the host stalls AW or
-// W or an entry waits for one of the 16 outstanding writes to be answered
+// Completion hand-off: the last beat of every completion burst reaches its AXI W handshake
+// within a fixed number of cycles after the completion writer hands the burst over, not
+// counting cycles in which the host stalls AW or W or the burst waits for one of the four
+// places of completion bursts to be answered
 module erm_dma_cq_chk #(
-    parameter int unsigned HANDOFF_CYCLES = 37
+    parameter int unsigned HANDOFF_CYCLES = 56
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,6 +15,7 @@ module erm_dma_cq_chk #(
     input logic m_axi_awready,
     input logic m_axi_wvalid,
     input logic m_axi_wready,
+    input logic m_axi_wlast,
     input logic cap_wait,
 
     // write hub: a beat into the W register, and whether it is an entry
@@ -34,12 +36,14 @@ module erm_dma_cq_chk #(
   logic            stalled;
   logic            handed;
   logic            cq_w_fire;
+  logic            cq_w_last;
   time_t           waited;
 
-  // cycles in which the host holds AW or W, or every write waits for its response, do not count
+  // cycles in which the host holds AW or W, or completions wait for their places, do not count
   assign stalled = (m_axi_awvalid && !m_axi_awready) || (m_axi_wvalid && !m_axi_wready) || cap_wait;
   assign handed = cq_dma_wr_valid && dma_cq_wr_ready;
   assign waited = now_q - stamp_q[head_q[PTR_W-1:0]];
+  assign cq_w_last = cq_w_fire && m_axi_wlast;
 
   // completion beats on W
   erm_dma_cq_beat_track u_beats (
@@ -63,7 +67,7 @@ module erm_dma_cq_chk #(
         stamp_q[tail_q[PTR_W-1:0]] <= now_q;
         tail_q <= tail_q + 1'b1;
       end
-      if (cq_w_fire) begin
+      if (cq_w_last) begin
         head_q <= head_q + 1'b1;
       end
     end
@@ -71,14 +75,14 @@ module erm_dma_cq_chk #(
 
   a_tracked :
   assert property (@(posedge clk) disable iff (!rst_n) (tail_q - head_q) <= (PTR_W + 1)'(DEPTH));
-  a_entry_expected :
+  a_burst_expected :
   assert property (@(posedge clk) disable iff (!rst_n) cq_w_fire |-> head_q != tail_q);
   a_handoff_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cq_w_fire |-> waited <= TIME_W'(HANDOFF_CYCLES))
+    cq_w_last |-> waited <= TIME_W'(HANDOFF_CYCLES))
   else
     $error(
-        "completion entry on W %0d cycles after its hand-off, bound %0d",
+        "completion burst's last beat on W %0d cycles after its hand-off, bound %0d",
         $sampled(
             waited
         ),

@@ -1,9 +1,11 @@
-// Write channel hub. A completion entry wins the next AW, and write-back and host-write bursts
+// Write channel hub. A completion burst wins the next AW, and write-back and host-write bursts
 // take turns round robin. A data burst is granted only while every granted AW owes at most
-// WR_AHEAD_BEATS W beats in total, so an entry's beat never waits behind more than one whole
-// burst. Completion entries share one write ID, whose responses return in order, and each data
-// burst takes the lowest free of the other IDs. W beats follow the AW order, and a write
-// response goes back to the client that owns the burst with the retire slot the client gave.
+// WR_AHEAD_BEATS W beats in total, so a completion burst never waits behind more than one
+// whole data burst. Completion bursts share one write ID, whose responses return in order, and
+// have four of the 16 outstanding writes to themselves. Each data burst takes the lowest free
+// of the other twelve IDs, so neither kind waits for a place held by the other. W beats follow
+// the AW order, and a write response goes back to the client that owns the burst with the
+// retire slot the client gave.
 module erm_dma_wr
   import erm_pkg::*;
   import erm_dma_pkg::*;
@@ -49,6 +51,8 @@ module erm_dma_wr
   // back-to-back bursts without a gap on W.
   localparam int unsigned WR_AHEAD_BEATS = 2;
   localparam int unsigned DATA_IDS = 12;
+  localparam int unsigned CQ_WRITES = AXI_MAX_WRITES - DATA_IDS;
+  localparam int unsigned CQ_WRITES_W = $clog2(CQ_WRITES + 1);
   localparam int unsigned CQ_STREAK = 4;
   localparam int unsigned STREAK_W = $clog2(CQ_STREAK + 1);
   localparam int unsigned DATA_ID_W = $clog2(DATA_IDS);
@@ -76,6 +80,7 @@ module erm_dma_wr
   line_addr_t                  cq_line_q      [RETIRE_DEPTH];
   logic        [ DATA_IDS-1:0] id_free_q;
   logic        [ WRITES_W-1:0] writes_q;
+  logic        [CQ_WRITES_W-1:0] cq_writes_q;
   logic        [PENDING_W-1:0] pending_q;
   retire_idx_t                 cq_resp_idx_q;
   logic                        ready_q;
@@ -92,6 +97,7 @@ module erm_dma_wr
   logic        [ DATA_IDS-1:0] id_set;
 
   logic                        room;
+  logic                        cq_ready;
   logic                        data_ready;
   logic                        cq_yield;
   logic                        cq_issue;
@@ -128,14 +134,16 @@ module erm_dma_wr
   // unused FIFO counts and outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
 
-  // AW grant, completion entries first. After CQ_STREAK entries in a row, a data burst that
-  // could go now takes its turn, so a stream of entries cannot hold write-backs back.
-  assign room = (writes_q != WRITES_W'(AXI_MAX_WRITES)) && order_ready && aw_reg_ready;
+  // AW grant, completion bursts first. After CQ_STREAK of them in a row, a data burst that
+  // could go now takes its turn, so a stream of completions cannot hold write-backs back. A
+  // completion burst that waits for one of its own places does not hold data bursts.
+  assign room = order_ready && aw_reg_ready;
   assign data_req = {aw_valid[WRC_HOST], aw_valid[WRC_WB]};
   assign data_ready = room && id_found && (pending_q <= PENDING_W'(WR_AHEAD_BEATS));
+  assign cq_ready = aw_valid[WRC_CQ] && (cq_writes_q != CQ_WRITES_W'(CQ_WRITES));
   assign cq_yield = data_gnt_valid && data_ready && (cq_streak_q == STREAK_W'(CQ_STREAK));
-  assign cq_issue = aw_valid[WRC_CQ] && room && !cq_yield;
-  assign data_can_issue = data_ready && (!aw_valid[WRC_CQ] || cq_yield);
+  assign cq_issue = cq_ready && room && !cq_yield;
+  assign data_can_issue = data_ready && (!cq_ready || cq_yield);
   assign data_issue = data_gnt_valid && data_can_issue;
   assign issue = cq_issue || data_issue;
 
@@ -263,6 +271,7 @@ module erm_dma_wr
     if (!rst_n) begin
       pending_q   <= '0;
       writes_q    <= '0;
+      cq_writes_q <= '0;
       cq_streak_q <= '0;
     end else begin
       if (data_issue) begin
@@ -273,6 +282,7 @@ module erm_dma_wr
       pending_q <= pending_q + (issue ? PENDING_W'(issue_burst.len) + 1'b1 : '0) -
           PENDING_W'(w_take);
       writes_q <= writes_q + WRITES_W'(issue) - WRITES_W'(b_valid_q1);
+      cq_writes_q <= cq_writes_q + CQ_WRITES_W'(cq_issue) - CQ_WRITES_W'(b_valid_q1 && b_cq);
     end
   end
 

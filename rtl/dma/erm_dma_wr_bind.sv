@@ -6,6 +6,8 @@ bind erm_dma_wr erm_dma_wr_chk u_chk (
     .cq_issue    (cq_issue),
     .data_issue  (data_issue),
     .cq_yield    (cq_yield),
+    .cq_ready    (cq_ready),
+    .cq_writes_q (cq_writes_q),
     .issue_id    (aw_in.id),
     .pending_q   (pending_q),
     .writes_q    (writes_q),

@@ -14,6 +14,8 @@ module erm_dma_wr_chk
     input logic                  cq_issue,
     input logic                  data_issue,
     input logic                  cq_yield,
+    input logic                  cq_ready,
+    input logic [           2:0] cq_writes_q,
     input logic [   WR_ID_W-1:0] issue_id,
     input logic [           9:0] pending_q,
     input logic [           4:0] writes_q,
@@ -36,10 +38,21 @@ module erm_dma_wr_chk
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) !(cq_issue && data_issue));
 
-  // entries first, except after a streak
+  // completion bursts first, except after a streak or while they wait for their own places
   a_cq_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-    data_issue && aw_valid[WRC_CQ] |-> cq_yield && 32'(cq_streak_q) == CQ_STREAK);
+    data_issue && cq_ready |-> cq_yield && 32'(cq_streak_q) == CQ_STREAK);
+  a_cq_waits_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aw_valid[WRC_CQ] && !cq_ready |-> 32'(cq_writes_q) == AXI_MAX_WRITES - DATA_IDS);
+
+  // completion bursts and data bursts keep to their own places
+  a_cq_places :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(cq_writes_q) <= AXI_MAX_WRITES - DATA_IDS);
+  a_data_places :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(writes_q) - 32'(cq_writes_q) <= DATA_IDS);
 
   // a data burst only while every granted AW owes at most two beats
   a_owed_beats :

@@ -588,12 +588,19 @@ package erm_pkg;
     quarter_t quarter;
   } erm_hostwr_beat_t;
 
-  // DMA: completion entry write
+  // DMA: completion burst, entries of one queue in consecutive slots, addr of the first entry
   typedef struct packed {
-    cq_id_t   cq;
-    addr_t    addr;
-    erm_cpl_t entry;
+    cq_id_t               cq;
+    addr_t                addr;
+    logic [AXI_LEN_W-1:0] len;
   } erm_cplwr_req_t;
+
+  // DMA: one W beat of a completion burst, in burst order
+  typedef struct packed {
+    logic  last;
+    keep_t strb;
+    line_t data;
+  } erm_cplwr_beat_t;
 
   // host memory error clients, as HOST_ERR_STATUS shows them
   typedef enum logic [2:0] {

@@ -289,6 +289,9 @@ module erm_top
   logic cq_dma_wr_valid;
   logic dma_cq_wr_ready;
   erm_cplwr_req_t cq_dma_wr;
+  logic cq_dma_beat_valid;
+  logic dma_cq_beat_ready;
+  erm_cplwr_beat_t cq_dma_beat;
   logic dma_cq_wr_done;
   logic dma_cq_wr_err;
 
@@ -437,6 +440,9 @@ module erm_top
       .cq_dma_wr_valid   (cq_dma_wr_valid),
       .dma_cq_wr_ready   (dma_cq_wr_ready),
       .cq_dma_wr         (cq_dma_wr),
+      .cq_dma_beat_valid (cq_dma_beat_valid),
+      .dma_cq_beat_ready (dma_cq_beat_ready),
+      .cq_dma_beat       (cq_dma_beat),
       .dma_cq_wr_done    (dma_cq_wr_done),
       .dma_cq_wr_err     (dma_cq_wr_err),
       .irq               (cq_top_irq)
@@ -785,6 +791,9 @@ module erm_top
       .cq_dma_wr_valid          (cq_dma_wr_valid),
       .dma_cq_wr_ready          (dma_cq_wr_ready),
       .cq_dma_wr                (cq_dma_wr),
+      .cq_dma_beat_valid        (cq_dma_beat_valid),
+      .dma_cq_beat_ready        (dma_cq_beat_ready),
+      .cq_dma_beat              (cq_dma_beat),
       .dma_cq_wr_done           (dma_cq_wr_done),
       .dma_cq_wr_err            (dma_cq_wr_err),
       .seq_dma_ctx_keys         (seq_rx_ctx_keys),

@@ -29,15 +29,20 @@ bind erm_top erm_top_destroy_chk u_destroy_chk (
     .m_axis_tx_tvalid(m_axis_tx_tvalid),
     .m_axis_tx_tready(m_axis_tx_tready),
     .accept_write(u_cq_writer.accept_write),
+    .accept_cq(seq_cq_cpl.cq),
+    .accept_slot(u_cq_writer.alloc_q[seq_cq_cpl.cq]),
     .cpl_ctx_valid(u_coll_seq.cpl_done_valid),
     .cpl_ctx(u_coll_seq.cpl_done_ctx),
-    .fifo_pop(u_cq_writer.fifo_pop),
-    .head_stale(u_cq_writer.head_stale),
+    .places_full(u_cq_writer.credits_q == 3'd4),
     .cq_dma_wr_valid(cq_dma_wr_valid),
     .dma_cq_wr_ready(dma_cq_wr_ready),
+    .handed_cq(u_cq_writer.out_q.cq),
+    .handed_slot(u_cq_writer.out_q.slot),
+    .handed_count(u_cq_writer.out_q.count),
     .cq_beat_take          (u_dma.u_wr.w_sel_valid && u_dma.u_wr.w_reg_ready &&
                             (u_dma.u_wr.order_head == erm_dma_pkg::WRC_CQ)),
     .w_reg_take(u_dma.u_wr.w_sel_valid && u_dma.u_wr.w_reg_ready),
     .m_axi_wvalid(m_axi_wvalid),
-    .m_axi_wready(m_axi_wready)
+    .m_axi_wready(m_axi_wready),
+    .m_axi_wlast(m_axi_wlast)
 );

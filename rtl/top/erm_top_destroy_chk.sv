@@ -1,12 +1,14 @@
 // End-to-end destroy time of every context of a destroyed communicator, from the later of the
-// destroy and the last AXI response of the communicator's bursts to the context's completion
-// entry on AXI W. The entry is followed in order through the completion writer and the write
-// hub. With +destroy_stages the stage times of every destroyed context are printed.
+// destroy and the last AXI response of the communicator's bursts to the last beat of the
+// burst that carries the context's completion entry on AXI W. The entry is followed by its
+// queue and slot through the completion writer, and its burst in order through the write hub.
+// With +destroy_stages the stage times of every destroyed context are printed.
 module erm_top_destroy_chk
   import erm_pkg::*;
   import erm_dma_pkg::*;
 #(
-    parameter int unsigned DESTROY_BOUND_CYCLES = 512
+    parameter int unsigned DESTROY_BOUND_CYCLES = 512,
+    parameter int unsigned WRITER_CYCLES = 80
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,25 +46,32 @@ module erm_top_destroy_chk
 
     // completion accepted for writing, and whether it is a context's
     input logic    accept_write,
+    input cq_id_t  accept_cq,
+    input ring_idx_t accept_slot,
     input logic    cpl_ctx_valid,
     input ctx_id_t cpl_ctx,
 
-    // completion writer: entry FIFO pop, stale drop, and the hand-off
-    input logic fifo_pop,
-    input logic head_stale,
+    // completion writer: all four places of completion bursts held, and the hand-off
+    input logic places_full,
     input logic cq_dma_wr_valid,
     input logic dma_cq_wr_ready,
+    input cq_id_t handed_cq,
+    input ring_idx_t handed_slot,
+    input logic [5:0] handed_count,
 
     // write hub: completion beat into the W register, and the AXI W handshake
     input logic cq_beat_take,
     input logic w_reg_take,
     input logic m_axi_wvalid,
-    input logic m_axi_wready
+    input logic m_axi_wready,
+    input logic m_axi_wlast
 );
 
   localparam int unsigned TIME_W = 16;
   localparam int unsigned TRACK_DEPTH = 16;
   localparam int unsigned TRACK_W = $clog2(TRACK_DEPTH);
+  localparam int unsigned STAGE_ENTRIES = 32;
+  localparam int unsigned STAGE_POS_W = $clog2(STAGE_ENTRIES);
 
   typedef logic [TIME_W-1:0] time_t;
 
@@ -74,10 +83,11 @@ module erm_top_destroy_chk
     time_t   busy_end;
     time_t   elapsed;
     time_t   posted;
-    time_t   handed;
+    time_t   posted_counted;
   } track_t;
 
   time_t now_q;
+  time_t counted_q;
   logic [N_CTX-1:0] running_q;
   logic [N_CTX-1:0] finished_q;
   time_t timer_q[N_CTX];
@@ -94,21 +104,19 @@ module erm_top_destroy_chk
   logic read_resp;
   rd_id_entry_t read_id;
 
-  // entries in the completion writer, then from the hand-off to W
-  track_t writer_q[TRACK_DEPTH];
-  logic [TRACK_W:0] writer_head_q;
-  logic [TRACK_W:0] writer_tail_q;
-  track_t out_q;
-  logic out_valid_q;
-  track_t hub_q[TRACK_DEPTH];
+  // entries by queue and slot from acceptance, then bursts from the hand-off to W
+  track_t writer_q[N_CQ][STAGE_ENTRIES];
+  track_t hub_q[TRACK_DEPTH][STAGE_ENTRIES];
+  int unsigned hub_count_q[TRACK_DEPTH];
+  time_t hub_handed_q[TRACK_DEPTH];
   logic [TRACK_W:0] hub_head_q;
   logic [TRACK_W:0] hub_tail_q;
 
   track_t accepted;
-  track_t writer_head;
-  track_t hub_head;
+  logic handed;
   logic cq_w_fire;
-  time_t total;
+  logic cq_w_last;
+  logic [TRACK_W-1:0] head;
 
   initial stages = $test$plusargs("destroy_stages");
 
@@ -222,7 +230,17 @@ module erm_top_destroy_chk
       );
   end
 
-  // entries accepted for writing, in order
+  // Host stalls and cycles in which all four places of completion bursts are held do not count
+  // from the acceptance on, as the specification's host assumptions rule them out.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counted_q <= '0;
+    end else if (!stalled && !places_full) begin
+      counted_q <= counted_q + 1'b1;
+    end
+  end
+
+  // entries accepted for writing
   assign accepted.aborted = cpl_ctx_valid && running_q[cpl_ctx];
   assign accepted.ctx = cpl_ctx;
   assign accepted.abort_at = abort_q[cpl_ctx];
@@ -230,50 +248,39 @@ module erm_top_destroy_chk
   assign accepted.busy_end = busy_end_q[cpl_ctx];
   assign accepted.elapsed = timer_q[cpl_ctx];
   assign accepted.posted = now_q;
-  assign accepted.handed = '0;
-  assign writer_head = writer_q[writer_head_q[TRACK_W-1:0]];
-  assign hub_head = hub_q[hub_head_q[TRACK_W-1:0]];
+  assign accepted.posted_counted = counted_q;
+  assign handed = cq_dma_wr_valid && dma_cq_wr_ready;
+  assign head = hub_head_q[TRACK_W-1:0];
 
+  // The staging RAM holds at most 32 entries of a queue, so slot bits 4:0 name an entry from
+  // its acceptance to its hand-off.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      writer_head_q <= '0;
-      writer_tail_q <= '0;
-      out_valid_q   <= 1'b0;
-      hub_head_q    <= '0;
-      hub_tail_q    <= '0;
+      hub_head_q <= '0;
+      hub_tail_q <= '0;
     end else begin
       if (accept_write) begin
-        writer_q[writer_tail_q[TRACK_W-1:0]] <= accepted;
-        writer_tail_q <= writer_tail_q + 1'b1;
+        writer_q[accept_cq][accept_slot[STAGE_POS_W-1:0]] <= accepted;
       end
-      if (fifo_pop) begin
-        writer_head_q <= writer_head_q + 1'b1;
-      end
-      if (fifo_pop && !head_stale) begin
-        out_valid_q <= 1'b1;
-        out_q       <= writer_head;
-      end else if (cq_dma_wr_valid && dma_cq_wr_ready) begin
-        out_valid_q <= 1'b0;
-      end
-      if (cq_dma_wr_valid && dma_cq_wr_ready) begin
-        hub_q[hub_tail_q[TRACK_W-1:0]] <= out_q;
-        hub_q[hub_tail_q[TRACK_W-1:0]].handed <= now_q;
+      if (handed) begin
+        for (int unsigned i = 0; i < STAGE_ENTRIES; i++) begin
+          logic [STAGE_POS_W-1:0] index;
+          index = STAGE_POS_W'(handed_slot) + STAGE_POS_W'(i);
+          hub_q[hub_tail_q[TRACK_W-1:0]][i] <= writer_q[handed_cq][index];
+        end
+        hub_count_q[hub_tail_q[TRACK_W-1:0]] <= 32'(handed_count);
+        hub_handed_q[hub_tail_q[TRACK_W-1:0]] <= now_q;
         hub_tail_q <= hub_tail_q + 1'b1;
       end
-      if (cq_w_fire) begin
+      if (cq_w_last) begin
         hub_head_q <= hub_head_q + 1'b1;
       end
     end
   end
 
-  a_writer_track_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (writer_tail_q - writer_head_q) <= (TRACK_W + 1)'(TRACK_DEPTH));
   a_hub_track_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     (hub_tail_q - hub_head_q) <= (TRACK_W + 1)'(TRACK_DEPTH));
-  a_writer_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n) cq_dma_wr_valid |-> out_valid_q);
   a_hub_in_step :
   assert property (@(posedge clk) disable iff (!rst_n) cq_w_fire |-> hub_head_q != hub_tail_q);
 
@@ -288,31 +295,46 @@ module erm_top_destroy_chk
       .cq_w_fire   (cq_w_fire)
   );
 
-  // the bound, from the abort or the last response to the entry on W
-  assign total = hub_head.elapsed + (now_q - hub_head.posted);
+  assign cq_w_last = cq_w_fire && m_axi_wlast;
 
-  a_destroy_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cq_w_fire && hub_head.aborted |-> total <= TIME_W'(DESTROY_BOUND_CYCLES))
-  else
-    $error(
-        "context %0d: abort entry on W %0d cycles after the destroy or the last AXI response of its communicator, bound %0d",
-        $sampled(
-            hub_head.ctx
-        ),
-        $sampled(
-            total
-        ),
-        DESTROY_BOUND_CYCLES
-    );
-
+  // The bound, from the abort or the last response to the last beat of the entry's burst on
+  // W, and the completion writer's stage from the acceptance to that beat.
   always @(posedge clk) begin
-    if (rst_n && stages && cq_w_fire && hub_head.aborted) begin
-      $display(
-          "DESTROY_STAGES ctx %0d: destroy at %0d, clock from %0d, busy until %0d, completion +%0d, hand-off +%0d, W +%0d, total %0d",
-          hub_head.ctx, hub_head.abort_at, hub_head.start, hub_head.busy_end,
-          hub_head.posted - hub_head.start, hub_head.handed - hub_head.start,
-          now_q - hub_head.start, total);
+    if (rst_n && cq_w_last) begin
+      for (int unsigned i = 0; i < hub_count_q[head]; i++) begin
+        track_t entry;
+        time_t total;
+        time_t writer;
+        entry = hub_q[head][i];
+        writer = counted_q - entry.posted_counted;
+        total = entry.elapsed + writer;
+        if (entry.aborted) begin
+          a_destroy_bound :
+          assert (total <= TIME_W'(DESTROY_BOUND_CYCLES))
+          else
+            $error(
+                "context %0d: abort entry on W %0d cycles after the destroy or the last AXI response of its communicator, bound %0d",
+                entry.ctx,
+                total,
+                DESTROY_BOUND_CYCLES
+            );
+          a_writer_stage :
+          assert (writer <= TIME_W'(WRITER_CYCLES))
+          else
+            $error(
+                "context %0d: abort entry on W %0d cycles after the completion writer took it, bound %0d",
+                entry.ctx,
+                writer,
+                WRITER_CYCLES
+            );
+          if (stages) begin
+            $display(
+                "DESTROY_STAGES ctx %0d: destroy at %0d, clock from %0d, busy until %0d, completion +%0d, hand-off +%0d, W +%0d, total %0d, burst of %0d",
+                entry.ctx, entry.abort_at, entry.start, entry.busy_end, entry.posted - entry.start,
+                hub_handed_q[head] - entry.start, now_q - entry.start, total, hub_count_q[head]);
+          end
+        end
+      end
     end
   end
 

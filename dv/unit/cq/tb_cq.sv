@@ -1,5 +1,5 @@
-// Completion writer test: host queues with a software model, full queues, moderation, failed
-// entry writes
+// Completion writer test: host queues with a software model, bursts of waiting entries, full
+// queues, moderation, failed bursts
 // verilator lint_off BLKSEQ
 // verilator lint_off PROCASSINIT
 // verilator lint_off SYNCASYNCNET
@@ -25,6 +25,9 @@ module tb_cq;
   logic wr_valid;
   logic wr_ready;
   erm_cplwr_req_t wr;
+  logic beat_valid;
+  logic beat_ready;
+  erm_cplwr_beat_t beat;
   logic wr_done;
   logic wr_err;
   logic [N_CQ-1:0] irq;
@@ -63,6 +66,9 @@ module tb_cq;
       .cq_dma_wr_valid   (wr_valid),
       .dma_cq_wr_ready   (wr_ready),
       .cq_dma_wr         (wr),
+      .cq_dma_beat_valid (beat_valid),
+      .dma_cq_beat_ready (beat_ready),
+      .cq_dma_beat       (beat),
       .dma_cq_wr_done    (wr_done),
       .dma_cq_wr_err     (wr_err),
       .irq               (irq)
@@ -121,41 +127,129 @@ module tb_cq;
   // ---------------------------------------------------------------------------
   // DMA engine and host memory
 
-  erm_cplwr_req_t flight[$];
-  longint unsigned flight_due[$];
+  // A burst's entries land in memory at its write response unless one of them is marked to
+  // fail. Beats are taken at a random rate and checked against the burst rule as they come.
+  typedef struct {
+    erm_cplwr_req_t req;
+    int unsigned beats;
+    erm_cpl_t entries[longint unsigned];
+    bit failed;
+    longint unsigned due;
+  } burst_t;
+
+  burst_t aw_bursts[$];
+  burst_t flight[$];
   erm_cpl_t memory[longint unsigned];
   bit fail_addr[longint unsigned];
   int unsigned wr_ready_pct = 70;
+  int unsigned beat_ready_pct = 80;
   int unsigned latency_max = 40;
+  int unsigned bursts_seen[N_CQ];
+  int unsigned entries_seen[N_CQ];
+  int unsigned largest_burst[N_CQ];
+  int unsigned outstanding = 0;
+  int unsigned max_outstanding = 0;
   // one clock is four time units
   function automatic longint unsigned cycle();
     return $time / 4;
   endfunction
+
+  // A burst already on its way when its queue is disabled may still come, in the old ring.
+  longint unsigned old_base[N_CQ];
+  int unsigned old_log2_size[N_CQ];
+
+  task automatic check_burst_start(erm_cplwr_req_t r);
+    int unsigned q = r.cq;
+    longint unsigned ring_end = cfg[q].base + 16 * (longint'(1) << cfg[q].log2_size);
+    longint unsigned old_end = old_base[q] + 16 * (longint'(1) << old_log2_size[q]);
+    if ((r.addr < cfg[q].base || r.addr >= ring_end) && (r.addr < old_base[q] || r.addr >= old_end)
+        || r.addr[3:0] != 0) begin
+      $error("queue %0d: burst at %h outside its ring", q, r.addr);
+      errors++;
+    end
+    if ((r.addr >> 12) != (((r.addr >> 7) + r.len) >> 5)) begin
+      $error("queue %0d: burst at %h of %0d beats crosses 4 KiB", q, r.addr, r.len + 1);
+      errors++;
+    end
+  endtask
 
   always @(posedge clk) begin
     if (rst_n) begin
       wr_done <= 1'b0;
       wr_err  <= 1'b0;
       drops_seen += drop_count;
-      if (flight.size() > 0 && flight_due[0] <= cycle()) begin
-        erm_cplwr_req_t w;
-        w = flight.pop_front();
-        void'(flight_due.pop_front());
-        if (fail_addr.exists(w.addr)) begin
+      if (flight.size() > 0 && flight[0].due <= cycle()) begin
+        burst_t b;
+        b = flight.pop_front();
+        outstanding--;
+        if (b.failed) begin
           wr_err <= 1'b1;
         end else begin
-          memory[w.addr] = w.entry;
+          foreach (b.entries[a]) memory[a] = b.entries[a];
         end
         wr_done <= 1'b1;
       end
-      if (wr_valid && wr_ready) begin
-        longint unsigned due;
-        due = cycle() + $urandom_range(2, latency_max);
-        if (flight_due.size() > 0 && flight_due[$] >= due) due = flight_due[$] + 1;
-        flight.push_back(wr);
-        flight_due.push_back(due);
+      if (beat_valid && beat_ready) begin
+        if (aw_bursts.size() == 0) begin
+          $error("beat with no burst handed over");
+          errors++;
+        end else begin
+          longint unsigned line;
+          int unsigned q;
+          line = (aw_bursts[0].req.addr >> 7) + aw_bursts[0].beats;
+          q = aw_bursts[0].req.cq;
+          if (aw_bursts[0].beats == 0 && (beat.strb & ((128'd1 << aw_bursts[0].req.addr[6:0]) - 1)) != 0)
+          begin
+            $error("queue %0d: strobes below the burst's first entry", q);
+            errors++;
+          end
+          if (beat.last != (aw_bursts[0].beats == aw_bursts[0].req.len)) begin
+            $error("queue %0d: last flag on beat %0d of %0d", q, aw_bursts[0].beats,
+                   aw_bursts[0].req.len + 1);
+            errors++;
+          end
+          for (int lane = 0; lane < 8; lane++) begin
+            longint unsigned a;
+            a = (line << 7) + 16 * lane;
+            if (beat.strb[lane*16+:16] == '0) continue;
+            if (beat.strb[lane*16+:16] != '1 || a < aw_bursts[0].req.addr) begin
+              $error("queue %0d: strobes of lane %0d at %h", q, lane, a);
+              errors++;
+            end
+            if (aw_bursts[0].entries.size() != 0 && !aw_bursts[0].entries.exists(a - 16)) begin
+              $error("queue %0d: burst entries not consecutive at %h", q, a);
+              errors++;
+            end
+            aw_bursts[0].entries[a] = beat.data[lane*128+:128];
+            if (fail_addr.exists(a)) aw_bursts[0].failed = 1'b1;
+          end
+          aw_bursts[0].beats++;
+          if (beat.last) begin
+            burst_t b;
+            longint unsigned due;
+            b = aw_bursts.pop_front();
+            bursts_seen[q]++;
+            entries_seen[q] += b.entries.size();
+            if (b.entries.size() > largest_burst[q]) largest_burst[q] = b.entries.size();
+            due = cycle() + $urandom_range(2, latency_max);
+            if (flight.size() > 0 && flight[$].due >= due) due = flight[$].due + 1;
+            b.due = due;
+            flight.push_back(b);
+          end
+        end
       end
-      wr_ready <= ($urandom_range(1, 100) <= wr_ready_pct);
+      if (wr_valid && wr_ready) begin
+        burst_t b;
+        b.req = wr;
+        b.beats = 0;
+        b.failed = 1'b0;
+        check_burst_start(wr);
+        aw_bursts.push_back(b);
+        outstanding++;
+        if (outstanding > max_outstanding) max_outstanding = outstanding;
+      end
+      wr_ready   <= ($urandom_range(1, 100) <= wr_ready_pct);
+      beat_ready <= ($urandom_range(1, 100) <= beat_ready_pct) && (aw_bursts.size() != 0);
     end
   end
 
@@ -261,6 +355,7 @@ module tb_cq;
   int unsigned mod_count_seen[N_CQ];
   longint unsigned oldest[N_CQ];
   ring_idx_t last_tail[N_CQ];
+  int unsigned to_count[N_CQ];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -279,10 +374,14 @@ module tb_cq;
         end
         if (!cfg[q].enable) begin
           mod_count_seen[q] = 0;
+          to_count[q] = 0;
           last_tail[q] = tail[q];
           continue;
         end
-        if (tail[q] != last_tail[q]) begin
+        // the entries of a burst count one a cycle from the tail's move
+        to_count[q] += (tail[q] - last_tail[q]) & ((1 << cfg[q].log2_size) - 1);
+        if (to_count[q] != 0) begin
+          to_count[q]--;
           if (mod_count_seen[q] == 0) oldest[q] = cycle();
           mod_count_seen[q]++;
           if (mod_count_seen[q] >= threshold) fire = 1'b1;
@@ -328,10 +427,10 @@ module tb_cq;
         $error("queue %0d: %0d completions held, %0d not consumed", q, waiting[q].size(),
                in_queue[q].size());
         $display(
-            "  writer: alloc %0d head %0d tail %0d ready %b queued %0d issued %0d stale %0d %0d, software: head %0d told %0d phase %b",
-            u_dut.alloc_q[q], u_dut.head_q[q], u_dut.tail_q[q], ready[q], u_dut.queued_q[q],
-            u_dut.issued_q[q], u_dut.stale_queued_q[q], u_dut.stale_issued_q[q], sw_head[q],
-            sw_told[q], sw_phase[q]);
+            "  writer: alloc %0d staged %0d pick %0d release %0d head %0d tail %0d ready %b bursts %0d stale %0d, software: head %0d told %0d phase %b",
+            u_dut.alloc_q[q], u_dut.staged_q[q], u_dut.pick_q[q], u_dut.release_q[q],
+            u_dut.head_q[q], u_dut.tail_q[q], ready[q], u_dut.bursts_q[q], u_dut.stale_q[q],
+            sw_head[q], sw_told[q], sw_phase[q]);
         errors++;
       end
     end
@@ -345,6 +444,8 @@ module tb_cq;
     @(negedge clk);
     // what the queue had taken is abandoned with it
     in_queue[q].delete();
+    old_base[q] = cfg[q].base;
+    old_log2_size[q] = cfg[q].log2_size;
     cfg[q].base = {16'(q + 1), 16'($urandom), 32'($urandom)} & ~64'hF;
     cfg[q].log2_size = 5'(log2_size);
     cfg[q].mod_count = count;
@@ -356,6 +457,7 @@ module tb_cq;
     seen_tail[q] = 0;
     writer_phase[q] = 1'b1;
     mod_count_seen[q] = 0;
+    to_count[q] = 0;
     last_tail[q] = 0;
     @(negedge clk);
     cfg[q].enable = 1'b1;
@@ -402,6 +504,38 @@ module tb_cq;
       errors++;
     end
     check_irqs();
+    produce_mask = 16'hFFFF;
+  endtask
+
+  // The burst rule: while four bursts wait for their responses, the entries of a queue gather,
+  // and the next burst takes every one of them up to the ring's wrap. Two rounds of 24 on a
+  // 32-entry queue wrap it, so the phase flips between two bursts.
+  task automatic burst_rule();
+    int unsigned bursts_before;
+    configure(2, 5, 8'd1, 16'd0, 1'b0);
+    produce_mask = 16'h0004;
+    produce_pct  = 0;
+    consume_pct  = 100;
+    for (int round = 0; round < 2; round++) begin
+      @(negedge clk);
+      largest_burst[2] = 0;
+      bursts_before = bursts_seen[2];
+      latency_max = 300;
+      repeat (24) waiting[2].push_back(new_completion(2));
+      produced += 24;
+      repeat (100) @(posedge clk);
+      latency_max = 40;
+      repeat (800) @(posedge clk);
+      if (in_queue[2].size() != 0 || waiting[2].size() != 0 || largest_burst[2] < 8 ||
+          bursts_seen[2] - bursts_before > 8 || max_outstanding > 4) begin
+        $error("burst rule, round %0d: %0d bursts, largest %0d, %0d not consumed, %0d out at most",
+               round, bursts_seen[2] - bursts_before, largest_burst[2], in_queue[2].size(),
+               max_outstanding);
+        errors++;
+      end
+      $display("burst rule, round %0d: 24 entries in %0d bursts, the largest of %0d", round,
+               bursts_seen[2] - bursts_before, largest_burst[2]);
+    end
     produce_mask = 16'hFFFF;
   endtask
 
@@ -471,8 +605,10 @@ module tb_cq;
       seen_tail[q] = 0;
       writer_phase[q] = 1'b1;
       mod_count_seen[q] = 0;
+      to_count[q] = 0;
       last_tail[q] = 0;
     end
+    beat_ready = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -530,6 +666,7 @@ module tb_cq;
     drain();
 
     moderation_example();
+    burst_rule();
     failed_entry();
 
     $display(

@@ -42,8 +42,14 @@ module tb_dma;
       bytes = u_bench.random_bytes();
       u_bench.add_pair(u_bench.take_write(bytes), bytes);
     end
+    // single entries and bursts of up to 32, each inside its 4 KiB page
     for (int unsigned i = 0; i < 150; i++) begin
-      u_bench.add_cq(u_bench.take_write(CPL_BYTES) & ~64'(CPL_BYTES - 1));
+      longint unsigned a;
+      int unsigned count;
+      count = ($urandom_range(0, 1) == 0) ? 1 : $urandom_range(2, 32);
+      a = u_bench.take_write(CPL_BYTES * count) & ~64'(CPL_BYTES - 1);
+      if ((a % 4096) + CPL_BYTES * count > 4096) count = (4096 - (a % 4096)) / CPL_BYTES;
+      u_bench.add_cq(a, 1'b0, count);
     end
 
     u_bench.reset();

@@ -44,10 +44,11 @@ module tb_dma_bench
     bit              fail;
   } pair_t;
 
+  // a completion burst of consecutive entries from addr
   typedef struct {
     longint unsigned addr;
     int unsigned     cq;
-    erm_cpl_t        entry;
+    erm_cpl_t        entries[$];
     bit              fail;
   } cq_t;
 
@@ -125,6 +126,10 @@ module tb_dma_bench
   logic cq_dma_wr_valid = 1'b0;
   logic dma_cq_wr_ready;
   erm_cplwr_req_t cq_dma_wr;
+  logic cq_dma_beat_valid = 1'b0;
+  logic dma_cq_beat_ready;
+  erm_cplwr_beat_t cq_dma_beat;
+  erm_cplwr_beat_t cq_beat_q[$];
   logic dma_cq_wr_done;
   logic dma_cq_wr_err;
   logic [N_CTX-1:0] ctx_abort = '0;
@@ -285,6 +290,9 @@ module tb_dma_bench
       .cq_dma_wr_valid          (cq_dma_wr_valid),
       .dma_cq_wr_ready          (dma_cq_wr_ready),
       .cq_dma_wr                (cq_dma_wr),
+      .cq_dma_beat_valid        (cq_dma_beat_valid),
+      .dma_cq_beat_ready        (dma_cq_beat_ready),
+      .cq_dma_beat              (cq_dma_beat),
       .dma_cq_wr_done           (dma_cq_wr_done),
       .dma_cq_wr_err            (dma_cq_wr_err),
       .seq_dma_ctx_keys         (ctx_keys),
@@ -483,15 +491,38 @@ module tb_dma_bench
     end
   endfunction
 
-  function automatic void add_cq(longint unsigned addr, bit fail = 1'b0);
+  // A burst of count entries, which the caller keeps inside one 4 KiB page.
+  function automatic void add_cq(longint unsigned addr, bit fail = 1'b0, int unsigned count = 1);
     cq_t c;
     c.addr = addr;
     c.cq   = $urandom_range(0, N_CQ - 1);
     c.fail = fail;
-    for (int unsigned j = 0; j < 4; j++) c.entry[j*32+:32] = $urandom;
-    u_mem.allow(addr, CPL_BYTES);
+    for (int unsigned e = 0; e < count; e++) begin
+      erm_cpl_t entry;
+      for (int unsigned j = 0; j < 4; j++) entry[j*32+:32] = $urandom;
+      c.entries.push_back(entry);
+    end
+    u_mem.allow(addr, CPL_BYTES * count);
     cq_q.push_back(c);
     cq_exp.push_back(c);
+  endfunction
+
+  // the W beats of a burst, line by line with strobes for its entries
+  function automatic void push_cq_beats(cq_t c);
+    longint unsigned first_line = c.addr >> 7;
+    longint unsigned last_line = (c.addr + CPL_BYTES * c.entries.size() - 1) >> 7;
+    for (longint unsigned line = first_line; line <= last_line; line++) begin
+      erm_cplwr_beat_t beat;
+      beat = '0;
+      beat.last = (line == last_line);
+      foreach (c.entries[e]) begin
+        longint unsigned a = c.addr + CPL_BYTES * e;
+        if ((a >> 7) != line) continue;
+        beat.data[a[6:4]*CPL_BYTES*8+:CPL_BYTES*8] = c.entries[e];
+        beat.strb[a[6:4]*CPL_BYTES+:CPL_BYTES] = '1;
+      end
+      cq_beat_q.push_back(beat);
+    end
   endfunction
 
   function automatic int unsigned outstanding();
@@ -589,12 +620,17 @@ module tb_dma_bench
         seq_dma_wb_valid <= 1'b0;
       end
 
-      if (cq_dma_wr_valid && dma_cq_wr_ready) void'(cq_q.pop_front());
+      // the beats of a burst are ready from the cycle after its hand-off, as the writer has them
+      if (cq_dma_beat_valid && dma_cq_beat_ready) void'(cq_beat_q.pop_front());
+      if (cq_dma_wr_valid && dma_cq_wr_ready) push_cq_beats(cq_q.pop_front());
+      cq_dma_beat_valid <= (cq_beat_q.size() != 0);
+      if (cq_beat_q.size() != 0) cq_dma_beat <= cq_beat_q[0];
       if (cq_q.size() != 0) begin
         cq_dma_wr_valid <= 1'b1;
         cq_dma_wr.cq    <= cq_id_t'(cq_q[0].cq);
         cq_dma_wr.addr  <= cq_q[0].addr;
-        cq_dma_wr.entry <= cq_q[0].entry;
+        cq_dma_wr.len   <= AXI_LEN_W'(((cq_q[0].addr + CPL_BYTES * cq_q[0].entries.size() - 1) >>
+            7) - (cq_q[0].addr >> 7));
       end else begin
         cq_dma_wr_valid <= 1'b0;
       end
@@ -916,14 +952,16 @@ module tb_dma_bench
       end else begin
         cq_t c;
         c = cq_exp.pop_front();
-        if (u_mem.write_pending(c.addr, c.addr + CPL_BYTES))
+        if (u_mem.write_pending(c.addr, c.addr + CPL_BYTES * c.entries.size()))
           fail("completion done ahead of its response");
         if (dma_cq_wr_err != c.fail)
           fail($sformatf("completion at %h error flag %0d", c.addr, dma_cq_wr_err));
-        for (int unsigned i = 0; i < CPL_BYTES && !c.fail; i++) begin
-          if (u_mem.read_byte(c.addr + i) != c.entry[i*8+:8]) begin
-            fail($sformatf("completion at %h byte %0d", c.addr, i));
-            break;
+        foreach (c.entries[e]) begin
+          for (int unsigned i = 0; i < CPL_BYTES && !c.fail; i++) begin
+            if (u_mem.read_byte(c.addr + CPL_BYTES * e + i) != c.entries[e][i*8+:8]) begin
+              fail($sformatf("completion at %h entry %0d byte %0d", c.addr, e, i));
+              break;
+            end
           end
         end
         done_cq++;
