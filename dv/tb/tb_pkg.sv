@@ -257,6 +257,7 @@ package tb_pkg;
   `include "tb_tests_destroy.svh"
   `include "tb_tests_dead_work.svh"
   `include "tb_tests_early.svh"
+  `include "tb_tests_cq_burst.svh"
   `include "tb_random.svh"
   `include "tb_tests.svh"
 

@@ -14,7 +14,7 @@ class tb_port_watch;
   longint unsigned first_response;
   longint unsigned last_response;
   int unsigned bursts;
-  // latest AR or AW that touched the range
+  // latest AR handshake or first cycle of an AW valid that touched the range
   longint unsigned last_request;
 endclass
 
@@ -66,6 +66,7 @@ class tb_port_monitor;
   longint unsigned aw_first[$];
   int aw_len[$];
   int aw_beat;
+  bit aw_offered;
   bit w_strobed[$];
   longint unsigned w_cycle_pending[$];
   longint unsigned b_first[int][$];
@@ -107,6 +108,7 @@ class tb_port_monitor;
         aw_first.delete();
         aw_len.delete();
         aw_beat = 0;
+        aw_offered = 1'b0;
         w_strobed.delete();
         w_cycle_pending.delete();
         b_first.delete();
@@ -202,16 +204,22 @@ class tb_port_monitor;
     end
   endfunction
 
-  // W beats follow the AW order and may come before their address.
+  // W beats follow the AW order and may come before their address. A write counts as issued
+  // in the first cycle of its AW valid, because AW stays valid until the host takes it.
   function void sample_writes();
     int id;
+    if (axi_vif.awvalid === 1'b1) begin
+      if (!aw_offered) request(axi_vif.awaddr >> 7, (axi_vif.awaddr >> 7) + longint'(axi_vif.awlen));
+      aw_offered = (axi_vif.awready !== 1'b1);
+    end else begin
+      aw_offered = 1'b0;
+    end
     if (axi_vif.awvalid === 1'b1 && axi_vif.awready === 1'b1) begin
       id = int'(axi_vif.awid);
       aw_first.push_back(axi_vif.awaddr >> 7);
       aw_len.push_back(int'(axi_vif.awlen));
       b_first[id].push_back(axi_vif.awaddr >> 7);
       b_last[id].push_back((axi_vif.awaddr >> 7) + longint'(axi_vif.awlen));
-      request(axi_vif.awaddr >> 7, (axi_vif.awaddr >> 7) + longint'(axi_vif.awlen));
     end
     if (axi_vif.wvalid === 1'b1 && axi_vif.wready === 1'b1) begin
       write_beats++;
@@ -227,6 +235,7 @@ class tb_port_monitor;
         void'(aw_first.pop_front());
         void'(aw_len.pop_front());
         aw_beat = 0;
+        aw_offered = 1'b0;
       end
     end
     if (axi_vif.bvalid === 1'b1 && axi_vif.bready === 1'b1) begin

@@ -46,6 +46,7 @@ class tb_tests;
       else if (tb_tests_dead_work::owns(name)) tb_tests_dead_work::run_named(env, name);
       else if (tb_tests_early::owns(name)) tb_tests_early::run_named(env, name);
       else if (tb_tests_fp8::owns(name)) tb_tests_fp8::run_named(env, name);
+      else if (tb_tests_cq_burst::owns(name)) tb_tests_cq_burst::run_named(env, name);
       else if (tb_random::owns(name)) begin
         tb_random scenario = new(env);
         scenario.run();
