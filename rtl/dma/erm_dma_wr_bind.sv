@@ -7,6 +7,8 @@ bind erm_dma_wr erm_dma_wr_chk u_chk (
     .data_issue  (data_issue),
     .cq_yield    (cq_yield),
     .cq_ready    (cq_ready),
+    .data_gnt_valid(data_gnt_valid),
+    .data_ready  (data_ready),
     .cq_writes_q (cq_writes_q),
     .issue_id    (aw_in.id),
     .pending_q   (pending_q),

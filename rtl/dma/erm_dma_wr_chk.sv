@@ -15,6 +15,8 @@ module erm_dma_wr_chk
     input logic                  data_issue,
     input logic                  cq_yield,
     input logic                  cq_ready,
+    input logic                  data_gnt_valid,
+    input logic                  data_ready,
     input logic [           2:0] cq_writes_q,
     input logic [   WR_ID_W-1:0] issue_id,
     input logic [           9:0] pending_q,
@@ -45,6 +47,11 @@ module erm_dma_wr_chk
   a_cq_waits_own :
   assert property (@(posedge clk) disable iff (!rst_n)
     aw_valid[WRC_CQ] && !cq_ready |-> 32'(cq_writes_q) == AXI_MAX_WRITES - DATA_IDS);
+
+  // a data burst that may go is never held by completions that wait for their own places
+  a_data_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    data_gnt_valid && data_ready && !cq_ready |-> data_issue);
 
   // completion bursts and data bursts keep to their own places
   a_cq_places :

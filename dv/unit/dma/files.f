@@ -45,4 +45,6 @@ dv/unit/dma/tb_dma_reset.sv
 dv/unit/dma/tb_dma_errors.sv
 dv/unit/dma/tb_dma_shares.sv
 rtl/dma/erm_dma_hold_queue_chk.sv
+rtl/dma/erm_dma_wr_chk.sv
+rtl/dma/erm_dma_wr_bind.sv
 rtl/dma/erm_dma_hold_queue_bind.sv
