@@ -414,14 +414,14 @@ only after every write response, and the sequencer posts the completion only
 after that and after every send and resend of the collective has been read
 out.
 
-Write-backs, host writes of received payload and completion entries share the
+Write-backs, host writes of received payload and completion bursts share the
 AXI write channel. W beats must follow AW order, so a beat can only be put
 ahead of others at AW, and we order AWs as follows:
 
-* A completion entry wins the next AW. Write-backs and host writes take turns
-  round robin when no entry is waiting. After four entries in a row, a write
-  burst that may be granted goes next, so a stream of entries cannot hold
-  write bursts back.
+* A completion burst wins the next AW. Write-backs and host writes take turns
+  round robin when no completion burst is waiting for an AW it may take.
+  After four completion bursts in a row, a write burst that may be granted
+  goes next, so a stream of completions cannot hold write bursts back.
 * A write-back or host-write burst asks for AW only when every line it writes
   is in its client's buffer and no lines of a dropped burst of the same
   client are ahead of them. A granted burst therefore never waits on scratch
@@ -431,10 +431,10 @@ ahead of others at AW, and we order AWs as follows:
   return buffer, four to a destination line, and its bursts stop at 1 KiB,
   so eight beats take about as long on W as 32 beats of any other burst.
 * Such a burst is granted only while the W beats still owed by every granted
-  AW, completion entries included, total at most two. At most one whole burst
-  therefore waits behind the one finishing, and a completion entry waits
-  behind at most 34 W beats (one burst of 32 and two beats granted before
-  it).
+  AW, completion bursts included, total at most two. At most one whole burst
+  therefore waits behind the one finishing, and a completion burst waits
+  behind at most 34 W beats of data (one burst of 32 and two beats granted
+  before it) and the beats of the completion bursts ahead of it.
 
 The two beats of overlap cover the cycles from an AW grant to its first W
 beat, so back-to-back bursts still leave no gap on W. Write-backs read their
@@ -444,13 +444,28 @@ a page-aligned address becomes four bursts of 32 lines, and the second
 burst's AW is granted once its 32 lines are buffered and the first burst has
 two beats to go.
 
-Completion entries have write ID 15 to themselves. Their responses come back
-in order, so several entries can be outstanding on the one ID and their done
-events stay in request order. Write-back and host-write bursts take the
-lowest free of IDs 0 to 11, one burst each, so at least four of the 16
-outstanding writes are always left to completion entries. Note that the
-16-write limit makes entries wait for write responses when many come
-together and the host answers slowly (see Budgets, Destroy).
+Completion bursts have write ID 15 and four of the 16 outstanding writes to
+themselves, counted apart from the rest. Their responses come back in order,
+so several bursts can be outstanding on the one ID and their done events stay
+in request order. Write-back and host-write bursts take the lowest free of
+IDs 0 to 11, one burst each, so neither kind ever waits for a place the other
+holds. A completion burst that waits for one of its own places does not hold
+data bursts at AW.
+
+The completion writer keeps the entries of each queue in a staging RAM laid
+out as the queue's host lines, 32 entries a queue in eight single-lane RAMs,
+so an entry's lane is its address bits 6:4. A picker takes a queue with
+staged entries round robin, in three stages (the pick, the queue's state and
+the burst's size and address), while fewer than four completion bursts are
+out, and makes every staged entry of the queue one burst, cut at the ring's
+wrap and at 4 KiB. A reader then streams the burst's lines at one a cycle
+into a four-beat FIFO, with strobes for exactly its entries, and hands the
+burst over with its first line read, so its first beat is buffered before
+its AW can reach W. While the four places are held, the entries of a queue
+gather, and the next burst takes all of them. In the completion writer's
+unit test, 24 entries that come while four bursts wait 300 cycles for their
+responses leave in six bursts, the largest of 17 entries (``make test``,
+``unit/cq``).
 
 Once its context is aborting or the tag has moved on, a dead write-back's
 lines are dropped wherever they stand. A line not yet read from scratch is
@@ -1404,22 +1419,24 @@ figure, so a destroy that runs late names the stage that took the time.
        takes
      - 6
      - context table
-   * - completion writer's address stage and output register
-     - 3
-     - top-level destroy checker
-   * - from the hand-off to the DMA engine to the entry's W handshake: the
-       next AW, and the W beat behind at most 34 beats
-     - 37
-     - completion hand-off (``erm_dma_cq_chk``), per entry
+   * - from the completion writer's acceptance to the last beat of the
+       entry's burst on W: the staging write, the pick in three stages, the
+       burst FIFO and the first line read (6), the turn among queues, the
+       next AW, and the W beats behind at most 34 data beats, three other
+       completion bursts of up to five beats and its own five
+     - 80
+     - top-level destroy checker (``a_writer_stage``), per entry, and the
+       completion hand-off (``erm_dma_cq_chk``), 56 cycles from the hand-off
+       to the burst's last beat
    * - total
-     - 454
+     - 494
      - top-level destroy checker, against the specification's 512
 
 The pages row counts the pages of the last context to finish. With a started
 packet, that context frees its pages after the other 63, which hold at least
 one page each and free them while the packet is sent, so it frees at most
 256 − 63 = 193. Without one, the path takes the 12-cycle drain and all 256
-pages, 16 + 66 + 12 + 4 + 256 + 6 + 3 + 37 = 400 cycles. A destroy that frees
+pages, 16 + 66 + 12 + 4 + 256 + 6 + 80 = 440 cycles. A destroy that frees
 fewer pages ends sooner. Each free also takes two cycles beyond its pages,
 which the row leaves out. In ``destroy_cq_write_latency`` the completions of
 its four-page contexts come six cycles apart (``make test``, with
@@ -1427,16 +1444,15 @@ its four-page contexts come six cycles apart (``make test``, with
 reorder-buffer lines in order, and a load or write-back that had started
 finishes before its last AXI response, so neither adds a stage after that
 response. The W beats of a write burst granted before the abort are part of
-the 34 beats of the hand-off row.
+the 34 data beats of the completion writer's row.
 
 The rows hold for the host that the specification assumes (Abort, destroy and
-watchdog, Destroy), which never lets the limit of 16 writes hold an entry
-back. Write bursts of other collectives can hold 12 of the 16 places. An
-entry then holds one of the other four for three cycles more than its
-response takes from AW, and entries can come one every three cycles (a
-barrier's one page and the two cycles of its free), so four places keep up
-only while responses come within 9 cycles of AW. The specification gives how
-long entries wait when the host is slower.
+watchdog, Destroy), which always leaves one of the four places of completion
+bursts free when a burst is ready. Write bursts of other collectives never
+take those places. A slower host makes the entries of a queue gather, and
+they then leave in one burst once a place is free, so the wait beyond the
+rows is one completion burst's response per round of four queues. The
+specification gives that bound.
 
 The table below lists three waits on the way to a context's kill report.
 The post hand-off does not hold the kill and adds nothing to the sum. The
@@ -1497,32 +1513,33 @@ destroy.
        cycles from the kill for the whole stage, started sends left out, so
        a long wait for the path fires it
 
-The hand-off checker counts, for every completion entry, the cycles from its
-hand-off on ``cq_dma_wr`` to its W handshake, and asserts 37. It leaves out
-cycles in which the host holds ``m_axi_awready`` or ``m_axi_wready`` low
-while the engine offers an address or a beat, and cycles in which the entry's
-AW waits because all 16 writes wait for their responses. These are the
-cycles that the specification's host assumptions rule out, so under them the
-count is the time on the clock. It follows the beats through the write hub's
-W register, because W carries no ID. The top-level checker follows every
+The hand-off checker counts, for every completion burst, the cycles from its
+hand-off on ``cq_dma_wr`` to the W handshake of its last beat, and asserts 56.
+It leaves out cycles in which the host holds ``m_axi_awready`` or
+``m_axi_wready`` low while the engine offers an address or a beat, and cycles
+in which the burst's AW waits because its four places wait for their
+responses. These are the cycles that the specification's host assumptions
+rule out, so under them the count is the time on the clock. It follows the
+beats through the write hub's W register, because W carries no ID. The top-level checker follows every
 context of a destroyed communicator from the destroy, holds the count at 0
 while any context of the communicator has an AXI burst between its address
-handshake and its last response, and ends at its entry's W handshake. It also
-fires while a completion is still awaited once the count passes the bound, so
-a completion that never comes is caught. Until the completion is accepted for
-writing, it leaves out the same host stalls, stalls of the transport and
-cycles in which the completion's queue does not take it. A queue also refuses
-while the completion writer holds four entries that the DMA engine has not
-taken, so that part of a slow host's delay is left out too. From the
-acceptance to the W handshake every cycle counts, and cycles at the write
-limit are not left out. The checker asserts the specification's 512 cycles,
+handshake and its last response, and ends at the W handshake of the last
+beat of its entry's burst. It also fires while a completion is still awaited
+once the count passes the bound, so a completion that never comes is caught.
+Until the completion is accepted for writing, it leaves out the same host
+stalls, stalls of the transport and cycles in which the completion's queue
+does not take it. A queue also refuses while the completion writer holds 32
+of its entries, so that part of a slow host's delay is left out too. The
+checker asserts the specification's 512 cycles,
 which also holds with a started packet, and with ``+destroy_stages`` it
-prints the stage times of every destroyed context. The tests measure the same
-interval from the outside, on the clock, and print it (``make test``, tests
-``reconfig`` and ``destroy_*``). Outside the host assumptions the two
-measures differ. In ``destroy_cq_write_latency`` the checker's totals stay
-at 424 cycles or less while the test measures 670 to the last entry
-(``make test``, with ``+destroy_stages``).
+prints the stage times of every destroyed context. The checker finds an
+entry by its queue and slot from its acceptance to its burst's hand-off, and
+the burst in AW order from there to its last beat. From the acceptance on it
+leaves out the host stalls and the cycles in which all four places of
+completion bursts are held, and asserts 80 cycles for that stage
+(``a_writer_stage``). The tests measure the same interval from the outside,
+on the clock, and print it (``make test``, tests ``reconfig`` and
+``destroy_*``). Outside the host assumptions the two measures differ.
 
 Commit under load
 ~~~~~~~~~~~~~~~~~

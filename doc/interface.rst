@@ -813,6 +813,38 @@ of other queues go on. ``CQ_TAIL`` advances past an entry only after the
 entry's write response, so an entry is in host memory before ``CQ_TAIL`` or
 an interrupt shows it. Entries of one queue are written in tail order.
 
+The entries that wait for one queue leave as one write burst of consecutive
+slots. A burst ends at the ring's last slot and before a 4 KiB boundary, and it
+holds at most 32 entries, which is as many as the engine keeps waiting for one
+queue. A 128-byte beat carries up to eight entries, each at its own 16 bytes of
+the line in the layout above, and ``wstrb`` covers exactly the entries of the
+burst, so the first and last beats of a burst may be partial. ``CQ_TAIL``
+advances over every entry of a burst after the burst's write response. For
+example, with a queue of 16 entries at a 128-byte aligned base and its tail at
+slot 13, five waiting entries go as a burst of two beats for slots 13 to 15
+(strobes of bytes 80 to 127 of the second line) and a burst of one beat for
+slots 0 and 1, whose entries carry the flipped phase bit.
+
+Completion bursts use write ID 15 and have four of the 16 outstanding writes to
+themselves, and data writes take the other twelve, each on an ID of its own. A
+completion therefore never waits for a write ID or a place held by a data
+write, and a data write never waits for completions. The bursts of every queue
+share the one ID, so their responses come back in the order of their AWs.
+
+Where two entries meet on one queue, they are ordered as follows:
+
+* Completions of several contexts for one queue take its slots in the order
+  the engine accepts them. Waiting entries go in one burst in slot order, and
+  the bursts of a queue are issued in slot order. Queues with waiting entries
+  take turns round robin, one burst each.
+* A full queue accepts no completion, and the ones that wait for it are held
+  without loss, as for one entry. Entries accepted before the queue became
+  full are written as usual, since the full test counts every slot taken, and
+  the queues behind it go on.
+* A burst answered with SLVERR or DECERR fails as a whole (see Host memory
+  errors). ``CQ_TAIL`` stays at its first slot, and its entries and every later
+  completion of the queue are dropped.
+
 Completions of one ring come in the order the collectives finish, not in
 ring order. A collective's completion is written only after every data write
 of the collective has its write response and every send of the collective,
@@ -834,9 +866,11 @@ count and stops the timer until the next entry. ``irq[q]`` pulses high for one
 cycle per event when ``CQ_CTRL`` bit 1 is set. With that bit clear the event
 still clears the count but no pulse is given.
 
-For example, with a count of 4 and a timer of 1,000, a burst of ten entries
-gives events after the fourth and eighth entries, and a third event 1,000
-cycles after the ninth.
+The entries of one write burst count one a cycle from the cycle after its
+write response, as if they had been written one after another. For example,
+with a count of 4 and a timer of 1,000, a burst of ten entries gives events
+after the fourth and eighth entries, and a third event 1,000 cycles after the
+ninth.
 
 Statuses
 --------
@@ -1866,7 +1900,7 @@ take its register-command time.
 A destroy has finished when the W beat of its last abort entry has been
 accepted, and by then every page and pool block of the communicator is free
 again. It finishes within 512 cycles after the destroy command or, if later,
-after the last AXI burst issued for its contexts has retired. The bound holds
+after the last AXI response of the bursts issued for its contexts. The bound holds
 whatever other communicators have queued in the engine. A data packet that
 had started on TX before the abort is sent to its end first, which adds at
 most 129 cycles. The abort completions may wait longer for room in their
@@ -1880,27 +1914,31 @@ without delay, from the destroy command until the destroy has finished:
   is high.
 * ``m_axi_awready`` is high in every cycle in which ``m_axi_awvalid`` is
   high, and ``m_axi_wready`` in every cycle in which ``m_axi_wvalid`` is high.
-* Write responses come soon enough that at most 13 writes are outstanding at
-  the ports in every cycle, counting the AW handshakes up to that cycle less
-  the B handshakes up to it. The engine frees the place of a write among its
-  16 only in the second cycle after the B handshake, so 13 at the ports is its
-  limit.
+* Completion bursts are answered soon enough that one of their four places is
+  free whenever a burst is ready to go. The engine holds a place from the
+  burst's forming to the fourth cycle after its B handshake, so at most two
+  completion bursts (write ID 15) may be outstanding at the ports, counting
+  the AW handshakes up to a cycle less the B handshakes up to it. Write
+  bursts of other collectives never take these places, so their responses
+  may come as late as the host likes.
 
 Outside these assumptions the abort entries wait for the host, and the
-destroy finishes that much later. Each entry is a write of its own, with one
-AW and one W beat, and entries are written in the order of their
-completions. A cycle in which the host holds ``m_axi_awready`` or
+destroy finishes that much later, but the entries of one queue never wait
+longer than one completion burst's response. While all four places are held,
+the entries of a queue gather, and as soon as a place is free they go in one
+burst of up to 32 entries. A destroy whose abort entries go to one queue
+therefore ends at most one response time R (from a completion burst's AW to
+its B) after the bound above, plus the beats of the bursts ahead of its last
+one, and a destroy that spreads its entries over q queues at most ⌈q / 4⌉
+such responses later. A cycle in which the host holds ``m_axi_awready`` or
 ``m_axi_wready`` low while the engine offers an address or a beat delays the
-entries behind it by up to one cycle. A host that accepts one AW every N cycles
-therefore takes N cycles per entry, or 5N/4 while write bursts of other
-collectives also wait, because such a burst may take every fifth AW. At the
-write limit an entry waits for the next write response. Write bursts of other
-collectives hold at most 12 of the 16 places, so at least four entries are
-in flight, and each holds its place for R + 3 cycles when its response comes
-R cycles after its AW handshake. With k write bursts of other collectives
-outstanding, 16 − k entries are written every R + 3 cycles. For example, the
-64 entries of a destroy behind 12 such bursts, with responses 100 cycles
-after AW, take 16 rounds of 103 cycles, about 1,650 cycles.
+bursts behind it by up to one cycle. A host that accepts one AW every N cycles
+takes N cycles per burst, or 5N/4 while write bursts of other collectives
+also wait, because such a burst may take every fifth AW, and each burst
+carries every entry of its queue that waited for it. For example, 64 abort
+entries that reach one queue six cycles apart under an AW every 100 cycles
+leave in about five bursts, the last about 100 cycles after the last
+entry.
 
 Watchdog
 ~~~~~~~~
@@ -1966,10 +2004,12 @@ What happens next depends on the client of the burst:
        reason.
    * - completion entry
      - The queue enters its error state and ``CQ_STATUS.ERROR`` is set.
-       ``CQ_TAIL`` stays at the slot of the failed entry. From the failed
-       entry on, every completion for the queue is dropped and counted in
-       ``CPL_DROP_COUNT``, the failed one included, until the queue is
-       disabled. Dropped completions end their contexts and free their ring
+       ``CQ_TAIL`` stays at the first slot of the failed burst, and
+       ``HOST_ERR_ADDR`` holds the burst's ``awaddr``, the line of its first
+       entry. From the failed burst on, every completion for the queue is
+       dropped and counted in ``CPL_DROP_COUNT``, each entry of the failed
+       burst included, until the queue is disabled. The count may trail the
+       error by one cycle per dropped entry. Dropped completions end their contexts and free their ring
        heads as written ones do, so nothing waits on the queue. Entries that
        were already on their way behind the failed one may still land in the
        slots after ``CQ_TAIL``, so software must not consume entries past
@@ -2182,8 +2222,15 @@ Where requests meet
        has already freed its pages. A command that completes without a
        context waits at its ring head, blocking that ring only.
    * - two completions for one queue
-     - They are written one after the other in either order, each in its own
-       slot.
+     - They take slots in the order the engine accepts them, in either order,
+       each in its own slot. When both wait, they leave in one burst (see
+       Queue operation).
+   * - a completion and a full queue
+     - The completion waits without loss, and the entries already accepted
+       are written. Completions of other queues go on.
+   * - a completion burst and a write error
+     - The whole burst fails, and the queue stops at its first slot (see Host
+       memory errors).
    * - full pool or quota
      - The unexpected packet is refused with a retry and resent by the peer
        after the holdoff.

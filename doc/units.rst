@@ -244,10 +244,15 @@ bursts, and a burst closes at a 4 KiB page end, at the beat marked ``last``,
 at the next beat that does not continue it, or after 16 cycles without a
 beat, so a payload cut short by a kill still closes its last burst.
 
-``cq_dma_wr`` writes one 16-byte completion entry as a one-beat burst on
-the write ID kept for completions. ``dma_cq_wr_done`` pulses once per entry,
-in request order, after its write response, with ``dma_cq_wr_err`` set when
-that response was an error.
+``cq_dma_wr`` asks for one completion burst (``erm_cplwr_req_t``): the queue,
+the address of its first entry and its beat count less one. Its beats follow
+in order on ``cq_dma_beat`` (``erm_cplwr_beat_t``), with strobes for exactly
+the burst's entries and ``last`` on the final beat. The completion writer
+hands a burst over only with its first beat already buffered and then
+offers a beat in every cycle, so the DMA engine passes the beats straight to
+the write hub. ``dma_cq_wr_done`` pulses once per burst, in request order,
+after its write response, with ``dma_cq_wr_err`` set when that response was
+an error.
 
 Aborted contexts. Every context slot has an incarnation tag (``inc_t``,
 ``INC_W`` = 8 bits), which the sequencer advances at each admission into the
@@ -357,7 +362,8 @@ fill. The queue keeps its lines in a two-port RAM (``erm_ram_1r1w``) and
 reads the oldest two ahead into flops, so a waiting beat still goes to the
 buffer in the first cycle its bank is free.
 
-Write channel. Completion entries win the next AW, and a write-back or
+Write channel. Completion bursts win the next AW and have write ID 15 and
+four of the 16 outstanding writes to themselves, and a write-back or
 host-write burst asks for AW only once all of its lines are buffered. A dead
 burst leaves its client without an AW turn. A write-back burst to a narrowed
 FP8 destination is flagged ``narrow`` in its AW request and is at most eight
@@ -730,12 +736,17 @@ Completion queues and registers
 -------------------------------
 
 ``erm_cq_writer`` accepts a completion whenever ``cq_seq_ready`` is set for
-its queue. When ``dma_cq_wr_done`` comes with ``dma_cq_wr_err``, the queue
-enters its error state (``cq_regs_error``): its tail stays, the entries
-behind the failed one are dropped before the DMA engine or have their done
-pulses ignored, and every later completion for the queue is accepted at once
-and dropped. Each dropped completion, the failed one included, gives one
-``cq_regs_drop`` pulse. Disabling the queue clears the state.
+its queue, which needs a free slot in the ring and room among the 32 entries
+that the writer stages for the queue. It writes the waiting entries of one
+queue as one burst (see *Architecture*, Write-back) and keeps at most four
+bursts out. When ``dma_cq_wr_done`` comes with ``dma_cq_wr_err``, the queue
+enters its error state (``cq_regs_error``): its tail stays at the failed
+burst's first slot, the entries staged behind it are dropped before the DMA
+engine, the bursts already handed over have their done pulses ignored, and
+every later completion for the queue is accepted at once and dropped. Each
+dropped completion, every entry of the failed burst included, counts once in
+``cq_regs_drop_count``, which carries up to two a cycle. Disabling the queue
+clears the state, and its bursts not yet handed over leave without a write.
 
 The register file counts ``dma_regs_err`` events in ``HOST_ERR_COUNT`` and
 records the first one. ``regs_top_err_irq`` pulses when a ring or a queue
