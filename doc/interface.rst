@@ -1935,10 +1935,10 @@ such responses later. A cycle in which the host holds ``m_axi_awready`` or
 bursts behind it by up to one cycle. A host that accepts one AW every N cycles
 takes N cycles per burst, or 5N/4 while write bursts of other collectives
 also wait, because such a burst may take every fifth AW, and each burst
-carries every entry of its queue that waited for it. For example, 64 abort
-entries that reach one queue six cycles apart under an AW every 100 cycles
-leave in about five bursts, the last about 100 cycles after the last
-entry.
+carries every entry of its queue that waited for it. For example, with AW
+accepted once every 100 cycles, the last of 63 abort entries on one queue
+reaches W 772 to 779 cycles after the destroy (``make test``, tests
+``destroy_dead_hostwr_tag_wrap`` and ``destroy_dead_wb_plan_tag_wrap``).
 
 Watchdog
 ~~~~~~~~
