@@ -165,7 +165,6 @@ module erm_scratch
   logic    [      N_CTX-1:0] ctx_aborting;
   logic                      freelist_map_valid;
   logic                      freelist_map_write;
-  logic                      freelist_map_ahead;
   logic    [MAP_INDEX_W-1:0] freelist_map_index;
   page_t                     freelist_map_wdata;
   logic                      map_freelist_grant;
@@ -189,7 +188,6 @@ module erm_scratch
       .wr_ppage_s1  (wr_ppage_s1),
       .job_valid    (freelist_map_valid),
       .job_write    (freelist_map_write),
-      .job_ahead    (freelist_map_ahead),
       .job_index    (freelist_map_index),
       .job_wdata    (freelist_map_wdata),
       .job_grant    (map_freelist_grant),
@@ -246,7 +244,6 @@ module erm_scratch
       .ctx_aborting    (ctx_aborting),
       .map_valid       (freelist_map_valid),
       .map_write       (freelist_map_write),
-      .map_ahead       (freelist_map_ahead),
       .map_index       (freelist_map_index),
       .map_wdata       (freelist_map_wdata),
       .map_grant       (map_freelist_grant),

@@ -15,10 +15,13 @@ module erm_scratch_freelist_chk
     input logic    fifo_pop_valid,
     input page_t   fifo_pop_page,
     input logic    [$clog2(N_PAGES+1)-1:0] fifo_count,
-    input logic    job_busy_q,
-    input logic    job_alloc_q,
-    input ctx_id_t job_ctx_q,
-    input npages_t job_left_q,
+    input logic    alloc_busy_q,
+    input ctx_id_t alloc_ctx_q,
+    input npages_t alloc_left_q,
+    input page_t   alloc_entry_q,
+    input logic    free_busy_q,
+    input ctx_id_t free_ctx_q,
+    input page_t   free_entry_q,
     input npages_t free_pages,
     input logic    map_rsp_valid,
     input logic    free_valid,
@@ -31,10 +34,10 @@ module erm_scratch_freelist_chk
     input erm_page_req_t alloc,
     input logic    alloc_done_q,
     input npages_t alloc_done_pages_q,
-    input logic    job_stop,
-    input logic    job_step,
-    input logic    job_last,
-    input page_t   job_entry_q,
+    input logic    alloc_stop,
+    input logic    free_step,
+    input logic    free_last,
+    input logic    init_done_q,
     input page_t   map_rsp_page,
     input logic    [N_CTX-1:0] ctx_aborting
 );
@@ -60,10 +63,11 @@ module erm_scratch_freelist_chk
 
   // the count shown to the sequencer is the list less the pages owed to a running allocation
   free_count_consistent :
-  assert property (free_pages == fifo_count - ((job_busy_q && job_alloc_q) ? job_left_q : '0));
+  assert property (free_pages == fifo_count - (alloc_busy_q ? alloc_left_q : '0));
 
-  // ownership model
+  // ownership model, with the context of the free read in flight
   int owner[N_PAGES];
+  ctx_id_t read_ctx_q;
   int free_seen;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -74,11 +78,11 @@ module erm_scratch_freelist_chk
         if (owner[fifo_pop_page] != FREE) begin
           $error("scratch: page %0d popped while held by %0d", fifo_pop_page, owner[fifo_pop_page]);
         end
-        owner[fifo_pop_page] <= int'(job_ctx_q);
+        owner[fifo_pop_page] <= int'(alloc_ctx_q);
       end
       if (fifo_push) begin
         if (init_busy_q ? (owner[fifo_push_page] != UNKNOWN) :
-            (owner[fifo_push_page] != int'(job_ctx_q))) begin
+            (owner[fifo_push_page] != int'(read_ctx_q))) begin
           $error("scratch: page %0d pushed back while held by %0d", fifo_push_page,
                  owner[fifo_push_page]);
         end
@@ -127,7 +131,7 @@ module erm_scratch_freelist_chk
   int                  popped;
   npages_t             asked;
 
-  assign aborted_job = job_busy_q && job_alloc_q && ctx_aborting[job_ctx_q];
+  assign aborted_job = alloc_busy_q && ctx_aborting[alloc_ctx_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,21 +153,21 @@ module erm_scratch_freelist_chk
 
   alloc_stops_at_abort :
   assert property (aborted_job |-> aborted_run < int'(ALLOC_STOP_CYCLES))
-  else $error("scratch: allocation of aborting context %0d still runs", job_ctx_q);
+  else $error("scratch: allocation of aborting context %0d still runs", alloc_ctx_q);
 
   stop_only_at_own_abort :
-  assert property (job_stop |-> aborting_q1[job_ctx_q]);
+  assert property (alloc_stop |-> aborting_q1[alloc_ctx_q]);
 
   free_runs_to_end :
-  assert property ($fell(job_busy_q) && !$past(job_alloc_q) |-> $past(job_step && job_last));
+  assert property ($fell(free_busy_q) |-> $past(free_step && free_last));
 
   pages_conserved :
   assert property (int'(free_pages) + (N_PAGES - free_seen) +
-                   ((job_busy_q && job_alloc_q) ? int'(job_left_q) : 0) == N_PAGES);
+                   (alloc_busy_q ? int'(alloc_left_q) : 0) == N_PAGES);
 
   no_page_after_abort :
-  assert property (fifo_pop |-> !aborting_q1[job_ctx_q])
-  else $error("scratch: page mapped to context %0d after its abort", job_ctx_q);
+  assert property (fifo_pop |-> !aborting_q1[alloc_ctx_q])
+  else $error("scratch: page mapped to context %0d after its abort", alloc_ctx_q);
 
   alloc_reports_mapped :
   assert property (alloc_done_q |-> int'(alloc_done_pages_q) == popped &&
@@ -182,10 +186,11 @@ module erm_scratch_freelist_chk
 
   always_ff @(posedge clk) begin
     if (fifo_pop) begin
-      map_shadow[job_ctx_q][job_entry_q] <= fifo_pop_page;
+      map_shadow[alloc_ctx_q][alloc_entry_q] <= fifo_pop_page;
     end
-    if (job_step && !job_alloc_q) begin
-      read_expect_q <= map_shadow[job_ctx_q][job_entry_q];
+    if (free_step) begin
+      read_expect_q <= map_shadow[free_ctx_q][free_entry_q];
+      read_ctx_q    <= free_ctx_q;
     end
   end
 
@@ -207,7 +212,18 @@ module erm_scratch_freelist_chk
   end
 
   free_done_each :
-  assert property (frees_open == int'(job_busy_q && !job_alloc_q) + int'(free_last_q1) +
-                   int'(free_done_q));
+  assert property (frees_open == int'(free_busy_q) + int'(free_last_q1) + int'(free_done_q));
+
+  // A free never waits for an allocation: it is refused only while the free before it runs or
+  // returns its last page, and no allocation takes the page map while a free runs.
+  free_not_behind_alloc :
+  assert property (free_valid && !free_ready && init_done_q |-> free_busy_q || free_last_q1)
+  else $error("scratch: free of context %0d refused behind an allocation", free.ctx);
+  alloc_paused_by_free :
+  assert property (free_busy_q |-> !fifo_pop)
+  else $error("scratch: allocation of context %0d took the page map from a free", alloc_ctx_q);
+
+  alloc_paused_cover :
+  cover property (alloc_busy_q && free_busy_q);
 
 endmodule

@@ -3,7 +3,7 @@
 // page, and any client may hit any entry. A read waits for its miss to be filled, while a write
 // looks its page up in its first stage and uses the answer in its second. A free takes the
 // page map port ahead of the readers, and an allocation only in cycles that no translation
-// needs unless a free waits behind it.
+// needs.
 module erm_scratch_xlate
   import erm_pkg::*;
 #(
@@ -28,7 +28,6 @@ module erm_scratch_xlate
     // allocation and free
     input  logic                    job_valid,
     input  logic                    job_write,
-    input  logic                    job_ahead,
     input  logic  [MAP_INDEX_W-1:0] job_index,
     input  page_t                   job_wdata,
     output logic                    job_grant,
@@ -163,9 +162,8 @@ module erm_scratch_xlate
   );
 
   // Frees go ahead of reader misses, so an aborted context's pages return one a cycle under
-  // any traffic, and so does an allocation that a free waits behind. The combine write cannot
-  // wait, so its lookup still comes first.
-  assign job_first = job_valid && (!job_write || job_ahead);
+  // any traffic. The combine write cannot wait, so its lookup still comes first.
+  assign job_first = job_valid && !job_write;
   assign prefetch_grant = prefetch & ~(prefetch - 1'b1);
   assign prefetch_any = (prefetch != '0);
   assign job_grant = job_valid && !wr_lookup && (job_first || !demand_any);

@@ -17,8 +17,7 @@ module erm_scratch_xlate_chk
     input logic                  demand_any,
     input logic                  job_grant,
     input logic                  job_valid,
-    input logic                  job_write,
-    input logic                  job_ahead
+    input logic                  job_write
 );
 
   default clocking cb @(posedge clk);
@@ -42,12 +41,11 @@ module erm_scratch_xlate_chk
     end
   end
 
-  // Translations win the port over allocations, and only the combine write over frees and over
-  // an allocation that a free waits behind.
+  // Translations win the port over allocations, and only the combine write over frees.
   job_last_in_line :
-  assert property (job_grant && job_write && !job_ahead |-> job_valid && !wr_lookup && !demand_any);
+  assert property (job_grant && job_write |-> job_valid && !wr_lookup && !demand_any);
   free_after_write_only :
-  assert property (job_valid && (!job_write || job_ahead) && !wr_lookup |-> job_grant);
+  assert property (job_valid && !job_write && !wr_lookup |-> job_grant);
   demand_one_hot :
   assert property ($onehot0(demand_grant));
 

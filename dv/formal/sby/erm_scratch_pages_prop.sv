@@ -42,7 +42,6 @@ module erm_scratch_pages_prop
   logic                      init_done;
   logic                      map_valid;
   logic                      map_write;
-  logic                      map_ahead;
   logic    [MAP_INDEX_W-1:0] map_index;
   page_t                     map_wdata;
   logic                      map_grant;
@@ -68,7 +67,6 @@ module erm_scratch_pages_prop
       .ctx_aborting    (ctx_aborting),
       .map_valid       (map_valid),
       .map_write       (map_write),
-      .map_ahead       (map_ahead),
       .map_index       (map_index),
       .map_wdata       (map_wdata),
       .map_grant       (map_grant),
@@ -93,7 +91,6 @@ module erm_scratch_pages_prop
       .wr_ppage_s1  (wr_ppage_s1),
       .job_valid    (map_valid),
       .job_write    (map_write),
-      .job_ahead    (map_ahead),
       .job_index    (map_index),
       .job_wdata    (map_wdata),
       .job_grant    (map_grant),
@@ -215,10 +212,10 @@ module erm_scratch_pages_prop
         in_list_q[map_rsp_page] <= 1'b1;
       end
       reserve_q <= reserve_q + (alloc_fire ? alloc.pages : '0) - npages_t'(pop) -
-          (u_freelist.job_stop ? u_freelist.job_left_q : '0);
+          (u_freelist.alloc_stop ? u_freelist.alloc_left_q : '0);
       aborting_q1 <= ctx_aborting;
-      if (u_freelist.job_stop) begin
-        held_q[u_freelist.job_ctx_q] <= npages_t'(u_freelist.job_entry_q);
+      if (u_freelist.alloc_stop) begin
+        held_q[u_freelist.alloc_ctx_q] <= npages_t'(u_freelist.alloc_entry_q);
       end
 
       // allocations
@@ -327,23 +324,29 @@ module erm_scratch_pages_prop
   logic    [N_PAGES-1:0] claimed;
   logic    [COUNT_W-1:0] fifo_count;
   page_t                 in_flight;
-  logic                  job_busy;
-  logic                  job_alloc;
-  ctx_id_t               job_ctx;
-  npages_t               job_left;
-  npages_t               job_entry;
+  logic                  alloc_busy;
+  ctx_id_t               alloc_ctx;
+  npages_t               alloc_left;
+  npages_t               alloc_entry;
+  logic                  free_busy;
+  ctx_id_t               free_ctx;
+  npages_t               free_left;
+  npages_t               free_entry;
   logic                  init_busy;
-  logic                  job_stop;
+  logic                  alloc_stop;
 
   assign fifo_count = COUNT_W'(u_freelist.u_fifo.count_q);
   assign in_flight  = u_xlate.u_map.rsp_rdata;
-  assign job_busy   = u_freelist.job_busy_q;
-  assign job_alloc  = u_freelist.job_alloc_q;
-  assign job_ctx    = u_freelist.job_ctx_q;
-  assign job_left   = u_freelist.job_left_q;
-  assign job_entry  = npages_t'(u_freelist.job_entry_q);
-  assign init_busy  = u_freelist.init_busy_q;
-  assign job_stop   = u_freelist.job_stop;
+  assign alloc_busy  = u_freelist.alloc_busy_q;
+  assign alloc_ctx   = u_freelist.alloc_ctx_q;
+  assign alloc_left  = u_freelist.alloc_left_q;
+  assign alloc_entry = npages_t'(u_freelist.alloc_entry_q);
+  assign free_busy   = u_freelist.free_busy_q;
+  assign free_ctx    = u_freelist.free_ctx_q;
+  assign free_left   = u_freelist.free_left_q;
+  assign free_entry  = npages_t'(u_freelist.free_entry_q);
+  assign init_busy   = u_freelist.init_busy_q;
+  assign alloc_stop  = u_freelist.alloc_stop;
 
   always_comb begin
     // live page-map entries
@@ -353,16 +356,16 @@ module erm_scratch_pages_prop
     for (int c = 0; c < N_CTX; c++) begin
       for (int e = 0; e < ENTRIES_PER_CTX; e++) begin
         logic  live;
-        logic  here;
         page_t page;
-        here = job_busy && job_ctx == ctx_id_t'(c);
         page = u_xlate.u_map.g_flops.mem_q[{ctx_id_t'(c), (MAP_INDEX_W-CTX_W)'(e)}];
         unique case (ctx_state_q[c])
           CTX_HELD: live = npages_t'(e) < held_q[c];
           CTX_ALLOCATING:
-          live = (here && job_alloc) ? npages_t'(e) < job_entry : npages_t'(e) < held_q[c];
+          live = (alloc_busy && alloc_ctx == ctx_id_t'(c)) ? npages_t'(e) < alloc_entry :
+              npages_t'(e) < held_q[c];
           CTX_FREEING:
-          live = here && !job_alloc && npages_t'(e) >= job_entry && npages_t'(e) < held_q[c];
+          live = free_busy && free_ctx == ctx_id_t'(c) && npages_t'(e) >= free_entry &&
+              npages_t'(e) < held_q[c];
           default: live = 1'b0;
         endcase
         if (live) begin
@@ -423,40 +426,40 @@ module erm_scratch_pages_prop
 
   a_inv_init :
   assert property (@(posedge clk) disable iff (!rst_n)
-      init_busy == !u_freelist.init_done_q && (!init_busy || (!job_busy &&
+      init_busy == !u_freelist.init_done_q && (!init_busy || (!alloc_busy && !free_busy &&
       !u_freelist.alloc_done_q && !u_freelist.free_done_q && !u_freelist.free_last_q1 &&
       !u_xlate.map_job_q1 && alloc_open_count_q == '0 && free_open_count_q == '0)));
 
   a_inv_reserve :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reserve_q == ((job_busy && job_alloc) ? job_left : '0) &&
+      reserve_q == (alloc_busy ? alloc_left : '0) &&
       u_freelist.free_pages_q == npages_t'(fifo_count) - reserve_q);
 
   a_inv_alloc_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(alloc_open_count_q) == 32'(job_busy && job_alloc) + 32'(u_freelist.alloc_done_q) &&
-      (!(job_busy && job_alloc) || (ctx_state_q[job_ctx] == CTX_ALLOCATING &&
-      alloc_open_q[alloc_open_count_q-1'b1] == job_ctx && job_left != '0 &&
-      32'(job_entry) + 32'(job_left) == 32'(held_q[job_ctx]))) &&
+      32'(alloc_open_count_q) == 32'(alloc_busy) + 32'(u_freelist.alloc_done_q) &&
+      (!alloc_busy || (ctx_state_q[alloc_ctx] == CTX_ALLOCATING &&
+      alloc_open_q[alloc_open_count_q-1'b1] == alloc_ctx && alloc_left != '0 &&
+      32'(alloc_entry) + 32'(alloc_left) == 32'(held_q[alloc_ctx]))) &&
       (!u_freelist.alloc_done_q || (ctx_state_q[alloc_open_q[0]] == CTX_ALLOCATING &&
-      !(job_busy && job_alloc && job_ctx == alloc_open_q[0]))));
+      !(alloc_busy && alloc_ctx == alloc_open_q[0]))));
 
   a_inv_free_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(free_open_count_q) == 32'(job_busy && !job_alloc) + 32'(u_freelist.free_last_q1) +
+      32'(free_open_count_q) == 32'(free_busy) + 32'(u_freelist.free_last_q1) +
       32'(u_freelist.free_done_q) &&
       !(u_freelist.free_last_q1 && u_freelist.free_done_q) &&
-      (!(job_busy && !job_alloc) || (ctx_state_q[job_ctx] == CTX_FREEING &&
-      free_open_q[free_open_count_q-1'b1] == job_ctx && job_left != '0 &&
-      32'(job_entry) + 32'(job_left) == 32'(held_q[job_ctx]))) &&
+      (!free_busy || (ctx_state_q[free_ctx] == CTX_FREEING &&
+      free_open_q[free_open_count_q-1'b1] == free_ctx && free_left != '0 &&
+      32'(free_entry) + 32'(free_left) == 32'(held_q[free_ctx]))) &&
       (!(u_freelist.free_last_q1 || u_freelist.free_done_q) ||
       (ctx_state_q[free_open_q[0]] == CTX_FREEING &&
-      !(job_busy && !job_alloc && job_ctx == free_open_q[0]))));
+      !(free_busy && free_ctx == free_open_q[0]))));
 
   a_inv_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !u_xlate.map_job_q1 || (u_freelist.free_last_q1 ? (!job_busy &&
-      read_ctx_q == free_open_q[0]) : (job_busy && !job_alloc && read_ctx_q == job_ctx)));
+      !u_xlate.map_job_q1 || (u_freelist.free_last_q1 ? (!free_busy &&
+      read_ctx_q == free_open_q[0]) : (free_busy && read_ctx_q == free_ctx)));
 
   a_inv_last_read :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -491,20 +494,31 @@ module erm_scratch_pages_prop
   // no page in that cycle.
   a_stop_own_abort :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(job_busy && job_alloc) || u_freelist.job_abort_q == aborting_q1[job_ctx]);
+      !alloc_busy || u_freelist.alloc_abort_q == aborting_q1[alloc_ctx]);
 
   a_no_pop_after_abort :
   assert property (@(posedge clk) disable iff (!rst_n) !pop || !aborting_q1[pop_ctx]);
 
   a_stop_at_abort :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(job_busy && job_alloc && aborting_q1[job_ctx]) || job_stop);
+      !(alloc_busy && aborting_q1[alloc_ctx]) || alloc_stop);
 
   a_free_done_all_back :
   assert property (@(posedge clk) disable iff (!rst_n)
       !free_done || (free_open_count_q != '0 && free_owned == '0));
 
+  // A free never waits for an allocation, and an allocation maps no page while a free runs.
+  a_free_not_behind_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(free_valid && !free_ready && init_done) || free_busy || u_freelist.free_last_q1);
+
+  a_alloc_paused_by_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !(free_busy && pop));
+
   // reachability
+  c_alloc_paused :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_busy && free_busy && alloc_entry != '0);
+
   c_all_held :
   cover property (@(posedge clk) disable iff (!rst_n) init_done && list_count == '0);
 

@@ -734,32 +734,38 @@ module tb_scratch;
       $error("scratch: %0d free pages after an aborted allocation", scr_seq_free_pages);
   endtask
 
-  // A request that waits behind a free while its context aborts takes no page. The slot is then
-  // allocated again in full, and loads to its last page must be read back from the new pages.
+  // A request that waits behind another allocation while its context aborts takes no page. The
+  // slot is then allocated again in full, and loads to its last page must be read back from the
+  // new pages.
   task automatic directed_abort_waiting();
     directed_alloc(4, 200);
-    ctx_state[4] = FREEING;
-    seq_scr_free_valid <= 1'b1;
-    seq_scr_free <= '{ctx: ctx_id_t'(4), pages: npages_t'(200)};
-    do @(posedge clk); while (!scr_seq_free_ready);
-    seq_scr_free_valid <= 1'b0;
-    ctx_state[5] = ALLOCATING;
-    ctx_pages[5] = 40;
+    ctx_state[12] = ALLOCATING;
+    ctx_pages[12] = 40;
     seq_scr_alloc_valid <= 1'b1;
-    seq_scr_alloc <= '{ctx: ctx_id_t'(5), pages: npages_t'(40)};
+    seq_scr_alloc <= '{ctx: ctx_id_t'(12), pages: npages_t'(40)};
+    do @(posedge clk); while (!scr_seq_alloc_ready);
+    seq_scr_alloc_valid <= 1'b0;
+    @(posedge clk);
+    ctx_state[5] = ALLOCATING;
+    ctx_pages[5] = 10;
+    seq_scr_alloc_valid <= 1'b1;
+    seq_scr_alloc <= '{ctx: ctx_id_t'(5), pages: npages_t'(10)};
     repeat (20) @(posedge clk);
     seq_scr_ctx_keys[5] <= '{valid: 1'b1, aborting: 1'b1, default: '0};
     do @(posedge clk); while (!scr_seq_alloc_ready);
     seq_scr_alloc_valid <= 1'b0;
-    do @(posedge clk); while (!scr_seq_alloc_done);
+    do
+      @(posedge clk);
+    while (!(scr_seq_alloc_done && u_dut.u_freelist.alloc_ctx_q == ctx_id_t'(5)));
     if (scr_seq_alloc_pages != '0)
       $error(
           "scratch: waiting request of an aborted context mapped %0d pages", scr_seq_alloc_pages
       );
     @(posedge clk);
-    while (free_queue.size() != 0) @(posedge clk);
     directed_free(5);
     seq_scr_ctx_keys[5] <= '0;
+    directed_free(12);
+    directed_free(4);
     @(posedge clk);
     directed_alloc(5, 40);
     directed_write(5, 8 * 40 - 1);
@@ -770,6 +776,76 @@ module tb_scratch;
     directed_free(5);
     if (scr_seq_free_pages != npages_t'(N_PAGES))
       $error("scratch: %0d free pages after the slot was used again", scr_seq_free_pages);
+  endtask
+
+  // A free offered while an allocation of another context runs is taken at once and returns one
+  // page a cycle, and the allocation pauses and then maps every page it asked for. An allocation
+  // whose context aborts while it is paused behind a free still stops within two cycles.
+  int free_beside_cycles = 0;
+
+  task automatic directed_free_beside_alloc();
+    int taken_at;
+    int cycles;
+    directed_alloc(4, 120);
+    ctx_state[13] = ALLOCATING;
+    ctx_pages[13] = 120;
+    seq_scr_alloc_valid <= 1'b1;
+    seq_scr_alloc <= '{ctx: ctx_id_t'(13), pages: npages_t'(120)};
+    do @(posedge clk); while (!scr_seq_alloc_ready);
+    seq_scr_alloc_valid <= 1'b0;
+    repeat (10) @(posedge clk);
+    ctx_state[4] = FREEING;
+    seq_scr_free_valid <= 1'b1;
+    seq_scr_free <= '{ctx: ctx_id_t'(4), pages: npages_t'(120)};
+    @(posedge clk);
+    if (!scr_seq_free_ready) $error("scratch: free refused while an allocation runs");
+    while (!scr_seq_free_ready) @(posedge clk);
+    seq_scr_free_valid <= 1'b0;
+    cycles = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+    end while (!scr_seq_free_done && cycles < 400);
+    // the done is sampled a cycle after its pulse
+    if (cycles > 120 + 3)
+      $error("scratch: free of 120 pages beside an allocation took %0d cycles", cycles);
+    free_beside_cycles = cycles;
+    do
+      @(posedge clk);
+    while (!(scr_seq_alloc_done && u_dut.u_freelist.alloc_ctx_q == ctx_id_t'(13)));
+    if (scr_seq_alloc_pages != npages_t'(120))
+      $error("scratch: allocation paused by a free mapped %0d of 120 pages", scr_seq_alloc_pages);
+    @(posedge clk);
+
+    ctx_state[13] = FREEING;
+    seq_scr_free_valid <= 1'b1;
+    seq_scr_free <= '{ctx: ctx_id_t'(13), pages: npages_t'(120)};
+    do @(posedge clk); while (!scr_seq_free_ready);
+    seq_scr_free_valid <= 1'b0;
+    ctx_state[14] = ALLOCATING;
+    ctx_pages[14] = 30;
+    seq_scr_alloc_valid <= 1'b1;
+    seq_scr_alloc <= '{ctx: ctx_id_t'(14), pages: npages_t'(30)};
+    do @(posedge clk); while (!scr_seq_alloc_ready);
+    seq_scr_alloc_valid <= 1'b0;
+    repeat (5) @(posedge clk);
+    seq_scr_ctx_keys[14] <= '{valid: 1'b1, aborting: 1'b1, default: '0};
+    taken_at = cycle;
+    do @(posedge clk); while (!scr_seq_alloc_done && cycle - taken_at < 20);
+    if (!scr_seq_alloc_done || cycle - taken_at > 4)
+      $error(
+          "scratch: allocation paused by a free stopped %0d cycles after its abort",
+          cycle - taken_at
+      );
+    if (scr_seq_alloc_pages != '0)
+      $error("scratch: allocation paused by a free mapped %0d pages", scr_seq_alloc_pages);
+    @(posedge clk);
+    while (free_queue.size() != 0) @(posedge clk);
+    directed_free(14);
+    seq_scr_ctx_keys[14] <= '0;
+    @(posedge clk);
+    if (scr_seq_free_pages != npages_t'(N_PAGES))
+      $error("scratch: %0d free pages after frees beside allocations", scr_seq_free_pages);
   endtask
 
   // A live allocation taken in the cycle after a job of an aborting context ends, once behind a
@@ -806,7 +882,7 @@ module tb_scratch;
       seq_scr_alloc_valid <= 1'b0;
       do
       @(posedge clk);
-      while (!(scr_seq_alloc_done && u_dut.u_freelist.job_ctx_q == ctx_id_t'(10)));
+      while (!(scr_seq_alloc_done && u_dut.u_freelist.alloc_ctx_q == ctx_id_t'(10)));
       if (scr_seq_alloc_pages != npages_t'(50))
         $error(
             "scratch: live allocation behind an aborted job got %0d of 50 pages",
@@ -859,6 +935,7 @@ module tb_scratch;
     directed_alloc_abort(7, 256, 255);
     directed_alloc_abort(8, 1, 0);
     directed_abort_waiting();
+    directed_free_beside_alloc();
     directed_back_to_back();
     directed_abort_sweep();
     random_on = 1;
@@ -882,9 +959,10 @@ module tb_scratch;
     if (allocs_stopped < 3) $error("scratch: only %0d allocations cut short", allocs_stopped);
     if (loads_done < 2000) $error("scratch: only %0d load lines acknowledged", loads_done);
     $display(
-        "tb_scratch: %0d reads checked (%0d unwritten), fired %0d/%0d/%0d, %0d forwarded, %0d bank waits, %0d translation waits, longest wait %0d, %0d load lines (longest wait %0d), %0d allocs (%0d cut short by an abort), %0d frees, %0d resets",
+        "tb_scratch: %0d reads checked (%0d unwritten), fired %0d/%0d/%0d, %0d forwarded, %0d bank waits, %0d translation waits, longest wait %0d, %0d load lines (longest wait %0d), %0d allocs (%0d cut short by an abort), %0d frees, %0d resets, free of 120 pages beside an allocation %0d cycles",
         checked, unknown_reads, fired[0], fired[1], fired[2], forwards, bank_waits, misses,
-        max_wait, loads_done, load_max_wait, allocs, allocs_stopped, frees, resets);
+        max_wait, loads_done, load_max_wait, allocs, allocs_stopped, frees, resets,
+        free_beside_cycles);
     $finish;
   end
 
