@@ -87,6 +87,8 @@ module erm_uxp
   localparam int unsigned TRACK_DEPTH = 8;
   localparam int unsigned TRACK_CNT_W = $clog2(TRACK_DEPTH + 1);
   localparam int unsigned TRACK_PTR_W = $clog2(TRACK_DEPTH);
+  localparam int unsigned DRAIN_PATIENCE = 4;
+  localparam int unsigned DRAIN_WAIT_W = $clog2(DRAIN_PATIENCE + 1);
 
   typedef enum logic [1:0] {
     OWNER_NONE,
@@ -188,6 +190,9 @@ module erm_uxp
   erm_cmb_beat_t replay_beat;
   logic replay_release;
   logic drain_push;
+  logic drain_first;
+  logic drain_first_q;
+  logic [DRAIN_WAIT_W-1:0] drain_wait_q;
   logic cmb_push;
   erm_cmb_beat_t cmb_push_beat;
   logic cmb_room;
@@ -458,12 +463,28 @@ module erm_uxp
   );
 
   // combine path: one receive at a time, RX and replay taking turns
-  assign steer_grant = (owner_q == OWNER_STEER) ||
-      (owner_q == OWNER_NONE && steer_request && !(replay_request && prefer_replay_q));
+  assign steer_grant = (owner_q == OWNER_STEER) || (owner_q == OWNER_NONE && steer_request &&
+      !(replay_request && prefer_replay_q) && !drain_first_q);
   assign replay_grant = (owner_q == OWNER_REPLAY) ||
-      (owner_q == OWNER_NONE && replay_request && !steer_grant);
-  assign drain_push = (owner_q == OWNER_NONE) && !steer_request && !replay_request && cmb_room &&
-      (drain_request_q != '0);
+      (owner_q == OWNER_NONE && replay_request && !steer_grant && !drain_first_q);
+  assign drain_first = drain_first_q || (!steer_request && !replay_request);
+  assign drain_push = (owner_q == OWNER_NONE) && drain_first && cmb_room && (drain_request_q != '0);
+
+  // A drain beat takes a free path at once. After DRAIN_PATIENCE refused cycles the drains go
+  // ahead of every new receive until none is left, so a busy path holds a kill for at most the
+  // rest of the receive it carries.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_wait_q  <= '0;
+      drain_first_q <= 1'b0;
+    end else if ((drain_request_q & ~drain_sent_hot) == '0) begin
+      drain_wait_q  <= '0;
+      drain_first_q <= 1'b0;
+    end else if (!drain_push && !drain_first_q) begin
+      drain_wait_q  <= drain_wait_q + 1'b1;
+      drain_first_q <= drain_wait_q == DRAIN_WAIT_W'(DRAIN_PATIENCE - 1);
+    end
+  end
 
   always_comb begin
     drain_pick = '0;

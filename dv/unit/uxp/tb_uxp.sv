@@ -420,6 +420,7 @@ module tb_uxp;
   `include "tb_uxp_retry_burst.svh"
   `include "tb_uxp_early.svh"
   `include "tb_uxp_dead.svh"
+  `include "tb_uxp_drain.svh"
 
   initial begin
     int index;
@@ -643,6 +644,7 @@ module tb_uxp;
     run_frees();
     run_retry_burst();
     run_dead_posts();
+    run_drain_turn();
 
     run_random(120, 70);
     seq_offset = 1000;
