@@ -256,6 +256,7 @@ package tb_pkg;
   `include "tb_tests_errors.svh"
   `include "tb_tests_destroy.svh"
   `include "tb_tests_dead_work.svh"
+  `include "tb_tests_destroy_waits.svh"
   `include "tb_tests_early.svh"
   `include "tb_random.svh"
   `include "tb_tests.svh"

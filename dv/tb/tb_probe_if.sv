@@ -34,6 +34,13 @@ interface tb_probe_if (
   logic dma_tx_grant;
   logic uxp_resend_waiting;
 
+  // destroy waits: a drain beat waiting while a receive holds the combine path or host beats
+  // wait for the DMA engine, and an allocation paused by a free
+  logic uxp_drain_waiting;
+  logic uxp_path_held;
+  logic cmb_host_pending;
+  logic scr_alloc_paused;
+
   // sequencer: units in flight and buffers they hold, over every context
   int unsigned seq_units;
   int unsigned seq_buffers;

@@ -44,6 +44,7 @@ class tb_tests;
       else if (tb_tests_errors::owns(name)) tb_tests_errors::run_named(env, name);
       else if (tb_tests_destroy::owns(name)) tb_tests_destroy::run_named(env, name);
       else if (tb_tests_dead_work::owns(name)) tb_tests_dead_work::run_named(env, name);
+      else if (tb_tests_destroy_waits::owns(name)) tb_tests_destroy_waits::run_named(env, name);
       else if (tb_tests_early::owns(name)) tb_tests_early::run_named(env, name);
       else if (tb_tests_fp8::owns(name)) tb_tests_fp8::run_named(env, name);
       else if (tb_random::owns(name)) begin

@@ -98,6 +98,13 @@ module tb_top;
         u_dut.u_scratch.scr_tx_rd_ready;
     assign u_probe.dma_tx_grant = u_dut.u_dma.u_rd_req.tx_pop;
     assign u_probe.uxp_resend_waiting = u_dut.u_uxp.u_match.holdoff_fill != '0;
+    assign u_probe.uxp_drain_waiting = (u_dut.u_uxp.drain_request_q != '0) &&
+        !u_dut.u_uxp.drain_push;
+    assign u_probe.uxp_path_held = (u_dut.u_uxp.owner_q != u_dut.u_uxp.OWNER_NONE) ||
+        u_dut.u_uxp.steer_request || u_dut.u_uxp.replay_request;
+    assign u_probe.cmb_host_pending = u_dut.u_combine.host_pending;
+    assign u_probe.scr_alloc_paused = u_dut.u_scratch.u_freelist.alloc_busy_q &&
+        u_dut.u_scratch.u_freelist.free_busy_q;
 
     assign u_probe.seq_start = u_dut.u_coll_seq.u_start.start_valid &&
         u_dut.u_coll_seq.u_start.start_take;
