@@ -1,4 +1,4 @@
-// Drain beat of a kill while receives of other contexts keep the combine path busy
+// Drain beat of a kill while receives and replays of other contexts keep the combine path busy
 
 task automatic run_drain_turn();
   int unsigned kill_cycle;
@@ -7,13 +7,19 @@ task automatic run_drain_turn();
   bit          atomic;
   clear_seen();
 
-  // eight 16-line receives of contexts 20 to 27 arrive back to back, and context 30 is killed
-  // while the first one streams
+  // Four 16-line chunks of contexts 56 to 59 wait in the pool. Eight 16-line receives of
+  // contexts 20 to 27 then arrive back to back while the posts of 56 to 59 replay the pool, so
+  // RX and the replay take turns on the path without a gap. Context 30 is killed while both ask.
+  arrival_quota = 16;
+  for (int c = 56; c < 60; c++) add_arrival(RXC_CTX_DATA, c, 6, 3, 2048);
+  wait_idle();
+  check(count_cnt(CNT_POOL_ADMIT) == 4, "drain turn: four chunks pooled");
   for (int c = 20; c < 28; c++) post_queue.push_back(make_post(c, 0, 6, 7, 3, 2048, 1, 0));
   post_queue.push_back(make_post(30, 0, 6, 7, 3, 2048, 1, 0));
   wait_idle(5);
   for (int c = 20; c < 28; c++) add_arrival(RXC_CTX_DATA, c, 6, 3, 2048);
-  while (cmb_seen.size() < 3) @(posedge clk);
+  for (int c = 56; c < 60; c++) post_queue.push_back(make_post(c, 0, 6, 7, 3, 2048, 1, 0));
+  while (!(u_dut.replay_request && u_dut.steer_request)) @(posedge clk);
   seq_uxp_kill_valid <= 1'b1;
   seq_uxp_kill_ctx   <= 6'd30;
   kill_cycle = cycle;
@@ -49,5 +55,7 @@ task automatic run_drain_turn();
   end
   check(atomic, "drain turn: receives stay whole around the drain beat");
   for (int c = 20; c < 28; c++) check(count_done(c, 0) == 1, "drain turn: other receives done");
+  for (int c = 56; c < 60; c++) check(count_done(c, 0) == 1, "drain turn: replays done");
+  arrival_quota = 0;
   clear_seen();
 endtask
