@@ -182,11 +182,11 @@ meets its traffic with the ports it has.
      - 16,384 x 8 bits (64 contexts x 256 pages), fakeram
      - Each reader keeps its current and next page in a translation cache and
        each writer its last page, so lookups come once per page crossing.
-       An allocation uses the port only in cycles no lookup needs, unless a
-       free waits behind it. A free takes the port ahead of lookups, one page
-       a cycle, so a destroy does not depend on the traffic of other
-       contexts. Lookups wait during a free and during an allocation that a
-       free waits behind.
+       An allocation uses the port only in cycles no lookup needs, and it
+       pauses while a free runs. A free takes the port ahead of lookups and
+       of the open allocation, one page a cycle, so a destroy depends
+       neither on the traffic nor on the allocations of other contexts.
+       Lookups wait during a free.
    * - free-page list
      - 2,048 bits
      - 256 x 8 bits, flops
@@ -751,7 +751,11 @@ the write-back of the last step reads the result from scratch.
 
 An aborting context is killed in the same pipeline. Its posted receives are
 cleared, its later beats are discarded, and a drain beat follows its last
-combine. The kill does not wait for the context's posts that are still on
+combine. The drain beat never splits another receive, so it waits for the
+receive that holds the combine path to end. It takes a free path at once, and
+after four cycles refused it goes ahead of every new receive and pool replay
+until no drain is left. Without that, RX and a replay that take turns on the
+path leave it no gap, and the kill would wait for both to run dry. The kill does not wait for the context's posts that are still on
 their way. They are dead by the context's key and tag when they reach the
 pipeline, which drops them at its port without waiting for room. Its pool
 entries are found by the sequencer's key of the context, so they go even if
@@ -1364,13 +1368,10 @@ entry is in host memory, with ``FREE_COUNT`` back to full by then. The
 transport and the host must accept as the specification assumes (Abort,
 destroy and watchdog, Destroy), and the completion queues must have room.
 Where no queue holds the contexts' work behind other work, the bound is a sum
-of fixed stage latencies, whatever the rest of the engine has queued. Two
-waits still break that rule: the drain beat's turn on the combine path, and an
-allocation of another communicator that starts between two frees of the
-destroy. Both are described in the table of waits after the budget, together
-with the post hand-off and the page allocation of a context aborted while it
-is admitted, which are bounded. Each stage has a checker that asserts its
-figure, so a destroy that runs late names the stage that took the time.
+of fixed stage latencies, whatever the rest of the engine has queued. Each
+stage has a checker that asserts its figure, so a destroy that runs late
+names the stage that took the time. The table counts a destroy of k
+contexts.
 
 .. list-table::
    :header-rows: 1
@@ -1382,24 +1383,30 @@ figure, so a destroy that runs late names the stage that took the time.
    * - destroy command to the sequencer
      - 16
      - communicator table (``erm_comm_table_chk``)
-   * - abort of 64 contexts one a cycle, and the last kill out of its flop,
+   * - abort of k contexts one a cycle, and the last kill out of its flop,
        with kills ahead of any pool check
-     - 64 + 2
+     - k + 2
      - top-level destroy checker (``erm_top_destroy_chk``), with the rows
        below
-   * - either the drain beat behind the last context's last combine leaves
-       the write pipeline (12), or a packet that started on TX just before
-       its abort finishes (129)
-     - 129
+   * - the last context's drain beat gets the combine path: four refused
+       cycles, then the rest of the receive that holds the path (its
+       announce and at most 128 beats)
+     - 134
+     - match pipeline's kill checker (``erm_uxp_kill_chk``,
+       ``uxp_drain_turn_bound``), per context
+   * - the drain beat leaves the write pipeline
+     - 12
      - context table (``erm_seq_ctx_chk``), from each context's abort or the
        fall of its DMA busy bit to its completion, for this row and the three
        below
    * - busy bits seen clear, kill reported
      - 4
      - context table
-   * - pages pushed back to the free list, one a cycle, ahead of lookups
-     - 193
-     - context table
+   * - pages of the last context pushed back to the free list, one a cycle,
+       ahead of lookups and of any allocation
+     - 257 − k
+     - context table, and scratch free list (``erm_scratch_freelist_chk``,
+       ``free_not_behind_alloc`` and ``alloc_paused_by_free``)
    * - last completion handed to its queue, in a cycle that no abort packet
        takes
      - 6
@@ -1412,22 +1419,32 @@ figure, so a destroy that runs late names the stage that took the time.
      - 37
      - completion hand-off (``erm_dma_cq_chk``), per entry
    * - total
-     - 454
+     - 471
      - top-level destroy checker, against the specification's 512
 
-The pages row counts the pages of the last context to finish. With a started
-packet, that context frees its pages after the other 63, which hold at least
-one page each and free them while the packet is sent, so it frees at most
-256 − 63 = 193. Without one, the path takes the 12-cycle drain and all 256
-pages, 16 + 66 + 12 + 4 + 256 + 6 + 3 + 37 = 400 cycles. A destroy that frees
-fewer pages ends sooner. Each free also takes two cycles beyond its pages,
-which the row leaves out. In ``destroy_cq_write_latency`` the completions of
-its four-page contexts come six cycles apart (``make test``, with
-``+destroy_stages``). Payload reads of dead sends drain their
-reorder-buffer lines in order, and a load or write-back that had started
-finishes before its last AXI response, so neither adds a stage after that
-response. The W beats of a write burst granted before the abort are part of
-the 34 beats of the hand-off row.
+The sum does not depend on k. The other k − 1 contexts hold at least one page
+each and free them before the last one, so the last context frees at most
+257 − k pages, and a destroy of one context of 256 pages and one of 64
+contexts both come to 471 cycles. The drain's turn is counted after the last
+kill, because the turn starts again for a kill that finds no drain waiting.
+A data packet that started on TX just before its abort finishes within 129
+cycles of the abort, inside the kill, turn and drain rows, so it adds nothing.
+Each free also takes two cycles beyond its pages, which the pages row leaves
+out. In ``destroy_cq_write_latency`` the completions of its four-page
+contexts come six cycles apart (``make test``, with ``+destroy_stages``).
+Payload reads of dead sends drain their reorder-buffer lines in order, and a
+load or write-back that had started finishes before its last AXI response, so
+neither adds a stage after that response. The W beats of a write burst
+granted before the abort are part of the 34 beats of the hand-off row.
+
+The drain beat also waits at the combine input until the host-write beats
+ahead of it have gone to the DMA engine, at most three in the combine queue
+and two in the host queue, and these need room in the DMA engine's 64-line
+host-write buffer. Under the host assumptions that room comes as earlier
+bursts leave on W, but no stage checker bounds that wait on its own. The
+sum leaves it the 41 cycles up to 512, and the context table's 512 and the
+top-level checker assert the whole. The kill checker counts it inside its
+stage figure of 134 + 12 + 4 + 64 cycles from a kill to its report.
 
 The rows hold for the host that the specification assumes (Abort, destroy and
 watchdog, Destroy), which never lets the limit of 16 writes hold an entry
@@ -1438,13 +1455,9 @@ barrier's one page and the two cycles of its free), so four places keep up
 only while responses come within 9 cycles of AW. The specification gives how
 long entries wait when the host is slower.
 
-The table below lists three waits on the way to a context's kill report.
-The post hand-off does not hold the kill and adds nothing to the sum. The
-page allocation takes a few cycles and is asserted. The drain beat falls in
-the match pipeline's kill stage and is not in the sum. The allocation row
-also gives a wait that holds the pages row rather than the kill: an
-allocation of another communicator that starts between two frees of the
-destroy.
+The table below lists four waits on the way to a context's kill report and
+its page return, with their bounds. None of them adds to the sum beyond the
+rows above.
 
 .. list-table::
    :header-rows: 1
@@ -1469,33 +1482,45 @@ destroy.
      - A context is admitted before its pages are mapped and reaches its
        kill state once its allocation is done. If its request still waits
        in admission when the key shows the abort, admission withdraws it in
-       the next cycle and the context goes on with no pages. A running
-       allocation ends in the cycle after the key shows the abort and
+       the next cycle and the context goes on with no pages. A running or
+       paused allocation ends in the cycle after the key shows the abort and
        reports the pages mapped so far, which the context later frees in the
        pages row. Either way the kill state comes at most 4 cycles after the
-       abort. An allocation of another communicator is not cut short, but
-       while a free waits it takes the page map ahead of lookups, so a free
-       waits at most for its remaining pages, which together with the
-       destroy's own pages stay within the 256 of the pages row. One that
-       starts in a gap between two frees of the destroy, when none waits,
-       adds its pages and is not bounded by the rows.
+       abort.
      - context table (``a_alloc_abort_kill``), 4 cycles from the abort to
        the kill state, and scratch free list (``alloc_stops_at_abort``),
        asserted
-   * - drain beat
-     - The drain beat enters the combine path only in a cycle in which no
-       receive holds the path and neither RX steering nor a pool replay asks
-       for it. A receive of another collective holds the path from its
-       announce to its last beat, at the rate RX delivers its beats and the
-       DMA engine takes its host beats, and every receive that asks first
-       goes first. At the combine input the drain beat then waits until the
-       two-beat queue to the DMA engine's host-write unit is empty, which
-       needs room in that unit's 64-line buffer, and that room comes only as
-       earlier host-write bursts leave on W or are dropped. Nothing bounds
-       the turn on the path.
-     - match pipeline's kill checker (``erm_uxp_kill_chk``), 12 + 4 + 64 = 80
-       cycles from the kill for the whole stage, started sends left out, so
-       a long wait for the path fires it
+   * - allocation of another communicator during the frees
+     - An allocation and a free can be open together, and the free takes
+       the page map first while the allocation pauses. A free is refused
+       only while the free before it runs or returns its last page, so it
+       waits 0 cycles for any allocation, including one that started
+       between two frees of the destroy. In ``destroy_free_meets_alloc`` a
+       128-page allocation starts during the fourth of seven 32-page frees,
+       the last four frees run beside it for 117 cycles and the last abort
+       entry comes 269 cycles after the destroy (``make test``). The unit
+       test frees 120 pages beside a running allocation in 122 cycles
+       (``make test``, unit/scratch).
+     - scratch free list (``free_not_behind_alloc``,
+       ``alloc_paused_by_free``), and the proof of the free list
+       (``a_free_not_behind_alloc``, ``a_alloc_paused_by_free``)
+   * - drain beat's turn on the combine path
+     - The drain beat enters the combine path at once when no receive holds
+       it or asks for it. Otherwise it waits at most four refused cycles and
+       then goes ahead of every new receive and pool replay, so it waits for
+       the rest of the one receive that holds the path, at most its announce
+       and 128 beats, which is the 134-cycle row. Receives of other contexts
+       stay whole around it. The turn counts the cycles from the kill to the
+       drain beat on the path and leaves out cycles in which the combine
+       queue is full or RX has no beat for the receive on the path, because
+       these follow the host and the transport. With 64 drains waiting the
+       last one goes up to 64 cycles later, so the per-context assertion is
+       4 + 129 + 64 = 197 cycles. The longest turn is 19 cycles in
+       ``destroy_drain_busy_path`` and 16 in the unit test, where RX and pool
+       replays take turns on the path (``make test``, unit/uxp).
+     - match pipeline's kill checker (``erm_uxp_kill_chk``,
+       ``uxp_drain_turn_bound``, and ``uxp_kill_stage_bound`` for the whole
+       stage)
 
 The hand-off checker counts, for every completion entry, the cycles from its
 hand-off on ``cq_dma_wr`` to its W handshake, and asserts 37. It leaves out

@@ -205,11 +205,16 @@ in that cycle without a bank write or a page map lookup, so a dead load never
 waits for a bank. The order of a load line and a combine write to the same
 line is not defined (the sequencer never issues both).
 
-A free takes the page-map port ahead of the readers' misses and prefetches,
-so an aborted context's pages go back one a cycle under any read traffic. A
-running allocation does the same while a free waits behind it, so the free
-waits at most for the allocation's remaining pages. Only the combine write's
-lookup, which cannot wait, goes first.
+One allocation and one free can be open at the same time.
+``scr_seq_free_ready`` is low only while the free before it runs or returns
+its last page, and ``scr_seq_alloc_ready`` only while the allocation before it
+runs, so neither kind waits for the other. A free takes the page-map port
+ahead of the readers' misses and prefetches and ahead of the open allocation,
+which pauses until the free has read its last entry. An aborted context's
+pages therefore go back one a cycle under any read traffic and any
+allocation, and only the combine write's lookup, which cannot wait, goes
+first. A paused allocation whose context aborts ends as a running one does
+(above).
 
 DMA engine
 ----------
@@ -697,7 +702,10 @@ the match pipeline in one cycle. In the match pipeline its
 posted receives are cleared, its beats are discarded from that cycle, a drain
 beat follows its last combine, and ``uxp_seq_killed`` pulses once the drain is
 back, ``tx_uxp_ctx_busy`` of the context is clear and its pool entries are
-free. The kill does not wait for posts of the context, and a post of the
+free. The drain beat goes between receives, never inside one of another
+context. It goes at once when no receive holds or asks for the combine path,
+and after four cycles refused it goes ahead of every new receive and pool
+replay until no drain is left. The kill does not wait for posts of the context, and a post of the
 aborted life that reaches the match pipeline after the kill, or after the
 context's completion, is dropped as dead. The kill does not count send-done
 pulses, because the packet builder pulses none for dead sends. The match
