@@ -794,9 +794,9 @@ attempt. Row 48 replaces the fix of row 1.
        ``job_abort_q`` still holds the previous job's flag, so the live
        allocation maps no page, reports 0 and runs on stale page-map entries.
      - high
-     - This is not a fault, because a job starts only in a cycle with
-       ``job_busy_q`` low, in which ``job_abort_q`` loads the flag of the new
-       job's own context and the stop cannot fire. The checks were added anyway
+     - This is not a fault, because an allocation starts only in a cycle with
+       ``alloc_busy_q`` low, in which ``alloc_abort_q`` loads the flag of the
+       new allocation's own context and the stop cannot fire. The checks were added anyway
        (``stop_only_at_own_abort``, ``free_runs_to_end``), and the unit test
        holds every allocation of a context that is not aborting to its full
        count.
@@ -812,15 +812,13 @@ attempt. Row 48 replaces the fix of row 1.
      - high
      - A request waiting in admission is now withdrawn when its context aborts
        (``alloc_skip_valid``), so no 0-page request waits for the free list.
-       While a free waits, a running allocation takes the page map ahead of
-       reader misses (``map_ahead``), so the destroy's frees wait at most for
-       its remaining pages, one a cycle. An allocation of another communicator
-       that starts between two frees of the destroy, when no free waits, is
-       still not bounded, and the budget says so.
-     - ``tb_scratch`` (``directed_abort_waiting``, random aborts under full
-       lookup traffic), ``erm_scratch_pages.sby``. ``destroy_mid_alloc`` with
-       another communicator streaming scratch reads or running an allocation is
-       not yet written
+       An allocation and a free can now be open together, and the free takes
+       the page map first while the allocation pauses, so no free of the
+       destroy waits for any allocation, including one that starts between
+       two of its frees.
+     - ``tb_scratch`` (``directed_abort_waiting``,
+       ``directed_free_beside_alloc``, random aborts under full lookup
+       traffic), ``erm_scratch_pages.sby``, ``destroy_free_meets_alloc``
    * - 80
      - A request that waits in admission behind every free of the destroyed
        communicator reaches its completion about 488 − n cycles after the
