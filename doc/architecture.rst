@@ -1390,7 +1390,7 @@ contexts.
        below
    * - the last context's drain beat gets the combine path: four refused
        cycles, then the rest of the receive that holds the path (its
-       announce and at most 128 beats)
+       announce and at most 128 beats) and the cycle the path comes free
      - 134
      - match pipeline's kill checker (``erm_uxp_kill_chk``,
        ``uxp_drain_turn_bound``), per context
@@ -1444,7 +1444,7 @@ host-write buffer. Under the host assumptions that room comes as earlier
 bursts leave on W, but no stage checker bounds that wait on its own. The
 sum leaves it the 41 cycles up to 512, and the context table's 512 and the
 top-level checker assert the whole. The kill checker counts it inside its
-stage figure of 134 + 12 + 4 + 64 cycles from a kill to its report.
+stage figure of 198 + 12 + 4 + 64 = 278 cycles from a kill to its report.
 
 The rows hold for the host that the specification assumes (Abort, destroy and
 watchdog, Destroy), which never lets the limit of 16 writes hold an entry
@@ -1515,7 +1515,7 @@ rows above.
        queue is full or RX has no beat for the receive on the path, because
        these follow the host and the transport. With 64 drains waiting the
        last one goes up to 64 cycles later, so the per-context assertion is
-       4 + 129 + 64 = 197 cycles. The longest turn is 19 cycles in
+       134 + 64 = 198 cycles. The longest turn is 19 cycles in
        ``destroy_drain_busy_path`` and 16 in the unit test, where RX and pool
        replays take turns on the path (``make test``, unit/uxp).
      - match pipeline's kill checker (``erm_uxp_kill_chk``,

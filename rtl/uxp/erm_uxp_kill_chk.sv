@@ -2,8 +2,8 @@
 module erm_uxp_kill_chk
   import erm_pkg::*;
 #(
-    // refused cycles before drains go first, the rest of one packet, the other drains
-    parameter int unsigned DRAIN_TURN_CYCLES = 4 + ((1 << (CHUNK_BYTES_W - 1)) >> BYTE_OFF_W) + 1 +
+    // refused cycles, the rest of one packet, the cycle the path comes free, the other drains
+    parameter int unsigned DRAIN_TURN_CYCLES = 4 + ((1 << (CHUNK_BYTES_W - 1)) >> BYTE_OFF_W) + 1 + 1 +
         N_CTX,
     // the turn, drain beat through the write pipeline, busy bit seen clear, one report a cycle
     parameter int unsigned KILL_STAGE_CYCLES = DRAIN_TURN_CYCLES + 12 + 4 + N_CTX
