@@ -42,6 +42,7 @@ module erm_seq_ctx_chk
     input logic          [N_CTX-1:0] post_hold,
     input logic          [N_CTX-1:0] in_kill,
     input logic          [N_CTX-1:0] kill_want,
+    input logic          [N_CTX-1:0] free_want,
     input logic                      seq_uxp_kill_valid,
     input ctx_id_t                   seq_uxp_kill_ctx,
     input logic          [N_CTX-1:0] dead_q,
@@ -290,11 +291,25 @@ module erm_seq_ctx_chk
   // An aborted context reaches its kill state within a few cycles of its abort, whether its page
   // request still waited in admission or its allocation ran. The count starts in the cycle the
   // key shows the abort, which is also the cycle scratch sees it.
+  // A context whose last pair finishes in the cycle of its abort goes on to free its pages
+  // without a kill, which the destroy bound above covers, so it is left out here.
   for (genvar c = 0; c < N_CTX; c++) begin : g_alloc_abort
     logic                 before_kill;
+    logic                 unkilled_q;
     logic [DESTROY_W-1:0] alloc_wait_q;
 
-    assign before_kill = ctx_abort[c] && !kill_sent_q[c] && !kill_want[c] && !post_hold[c];
+    assign before_kill = ctx_abort[c] && !kill_sent_q[c] && !kill_want[c] && !post_hold[c] &&
+        !free_want[c] && !unkilled_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        unkilled_q <= 1'b0;
+      end else if (admit_valid && (admit_ctx == ctx_id_t'(c))) begin
+        unkilled_q <= 1'b0;
+      end else if (free_want[c] && !kill_sent_q[c]) begin
+        unkilled_q <= 1'b1;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
