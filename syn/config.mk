@@ -10,13 +10,17 @@ export PLATFORM = asap7
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(ERM_SYN_DIR)erm.sdc
 
-# slow corner for synthesis and repair, both corners for timing
+# The flow loads the slow corner alone, and every timed step adds the fast
+# corner in a mode of its own (corner_modes.tcl).
 export CORNER = WC
-export CORNERS = WC BC
 export ADDITIONAL_LEFS = $(ERM_MACRO_LEFS)
 export ADDITIONAL_LIBS = $(ERM_MACRO_LIBS)
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export ERM_WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export ERM_BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+ERM_TIMED_STEPS = FLOORPLAN GLOBAL_PLACE RESIZE REPAIR_TIMING_POST_PLACE CTS \
+                  GLOBAL_ROUTE DETAIL_ROUTE FINAL_REPORT
+$(foreach step,$(ERM_TIMED_STEPS),$(eval export PRE_$(step)_TCL = $(ERM_SYN_DIR)corner_modes.tcl))
 
 # floorplan
 export CORE_UTILIZATION ?= 45

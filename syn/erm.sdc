@@ -15,8 +15,9 @@ create_clock -name clk -period $clock_period [get_ports clk]
 
 # Ports are timed against clk_io, a virtual copy of clk that stands for the
 # flops of the neighbouring units, which hang on the same clock tree. Layout
-# gives clk_io the latency of the tree, so port paths are not padded for hold
-# against an ideal edge that no real neighbour has.
+# times each corner in a mode of its own and gives clk_io the latency of the
+# tree at that corner, so port paths are not padded for hold against an edge
+# that no real neighbour has.
 create_clock -name clk_io -period $clock_period
 set_clock_uncertainty -setup 50 [get_clocks {clk clk_io}]
 set_clock_uncertainty -hold 10 [get_clocks {clk clk_io}]
