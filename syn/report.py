@@ -120,6 +120,17 @@ def read_corners(report):
     return corners
 
 
+def hold_buffers(logs):
+    """Hold buffers inserted after the clock tree and after global routing."""
+    counts = []
+    for step in ("4_1_cts", "5_1_grt"):
+        log = logs / f"{step}.log"
+        text = log.read_text() if log.exists() else ""
+        found = re.findall(r"RSZ-0032\] Inserted (\d+) hold buffers", text)
+        counts.append(str(sum(int(n) for n in found)) if log.exists() else "")
+    return " + ".join(count for count in counts if count)
+
+
 def last_stage(logs):
     stages = sorted(path.stem for path in logs.glob("[0-9]_*.log"))
     return stages[-1] if stages else "none"
@@ -157,7 +168,7 @@ def pnr(root, units):
                 slacks = [f"{metrics['globalroute__timing__setup__ws']:.1f} (global route)",
                           f"{metrics['globalroute__timing__hold__ws']:.1f} (global route)"]
             rows.append([unit, f"stopped in {last_stage(logs)}", "", "", *slacks, drc, routing,
-                         "not run"])
+                         hold_buffers(logs), "not run"])
             failed = True
             for kind, (slack, start, end, where) in worst_paths(
                     reports / "5_global_route.rpt").items():
@@ -179,7 +190,8 @@ def pnr(root, units):
         rows.append([unit, metrics["finish__design__instance__count__stdcell"],
                      metrics["finish__design__instance__count__macros"],
                      f"{metrics['finish__design__die__area']:.0f}", setup_text, hold_text, drc,
-                     routing, "proved" if equivalence == "0" else f"failed (exit {equivalence})"])
+                     routing, hold_buffers(logs),
+                     "proved" if equivalence == "0" else f"failed (exit {equivalence})"])
         if setup < 0 or hold < 0 or drc != 0 or not routing.startswith("all") or equivalence != "0":
             failed = True
         for kind in ("max", "min"):
@@ -188,7 +200,7 @@ def pnr(root, units):
                 misses.append([unit, "setup" if kind == "max" else "hold", start, end, where,
                                f"{slack:.1f}"])
     out = table(["unit", "cells", "macros", "die (um2)", "setup slack (ps)", "hold slack (ps)",
-                 "DRC", "nets routed", "equivalence"], rows)
+                 "DRC", "nets routed", "hold buffers", "equivalence"], rows)
     if misses:
         out += "\nWorst failing paths:\n\n" + table(
             ["unit", "check", "start", "end", "corner", "slack (ps)"], misses)
