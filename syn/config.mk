@@ -28,10 +28,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
-export TAPCELL_TCL = $(ERM_SYN_DIR)tapcell.tcl
 
 ifeq ($(DESIGN_NAME),erm_scratch)
 export MACRO_PLACEMENT_TCL = $(ERM_SYN_DIR)scratch_macros.tcl
+export TAPCELL_TCL = $(ERM_SYN_DIR)tapcell.tcl
 endif
 
 # Units carry 1,024-bit buses on their ports, so pins take every track.
