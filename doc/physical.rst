@@ -219,9 +219,9 @@ Constraints
 delays are budgets for the logic on the other side, whether that is another
 unit or the NIC. They refer to ``clk_io``, a virtual copy of ``clk`` that
 stands for the neighbours' flops. Those flops hang on the same clock tree, so
-layout gives ``clk_io`` the tree's latency at every step after the
-floorplan. Against an ideal edge, hold repair would pad every input path by
-the depth of the tree.
+layout gives ``clk_io`` the tree's latency at each corner at every step after
+the floorplan (see Layout settings). Against an ideal edge, hold repair would
+pad every input path by the depth of the tree.
 
 =============================== =====================================
 Constraint                      Value
@@ -345,25 +345,68 @@ Layout settings
 ~~~~~~~~~~~~~~~
 
 Every unit is laid out with a 2 um halo around each macro, a core
-utilization of 45% and hold repair aiming at zero slack.
+utilization of 45% and hold repair aiming at zero slack. The scratch places
+its macros from a script of its own (see Scratch floorplan).
 
-In ``make pnr PNR_UNITS=erm_dma`` hold repair runs close to its buffer limit,
-and most of that work is at the ports. ``clk_io`` takes one latency for both
-corners, from the earliest clock pin at the fast corner to the latest at the
-slow one (248 ps to 533 ps after the clock tree of ``erm_dma``). At the slow
-corner an input's hold check therefore launches at 248 ps while the capturing
-flop's clock comes at about 520 ps, and at the fast corner an output's check
-captures at 533 ps. For example, after repair at the clock tree
-``m_axi_rdata[288]`` to ``u_rd_resp.r_data_q1[288]`` still missed hold by
-176.6 ps at the slow corner, and ``u_wr.u_w_reg.main_data_q[536]`` to
-``m_axi_wdata[536]`` by 83.6 ps at the fast corner. The ports of ``erm_dma``
-carry about 3,900 input and 4,600 output bits, most of them line data
-(``m_axi_rdata``, ``scr_dma_rd_data``, ``cmb_dma_hostwr``, ``m_axi_wdata``,
-``dma_scr_wr``, ``dma_tx_beat``) that meets a flop or a macro within a gate or
-two, and each of these bits gets buffers for the false miss. The port minimum
-delays are not the cause, and raising them would hide real misses at the fast
-corner, so they stay. Giving ``clk_io`` its own latency at each corner would
-remove the false miss at every unit's ports.
+Layout times each corner in a timing mode of its own. The flow loads the
+slow-corner libraries and the constraints of each step into one mode. At
+every step that times or repairs (floorplan, global placement, resizing,
+repair after placement, the clock tree, global and detailed routing and the
+final report), ``syn/corner_modes.tcl`` then reads the fast-corner libraries
+and copies those constraints into the modes ``WC`` and ``BC``, each with the
+scene of its corner. ``clk_io`` then follows the clock tree in each mode. In
+``erm_watchdog`` after the clock tree it comes 140.5 to 142.6 ps after the
+edge at the slow corner and 74.3 to 78.2 ps at the fast one.
+
+A virtual clock takes one latency in a mode, so while both corners shared one
+mode, ``clk_io`` spanned the earliest clock pin at the fast corner to the
+latest at the slow one (74.3 to 142.6 ps in ``erm_watchdog``, 248 ps to
+533 ps in ``erm_dma``). At the slow corner an input's hold check therefore
+launched at 248 ps while the capturing flop's clock came at about 520 ps, and
+at the fast corner an output's check captured at 533 ps. For example, after
+repair at the clock tree ``m_axi_rdata[288]`` to ``u_rd_resp.r_data_q1[288]``
+still missed hold by 176.6 ps at the slow corner, and
+``u_wr.u_w_reg.main_data_q[536]`` to ``m_axi_wdata[536]`` by 83.6 ps at the
+fast corner. Most of the 3,900 input and 4,600 output bits of ``erm_dma`` are
+line data that meets a flop or a macro within a gate or two, and each of them
+got buffers for that false miss. The port minimum delays were not the cause,
+and raising them would hide real misses at the fast corner, so they stay.
+
+The next table gives the hold buffers that repair adds after the clock tree
+and after global routing, on the RTL of commit 9c765e7, with one mode for
+both corners (the layout settings of commit 727aac2) and with a mode for each
+corner (the commits under Layout). Each count comes from
+``make pnr PNR_UNITS=<unit>``, with ``PNR_BUILD=ai`` for the AI rows. The
+one-mode layouts of ``erm_dma`` and ``erm_coll_seq`` are given for
+comparison: ``erm_dma`` of the HPC build on the earlier FP8 tree, the others
+on commit 9c765e7. The scratch had no layout with one mode, because its
+floorplan stopped at the power grid. Over the nine other rows laid out both
+ways, the count fell from 53,289 + 8,994 to 41 + 1,909 buffers, and the one
+mode's layouts passed too, with between 11.3 ps and 24.7 ps of hold slack at
+the fast corner where the modes give 8.9 ps to 28.2 ps.
+
+============== ===== =============== ====================
+Unit           Build One mode        Mode for each corner
+============== ===== =============== ====================
+erm_alu        HPC   14,384 + 1,730  0 + 337
+erm_alu        AI    18,416 + 1,619  0 + 17
+erm_scratch    HPC   no layout       49 + 7,319
+erm_comm_table HPC   2,362 + 1,781   41 + 1,065
+erm_pkt_rx     HPC   6,555 + 207     0 + 6
+erm_sq_fetch   HPC   1,723 + 493     0 + 483
+erm_regs       HPC   4,867 + 1,384   0 + 0
+erm_regs       AI    4,853 + 1,654   0 + 0
+erm_counters   HPC   119 + 98        0 + 1
+erm_watchdog   HPC   10 + 28         0 + 0
+erm_dma        HPC   70,601 + 7,785  not laid out
+erm_dma        AI    67,080 + 20,807 not laid out
+erm_coll_seq   HPC   41,928 + 7,893  not laid out
+============== ===== =============== ====================
+
+With one mode, hold repair in ``erm_dma`` ran close to its buffer limit,
+and the extra hold uncertainty at its R-path macros (see Constraints) was
+chosen under that condition. It stays until the engine is laid out with a
+mode for each corner.
 
 The reorder buffer's write data missed hold after routing by 5.7 ps at the
 fast corner, from ``u_rd_resp`` ``w_data_q2[820]``. A hold margin of 20 ps for
@@ -558,78 +601,232 @@ reset from X                AI      netlist    pass, 6,541 output checks        
 Layout
 ~~~~~~
 
-Layout figures come from ``make pnr`` on the HPC build. Cells count the
-standard cells after repair, without fillers. Setup and hold slack are the
-worst at either corner, and the table after this one gives each corner.
+Layout figures come from ``make pnr``. Cells count the standard cells after
+repair, without fillers. WC is the slow corner (SS, 0.63 V, 100 C) and BC
+the fast one (FF, 0.77 V, 0 C). Hold buffers are those that repair added
+after the clock tree and after global routing.
+
+The units of the next two tables were laid out on the RTL of commit 9c765e7
+with a timing mode for each corner, one at a time on four threads, each with
+its own target. Every one passes: every signal net is routed, the router
+left no DRC violation, setup and hold slack are positive at both corners,
+and the routed netlist is proved equal to its RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - DRC
+     - Nets routed
+     - Hold buffers
+     - Equivalence
+     - Commit
+     - Target
+   * - erm_alu
+     - HPC
+     - 219.3 ps
+     - 1,059.0 ps
+     - 55.6 ps
+     - 17.1 ps
+     - 0
+     - 174,547 of 174,547
+     - 0 + 337
+     - proved
+     - 7613d6b
+     - ``make pnr PNR_UNITS=erm_alu``
+   * - erm_alu
+     - AI
+     - 238.8 ps
+     - 1,055.3 ps
+     - 60.0 ps
+     - 21.3 ps
+     - 0
+     - 162,113 of 162,113
+     - 0 + 17
+     - proved
+     - 929e7f5
+     - ``make pnr PNR_BUILD=ai PNR_UNITS=erm_alu``
+   * - erm_scratch
+     - HPC
+     - 338.6 ps
+     - 798.0 ps
+     - 31.7 ps
+     - 13.9 ps
+     - 0
+     - 83,741 of 83,741
+     - 49 + 7,319
+     - proved
+     - 929e7f5
+     - ``make pnr PNR_UNITS=erm_scratch``
+   * - erm_comm_table
+     - HPC
+     - 172.0 ps
+     - 916.2 ps
+     - 52.3 ps
+     - 8.9 ps
+     - 0
+     - 42,720 of 42,720
+     - 41 + 1,065
+     - proved
+     - 77c16ca
+     - ``make pnr PNR_UNITS=erm_comm_table``
+   * - erm_pkt_rx
+     - HPC
+     - 841.8 ps
+     - 1,178.4 ps
+     - 55.7 ps
+     - 18.5 ps
+     - 0
+     - 41,395 of 41,395
+     - 0 + 6
+     - proved
+     - 929e7f5
+     - ``make pnr PNR_UNITS=erm_pkt_rx``
+   * - erm_sq_fetch
+     - HPC
+     - 260.5 ps
+     - 1,077.5 ps
+     - 42.2 ps
+     - 25.5 ps
+     - 0
+     - 26,054 of 26,054
+     - 0 + 483
+     - proved
+     - 77c16ca
+     - ``make pnr PNR_UNITS=erm_sq_fetch``
+   * - erm_regs
+     - HPC
+     - 762.8 ps
+     - 1,164.5 ps
+     - 32.3 ps
+     - 28.0 ps
+     - 0
+     - 24,073 of 24,073
+     - 0 + 0
+     - proved
+     - 929e7f5
+     - ``make pnr PNR_UNITS=erm_regs``
+   * - erm_regs
+     - AI
+     - 822.3 ps
+     - 1,067.1 ps
+     - 34.0 ps
+     - 28.2 ps
+     - 0
+     - 23,856 of 23,856
+     - 0 + 0
+     - proved
+     - 929e7f5
+     - ``make pnr PNR_BUILD=ai PNR_UNITS=erm_regs``
+   * - erm_counters
+     - HPC
+     - 691.9 ps
+     - 1,457.7 ps
+     - 33.8 ps
+     - 27.7 ps
+     - 0
+     - 13,461 of 13,461
+     - 0 + 1
+     - proved
+     - 77c16ca
+     - ``make pnr PNR_UNITS=erm_counters``
+   * - erm_watchdog
+     - HPC
+     - 1,055.6 ps
+     - 1,481.8 ps
+     - 41.8 ps
+     - 26.9 ps
+     - 0
+     - 7,900 of 7,900
+     - 0 + 0
+     - proved
+     - 929e7f5
+     - ``make pnr PNR_UNITS=erm_watchdog``
+
+=============== ===== ======== ====== ===========
+Unit            Build Cells    Macros Die (um2)
+=============== ===== ======== ====== ===========
+erm_alu         HPC   174,155  0      50,662
+erm_alu         AI    161,906  0      46,238
+erm_scratch     HPC   95,118   64     229,799
+erm_comm_table  HPC   47,113   104    106,722
+erm_pkt_rx      HPC   39,434   0      11,104
+erm_sq_fetch    HPC   24,928   16     14,152
+erm_regs        HPC   24,343   0      6,915
+erm_regs        AI    24,126   0      6,925
+erm_counters    HPC   14,811   4      29,490
+erm_watchdog    HPC   8,422    0      3,155
+=============== ===== ======== ====== ===========
+
+The commits differ in the floorplan only. Commit 7613d6b has the modes, and
+929e7f5 adds the scratch floorplan with the row rule for every unit, which
+77c16ca then keeps to the scratch. The ALU, the receive parser, the
+registers and the watchdog have no macros, so the row rule did not touch
+them. In ``erm_comm_table``, ``erm_sq_fetch`` and ``erm_counters`` the
+first layouts on commit 929e7f5 had the row rule, and the register-file
+units stopped in global routing (see Scratch floorplan). Their rows here come
+from the second layouts, on commit 77c16ca.
+
+Cells fall where hold repair no longer pads the ports. ``erm_alu`` has
+174,155 cells against 189,626 with one mode, where 3,872 endpoints missed
+hold after the clock tree, the worst by 84.2 ps at the output
+``alu_cmb_tag[189]``, and repair added 14,384 buffers. With a mode for each
+corner no endpoint missed hold there, and the worst setup slack at the slow
+corner went from 184.2 ps to 219.3 ps.
+
+After global routing of ``erm_scratch`` one write-data pin of a data macro
+(bank 5, column 1, ``wd_in[246]``) missed hold by 3.5 ps, against the
+macro's hold time of 50 ps. Repair closed it within four passes and went on
+to raise the ends that met hold narrowly, the macros' write data and the
+load queue head (``load_head_q``) among them, until the worst had 18.6 ps.
+That took 7,319 buffers. ``erm_scratch`` has no earlier layout of its RTL
+to compare with.
+
+The units below were not laid out with a mode for each corner, so their
+rows still come from one mode for both corners. Setup and hold
+slack are the worst at either corner.
 
 =============== ======== ====== =========== ============ =========== ====== ============
 Unit            Cells    Macros Die (um2)   Setup slack  Hold slack  DRC    Equivalence
 =============== ======== ====== =========== ============ =========== ====== ============
-erm_alu         189,626  0      50,662      184.2 ps     17.4 ps     0      proved
 erm_combine     61,752   23     16,582      75.5 ps      2.1 ps      0      proved
-erm_counters    14,912   4      29,490      777.0 ps     24.7 ps     0      proved
 erm_cq_writer   19,765   0      5,387       564.9 ps     15.2 ps     0      proved
 erm_dma         429,769  73     219,370     75.3 ps      8.6 ps      0      proved
-erm_pkt_rx      44,496   0      11,091      845.8 ps     10.3 ps     0      proved
 erm_pkt_tx      71,797   32     30,872      223.3 ps     5.1 ps      0      proved
-erm_regs        30,595   0      6,915       762.2 ps     11.3 ps     0      proved
-erm_scratch     stopped  64     229,785     not run      not run     --     not run
-erm_sq_fetch    26,561   16     14,152      223.9 ps     19.0 ps     0      proved
-erm_watchdog    8,461    0      3,155       1,053.3 ps   15.0 ps     0      proved
-erm_comm_table  46,566   104    106,722     158.9 ps     11.9 ps     0      proved
 erm_coll_seq    258,807  124    119,292     51.3 ps      −0.1 ps     0      proved
 erm_uxp         stopped  232    242,356     not run      not run     --     not run
 =============== ======== ====== =========== ============ =========== ====== ============
 
-The rows come from four kinds of tree.
-
-* ``erm_coll_seq`` and ``erm_uxp`` were laid out on commit 9c765e7, the final
-  RTL, each with its own ``make pnr PNR_UNITS=<unit>``. Neither passes. The
-  sequencer misses hold by 0.1 ps at the fast corner, and the layout of
-  ``erm_uxp`` stopped in global routing, so its row gives only its macros and
-  die (see Layouts of commit 9c765e7 below).
-* ``erm_combine``, ``erm_dma`` and ``erm_pkt_tx`` were laid out on the earlier FP8
-  tree, each with its own ``make pnr PNR_UNITS=<unit>``. All three pass,
-  with every signal net routed. Synthesis of each alone gives the same cells,
-  area and slack on commit 9c765e7. ``make pnr PNR_UNITS=erm_scratch`` on
-  the earlier FP8 tree stopped in the floorplan (see Scratch floorplan below), so
-  the scratch row gives only its macros and die.
-* ``erm_comm_table`` comes from the tree with the two-port memories tiled
-  from the smaller register files.
-* The other seven come from commit 627afdf. Their RTL is the same on the
-  earlier FP8 tree, but for two details that leave their logic as it was. The two-port
-  RAM wrapper no longer offers ``fakeregfile_128x64``, and still gives
-  ``erm_sq_fetch`` the same ``fakeregfile_64x64`` tiles. The shared package
-  has gained types and fields, and the only one that reaches these units is
-  the 8-bit tag per context in the keys into ``erm_pkt_rx``
-  (``seq_rx_ctx_keys``), which the receive parser does not read. Synthesis
-  of each alone gives the same cells and slack on the earlier FP8 tree and
-  9c765e7.
-
-The worst slack at each corner is given below, where WC is the slow corner
-(SS, 0.63 V, 100 C) and BC the fast one (FF, 0.77 V, 0 C). The split by
-corner of ``erm_comm_table`` was not kept, and ``erm_uxp`` has no final
-timing on commit 9c765e7.
+* ``erm_coll_seq`` and ``erm_uxp`` were laid out on commit 9c765e7, each
+  with its own ``make pnr PNR_UNITS=<unit>``. Neither passes. The sequencer
+  misses hold by 0.1 ps at the fast corner, and the layout of ``erm_uxp``
+  stopped in global routing, so its row gives only its macros and die (see
+  Layouts of commit 9c765e7 below).
+* ``erm_combine``, ``erm_dma`` and ``erm_pkt_tx`` were laid out on the
+  earlier FP8 tree, each with its own ``make pnr PNR_UNITS=<unit>``. All
+  three pass, with every signal net routed. Synthesis of each alone gives
+  the same cells, area and slack on commit 9c765e7.
+* ``erm_cq_writer`` comes from commit 627afdf. Its RTL is the same on
+  commit 9c765e7.
 
 =============== ============ ============ =========== ===========
 Unit            Setup WC     Setup BC     Hold WC     Hold BC
 =============== ============ ============ =========== ===========
-erm_alu         184.2 ps     917.8 ps     31.8 ps     17.4 ps
 erm_combine     75.5 ps      621.1 ps     5.7 ps      2.1 ps
-erm_counters    777.0 ps     1,482.8 ps   48.9 ps     24.7 ps
 erm_cq_writer   564.9 ps     1,045.6 ps   37.3 ps     15.2 ps
 erm_dma         75.3 ps      567.4 ps     34.9 ps     8.6 ps
-erm_pkt_rx      845.8 ps     1,066.0 ps   18.4 ps     10.3 ps
 erm_pkt_tx      223.3 ps     734.6 ps     16.8 ps     5.1 ps
-erm_regs        762.2 ps     1,059.5 ps   34.0 ps     11.3 ps
-erm_sq_fetch    223.9 ps     960.8 ps     22.5 ps     19.0 ps
-erm_watchdog    1,053.3 ps   1,387.3 ps   42.6 ps     15.0 ps
 erm_coll_seq    51.3 ps      543.4 ps     33.8 ps     −0.1 ps
 =============== ============ ============ =========== ===========
 
-The corner figures of the seven units from commit 627afdf were written by
-rerunning the flow's final report step on the finished layouts with the
-corner report added, which left the routed netlists unchanged.
+The corner figures of ``erm_cq_writer`` were written by rerunning the flow's
+final report step on its finished layout with the corner report added,
+which left the routed netlist unchanged.
 
 Layouts of commit 9c765e7
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -696,27 +893,42 @@ add. The worst hold path runs from ``u_operand.u_lines.mem_q[2][102]`` to
 Scratch floorplan
 ^^^^^^^^^^^^^^^^^
 
-``make pnr PNR_UNITS=erm_scratch`` on the earlier FP8 tree stopped while building
-the power grid, before placement, so ``erm_scratch`` has no layout, no
-timing and no equivalence result on that commit, and it was not laid out on
-commit 9c765e7. The macro placer left a strip of
-four rows, 4.4 um wide, between the top edge of the core and one of the page
-map's ``fakeram_512x8`` macros (``u_xlate.u_map`` row 8, at x = 78.6 um),
-closed in on both sides by the halos of its neighbours. No strap reaches the
-strip, so its eight end cells stay cut off from VSS at x = 78.5 to 82.9 um,
-y = 476.0 to 477.1 um, and the power grid step stops with an error. The placer had already
-warned that four pieces of rows between macros might be out of reach of the
-straps, and that about 78 more wires must pass between macros than there is
-room for. The die is 479.4 um square at 45% utilization, against 225,016
-um2 for the last layout of the unit.
+The scratch holds 32 ``fakeram7_256x256`` data macros (33.25 x 84 um) and 32
+``fakeram_512x8`` page-map macros (4.18 x 42 um), each with all its pins on
+one side. ``syn/scratch_macros.tcl`` places them before the macro placer
+runs, and the placer then only keeps its halos round them. Column j of
+every bank holds line bits 256j to 256j+255, and the write mux and both read
+muxes of those bits connect only to column j of the eight banks. Each column
+therefore forms a slice of two stacks of four macros, banks 0 to 3 mirrored
+on the left and banks 4 to 7 on the right, with their pins facing a 40 um
+channel where the slice's muxes are placed. The four slices stand side by
+side 4 um apart, from 1 um above the bottom edge of the core to
+y = 351 um. The page map forms one row 1 um below the top edge, and the band
+between holds the page translation.
 
-The unit itself synthesized with 9.2 ps of estimated slack on the
-earlier FP8 tree and with 164.1 ps on commit 9c765e7, and its constraints were left
-as they are. A placement blockage over such strips,
-or a wider halo on the page-map macros, is the next thing to try, and both
-are layout settings. The last layout of ``erm_scratch`` (commit 627afdf,
-122.5 ps and 574.4 ps of setup slack, 55.7 ps and 2.7 ps of hold slack at
-the slow and fast corners) no longer describes its RTL.
+A page-map macro is narrower than the 5.4 um pitch of the M5 straps. Each
+one is centred on a pair of straps, on every second pair, because a macro
+whose edge falls on its only pair gets no via to that net. With the page
+map every 14.5 um instead, two of its macros had 55 missing VSS vias each.
+
+When the rows are cut round the macros of the scratch, pieces narrower or
+lower than two strap pitches (10.8 um) are dropped, so every piece that is
+left holds a crossing of the M5 and M6 straps. The units with register-file
+macros keep the platform's row cut, because they lose rows between their
+macros to this rule and then fail global routing: ``erm_comm_table`` kept
+2,842,035 of its 3,351,350 sites and ``erm_sq_fetch`` 507,857 of 537,578,
+and both stopped in global routing with it.
+
+On the earlier FP8 tree the macro placer left a strip of four rows, 4.4 um
+wide, between the top edge of the core and one of the page map's macros
+(``u_xlate.u_map`` row 8, at x = 78.6 um), closed in on both sides by the
+halos of its neighbours. No strap reached the strip, so its eight end cells
+stayed cut off from VSS, and the power grid step stopped with an error. With
+the row rule alone the grid was built, but the placer's arrangement left
+about 799 more wires to pass between macros than there was room for, and
+global routing stopped on congestion (170,543 tracks over capacity after 24
+of its 30 extra passes).
+The results of the floorplan are under Layout.
 
 Earlier runs
 ^^^^^^^^^^^^
@@ -755,6 +967,34 @@ its budget.
 
 Run times
 ^^^^^^^^^
+
+The layouts with a mode for each corner ran one at a time on four threads,
+while simulations of other jobs used the machine's other cores. Each run
+is its whole ``make pnr`` target for one unit, with synthesis, layout and
+equivalence.
+
+============================================ ========== ===============================================
+Run                                          Wall time  Parts
+============================================ ========== ===============================================
+``make pnr PNR_UNITS=erm_alu``               6.0 min    0.4 min synthesis, 4.3 min layout,
+                                                        1.3 min equivalence
+``make pnr PNR_BUILD=ai PNR_UNITS=erm_alu``  5.3 min    0.4 min synthesis, 3.9 min layout,
+                                                        1.0 min equivalence
+``make pnr PNR_UNITS=erm_scratch``           5.2 min    4.3 min layout, 0.7 min equivalence
+``make pnr PNR_UNITS=erm_comm_table``        2.8 min    2.2 min layout, 0.5 min equivalence
+``make pnr PNR_UNITS=erm_sq_fetch``          2.0 min
+``make pnr PNR_UNITS=erm_pkt_rx``            1.8 min
+``make pnr PNR_BUILD=ai PNR_UNITS=erm_regs`` 1.6 min
+``make pnr PNR_UNITS=erm_regs``              1.4 min
+``make pnr PNR_UNITS=erm_counters``          1.4 min
+``make pnr PNR_UNITS=erm_watchdog``          1.0 min
+============================================ ========== ===============================================
+
+The attempts that stopped took 6.9 min for the scratch with the macro
+placer's arrangement (stopped in global routing), 2.9 min for
+``erm_comm_table`` and 1.2 min for ``erm_sq_fetch`` with the row rule (both
+stopped in global routing). The scratch with its page map every 14.5 um
+took 5.1 min.
 
 The runs on commit 9c765e7 used four threads on four cores of their own,
 while other jobs kept the machine's other four cores busy. They ran one at a
@@ -800,20 +1040,16 @@ AI build
 
 Four units differ between the builds: the ALU, the sequencer, the register
 block and, since the FP8 wrappers, the DMA engine. Only these need a layout
-from the AI build (``make pnr PNR_BUILD=ai``). The row of ``erm_dma``
-comes from ``make pnr PNR_BUILD=ai PNR_UNITS=erm_dma`` on commit 9c765e7.
-The row of ``erm_alu`` comes from ``make pnr PNR_BUILD=ai PNR_UNITS=erm_alu``
-on the earlier FP8 tree, and synthesis of the ALU alone on commit 9c765e7 gives the
-same cells and slack (see Results). The row of ``erm_regs`` comes from commit
-566f6b5. Its RTL has not changed since, and synthesis of it alone on commit
-9c765e7 gives the same cells, area and slack, so it was not laid out again.
+from the AI build (``make pnr PNR_BUILD=ai``). The ALU and the register
+block were laid out with a mode for each corner, and their rows are under
+Layout. The row of ``erm_dma`` comes from
+``make pnr PNR_BUILD=ai PNR_UNITS=erm_dma`` on commit 9c765e7, with one mode
+for both corners.
 
 =============== ======== ====== =========== ============ ============ =========== =========== ====== ============
 Unit            Cells    Macros Die (um2)   Setup WC     Setup BC     Hold WC     Hold BC     DRC    Equivalence
 =============== ======== ====== =========== ============ ============ =========== =========== ====== ============
 erm_dma         486,192  73     232,577     10.9 ps      497.9 ps     14.8 ps     −32.6 ps    0      proved
-erm_alu         180,476  0      46,238      168.3 ps     893.9 ps     32.0 ps     18.8 ps     0      proved
-erm_regs        30,772   0      6,925       778.4 ps     974.6 ps     39.8 ps     13.2 ps     0      proved
 =============== ======== ====== =========== ============ ============ =========== =========== ====== ============
 
 ``erm_dma`` fails, because it misses hold at the fast corner. Every one of
@@ -843,16 +1079,13 @@ buffers, and the step ended with 3,902 endpoints short of hold (−42.5 ps worst
 19.0 ps short from ``seq_dma_wb[109]``. With the extracted wires of the
 routed layout, setup meets and hold still misses. The layout holds 110,877
 repair buffers, against 101,464 in the HPC engine, and its die is
-232,577 um2 against 219,370 um2. Giving ``clk_io`` its own latency at each
-corner remains the first thing to try, and it is a layout setting.
+232,577 um2 against 219,370 um2. Its layout with a mode for each corner
+waits for the DMA engine's RTL changes.
 
-The ALU's own RTL has not changed since its last layout either, but the
-build's datatype check in the package now accepts the FP8 codes. In the ALU
-those codes now select the integer lane array, which the AI build does not
-have, so its result is still zero, but the netlist gains 81 cells, and the
-ALU was laid out again. It passes with every one of its 180,683 signal nets
-routed, and took 29 minutes of synthesis, layout and equivalence on three
-threads of a heavily shared machine.
+The ALU's own RTL has not changed since its last layout, but the build's
+datatype check in the package accepts the FP8 codes. In the ALU those codes
+select the integer lane array, which the AI build does not have, so its
+result is still zero, but the netlist gains 81 cells.
 
 The sequencer has no row, because its layout on the earlier FP8 tree
 (``make pnr PNR_BUILD=ai PNR_UNITS=erm_coll_seq``) had not finished when
@@ -888,14 +1121,16 @@ Each changed unit is laid out again with ``make pnr PNR_UNITS=<unit>``, one
 at a time. The synthesis step of each run gives the first columns of the
 next table, by the estimate that times the netlist as layout will see it.
 The rows of ``erm_coll_seq`` and ``erm_uxp`` come from commit 9c765e7, and
-the others from the earlier FP8 tree.
+the others from the earlier FP8 tree. The scratch was laid out with its own
+floorplan on the RTL of commit 9c765e7 (see Layout).
 
 ============ ======== ========== ====== ========== =========== ===========================
 Unit         Cells    Area (um2) Macros Estimated  Ideal       Layout
                                         slack      slack
 ============ ======== ========== ====== ========== =========== ===========================
 erm_dma      289,249  95,764     73     2.3 ps     −352.8 ps   passes
-erm_scratch  48,028   100,255    64     9.2 ps     −928.7 ps   stopped in the floorplan
+erm_scratch  48,028   100,255    64     9.2 ps     −928.7 ps   stopped in the floorplan,
+                                                               passes on commit 929e7f5
 erm_pkt_tx   40,149   13,115     32     13.6 ps    17.3 ps     passes
 erm_combine  33,002   6,552      23     10.4 ps    −56.1 ps    passes
 erm_coll_seq 163,201  51,856     124    3.2 ps     −776.6 ps   misses hold by 0.1 ps
@@ -915,9 +1150,9 @@ of finished pairs per block, and the packet builder holds a whole payload of
 The allocation stop and the dead-post drop changed ``erm_scratch``,
 ``erm_coll_seq`` and ``erm_uxp`` again after the runs of the earlier FP8 tree.
 On commit 9c765e7 the sequencer's layout misses hold by 0.1 ps and that of
-``erm_uxp`` stopped in global routing, and ``erm_scratch`` was not laid out,
-so none of the three has a passing layout of the final RTL. The whole block
-was not laid out. In the AI build the DMA engine was laid out on commit
-9c765e7 and misses hold at the fast corner, the ALU's layout is that of
-the earlier FP8 tree, and the sequencer has no layout of either commit (see AI
+``erm_uxp`` stopped in global routing, so neither has a passing layout of
+the final RTL, while ``erm_scratch`` passes with its own floorplan. The
+whole block was not laid out. In the AI build the DMA engine was laid out on
+commit 9c765e7 and misses hold at the fast corner, the ALU and the register
+block pass, and the sequencer has no layout of either commit (see AI
 build).
