@@ -1,11 +1,4 @@
 # Scratch macros in four bit slices, with the page map along the top
-#
-# Column j of every bank holds line bits 256j to 256j+255, and the write mux and
-# both read muxes of those bits connect to that column of all eight banks. Each
-# slice therefore stands as two stacks of four macros whose pins face one
-# channel, and its share of the muxes is placed there. The page map sits in a
-# row below the top edge. Every macro keeps 1 um or less, or a full row area,
-# to the core edge, so no row piece is left out of reach of the straps.
 
 set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
@@ -30,7 +23,12 @@ proc map_macro {row} {
   return "u_xlate.u_map.g_macros.g_row\[$row\].g_col\[0\].g_512x8.u_macro"
 }
 
-# data slices
+# Column j of every bank holds line bits 256j to 256j+255, and the write mux and
+# both read muxes of those bits connect to that column of all eight banks. Each
+# slice therefore stands as two stacks of four macros whose pins face one
+# channel, where its share of the muxes is placed. Every macro keeps 1 um or
+# less, or a full row area, to the core edge, so no row piece is left out of
+# reach of the straps.
 set slice_width [expr {2 * $data_width + $channel}]
 set slices_width [expr {4 * $slice_width + 3 * $gap}]
 set slice_lx [expr {$core_lx + (($core_ux - $core_lx) - $slices_width) / 2}]
@@ -45,8 +43,6 @@ for {set col 0} {$col < 4} {incr col} {
   }
 }
 
-# page map
-#
 # A page-map macro is narrower than the 5.4 um pitch of the M5 straps, and one
 # whose edge falls on its only strap pair gets no via to that net. Each one is
 # therefore centred on a pair (VSS at 0.3 um from the core edge and VDD 0.192 um

@@ -1,11 +1,10 @@
-# Rows, taps and end cells around the macros
-#
+# Rows, taps and end cells round the scratch's macros
+
 # Row pieces narrower or lower than two strap pitches (5.4 um on M5 and M6) are
 # dropped. Between macros and the core edge such a piece can miss every strap
-# crossing, and the power grid then stops on its cut-off end cells. Only the
-# scratch takes this rule, because the units with register-file macros lose
-# about a sixth of their rows to it and then fail global routing.
-
+# crossing, and the power grid then stops on its cut-off end cells. The units
+# with register-file macros keep the platform's row cut, because they lose
+# about a sixth of their rows to this rule and then fail global routing.
 set strap_pitch 5.4
 tapcell \
   -distance 25 \
