@@ -637,7 +637,7 @@ and the routed netlist is proved equal to its RTL.
      - 174,547 of 174,547
      - 0 + 337
      - proved
-     - 7613d6b
+     - 8add53d
      - ``make pnr PNR_UNITS=erm_alu``
    * - erm_alu
      - AI
@@ -661,7 +661,7 @@ and the routed netlist is proved equal to its RTL.
      - 83,741 of 83,741
      - 49 + 7,319
      - proved
-     - 929e7f5
+     - 8add53d
      - ``make pnr PNR_UNITS=erm_scratch``
    * - erm_comm_table
      - HPC
@@ -745,7 +745,7 @@ and the routed netlist is proved equal to its RTL.
      - 7,900 of 7,900
      - 0 + 0
      - proved
-     - 929e7f5
+     - 8add53d
      - ``make pnr PNR_UNITS=erm_watchdog``
 
 =============== ===== ======== ====== ===========
@@ -763,11 +763,12 @@ erm_counters    HPC   14,811   4      29,490
 erm_watchdog    HPC   8,422    0      3,155
 =============== ===== ======== ====== ===========
 
-The commits differ in the floorplan only. Commit 7613d6b has the modes, and
-929e7f5 adds the scratch floorplan with the row rule for every unit, which
-77c16ca then keeps to the scratch. The ALU, the receive parser, the
-registers and the watchdog have no macros, so the row rule did not touch
-them. In ``erm_comm_table``, ``erm_sq_fetch`` and ``erm_counters`` the
+The commits differ in the floorplan only. Commit 7613d6b has the modes,
+929e7f5 adds the scratch floorplan with the row rule for every unit, 77c16ca
+keeps that rule to the scratch, and 8add53d changes only comments. The ALU,
+the receive parser, the registers and the watchdog have no macros, so the
+row rule did not touch them. The HPC ALU on commit 7613d6b, and the scratch
+and the watchdog on commit 929e7f5, gave the same figures as on 8add53d. In ``erm_comm_table``, ``erm_sq_fetch`` and ``erm_counters`` the
 first layouts on commit 929e7f5 had the row rule, and the register-file
 units stopped in global routing (see Scratch floorplan). Their rows here come
 from the second layouts, on commit 77c16ca.
@@ -976,25 +977,26 @@ equivalence.
 ============================================ ========== ===============================================
 Run                                          Wall time  Parts
 ============================================ ========== ===============================================
-``make pnr PNR_UNITS=erm_alu``               6.0 min    0.4 min synthesis, 4.3 min layout,
-                                                        1.3 min equivalence
+``make pnr PNR_UNITS=erm_alu``               7.0 min    0.4 min synthesis, 5.4 min layout,
+                                                        1.2 min equivalence
 ``make pnr PNR_BUILD=ai PNR_UNITS=erm_alu``  5.3 min    0.4 min synthesis, 3.9 min layout,
                                                         1.0 min equivalence
-``make pnr PNR_UNITS=erm_scratch``           5.2 min    4.3 min layout, 0.7 min equivalence
+``make pnr PNR_UNITS=erm_scratch``           5.6 min    4.6 min layout, 0.9 min equivalence
 ``make pnr PNR_UNITS=erm_comm_table``        2.8 min    2.2 min layout, 0.5 min equivalence
 ``make pnr PNR_UNITS=erm_sq_fetch``          2.0 min
 ``make pnr PNR_UNITS=erm_pkt_rx``            1.8 min
 ``make pnr PNR_BUILD=ai PNR_UNITS=erm_regs`` 1.6 min
 ``make pnr PNR_UNITS=erm_regs``              1.4 min
 ``make pnr PNR_UNITS=erm_counters``          1.4 min
-``make pnr PNR_UNITS=erm_watchdog``          1.0 min
+``make pnr PNR_UNITS=erm_watchdog``          1.1 min
 ============================================ ========== ===============================================
 
 The attempts that stopped took 6.9 min for the scratch with the macro
-placer's arrangement (stopped in global routing), 2.9 min for
-``erm_comm_table`` and 1.2 min for ``erm_sq_fetch`` with the row rule (both
-stopped in global routing). The scratch with its page map every 14.5 um
-took 5.1 min.
+placer's arrangement, 2.9 min for ``erm_comm_table`` and 1.2 min for
+``erm_sq_fetch`` with the row rule, all three stopped in global routing. The
+scratch with its page map every 14.5 um took 5.1 min, and the same layouts
+of the HPC ALU, the scratch and the watchdog on the earlier commits 6.0,
+5.2 and 1.0 min.
 
 The runs on commit 9c765e7 used four threads on four cores of their own,
 while other jobs kept the machine's other four cores busy. They ran one at a
