@@ -101,6 +101,8 @@ module tb_pkt_tx;
   int unsigned host_latency_min = 3;
   int unsigned host_latency_max = 30;
   int unsigned local_passes = 0;
+  // Local sends of one step keep their release order. The reorder case sets its own steps.
+  step_t local_step = STEP_ALLGATHER_BASE;
 
   // packet assembly
   bit in_packet = 1'b0;
@@ -459,7 +461,7 @@ module tb_pkt_tx;
     send.comm = comm_id_t'($urandom);
     send.gen = gen_t'($urandom);
     send.seq = seq_t'($urandom);
-    send.step = step_t'($urandom);
+    send.step = (src == SRC_HOST && bytes != 0) ? step_t'($urandom) : local_step;
     send.chunk = chunk_t'($urandom);
     send.dtype = dtype_e'($urandom_range(0, 7));
     send.op = redop_e'($urandom_range(0, 10));
@@ -703,8 +705,39 @@ module tb_pkt_tx;
       $error("tx: %0d of 7 local sends passed the waiting host send", local_passes);
       errors++;
     end
-    host_latency_min   = 3;
-    host_latency_max   = 30;
+    host_latency_min = 3;
+    host_latency_max = 30;
+
+    // A local send goes ahead of the queued ones with a later step that the fetcher has not
+    // reached. Port B refuses every read, so the fetcher stays at the first send.
+    begin
+      automatic step_t steps[5] = '{6'd40, 6'd35, 6'd2, 6'd33, 6'd2};
+      automatic int unsigned order[5] = '{0, 2, 4, 3, 1};
+      erm_send_t sends[5];
+      int unsigned releases[5];
+      scr_ready_percent = 0;
+      for (int i = 0; i < 5; i++) begin
+        local_step = steps[i];
+        add_send(SRC_SCRATCH, 256);
+      end
+      local_step = STEP_ALLGATHER_BASE;
+      for (int i = 4; i >= 0; i--) begin
+        sends[i] = expect_local_data.pop_back();
+        releases[i] = expect_local_order.pop_back();
+      end
+      expect_reads.delete();
+      foreach (order[i]) begin
+        expect_local_data.push_back(sends[order[i]]);
+        expect_local_order.push_back(releases[order[i]]);
+        for (int unsigned line = 0; line < beats_of(256); line++) begin
+          expect_reads.push_back('{ctx: sends[order[i]].ctx,
+                                 vline: sends[order[i]].src_vline + vline_t'(line)});
+        end
+      end
+      repeat (100) @(posedge clk);
+      scr_ready_percent = 100;
+      wait_empty(5000);
+    end
 
     // With both heads ready at one packet boundary, the one released first starts first.
     send_valid_percent = 100;
