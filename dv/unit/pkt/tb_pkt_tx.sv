@@ -103,6 +103,9 @@ module tb_pkt_tx;
   int unsigned local_passes = 0;
   // Local sends of one step keep their release order. The reorder case sets its own steps.
   step_t local_step = STEP_ALLGATHER_BASE;
+  // context and chunk of the next sends, random when negative
+  int send_ctx = -1;
+  int send_chunk = -1;
 
   // packet assembly
   bit in_packet = 1'b0;
@@ -455,14 +458,14 @@ module tb_pkt_tx;
     erm_send_t send;
     send = '0;
     send.valid = 1'b1;
-    send.ctx = ctx_id_t'($urandom);
+    send.ctx = (send_ctx < 0) ? ctx_id_t'($urandom) : ctx_id_t'(send_ctx);
     send.pair = pair_id_t'($urandom);
     send.handle = handle_t'($urandom);
     send.comm = comm_id_t'($urandom);
     send.gen = gen_t'($urandom);
     send.seq = seq_t'($urandom);
     send.step = (src == SRC_HOST && bytes != 0) ? step_t'($urandom) : local_step;
-    send.chunk = chunk_t'($urandom);
+    send.chunk = (send_chunk < 0) ? chunk_t'($urandom) : chunk_t'(send_chunk);
     send.dtype = dtype_e'($urandom_range(0, 7));
     send.op = redop_e'($urandom_range(0, 10));
     send.ftz = 1'($urandom);
@@ -739,20 +742,59 @@ module tb_pkt_tx;
       wait_empty(5000);
     end
 
-    // With both heads ready at one packet boundary, the one released first starts first.
+    // With both heads ready at one packet boundary and of different contexts, the one
+    // released first starts first.
     send_valid_percent = 100;
     for (int older_host = 0; older_host < 2; older_host++) begin
       kinds_seen.delete();
       uxp_ctl_hold = 1;
       add_ctl(0);
+      send_ctx = 1;
       add_send(older_host ? SRC_HOST : SRC_SCRATCH, 256);
+      send_ctx = 2;
       add_send(older_host ? SRC_SCRATCH : SRC_HOST, 256);
+      send_ctx = -1;
       repeat (200) @(posedge clk);
       uxp_ctl_hold = 0;
       wait_empty(5000);
       if (kinds_seen.size() != 2 || kinds_seen[0] != 1'(older_host)) begin
         $error("tx: the younger head started first with both ready (older is %s)",
                older_host ? "host" : "local");
+        errors++;
+      end
+    end
+
+    // Of two ready heads of one context the older chunk starts first, across a wrap of the
+    // chunk number too, and one chunk keeps release order.
+    for (int round = 0; round < 6; round++) begin
+      automatic int host_chunk = (round < 2) ? 70 : (round < 4) ? 65534 : 9;
+      automatic
+      int
+      local_chunk = (round == 0) ? 69 : (round == 1) ? 71 :
+          (round == 2) ? 65535 + 2 : (round == 3) ? 65533 : 9;
+      automatic bit host_released_first = (round != 5);
+      automatic bit host_expected_first = (round == 1) || (round == 2) || (round == 4);
+      kinds_seen.delete();
+      uxp_ctl_hold = 1;
+      add_ctl(0);
+      send_ctx = 3;
+      for (int turn = 0; turn < 2; turn++) begin
+        if ((turn == 0) == host_released_first) begin
+          send_chunk = host_chunk;
+          add_send(SRC_HOST, 256);
+        end else begin
+          send_chunk = local_chunk;
+          add_send(SRC_SCRATCH, 256);
+        end
+      end
+      send_ctx   = -1;
+      send_chunk = -1;
+      repeat (200) @(posedge clk);
+      uxp_ctl_hold = 0;
+      wait_empty(5000);
+      if (kinds_seen.size() != 2 || kinds_seen[0] != 1'(host_expected_first)) begin
+        $error("tx: round %0d of one context started the %s head first", round,
+               (kinds_seen.size() != 0 && kinds_seen[0]) ? "host" : "local");
         errors++;
       end
     end
