@@ -1,9 +1,8 @@
 // Packet builder. Released sends wait in a host queue and a local queue, and a
 // fetcher walks each ahead of the builder, one reading scratch lines into a
 // payload queue and one asking the DMA engine for host payloads. At every
-// packet boundary a queued control packet goes first, otherwise the preferred
-// queue head starts if it is ready, and the other one if only it is. Of two heads
-// of one context the one of the older chunk is preferred, else the older head. A
+// packet boundary a queued control packet goes first, otherwise the older of the
+// two queue heads starts if it is ready, and the younger one if only it is. A
 // send is ready once its payload is at hand and the retries it was stamped with
 // have been sent. A host payload flagged as failed is consumed without a packet,
 // and its send still reports done, so the match pipeline does not wait for it.
@@ -78,8 +77,6 @@ module erm_pkt_tx
   localparam int unsigned BEATS_W = CHUNK_LINES_W + 1;
   localparam int unsigned STAMP_W = 16;
   localparam int unsigned SKIP_DEPTH = 4;
-  // chunks of one context in flight lie within a span of 32, the chunk slots
-  localparam int unsigned CHUNK_AGE_W = 6;
 
   typedef struct packed {
     line_t         data;
@@ -138,9 +135,6 @@ module erm_pkt_tx
   logic host_ready;
   logic local_ready;
   logic pick_host;
-  logic same_context;
-  logic [CHUNK_AGE_W-1:0] chunk_gap;
-  logic host_preferred;
   logic [BEATS_W-1:0] local_beats;
   logic [BEATS_W-1:0] head_beats;
   logic head_ready;
@@ -343,23 +337,14 @@ module erm_pkt_tx
   assign local_ready = local_head_valid && local_stamp_ok && !local_dead && (discard_q == '0) &&
       ((local_head_send.bytes == '0) ||
        ((payload_fill != '0) && (BEATS_W'(payload_fetched) >= local_beats)));
-  // Of two heads of one context the older chunk goes first, which lets a chunk's later steps
-  // pass the early sends of newer chunks. Heads of different contexts or of one chunk keep
-  // release order.
-  assign same_context = (host_head_send.ctx == local_head_send.ctx) &&
-      (host_head_send.inc == local_head_send.inc);
-  assign chunk_gap = local_head_send.chunk[CHUNK_AGE_W-1:0] - host_head_send.chunk[CHUNK_AGE_W-1:0];
-  assign host_preferred = host_head_valid && (!local_head_valid ||
-      ((same_context && (chunk_gap != '0)) ? !chunk_gap[CHUNK_AGE_W-1] : host_first));
-  assign pick_host = host_ready && (host_preferred || !local_ready);
+  assign pick_host = host_ready && (host_first || !local_ready);
 
-  // the head the builder starts, or else the preferred one
+  // the head the builder starts, or else the older one
   assign head_valid = host_head_valid || local_head_valid;
-  assign head_send = (pick_host || (host_preferred && !local_ready)) ? host_head_send :
-      local_head_send;
+  assign head_send = (pick_host || (host_first && !local_ready)) ? host_head_send : local_head_send;
   assign head_beats = beats_of(head_send.bytes);
   assign head_ready = host_ready || local_ready;
-  assign stamp_ok = host_preferred ? host_stamp_ok : local_stamp_ok;
+  assign stamp_ok = host_first ? host_stamp_ok : local_stamp_ok;
 
   assign start_ctl = out_ready && !in_packet_q && ctl_valid;
   assign start_send = out_ready && !in_packet_q && !ctl_valid && head_ready;

@@ -22,7 +22,7 @@ module erm_pkt_tx_chk
     input logic                ctl_valid,
     input logic                host_stamp_ok,
     input logic                local_stamp_ok,
-    input logic                host_preferred,
+    input logic                host_first,
     input logic                host_ready,
     input logic                pick_host,
     input logic                head_valid,
@@ -92,9 +92,9 @@ module erm_pkt_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     start_send |-> (pick_host ? host_stamp_ok : local_stamp_ok));
 
-  a_preferred_first :
+  a_older_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-    start_send && !pick_host && host_preferred |-> !host_ready);
+    start_send && !pick_host && host_first |-> !host_ready);
 
   // dead sends never start, and only lines read ahead for them are thrown away
   a_dead_not_started :

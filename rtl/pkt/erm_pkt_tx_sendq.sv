@@ -1,10 +1,7 @@
-// Released sends in two queues, host-sourced and local, each filled from its own release path.
-// Host sends are read in release order by the builder and by their payload fetcher. A local send
-// is placed ahead of the queued local sends with a later step that the scratch fetcher has not
-// reached, so the builder starts local sends in fetch order, which favours the chunks with the
-// most steps left. A local entry counts the host sends released before it that the builder has
-// not started yet, so the builder can tell which head is older. The match pipeline hands that
-// count over with the send.
+// Released sends in two queues, host-sourced and local, each filled from its own release path
+// and read in release order by the builder and by its own payload fetcher. A local entry counts
+// the host sends released before it that the builder has not started yet, so the builder can
+// tell which head is older. The match pipeline hands that count over with the send.
 module erm_pkt_tx_sendq
   import erm_pkg::*;
 #(
@@ -71,11 +68,6 @@ module erm_pkt_tx_sendq
   ptr_t local_fetch_count;
   logic host_room;
   logic local_room;
-  ptr_t local_settled;
-  ptr_t local_open_count;
-  logic [DEPTH-1:0] local_later;
-  logic [DEPTH-1:0] local_insert;
-  logic [DEPTH-1:0] local_shift;
 
   // one path each
   assign host_push_ready = host_room;
@@ -93,31 +85,6 @@ module erm_pkt_tx_sendq
   assign host_room = (host_count != ptr_t'(DEPTH)) && (host_fetch_count != ptr_t'(DEPTH));
   assign local_room = (local_count != ptr_t'(DEPTH)) && (local_fetch_count != ptr_t'(DEPTH));
   assign queued = $bits(queued)'(host_count) + $bits(queued)'(local_count);
-
-  // Insertion. The entries behind the fetcher's own, or behind the head when dropped sends put
-  // the fetcher behind it, are unfetched and sorted by step, so the later-step ones form a run
-  // at the tail and the new send goes in front of that run. The fetcher's own entry never moves,
-  // because its reads may already be out.
-  assign local_settled = local_fetch_behind ? local_head_q : local_fetch_q;
-  assign local_open_count = local_write_q - local_settled;
-
-  for (genvar i = 0; i < DEPTH; i++) begin : g_insert
-    logic [PTR_W-1:0] place;
-    logic open;
-
-    assign place = PTR_W'(i) - local_settled[PTR_W-1:0];
-    assign open = (place != '0) && (ptr_t'(place) < local_open_count);
-    assign local_later[i] = open && (local_q[i].step > local_push_data.step);
-  end
-
-  for (genvar i = 0; i < DEPTH; i++) begin : g_shift
-    localparam int unsigned BEFORE = (i + DEPTH - 1) % DEPTH;
-    logic tail;
-
-    assign tail = (local_write_q[PTR_W-1:0] == PTR_W'(i));
-    assign local_shift[i] = local_push && local_later[BEFORE];
-    assign local_insert[i] = local_push && !local_later[BEFORE] && (local_later[i] || tail);
-  end
 
   // heads
   assign host_head_valid = (host_head_q != host_write_q);
@@ -156,12 +123,8 @@ module erm_pkt_tx_sendq
     if (host_push) begin
       host_q[host_write_q[PTR_W-1:0]] <= host_push_data;
     end
-    for (int unsigned i = 0; i < DEPTH; i++) begin
-      if (local_insert[i]) begin
-        local_q[i] <= local_push_data;
-      end else if (local_shift[i]) begin
-        local_q[i] <= local_q[(i+DEPTH-1)%DEPTH];
-      end
+    if (local_push) begin
+      local_q[local_write_q[PTR_W-1:0]] <= local_push_data;
     end
   end
 
@@ -173,11 +136,8 @@ module erm_pkt_tx_sendq
       end
     end else begin
       for (int unsigned i = 0; i < DEPTH; i++) begin
-        if (local_insert[i]) begin
+        if (local_push && (local_write_q[PTR_W-1:0] == PTR_W'(i))) begin
           local_ahead_q[i] <= local_push_ahead - send_ahead_t'(host_pop && (local_push_ahead != '0));
-        end else if (local_shift[i]) begin
-          local_ahead_q[i] <= local_ahead_q[(i+DEPTH-1)%DEPTH] -
-              send_ahead_t'(host_pop && (local_ahead_q[(i+DEPTH-1)%DEPTH] != '0));
         end else if (host_pop && (local_ahead_q[i] != '0)) begin
           local_ahead_q[i] <= local_ahead_q[i] - 1'b1;
         end

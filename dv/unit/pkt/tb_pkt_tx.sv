@@ -101,11 +101,6 @@ module tb_pkt_tx;
   int unsigned host_latency_min = 3;
   int unsigned host_latency_max = 30;
   int unsigned local_passes = 0;
-  // Local sends of one step keep their release order. The reorder case sets its own steps.
-  step_t local_step = STEP_ALLGATHER_BASE;
-  // context and chunk of the next sends, random when negative
-  int send_ctx = -1;
-  int send_chunk = -1;
 
   // packet assembly
   bit in_packet = 1'b0;
@@ -458,14 +453,14 @@ module tb_pkt_tx;
     erm_send_t send;
     send = '0;
     send.valid = 1'b1;
-    send.ctx = (send_ctx < 0) ? ctx_id_t'($urandom) : ctx_id_t'(send_ctx);
+    send.ctx = ctx_id_t'($urandom);
     send.pair = pair_id_t'($urandom);
     send.handle = handle_t'($urandom);
     send.comm = comm_id_t'($urandom);
     send.gen = gen_t'($urandom);
     send.seq = seq_t'($urandom);
-    send.step = (src == SRC_HOST && bytes != 0) ? step_t'($urandom) : local_step;
-    send.chunk = (send_chunk < 0) ? chunk_t'($urandom) : chunk_t'(send_chunk);
+    send.step = step_t'($urandom);
+    send.chunk = chunk_t'($urandom);
     send.dtype = dtype_e'($urandom_range(0, 7));
     send.op = redop_e'($urandom_range(0, 10));
     send.ftz = 1'($urandom);
@@ -708,93 +703,23 @@ module tb_pkt_tx;
       $error("tx: %0d of 7 local sends passed the waiting host send", local_passes);
       errors++;
     end
-    host_latency_min = 3;
-    host_latency_max = 30;
+    host_latency_min   = 3;
+    host_latency_max   = 30;
 
-    // A local send goes ahead of the queued ones with a later step that the fetcher has not
-    // reached. Port B refuses every read, so the fetcher stays at the first send.
-    begin
-      automatic step_t steps[5] = '{6'd40, 6'd35, 6'd2, 6'd33, 6'd2};
-      automatic int unsigned order[5] = '{0, 2, 4, 3, 1};
-      erm_send_t sends[5];
-      int unsigned releases[5];
-      scr_ready_percent = 0;
-      for (int i = 0; i < 5; i++) begin
-        local_step = steps[i];
-        add_send(SRC_SCRATCH, 256);
-      end
-      local_step = STEP_ALLGATHER_BASE;
-      for (int i = 4; i >= 0; i--) begin
-        sends[i] = expect_local_data.pop_back();
-        releases[i] = expect_local_order.pop_back();
-      end
-      expect_reads.delete();
-      foreach (order[i]) begin
-        expect_local_data.push_back(sends[order[i]]);
-        expect_local_order.push_back(releases[order[i]]);
-        for (int unsigned line = 0; line < beats_of(256); line++) begin
-          expect_reads.push_back('{ctx: sends[order[i]].ctx,
-                                 vline: sends[order[i]].src_vline + vline_t'(line)});
-        end
-      end
-      repeat (100) @(posedge clk);
-      scr_ready_percent = 100;
-      wait_empty(5000);
-    end
-
-    // With both heads ready at one packet boundary and of different contexts, the one
-    // released first starts first.
+    // With both heads ready at one packet boundary, the one released first starts first.
     send_valid_percent = 100;
     for (int older_host = 0; older_host < 2; older_host++) begin
       kinds_seen.delete();
       uxp_ctl_hold = 1;
       add_ctl(0);
-      send_ctx = 1;
       add_send(older_host ? SRC_HOST : SRC_SCRATCH, 256);
-      send_ctx = 2;
       add_send(older_host ? SRC_SCRATCH : SRC_HOST, 256);
-      send_ctx = -1;
       repeat (200) @(posedge clk);
       uxp_ctl_hold = 0;
       wait_empty(5000);
       if (kinds_seen.size() != 2 || kinds_seen[0] != 1'(older_host)) begin
         $error("tx: the younger head started first with both ready (older is %s)",
                older_host ? "host" : "local");
-        errors++;
-      end
-    end
-
-    // Of two ready heads of one context the older chunk starts first, across a wrap of the
-    // chunk number too, and one chunk keeps release order.
-    for (int round = 0; round < 6; round++) begin
-      automatic int host_chunk = (round < 2) ? 70 : (round < 4) ? 65534 : 9;
-      automatic
-      int
-      local_chunk = (round == 0) ? 69 : (round == 1) ? 71 :
-          (round == 2) ? 65535 + 2 : (round == 3) ? 65533 : 9;
-      automatic bit host_released_first = (round != 5);
-      automatic bit host_expected_first = (round == 1) || (round == 2) || (round == 4);
-      kinds_seen.delete();
-      uxp_ctl_hold = 1;
-      add_ctl(0);
-      send_ctx = 3;
-      for (int turn = 0; turn < 2; turn++) begin
-        if ((turn == 0) == host_released_first) begin
-          send_chunk = host_chunk;
-          add_send(SRC_HOST, 256);
-        end else begin
-          send_chunk = local_chunk;
-          add_send(SRC_SCRATCH, 256);
-        end
-      end
-      send_ctx   = -1;
-      send_chunk = -1;
-      repeat (200) @(posedge clk);
-      uxp_ctl_hold = 0;
-      wait_empty(5000);
-      if (kinds_seen.size() != 2 || kinds_seen[0] != 1'(host_expected_first)) begin
-        $error("tx: round %0d of one context started the %s head first", round,
-               (kinds_seen.size() != 0 && kinds_seen[0]) ? "host" : "local");
         errors++;
       end
     end
