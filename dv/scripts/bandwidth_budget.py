@@ -52,13 +52,19 @@ BASE = dict(
 
     # orders under study
     tx_order="older",
+    fetch_order="release",
     read_order="alternate",
     tail_only=False,
     whole_queue=False,
 
-    # fitted to the segment tree rather than derived
+    # changes beyond an order
+    payload_lines=CHUNK_LINES,
+    early_step=None,
+    free_after_reads=False,
+
+    # fitted rather than derived, the lag and the load rate to the per-chunk tree
     r_rate_host=0.8,
-    load_rate=0.7,
+    load_rate=0.55,
     port_b_rate=0.93,
     lag_low=0,
     lag_high=400,
@@ -83,6 +89,7 @@ class Send:
         self.order = None
         self.released = None
         self.read = 0
+        self.fetched = None
         self.start = None
         self.end = None
         self.on_end = None
@@ -100,6 +107,8 @@ class Chunk:
         self.write_backs = 0
         self.gathered = False
         self.freed = None
+        self.early_sent = False
+        self.last_sent = False
 
 
 class Model:
@@ -161,10 +170,15 @@ class Model:
         self.next_chunk += 1
         chunk.start = self.t
         self.at(self.t + self.p["load_issue"], lambda: self.intake["load"].append(chunk.load))
+        if not chunk.early_sent:
+            self.early_send(chunk)
+        self.at(self.t + self.p["start_gap"], self.start_next)
+
+    def early_send(self, chunk):
+        chunk.early_sent = True
         send = Send(chunk, 0, True, STEPS[0][1])
         send.on_end = lambda s: self.partner_early(chunk, s)
         self.at(self.t + self.p["early_release"], lambda: self.release(send))
-        self.at(self.t + self.p["start_gap"], self.start_next)
 
     def release(self, send):
         send.order = next(self.orders)
@@ -239,6 +253,9 @@ class Model:
         self.at(self.t + self.p["admit"] + self.p["release"], lambda: self.release(send))
 
     def received(self, chunk, step, send):
+        if step == LAST:
+            chunk.last_sent = True
+            self.try_free(chunk)
         start, end = self.arrive(send)
         kind = STEPS[step][2]
         if kind == "direct":
@@ -251,6 +268,11 @@ class Model:
 
     def step_done(self, chunk, step):
         chunk.done[step] = self.t
+        # the early send of the chunk that will take this buffer, ahead of its start
+        if step == self.p["early_step"] and chunk.index + WINDOW < CHUNKS:
+            later = self.chunks[chunk.index + WINDOW]
+            if later.start is None and not later.early_sent:
+                self.early_send(later)
         if step == LAST - 1:
             self.write_back(chunk)
         self.post(chunk, step + 1)
@@ -272,8 +294,10 @@ class Model:
         chunk.gathered = True
         self.try_free(chunk)
 
+    # With free_after_reads the buffer goes once the last send and the write-back have read it.
     def try_free(self, chunk):
-        if chunk.gathered and chunk.write_backs == 0 and chunk.freed is None:
+        done = chunk.last_sent if self.p["free_after_reads"] else chunk.gathered
+        if done and chunk.write_backs == 0 and chunk.freed is None:
             chunk.freed = self.t
             self.at(self.t + self.p["free"], self.start_next)
 
@@ -357,10 +381,17 @@ class Model:
         sends = self.queues[False]
         if self.p["whole_queue"]:
             sends = sorted(sends, key=self.preference)
+        if self.p["fetch_order"] == "steps":
+            # a send the fetcher has begun keeps its place, the others go by step
+            begun = [s for s in sends if 0 < s.read < s.lines]
+            rest = sorted((s for s in sends if s.read == 0), key=lambda s: (s.step, s.order))
+            sends = begun + rest
         if self.packet is not None and not self.packet.host:
             sends = [self.packet] + sends
         fetch = next((s for s in sends if s.read < s.lines), None)
-        if fetch is None or self.payload_queue >= CHUNK_LINES or self.fetch_credit < 1.0:
+        if fetch is not None and fetch.read == 0 and fetch.fetched is None:
+            fetch.fetched = next(self.orders)
+        if fetch is None or self.payload_queue >= self.p["payload_lines"] or self.fetch_credit < 1.0:
             return
         self.fetch_credit -= 1.0
         fetch.read += 1
@@ -378,6 +409,11 @@ class Model:
             heads = self.queues[True] + self.queues[False]
         else:
             heads = [queue[0] for queue in self.queues.values() if queue]
+            if self.p["fetch_order"] == "steps" and self.queues[False]:
+                # local sends start in fetch order
+                local = min(self.queues[False], key=lambda s: (
+                    s.fetched is None, s.fetched or 0, s.step, s.order))
+                heads = self.queues[True][:1] + [local]
         return sorted(heads, key=self.preference)
 
     def preference(self, send):
@@ -503,6 +539,8 @@ def main():
     parser.add_argument("--set", action="append", default=[], help="name=value")
     parser.add_argument("--ranks", type=int, default=8)
     parser.add_argument("--chunks", action="store_true", help="print every chunk of the lowest rank")
+    parser.add_argument("--groups", type=int, default=1,
+                        help="groups of seeds, each group's lowest rank printed at the end")
     args = parser.parse_args()
     params = {}
     for item in args.set:
@@ -521,6 +559,18 @@ def main():
     print(f"ranks {min(shares):.1f}% to {max(shares):.1f}%, mean {sum(shares) / len(shares):.1f}%, "
           f"lowest rank {models.index(lowest)}, last free {last} cycles after admission, "
           f"doorbell to the last completion about {last + lowest.p['completion']}")
+
+    # The lags make one group's lowest rank swing by a point or two, so orders are compared
+    # over several groups.
+    if args.groups > 1:
+        lows, means = [min(shares)], [sum(shares) / len(shares)]
+        for group in range(1, args.groups):
+            group_shares = [100 * Model(dict(params, seed=100 * group + rank + 1)).run().share()
+                            for rank in range(args.ranks)]
+            lows.append(min(group_shares))
+            means.append(sum(group_shares) / len(group_shares))
+        print(f"lowest rank per group {' '.join(f'{x:.1f}%' for x in lows)}, mean of the lowest "
+              f"{sum(lows) / len(lows):.1f}%, mean over the ranks {sum(means) / len(means):.1f}%")
 
 
 if __name__ == "__main__":
