@@ -1072,10 +1072,13 @@ step, and a store-and-forward transport with one packet at a time on RX. It
 runs one rank and mirrors its partners. The step table of each chunk is that
 of Halving-doubling chunks for a survivor that does not fold.
 
-Five terms are fitted rather than derived. They were fitted to an earlier
-tree that ran halving-doubling on segments of eight whole chunks, before the
-write channel order for completion entries, and the per-chunk model reuses
-them unchanged:
+Five terms are fitted rather than derived. The lag and the load rate were
+refitted to the ``CHUNK`` lines of the per-chunk tree (``make test``,
+bandwidth, and ``make perf``, bandwidth_s2 to bandwidth_s5), which give the
+cycles from each chunk's start to its load and to the end of each step on
+every rank. The other three were fitted to an earlier tree that ran
+halving-doubling on segments of eight whole chunks, and the chunk lines do not
+contradict them.
 
 .. list-table::
    :header-rows: 1
@@ -1087,6 +1090,9 @@ them unchanged:
    * - partner's packet behind our own mirror packet
      - 0 to 400 cycles, uniform, one seed per rank
      - the partner's TX queue holds other chunks' sends
+   * - load write port
+     - 0.55 lines a cycle
+     - takes only banks that the other three ports leave free
    * - R stream while a host packet reads the reorder buffer
      - 0.8 lines a cycle
      - packet reads take their bank first and R beats wait in the hold
@@ -1094,166 +1100,257 @@ them unchanged:
    * - port B
      - 0.93 lines a cycle
      - trails port A's streams through the banks
-   * - load write port
-     - 0.7 lines a cycle
-     - takes only banks that the other three ports leave free
    * - doorbell to admission and last release to completion entry
      - 1,040 cycles
-     - the model's last release on seed 1 (19,895) against the tree's last
-       completion (20,935)
+     - the model's last release on seed 1 of the segment tree (19,895)
+       against that tree's last completion (20,935)
 
-On that segment tree the model matched the measured lives of the four pairs
-of segments that shared buffers within 4.2% and the lowest rank within 1.5
-points (77.5% against 76.0%, ``make test``, bandwidth, seed 1), while single
-segments differed by up to 12%. The current tree still runs segments. It
-reaches 77.4% on the lowest rank of seed 1, 77.4% to 81.3% over the ranks and
-73.5% to 80.5% on the lowest rank over seeds 1 to 5, with the last
-completion 20,576 cycles after the doorbell (``make test``, bandwidth). The
-model is refitted against the per-chunk lines of the bandwidth test once the
-per-chunk tree runs, the lag first.
-
-Prediction. The model's lowest of its eight seeds, with today's
-older-ready-head rule:
+The refit tried lags from 0 to 150 up to 0 to 500 cycles and load rates of
+0.5 to 0.7 lines a cycle, and scored each against the mean step times of the
+five seeds. The lag of 0 to 400 cycles stays. A lag of 0 to 450 cycles matches
+the step times a little better but puts the lowest rank 4 points under the
+measurement, and a lag of 0 to 200 cycles makes halving step 0 and the four
+steps after halving step 1 too short by 50 to 200 cycles each. The load rate
+drops from 0.7 to 0.55 lines a cycle, because the loads of the later chunks
+took 617 cycles against the model's 532. The model reproduces the mean step
+times within 15%, but not their spread:
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 20 20
+   :widths: 40 30 30
 
-   * - Figure
+   * - Mean over the ranks and seeds 1 to 5, cycles
+     - Measured
      - Model
+   * - first wave (chunks 0 to 15), load done
+     - 1,641
+     - 1,742
+   * - first wave, halving step 0 done
+     - 1,921
+     - 2,079
+   * - chunks 16 to 47, load done
+     - 617
+     - 575
+   * - chunks 16 to 47, halving step 0 done
+     - 1,024
+     - 1,144
+   * - chunks 16 to 47, halving steps 1 and 2
+     - 556, 654
+     - 618, 591
+   * - chunks 16 to 47, allgather steps 0, 1 and 2
+     - 632, 747, 834
+     - 601, 636, 731
+   * - chunks 16 to 47, life
+     - 4,448
+     - 4,320
+
+The measured allgather steps are longer than the model's, and the last one
+is bimodal. Between 99 and 197 of the 512 chunk lines of a seed (64 chunks on
+eight ranks) take more than 1,000 cycles from the end of allgather step 1 to
+the end of allgather step 2, which is the last write into the chunk's
+destination range, and the seed with the most of them (seed 4, 197) has the
+lowest rank of all (73.3%). The model has no term for this wait, so it
+predicts the mean well and the worst seed poorly.
+
+Measured figures of the tree as it stands (``make test``, bandwidth, for
+seed 1 and ``make perf``, bandwidth_s2 to bandwidth_s5, for seeds 2 to 5):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Seed
+     - Lowest rank
+     - Mean over the ranks
+     - Doorbell to the last completion
+   * - 1
+     - 78.8%
+     - 82.7%
+     - 19,739
+   * - 2
+     - 78.9%
+     - 81.4%
+     - 19,709
+   * - 3
+     - 77.2%
+     - 79.5%
+     - 20,161
+   * - 4
+     - 73.3%
+     - 76.1%
+     - 21,232
+   * - 5
+     - 77.8%
+     - 80.8%
+     - 20,064
+
+The requirement is therefore still missed. The best lowest rank of the tree
+is 78.9% (seed 2) against 90%.
+
+Idle cycles. The model's classes of its lowest rank (seeds 1 to 8) stand
+beside the lowest rank of each measured seed below. The model counts a cycle
+as fill before the first local send starts and the test does so up to the
+header of the first send of a later step, which is nearly the same cycle. The
+test's host waits and scratch waits are counted over the whole span, so the
+model's rows are summed the same way. The tail is shown on its own as well,
+so the rows overlap and only the total is a sum.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Idle cycles of the lowest rank
+     - Model
+     - Measured, seeds 1 to 5
      - 90% allows
-   * - payload on the lowest rank
-     - 76.6%
+   * - payload share
+     - 77.3%
+     - 73.3% to 78.9%
      - 90%
-   * - payload over the ranks, mean
-     - 76.6% to 78.5%, 77.5%
+   * - fill
+     - 227
+     - 71 to 166
      -
-   * - span from the first to the last data beat
-     - 18,727
-     - 15,929
-   * - doorbell to the last completion
-     - about 20,800
+   * - tail (after the last chunk starts)
+     - 1,338
+     - 1,249 to 1,565
      -
-   * - chunk life, first wave (chunks 0 to 15)
-     - 4,014 to 6,535, mean 5,230
+   * - host send waits for its read data
+     - 2,061
+     - 2,001 to 3,142
      -
-   * - chunk life, chunks 16 to 47
-     - mean 4,421
-     - 3,982
-   * - idle, fill (before the first local send starts)
-     - 303
+   * - send waits for scratch data
+     - 913
+     - 688 to 921
      -
-   * - idle, host send waits for its reads
-     - 1,477
-     -
-   * - idle, local send waits for its scratch lines
-     - 703
-     -
-   * - idle, no send released
-     - 250
-     -
-   * - idle, tail (after the last chunk starts)
-     - 1,275
+   * - no send released
+     - 861
+     - 404 to 700
      -
    * - idle, total
-     - 4,008
+     - 3,835
+     - 3,434 to 4,537
      - 1,209
    * - header beats in the span
      - 383
+     - 383 to 404
      - 384
+   * - doorbell to the last completion
+     - about 20,600
+     - 19,709 to 21,232
+     -
 
-The first header leaves before the first data beat, so the span holds 383 of
-the 384. The steady state misses first. Chunks 16 to 47 live about 4,420
-cycles, about 10% more than 3,982, because each of the five later steps takes
-about 600 cycles (a queue wait of about 90 cycles for the local send, its
-beats, 100 cycles of transport, the partner's lag and the beats on RX), and
-halving step 0 is done only about 1,150 cycles after the start, when the
-partner's early send has come through its own read and TX queue. A chunk adds
-no TX work for about 500 cycles after its start, while its early send waits
-for its reads, and these waits are the host waits of the table. The loads are
-done 493 to 622 cycles after the start, long before the partner's half
-lands, so no half goes to the pool and none is refused. The tail then holds
-the last chunk's whole chain of about 4,100 cycles, over which the 15 chunks
-before it have too little left to send.
+The total is within 2% of the measured mean (3,775), and the tail within 6%
+(1,412). The model puts about 350 cycles too few into host waits and about
+300 too many into cycles with no send, most of them in the tail. Either way
+the tail alone is larger than the 1,209 idle cycles that 90% allows. The last
+chunk starts 14,640 to 15,855 cycles into the span (14,897 in the model) and
+lives 2,900 to 4,000 cycles, and over that time the 15 chunks before it have
+too little left to send. The cycles before the last start hold another 1,900
+to 3,200 idle cycles (2,497 in the model), mostly host waits. A new chunk adds
+no TX work for 500 to 700 cycles while its early send waits for its reads,
+and at those times the other chunks are all waiting for their partners'
+packets.
 
-The figure depends most on the partner's lag. With a lag of 0 to 200 cycles
-the model gives 88.1% on the lowest seed (88.7% mean), and with none 94.6%.
-The lag was fitted where a local send waited about 400 cycles in the
-builder's queue, and in the per-chunk model it waits about 90 cycles, so the
-reused lag may well be too long. The model is therefore used to rank orders,
-and the 90% question is left to the bandwidth test.
-
-Order. The builder sees its two queue heads, and every host send is an early
-step-0 send or a resend. Among the two heads, most steps left is therefore
-the same as host first, and the model gives exactly today's figures for it.
-The options were run with the fitted lag and with a lag of 0 to 200 cycles,
-lowest seed (mean) and the last completion after the doorbell:
+Orders. The refitted model was run over five groups of eight seeds, because
+the lags make the lowest rank of one group swing by a point or more
+(``--groups 5``). It gives the mean of the five lowest ranks, then the mean
+over all ranks. The two trials below are ``fetch_order=steps`` and that with
+``tx_order=chunk``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 22 22 16
+   :widths: 60 40
 
-   * - TX order
+   * - Order
      - Model, lag 0 to 400
-     - Model, lag 0 to 200
-     - Tail idle
    * - older head first (today)
-     - 76.6% (77.5%), 20,782
-     - 88.1% (88.7%), 18,148
-     - 1,275
+     - 76.8% (77.8%)
    * - most steps left, the two heads
-     - 76.6% (77.5%), 20,782
-     -
-     - 1,275
+     - 76.8% (77.8%)
    * - oldest chunk first, the two heads
-     - 77.8% (78.6%), 20,569
-     - 87.1% (88.5%), 18,415
-     - 1,269
-   * - oldest chunk first, the two heads, from the last start on
-     - 76.6% (77.5%), 20,782
-     -
-     - 1,275
+     - 77.0% (78.2%)
+   * - local fetch by step (trial 1)
+     - 77.8% (79.1%)
+   * - local fetch by step and oldest chunk first, the two heads (trial 2)
+     - 78.3% (79.3%)
    * - most steps left, every queued send
-     - 79.0% (80.0%), 20,423
-     - 88.6% (91.5%), 18,038
-     - 851
-   * - most steps left, every queued send, from the last start on
-     - 77.6% (78.4%), 20,458
-     -
-     - 1,160
-   * - oldest chunk first, every queued send
-     - 68.7% (70.4%), 22,887
-     -
-     -
+     - 78.7% (79.7%)
+   * - older head first, lag 0 to 200 cycles
+     - 88.1% (88.7%)
 
-For the reads, the reorder buffer grants a chunk's load and its early send's
-payload read in different cycles, because the load is handed to the DMA
-engine at the start and the payload read only when the send reaches the host
-queue. In the model no cycle has both classes eligible at once, so loads
-first, early sends first and both by chunk give exactly today's figures. The
-shares decide, not the order, and the early sends are on the chain while the
-loads are not.
+Most steps left over every queued send needs a payload queue that hands out
+the lines of any send it holds, so it was not tried. The model also ran a
+payload queue of 256 lines, a host queue of 12 or 16, reorder-buffer shares
+of 40 and 80 blocks and every read order, and none moved the mean lowest rank
+by more than 0.3 points. It ran two changes that take more than an order
+change as well. Releasing the early send of chunk c + 16 when chunk c posts
+its last step gives 78.2% (``early_step``), and freeing a buffer once the
+last send and the write-back have read it, without waiting for the last
+receive, gives 77.8% alone and 79.4% with the local fetch by step
+(``free_after_reads``). Both change the sequencer's chunk start, and the
+second would need the retries for the last send answered from elsewhere.
 
-We keep the older-head rule on the two heads. Oldest chunk first gains 1.2
-points with the fitted lag but loses 1.0 with the shorter one (2.9 with no
-lag), because it delays the early sends of new chunks and so their chains.
-The order that keeps the last chunks' chains overlapped is most steps left
-over every queued local send. It starts each new chunk's steps ahead of the
-old chunks' allgather sends, which cuts the tail's cycles with no send
-released from 606 to 130, and it gains 2.4 points with the fitted lag and 0.5
-with the shorter one (2.8 on the mean). The cost is in the packet builder.
-Each local entry needs its step, the builder must pick the ready entry with
-the lowest step over eight entries (release order on a tie), port B must
-fetch in that order, and the payload queue must hand out the lines of any
-send it holds rather than the oldest. Local sends would then no longer leave
-in release order. The receiver matches every data packet on its key and the
-stamp rule holds for each send on its own, so that is allowed. Applied only
-from the last chunk's start it gains 1.0 point, because by then the chains of
-the last chunks are already set.
+Two orders were built and measured.
 
-None of the orders reaches 90% with the fitted lag. The idle left is spread
-over the steady state's host waits, the scratch waits behind port B and the
-tail, and what would close it is a shorter chunk chain, not an order.
+- Local fetch by step (trial 1). A local send is placed in the local queue
+  ahead of the queued local sends with a later step that the fetcher has not
+  reached. Port B fetches in queue order and the builder starts local sends
+  in that order, so no change to the payload queue is needed. The sends behind
+  the fetcher's entry stay sorted, so the new send goes in front of the run
+  of later steps at the tail, and only the fetcher's own entry never moves.
+- Oldest chunk first between the two heads (trial 2, on top of trial 1). Of
+  two ready heads of one context, the one of the older chunk starts, with the
+  chunk numbers compared by the sign of their six-bit difference. Heads of
+  different contexts or of one chunk keep the older-head rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Seed
+     - Today
+     - Trial 1
+     - Trial 2
+   * - 1
+     - 78.8% (82.7%), 19,739
+     - 78.8% (80.8%), 19,774
+     - 76.9% (79.3%), 20,184
+   * - 2
+     - 78.9% (81.4%), 19,709
+     - 76.8% (79.7%), 20,298
+     - 74.0% (77.7%), 20,925
+   * - 3
+     - 77.2% (79.5%), 20,161
+     - 70.3% (71.8%), 21,985
+     - 79.1% (81.9%), 19,715
+   * - 4
+     - 73.3% (76.1%), 21,232
+     - 79.7% (82.4%), 19,584
+     - 76.8% (80.0%), 20,201
+   * - 5
+     - 77.8% (80.8%), 20,064
+     - 80.3% (82.5%), 19,439
+     - 75.7% (78.8%), 20,581
+   * - mean
+     - 77.2% (80.1%)
+     - 77.2% (79.4%)
+     - 76.5% (79.5%)
+
+Each entry gives the lowest rank, the mean over the ranks in parentheses and
+the cycles from the doorbell to the last completion (``make test``,
+bandwidth, for seed 1 and ``make perf``, bandwidth_s2 to bandwidth_s5). The
+model predicted 1.0 and 1.5 points. Trial 1 cut the tail of the ranks it
+helped by about half (rank 0 of seed 1 from 1,499 to 771 idle cycles), but
+on the same seed ranks 4 to 7 lost as much (their tails grew from 536 to 703
+idle cycles to 1,139 to 1,382). It left the mean of the lowest ranks where it
+was, with seed 3 down 6.9 points. Trial 2 lowered the
+lowest rank on three seeds of five. Neither was kept, and the builder keeps
+the older-head rule with release order in each queue. The spread from seed to
+seed (73.3% to 78.9% today) is larger than any gain the model finds for an
+order, so five seeds cannot tell such a change from the spread. What would
+close the gap is a shorter chain, and the first thing to find is what holds
+the last allgather step of a third of the chunks for more than 1,000 cycles.
 
 Recursive doubling on the same vector would need 3 B of combines and 1 B of
 loads against a span of 3.33 B. It is printed for information only

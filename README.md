@@ -151,29 +151,23 @@ Each line is a missed target, a failing test, a weakness or a feature not yet
 built. The failing tests stay in the suite and are listed in
 `dv/tests/known_issues.txt`, so they do not fail CI.
 
-- Bandwidth: the 1 MiB FP32 eight-rank allreduce carries payload on 77.4% of
-  TX cycles on the lowest rank (77.4 to 81.3% over the ranks) on seed 1
-  against the 90% target (`make test`, bandwidth, with W = 16 and the whole
-  pool as quota), and the last completion comes 20,576 cycles after the
-  doorbell. Over seeds 1 to 5 the lowest rank is 73.5% to 80.5%. The first
-  wave of segments is bound by the AXI read stream, the reorder buffer's two
-  banks slow the loads while a host packet streams, host sends wait for whole
-  payloads, and scratch sends wait until all their lines are read. The write
-  channel order for completion entries moved the lowest rank on seed 1 from
-  76.0% to 77.4%. The budget in the architecture document (section Budgets,
-  Bandwidth) now comes from a cycle model of one rank
-  (`dv/scripts/bandwidth_budget.py`, run by hand) that matches the per-slot
-  sums measured on the tree before that change within 4.2% (16,930, 17,440,
-  18,487 and 19,881 cycles against 16,244, 17,567, 18,065 and 19,666
-  measured) and its lowest rank within 1.5 points, though single segments
-  differ by up to 12%.
-  No structural change was kept: reorder-buffer shares of 68 and 52 blocks gave
-  72.0%, the same with loads and payload reads granted in step 72.0%, shares
-  of 52 and 68 66.7%. A scratch send that starts after a short head start
-  gave 80.1% as an experiment, but no form of it was found that cannot leave a
-  hole in a started packet, so it was withdrawn. The model finds no change
-  within reach above about 86%. The per-slot sums and the causes are in the
-  architecture.
+- Bandwidth: the 1 MiB FP32 eight-rank allreduce carries payload on 78.8% of
+  TX cycles on the lowest rank (82.7% over the ranks) on seed 1 against the
+  90% target (`make test`, bandwidth, with W = 16 and the whole pool as
+  quota), and the last completion comes 19,739 cycles after the doorbell.
+  Over seeds 1 to 5 the lowest rank is 73.3% to 78.9% (`make perf`,
+  bandwidth_s2 to bandwidth_s5). The tail after the last chunk start alone
+  holds more idle cycles than 90% allows, and the steady state loses most of
+  the rest to host sends that wait for their reads while every other chunk
+  waits for its partners. The cycle model of one rank
+  (`dv/scripts/bandwidth_budget.py`, run by hand), refitted to the per-chunk
+  lines of these runs, matches the mean step times within 15% and the idle
+  total of the lowest rank within 2%, but not the slow last allgather steps
+  of the worst seeds. Two packet builder orders were tried and not kept: a
+  local queue ordered by step gave a mean lowest rank of 77.2% over the five
+  seeds (77.2% today), and that with the oldest chunk first between the two
+  queue heads 76.5%. The figures and causes are in the architecture
+  (Budgets, Bandwidth).
 - A destroy misses the required 512 cycles when the host holds back writes:
   with 100 to 200-cycle write responses and six or more write bursts out, the
   last of 52 abort entries reaches W 606 to 684 cycles after the destroy
