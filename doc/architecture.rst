@@ -186,7 +186,13 @@ meets its traffic with the ports it has.
        pauses while a free runs. A free takes the port ahead of lookups and
        of the open allocation, one page a cycle, so a destroy depends
        neither on the traffic nor on the allocations of other contexts.
-       Lookups wait during a free.
+       Lookups wait during a free. A read that finds its page in another
+       reader's entry copies that entry into its own in the same cycle,
+       even while it waits for its bank. Copying only when the read is
+       taken let the owner refill the entry in between, and the read then
+       missed and waited behind a free. In ``reconfig`` this held a pool
+       replay's first operand for eight cycles, and RX stalled 18 cycles
+       behind the replay on the combine path.
    * - free-page list
      - 2,048 bits
      - 256 x 8 bits, flops

@@ -180,7 +180,6 @@ module erm_scratch
       .rst_n        (rst_n),
       .rd_valid     (rd_valid),
       .rd_addr      (rd_addr),
-      .rd_fire      (rd_fire),
       .rd_hit       (rd_hit),
       .rd_ppage     (rd_ppage),
       .wr_valid     (cmb_scr_wr_valid),

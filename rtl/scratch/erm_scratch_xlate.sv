@@ -16,7 +16,6 @@ module erm_scratch_xlate
     // read clients
     input  logic          [READERS-1:0] rd_valid,
     input  erm_scr_addr_t [READERS-1:0] rd_addr,
-    input  logic          [READERS-1:0] rd_fire,
     output logic          [READERS-1:0] rd_hit,
     output page_t         [READERS-1:0] rd_ppage,
 
@@ -276,8 +275,9 @@ module erm_scratch_xlate
           entry_ppage_d[2*r]   = map_rdata;
           entry_valid_d[2*r+1] = 1'b0;
         end
-      end else if (rd_fire[r] && rd_hit[r] && !rd_own_cur[r]) begin
-        // crossing into the prefetched page, or taking over another client's entry
+      end else if (rd_valid[r] && rd_hit[r] && !rd_own_cur[r]) begin
+        // A read that hits another entry takes it over at once, not when it fires. It may wait
+        // for its bank while that entry's owner refills it, and would then miss behind a free.
         entry_valid_d[2*r]   = 1'b1;
         entry_ctx_d[2*r]     = rd_addr[r].ctx;
         entry_vpage_d[2*r]   = rd_vpage[r];

@@ -14,7 +14,6 @@ module erm_scratch_pages_prop
     input erm_page_req_t             free,
     input logic                      rd_valid,
     input erm_scr_addr_t             rd_addr,
-    input logic                      rd_fire,
     input logic                      wr_valid,
     input erm_scr_addr_t             wr_addr
 );
@@ -83,7 +82,6 @@ module erm_scratch_pages_prop
       .rst_n        (rst_n),
       .rd_valid     (rd_valid),
       .rd_addr      (rd_addr),
-      .rd_fire      (rd_fire),
       .rd_hit       (rd_hit),
       .rd_ppage     (rd_ppage),
       .wr_valid     (wr_valid),
@@ -112,7 +110,7 @@ module erm_scratch_pages_prop
 
   // NO_TRANSLATIONS leaves the page map port to the free list alone
 `ifdef NO_TRANSLATIONS
-  always_comb assume (!rd_valid && !rd_fire && !wr_valid);
+  always_comb assume (!rd_valid && !wr_valid);
 `endif
 
   logic alloc_fire;

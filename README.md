@@ -119,8 +119,8 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | TX payload cycles, 1 MiB FP32, eight ranks, 16 KiB chunks, 400-cycle reads, W = 16, whole pool as quota | at least 90% | 77.4% (lowest rank), 77.4 to 81.3% over the ranks (missed) | `make test` (bandwidth) |
 | the same, doorbell to the last completion | information | 20,576 cycles (19,811 to 20,576 over the ranks) | `make test` (bandwidth) |
 | the same with W = 12 and a quota of one chunk, with two and four ranks, recursive doubling, read jitter | information | see `make perf` (bandwidth_w12, _p2, _p4, _rd, _jitter) | `make perf` |
-| RX stall during a commit on another communicator, 200 commits and 20 destroys under load | at most 16 cycles | 13 to 15 cycles on seeds 1 to 5 and on seed 5 in the AI build | `make test` (reconfig, reconfig_s1 to _s4, reconfig on the AI build) |
-| destroy to abort completions after the last AXI response, under the reconfiguration load | at most 512 cycles | 73 to 96 cycles to the last abort entry on seeds 1 to 5 and on seed 5 in the AI build, `FREE_COUNT` full 3 to 23 cycles after the last destroy | `make test` (reconfig, reconfig_s1 to _s4, reconfig on the AI build) |
+| RX stall during a commit on another communicator, 200 commits and 20 destroys under load | at most 16 cycles | 12 to 15 cycles on seeds 1 to 5 and on seed 5 in the AI build | `make test` (reconfig, reconfig_s1 to _s4, reconfig on the AI build) |
+| destroy to abort completions after the last AXI response, under the reconfiguration load | at most 512 cycles | 63 to 91 cycles to the last abort entry on seeds 1 to 5 and on seed 5 in the AI build, `FREE_COUNT` full 13 to 30 cycles after the last destroy | `make test` (reconfig, reconfig_s1 to _s4, reconfig on the AI build) |
 | destroy with the aborted contexts' work queued in the load intake, a send queue, the holdoff queue or behind host sends, during a commit check, under streaming, in a throttled post-fold send, mid-load, mid host write, after the contexts' completion, with the slot admitted again | at most 512 cycles (641 with a started packet) | every such test meets it: destroy_mid_load 88 cycles and destroy_dead_work_after_completion 47 on both builds, destroy_queued_load 156, destroy_postfold_throttled 134 (bound 641), destroy_slot_reuse_dead_load 49, destroy_mid_host_write 52 | `make test` (destroy_*) |
 | destroy of a 256-page collective during its page allocation, 6 to 251 cycles after its admission | at most 512 cycles | 50, 68, 108, 198 and 289 cycles to the abort entry (533 and 515 at 6 and 21 cycles before the allocation stopped at the abort) | `make test` (destroy_mid_alloc) |
 | destroy of a collective whose send waits behind twelve host sends with 1,200-cycle reads | at most 512 cycles | 41 cycles to the abort entry, 34 to `FREE_COUNT` full | `make test` (destroy_behind_posts) |
