@@ -478,7 +478,7 @@ class tb_tests_destroy;
 
   // No victim sent data or read its source after the destroy, and each sent its abort packets.
   // Those may still be leaving after the bound, at most one every second cycle.
-  task check_victims(int partners);
+  task check_victims(int partners, status_e reason = ST_ABORT_DESTROY);
     longint unsigned start_cycle = tb_cycle;
     int unsigned limit = 4 * partners * victims.size() + 2000;
     foreach (victims[i]) begin
@@ -495,7 +495,7 @@ class tb_tests_destroy;
                         raw.ex.seq,
                         late
                         ));
-      errors.check_aborted(raw, effective, partners);
+      errors.check_aborted(raw, effective, partners, reason);
     end
   endtask
 

@@ -631,8 +631,10 @@ class tb_tests_errors;
                       ));
   endfunction
 
-  // An aborted context sent no data packet after the destroy and one abort packet per partner.
-  function void check_aborted(tb_raw_coll raw, longint unsigned after, int partners);
+  // An aborted context sent no data packet after the destroy and one abort packet per partner,
+  // each with the context's own abort status.
+  function void check_aborted(tb_raw_coll raw, longint unsigned after, int partners,
+                              status_e reason = ST_ABORT_DESTROY);
     int aborts = 0;
     if (!raw.ex.done) return;
     foreach (env.transport.tx_log[i]) begin
@@ -651,10 +653,13 @@ class tb_tests_errors;
                         ));
       if (pkt.hdr.pkt_type != PKT_ABORT) continue;
       aborts++;
-      if (pkt.hdr.reason != 8'(ST_ABORT_DESTROY) || pkt.hdr.payload_bytes != 0)
-        tb_report::fail(
-            $sformatf("abort packet %s, expected reason %0d", hdr_string(pkt.hdr), ST_ABORT_DESTROY
-            ));
+      if (pkt.hdr.reason != 8'(reason) || pkt.hdr.payload_bytes != 0)
+        tb_report::fail($sformatf(
+                        "abort packet %s reason %0d, expected reason %0d",
+                        hdr_string(pkt.hdr),
+                        pkt.hdr.reason,
+                        reason
+                        ));
     end
     if (aborts != partners)
       tb_report::fail($sformatf(

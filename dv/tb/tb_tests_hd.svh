@@ -755,7 +755,7 @@ class tb_tests_hd;
     end else begin
       watchdog_bound(coll, raw, limit, pages, destroys.effective);
     end
-    destroys.check_victims(3);
+    destroys.check_victims(3, by_destroy ? ST_ABORT_DESTROY : ST_ABORT_WATCHDOG);
     early.peer_defaults();
     env.peer.model = null;
     env.sw[0].reg_write(REG_WATCHDOG_LIMIT, tb_tests_review::WATCHDOG_DEFAULT);
