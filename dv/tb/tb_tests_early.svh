@@ -6,6 +6,7 @@ class tb_tests_early;
 
   localparam int unsigned SKEW = 1100;
   localparam int unsigned SLOT_HOLDOFF = 400;
+  localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
   function new(tb_env env);
     this.env = env;
@@ -214,6 +215,10 @@ class tb_tests_early;
   // The engine plays the fold survivor, the folded rank, the survivor whose step-0 partner is
   // the fold survivor, and the last rank, whose step-0 pair may go early. The peer starts far
   // ahead of the engine, or far behind it and refuses whatever arrives before it starts.
+  // A late peer starts SKEW cycles after the engine's first data packet, because a step-0
+  // send facing the fold survivor leaves only after the command fetch, the load of the kept
+  // half and the read of the half it gives up. The fold survivor sends nothing before the
+  // folded rank's data, so for it the peer starts SKEW cycles after the post.
   task fold_survivor_peer(int nranks, int comm_base);
     int pow2 = nranks >= 16 ? 16 : 8;
     int ranks[4] = '{0, 1, pow2 / 2 + 1, nranks - 1};
@@ -232,8 +237,8 @@ class tb_tests_early;
         env.create_comm(cc);
         peer_defaults();
         if (late != 0) begin
-          env.peer.hold_until = tb_cycle + SKEW;
-          env.peer.refuse_until = env.peer.hold_until;
+          env.peer.hold_until = NEVER;
+          env.peer.refuse_until = NEVER;
         end else begin
           env.peer.early_step[0] = 1'b1;
           env.peer.early_step[1] = 1'b1;
@@ -246,6 +251,12 @@ class tb_tests_early;
         if (late == 0) review.idle(SKEW);
         env.post_member(cc, coll, 0);
         env.sb.allow_unknown_packets = 1'b0;
+        if (late != 0) begin
+          if (ranks[i] != 0) wait_first_send(coll, 20000);
+          review.idle(SKEW);
+          env.peer.hold_until = tb_cycle;
+          env.peer.refuse_until = tb_cycle;
+        end
         peer_finish(cc, coll, 100000);
         // the folded rank receives only the post-fold, which cannot come early
         if (late == 0 && ranks[i] != 1 && env.peer.retries_seen == engine_retries)
@@ -259,6 +270,18 @@ class tb_tests_early;
         erm_dpi_coll_free(coll.model);
         coll.model = null;
       end
+    end
+  endtask
+
+  task wait_first_send(tb_coll coll, int unsigned limit);
+    longint unsigned start_cycle = tb_cycle;
+    while (packets_of(coll, PKT_DATA) == 0) begin
+      if (tb_cycle - start_cycle > limit) begin
+        tb_report::fail($sformatf("comm %0d: the engine sent no data within %0d cycles",
+                                  coll.comm, limit));
+        return;
+      end
+      @(posedge env.ctl.clk);
     end
   endtask
 

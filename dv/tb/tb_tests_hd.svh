@@ -414,9 +414,12 @@ class tb_tests_hd;
         env.create_comm(cc);
         early.peer_defaults();
         early.peer_start(cc, 3 * 1024 + 200, coll);
-        // the schedule's sends of chunk 0, every step the engine has for it
+        // The schedule's sends of chunk 0, every step the engine has for it but the post-fold.
+        // The folded rank posts its post-fold receive with its fold send, so it never refuses
+        // the post-fold.
         for (int k = 0; k < env.peer.count; k++)
-          if (env.peer.outgoing[k] != 0 && int'(env.peer.hdr[k].chunk) == 0)
+          if (env.peer.outgoing[k] != 0 && int'(env.peer.hdr[k].chunk) == 0 &&
+              int'(env.peer.hdr[k].step) != STEP_POSTFOLD)
             steps.push_back(int'(env.peer.hdr[k].step));
         foreach (steps[s]) env.peer.refuse[tb_peer::step_key(steps[s], 0)] = 1'b1;
         if (late != 0) begin
