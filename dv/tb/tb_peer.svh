@@ -20,6 +20,10 @@ class tb_peer;
   // The peer answers an engine packet with a retry instead of taking it: every packet named in
   // refuse once, and every packet that arrives before refuse_until. A refusing rank holds its
   // receives of later steps until the resend is in, because it cannot go on without it.
+  // A packet named in refuse also holds our own packet of the same pair until the retry has
+  // gone, even at an early step. A rank refuses only a pair it has not posted, so by the stamp
+  // rule its retry always comes before its data of that pair. Early step-0 sends of the
+  // engine belong to no pair and are exempt.
   bit refuse[longint unsigned];
   longint unsigned refuse_until;
   int unsigned retry_delay;
@@ -33,6 +37,7 @@ class tb_peer;
   int pair[$];
   int partner[$];
   bit released[$];
+  bit early_send[$];
   int seen[$];
   int refused[$];
   int accepted[$];
@@ -53,6 +58,8 @@ class tb_peer;
   endfunction
 
   function void setup(chandle model, int rank, int dut);
+    int nranks = erm_dpi_coll_info(model, INFO_NRANKS);
+    int hd_chunks = erm_dpi_coll_info(model, INFO_HD_CHUNKS);
     this.model = model;
     this.rank  = rank;
     this.dut   = dut;
@@ -62,6 +69,7 @@ class tb_peer;
     pair.delete();
     partner.delete();
     released.delete();
+    early_send.delete();
     seen.delete();
     refused.delete();
     accepted.delete();
@@ -80,6 +88,9 @@ class tb_peer;
       pair.push_back(pair_index);
       partner.push_back(peer_rank);
       released.push_back(1'b0);
+      early_send.push_back(out_flag != 0 && tb_cov::early_pair(
+                           nranks, hd_chunks != 0, hd_chunks, rank, int'(hdr[i].step),
+                           int'(hdr[i].chunk)));
       seen.push_back(0);
       refused.push_back(0);
       accepted.push_back(0);
@@ -114,12 +125,18 @@ class tb_peer;
           int'(hdr[i].step) < step)
         return 1'b0;
     end
+    if (out_index.exists(same_pair) && held_for_retry(out_index[same_pair])) return 1'b0;
     if (early_step.exists(step)) return 1'b1;
     if (release_on.exists(own)) return sent_once(release_on[own]);
     if (out_index.exists(same_pair)) return seen[out_index[same_pair]] != 0;
     if (hdr[index].step == STEP_POSTFOLD && out_index.exists(step_key(0, pair[index])))
       return seen[out_index[step_key(0, pair[index])]] != 0;
     return 1'b1;
+  endfunction
+
+  function bit held_for_retry(int send);
+    longint unsigned key = step_key(int'(hdr[send].step), int'(hdr[send].chunk));
+    return refuse.exists(key) && refused[send] == 0 && !early_send[send];
   endfunction
 
   function bit sent_once(longint unsigned key);
