@@ -1110,9 +1110,10 @@ their RTL.
        clear wins, a retry for chunk 32 finds the bit clear, is dropped, and
        both ranks end on the watchdog.
      - high
-     - The bit is written once, by the first post of each chunk that takes
-       the slot, with the chunk's early flag as its value, and every slot is
-       cleared at admission.
+     - The early post is the chunk's first post and sets the bit with bit 5
+       of the chunk number. A later post of the slot with another bit 5
+       clears it, so the next chunk's clear and its own set are one write.
+       Admission and the kill clear every bit of the context.
      - ``tb_uxp`` (the bit cleared by the next chunk, by a trailing chunk and
        by admission), ``hd_chunk_retry_every_step``
    * - 104
@@ -1120,10 +1121,13 @@ their RTL.
        the same context, or chunk c + 32 while the slot holds chunk c, would
        answer a retry with a host read outside its source.
      - medium
-     - The slot keeps the upper eleven bits of the chunk number beside the
-       bit, and only a retry naming halving step 0 of a halving-doubling
-       chunk with the same upper bits is answered by a refetch.
-     - ``tb_uxp`` (refetch checks), ``a_refetch_only_early`` in the match
+     - The slot keeps bit 5 of the chunk number beside the bit, which tells
+       apart the chunks that share a slot, because a retry for a chunk always
+       comes before that chunk leaves. Only a retry naming halving step 0 of
+       a chunk below the context's count of halving-doubling chunks is
+       answered by a refetch, and admission clears the bits of the earlier
+       collective.
+     - ``tb_uxp`` (refetch checks), ``a_refetch_early_slot`` in the match
        checker
    * - 105
      - The context copy had no header flags, so a refetch of an FP8 early send
@@ -1141,7 +1145,8 @@ their RTL.
      - The specification states that the refetch leaves on the handle the
        retry arrived on, which the transport requirement makes the step-0
        connection.
-     - ``hd_early_retry_late_load`` (handle checked by the testbench)
+     - ``hd_early_retry_late_load``, whose transport model delivers every
+       packet by its handle
    * - 107
      - p = 3. The half that a survivor receives at the last allgather step
        was described as written straight to the destination, but the fold
