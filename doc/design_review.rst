@@ -467,8 +467,9 @@ their RTL.
        checked by no model.
      - medium
      - The message model adds halving-doubling on two ranks that do not fold,
-       with early sends, refetch after the pair closed, an in-place destination
-       and chunk-slot reuse by a second segment.
+       with early sends, refetch after the pair closed and an in-place
+       destination. Chunk-slot reuse by a later chunk is not modelled and is
+       left to simulation.
      - ``make model``, top-level test ``hd_early_in_place``
    * - 47
      - The specification's row for a retry and data of the same pair said that
