@@ -1759,7 +1759,8 @@ communicator's next sequence number.
    * - retry
      - live context
      - ``RETRY_RCVD`` counted. The context resends the named send once if it
-       is not aborting and the ``step`` and ``chunk`` name one of its sends.
+       is not aborting and the ``step`` and ``chunk`` name a send that it still
+       holds (see Source hold) or one of its early step-0 sends.
    * - abort
      - live context
      - the context aborts with ``PEER_ABORT`` (ignored if already aborting)
