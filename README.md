@@ -10,6 +10,8 @@ in an HPC build and an AI build.
 
 This is release 1.0 with the structural changes that followed it. It has
 every feature of the requirements, and no data corruption or hang is known.
+Halving-doubling now runs inside each whole chunk instead of on segments of
+p' chunks, and completion entries of one queue leave as one write burst.
 FP8 sources, the first item of later work, now run in the AI build. The
 targets it still misses are listed under Known issues.
 
@@ -39,8 +41,9 @@ targets it still misses are listed under Known issues.
 ## Features
 
 - Allreduce and barrier for any rank count from 1 to 4,096: fold, recursive
-  doubling and post-fold, and halving-doubling on segments of p' chunks above
-  the communicator's threshold. Every rank's result is bit-identical, with the
+  doubling and post-fold, and halving-doubling inside each whole chunk above
+  the communicator's threshold, one packet per step of C / 2 down to C / p'
+  bytes. Every rank's result is bit-identical, with the
   lower rank's operand always on the left.
 - HPC build: FP64, FP32, INT32, UINT32, INT64, UINT64 with sum, min, max,
   bitwise and logical operations and MINLOC/MAXLOC. AI build: FP32, FP16 and
@@ -113,11 +116,12 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | per-step turnaround, pool-hit path, from the step partner's beat alone | information | up to 41 cycles | `make test` (turnaround_p3 to _p17) |
 | p = 2, partner's last beat in to the first result write beat | at most 32 cycles | 24 cycles | `make test` (turnaround_p2) |
 | FP8 collectives against the model on the AI build: p = 1, 2, 3, 5, 7, 8, 9 and 17, recursive doubling and halving-doubling, both destination types, subnormals, overflow on narrowing, NaNs, unaligned buffers and 4 KiB splits, short vectors next to barriers, mismatched destination types, in place, the admission checks, FP8 in the random scenario, rejection by the HPC build | every test passes | all pass | `make test` (fp8_*, random_fp8) |
+| halving-doubling inside each chunk against the model: p = 2 to 17 with folds, in place, FP8, p' = 128 with one-line blocks, 1 KiB chunks with p = 8, trailing chunks that run doubling and their reservation with W = 2 and 3, a length at the threshold, a retry on every step and an early-send retry after the chunk's later steps, post-fold with p = 3 to 17, destroy and watchdog with chunks at different steps | every test passes | all pass | `make test` (hd_*) |
 | FP8 per-step turnaround, 128 source bytes (four wire lines) or less, direct path, p = 3 to 17 | at most 32 cycles | 18 to 24 cycles | `make test` (turnaround_fp8_p3 to _p17) |
 | FP8 per-step turnaround, pool-hit path, from the later of the two receives | at most 32 cycles | 25 cycles with p = 6 and 30 with p = 9, but 34 with p = 5, 7 and 17 and 35 with p = 3 (missed) | `make test` (turnaround_fp8_p3 to _p17) |
 | FP8 with p = 2, partner's last beat in to the first write beat of the narrowed or FP32 result | at most 32 cycles | 30 cycles | `make test` (turnaround_fp8_p2) |
-| TX payload cycles, 1 MiB FP32, eight ranks, 16 KiB chunks, 400-cycle reads, W = 16, whole pool as quota | at least 90% | 77.4% (lowest rank), 77.4 to 81.3% over the ranks (missed) | `make test` (bandwidth) |
-| the same, doorbell to the last completion | information | 20,576 cycles (19,811 to 20,576 over the ranks) | `make test` (bandwidth) |
+| TX payload cycles, 1 MiB FP32, eight ranks, 16 KiB chunks, 400-cycle reads, W = 16, whole pool as quota | at least 90% | 78.8% on the lowest rank and 82.7% over the ranks on seed 1; lowest rank 73.3% to 78.9% over seeds 1 to 5 (missed) | `make test` (bandwidth), `make perf` (bandwidth_s2 to _s5) |
+| the same, doorbell to the last completion | information | 19,739 cycles on seed 1 (20,576 with segments), 19,709 to 21,232 over seeds 1 to 5 | `make test` (bandwidth), `make perf` (bandwidth_s2 to _s5) |
 | the same with W = 12 and a quota of one chunk, with two and four ranks, recursive doubling, read jitter | information | see `make perf` (bandwidth_w12, _p2, _p4, _rd, _jitter) | `make perf` |
 | RX stall during a commit on another communicator, 200 commits and 20 destroys under load | at most 16 cycles | 12 to 15 cycles on seeds 1 to 5 and on seed 5 in the AI build | `make test` (reconfig, reconfig_s1 to _s4, reconfig on the AI build) |
 | destroy to abort completions after the last AXI response, under the reconfiguration load | at most 512 cycles | 63 to 91 cycles to the last abort entry on seeds 1 to 5 and on seed 5 in the AI build, `FREE_COUNT` full 13 to 30 cycles after the last destroy | `make test` (reconfig, reconfig_s1 to _s4, reconfig on the AI build) |
@@ -125,8 +129,11 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | destroy of a 256-page collective during its page allocation, 6 to 251 cycles after its admission | at most 512 cycles | 50, 68, 108, 198 and 289 cycles to the abort entry (533 and 515 at 6 and 21 cycles before the allocation stopped at the abort) | `make test` (destroy_mid_alloc) |
 | destroy of a collective whose send waits behind twelve host sends with 1,200-cycle reads | at most 512 cycles | 41 cycles to the abort entry, 34 to `FREE_COUNT` full | `make test` (destroy_behind_posts) |
 | destroy of 64 contexts of a 4,096-rank communicator, one engine against the model | at most 512 cycles | every abort entry and `FREE_COUNT` full before the last AXI response of the contexts | `make test` (destroy_p4096) |
-| destroy with slow host writes: 100 to 200-cycle write responses with six write bursts out, or AW accepted once every 100 cycles | at most 512 cycles | 670 cycles, and 6,280 and 6,284 cycles with the throttled AW (missed) | `make test` (destroy_cq_write_latency, destroy_dead_hostwr_tag_wrap, destroy_dead_wb_plan_tag_wrap) |
-| completion entry from its hand-off to the DMA engine to its AXI W handshake, under the reconfiguration load | at most 37 cycles (destroy budget) | at most 10 cycles on seed 5, against up to 37 before completion entries won the next AW | `make test` (reconfig, with `+destroy_stages`) |
+| destroy with slow host writes: 100 to 200-cycle write responses with six write bursts out | at most 512 cycles | 387 cycles to the last of 52 abort entries | `make test` (destroy_cq_write_latency) |
+| destroy with AW accepted once every 100 cycles, outside the host that the specification assumes | information | the victims' abort entries 70 and 117 cycles after the later of the destroy and their last AXI response; the 63 fillers' last entries 779 and 772 cycles after it | `make test` (destroy_dead_hostwr_tag_wrap, destroy_dead_wb_plan_tag_wrap) |
+| destroy of a collective whose kill meets a combine path held by other receives, and one whose frees meet an allocation of another communicator | at most 512 cycles | the drain beat's turn 19 cycles after the kill, the frees never wait behind the allocation; the budget's sum is 511 cycles for any number of contexts | `make test` (destroy_drain_busy_path, destroy_free_meets_alloc) |
+| completion entries of several contexts on one queue, a full queue, a burst answered with an error | one write burst per queue, phase bits across the wrap, the specification's error status | as specified | `make test` (cq_burst_wrap, cq_burst_full, cq_burst_error) |
+| completion entry from the writer's acceptance to the last beat of its burst on W | at most 80 cycles (destroy budget) | within 80 cycles in every destroy and reconfiguration test, asserted per entry | `make test` (reconfig, destroy_*, with `+destroy_stages`) |
 | functional cover points | every bin hit or excluded with a reason | 173 bins over the 189 top-level tests of the test list (131 HPC, 58 AI), every one hit or excluded with its reason, the 17 FP8 bins all hit | `make coverage` |
 | line and branch coverage of the RTL | 90% of each file | 99.0% of line and 98.9% of branch points over all shipped RTL with the exclusions of `dv/coverage/exclusions.txt`, every file at 90% or more, every FP8 wrapper at 100% | `make coverage` |
 | planted faults | every one killed or proved equivalent, at most two waived | 49 of 50 killed and 1 proved equivalent, none waived, on this tree (rows 33 to 55 in the FP8 conversion units and wrappers; rows 41, 44 and 46 left with their lines and were refilled as 53 to 55) | `make mutants` |
@@ -168,23 +175,20 @@ built. The failing tests stay in the suite and are listed in
   seeds (77.2% today), and that with the oldest chunk first between the two
   queue heads 76.5%. The figures and causes are in the architecture
   (Budgets, Bandwidth).
-- A destroy misses the required 512 cycles when the host holds back writes:
-  with 100 to 200-cycle write responses and six or more write bursts out, the
-  last of 52 abort entries reaches W 606 to 684 cycles after the destroy
-  (destroy_cq_write_latency). With AW accepted once every 100 cycles, the 63
-  fillers destroyed post their abort entries up to 6,280 cycles after the
-  destroy in destroy_dead_hostwr_tag_wrap and their last one 6,284 cycles
-  after it in destroy_dead_wb_plan_tag_wrap, one AW per entry. The victim's
-  checks of destroy_dead_wb_plan_tag_wrap pass, but the victim check of
-  destroy_dead_hostwr_tag_wrap fails: the victim's write burst whose AW was
-  granted before the destroy is accepted by the host 84 cycles after it,
-  because an AW stays valid until accepted, and the test counts that as a
-  burst issued after the destroy. Each entry is a
-  write of its own, with its own AW and its own place among the 16
-  outstanding writes, and writing the waiting entries of one queue as one
-  burst is not built. The interface specification (Abort, destroy and
-  watchdog, Destroy) gives what its bound assumes of the host and how long
-  each entry waits beyond that, and these runs lie outside those assumptions.
+- A destroy of many contexts misses 512 cycles when the host accepts AW
+  only once every 100 cycles, which lies outside the host that the
+  specification assumes (Abort, destroy and watchdog, Destroy): the 63
+  fillers post their last abort entries 779 and 772 cycles after the
+  destroy in destroy_dead_hostwr_tag_wrap and destroy_dead_wb_plan_tag_wrap,
+  because each completion burst waits up to 100 cycles for its AW. The
+  victims' checks of both tests pass.
+- The destroy budget's sum is 511 cycles against 512 (architecture, Budgets,
+  Destroy). The drain beat's wait at the combine input for the host-write
+  beats ahead of it has no stage checker of its own and is left one cycle.
+  The turn of the drain beat depends on how fast RX delivers the receive
+  that holds the combine path, so a peer that stalls mid-packet can hold a
+  kill, and while drains go first RX of other communicators can wait up to
+  about 64 cycles during a destroy.
 - FP8 turnaround on the pool-hit path misses the target for four-line
   vectors: 34 cycles with p = 5, 7 and 17 and 35 with p = 3, against 32
   (`make test`, turnaround_fp8_*). The replay of four beats and the read of
@@ -200,30 +204,20 @@ built. The failing tests stay in the suite and are listed in
 - The pool-hit turnaround, counted from the step partner's beat alone, takes
   up to 41 cycles. Counted from the later of the two receives that
   feed the step, as the specification counts it, it meets the target.
-- Two waits before a context's kill report are left out of the destroy
-  budget's sum (architecture, Budgets, Destroy). A killed context's drain
-  beat gets its turn on the combine path only when no other receive asks
-  for it, and then waits for host-write beats ahead of it (82 cycles after
-  a kill), and nothing in the design bounds that turn. An allocation of
-  another communicator that starts between two frees of a destroy holds the
-  frees behind it for its pages, which the budget does not count. A post
-  issued for an aborted context no longer holds its kill, and a context
-  aborted while it is admitted reaches its kill state within 4 cycles and
-  frees only the pages it was given (destroy_mid_alloc).
+- A post issued for an aborted context does not hold its kill, and a
+  context aborted while it is admitted reaches its kill state within 4
+  cycles and frees only the pages it was given (destroy_mid_alloc).
 - A context slot whose aborted life still has dead work queued is not
   admitted again until that work has left, which can take as long as the
   slow loads of other contexts ahead of it, or the live posts of other
   contexts ahead of its dead posts in the sequencer's post queue. The
   specification states the rule but gives no bound for that wait.
-- hd_release_recv_slot_busy cannot check the rule that holds a pair back
-  while an open pair of its context receives a chunk with the same low five
-  bits, because the case does not arise at the ports. A later pair that
-  receives the same chunk descends from the open pair, which is done only
-  after the resend it owes has left, so allgather step 0 waits through halving
-  step 2. A segment whose chunks share the low five bits with an open one
-  (chunk 36 with chunk 4) starts only after the older segment has freed its
-  chunk slots. The rule can only be checked inside the engine, by an
-  assertion on the posted-receive table or a unit test of the sequencer.
+- The early-send room that the match pipeline shows the sequencer is not a
+  hard reserve: a retry that arrives after the room was last computed can
+  take a host place once its holdoff ends, so an early post can wait briefly
+  at the post port. A host send that is not early (the odd rank of a fold,
+  and a step-0 pair facing a fold survivor) waits at the post port while the
+  host path is full and holds that rank's later posts behind it.
 - An aborted context keeps its slot until its abort packets have left, at
   most one every second cycle, so after a destroy of 64 contexts of 12
   partners the last slot is free again no sooner than 1,536 cycles later.
@@ -267,9 +261,9 @@ built. The failing tests stay in the suite and are listed in
   1 MiB vectors are rare in them, a collective is capped at 256 chunks, and
   when one engine is reset alone the transport model drops its packets in
   flight instead of delivering them.
-- The testbench's SEGMENT lines of the bandwidth test still decode the
-  sequencer's unit phases as they were before per-pair release, so they give
-  a segment's start, loads and end but no longer its step ends.
+- The CHUNK lines of the bandwidth test read the sequencer's start, free
+  and event probes and its phase numbers, so a rename inside the sequencer
+  breaks them.
 - On a netlist the testbench leaves out its TX cycle accounting, which reads
   signals inside units, so the bandwidth tests cannot run on a netlist. The
   top-level destroy checker also reads registers inside the sequencer, the
