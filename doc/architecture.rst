@@ -1012,12 +1012,23 @@ p = 2 the narrowing sits on the path to the first write beat, and the DMA
 engine reads four FP32 lines and narrows them before the realigner, which
 gives 30 cycles.
 
-We tried reporting the last doubling step done when its last beat enters the
-ALU, as the earlier steps are. That takes the six ALU cycles off the
-pool-hit path, but the write-back of the result then reads its scratch line
-in the cycle of the ALU write, and narrowed results came out wrong in the
-turnaround tests, so the change was not kept. A version that delays only the
-write-back request by a few cycles is the next step.
+Two attempts to report the last doubling step done when its last beat enters
+the ALU were not kept. In the first the write-back read its scratch line in
+the cycle of the ALU write, and narrowed results came out wrong. The second
+held the write-back while its context still had an early result to write,
+which kept every result exact, but the pool-hit figures did not move (35
+cycles with p = 3 and 34 with p = 5, 7 and 17, ``make test``,
+turnaround_fp8_p3 to _p17). The step's done waits for its own send to leave
+on TX, not for the ALU. In a trace of p = 3, rank 0, the replayed last beat
+enters the ALU 17 cycles after the partner's last beat, the step's send has
+left 6 cycles later, and the post-fold header leaves 12 cycles after that.
+About three cycles must still come off. The candidates are a done that does
+not wait for the step's send, which needs a second pair-tracker entry for
+the post-fold pair of the same slot, a send-done pulse at the last scratch
+read instead of the last beat out, which touches the kill and busy rules, a
+four-line scratch send that starts before its last line is read (one cycle),
+and keeping write-backs off read port A while the post-fold send reads (one
+cycle).
 
 Bandwidth
 ~~~~~~~~~

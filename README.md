@@ -191,11 +191,14 @@ built. The failing tests stay in the suite and are listed in
   about 64 cycles during a destroy.
 - FP8 turnaround on the pool-hit path misses the target for four-line
   vectors: 34 cycles with p = 5, 7 and 17 and 35 with p = 3, against 32
-  (`make test`, turnaround_fp8_*). The replay of four beats and the read of
-  four scratch lines before the post-fold send add four cycles to the 31 of a
-  one-line chunk. Reporting the last doubling step done as its last beat
-  enters the ALU took six cycles off, but narrowed results came out wrong, so
-  it was not kept.
+  (`make test`, turnaround_fp8_*). The last doubling step's done waits for
+  its own send to leave on TX, and the replay of four beats and the read of
+  four scratch lines add four cycles to the 31 of a one-line chunk. Two
+  attempts to report that step done as its last beat enters the ALU were not
+  kept: one gave wrong narrowed results, and the other, which held the
+  write-back until the result was written, kept the results exact but moved
+  no figure. The architecture (Budgets, Per-step turnaround) lists what is
+  left to try.
 - A write-back to a narrowed FP8 destination sends its W beats one every four
   cycles, as the narrowing unit makes them, so its bursts stop at 1 KiB to keep
   a completion entry's wait behind one burst within the hand-off row of the
