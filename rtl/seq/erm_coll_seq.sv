@@ -154,7 +154,7 @@ module erm_coll_seq
   rank_t                         admit_survivor;
   logic                          admit_early_sends;
   logic                          admit_give_upper;
-  logic          [CHUNK_W:0]     admit_hd_chunks;
+  logic         [     CHUNK_W:0] admit_hd_chunks;
   chunk_code_e                   admit_chunk_code;
   logic                          admit_early_abort;
   dtype_e                        admit_dtype;
@@ -222,6 +222,9 @@ module erm_coll_seq
   ctx_id_t                       post_retire_ctx;
   logic                          early_retire_valid;
   ctx_id_t                       early_retire_ctx;
+  logic                          early_drop_valid;
+  ctx_id_t                       early_drop_ctx;
+  logic         [      PAGE_W:0] early_drop_count;
   logic                          load_drop_valid;
   ctx_id_t                       load_drop_ctx;
   logic         [      PAGE_W:0] load_drop_count;
@@ -545,6 +548,9 @@ module erm_coll_seq
       .post_retire_ctx   (post_retire_ctx),
       .early_retire_valid(early_retire_valid),
       .early_retire_ctx  (early_retire_ctx),
+      .early_drop_valid  (early_drop_valid),
+      .early_drop_ctx    (early_drop_ctx),
+      .early_drop_count  (early_drop_count),
       .load_issue_valid  (load_ready),
       .load_issue_ctx    (load.ctx),
       .wb_issue_valid    (wb_ready),
@@ -618,6 +624,9 @@ module erm_coll_seq
       .post_retire_ctx   (post_retire_ctx),
       .early_retire_valid(early_retire_valid),
       .early_retire_ctx  (early_retire_ctx),
+      .early_drop_valid  (early_drop_valid),
+      .early_drop_ctx    (early_drop_ctx),
+      .early_drop_count  (early_drop_count),
       .load_drop_valid   (load_drop_valid),
       .load_drop_ctx     (load_drop_ctx),
       .load_drop_count   (load_drop_count),

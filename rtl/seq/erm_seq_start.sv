@@ -65,6 +65,9 @@ module erm_seq_start
     input ctx_id_t            post_retire_ctx,
     input logic               early_retire_valid,
     input ctx_id_t            early_retire_ctx,
+    input logic               early_drop_valid,
+    input ctx_id_t            early_drop_ctx,
+    input logic    [PAGE_W:0] early_drop_count,
     input logic               load_issue_valid,
     input ctx_id_t            load_issue_ctx,
     input logic               wb_issue_valid,
@@ -251,6 +254,7 @@ module erm_seq_start
         PENDING_W'(post_retire_valid && (post_retire_ctx == ctx_id_t'(c))) +
         PENDING_W'(early_retire_valid && (early_retire_ctx == ctx_id_t'(c))) +
         ((load_drop_valid && (load_drop_ctx == ctx_id_t'(c))) ? PENDING_W'(load_drop_count) : '0) +
+        ((early_drop_valid && (early_drop_ctx == ctx_id_t'(c))) ? PENDING_W'(early_drop_count) : '0) +
         ((wb_drop_valid && (wb_drop_ctx == ctx_id_t'(c))) ? PENDING_W'(wb_drop_count) : '0);
 
     // Work handed to the DMA engine counts until its done event, which never

@@ -36,6 +36,9 @@ module erm_seq_work
     output ctx_id_t             post_retire_ctx,
     output logic                early_retire_valid,
     output ctx_id_t             early_retire_ctx,
+    output logic                early_drop_valid,
+    output ctx_id_t             early_drop_ctx,
+    output logic    [ PAGE_W:0] early_drop_count,
     output logic                load_drop_valid,
     output ctx_id_t             load_drop_ctx,
     output logic    [ PAGE_W:0] load_drop_count,
@@ -88,7 +91,8 @@ module erm_seq_work
   logic                                  early_q_ready;
   logic       [         POST_ITEM_W-1:0] early_q_raw;
   pair_item_t                            early_q_item;
-  logic                                  early_drop;
+  logic                                  early_dead;
+  logic                                  early_hold;
 
   logic                                  load_q_valid;
   logic                                  load_q_ready;
@@ -105,6 +109,7 @@ module erm_seq_work
   logic                                  wb_hold;
 
   logic       [               N_CTX-1:0] load_dead_any;
+  logic       [               N_CTX-1:0] early_dead_any;
   logic       [               N_CTX-1:0] wb_dead_any;
 
   // Queue room is watched by the bound checker only.
@@ -174,13 +179,36 @@ module erm_seq_work
   );
 
   assign early_q_item = pair_item_t'(early_q_raw);
-  assign early_drop = early_q_valid && ctx_abort[early_q_item.ctx];
-  assign early_valid = early_q_valid && !early_drop;
-  assign early = early_q_item;
-  assign early_q_ready = early_drop || (early_valid && early_ready);
 
-  assign early_retire_valid = early_q_valid && early_q_ready;
+  // Early sends wait for the host path's room, which can take as long as other
+  // contexts' slow reads, so an aborting context's early sends are counted off
+  // at once wherever they sit, as loads are, and skipped at the head.
+  assign early_dead = early_q_valid && early_dead_any[early_q_item.ctx];
+  assign early_hold = early_q_valid && !early_dead && ctx_abort[early_q_item.ctx];
+  assign early_valid = early_q_valid && !early_dead && !early_hold;
+  assign early = early_q_item;
+  assign early_q_ready = early_dead || (early_valid && early_ready);
+
+  assign early_retire_valid = early_valid && early_ready;
   assign early_retire_ctx = early_q_item.ctx;
+
+  erm_seq_drop_count u_early_count (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctx_abort  (ctx_abort),
+      .push_valid (early_push),
+      .push_ctx   (early_item.ctx),
+      .push_amount(drop_t'(1)),
+      .issue_valid(early_valid && early_ready),
+      .issue_ctx  (early_q_item.ctx),
+      .skip_valid (early_dead),
+      .skip_ctx   (early_q_item.ctx),
+      .skip_amount(drop_t'(1)),
+      .dead_any   (early_dead_any),
+      .drop_valid (early_drop_valid),
+      .drop_ctx   (early_drop_ctx),
+      .drop_count (early_drop_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Loads
@@ -279,6 +307,6 @@ module erm_seq_work
       .drop_count (wb_drop_count)
   );
 
-  assign work_dead = load_dead_any | wb_dead_any;
+  assign work_dead = load_dead_any | wb_dead_any | early_dead_any;
 
 endmodule
