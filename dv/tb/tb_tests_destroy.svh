@@ -20,6 +20,9 @@ class tb_tests_destroy;
   longint unsigned effective;
   longint unsigned free_at;
 
+  // the barrier that post_batch_behind places after the victims, when asked for
+  tb_coll barrier;
+
   // streaming collectives of destroy_under_stream, kept in the object for the forked refill
   tb_coll stream_live[$];
   bit stream_stop;
@@ -160,14 +163,15 @@ class tb_tests_destroy;
 
   // Rank 0 of other collectives and then victims, all with one doorbell. Taking the commands
   // in one fetch matters, because the others' slow loads soon hold every AXI read slot and a
-  // later fetch would wait for them.
+  // later fetch would wait for them. A barrier of barrier_cc, rank 0 only, may follow the victims.
   task post_batch_behind(tb_comm_cfg others[$], int count, int length, int unsigned extra,
                          tb_comm_cfg cc, int victim_count, int victim_length, ref tb_coll held[$],
-                         input bit page_aligned = 1'b0);
+                         input bit page_aligned = 1'b0, input tb_comm_cfg barrier_cc = null);
     erm_cmd_t cmds[$];
     tb_expect list[$];
     tb_coll batch[$];
     tb_raw_coll raws[$];
+    barrier = null;
     for (int i = 0; i < count; i++) begin
       tb_coll coll;
       if (page_aligned) env.sw[0].next_addr = (env.sw[0].next_addr + 4095) & ~64'hFFF;
@@ -181,10 +185,15 @@ class tb_tests_destroy;
       raws.push_back(raw);
       cmds.push_back(raw.cmd);
     end
+    if (barrier_cc != null) begin
+      barrier = env.prepare_coll(barrier_cc, OPC_BARRIER, DT_FP32, OP_SUM, 0);
+      batch.push_back(barrier);
+      cmds.push_back(barrier.cmds[0]);
+    end
     errors.post_batch(0, 0, cmds, list);
     foreach (batch[i]) begin
       tb_coll   coll = batch[i];
-      tb_expect ex = list[i];
+      tb_expect ex = list[i < count ? i : i + victim_count];
       ex.rank = 0;
       coll.expects[0] = ex;
       coll.gen = ex.gen;
@@ -195,7 +204,7 @@ class tb_tests_destroy;
         ex.coll = coll;
       end
       coll.posted++;
-      held.push_back(coll);
+      if (coll != barrier) held.push_back(coll);
     end
     foreach (raws[i]) begin
       raws[i].ex = list[count+i];
@@ -1427,74 +1436,96 @@ class tb_tests_destroy;
 
   // destroy_behind_posts
 
-  // Twelve halving-doubling collectives of two-rank communicators of engines 0 and 1 send their
-  // step-0 block from host memory as soon as they start, and each read of their sources takes
-  // +source_delay cycles more than the others. Twelve fill the packet builder's host queue
-  // (eight) and the match pipeline's send queue (four). Victim A at rank 0 of two runs
-  // recursive doubling and comes last in the same fetch, so its one send is released once its
-  // load is back, long before the others' payloads. TX and the host accept all the time.
-  // Sources start on a 4 KiB boundary, so each block is one AXI burst and the slow reads leave
-  // read IDs for A's load.
+  // Twelve halving-doubling collectives of two-rank communicators of engines 0 and 1 run two
+  // 2 KiB chunks each, so each sends two early step-0 sends of 1 KiB from host memory as soon
+  // as it starts, and every read of their sources takes +source_delay cycles more. The first
+  // eight of those 24 host sends fill the packet builder's host queue with their payload reads
+  // out, and the other 16 wait on the match pipeline's host path or in the sequencer. Their 24
+  // loads and the eight payload reads hold all 32 read IDs. Victim A at rank 0 of two runs one
+  // halving-doubling chunk and comes next in the same fetch, so its early send queues behind
+  // all 24 and its source is never read. A barrier of another communicator comes last, and its
+  // send, which needs no payload, must leave past the full host path. TX and the host accept
+  // all the time. Sources start on a 4 KiB boundary, so each read is one AXI burst.
   task behind_posts();
+    localparam int unsigned HOST_QUEUE = 8;
+    localparam int unsigned READ_IDS = 32;
     tb_comm_cfg cc;
+    tb_comm_cfg barrier_cc;
     tb_comm_cfg others[$];
     tb_coll held[$];
     tb_raw_coll raw;
-    longint unsigned start_cycle;
-    longint unsigned ready_at;
     longint unsigned first_other = 0;
+    longint unsigned barrier_sent = 0;
     int count = errors.plusarg_int("senders", 12);
     int extra = errors.plusarg_int("source_delay", 1100);
     int settle = errors.plusarg_int("settle", 150);
     int block = 2048;
     int length = 4096;
+    int early = 2 * count;
     int unsent = 0;
-    int slow_reads = 0;
+    int payload_reads = 0;
+    int loads_out = 0;
+    int expect_payload_reads;
     int pages;
-    bit loaded = 1'b0;
     bit [31:0] value;
     start();
-    victim_comm(59, 2, 0, CHUNK_4K, 2, cc);
-    for (int i = 0; i < count; i++) begin
+    victim_comm(59, 2, 0, CHUNK_4K, 2, cc, 0);
+    for (int i = 0; i <= count; i++) begin
       tb_comm_cfg other = env.make_comm(10 + i, 2);
       other.chunk_code = CHUNK_2K;
       other.window = 2;
       other.hd_threshold = 0;
       env.create_comm(other, 1'b0);
-      others.push_back(other);
+      if (i < count) others.push_back(other);
+      else barrier_cc = other;
     end
     env.wait_all(40000);
 
     align_ring(0);
-    post_batch_behind(others, count, 2 * block, extra, cc, 1, length, held, 1'b1);
+    post_batch_behind(others, count, 2 * block, extra, cc, 1, length, held, 1'b1, barrier_cc);
     raw = victims[0];
-    errors.wait_live(0, count + 1, 40000);
-
-    // A's load back, so its send is ready
-    start_cycle = tb_cycle;
-    while (!loaded && tb_cycle - start_cycle < 20000) begin
-      @(posedge env.ctl.clk);
-      loaded = raw.src_watch.bursts != 0 && reads_pending(raw.src, length) == 0;
-    end
-    ready_at = raw.src_watch.last_response;
+    errors.wait_live(0, count + 2, 40000);
     idle(settle);
 
-    // the case: A unsent with TX free, every other send unsent and their reads out
+    // Rank 0 gives up the upper half of each chunk, so the early sends read the second 1 KiB
+    // of each 2 KiB block and the loads the first.
     foreach (held[i]) begin
-      if (!sent_data(0, held[i].comm, held[i].gen, held[i].seq, STEP_DOUBLING_BASE, 1)) unsent++;
-      if (reads_pending(held[i].src[0], 2 * block) != 0) slow_reads++;
+      for (int chunk = 0; chunk < 2; chunk++) begin
+        longint unsigned base = held[i].src[0] + longint'(chunk * block);
+        if (!sent_data(0, held[i].comm, held[i].gen, held[i].seq, STEP_DOUBLING_BASE, chunk))
+          unsent++;
+        if (reads_pending(base + longint'(block / 2), block / 2) != 0) payload_reads++;
+        if (reads_pending(base, block / 2) != 0) loads_out++;
+      end
     end
+    foreach (env.transport.tx_log[i]) begin
+      tb_packet pkt = env.transport.tx_log[i];
+      if (pkt.src == 0 && pkt.hdr.pkt_type == PKT_DATA && int'(pkt.hdr.comm) == barrier_cc.comm) begin
+        barrier_sent = pkt.sent_cycle;
+        break;
+      end
+    end
+    expect_payload_reads = early < HOST_QUEUE ? early : HOST_QUEUE;
     $display(
-        "DESTROY behind_posts: A's load back %0d cycles before the DESTROY, A's source read %0d times, %0d host sends of other communicators unsent, %0d of them with reads out",
-        tb_cycle - ready_at, reads_between(raw.src, length, 0, tb_cycle), unsent, slow_reads);
-    if (!loaded || reads_pending(raw.src, length) != 0)
-      tb_report::fail("A's load was not back before the others' payloads, the case was missed");
-    else if (data_sent_by(raw, tb_cycle) != 0)
+        "DESTROY behind_posts: A's source read %0d times, %0d of %0d early sends of other communicators unsent, %0d with payload reads out, %0d loads out, barrier sent %0d cycles before the check",
+        reads_between(raw.src, length, 0, tb_cycle), unsent, early, payload_reads, loads_out,
+        barrier_sent != 0 ? tb_cycle - barrier_sent : 0);
+
+    // the case: A queued behind every other early send, none of them sent
+    if (data_sent_by(raw, tb_cycle) != 0)
       tb_report::fail("A sent data before the destroy, the case was missed");
-    else if (unsent < count || slow_reads < count)
-      tb_report::fail(
-          "the other sends were not all waiting for their payload, the case was missed");
+    else if (reads_between(raw.src, length, 0, tb_cycle) != 0)
+      tb_report::fail("A's source was read before the destroy, the case was missed");
+    else if (unsent < early || payload_reads != expect_payload_reads || loads_out < early ||
+             payload_reads + loads_out != READ_IDS)
+      tb_report::fail($sformatf(
+                      "the other sends were not all waiting for their payload (%0d unsent, %0d payload reads and %0d loads out, expected %0d, %0d and %0d), the case was missed",
+                      unsent, payload_reads, loads_out, early, expect_payload_reads, early));
     else note_case("queued_send");
+
+    // a local send goes past the full host path
+    if (barrier_sent == 0)
+      tb_report::fail("the barrier sent nothing while the host path was full");
 
     pages = victim_pages(cc, length);
     read_free(0, value);
@@ -1503,16 +1534,17 @@ class tb_tests_destroy;
     check_victims(1);
     check_aborts_counted(cc.comm);
     release_half(others, held);
+    env.post_member(barrier_cc, barrier, 1);
     finish();
     foreach (env.transport.tx_log[i]) begin
       tb_packet pkt = env.transport.tx_log[i];
-      if (pkt.src == 0 && pkt.hdr.pkt_type == PKT_DATA && int'(pkt.hdr.comm) != cc.comm) begin
-        first_other = pkt.sent_cycle;
-        break;
-      end
+      if (pkt.src != 0 || pkt.hdr.pkt_type != PKT_DATA) continue;
+      if (int'(pkt.hdr.comm) == cc.comm || int'(pkt.hdr.comm) == barrier_cc.comm) continue;
+      first_other = pkt.sent_cycle;
+      break;
     end
     $display(
-        "DESTROY behind_posts: first data packet of another communicator %0d cycles after the DESTROY",
+        "DESTROY behind_posts: first data packet of another host-sourced communicator %0d cycles after the DESTROY",
         first_other > written ? first_other - written : 0);
     if (first_other < written + BOUND)
       tb_report::fail(
