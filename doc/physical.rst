@@ -606,11 +606,167 @@ repair, without fillers. WC is the slow corner (SS, 0.63 V, 100 C) and BC
 the fast one (FF, 0.77 V, 0 C). Hold buffers are those that repair added
 after the clock tree and after global routing.
 
-The units of the next two tables were laid out on the RTL of commit 9c765e7
-with a timing mode for each corner, one at a time on four threads, each with
-its own target. Every one passes: every signal net is routed, the router
-left no DRC violation, setup and hold slack are positive at both corners,
-and the routed netlist is proved equal to its RTL.
+The units whose RTL changed with halving-doubling inside each chunk, the
+completion bursts, the scratch free list and the match pipeline's drain turn
+were laid out again on commit 87e3459, with a timing mode for each corner.
+The combine path, whose RTL is that of commit 9c765e7 and whose last layout
+had one mode for both corners, was laid out with them. They ran one at a time on three threads while simulations of other jobs kept
+the machine's other cores busy. Each wall time is that of the whole
+``make pnr`` target for the unit, with synthesis, layout and equivalence.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - DRC
+     - Nets routed
+     - Hold buffers
+     - Equivalence
+     - Commit
+     - Target
+     - Wall time
+   * - erm_scratch
+     - HPC
+     - 305.3 ps
+     - 785.3 ps
+     - 25.7 ps
+     - 16.8 ps
+     - 0
+     - 82,741 of 82,741
+     - 0 + 6,742
+     - proved
+     - 87e3459
+     - ``make pnr PNR_UNITS=erm_scratch``
+     - 6.0 min
+   * - erm_combine
+     - HPC
+     - 249.7 ps
+     - 748.2 ps
+     - 34.3 ps
+     - 9.4 ps
+     - 0
+     - 48,842 of 48,842
+     - 0 + 630
+     - proved
+     - 87e3459
+     - ``make pnr PNR_UNITS=erm_combine``
+     - 2.0 min
+   * - erm_pkt_tx
+     - HPC
+     - 461.7 ps
+     - 870.0 ps
+     - 52.9 ps
+     - 18.5 ps
+     - 0
+     - 57,531 of 57,531
+     - 0 + 1,146
+     - proved
+     - 87e3459
+     - ``make pnr PNR_UNITS=erm_pkt_tx``
+     - 3.2 min
+   * - erm_cq_writer
+     - HPC
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - 87e3459
+     - ``make pnr PNR_UNITS=erm_cq_writer``
+     - stopped in synthesis
+   * - erm_uxp
+     - HPC
+     - 35.0 ps
+     - 647.1 ps
+     - 54.3 ps
+     - 18.5 ps
+     - 0
+     - 393,786 of 393,786
+     - 926 + 6,091
+     - not finished
+     - 87e3459
+     - ``make pnr PNR_UNITS=erm_uxp``
+     - stopped after 59 min
+
+=============== ===== ======== ====== =========== ========================
+Unit            Build Cells    Macros Die (um2)   Synthesis estimate
+=============== ===== ======== ====== =========== ========================
+erm_scratch     HPC   94,119   64     229,836     83.8 ps
+erm_combine     HPC   48,406   23     16,582      10.4 ps
+erm_pkt_tx      HPC   57,347   32     30,962      6.1 ps
+erm_uxp         HPC   404,670  234    261,022     62.1 ps
+=============== ===== ======== ====== =========== ========================
+
+The scratch, the combine path and the packet builder pass every check. The
+worst setup paths at the slow corner run from an input to an output in all
+three: ``dma_scr_rd_addr[8]`` to ``scr_tx_rd_ready`` in the scratch,
+``uxp_cmb_beat[1163]`` to ``cmb_alu_tag[190]`` in the combine path and
+``seq_tx_ctx_keys[1838]`` to ``tx_uxp_host_start`` in the packet builder.
+The worst hold paths at the fast corner end at macro write data in the
+scratch (``u_banks.wr_data_q2[528]`` into bank 0, column 2) and in the
+combine path (``uxp_cmb_beat[542]`` into ``u_store``), and in the packet
+builder between the two registers of its output stage
+(``u_out_reg.skid_data_q[56]`` to ``main_data_q[56]``). No unit needed hold
+buffers after the clock tree. In the scratch, repair after global routing
+started from one endpoint short of hold and again raised the near misses at
+the macros' write data, which took 6,742 buffers against 7,319 on the old
+free list.
+
+Synthesis of ``erm_cq_writer`` stops, so the unit has no layout. Its beat
+FIFO (``u_beat_fifo``, an ``erm_fifo`` of 4 beats of
+``erm_cplwr_beat_t``, 1,024 data, 128 strobe and one last bit) holds
+4,612 bits, over the 4,096 bits above which the flow takes an array only as
+a RAM macro (WOPT-003). The whole block holds the same FIFO, so
+``make synth`` will stop there too. The fix belongs in the RTL, for example a FIFO of three beats, or the
+beats held in an ``erm_ram_1r1w`` instance.
+
+The layout of ``erm_uxp`` routed on its floorplan settings as they were.
+Global routing needed 11 of its 30 extra passes and left 1,040 tracks of
+overflow on 0.1% of the die, the tightest spot at about (136, 460) um and
+no longer beside the receive table, and detailed routing cleared them with
+no DRC violation. The die is 261,022 um2 at 45% utilization, against
+242,356 um2 on commit 9c765e7, because synthesis now gives 290,864 cells
+instead of 234,751, and the larger die holds more tracks. Its worst
+estimated path in synthesis runs from the pool's key match
+(``u_pool.key_match_m1[62]``) to ``u_pairs.done[2]``.
+
+The kill no longer limits the unit. After the clock tree the worst setup
+paths ran from the combine FIFO's read pointer (``u_cmb_fifo.rd_ptr_q[1]``)
+to the pair table's done bits (``u_pairs.done[7]``), 229.3 ps short, and
+from ``seq_uxp_ctx_keys`` to ``uxp_rx_beat_ready``, 51.7 ps short. Repair
+after the clock tree left 61 endpoints short of setup, and repair after
+global routing met every one (6.9 ps at worst). On the routed
+layout the worst setup path runs from ``u_pairs.fast_slot_q[1]`` to
+``u_pairs.summary_q[11]`` with 35.0 ps at the slow corner, and the worst
+hold path from ``seq_uxp_snap[107]`` into a macro of the snapshot table
+with 18.5 ps at the fast corner. The path from ``seq_uxp_kill_ctx`` to
+``uxp_seq_post_ready``, 256.2 ps short after the clock tree on commit
+9c765e7, therefore meets with at least 35.0 ps.
+
+The layout of ``erm_uxp`` meets every check of the router and of timing, but
+the unit does not pass yet, because its equivalence check had not ended
+when the run was stopped, after 37 minutes and 2,211 s of its 3,600 s
+budget. The last proof of this unit took about 30 minutes (see Earlier
+runs).
+
+``erm_coll_seq`` and ``erm_dma`` were not laid out on commit 87e3459, so
+their latest layouts are those of commit 9c765e7 and the earlier FP8 tree
+below.
+
+The units of the next two tables were laid out earlier, with a timing mode
+for each corner, one at a time on four threads, each with its own target.
+Every one passes: every signal net is routed, the router left no DRC
+violation, setup and hold slack are positive at both corners, and the routed
+netlist is proved equal to its RTL. The row of ``erm_scratch`` there is that
+of the free list before the change above.
 
 .. list-table::
    :header-rows: 1
@@ -795,10 +951,8 @@ slack are the worst at either corner.
 =============== ======== ====== =========== ============ =========== ====== ============
 Unit            Cells    Macros Die (um2)   Setup slack  Hold slack  DRC    Equivalence
 =============== ======== ====== =========== ============ =========== ====== ============
-erm_combine     61,752   23     16,582      75.5 ps      2.1 ps      0      proved
 erm_cq_writer   19,765   0      5,387       564.9 ps     15.2 ps     0      proved
 erm_dma         429,769  73     219,370     75.3 ps      8.6 ps      0      proved
-erm_pkt_tx      71,797   32     30,872      223.3 ps     5.1 ps      0      proved
 erm_coll_seq    258,807  124    119,292     51.3 ps      −0.1 ps     0      proved
 erm_uxp         stopped  232    242,356     not run      not run     --     not run
 =============== ======== ====== =========== ============ =========== ====== ============
@@ -808,20 +962,21 @@ erm_uxp         stopped  232    242,356     not run      not run     --     not 
   misses hold by 0.1 ps at the fast corner, and the layout of ``erm_uxp``
   stopped in global routing, so its row gives only its macros and die (see
   Layouts of commit 9c765e7 below).
-* ``erm_combine``, ``erm_dma`` and ``erm_pkt_tx`` were laid out on the
-  earlier FP8 tree, each with its own ``make pnr PNR_UNITS=<unit>``. All
-  three pass, with every signal net routed. Synthesis of each alone gives
-  the same cells, area and slack on commit 9c765e7.
-* ``erm_cq_writer`` comes from commit 627afdf. Its RTL is the same on
-  commit 9c765e7.
+* ``erm_dma`` was laid out on the earlier FP8 tree with
+  ``make pnr PNR_UNITS=erm_dma`` and passes, with every signal net routed.
+  Synthesis of it alone gives the same cells, area and slack on commit
+  9c765e7. The one-mode layouts of ``erm_combine`` and ``erm_pkt_tx`` from
+  the same tree (75.5 ps and 223.3 ps of setup, 2.1 ps and 5.1 ps of hold
+  slack) are replaced by the rows of commit 87e3459 above.
+* ``erm_cq_writer`` comes from commit 627afdf, whose RTL was still that of
+  commit 9c765e7. The completion bursts changed it, and its synthesis on
+  commit 87e3459 stops (see above).
 
 =============== ============ ============ =========== ===========
 Unit            Setup WC     Setup BC     Hold WC     Hold BC
 =============== ============ ============ =========== ===========
-erm_combine     75.5 ps      621.1 ps     5.7 ps      2.1 ps
 erm_cq_writer   564.9 ps     1,045.6 ps   37.3 ps     15.2 ps
 erm_dma         75.3 ps      567.4 ps     34.9 ps     8.6 ps
-erm_pkt_tx      223.3 ps     734.6 ps     16.8 ps     5.1 ps
 erm_coll_seq    51.3 ps      543.4 ps     33.8 ps     −0.1 ps
 =============== ============ ============ =========== ===========
 
@@ -859,7 +1014,8 @@ and hold 130.2 ps short from ``u_cmb_fifo.mem_q[0][247]`` to
 pair table's done bits (``u_pairs.done``) about 136 ps short of setup. Its
 RTL and constraints were left as they are. A wider spacing of the
 receive-table macros, or a larger die, is the next thing to try, and both
-are layout settings.
+are layout settings. On commit 87e3459 the unit routed with neither
+(see Layout).
 
 Layouts of the earlier FP8 tree
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -968,6 +1124,27 @@ its budget.
 
 Run times
 ^^^^^^^^^
+
+The runs on commit 87e3459 used three threads and ran one at a time, in this
+order, while simulations of other jobs kept the machine's other cores busy.
+
+==================================== ========== ================================================
+Run                                  Wall time  Parts
+==================================== ========== ================================================
+``make pnr PNR_UNITS=erm_scratch``   6.0 min    0.3 min synthesis, 5.2 min layout,
+                                                0.6 min equivalence
+``make pnr PNR_UNITS=erm_cq_writer`` 1 s        stopped in synthesis
+``make pnr PNR_UNITS=erm_combine``   2.0 min    0.1 min synthesis, 1.8 min layout,
+                                                0.1 min equivalence
+``make pnr PNR_UNITS=erm_pkt_tx``    3.2 min    0.1 min synthesis, 2.6 min layout,
+                                                0.5 min equivalence
+``make pnr PNR_UNITS=erm_uxp``       59 min     0.9 min synthesis, 20.8 min layout,
+                                                37 min equivalence, stopped
+==================================== ========== ================================================
+
+Of the 20.8 minutes of layout of ``erm_uxp``, the clock tree with its repair
+took 3.7, global routing with its repair 3.5 and detailed routing 3.2, and
+the layout peaked at 8.3 GB in detailed routing.
 
 The layouts with a mode for each corner ran one at a time on four threads,
 while simulations of other jobs used the machine's other cores. Each run
@@ -1110,6 +1287,15 @@ kill, met every check (157.8 ps of setup and 15.6 ps of hold slack).
 Units changed after the layouts
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
+Halving-doubling inside each chunk changed the sequencer, the match pipeline
+and the packet builder, and the completion bursts changed the completion
+writer and the DMA engine's write path. The scratch's free list and the
+match pipeline's drain turn changed as well. On commit 87e3459 the scratch,
+the combine path, the packet builder and the match pipeline were laid out
+again (see Layout), and the completion writer stops in synthesis. The
+sequencer and the DMA engine have no layout of this RTL. The rest of this
+section gives the state before these changes.
+
 The load write port, the early step-0 sends with per-pair release, the
 dead-work rule for destroys and the FP8 paths changed the RTL of
 ``erm_coll_seq``, ``erm_uxp``, ``erm_dma``, ``erm_scratch``, ``erm_pkt_tx``
@@ -1153,7 +1339,7 @@ The allocation stop and the dead-post drop changed ``erm_scratch``,
 ``erm_coll_seq`` and ``erm_uxp`` again after the runs of the earlier FP8 tree.
 On commit 9c765e7 the sequencer's layout misses hold by 0.1 ps and that of
 ``erm_uxp`` stopped in global routing, so neither has a passing layout of
-the final RTL, while ``erm_scratch`` passes with its own floorplan. The
+that RTL, while ``erm_scratch`` passes with its own floorplan. The
 whole block was not laid out. In the AI build the DMA engine was laid out on
 commit 9c765e7 and misses hold at the fast corner, the ALU and the register
 block pass, and the sequencer has no layout of either commit (see AI
