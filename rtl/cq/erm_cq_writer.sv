@@ -53,7 +53,8 @@ module erm_cq_writer
   localparam int unsigned COUNT_W = STAGE_POS_W + 1;
   localparam int unsigned CQ_BURSTS = 4;
   localparam int unsigned BURSTS_W = $clog2(CQ_BURSTS + 1);
-  localparam int unsigned BEAT_FIFO_DEPTH = 4;
+  // Three beats keep the FIFO below the 4,096 bits that synthesis takes in flops.
+  localparam int unsigned BEAT_FIFO_DEPTH = 3;
   localparam int unsigned SIGNAL_W = 8;
   localparam int unsigned DROP_W = 10;
   localparam int unsigned EPOCH_W = 2;

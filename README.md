@@ -138,12 +138,12 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | line and branch coverage of the RTL | 90% of each file | 99.0% of line and 98.9% of branch points over all shipped RTL with the exclusions of `dv/coverage/exclusions.txt`, every file at 90% or more, every FP8 wrapper at 100% | `make coverage` |
 | planted faults | every one killed or proved equivalent, at most two waived | 49 of 50 killed and 1 proved equivalent, none waived, on this tree (rows 33 to 55 in the FP8 conversion units and wrappers; rows 41, 44 and 46 left with their lines and were refilled as 53 to 55) | `make mutants` |
 | proofs | all pass | 46 proofs, covers and simulations pass on this tree; every proof unbounded but the read reorder buffer's request order (19 cycles) | `make formal` |
-| synthesis of the whole block, ASAP7 slow corner at 2.5 ns | no negative slack | HPC 1,078,064 cells, 666 macros, 468,123 um2, +42.3 ps by synthesis's estimate; AI 1,111,191 cells, 666 macros, 472,045 um2, +30.2 ps; every unit alone meets the clock in both builds, the closest being the HPC DMA engine at +2.3 ps and the HPC sequencer at +3.2 ps (commit 9c765e7, before the FP8 host-write close) | `make synth` |
-| layout of the units changed since their last layout, HPC build, both corners | every net routed, no DRC violation, no negative slack, routed netlist equal to its RTL | the sequencer misses hold at the fast corner by 0.1 ps on one path into a RAM macro (setup 51.3 ps, DRC 0, proved equal), and the match pipeline stops in global routing on congestion beside its receive-table macros, with setup 256.2 ps short after the clock tree (commit 9c765e7, missed); the scratch layout stops in its floorplan at the power grid (missed); the DMA engine, packet builder and combine path pass on the earlier FP8 tree (worst setup 75.3, 223.3 and 75.5 ps, worst hold 8.6, 5.1 and 2.1 ps) | `make pnr PNR_UNITS=erm_coll_seq`, `make pnr PNR_UNITS=erm_uxp`, `make pnr PNR_UNITS=erm_scratch`, `make pnr PNR_UNITS=erm_dma` |
-| layout of the other units, HPC build, both corners | as above | the seven units whose logic has not changed since commit 627afdf and the communicator table pass | `make pnr` |
-| layout of the AI build's own units (ALU, sequencer, registers, DMA engine) | as above | the DMA engine with its FP8 wrappers routes with no DRC violation and is proved equal, with setup 10.9 ps, but misses hold at the fast corner by up to 32.6 ps on 2,366 endpoints, nearly all at its ports, and by 0.6 ps on one path into a hold-queue macro (commit 9c765e7, missed); the ALU passes on the earlier FP8 tree (168.3 ps setup and 18.8 ps hold slack at worst, proved equal); the registers are unchanged since they passed; the AI sequencer was not laid out on this tree | `make pnr PNR_BUILD=ai` |
-| netlist from unknown state leaves reset with every output known | pass | pass on both builds on the netlists of the earlier FP8 tree, 6,541 output checks each; not run on the netlists of commit 9c765e7 | `make gate`, `make gate GATE_BUILD=ai` |
-| two-rank one-chunk test on the whole block's netlist | pass | pass on both builds on the netlists of the earlier FP8 tree, 2,056 cycles, 2 packets and 4 completions each; not run on the netlists of commit 9c765e7 | `make gate`, `make gate GATE_BUILD=ai` |
+| synthesis of the whole block, ASAP7 slow corner at 2.5 ns | no negative slack | not run on this tree; on commit 9c765e7, before halving-doubling moved inside each chunk and before completion bursts: HPC +42.3 ps, AI +30.2 ps by synthesis's estimate | `make synth` |
+| layout of the units changed by this tree, HPC build, both corners, each corner timed in its own mode | every net routed, no DRC violation, no negative slack, routed netlist equal to its RTL | scratch, combine path and packet builder pass on commit 87e3459 (worst setup 249.7 ps, worst hold 9.4 ps, proved equal); the match pipeline routes with no DRC violation and 35.0 ps setup and 18.5 ps hold slack at worst, but its equivalence proof was stopped unfinished; the completion writer stopped in synthesis on a 4,612-bit FIFO, which now holds three beats and was not laid out again; the sequencer and the DMA engine were not laid out on this tree (missed) | `make pnr PNR_UNITS=erm_scratch`, `erm_combine`, `erm_pkt_tx`, `erm_uxp`, `erm_cq_writer` |
+| layout of the other units, both corners, each corner timed in its own mode | as above | the ALU (both builds), communicator table, receive parser, submission fetch, registers (both builds), counters and watchdog pass, with 41 + 1,909 hold buffers in all where the one-mode constraints needed 53,289 + 8,994 | `make pnr`, `make pnr PNR_BUILD=ai` |
+| layout of the AI build's sequencer and DMA engine | as above | not laid out on this tree; the DMA engine of commit 9c765e7 missed hold at the fast corner by up to 32.6 ps with the one-mode constraints (missed) | `make pnr PNR_BUILD=ai` |
+| netlist from unknown state leaves reset with every output known | pass | not run on this tree; passed on both builds on the netlists of the earlier FP8 tree | `make gate`, `make gate GATE_BUILD=ai` |
+| two-rank one-chunk test on the whole block's netlist | pass | not run on this tree; passed on both builds on the netlists of the earlier FP8 tree | `make gate`, `make gate GATE_BUILD=ai` |
 | `.ci/run` on a clean clone, two cores and eight cores | 90 minutes on two cores, about 30 on eight | 68 min 30 s on two cores, 21 min 42 s on eight | `.ci/run` (sign-off checks, section CI time) |
 
 The earlier FP8 tree is the tree with the FP8 wrappers and the first destroy
@@ -227,31 +227,22 @@ built. The failing tests stay in the suite and are listed in
 - A write-back burst issued just before its context aborts may write
   unspecified bytes to the destination. The specification says an aborted
   collective's destination is unspecified.
-- Layouts of commit 9c765e7 miss. The HPC sequencer misses hold at the fast
-  corner by 0.1 ps on one path from `u_admit.rsp_q` into a snapshot RAM
-  macro, after hold repair reached its limit of 41,928 buffers. The HPC match
-  pipeline stops in global routing, because about 3,500 nets must pass
-  about 2,000 tracks beside its receive-table macros, and after the clock
-  tree it was already 256.2 ps short of setup from `seq_uxp_kill_ctx` to
-  `uxp_seq_post_ready`. The AI DMA engine misses hold at the fast corner on
-  2,366 endpoints by up to 32.6 ps, nearly all at its ports, where the I/O
-  clock takes one latency for both corners, and by 0.6 ps on one path into
-  a hold-queue macro. A latency of the I/O clock per corner and a wider
-  spacing of the match pipeline's macros are the next things to try. The AI
-  sequencer, the scratch and the whole block were not laid out on this
-  tree, and the netlist tests were not run on its netlists. The close of a
-  cut-short line in the FP8 host-write wrapper came after these runs and
-  was not synthesized.
-- The scratch has no layout. `make pnr PNR_UNITS=erm_scratch`
-  stops while it builds the power grid, because the macros leave a strip of
-  four rows between the core's top edge and a page-map macro that no strap
-  reaches (see Physical design, Scratch floorplan). Its RTL and constraints
-  were left as they are, and a placement blockage or a wider halo on those
-  macros is the next thing to try.
-- Hold repair in `erm_dma` reaches its buffer limit after the clock tree,
-  because the I/O clock takes one latency for both corners, and passes only
-  through the repair steps that follow (70,601 buffers at the clock tree and
-  7,785 after global routing on this tree).
+- Layouts of this tree are incomplete. The sequencer and the DMA engine of
+  both builds have no layout of their current RTL, the match pipeline's
+  routed netlist was not proved equal because the proof (about 30 minutes
+  on three threads) was stopped, and the completion writer, whose beat FIFO
+  of 4,612 bits stopped synthesis until it was cut to three beats, was not
+  laid out again. Whole-block synthesis and the netlist tests were not run
+  on this tree. On the match pipeline the paths from `u_cmb_fifo.rd_ptr_q`
+  to the pair tracker's done bits and from `seq_uxp_ctx_keys` to
+  `uxp_rx_beat_ready` were 229.3 and 51.7 ps short after the clock tree and
+  were recovered only by repair after global routing (see Physical design).
+- Each corner is now timed in a mode of its own, so the I/O clock takes the
+  clock tree's latency at that corner and hold repair pads real paths only.
+  The DMA engine, whose hold repair reached its buffer limit with the one-mode
+  constraints (70,601 buffers at the clock tree), has not been laid out with
+  them, and its extra 10 ps of hold uncertainty on the read-path macros was
+  set for the one-mode constraints.
 - In every FP8 wrapper the input ready follows the output ready in the same
   cycle, so the packet builder's ready reaches the payload path and the
   host-write unit's ready reaches the combine path's host queue through a
