@@ -193,6 +193,18 @@ meets its traffic with the ports it has.
        missed and waited behind a free. In ``reconfig`` this held a pool
        replay's first operand for eight cycles, and RX stalled 18 cycles
        behind the replay on the combine path.
+       The first operand page of a pool replay is looked up before the
+       replay takes the combine path. While the replay job is open or waits
+       at the head of its queue, the match pipeline names that line, and a
+       spare entry takes its page in a cycle that no free, combine write or
+       read miss needs, ahead of the allocation. We do this because a
+       replay holds RX behind it, and its first read used to miss outright
+       whenever nobody had read that page lately. In ``reconfig_s3`` such a
+       miss came during a free, lost two turns of the round robin to the
+       write-back and load readers, and then waited for a second free. It
+       got its page ten cycles late and RX stalled 21 cycles. A hint for a
+       context that is being allocated waits, because the allocation would
+       drop its entry again.
    * - free-page list
      - 2,048 bits
      - 256 x 8 bits, flops

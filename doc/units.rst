@@ -184,6 +184,14 @@ cycles later. The combine write port takes combine results and stored receive
 beats (``RCV_STORE``) every cycle (``cmb_scr_wr_valid`` has no ready). A read
 accepted after a write to the same line was accepted returns the new data.
 
+The match pipeline also names the first operand line of its next pool replay
+(``uxp_scr_hint_valid``, ``uxp_scr_hint_addr``, both from flops). It is the
+replay that is open, or else the job at the head of the replay queue, and
+only a combining replay with a payload is named. Scratch translates the page
+of that line into an entry of its own, so the replay's first read on port A
+finds it. The hint carries no handshake and reads no data, and a wrong or
+stale hint costs only a page-map cycle.
+
 Loads have a write port of their own (``dma_scr_wr_valid``,
 ``scr_dma_wr_ready``, ``dma_scr_wr``, ``scr_dma_wr_done``).
 ``scr_dma_wr_ready`` comes from a flop (room in scratch's two-entry load

@@ -3,7 +3,7 @@
 // page, and any client may hit any entry. A read waits for its miss to be filled, while a write
 // looks its page up in its first stage and uses the answer in its second. A free takes the
 // page map port ahead of the readers, and an allocation only in cycles that no translation
-// needs.
+// needs. One more entry holds the operand page of the next pool replay, looked up early.
 module erm_scratch_xlate
   import erm_pkg::*;
 #(
@@ -18,6 +18,10 @@ module erm_scratch_xlate
     input  erm_scr_addr_t [READERS-1:0] rd_addr,
     output logic          [READERS-1:0] rd_hit,
     output page_t         [READERS-1:0] rd_ppage,
+
+    // operand line of the next pool replay, translated ahead of its read
+    input logic          hint_valid,
+    input erm_scr_addr_t hint_addr,
 
     // combine write
     input  logic          wr_valid,
@@ -39,13 +43,14 @@ module erm_scratch_xlate
 );
 
   localparam int unsigned VPAGE_W = LINE_W - PAGE_OFF_W;
-  localparam int unsigned ENTRIES = 2 * READERS + 1;
+  localparam int unsigned ENTRIES = 2 * READERS + 2;
   localparam int unsigned WRITE_ENTRY = 2 * READERS;
+  localparam int unsigned HINT_ENTRY = 2 * READERS + 1;
   localparam int unsigned READER_W = (READERS > 1) ? $clog2(READERS) : 1;
 
   typedef logic [VPAGE_W-1:0] vpage_t;
 
-  // cache entries: reader r owns 2r (current) and 2r+1 (next), the write port the last one
+  // cache entries: reader r owns 2r (current) and 2r+1 (next), then the write port and the hint
   logic    [ENTRIES-1:0] entry_valid_q;
   ctx_id_t               entry_ctx_q     [ENTRIES];
   vpage_t                entry_vpage_q   [ENTRIES];
@@ -59,6 +64,7 @@ module erm_scratch_xlate
   logic                  map_valid_q1;
   logic    [READERS-1:0] map_reader_q1;
   logic                  map_prefetch_q1;
+  logic                  map_hint_q1;
   logic                  map_job_q1;
   ctx_id_t               map_ctx_q1;
   vpage_t                map_vpage_q1;
@@ -98,6 +104,27 @@ module erm_scratch_xlate
           !(rd_valid[r] && !rd_hit[r]) && (entry_vpage_q[2*r] != '1);
     end
   end
+
+  // hint lookup
+  vpage_t hint_vpage;
+  logic   hint_hit;
+  logic   hint_lookup;
+
+  assign hint_vpage = hint_addr.vline[LINE_W-1:PAGE_OFF_W];
+
+  always_comb begin
+    hint_hit = 1'b0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (entry_valid_q[e] && (entry_ctx_q[e] == hint_addr.ctx) && (entry_vpage_q[e] == hint_vpage))
+      begin
+        hint_hit = 1'b1;
+      end
+    end
+  end
+
+  // A hint for the context being allocated would be dropped again at once, so it waits.
+  assign hint_lookup = hint_valid && !hint_hit && !(map_valid_q1 && map_hint_q1) &&
+      !(inv_valid && (inv_ctx == hint_addr.ctx));
 
   // write lookup
   vpage_t wr_vpage;
@@ -146,6 +173,7 @@ module erm_scratch_xlate
   logic [MAP_INDEX_W-1:0] map_index;
   logic [    READERS-1:0] map_reader;
   logic                   map_prefetch;
+  logic                   map_hint;
   logic                   job_first;
 
   erm_rr_arb #(
@@ -165,7 +193,7 @@ module erm_scratch_xlate
   assign job_first = job_valid && !job_write;
   assign prefetch_grant = prefetch & ~(prefetch - 1'b1);
   assign prefetch_any = (prefetch != '0);
-  assign job_grant = job_valid && !wr_lookup && (job_first || !demand_any);
+  assign job_grant = job_valid && !wr_lookup && (job_first || (!demand_any && !hint_lookup));
 
   always_comb begin
     map_req      = 1'b1;
@@ -173,6 +201,7 @@ module erm_scratch_xlate
     map_index    = '0;
     map_reader   = '0;
     map_prefetch = 1'b0;
+    map_hint     = 1'b0;
     if (wr_lookup) begin
       map_index = {wr_addr.ctx, wr_vpage};
     end else if (job_first) begin
@@ -185,6 +214,9 @@ module erm_scratch_xlate
           map_index = {rd_addr[r].ctx, rd_vpage[r]};
         end
       end
+    end else if (hint_lookup) begin
+      map_hint  = 1'b1;
+      map_index = {hint_addr.ctx, hint_vpage};
     end else if (job_valid) begin
       map_we    = job_write;
       map_index = job_index;
@@ -218,10 +250,12 @@ module erm_scratch_xlate
       map_valid_q1  <= 1'b0;
       map_reader_q1 <= '0;
       map_job_q1    <= 1'b0;
+      map_hint_q1   <= 1'b0;
     end else begin
       map_valid_q1  <= map_req;
       map_reader_q1 <= map_reader;
       map_job_q1    <= job_grant && !job_write;
+      map_hint_q1   <= map_hint;
     end
   end
 
@@ -284,6 +318,13 @@ module erm_scratch_xlate
         entry_ppage_d[2*r]   = rd_ppage[r];
         entry_valid_d[2*r+1] = 1'b0;
       end
+    end
+
+    if (map_valid_q1 && map_hint_q1) begin
+      entry_valid_d[HINT_ENTRY] = 1'b1;
+      entry_ctx_d[HINT_ENTRY]   = map_ctx_q1;
+      entry_vpage_d[HINT_ENTRY] = map_vpage_q1;
+      entry_ppage_d[HINT_ENTRY] = map_rdata;
     end
 
     if (wr_valid_q1 && !wr_hit_q1) begin

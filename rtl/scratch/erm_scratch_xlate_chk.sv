@@ -3,7 +3,7 @@ module erm_scratch_xlate_chk
   import erm_pkg::*;
 #(
     parameter  int unsigned READERS = 3,
-    localparam int unsigned ENTRIES = 2 * READERS + 1,
+    localparam int unsigned ENTRIES = 2 * READERS + 2,
     localparam int unsigned VPAGE_W = LINE_W - PAGE_OFF_W
 ) (
     input logic                  clk,
@@ -15,6 +15,7 @@ module erm_scratch_xlate_chk
     input logic                  wr_lookup,
     input logic    [READERS-1:0] demand_grant,
     input logic                  demand_any,
+    input logic                  hint_lookup,
     input logic                  job_grant,
     input logic                  job_valid,
     input logic                  job_write
@@ -43,7 +44,8 @@ module erm_scratch_xlate_chk
 
   // Translations win the port over allocations, and only the combine write over frees.
   job_last_in_line :
-  assert property (job_grant && job_write |-> job_valid && !wr_lookup && !demand_any);
+  assert property (job_grant && job_write |-> job_valid && !wr_lookup && !demand_any &&
+      !hint_lookup);
   free_after_write_only :
   assert property (job_valid && !job_write && !wr_lookup |-> job_grant);
   demand_one_hot :

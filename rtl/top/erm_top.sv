@@ -247,6 +247,8 @@ module erm_top
   erm_dma_done_t cmb_uxp_done;
   logic cmb_uxp_drained_valid;
   ctx_id_t cmb_uxp_drained_ctx;
+  logic uxp_scr_hint_valid;
+  erm_scr_addr_t uxp_scr_hint_addr;
   logic cmb_alu_valid;
   erm_alu_ctl_t cmb_alu_ctl;
   line_t cmb_alu_left;
@@ -625,6 +627,8 @@ module erm_top
       .cmb_uxp_drained_ctx      (cmb_uxp_drained_ctx),
       .dma_uxp_hostwr_done_valid(dma_uxp_hostwr_done_valid),
       .dma_uxp_hostwr_done      (dma_uxp_hostwr_done),
+      .uxp_scr_hint_valid       (uxp_scr_hint_valid),
+      .uxp_scr_hint_addr        (uxp_scr_hint_addr),
       .uxp_tx_host_send_valid   (uxp_tx_host_send_valid),
       .tx_uxp_host_send_ready   (tx_uxp_host_send_ready),
       .uxp_tx_host_send         (uxp_tx_host_send),
@@ -710,6 +714,8 @@ module erm_top
       .cmb_scr_rd_addr      (cmb_scr_rd_addr),
       .scr_cmb_rd_data_valid(scr_cmb_rd_data_valid),
       .scr_cmb_rd_data      (scr_cmb_rd_data),
+      .uxp_scr_hint_valid   (uxp_scr_hint_valid),
+      .uxp_scr_hint_addr    (uxp_scr_hint_addr),
       .dma_scr_rd_valid     (dma_scr_rd_valid),
       .scr_dma_rd_ready     (scr_dma_rd_ready),
       .dma_scr_rd_addr      (dma_scr_rd_addr),

@@ -40,7 +40,11 @@ module erm_uxp_replay
     output logic                        cmb_release,
 
     output logic    truncated_valid,
-    output ctx_id_t truncated_ctx
+    output ctx_id_t truncated_ctx,
+
+    // operand line of the open or next job, for an early translation
+    output logic          operand_hint_valid_q,
+    output erm_scr_addr_t operand_hint_addr_q
 );
 
   localparam int unsigned JOB_DEPTH = 4;
@@ -211,6 +215,33 @@ module erm_uxp_replay
           end
         end
       endcase
+    end
+  end
+
+  // operand page ahead of the path
+  logic          hint_open;
+  logic          hint_valid;
+  erm_scr_addr_t hint_addr;
+
+  assign hint_open = (state_q != STATE_IDLE);
+  assign hint_valid = hint_open ?
+      (job_q.recv.kind == RCV_COMBINE) && (job_q.recv.bytes != '0) :
+      job_valid && (job_head.recv.kind == RCV_COMBINE) && (job_head.recv.bytes != '0);
+  assign hint_addr = hint_open ?
+      '{ctx: job_q.recv.ctx, vline: job_q.recv.operand_vline} :
+      '{ctx: job_head.recv.ctx, vline: job_head.recv.operand_vline};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      operand_hint_valid_q <= 1'b0;
+    end else begin
+      operand_hint_valid_q <= hint_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hint_valid) begin
+      operand_hint_addr_q <= hint_addr;
     end
   end
 

@@ -84,6 +84,8 @@ module erm_scratch_pages_prop
       .rd_addr      (rd_addr),
       .rd_hit       (rd_hit),
       .rd_ppage     (rd_ppage),
+      .hint_valid   (1'b0),
+      .hint_addr    ('0),
       .wr_valid     (wr_valid),
       .wr_addr      (wr_addr),
       .wr_ppage_s1  (wr_ppage_s1),

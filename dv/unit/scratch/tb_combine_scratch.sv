@@ -148,6 +148,8 @@ module tb_combine_scratch
       .cmb_scr_rd_addr      (cmb_scr_rd_addr),
       .scr_cmb_rd_data_valid(scr_cmb_rd_data_valid),
       .scr_cmb_rd_data      (scr_cmb_rd_data),
+      .uxp_scr_hint_valid   (1'b0),
+      .uxp_scr_hint_addr    ('0),
       .dma_scr_rd_valid     (dma_scr_rd_valid),
       .scr_dma_rd_ready     (scr_dma_rd_ready),
       .dma_scr_rd_addr      (dma_scr_rd_addr),

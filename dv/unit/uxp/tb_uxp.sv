@@ -48,6 +48,8 @@ module tb_uxp;
   ctx_id_t cmb_uxp_drained_ctx;
   logic dma_uxp_hostwr_done_valid;
   erm_dma_done_t dma_uxp_hostwr_done;
+  logic uxp_scr_hint_valid;
+  erm_scr_addr_t uxp_scr_hint_addr;
   logic uxp_tx_host_send_valid;
   logic tx_uxp_host_send_ready;
   erm_send_t uxp_tx_host_send;
