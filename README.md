@@ -123,13 +123,13 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | TX payload cycles, 1 MiB FP32, eight ranks, 16 KiB chunks, 400-cycle reads, W = 16, whole pool as quota | at least 90% | 78.8% on the lowest rank and 82.7% over the ranks on seed 1; lowest rank 73.3% to 78.9% over seeds 1 to 5 (missed) | `make test` (bandwidth), `make perf` (bandwidth_s2 to _s5) |
 | the same, doorbell to the last completion | information | 19,739 cycles on seed 1 (20,576 with segments), 19,709 to 21,232 over seeds 1 to 5 | `make test` (bandwidth), `make perf` (bandwidth_s2 to _s5) |
 | the same with W = 12 and a quota of one chunk, with two and four ranks, recursive doubling, read jitter | information | see `make perf` (bandwidth_w12, _p2, _p4, _rd, _jitter) | `make perf` |
-| RX stall during a commit on another communicator, 200 commits and 20 destroys under load | at most 16 cycles | 12 to 15 cycles on seeds 1 to 5 and on seed 5 in the AI build | `make test` (reconfig, reconfig_s1 to _s4, reconfig on the AI build) |
-| destroy to abort completions after the last AXI response, under the reconfiguration load | at most 512 cycles | 63 to 91 cycles to the last abort entry on seeds 1 to 5 and on seed 5 in the AI build, `FREE_COUNT` full 13 to 30 cycles after the last destroy | `make test` (reconfig, reconfig_s1 to _s4, reconfig on the AI build) |
+| RX stall during a commit on another communicator, 200 commits and 20 destroys under load | at most 16 cycles | 12 to 14 cycles on seeds 1 to 5 and 13 on seed 5 in the AI build | `make test` (reconfig, reconfig_s1 to _s4, reconfig on the AI build) |
+| destroy to abort completions after the last AXI response, under the reconfiguration load | at most 512 cycles | 65 to 95 cycles to the last abort entry on seeds 1 to 5 and on seed 5 in the AI build, `FREE_COUNT` full 6 to 26 cycles after the last destroy | `make test` (reconfig, reconfig_s1 to _s4, reconfig on the AI build) |
 | destroy with the aborted contexts' work queued in the load intake, a send queue, the holdoff queue or behind host sends, during a commit check, under streaming, in a throttled post-fold send, mid-load, mid host write, after the contexts' completion, with the slot admitted again | at most 512 cycles (641 with a started packet) | every such test meets it: destroy_mid_load 88 cycles and destroy_dead_work_after_completion 47 on both builds, destroy_queued_load 156, destroy_postfold_throttled 134 (bound 641), destroy_slot_reuse_dead_load 49, destroy_mid_host_write 52 | `make test` (destroy_*) |
 | destroy of a 256-page collective during its page allocation, 6 to 251 cycles after its admission | at most 512 cycles | 50, 68, 108, 198 and 289 cycles to the abort entry (533 and 515 at 6 and 21 cycles before the allocation stopped at the abort) | `make test` (destroy_mid_alloc) |
 | destroy of a collective whose send waits behind twelve host sends with 1,200-cycle reads | at most 512 cycles | 41 cycles to the abort entry, 34 to `FREE_COUNT` full | `make test` (destroy_behind_posts) |
 | destroy of 64 contexts of a 4,096-rank communicator, one engine against the model | at most 512 cycles | every abort entry and `FREE_COUNT` full before the last AXI response of the contexts | `make test` (destroy_p4096) |
-| destroy with slow host writes: 100 to 200-cycle write responses with six write bursts out | at most 512 cycles | 387 cycles to the last of 52 abort entries | `make test` (destroy_cq_write_latency) |
+| destroy with slow host writes: 100 to 200-cycle write responses with six write bursts out | at most 512 cycles | 381 cycles to the last of 52 abort entries | `make test` (destroy_cq_write_latency) |
 | destroy with AW accepted once every 100 cycles, outside the host that the specification assumes | information | the victims' abort entries 70 and 117 cycles after the later of the destroy and their last AXI response; the 63 fillers' last entries 779 and 772 cycles after it | `make test` (destroy_dead_hostwr_tag_wrap, destroy_dead_wb_plan_tag_wrap) |
 | destroy of a collective whose kill meets a combine path held by other receives, and one whose frees meet an allocation of another communicator | at most 512 cycles | the drain beat's turn 19 cycles after the kill, the frees never wait behind the allocation; the budget's sum is 511 cycles for any number of contexts | `make test` (destroy_drain_busy_path, destroy_free_meets_alloc) |
 | completion entries of several contexts on one queue, a full queue, a burst answered with an error | one write burst per queue, phase bits across the wrap, the specification's error status | as specified | `make test` (cq_burst_wrap, cq_burst_full, cq_burst_error) |
