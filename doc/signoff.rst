@@ -66,6 +66,16 @@ engine's share is
 drawn from its ``erm_dma*`` files only, and a refill of it leaves the
 ``erm_dma_fp8_*`` wrappers out.
 
+Rows 56 to 79 were placed by hand on the logic of three later changes,
+because a draw over whole units would rarely land on a few new lines. Rows
+56 to 62 are on completion bursts (the completion writer's pick, credits,
+wrap cut, lane strobes and tail, and the write hub's completion places),
+rows 63 to 66 on the drain beat's turn and the free list's two jobs, and
+rows 67 to 79 on the early-send bits and refetches, the registered kill, the
+two release paths and the early room of the match pipeline and packet
+builder. Row 8 left with its line when the completion writer was rewritten
+for bursts.
+
 Each row names the tests that catch it, and only those run. Where several
 tests catch a row, the table names the shortest, so a unit test comes before a
 top-level one. A test written for a survivor takes the place of the tests that
