@@ -27,7 +27,7 @@ module erm_seq_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     uxp_seq_pair_done_valid && !pair_direct |-> pair_evt_room);
 
-  // a segment never sees more pair-done events than pairs it released
+  // no pair done reaches a chunk that has no pair open
   a_pair_count :
   assert property (@(posedge clk) disable iff (!rst_n) !pair_overrun);
 
