@@ -191,6 +191,10 @@ completion writer, which are kept for margin.
    * - ``unit/dma/tb_dma/1``, ``tb_dma_interleave/1``, ``unit/pkt/tb_pkt_rx/1``
      - host write carries that the engine's traffic does not make, and a bad
        beat in the receive parser
+   * - ``unit/dma/tb_dma_shares/1``
+     - a read that does not fit the reorder buffer and holds a claim until it
+       does, which the top-level runs stopped reaching once halving-doubling
+       ran inside each chunk and its first wave no longer filled the buffer
    * - ``unit/fp8/tb_fp8_widen/2`` and ``tb_fp8_narrow/2`` (AI build)
      - every FP8 code and every rounding boundary of the two conversion
        units, with stalls on both sides, which the top-level runs reach only
