@@ -120,8 +120,8 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | FP8 per-step turnaround, 128 source bytes (four wire lines) or less, direct path, p = 3 to 17 | at most 32 cycles | 18 to 24 cycles | `make test` (turnaround_fp8_p3 to _p17) |
 | FP8 per-step turnaround, pool-hit path, from the later of the two receives | at most 32 cycles | 25 cycles with p = 6 and 30 with p = 9, but 34 with p = 5, 7 and 17 and 35 with p = 3 (missed) | `make test` (turnaround_fp8_p3 to _p17) |
 | FP8 with p = 2, partner's last beat in to the first write beat of the narrowed or FP32 result | at most 32 cycles | 30 cycles | `make test` (turnaround_fp8_p2) |
-| TX payload cycles, 1 MiB FP32, eight ranks, 16 KiB chunks, 400-cycle reads, W = 16, whole pool as quota | at least 90% | 78.8% on the lowest rank and 82.7% over the ranks on seed 1; lowest rank 73.3% to 78.9% over seeds 1 to 5 (missed) | `make test` (bandwidth), `make perf` (bandwidth_s2 to _s5) |
-| the same, doorbell to the last completion | information | 19,739 cycles on seed 1 (20,576 with segments), 19,709 to 21,232 over seeds 1 to 5 | `make test` (bandwidth), `make perf` (bandwidth_s2 to _s5) |
+| TX payload cycles, 1 MiB FP32, eight ranks, 16 KiB chunks, 400-cycle reads, W = 16, whole pool as quota | at least 90% | 75.8% on the lowest rank and 78.8% over the ranks on seed 1; lowest rank 75.8% to 81.0% over seeds 1 to 5 (missed) | `make test` (bandwidth), `make perf` (bandwidth_s2 to _s5) |
+| the same, doorbell to the last completion | information | 20,493 cycles on seed 1 (20,576 with segments), 19,249 to 20,493 over seeds 1 to 5 | `make test` (bandwidth), `make perf` (bandwidth_s2 to _s5) |
 | the same with W = 12 and a quota of one chunk, with two and four ranks, recursive doubling, read jitter | information | see `make perf` (bandwidth_w12, _p2, _p4, _rd, _jitter) | `make perf` |
 | RX stall during a commit on another communicator, 200 commits and 20 destroys under load | at most 16 cycles | 12 to 14 cycles on seeds 1 to 5 and 13 on seed 5 in the AI build | `make test` (reconfig, reconfig_s1 to _s4, reconfig on the AI build) |
 | destroy to abort completions after the last AXI response, under the reconfiguration load | at most 512 cycles | 65 to 95 cycles to the last abort entry on seeds 1 to 5 and on seed 5 in the AI build, `FREE_COUNT` full 6 to 26 cycles after the last destroy | `make test` (reconfig, reconfig_s1 to _s4, reconfig on the AI build) |
@@ -134,7 +134,7 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | destroy of a collective whose kill meets a combine path held by other receives, and one whose frees meet an allocation of another communicator | at most 512 cycles | the drain beat's turn 19 cycles after the kill, the frees never wait behind the allocation; the budget's sum is 511 cycles for any number of contexts | `make test` (destroy_drain_busy_path, destroy_free_meets_alloc) |
 | completion entries of several contexts on one queue, a full queue, a burst answered with an error | one write burst per queue, phase bits across the wrap, the specification's error status | as specified | `make test` (cq_burst_wrap, cq_burst_full, cq_burst_error) |
 | completion entry from the writer's acceptance to the last beat of its burst on W | at most 80 cycles (destroy budget) | within 80 cycles in every destroy and reconfiguration test, asserted per entry | `make test` (reconfig, destroy_*, with `+destroy_stages`) |
-| functional cover points | every bin hit or excluded with a reason | 173 bins over the 189 top-level tests of the test list (131 HPC, 58 AI), every one hit or excluded with its reason, the 17 FP8 bins all hit | `make coverage` |
+| functional cover points | every bin hit or excluded with a reason | 178 bins over the 225 top-level tests of the test list, every one hit or excluded with its reason | `make coverage` |
 | line and branch coverage of the RTL | 90% of each file | 99.0% of line and 98.9% of branch points over all shipped RTL with the exclusions of `dv/coverage/exclusions.txt`, every file at 90% or more, every FP8 wrapper at 100% | `make coverage` |
 | planted faults | every one killed or proved equivalent, at most two waived | 49 of 50 killed and 1 proved equivalent, none waived, on this tree (rows 33 to 55 in the FP8 conversion units and wrappers; rows 41, 44 and 46 left with their lines and were refilled as 53 to 55) | `make mutants` |
 | proofs | all pass | 46 proofs, covers and simulations pass on this tree; every proof unbounded but the read reorder buffer's request order (19 cycles) | `make formal` |
@@ -158,21 +158,25 @@ Each line is a missed target, a failing test, a weakness or a feature not yet
 built. The failing tests stay in the suite and are listed in
 `dv/tests/known_issues.txt`, so they do not fail CI.
 
-- Bandwidth: the 1 MiB FP32 eight-rank allreduce carries payload on 78.8% of
-  TX cycles on the lowest rank (82.7% over the ranks) on seed 1 against the
+- Bandwidth: the 1 MiB FP32 eight-rank allreduce carries payload on 75.8% of
+  TX cycles on the lowest rank (78.8% over the ranks) on seed 1 against the
   90% target (`make test`, bandwidth, with W = 16 and the whole pool as
-  quota), and the last completion comes 19,739 cycles after the doorbell.
-  Over seeds 1 to 5 the lowest rank is 73.3% to 78.9% (`make perf`,
-  bandwidth_s2 to bandwidth_s5). The tail after the last chunk start alone
-  holds more idle cycles than 90% allows, and the steady state loses most of
-  the rest to host sends that wait for their reads while every other chunk
-  waits for its partners. The cycle model of one rank
-  (`dv/scripts/bandwidth_budget.py`, run by hand), refitted to the per-chunk
-  lines of these runs, matches the mean step times within 15% and the idle
-  total of the lowest rank within 2%, but not the slow last allgather steps
-  of the worst seeds. Two packet builder orders were tried and not kept: a
-  local queue ordered by step gave a mean lowest rank of 77.2% over the five
-  seeds (77.2% today), and that with the oldest chunk first between the two
+  quota), and the last completion comes 20,493 cycles after the doorbell.
+  Over seeds 1 to 5 the lowest rank is 75.8% to 81.0% (`make perf`,
+  bandwidth_s2 to bandwidth_s5). Halving-doubling inside each chunk gave
+  78.8% on seed 1 before the completion bursts, the destroy waits and the
+  replay's operand lookup were merged beside it, and on this tree seed 1
+  shows resends of refused early sends (up to 384 resent lines on a rank)
+  that the earlier run did not, which was not looked into. The tail after
+  the last chunk start alone holds more idle cycles than 90% allows, and the
+  steady state loses most of the rest to host sends that wait for their
+  reads while every other chunk waits for its partners. The cycle model of
+  one rank (`dv/scripts/bandwidth_budget.py`, run by hand), refitted to the
+  per-chunk lines, matches the mean step times within 15% and the idle total
+  of the lowest rank within 2%, but not the slow last allgather steps of the
+  worst seeds. Two packet builder orders were tried and not kept: a local
+  queue ordered by step gave a mean lowest rank of 77.2% over the five seeds
+  (77.2% without it), and that with the oldest chunk first between the two
   queue heads 76.5%. The figures and causes are in the architecture
   (Budgets, Bandwidth).
 - A destroy of many contexts misses 512 cycles when the host accepts AW
