@@ -135,8 +135,8 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | completion entries of several contexts on one queue, a full queue, a burst answered with an error | one write burst per queue, phase bits across the wrap, the specification's error status | as specified | `make test` (cq_burst_wrap, cq_burst_full, cq_burst_error) |
 | completion entry from the writer's acceptance to the last beat of its burst on W | at most 80 cycles (destroy budget) | within 80 cycles in every destroy and reconfiguration test, asserted per entry | `make test` (reconfig, destroy_*, with `+destroy_stages`) |
 | functional cover points | every bin hit or excluded with a reason | 178 bins over the 225 top-level tests of the test list, every one hit or excluded with its reason | `make coverage` |
-| line and branch coverage of the RTL | 90% of each file | 99.0% of line and 98.9% of branch points over all shipped RTL with the exclusions of `dv/coverage/exclusions.txt`, every file at 90% or more, every FP8 wrapper at 100% | `make coverage` |
-| planted faults | every one killed or proved equivalent, at most two waived | 49 of 50 killed and 1 proved equivalent, none waived, on this tree (rows 33 to 55 in the FP8 conversion units and wrappers; rows 41, 44 and 46 left with their lines and were refilled as 53 to 55) | `make mutants` |
+| line and branch coverage of the RTL | 90% of each file | 99.0% of line and 99.2% of branch points over all shipped RTL with the exclusions of `dv/coverage/exclusions.txt`, every file at 90% or more | `make coverage` |
+| planted faults | every one killed or proved equivalent, at most two waived | 72 of 73 killed and 1 proved equivalent, none waived, on this tree (rows 56 to 79 placed by hand on completion bursts, the destroy waits, the early-send bits and the release paths; row 8 left with its line) | `make mutants` |
 | proofs | all pass | 46 proofs, covers and simulations pass on this tree; every proof unbounded but the read reorder buffer's request order (19 cycles) | `make formal` |
 | synthesis of the whole block, ASAP7 slow corner at 2.5 ns | no negative slack | not run on this tree; on commit 9c765e7, before halving-doubling moved inside each chunk and before completion bursts: HPC +42.3 ps, AI +30.2 ps by synthesis's estimate | `make synth` |
 | layout of the units changed by this tree, HPC build, both corners, each corner timed in its own mode | every net routed, no DRC violation, no negative slack, routed netlist equal to its RTL | scratch, combine path and packet builder pass on commit 87e3459 (worst setup 249.7 ps, worst hold 9.4 ps, proved equal); the match pipeline routes with no DRC violation and 35.0 ps setup and 18.5 ps hold slack at worst, but its equivalence proof was stopped unfinished; the completion writer stopped in synthesis on a 4,612-bit FIFO, which now holds three beats and was not laid out again; the sequencer and the DMA engine were not laid out on this tree (missed) | `make pnr PNR_UNITS=erm_scratch`, `erm_combine`, `erm_pkt_tx`, `erm_uxp`, `erm_cq_writer` |
@@ -144,7 +144,7 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | layout of the AI build's sequencer and DMA engine | as above | not laid out on this tree; the DMA engine of commit 9c765e7 missed hold at the fast corner by up to 32.6 ps with the one-mode constraints (missed) | `make pnr PNR_BUILD=ai` |
 | netlist from unknown state leaves reset with every output known | pass | not run on this tree; passed on both builds on the netlists of the earlier FP8 tree | `make gate`, `make gate GATE_BUILD=ai` |
 | two-rank one-chunk test on the whole block's netlist | pass | not run on this tree; passed on both builds on the netlists of the earlier FP8 tree | `make gate`, `make gate GATE_BUILD=ai` |
-| `.ci/run` on a clean clone, two cores and eight cores | 90 minutes on two cores, about 30 on eight | 68 min 30 s on two cores, 21 min 42 s on eight | `.ci/run` (sign-off checks, section CI time) |
+| `.ci/run` on a clean clone, two cores and eight cores | 90 minutes on two cores, about 30 on eight | on eight cores the targets of this tree took 1,321 s in all (lint 23 s, elab 2 s, test 794 s, coverage 371 s, formal 69 s, mutants 62 s), run as `.ci/run` up to the test target and the last three on the same clone after one list change; two cores not measured on this tree (68 min 30 s on commit 5c73308) | `.ci/run` (sign-off checks, section CI time) |
 
 The earlier FP8 tree is the tree with the FP8 wrappers and the first destroy
 fix, before the allocation stop and the dead-post drop. The whole block is
