@@ -3,9 +3,9 @@
 // Each queue head hands one item per cycle to the issue pipeline. Early
 // step-0 sends wait in a queue of their own, so a send that waits for room on
 // the match pipeline's host path never holds back a later step whose data is
-// ready. Loads and write-backs of an aborting context are counted done as soon
-// as it aborts, wherever they sit, and skipped when they reach the head. Posts
-// and early sends of an aborting context are dropped at the head. While the
+// ready. Loads, write-backs and early sends of an aborting context are counted
+// done as soon as it aborts, wherever they sit, and skipped when they reach the
+// head. Posts of an aborting context are dropped at the head. While the
 // post queue is empty, a post that the scheduler forms in stage 1 goes to the
 // issue pipeline in the same cycle instead of the queue.
 module erm_seq_work
@@ -67,7 +67,7 @@ module erm_seq_work
   localparam int unsigned WORK_DEPTH = N_PAGES;
 
   // Every chunk in flight holds at least one page and has at most one post and
-  // one early send queued. Dead items keep their context's pages until they
+  // one early send queued. Dead posts keep their context's pages until they
   // leave, because the pages go back only once the context's queues are quiet.
   localparam int unsigned POST_DEPTH = N_PAGES;
   localparam int unsigned EARLY_DEPTH = N_PAGES;
