@@ -87,8 +87,10 @@ def top_tests(listing=None):
         for word in args:
             if word.startswith("+seed="):
                 seed = word.split("=", 1)[1]
+        # a run under ERM_MACROS takes the RAM macros' simulation models, as synthesis does
+        macros = [ROOT / "dv" / "tb" / "macros.f"] if "+define+ERM_MACROS" in args else []
         tests.append(dict(name=f"top/{name}" + ("/ai" if build == "ai" else ""),
-                          files=top_files(build),
+                          files=top_files(build) + macros,
                           top="tb_top", seed=seed,
                           args=[f"+test={name}"] + [a for a in args if a != "+define+ERM_BUILD_AI"] +
                           (["+define+ERM_BUILD_AI"] if build == "ai" else []),
