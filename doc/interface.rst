@@ -204,7 +204,9 @@ Registers (AXI4-Lite slave)
    * - ``s_axil_wstrb``
      - in
      - 4
-     - ignored, every write writes the whole word
+     - byte enables: a write changes only the strobed bytes (unstrobed bytes
+       of ``COMM_CMD`` count as 0), and every write has its other side
+       effects
    * - ``s_axil_wvalid``, ``s_axil_wready``
      - in, out
      - 1
@@ -357,12 +359,13 @@ For example, 0x001C, 0x0064, 0x0088, 0x1200 and 0x8000 are unmapped.
      - ``WATCHDOG_LIMIT``
      - RW
      - 0x00100000
-     - cycles without progress before a context aborts, 0 disables
+     - bits 31:0, cycles without progress before a context aborts, 0
+       disables
    * - 0x0014
      - ``DRAIN_QUIET``
      - RW
      - 4096
-     - quiet cycles that end a generation drain
+     - bits 31:0, quiet cycles that end a generation drain
    * - 0x0018
      - ``RETRY_HOLDOFF``
      - RW
@@ -408,7 +411,7 @@ For example, 0x001C, 0x0064, 0x0088, 0x1200 and 0x8000 are unmapped.
      - ``STAGE_HD_THRESH``
      - RW
      - 0
-     - halving-doubling threshold in bytes
+     - bits 31:0, halving-doubling threshold in bytes
    * - 0x0044
      - ``STAGE_QUOTA``
      - RW
@@ -820,13 +823,14 @@ an interrupt shows it. Entries of one queue are written in tail order.
 
 The entries that wait for one queue leave as one write burst of consecutive
 slots. A burst ends at the ring's last slot and before a 4 KiB boundary, and it
-holds at most 32 entries, which is as many as the engine keeps waiting for one
-queue. A 128-byte beat carries up to eight entries, each at its own 16 bytes of
-the line in the layout above, and ``wstrb`` covers exactly the entries of the
-burst, so the first and last beats of a burst may be partial. ``CQ_TAIL``
+holds at most 32 entries. Up to 32 entries wait for one queue, and one more
+taken command may wait for a place among them. A 128-byte beat carries up to
+eight entries, each at its own 16 bytes of the line in the layout above, and
+``wstrb`` covers exactly the entries of the burst, so the first and last beats
+of a burst may be partial. ``CQ_TAIL``
 advances over every entry of a burst after the burst's write response. For
 example, with a queue of 16 entries at a 128-byte aligned base and its tail at
-slot 13, five waiting entries go as a burst of two beats for slots 13 to 15
+slot 13, five waiting entries go as a burst of one beat for slots 13 to 15
 (strobes of bytes 80 to 127 of the second line) and a burst of one beat for
 slots 0 and 1, whose entries carry the flipped phase bit.
 
@@ -872,10 +876,11 @@ cycle per event when ``CQ_CTRL`` bit 1 is set. With that bit clear the event
 still clears the count but no pulse is given.
 
 The entries of one write burst count one a cycle from the cycle after its
-write response, as if they had been written one after another. For example,
-with a count of 4 and a timer of 1,000, a burst of ten entries gives events
-after the fourth and eighth entries, and a third event 1,000 cycles after the
-ninth.
+write response, as if they had been written one after another. Entries of a
+later burst of the queue count after those of earlier bursts, one a cycle.
+``irq[q]`` pulses within six cycles of its event. For example, with a count of
+4 and a timer of 1,000, a burst of ten entries gives events after the fourth
+and eighth entries, and a third event 1,000 cycles after the ninth.
 
 Statuses
 --------
@@ -1135,8 +1140,8 @@ C⌋ is the number of such chunks.
      - Buffer size in pages
      - Chunks in flight
    * - ``BARRIER``
-     - one page in all
-     -
+     - two buffers of one page
+     - 1
      - 1
    * - p = 1
      - min(W, n)
@@ -1734,6 +1739,7 @@ beat drops the packet with no other effect. A fault seen only on a later beat
 packet up to ``tlast``. If earlier beats already went to a live context, that
 context aborts with ``MISMATCH``. If they were going into the pool, the entry
 is freed, and the collective that would have claimed it ends by the watchdog.
+Such a packet still counts in ``POOL_ADMIT``.
 
 Classification
 ~~~~~~~~~~~~~~
@@ -1812,8 +1818,9 @@ A data packet for a live context is matched to the context's pairs by
 * If that pair was already received, the packet is dropped and counted
   (``DUPLICATE``). It is never combined.
 * If its datatype, operation or ``payload_bytes`` differs from what the
-  context expects for that step and chunk, or flag bit 2 differs from the context's
-  own destination format, the context aborts with ``MISMATCH``.
+  context expects for that step and chunk, or, for an FP8 collective, flag bit
+  2 differs from the context's own destination format, the context aborts
+  with ``MISMATCH``.
 * Otherwise the pair is not posted yet and the packet is unexpected.
 
 Unexpected data
@@ -1863,7 +1870,9 @@ can only be decided while pair i is not yet posted, and the data of pair i is
 released only when pair i is posted, so this holds for every pair. Because the
 transport keeps order on a connection, the partner sees our retry before our
 data of the same pair. Early step-0 sends do not rely on this rule (see Early
-step-0 sends), so for them the partner's retry may follow its data.
+step-0 sends), so for them the partner's retry may follow its data. The rule
+covers retries for live and future collectives. A retry for an invalid
+communicator may follow our data of the same pair.
 
 Source hold
 ~~~~~~~~~~~
@@ -1922,7 +1931,8 @@ have not gone out on AXI yet are dropped and never issued, so the destination
 of an aborted collective holds unspecified bytes. Data packets steered to it
 are discarded. It frees its pages once its last combine has drained and frees
 its pool entries. It then posts a completion with its reason, its sequence
-number and its generation.
+number and its generation. The completion does not wait for reads already
+issued, whose data is discarded.
 
 It also sends one abort packet to each distinct partner of its schedule (the
 handles its schedule uses), at most 12. The completion does not wait for
@@ -1936,7 +1946,8 @@ Destroy
 ~~~~~~~
 
 ``DESTROY`` on a communicator aborts every context of it, of every
-generation, with ``ABORT_DESTROY``. It frees the communicator's pool entries,
+generation, with ``ABORT_DESTROY``. A context that has finished its last pair
+and host write completes with ``OK``. It frees the communicator's pool entries,
 clears its early-abort records and drain state, marks the shadow unwritten
 and makes the communicator invalid. Its counters keep their values until it is
 created again. A destroy of an invalid communicator does nothing more than
@@ -2058,8 +2069,10 @@ What happens next depends on the client of the burst:
        heads as written ones do, so nothing waits on the queue. Entries that
        were already on their way behind the failed one may still land in the
        slots after ``CQ_TAIL``, so software must not consume entries past
-       ``CQ_TAIL`` while ``ERROR`` is set. Writing ``CQ_CTRL`` with enable = 0
-       clears ``ERROR`` and, as usual, head and tail.
+       ``CQ_TAIL`` while ``ERROR`` is set. Dropped entries, those that land
+       behind the failed burst included, give no interrupt event. Writing
+       ``CQ_CTRL`` with enable = 0 clears ``ERROR`` and, as usual, head and
+       tail.
 
 No data packet ever carries bytes from a read that was answered with an error.
 The payload of a host-sourced data packet is read whole before its header
@@ -2127,11 +2140,13 @@ A packet for an invalid communicator counts only the global ``INVALID_COMM``.
    * - 5
      - ``COMPLETION``
      - comm
-     - collectives that completed with ``OK``
+     - collectives that completed with ``OK``, entries dropped by a queue in
+       error included
    * - 6
      - ``ABORT``
      - comm
-     - collectives that completed with an abort status
+     - collectives that completed with an abort status, entries dropped by a
+       queue in error included
    * - 7
      - ``SEQ_DROP``
      - comm
@@ -2339,13 +2354,18 @@ reported in the README.
        to the first AXI write data beat of the result. When two receives
        feed a step (the fold and the step partner's chunk), the tests count
        from the later of the two, and they print the figure counted from the
-       step partner's beat alone as well. For FP8 sources the same bound holds
-       for vectors of up to 128 source bytes.
+       step partner's beat alone as well. When the partner's chunk arrived
+       before our header of the step before, the tests count from that
+       header. For FP8 sources the same bound holds for vectors of up to 128
+       source bytes.
    * - reconfiguration under load
      - While 32 contexts stream on other communicators, 200 commits and 20
        destroys hit busy communicators. No result anywhere is wrong, no
        commit stalls another communicator's datapath for more than 16
-       cycles, and every destroy meets the bound given under Destroy.
+       cycles, and every destroy meets the bound given under Destroy. A
+       commit itself holds RX ``tready`` low for at most 16 cycles. Stalls for
+       scratch, host-write, control-queue or counter room are not commit
+       stalls.
    * - bandwidth
      - In a 1 MiB FP32 allreduce among eight ranks with 16 KiB chunks and
        400 cycles of host read latency, each rank's TX carries payload on at

@@ -9,8 +9,8 @@
 #define ERM_REG_BUILD           0x0004u /* RO, bit 0 set in the AI build */
 #define ERM_REG_STATUS          0x0008u /* RO */
 #define ERM_REG_CONTROL         0x000Cu /* RW */
-#define ERM_REG_WATCHDOG_LIMIT  0x0010u /* RW, cycles without progress, 0 disables */
-#define ERM_REG_DRAIN_QUIET     0x0014u /* RW, cycles */
+#define ERM_REG_WATCHDOG_LIMIT  0x0010u /* RW, bits 31:0, cycles without progress, 0 disables */
+#define ERM_REG_DRAIN_QUIET     0x0014u /* RW, bits 31:0, cycles */
 #define ERM_REG_RETRY_HOLDOFF   0x0018u /* RW, bits 15:0, cycles */
 #define ERM_REG_COMM_ID         0x0020u /* RW, bits 9:0 */
 #define ERM_REG_COMM_CMD        0x0024u /* WO, bits 1:0 */
@@ -19,7 +19,7 @@
 #define ERM_REG_STAGE_RANK      0x0034u /* RW, bits 11:0 */
 #define ERM_REG_STAGE_CHUNK     0x0038u /* RW, bits 2:0, chunk bytes = 1024 << code */
 #define ERM_REG_STAGE_WINDOW    0x003Cu /* RW, bits 5:0, 2 to 32 buffers */
-#define ERM_REG_STAGE_HD_THRESH 0x0040u /* RW, bytes */
+#define ERM_REG_STAGE_HD_THRESH 0x0040u /* RW, bits 31:0, bytes */
 #define ERM_REG_STAGE_QUOTA     0x0044u /* RW, bits 6:0, pool blocks of 1 KiB */
 #define ERM_REG_STAGE_HANDLE(i) (0x0048u + 4u * ((i) >> 1)) /* handle 2k in 15:0, 2k+1 in 31:16 */
 #define ERM_REG_CNT_SEL         0x0080u /* RW, communicator in 9:0, counter in 19:16 */
