@@ -24,6 +24,13 @@ class tb_cfg;
   // completion polling interval
   int unsigned poll_interval = 16;
 
+  // A failing verdict raises $error unless this is cleared. The test runners clear it, so
+  // that the exit code comes from the assertions and the simulator alone.
+  bit verdict_error = 1'b1;
+
+  // fault injection: the scoreboard sees the first result byte it checks inverted
+  bit corrupt_result = 1'b0;
+
   function void load();
     int value;
     void'($value$plusargs("test=%s", test_name));
@@ -39,6 +46,8 @@ class tb_cfg;
     if ($value$plusargs("latency=%d", value)) transport_latency = value;
     if ($value$plusargs("stall=%d", value)) stall = value;
     if ($value$plusargs("poll=%d", value)) poll_interval = value;
+    if ($value$plusargs("verdict_error=%d", value)) verdict_error = value[0];
+    if ($value$plusargs("corrupt_result=%d", value)) corrupt_result = value[0];
     if (n_engines < 1) n_engines = 1;
     if (n_engines > MAX_ENGINES) n_engines = MAX_ENGINES;
   endfunction

@@ -169,6 +169,17 @@ class tb_scoreboard;
       int bytes = (length - offset) < LINE_BYTES ? length - offset : LINE_BYTES;
       erm_dpi_coll_result(coll.model, offset, expected);
       seen = mem[e].read_span(coll.dst[rank] + longint'(offset));
+      if (cfg.corrupt_result) begin
+        seen[7:0] = ~seen[7:0];
+        cfg.corrupt_result = 1'b0;
+        tb_report::note($sformatf(
+                        "fault injection: comm %0d seq %0d rank %0d result byte %0d inverted",
+                        coll.comm,
+                        coll.seq,
+                        rank,
+                        offset
+                        ));
+      end
       mask = tb_packet::keep_to_mask(keep_low(bytes));
       if ((seen & mask) != (line_t'(expected) & mask)) begin
         if (bad == 0) begin

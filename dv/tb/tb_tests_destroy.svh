@@ -459,20 +459,30 @@ class tb_tests_destroy;
         started ? " (a data packet had started)" : "");
     if (last_entry == 0) tb_report::fail({"destroy ", label, ": no abort entry written"});
     if (entry_took > bound)
-      tb_report::fail($sformatf(
-                      "destroy %s: last abort entry %0d cycles after the destroy and its last AXI response, bound %0d",
-                      label,
-                      entry_took,
-                      bound
-                      ));
-    if (free_graded && (free_at == 0 || free_took > bound))
-      tb_report::fail($sformatf(
-                      "destroy %s: FREE_COUNT back %0d cycles after the destroy and its last AXI response, bound %0d",
-                      label,
-                      free_took,
-                      bound
-                      ));
+      tb_report::miss(figure_key("destroy_entry", label), $sformatf("%0d", entry_took), bound);
+    if (free_graded && free_at == 0)
+      tb_report::fail({"destroy ", label, ": FREE_COUNT never showed the pages and blocks back"});
+    else if (free_graded && free_took > bound)
+      tb_report::miss(figure_key("destroy_free", label), $sformatf("%0d", free_took), bound);
   endtask
+
+  // A figure's key for a label: the label's words joined by underscores, leaving out counts
+  // such as a round number, so that the key stays the same from run to run.
+  static function string figure_key(string figure, string label);
+    string key = figure;
+    int start = 0;
+    bit count = 1'b1;
+    for (int i = 0; i <= label.len(); i++) begin
+      if (i == label.len() || label[i] == " ") begin
+        if (i > start && !count) key = {key, "_", label.substr(start, i - 1)};
+        start = i + 1;
+        count = 1'b1;
+      end else if (label[i] < "0" || label[i] > "9") begin
+        count = 1'b0;
+      end
+    end
+    return key;
+  endfunction
 
   function int abort_packets(tb_raw_coll raw);
     int total = 0;

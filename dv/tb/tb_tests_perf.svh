@@ -140,9 +140,7 @@ class tb_tests_perf;
       $display("TURNAROUND p=2 completion write max %0d cycles (information)", completion_max);
       if (writeback_count == 0) tb_report::fail("no write-back sample");
       if (writeback_max > TURNAROUND_TARGET)
-        tb_report::fail(
-            $sformatf(
-            "write-back turnaround %0d cycles, target %0d", writeback_max, TURNAROUND_TARGET));
+        tb_report::miss("turnaround_writeback", $sformatf("%0d", writeback_max), TURNAROUND_TARGET);
       return;
     end
     $display(
@@ -157,10 +155,10 @@ class tb_tests_perf;
     $display("TURNAROUND p=%0d write-back max %0d, completion write max %0d (information)", nranks,
              writeback_max, completion_max);
     if (direct_count + pool_count == 0) tb_report::fail("no turnaround sample");
-    if (direct_max > TURNAROUND_TARGET || pool_max > TURNAROUND_TARGET)
-      tb_report::fail(
-          $sformatf(
-          "turnaround direct %0d pool %0d, target %0d", direct_max, pool_max, TURNAROUND_TARGET));
+    if (direct_max > TURNAROUND_TARGET)
+      tb_report::miss("turnaround_direct", $sformatf("%0d", direct_max), TURNAROUND_TARGET);
+    if (pool_max > TURNAROUND_TARGET)
+      tb_report::miss("turnaround_pool", $sformatf("%0d", pool_max), TURNAROUND_TARGET);
   endtask
 
   task turnaround_engines(int nranks);
@@ -390,12 +388,8 @@ class tb_tests_perf;
         length, nranks, doubling ? "recursive doubling" : "halving-doubling", worst / 10,
         worst % 10, PAYLOAD_TARGET_PERCENT, graded ? "" : " (information)");
     if (graded && worst < int'(PAYLOAD_TARGET_PERCENT) * 10)
-      tb_report::fail($sformatf(
-                      "TX payload on %0d.%0d%% of cycles, target %0d%%",
-                      worst / 10,
-                      worst % 10,
-                      PAYLOAD_TARGET_PERCENT
-                      ));
+      tb_report::miss("bandwidth_payload", $sformatf("%0d.%0d", worst / 10, worst % 10),
+                      PAYLOAD_TARGET_PERCENT);
   endtask
 
   // +commits=N communicator commits and +destroys=M communicator destroys, each on both

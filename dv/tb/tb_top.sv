@@ -271,11 +271,19 @@ module tb_top;
     $display("cycles %0d, packets %0d, completions %0d", tb_cycle, env.transport.packets_sent,
              env.sb.completions);
     env.cov.report(cfg.test_name);
-    if (tb_report::errors == 0) begin
+    if (tb_report::errors == 0 && tb_report::missed.size() == 0) begin
       $display("TEST %s PASS", cfg.test_name);
     end else begin
-      $display("TEST %s FAIL %s", cfg.test_name, tb_report::first_reason);
-      $error("test %s failed with %0d errors", cfg.test_name, tb_report::errors);
+      if (tb_report::errors == 0)
+        $display("TEST %s FAIL MISS %s", cfg.test_name, tb_report::missed_keys());
+      else $display("TEST %s FAIL %s", cfg.test_name, tb_report::first_reason);
+      if (cfg.verdict_error)
+        $error(
+            "test %s failed with %0d errors and %0d missed figures",
+            cfg.test_name,
+            tb_report::errors,
+            tb_report::missed.size()
+        );
     end
     $finish;
   end
