@@ -244,22 +244,29 @@ def execute(cmd, log, timeout, append=False):
     return proc.returncode, output, wall, usage.ru_utime + usage.ru_stime
 
 
-def run(test, binary, data, timeout):
+def run(test, binary, data, timeout, issue=None):
     """Run one test; returns its outcome, wall and CPU seconds. A run that ends without
-    writing its coverage data (a crash, $fatal or $stop) did not reach its end."""
+    writing its coverage data (a crash, $fatal or $stop) did not reach its end. A failing
+    run is a known issue only where it failed as its entry in the known-issue list allows."""
     _, plusargs = split_args(test)
     cmd = [str(binary), f"+verilator+seed+{test['seed']}",
-           f"+verilator+coverage+file+{data}"] + RUN_OPTIONS + plusargs
+           f"+verilator+coverage+file+{data}"] + RUN_OPTIONS + plusargs + \
+        ([run_tests.VERDICT_QUIET] if test.get("model") else [])
     code, output, wall, cpu = execute(cmd, data.with_suffix(".log"), timeout)
     if code is None:
         return "time-out", wall, cpu
     if not data.exists():
         return f"no end (exit {code})", wall, cpu
-    passed = code == 0 and not ERROR_LINE.search(output) and \
-        not run_tests.FAIL_LINE.search(output) and (
-            run_tests.PASS_LINE.search(output) is not None or
-            test["name"].startswith(("unit/", "formal/")))
-    return ("pass" if passed else f"fail (exit {code})"), wall, cpu
+    # assertion and simulator errors, by exit code or error line
+    errors = code != 0 or ERROR_LINE.search(output) is not None
+    passed = not errors and not run_tests.FAIL_LINE.search(output) and (
+        run_tests.PASS_LINE.search(output) is not None or
+        test["name"].startswith(("unit/", "formal/")))
+    if passed:
+        return "pass", wall, cpu
+    if run_tests.excused(output, 1 if errors else 0, issue):
+        return "known issue", wall, cpu
+    return f"fail (exit {code})", wall, cpu
 
 
 def cost(test):
@@ -376,7 +383,8 @@ def main():
                 while len(active) < args.jobs and (runs_left or builds_left):
                     if runs_left:
                         test, binary, data = runs_left.pop(0)
-                        future = pool.submit(run, test, binary, data, args.timeout)
+                        future = pool.submit(run, test, binary, data, args.timeout,
+                                             known.get(test["name"]))
                         active[future] = ("run", test["name"])
                         continue
                     name = builds_left.pop(0)
@@ -429,16 +437,16 @@ def main():
         report.append(text)
 
     # A run that fails here while it passes in the simulator points at a race or a difference
-    # between the two, so it fails the target unless the test is a known issue or waived with
-    # its reason. A run that does not build or reach its end always fails it.
+    # between the two, so it fails the target unless it fails as its known-issue entry allows
+    # or is waived with its reason. A run that does not build or reach its end always fails it.
     broken = 0
     say("Tests")
     for test in tests:
         name = test["name"]
         state = outcomes[name]
         note = ""
-        if state.startswith("fail") and name in known:
-            note = "  (known issue)"
+        if state == "known issue" and name in known:
+            note = "  (fails as listed)"
         elif state.startswith("fail") and name in waived:
             note = f"  (waived: {waived[name]})"
         elif state != "pass":

@@ -18,6 +18,11 @@ from cores import Cores, available, pinned
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 PASS_LINE = re.compile(r"^TEST\s+(\S+)\s+PASS\b", re.M)
 FAIL_LINE = re.compile(r"^TEST\s+(\S+)\s+FAIL\b", re.M)
+# the testbench's verdict with its reason, "MISS" and the figure keys when it missed figures only
+REASON_LINE = re.compile(r"^TEST\s+\S+\s+FAIL\s*(.*)$", re.M)
+# The test runners clear the verdict's $error, so the exit code comes from the assertions and
+# the simulator alone.
+VERDICT_QUIET = "+verdict_error=0"
 
 
 def unit_tests():
@@ -98,15 +103,66 @@ def top_tests(listing=None):
     return tests
 
 
+KNOWN_ISSUES = ROOT / "dv" / "tests" / "known_issues.txt"
+GRADING = ROOT / "dv" / "tests" / "grading.txt"
+ENTRY = re.compile(r'^(\S+)\s+(?:miss=(\S+)|fail="((?:[^"\\]|\\.)+)")\s+(\S.*)$')
+
+
 def known_issues():
-    path = ROOT / "dv" / "tests" / "known_issues.txt"
+    """Each listed test with the figure keys it may miss or the pattern of the first failure
+    reason it may end with, and the reason given."""
     known = {}
-    if path.exists():
-        for line in path.read_text().splitlines():
-            words = line.split("#", 1)[0].split(None, 1)
-            if words:
-                known[words[0]] = words[1] if len(words) > 1 else ""
+    if not KNOWN_ISSUES.exists():
+        return known
+    for number, line in enumerate(KNOWN_ISSUES.read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        entry = ENTRY.match(line.strip())
+        if not entry:
+            sys.exit(f"{KNOWN_ISSUES.name} line {number}: want a test name, miss=KEY[,KEY] or "
+                     f'fail="PATTERN", then the reason')
+        name, keys, pattern, reason = entry.groups()
+        known[name] = dict(misses=set(keys.split(",")) if keys else None,
+                           pattern=re.compile(pattern.replace('\\"', '"')) if pattern else None,
+                           reason=reason)
     return known
+
+
+def excused(output, code, issue):
+    """Whether a failing run failed as its known-issue entry allows and in no other way: on
+    figures that the entry names alone, or with a first failure reason that its pattern
+    matches, and in both cases with exit code 0, so with no assertion or simulator error."""
+    reasons = REASON_LINE.findall(output)
+    if issue is None or code != 0 or len(reasons) != 1:
+        return False
+    words = reasons[0].split()
+    if words[:1] == ["MISS"]:
+        misses = set(words[1:])
+        return issue["misses"] is not None and bool(misses) and misses <= issue["misses"]
+    return issue["pattern"] is not None and issue["pattern"].search(reasons[0]) is not None
+
+
+def grading_checks(tests):
+    """Runs of selected tests with a fault injected by the testbench, each of which must be
+    graded FAIL. A check runs when its test does."""
+    checks = []
+    if not GRADING.exists():
+        return checks
+    by_name = {test["name"]: test for test in tests}
+    for number, line in enumerate(GRADING.read_text().splitlines(), 1):
+        words = line.split("#", 1)[0].split()
+        if not words:
+            continue
+        if len(words) < 2:
+            sys.exit(f"{GRADING.name} line {number}: want a test name and its fault's plusargs")
+        base = by_name.get(words[0])
+        if base is None:
+            continue
+        faults = words[1:]
+        suffix = "/".join(fault.lstrip("+").split("=", 1)[0] for fault in faults)
+        checks.append(dict(base, name=f"grading/{words[0].split('/', 1)[1]}/{suffix}",
+                           args=base["args"] + faults, graded=words[0]))
+    return checks
 
 
 def engines(test):
@@ -128,13 +184,14 @@ def expected_cost(test):
     return engines(test) * cycles if test.get("model") else 0
 
 
-def run(test, sim, build_dir, timeout, model_sources, cores):
-    """One run on a core of its own; sim is the simulator's command as a list."""
+def run(test, sim, build_dir, timeout, model_sources, cores, issue=None):
+    """One run on a core of its own; sim is the simulator's command as a list. The result says
+    whether a failing run failed only as the known-issue entry issue allows."""
     with cores.one() as core:
-        return run_on(core, test, sim, build_dir, timeout, model_sources)
+        return run_on(core, test, sim, build_dir, timeout, model_sources, issue)
 
 
-def run_on(core, test, sim, build_dir, timeout, model_sources):
+def run_on(core, test, sim, build_dir, timeout, model_sources, issue=None):
     work = build_dir / test["name"].replace("/", "_")
     work.mkdir(parents=True, exist_ok=True)
     cmd = pinned(core, sim)
@@ -143,7 +200,7 @@ def run_on(core, test, sim, build_dir, timeout, model_sources):
     if test.get("model"):
         cmd += model_sources + ["-I", str(ROOT / "include"), "-I", str(ROOT / "dv" / "model")]
     cmd += ["--top", test["top"], "--seed", test["seed"]]
-    cmd += test["args"]
+    cmd += test["args"] + ([VERDICT_QUIET] if test.get("model") else [])
     log = work / "log.txt"
     start = time.time()
     with log.open("w") as out:
@@ -166,9 +223,11 @@ def run_on(core, test, sim, build_dir, timeout, model_sources):
     passed = code == 0 and not FAIL_LINE.search(output) and (
         PASS_LINE.search(output) is not None or test["name"].startswith("unit/"))
     summary = [l for l in output.splitlines() if l.startswith(("TEST ", "BANDWIDTH", "RECONFIG"))
-               or "turnaround" in l.lower()]
+               or "turnaround" in l.lower() or " MISS " in l]
+    reasons = REASON_LINE.findall(output)
     return dict(name=test["name"], passed=passed, code=code, seconds=seconds, cpu=cpu,
-                summary=summary, log=log, failed=bool(FAIL_LINE.search(output)))
+                summary=summary, log=log, excused=not passed and excused(output, code, issue),
+                reason=reasons[0] if reasons else f"exit {code}, no TEST line")
 
 
 def stop(pid):
@@ -201,6 +260,7 @@ def main():
     tests = ([] if args.no_unit else unit_tests()) + top_tests(pathlib.Path(args.list))
     if args.only:
         tests = [t for t in tests if re.search(args.only, t["name"])]
+    tests += grading_checks(tests)
     # the longest runs start first, so the last ones to finish are short
     tests.sort(key=expected_cost, reverse=True)
     known = known_issues()
@@ -210,34 +270,58 @@ def main():
     if args.one_thread and args.jobs > 1 and len(tests) > 1:
         sim += " " + args.one_thread
 
-    passed = failed = expected = 0
+    passed = failed = expected = checked = 0
     cpu = 0.0
     cores = Cores(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         long = long_runs()
+        # a grading check is graded against its test's entry
+        graded = {t["name"]: t.get("graded") for t in tests}
         futures = [pool.submit(run, t, simulator(sim, args.short_run, t, long), build_dir,
-                               args.timeout, args.model, cores) for t in tests]
+                               args.timeout, args.model, cores,
+                               known.get(graded[t["name"]] or t["name"])) for t in tests]
         for future in concurrent.futures.as_completed(futures):
             result = future.result()
             name, log = result["name"], result["log"]
             cpu += result["cpu"]
-            issue = known.get(name)
-            if result["passed"]:
+            where = log.relative_to(ROOT) if log.is_relative_to(ROOT) else log
+            issue = known.get(graded[name] or name)
+            show = True
+            if graded[name]:
+                # a grading check: the fault must make its test FAIL, whatever the list says
+                grade = ("PASS" if result["passed"] else
+                         "KNOWN ISSUE" if result["excused"] else "FAIL")
+                if grade == "FAIL":
+                    checked += 1
+                    show = False
+                    state = f"graded FAIL as required ({result['reason']})"
+                else:
+                    failed += 1
+                    state = f"FAIL (graded {grade} with a fault injected, log {where})"
+            elif result["passed"]:
                 passed += 1
                 state = "PASS" if issue is None else "PASS (listed as a known issue: remove it)"
-            elif issue is not None and result["failed"]:
+            elif result["excused"]:
                 expected += 1
-                state = f"KNOWN ISSUE ({issue})"
+                state = f"KNOWN ISSUE ({issue['reason']})"
+                words = result["reason"].split()
+                if issue["misses"] and set(words[1:]) < issue["misses"]:
+                    met = ", ".join(sorted(issue["misses"] - set(words[1:])))
+                    state += f" (met {met}: take it out of the entry)"
             else:
                 failed += 1
-                where = log.relative_to(ROOT) if log.is_relative_to(ROOT) else log
                 state = f"FAIL (exit {result['code']}, log {where})"
+                if issue is not None:
+                    state += f" (listed as a known issue, but it failed on: {result['reason']})"
             print(f"{name:52s} {result['cpu']:7.1f}s cpu {result['seconds']:7.1f}s wall  {state}",
                   flush=True)
-            for line in result["summary"]:
+            for line in result["summary"] if show else []:
                 print(f"    {line}")
 
     print(f"known issues failing as listed: {expected}")
+    checks = sum(1 for t in tests if t.get("graded"))
+    if checks:
+        print(f"grading checks graded FAIL as required: {checked} of {checks}")
     print(f"{passed} passed, {failed} failed, {len(tests)} runs, {cpu:.0f} s of processor time, "
           f"{time.time() - began:.0f} s of wall time on {args.jobs} jobs")
     return 1 if failed or not tests else 0
