@@ -277,8 +277,9 @@ that reached its end is counted, whether it passed or not. The target fails on
   but no points,
 * a test that does not build, does not reach its end or runs into the
   wall-clock limit in Verilator,
-* a test that fails in Verilator, unless it is a known issue of the test list
-  or ``dv/coverage/exclusions.txt`` waives it with a reason,
+* a test that fails in Verilator, unless it fails only as its line in
+  ``dv/tests/known_issues.txt`` allows, or ``dv/coverage/exclusions.txt``
+  waives it with a reason,
 * a cover point of a testbench or checker that was never hit,
 * an exclusion of lines that no longer meets any point, and a name in
   ``tests.txt`` that no test list has,

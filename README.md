@@ -156,7 +156,8 @@ document gives the tables and the sign-off checks give the sign-off results.
 
 Each line is a missed target, a failing test, a weakness or a feature not yet
 built. The failing tests stay in the suite and are listed in
-`dv/tests/known_issues.txt`, so they do not fail CI.
+`dv/tests/known_issues.txt` with the figures they miss, and CI fails a listed
+test that fails in any other way.
 
 - Bandwidth: the 1 MiB FP32 eight-rank allreduce carries payload on 75.8% of
   TX cycles on the lowest rank (78.8% over the ranks) on seed 1 against the
