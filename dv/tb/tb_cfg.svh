@@ -11,6 +11,8 @@ class tb_cfg;
   int unsigned read_jitter = 32;
   int unsigned write_latency = 16;
   bit reorder = 1'b1;
+  // reads answered in AR order, each after the latency and its own jitter
+  bit in_order = 1'b0;
   bit interleave = 1'b1;
   // at most one AW accepted per this many cycles, 0 for no limit
   int unsigned aw_interval = 0;
@@ -34,6 +36,7 @@ class tb_cfg;
     if ($value$plusargs("read_jitter=%d", value)) read_jitter = value;
     if ($value$plusargs("write_latency=%d", value)) write_latency = value;
     if ($value$plusargs("reorder=%d", value)) reorder = value[0];
+    if ($value$plusargs("in_order=%d", value)) in_order = value[0];
     if ($value$plusargs("interleave=%d", value)) interleave = value[0];
     if ($value$plusargs("aw_interval=%d", value)) aw_interval = value;
     if ($value$plusargs("latency=%d", value)) transport_latency = value;

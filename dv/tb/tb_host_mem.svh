@@ -368,12 +368,13 @@ class tb_host_mem;
         read_log_addr.push_back(vif.araddr);
         read_log_cycle.push_back(tb_cycle);
       end
-      due = tb_cycle + cfg.read_latency + (cfg.reorder ? $urandom_range(cfg.read_jitter) : 0);
+      due = tb_cycle + cfg.read_latency +
+          (cfg.reorder || cfg.in_order ? $urandom_range(cfg.read_jitter) : 0);
       foreach (slow_first[i]) begin
         if (burst_touches(burst, slow_first[i], int'(slow_last[i] - slow_first[i] + 1)))
           due += slow_extra[i];
       end
-      if (!cfg.reorder) begin
+      if (!cfg.reorder || cfg.in_order) begin
         foreach (read_due_last[i]) if (read_due_last[i] > due) due = read_due_last[i];
       end
       if (read_due_last[burst.id] > due) due = read_due_last[burst.id];
@@ -404,7 +405,7 @@ class tb_host_mem;
       end
       return next;
     end
-    if (!cfg.reorder) begin
+    if (!cfg.reorder || cfg.in_order) begin
       tb_axi_burst oldest = ready[0];
       foreach (ready[i]) if (ready[i].due < oldest.due) oldest = ready[i];
       return oldest;
