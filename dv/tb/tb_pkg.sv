@@ -265,6 +265,7 @@ package tb_pkg;
   `include "tb_tests_early.svh"
   `include "tb_tests_hd.svh"
   `include "tb_tests_cq_burst.svh"
+  `include "tb_tests_ports.svh"
   `include "tb_random.svh"
   `include "tb_tests.svh"
 
