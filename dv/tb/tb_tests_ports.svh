@@ -1,9 +1,12 @@
-// Ring heads that wait for admission
+// Ring heads that wait for admission, and communicators created again after a destroy
 
 class tb_tests_ports;
   tb_env env;
   tb_cfg cfg;
   tb_tests_errors errors;
+
+  localparam int PAGES = 256;
+  localparam int BLOCKS = 64;
 
   function new(tb_env env);
     this.env = env;
@@ -16,7 +19,10 @@ class tb_tests_ports;
         "ring_head_pages",
         "ring_head_pages_six",
         "ring_head_nops",
-        "ring_head_three_rings"
+        "ring_head_three_rings",
+        "recreate_after_pool",
+        "recreate_after_admission",
+        "recreate_store_ahead"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
@@ -33,6 +39,9 @@ class tb_tests_ports;
       "ring_head_pages_six": ring_head_pages(6);
       "ring_head_nops": ring_head_nops();
       "ring_head_three_rings": ring_head_three_rings();
+      "recreate_after_pool": recreate_after_pool();
+      "recreate_after_admission": recreate_after_admission();
+      "recreate_store_ahead": recreate_store_ahead();
       default: tb_report::fail({"unknown test ", name});
     endcase
   endtask
@@ -306,5 +315,303 @@ class tb_tests_ports;
     for (int ring = 0; ring < 3; ring++) check_ring(0, ring, lists[ring], "three rings");
     if (tb_report::errors != 0) return;
     errors.finish_all(100000);
+  endtask
+
+  // communicators created again
+
+  // The creating commit on engine 0, which must complete OK within the bound. On a miss
+  // the engine's state is printed and the test stops.
+  task create_within(tb_comm_cfg cc, int unsigned bound, string label, output bit ok);
+    tb_expect commits[$];
+    tb_expect ex;
+    longint unsigned rung;
+    errors.commit_peer(cc, commits);
+    ex   = commits[0];
+    rung = env.axil[0].accepted_at;
+    if (ex.allowed[0] != ST_OK)
+      tb_report::fail({"testbench: the model refuses the commit, ", label});
+    env.wait_expects(commits, bound);
+    ok = ex.done;
+    if (ok) begin
+      longint unsigned entry = env.mem[0].cpl_write_cycle.exists(
+          ex.tag
+      ) ? env.mem[0].cpl_write_cycle[ex.tag] : ex.done_cycle;
+      $display("RECREATE %s: commit to generation %0d completed %0d cycles after its doorbell",
+               label, cc.gen, entry - rung);
+    end else begin
+      bit [31:0] status, free;
+      int head;
+      env.sw[0].reg_read(REG_STATUS, status);
+      env.sw[0].reg_read(tb_tests_errors::REG_FREE_COUNT, free);
+      read_ring_head(0, cc.ring, head);
+      tb_report::fail($sformatf(
+                      "%s: the creating commit of comm %0d has no completion %0d cycles after its doorbell (STATUS %08h, FREE_COUNT %08h, SQ_HEAD %0d, tail %0d)",
+                      label,
+                      cc.comm,
+                      bound,
+                      status,
+                      free,
+                      head,
+                      env.sw[0].ring_tail[cc.ring]
+                      ));
+    end
+  endtask
+
+  // a creating commit waits only for the fetch and the completion write
+  function int unsigned commit_bound();
+    return 2 * (cfg.read_latency + cfg.read_jitter + cfg.write_latency) + 400;
+  endfunction
+
+  // STATUS idle with no context live, and FREE_COUNT at the given counts
+  task check_engine(int pages, int blocks, string when);
+    bit [31:0] status;
+    longint unsigned start_cycle = tb_cycle;
+    do env.sw[0].reg_read(REG_STATUS, status); while (!status[1] && tb_cycle - start_cycle < 5000);
+    if (status != (STATUS_INIT_DONE | STATUS_IDLE))
+      tb_report::fail(
+          $sformatf("STATUS %08h %s, expected %08h", status, when, STATUS_INIT_DONE | STATUS_IDLE));
+    errors.check_free(0, pages, blocks, when);
+  endtask
+
+  // DESTROY on engine 0, then FREE_COUNT until it reads every page and block free
+  task destroy_all_free(int comm, string label);
+    longint unsigned written, effective, free_at;
+    errors.destroy_timed(0, comm, PAGES, BLOCKS, written, effective, free_at);
+    if (free_at != 0)
+      $display(
+          "RECREATE %s: FREE_COUNT full %0d cycles after the DESTROY", label, free_at - written
+      );
+  endtask
+
+  // recreate_after_pool
+
+  // Communicator 188 has quota 0, so a partner's four 16 KiB chunks of generation g are all
+  // refused. It is destroyed and created again at once with generation g - k and quota 64,
+  // so the partner's resends of generation g are ahead of the active one and fill the pool.
+  // A second destroy frees them, and a commit that creates the communicator once more must
+  // complete OK, with the engine idle and every page and block free.
+  task recreate_after_pool();
+    tb_comm_cfg cc;
+    int steps[4] = '{1, 2, 63, 126};
+    int gen = 40;
+    errors.start(1, 6, 8);
+    env.sb.allow_unknown_packets = 1'b1;
+    env.sb.check_packets = 1'b0;
+    env.peer.model = null;
+    cc = errors.peer_comm(188, 2, 0);
+    cc.chunk_code = CHUNK_16K;
+    cc.window = 2;
+    foreach (steps[s]) begin
+      string label = $sformatf("g - %0d", steps[s]);
+      tb_packet sent[$];
+      int unsigned full_before, full, retried, admitted;
+      bit ok;
+
+      // the first incarnation refuses every chunk
+      cc.gen   = gen;
+      cc.quota = 0;
+      create_within(cc, commit_bound(), {label, ", first creation"}, ok);
+      if (!ok) return;
+      errors.count(0, 0, CNT_POOL_FULL, full_before);
+      for (int chunk = 0; chunk < 4; chunk++) begin
+        sent.push_back(errors.data_packet(PEER_BASE + 1, cc.comm, gen, 0, 1, chunk, 16384, 1));
+        env.transport.inject(sent[chunk], 0, 1 + chunk);
+      end
+      errors.wait_taken(sent, 20000);
+      errors.wait_counter(0, cc.comm, CNT_RETRY_SENT, 4, "with quota 0");
+      errors.count(0, 0, CNT_POOL_FULL, full);
+      if (full - full_before != 4)
+        tb_report::fail(
+            $sformatf(
+            "%s: POOL_FULL rose by %0d with quota 0, expected 4", label, full - full_before));
+      destroy_all_free(cc.comm, {label, ", first destroy"});
+
+      // generation g is ahead of the new one, so the resends are stored
+      cc.gen   = (gen - steps[s]) & 8'hFF;
+      cc.quota = 64;
+      create_within(cc, commit_bound(), {label, ", second creation"}, ok);
+      if (!ok) return;
+      sent.delete();
+      for (int chunk = 0; chunk < 4; chunk++) begin
+        tb_packet pkt = errors.data_packet(PEER_BASE + 1, cc.comm, gen, 0, 1, chunk, 16384, 1);
+        pkt.hdr.flags[HDR_FLAG_RESEND] = 1'b1;
+        pkt.data[0][HDR_W-1:0] = pkt.hdr;
+        sent.push_back(pkt);
+        env.transport.inject(pkt, 0, 1 + chunk);
+      end
+      errors.wait_taken(sent, 20000);
+      errors.wait_counter(0, cc.comm, CNT_POOL_ADMIT, 4, "after the resends");
+      errors.count(0, cc.comm, CNT_RETRY_SENT, retried);
+      if (retried != 0)
+        tb_report::fail($sformatf("%s: RETRY_SENT %0d for the resends, expected 0", label, retried
+                        ));
+      errors.check_free(0, PAGES, 0, {label, " with the resends stored"});
+      destroy_all_free(cc.comm, {label, ", second destroy"});
+      check_engine(PAGES, BLOCKS, {label, " after the second destroy"});
+
+      // created once more
+      cc.gen   = (gen + 3) & 8'hFF;
+      cc.quota = 16;
+      create_within(cc, commit_bound(), {label, ", third creation"}, ok);
+      if (!ok) return;
+      check_engine(PAGES, BLOCKS, {label, " after the third creation"});
+      errors.count(0, cc.comm, CNT_POOL_ADMIT, admitted);
+      if (admitted != 0)
+        tb_report::fail($sformatf(
+                        "%s: POOL_ADMIT %0d after the creation, expected 0", label, admitted));
+      destroy_all_free(cc.comm, {label, ", last destroy"});
+      gen = (gen + 50) & 8'hFF;
+    end
+    errors.finish_all(20000);
+  endtask
+
+  // recreate_after_admission
+
+  // Communicator 193, rank 0 of two with a silent partner, gets one allreduce, and DESTROY
+  // is written 0 to 150 cycles after the doorbell, so the destroy comes before, during and
+  // after its admission (reads come back after a fixed latency, list line). The allreduce
+  // ends INVALID_COMM or ABORT_DESTROY, and the commit that creates the communicator again
+  // must complete OK within the bound, with the engine idle and every page free.
+  task recreate_after_admission();
+    tb_comm_cfg cc;
+    int gen = 10;
+    int invalid = 0;
+    int aborted = 0;
+    string outcomes = "";
+    bit ok;
+    errors.start(1, 6, 8);
+    env.sb.allow_unknown_packets = 1'b1;
+    env.sb.check_packets = 1'b0;
+    env.peer.model = null;
+    cc = errors.peer_comm(193, 2, 0);
+    cc.chunk_code = 0;
+    cc.window = 2;
+    cc.gen = gen;
+    create_within(cc, commit_bound(), "first creation", ok);
+    if (!ok) return;
+    for (int spacing = 0; spacing <= 150; spacing++) begin
+      string label = $sformatf("DESTROY %0d cycles after the doorbell", spacing);
+      tb_raw_coll raw;
+      erm_cmd_t cmds[$];
+      tb_expect list[$];
+      tb_port_watch slot;
+      bit [31:0] status;
+      longint unsigned rung, written;
+      raw = errors.prepare_raw(cc, 4096);
+      slot = errors.monitor[0].watch(
+          env.sw[0].ring_base[cc.ring] + longint'(env.sw[0].ring_tail[cc.ring]) * CMD_BYTES,
+          CMD_BYTES
+      );
+
+      // no poll between the doorbell and the destroy, so the spacing holds
+      env.sw[0].reg_write(REG_COMM_ID, 32'(cc.comm));
+      env.sw[0].cq_paused[cc.cq] = 1'b1;
+      while (env.axil[0].busy) @(posedge env.ctl.clk);
+      cmds.push_back(raw.cmd);
+      errors.post_batch(0, cc.ring, cmds, list);
+      rung = env.axil[0].accepted_at;
+      raw.ex = list[0];
+      raw.ex.allowed = '{ST_INVALID_COMM, ST_ABORT_DESTROY};
+      raw.ex.gen_known = 1'b0;
+      while (tb_cycle + 1 < rung + longint'(spacing)) @(posedge env.ctl.clk);
+      env.sw[0].reg_write(REG_COMM_CMD, 32'(COMM_CMD_DESTROY));
+      written = env.axil[0].accepted_at;
+      env.sw[0].cq_paused[cc.cq] = 1'b0;
+      env.sw[0].wait_comm_idle(status);
+      erm_dpi_destroy(env.sw[0].model, cc.comm);
+
+      gen = (gen + 1) & 8'hFF;
+      cc.gen = gen;
+      create_within(cc, commit_bound(), label, ok);
+      env.wait_expects(list, 5000);
+      if (raw.ex.done) begin
+        bit admitted = raw.ex.seen.status == ST_ABORT_DESTROY;
+        if (admitted) aborted++;
+        else invalid++;
+        outcomes = {outcomes, admitted ? "A" : "i"};
+        $display("RECREATE %s: slot read at +%0d, DESTROY accepted at +%0d, allreduce %s", label,
+                 slot.first_response - rung, written - rung,
+                 admitted ? "ABORT_DESTROY" : "INVALID_COMM");
+        if (raw.ex.seen.gen != (admitted ? gen - 1 : 0))
+          tb_report::fail(
+              $sformatf("%s: allreduce completion carries generation %0d", label, raw.ex.seen.gen));
+      end
+      errors.monitor[0].unwatch(slot);
+      if (!ok) return;
+      check_engine(PAGES, BLOCKS, {label, ", after the creating commit"});
+      if (tb_report::errors != 0) return;
+    end
+    $display("RECREATE outcomes by spacing 0 to 150 (i INVALID_COMM, A ABORT_DESTROY): %s",
+             outcomes);
+    if (invalid == 0 || aborted == 0)
+      tb_report::fail(
+          $sformatf(
+          "the sweep missed the admission: %0d INVALID_COMM and %0d ABORT_DESTROY", invalid, aborted
+          ));
+    errors.finish_all(20000);
+  endtask
+
+  // recreate_store_ahead
+
+  // Communicator 191, rank 0 of two with a silent partner, has an allreduce admitted at
+  // generation g when it is destroyed. Created again with generation g - k, it must store
+  // the partner's data packet (191, g, seq 0, step 1, chunk 0, 1 KiB), which is ahead of
+  // the active generation, in one pool block, and the next destroy must free that block.
+  task recreate_store_ahead();
+    tb_comm_cfg cc;
+    int steps[6] = '{1, 2, 17, 64, 100, 126};
+    int gen = 200;
+    errors.start(1, 6, 8);
+    env.sb.allow_unknown_packets = 1'b1;
+    env.sb.check_packets = 1'b0;
+    env.peer.model = null;
+    cc = errors.peer_comm(191, 2, 0);
+    cc.chunk_code = 0;
+    cc.window = 2;
+    cc.quota = 8;
+    foreach (steps[s]) begin
+      string label = $sformatf("g - %0d", steps[s]);
+      tb_raw_coll raw;
+      erm_cmd_t cmds[$];
+      tb_expect list[$];
+      tb_packet sent[$];
+      int unsigned full_before, full, retried;
+      bit ok;
+      cc.gen = gen;
+      create_within(cc, commit_bound(), {label, ", first creation"}, ok);
+      if (!ok) return;
+      raw = errors.prepare_raw(cc, 1024);
+      cmds.push_back(raw.cmd);
+      errors.post_batch(0, cc.ring, cmds, list);
+      raw.ex = list[0];
+      raw.ex.allowed = '{ST_ABORT_DESTROY};
+      errors.wait_live(0, 1, 5000);
+      destroy_all_free(cc.comm, {label, ", destroy with the allreduce live"});
+      env.wait_expects(list, 5000);
+
+      cc.gen = (gen - steps[s]) & 8'hFF;
+      create_within(cc, commit_bound(), {label, ", second creation"}, ok);
+      if (!ok) return;
+      errors.count(0, 0, CNT_POOL_FULL, full_before);
+      sent.push_back(errors.data_packet(PEER_BASE + 1, cc.comm, gen, 0, 1, 0, 1024, 1));
+      env.transport.inject(sent[0], 0, 1);
+      errors.wait_taken(sent, 5000);
+      errors.wait_counter(0, cc.comm, CNT_POOL_ADMIT, 1, "after the packet of generation g");
+      errors.count(0, cc.comm, CNT_RETRY_SENT, retried);
+      errors.count(0, 0, CNT_POOL_FULL, full);
+      if (retried != 0 || full != full_before)
+        tb_report::fail($sformatf(
+                        "%s: RETRY_SENT %0d and POOL_FULL up by %0d for the stored packet",
+                        label,
+                        retried,
+                        full - full_before
+                        ));
+      check_engine(PAGES, BLOCKS - 1, {label, " with the packet stored"});
+      destroy_all_free(cc.comm, {label, ", destroy with the packet stored"});
+      check_engine(PAGES, BLOCKS, {label, " after the destroy"});
+      if (tb_report::errors != 0) return;
+      gen = (gen + 37) & 8'hFF;
+    end
+    errors.finish_all(20000);
   endtask
 endclass
