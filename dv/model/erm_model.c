@@ -1226,6 +1226,33 @@ int erm_engine_command(struct erm_engine_model *e, const struct erm_cmd *cmd,
     return ERM_CMD_COLLECTIVE | ERM_CMD_GEN_KNOWN;
 }
 
+/* unexpected data */
+
+/* a header-only packet still takes one block */
+uint32_t erm_pool_blocks(uint32_t payload_bytes)
+{
+    uint32_t blocks = (payload_bytes + ERM_MODEL_PAGE_BYTES - 1u) / ERM_MODEL_PAGE_BYTES;
+
+    return blocks ? blocks : 1u;
+}
+
+/* The rank comes from the communicator's active entry as it stands now, 0 when invalid. */
+void erm_engine_retry(const struct erm_engine_model *e, const struct erm_hdr *refused,
+                      struct erm_hdr *retry)
+{
+    const struct erm_comm_state *s = &e->comm[refused->comm & 0x3FFu];
+
+    memset(retry, 0, sizeof(*retry));
+    retry->type = ERM_PKT_RETRY;
+    retry->comm = refused->comm & 0x3FFu;
+    retry->gen = refused->gen;
+    retry->step = refused->step & 0x3Fu;
+    retry->seq = refused->seq;
+    retry->chunk = refused->chunk;
+    retry->dtype_op = refused->dtype_op;
+    retry->src_rank = s->valid ? (uint16_t)s->active.rank : 0u;
+}
+
 /* host memory errors */
 
 /* A read of a buffer fills scratch or a packet, and a write of one is a write-back or

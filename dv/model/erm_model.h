@@ -184,6 +184,11 @@ int erm_engine_command(struct erm_engine_model *e, const struct erm_cmd *cmd,
                        struct erm_cpl *cpl, struct erm_coll *coll);
 int erm_gen_ahead(uint8_t from, uint8_t to);
 
+/* unexpected data and the retry that refuses it */
+uint32_t erm_pool_blocks(uint32_t payload_bytes);
+void erm_engine_retry(const struct erm_engine_model *e, const struct erm_hdr *refused,
+                      struct erm_hdr *retry);
+
 /* host memory errors */
 unsigned erm_host_err_clients(unsigned area, int write);
 void erm_engine_host_error(struct erm_engine_model *e, unsigned clients, unsigned index, int write,

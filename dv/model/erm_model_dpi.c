@@ -114,6 +114,26 @@ int erm_dpi_comm_gen(void *handle, int comm)
     return s->valid ? s->gen : -1;
 }
 
+/* unexpected data and retries */
+int erm_dpi_pool_blocks(int payload_bytes)
+{
+    return (int)erm_pool_blocks((uint32_t)payload_bytes);
+}
+
+void erm_dpi_retry(void *handle, const svBitVecVal *refused_bits, svBitVecVal *retry_bits)
+{
+    struct dpi_engine *e = (struct dpi_engine *)handle;
+    struct erm_hdr refused;
+    struct erm_hdr retry;
+    uint8_t buffer[20];
+
+    memcpy(&refused, refused_bits, sizeof(refused));
+    erm_engine_retry(&e->model, &refused, &retry);
+    memset(buffer, 0, sizeof(buffer));
+    memcpy(buffer, &retry, sizeof(retry));
+    memcpy(retry_bits, buffer, sizeof(buffer));
+}
+
 /* collectives */
 /* host memory errors */
 int erm_dpi_host_err_clients(int area, int write)

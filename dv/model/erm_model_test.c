@@ -1068,6 +1068,89 @@ static void test_engine(void)
     cmd.opcode = ERM_OPC_COMMIT;
     erm_engine_command(&e, &cmd, &cpl, &coll);
     CHECK_EQ("commit after destroy", cpl.status, ERM_ST_INVALID_COMM);
+
+    /* created again with the generation it had, then remapped to another rank */
+    entry.nranks = 12;
+    entry.rank = 0;
+    erm_engine_shadow(&e, 5, &entry);
+    cmd.new_gen = 130;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("create same gen", cpl.status, ERM_ST_OK);
+    CHECK_EQ("create same gen gen", cpl.gen, 130);
+    cmd.opcode = ERM_OPC_BARRIER;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("create same gen seq", cpl.seq, 0);
+    entry.rank = 6;
+    erm_engine_shadow(&e, 5, &entry);
+    cmd.opcode = ERM_OPC_COMMIT;
+    cmd.new_gen = 131;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    CHECK_EQ("remap", cpl.status, ERM_ST_OK);
+}
+
+static void test_unexpected(void)
+{
+    static struct erm_engine_model e;
+    struct erm_comm_entry entry;
+    struct erm_cmd cmd;
+    struct erm_cpl cpl;
+    struct erm_coll coll;
+    struct erm_hdr data;
+    struct erm_hdr retry;
+
+    CHECK_EQ("blocks of a header", erm_pool_blocks(0), 1);
+    CHECK_EQ("blocks of 1 byte", erm_pool_blocks(1), 1);
+    CHECK_EQ("blocks of 1 KiB", erm_pool_blocks(1024), 1);
+    CHECK_EQ("blocks of 1 KiB + 4", erm_pool_blocks(1028), 2);
+    CHECK_EQ("blocks of 16 KiB", erm_pool_blocks(16384), 16);
+
+    erm_engine_reset(&e, 0);
+    memset(&data, 0, sizeof(data));
+    data.type = ERM_PKT_DATA;
+    data.flags = 0x3;
+    data.comm = 0x400u | 180u;
+    data.gen = 9;
+    data.step = 2;
+    data.seq = 0x1234;
+    data.chunk = 7;
+    data.dtype_op = ERM_DT_FP32 | (ERM_OP_MAX << 4);
+    data.reason = 5;
+    data.src_rank = 3;
+    data.payload_bytes = 1024;
+    erm_engine_retry(&e, &data, &retry);
+    CHECK_EQ("retry type", retry.type, ERM_PKT_RETRY);
+    CHECK_EQ("retry flags", retry.flags, 0);
+    CHECK_EQ("retry comm", retry.comm, 180);
+    CHECK_EQ("retry gen", retry.gen, 9);
+    CHECK_EQ("retry step", retry.step, 2);
+    CHECK_EQ("retry seq", retry.seq, 0x1234);
+    CHECK_EQ("retry chunk", retry.chunk, 7);
+    CHECK_EQ("retry dtype_op", retry.dtype_op, data.dtype_op);
+    CHECK_EQ("retry reason", retry.reason, 0);
+    CHECK_EQ("retry payload", retry.payload_bytes, 0);
+    CHECK_EQ("retry rank of an invalid comm", retry.src_rank, 0);
+
+    memset(&entry, 0, sizeof(entry));
+    entry.nranks = 12;
+    entry.rank = 0;
+    entry.window = 2;
+    erm_engine_shadow(&e, 180, &entry);
+    memset(&cmd, 0, sizeof(cmd));
+    cmd.opcode = ERM_OPC_COMMIT;
+    cmd.comm = 180;
+    cmd.new_gen = 8;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    entry.rank = 6;
+    erm_engine_shadow(&e, 180, &entry);
+    erm_engine_retry(&e, &data, &retry);
+    CHECK_EQ("retry rank before the remap", retry.src_rank, 0);
+    cmd.new_gen = 9;
+    erm_engine_command(&e, &cmd, &cpl, &coll);
+    erm_engine_retry(&e, &data, &retry);
+    CHECK_EQ("retry rank after the remap", retry.src_rank, 6);
+    erm_engine_destroy(&e, 180);
+    erm_engine_retry(&e, &data, &retry);
+    CHECK_EQ("retry rank after a destroy", retry.src_rank, 0);
 }
 
 
@@ -1426,6 +1509,7 @@ int main(void)
     test_hd_fp8();
     test_hd_in_place();
     test_engine();
+    test_unexpected();
     test_host_errors();
     test_fp8_convert();
     test_fp8_round_trip();
