@@ -99,6 +99,11 @@ class tb_peer;
     end
   endfunction
 
+  function bit plays(erm_hdr_t header);
+    return model != null && count > 0 && header.comm == hdr[0].comm && header.gen == hdr[0].gen &&
+        header.seq == hdr[0].seq;
+  endfunction
+
   function tb_packet make_packet(int index, bit resend);
     tb_packet pkt = new();
     erm_hdr_t header = hdr[index];

@@ -40,6 +40,12 @@ package tb_pkg;
     input chandle engine,
     input int comm
   );
+  import "DPI-C" function int erm_dpi_pool_blocks(input int payload_bytes);
+  import "DPI-C" function void erm_dpi_retry(
+    input chandle engine,
+    input bit [143:0] refused,
+    output bit [143:0] retry
+  );
   import "DPI-C" function chandle erm_dpi_command_coll(input chandle engine);
   import "DPI-C" function chandle erm_dpi_coll_new(
     input int nranks,
@@ -265,6 +271,7 @@ package tb_pkg;
   `include "tb_tests_early.svh"
   `include "tb_tests_hd.svh"
   `include "tb_tests_cq_burst.svh"
+  `include "tb_tests_match_life.svh"
   `include "tb_random.svh"
   `include "tb_tests.svh"
 

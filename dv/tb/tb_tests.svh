@@ -49,6 +49,7 @@ class tb_tests;
       else if (tb_tests_hd::owns(name)) tb_tests_hd::run_named(env, name);
       else if (tb_tests_fp8::owns(name)) tb_tests_fp8::run_named(env, name);
       else if (tb_tests_cq_burst::owns(name)) tb_tests_cq_burst::run_named(env, name);
+      else if (tb_tests_match_life::owns(name)) tb_tests_match_life::run_named(env, name);
       else if (tb_random::owns(name)) begin
         tb_random scenario = new(env);
         scenario.run();

@@ -11,6 +11,9 @@ class tb_transport;
   tb_scoreboard sb;
   tb_peer peer;
 
+  // more peer models for collectives that run at once, each playing one of them
+  tb_peer peers[$];
+
   // connection queues, sender by receiver; peers sit at PEER_BASE and above
   tb_packet conn_q[PEER_BASE+16][MAX_ENGINES][$];
   tb_packet tx_partial[MAX_ENGINES];
@@ -117,8 +120,13 @@ class tb_transport;
     pkt.ready_cycle = tb_cycle + cfg.transport_latency;
     if (latency_jitter != 0) pkt.ready_cycle += $urandom_range(latency_jitter);
     if (sb != null) sb.tx_packet(pkt);
-    if (dst >= PEER_BASE) peer.receive(pkt);
+    if (dst >= PEER_BASE) peer_of(pkt.hdr).receive(pkt);
     else conn_q[e][dst].push_back(pkt);
+  endfunction
+
+  function tb_peer peer_of(erm_hdr_t hdr);
+    foreach (peers[i]) if (peers[i].plays(hdr)) return peers[i];
+    return peer;
   endfunction
 
   // a packet from a peer, or one the test makes up
