@@ -73,6 +73,9 @@ module erm_sq_stage
   logic [CMD_W-1:0] even_rd_data;
   logic [CMD_W-1:0] odd_rd_data;
   logic rd_odd_q;
+  logic rd_done_q;
+  erm_cmd_t bank_cmd;
+  erm_cmd_t held_cmd_q;
 
   assign push_request.ring  = req_ring;
   assign push_request.count = req_count;
@@ -179,12 +182,31 @@ module erm_sq_stage
       .rd_data(odd_rd_data)
   );
 
+  // A bank gives read data only in the cycle after its read, but an offer can
+  // wait much longer, so we copy the data in that cycle and hand out the copy
+  // until the next read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_done_q <= 1'b0;
+    end else begin
+      rd_done_q <= rd_valid;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rd_valid) begin
       rd_odd_q <= rd_slot[0];
     end
   end
 
-  assign rd_cmd = rd_odd_q ? erm_cmd_t'(odd_rd_data) : erm_cmd_t'(even_rd_data);
+  assign bank_cmd = rd_odd_q ? erm_cmd_t'(odd_rd_data) : erm_cmd_t'(even_rd_data);
+
+  always_ff @(posedge clk) begin
+    if (rd_done_q) begin
+      held_cmd_q <= bank_cmd;
+    end
+  end
+
+  assign rd_cmd = rd_done_q ? bank_cmd : held_cmd_q;
 
 endmodule

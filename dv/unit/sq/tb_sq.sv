@@ -302,7 +302,7 @@ module tb_sq;
           // the one command that was on its way when the ring was disabled
           leftover[r]--;
           results.push_back('{r, cmd.user_tag[55:32], 1'b1, 0, cycle() + 1});
-        end else if (expected[r].size() == 0 || cmd != expected[r][0]) begin
+        end else if (expected[r].size() == 0 || cmd !== expected[r][0]) begin
           $error("ring %0d: offered %h, expected %h", r, cmd.user_tag,
                  expected[r].size() ? expected[r][0].user_tag : 0);
           errors++;
@@ -400,6 +400,31 @@ module tb_sq;
           break;
         end
       end
+    end
+  end
+
+  // an offer that waits keeps its command, ring and head
+  logic offer_wait_q = 1'b0;
+  erm_cmd_t offer_cmd_q;
+  ring_id_t offer_ring_q;
+  ring_idx_t offer_head_q;
+  int unsigned offer_changes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (offer_wait_q && (!cmd_valid || cmd !== offer_cmd_q || cmd_ring !== offer_ring_q ||
+                           cmd_head !== offer_head_q)) begin
+        if (offer_changes < 10) begin
+          $error("ring %0d: offered command %h changed to %h while it waited", offer_ring_q,
+                 offer_cmd_q.user_tag, cmd.user_tag);
+        end
+        offer_changes++;
+        errors++;
+      end
+      offer_wait_q = cmd_valid && !cmd_ready;
+      offer_cmd_q  = cmd;
+      offer_ring_q = cmd_ring;
+      offer_head_q = cmd_head;
     end
   end
 
@@ -551,6 +576,35 @@ module tb_sq;
              taken_count[2] - taken_before);
       errors++;
     end
+  endtask
+
+  // The head command waits for its admission for hundreds of cycles while the
+  // next commands of its ring land in the staging banks, then all go in order.
+  task automatic offer_waits();
+    int unsigned r;
+    int unsigned fetched_before;
+    int unsigned waited;
+    int unsigned ready_before;
+    r = 5;
+    ready_before = ready_pct;
+    post_pct = 0;
+    configure(r, 6, 1);
+    ready_pct = 0;
+    fetched_before = fetched_cmds;
+    post_now(r, 40);
+    waited = 0;
+    repeat (600) begin
+      @(posedge clk);
+      if (cmd_valid && !cmd_ready) waited++;
+    end
+    if (waited < 500 || fetched_cmds - fetched_before < SQ_BATCH_CMDS) begin
+      $error(
+          "offer waits: offered %0d of 600 cycles with %0d commands fetched, expected 500 and %0d",
+          waited, fetched_cmds - fetched_before, SQ_BATCH_CMDS);
+      errors++;
+    end
+    ready_pct = ready_before;
+    drain(20000);
   endtask
 
   // Every context busy and two rings weighted 3 and 1 waiting: each context
@@ -708,6 +762,7 @@ module tb_sq;
     drain(20000);
 
     fetch_error();
+    offer_waits();
     measure_weights();
     weights_when_full();
 
