@@ -45,8 +45,8 @@ Memory mapping
 --------------
 
 ``erm_ram_1p`` and ``erm_ram_1r1w`` pick the macro under ``ERM_MACROS``,
-which only synthesis and layout define. Simulation and lint keep the
-behavioural array. The wrapper takes the macro kind that covers the array
+which synthesis, layout and every top-level test define. Lint and most unit
+tests keep the behavioural array. The wrapper takes the macro kind that covers the array
 with the least area and tiles it in width and depth. Columns share the
 address, and the upper address bits pick the row. The macros give read data
 about 0.2 ns after the clock edge, so the row mux follows them

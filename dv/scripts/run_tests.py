@@ -65,9 +65,12 @@ def simulator(sim, short_run, test, long):
 
 
 def top_files(build):
-    """File lists of the top-level testbench on one build, with that build's checkers."""
+    """File lists of the top-level testbench on one build, with that build's checkers. Every
+    top-level run takes the RAM macros and their simulation models, as synthesis does, so the
+    list that defines ERM_MACROS comes first."""
     checkers = "chk_ai.f" if build == "ai" else "chk.f"
-    return [ROOT / "rtl" / f"erm_{build}.f", ROOT / "dv" / checkers, ROOT / "dv" / "tb" / "tb.f"]
+    return [ROOT / "dv" / "tb" / "macros.f", ROOT / "rtl" / f"erm_{build}.f", ROOT / "dv" / checkers,
+            ROOT / "dv" / "tb" / "tb.f"]
 
 
 def top_tests(listing=None):
@@ -87,12 +90,12 @@ def top_tests(listing=None):
         for word in args:
             if word.startswith("+seed="):
                 seed = word.split("=", 1)[1]
-        # a run under ERM_MACROS takes the RAM macros' simulation models, as synthesis does
-        macros = [ROOT / "dv" / "tb" / "macros.f"] if "+define+ERM_MACROS" in args else []
+        # the file lists define ERM_MACROS already
         tests.append(dict(name=f"top/{name}" + ("/ai" if build == "ai" else ""),
-                          files=top_files(build) + macros,
+                          files=top_files(build),
                           top="tb_top", seed=seed,
-                          args=[f"+test={name}"] + [a for a in args if a != "+define+ERM_BUILD_AI"] +
+                          args=[f"+test={name}"] +
+                          [a for a in args if a not in ("+define+ERM_BUILD_AI", "+define+ERM_MACROS")] +
                           (["+define+ERM_BUILD_AI"] if build == "ai" else []),
                           model=True))
     return tests

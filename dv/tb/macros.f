@@ -1,3 +1,4 @@
++define+ERM_MACROS
 rtl/common/erm_fakeram_256x256.sv
 rtl/common/erm_fakeram_256x64.sv
 rtl/common/erm_fakeram_512x8.sv
