@@ -563,6 +563,69 @@ module tb_comm;
     commit_expect(1, 8'd77, COMMIT_OK, "create after destroy");
     check_comm(1, "recreated");
 
+    // a pool user of a generation ahead that leaves after a destroy
+    reg_cmd(COMM_CMD_SHADOW, 3, random_entry());
+    commit_expect(3, 8'd188, COMMIT_OK, "ahead user: create");
+    reg_cmd(COMM_CMD_DESTROY, 3, '0);
+    reg_cmd(COMM_CMD_SHADOW, 3, random_entry());
+    commit_expect(3, 8'd100, COMMIT_OK, "ahead user: create behind it");
+    pool_user(3, 8'd188, 1'b1);
+    idle(4);
+    reg_cmd(COMM_CMD_DESTROY, 3, '0);
+    reg_cmd(COMM_CMD_SHADOW, 3, random_entry());
+    commit_expect(3, 8'd7, COMMIT_WAIT, "ahead user: create while it lives");
+    pool_user(3, 8'd188, 1'b0);
+    idle(4);
+    commit_expect(3, 8'd7, COMMIT_OK, "ahead user: create after it left");
+    check_comm(3, "ahead user");
+
+    // an admission decided before a destroy and applied after it
+    reg_cmd(COMM_CMD_SHADOW, 4, random_entry());
+    commit_expect(4, 8'd193, COMMIT_OK, "late admit: create");
+    lookup(4, rsp);
+    reg_cmd(COMM_CMD_DESTROY, 4, '0);
+    pulse_admit(4);
+    idle(4);
+    reg_cmd(COMM_CMD_SHADOW, 4, random_entry());
+    commit_expect(4, 8'd50, COMMIT_WAIT, "late admit: create while its context lives");
+    pulse_release(4, 8'd193);
+    idle(4);
+    commit_expect(4, 8'd50, COMMIT_OK, "late admit: create after its release");
+    check_comm(4, "late admit");
+
+    // A commit keeps pool users ahead of its generation as users ahead, so a
+    // context of a retired generation still holds the drain.
+    reg_cmd(COMM_CMD_SHADOW, 5, random_entry());
+    commit_expect(5, 8'd10, COMMIT_OK, "split: create");
+    lookup(5, rsp);
+    pulse_admit(5);
+    pool_user(5, 8'd30, 1'b1);
+    reg_cmd(COMM_CMD_SHADOW, 5, random_entry());
+    commit_expect(5, 8'd12, COMMIT_OK, "split: commit behind a pool user");
+    pool_user(5, 8'd30, 1'b0);
+    idle(QUIET + 12);
+    reg_cmd(COMM_CMD_SHADOW, 5, random_entry());
+    commit_expect(5, 8'd138, COMMIT_WAIT, "split: a context of the retired generation lives");
+    pulse_release(5, 8'd10);
+    idle(QUIET + 12);
+    commit_expect(5, 8'd138, COMMIT_OK, "split: drained");
+    check_comm(5, "split");
+
+    // a pool user of a generation that a commit skipped holds the drain
+    reg_cmd(COMM_CMD_SHADOW, 6, random_entry());
+    commit_expect(6, 8'd10, COMMIT_OK, "skipped: create");
+    pool_user(6, 8'd15, 1'b1);
+    reg_cmd(COMM_CMD_SHADOW, 6, random_entry());
+    commit_expect(6, 8'd20, COMMIT_OK, "skipped: commit past a pool user");
+    idle(2 * QUIET);
+    reg_cmd(COMM_CMD_SHADOW, 6, random_entry());
+    commit_expect(6, 8'd138, COMMIT_WAIT, "skipped: the pool user holds the drain");
+    pool_user(6, 8'd15, 1'b0);
+    idle(QUIET + 12);
+    commit_expect(6, 8'd138, COMMIT_OK, "skipped: drained");
+    check_comm(6, "skipped");
+    idle(QUIET + 12);
+
     // register commands stay within their bound under pool-user traffic
     flood = 1'b1;
     for (int i = 0; i < 20; i++) begin
