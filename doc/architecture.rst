@@ -101,12 +101,13 @@ Units
    * - ``erm_cq_writer``
      - Writes completion entries with the phase bit, advances ``CQ_TAIL``
        after each write response, and runs interrupt moderation per queue.
-   * - ``erm_comm_table`` with ``erm_comm_banks``, ``erm_comm_state`` and
-       ``erm_comm_drain``
+   * - ``erm_comm_table`` with ``erm_comm_banks``, ``erm_comm_state``,
+       ``erm_comm_pool_users`` and ``erm_comm_drain``
      - Active and shadow entry banks, the per-communicator state pipeline
-       (valid, generation, next sequence, live users, drain), commit and
-       destroy, drain quiet timers and the copy of the state that the receive
-       parser reads.
+       (valid, generation, next sequence, live users, drain), the pool users'
+       generations that a commit splits the users by, commit and destroy,
+       drain quiet timers and the copy of the state that the receive parser
+       reads.
    * - ``erm_coll_seq``
      - Admission (checks, reservation, page claim, sequence numbers), the 64
        contexts, the step schedule and its pairs, loads and write-backs,

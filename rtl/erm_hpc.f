@@ -20,6 +20,7 @@ rtl/cq/erm_cq_moderation.sv
 rtl/cq/erm_cq_writer.sv
 rtl/comm/erm_comm_banks.sv
 rtl/comm/erm_comm_drain.sv
+rtl/comm/erm_comm_pool_users.sv
 rtl/comm/erm_comm_state.sv
 rtl/comm/erm_comm_table.sv
 rtl/seq/erm_coll_seq.sv

@@ -5,7 +5,9 @@
 // later. The op behind forwards from the one ahead, so back-to-back operations
 // on one communicator need no stall. Valid, shadow-written, bank select and
 // initialised bits live in flops because nothing may rely on RAM contents after
-// reset.
+// reset. Users are counted by their generation against the active one, which a
+// destroy leaves as it is, so a release always finds the count that its user
+// went into, and a commit splits the counts again with the pool's users.
 module erm_comm_state
   import erm_pkg::*;
 (
@@ -65,6 +67,7 @@ module erm_comm_state
 );
 
   localparam int unsigned USER_W = 9;
+  localparam int unsigned POOL_COUNT_W = $clog2(POOL_BLOCKS + 1);
   localparam int unsigned STARVE_W = 3;
   localparam logic [STARVE_W-1:0] STARVE_LIMIT = 3'd4;
 
@@ -78,12 +81,14 @@ module erm_comm_state
   } op_kind_e;
 
   typedef struct packed {
-    op_kind_e        kind;
-    comm_id_t        comm;
-    gen_t            gen;
-    logic            inc;
-    comm_cmd_op_e    cmd_op;
-    erm_comm_entry_t entry;
+    op_kind_e                kind;
+    comm_id_t                comm;
+    gen_t                    gen;
+    logic                    inc;
+    comm_cmd_op_e            cmd_op;
+    erm_comm_entry_t         entry;
+    logic [POOL_COUNT_W-1:0] pool_equal;
+    logic [POOL_COUNT_W-1:0] pool_ahead;
   } op_t;
 
   typedef struct packed {
@@ -113,63 +118,68 @@ module erm_comm_state
   localparam int unsigned RX_W = $bits(erm_comm_rx_t);
 
   // per-communicator flag bits
-  logic            [  N_COMM-1:0] valid_q;
-  logic            [  N_COMM-1:0] shadow_q;
-  logic            [  N_COMM-1:0] bank_q;
-  logic            [  N_COMM-1:0] known_q;
+  logic            [      N_COMM-1:0] valid_q;
+  logic            [      N_COMM-1:0] shadow_q;
+  logic            [      N_COMM-1:0] bank_q;
+  logic            [      N_COMM-1:0] known_q;
 
   // stage 0: pick
-  logic                           pick_valid;
-  op_t                            pick_op;
-  logic                           seq_turn_q;
-  logic            [STARVE_W-1:0] wait_cnt_q;
-  logic                           request_any;
-  logic                           request_starved;
-  logic                           seq_request;
-  logic                           grant_seq_request;
-  logic                           grant_cmd;
-  flags_t                         pick_flags;
+  logic                               pick_valid;
+  op_t                                pick_op;
+  logic                               seq_turn_q;
+  logic            [    STARVE_W-1:0] wait_cnt_q;
+  logic                               request_any;
+  logic                               request_starved;
+  logic                               seq_request;
+  logic                               grant_seq_request;
+  logic                               grant_cmd;
+  flags_t                             pick_flags;
+  logic            [POOL_COUNT_W-1:0] commit_pool_equal;
+  logic            [POOL_COUNT_W-1:0] commit_pool_ahead;
 
   // stage 1: update
-  logic                           s1_valid_q;
-  op_t                            s1_op_q;
-  flags_t                         s1_flags_q;
-  logic            [ STATE_W-1:0] ram_rdata;
-  logic                           fwd_valid_q;
-  comm_id_t                       fwd_comm_q;
-  state_t                         fwd_state_q;
-  flags_t                         fwd_flags_q;
-  state_t                         base_state;
-  flags_t                         base_flags;
-  state_t                         new_state;
-  flags_t                         new_flags;
-  logic                           state_write;
-  logic                           rx_write;
-  logic                           timer_push;
-  logic                           bank_read;
-  logic                           bank_write;
-  logic                           clear_counters;
-  commit_res_e                    s1_commit_res;
-  logic            [  USER_W-1:0] other_sum;
-  logic                           user_active;
-  logic                           user_future;
-  logic                           user_retired;
+  logic                               s1_valid_q;
+  op_t                                s1_op_q;
+  flags_t                             s1_flags_q;
+  logic            [     STATE_W-1:0] ram_rdata;
+  logic                               fwd_valid_q;
+  comm_id_t                           fwd_comm_q;
+  state_t                             fwd_state_q;
+  flags_t                             fwd_flags_q;
+  state_t                             base_state;
+  flags_t                             base_flags;
+  state_t                             new_state;
+  flags_t                             new_flags;
+  logic                               state_write;
+  logic                               rx_write;
+  logic                               timer_push;
+  logic                               bank_read;
+  logic                               bank_write;
+  logic                               clear_counters;
+  commit_res_e                        s1_commit_res;
+  logic            [      USER_W-1:0] users_total;
+  logic            [      USER_W-1:0] commit_other;
+  logic                               gen_active;
+  logic                               gen_future;
+  logic                               user_up;
+  logic                               user_down;
+  logic                               user_retired;
 
   // stage 2: answer
-  logic                           s2_valid_q;
-  op_kind_e                       s2_kind_q;
-  comm_id_t                       s2_comm_q;
-  gen_t                           s2_new_gen_q;
-  comm_cmd_op_e                   s2_cmd_op_q;
-  logic                           s2_comm_valid_q;
-  gen_t                           s2_gen_q;
-  seq_t                           s2_next_seq_q;
-  logic                           s2_bank_q;
-  commit_res_e                    s2_commit_res_q;
-  logic                           s2_clear_q;
-  logic                           s2_retired_q;
-  logic                           s2_gone_q;
-  erm_comm_entry_t                bank_entry;
+  logic                               s2_valid_q;
+  op_kind_e                           s2_kind_q;
+  comm_id_t                           s2_comm_q;
+  gen_t                               s2_new_gen_q;
+  comm_cmd_op_e                       s2_cmd_op_q;
+  logic                               s2_comm_valid_q;
+  gen_t                               s2_gen_q;
+  seq_t                               s2_next_seq_q;
+  logic                               s2_bank_q;
+  commit_res_e                        s2_commit_res_q;
+  logic                               s2_clear_q;
+  logic                               s2_retired_q;
+  logic                               s2_gone_q;
+  erm_comm_entry_t                    bank_entry;
 
   // ---------------------------------------------------------------------------
   // Stage 0
@@ -220,9 +230,11 @@ module erm_comm_state
       pick_op.kind = OP_LOOKUP;
       pick_op.comm = lookup_comm;
     end else if (commit_ready) begin
-      pick_op.kind = OP_COMMIT;
-      pick_op.comm = commit_req.comm;
-      pick_op.gen  = commit_req.new_gen;
+      pick_op.kind       = OP_COMMIT;
+      pick_op.comm       = commit_req.comm;
+      pick_op.gen        = commit_req.new_gen;
+      pick_op.pool_equal = commit_pool_equal;
+      pick_op.pool_ahead = commit_pool_ahead;
     end else if (cmd_ready) begin
       pick_op.kind   = OP_CMD;
       pick_op.comm   = cmd.comm;
@@ -242,6 +254,21 @@ module erm_comm_state
           bank: bank_q[pick_op.comm],
           known: known_q[pick_op.comm]
       };
+
+  // Pool users are recorded when they are picked, so a commit picked later
+  // counts every one of them.
+  erm_comm_pool_users u_pool_users (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .user_valid (user_ready),
+      .user_inc   (user_inc),
+      .user_comm  (user_comm),
+      .user_gen   (user_gen),
+      .query_comm (commit_req.comm),
+      .query_gen  (commit_req.new_gen),
+      .query_equal(commit_pool_equal),
+      .query_ahead(commit_pool_ahead)
+  );
 
   // fairness between the sequencer and register commands
   always_ff @(posedge clk or negedge rst_n) begin
@@ -308,15 +335,26 @@ module erm_comm_state
     end
   end
 
-  assign other_sum = base_state.other_users + base_state.active_users;
-  assign user_active = base_flags.valid && (s1_op_q.gen == base_state.gen);
-  assign user_future = base_flags.valid && gen_ahead(base_state.gen, s1_op_q.gen);
+  // user counts
+  assign users_total = base_state.active_users + base_state.other_users + base_state.future_users;
+  assign user_up = s1_valid_q && ((s1_op_q.kind == OP_ADMIT) ||
+                                  ((s1_op_q.kind == OP_USER) && s1_op_q.inc));
+  assign user_down = s1_valid_q && (s1_op_q.kind == OP_USER) && !s1_op_q.inc;
+
+  // An admission takes the generation that its lookup showed, the active one.
+  assign gen_active = (s1_op_q.kind == OP_ADMIT) || (s1_op_q.gen == base_state.gen);
+  assign gen_future = (s1_op_q.kind != OP_ADMIT) && gen_ahead(base_state.gen, s1_op_q.gen);
+
+  // A context holds the active generation or a draining one, and a commit's
+  // new generation is ahead of both, so only pool users can be active or ahead
+  // after it.
+  assign commit_other = users_total - USER_W'(s1_op_q.pool_equal) - USER_W'(s1_op_q.pool_ahead);
 
   // A pool entry that counts as a user of a retired generation, or of a
   // communicator that is not valid, came in after the commit or destroy that
   // ended its generation. The pool is told so that it can free the entry.
   assign user_retired = s1_valid_q && (s1_op_q.kind == OP_USER) && s1_op_q.inc &&
-      !user_active && !user_future;
+      !(base_flags.valid && (gen_active || gen_future));
 
   // commit result
   always_comb begin
@@ -325,8 +363,7 @@ module erm_comm_state
     end else if (!base_flags.valid) begin
       // Creation waits for the contexts and pool entries of a destroyed
       // incarnation, so that none of its abort packets is still to leave.
-      s1_commit_res = ((other_sum != '0) || (base_state.future_users != '0)) ? COMMIT_WAIT :
-          COMMIT_OK;
+      s1_commit_res = (users_total != '0) ? COMMIT_WAIT : COMMIT_OK;
     end else if (!gen_ahead(base_state.gen, s1_op_q.gen)) begin
       s1_commit_res = COMMIT_BUSY;
     end else if (base_state.drain_pending && !gen_ahead(base_state.drain_oldest, s1_op_q.gen)) begin
@@ -352,11 +389,11 @@ module erm_comm_state
           bank_read = 1'b1;
         end
 
+        // An admission decided before a destroy may come after it. Its
+        // context counts as a user of the destroyed incarnation below.
         OP_ADMIT: begin
           if (base_flags.valid) begin
             new_state.next_seq = base_state.next_seq + 1'b1;
-            new_state.active_users = base_state.active_users + 1'b1;
-            state_write = 1'b1;
             rx_write = 1'b1;
           end
         end
@@ -371,13 +408,13 @@ module erm_comm_state
             new_state.next_seq = '0;
             new_state.active_quota = base_state.shadow_quota;
             new_state.active_rank = base_state.shadow_rank;
-            // Users of a generation ahead, such as pool entries of a peer
-            // that committed first, become users of the new generation.
-            // Counting them as older users would hold a drain open that the
-            // commit waits for, and nothing could free them before it.
-            new_state.active_users = base_flags.valid ? base_state.future_users : '0;
-            new_state.future_users = '0;
-            new_state.other_users = other_sum;
+            // Pool users of the new generation, such as entries of a peer
+            // that committed first, become active. Counting them as older
+            // users would hold a drain open that the commit waits for, and
+            // nothing could free them before it.
+            new_state.active_users = USER_W'(s1_op_q.pool_equal);
+            new_state.future_users = USER_W'(s1_op_q.pool_ahead);
+            new_state.other_users = commit_other;
             state_write = 1'b1;
             rx_write = 1'b1;
             if (!base_flags.valid) begin
@@ -393,7 +430,7 @@ module erm_comm_state
               // timer is told to start over when it expires.
               if (base_state.drain_timing) begin
                 new_state.drain_restart = 1'b1;
-              end else if (other_sum == '0) begin
+              end else if (commit_other == '0) begin
                 new_state.drain_timing = 1'b1;
                 timer_push = 1'b1;
               end
@@ -419,36 +456,6 @@ module erm_comm_state
           endcase
         end
 
-        OP_USER: begin
-          if (base_flags.known) begin
-            state_write = 1'b1;
-            if (s1_op_q.inc) begin
-              if (user_active) begin
-                new_state.active_users = base_state.active_users + 1'b1;
-              end else if (user_future) begin
-                new_state.future_users = base_state.future_users + 1'b1;
-              end else begin
-                new_state.other_users = base_state.other_users + 1'b1;
-              end
-            end else if (user_future && (base_state.future_users != '0)) begin
-              new_state.future_users = base_state.future_users - 1'b1;
-            end else if ((user_active && (base_state.active_users != '0)) ||
-                         (base_state.other_users == '0)) begin
-              new_state.active_users = base_state.active_users - 1'b1;
-            end else begin
-              new_state.other_users = base_state.other_users - 1'b1;
-              if ((base_state.other_users == USER_W'(1)) && base_state.drain_pending) begin
-                if (base_state.drain_timing) begin
-                  new_state.drain_restart = 1'b1;
-                end else begin
-                  new_state.drain_timing = 1'b1;
-                  timer_push = 1'b1;
-                end
-              end
-            end
-          end
-        end
-
         OP_DRAIN: begin
           if (base_flags.known) begin
             state_write = 1'b1;
@@ -468,6 +475,30 @@ module erm_comm_state
         default: begin
         end
       endcase
+    end
+
+    // users count in and out by their generation against the active one
+    if (user_up || user_down) begin
+      state_write = 1'b1;
+      if (gen_active) begin
+        new_state.active_users = user_up ? base_state.active_users + 1'b1 :
+            base_state.active_users - 1'b1;
+      end else if (gen_future) begin
+        new_state.future_users = user_up ? base_state.future_users + 1'b1 :
+            base_state.future_users - 1'b1;
+      end else if (user_up) begin
+        new_state.other_users = base_state.other_users + 1'b1;
+      end else begin
+        new_state.other_users = base_state.other_users - 1'b1;
+        if ((base_state.other_users == USER_W'(1)) && base_state.drain_pending) begin
+          if (base_state.drain_timing) begin
+            new_state.drain_restart = 1'b1;
+          end else begin
+            new_state.drain_timing = 1'b1;
+            timer_push = 1'b1;
+          end
+        end
+      end
     end
 
     // a state write initialises the entry

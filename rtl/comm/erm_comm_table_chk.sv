@@ -1,7 +1,9 @@
 // Assertions of the communicator table
 module erm_comm_table_chk
   import erm_pkg::*;
-(
+#(
+    parameter int unsigned USER_W = 9
+) (
     input logic            clk,
     input logic            rst_n,
     input logic            regs_comm_cmd_valid,
@@ -21,13 +23,34 @@ module erm_comm_table_chk
     input logic            seq_comm_release_valid,
     input logic            release_push_ready,
     input logic            uxp_comm_user_valid,
-    input logic            user_push_ready
+    input logic            user_push_ready,
+
+    // user counts of the state pipeline
+    input logic                   users_write,
+    input logic                   users_up,
+    input logic                   users_down,
+    input logic [     USER_W-1:0] active_before,
+    input logic [     USER_W-1:0] other_before,
+    input logic [     USER_W-1:0] future_before,
+    input logic [     USER_W-1:0] active_after,
+    input logic [     USER_W-1:0] other_after,
+    input logic [     USER_W-1:0] future_after,
+    input logic                   pool_user_valid,
+    input logic                   pool_user_inc,
+    input logic [POOL_BLOCKS-1:0] pool_user_slots,
+    input logic [POOL_BLOCKS-1:0] pool_user_match
 );
 
   localparam int unsigned CMD_BOUND = 16;
+  localparam int unsigned USERS_MAX = N_CTX + POOL_BLOCKS;
 
   int unsigned cmd_outstanding;
   int unsigned seq_outstanding;
+  int unsigned users_before;
+  int unsigned users_after;
+
+  assign users_before = 32'(active_before) + 32'(other_before) + 32'(future_before);
+  assign users_after  = 32'(active_after) + 32'(other_after) + 32'(future_after);
 
   // request bookkeeping
   always_ff @(posedge clk or negedge rst_n) begin
@@ -79,5 +102,21 @@ module erm_comm_table_chk
   assert property (@(posedge clk) disable iff (!rst_n) seq_comm_release_valid |-> release_push_ready);
   a_user_room :
   assert property (@(posedge clk) disable iff (!rst_n) uxp_comm_user_valid |-> user_push_ready);
+
+  // A user count that wraps shows as users made or lost, because every write
+  // changes the sum by the users that came or left and nothing else.
+  a_users_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    users_write |-> users_after == users_before + 32'(users_up) - 32'(users_down));
+  a_users_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) users_write |-> users_after <= USERS_MAX);
+
+  // every pool user has a slot and leaves from its own key
+  a_pool_user_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pool_user_valid && pool_user_inc |-> pool_user_slots != '1);
+  a_pool_user_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pool_user_valid && !pool_user_inc |-> pool_user_match != '0);
 
 endmodule

@@ -5,6 +5,7 @@ rtl/common/erm_ram_1r1w.sv
 rtl/common/erm_rr_arb.sv
 rtl/comm/erm_comm_banks.sv
 rtl/comm/erm_comm_drain.sv
+rtl/comm/erm_comm_pool_users.sv
 rtl/comm/erm_comm_state.sv
 rtl/comm/erm_comm_table.sv
 rtl/seq/erm_seq_pkg.sv
