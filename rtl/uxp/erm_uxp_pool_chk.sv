@@ -31,8 +31,8 @@ module erm_uxp_pool_chk
     input logic                             kill_valid,
     input ctx_id_t                          kill_ctx,
     input erm_ctx_key_t [        N_CTX-1:0] ctx_keys,
-    input logic                             destroy_valid,
-    input comm_id_t                         destroy_comm
+    input logic                             commit_valid,
+    input comm_id_t                         commit_comm
 );
 
   default clocking cb @(posedge clk);
@@ -73,8 +73,10 @@ module erm_uxp_pool_chk
 
   // entries
   // A kill frees the entries of its context's key that are in the pool in its cycle, so no entry
-  // of that key is admitted after it. The key of the last kill of each context is kept until a
-  // destroy of its communicator, or until the context is live again with the same key.
+  // of that key is admitted after it. The key of the last kill of each context is kept until an
+  // OK commit of its communicator, or until the context is live again with the same key. A
+  // destroy's kills come after the destroy, and only the commit that creates the communicator
+  // again can make the key's generation one to be stored.
   logic [N_CTX-1:0] killed_q;
   erm_ctx_key_t killed_key_q[N_CTX];
   logic [N_CTX-1:0] admit_killed;
@@ -90,7 +92,7 @@ module erm_uxp_pool_chk
         if (kill_valid && kill_ctx == ctx_id_t'(c)) begin
           killed_q[c] <= ctx_keys[c].valid;
           killed_key_q[c] <= ctx_keys[c];
-        end else if ((destroy_valid && killed_key_q[c].comm == destroy_comm) ||
+        end else if ((commit_valid && killed_key_q[c].comm == commit_comm) ||
                      (ctx_keys[c].valid && !ctx_keys[c].aborting &&
                       ctx_keys[c].comm == killed_key_q[c].comm &&
                       ctx_keys[c].gen == killed_key_q[c].gen &&
