@@ -1,11 +1,11 @@
 // Pool users of the communicator table, one slot per stored pool entry
 //
 // Only pool entries can be users of a generation ahead of the active one, and
-// a commit may land behind, on or before their generation. Each pool user
-// therefore holds a slot with its communicator and generation, and a commit
-// counts the slots of its new generation and of those ahead of it to split
-// its communicator's users exactly. A slot is taken when the user counts in
-// and a slot with the same key is given back when it counts out.
+// a commit's new generation may be short of theirs, equal to it or past it.
+// Each pool user therefore holds a slot with its communicator and generation,
+// and a commit counts the slots of its new generation and of those ahead of it
+// to split its communicator's users exactly. The pool's events arrive in
+// order, so there are never more users than pool entries.
 module erm_comm_pool_users
   import erm_pkg::*;
 #(
