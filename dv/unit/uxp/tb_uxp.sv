@@ -1,4 +1,4 @@
-// Matcher test: posts and arrivals in both orders, retries, resends, duplicates, mismatch, kill, pair done, pool frees, dead posts, early sends, release paths
+// Matcher test: posts and arrivals in both orders, retries, resends, duplicates, mismatch, kill, pair done, pool frees, dead posts, early sends, release paths, slot reuse
 module tb_uxp;
   import erm_pkg::*;
 
@@ -96,6 +96,7 @@ module tb_uxp;
   int unsigned local_ready_percent = 100;
   int unsigned tx_done_delay = 6;
   int unsigned arrival_quota = 0;
+  int arrival_rank = -1;
   int unsigned seq_offset = 0;
   int unsigned users_up = 0;
   int unsigned users_down = 0;
@@ -365,7 +366,7 @@ module tb_uxp;
     beat.hdr.ctx_hit = (cls == RXC_CTX_DATA || cls == RXC_RETRY);
     beat.hdr.ctx = ctx_id_t'(ctx);
     beat.hdr.handle = handle_t'(16'h200 + ctx);
-    beat.hdr.own_rank = rank_t'(ctx + 100);
+    beat.hdr.own_rank = (arrival_rank >= 0) ? rank_t'(arrival_rank) : rank_t'(ctx + 100);
     beat.hdr.quota_blocks = QUOTA_W'(arrival_quota);
     beat.hdr.hdr.pkt_type = (cls == RXC_RETRY) ? PKT_RETRY : PKT_DATA;
     beat.hdr.hdr.comm = comm_id_t'(ctx + 3);
@@ -455,6 +456,7 @@ module tb_uxp;
   `include "tb_uxp_dead.svh"
   `include "tb_uxp_paths.svh"
   `include "tb_uxp_drain.svh"
+  `include "tb_uxp_reuse.svh"
 
   initial begin
     int index;
@@ -684,6 +686,9 @@ module tb_uxp;
     run_retry_burst();
     run_dead_posts();
     run_drain_turn();
+    run_reuse();
+    run_header_blocks();
+    run_invalid_comm();
 
     run_random(120, 70);
     seq_offset = 1000;
