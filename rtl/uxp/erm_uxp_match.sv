@@ -202,6 +202,7 @@ module erm_uxp_match
   logic post_room_m0;
   logic post_local_q;
   logic early_m0;
+  slot_vec_t admit_mask;
   slot_vec_t early_clear_mask;
 
   // stage 1
@@ -409,13 +410,13 @@ module erm_uxp_match
     end
   end
 
-  // stage 0 reads, with the stage 1 writes and this cycle's kill forwarded
+  // stage 0 reads, with the stage 1 writes and this cycle's kill and admission forwarded
   assign rx_slot = slot_of(rx_hdr.ctx, rx_hdr.hdr.chunk[PAIR_W-1:0]);
   assign post_recv_slot = slot_of(post.recv.ctx, post.recv.chunk[PAIR_W-1:0]);
   assign post_send_slot = slot_of(post.send.ctx, post.send.chunk[PAIR_W-1:0]);
   assign kill_mask = kill_valid ? (slot_vec_t'({N_PAIRS{1'b1}}) << {kill_ctx, pair_id_t'(0)}) : '0;
-  assign early_clear_mask = kill_mask |
-      (snap_valid ? (slot_vec_t'({N_PAIRS{1'b1}}) << {snap.ctx, pair_id_t'(0)}) : '0);
+  assign admit_mask = snap_valid ? (slot_vec_t'({N_PAIRS{1'b1}}) << {snap.ctx, pair_id_t'(0)}) : '0;
+  assign early_clear_mask = kill_mask | admit_mask;
 
   always_comb begin
     recv_valid_m0 = recv_valid_q[rx_slot];
@@ -431,7 +432,7 @@ module erm_uxp_match
     if (set_send_valid_m1 && send_slot_m1 == rx_slot) begin
       send_valid_m0 = 1'b1;
     end
-    if (kill_mask[rx_slot]) begin
+    if (kill_mask[rx_slot] || admit_mask[rx_slot]) begin
       recv_valid_m0 = 1'b0;
       send_valid_m0 = 1'b0;
     end
@@ -738,6 +739,8 @@ module erm_uxp_match
     end
   end
 
+  // A context's valid bits and its known rank go at its kill and at the next admission into its
+  // slot. A collective that ends normally leaves them set, and a later one may have the same key.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recv_valid_q <= '0;
@@ -746,14 +749,17 @@ module erm_uxp_match
       ctx_known_q <= '0;
       retries_decided_q <= '0;
     end else begin
-      recv_valid_q <= (recv_valid_q | recv_set_hot) & ~kill_mask;
+      recv_valid_q <= (recv_valid_q | recv_set_hot) & ~kill_mask & ~admit_mask;
       received_q   <= (received_q & ~recv_set_hot) | received_set_hot;
-      send_valid_q <= (send_valid_q | send_set_hot) & ~kill_mask;
+      send_valid_q <= (send_valid_q | send_set_hot) & ~kill_mask & ~admit_mask;
       if (kill_valid) begin
         ctx_known_q[kill_ctx] <= 1'b0;
       end
       if (op_m1 == OP_POST && !killed_m1) begin
         ctx_known_q[post_ctx_m1] <= 1'b1;
+      end
+      if (snap_valid) begin
+        ctx_known_q[snap.ctx] <= 1'b0;
       end
       if (refuse_m1) begin
         retries_decided_q <= retries_decided_q + 1'b1;

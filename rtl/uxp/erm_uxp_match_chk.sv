@@ -78,8 +78,11 @@ module erm_uxp_match_chk
     chunk_t   chunk;
   } key_t;
 
-  // posted receives that wait for their arrival, recorded when the post commits
+  // posted receives that wait for their arrival, recorded when the post commits, and receives
+  // posted in the present life of their context
   logic [N_SLOTS-1:0] waiting_q;
+  logic [N_SLOTS-1:0] posted_q;
+  logic [N_SLOTS-1:0] life_end;
   key_t               waiting_key_q  [N_SLOTS];
   logic [ SLOT_W-1:0] post_slot;
   key_t               post_key;
@@ -105,20 +108,33 @@ module erm_uxp_match_chk
       (rx_hdr_m1.rx_class == RXC_CTX_DATA) && waiting_q[slot_m1] &&
       (waiting_key_q[slot_m1] == arrival_key);
 
+  // a life ends at the kill of its context or at the next admission into its slot
+  always_comb begin
+    for (int s = 0; s < N_SLOTS; s++) begin
+      life_end[s] = (kill_valid && (s / N_PAIRS == int'(kill_ctx))) ||
+          (snap_valid && (s / N_PAIRS == int'(snap.ctx)));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       waiting_q <= '0;
+      posted_q  <= '0;
     end else begin
-      for (int s = 0; s < N_SLOTS; s++) begin
-        if (kill_valid && (s / N_PAIRS == int'(kill_ctx))) begin
-          waiting_q[s] <= 1'b0;
-        end
-      end
       if (set_received_m1) begin
         waiting_q[received_slot_m1] <= 1'b0;
       end
       if (set_recv_valid_m1 && !(set_received_m1 && received_slot_m1 == post_slot)) begin
         waiting_q[post_slot] <= 1'b1;
+      end
+      if (set_recv_valid_m1) begin
+        posted_q[post_slot] <= 1'b1;
+      end
+      for (int s = 0; s < N_SLOTS; s++) begin
+        if (life_end[s]) begin
+          waiting_q[s] <= 1'b0;
+          posted_q[s]  <= 1'b0;
+        end
       end
     end
   end
@@ -133,6 +149,11 @@ module erm_uxp_match_chk
   // the stage 1 forwarding, so this also checks that path.
   a_arrival_sees_post :
   assert property (arrival_posted |-> slot_hit_m1);
+
+  // an arrival finds only a receive of its context's present life
+  a_hit_present_life :
+  assert property ((op_m1 == OP_ARRIVE) && !killed_m1 && slot_hit_m1 |-> posted_q[slot_m1])
+  else $error("uxp match: arrival matched a receive posted before its slot was admitted again");
 
   ctx_id_t post_ctx_m1;
   assign post_ctx_m1 = post_m1.recv.valid ? post_m1.recv.ctx : post_m1.send.ctx;
@@ -279,7 +300,7 @@ module erm_uxp_match_chk
       !init_valid && !claim_valid && !match_done_valid && !mismatch_valid);
 
   a_dead_post_tables_unchanged :
-  assert property ((op_m1 == OP_POST) && post_dead_m1 && !kill_valid |=> (recv_valid_q == $past(
+  assert property ((op_m1 == OP_POST) && post_dead_m1 && !kill_valid && !snap_valid |=> (recv_valid_q == $past(
       recv_valid_q
   )) && (received_q == $past(
       received_q

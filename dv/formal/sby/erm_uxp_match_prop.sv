@@ -280,7 +280,7 @@ module erm_uxp_match_prop
   assign ctx_killing = '0;
 `endif
 
-  assign kill_hot = kill_valid ? (N_CTX'(1) << kill_ctx_q) : '0;
+  assign kill_hot   = kill_valid ? (N_CTX'(1) << kill_ctx_q) : '0;
   assign arrive_hot = kill_arrive_valid ? (N_CTX'(1) << kill_ctx_in) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -346,6 +346,9 @@ module erm_uxp_match_prop
       if (post_valid && post_watched(post)) begin
         assume (!ctx_work_dead(ctx_keys[post.send.ctx], post.send.inc));
       end
+      // A slot is admitted again only once its collective has ended, so the watched context is
+      // not admitted after its post.
+      if (snap_valid && snap.ctx == watch_ctx_q) assume (!posted_q);
     end
   end
 
@@ -493,12 +496,47 @@ module erm_uxp_match_prop
       !(seen_once_q[u_match.post_ctx_m1] || arrive_hot[u_match.post_ctx_m1]));
 `endif
 
+  // From the admission of a context until a post of it commits, it has no receive, send-table or
+  // early-send bit and no known rank, whatever its slot held before.
+  logic [N_CTX-1:0] admitted_q;
+  logic [N_CTX-1:0] admit_hot;
+  logic [N_CTX-1:0] commit_hot;
+  logic [N_CTX-1:0] admitted_with_bits;
+
+  assign admit_hot = snap_valid ? (N_CTX'(1) << snap.ctx) : '0;
+  assign commit_hot = ((u_match.op_m1 == 2'd2) && !u_match.killed_m1) ?
+      (N_CTX'(1) << u_match.post_ctx_m1) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admitted_q <= '0;
+    end else begin
+      admitted_q <= (admitted_q & ~commit_hot) | admit_hot;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < N_CTX; c++) begin
+      admitted_with_bits[c] = admitted_q[c] && (u_match.ctx_known_q[c] ||
+          ((u_match.recv_valid_q[c*N_PAIRS+:N_PAIRS] | u_match.send_valid_q[c*N_PAIRS+:N_PAIRS] |
+            u_match.early_q[c*N_PAIRS+:N_PAIRS]) != '0));
+    end
+  end
+
+  a_admit_clears_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) admitted_with_bits == '0);
+
   // reachability
   c_post_first :
   cover property (@(posedge clk) disable iff (!rst_n) arrive_watched_m1 && u_match.accept_m1);
 
   c_arrival_first :
   cover property (@(posedge clk) disable iff (!rst_n) post_watched_m1 && claim_valid);
+
+  c_admit_after_post :
+  cover property (@(posedge clk) disable iff (!rst_n) snap_valid && $past(
+      u_match.op_m1 == 2'd2 && !u_match.killed_m1 && u_match.post_ctx_m1 == snap.ctx
+  ));
 
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) post_watched_m1 && claim_valid && $past(
