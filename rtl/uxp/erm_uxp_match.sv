@@ -608,8 +608,10 @@ module erm_uxp_match
     refetch_send_m1.host_dtype = snap_m1.dtype;
   end
 
-  // The pool takes the whole payload or nothing, within the quota and the free blocks.
-  assign blocks_m1 = ENTRY_BLOCKS_W'((rx_hdr_m1.hdr.payload_bytes + 32'((1 << BLOCK_SHIFT) - 1)) >> BLOCK_SHIFT);
+  // The pool takes the whole payload or nothing, within the quota and the free blocks. A
+  // header-only entry counts one block, which it never fills, so a quota bounds those entries too.
+  assign blocks_m1 = (rx_hdr_m1.hdr.payload_bytes == '0) ? ENTRY_BLOCKS_W'(1) :
+      ENTRY_BLOCKS_W'((rx_hdr_m1.hdr.payload_bytes + 32'((1 << BLOCK_SHIFT) - 1)) >> BLOCK_SHIFT);
   assign quota_need_m1 = (POOL_COUNT_W + 1)'(pool_comm_blocks_m1) + (POOL_COUNT_W + 1)'(blocks_m1);
   assign pool_room_m1 = (rx_hdr_m1.quota_blocks != '0) &&
       (quota_need_m1 <= (POOL_COUNT_W + 1)'(rx_hdr_m1.quota_blocks)) && (POOL_COUNT_W'(blocks_m1) <= pool_free_blocks) &&

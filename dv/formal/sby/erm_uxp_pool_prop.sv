@@ -221,11 +221,11 @@ module erm_uxp_pool_prop
   assign take_block    = u_pool.alloc_block;
 
   // Matcher contract. An admission fits the free blocks and names as many
-  // blocks as its lines need. Payload lines follow their admission, the last
-  // one or a broken one closing the packet, and a new packet is admitted only
-  // once the last one is closed. A post claims a hit once, and a replay ends
-  // once.
-  assign admit_payload = (admit_blocks != '0);
+  // blocks as its lines need, or one for a header-only packet. Payload lines
+  // follow their admission, the last one or a broken one closing the packet,
+  // and a new packet is admitted only once the last one is closed. A post
+  // claims a hit once, and a replay ends once.
+  assign admit_payload = !admit_empty;
   assign write_last    = write_broken || (lines_left_q == CHUNK_LINES_W'(1));
   assign claim_id      = hit_id_m1;
 
@@ -234,6 +234,7 @@ module erm_uxp_pool_prop
       if (admit_valid) begin
         assume (entry_free && POOL_COUNT_W'(admit_blocks) <= free_blocks);
         assume (admit_blocks <= ENTRY_BLOCKS_W'(POOL_BLOCKS));
+        assume (admit_blocks != '0 && (admit_payload || admit_blocks == ENTRY_BLOCKS_W'(1)));
         assume (admit_lines > CHUNK_LINES_W'(BLOCK_LINES) * (admit_blocks - 1'b1) || !admit_payload);
         assume (admit_lines <= CHUNK_LINES_W'(BLOCK_LINES) * admit_blocks);
         assume (!admit_payload || !fill_open_q || (write_valid && write_last));
@@ -422,6 +423,11 @@ module erm_uxp_pool_prop
 
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) held_q == '1 && free_valid);
+
+  // a header-only entry, which took no block of the map, gives its reserved block back
+  c_header_block :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      free_valid && taken_q[free_id] == '0 && reserved_q[free_id] == ENTRY_BLOCKS_W'(1));
 
   c_reuse :
   cover property (@(posedge clk) disable iff (!rst_n) take && taken_q[fill_id_q] == 1 &&
