@@ -881,7 +881,9 @@ module erm_uxp_match
       cnt_first_m1.valid = 1'b1;
       cnt_first_m1.idx   = CNT_POOL_ADMIT;
     end else if (refuse_m1) begin
-      cnt_first_m1.valid = 1'b1;
+      // The receive parser counts a packet for an invalid communicator in the global
+      // INVALID_COMM, and the communicator's own counters stay as they are.
+      cnt_first_m1.valid = (rx_hdr_m1.rx_class != RXC_NACK_ONLY);
       cnt_first_m1.idx = CNT_RETRY_SENT;
       cnt_second_m1.valid = pool_full_m1;
       cnt_second_m1.idx = CNT_POOL_FULL;
