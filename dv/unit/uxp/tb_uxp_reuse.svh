@@ -70,6 +70,16 @@ task automatic run_reuse();
   check(count_done(REUSE_CTX, 0) == 1 && count_done(REUSE_CTX, 1) == 1 && count_done(REUSE_CTX, 2
         ) == 1, "reuse: second life done");
   clear_seen();
+
+  // A remap during the collective: refused data carries the active entry's rank, not the rank
+  // that the context's posts carry.
+  arrival_rank = ENTRY_RANK;
+  add_arrival(RXC_CTX_DATA, REUSE_CTX, 12, 1, 128);
+  wait_idle();
+  arrival_rank = -1;
+  check(retries_seen.size() == 1 && retries_seen[0].pkt.hdr.src_rank == rank_t'(ENTRY_RANK),
+        "reuse: a retry in a posting context carries the rank of the active entry");
+  clear_seen();
 endtask
 
 task automatic run_header_blocks();
