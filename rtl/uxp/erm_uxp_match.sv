@@ -278,8 +278,6 @@ module erm_uxp_match
   slot_vec_t early_q;
   slot_vec_t early_tag_q;
   slot_vec_t kill_mask;
-  rank_t [N_CTX-1:0] own_rank_q;
-  logic [N_CTX-1:0] ctx_known_q;
   logic [STAMP_W-1:0] retries_decided_q;
 
   // queues
@@ -684,9 +682,9 @@ module erm_uxp_match
   assign steer_mode  = accept_m1 ? STEER_COMBINE : admit_m1 ? STEER_POOL : STEER_DISCARD;
   assign steer_recv  = recv_entry_m1;
 
-  // retry for a refused arrival
-  // The context's posts give the own rank. Before its first post the rank of
-  // the active communicator entry is used, and 0 for an invalid communicator.
+  // Retry for a refused arrival, with the rank of the communicator's active entry as the receive
+  // parser found it (0 for an invalid communicator). The context's own rank can be that of an
+  // older generation.
   always_comb begin
     retry_pkt_m1 = '0;
     retry_pkt_m1.handle = rx_hdr_m1.handle;
@@ -696,9 +694,6 @@ module erm_uxp_match
     retry_pkt_m1.hdr.reason = '0;
     retry_pkt_m1.hdr.payload_bytes = '0;
     retry_pkt_m1.hdr.src_rank = rx_hdr_m1.own_rank;
-    if (rx_hdr_m1.ctx_hit && ctx_known_q[rx_hdr_m1.ctx]) begin
-      retry_pkt_m1.hdr.src_rank = own_rank_q[rx_hdr_m1.ctx];
-    end
   end
 
   // table writes
@@ -741,38 +736,21 @@ module erm_uxp_match
     end
   end
 
-  // A context's valid bits and its known rank go at its kill and at the next admission into its
-  // slot. A collective that ends normally leaves them set, and a later one may have the same key.
+  // A context's valid bits go at its kill and at the next admission into its slot. A collective
+  // that ends normally leaves them set, and a later one may have the same key.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recv_valid_q <= '0;
       received_q <= '0;
       send_valid_q <= '0;
-      ctx_known_q <= '0;
       retries_decided_q <= '0;
     end else begin
       recv_valid_q <= (recv_valid_q | recv_set_hot) & ~kill_mask & ~admit_mask;
       received_q   <= (received_q & ~recv_set_hot) | received_set_hot;
       send_valid_q <= (send_valid_q | send_set_hot) & ~kill_mask & ~admit_mask;
-      if (kill_valid) begin
-        ctx_known_q[kill_ctx] <= 1'b0;
-      end
-      if (op_m1 == OP_POST && !killed_m1) begin
-        ctx_known_q[post_ctx_m1] <= 1'b1;
-      end
-      if (snap_valid) begin
-        ctx_known_q[snap.ctx] <= 1'b0;
-      end
       if (refuse_m1) begin
         retries_decided_q <= retries_decided_q + 1'b1;
       end
-    end
-  end
-
-  // Every post carries the own rank in its send half, also without a send.
-  always_ff @(posedge clk) begin
-    if (op_m1 == OP_POST && !killed_m1) begin
-      own_rank_q[post_ctx_m1] <= post_m1.send.src_rank;
     end
   end
 

@@ -497,7 +497,7 @@ module erm_uxp_match_prop
 `endif
 
   // From the admission of a context until a post of it commits, it has no receive, send-table or
-  // early-send bit and no known rank, whatever its slot held before.
+  // early-send bit, whatever its slot held before.
   logic [N_CTX-1:0] admitted_q;
   logic [N_CTX-1:0] admit_hot;
   logic [N_CTX-1:0] commit_hot;
@@ -517,9 +517,9 @@ module erm_uxp_match_prop
 
   always_comb begin
     for (int c = 0; c < N_CTX; c++) begin
-      admitted_with_bits[c] = admitted_q[c] && (u_match.ctx_known_q[c] ||
+      admitted_with_bits[c] = admitted_q[c] &&
           ((u_match.recv_valid_q[c*N_PAIRS+:N_PAIRS] | u_match.send_valid_q[c*N_PAIRS+:N_PAIRS] |
-            u_match.early_q[c*N_PAIRS+:N_PAIRS]) != '0));
+            u_match.early_q[c*N_PAIRS+:N_PAIRS]) != '0);
     end
   end
 
