@@ -202,6 +202,7 @@ module erm_uxp_match
   logic post_room_m0;
   logic post_local_q;
   logic early_m0;
+  slot_vec_t admit_mask;
   slot_vec_t early_clear_mask;
 
   // stage 1
@@ -277,8 +278,6 @@ module erm_uxp_match
   slot_vec_t early_q;
   slot_vec_t early_tag_q;
   slot_vec_t kill_mask;
-  rank_t [N_CTX-1:0] own_rank_q;
-  logic [N_CTX-1:0] ctx_known_q;
   logic [STAMP_W-1:0] retries_decided_q;
 
   // queues
@@ -409,13 +408,13 @@ module erm_uxp_match
     end
   end
 
-  // stage 0 reads, with the stage 1 writes and this cycle's kill forwarded
+  // stage 0 reads, with the stage 1 writes and this cycle's kill and admission forwarded
   assign rx_slot = slot_of(rx_hdr.ctx, rx_hdr.hdr.chunk[PAIR_W-1:0]);
   assign post_recv_slot = slot_of(post.recv.ctx, post.recv.chunk[PAIR_W-1:0]);
   assign post_send_slot = slot_of(post.send.ctx, post.send.chunk[PAIR_W-1:0]);
   assign kill_mask = kill_valid ? (slot_vec_t'({N_PAIRS{1'b1}}) << {kill_ctx, pair_id_t'(0)}) : '0;
-  assign early_clear_mask = kill_mask |
-      (snap_valid ? (slot_vec_t'({N_PAIRS{1'b1}}) << {snap.ctx, pair_id_t'(0)}) : '0);
+  assign admit_mask = snap_valid ? (slot_vec_t'({N_PAIRS{1'b1}}) << {snap.ctx, pair_id_t'(0)}) : '0;
+  assign early_clear_mask = kill_mask | admit_mask;
 
   always_comb begin
     recv_valid_m0 = recv_valid_q[rx_slot];
@@ -431,7 +430,7 @@ module erm_uxp_match
     if (set_send_valid_m1 && send_slot_m1 == rx_slot) begin
       send_valid_m0 = 1'b1;
     end
-    if (kill_mask[rx_slot]) begin
+    if (kill_mask[rx_slot] || admit_mask[rx_slot]) begin
       recv_valid_m0 = 1'b0;
       send_valid_m0 = 1'b0;
     end
@@ -607,8 +606,10 @@ module erm_uxp_match
     refetch_send_m1.host_dtype = snap_m1.dtype;
   end
 
-  // The pool takes the whole payload or nothing, within the quota and the free blocks.
-  assign blocks_m1 = ENTRY_BLOCKS_W'((rx_hdr_m1.hdr.payload_bytes + 32'((1 << BLOCK_SHIFT) - 1)) >> BLOCK_SHIFT);
+  // The pool takes the whole payload or nothing, within the quota and the free blocks. A
+  // header-only entry counts one block, which it never fills, so a quota bounds those entries too.
+  assign blocks_m1 = (rx_hdr_m1.hdr.payload_bytes == '0) ? ENTRY_BLOCKS_W'(1) :
+      ENTRY_BLOCKS_W'((rx_hdr_m1.hdr.payload_bytes + 32'((1 << BLOCK_SHIFT) - 1)) >> BLOCK_SHIFT);
   assign quota_need_m1 = (POOL_COUNT_W + 1)'(pool_comm_blocks_m1) + (POOL_COUNT_W + 1)'(blocks_m1);
   assign pool_room_m1 = (rx_hdr_m1.quota_blocks != '0) &&
       (quota_need_m1 <= (POOL_COUNT_W + 1)'(rx_hdr_m1.quota_blocks)) && (POOL_COUNT_W'(blocks_m1) <= pool_free_blocks) &&
@@ -681,9 +682,9 @@ module erm_uxp_match
   assign steer_mode  = accept_m1 ? STEER_COMBINE : admit_m1 ? STEER_POOL : STEER_DISCARD;
   assign steer_recv  = recv_entry_m1;
 
-  // retry for a refused arrival
-  // The context's posts give the own rank. Before its first post the rank of
-  // the active communicator entry is used, and 0 for an invalid communicator.
+  // Retry for a refused arrival, with the rank of the communicator's active entry as the receive
+  // parser found it (0 for an invalid communicator). The context's own rank can be that of an
+  // older generation.
   always_comb begin
     retry_pkt_m1 = '0;
     retry_pkt_m1.handle = rx_hdr_m1.handle;
@@ -693,9 +694,6 @@ module erm_uxp_match
     retry_pkt_m1.hdr.reason = '0;
     retry_pkt_m1.hdr.payload_bytes = '0;
     retry_pkt_m1.hdr.src_rank = rx_hdr_m1.own_rank;
-    if (rx_hdr_m1.ctx_hit && ctx_known_q[rx_hdr_m1.ctx]) begin
-      retry_pkt_m1.hdr.src_rank = own_rank_q[rx_hdr_m1.ctx];
-    end
   end
 
   // table writes
@@ -738,33 +736,21 @@ module erm_uxp_match
     end
   end
 
+  // A context's valid bits go at its kill and at the next admission into its slot. A collective
+  // that ends normally leaves them set, and a later one may have the same key.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recv_valid_q <= '0;
       received_q <= '0;
       send_valid_q <= '0;
-      ctx_known_q <= '0;
       retries_decided_q <= '0;
     end else begin
-      recv_valid_q <= (recv_valid_q | recv_set_hot) & ~kill_mask;
+      recv_valid_q <= (recv_valid_q | recv_set_hot) & ~kill_mask & ~admit_mask;
       received_q   <= (received_q & ~recv_set_hot) | received_set_hot;
-      send_valid_q <= (send_valid_q | send_set_hot) & ~kill_mask;
-      if (kill_valid) begin
-        ctx_known_q[kill_ctx] <= 1'b0;
-      end
-      if (op_m1 == OP_POST && !killed_m1) begin
-        ctx_known_q[post_ctx_m1] <= 1'b1;
-      end
+      send_valid_q <= (send_valid_q | send_set_hot) & ~kill_mask & ~admit_mask;
       if (refuse_m1) begin
         retries_decided_q <= retries_decided_q + 1'b1;
       end
-    end
-  end
-
-  // Every post carries the own rank in its send half, also without a send.
-  always_ff @(posedge clk) begin
-    if (op_m1 == OP_POST && !killed_m1) begin
-      own_rank_q[post_ctx_m1] <= post_m1.send.src_rank;
     end
   end
 
@@ -873,7 +859,9 @@ module erm_uxp_match
       cnt_first_m1.valid = 1'b1;
       cnt_first_m1.idx   = CNT_POOL_ADMIT;
     end else if (refuse_m1) begin
-      cnt_first_m1.valid = 1'b1;
+      // The receive parser counts a packet for an invalid communicator in the global
+      // INVALID_COMM, and the communicator's own counters stay as they are.
+      cnt_first_m1.valid = (rx_hdr_m1.rx_class != RXC_NACK_ONLY);
       cnt_first_m1.idx = CNT_RETRY_SENT;
       cnt_second_m1.valid = pool_full_m1;
       cnt_second_m1.idx = CNT_POOL_FULL;
