@@ -5,9 +5,21 @@ import os
 import queue
 
 
+# Memory set aside for each parallel simulation. Most top-level runs take 1.5 to 3 GB and one with
+# eight engines nears 4 GB, and a run killed for memory would fail the suite.
+JOB_MEMORY_KIB = 7 * 512 * 1024
+
+
 def available():
-    """Cores this process may run on, which taskset and CI's cgroup limit."""
-    return len(os.sched_getaffinity(0))
+    """Cores this process may run on, which taskset and CI's cgroup limit, and no more jobs
+    than the machine's memory holds."""
+    cores = len(os.sched_getaffinity(0))
+    try:
+        with open("/proc/meminfo") as info:
+            total = next(int(line.split()[1]) for line in info if line.startswith("MemTotal:"))
+    except (OSError, StopIteration, ValueError):
+        return cores
+    return max(1, min(cores, total // JOB_MEMORY_KIB))
 
 
 class Cores:
