@@ -87,9 +87,13 @@ synthesis front end for latches, loops and undriven or multiply driven nets.
 `make test` runs every unit test and every top-level test against the C
 reference model (directed tests, twenty random scenarios `random_N` on fixed
 seeds, ten on each build, and an FP8 one, the turnaround and reconfiguration
-tests and the bandwidth test against its target), prints one tally with the processor time of every run,
-and then runs the model's own self-test and its lane arithmetic and FP8
-conversions against softfloatpy and ml-dtypes.
+tests and the bandwidth test against its target), prints one tally with the
+processor time of every run, and then runs the model's own self-test and its
+lane arithmetic and FP8 conversions against softfloatpy and ml-dtypes. Every
+top-level run builds the engine with the RAM macros' simulation models, as
+synthesis builds it. A test in the known-issues list passes CI only when it
+fails on exactly the figures its line names, and two runs of listed tests with
+one result byte corrupted in the testbench must be graded as failures.
 `make coverage` grades line and branch coverage of the RTL in Verilator over
 the unit tests and the top-level runs named in `dv/coverage/tests.txt`, and
 the functional cover points from the logs of `make test`, so it runs after
@@ -132,6 +136,9 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | destroy with slow host writes: 100 to 200-cycle write responses with six write bursts out | at most 512 cycles | 381 cycles to the last of 52 abort entries | `make test` (destroy_cq_write_latency) |
 | destroy with AW accepted once every 100 cycles, outside the host that the specification assumes | information | the victims' abort entries 70 and 117 cycles after the later of the destroy and their last AXI response; the 63 fillers' last entries 779 and 772 cycles after it | `make test` (destroy_dead_hostwr_tag_wrap, destroy_dead_wb_plan_tag_wrap) |
 | destroy of a collective whose kill meets a combine path held by other receives, and one whose frees meet an allocation of another communicator | at most 512 cycles | the drain beat's turn 19 cycles after the kill, the frees never wait behind the allocation; the budget's sum is 511 cycles for any number of contexts | `make test` (destroy_drain_busy_path, destroy_free_meets_alloc) |
+| a ring head that waits for admission while the commands behind it are fetched, with the RAM macros: three and six 128 KiB collectives behind one doorbell, two rings of 30 NOPs with reads in order, three rings of 100 commands | every command completes once, in ring order | all pass on both builds | `make test` (ring_head_*) |
+| a communicator created again after its destroy: with pool entries of a generation ahead released after the destroy, with an admission decided just before the destroy, and with a store of the old generation after re-creation | the creating commit completes with `OK`, no assertion fires | all pass on both builds | `make test` (recreate_after_pool, recreate_after_admission, recreate_store_ahead) |
+| a context slot taken again by a collective with the same key, retries after a remap and after another communicator used the slot, 70 header-only packets under a quota of one block, packets for a destroyed communicator | every collective `OK` with `DUPLICATE` 0, retries carry the active entry's rank, one block taken and 69 retries, the destroyed communicator's counters unchanged | all pass on both builds | `make test` (match_recreate_same_gen, match_remap_retry_rank, match_other_comm_retry_rank, pool_header_only_quota, destroyed_comm_counters) |
 | completion entries of several contexts on one queue, a full queue, a burst answered with an error | one write burst per queue, phase bits across the wrap, the specification's error status | as specified | `make test` (cq_burst_wrap, cq_burst_full, cq_burst_error) |
 | completion entry from the writer's acceptance to the last beat of its burst on W | at most 80 cycles (destroy budget) | within 80 cycles in every destroy and reconfiguration test, asserted per entry | `make test` (reconfig, destroy_*, with `+destroy_stages`) |
 | functional cover points | every bin hit or excluded with a reason | 178 bins over the 225 top-level tests of the test list, every one hit or excluded with its reason | `make coverage` |
