@@ -1993,7 +1993,7 @@ takes N cycles per burst, or 5N/4 while write bursts of other collectives
 also wait, because such a burst may take every fifth AW, and each burst
 carries every entry of its queue that waited for it. For example, with AW
 accepted once every 100 cycles, the last of 63 abort entries on one queue
-reaches W 772 to 779 cycles after the destroy (``make test``, tests
+reaches W 879 to 884 cycles after the destroy (``make test``, tests
 ``destroy_dead_hostwr_tag_wrap`` and ``destroy_dead_wb_plan_tag_wrap``).
 
 Watchdog

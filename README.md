@@ -134,7 +134,7 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | destroy of a collective whose send waits behind twelve host sends with 1,200-cycle reads | at most 512 cycles | 41 cycles to the abort entry, 34 to `FREE_COUNT` full | `make test` (destroy_behind_posts) |
 | destroy of 64 contexts of a 4,096-rank communicator, one engine against the model | at most 512 cycles | every abort entry and `FREE_COUNT` full before the last AXI response of the contexts | `make test` (destroy_p4096) |
 | destroy with slow host writes: 100 to 200-cycle write responses with six write bursts out | at most 512 cycles | 381 cycles to the last of 52 abort entries | `make test` (destroy_cq_write_latency) |
-| destroy with AW accepted once every 100 cycles, outside the host that the specification assumes | information | the victims' abort entries 70 and 117 cycles after the later of the destroy and their last AXI response; the 63 fillers' last entries 779 and 772 cycles after it | `make test` (destroy_dead_hostwr_tag_wrap, destroy_dead_wb_plan_tag_wrap) |
+| destroy with AW accepted once every 100 cycles, outside the host that the specification assumes | information | the victims' abort entries 78 and 117 cycles after the later of the destroy and their last AXI response; the 63 fillers' last entries 884 and 879 cycles after it | `make test` (destroy_dead_hostwr_tag_wrap, destroy_dead_wb_plan_tag_wrap) |
 | destroy of a collective whose kill meets a combine path held by other receives, and one whose frees meet an allocation of another communicator | at most 512 cycles | the drain beat's turn 19 cycles after the kill, the frees never wait behind the allocation; the budget's sum is 511 cycles for any number of contexts | `make test` (destroy_drain_busy_path, destroy_free_meets_alloc) |
 | a ring head that waits for admission while the commands behind it are fetched, with the RAM macros: three and six 128 KiB collectives behind one doorbell, two rings of 30 NOPs with reads in order, three rings of 100 commands | every command completes once, in ring order | all pass on both builds | `make test` (ring_head_*) |
 | a communicator created again after its destroy: with pool entries of a generation ahead released after the destroy, with an admission decided just before the destroy, and with a store of the old generation after re-creation | the creating commit completes with `OK`, no assertion fires | all pass on both builds | `make test` (recreate_after_pool, recreate_after_admission, recreate_store_ahead) |
@@ -190,7 +190,7 @@ test that fails in any other way.
 - A destroy of many contexts misses 512 cycles when the host accepts AW
   only once every 100 cycles, which lies outside the host that the
   specification assumes (Abort, destroy and watchdog, Destroy): the 63
-  fillers post their last abort entries 779 and 772 cycles after the
+  fillers post their last abort entries 884 and 879 cycles after the
   destroy in destroy_dead_hostwr_tag_wrap and destroy_dead_wb_plan_tag_wrap,
   because each completion burst waits up to 100 cycles for its AW. The
   victims' checks of both tests pass.
