@@ -2,14 +2,27 @@
 
 set clock_period 2500
 
-# port budgets in ps
-set input_delay_max 600
-set input_delay_min 60
-set output_delay_max 600
-set output_delay_min 0
+# Every port between two units is split at one time in the cycle. The driving
+# unit must settle the port by that time and the receiving unit may use the rest
+# of the cycle, so the output delay of one side and the input delay of the other
+# add up to the period. Both sides read the same name, because a net keeps its
+# name at both ports.
+set port_split 600
+set port_hold 20
 set output_load 2.0
-set pool_user_delay_max 450
 set dma_macro_hold_uncertainty 20
+
+# Ports settled later than the rest, with the receiving side's need in ps.
+# erm_comm_table writes the pool's user events straight into a FIFO, which takes
+# under 400 ps in synthesis, so erm_uxp may send them as late as 2,050 ps.
+set late_ports {
+  uxp_comm_user_* 2050
+}
+
+# An input-to-output path is timed by itself through the unit (see below), and
+# may take the time that lies between the port budgets of the earlier uniform
+# 600 ps delays at both ports.
+set through_budget 1300
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
@@ -24,29 +37,76 @@ set_clock_uncertainty -hold 10 [get_clocks {clk clk_io}]
 
 set clock_port [get_ports clk]
 set reset_port [get_ports rst_n]
+set is_block [expr {[llength [get_cells -quiet u_rst_sync*]] > 0}]
 set data_inputs [delete_from_list [all_inputs] [list $clock_port $reset_port]]
 
-set_input_delay -clock clk_io -max $input_delay_max $data_inputs
-set_input_delay -clock clk_io -min $input_delay_min $data_inputs
+# Inputs and outputs at the common split. For hold, a unit may take an input
+# to change 20 ps after the edge at the earliest, and every output must hold
+# that long. A flop's output meets that at the fast corner, so the receiving
+# unit pads the paths that need more, such as those into a macro's inputs with
+# their 50 ps hold time.
+set_input_delay -clock clk_io -max $port_split $data_inputs
+set_input_delay -clock clk_io -min $port_hold $data_inputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 
-set_output_delay -clock clk_io -max $output_delay_max [all_outputs]
-set_output_delay -clock clk_io -min $output_delay_min [all_outputs]
+set_output_delay -clock clk_io -max [expr {$clock_period - $port_split}] [all_outputs]
+set_output_delay -clock clk_io -min [expr {-$port_hold}] [all_outputs]
 set_load $output_load [all_outputs]
 
-# A unit's paths from an input straight to an output keep the 1,300 ps between
-# the two port delays. They are ready signals that answer a valid or an address
-# in the same cycle, operands on their way to the ALU, selects from settled
-# configuration, the reset and the pool's user events, and registering them would
-# move a handshake or a result by a cycle. Three chains cross two units in one
-# cycle, and only the whole-block synthesis times them end to end.
+# core reset
+if {$is_block} {
+  # rst_n is asynchronous and only clears the reset synchronizer. Its two flops
+  # release the core reset on clk, and that release is timed as recovery at
+  # every flop that the core reset clears.
+  set_false_path -from $reset_port
+  set split_inputs $data_inputs
+} else {
+  # A unit's rst_n comes from the synchronizer's flop, like any other port
+  # between units, so its release is timed as recovery and removal.
+  set_input_delay -clock clk_io -max $port_split $reset_port
+  set_input_delay -clock clk_io -min $port_hold $reset_port
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $reset_port
+  set split_inputs [concat $data_inputs $reset_port]
+}
 
-# erm_comm_table takes the pool's user events straight into a FIFO, under
-# 400 ps in synthesis, so those outputs are due 150 ps later than the rest.
-# The events are picked from the pool's free list and a kill in the same cycle.
-set pool_user_ports [get_ports -quiet uxp_comm_user_*]
-if {[llength $pool_user_ports] > 0} {
-  set_output_delay -clock clk_io -max $pool_user_delay_max $pool_user_ports
+# late ports, grouped by split
+set split_outputs [all_outputs]
+set split_groups {}
+foreach {pattern split} $late_ports {
+  set late_inputs [get_ports -quiet -filter "direction == input" $pattern]
+  set late_outputs [get_ports -quiet -filter "direction == output" $pattern]
+  if {[llength $late_inputs] > 0} {
+    set_input_delay -clock clk_io -max $split $late_inputs
+    set split_inputs [delete_from_list $split_inputs $late_inputs]
+  }
+  if {[llength $late_outputs] > 0} {
+    set_output_delay -clock clk_io -max [expr {$clock_period - $split}] $late_outputs
+    set split_outputs [delete_from_list $split_outputs $late_outputs]
+  }
+  lappend split_groups [list $split $late_inputs $late_outputs]
+}
+lappend split_groups [list $port_split $split_inputs $split_outputs]
+
+# Paths from an input straight to an output: ready signals that answer a valid
+# or an address in the same cycle, operands on their way to the ALU, selects
+# from settled configuration, the reset of the register port and the pool's
+# user events. Registering them would move a handshake or a result by a cycle.
+# The two port delays already fill the cycle, so a composed budget leaves no
+# time for the logic between them. Each such path therefore gets a maximum
+# delay that counts both port delays plus the through budget, and the
+# whole-block synthesis times the chains that these paths form across units
+# end to end.
+foreach from_group $split_groups {
+  foreach to_group $split_groups {
+    lassign $from_group from_split from_ports
+    set to_split [lindex $to_group 0]
+    set to_ports [lindex $to_group 2]
+    if {[llength $from_ports] == 0 || [llength $to_ports] == 0} {
+      continue
+    }
+    set_max_delay -from $from_ports -to $to_ports \
+        [expr {$from_split + $clock_period - $to_split + $through_budget}]
+  }
 }
 
 # Every macro input has a 50 ps hold time, more than a flop's clock-to-output at the fast
@@ -61,17 +121,4 @@ set dma_macros [get_cells -quiet -filter "ref_name =~ fake*" {u_rob.* u_rd_resp.
 if {[llength [get_ports -quiet dma_tx_beat_valid]] > 0 && [llength $dma_macros] > 0} {
   set_clock_uncertainty -hold $dma_macro_hold_uncertainty \
       [get_pins -of_objects $dma_macros -filter "direction == input && is_clock"]
-}
-
-# reset
-if {[llength [get_cells -quiet u_rst_sync*]] > 0} {
-  # At the block's top, rst_n is asynchronous and only clears the reset
-  # synchronizer, whose two flops release the core reset on clk, so no path
-  # from it is timed.
-  set_false_path -from $reset_port
-} else {
-  # A unit's rst_n comes from the synchronizer's flop, so its release is timed.
-  set_input_delay -clock clk_io -max $input_delay_max $reset_port
-  set_input_delay -clock clk_io -min $input_delay_min $reset_port
-  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $reset_port
 }
