@@ -51,10 +51,6 @@ foreach unit $units {
 
 read_sdc $sdc
 
-# Resets are one unbuffered net until placement. Time data pins only here, or a
-# far-missed recovery check would slow the whole clock.
-set_false_path -to [all_registers -async_pins]
-
 synthesize -stages $out_dir/stages
 
 # reports
@@ -66,6 +62,7 @@ report_checks -path_count 10 > $out_dir/paths.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_checks -from [all_inputs] -to [all_outputs] -path_count 2000 -format end > $out_dir/io_paths.txt
 report_checks -from [all_inputs] -to [all_outputs] -path_count 5 > $out_dir/io_worst.txt
+report_checks -to [all_registers -async_pins] -path_count 5 > $out_dir/reset.txt
 
 # Summary in plain words for the report script. The estimate times the netlist
 # as layout will see it, with buffered nets and a clock tree, while the ideal
@@ -105,6 +102,15 @@ if {[llength $paths] == 0} {
 foreach path $paths {
   puts $summary [format "path %.1f %s %s" {*}$path]
 }
+
+# release of the reset, as recovery at the asynchronous pins
+set reset_report [open $out_dir/reset.txt]
+if {[regexp {slack (-?[0-9.]+)} [read $reset_report] -> reset_slack]} {
+  puts $summary [format "slack_reset %.1f" $reset_slack]
+} else {
+  puts $summary "slack_reset none"
+}
+close $reset_report
 
 # per unit: size in the block and the worst ideal paths that end in it
 foreach unit $units {
