@@ -12,16 +12,21 @@ set port_hold 20
 set output_load 2.0
 set dma_macro_hold_uncertainty 20
 
-# Ports settled later than the rest, with the receiving side's need in ps.
-# erm_comm_table writes the pool's user events straight into a FIFO, which takes
-# under 400 ps in synthesis, so erm_uxp may send them as late as 2,050 ps.
+# Ports settled later than the rest, with their split in ps. erm_comm_table
+# writes the pool's user events straight into a FIFO, which takes under 400 ps
+# in synthesis, so erm_uxp may send them as late as 2,050 ps.
 set late_ports {
   uxp_comm_user_* 2050
 }
 
+# The block's own interfaces face the NIC and the host bus, which keep 600 ps
+# of the cycle on their side of every port, in and out.
+set external_ports {m_axi_* s_axil_* irq m_axis_tx_* s_axis_rx_*}
+set external_delay 600
+
 # An input-to-output path is timed by itself through the unit (see below), and
-# may take the time that lies between the port budgets of the earlier uniform
-# 600 ps delays at both ports.
+# may take the 1,300 ps that the earlier uniform delays of 600 ps at both ports
+# left it.
 set through_budget 1300
 
 create_clock -name clk -period $clock_period [get_ports clk]
@@ -59,33 +64,44 @@ if {$is_block} {
   # release the core reset on clk, and that release is timed as recovery at
   # every flop that the core reset clears.
   set_false_path -from $reset_port
-  set split_inputs $data_inputs
+  set timed_inputs $data_inputs
 } else {
   # A unit's rst_n comes from the synchronizer's flop, like any other port
   # between units, so its release is timed as recovery and removal.
   set_input_delay -clock clk_io -max $port_split $reset_port
   set_input_delay -clock clk_io -min $port_hold $reset_port
   set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $reset_port
-  set split_inputs [concat $data_inputs $reset_port]
+  set timed_inputs [concat $data_inputs $reset_port]
 }
 
-# late ports, grouped by split
-set split_outputs [all_outputs]
-set split_groups {}
-foreach {pattern split} $late_ports {
-  set late_inputs [get_ports -quiet -filter "direction == input" $pattern]
-  set late_outputs [get_ports -quiet -filter "direction == output" $pattern]
-  if {[llength $late_inputs] > 0} {
-    set_input_delay -clock clk_io -max $split $late_inputs
-    set split_inputs [delete_from_list $split_inputs $late_inputs]
-  }
-  if {[llength $late_outputs] > 0} {
-    set_output_delay -clock clk_io -max [expr {$clock_period - $split}] $late_outputs
-    set split_outputs [delete_from_list $split_outputs $late_outputs]
-  }
-  lappend split_groups [list $split $late_inputs $late_outputs]
+# Port groups as {input delay, output delay, inputs, outputs}. The default
+# group comes last and keeps what the others leave.
+set group_inputs $timed_inputs
+set group_outputs [all_outputs]
+set port_groups {}
+proc take_ports {patterns} {
+  upvar group_inputs inputs group_outputs outputs
+  set taken_inputs [get_ports -quiet -filter "direction == input" $patterns]
+  set taken_outputs [get_ports -quiet -filter "direction == output" $patterns]
+  set inputs [delete_from_list $inputs $taken_inputs]
+  set outputs [delete_from_list $outputs $taken_outputs]
+  return [list $taken_inputs $taken_outputs]
 }
-lappend split_groups [list $port_split $split_inputs $split_outputs]
+foreach {pattern split} $late_ports {
+  lappend port_groups [list $split [expr {$clock_period - $split}] {*}[take_ports $pattern]]
+}
+lappend port_groups [list $external_delay $external_delay {*}[take_ports $external_ports]]
+lappend port_groups [list $port_split [expr {$clock_period - $port_split}] $group_inputs $group_outputs]
+
+foreach group [lrange $port_groups 0 end-1] {
+  lassign $group input_delay output_delay inputs outputs
+  if {[llength $inputs] > 0} {
+    set_input_delay -clock clk_io -max $input_delay $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -clock clk_io -max $output_delay $outputs
+  }
+}
 
 # Paths from an input straight to an output: ready signals that answer a valid
 # or an address in the same cycle, operands on their way to the ALU, selects
@@ -96,16 +112,16 @@ lappend split_groups [list $port_split $split_inputs $split_outputs]
 # delay that counts both port delays plus the through budget, and the
 # whole-block synthesis times the chains that these paths form across units
 # end to end.
-foreach from_group $split_groups {
-  foreach to_group $split_groups {
-    lassign $from_group from_split from_ports
-    set to_split [lindex $to_group 0]
-    set to_ports [lindex $to_group 2]
-    if {[llength $from_ports] == 0 || [llength $to_ports] == 0} {
-      continue
+foreach from_group $port_groups {
+  foreach to_group $port_groups {
+    set input_delay [lindex $from_group 0]
+    set inputs [lindex $from_group 2]
+    set output_delay [lindex $to_group 1]
+    set outputs [lindex $to_group 3]
+    if {[llength $inputs] > 0 && [llength $outputs] > 0} {
+      set_max_delay -from $inputs -to $outputs \
+          [expr {$input_delay + $output_delay + $through_budget}]
     }
-    set_max_delay -from $from_ports -to $to_ports \
-        [expr {$from_split + $clock_period - $to_split + $through_budget}]
   }
 }
 
