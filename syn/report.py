@@ -45,12 +45,12 @@ def synth(root, builds):
         else:
             out.append(table(
                 ["cells", "registers", "macros", "area (um2)", "estimated slack (ps)",
-                 "ideal slack (ps)"],
+                 "ideal slack (ps)", "reset release slack (ps)"],
                 [[block["cells"], block["registers"], block["macros"], block["area"],
-                  block["slack_estimate"], block["slack_ideal"]]]))
+                  block["slack_estimate"], block["slack_ideal"], block["slack_reset"]]]))
             block_misses = [[start, end, f"{slack:.1f}"] for slack, start, end in block["paths"]
                             if slack < 0]
-            if float(block["slack_estimate"]) < 0:
+            if float(block["slack_estimate"]) < 0 or float(block["slack_reset"]) < 0:
                 failed = True
             if block_misses:
                 out.append("\nPaths of the block that miss the clock by the estimate:\n\n")
@@ -63,21 +63,22 @@ def synth(root, builds):
             in_block = block["units"].get(unit, ("", "")) if block else ("", "")
             path = unit_dir / "summary.txt"
             if not path.exists():
-                rows.append([unit, "failed", "", "", "", "", in_block[0]])
+                rows.append([unit, "failed", "", "", "", "", "", in_block[0]])
                 failed = True
                 continue
             alone = read_summary(path)
             rows.append([unit, alone["cells"], alone["area"], alone["macros"],
-                         alone["slack_estimate"], alone["slack_ideal"], in_block[0]])
+                         alone["slack_estimate"], alone["slack_ideal"], alone["slack_reset"],
+                         in_block[0]])
             if alone["paths"]:
                 slack, start, end = alone["paths"][0]
                 worst.append([unit, start, end, f"{slack:.1f}"])
             misses += [(unit, start, end, slack) for slack, start, end in alone["paths"] if slack < 0]
-            if float(alone["slack_estimate"]) < 0:
+            if float(alone["slack_estimate"]) < 0 or float(alone["slack_reset"]) < 0:
                 failed = True
         out.append("\n" + table(
             ["unit", "cells", "area (um2)", "macros", "estimated slack (ps)", "ideal slack (ps)",
-             "cells in block"], rows))
+             "reset release slack (ps)", "cells in block"], rows))
         out.append("\nWorst path of each unit alone, by the estimate:\n\n")
         out.append(table(["unit", "start", "end", "slack (ps)"], worst))
         if misses:
