@@ -24,10 +24,10 @@ set late_ports {
 set external_ports {m_axi_* s_axil_* irq m_axis_tx_* s_axis_rx_*}
 set external_delay 600
 
-# An input-to-output path is timed by itself through the unit (see below), and
-# may take the 1,300 ps that the earlier uniform delays of 600 ps at both ports
-# left it.
-set through_budget 1300
+# A path from an input straight to an output is timed against a clock of its
+# own (see below), with the 600 ps port delays that every port had before the
+# budgets were split, which leave such a path 1,300 ps.
+set through_delay 600
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
@@ -37,8 +37,9 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # tree at that corner, so port paths are not padded for hold against an edge
 # that no real neighbour has.
 create_clock -name clk_io -period $clock_period
-set_clock_uncertainty -setup 50 [get_clocks {clk clk_io}]
-set_clock_uncertainty -hold 10 [get_clocks {clk clk_io}]
+create_clock -name clk_through -period $clock_period
+set_clock_uncertainty -setup 50 [get_clocks {clk clk_io clk_through}]
+set_clock_uncertainty -hold 10 [get_clocks {clk clk_io clk_through}]
 
 set clock_port [get_ports clk]
 set reset_port [get_ports rst_n]
@@ -107,23 +108,24 @@ foreach group [lrange $port_groups 0 end-1] {
 # or an address in the same cycle, operands on their way to the ALU, selects
 # from settled configuration, the reset of the register port and the pool's
 # user events. Registering them would move a handshake or a result by a cycle.
-# The two port delays already fill the cycle, so a composed budget leaves no
-# time for the logic between them. Each such path therefore gets a maximum
-# delay that counts both port delays plus the through budget, and the
-# whole-block synthesis times the chains that these paths form across units
-# end to end.
-foreach from_group $port_groups {
-  foreach to_group $port_groups {
-    set input_delay [lindex $from_group 0]
-    set inputs [lindex $from_group 2]
-    set output_delay [lindex $to_group 1]
-    set outputs [lindex $to_group 3]
-    if {[llength $inputs] > 0 && [llength $outputs] > 0} {
-      set_max_delay -from $inputs -to $outputs \
-          [expr {$input_delay + $output_delay + $through_budget}]
-    }
+# The two port delays on clk_io already fill the cycle, so a split budget
+# leaves no time for the logic between them. These paths are therefore false
+# on clk_io and timed on clk_through alone, with the earlier port delays, and
+# the whole-block synthesis times the chains that they form across units end
+# to end. clk_through times no path that starts or ends at a register.
+foreach group $port_groups {
+  lassign $group input_delay output_delay inputs outputs
+  if {[llength $outputs] > 0} {
+    set_output_delay -clock clk_through -add_delay \
+        -max [expr {min($output_delay, $through_delay)}] $outputs
+    set_output_delay -clock clk_through -add_delay -min [expr {-$port_hold}] $outputs
   }
 }
+set_input_delay -clock clk_through -add_delay -max $through_delay $timed_inputs
+set_input_delay -clock clk_through -add_delay -min $port_hold $timed_inputs
+set_false_path -from [get_clocks clk_io] -to [get_clocks clk_io]
+set_false_path -from [get_clocks {clk clk_io}] -to [get_clocks clk_through]
+set_false_path -from [get_clocks clk_through] -to [get_clocks {clk clk_io}]
 
 # Every macro input has a 50 ps hold time, more than a flop's clock-to-output at the fast
 # corner, so each flop that feeds a macro of erm_dma gets hold buffers. After routing, the
