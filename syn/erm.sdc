@@ -12,11 +12,26 @@ set port_hold 20
 set output_load 2.0
 set dma_macro_hold_uncertainty 20
 
-# Ports settled later than the rest, with their split in ps. erm_comm_table
-# writes the pool's user events straight into a FIFO, which takes under 400 ps
-# in synthesis, so erm_uxp may send them as late as 2,050 ps.
+# Ports split later than the rest, in ps. Each is made through logic after the
+# driving unit's registers, which missed 550 ps in synthesis, while the reading
+# unit took it into few enough gates to give up the time (unit synthesis with
+# every split at 600 ps, wires by fan-out):
+#   uxp_comm_user_*: erm_comm_table writes the pool's user events straight
+#     into a FIFO (under 400 ps), so erm_uxp may make them from the pool's free
+#     pick and a kill in the same cycle
+#   uxp_rx_beat_ready, uxp_tx_*_send_valid: erm_uxp missed by up to 555 ps,
+#     and the receive parser and the packet builder kept over 1,100 ps
+#   seq_cq_cpl: erm_coll_seq missed by 109 ps, erm_cq_writer kept 310 ps
+#   scr_tx_rd_ready, scr_cmb_rd_ready: erm_scratch missed by 42 ps, and the
+#     packet builder and the combine path kept over 1,100 ps
 set late_ports {
   uxp_comm_user_* 2050
+  uxp_rx_beat_ready 1300
+  uxp_tx_host_send_valid 1300
+  uxp_tx_local_send_valid 1300
+  seq_cq_cpl 800
+  scr_tx_rd_ready 1000
+  scr_cmb_rd_ready 1000
 }
 
 # The block's own interfaces face the NIC and the host bus, which keep 600 ps
