@@ -24,6 +24,8 @@ set dma_macro_hold_uncertainty 20
 #   seq_cq_cpl: erm_coll_seq missed by 109 ps, erm_cq_writer kept 310 ps
 #   scr_tx_rd_ready, scr_cmb_rd_ready: erm_scratch missed by 42 ps, and the
 #     packet builder and the combine path kept over 1,100 ps
+#   cmb_alu_left, cmb_alu_right: erm_combine missed by 48 ps, and the ALU's
+#     layout kept 218 ps on them
 set late_ports {
   uxp_comm_user_* 2050
   uxp_rx_beat_ready 1300
@@ -32,12 +34,31 @@ set late_ports {
   seq_cq_cpl 800
   scr_tx_rd_ready 1000
   scr_cmb_rd_ready 1000
+  cmb_alu_left 700
+  cmb_alu_right 700
 }
 
 # The block's own interfaces face the NIC and the host bus, which keep 600 ps
 # of the cycle on their side of every port, in and out.
 set external_ports {m_axi_* s_axil_* irq m_axis_tx_* s_axis_rx_*}
 set external_delay 600
+
+# Ports whose boundary closes under no split, timed by whole-block synthesis.
+# The driving unit makes each through logic after its registers and missed
+# 550 ps in synthesis alone, while the reading unit takes it deep into its own
+# logic: the scratch's read requests into its page translation, the combine
+# path's beat into its operand lines, and the ready, start and commit handshakes
+# below, whose readers were not measured. In unit runs these ports keep the
+# earlier 600 ps input and output delays, which do not add up to the period.
+# Whole-block synthesis, which has no unit ports, times every path through
+# them end to end.
+set whole_block_ports {
+  tx_scr_rd_valid tx_scr_rd_addr dma_scr_rd_valid dma_scr_rd_addr
+  cmb_scr_rd_valid cmb_scr_rd_addr scr_dma_rd_ready
+  uxp_cmb_beat uxp_tx_host_send uxp_seq_post_ready
+  tx_uxp_host_start tx_dma_beat_ready seq_comm_commit_valid
+}
+set whole_block_delay 600
 
 # A path from an input straight to an output is timed against a clock of its
 # own (see below), with the 600 ps port delays that every port had before the
@@ -107,6 +128,8 @@ foreach {pattern split} $late_ports {
   lappend port_groups [list $split [expr {$clock_period - $split}] {*}[take_ports $pattern]]
 }
 lappend port_groups [list $external_delay $external_delay {*}[take_ports $external_ports]]
+lappend port_groups \
+    [list $whole_block_delay $whole_block_delay {*}[take_ports $whole_block_ports]]
 lappend port_groups [list $port_split [expr {$clock_period - $port_split}] $group_inputs $group_outputs]
 
 foreach group [lrange $port_groups 0 end-1] {
