@@ -11,6 +11,8 @@ class tb_cfg;
   int unsigned read_jitter = 32;
   int unsigned write_latency = 16;
   bit reorder = 1'b1;
+  // reads answered in AR order, each after the latency and its own jitter
+  bit in_order = 1'b0;
   bit interleave = 1'b1;
   // at most one AW accepted per this many cycles, 0 for no limit
   int unsigned aw_interval = 0;
@@ -24,6 +26,13 @@ class tb_cfg;
   // completion polling interval
   int unsigned poll_interval = 16;
 
+  // A failing verdict raises $error unless this is cleared. The test runners clear it, so
+  // that the exit code comes from the assertions and the simulator alone.
+  bit verdict_error = 1'b1;
+
+  // fault injection: the scoreboard sees the first result byte it checks inverted
+  bit corrupt_result = 1'b0;
+
   function void load();
     int value;
     void'($value$plusargs("test=%s", test_name));
@@ -34,11 +43,14 @@ class tb_cfg;
     if ($value$plusargs("read_jitter=%d", value)) read_jitter = value;
     if ($value$plusargs("write_latency=%d", value)) write_latency = value;
     if ($value$plusargs("reorder=%d", value)) reorder = value[0];
+    if ($value$plusargs("in_order=%d", value)) in_order = value[0];
     if ($value$plusargs("interleave=%d", value)) interleave = value[0];
     if ($value$plusargs("aw_interval=%d", value)) aw_interval = value;
     if ($value$plusargs("latency=%d", value)) transport_latency = value;
     if ($value$plusargs("stall=%d", value)) stall = value;
     if ($value$plusargs("poll=%d", value)) poll_interval = value;
+    if ($value$plusargs("verdict_error=%d", value)) verdict_error = value[0];
+    if ($value$plusargs("corrupt_result=%d", value)) corrupt_result = value[0];
     if (n_engines < 1) n_engines = 1;
     if (n_engines > MAX_ENGINES) n_engines = MAX_ENGINES;
   endfunction
