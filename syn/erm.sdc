@@ -24,6 +24,9 @@ set dma_macro_hold_uncertainty 20
 #   seq_cq_cpl: erm_coll_seq missed by 109 ps, erm_cq_writer kept 310 ps
 #   scr_tx_rd_ready, scr_cmb_rd_ready: erm_scratch missed by 42 ps, and the
 #     packet builder and the combine path kept over 1,100 ps
+#   comm_rx_rsp: erm_comm_table gives the receive classification copy's read
+#     data through its row mux and missed by 92.0 ps in layout, and the
+#     receive parser kept 579 ps on it
 #   cmb_alu_left, cmb_alu_right: erm_combine missed by 48 ps in synthesis
 #     and by 4.7 ps in layout at a 700 ps split, and the ALU's layout kept
 #     218 ps on them at 600 ps
@@ -35,6 +38,7 @@ set late_ports {
   seq_cq_cpl 800
   scr_tx_rd_ready 1000
   scr_cmb_rd_ready 1000
+  comm_rx_rsp 800
   cmb_alu_left 750
   cmb_alu_right 750
 }
