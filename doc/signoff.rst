@@ -1197,6 +1197,11 @@ short top-level test took five times the processor time and the eight-engine
 why the same simulations took up to twice the processor time from one earlier
 run to the next.
 
+The default job count is also held to one job per 3.5 GB of the machine's
+memory, six on a machine of 24 GB. A top-level simulation takes 1.5 to 3 GB
+and one with eight engines nears 4 GB, and with every core running one, runs
+on a shared machine of that size were killed for memory, which fails them.
+
 On its own core the second thread builds a faster program while the run goes
 on. That build costs about 40 s of processor time and pays only on runs
 longer than about a minute, so every run gets the simulator's short-run
