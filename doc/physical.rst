@@ -206,130 +206,176 @@ every size below, and checks by instance name the kind that each picks.
      - 16 x 2
      - 32
 
-That is 672 macros when every unit is synthesized alone. In the whole block
-six of the command staging macros go, because no unit reads the command bits
-they hold, which leaves 666. ``make synth`` counts exactly these in both
-builds (see Results). Every other array is 4,096 bits or less and stays in
-flops.
+That is 672 macros. Every other array is 4,096 bits or less and stays in
+flops. The table does not match this tree: synthesis of the units alone
+counts 626 macros (60 in ``erm_coll_seq``, 16 in ``erm_cq_writer`` and 234
+in ``erm_uxp``, for example), and ``make synth`` counts 620 in the whole
+block of each build (see Results). The table has not been brought up to
+date memory by memory.
 
 Constraints
 -----------
 
-``syn/erm.sdc`` serves the whole block and every unit, in picoseconds. Port
-delays are budgets for the logic on the other side, whether that is another
-unit or the NIC. They refer to ``clk_io``, a virtual copy of ``clk`` that
-stands for the neighbours' flops. Those flops hang on the same clock tree, so
-layout gives ``clk_io`` the tree's latency at each corner at every step after
-the floorplan (see Layout settings). Against an ideal edge, hold repair would
-pad every input path by the depth of the tree.
+``syn/erm.sdc`` serves the whole block and every unit, in picoseconds. A port
+between two units is timed twice, once in the run of the unit that drives it
+and once in the run of the unit that reads it, so its budget is split at one
+time in the cycle. The driving unit must settle the port by that time, and
+the reading unit may use the rest of the cycle. The output delay on one side
+and the input delay on the other therefore add up to the period, and a path
+that crosses the boundary meets the clock in the whole block when both unit
+runs meet it. Both sides find the same numbers because a net keeps its name
+at both ports (``seq_uxp_kill_ctx`` leaves ``erm_coll_seq`` and enters
+``erm_uxp`` under that name).
 
-=============================== =====================================
-Constraint                      Value
-=============================== =====================================
-clock ``clk``                   2,500 ps (400 MHz)
-clock uncertainty               50 ps setup, 10 ps hold
-input delay, data inputs        600 ps max, 60 ps min, on ``clk_io``
-output delay, all outputs       600 ps max, 0 ps min, on ``clk_io``
-``erm_dma`` R-path macros       20 ps hold uncertainty at clock pins
-input drive                     ``BUFx2_ASAP7_75t_R``
-output load                     2 fF
-=============================== =====================================
+Port delays refer to ``clk_io``, a virtual copy of ``clk`` that stands for
+the neighbours' flops. Those flops hang on the same clock tree, so layout
+gives ``clk_io`` the tree's latency at each corner at every step after the
+floorplan (see Layout settings). Against an ideal edge, hold repair would pad
+every input path by the depth of the tree.
 
-The block's ``rst_n`` is asynchronous and only clears the reset synchronizer,
-whose two flops release the core reset on ``clk``. The one timing exception
-is a false path from ``rst_n`` at the block's top. A unit's ``rst_n`` comes
-from that synchronizer, so in unit runs it carries the delays of a data
-input, and its release is timed at every flop.
+================================================ ==========================================
+Constraint                                       Value
+================================================ ==========================================
+clock ``clk``                                    2,500 ps (400 MHz)
+clock uncertainty                                50 ps setup, 10 ps hold
+ports between units                              split at 600 ps: 600 ps input delay,
+                                                 1,900 ps output delay
+pool's user events (``uxp_comm_user_*``)         split at 2,050 ps
+``uxp_rx_beat_ready``, ``uxp_tx_host_send_valid``, split at 1,300 ps
+``uxp_tx_local_send_valid``
+``scr_tx_rd_ready``, ``scr_cmb_rd_ready``         split at 1,000 ps
+``seq_cq_cpl``, ``comm_rx_rsp``                  split at 800 ps
+``cmb_alu_left``, ``cmb_alu_right``              split at 750 ps
+ports timed by whole-block synthesis (below)     600 ps input delay, 600 ps output
+                                                 delay in unit runs
+block interfaces (``m_axi_*``, ``s_axil_*``,     600 ps input delay, 600 ps output delay
+``irq``, ``m_axis_tx_*``, ``s_axis_rx_*``)
+earliest change at every port                    20 ps (input minimum 20 ps, output
+                                                 minimum −20 ps)
+a unit's ``rst_n``                               as a port between units
+the block's ``rst_n``                            false path
+path from an input straight to an output         timed on ``clk_through`` alone, with
+                                                 600 ps input and output delay
+``erm_dma`` R-path macros                        20 ps hold uncertainty at clock pins
+input drive                                      ``BUFx2_ASAP7_75t_R``
+output load                                      2 fF
+================================================ ==========================================
 
-Synthesis leaves the asynchronous reset pins untimed, because the core reset
-is one unbuffered net until placement. Layout buffers it and times recovery
-and removal at both corners.
+The split sits at 600 ps because the deepest paths at the ports start there.
+In ``erm_uxp`` the kill from the sequencer (``seq_uxp_kill_ctx``) runs to the
+pair table's done bits, and the receiving side keeps the 1,850 ps that it had
+before (the period less the split and the setup uncertainty). The driving
+side gets 550 ps. Most outputs come straight from a flop, and a ready or valid
+made from a unit's own state fits too. The earlier constraints gave 600 ps
+at both sides, so a register-to-output path and the next unit's
+input-to-register path could take 3,700 ps together and both pass.
+
+A few ports are split later, where the driving unit makes the port through
+logic after its registers and the reading unit takes it into few gates. The
+pool's user events keep the split they had. ``erm_comm_table`` writes them
+straight into a FIFO, under 400 ps in synthesis, so ``erm_uxp`` may make them
+from the pool's free pick and a kill in the same cycle and send them at
+2,050 ps. The others were found by synthesizing every unit alone with all
+splits at 600 ps. There ``erm_uxp`` missed by up to 555 ps on its receive
+ready and its send valids, ``erm_coll_seq`` by 109 ps on its completion
+entry and ``erm_scratch`` by 42 ps on its read readies, while the units that
+read these ports kept 310 ps (the completion writer) to over 1,100 ps (the
+receive parser, the packet builder and the combine path) on them, with wires
+taken by fan-out. The split of each moved into that room, so both sides still
+add up to the period. The communicator table's answer to the receive parser
+(``comm_rx_rsp``) comes from a register file's read data through the row mux
+and missed 550 ps by 92.0 ps in the table's layout, while the parser kept
+579 ps on it, so it is split at 800 ps. The combine path's operands to the
+ALU are split at 750 ps, because ``erm_combine`` missed 550 ps by 48 ps in synthesis (and a
+700 ps split by 4.7 ps in layout), while the ALU's layout kept 218 ps on them
+at 600 ps.
+
+Some boundaries close under no split, and whole-block synthesis times them.
+The driving unit makes these ports through logic after its registers and
+missed 550 ps alone, while the reading unit takes them deep into its own
+logic or was not measured. In unit runs they keep the earlier 600 ps input
+and output delays, which do not add up to the period, so a unit run that
+passes says nothing about them. Whole-block synthesis has no unit ports and
+times every path through them end to end, and a miss there is mended in the
+RTL. They are:
+
+=================================================== ================ ================================
+Ports                                               Driving unit     Reading unit
+=================================================== ================ ================================
+``tx_scr_rd_valid``, ``tx_scr_rd_addr``             ``erm_pkt_tx``   ``erm_scratch``
+``dma_scr_rd_valid``, ``dma_scr_rd_addr``           ``erm_dma``      ``erm_scratch``
+``cmb_scr_rd_valid``, ``cmb_scr_rd_addr``           ``erm_combine``  ``erm_scratch``
+``scr_dma_rd_ready``                                ``erm_scratch``  ``erm_dma``
+``uxp_cmb_beat``                                    ``erm_uxp``      ``erm_combine``
+``uxp_tx_host_send``                                ``erm_uxp``      ``erm_pkt_tx``
+``uxp_seq_post_ready``                              ``erm_uxp``      ``erm_coll_seq``
+``tx_uxp_host_start``                               ``erm_pkt_tx``   ``erm_uxp``
+``tx_dma_beat_ready``                               ``erm_pkt_tx``   ``erm_dma``
+``seq_comm_commit_valid``                           ``erm_coll_seq`` ``erm_comm_table``
+=================================================== ================ ================================
+
+The scratch takes every read request into its page translation, with no time
+to give. The senders missed 550 ps by 14 ps (``scr_dma_rd_ready`` in the
+scratch's layout) to 376 ps (``tx_uxp_host_start`` in the packet builder's
+layout), on commit de2c682. Registering these ports, or taking fewer gates after the
+registers that drive them, would let them compose.
+
+The NIC and the host bus are not units of the block. Their ports keep the
+600 ps of input and output delay that the whole block has always assumed of
+them, so the receive parser's ``s_axis_rx_tready``, which follows the
+counters' hold request (``cnt_rx_hold``) in the same cycle, is due 600 ps
+before the edge.
+
+For hold, every unit may take an input to change 20 ps after the edge at the
+earliest, and every output must hold that long. A flop's clock-to-output is
+about 30 ps at the fast corner, so an output driven by a flop needs no
+buffers, and the unit that reads a port pads the short paths into its own
+macros, whose inputs have a 50 ps hold time. The scratch's read data, for
+example, enters the packet builder's payload macros within a few gates, and
+the packet builder's layout pads it. The earlier constraints assumed 60 ps
+at every input but held outputs to 0 ps, so that path was padded in neither
+run.
+
+The block's ``rst_n`` is asynchronous and only clears the reset
+synchronizer, whose two flops release the core reset on ``clk``, so the path
+from ``rst_n`` is false. The release is timed as recovery at every flop that
+the core reset clears: in whole-block synthesis from the synchronizer's flop,
+and in each unit run from the unit's ``rst_n``, which arrives at the split
+like any port between units. Layout buffers the reset and times recovery and
+removal at both corners. Synthesis counts the reset net without buffers and
+times no removal, so its figure only shows that the release is far from the
+clock (see Results).
 
 Paths from input to output
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A unit's path from an input port straight to an output port gets the
-1,300 ps between the two port delays. Every unit synthesized alone reports
-these paths in ``io_paths.txt`` beside its netlist. They are ready signals
-that answer a valid or an address in the same cycle, operands on their way to
-the ALU, selects from settled configuration, the reset of the register port,
-the pool's user events, and the dead-work flags, busy bits and scratch
-valids that the DMA engine and the packet builder derive from the
-sequencer's context keys. Registering any of them would move a handshake or
-a result by a cycle at the unit's ports, so they keep their budget, and the
-constraint file says so.
+Some paths run from an input port straight to an output port of the same
+unit. They are ready signals that answer a valid or an address in the same
+cycle, operands on their way to the ALU, selects from settled configuration,
+the reset of the register port, the pool's user events, and the dead-work
+flags, busy bits and scratch valids that the DMA engine and the packet
+builder derive from the sequencer's context keys. Registering any of them
+would move a handshake or a result by a cycle at the unit's ports.
 
-One budget is moved. ``erm_comm_table`` writes the pool's user events
-(``uxp_comm_user_*``) straight into a FIFO, which takes 375 ps in synthesis,
-so those outputs of ``erm_uxp`` get an output delay of 450 ps instead of
-600 ps. In ``erm_uxp`` they come from the pool's free pick and from a kill in
-the same cycle.
+Split budgets leave such a path no time, because its input delay and output
+delay already fill the cycle. The paths from an input to an output are
+therefore false on ``clk_io`` and timed on a second virtual clock,
+``clk_through``, which carries the 600 ps input and output delays of the
+earlier constraints (450 ps at the pool's user events) and so leaves each
+such path the 1,300 ps it had before. ``clk_through`` has no path to or from
+a register. That exception keeps a unit's layout from spending more on these
+paths than before, but it does not make them compose. The whole-block
+synthesis, which has no unit ports, times every chain that they form end to
+end. Every unit synthesized alone lists these paths in ``io_paths.txt``
+beside its netlist.
 
-The kill from the sequencer reached ``uxp_rx_beat_ready`` through a lookup
-of the contexts already being killed, a decoder and a second 64-way lookup.
-The steering logic now compares an incoming kill with the context of the
-receive it carries, and the vector of contexts being killed takes an incoming
-kill without first asking whether it repeats one, which adds nothing to that
-vector. Both give the same value in every cycle. In synthesis of
-``erm_uxp`` on the same tree before and after the changes, the worst path to
-``uxp_rx_beat_ready`` now starts at ``regs_all_ctl`` with 518.4 ps of slack,
-and the worst path from the kill to any output went from 103.7 ps to
-373.2 ps (150 ps of that from the later due time of the user events). The
-layout of ``erm_uxp`` with these changes is given under Layout.
+We first gave these paths a maximum delay of both port delays plus 1,300 ps.
+Synthesis gives each output one due time, though, and held the paths from
+inputs to that of the output's register paths, so in ``erm_combine`` it
+found the clock out of reach and slowed every path. A clock of their own
+gives them a due time of their own.
 
-The table gives the synthesis slack of the worst path of each pair, from
-``make synth`` on the HPC build with wires estimated by fan-out. The rows of
-``erm_coll_seq``, ``erm_comm_table`` and ``erm_uxp`` come from the tree
-before the RAM retiling, the rows of ``erm_dma`` from the synthesis step of
-``make pnr PNR_UNITS=erm_dma`` on the earlier FP8 tree, and the others from
-``make synth`` on that commit. Units that are not listed
-(``erm_alu``, ``erm_counters``, ``erm_sq_fetch``, ``erm_watchdog``) have no
-such path.
-
-============== ============================ ================================= ==========
-Unit           From                         To                                Slack
-============== ============================ ================================= ==========
-erm_coll_seq   ``cq_seq_ready``             ``seq_cq_cpl``, ``_valid``        156.9 ps
-erm_coll_seq   ``comm_all_destroy_comm``    ``seq_wd_start_valid``,           727.6 ps
-                                            ``seq_comm_admit_valid``
-erm_coll_seq   ``scr_seq_free_pages``       ``seq_sq_free_pages``             1,192.1 ps
-erm_combine    ``uxp_cmb_beat``             ``cmb_alu_tag``                   44.9 ps
-erm_combine    ``uxp_cmb_beat``             ``cmb_scr_rd_valid``,             199.9 ps
-                                            ``cmb_scr_rd_addr``
-erm_combine    ``uxp_cmb_beat``             ``cmb_alu_left``, ``_right``      539.5 ps
-erm_comm_table ``seq_comm_admit_valid``     ``comm_seq_*_ready``,             674.8 ps
-                                            ``comm_regs_cmd_ready``
-erm_cq_writer  ``regs_cq_cfg``              ``cq_seq_ready``                  937.8 ps
-erm_dma        ``seq_dma_wb``,              ``dma_seq_wb_ready``,             319.5 ps
-               ``seq_dma_load``             ``dma_seq_load_ready``
-erm_dma        ``seq_dma_ctx_keys``         ``dma_scr_rd_valid``,             585.8 ps
-                                            ``dma_scr_wr_valid``
-erm_dma        ``seq_dma_ctx_keys``         ``dma_seq_ctx_dead``,             1,080.7 ps
-                                            ``dma_seq_ctx_busy``
-erm_pkt_rx     ``cnt_rx_hold``              ``s_axis_rx_tready``              1,180.1 ps
-erm_pkt_tx     ``seq_tx_ctx_keys``          ``tx_dma_beat_ready``,            400.4 ps
-                                            ``tx_scr_rd_valid``
-erm_pkt_tx     ``uxp_tx_ctl_valid``,        ``tx_*_ctl_ready``,               852.3 ps
-               ``uxp_tx_send``              ``tx_uxp_send_ready``
-erm_pkt_tx     ``seq_tx_ctx_keys``          ``tx_seq_ctx_dead``               1,198.8 ps
-erm_regs       ``rst_n``                    ``s_axil_awready``, ``wready``,   1,035.9 ps
-                                            ``arready``
-erm_scratch    ``cmb_scr_rd_addr``          ``scr_*_rd_ready``                69.6 ps
-erm_scratch    ``seq_scr_free_valid``       ``scr_seq_alloc_ready``           1,166.9 ps
-erm_uxp        ``seq_uxp_kill_valid``       ``uxp_seq_post_ready``,           162.9 ps
-                                            ``uxp_rx_beat_ready``
-erm_uxp        ``seq_uxp_kill_valid``       ``uxp_comm_user_*``,              364.4 ps
-                                            ``uxp_tx_send_valid``
-============== ============================ ================================= ==========
-
-The table names the start of the worst path to each output. Other inputs
-reach the same outputs, for example every ``*_ctl_valid`` of ``erm_pkt_tx``
-and the read valids of ``erm_scratch``. In the AI build ``erm_dma`` has one
-more, from ``cmb_dma_hostwr`` to ``dma_cmb_hostwr_ready`` through the FP8
-host-write wrapper, with 754.5 ps.
-
-Three chains cross two units in one cycle, so the unit budgets do not bound
-them, and only the whole-block synthesis times them end to end:
+Three chains cross two units in one cycle:
 
 * ``uxp_cmb_beat`` or ``scr_cmb_rd_data_valid`` through ``erm_combine`` to
   ``cmb_scr_rd_valid`` and ``cmb_scr_rd_addr``, then through ``erm_scratch``
@@ -338,8 +384,32 @@ them, and only the whole-block synthesis times them end to end:
   ``erm_coll_seq`` to ``seq_cq_cpl``,
 * ``scr_seq_free_pages`` or ``comm_all_destroy_comm`` through
   ``erm_coll_seq`` to ``seq_comm_admit_valid``, then through
-  ``erm_comm_table`` to
-  ``comm_regs_cmd_ready`` and ``comm_seq_*_ready``.
+  ``erm_comm_table`` to ``comm_regs_cmd_ready`` and ``comm_seq_*_ready``.
+
+The next table gives the worst path from each input that reaches an output
+straight, with its slack on ``clk_through``, from the synthesis step of each
+unit's ``make pnr`` run. Units that are not listed (``erm_alu``,
+``erm_counters``, ``erm_sq_fetch``, ``erm_watchdog``, ``erm_uxp`` and
+``erm_dma``) have no such path or were not synthesized on these commits.
+
+============== ========================= =========================== ========== =======
+Unit           From                      To (worst)                  Slack      Commit
+============== ========================= =========================== ========== =======
+erm_combine    ``uxp_cmb_beat``          ``cmb_alu_tag``             83.4 ps    97c97e2
+erm_combine    ``scr_cmb_rd_data_valid`` ``cmb_scr_rd_addr``         583.0 ps   97c97e2
+erm_cq_writer  ``regs_cq_cfg``           ``cq_seq_ready``            770.7 ps   de2c682
+erm_pkt_rx     ``cnt_rx_hold``           ``s_axis_rx_tready``        1,213.2 ps 97c97e2
+erm_pkt_tx     ``seq_tx_ctx_keys``       ``tx_uxp_host_start``       562.9 ps   18267d9
+erm_pkt_tx     ``uxp_tx_ctl_valid``      ``tx_uxp_ctl_ready``        952.2 ps   18267d9
+erm_regs       ``rst_n``                 ``s_axil_awready``          1,035.9 ps 53336b6
+erm_scratch    ``cmb_scr_rd_addr``       ``scr_tx_rd_ready``         172.8 ps   97c97e2
+erm_coll_seq   ``cq_seq_ready``          ``seq_cq_cpl``              471.4 ps   de2c682
+erm_coll_seq   ``scr_seq_free_pages``    ``seq_uxp_snap_valid``      849.7 ps   de2c682
+erm_comm_table ``seq_comm_admit_valid``  ``comm_seq_rd_ready``       1,007.6 ps 97c97e2
+erm_uxp        ``seq_uxp_ctx_keys``      ``uxp_seq_post_ready``      290.8 ps   2222216
+erm_uxp        ``seq_uxp_kill_ctx``      ``uxp_comm_user_gen``       644.9 ps   2222216
+erm_uxp        ``cmb_uxp_done_valid``    ``uxp_tx_local_send_valid`` 697.4 ps   2222216
+============== ========================= =========================== ========== =======
 
 Layout settings
 ~~~~~~~~~~~~~~~
@@ -355,80 +425,24 @@ repair after placement, the clock tree, global and detailed routing and the
 final report), ``syn/corner_modes.tcl`` then reads the fast-corner libraries
 and copies those constraints into the modes ``WC`` and ``BC``, each with the
 scene of its corner. ``clk_io`` then follows the clock tree in each mode. In
-``erm_watchdog`` after the clock tree it comes 140.5 to 142.6 ps after the
+``erm_watchdog`` after the clock tree it came 140.5 to 142.6 ps after the
 edge at the slow corner and 74.3 to 78.2 ps at the fast one.
 
-A virtual clock takes one latency in a mode, so while both corners shared one
-mode, ``clk_io`` spanned the earliest clock pin at the fast corner to the
-latest at the slow one (74.3 to 142.6 ps in ``erm_watchdog``, 248 ps to
-533 ps in ``erm_dma``). At the slow corner an input's hold check therefore
-launched at 248 ps while the capturing flop's clock came at about 520 ps, and
-at the fast corner an output's check captured at 533 ps. For example, after
-repair at the clock tree ``m_axi_rdata[288]`` to ``u_rd_resp.r_data_q1[288]``
-still missed hold by 176.6 ps at the slow corner, and
-``u_wr.u_w_reg.main_data_q[536]`` to ``m_axi_wdata[536]`` by 83.6 ps at the
-fast corner. Most of the 3,900 input and 4,600 output bits of ``erm_dma`` are
-line data that meets a flop or a macro within a gate or two, and each of them
-got buffers for that false miss. The port minimum delays were not the cause,
-and raising them would hide real misses at the fast corner, so they stay.
+A virtual clock takes one latency in a mode. With both corners in one mode,
+``clk_io`` spanned the earliest clock pin at the fast corner to the latest at
+the slow one (248 ps to 533 ps in ``erm_dma``), so an input's hold check at
+the slow corner launched long before the capturing flop's clock, and hold
+repair padded nearly every port bit of ``erm_dma`` for a miss that no real
+neighbour causes. On commit 9c765e7 the modes took the hold buffers of the
+nine units laid out both ways from 53,289 + 8,994 to 41 + 1,909.
 
-The next table gives the hold buffers that repair adds after the clock tree
-and after global routing, on the RTL of commit 9c765e7, with one mode for
-both corners (the layout settings of commit 727aac2) and with a mode for each
-corner (the commits under Layout). Each count comes from
-``make pnr PNR_UNITS=<unit>``, with ``PNR_BUILD=ai`` for the AI rows. The
-one-mode layouts of ``erm_dma`` and ``erm_coll_seq`` are given for
-comparison: ``erm_dma`` of the HPC build on the earlier FP8 tree, the others
-on commit 9c765e7. The scratch had no layout with one mode, because its
-floorplan stopped at the power grid. Over the nine other rows laid out both
-ways, the count fell from 53,289 + 8,994 to 41 + 1,909 buffers, and the one
-mode's layouts passed too, with between 11.3 ps and 24.7 ps of hold slack at
-the fast corner where the modes give 8.9 ps to 28.2 ps.
-
-============== ===== =============== ====================
-Unit           Build One mode        Mode for each corner
-============== ===== =============== ====================
-erm_alu        HPC   14,384 + 1,730  0 + 337
-erm_alu        AI    18,416 + 1,619  0 + 17
-erm_scratch    HPC   no layout       49 + 7,319
-erm_comm_table HPC   2,362 + 1,781   41 + 1,065
-erm_pkt_rx     HPC   6,555 + 207     0 + 6
-erm_sq_fetch   HPC   1,723 + 493     0 + 483
-erm_regs       HPC   4,867 + 1,384   0 + 0
-erm_regs       AI    4,853 + 1,654   0 + 0
-erm_counters   HPC   119 + 98        0 + 1
-erm_watchdog   HPC   10 + 28         0 + 0
-erm_dma        HPC   70,601 + 7,785  not laid out
-erm_dma        AI    67,080 + 20,807 not laid out
-erm_coll_seq   HPC   41,928 + 7,893  not laid out
-============== ===== =============== ====================
-
-With one mode, hold repair in ``erm_dma`` ran close to its buffer limit,
-and the extra hold uncertainty at its R-path macros (see Constraints) was
-chosen under that condition. It stays until the engine is laid out with a
-mode for each corner.
-
-The reorder buffer's write data missed hold after routing by 5.7 ps at the
-fast corner, from ``u_rd_resp`` ``w_data_q2[820]``. A hold margin of 20 ps for
-the whole unit (``HOLD_SLACK_MARGIN``) was tried twice. Repair after the clock
-tree reached its limit of 58,733 hold buffers with -177.5 ps left, at the same
-ports, and repair after global routing ran out of the machine's memory. Next,
-20 ps more hold uncertainty at the clock pins of every ``erm_dma`` macro
-(10,464 endpoints missing hold before repair, -212.6 ps worst at the write
-data of the write-back buffer, which ``scr_dma_rd_data`` writes directly)
-stopped repair after the clock tree at its limit of 65,790 buffers, with
--176.6 ps left at ``m_axi_rdata``, and that run was stopped. The constraint
-file now adds 10 ps of hold uncertainty only at the macros that the R path
-writes, the reorder buffer and the hold queue. With that, repair after the
-clock tree again stopped at its limit (65,218 buffers, -135.2 ps left at
-``m_axi_rdata``), but repair after global routing cleared every hold miss with
-7,319 more buffers, and the routed layout meets hold at both corners (see
-Layout below). On the earlier FP8 tree the repair after the clock tree stopped at
-70,601 buffers, two short of its limit, with one endpoint left that the
-next pass repaired, and repair after global routing added 7,785 more. The AI
-engine with its FP8 wrappers, on commit 9c765e7, misses hold at the fast
-corner after routing, with its worst miss at an output port (see AI
-build).
+The macros of ``erm_dma`` that the R path writes (the reorder buffer and the
+hold queue) carry 10 ps more hold uncertainty at their clock pins. On the
+earlier trees with one mode, the reorder buffer's write data missed hold after
+routing by 5.7 ps at the fast corner, because routing moves these short paths
+after the last hold repair, while a margin for the whole unit took hold repair
+to its buffer limit. The extra uncertainty stays until a layout shows it is
+not needed (see Layout).
 
 Register-file pins
 ~~~~~~~~~~~~~~~~~~
@@ -459,596 +473,8 @@ with about 20,500 um2 more macro area in ``erm_uxp`` by the Liberty. The
 floorplan settings did not change. ``erm_coll_seq``, ``erm_comm_table`` and
 ``erm_uxp`` then route with no DRC violation (see Layout).
 
-Results
--------
-
-Synthesis figures come from ``make synth`` against the slow corner (SS,
-0.63 V, 100 C) on commit 9c765e7, with the allocation stop at an abort, the
-dead-post drop in the match pipeline and the FP8 wrappers in the DMA engine.
-The later close of a cut-short line in the FP8 host-write wrapper changed
-only ``erm_dma_fp8_hostwr`` and was not synthesized or laid out. The
-earlier FP8 tree named below is the tree with the FP8 wrappers and the first
-destroy fix, before the allocation stop and the dead-post drop. The estimated slack times the netlist as layout will see it,
-with buffered nets and a clock tree. The ideal slack in
-``build/syn/summary.rst`` takes wires by fan-out before any repair and is far
-more pessimistic on nets of high fan-out, so it is only a pointer to paths.
-The whole block needs about 7 GB of memory in synthesis. ``make synth``
-fails when the block or a unit alone misses the clock by the estimate, and on
-this commit it passed in both builds (see Run times for its wall time).
-
-=================================== ============ ============ ===============
-Figure                              HPC build    AI build     Measured by
-=================================== ============ ============ ===============
-cells in the block                  1,078,064    1,111,191    ``make synth``
-registers in the block              206,850      213,473      ``make synth``
-macros in the block                 666          666          ``make synth``
-area in the block (um2)             468,123      472,045      ``make synth``
-estimated setup slack of the block  42.3 ps      30.2 ps      ``make synth``
-layout of the whole block           not run      not run
-top-level test on the netlist       not run      not run      ``make gate``
-netlist reset from X                not run      not run      ``make gate``
-=================================== ============ ============ ===============
-
-The netlists of commit 9c765e7 were not run in the simulator. ``make gate``
-passed both rows in both builds on the netlists of the earlier FP8 tree (see
-Netlist tests).
-
-The AI block is the larger of the two, because the FP8 wrappers add about
-41,000 cells to its DMA engine. In both builds the worst paths of the block
-end in the match pipeline's pair table (``u_uxp/u_pairs``). In the HPC build
-the worst starts at the receive table's registered row select
-(``u_uxp/u_match.u_recv_table`` ``g_macros.g_row_sel.rd_row_q[0]``), ends at
-``u_uxp/u_pairs.done[0]`` and meets the clock by 42.3 ps, and the next ends at
-``u_uxp/u_pairs.fast_slot_q[4]`` with 43.6 ps. In the AI build the worst
-starts at the pool's key match (``u_uxp/u_pool.key_match_m1[63]``) with
-30.2 ps, and the next at the read pointer of the pipeline's combine FIFO
-(``u_uxp/u_cmb_fifo.rd_ptr_q[0]``) with 35.0 ps. These paths start and end
-inside ``erm_uxp``, whose worst path alone runs from ``seq_uxp_kill_ctx`` to
-``u_pairs.done[8]`` with 12.6 ps, so the unit-alone figures do not bound
-them. Any growth of the pair-done logic must be checked in the whole block.
-
-The kill leaves the sequencer from a flop because the HPC block once missed
-the clock by 2.1 ps on paths from the sequencer's kill arbiter to
-``u_uxp/u_pairs.done``, which spent about 900 ps in the arbiter's pick inside
-``erm_coll_seq`` and the rest in the pair table of ``erm_uxp`` in the same
-cycle, so neither unit alone showed them.
-
-Each unit synthesized alone as a top gives the next table, from the same
-run. The ALU, the sequencer, the register block and the DMA engine (with its
-FP8 wrappers) differ between the builds.
-
-============== ========== ========== =========== ====== ============= =============
-Unit           Cells HPC  Cells AI   Area (um2)  Macros Slack HPC     Slack AI
-============== ========== ========== =========== ====== ============= =============
-erm_alu        159,144    146,032    21,995      0      12.9 ps       32.6 ps
-erm_coll_seq   163,201    163,237    51,856      124    3.2 ps        72.1 ps
-erm_combine    33,002     33,002     6,552       23     10.4 ps       10.4 ps
-erm_comm_table 24,727     24,727     45,981      104    32.4 ps       32.4 ps
-erm_counters   11,093     11,093     12,495      4      208.1 ps      208.1 ps
-erm_cq_writer  15,024     15,024     2,167       0      20.0 ps       20.0 ps
-erm_dma        289,249    330,171    95,764      73     2.3 ps        4.0 ps
-erm_pkt_rx     31,340     31,340     4,625       0      219.7 ps      219.7 ps
-erm_pkt_tx     40,149     40,149     13,115      32     13.6 ps       13.6 ps
-erm_regs       17,801     17,789     2,820       0      392.1 ps      537.6 ps
-erm_scratch    48,043     48,043     100,262     64     164.1 ps      164.1 ps
-erm_sq_fetch   16,378     16,378     5,871       16     19.3 ps       19.3 ps
-erm_uxp        234,751    234,751    105,901     232    12.6 ps       12.6 ps
-erm_watchdog   7,136      7,136      1,225       0      137.4 ps      137.4 ps
-============== ========== ========== =========== ====== ============= =============
-
-Every unit alone meets the clock by the estimate in both builds. Area and
-macros are those of the HPC build, and the AI build's area differs in
-``erm_alu`` (20,040 um2), ``erm_coll_seq`` (51,863 um2), ``erm_regs``
-(2,824 um2) and ``erm_dma`` (101,658 um2). The units alone hold 672 macros,
-six more than the block, because the block drops the command staging macros
-whose bits no unit reads (see Memory mapping).
-
-The thinnest margins alone are those of ``erm_dma`` and the HPC sequencer.
-In the HPC build ``erm_dma`` has 2.3 ps from the host-write unit's input
-register (``u_hostwr.u_in.main_data_q[1159]``) to the per-context busy counts
-(``u_busy.queued_q``), and in the AI build 4.0 ps from the read pointer of
-the load FIFO (``u_rd_req.u_load_fifo.rd_ptr_q``) to the same counts. The
-HPC ``erm_coll_seq`` has 3.2 ps from its event register
-(``u_sched.e1_evt_q[31]``) to the unit-start pending bits
-(``u_start.pending_q``), against 72.1 ps in the AI build. Next come
-``erm_combine`` (10.4 ps, from ``uxp_cmb_beat`` to ``cmb_alu_tag``) and
-``erm_uxp`` (12.6 ps). On the earlier FP8 tree, before the allocation stop and
-the dead-post drop, the HPC sequencer had 82.5 ps, ``erm_uxp`` 50.7 ps and
-``erm_scratch`` 9.2 ps, where it now has 164.1 ps.
-
-Netlist tests
-~~~~~~~~~~~~~
-
-``make gate`` runs a build's whole-block netlist in the simulator with the
-kit's cell models, without their timing, and with the fakeram simulation
-models in place of the macros. Every flop and memory word starts unknown.
-
-The reset test (``dv/gate/tb_reset_x.sv``) holds ``rst_n`` low for four
-cycles and lets it go with every input idle. From the cycle the engine
-leaves reset, it checks every valid, ready and ``irq`` output for X in every
-cycle, and the address, length, strobe, last, user and response fields
-whenever their valid is high. After 400 cycles it reads ``STATUS`` over the
-register port, expects ``INIT_DONE`` and checks 100 more cycles. The same
-test runs on the RTL. A copy of it that never asserts ``rst_n`` fails on both,
-with X on the first cycle it checks.
-
-The top-level test ``p2_one_chunk`` then runs on the netlist with the
-top-level testbench, two engine copies (``N_ENGINES`` set to 2) and the C
-reference model. The netlist keeps no unit internals, so the netlist build
-defines ``ERM_NETLIST``, which leaves out the testbench's reads of signals
-inside the units. Those feed only the TX cycle accounting of the bandwidth
-tests, which therefore cannot run on a netlist, and the log of a netlist run
-says so. No check of ``p2_one_chunk`` depends on them.
-
-The netlists were those of ``make synth`` on the earlier FP8 tree, and both
-builds ran ``make gate`` on them (``make gate`` and
-``make gate GATE_BUILD=ai``). The wall times are those of a heavily shared
-machine. ``make gate`` was not run on the netlists of commit 9c765e7.
-
-=========================== ======= ========== ================================= ==========
-Test                        Build   Design     Result                            Wall time
-=========================== ======= ========== ================================= ==========
-reset from X                HPC     RTL        pass, 6,541 output checks         7 s
-reset from X                HPC     netlist    pass, 6,541 output checks         1.4 min
-``p2_one_chunk``            HPC     netlist    pass, 2,056 cycles, 2 packets,    6.7 min
-                                               4 completions
-reset from X                AI      RTL        pass, 6,541 output checks         13 s
-reset from X                AI      netlist    pass, 6,541 output checks         3.2 min
-``p2_one_chunk``            AI      netlist    pass, 2,056 cycles, 2 packets,    11.4 min
-                                               4 completions
-=========================== ======= ========== ================================= ==========
-
-Layout
-~~~~~~
-
-Layout figures come from ``make pnr``. Cells count the standard cells after
-repair, without fillers. WC is the slow corner (SS, 0.63 V, 100 C) and BC
-the fast one (FF, 0.77 V, 0 C). Hold buffers are those that repair added
-after the clock tree and after global routing.
-
-The units whose RTL changed with halving-doubling inside each chunk, the
-completion bursts, the scratch free list and the match pipeline's drain turn
-were laid out again on commit 87e3459, with a timing mode for each corner.
-The combine path, whose RTL is that of commit 9c765e7 and whose last layout
-had one mode for both corners, was laid out with them. They ran one at a time on three threads while simulations of other jobs kept
-the machine's other cores busy. Each wall time is that of the whole
-``make pnr`` target for the unit, with synthesis, layout and equivalence.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Build
-     - Setup WC
-     - Setup BC
-     - Hold WC
-     - Hold BC
-     - DRC
-     - Nets routed
-     - Hold buffers
-     - Equivalence
-     - Commit
-     - Target
-     - Wall time
-   * - erm_scratch
-     - HPC
-     - 305.3 ps
-     - 785.3 ps
-     - 25.7 ps
-     - 16.8 ps
-     - 0
-     - 82,741 of 82,741
-     - 0 + 6,742
-     - proved
-     - 87e3459
-     - ``make pnr PNR_UNITS=erm_scratch``
-     - 6.0 min
-   * - erm_combine
-     - HPC
-     - 249.7 ps
-     - 748.2 ps
-     - 34.3 ps
-     - 9.4 ps
-     - 0
-     - 48,842 of 48,842
-     - 0 + 630
-     - proved
-     - 87e3459
-     - ``make pnr PNR_UNITS=erm_combine``
-     - 2.0 min
-   * - erm_pkt_tx
-     - HPC
-     - 461.7 ps
-     - 870.0 ps
-     - 52.9 ps
-     - 18.5 ps
-     - 0
-     - 57,531 of 57,531
-     - 0 + 1,146
-     - proved
-     - 87e3459
-     - ``make pnr PNR_UNITS=erm_pkt_tx``
-     - 3.2 min
-   * - erm_cq_writer
-     - HPC
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - 87e3459
-     - ``make pnr PNR_UNITS=erm_cq_writer``
-     - stopped in synthesis
-   * - erm_uxp
-     - HPC
-     - 35.0 ps
-     - 647.1 ps
-     - 54.3 ps
-     - 18.5 ps
-     - 0
-     - 393,786 of 393,786
-     - 926 + 6,091
-     - not finished
-     - 87e3459
-     - ``make pnr PNR_UNITS=erm_uxp``
-     - stopped after 59 min
-
-=============== ===== ======== ====== =========== ========================
-Unit            Build Cells    Macros Die (um2)   Synthesis estimate
-=============== ===== ======== ====== =========== ========================
-erm_scratch     HPC   94,119   64     229,836     83.8 ps
-erm_combine     HPC   48,406   23     16,582      10.4 ps
-erm_pkt_tx      HPC   57,347   32     30,962      6.1 ps
-erm_uxp         HPC   404,670  234    261,022     62.1 ps
-=============== ===== ======== ====== =========== ========================
-
-The scratch, the combine path and the packet builder pass every check. The
-worst setup paths at the slow corner run from an input to an output in all
-three: ``dma_scr_rd_addr[8]`` to ``scr_tx_rd_ready`` in the scratch,
-``uxp_cmb_beat[1163]`` to ``cmb_alu_tag[190]`` in the combine path and
-``seq_tx_ctx_keys[1838]`` to ``tx_uxp_host_start`` in the packet builder.
-The worst hold paths at the fast corner end at macro write data in the
-scratch (``u_banks.wr_data_q2[528]`` into bank 0, column 2) and in the
-combine path (``uxp_cmb_beat[542]`` into ``u_store``), and in the packet
-builder between the two registers of its output stage
-(``u_out_reg.skid_data_q[56]`` to ``main_data_q[56]``). No unit needed hold
-buffers after the clock tree. In the scratch, repair after global routing
-started from one endpoint short of hold and again raised the near misses at
-the macros' write data, which took 6,742 buffers against 7,319 on the old
-free list.
-
-Synthesis of ``erm_cq_writer`` stops, so the unit has no layout. Its beat
-FIFO (``u_beat_fifo``, an ``erm_fifo`` of 4 beats of
-``erm_cplwr_beat_t``, 1,024 data, 128 strobe and one last bit) holds
-4,612 bits, over the 4,096 bits above which the flow takes an array only as
-a RAM macro (WOPT-003). The whole block holds the same FIFO, so
-``make synth`` will stop there too. The fix belongs in the RTL, for example a FIFO of three beats, or the
-beats held in an ``erm_ram_1r1w`` instance.
-
-The layout of ``erm_uxp`` routed on its floorplan settings as they were.
-Global routing needed 11 of its 30 extra passes and left 1,040 tracks of
-overflow on 0.1% of the die, the tightest spot at about (136, 460) um and
-no longer beside the receive table, and detailed routing cleared them with
-no DRC violation. The die is 261,022 um2 at 45% utilization, against
-242,356 um2 on commit 9c765e7, because synthesis now gives 290,864 cells
-instead of 234,751, and the larger die holds more tracks. Its worst
-estimated path in synthesis runs from the pool's key match
-(``u_pool.key_match_m1[62]``) to ``u_pairs.done[2]``.
-
-The kill no longer limits the unit. After the clock tree the worst setup
-paths ran from the combine FIFO's read pointer (``u_cmb_fifo.rd_ptr_q[1]``)
-to the pair table's done bits (``u_pairs.done[7]``), 229.3 ps short, and
-from ``seq_uxp_ctx_keys`` to ``uxp_rx_beat_ready``, 51.7 ps short. Repair
-after the clock tree left 61 endpoints short of setup, and repair after
-global routing met every one (6.9 ps at worst). On the routed
-layout the worst setup path runs from ``u_pairs.fast_slot_q[1]`` to
-``u_pairs.summary_q[11]`` with 35.0 ps at the slow corner, and the worst
-hold path from ``seq_uxp_snap[107]`` into a macro of the snapshot table
-with 18.5 ps at the fast corner. The path from ``seq_uxp_kill_ctx`` to
-``uxp_seq_post_ready``, 256.2 ps short after the clock tree on commit
-9c765e7, therefore meets with at least 35.0 ps.
-
-The layout of ``erm_uxp`` meets every check of the router and of timing, but
-the unit does not pass yet, because its equivalence check had not ended
-when the run was stopped, after 37 minutes and 2,211 s of its 3,600 s
-budget. The last proof of this unit took about 30 minutes (see Earlier
-runs).
-
-``erm_coll_seq`` and ``erm_dma`` were not laid out on commit 87e3459, so
-their latest layouts are those of commit 9c765e7 and the earlier FP8 tree
-below.
-
-The units of the next two tables were laid out earlier, with a timing mode
-for each corner, one at a time on four threads, each with its own target.
-Every one passes: every signal net is routed, the router left no DRC
-violation, setup and hold slack are positive at both corners, and the routed
-netlist is proved equal to its RTL. The row of ``erm_scratch`` there is that
-of the free list before the change above.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Build
-     - Setup WC
-     - Setup BC
-     - Hold WC
-     - Hold BC
-     - DRC
-     - Nets routed
-     - Hold buffers
-     - Equivalence
-     - Commit
-     - Target
-   * - erm_alu
-     - HPC
-     - 219.3 ps
-     - 1,059.0 ps
-     - 55.6 ps
-     - 17.1 ps
-     - 0
-     - 174,547 of 174,547
-     - 0 + 337
-     - proved
-     - 8add53d
-     - ``make pnr PNR_UNITS=erm_alu``
-   * - erm_alu
-     - AI
-     - 238.8 ps
-     - 1,055.3 ps
-     - 60.0 ps
-     - 21.3 ps
-     - 0
-     - 162,113 of 162,113
-     - 0 + 17
-     - proved
-     - 929e7f5
-     - ``make pnr PNR_BUILD=ai PNR_UNITS=erm_alu``
-   * - erm_scratch
-     - HPC
-     - 338.6 ps
-     - 798.0 ps
-     - 31.7 ps
-     - 13.9 ps
-     - 0
-     - 83,741 of 83,741
-     - 49 + 7,319
-     - proved
-     - 8add53d
-     - ``make pnr PNR_UNITS=erm_scratch``
-   * - erm_comm_table
-     - HPC
-     - 172.0 ps
-     - 916.2 ps
-     - 52.3 ps
-     - 8.9 ps
-     - 0
-     - 42,720 of 42,720
-     - 41 + 1,065
-     - proved
-     - 77c16ca
-     - ``make pnr PNR_UNITS=erm_comm_table``
-   * - erm_pkt_rx
-     - HPC
-     - 841.8 ps
-     - 1,178.4 ps
-     - 55.7 ps
-     - 18.5 ps
-     - 0
-     - 41,395 of 41,395
-     - 0 + 6
-     - proved
-     - 929e7f5
-     - ``make pnr PNR_UNITS=erm_pkt_rx``
-   * - erm_sq_fetch
-     - HPC
-     - 260.5 ps
-     - 1,077.5 ps
-     - 42.2 ps
-     - 25.5 ps
-     - 0
-     - 26,054 of 26,054
-     - 0 + 483
-     - proved
-     - 77c16ca
-     - ``make pnr PNR_UNITS=erm_sq_fetch``
-   * - erm_regs
-     - HPC
-     - 762.8 ps
-     - 1,164.5 ps
-     - 32.3 ps
-     - 28.0 ps
-     - 0
-     - 24,073 of 24,073
-     - 0 + 0
-     - proved
-     - 929e7f5
-     - ``make pnr PNR_UNITS=erm_regs``
-   * - erm_regs
-     - AI
-     - 822.3 ps
-     - 1,067.1 ps
-     - 34.0 ps
-     - 28.2 ps
-     - 0
-     - 23,856 of 23,856
-     - 0 + 0
-     - proved
-     - 929e7f5
-     - ``make pnr PNR_BUILD=ai PNR_UNITS=erm_regs``
-   * - erm_counters
-     - HPC
-     - 691.9 ps
-     - 1,457.7 ps
-     - 33.8 ps
-     - 27.7 ps
-     - 0
-     - 13,461 of 13,461
-     - 0 + 1
-     - proved
-     - 77c16ca
-     - ``make pnr PNR_UNITS=erm_counters``
-   * - erm_watchdog
-     - HPC
-     - 1,055.6 ps
-     - 1,481.8 ps
-     - 41.8 ps
-     - 26.9 ps
-     - 0
-     - 7,900 of 7,900
-     - 0 + 0
-     - proved
-     - 8add53d
-     - ``make pnr PNR_UNITS=erm_watchdog``
-
-=============== ===== ======== ====== ===========
-Unit            Build Cells    Macros Die (um2)
-=============== ===== ======== ====== ===========
-erm_alu         HPC   174,155  0      50,662
-erm_alu         AI    161,906  0      46,238
-erm_scratch     HPC   95,118   64     229,799
-erm_comm_table  HPC   47,113   104    106,722
-erm_pkt_rx      HPC   39,434   0      11,104
-erm_sq_fetch    HPC   24,928   16     14,152
-erm_regs        HPC   24,343   0      6,915
-erm_regs        AI    24,126   0      6,925
-erm_counters    HPC   14,811   4      29,490
-erm_watchdog    HPC   8,422    0      3,155
-=============== ===== ======== ====== ===========
-
-The commits differ in the floorplan only. Commit 7613d6b has the modes,
-929e7f5 adds the scratch floorplan with the row rule for every unit, 77c16ca
-keeps that rule to the scratch, and 8add53d changes only comments. The ALU,
-the receive parser, the registers and the watchdog have no macros, so the
-row rule did not touch them. The HPC ALU on commit 7613d6b, and the scratch
-and the watchdog on commit 929e7f5, gave the same figures as on 8add53d. In ``erm_comm_table``, ``erm_sq_fetch`` and ``erm_counters`` the
-first layouts on commit 929e7f5 had the row rule, and the register-file
-units stopped in global routing (see Scratch floorplan). Their rows here come
-from the second layouts, on commit 77c16ca.
-
-Cells fall where hold repair no longer pads the ports. ``erm_alu`` has
-174,155 cells against 189,626 with one mode, where 3,872 endpoints missed
-hold after the clock tree, the worst by 84.2 ps at the output
-``alu_cmb_tag[189]``, and repair added 14,384 buffers. With a mode for each
-corner no endpoint missed hold there, and the worst setup slack at the slow
-corner went from 184.2 ps to 219.3 ps.
-
-After global routing of ``erm_scratch`` one write-data pin of a data macro
-(bank 5, column 1, ``wd_in[246]``) missed hold by 3.5 ps, against the
-macro's hold time of 50 ps. Repair closed it within four passes and went on
-to raise the ends that met hold narrowly, the macros' write data and the
-load queue head (``load_head_q``) among them, until the worst had 18.6 ps.
-That took 7,319 buffers. ``erm_scratch`` has no earlier layout of its RTL
-to compare with.
-
-The units below were not laid out with a mode for each corner, so their
-rows still come from one mode for both corners. Setup and hold
-slack are the worst at either corner.
-
-=============== ======== ====== =========== ============ =========== ====== ============
-Unit            Cells    Macros Die (um2)   Setup slack  Hold slack  DRC    Equivalence
-=============== ======== ====== =========== ============ =========== ====== ============
-erm_cq_writer   19,765   0      5,387       564.9 ps     15.2 ps     0      proved
-erm_dma         429,769  73     219,370     75.3 ps      8.6 ps      0      proved
-erm_coll_seq    258,807  124    119,292     51.3 ps      −0.1 ps     0      proved
-erm_uxp         stopped  232    242,356     not run      not run     --     not run
-=============== ======== ====== =========== ============ =========== ====== ============
-
-* ``erm_coll_seq`` and ``erm_uxp`` were laid out on commit 9c765e7, each
-  with its own ``make pnr PNR_UNITS=<unit>``. Neither passes. The sequencer
-  misses hold by 0.1 ps at the fast corner, and the layout of ``erm_uxp``
-  stopped in global routing, so its row gives only its macros and die (see
-  Layouts of commit 9c765e7 below).
-* ``erm_dma`` was laid out on the earlier FP8 tree with
-  ``make pnr PNR_UNITS=erm_dma`` and passes, with every signal net routed.
-  Synthesis of it alone gives the same cells, area and slack on commit
-  9c765e7. The one-mode layouts of ``erm_combine`` and ``erm_pkt_tx`` from
-  the same tree (75.5 ps and 223.3 ps of setup, 2.1 ps and 5.1 ps of hold
-  slack) are replaced by the rows of commit 87e3459 above.
-* ``erm_cq_writer`` comes from commit 627afdf, whose RTL was still that of
-  commit 9c765e7. The completion bursts changed it, and its synthesis on
-  commit 87e3459 stops (see above).
-
-=============== ============ ============ =========== ===========
-Unit            Setup WC     Setup BC     Hold WC     Hold BC
-=============== ============ ============ =========== ===========
-erm_cq_writer   564.9 ps     1,045.6 ps   37.3 ps     15.2 ps
-erm_dma         75.3 ps      567.4 ps     34.9 ps     8.6 ps
-erm_coll_seq    51.3 ps      543.4 ps     33.8 ps     −0.1 ps
-=============== ============ ============ =========== ===========
-
-The corner figures of ``erm_cq_writer`` were written by rerunning the flow's
-final report step on its finished layout with the corner report added,
-which left the routed netlist unchanged.
-
-Layouts of commit 9c765e7
-^^^^^^^^^^^^^^^^^^^^^^^^^
-
-The sequencer routes with every one of its 256,020 signal nets and no DRC
-violation, and its routed netlist is proved equal to its RTL. One endpoint
-misses hold at the fast corner, by 0.1 ps, from ``u_admit.rsp_q[207]`` into
-a ``fakeregfile_64x64`` macro of the snapshot RAM
-(``u_issue.u_snap_ram``, column 6), so the unit fails. After the clock tree
-5,264 endpoints missed hold, the worst by 159.0 ps at the output
-``seq_cnt_evt[4]``. Repair reached its buffer limit at 41,928 buffers, and
-the step ended with hold met and setup 1.2 ps short from ``cq_seq_ready[3]``
-to ``seq_cq_cpl[50]``.
-Repair after global routing added 7,893 buffers and ended with 27 endpoints
-short by up to 3.5 ps, the worst on the context keys to the receive parser
-(``seq_rx_ctx_keys[1858]``). The worst setup path runs from
-``cq_seq_ready[3]`` to ``seq_cq_cpl[53]`` with 51.3 ps at the slow corner.
-
-The layout of ``erm_uxp`` stopped in global routing, because the wires asked
-for more tracks than the die holds. The worst crowding lies at the bottom
-edge of the die, at x = 302 to 312 um, beside the macros of the receive
-table (``u_match.u_recv_table``), where about 3,500 nets must cross an edge
-of about 2,000 tracks, and about 5% of the die was over capacity. The die is
-242,356 um2 at 45% utilization, against 237,416 um2 for the last layout.
-Timing was already short after the clock tree, with setup 256.2 ps short
-from ``seq_uxp_kill_ctx[1]`` to ``uxp_seq_post_ready`` at the slow corner
-and hold 130.2 ps short from ``u_cmb_fifo.mem_q[0][247]`` to
-``uxp_cmb_beat[247]`` at the fast one. Repair after the clock tree left the
-pair table's done bits (``u_pairs.done``) about 136 ps short of setup. Its
-RTL and constraints were left as they are. A wider spacing of the
-receive-table macros, or a larger die, is the next thing to try, and both
-are layout settings. On commit 87e3459 the unit routed with neither
-(see Layout).
-
-Layouts of the earlier FP8 tree
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-In ``erm_dma`` the worst setup path now runs from an input straight to an
-output, from ``seq_dma_load[113]`` to ``dma_seq_load_ready``, with 75.3 ps
-at the slow corner. The load intake drops the loads of dead work at its
-port, so its ready answers the dead-work test of the incoming request in the
-same cycle. The worst hold path runs from
-``u_wr.u_w_reg.main_data_q[1135]`` to ``m_axi_wstrb[111]`` with 8.6 ps at
-the fast corner. Hold repair after the clock tree again stopped at its
-buffer limit (see Layout settings), and repair after global routing added
-7,785 buffers. The layout has 101,464 repair buffers in all. It has 73
-macros where the last layout had 80, because the write-back line buffer,
-now 64 lines deep, takes 16 ``fakeregfile_64x64`` macros instead of 23
-``fakeregfile_32x46``.
-
-The packet builder now holds a whole payload in ``fakeregfile_64x64``
-macros, which take its die from 13,101 um2 to 30,872 um2. Its worst setup
-path runs from ``u_sendq.local_fetch_q[2]`` to ``tx_scr_rd_valid`` with
-223.3 ps at the slow corner, and its worst hold path from
-``u_payload_queue.wr_ptr_q[3]`` into a payload macro with 5.1 ps at the fast
-corner.
-
-In ``erm_combine`` the worst setup path runs from ``uxp_cmb_beat[1163]`` to
-``cmb_alu_tag[193]``, the top bit of the destination address, with 75.5 ps
-at the slow corner, where the last layout had 180.3 ps. The address now
-takes its line offset through a mux on the beat's narrow flag before the
-add. The worst hold path runs from ``u_operand.u_lines.mem_q[2][102]`` to
-``cmb_alu_left[102]`` with 2.1 ps at the fast corner.
-
 Scratch floorplan
-^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~
 
 The scratch holds 32 ``fakeram7_256x256`` data macros (33.25 x 84 um) and 32
 ``fakeram_512x8`` page-map macros (4.18 x 42 um), each with all its pins on
@@ -1085,262 +511,560 @@ the row rule alone the grid was built, but the placer's arrangement left
 about 799 more wires to pass between macros than there was room for, and
 global routing stopped on congestion (170,543 tracks over capacity after 24
 of its 30 extra passes).
-The results of the floorplan are under Layout.
 
-Earlier runs
-^^^^^^^^^^^^
+Results
+-------
 
-Before the final RTL, ``erm_coll_seq`` and ``erm_uxp`` were laid out on the
-tree with the sequencer's registered kill to the match pipeline, and both
-passed. The sequencer had 200,939 cells and 52 macros on 76,617 um2, with
-220.6 ps and 676.1 ps of setup slack and 45.4 ps and 14.0 ps of hold slack
-at the slow and fast corners. ``erm_uxp`` had 334,524 cells and 232 macros
-on 237,416 um2, with 84.0 ps and 595.9 ps of setup slack and 41.6 ps and
-12.3 ps of hold slack. With ``erm_comm_table`` they were the first units
-laid out with the two-port memories tiled from the smaller register files,
-and the router left no DRC violation in any of them.
+Every figure below comes from this tree with the constraints above, and
+names the make target and the commit it comes from. Commit 2222216 holds the
+mended fetch unit, communicator table and match pipeline. Every other unit
+has the same RTL on every commit named here, from edf13a8 on, so the commits
+of its rows differ only in the constraints. A unit whose port budgets a
+later commit changed was laid out again, with the one exception given under
+Layout. Every run used four tool threads on a machine
+shared with the simulations of other jobs, so wall times vary by a factor of
+two or more with the load.
 
-In that layout of ``erm_uxp`` the worst setup path ran from
-``u_pool.key_match_m1[63]`` to ``u_pairs.done[10]`` with 84.0 ps of slack at
-the slow corner. The path from ``seq_uxp_kill_ctx`` to
-``uxp_rx_beat_ready``, which missed by 50.6 ps after global routing before
-the kill changes, had 188.4 ps at the slow corner and 613.1 ps at the fast
-one. Those two figures and the next come from a timing report of that path
-on the routed layout of ``make pnr`` with its extracted wires, which the
-target itself does not print. The kill also
-reached ``u_pairs.done`` in the same cycle, with 92.6 ps. After the clock
-tree that path missed by 1.9 ps and repair after global routing recovered
-it. On commit 9c765e7 the kill and the done bits are again where setup
-fails after the clock tree (see Layouts of commit 9c765e7).
+Synthesis
+~~~~~~~~~
 
-On a first run, on a heavily shared machine, the equivalence checker used its
-whole budget of 3,600 s on the routed netlist of ``erm_uxp`` and left 15,628
-compare points undecided, most of them in the cones of
-``uxp_comm_user_comm`` (about 41,000 gates over 5,981 inputs and registers
-each). A second ``make pnr PNR_UNITS=erm_uxp`` on the tree with the
-sequencer's registered kill, on three threads of a less loaded machine, gave
-the same layout figures and the proof ended equal after about 30 minutes of
-its budget.
+The estimated slack times the netlist as layout will see it, with buffered
+nets and a clock tree. The ideal slack in ``build/syn/summary.rst`` takes
+wires by fan-out before any repair and is far more pessimistic on nets of
+high fan-out, so it is only a pointer to paths. The reset release is the
+worst recovery check from the synchronizer's flop (or a unit's ``rst_n``) to
+the flops that the core reset clears, timed with the reset net unbuffered.
+``make synth`` fails when the block or a unit alone misses the clock by the
+estimate or misses recovery.
 
-Run times
-^^^^^^^^^
+=================================== ============== ============== ==============================================
+Figure                              HPC build      AI build       Measured by
+=================================== ============== ============== ==============================================
+cells in the block                  1,142,432      1,166,028      ``make synth SYNTH_TOPS=erm_top``
+registers in the block              220,886        226,600        ``make synth SYNTH_TOPS=erm_top``
+macros in the block                 620            620            ``make synth SYNTH_TOPS=erm_top``
+area in the block (um2)             467,216        470,291        ``make synth SYNTH_TOPS=erm_top``
+estimated setup slack of the block  74.1 ps        22.4 ps        ``make synth SYNTH_TOPS=erm_top``
+reset release slack of the block    2,098.2 ps     2,098.2 ps     ``make synth SYNTH_TOPS=erm_top``
+=================================== ============== ============== ==============================================
 
-The runs on commit 87e3459 used three threads and ran one at a time, in this
-order, while simulations of other jobs kept the machine's other cores busy.
+Both rows come from commit 2222216, with ``SYNTH_BUILDS=hpc`` and
+``SYNTH_BUILDS=ai`` in turn. The whole block needs about 7 GB in synthesis,
+and on this machine the kernel's out-of-memory killer stopped two earlier
+whole-block runs while simulations of other jobs held about 19 GB, so each
+build was synthesized alone, without the units. On commit de2c682, before
+the mended RTL, the block met the clock by 43.7 ps (HPC) and 34.2 ps (AI).
 
-==================================== ========== ================================================
-Run                                  Wall time  Parts
-==================================== ========== ================================================
-``make pnr PNR_UNITS=erm_scratch``   6.0 min    0.3 min synthesis, 5.2 min layout,
-                                                0.6 min equivalence
-``make pnr PNR_UNITS=erm_cq_writer`` 1 s        stopped in synthesis
-``make pnr PNR_UNITS=erm_combine``   2.0 min    0.1 min synthesis, 1.8 min layout,
-                                                0.1 min equivalence
-``make pnr PNR_UNITS=erm_pkt_tx``    3.2 min    0.1 min synthesis, 2.6 min layout,
-                                                0.5 min equivalence
-``make pnr PNR_UNITS=erm_uxp``       59 min     0.9 min synthesis, 20.8 min layout,
-                                                37 min equivalence, stopped
-==================================== ========== ================================================
+In both builds the worst paths of the block start and end inside the match
+pipeline. In the HPC build the worst runs from the combine FIFO's read pointer
+(``u_uxp/u_cmb_fifo.rd_ptr_q[1]``) to the pair table's done bits
+(``u_uxp/u_pairs.done[2]``) with 74.1 ps, and the first path across units,
+from ``u_regs/u_queues.cq_enable_q[11]`` to ``u_cq_writer/ready_q[10]``, has
+82.1 ps. In the AI build the worst runs from ``u_uxp/u_cmb_fifo.rd_ptr_q[0]``
+to ``u_uxp/u_pairs.done_valid`` with 22.4 ps, and the next from the pool's
+key match (``u_uxp/u_pool.key_match_m1[63]``) with 22.7 ps. Every path
+through the ports that only whole-block synthesis times (see Constraints)
+therefore meets the clock in both builds. The core reset leaves the
+synchronizer's flop through inverters that drive about 63,000 pins each, and
+its recovery meets the clock by 2,098.2 ps with those nets unbuffered.
 
-Of the 20.8 minutes of layout of ``erm_uxp``, the clock tree with its repair
-took 3.7, global routing with its repair 3.5 and detailed routing 3.2, and
-the layout peaked at 8.3 GB in detailed routing.
+Each unit synthesized alone as a top gives the next table, from the
+synthesis step of the ``make pnr`` run of its row under Layout. The estimate
+of a unit alone counts its split budgets at every port, and the earlier
+600 ps budgets at the ports that only whole-block synthesis times. A unit
+that misses here has a register-to-output path or an input-to-register path
+longer than its share of the cycle.
 
-The layouts with a mode for each corner ran one at a time on four threads,
-while simulations of other jobs used the machine's other cores. Each run
-is its whole ``make pnr`` target for one unit, with synthesis, layout and
-equivalence.
+.. list-table::
+   :header-rows: 1
 
-============================================ ========== ===============================================
-Run                                          Wall time  Parts
-============================================ ========== ===============================================
-``make pnr PNR_UNITS=erm_alu``               7.0 min    0.4 min synthesis, 5.4 min layout,
-                                                        1.2 min equivalence
-``make pnr PNR_BUILD=ai PNR_UNITS=erm_alu``  5.3 min    0.4 min synthesis, 3.9 min layout,
-                                                        1.0 min equivalence
-``make pnr PNR_UNITS=erm_scratch``           5.6 min    4.6 min layout, 0.9 min equivalence
-``make pnr PNR_UNITS=erm_comm_table``        2.8 min    2.2 min layout, 0.5 min equivalence
-``make pnr PNR_UNITS=erm_sq_fetch``          2.0 min
-``make pnr PNR_UNITS=erm_pkt_rx``            1.8 min
-``make pnr PNR_BUILD=ai PNR_UNITS=erm_regs`` 1.6 min
-``make pnr PNR_UNITS=erm_regs``              1.4 min
-``make pnr PNR_UNITS=erm_counters``          1.4 min
-``make pnr PNR_UNITS=erm_watchdog``          1.1 min
-============================================ ========== ===============================================
+   * - Unit
+     - Build
+     - Cells
+     - Area (um2)
+     - Macros
+     - Estimated slack
+     - Reset release
+     - Commit
+     - Worst path by the estimate
+   * - erm_watchdog
+     - HPC
+     - 7,139
+     - 1,225
+     - 0
+     - 37.6 ps
+     - 1,706.1 ps
+     - edf13a8
+     - ``visit_count_q1[1]`` to ``fired_q[5]``
+   * - erm_counters
+     - HPC
+     - 11,076
+     - 12,494
+     - 4
+     - 121.5 ps
+     - 1,745.4 ps
+     - edf13a8
+     - ``rd_ram_q`` to ``cnt_regs_rd_ready``
+   * - erm_regs
+     - HPC
+     - 17,778
+     - 2,819
+     - 0
+     - 231.6 ps
+     - 1,687.3 ps
+     - 53336b6
+     - ``stage_chunk_q[0]`` to ``regs_comm_cmd[25]``
+   * - erm_sq_fetch
+     - HPC
+     - 18,599
+     - 6,252
+     - 16
+     - 5.7 ps
+     - 1,694.7 ps
+     - 2222216
+     - ``regs_sq_cfg[614]`` to ``fetch_want_q[7]``
+   * - erm_pkt_rx
+     - HPC
+     - 32,172
+     - 4,670
+     - 0
+     - 1.6 ps
+     - 1,534.5 ps
+     - 97c97e2
+     - ``u_line_fifo.rd_ptr_q[0]`` to ``rx_uxp_beat[951]``
+   * - erm_cq_writer
+     - HPC
+     - 33,649
+     - 8,298
+     - 16
+     - 9.4 ps
+     - 1,690.6 ps
+     - de2c682
+     - ``u_beat_fifo.rd_ptr_q[0]`` to ``cq_dma_beat[1120]``
+   * - erm_comm_table
+     - HPC
+     - 32,595
+     - 47,039
+     - 104
+     - 0.3 ps
+     - 1,672.4 ps
+     - 97c97e2
+     - ``seq_comm_commit[2]`` to ``u_state.s1_op_q[5]``
+   * - erm_combine
+     - HPC
+     - 35,063
+     - 6,804
+     - 23
+     - 10.8 ps
+     - 1,690.4 ps
+     - 97c97e2
+     - ``u_operand.u_lines.count_q[1]`` to ``cmb_alu_valid``
+   * - erm_pkt_tx
+     - HPC
+     - 41,393
+     - 13,260
+     - 32
+     - 8.2 ps
+     - 1,689.9 ps
+     - 18267d9
+     - ``u_sendq.host_fetch_q[0]`` to ``tx_dma_rd[12]``
+   * - erm_scratch
+     - HPC
+     - 49,822
+     - 100,528
+     - 64
+     - 42.2 ps
+     - 1,755.4 ps
+     - 97c97e2
+     - ``u_xlate.entry_vpage_q[2][4]`` to ``scr_tx_rd_ready``
+   * - erm_alu
+     - HPC
+     - 159,518
+     - 22,313
+     - 0
+     - −3.6 ps
+     - 1,744.1 ps
+     - 97c97e2
+     - ``subtract_q2`` to ``sum_q3[47]``
+   * - erm_coll_seq
+     - HPC
+     - 159,883
+     - 36,923
+     - 60
+     - −75.0 ps
+     - 1,557.7 ps
+     - de2c682
+     - ``u_admit.cmd_q[24]`` to ``seq_comm_commit_valid``
+   * - erm_uxp
+     - HPC
+     - 295,484
+     - 114,928
+     - 234
+     - −56.5 ps
+     - 1,616.3 ps
+     - 2222216
+     - ``u_match.u_holdoff_host.read_ptr_q[1]`` to ``uxp_rx_beat_ready``
+   * - erm_regs
+     - AI
+     - 17,736
+     - 2,819
+     - 0
+     - 243.2 ps
+     - 1,687.3 ps
+     - 53336b6
+     - ``stage_chunk_q[0]`` to ``regs_comm_cmd[25]``
+   * - erm_alu
+     - AI
+     - 143,151
+     - 19,834
+     - 0
+     - 0.5 ps
+     - 1,745.1 ps
+     - 97c97e2
+     - ``in_right[25]`` to ``align_shift_q1[2]``
 
-The attempts that stopped took 6.9 min for the scratch with the macro
-placer's arrangement, 2.9 min for ``erm_comm_table`` and 1.2 min for
-``erm_sq_fetch`` with the row rule, all three stopped in global routing. The
-scratch with its page map every 14.5 um took 5.1 min, and the same layouts
-of the HPC ALU, the scratch and the watchdog on the earlier commits 6.0,
-5.2 and 1.0 min.
+Netlist tests
+~~~~~~~~~~~~~
 
-The runs on commit 9c765e7 used four threads on four cores of their own,
-while other jobs kept the machine's other four cores busy. They ran one at a
-time, in this order.
+``make gate`` runs a build's whole-block netlist in the simulator with the
+kit's cell models, without their timing, and with the fakeram simulation
+models in place of the macros. Every flop and memory word starts unknown.
 
-=================================================== ========== ==========================================
-Run                                                 Wall time  Parts
-=================================================== ========== ==========================================
-``make pnr PNR_BUILD=ai PNR_UNITS=erm_dma``         36 min     1 min synthesis, 32 min layout,
-                                                               3 min equivalence
-``make synth`` (both builds)                        16 min     about 5 min for each whole block
-``make pnr PNR_UNITS=erm_coll_seq``                 14 min     12 min layout, 2 min equivalence
-``make pnr PNR_UNITS=erm_uxp``                      19 min     stopped in global routing
-=================================================== ========== ==========================================
+The reset test (``dv/gate/tb_reset_x.sv``) holds ``rst_n`` low for four
+cycles and lets it go with every input idle. From the cycle the engine
+leaves reset, it checks every valid, ready and ``irq`` output for X in every
+cycle, and the address, length, strobe, last, user and response fields
+whenever their valid is high. After 400 cycles it reads ``STATUS`` over the
+register port, expects ``INIT_DONE`` and checks 100 more cycles. The same
+test runs on the RTL. A copy of it that never asserts ``rst_n`` fails on both,
+with X on the first cycle it checks.
 
-Of the 32 minutes of layout of the AI ``erm_dma``, the clock tree with its
-repair took 10, global routing with its repair 9 and detailed routing 7, and
-the layout peaked at 7.2 GB.
+The top-level test ``p2_one_chunk`` then runs on the netlist with the
+top-level testbench, two engine copies (``N_ENGINES`` set to 2) and the C
+reference model. The netlist keeps no unit internals, so the netlist build
+defines ``ERM_NETLIST``, which leaves out the testbench's reads of signals
+inside the units. Those feed only the TX cycle accounting of the bandwidth
+tests, which therefore cannot run on a netlist, and the log of a netlist run
+says so. No check of ``p2_one_chunk`` depends on them.
 
-On the earlier FP8 tree, on three threads of a machine shared with simulations and
-the whole-block synthesis, the HPC ``erm_dma`` took 1 h 42 min (4 minutes of
-synthesis, 85 minutes of layout and 13 minutes of equivalence),
-``erm_pkt_tx`` 9 minutes, ``erm_combine`` 5 minutes, and ``erm_scratch``
-stopped after 6 minutes. ``make synth`` on that commit took 1 hour 55 minutes
-for both builds on three threads of a heavily shared machine, about half an
-hour of it for each whole block. Of the earlier runs, the ten units of commit
-627afdf took 42 minutes on four threads, and on 8 threads ``erm_coll_seq``,
-``erm_uxp`` and ``erm_dma`` took 21 minutes of synthesis, layout and
-equivalence together, and the other eleven units 25 minutes. On four threads
-of a shared machine, with the smaller register files, ``erm_coll_seq`` took 24
-minutes, ``erm_comm_table`` 5 minutes and ``erm_uxp`` 38 minutes to the end
-of layout, and ``make synth`` once took 32 minutes for both builds. On three
-threads of a shared machine, ``erm_uxp`` reached detailed routing after about
-50 minutes, and three layouts of 3 to 5 GB were stopped when the machine ran
-out of memory.
+The netlists are those of ``make synth SYNTH_TOPS=erm_top`` on commit
+2222216 (see Synthesis), and both builds ran ``make gate`` on them
+(``make gate`` and ``make gate GATE_BUILD=ai``).
 
-``make pnr`` proves the routed netlist of every finished layout equal to its
-RTL, and every row of the tables with a layout is proved, including the two
-that fail on hold (``erm_coll_seq`` above and the AI ``erm_dma``).
+=========================== ======= ========== =========================================
+Test                        Build   Design     Result
+=========================== ======= ========== =========================================
+reset from X                HPC     RTL        pass, 6,541 output checks
+reset from X                HPC     netlist    pass, 6,541 output checks
+``p2_one_chunk``            HPC     netlist    pass, 2,072 cycles, 2 packets, 4 completions
+reset from X                AI      RTL        pass, 6,541 output checks
+reset from X                AI      netlist    pass, 6,541 output checks
+``p2_one_chunk``            AI      netlist    pass, 2,072 cycles, 2 packets, 4 completions
+=========================== ======= ========== =========================================
+
+``make gate`` took 3.1 min for its three runs on the HPC build and 2.1 min
+on the AI build.
+
+Layout
+~~~~~~
+
+Layout figures come from ``make pnr``. Cells count the standard cells after
+repair, without fillers. WC is the slow corner (SS, 0.63 V, 100 C) and BC
+the fast one (FF, 0.77 V, 0 C). Hold buffers are those that repair added
+after the clock tree and after global routing. A unit passes when every
+signal net is routed, the router reports no DRC violation, setup and hold
+slack are not negative at either corner, and its routed netlist is proved
+equal to its RTL. Each wall time is that of the whole ``make pnr`` target for
+the unit, with synthesis, layout and equivalence.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - DRC
+     - Nets routed
+     - Hold buffers
+     - Equivalence
+     - Commit
+     - Wall time
+   * - erm_watchdog
+     - HPC
+     - 379.4 ps
+     - 470.0 ps
+     - 31.3 ps
+     - 17.6 ps
+     - 0
+     - 7,905 of 7,905
+     - 0 + 47
+     - proved
+     - edf13a8
+     - 0.6 min
+   * - erm_counters
+     - HPC
+     - 306.1 ps
+     - 431.1 ps
+     - 41.4 ps
+     - 21.8 ps
+     - 0
+     - 13,579 of 13,579
+     - 9 + 202
+     - proved
+     - edf13a8
+     - 0.9 min
+   * - erm_regs
+     - HPC
+     - 254.6 ps
+     - 406.6 ps
+     - 28.6 ps
+     - 14.8 ps
+     - 0
+     - 24,292 of 24,292
+     - 8 + 235
+     - proved
+     - 53336b6
+     - 1.2 min
+   * - erm_sq_fetch
+     - HPC
+     - 90.2 ps
+     - 220.2 ps
+     - 3.2 ps
+     - 4.9 ps
+     - 0
+     - 29,714 of 29,714
+     - 1,397 + 537
+     - proved
+     - 2222216
+     - 8.9 min
+   * - erm_pkt_rx
+     - HPC
+     - 42.4 ps
+     - 290.9 ps
+     - 25.9 ps
+     - 12.6 ps
+     - 0
+     - 42,774 of 42,774
+     - 0 + 422
+     - proved
+     - 97c97e2
+     - 2.6 min
+   * - erm_cq_writer
+     - HPC
+     - 56.0 ps
+     - 306.8 ps
+     - 64.3 ps
+     - 10.9 ps
+     - 0
+     - 43,525 of 43,525
+     - 63 + 585
+     - proved
+     - de2c682
+     - 2.3 min
+   * - erm_comm_table
+     - HPC
+     - −2.6 ps
+     - 169.8 ps
+     - 53.9 ps
+     - 8.8 ps
+     - 0
+     - 52,908 of 52,908
+     - 187 + 2,292
+     - proved
+     - 97c97e2
+     - 5.1 min
+   * - erm_combine
+     - HPC
+     - −1.5 ps
+     - 233.4 ps
+     - 9.2 ps
+     - 3.5 ps
+     - 0
+     - 58,385 of 58,385
+     - 5,096 + 1,018
+     - proved
+     - 97c97e2
+     - 6.8 min
+   * - erm_pkt_tx
+     - HPC
+     - 12.6 ps
+     - 273.0 ps
+     - 12.9 ps
+     - 5.4 ps
+     - 0
+     - 62,553 of 62,553
+     - 3,338 + 1,182
+     - proved
+     - 18267d9
+     - 16.1 min
+   * - erm_scratch
+     - HPC
+     - 79.6 ps
+     - 342.6 ps
+     - 32.5 ps
+     - 10.7 ps
+     - 0
+     - 92,770 of 92,770
+     - 114 + 13,718
+     - proved
+     - 97c97e2
+     - 9.6 min
+   * - erm_alu
+     - HPC
+     - 207.1 ps
+     - 448.5 ps
+     - 37.9 ps
+     - 16.5 ps
+     - 0
+     - 177,274 of 177,274
+     - 0 + 1,776
+     - proved
+     - 97c97e2
+     - 9.2 min
+   * - erm_coll_seq
+     - HPC
+     - 15.1 ps
+     - 263.4 ps
+     - 51.2 ps
+     - 3.8 ps
+     - 0
+     - 196,014 of 196,014
+     - 576 + 3,180
+     - proved
+     - de2c682
+     - 12.9 min
+   * - erm_uxp
+     - HPC
+     - −188.5 ps
+     - 187.1 ps
+     - 30.7 ps
+     - 12.4 ps
+     - 0
+     - 398,817 of 398,817
+     - 5,014 + 8,634
+     - not run
+     - 2222216
+     - running
+   * - erm_regs
+     - AI
+     - 260.2 ps
+     - 409.0 ps
+     - 30.9 ps
+     - 16.0 ps
+     - 0
+     - 24,308 of 24,308
+     - 13 + 255
+     - proved
+     - 53336b6
+     - 1.4 min
+   * - erm_alu
+     - AI
+     - 199.3 ps
+     - 443.4 ps
+     - 43.9 ps
+     - 13.5 ps
+     - 0
+     - 161,641 of 161,641
+     - 0 + 1,565
+     - proved
+     - 97c97e2
+     - 10.2 min
+
+============== ===== ======= ====== =========
+Unit           Build Cells   Macros Die (um2)
+============== ===== ======= ====== =========
+erm_watchdog   HPC   8,427   0      3,155
+erm_counters   HPC   14,929  4      29,487
+erm_regs       HPC   24,562  0      6,913
+erm_sq_fetch   HPC   29,221  16     15,027
+erm_pkt_rx     HPC   40,820  0      11,209
+erm_cq_writer  HPC   42,884  16     19,569
+erm_comm_table HPC   58,096  104    109,103
+erm_combine    HPC   58,408  23     17,161
+erm_pkt_tx     HPC   62,364  32     31,202
+erm_scratch    HPC   104,155 64     230,397
+erm_alu        HPC   176,640 0      51,382
+erm_coll_seq   HPC   198,626 60     85,001
+erm_uxp        HPC   410,043 234    262,598
+erm_regs       AI    24,578  0      6,914
+erm_alu        AI    161,006 0      45,771
+============== ===== ======= ====== =========
+
+Every signal net of every layout above is routed, the router left no DRC
+violation in any of them, and every routed netlist whose check ended is
+proved equal to its RTL. Hold is met at both corners in every unit.
+
+Three units miss setup at the slow corner, at ports or inside the match
+pipeline. These need RTL work, and their budgets stay as they are.
+
+* ``erm_uxp`` misses at 340 endpoints, by 15,578 ps in all. The worst runs
+  from the host holdoff queue's read pointer
+  (``u_match.u_holdoff_host.read_ptr_q[2]``) to ``uxp_rx_beat_ready`` with
+  −188.5 ps against its split at 1,300 ps. Inside the unit, the pool's key
+  match (``u_pool.key_match_m1[59]``) reaches the pair table's done bits
+  (``u_pairs.done[6]``) with −84.9 ps, the path that also leads whole-block
+  synthesis, and ``seq_uxp_ctx_keys`` reaches ``uxp_rx_beat_ready`` on
+  ``clk_through`` with −2.0 ps. Its equivalence proof was still running when these figures were written, on its budget of 3,600 s.
+* ``erm_comm_table`` misses by 2.6 ps from ``u_state.s2_bank_q`` to
+  ``comm_seq_rsp[82]``, at the common split. The sequencer's admission
+  decodes ``comm_seq_rsp`` in the cycle it arrives, so no room was taken
+  from it.
+* ``erm_combine`` misses by 1.5 ps from ``u_operand.u_lines.count_q[1]`` to
+  ``cmb_alu_valid``, at the common split. The ALU's path from ``in_valid``
+  to its result registers had 2.0 ps in its own synthesis, so it has no room
+  to give.
+
+The rows on commits before 97c97e2 stand for the final constraints, because
+no later commit changed a constraint at their ports, with one exception
+noted below. ``erm_watchdog`` and ``erm_counters`` (edf13a8) have no port
+that a later commit touched. The first constraints timed paths from an input
+to an output and the block's own interfaces differently, and these units
+have neither. ``erm_regs`` (53336b6) times ``rst_n`` to its AXI-Lite readies
+under a maximum delay of the same 1,250 ps that ``clk_through`` now gives.
+``erm_cq_writer`` (de2c682) and ``erm_pkt_tx`` (18267d9) keep every port
+budget of their commit. The HPC ``erm_coll_seq`` (de2c682) is the exception:
+commit 18267d9 moved ``seq_comm_commit_valid`` to an output delay of 600 ps
+(from 1,900 ps) and kept ``uxp_seq_post_ready`` at an input delay of 600 ps,
+so the constraints of its commit are as strict or stricter at every port,
+and its routed netlist meets the final ones too. It was not timed again
+under them.
+
+The DMA engine was not laid out on this tree in either build, for lack of
+time. Its last layouts are those of earlier trees, with one mode for both
+corners: the HPC engine of the FP8 tree passed, and the AI engine of commit
+9c765e7 missed hold at the fast corner by 32.6 ps. Its synthesis alone on
+commit 4bffcbb, with every split at 600 ps, missed by 282.6 ps from
+``u_wb.u_rd_plan.rd_ptr_q[1]`` to ``dma_scr_rd_valid``, one of the ports
+that whole-block synthesis now times.
+
+The whole block is about 1.1 million cells and is not laid out, because it
+is far past the size at which a single layout stays practical.
 
 AI build
-^^^^^^^^
+~~~~~~~~
 
 Four units differ between the builds: the ALU, the sequencer, the register
-block and, since the FP8 wrappers, the DMA engine. Only these need a layout
-from the AI build (``make pnr PNR_BUILD=ai``). The ALU and the register
-block were laid out with a mode for each corner, and their rows are under
-Layout. The row of ``erm_dma`` comes from
-``make pnr PNR_BUILD=ai PNR_UNITS=erm_dma`` on commit 9c765e7, with one mode
-for both corners.
+block and the DMA engine. Only these need a layout from the AI build
+(``make pnr PNR_BUILD=ai``), and their rows are in the layout tables above
+with ``AI`` in the build column. The register block (53336b6) and the ALU (97c97e2) pass. The AI sequencer's layout was still running when these figures were written. The DMA engine of the AI build was
+not laid out on this tree (see Layout).
 
-=============== ======== ====== =========== ============ ============ =========== =========== ====== ============
-Unit            Cells    Macros Die (um2)   Setup WC     Setup BC     Hold WC     Hold BC     DRC    Equivalence
-=============== ======== ====== =========== ============ ============ =========== =========== ====== ============
-erm_dma         486,192  73     232,577     10.9 ps      497.9 ps     14.8 ps     −32.6 ps    0      proved
-=============== ======== ====== =========== ============ ============ =========== =========== ====== ============
+Run times
+~~~~~~~~~
 
-``erm_dma`` fails, because it misses hold at the fast corner. Every one of
-its 474,226 signal nets is routed, the router left no DRC violation, and the
-routed netlist is proved equal to its RTL. At the fast corner 2,366
-endpoints miss hold, with a total negative slack of 21,644.7 ps. The worst
-runs from ``u_load_path.u_out.main_data_q[660]`` to the output
-``dma_scr_wr[654]`` with −32.6 ps, although ten hold buffers already sit on
-it. Its flop is clocked at 261.8 ps at the fast corner, and the output's
-check captures at 540.5 ps, the one latency that ``clk_io`` takes for both
-corners, so this is the false miss at the ports described under Layout
-settings. Not every miss is at a port, because the hold queue's write data
-(``u_rd_resp.w_data_q2[1010]`` into a ``fakeregfile_32x46`` macro) misses
-by 0.6 ps between registers. The worst setup path runs from
-``seq_dma_wb[109]`` to ``dma_seq_wb_ready`` with 10.9 ps at the slow
-corner. The final report also lists 54 pins over the 320 ps slew limit, the
-worst at 452.7 ps on the output of a hold buffer.
+The layout table above gives the wall time of each ``make pnr`` run. The
+other runs of commit 2222216 took:
 
-After the clock tree 11,540 endpoints missed hold, the worst by 193.2 ps at
-the write data of the write-back line buffer (``u_wb.u_buf``), which
-``scr_dma_rd_data`` writes directly. The first pass of hold repair stopped
-at 37,635 buffers with that miss still open, because the rows there were
-full. The later passes cleared nearly all of them, and the step ended with
-67,080 hold buffers, seven endpoints short of hold by at most 0.02 ps and
-2.8 ps of setup slack. Repair after global routing added 20,807 hold
-buffers, and the step ended with 3,902 endpoints short of hold (−42.5 ps worst, again at ``dma_scr_wr``) and setup
-19.0 ps short from ``seq_dma_wb[109]``. With the extracted wires of the
-routed layout, setup meets and hold still misses. The layout holds 110,877
-repair buffers, against 101,464 in the HPC engine, and its die is
-232,577 um2 against 219,370 um2. Its layout with a mode for each corner
-waits for the DMA engine's RTL changes.
+================================================== ========= ============================================================
+Run                                                Wall time Load
+================================================== ========= ============================================================
+``make synth SYNTH_BUILDS=hpc SYNTH_TOPS=erm_top`` 19.9 min  beside one layout and other jobs' simulations
+``make synth SYNTH_BUILDS=ai SYNTH_TOPS=erm_top``  10.3 min  beside one layout and other jobs' simulations
+``make gate``                                      3.1 min
+``make gate GATE_BUILD=ai``                        2.1 min
+================================================== ========= ============================================================
 
-The ALU's own RTL has not changed since its last layout, but the build's
-datatype check in the package accepts the FP8 codes. In the ALU those codes
-select the integer lane array, which the AI build does not have, so its
-result is still zero, but the netlist gains 81 cells.
-
-The sequencer has no row, because its layout on the earlier FP8 tree
-(``make pnr PNR_BUILD=ai PNR_UNITS=erm_coll_seq``) had not finished when
-those figures were taken, and it was not laid out on commit 9c765e7. A first
-run was terminated during global routing by a signal from outside the flow,
-and a second one was then under way. Both show the
-same trouble after the clock tree. Before hold repair 5,181 endpoints miss
-hold, the worst by 170.9 ps at ``u_abort.peer_q[37]``, which captures the
-input ``rx_seq_abort`` directly. Repair stops at its limit of 41,767 buffers,
-and the cells it moves leave setup 27.7 ps short from ``cq_seq_ready[12]`` to
-``seq_cq_cpl[16]``, a path from input to output with 229.3 ps in the AI
-build's synthesis.
-In the first run, repair after global routing still had 1,562 hold misses and
-setup at about -88 ps on ``seq_cq_cpl`` when it was stopped. It looks like
-the false hold miss at the ports that ``erm_dma`` shows (see Layout
-settings), now in the sequencer as well. The
-sequencer's last AI layout, from commit 566f6b5 and before the registered
-kill, met every check (157.8 ps of setup and 15.6 ps of hold slack).
-
-Units changed after the layouts
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-Halving-doubling inside each chunk changed the sequencer, the match pipeline
-and the packet builder, and the completion bursts changed the completion
-writer and the DMA engine's write path. The scratch's free list and the
-match pipeline's drain turn changed as well. On commit 87e3459 the scratch,
-the combine path, the packet builder and the match pipeline were laid out
-again (see Layout), and the completion writer stops in synthesis. The
-sequencer and the DMA engine have no layout of this RTL. The rest of this
-section gives the state before these changes.
-
-The load write port, the early step-0 sends with per-pair release, the
-dead-work rule for destroys and the FP8 paths changed the RTL of
-``erm_coll_seq``, ``erm_uxp``, ``erm_dma``, ``erm_scratch``, ``erm_pkt_tx``
-and ``erm_combine`` after the trees of their last layouts. In
-``erm_combine`` the change is the FP8 destination address and the tag fields
-that pass through to the host writes. The RTL of ``erm_cq_writer`` is that
-of commit 627afdf, and ``erm_pkt_rx`` differs only in the context tags that
-it does not read, so neither was laid out again.
-
-Each changed unit is laid out again with ``make pnr PNR_UNITS=<unit>``, one
-at a time. The synthesis step of each run gives the first columns of the
-next table, by the estimate that times the netlist as layout will see it.
-The rows of ``erm_coll_seq`` and ``erm_uxp`` come from commit 9c765e7, and
-the others from the earlier FP8 tree. The scratch was laid out with its own
-floorplan on the RTL of commit 9c765e7 (see Layout).
-
-============ ======== ========== ====== ========== =========== ===========================
-Unit         Cells    Area (um2) Macros Estimated  Ideal       Layout
-                                        slack      slack
-============ ======== ========== ====== ========== =========== ===========================
-erm_dma      289,249  95,764     73     2.3 ps     −352.8 ps   passes
-erm_scratch  48,028   100,255    64     9.2 ps     −928.7 ps   stopped in the floorplan,
-                                                               passes on commit 929e7f5
-erm_pkt_tx   40,149   13,115     32     13.6 ps    17.3 ps     passes
-erm_combine  33,002   6,552      23     10.4 ps    −56.1 ps    passes
-erm_coll_seq 163,201  51,856     124    3.2 ps     −776.6 ps   misses hold by 0.1 ps
-erm_uxp      234,751  105,901    232    12.6 ps    −252.9 ps   stopped in global routing
-============ ======== ========== ====== ========== =========== ===========================
-
-The worst estimated path of ``erm_dma`` runs from the host-write intake's
-register (``u_hostwr.u_in.main_data_q[1159]``) to the per-context busy
-counts (``u_busy.queued_q``), that of the sequencer from its event register
-through the slot decode to the unit-start pending bits, and that of the
-scratch from ``cmb_scr_rd_addr`` to the page translation's entry registers.
-That of ``erm_uxp`` runs from ``seq_uxp_kill_ctx`` to the pair table's done
-bits (``u_pairs.done``). The sequencer's slot RAM now carries a 3-bit count
-of finished pairs per block, and the packet builder holds a whole payload of
-128 lines in a two-port RAM (32 macros).
-
-The allocation stop and the dead-post drop changed ``erm_scratch``,
-``erm_coll_seq`` and ``erm_uxp`` again after the runs of the earlier FP8 tree.
-On commit 9c765e7 the sequencer's layout misses hold by 0.1 ps and that of
-``erm_uxp`` stopped in global routing, so neither has a passing layout of
-that RTL, while ``erm_scratch`` passes with its own floorplan. The
-whole block was not laid out. In the AI build the DMA engine was laid out on
-commit 9c765e7 and misses hold at the fast corner, the ALU and the register
-block pass, and the sequencer has no layout of either commit (see AI
-build).
+The layout of ``erm_uxp`` took 22 minutes, from 22:22 to 22:44 by the run log, beside the whole-block synthesis of the AI build.
