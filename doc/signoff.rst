@@ -1494,32 +1494,34 @@ The FP8 tests stop at the ``+timeout`` that the test list gives each, from
 Synthesis, layout and netlist tests
 -----------------------------------
 
-These were run on the tree with the FP8 wrappers in the DMA engine and the
-destroy fix, before the allocation stop and the dead-post drop, with three
-tool threads on a shared machine. It is the tree of the synthesis tables in
-*Physical design*, which gives the tables.
+These were run on this tree, with the split port budgets of *Physical
+design*, Constraints, which also gives every table. The whole block and the
+netlist tests come from commit 2222216, which holds the mended fetch unit,
+communicator table and match pipeline, and each layout names its commit
+there. Every run used four tool threads on a machine shared with the
+simulations of other jobs.
 
 ============================================ ==========================================================
 Run                                          Result
 ============================================ ==========================================================
-``make synth``, both builds, block and       pass. The HPC block meets the clock by 7.5 ps and the AI
-every unit                                   block by 59.5 ps, both at ``u_uxp/u_pairs.done``. Every
-                                             unit alone meets it, the HPC DMA engine by 2.3 ps
-``make gate``                                reset from X and ``p2_one_chunk`` pass on the HPC netlist
-``make gate GATE_BUILD=ai``                  reset from X and ``p2_one_chunk`` pass on the AI netlist
-``make pnr PNR_BUILD=ai``, sequencer         not finished. After the clock tree, hold repair stopped at
-                                             its buffer limit with setup 27.7 ps short from
-                                             ``cq_seq_ready[12]`` to ``seq_cq_cpl[16]``
-``make pnr PNR_BUILD=ai``, ALU               pass, 168.3 ps of setup and 18.8 ps of hold slack at
-                                             worst, no DRC violation, every net routed, routed
-                                             netlist proved equal to its RTL
+``make synth SYNTH_TOPS=erm_top``, HPC build pass, 74.1 ps of estimated slack and 2,098.2 ps on the
+                                             reset release (2222216)
+``make synth SYNTH_TOPS=erm_top``, AI build  pass, 22.4 ps of estimated slack and 2,098.2 ps on the
+                                             reset release (2222216)
+``make gate``                                reset from X on the RTL and the netlist, and
+                                             ``p2_one_chunk`` on the netlist, pass (2222216)
+``make gate GATE_BUILD=ai``                  the same three pass (2222216)
+``make pnr``, HPC build                      10 of 13 units pass (the DMA engine was not laid out).
+                                             erm_uxp misses setup by 188.5 ps at 340 endpoints,
+                                             erm_comm_table by 2.6 ps and erm_combine by 1.5 ps. Every
+                                             net is routed with no DRC violation, and hold is met in
+                                             all 13. The equivalence proof of erm_uxp was still running
+                                             when this was written, and every other one is proved.
+``make pnr PNR_BUILD=ai``                    erm_regs and erm_alu pass. The sequencer was still being
+                                             laid out when this was written.
 ============================================ ==========================================================
 
-The sequencer's layout was still running when this table was written.
-Not run on this tree: the AI layout of ``erm_dma``, which now differs
-between the builds because of its FP8 wrappers, and the AI layout of
-``erm_regs``, whose RTL is unchanged and whose synthesis alone gives the
-same cells, area and slack as before its last layout (17,789 cells,
-2,824 um2, 537.6 ps). The whole block is not laid out, because it is too
-large for one layout. The HPC unit layouts of this tree are not part of these
-runs.
+Not run on this tree: the layouts of the DMA engine in both builds, for lack
+of time, and the unit-alone part of ``make synth``, which the synthesis step
+of every ``make pnr`` run replaces. The whole block is not laid out, because
+it is too large for one layout.
