@@ -388,9 +388,9 @@ Three chains cross two units in one cycle:
 
 The next table gives the worst path from each input that reaches an output
 straight, with its slack on ``clk_through``, from the synthesis step of each
-unit's ``make pnr`` run. Units that are not listed (``erm_alu``,
-``erm_counters``, ``erm_sq_fetch``, ``erm_watchdog``, ``erm_uxp`` and
-``erm_dma``) have no such path or were not synthesized on these commits.
+unit's ``make pnr`` run. ``erm_alu``, ``erm_counters``, ``erm_sq_fetch``
+and ``erm_watchdog`` have no such path, and ``erm_dma`` was not synthesized
+alone with these constraints.
 
 ============== ========================= =========================== ========== =======
 Unit           From                      To (worst)                  Slack      Commit
@@ -722,6 +722,15 @@ longer than its share of the cycle.
      - 1,745.1 ps
      - 97c97e2
      - ``in_right[25]`` to ``align_shift_q1[2]``
+   * - erm_coll_seq
+     - AI
+     - 160,295
+     - 36,960
+     - 60
+     - 10.4 ps
+     - 1,557.7 ps
+     - 97c97e2
+     - ``u_ctx.free_req_ctx_q[4]`` to ``seq_scr_free[6]``
 
 Netlist tests
 ~~~~~~~~~~~~~
@@ -945,9 +954,9 @@ the unit, with synthesis, layout and equivalence.
      - 0
      - 398,817 of 398,817
      - 5,014 + 8,634
-     - not run
+     - proved
      - 2222216
-     - running
+     - 59.6 min
    * - erm_regs
      - AI
      - 260.2 ps
@@ -972,6 +981,18 @@ the unit, with synthesis, layout and equivalence.
      - proved
      - 97c97e2
      - 10.2 min
+   * - erm_coll_seq
+     - AI
+     - 10.4 ps
+     - 268.4 ps
+     - 43.3 ps
+     - 8.6 ps
+     - 0
+     - 196,971 of 196,971
+     - 1,504 + 2,830
+     - proved
+     - 97c97e2
+     - 16.6 min
 
 ============== ===== ======= ====== =========
 Unit           Build Cells   Macros Die (um2)
@@ -991,11 +1012,12 @@ erm_coll_seq   HPC   198,626 60     85,001
 erm_uxp        HPC   410,043 234    262,598
 erm_regs       AI    24,578  0      6,914
 erm_alu        AI    161,006 0      45,771
+erm_coll_seq   AI    200,589 60     85,085
 ============== ===== ======= ====== =========
 
 Every signal net of every layout above is routed, the router left no DRC
-violation in any of them, and every routed netlist whose check ended is
-proved equal to its RTL. Hold is met at both corners in every unit.
+violation in any of them, and every routed netlist is proved equal to its
+RTL. Hold is met at both corners in every unit.
 
 Three units miss setup at the slow corner, at ports or inside the match
 pipeline. These need RTL work, and their budgets stay as they are.
@@ -1007,7 +1029,7 @@ pipeline. These need RTL work, and their budgets stay as they are.
   match (``u_pool.key_match_m1[59]``) reaches the pair table's done bits
   (``u_pairs.done[6]``) with −84.9 ps, the path that also leads whole-block
   synthesis, and ``seq_uxp_ctx_keys`` reaches ``uxp_rx_beat_ready`` on
-  ``clk_through`` with −2.0 ps. Its equivalence proof was still running when these figures were written, on its budget of 3,600 s.
+  ``clk_through`` with −2.0 ps. Its routed netlist is proved equal to its RTL, after about 37 minutes of the proof's budget of 3,600 s.
 * ``erm_comm_table`` misses by 2.6 ps from ``u_state.s2_bank_q`` to
   ``comm_seq_rsp[82]``, at the common split. The sequencer's admission
   decodes ``comm_seq_rsp`` in the cycle it arrives, so no room was taken
@@ -1049,7 +1071,7 @@ AI build
 Four units differ between the builds: the ALU, the sequencer, the register
 block and the DMA engine. Only these need a layout from the AI build
 (``make pnr PNR_BUILD=ai``), and their rows are in the layout tables above
-with ``AI`` in the build column. The register block (53336b6) and the ALU (97c97e2) pass. The AI sequencer's layout was still running when these figures were written. The DMA engine of the AI build was
+with ``AI`` in the build column. The register block (53336b6) and the ALU (97c97e2) pass. The sequencer (97c97e2) passes as well, with 10.4 ps of setup slack at the slow corner and 8.6 ps of hold slack at the fast one. The DMA engine of the AI build was
 not laid out on this tree (see Layout).
 
 Run times
@@ -1067,4 +1089,4 @@ Run                                                Wall time Load
 ``make gate GATE_BUILD=ai``                        2.1 min
 ================================================== ========= ============================================================
 
-The layout of ``erm_uxp`` took 22 minutes, from 22:22 to 22:44 by the run log, beside the whole-block synthesis of the AI build.
+The ``make pnr`` run of ``erm_uxp`` took 59.6 minutes: 22 minutes of synthesis and layout, beside the whole-block synthesis of the AI build, and about 37 minutes of equivalence, beside two other layouts.

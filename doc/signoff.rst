@@ -1515,10 +1515,11 @@ Run                                          Result
                                              erm_uxp misses setup by 188.5 ps at 340 endpoints,
                                              erm_comm_table by 2.6 ps and erm_combine by 1.5 ps. Every
                                              net is routed with no DRC violation, and hold is met in
-                                             all 13. The equivalence proof of erm_uxp was still running
-                                             when this was written, and every other one is proved.
-``make pnr PNR_BUILD=ai``                    erm_regs and erm_alu pass. The sequencer was still being
-                                             laid out when this was written.
+                                             all 13. Every routed netlist is proved equal to its RTL,
+                                             that of erm_uxp after about 37 minutes of its 3,600 s
+                                             budget.
+``make pnr PNR_BUILD=ai``                    erm_regs and erm_alu pass. The sequencer passes too
+                                             (97c97e2).
 ============================================ ==========================================================
 
 Not run on this tree: the layouts of the DMA engine in both builds, for lack
