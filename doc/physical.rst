@@ -233,33 +233,27 @@ gives ``clk_io`` the tree's latency at each corner at every step after the
 floorplan (see Layout settings). Against an ideal edge, hold repair would pad
 every input path by the depth of the tree.
 
-================================================ ==========================================
-Constraint                                       Value
-================================================ ==========================================
-clock ``clk``                                    2,500 ps (400 MHz)
-clock uncertainty                                50 ps setup, 10 ps hold
-ports between units                              split at 600 ps: 600 ps input delay,
-                                                 1,900 ps output delay
-pool's user events (``uxp_comm_user_*``)         split at 2,050 ps
-``uxp_rx_beat_ready``, ``uxp_tx_host_send_valid``, split at 1,300 ps
-``uxp_tx_local_send_valid``
-``scr_tx_rd_ready``, ``scr_cmb_rd_ready``         split at 1,000 ps
-``seq_cq_cpl``, ``comm_rx_rsp``                  split at 800 ps
-``cmb_alu_left``, ``cmb_alu_right``              split at 750 ps
-ports timed by whole-block synthesis (below)     600 ps input delay, 600 ps output
-                                                 delay in unit runs
-block interfaces (``m_axi_*``, ``s_axil_*``,     600 ps input delay, 600 ps output delay
-``irq``, ``m_axis_tx_*``, ``s_axis_rx_*``)
-earliest change at every port                    20 ps (input minimum 20 ps, output
-                                                 minimum −20 ps)
-a unit's ``rst_n``                               as a port between units
-the block's ``rst_n``                            false path
-path from an input straight to an output         timed on ``clk_through`` alone, with
-                                                 600 ps input and output delay
-``erm_dma`` R-path macros                        20 ps hold uncertainty at clock pins
-input drive                                      ``BUFx2_ASAP7_75t_R``
-output load                                      2 fF
-================================================ ==========================================
+======================================================================================= ==================================================================
+Constraint                                                                              Value
+======================================================================================= ==================================================================
+clock ``clk``                                                                           2,500 ps (400 MHz)
+clock uncertainty                                                                       50 ps setup, 10 ps hold
+ports between units                                                                     split at 600 ps: 600 ps input delay, 1,900 ps output delay
+pool's user events (``uxp_comm_user_*``)                                                split at 2,050 ps
+``uxp_rx_beat_ready``, ``uxp_tx_*_send_valid``                                          split at 1,300 ps
+``scr_tx_rd_ready``, ``scr_cmb_rd_ready``                                               split at 1,000 ps
+``seq_cq_cpl``, ``comm_rx_rsp``                                                         split at 800 ps
+``cmb_alu_left``, ``cmb_alu_right``                                                     split at 750 ps
+ports timed by whole-block synthesis (below)                                            600 ps input delay, 600 ps output delay in unit runs
+block interfaces (``m_axi_*``, ``s_axil_*``, ``irq``, ``m_axis_tx_*``, ``s_axis_rx_*``) 600 ps input delay, 600 ps output delay
+earliest change at every port                                                           20 ps (input minimum 20 ps, output minimum −20 ps)
+a unit's ``rst_n``                                                                      as a port between units
+the block's ``rst_n``                                                                   false path
+path from an input straight to an output                                                timed on ``clk_through`` alone, with 600 ps input and output delay
+``erm_dma`` R-path macros                                                               20 ps hold uncertainty at clock pins
+input drive                                                                             ``BUFx2_ASAP7_75t_R``
+output load                                                                             2 fF
+======================================================================================= ==================================================================
 
 The split sits at 600 ps because the deepest paths at the ports start there.
 In ``erm_uxp`` the kill from the sequencer (``seq_uxp_kill_ctx``) runs to the
