@@ -13,9 +13,9 @@ set output_load 2.0
 set dma_macro_hold_uncertainty 20
 
 # Ports split later than the rest, in ps. Each is made through logic after the
-# driving unit's registers, which missed 550 ps in synthesis, while the reading
-# unit took it into few enough gates to give up the time (unit synthesis with
-# every split at 600 ps, wires by fan-out):
+# driving unit's registers, and the reading unit takes it into few enough gates
+# to give up the time. The figures come from synthesis of each unit alone with
+# every split at 600 ps and wires by fan-out, unless they name a layout:
 #   uxp_comm_user_*: erm_comm_table writes the pool's user events straight
 #     into a FIFO (under 400 ps), so erm_uxp may make them from the pool's free
 #     pick and a kill in the same cycle
