@@ -397,8 +397,8 @@ erm_pkt_tx     ``seq_tx_ctx_keys``       ``tx_uxp_host_start``       562.9 ps   
 erm_pkt_tx     ``uxp_tx_ctl_valid``      ``tx_uxp_ctl_ready``        952.2 ps   18267d9
 erm_regs       ``rst_n``                 ``s_axil_awready``          1,035.9 ps 53336b6
 erm_scratch    ``cmb_scr_rd_addr``       ``scr_tx_rd_ready``         172.8 ps   97c97e2
-erm_coll_seq   ``cq_seq_ready``          ``seq_cq_cpl``              471.4 ps   de2c682
-erm_coll_seq   ``scr_seq_free_pages``    ``seq_uxp_snap_valid``      849.7 ps   de2c682
+erm_coll_seq   ``cq_seq_ready``          ``seq_cq_cpl``              259.2 ps   b448165
+erm_coll_seq   ``scr_seq_free_pages``    ``seq_uxp_snap_valid``      817.3 ps   b448165
 erm_comm_table ``seq_comm_admit_valid``  ``comm_seq_rd_ready``       1,007.6 ps 97c97e2
 erm_uxp        ``seq_uxp_ctx_keys``      ``uxp_seq_post_ready``      290.8 ps   2222216
 erm_uxp        ``seq_uxp_kill_ctx``      ``uxp_comm_user_gen``       644.9 ps   2222216
@@ -514,8 +514,7 @@ names the make target and the commit it comes from. Commit 2222216 holds the
 mended fetch unit, communicator table and match pipeline. Every other unit
 has the same RTL on every commit named here, from edf13a8 on, so the commits
 of its rows differ only in the constraints. A unit whose port budgets a
-later commit changed was laid out again, with the one exception given under
-Layout. Every run used four tool threads on a machine
+later commit changed was laid out again. Every run used four tool threads on a machine
 shared with the simulations of other jobs, so wall times vary by a factor of
 two or more with the load.
 
@@ -682,13 +681,13 @@ longer than its share of the cycle.
      - ``subtract_q2`` to ``sum_q3[47]``
    * - erm_coll_seq
      - HPC
-     - 159,883
-     - 36,923
+     - 159,579
+     - 36,919
      - 60
-     - −75.0 ps
+     - 13.0 ps
      - 1,557.7 ps
-     - de2c682
-     - ``u_admit.cmd_q[24]`` to ``seq_comm_commit_valid``
+     - b448165
+     - ``u_ctx.free_req_ctx_q[0]`` to ``seq_scr_free[2]``
    * - erm_uxp
      - HPC
      - 295,484
@@ -929,16 +928,16 @@ the unit, with synthesis, layout and equivalence.
      - 9.2 min
    * - erm_coll_seq
      - HPC
-     - 15.1 ps
-     - 263.4 ps
-     - 51.2 ps
-     - 3.8 ps
+     - −9.0 ps
+     - 271.6 ps
+     - 28.4 ps
+     - 9.7 ps
      - 0
-     - 196,014 of 196,014
-     - 576 + 3,180
+     - 196,785 of 196,785
+     - 1,027 + 2,734
      - proved
-     - de2c682
-     - 12.9 min
+     - b448165
+     - 9.8 min
    * - erm_uxp
      - HPC
      - −188.5 ps
@@ -1002,7 +1001,7 @@ erm_combine    HPC   58,408  23     17,161
 erm_pkt_tx     HPC   62,364  32     31,202
 erm_scratch    HPC   104,155 64     230,397
 erm_alu        HPC   176,640 0      51,382
-erm_coll_seq   HPC   198,626 60     85,001
+erm_coll_seq   HPC   198,099 60     84,993
 erm_uxp        HPC   410,043 234    262,598
 erm_regs       AI    24,578  0      6,914
 erm_alu        AI    161,006 0      45,771
@@ -1013,7 +1012,7 @@ Every signal net of every layout above is routed, the router left no DRC
 violation in any of them, and every routed netlist is proved equal to its
 RTL. Hold is met at both corners in every unit.
 
-Three units miss setup at the slow corner, at ports or inside the match
+Four units miss setup at the slow corner, at ports or inside the match
 pipeline. These need RTL work, and their budgets stay as they are.
 
 * ``erm_uxp`` misses at 340 endpoints, by 15,578 ps in all. The worst runs
@@ -1024,6 +1023,9 @@ pipeline. These need RTL work, and their budgets stay as they are.
   (``u_pairs.done[6]``) with −84.9 ps, the path that also leads whole-block
   synthesis, and ``seq_uxp_ctx_keys`` reaches ``uxp_rx_beat_ready`` on
   ``clk_through`` with −2.0 ps. Its routed netlist is proved equal to its RTL, after about 37 minutes of the proof's budget of 3,600 s.
+* ``erm_coll_seq`` misses by 9.0 ps from ``u_ctx.free_req_ctx_q[4]`` to
+  ``seq_scr_free[7]``, at the common split. The AI sequencer met the same
+  path with 10.4 ps.
 * ``erm_comm_table`` misses by 2.6 ps from ``u_state.s2_bank_q`` to
   ``comm_seq_rsp[82]``, at the common split. The sequencer's admission
   decodes ``comm_seq_rsp`` in the cycle it arrives, so no room was taken
@@ -1034,19 +1036,15 @@ pipeline. These need RTL work, and their budgets stay as they are.
   to give.
 
 The rows on commits before 97c97e2 stand for the final constraints, because
-no later commit changed a constraint at their ports, with one exception
-noted below. ``erm_watchdog`` and ``erm_counters`` (edf13a8) have no port
-that a later commit touched. The first constraints timed paths from an input
-to an output and the block's own interfaces differently, and these units
-have neither. ``erm_regs`` (53336b6) times ``rst_n`` to its AXI-Lite readies
-under a maximum delay of the same 1,250 ps that ``clk_through`` now gives.
-``erm_cq_writer`` (de2c682) and ``erm_pkt_tx`` (18267d9) keep every port
-budget of their commit. The HPC ``erm_coll_seq`` (de2c682) is the exception:
-commit 18267d9 moved ``seq_comm_commit_valid`` to an output delay of 600 ps
-(from 1,900 ps) and kept ``uxp_seq_post_ready`` at an input delay of 600 ps,
-so the constraints of its commit are as strict or stricter at every port,
-and its routed netlist meets the final ones too. It was not timed again
-under them.
+no later commit changed a constraint at their ports. ``erm_watchdog`` and
+``erm_counters`` (edf13a8) have no port that a later commit touched. The
+first constraints timed paths from an input to an output and the block's own
+interfaces differently, and these units have neither. ``erm_regs``
+(53336b6) times ``rst_n`` to its AXI-Lite readies under a maximum delay of
+the same 1,250 ps that ``clk_through`` now gives. ``erm_cq_writer``
+(de2c682) and ``erm_pkt_tx`` (18267d9) keep every port budget of their
+commit. The HPC sequencer's row comes from commit b448165, whose constraints
+are those of 97c97e2.
 
 The DMA engine was not laid out on this tree in either build, for lack of
 time. Its last layouts are those of earlier trees, with one mode for both

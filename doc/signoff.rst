@@ -1511,13 +1511,13 @@ Run                                          Result
 ``make gate``                                reset from X on the RTL and the netlist, and
                                              ``p2_one_chunk`` on the netlist, pass (2222216)
 ``make gate GATE_BUILD=ai``                  the same three pass (2222216)
-``make pnr``, HPC build                      10 of 13 units pass (the DMA engine was not laid out).
+``make pnr``, HPC build                      9 of 13 units pass (the DMA engine was not laid out).
                                              erm_uxp misses setup by 188.5 ps at 340 endpoints,
-                                             erm_comm_table by 2.6 ps and erm_combine by 1.5 ps. Every
-                                             net is routed with no DRC violation, and hold is met in
-                                             all 13. Every routed netlist is proved equal to its RTL,
-                                             that of erm_uxp after about 37 minutes of its 3,600 s
-                                             budget.
+                                             erm_coll_seq by 9.0 ps, erm_comm_table by 2.6 ps and
+                                             erm_combine by 1.5 ps. Every net is routed with no DRC
+                                             violation, and hold is met in all 13. Every routed netlist
+                                             is proved equal to its RTL, that of erm_uxp after about 37
+                                             minutes of its 3,600 s budget.
 ``make pnr PNR_BUILD=ai``                    erm_regs and erm_alu pass. The sequencer passes too
                                              (97c97e2).
 ============================================ ==========================================================
