@@ -1022,18 +1022,17 @@ pipeline. These need RTL work, and their budgets stay as they are.
   match (``u_pool.key_match_m1[59]``) reaches the pair table's done bits
   (``u_pairs.done[6]``) with −84.9 ps, the path that also leads whole-block
   synthesis, and ``seq_uxp_ctx_keys`` reaches ``uxp_rx_beat_ready`` on
-  ``clk_through`` with −2.0 ps. Its routed netlist is proved equal to its RTL, after about 37 minutes of the proof's budget of 3,600 s.
-* ``erm_coll_seq`` misses by 9.0 ps from ``u_ctx.free_req_ctx_q[4]`` to
+  ``clk_through`` with −2.0 ps. Its routed netlist is proved equal to its
+  RTL, after about 37 minutes of the proof's budget of 3,600 s. *
+  ``erm_coll_seq`` misses by 9.0 ps from ``u_ctx.free_req_ctx_q[4]`` to
   ``seq_scr_free[7]``, at the common split. The AI sequencer met the same
-  path with 10.4 ps.
-* ``erm_comm_table`` misses by 2.6 ps from ``u_state.s2_bank_q`` to
-  ``comm_seq_rsp[82]``, at the common split. The sequencer's admission
-  decodes ``comm_seq_rsp`` in the cycle it arrives, so no room was taken
-  from it.
-* ``erm_combine`` misses by 1.5 ps from ``u_operand.u_lines.count_q[1]`` to
-  ``cmb_alu_valid``, at the common split. The ALU's path from ``in_valid``
-  to its result registers had 2.0 ps in its own synthesis, so it has no room
-  to give.
+  path with 10.4 ps. * ``erm_comm_table`` misses by 2.6 ps from
+  ``u_state.s2_bank_q`` to ``comm_seq_rsp[82]``, at the common split. The
+  sequencer's admission decodes ``comm_seq_rsp`` in the cycle it arrives, so
+  no room was taken from it. * ``erm_combine`` misses by 1.5 ps from
+  ``u_operand.u_lines.count_q[1]`` to ``cmb_alu_valid``, at the common
+  split. The ALU's path from ``in_valid`` to its result registers had 2.0 ps
+  in its own synthesis, so it has no room to give.
 
 The rows on commits before 97c97e2 stand for the final constraints, because
 no later commit changed a constraint at their ports. ``erm_watchdog`` and
@@ -1043,8 +1042,9 @@ interfaces differently, and these units have neither. ``erm_regs``
 (53336b6) times ``rst_n`` to its AXI-Lite readies under a maximum delay of
 the same 1,250 ps that ``clk_through`` now gives. ``erm_cq_writer``
 (de2c682) and ``erm_pkt_tx`` (18267d9) keep every port budget of their
-commit. The HPC sequencer's row comes from commit b448165, whose constraints
-are those of 97c97e2.
+commit. ``erm_sq_fetch`` and ``erm_uxp`` (2222216) do not have the one port
+that 97c97e2 moved. The HPC sequencer's row comes from commit b448165, whose
+constraints are those of 97c97e2.
 
 The DMA engine was not laid out on this tree in either build, for lack of
 time. Its last layouts are those of earlier trees, with one mode for both
@@ -1061,10 +1061,12 @@ AI build
 ~~~~~~~~
 
 Four units differ between the builds: the ALU, the sequencer, the register
-block and the DMA engine. Only these need a layout from the AI build
-(``make pnr PNR_BUILD=ai``), and their rows are in the layout tables above
-with ``AI`` in the build column. The register block (53336b6) and the ALU (97c97e2) pass. The sequencer (97c97e2) passes as well, with 10.4 ps of setup slack at the slow corner and 8.6 ps of hold slack at the fast one. The DMA engine of the AI build was
-not laid out on this tree (see Layout).
+block and the DMA engine. Only these need a layout from the AI build (``make
+pnr PNR_BUILD=ai``), and their rows are in the layout tables above with
+``AI`` in the build column. The register block (53336b6) and the ALU
+(97c97e2) pass. The sequencer (97c97e2) passes as well, with 10.4 ps of
+setup slack at the slow corner and 8.6 ps of hold slack at the fast one. The
+DMA engine of the AI build was not laid out on this tree (see Layout).
 
 Run times
 ~~~~~~~~~
@@ -1081,4 +1083,6 @@ Run                                                Wall time Load
 ``make gate GATE_BUILD=ai``                        2.1 min
 ================================================== ========= ============================================================
 
-The ``make pnr`` run of ``erm_uxp`` took 59.6 minutes: 22 minutes of synthesis and layout, beside the whole-block synthesis of the AI build, and about 37 minutes of equivalence, beside two other layouts.
+The ``make pnr`` run of ``erm_uxp`` took 59.6 minutes: 22 minutes of
+synthesis and layout, beside the whole-block synthesis of the AI build, and
+about 37 minutes of equivalence, beside two other layouts.
