@@ -145,17 +145,14 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | line and branch coverage of the RTL | 90% of each file | 99.0% of line and 99.2% of branch points over all shipped RTL with the exclusions of `dv/coverage/exclusions.txt`, every file at 90% or more | `make coverage` |
 | planted faults | every one killed or proved equivalent, at most two waived | 72 of 73 killed and 1 proved equivalent, none waived, on this tree (rows 56 to 79 placed by hand on completion bursts, the destroy waits, the early-send bits and the release paths; row 8 left with its line) | `make mutants` |
 | proofs | all pass | 46 proofs, covers and simulations pass on this tree; every proof unbounded but the read reorder buffer's request order (19 cycles) | `make formal` |
-| synthesis of the whole block, ASAP7 slow corner at 2.5 ns | no negative slack | not run on this tree; on commit 9c765e7, before halving-doubling moved inside each chunk and before completion bursts: HPC +42.3 ps, AI +30.2 ps by synthesis's estimate | `make synth` |
-| layout of the units changed by this tree, HPC build, both corners, each corner timed in its own mode | every net routed, no DRC violation, no negative slack, routed netlist equal to its RTL | scratch, combine path and packet builder pass on commit 87e3459 (worst setup 249.7 ps, worst hold 9.4 ps, proved equal); the match pipeline routes with no DRC violation and 35.0 ps setup and 18.5 ps hold slack at worst, but its equivalence proof was stopped unfinished; the completion writer stopped in synthesis on a 4,612-bit FIFO, which now holds three beats and was not laid out again; the sequencer and the DMA engine were not laid out on this tree (missed) | `make pnr PNR_UNITS=erm_scratch`, `erm_combine`, `erm_pkt_tx`, `erm_uxp`, `erm_cq_writer` |
-| layout of the other units, both corners, each corner timed in its own mode | as above | the ALU (both builds), communicator table, receive parser, submission fetch, registers (both builds), counters and watchdog pass, with 41 + 1,909 hold buffers in all where the one-mode constraints needed 53,289 + 8,994 | `make pnr`, `make pnr PNR_BUILD=ai` |
-| layout of the AI build's sequencer and DMA engine | as above | not laid out on this tree; the DMA engine of commit 9c765e7 missed hold at the fast corner by up to 32.6 ps with the one-mode constraints (missed) | `make pnr PNR_BUILD=ai` |
-| netlist from unknown state leaves reset with every output known | pass | not run on this tree; passed on both builds on the netlists of the earlier FP8 tree | `make gate`, `make gate GATE_BUILD=ai` |
-| two-rank one-chunk test on the whole block's netlist | pass | not run on this tree; passed on both builds on the netlists of the earlier FP8 tree | `make gate`, `make gate GATE_BUILD=ai` |
+| synthesis of the whole block, ASAP7 slow corner at 2.5 ns, with the core reset's release timed | no negative slack | HPC +74.1 ps, AI +22.4 ps by synthesis's estimate, reset release +2,098.2 ps, on commit 2222216 (the mended RTL) | `make synth SYNTH_TOPS=erm_top` |
+| layout of every unit, HPC build, both corners, port budgets that add up between units | every net routed, no DRC violation, no negative slack, routed netlist equal to its RTL | watchdog, counters, registers, submission fetch, receive parser, completion writer, packet builder, scratch and ALU pass; the match pipeline misses setup by 188.5 ps at 340 endpoints, the sequencer by 9.0 ps, the communicator table by 2.6 ps and the combine path by 1.5 ps (missed); every laid-out unit routes with no DRC violation, meets hold and is proved equal to its RTL; the DMA engine was not laid out on this tree (missed). Commits per unit are in the physical design document, Layout | `make pnr` |
+| layout of the AI build's ALU, sequencer, register block and DMA engine | as above | ALU, sequencer and register block pass; the DMA engine was not laid out on this tree (missed) | `make pnr PNR_BUILD=ai` |
+| netlist from unknown state leaves reset with every output known | pass | pass on both builds, netlists of commit 2222216 | `make gate`, `make gate GATE_BUILD=ai` |
+| two-rank one-chunk test on the whole block's netlist | pass | pass on both builds (2,072 cycles), netlists of commit 2222216 | `make gate`, `make gate GATE_BUILD=ai` |
 | `.ci/run` on a clean clone, two cores and eight cores | 90 minutes on two cores, about 30 on eight | on eight cores the targets of this tree took 1,321 s in all (lint 23 s, elab 2 s, test 794 s, coverage 371 s, formal 69 s, mutants 62 s), run as `.ci/run` up to the test target and the last three on the same clone after one list change; two cores not measured on this tree (68 min 30 s on commit 5c73308) | `.ci/run` (sign-off checks, section CI time) |
 
-The earlier FP8 tree is the tree with the FP8 wrappers and the first destroy
-fix, before the allocation stop and the dead-post drop. The whole block is
-too large for one layout, so `make pnr` takes it unit by unit from one
+The whole block is too large for one layout, so `make pnr` takes it unit by unit from one
 configuration and constraint file. The physical design
 document gives the tables and the sign-off checks give the sign-off results.
 
@@ -239,29 +236,32 @@ test that fails in any other way.
 - A write-back burst issued just before its context aborts may write
   unspecified bytes to the destination. The specification says an aborted
   collective's destination is unspecified.
-- Layouts of this tree are incomplete. The sequencer and the DMA engine of
-  both builds have no layout of their current RTL, the match pipeline's
-  routed netlist was not proved equal because the proof (about 30 minutes
-  on three threads) was stopped, and the completion writer, whose beat FIFO
-  of 4,612 bits stopped synthesis until it was cut to three beats, was not
-  laid out again. Whole-block synthesis and the netlist tests were not run
-  on this tree. On the match pipeline the paths from `u_cmb_fifo.rd_ptr_q`
-  to the pair tracker's done bits and from `seq_uxp_ctx_keys` to
-  `uxp_rx_beat_ready` were 229.3 and 51.7 ps short after the clock tree and
-  were recovered only by repair after global routing (see Physical design).
-- Each corner is now timed in a mode of its own, so the I/O clock takes the
-  clock tree's latency at that corner and hold repair pads real paths only.
-  The DMA engine, whose hold repair reached its buffer limit with the one-mode
-  constraints (70,601 buffers at the clock tree), has not been laid out with
-  them, and its extra 10 ps of hold uncertainty on the read-path macros was
-  set for the one-mode constraints.
+- Layout with port budgets that add up between units misses setup in four
+  units: the match pipeline at 340 endpoints, worst −188.5 ps to
+  `uxp_rx_beat_ready` and −84.9 ps from the pool's key match to the pair
+  table's done bits, the sequencer by 9.0 ps (`seq_scr_free`), the
+  communicator table by 2.6 ps (`comm_seq_rsp`) and the combine path by
+  1.5 ps (`cmb_alu_valid`). These need RTL changes at the units' ports. The
+  DMA engine of either build was not laid out on this tree, and its 10 ps of
+  extra hold uncertainty on the read-path macros dates from the one-mode
+  layouts.
 - In every FP8 wrapper the input ready follows the output ready in the same
   cycle, so the packet builder's ready reaches the payload path and the
   host-write unit's ready reaches the combine path's host queue through a
   conversion unit.
-- Three combinational chains cross two units in one cycle (combine to
-  scratch, completion writer to sequencer, sequencer to communicator table)
-  and are timed only by whole-block synthesis.
+- Paths from an input straight to an output of a unit, the three chains
+  that cross two units in one cycle (combine to scratch, completion writer
+  to sequencer, sequencer to communicator table) and ten port boundaries
+  that close under no split of the cycle are timed end to end only by
+  whole-block synthesis, which is not laid out. Those boundaries are the
+  scratch's read requests and `scr_dma_rd_ready`, `uxp_cmb_beat`,
+  `uxp_tx_host_send`, `uxp_seq_post_ready`, `tx_uxp_host_start`,
+  `tx_dma_beat_ready` and `seq_comm_commit_valid`, and unit runs give them
+  the earlier 600 ps budgets. The block's own ports keep 600 ps on each
+  side for the NIC and the host bus.
+- The hold minimum of 20 ps at every unit port holds at both corners
+  because the receiving units pad their macro inputs with 1,000 to 14,000
+  hold buffers each.
 - Random scenarios draw no error responses on ring fetches or completion
   entries (the directed tests `axi_err_fetch` and `axi_err_cpl` check them),
   1 MiB vectors are rare in them, a collective is capped at 256 chunks, and
