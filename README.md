@@ -141,8 +141,8 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | a context slot taken again by a collective with the same key, retries after a remap and after another communicator used the slot, 70 header-only packets under a quota of one block, packets for a destroyed communicator | every collective `OK` with `DUPLICATE` 0, retries carry the active entry's rank, one block taken and 69 retries, the destroyed communicator's counters unchanged | all pass on both builds | `make test` (match_recreate_same_gen, match_remap_retry_rank, match_other_comm_retry_rank, pool_header_only_quota, destroyed_comm_counters) |
 | completion entries of several contexts on one queue, a full queue, a burst answered with an error | one write burst per queue, phase bits across the wrap, the specification's error status | as specified | `make test` (cq_burst_wrap, cq_burst_full, cq_burst_error) |
 | completion entry from the writer's acceptance to the last beat of its burst on W | at most 80 cycles (destroy budget) | within 80 cycles in every destroy and reconfiguration test, asserted per entry | `make test` (reconfig, destroy_*, with `+destroy_stages`) |
-| functional cover points | every bin hit or excluded with a reason | 178 bins over the 225 top-level tests of the test list, every one hit or excluded with its reason | `make coverage` |
-| line and branch coverage of the RTL | 90% of each file | 99.0% of line and 99.2% of branch points over all shipped RTL with the exclusions of `dv/coverage/exclusions.txt`, every file at 90% or more | `make coverage` |
+| functional cover points | every bin hit or excluded with a reason | 178 bins over the 249 top-level tests of the test list, every one hit or excluded with its reason | `make coverage` |
+| line and branch coverage of the RTL | 90% of each file | 99.0% of line and 99.3% of branch points over all shipped RTL with the exclusions of `dv/coverage/exclusions.txt`, every file at 90% or more | `make coverage` |
 | planted faults | every one killed or proved equivalent, at most two waived | 72 of 73 killed and 1 proved equivalent, none waived, on this tree (rows 56 to 79 placed by hand on completion bursts, the destroy waits, the early-send bits and the release paths; row 8 left with its line) | `make mutants` |
 | proofs | all pass | 46 proofs, covers and simulations pass on this tree; every proof unbounded but the read reorder buffer's request order (19 cycles) | `make formal` |
 | synthesis of the whole block, ASAP7 slow corner at 2.5 ns, with the core reset's release timed | no negative slack | HPC +74.1 ps, AI +22.4 ps by synthesis's estimate, reset release +2,098.2 ps, on commit 2222216 (the mended RTL) | `make synth SYNTH_TOPS=erm_top` |
@@ -150,7 +150,7 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | layout of the AI build's ALU, sequencer, register block and DMA engine | as above | ALU, sequencer and register block pass; the DMA engine was not laid out on this tree (missed) | `make pnr PNR_BUILD=ai` |
 | netlist from unknown state leaves reset with every output known | pass | pass on both builds, netlists of commit 2222216 | `make gate`, `make gate GATE_BUILD=ai` |
 | two-rank one-chunk test on the whole block's netlist | pass | pass on both builds (2,072 cycles), netlists of commit 2222216 | `make gate`, `make gate GATE_BUILD=ai` |
-| `.ci/run` on a clean clone, two cores and eight cores | 90 minutes on two cores, about 30 on eight | on eight cores the targets of this tree took 1,321 s in all (lint 23 s, elab 2 s, test 794 s, coverage 371 s, formal 69 s, mutants 62 s), run as `.ci/run` up to the test target and the last three on the same clone after one list change; two cores not measured on this tree (68 min 30 s on commit 5c73308) | `.ci/run` (sign-off checks, section CI time) |
+| `.ci/run` on a clean clone, two cores and eight cores | 90 minutes on two cores, about 30 on eight | on this tree 3,958 s in all (lint 22 s, elab 2 s, test 3,196 s, coverage 595 s, formal 61 s, mutants 81 s) on four cores of a machine whose other cores ran layouts, so not a clean figure; two and eight cores not measured on this tree (68 min 30 s on two cores on commit 5c73308, 1,321 s on eight cores on the tree before this one) | `.ci/run` (sign-off checks, section CI time) |
 
 The whole block is too large for one layout, so `make pnr` takes it unit by unit from one
 configuration and constraint file. The physical design
