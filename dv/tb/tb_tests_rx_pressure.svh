@@ -289,12 +289,15 @@ class tb_tests_rx_pressure;
     return total;
   endfunction
 
+  function bit data_of(tb_packet pkt, int src, tb_coll coll);
+    return pkt.src == src && pkt.hdr.pkt_type == PKT_DATA && review.same_coll(pkt.hdr, coll);
+  endfunction
+
   // first data packet of a collective from an engine, null when none yet
   function tb_packet first_send(tb_coll coll, int src, int first = 0);
     for (int i = first; i < env.transport.tx_log.size(); i++) begin
       tb_packet pkt = env.transport.tx_log[i];
-      if (pkt.src == src && pkt.hdr.pkt_type == PKT_DATA && review.same_coll(pkt.hdr, coll))
-        return pkt;
+      if (data_of(pkt, src, coll)) return pkt;
     end
     return null;
   endfunction
@@ -303,8 +306,8 @@ class tb_tests_rx_pressure;
     int total = 0;
     foreach (env.transport.tx_log[i]) begin
       tb_packet pkt = env.transport.tx_log[i];
-      if (pkt.src == src && pkt.hdr.pkt_type == PKT_DATA && review.same_coll(
-              pkt.hdr, coll
+      if (data_of(
+              pkt, src, coll
           ) && pkt.hdr.flags[HDR_FLAG_RESEND] && int'(pkt.hdr.step) == step &&
               int'(pkt.hdr.chunk) == chunk)
         total++;
@@ -335,9 +338,7 @@ class tb_tests_rx_pressure;
       receives += plan_receives(colls[c], colls[c].engines[1] == dst ? 1 : 0);
       foreach (env.transport.tx_log[i]) begin
         tb_packet pkt = env.transport.tx_log[i];
-        if (pkt.src == src && pkt.dst == dst && pkt.hdr.pkt_type == PKT_DATA && review.same_coll(
-                pkt.hdr, colls[c]
-            )) begin
+        if (data_of(pkt, src, colls[c]) && pkt.dst == dst) begin
           if (pkt.delivered_cycle == 0)
             tb_report::fail($sformatf("%s: a data packet to engine %0d never taken", what, dst));
           copies++;
@@ -447,11 +448,11 @@ class tb_tests_rx_pressure;
     for (int e = 0; e < 2; e++) review.count(e, 0, CNT_MALFORMED, malformed[e]);
 
     if (fast) begin
-      retry_round(cc, 1, 2, 60, 20, 300);
+      retry_round(cc, 1, 2, 60, 20, 300, 24);
     end else begin
       quiet_while_held(240);
       control_queue_full(cc, 400);
-      retry_round(cc, 0, 600, 0, 100, 2500);
+      retry_round(cc, 0, 600, 0, 100, 2500, 40);
     end
 
     for (int e = 0; e < 2; e++) begin
@@ -588,19 +589,20 @@ class tb_tests_rx_pressure;
                       ));
   endtask
 
-  // Engine 0 posts a batch that engine 1 posts late, so with quota 0 every send of engine 0
-  // is refused and resent until then, and the resends queue behind the holdoff. Quiet
-  // headers and data for an invalid communicator keep coming in meanwhile, one every gap
-  // cycles, and engine 0's TX takes a beat in only some cycles.
+  // Engine 0 posts a batch of count collectives that engine 1 posts late, so with quota 0
+  // every send of engine 0 is refused and resent until then, and the resends queue behind
+  // the holdoff. Quiet headers and data for an invalid communicator keep coming in
+  // meanwhile, one every one to six cycles, and with tx_stall set the TX ports take a beat in
+  // only some cycles.
   task retry_round(tb_comm_cfg cc, int round, int holdoff, int unsigned tx_stall, int latency,
-                   int late);
+                   int late, int count);
     tb_coll colls[$];
     int unsigned prior[2][12], later[2][12];
     int unsigned invalid_before, invalid_after, stale_before, stale_after;
     int log_start = env.transport.tx_log.size();
     int flood_count = 0;
     int invalid_count = 0;
-    int count = 24;
+    int unsigned stall_before = env.transport.rx_stall_cycles[0];
     bit flooding = 1'b1;
     string what = $sformatf("round %0d", round);
     cfg.transport_latency = latency;
@@ -648,6 +650,8 @@ class tb_tests_rx_pressure;
     review.idle(200);
 
     for (int e = 0; e < 2; e++) counters(e, cc.comm, later[e]);
+    $display("RXP %s: engine 0 RX stalled %0d cycles", what,
+             env.transport.rx_stall_cycles[0] - stall_before);
     for (int e = 0; e < 2; e++) begin
       int other = 1 - e;
       int unsigned sent = later[e][CNT_RETRY_SENT] - prior[e][CNT_RETRY_SENT];
@@ -1220,11 +1224,7 @@ class tb_tests_rx_pressure;
         int resends = 0;
         for (int k = first_log; k < env.transport.tx_log.size(); k++) begin
           tb_packet pkt = env.transport.tx_log[k];
-          if (pkt.src == 0 && pkt.hdr.pkt_type == PKT_DATA && pkt.hdr.flags[HDR_FLAG_RESEND] &&
-              review.same_coll(
-                  pkt.hdr, colls[i]
-              ))
-            resends++;
+          if (data_of(pkt, 0, colls[i]) && pkt.hdr.flags[HDR_FLAG_RESEND]) resends++;
         end
         if (resends != expect_resends[i] * sends_of(peers[i]))
           tb_report::fail($sformatf(
@@ -1405,9 +1405,7 @@ class tb_tests_rx_pressure;
       end
       foreach (env.transport.tx_log[i]) begin
         tb_packet pkt = env.transport.tx_log[i];
-        if (pkt.src == e && pkt.hdr.pkt_type == PKT_DATA && review.same_coll(
-                pkt.hdr, coll
-            ) && !pkt.hdr.flags[HDR_FLAG_RESEND])
+        if (data_of(pkt, e, coll) && !pkt.hdr.flags[HDR_FLAG_RESEND])
           own[tb_peer::step_key(int'(pkt.hdr.step), int'(pkt.hdr.chunk))] = pkt.sent_cycle;
       end
       foreach (env.transport.tx_log[i]) begin
@@ -1431,12 +1429,14 @@ class tb_tests_rx_pressure;
   // rx_barrier_skew_peer, rx_barrier_skew_peer_wide
 
   // Barriers of p = first to last with engine 0 against the peer model, at rank 0 and p - 1
-  // for even p and at rank 1 and p / 2 for odd p. The peer sends each step once our send of
-  // the pair is out, every step before our doorbell, and every step at once at the cycle in
-  // which the first run sent our first header, and a few cycles either side of it.
+  // for even p and at rank 1 and p / 2 for odd p, six runs each. The peer sends each step once
+  // our send of the pair is out, then every step before our doorbell, then every step at
+  // once three cycles ahead of the cycle in which the first run sent our first header. In the
+  // last three runs the peer's packets go one by one: one and five cycles after our send of
+  // the pair, and then timed from the turnarounds of the fourth run to land three cycles
+  // ahead of it, so every step's header comes in before, at and after our send of its pair.
   task barrier_skew_peer(int first, int last);
-    int tally  [3] = '{0, 0, 0};
-    int offsets[3] = '{-3, 0, 3};
+    int tally[3] = '{0, 0, 0};
     start();
     env.sb.check_packets = 1'b0;
     env.peer.model = null;
@@ -1447,12 +1447,13 @@ class tb_tests_rx_pressure;
       foreach (ranks[r]) begin
         tb_comm_cfg cc = review.peer_comm(100 + 2 * p + r, p, ranks[r]);
         int calibration = 0;
+        int turn[int];
         int per_case[3] = '{0, 0, 0};
         int unsigned prior[12], later[12];
         env.create_comm(cc);
         seq_next[cc.comm] = 0;
         counters(0, cc.comm, prior);
-        for (int run = 0; run < 5; run++) begin
+        for (int run = 0; run < 6; run++) begin
           tb_coll coll;
           tb_peer peer = peers[0];
           int seq = seq_next[cc.comm];
@@ -1464,10 +1465,17 @@ class tb_tests_rx_pressure;
           if (run == 1) wait_released(peer, where);
           peer_post(cc, coll, seq);
           doorbell = tb_cycle;
-          if (run == 0) peer.hold_until = 0;
-          if (run >= 2)
+          case (run)
+            0: peer.hold_until = 0;
+            2:
             peer.hold_until = longint'(doorbell) +
-                longint'(calibration + offsets[run-2] - int'(cfg.transport_latency));
+                longint'(calibration - 3 - int'(cfg.transport_latency));
+            3: release_paced(peer, coll, 0, 1, turn, where);
+            4: release_paced(peer, coll, 0, 5, turn, where);
+            5:
+            release_paced(peer, coll, longint'(doorbell) + longint'(calibration), -3, turn, where);
+            default: ;
+          endcase
           env.wait_expects('{coll.expects[cc.peer_rank]}, 20000);
           review.idle(20);
           if (run == 0) begin
@@ -1479,7 +1487,7 @@ class tb_tests_rx_pressure;
           finish_peer(peer, where);
         end
         counters(0, cc.comm, later);
-        if (later[CNT_COMPLETION] - prior[CNT_COMPLETION] != 5 ||
+        if (later[CNT_COMPLETION] - prior[CNT_COMPLETION] != 6 ||
             later[CNT_DUPLICATE] != prior[CNT_DUPLICATE] ||
             later[CNT_RETRY_SENT] != prior[CNT_RETRY_SENT])
           tb_report::fail($sformatf(
@@ -1497,6 +1505,68 @@ class tb_tests_rx_pressure;
     end
     check_tally(tally, "peer barriers");
     env.check_idle(0);
+  endtask
+
+  // our send of the pair of the peer's receive index, -1 when the receive forms a pair alone
+  function int own_send(tb_peer peer, int index);
+    longint unsigned same_pair = tb_peer::step_key(int'(peer.hdr[index].step), peer.pair[index]);
+    if (peer.out_index.exists(same_pair)) return peer.out_index[same_pair];
+    if (peer.hdr[index].step == STEP_POSTFOLD && peer.out_index.exists(
+            tb_peer::step_key(0, peer.pair[index])
+        ))
+      return peer.out_index[tb_peer::step_key(0, peer.pair[index])];
+    return -1;
+  endfunction
+
+  function longint unsigned sent_cycle(tb_coll coll, erm_hdr_t hdr);
+    foreach (env.transport.tx_log[k]) begin
+      tb_packet pkt = env.transport.tx_log[k];
+      if (data_of(
+              pkt, 0, coll
+          ) && pkt.hdr.step == hdr.step && pkt.hdr.chunk == hdr.chunk &&
+              !pkt.hdr.flags[HDR_FLAG_RESEND])
+        return pkt.sent_cycle;
+    end
+    return 0;
+  endfunction
+
+  // The peer's packets go by hand, in the schedule's order, each once the one before it is
+  // in. With first at 0, each goes gap cycles after our send of its pair is out, or at once
+  // when its pair has no send of ours, and turn keeps the cycles from the header of the
+  // receive before to our send. Otherwise the first lands gap cycles from cycle first and
+  // every later one gap cycles from where turn puts our send.
+  task release_paced(tb_peer peer, tb_coll coll, longint unsigned first, int gap, ref int turn[int],
+                     input string where);
+    longint unsigned previous = 0;
+    for (int i = 0; i < peer.count; i++) begin
+      int own;
+      tb_packet pkt;
+      longint target = 0;
+      longint unsigned start_cycle = tb_cycle;
+      if (peer.outgoing[i] != 0) continue;
+      own = own_send(peer, i);
+      pkt = peer.make_packet(i, 1'b0);
+      if (first != 0 && previous == 0) target = longint'(first) + gap;
+      else if (first != 0 && own >= 0 && turn.exists(i))
+        target = longint'(previous) + turn[i] + gap;
+      if (first == 0 && own >= 0) begin
+        while (peer.seen[own] == 0 && tb_cycle - start_cycle < 20000) @(posedge env.ctl.clk);
+        if (previous != 0)
+          turn[i] = int'(longint'(sent_cycle(coll, peer.hdr[own])) - longint'(previous));
+      end
+      peer.released[i] = 1'b1;
+      peer.released_pkt[i] = pkt;
+      if (first == 0) transport_send(pkt, gap);
+      else
+        transport_send(pkt,
+                       target > longint'(tb_cycle) + 1 ? int'(target - longint'(tb_cycle)) - 1 : 1);
+      while (pkt.header_cycle == 0 && tb_cycle - start_cycle < 20000) @(posedge env.ctl.clk);
+      if (pkt.header_cycle == 0) begin
+        tb_report::fail($sformatf("%s: the peer's step %0d not taken", where, peer.hdr[i].step));
+        return;
+      end
+      previous = pkt.header_cycle;
+    end
   endtask
 
   // a run's packets in cycles from the doorbell
@@ -1546,8 +1616,8 @@ class tb_tests_rx_pressure;
       ours = null;
       foreach (env.transport.tx_log[k]) begin
         tb_packet pkt = env.transport.tx_log[k];
-        if (pkt.src == 0 && pkt.hdr.pkt_type == PKT_DATA && review.same_coll(
-                pkt.hdr, coll
+        if (data_of(
+                pkt, 0, coll
             ) && pkt.hdr.step == peer.hdr[own].step && pkt.hdr.chunk == peer.hdr[own].chunk)
           ours = pkt;
       end
