@@ -46,6 +46,7 @@ class tb_tests_rx_pressure;
         "rx_late_retry",
         "rx_late_retry_steps",
         "rx_late_retry_contexts",
+        "rx_holdoff_race",
         "rx_barrier_skew",
         "rx_barrier_skew_peer",
         "rx_barrier_skew_peer_wide"
@@ -67,6 +68,7 @@ class tb_tests_rx_pressure;
       "rx_late_retry": late_retry(1'b0);
       "rx_late_retry_steps": late_retry(1'b1);
       "rx_late_retry_contexts": late_retry_contexts();
+      "rx_holdoff_race": holdoff_race();
       "rx_barrier_skew": barrier_skew(2, 4);
       "rx_barrier_skew_peer": barrier_skew_peer(plusarg("first_p", 5), plusarg("last_p", 10));
       "rx_barrier_skew_peer_wide": barrier_skew_peer(11, 17);
@@ -1291,6 +1293,115 @@ class tb_tests_rx_pressure;
   task send_all(tb_peer peer);
     for (int i = 0; i < peer.count; i++)
       if (peer.outgoing[i] == 0) transport_send(peer.make_packet(i, 1'b0), 1);
+  endtask
+
+  // rx_holdoff_race
+
+  // Engine 0 at rank 0 of two. Collective A waits for its partner, so its send stays held.
+  // Each later collective B has its doorbell at D, and a first run finds the cycle D + t in
+  // which our send of B's pair goes out. A retry for A's send is then timed so that its
+  // resend falls due d cycles from D + t, while B's partner chunk lands at D + t + d as well,
+  // for d from -16 to 6: a resend, a post and an arrival of the same pair in neighbouring
+  // cycles. A must get exactly one resend per retry, and every B must finish with its
+  // partner chunk stored or taken once.
+  task holdoff_race();
+    localparam int HOLDOFF = 32;
+    tb_comm_cfg cc;
+    tb_coll held;
+    tb_packet held_send;
+    int calibration[2] = '{-1, -1};
+    int runs = 0;
+    int retries = 0;
+    int unsigned prior[12], later[12];
+    start();
+    env.sb.check_packets = 1'b0;
+    env.peer.model = null;
+    env.sw[0].reg_write(REG_RETRY_HOLDOFF, HOLDOFF);
+    make_peers(2);
+    cc = review.peer_comm(80, 2, 0);
+    cc.quota = 64;
+    env.create_comm(cc);
+    seq_next[cc.comm] = 0;
+    held = peer_prepare(peers[0], cc, 0, OPC_ALLREDUCE, 512, '1);
+    seq_next[cc.comm]++;
+    peer_post(cc, held, 0);
+    wait_all_sent(peers[0], "the held collective");
+    held_send = first_send(held, 0);
+    if (held_send == null) return;
+    counters(0, cc.comm, prior);
+
+    for (int offset = -16; offset <= 6; offset++) begin
+      tb_coll coll;
+      tb_packet chunk;
+      tb_packet ours;
+      longint unsigned doorbell;
+      int seq = seq_next[cc.comm];
+      int kind = offset % 2 == 0 ? 0 : 1;
+      bit calibrating = calibration[kind] < 0;
+      string where = $sformatf("holdoff race offset %0d", offset);
+      seq_next[cc.comm]++;
+      runs++;
+      coll = peer_prepare(peers[1], cc, seq, kind == 0 ? OPC_ALLREDUCE : OPC_BARRIER, 256, '1);
+      peers[1].early_step.delete();
+      peer_post(cc, coll, seq);
+      doorbell = tb_cycle;
+      chunk = peers[1].make_packet(0, 1'b0);
+      for (int i = 0; i < peers[1].count; i++)
+      if (peers[1].outgoing[i] == 0) chunk = peers[1].make_packet(i, 1'b0);
+      if (calibrating) begin
+        wait_all_sent(peers[1], where);
+        transport_send(chunk, 1);
+      end else begin
+        transport_send(retry_for(held_send.hdr, PEER_BASE + 1, 1),
+                       calibration[kind] - HOLDOFF + offset);
+        transport_send(chunk, calibration[kind] + offset);
+        retries++;
+      end
+      env.wait_expects('{coll.expects[cc.peer_rank]}, 20000);
+      review.idle(HOLDOFF + 50);
+      ours = first_send(coll, 0);
+      if (calibrating) begin
+        if (ours != null) calibration[kind] = int'(ours.sent_cycle - doorbell);
+        $display("RXP holdoff race: our send %0d cycles after the doorbell", calibration[kind]);
+        offset--;
+      end else if (ours != null) begin
+        $display("RXP %s: partner chunk in %0d cycles from our send of the pair", where,
+                 longint'(chunk.header_cycle) - longint'(ours.sent_cycle));
+      end
+      review.check_release(coll, cc.peer_rank);
+      finish_peer(peers[1], where);
+    end
+
+    counters(0, cc.comm, later);
+    if (resends_of(
+            held, 0, int'(held_send.hdr.step), int'(held_send.hdr.chunk)
+        ) != retries || later[CNT_RETRY_RCVD] - prior[CNT_RETRY_RCVD] != retries)
+      tb_report::fail($sformatf(
+                      "held collective: %0d resends and RETRY_RCVD rose by %0d for %0d retries",
+                      resends_of(
+                          held, 0, int'(held_send.hdr.step), int'(held_send.hdr.chunk)
+                      ),
+                      later[CNT_RETRY_RCVD] - prior[CNT_RETRY_RCVD],
+                      retries
+                      ));
+    if (later[CNT_DUPLICATE] != prior[CNT_DUPLICATE] ||
+        later[CNT_RETRY_SENT] != prior[CNT_RETRY_SENT] ||
+        later[CNT_COMPLETION] - prior[CNT_COMPLETION] != runs)
+      tb_report::fail($sformatf(
+                      "DUPLICATE rose by %0d, RETRY_SENT by %0d and COMPLETION by %0d, expected 0, 0 and %0d",
+                      later[CNT_DUPLICATE] - prior[CNT_DUPLICATE],
+                      later[CNT_RETRY_SENT] - prior[CNT_RETRY_SENT],
+                      later[CNT_COMPLETION] - prior[CNT_COMPLETION],
+                      runs
+                      ));
+    $display("RXP holdoff race: %0d of %0d partner chunks stored",
+             later[CNT_POOL_ADMIT] - prior[CNT_POOL_ADMIT], runs);
+    send_all(peers[0]);
+    env.wait_expects('{held.expects[cc.peer_rank]}, 20000);
+    review.check_release(held, cc.peer_rank);
+    finish_peer(peers[0], "the held collective");
+    expect_free(0, "after the race");
+    env.check_idle(0);
   endtask
 
   // rx_barrier_skew
