@@ -44,7 +44,9 @@ class tb_tests_rx_pressure;
         "rx_backpressure_fast",
         "rx_pool_hits",
         "rx_late_retry",
+        "rx_late_retry_stored",
         "rx_late_retry_steps",
+        "rx_late_retry_early",
         "rx_late_retry_contexts",
         "rx_holdoff_race",
         "rx_barrier_skew",
@@ -65,8 +67,10 @@ class tb_tests_rx_pressure;
       "rx_backpressure": backpressure(1'b0);
       "rx_backpressure_fast": backpressure(1'b1);
       "rx_pool_hits": pool_hits();
-      "rx_late_retry": late_retry(1'b0);
-      "rx_late_retry_steps": late_retry(1'b1);
+      "rx_late_retry": late_retry(0);
+      "rx_late_retry_stored": late_retry(3);
+      "rx_late_retry_steps": late_retry(1);
+      "rx_late_retry_early": late_retry(2);
       "rx_late_retry_contexts": late_retry_contexts();
       "rx_holdoff_race": holdoff_race();
       "rx_barrier_skew": barrier_skew(2, 4);
@@ -947,50 +951,64 @@ class tb_tests_rx_pressure;
              opcode == OPC_BARRIER ? "barrier" : "allreduce", calibration, duplicates, late);
   endtask
 
-  // rx_late_retry, rx_late_retry_steps
+  // rx_late_retry, rx_late_retry_stored, rx_late_retry_steps, rx_late_retry_early
 
   // Engine 0 against the peer model, one allreduce at a time. A retry for one of our sends
   // lands at a swept offset from the end of the collective's last receive, or from our own
-  // send of the pair when the partner's chunk was stored ahead. The first test does this at
-  // rank 0 of two, and the second on the pairs of later steps: a fold rank's fold send with
-  // its post-fold receive, step 2 of recursive doubling, and an early step-0 send of
-  // halving-doubling against the chunk's last allgather receive.
-  task late_retry(bit steps);
-    int near[$];
-    int wide[$];
+  // send of the pair when the partner's chunk was stored ahead. The first two tests do this
+  // at rank 0 of two, the third on the pairs of later steps (a fold rank's fold send with its
+  // post-fold receive, step 2 of recursive doubling), and the fourth on an early step-0 send
+  // of halving-doubling against the chunk's last allgather receive.
+  task late_retry(int kind);
+    int offsets[$];
     start();
     env.sb.check_packets  = 1'b0;
     env.peer.resend_delay = 0;
     env.sw[0].reg_write(REG_RETRY_HOLDOFF, 4);
     env.mem[0].log_reads = 1'b1;
 
-    // ahead of the last receive's header, then after its last beat up to past the completion
-    for (int offset = -4; offset <= -1; offset++) near.push_back(offset);
-    for (int offset = 1; offset <= 14; offset++) near.push_back(offset);
-    for (int offset = 20; offset <= 100; offset += 10) near.push_back(offset);
-    wide.push_back(-3);
-    for (int offset = 0; offset <= 40; offset += 5) wide.push_back(offset);
-    for (int offset = 60; offset <= 180; offset += 30) wide.push_back(offset);
-
-    if (!steps) begin
-      tb_comm_cfg pair = review.peer_comm(30, 2, 0);
-      env.create_comm(pair);
-      retry_sweep(pair, 512, near, -1, 1'b0, "p=2 rank 0");
-      retry_sweep(pair, 512, near, -1, 1'b1, "p=2 rank 0, partner chunk stored ahead");
-    end else begin
-      tb_comm_cfg fold = review.peer_comm(31, 3, 1);
-      tb_comm_cfg doubling = review.peer_comm(32, 4, 0);
-      tb_comm_cfg halving = review.peer_comm(33, 4, 0);
-      halving.hd_threshold = 0;
-      env.create_comm(fold);
-      env.create_comm(doubling);
-      env.create_comm(halving);
-      retry_sweep(fold, 512, wide, -1, 1'b0, "p=3 rank 1, fold send and post-fold receive");
-      retry_sweep(doubling, 256, wide, -1, 1'b0, "p=4 rank 0, step 2");
-      retry_sweep(halving, 1024, wide, 1, 1'b0, "p=4 rank 0, early step-0 send");
-    end
+    // Offsets run from ahead of the last receive's header to past the completion, one or two
+    // cycles apart where the outcome changed on this tree and sparser elsewhere.
+    case (kind)
+      0, 3: begin
+        tb_comm_cfg pair = review.peer_comm(30, 2, 0);
+        env.create_comm(pair);
+        if (kind == 0) begin
+          spaced('{-4, -1, 1, 1, 14, 1, 20, 40, 10, 42, 80, 2, 100, 100, 1}, offsets);
+          retry_sweep(pair, 512, offsets, -1, 1'b0, "p=2 rank 0");
+        end else begin
+          spaced('{-4, -1, 1, 1, 14, 1, 20, 50, 10, 52, 72, 1, 100, 100, 1}, offsets);
+          retry_sweep(pair, 512, offsets, -1, 1'b1, "p=2 rank 0, partner chunk stored ahead");
+        end
+      end
+      1: begin
+        tb_comm_cfg fold = review.peer_comm(31, 3, 1);
+        tb_comm_cfg doubling = review.peer_comm(32, 4, 0);
+        env.create_comm(fold);
+        env.create_comm(doubling);
+        spaced('{-3, 9, 6, 12, 36, 2, 50, 72, 2, 180, 180, 1}, offsets);
+        retry_sweep(fold, 512, offsets, -1, 1'b0, "p=3 rank 1, fold send and post-fold receive");
+        spaced('{-3, 12, 1, 20, 50, 15, 60, 80, 2, 180, 180, 1}, offsets);
+        retry_sweep(doubling, 256, offsets, -1, 1'b0, "p=4 rank 0, step 2");
+      end
+      default: begin
+        tb_comm_cfg halving = review.peer_comm(33, 4, 0);
+        halving.hd_threshold = 0;
+        env.create_comm(halving);
+        spaced('{-3, 37, 10, 42, 70, 2, 90, 180, 90}, offsets);
+        retry_sweep(halving, 1024, offsets, 1, 1'b0, "p=4 rank 0, early step-0 send");
+      end
+    endcase
     env.check_idle(0);
   endtask
+
+  // Offsets from triples of first, last and stride.
+  function void spaced(int ranges[$], ref int offsets[$]);
+    offsets.delete();
+    for (int r = 0; r + 2 < ranges.size(); r += 3)
+    for (int offset = ranges[r]; offset <= ranges[r+1]; offset += ranges[r+2])
+    offsets.push_back(offset);
+  endfunction
 
   // Sweeps one case and checks that it reached a resend on one side and a dropped retry of
   // a finished collective on the other.
