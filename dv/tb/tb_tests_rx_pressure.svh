@@ -43,6 +43,7 @@ class tb_tests_rx_pressure;
         "rx_backpressure",
         "rx_backpressure_fast",
         "rx_pool_hits",
+        "rx_pool_twin_end",
         "rx_late_retry",
         "rx_late_retry_stored",
         "rx_late_retry_steps",
@@ -66,7 +67,8 @@ class tb_tests_rx_pressure;
     case (name)
       "rx_backpressure": backpressure(1'b0);
       "rx_backpressure_fast": backpressure(1'b1);
-      "rx_pool_hits": pool_hits();
+      "rx_pool_hits": pool_hits(1'b0);
+      "rx_pool_twin_end": pool_hits(1'b1);
       "rx_late_retry": late_retry(0);
       "rx_late_retry_stored": late_retry(3);
       "rx_late_retry_steps": late_retry(1);
@@ -734,8 +736,9 @@ class tb_tests_rx_pressure;
   // rx_pool_hits
 
   // Engine 0 at rank 0 of two (2 KiB chunks), rank 1 of four, rank 0 of three and rank 4 of
-  // five, with the whole pool as quota, against one peer model per collective.
-  task pool_hits();
+  // five, with the whole pool as quota, against one peer model per collective. With at_end
+  // only the twins that meet the end of a collective at rank 0 of two are swept.
+  task pool_hits(bit at_end);
     tb_comm_cfg comms[$];
     int ranks[4] = '{0, 1, 0, 4};
     int sizes[4] = '{2, 4, 3, 5};
@@ -754,9 +757,15 @@ class tb_tests_rx_pressure;
       comms.push_back(cc);
       seq_next[cc.comm] = 0;
     end
-    back_to_back(comms, seq_next);
-    twin_sweep(comms[0], seq_next, OPC_ALLREDUCE, 2048);
-    twin_sweep(comms[0], seq_next, OPC_BARRIER, 0);
+    if (at_end) begin
+      twin_sweep(comms[0], seq_next, OPC_ALLREDUCE, 2048, 1'b1, 84, 110, 1);
+      twin_sweep(comms[0], seq_next, OPC_ALLREDUCE, 1024, 1'b1, 60, 84, 1);
+    end else begin
+      back_to_back(comms, seq_next);
+      twin_sweep(comms[0], seq_next, OPC_ALLREDUCE, 2048, 1'b0, -12, 12, 3);
+      twin_sweep(comms[0], seq_next, OPC_BARRIER, 0, 1'b0, -6, 2, 2);
+      twin_sweep(comms[0], seq_next, OPC_BARRIER, 0, 1'b0, 4, 18, 1);
+    end
     expect_free(0, "after the pool hits");
     env.check_idle(0);
   endtask
@@ -873,15 +882,15 @@ class tb_tests_rx_pressure;
 
   // One collective at a time on communicator cc, its peer's packets stored ahead. A first run
   // finds how long after our doorbell the stored packet is taken, seen as our own send of the
-  // pair, and every later run lands a twin at one offset around that cycle, together with a
-  // quiet header on another connection.
-  task twin_sweep(tb_comm_cfg cc, ref int seq_next[int], input opcode_e opcode, input int length);
+  // pair, and every later run lands a twin at one offset from that cycle, together with a
+  // quiet header on another connection. With at_end the offsets reach the cycles in which
+  // the collective ends.
+  task twin_sweep(tb_comm_cfg cc, ref int seq_next[int], input opcode_e opcode, input int length,
+                  input bit at_end, input int first_offset, input int last_offset,
+                  input int stride);
     int calibration = -1;
     int duplicates = 0;
     int late = 0;
-    int first_offset = opcode == OPC_BARRIER ? -6 : -12;
-    int last_offset = opcode == OPC_BARRIER ? 20 : 12;
-    int stride = opcode == OPC_BARRIER ? 1 : 3;
     for (int offset = first_offset; offset <= last_offset; offset += stride) begin
       tb_coll   coll;
       tb_packet twin = null;
@@ -891,7 +900,10 @@ class tb_tests_rx_pressure;
       bit calibrating = calibration < 0;
       int seq = seq_next[cc.comm];
       string where = $sformatf(
-          "twin sweep %s offset %0d", opcode == OPC_BARRIER ? "barrier" : "allreduce", offset
+          "twin sweep %s%s offset %0d",
+          opcode == OPC_BARRIER ? "barrier" : "allreduce",
+          at_end ? " at the end" : "",
+          offset
       );
       int log_start = env.transport.tx_log.size();
       seq_next[cc.comm]++;
@@ -944,11 +956,15 @@ class tb_tests_rx_pressure;
                         )
                         ));
       end
-      $display("RXP %s: twin header %0d cycles from our send", where,
-               longint'(twin.header_cycle) - longint'(ours.sent_cycle));
+      $display(
+          "RXP %s: twin header %0d cycles from our send and %0d from the completion write", where,
+          longint'(twin.header_cycle) - longint'(ours.sent_cycle),
+          env.mem[0].cpl_write_cycle.exists(coll.expects[cc.peer_rank].tag
+          ) ? longint'(twin.header_cycle) - longint'(env.mem[0].cpl_write_cycle[coll.expects[cc.peer_rank].tag]) : 0);
     end
-    $display("RXP twin sweep %s: send %0d cycles after the doorbell, %0d duplicates and %0d late",
-             opcode == OPC_BARRIER ? "barrier" : "allreduce", calibration, duplicates, late);
+    $display("RXP twin sweep %s%s: %0d cycles from the doorbell, %0d duplicates and %0d late",
+             opcode == OPC_BARRIER ? "barrier" : "allreduce", at_end ? " at the end" : "",
+             calibration, duplicates, late);
   endtask
 
   // rx_late_retry, rx_late_retry_stored, rx_late_retry_steps, rx_late_retry_early
