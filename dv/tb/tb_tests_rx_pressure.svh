@@ -298,7 +298,8 @@ class tb_tests_rx_pressure;
   endfunction
 
   function bit data_of(tb_packet pkt, int src, tb_coll coll);
-    return pkt.src == src && pkt.hdr.pkt_type == PKT_DATA && review.same_coll(pkt.hdr, coll);
+    return pkt.src == src && pkt.hdr.pkt_type == PKT_DATA &&
+        tb_tests_review::same_coll(pkt.hdr, coll);
   endfunction
 
   // first data packet of a collective from an engine, null when none yet
@@ -378,7 +379,7 @@ class tb_tests_rx_pressure;
     foreach (env.transport.tx_log[i]) begin
       tb_packet pkt = env.transport.tx_log[i];
       longint unsigned key = tb_peer::step_key(int'(pkt.hdr.step), int'(pkt.hdr.chunk));
-      if (!review.same_coll(pkt.hdr, coll)) continue;
+      if (!tb_tests_review::same_coll(pkt.hdr, coll)) continue;
       if (pkt.src == partner && pkt.hdr.pkt_type == PKT_RETRY) begin
         if (!retries.exists(key)) retries[key] = 0;
         retries[key]++;
@@ -758,8 +759,8 @@ class tb_tests_rx_pressure;
       seq_next[cc.comm] = 0;
     end
     if (at_end) begin
-      twin_sweep(comms[0], seq_next, OPC_ALLREDUCE, 2048, 1'b1, 84, 110, 1);
-      twin_sweep(comms[0], seq_next, OPC_ALLREDUCE, 1024, 1'b1, 60, 84, 1);
+      twin_sweep(comms[0], seq_next, OPC_ALLREDUCE, 2048, 1'b1, 86, 104, 1);
+      twin_sweep(comms[0], seq_next, OPC_ALLREDUCE, 1024, 1'b1, 66, 84, 1);
     end else begin
       back_to_back(comms, seq_next);
       twin_sweep(comms[0], seq_next, OPC_ALLREDUCE, 2048, 1'b0, -12, 12, 3);
@@ -1557,7 +1558,9 @@ class tb_tests_rx_pressure;
         tb_packet pkt = env.transport.tx_log[i];
         longint unsigned key;
         int step;
-        if (pkt.dst != e || pkt.hdr.pkt_type != PKT_DATA || !review.same_coll(pkt.hdr, coll))
+        if (pkt.dst != e || pkt.hdr.pkt_type != PKT_DATA || !tb_tests_review::same_coll(
+                pkt.hdr, coll
+            ))
           continue;
         step = int'(pkt.hdr.step);
         key  = tb_peer::step_key(step, int'(pkt.hdr.chunk));
@@ -1730,7 +1733,7 @@ class tb_tests_rx_pressure;
     end
     foreach (env.transport.tx_log[k]) begin
       tb_packet pkt = env.transport.tx_log[k];
-      if (pkt.src == 0 && review.same_coll(pkt.hdr, coll))
+      if (pkt.src == 0 && tb_tests_review::same_coll(pkt.hdr, coll))
         text = {
           text,
           $sformatf(
