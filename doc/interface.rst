@@ -1950,7 +1950,9 @@ generation, with ``ABORT_DESTROY``. A context that has finished its last pair
 and host write completes with ``OK``. It frees the communicator's pool entries,
 clears its early-abort records and drain state, marks the shadow unwritten
 and makes the communicator invalid. Its counters keep their values until it is
-created again. A destroy of an invalid communicator does nothing more than
+created again, except that the completions of the collectives it aborts
+still count in ``ABORT`` (or ``COMPLETION``) as their entries are written,
+up to the destroy's finish below. A destroy of an invalid communicator does nothing more than
 take its register-command time.
 
 A destroy has finished when the W beat of its last abort entry has been
