@@ -236,7 +236,8 @@ module erm_dma_wb
   // unused FIFO counts and outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
 
-  erm_fifo #(
+  // the AW walker's sizing starts from the plan head, so the head sits in flops
+  erm_dma_head_fifo #(
       .data_t(aw_plan_t),
       .DEPTH (PLAN_DEPTH)
   ) u_aw_plan (

@@ -69,67 +69,73 @@ module erm_dma_wr
     logic [AXI_LEN_W-1:0] len;
   } aw_t;
 
+  // the client both encoded, for the W pick, and one-hot, for the client's beat ready
   typedef struct packed {
-    wr_client_e client;
-    logic       narrow;
+    wr_client_e            client;
+    logic [WR_CLIENTS-1:0] turn;
+    logic                  narrow;
   } order_t;
 
-  wr_client_e                  owner_q        [  DATA_TABLE];
-  retire_idx_t                 slot_q         [  DATA_TABLE];
-  line_addr_t                  line_q         [  DATA_TABLE];
-  line_addr_t                  cq_line_q      [RETIRE_DEPTH];
-  logic        [ DATA_IDS-1:0] id_free_q;
-  logic        [ WRITES_W-1:0] writes_q;
+  wr_client_e                    owner_q        [  DATA_TABLE];
+  retire_idx_t                   slot_q         [  DATA_TABLE];
+  line_addr_t                    line_q         [  DATA_TABLE];
+  line_addr_t                    cq_line_q      [RETIRE_DEPTH];
+  logic        [   DATA_IDS-1:0] id_free_q;
+  logic        [   WRITES_W-1:0] writes_q;
   logic        [CQ_WRITES_W-1:0] cq_writes_q;
-  logic        [PENDING_W-1:0] pending_q;
-  retire_idx_t                 cq_resp_idx_q;
-  logic                        ready_q;
-  logic        [ STREAK_W-1:0] cq_streak_q;
+  logic        [  PENDING_W-1:0] pending_q;
+  retire_idx_t                   cq_resp_idx_q;
+  logic                          ready_q;
+  logic        [   STREAK_W-1:0] cq_streak_q;
 
   // data arbitration
-  logic        [          1:0] data_req;
-  logic        [          1:0] data_gnt;
-  logic                        data_gnt_idx;
-  logic                        data_gnt_valid;
-  logic                        id_found;
-  logic        [ DATA_IDS-1:0] id_onehot;
-  logic        [DATA_ID_W-1:0] id_index;
-  logic        [ DATA_IDS-1:0] id_set;
+  logic        [            1:0] data_req;
+  logic        [            1:0] data_gnt;
+  logic                          data_gnt_idx;
+  logic                          data_gnt_valid;
+  logic                          id_found;
+  logic        [   DATA_IDS-1:0] id_onehot;
+  logic        [  DATA_ID_W-1:0] id_index;
+  logic        [   DATA_IDS-1:0] id_set;
 
-  logic                        room;
-  logic                        cq_ready;
-  logic                        data_ready;
-  logic                        cq_yield;
-  logic                        cq_issue;
-  logic                        data_can_issue;
-  logic                        data_issue;
-  logic                        issue;
-  logic                        aw_reg_ready;
-  wr_client_e                  issue_client;
-  wr_burst_t                   issue_burst;
-  aw_t                         aw_in;
-  aw_t                         aw_out;
+  logic                          room;
+  logic                          cq_ready;
+  logic                          data_ready;
+  logic                          cq_yield;
+  logic                          cq_issue;
+  logic                          data_can_issue;
+  logic                          data_issue;
+  logic                          issue;
+  logic                          aw_reg_ready;
+  wr_client_e                    issue_client;
+  wr_burst_t                     issue_burst;
+  aw_t                           aw_in;
+  aw_t                           aw_out;
 
-  logic                        order_ready;
-  logic                        order_valid;
-  wr_client_e                  order_head;
+  logic                          order_ready;
+  logic                          order_valid;
+  wr_client_e                    order_head;
   // read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                        order_narrow;
+  logic                          order_narrow;
   /* verilator lint_on UNUSEDSIGNAL */
-  order_t                      order_in;
-  order_t                      order_out;
-  logic                        w_sel_valid;
-  wr_beat_t                    w_sel;
-  logic                        w_reg_ready;
-  logic                        w_take;
-  wr_beat_t                    w_out;
+  order_t                        order_in;
+  order_t                        order_out;
+  logic                          w_sel_valid;
+  wr_beat_t                      w_sel;
+  logic                          w_reg_ready;
+  logic                          w_take;
+  wr_beat_t                      w_out;
 
-  logic                        b_valid_q1;
-  logic        [  WR_ID_W-1:0] b_id_q1;
-  logic        [          1:0] b_resp_q1;
-  logic                        b_cq;
-  logic        [DATA_ID_W-1:0] b_data_id;
+  logic        [  PENDING_W-1:0] pending_left;
+  logic        [  PENDING_W-1:0] pending_sum    [  WR_CLIENTS];
+  logic        [  PENDING_W-1:0] pending_next;
+
+  logic                          b_valid_q1;
+  logic        [    WR_ID_W-1:0] b_id_q1;
+  logic        [            1:0] b_resp_q1;
+  logic                          b_cq;
+  logic        [  DATA_ID_W-1:0] b_data_id;
 
   // unused FIFO counts and outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
@@ -211,8 +217,9 @@ module erm_dma_wr
     end
   end
 
-  // W in AW order
-  erm_fifo #(
+  // W in AW order, with the head in flops, because the completion writer's beat ready
+  // follows it
+  erm_dma_head_fifo #(
       .data_t(order_t),
       .DEPTH (AXI_MAX_WRITES)
   ) u_order (
@@ -228,6 +235,7 @@ module erm_dma_wr
   );
 
   assign order_in.client = issue_client;
+  assign order_in.turn = WR_CLIENTS'(1) << issue_client;
   assign order_in.narrow = issue_burst.narrow;
   assign order_head = order_out.client;
   assign order_narrow = order_out.narrow;
@@ -244,10 +252,8 @@ module erm_dma_wr
     end
   end
 
-  assign w_ready[WRC_WB] = order_valid && w_reg_ready && (order_head == WRC_WB);
-  assign w_ready[WRC_HOST] = order_valid && w_reg_ready && (order_head == WRC_HOST);
-  assign w_ready[WRC_CQ] = order_valid && w_reg_ready && (order_head == WRC_CQ);
-  assign w_take = w_sel_valid && w_reg_ready;
+  assign w_ready = (order_valid && w_reg_ready) ? order_out.turn : '0;
+  assign w_take  = w_sel_valid && w_reg_ready;
 
   erm_pipe_reg #(
       .data_t(wr_beat_t)
@@ -262,11 +268,20 @@ module erm_dma_wr
       .out_data (w_out)
   );
 
-  assign m_axi_wdata = w_out.data;
-  assign m_axi_wstrb = w_out.strb;
-  assign m_axi_wlast = w_out.last;
+  assign m_axi_wdata  = w_out.data;
+  assign m_axi_wstrb  = w_out.strb;
+  assign m_axi_wlast  = w_out.last;
 
-  // beats granted and not yet in the W register, and writes without their response
+  // Beats granted and not yet in the W register. Each client's burst is summed while the
+  // grant is decided, and the grant only picks a sum.
+  assign pending_left = pending_q - PENDING_W'(w_take);
+  for (genvar i = 0; i < WR_CLIENTS; i++) begin : g_pending
+    assign pending_sum[i] = pending_left + PENDING_W'(aw_burst[i].len) + 1'b1;
+  end
+  assign pending_next = cq_issue ? pending_sum[WRC_CQ] :
+      (data_issue ? pending_sum[issue_client] : pending_left);
+
+  // beats in flight, and writes without their response
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q   <= '0;
@@ -279,8 +294,7 @@ module erm_dma_wr
       end else if (cq_issue && (cq_streak_q != STREAK_W'(CQ_STREAK))) begin
         cq_streak_q <= cq_streak_q + 1'b1;
       end
-      pending_q <= pending_q + (issue ? PENDING_W'(issue_burst.len) + 1'b1 : '0) -
-          PENDING_W'(w_take);
+      pending_q <= pending_next;
       writes_q <= writes_q + WRITES_W'(issue) - WRITES_W'(b_valid_q1);
       cq_writes_q <= cq_writes_q + CQ_WRITES_W'(cq_issue) - CQ_WRITES_W'(b_valid_q1 && b_cq);
     end
