@@ -90,6 +90,7 @@ module erm_dma_load_path
   logic err_q;
   logic line_dead;
   logic out_valid;
+  logic out_dead_q;
   logic out_dead;
   logic out_drop;
   logic out_take;
@@ -207,8 +208,20 @@ module erm_dma_load_path
 
   // A dead line leaves the output register without waiting for scratch, and only a dropped
   // last line needs a place in the queue behind. A line already offered stays offered, and
-  // scratch drops it at the head of its queue instead.
-  assign out_dead = ctx_work_dead(ctx_keys[out_q.done.ctx], out_q.inc) && !offered_q;
+  // scratch drops it at the head of its queue instead. The key lookup is registered, so the
+  // scratch write valid leaves flops. A line that dies in the register, or in its skid entry,
+  // can be offered for one cycle more, and scratch drops it by its own check.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_dead_q <= 1'b0;
+    end else if (out_take || !out_valid) begin
+      out_dead_q <= 1'b0;
+    end else begin
+      out_dead_q <= ctx_work_dead(ctx_keys[out_q.done.ctx], out_q.inc);
+    end
+  end
+
+  assign out_dead = out_dead_q && !offered_q;
   assign out_drop = out_valid && out_dead && (track_space || !out_q.last);
   assign out_take = out_drop || (scr_dma_wr_ready && track_space && !out_dead);
 
