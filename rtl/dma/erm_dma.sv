@@ -526,6 +526,17 @@ module erm_dma
   );
 
   if (ERM_BUILD == ERM_BUILD_AI) begin : g_fp8
+    typedef struct packed {
+      erm_scr_wr_t wr;
+      inc_t        inc;
+    } scr_line_t;
+
+    logic        fp8_port_valid;
+    logic        port_fp8_ready;
+    erm_scr_wr_t fp8_port_wr;
+    inc_t        fp8_port_inc;
+    scr_line_t   port_scr_line;
+
     erm_dma_fp8_load u_fp8_load (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -535,12 +546,31 @@ module erm_dma
         .load_fp8_inc    (load_fp8_inc),
         .load_fp8_widen  (load_fp8_widen),
         .fp8_load_done   (fp8_load_done),
-        .dma_scr_wr_valid(dma_scr_wr_valid),
-        .scr_dma_wr_ready(scr_dma_wr_ready),
-        .dma_scr_wr      (dma_scr_wr),
-        .dma_scr_wr_inc  (dma_scr_wr_inc),
+        .dma_scr_wr_valid(fp8_port_valid),
+        .scr_dma_wr_ready(port_fp8_ready),
+        .dma_scr_wr      (fp8_port_wr),
+        .dma_scr_wr_inc  (fp8_port_inc),
         .scr_dma_wr_done (scr_dma_wr_done)
     );
+
+    // The widening unit's output valid picks every data bit of the line, so the scratch port
+    // is registered here, a cycle after the pick. Lines leave in the order they were counted
+    // for their acknowledgements.
+    erm_pipe_reg #(
+        .data_t(scr_line_t)
+    ) u_scr_port (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (fp8_port_valid),
+        .in_ready (port_fp8_ready),
+        .in_data  ({fp8_port_wr, fp8_port_inc}),
+        .out_valid(dma_scr_wr_valid),
+        .out_ready(scr_dma_wr_ready),
+        .out_data (port_scr_line)
+    );
+
+    assign dma_scr_wr = port_scr_line.wr;
+    assign dma_scr_wr_inc = port_scr_line.inc;
 
     erm_dma_fp8_tx u_fp8_tx (
         .clk              (clk),
@@ -653,28 +683,28 @@ module erm_dma
   );
 
   erm_dma_cq u_cq (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .active         (active_q),
-      .cq_dma_wr_valid(cq_dma_wr_valid),
-      .dma_cq_wr_ready(dma_cq_wr_ready),
-      .cq_dma_wr      (cq_dma_wr),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .active           (active_q),
+      .cq_dma_wr_valid  (cq_dma_wr_valid),
+      .dma_cq_wr_ready  (dma_cq_wr_ready),
+      .cq_dma_wr        (cq_dma_wr),
       .cq_dma_beat_valid(cq_dma_beat_valid),
       .dma_cq_beat_ready(dma_cq_beat_ready),
-      .cq_dma_beat    (cq_dma_beat),
-      .dma_cq_wr_done (dma_cq_wr_done),
-      .dma_cq_wr_err  (dma_cq_wr_err),
-      .aw_valid       (client_wr_aw_valid[WRC_CQ]),
-      .aw_burst       (client_wr_aw_burst[WRC_CQ]),
-      .aw_idx         (client_wr_aw_idx[WRC_CQ]),
-      .aw_ready       (wr_client_aw_ready[WRC_CQ]),
-      .w_valid        (client_wr_w_valid[WRC_CQ]),
-      .w_beat         (client_wr_w_beat[WRC_CQ]),
-      .w_ready        (wr_client_w_ready[WRC_CQ]),
-      .b_valid        (wr_client_b_valid[WRC_CQ]),
-      .b_idx          (wr_client_b_idx),
-      .b_err          (wr_client_b_resp.err),
-      .b_owner        (cq_err_queue)
+      .cq_dma_beat      (cq_dma_beat),
+      .dma_cq_wr_done   (dma_cq_wr_done),
+      .dma_cq_wr_err    (dma_cq_wr_err),
+      .aw_valid         (client_wr_aw_valid[WRC_CQ]),
+      .aw_burst         (client_wr_aw_burst[WRC_CQ]),
+      .aw_idx           (client_wr_aw_idx[WRC_CQ]),
+      .aw_ready         (wr_client_aw_ready[WRC_CQ]),
+      .w_valid          (client_wr_w_valid[WRC_CQ]),
+      .w_beat           (client_wr_w_beat[WRC_CQ]),
+      .w_ready          (wr_client_w_ready[WRC_CQ]),
+      .b_valid          (wr_client_b_valid[WRC_CQ]),
+      .b_idx            (wr_client_b_idx),
+      .b_err            (wr_client_b_resp.err),
+      .b_owner          (cq_err_queue)
   );
 
   erm_dma_wr u_wr (
