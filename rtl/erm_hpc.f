@@ -36,7 +36,6 @@ rtl/seq/erm_seq_start.sv
 rtl/seq/erm_seq_drop_count.sv
 rtl/seq/erm_seq_work.sv
 rtl/dma/erm_dma.sv
-rtl/dma/erm_dma_busy_step.sv
 rtl/dma/erm_dma_busy.sv
 rtl/dma/erm_dma_cq.sv
 rtl/dma/erm_dma_err.sv

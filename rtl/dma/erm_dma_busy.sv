@@ -54,59 +54,27 @@ module erm_dma_busy
   count_t queued_q[N_CTX];
 
   for (genvar c = 0; c < N_CTX; c++) begin : g_ctx
-    logic   [1:0] load_up;
-    logic   [1:0] load_down;
-    logic   [1:0] write_up;
-    logic   [1:0] write_down;
-    logic   [1:0] queue_up;
-    logic   [1:0] queue_down;
-    count_t       load_next;
-    count_t       write_next;
-    count_t       queue_next;
+    count_t load_up;
+    count_t load_down;
+    count_t write_up;
+    count_t write_down;
+    count_t queue_up;
+    count_t queue_down;
 
-    assign load_up = 2'(load_start_valid && (load_start_ctx == ctx_id_t'(c)));
-    assign load_down = 2'(load_end_valid && (load_end_ctx == ctx_id_t'(c)));
-    assign write_up = {
-      wb_start_valid && (wb_start_ctx == ctx_id_t'(c)),
-      hostwr_start_valid && (hostwr_start_ctx == ctx_id_t'(c))
-    };
-    assign write_down = 2'(wb_read_end_valid && (wb_read_end_ctx == ctx_id_t'(c))) +
-        2'(wb_retire_end_valid && (wb_retire_end_ctx == ctx_id_t'(c))) +
-        2'(hostwr_end_valid && (hostwr_end_ctx == ctx_id_t'(c)));
+    assign load_up = count_t'(load_start_valid && (load_start_ctx == ctx_id_t'(c)));
+    assign load_down = count_t'(load_end_valid && (load_end_ctx == ctx_id_t'(c)));
+    assign write_up = (count_t'(wb_start_valid && (wb_start_ctx == ctx_id_t'(c))) << 1) +
+        count_t'(hostwr_start_valid && (hostwr_start_ctx == ctx_id_t'(c)));
+    assign write_down = count_t'(wb_read_end_valid && (wb_read_end_ctx == ctx_id_t'(c))) +
+        count_t'(wb_retire_end_valid && (wb_retire_end_ctx == ctx_id_t'(c))) +
+        count_t'(hostwr_end_valid && (hostwr_end_ctx == ctx_id_t'(c)));
 
     // a burst leaves its queue at its AW or at its drop
-    assign queue_up = 2'(load_queue_push_valid && (load_queue_push_ctx == ctx_id_t'(c))) +
-        2'(hostwr_queue_push_valid && (hostwr_queue_push_ctx == ctx_id_t'(c)));
-    assign queue_down = 2'(load_queue_pop_valid && (load_queue_pop_ctx == ctx_id_t'(c))) +
-        2'(hostwr_queue_drop_valid && (hostwr_queue_drop_ctx == ctx_id_t'(c))) +
-        2'(hostwr_start_valid && (hostwr_start_ctx == ctx_id_t'(c)));
-
-    erm_dma_busy_step #(
-        .COUNT_W(COUNT_W)
-    ) u_load_step (
-        .count(loads_q[c]),
-        .up   (load_up),
-        .down (load_down),
-        .next (load_next)
-    );
-
-    erm_dma_busy_step #(
-        .COUNT_W(COUNT_W)
-    ) u_write_step (
-        .count(writes_q[c]),
-        .up   (write_up),
-        .down (write_down),
-        .next (write_next)
-    );
-
-    erm_dma_busy_step #(
-        .COUNT_W(COUNT_W)
-    ) u_queue_step (
-        .count(queued_q[c]),
-        .up   (queue_up),
-        .down (queue_down),
-        .next (queue_next)
-    );
+    assign queue_up = count_t'(load_queue_push_valid && (load_queue_push_ctx == ctx_id_t'(c))) +
+        count_t'(hostwr_queue_push_valid && (hostwr_queue_push_ctx == ctx_id_t'(c)));
+    assign queue_down = count_t'(load_queue_pop_valid && (load_queue_pop_ctx == ctx_id_t'(c))) +
+        count_t'(hostwr_queue_drop_valid && (hostwr_queue_drop_ctx == ctx_id_t'(c))) +
+        count_t'(hostwr_start_valid && (hostwr_start_ctx == ctx_id_t'(c)));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -115,13 +83,13 @@ module erm_dma_busy
         queued_q[c] <= '0;
       end else begin
         if ((load_up != '0) || (load_down != '0)) begin
-          loads_q[c] <= load_next;
+          loads_q[c] <= loads_q[c] + load_up - load_down;
         end
         if ((write_up != '0) || (write_down != '0)) begin
-          writes_q[c] <= write_next;
+          writes_q[c] <= writes_q[c] + write_up - write_down;
         end
         if ((queue_up != '0) || (queue_down != '0)) begin
-          queued_q[c] <= queue_next;
+          queued_q[c] <= queued_q[c] + queue_up - queue_down;
         end
       end
     end

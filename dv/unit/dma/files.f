@@ -26,7 +26,6 @@ rtl/dma/erm_dma_cq.sv
 rtl/dma/erm_dma_err.sv
 rtl/dma/erm_dma_wr.sv
 rtl/dma/erm_dma.sv
-rtl/dma/erm_dma_busy_step.sv
 rtl/dma/erm_dma_busy.sv
 rtl/dma/erm_dma_chk.sv
 rtl/dma/erm_dma_dead_chk.sv
