@@ -35,9 +35,9 @@ bind erm_dma_wb erm_dma_dead_chk u_aw_dead_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .ctx_keys  (ctx_keys),
-    .wait_valid(aw_plan_valid),
-    .wait_ctx  (aw_plan.done.ctx),
-    .wait_pop  (aw_step && burst_last),
+    .wait_valid(burst_valid_q),
+    .wait_ctx  (burst_q.done.ctx),
+    .wait_pop  (aw_step),
     .act       (aw_fire),
     .act_dead  (aw_abort)
 );

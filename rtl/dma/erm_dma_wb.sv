@@ -81,6 +81,17 @@ module erm_dma_wb
     req_lines_t lines;
   } rd_plan_t;
 
+  // a burst cut by the AW walker, waiting for its AW
+  typedef struct packed {
+    line_addr_t           line;
+    burst_lines_t         lines;
+    logic                 last;
+    logic [BUF_CNT_W-1:0] claim;
+    logic                 narrow;
+    inc_t                 inc;
+    erm_dma_done_t        done;
+  } burst_t;
+
   typedef struct packed {
     ctx_id_t                    ctx;
     logic [HOST_PAGE_OFF_W-1:0] page_offset;
@@ -108,9 +119,12 @@ module erm_dma_wb
   logic                                rd_plan_ready;
   logic                                w_plan_ready;
 
-  // AW walker
+  // AW walker and the burst it hands on
   logic                                aw_plan_valid;
   aw_plan_t                            aw_plan;
+  logic                                walk;
+  logic                                burst_valid_q;
+  burst_t                              burst_q;
   logic                                aw_started_q;
   line_addr_t                          aw_line_q;
   req_lines_t                          aw_left_q;
@@ -247,7 +261,7 @@ module erm_dma_wb
       .push_ready(aw_plan_ready),
       .push_data (aw_plan_in),
       .pop_valid (aw_plan_valid),
-      .pop_ready (aw_step && burst_last),
+      .pop_ready (walk && burst_last),
       .pop_data  (aw_plan),
       .fill_count()
   );
@@ -303,16 +317,41 @@ module erm_dma_wb
   assign burst_claim = aw_plan.narrow ?
       (BUF_CNT_W'({burst_scratch_lines, 2'b00}) - BUF_CNT_W'(burst_tail ? aw_plan.narrow_short : 2'b00)) :
       burst_scratch_lines;
-  assign lines_in = (buffered_q >= burst_claim);
 
-  assign aw_abort = ctx_work_dead(ctx_keys[aw_plan.done.ctx], aw_plan.inc);
-  assign aw_valid = aw_plan_valid && retire_space && kind_ready && lines_in && !aw_abort &&
+  // The walker cuts the next burst while the one before waits for its AW, so a burst reaches
+  // the write hub from flops, and bursts still leave one a cycle.
+  assign walk = aw_plan_valid && (!burst_valid_q || aw_step);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_valid_q <= 1'b0;
+    end else if (!burst_valid_q || aw_step) begin
+      burst_valid_q <= aw_plan_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk) begin
+      burst_q.line   <= aw_line;
+      burst_q.lines  <= burst_lines;
+      burst_q.last   <= burst_last;
+      burst_q.claim  <= burst_claim;
+      burst_q.narrow <= aw_plan.narrow;
+      burst_q.inc    <= aw_plan.inc;
+      burst_q.done   <= aw_plan.done;
+    end
+  end
+
+  assign lines_in = (buffered_q >= burst_q.claim);
+
+  assign aw_abort = ctx_work_dead(ctx_keys[burst_q.done.ctx], burst_q.inc);
+  assign aw_valid = burst_valid_q && retire_space && kind_ready && lines_in && !aw_abort &&
       (drops_ahead_q == '0);
-  assign aw_burst.line = aw_line;
-  assign aw_burst.len = AXI_LEN_W'(burst_lines - 1'b1);
-  assign aw_burst.narrow = aw_plan.narrow;
+  assign aw_burst.line = burst_q.line;
+  assign aw_burst.len = AXI_LEN_W'(burst_q.lines - 1'b1);
+  assign aw_burst.narrow = burst_q.narrow;
   assign aw_fire = aw_valid && aw_ready;
-  assign aw_drop = aw_plan_valid && retire_space && kind_ready && lines_in && aw_abort;
+  assign aw_drop = burst_valid_q && retire_space && kind_ready && lines_in && aw_abort;
   assign aw_step = aw_fire || aw_drop;
 
   // Scratch lines in the return buffer that no burst has claimed yet, and dropped bursts whose
@@ -326,7 +365,7 @@ module erm_dma_wb
       drops_ahead_q <= '0;
     end else begin
       buf_push_q1 <= scr_dma_rd_data_valid || rd_skip;
-      buffered_q <= buffered_q + BUF_CNT_W'(buf_push_q1) - (aw_step ? burst_claim : '0);
+      buffered_q <= buffered_q + BUF_CNT_W'(buf_push_q1) - (aw_step ? burst_q.claim : '0);
       drops_ahead_q <= drops_ahead_q + ($bits(
           drops_ahead_q
       ))'(aw_drop) - ($bits(
@@ -338,13 +377,13 @@ module erm_dma_wb
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_started_q <= 1'b0;
-    end else if (aw_step) begin
+    end else if (walk) begin
       aw_started_q <= !burst_last;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (aw_step) begin
+    if (walk) begin
       if (page_room == (HOST_PAGE_OFF_W + 1)'(burst_lines)) begin
         aw_line_q <= {aw_line[LINE_ADDR_W-1:HOST_PAGE_OFF_W] + 1'b1, HOST_PAGE_OFF_W'(0)};
       end else begin
@@ -361,7 +400,7 @@ module erm_dma_wb
       .clk         (clk),
       .rst_n       (rst_n),
       .push        (aw_step),
-      .push_tag    ({burst_last, aw_plan.inc, aw_plan.done}),
+      .push_tag    ({burst_q.last, burst_q.inc, burst_q.done}),
       .push_done   (aw_drop),
       .space       (retire_space),
       .push_idx    (aw_idx),

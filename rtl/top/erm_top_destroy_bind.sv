@@ -12,7 +12,7 @@ bind erm_top erm_top_destroy_chk u_destroy_chk (
     .m_axi_arready(m_axi_arready),
     .m_axi_arid(m_axi_arid),
     .wb_aw_valid(u_dma.u_wb.aw_fire),
-    .wb_aw_ctx(u_dma.u_wb.aw_plan.done.ctx),
+    .wb_aw_ctx(u_dma.u_wb.burst_q.done.ctx),
     .hostwr_aw_valid(u_dma.u_hostwr.aw_fire),
     .hostwr_aw_ctx(u_dma.u_hostwr.burst.done.ctx),
     .m_axi_rvalid(m_axi_rvalid),
