@@ -316,7 +316,8 @@ module erm_dma_hostwr
       .fill_count()
   );
 
-  erm_fifo #(
+  // closed bursts, with the head in flops for its AW request
+  erm_dma_head_fifo #(
       .data_t(burst_t),
       .DEPTH (BURST_DEPTH)
   ) u_bursts (
