@@ -531,11 +531,19 @@ module erm_dma
       inc_t        inc;
     } scr_line_t;
 
-    logic        fp8_port_valid;
-    logic        port_fp8_ready;
-    erm_scr_wr_t fp8_port_wr;
-    inc_t        fp8_port_inc;
-    scr_line_t   port_scr_line;
+    logic             fp8_port_valid;
+    logic             port_fp8_ready;
+    erm_scr_wr_t      fp8_port_wr;
+    inc_t             fp8_port_inc;
+    scr_line_t        port_scr_line;
+
+    logic             fp8_port_beat_valid;
+    logic             port_fp8_beat_ready;
+    erm_txrd_beat_t   fp8_port_beat;
+    logic             hostwr_port_ready;
+    logic             port_fp8_hostwr_valid;
+    logic             fp8_port_hostwr_ready;
+    erm_hostwr_beat_t port_fp8_hostwr;
 
     erm_dma_fp8_load u_fp8_load (
         .clk             (clk),
@@ -555,7 +563,8 @@ module erm_dma
 
     // The widening unit's output valid picks every data bit of the line, so the scratch port
     // is registered here, a cycle after the pick. Lines leave in the order they were counted
-    // for their acknowledgements.
+    // for their acknowledgements. The payload port after its own widening is registered
+    // for the same reason.
     erm_pipe_reg #(
         .data_t(scr_line_t)
     ) u_scr_port (
@@ -582,17 +591,47 @@ module erm_dma
         .path_fp8_valid   (path_fp8_valid),
         .fp8_path_ready   (fp8_path_ready),
         .path_fp8_beat    (path_fp8_beat),
-        .dma_tx_beat_valid(dma_tx_beat_valid),
-        .tx_dma_beat_ready(tx_dma_beat_ready),
-        .dma_tx_beat      (dma_tx_beat)
+        .dma_tx_beat_valid(fp8_port_beat_valid),
+        .tx_dma_beat_ready(port_fp8_beat_ready),
+        .dma_tx_beat      (fp8_port_beat)
     );
+
+    erm_pipe_reg #(
+        .data_t(erm_txrd_beat_t)
+    ) u_tx_port (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (fp8_port_beat_valid),
+        .in_ready (port_fp8_beat_ready),
+        .in_data  (fp8_port_beat),
+        .out_valid(dma_tx_beat_valid),
+        .out_ready(tx_dma_beat_ready),
+        .out_data (dma_tx_beat)
+    );
+
+    // The narrowing's ready comes from deep in the unit, so received beats enter through a
+    // register slice whose ready is a flop.
+    erm_pipe_reg #(
+        .data_t(erm_hostwr_beat_t)
+    ) u_hostwr_port (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (cmb_dma_hostwr_valid && active_q),
+        .in_ready (hostwr_port_ready),
+        .in_data  (cmb_dma_hostwr),
+        .out_valid(port_fp8_hostwr_valid),
+        .out_ready(fp8_port_hostwr_ready),
+        .out_data (port_fp8_hostwr)
+    );
+
+    assign dma_cmb_hostwr_ready = active_q && hostwr_port_ready;
 
     erm_dma_fp8_hostwr u_fp8_hostwr (
         .clk             (clk),
         .rst_n           (rst_n),
-        .cmb_fp8_valid   (cmb_dma_hostwr_valid),
-        .fp8_cmb_ready   (dma_cmb_hostwr_ready),
-        .cmb_fp8_beat    (cmb_dma_hostwr),
+        .cmb_fp8_valid   (port_fp8_hostwr_valid),
+        .fp8_cmb_ready   (fp8_port_hostwr_ready),
+        .cmb_fp8_beat    (port_fp8_hostwr),
         .fp8_hostwr_valid(fp8_hostwr_valid),
         .hostwr_fp8_ready(hostwr_fp8_ready),
         .fp8_hostwr_beat (fp8_hostwr_beat)
