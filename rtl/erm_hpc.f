@@ -2,6 +2,7 @@ rtl/pkg/erm_pkg.sv
 rtl/dma/erm_dma_pkg.sv
 rtl/seq/erm_seq_pkg.sv
 rtl/common/erm_fifo.sv
+rtl/common/erm_shift_fifo.sv
 rtl/common/erm_lzc.sv
 rtl/common/erm_pipe_reg.sv
 rtl/common/erm_ram_1p.sv

@@ -97,10 +97,32 @@ module erm_combine
   assign beat = uxp_cmb_beat;
   assign payload = !beat.announce && !beat.drain;
   assign result_vline = beat.recv.result_vline + vline_t'(beat.beat);
+
+  // host address of the beat
+  localparam int unsigned OFFSET_W = CHUNK_LINES_W + BYTE_OFF_W;
+  localparam int unsigned UPPER_W = ADDR_W - OFFSET_W;
+
+  logic [OFFSET_W-1:0] host_offset;
+  logic [  OFFSET_W:0] host_low;
+  logic [ UPPER_W-1:0] host_upper;
+  logic [ UPPER_W-1:0] host_upper_next;
+
   // four FP32 lines narrow into one destination line
-  assign host_addr = beat.recv.dst_addr + (beat.recv.narrow ?
-      addr_t'({beat.beat[CHUNK_LINES_W-1:2], BYTE_OFF_W'(0)}) :
-      addr_t'({beat.beat, BYTE_OFF_W'(0)}));
+  assign host_offset = beat.recv.narrow ?
+      OFFSET_W'({beat.beat[CHUNK_LINES_W-1:2], BYTE_OFF_W'(0)}) : {beat.beat, BYTE_OFF_W'(0)};
+
+  // The offset reaches only the low bits. The upper bits take its carry from an
+  // incrementer built beside the add, each bit from an AND of the bits below.
+  assign host_low = {1'b0, beat.recv.dst_addr[OFFSET_W-1:0]} + {1'b0, host_offset};
+  assign host_upper = beat.recv.dst_addr[ADDR_W-1:OFFSET_W];
+
+  always_comb begin
+    for (int unsigned i = 0; i < UPPER_W; i++) begin
+      host_upper_next[i] = host_upper[i] ^ (&(host_upper | ~((UPPER_W'(1) << i) - 1'b1)));
+    end
+  end
+
+  assign host_addr = {host_low[OFFSET_W] ? host_upper_next : host_upper, host_low[OFFSET_W-1:0]};
 
   // A drain waits until earlier host beats have left, and a combining beat until its operand is here.
   always_comb begin
@@ -122,15 +144,27 @@ module erm_combine
   assign cmb_uxp_beat_ready = beat_ready;
   assign beat_fire = uxp_cmb_beat_valid && beat_ready;
 
+  // an announce or drain accepted, independent of the operand
+  logic receive_edge;
+
+  assign receive_edge = uxp_cmb_beat_valid && live_q &&
+      (beat.announce || (beat.drain && !host_pending));
+
   // own operand
   localparam int unsigned PENDING = ALU_STAGES - 1;
 
   logic                        take;
   logic                        store_push;
+  erm_scr_addr_t               alu_write_addr;
+  logic                        side_write_valid;
+  erm_scr_addr_t               side_write_addr;
   logic          [PENDING-1:0] pending_valid_q;
-  erm_scr_addr_t               pending_addr_q  [PENDING];
+  erm_scr_addr_t               pending_addr_q   [PENDING];
 
-  assign take = beat_fire && payload && (beat.recv.kind == RCV_COMBINE);
+  // The ALU valid is spelled out from the operand valid rather than through the
+  // beat ready, so it stays two gates from the operand flops.
+  assign take = uxp_cmb_beat_valid && live_q && payload && (beat.recv.kind == RCV_COMBINE) &&
+      operand_valid;
   assign store_push = beat_fire && payload && (beat.recv.kind == RCV_STORE);
 
   // lines on their way to the write port, youngest first
@@ -152,7 +186,7 @@ module erm_combine
   erm_combine_operand u_operand (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .open                 (beat_fire && !payload),
+      .open                 (receive_edge),
       .open_reads           (beat.announce && (beat.recv.kind == RCV_COMBINE)),
       .open_ctx             (beat.recv.ctx),
       .open_vline           (beat.recv.operand_vline),
@@ -162,8 +196,11 @@ module erm_combine
       .take                 (take),
       .pending_valid        (pending_valid_q),
       .pending_addr         (pending_addr_q),
-      .write_valid          (cmb_scr_wr_valid),
-      .write                (cmb_scr_wr),
+      .alu_write_valid      (alu_cmb_valid),
+      .alu_write_addr       (alu_write_addr),
+      .side_write_valid     (side_write_valid),
+      .side_write_addr      (side_write_addr),
+      .write_data           (cmb_scr_wr.data),
       .cmb_scr_rd_valid     (cmb_scr_rd_valid),
       .scr_cmb_rd_ready     (scr_cmb_rd_ready),
       .cmb_scr_rd_addr      (cmb_scr_rd_addr),
@@ -180,12 +217,14 @@ module erm_combine
       };
   assign cmb_alu_left = beat.recv.local_left ? operand : beat.data;
   assign cmb_alu_right = beat.recv.local_left ? beat.data : operand;
+  // Only combining beats enter the ALU, and their results go to scratch, so the
+  // tag carries no host address.
   assign cmb_alu_tag = '{
           ctx: beat.recv.ctx,
           pair: beat.recv.pair,
           kind: beat.recv.kind,
           result_vline: result_vline,
-          dst_addr: host_addr,
+          dst_addr: '0,
           keep: beat.keep,
           last: beat.last,
           drain: 1'b0
@@ -258,10 +297,12 @@ module erm_combine
   assign side_out = side_q[ALU_STAGES-1];
   assign side_out_valid = side_valid_q[ALU_STAGES-1];
 
-  assign cmb_scr_wr_valid = alu_cmb_valid || (side_out_valid && (side_out.kind == SIDE_STORE));
-  assign cmb_scr_wr.addr = alu_cmb_valid ?
-      '{ctx: alu_cmb_tag.ctx, vline: alu_cmb_tag.result_vline} :
-      '{ctx: side_out.ctx, vline: side_out.vline};
+  assign alu_write_addr = '{ctx: alu_cmb_tag.ctx, vline: alu_cmb_tag.result_vline};
+  assign side_write_valid = side_out_valid && (side_out.kind == SIDE_STORE);
+  assign side_write_addr = '{ctx: side_out.ctx, vline: side_out.vline};
+
+  assign cmb_scr_wr_valid = alu_cmb_valid || side_write_valid;
+  assign cmb_scr_wr.addr = alu_cmb_valid ? alu_write_addr : side_write_addr;
   assign cmb_scr_wr.data = alu_cmb_valid ? alu_cmb_result : store_data;
 
   assign cmb_uxp_done_valid = (alu_cmb_valid && alu_cmb_tag.last) || (side_out_valid &&
@@ -277,7 +318,7 @@ module erm_combine
 
   assign host_pending = host_count != '0;
 
-  erm_fifo #(
+  erm_shift_fifo #(
       .data_t(erm_hostwr_beat_t),
       .DEPTH (HOST_BEATS)
   ) u_host (

@@ -27,9 +27,12 @@ module erm_combine_operand
 
     // lines still in the ALU, and the line written in this cycle
     input logic          [PENDING-1:0] pending_valid,
-    input erm_scr_addr_t               pending_addr [PENDING],
-    input logic                        write_valid,
-    input erm_scr_wr_t                 write,
+    input erm_scr_addr_t               pending_addr    [PENDING],
+    input logic                        alu_write_valid,
+    input erm_scr_addr_t               alu_write_addr,
+    input logic                        side_write_valid,
+    input erm_scr_addr_t               side_write_addr,
+    input line_t                       write_data,
 
     // scratch read port A
     output logic          cmb_scr_rd_valid,
@@ -86,7 +89,10 @@ module erm_combine_operand
     end
   end
 
-  assign next_written = write_valid && (write.addr == next_addr);
+  // Each source of the write is compared apart, because the ALU's valid also
+  // steers the whole write line and reaches its address mux late.
+  assign next_written = (alu_write_valid && (alu_write_addr == next_addr)) ||
+      (side_write_valid && (side_write_addr == next_addr));
 
   // A request that was not taken is offered again unchanged, even when a new receive has begun
   // meanwhile. Its line then counts as stale. A new request is raised only once no line in the
@@ -141,32 +147,46 @@ module erm_combine_operand
   logic                      forward_fire;
   line_t                     forward_line_q;
   logic  [OPERAND_LINES-1:0] forward_flag_q;
+  logic  [OPERAND_LINES-1:0] forward_flag_next;
   logic  [       FLAG_W-1:0] flag_write_q;
   logic  [       FLAG_W-1:0] flag_read_q;
-  logic                      return_forwarded;
+  logic  [       FLAG_W-1:0] flag_read_next;
+  logic                      return_forwarded_q;
   line_t                     return_line;
 
   assign forward_fire = rd_fire && !hold_q && next_written;
-  assign return_forwarded = forward_flag_q[flag_read_q];
-  assign return_line = return_forwarded ? forward_line_q : scr_cmb_rd_data;
+  assign return_line  = return_forwarded_q ? forward_line_q : scr_cmb_rd_data;
+
+  // The flag of the next returning line is looked up a cycle early, because its
+  // select fans out to every bit of both ALU operands.
+  always_comb begin
+    forward_flag_next = forward_flag_q;
+    if (rd_fire) begin
+      forward_flag_next[flag_write_q] = forward_fire;
+    end
+  end
+
+  assign flag_read_next = flag_read_q + FLAG_W'(scr_cmb_rd_data_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      forward_busy_q <= 1'b0;
-      forward_flag_q <= '0;
-      flag_write_q   <= '0;
-      flag_read_q    <= '0;
+      forward_busy_q     <= 1'b0;
+      forward_flag_q     <= '0;
+      flag_write_q       <= '0;
+      flag_read_q        <= '0;
+      return_forwarded_q <= 1'b0;
     end else begin
+      return_forwarded_q <= forward_flag_next[flag_read_next];
       if (rd_fire) begin
         forward_flag_q[flag_write_q] <= forward_fire;
         flag_write_q <= flag_write_q + 1'b1;
       end
       if (scr_cmb_rd_data_valid) begin
-        flag_read_q <= flag_read_q + 1'b1;
+        flag_read_q <= flag_read_next;
       end
       if (forward_fire) begin
         forward_busy_q <= 1'b1;
-      end else if (scr_cmb_rd_data_valid && return_forwarded) begin
+      end else if (scr_cmb_rd_data_valid && return_forwarded_q) begin
         forward_busy_q <= 1'b0;
       end
     end
@@ -174,7 +194,7 @@ module erm_combine_operand
 
   always_ff @(posedge clk) begin
     if (forward_fire) begin
-      forward_line_q <= write.data;
+      forward_line_q <= write_data;
     end
   end
 
@@ -184,27 +204,50 @@ module erm_combine_operand
   logic   line_pop;
   logic   line_present;
   line_t  line_head;
-  logic   front_valid;
-  logic   front_stale;
-  logic   front_leave;
+  count_t line_count;
+  logic   lines_held_next;
+  logic   fresh_next;
+  logic   fresh_q;
+  logic   held_fresh_q;
+  // each 64-bit slice of the operand has its own copy of the select
+  localparam int unsigned SLICE_W = 64;
+  localparam int unsigned SLICES = DATA_W / SLICE_W;
+
+  logic [SLICES-1:0] pick_head_q;
+  logic [SLICES-1:0] pick_forward_q;
+  logic [SLICES-1:0] pick_return_q;
+  logic front_valid;
+  logic front_stale;
+  logic front_leave;
   count_t used_next;
+  count_t stale_next;
 
   // The queue holds at most the lines owed, so it cannot overflow.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic   line_push_ready;
-  count_t line_count;
+  logic line_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign front_valid   = line_present || scr_cmb_rd_data_valid;
-  assign front_stale   = stale_q != '0;
-  assign front_leave   = front_valid && (front_stale || take);
-  assign line_pop      = line_present && front_leave;
-  assign line_push     = scr_cmb_rd_data_valid && (line_present || !front_leave);
-  assign operand_valid = front_valid && !front_stale;
-  assign operand       = line_present ? line_head : return_line;
-  assign used_next     = used_q + count_t'(rd_fire) - count_t'(front_leave);
+  assign front_valid = line_present || scr_cmb_rd_data_valid;
+  assign front_stale = stale_q != '0;
+  assign front_leave = front_valid && (front_stale || take);
+  assign line_pop = line_present && front_leave;
+  assign line_push = scr_cmb_rd_data_valid && (line_present || !front_leave);
+  assign used_next = used_q + count_t'(rd_fire) - count_t'(front_leave);
 
-  erm_fifo #(
+  // Operand valid and the operand select are set up a cycle early in flops of
+  // their own, so the ALU ports start a gate or two after flops. The valid's
+  // flops stay apart from the select's, which fan out to every operand bit.
+  assign operand_valid = held_fresh_q || (fresh_q && scr_cmb_rd_data_valid);
+  always_comb begin
+    for (int unsigned slice = 0; slice < SLICES; slice++) begin
+      operand[slice*SLICE_W+:SLICE_W] =
+          (line_head[slice*SLICE_W+:SLICE_W] & {SLICE_W{pick_head_q[slice]}}) |
+          (forward_line_q[slice*SLICE_W+:SLICE_W] & {SLICE_W{pick_forward_q[slice]}}) |
+          (scr_cmb_rd_data[slice*SLICE_W+:SLICE_W] & {SLICE_W{pick_return_q[slice]}});
+    end
+  end
+
+  erm_shift_fifo #(
       .data_t(line_t),
       .DEPTH (OPERAND_LINES)
   ) u_lines (
@@ -219,18 +262,35 @@ module erm_combine_operand
       .fill_count(line_count)
   );
 
+  always_comb begin
+    if (open) begin
+      stale_next = used_next - count_t'(advance);
+    end else begin
+      stale_next = stale_q - count_t'(front_leave && front_stale) +
+          count_t'(rd_fire && !req_current);
+    end
+  end
+
+  assign fresh_next = (stale_next == '0);
+  assign lines_held_next = (line_count + count_t'(line_push) - count_t'(line_pop)) != '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      used_q  <= '0;
-      stale_q <= '0;
+      used_q         <= '0;
+      stale_q        <= '0;
+      fresh_q        <= 1'b1;
+      held_fresh_q   <= 1'b0;
+      pick_head_q    <= '0;
+      pick_forward_q <= '0;
+      pick_return_q  <= '1;
     end else begin
-      used_q <= used_next;
-      if (open) begin
-        stale_q <= used_next - count_t'(advance);
-      end else begin
-        stale_q <= stale_q - count_t'(front_leave && front_stale) +
-            count_t'(rd_fire && !req_current);
-      end
+      used_q         <= used_next;
+      stale_q        <= stale_next;
+      fresh_q        <= fresh_next;
+      held_fresh_q   <= lines_held_next && fresh_next;
+      pick_head_q    <= {SLICES{lines_held_next}};
+      pick_forward_q <= {SLICES{!lines_held_next && forward_flag_next[flag_read_next]}};
+      pick_return_q  <= {SLICES{!lines_held_next && !forward_flag_next[flag_read_next]}};
     end
   end
 

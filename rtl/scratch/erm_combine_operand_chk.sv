@@ -4,26 +4,36 @@ module erm_combine_operand_chk
 #(
     parameter int unsigned OPERAND_LINES = 4,
     localparam int unsigned BEATS_W = $bits(pkt_bytes_t) - BYTE_OFF_W + 1,
-    localparam int unsigned COUNT_W = $clog2(OPERAND_LINES + 1)
+    localparam int unsigned COUNT_W = $clog2(OPERAND_LINES + 1),
+    localparam int unsigned FLAG_W = $clog2(OPERAND_LINES),
+    localparam int unsigned SLICES = DATA_W / 64
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        open,
-    input logic                        open_reads,
-    input ctx_id_t                     open_ctx,
-    input vline_t                      open_vline,
-    input logic          [BEATS_W-1:0] open_beats,
-    input logic                        rd_fire,
-    input logic                        req_current,
-    input erm_scr_addr_t               cmb_scr_rd_addr,
-    input logic          [COUNT_W-1:0] used_q,
-    input logic          [COUNT_W-1:0] stale_q,
-    input logic                        line_push,
-    input logic                        line_push_ready,
-    input logic                        line_pop,
-    input logic                        line_present,
-    input logic                        take,
-    input logic                        operand_valid
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              open,
+    input logic                              open_reads,
+    input ctx_id_t                           open_ctx,
+    input vline_t                            open_vline,
+    input logic          [      BEATS_W-1:0] open_beats,
+    input logic                              rd_fire,
+    input logic                              req_current,
+    input erm_scr_addr_t                     cmb_scr_rd_addr,
+    input logic          [      COUNT_W-1:0] used_q,
+    input logic          [      COUNT_W-1:0] stale_q,
+    input logic                              line_push,
+    input logic                              line_push_ready,
+    input logic                              line_pop,
+    input logic                              line_present,
+    input logic                              take,
+    input logic                              operand_valid,
+    input logic                              fresh_q,
+    input logic                              held_fresh_q,
+    input logic          [       SLICES-1:0] pick_head_q,
+    input logic          [       SLICES-1:0] pick_forward_q,
+    input logic          [       SLICES-1:0] pick_return_q,
+    input logic                              return_forwarded_q,
+    input logic          [OPERAND_LINES-1:0] forward_flag_q,
+    input logic          [       FLAG_W-1:0] flag_read_q
 );
 
   default clocking cb @(posedge clk);
@@ -43,6 +53,20 @@ module erm_combine_operand_chk
   assert property (line_pop |-> line_present);
   take_needs_operand :
   assert property (take |-> operand_valid);
+
+  // early copies of the operand selects
+  fresh_copy :
+  assert property (fresh_q == (stale_q == '0));
+  held_fresh_copy :
+  assert property (held_fresh_q == (line_present && fresh_q));
+  forwarded_copy :
+  assert property (return_forwarded_q == forward_flag_q[flag_read_q]);
+  pick_head_copy :
+  assert property (pick_head_q == {SLICES{line_present}});
+  pick_forward_copy :
+  assert property (pick_forward_q == {SLICES{!line_present && return_forwarded_q}});
+  pick_return_copy :
+  assert property (pick_return_q == {SLICES{!line_present && !return_forwarded_q}});
 
   // every read for the open receive is its next line, and none lies past its last beat
   ctx_id_t               recv_ctx_q;

@@ -2,6 +2,7 @@ rtl/pkg/erm_pkg.sv
 rtl/common/erm_ram_1p.sv
 rtl/common/erm_ram_1r1w.sv
 rtl/common/erm_fifo.sv
+rtl/common/erm_shift_fifo.sv
 rtl/common/erm_rr_arb.sv
 rtl/common/erm_lzc.sv
 rtl/alu/erm_alu_fadd.sv
