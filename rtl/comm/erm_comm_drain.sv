@@ -36,7 +36,7 @@ module erm_comm_drain
   logic                   fetch_q;
   logic                   head_valid_q;
   timer_t                 head_q;
-  logic     [STAMP_W-1:0] elapsed_q;
+  logic                   expired_q;
   logic                   elapsed_ok_q;
   logic     [TIMER_W-1:0] ram_rdata;
   timer_t                 push_timer;
@@ -102,18 +102,20 @@ module erm_comm_drain
     end
   end
 
-  // head expiry, one cycle behind the head
+  // Head expiry, one cycle behind the head. The quiet time is compared as the
+  // elapsed time is registered, so the setting's compare stays off the expiry
+  // and the state pipeline's pick behind it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       elapsed_ok_q <= 1'b0;
-      elapsed_q    <= '0;
+      expired_q    <= 1'b0;
     end else begin
       elapsed_ok_q <= head_valid_q && !pop && !fetch_q;
-      elapsed_q    <= now_q - head_q.stamp;
+      expired_q    <= (now_q - head_q.stamp) >= drain_quiet;
     end
   end
 
-  assign expire_valid = head_valid_q && elapsed_ok_q && (elapsed_q >= drain_quiet);
+  assign expire_valid = head_valid_q && elapsed_ok_q && expired_q;
   assign expire_comm  = head_q.comm;
 
 endmodule

@@ -139,6 +139,7 @@ module erm_comm_state
 
   // stage 1: update
   logic                               s1_valid_q;
+  logic                               s1_bank_read_q;
   op_t                                s1_op_q;
   flags_t                             s1_flags_q;
   logic            [     STATE_W-1:0] ram_rdata;
@@ -174,7 +175,6 @@ module erm_comm_state
   logic                               s2_comm_valid_q;
   gen_t                               s2_gen_q;
   seq_t                               s2_next_seq_q;
-  logic                               s2_bank_q;
   commit_res_e                        s2_commit_res_q;
   logic                               s2_clear_q;
   logic                               s2_retired_q;
@@ -302,13 +302,19 @@ module erm_comm_state
       .rd_data(ram_rdata)
   );
 
+  // Lookups and commits read the active bank. The read is decided at the pick,
+  // so that the bank's answer select does not wait on the op kind's fan-out.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid_q <= 1'b0;
+      s1_valid_q     <= 1'b0;
+      s1_bank_read_q <= 1'b0;
     end else begin
-      s1_valid_q <= pick_valid;
+      s1_valid_q     <= pick_valid;
+      s1_bank_read_q <= pick_valid && ((pick_op.kind == OP_LOOKUP) || (pick_op.kind == OP_COMMIT));
     end
   end
+
+  assign bank_read = s1_bank_read_q;
 
   always_ff @(posedge clk) begin
     if (pick_valid) begin
@@ -379,16 +385,11 @@ module erm_comm_state
     state_write = 1'b0;
     rx_write = 1'b0;
     timer_push = 1'b0;
-    bank_read = 1'b0;
     bank_write = 1'b0;
     clear_counters = 1'b0;
 
     if (s1_valid_q) begin
       unique case (s1_op_q.kind)
-        OP_LOOKUP: begin
-          bank_read = 1'b1;
-        end
-
         // An admission decided before a destroy may come after it. Its
         // context counts as a user of the destroyed incarnation below.
         OP_ADMIT: begin
@@ -399,7 +400,6 @@ module erm_comm_state
         end
 
         OP_COMMIT: begin
-          bank_read = 1'b1;
           if (s1_commit_res == COMMIT_OK) begin
             new_flags.valid = 1'b1;
             new_flags.shadow = 1'b0;
@@ -543,6 +543,7 @@ module erm_comm_state
   // entry banks: lookups read the active bank, shadow writes go to the other
   erm_comm_banks u_banks (
       .clk      (clk),
+      .rst_n    (rst_n),
       .rd_valid (bank_read),
       .rd_bank  (base_flags.bank),
       .rd_comm  (s1_op_q.comm),
@@ -550,7 +551,6 @@ module erm_comm_state
       .wr_bank  (!base_flags.bank),
       .wr_comm  (s1_op_q.comm),
       .wr_entry (s1_op_q.entry),
-      .rsp_bank (s2_bank_q),
       .rsp_entry(bank_entry)
   );
 
@@ -623,7 +623,6 @@ module erm_comm_state
       s2_comm_valid_q <= base_flags.valid;
       s2_gen_q        <= base_state.gen;
       s2_next_seq_q   <= base_state.next_seq;
-      s2_bank_q       <= base_flags.bank;
       s2_commit_res_q <= s1_commit_res;
       s2_clear_q      <= clear_counters;
       s2_gone_q       <= !base_flags.valid;
