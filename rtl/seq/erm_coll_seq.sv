@@ -267,6 +267,7 @@ module erm_coll_seq
   ctx_id_t                       cpl_ctx;
   status_e                       cpl_status;
   logic                          cpl_out_valid;
+  logic         [      N_CQ-1:0] cpl_out_cq_hot;
   ctx_id_t                       cpl_out_ctx;
   erm_cpl_req_t                  cpl_out;
   logic                          cpl_done_valid;
@@ -709,6 +710,7 @@ module erm_coll_seq
       .tx_seq_ctl_ready  (tx_seq_ctl_ready),
       .seq_tx_ctl        (seq_tx_ctl),
       .cpl_out_valid     (cpl_out_valid),
+      .cpl_out_cq_hot    (cpl_out_cq_hot),
       .cpl_out_ctx       (cpl_out_ctx),
       .cpl_out           (cpl_out)
   );
@@ -721,6 +723,7 @@ module erm_coll_seq
       .imm_entry       (imm_entry),
       .imm_busy        (imm_busy),
       .cpl_out_valid   (cpl_out_valid),
+      .cpl_out_cq_hot  (cpl_out_cq_hot),
       .cpl_out_ctx     (cpl_out_ctx),
       .cpl_out         (cpl_out),
       .ctx_keys        (ctx_keys),

@@ -34,10 +34,18 @@ module erm_coll_seq_chk
     input erm_cpl_req_t                seq_cq_cpl,
     input logic            [ N_CQ-1:0] cq_seq_ready,
     input erm_ctx_key_t    [N_CTX-1:0] seq_rx_ctx_keys,
-    input logic            [  CTX_W:0] seq_regs_live_count
+    input logic            [  CTX_W:0] seq_regs_live_count,
+    input logic                        cpl_out_valid,
+    input logic            [ N_CQ-1:0] cpl_out_cq_hot,
+    input erm_cpl_req_t                cpl_out
 );
 
   logic duplicate_key;
+
+  // one-hot copy of the completion's queue
+  a_cpl_cq_hot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_out_cq_hot == (cpl_out_valid ? (N_CQ'(1) << cpl_out.cq) : '0));
 
   // handshakes
   a_rd_stable :

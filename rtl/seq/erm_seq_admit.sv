@@ -83,7 +83,7 @@ module erm_seq_admit
     output rank_t                        admit_survivor,
     output logic                         admit_early_sends,
     output logic                         admit_give_upper,
-    output logic         [CHUNK_W:0]     admit_hd_chunks,
+    output logic        [     CHUNK_W:0] admit_hd_chunks,
     output chunk_code_e                  admit_chunk_code,
     output logic                         admit_early_abort,
     output dtype_e                       admit_dtype,
@@ -175,12 +175,18 @@ module erm_seq_admit
   logic [CLAIM_AGE_W-1:0] claim_age_q;
   logic claim_holder;
   logic pages_ok;
-  logic [NPAGES_W:0] pages_with_claim;
+  npages_t pages_next;
+  logic give_upper_q;
+  logic [CHUNK_W:0] hd_chunks_q;
+  npages_t claim_pages_next;
+  logic [NPAGES_W:0] pages_with_claim_q;
 
   logic cmd_fire;
   logic result_fire;
   logic destroy_now;
   logic too_many_chunks;
+  logic too_many_chunks_q;
+  logic [LEN_W-1:0] last_chunk_next;
   logic decide_invalid;
   logic decide_ready;
   logic decide_defer;
@@ -299,17 +305,16 @@ module erm_seq_admit
 
   // decision on a sized collective
   assign destroy_now = comm_all_destroy_valid && (comm_all_destroy_comm == cmd_q.comm);
-  assign too_many_chunks = (last_chunk_wide_q[LEN_W-1:CHUNK_W] != '0);
+  assign too_many_chunks = too_many_chunks_q;
   assign decide_invalid = !rsp_q.valid || destroyed_q || destroy_now;
   assign decide_ready = free_ctx_valid && pages_ok;
   assign decide_defer = (state_q == AD_DECIDE) && !decide_invalid && !too_many_chunks &&
       !decide_ready;
 
   assign claim_holder = claim_valid_q && (claim_ring_q == ring_q);
-  assign pages_with_claim = {1'b0, pages_q} + {1'b0, claim_pages_q};
   assign pages_ok = (scr_seq_free_pages >= pages_q) &&
       (!claim_valid_q || claim_holder ||
-       ({1'b0, scr_seq_free_pages} >= pages_with_claim));
+       ({1'b0, scr_seq_free_pages} >= pages_with_claim_q));
 
   // ---------------------------------------------------------------------------
   // Command flow
@@ -417,8 +422,8 @@ module erm_seq_admit
             state_q <= AD_RESULT;
             result_taken_q <= 1'b0;
             result_pages_q <= (claim_valid_q && !claim_holder) ?
-                ((pages_with_claim > (NPAGES_W + 1)'(PAGES_NEVER)) ? PAGES_NEVER :
-                 npages_t'(pages_with_claim)) : pages_q;
+                ((pages_with_claim_q > (NPAGES_W + 1)'(PAGES_NEVER)) ? PAGES_NEVER :
+                 npages_t'(pages_with_claim_q)) : pages_q;
           end
         end
 
@@ -497,7 +502,8 @@ module erm_seq_admit
     // A chunk runs halving-doubling when it is whole and splits into p'
     // blocks of whole lines, which is C >= 128 p'.
     if (state_q == AD_SIZE) begin
-      last_chunk_wide_q <= barrier ? '0 : LEN_W'(len_minus_one >> chunk_shift);
+      last_chunk_wide_q <= last_chunk_next;
+      too_many_chunks_q <= (last_chunk_next[LEN_W-1:CHUNK_W] != '0);
       last_bytes_q <= barrier ? '0 : pkt_bytes_t'((len_minus_one & chunk_mask) + 1'b1);
       buf_pages_q <= barrier ? 5'd1 : 5'((buf_bytes_minus_one >> PAGE_SHIFT) + 1'b1);
       hd_pages_q <= (in_fold && !rank[0]) ? 5'(chunk_pages) :
@@ -518,10 +524,27 @@ module erm_seq_admit
       early_sends_q <= hd_select_q && !fold_odd_q && !fold_even_q &&
           (step0_partner >= (fold_ranks_q >> 1));
     end
+    // The match pipeline's copy takes these two at the admit strobe, straight
+    // from flops, so they are formed here a cycle before the decision.
     if (state_q == AD_PLAN2) begin
-      buffers_q <= buffers;
-      pages_q   <= NPAGES_W'(buffers) * NPAGES_W'(halving_q ? hd_pages_q : buf_pages_q);
+      buffers_q    <= buffers;
+      pages_q      <= pages_next;
+      give_upper_q <= (nranks_t'(survivor_q) & (nranks_t'(1) << (steps_q - 4'd1))) == '0;
+      hd_chunks_q  <= hd_select_q ? (CHUNK_W + 1)'(whole_chunks) : '0;
     end
+  end
+
+  assign last_chunk_next = barrier ? '0 : LEN_W'(len_minus_one >> chunk_shift);
+  assign pages_next = (state_q == AD_PLAN2) ?
+      NPAGES_W'(buffers) * NPAGES_W'(halving_q ? hd_pages_q : buf_pages_q) : pages_q;
+
+  // The sum of a command's pages and the claim's is kept in a register of its
+  // own from the next values of both, so the admit strobe starts with the
+  // compare against the scratch's free count.
+  assign claim_pages_next = (decide_defer && !claim_valid_q) ? pages_q : claim_pages_q;
+
+  always_ff @(posedge clk) begin
+    pages_with_claim_q <= {1'b0, pages_next} + {1'b0, claim_pages_next};
   end
 
   // ---------------------------------------------------------------------------
@@ -600,8 +623,8 @@ module erm_seq_admit
   assign admit_rank = rsp_q.entry.rank;
   assign admit_survivor = survivor_q;
   assign admit_early_sends = early_sends_q;
-  assign admit_give_upper = (nranks_t'(survivor_q) & (nranks_t'(1) << (steps_q - 4'd1))) == '0;
-  assign admit_hd_chunks = hd_select_q ? (CHUNK_W + 1)'(whole_chunks) : '0;
+  assign admit_give_upper = give_upper_q;
+  assign admit_hd_chunks = hd_chunks_q;
   assign admit_chunk_code = rsp_q.entry.chunk_code;
   assign admit_early_abort = early_hit;
   // a barrier carries no data, so its headers show datatype, operation and flags as 0

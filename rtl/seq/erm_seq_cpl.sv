@@ -18,6 +18,7 @@ module erm_seq_cpl
 
     // context completions
     input  logic                     cpl_out_valid,
+    input  logic         [ N_CQ-1:0] cpl_out_cq_hot,
     input  ctx_id_t                  cpl_out_ctx,
     input  erm_cpl_req_t             cpl_out,
     input  erm_ctx_key_t [N_CTX-1:0] ctx_keys,
@@ -46,8 +47,11 @@ module erm_seq_cpl
   logic pipe_go;
   logic [DROP_W-1:0] drops_q;
   logic drop_now;
+  logic [$bits(erm_cpl_t)-1:0] slot_pick;
 
-  assign pipe_go  = cpl_out_valid && cq_seq_ready[cpl_out.cq];
+  // The port's ready and data selects come from one-hot flops and the
+  // arbiter's one-hot grant, so no index is decoded on the way to the port.
+  assign pipe_go  = (cpl_out_cq_hot & cq_seq_ready) != '0;
   assign slot_req = slot_valid_q & cq_seq_ready;
   assign slot_go  = slot_any && !pipe_go;
 
@@ -69,7 +73,14 @@ module erm_seq_cpl
     if (pipe_go) begin
       seq_cq_cpl = cpl_out;
     end else begin
-      seq_cq_cpl = '{cq: slot_idx, entry: slot_q[slot_idx]};
+      seq_cq_cpl = '{cq: slot_idx, entry: erm_cpl_t'(slot_pick)};
+    end
+  end
+
+  always_comb begin
+    slot_pick = '0;
+    for (int q = 0; q < N_CQ; q++) begin
+      slot_pick = slot_pick | (slot_q[q] & {$bits(erm_cpl_t) {slot_gnt[q]}});
     end
   end
 

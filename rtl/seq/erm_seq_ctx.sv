@@ -140,6 +140,7 @@ module erm_seq_ctx
   // request registers of the two valid/ready ports
   logic                                    free_req_q;
   ctx_id_t                                 free_req_ctx_q;
+  npages_t                                 free_req_pages_q;
   // the arbiters' index outputs are used, not their one-hot grants
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [               N_CTX-1:0] free_gnt;
@@ -401,13 +402,17 @@ module erm_seq_ctx
 
   assign free_take = free_pick_valid && (!free_req_q || (seq_scr_free_valid && scr_seq_free_ready));
 
+  // The page count is copied into the request register, so the port comes
+  // straight from flops. It holds still while the context waits in CTX_PAGES.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_req_q     <= 1'b0;
-      free_req_ctx_q <= '0;
+      free_req_q       <= 1'b0;
+      free_req_ctx_q   <= '0;
+      free_req_pages_q <= '0;
     end else if (free_take) begin
-      free_req_q     <= 1'b1;
-      free_req_ctx_q <= free_pick;
+      free_req_q       <= 1'b1;
+      free_req_ctx_q   <= free_pick;
+      free_req_pages_q <= pages_q[free_pick];
     end else if (seq_scr_free_valid && scr_seq_free_ready) begin
       free_req_q <= 1'b0;
     end
@@ -415,7 +420,7 @@ module erm_seq_ctx
 
   // at most PEND_DEPTH releases wait for their done pulse
   assign seq_scr_free_valid = free_req_q && free_pend_room;
-  assign seq_scr_free = '{ctx: free_req_ctx_q, pages: pages_q[free_req_ctx_q]};
+  assign seq_scr_free = '{ctx: free_req_ctx_q, pages: free_req_pages_q};
 
   // ---------------------------------------------------------------------------
   // Completion requests, one at a time

@@ -78,6 +78,7 @@ module erm_seq_issue
     input  logic                      tx_seq_ctl_ready,
     output erm_ctl_pkt_t              seq_tx_ctl,
     output logic                      cpl_out_valid,
+    output logic          [ N_CQ-1:0] cpl_out_cq_hot,
     output ctx_id_t                   cpl_out_ctx,
     output erm_cpl_req_t              cpl_out
 );
@@ -513,12 +514,16 @@ module erm_seq_issue
     cpl_desc.entry.ring = snap.ring;
   end
 
-  // completions leave from a register, one cycle after the other descriptors
+  // Completions leave from a register, one cycle after the other descriptors.
+  // The queue of a valid completion is also kept one-hot, for the ready select
+  // at the completion port.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cpl_out_valid <= 1'b0;
+      cpl_out_valid  <= 1'b0;
+      cpl_out_cq_hot <= '0;
     end else begin
-      cpl_out_valid <= i1_valid_q && (i1_q.kind == REQ_CPL);
+      cpl_out_valid  <= i1_valid_q && (i1_q.kind == REQ_CPL);
+      cpl_out_cq_hot <= (i1_valid_q && (i1_q.kind == REQ_CPL)) ? (N_CQ'(1) << cpl_desc.cq) : '0;
     end
   end
 
@@ -530,7 +535,8 @@ module erm_seq_issue
   end
 
   // output queues
-  erm_fifo #(
+  // the post port leaves straight from the queue's head flops
+  erm_shift_fifo #(
       .data_t(post_out_t),
       .DEPTH (POST_DEPTH)
   ) u_post_out (

@@ -1,5 +1,6 @@
 rtl/pkg/erm_pkg.sv
 rtl/common/erm_fifo.sv
+rtl/common/erm_shift_fifo.sv
 rtl/common/erm_ram_1p.sv
 rtl/common/erm_ram_1r1w.sv
 rtl/common/erm_rr_arb.sv
