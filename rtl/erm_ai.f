@@ -43,7 +43,6 @@ rtl/dma/erm_dma_cq.sv
 rtl/dma/erm_dma_err.sv
 rtl/dma/erm_dma_fetch_path.sv
 rtl/dma/erm_dma_find_first.sv
-rtl/dma/erm_dma_head_fifo.sv
 rtl/dma/erm_dma_hostwr.sv
 rtl/dma/erm_dma_line_fifo.sv
 rtl/dma/erm_dma_load_path.sv

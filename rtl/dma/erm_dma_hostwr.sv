@@ -317,7 +317,7 @@ module erm_dma_hostwr
   );
 
   // closed bursts, with the head in flops for its AW request
-  erm_dma_head_fifo #(
+  erm_shift_fifo #(
       .data_t(burst_t),
       .DEPTH (BURST_DEPTH)
   ) u_bursts (

@@ -147,7 +147,7 @@ module erm_dma_rd_req
 
   // Intake, sized on the way in. The fetch and payload heads sit in flops for the grant, and
   // the load intake stays a plain FIFO, because its input also makes the load ready.
-  erm_dma_head_fifo #(
+  erm_shift_fifo #(
       .data_t(fetch_entry_t),
       .DEPTH (2)
   ) u_fetch_fifo (
@@ -186,7 +186,7 @@ module erm_dma_rd_req
       .fill_count()
   );
 
-  erm_dma_head_fifo #(
+  erm_shift_fifo #(
       .data_t(tx_entry_t),
       .DEPTH (2)
   ) u_tx_fifo (

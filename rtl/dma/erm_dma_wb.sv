@@ -251,7 +251,7 @@ module erm_dma_wb
   /* verilator lint_off PINCONNECTEMPTY */
 
   // the AW walker's sizing starts from the plan head, so the head sits in flops
-  erm_dma_head_fifo #(
+  erm_shift_fifo #(
       .data_t(aw_plan_t),
       .DEPTH (PLAN_DEPTH)
   ) u_aw_plan (

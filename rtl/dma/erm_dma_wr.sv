@@ -127,9 +127,6 @@ module erm_dma_wr
   logic                          w_take;
   wr_beat_t                      w_out;
 
-  logic        [  PENDING_W-1:0] pending_left;
-  logic        [  PENDING_W-1:0] pending_sum    [  WR_CLIENTS];
-  logic        [  PENDING_W-1:0] pending_next;
 
   logic                          b_valid_q1;
   logic        [    WR_ID_W-1:0] b_id_q1;
@@ -219,7 +216,7 @@ module erm_dma_wr
 
   // W in AW order, with the head in flops, because the completion writer's beat ready
   // follows it
-  erm_dma_head_fifo #(
+  erm_shift_fifo #(
       .data_t(order_t),
       .DEPTH (AXI_MAX_WRITES)
   ) u_order (
@@ -268,18 +265,9 @@ module erm_dma_wr
       .out_data (w_out)
   );
 
-  assign m_axi_wdata  = w_out.data;
-  assign m_axi_wstrb  = w_out.strb;
-  assign m_axi_wlast  = w_out.last;
-
-  // Beats granted and not yet in the W register. Each client's burst is summed while the
-  // grant is decided, and the grant only picks a sum.
-  assign pending_left = pending_q - PENDING_W'(w_take);
-  for (genvar i = 0; i < WR_CLIENTS; i++) begin : g_pending
-    assign pending_sum[i] = pending_left + PENDING_W'(aw_burst[i].len) + 1'b1;
-  end
-  assign pending_next = cq_issue ? pending_sum[WRC_CQ] :
-      (data_issue ? pending_sum[issue_client] : pending_left);
+  assign m_axi_wdata = w_out.data;
+  assign m_axi_wstrb = w_out.strb;
+  assign m_axi_wlast = w_out.last;
 
   // beats in flight, and writes without their response
   always_ff @(posedge clk or negedge rst_n) begin
@@ -294,7 +282,8 @@ module erm_dma_wr
       end else if (cq_issue && (cq_streak_q != STREAK_W'(CQ_STREAK))) begin
         cq_streak_q <= cq_streak_q + 1'b1;
       end
-      pending_q <= pending_next;
+      pending_q <= pending_q + (issue ? PENDING_W'(issue_burst.len) + 1'b1 : '0) -
+          PENDING_W'(w_take);
       writes_q <= writes_q + WRITES_W'(issue) - WRITES_W'(b_valid_q1);
       cq_writes_q <= cq_writes_q + CQ_WRITES_W'(cq_issue) - CQ_WRITES_W'(b_valid_q1 && b_cq);
     end

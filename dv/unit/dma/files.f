@@ -6,7 +6,7 @@ rtl/common/erm_pipe_reg.sv
 rtl/common/erm_rr_arb.sv
 rtl/dma/erm_dma_pkg.sv
 rtl/dma/erm_dma_find_first.sv
-rtl/dma/erm_dma_head_fifo.sv
+rtl/common/erm_shift_fifo.sv
 rtl/dma/erm_dma_rotate.sv
 rtl/dma/erm_dma_realign.sv
 rtl/dma/erm_dma_line_fifo.sv
