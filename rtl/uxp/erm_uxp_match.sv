@@ -292,6 +292,10 @@ module erm_uxp_match
   logic [$clog2(2*HOLDOFF_DEPTH+1)-1:0] holdoff_fill;
   logic holdoff_host_due;
   logic holdoff_local_due;
+  logic holdoff_host_dead;
+  logic holdoff_local_dead;
+  logic resend_dead_m0;
+  logic resend_dead_m1;
   erm_send_t holdoff_host_send;
   erm_send_t holdoff_local_send;
   erm_send_t holdoff_send;
@@ -341,6 +345,8 @@ module erm_uxp_match
   assign resend_host_m0 = host_resend_ok && (!local_resend_ok || prefer_host_resend_q);
   assign resend_ok = host_resend_ok || local_resend_ok;
   assign holdoff_send = resend_host_m0 ? holdoff_host_send : holdoff_local_send;
+  // A head whose context died in the cycle of its offer is dropped in stage 1 like a killed one.
+  assign resend_dead_m0 = resend_host_m0 ? holdoff_host_dead : holdoff_local_dead;
 
   always_comb begin
     op_m0 = OP_NONE;
@@ -519,6 +525,7 @@ module erm_uxp_match
       send_valid_m1 <= send_valid_m0;
       early_m1 <= early_m0;
       rx_key_inc_m1 <= ctx_keys[rx_hdr.ctx].inc;
+      resend_dead_m1 <= resend_dead_m0;
     end
     if (op_m0 == OP_RESEND) begin
       post_m1.send <= holdoff_send;
@@ -542,7 +549,7 @@ module erm_uxp_match
       end
       OP_RESEND: begin
         kill_arrive_hit_m1 = kill_arrive_valid && (kill_arrive_ctx == post_m1.send.ctx);
-        killed_m1 = ctx_killing[post_m1.send.ctx] || kill_arrive_hit_m1;
+        killed_m1 = ctx_killing[post_m1.send.ctx] || kill_arrive_hit_m1 || resend_dead_m1;
       end
       default: begin
         kill_arrive_hit_m1 = 1'b0;
@@ -824,6 +831,7 @@ module erm_uxp_match
       .fill         (holdoff_host_fill),
       .due_valid    (holdoff_host_due),
       .due_send     (holdoff_host_send),
+      .due_dead     (holdoff_host_dead),
       .due_pop      ((op_m0 == OP_RESEND) && resend_host_m0),
       .ctx_killing  (ctx_killing),
       .ctx_keys     (ctx_keys)
@@ -841,6 +849,7 @@ module erm_uxp_match
       .fill         (holdoff_local_fill),
       .due_valid    (holdoff_local_due),
       .due_send     (holdoff_local_send),
+      .due_dead     (holdoff_local_dead),
       .due_pop      ((op_m0 == OP_RESEND) && !resend_host_m0),
       .ctx_killing  (ctx_killing),
       .ctx_keys     (ctx_keys)

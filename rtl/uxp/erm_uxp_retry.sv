@@ -1,6 +1,7 @@
 // Holdoff queue: a received retry becomes one resend once the holdoff has passed. A resend whose
 // context is being killed, is aborting or has moved on to a new tag is dead, and the head pops it
-// at once without a resend.
+// without a resend. The due flags are flops worked out a cycle ahead, so the offer of the head
+// reaches the match pipeline's operation choice straight from registers.
 module erm_uxp_retry
   import erm_pkg::*;
 #(
@@ -17,6 +18,7 @@ module erm_uxp_retry
 
     output logic      due_valid,
     output erm_send_t due_send,
+    output logic      due_dead,
     input  logic      due_pop,
 
     // dead resends
@@ -37,26 +39,42 @@ module erm_uxp_retry
   logic [PTR_W-1:0] write_ptr_q;
   logic [PTR_W-1:0] read_ptr_q;
   logic [TIME_W-1:0] now_q;
+  logic [TIME_W-1:0] now_next;
   logic [$clog2(DEPTH+1)-1:0] fill_q;
-  logic [TIME_W-1:0] elapsed;
+  logic [DEPTH-1:0] entry_due_q;
+  logic [DEPTH-1:0] entry_due_next;
+  logic push;
   logic head_valid;
-  holdoff_entry_t head;
   logic [DEPTH-1:0] entry_live_q;
   logic [DEPTH-1:0] entry_dead;
   logic head_live;
   logic pop;
 
   assign head_valid = entry_valid_q[read_ptr_q];
-  assign head = entry_q[read_ptr_q];
   assign head_live = entry_live_q[read_ptr_q] && !entry_dead[read_ptr_q];
   assign push_room = !entry_valid_q[write_ptr_q];
   assign fill = fill_q;
 
-  // Entries leave in arrival order and all wait the same holdoff, so only the head is timed.
-  assign elapsed = now_q - head.arrival;
-  assign due_valid = head_valid && head_live && (elapsed >= retry_holdoff);
-  assign due_send = head.send;
+  // The head is offered once its holdoff has passed, from flops alone. A head that dies in the
+  // cycle of its offer is still offered, and due_dead tells the match pipeline to drop the resend.
+  assign push = push_valid && push_room;
+  assign due_valid = head_valid && entry_live_q[read_ptr_q] && entry_due_q[read_ptr_q];
+  assign due_send = entry_q[read_ptr_q].send;
+  assign due_dead = entry_dead[read_ptr_q];
   assign pop = head_valid && ((due_pop && due_valid) || !head_live);
+
+  // holdoff passed by the next cycle, for every entry
+  assign now_next = now_q + 1'b1;
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      if (push && write_ptr_q == PTR_W'(i)) begin
+        entry_due_next[i] = (TIME_W'(1) >= retry_holdoff);
+      end else begin
+        entry_due_next[i] = (TIME_W'(now_next - entry_q[i].arrival) >= retry_holdoff);
+      end
+    end
+  end
 
   // dead entries
   always_comb begin
@@ -67,7 +85,7 @@ module erm_uxp_retry
   end
 
   always_ff @(posedge clk) begin
-    if (push_valid && push_room) begin
+    if (push) begin
       entry_q[write_ptr_q].send <= push_send;
       entry_q[write_ptr_q].arrival <= now_q;
     end
@@ -81,13 +99,15 @@ module erm_uxp_retry
       read_ptr_q <= '0;
       now_q <= '0;
       fill_q <= '0;
+      entry_due_q <= '0;
     end else begin
       entry_live_q <= entry_live_q & ~entry_dead;
-      if ((push_valid && push_room) != pop) begin
-        fill_q <= (push_valid && push_room) ? fill_q + 1'b1 : fill_q - 1'b1;
+      entry_due_q  <= entry_due_next;
+      if (push != pop) begin
+        fill_q <= push ? fill_q + 1'b1 : fill_q - 1'b1;
       end
-      now_q <= now_q + 1'b1;
-      if (push_valid && push_room) begin
+      now_q <= now_next;
+      if (push) begin
         entry_valid_q[write_ptr_q] <= 1'b1;
         entry_live_q[write_ptr_q] <= 1'b1;
         write_ptr_q <= write_ptr_q + 1'b1;
