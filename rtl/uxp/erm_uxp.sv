@@ -147,11 +147,7 @@ module erm_uxp
   erm_recv_t steer_recv;
   logic steer_pop;
   logic lookup_valid;
-  comm_id_t lookup_comm;
-  gen_t lookup_gen;
-  seq_t lookup_seq;
-  step_t lookup_step;
-  chunk_t lookup_chunk;
+  logic lookup_post;
   logic pool_hit_m1;
   logic [POOL_ID_W-1:0] pool_hit_id_m1;
   dtype_e pool_hit_dtype_m1;
@@ -327,11 +323,7 @@ module erm_uxp
       .steer_mode         (steer_mode),
       .steer_recv         (steer_recv),
       .lookup_valid       (lookup_valid),
-      .lookup_comm        (lookup_comm),
-      .lookup_gen         (lookup_gen),
-      .lookup_seq         (lookup_seq),
-      .lookup_step        (lookup_step),
-      .lookup_chunk       (lookup_chunk),
+      .lookup_post        (lookup_post),
       .pool_hit_m1        (pool_hit_m1),
       .pool_hit_id_m1     (pool_hit_id_m1),
       .pool_hit_dtype_m1  (pool_hit_dtype_m1),
@@ -406,11 +398,17 @@ module erm_uxp
       .clk              (clk),
       .rst_n            (rst_n),
       .lookup_valid     (lookup_valid),
-      .lookup_comm      (lookup_comm),
-      .lookup_gen       (lookup_gen),
-      .lookup_seq       (lookup_seq),
-      .lookup_step      (lookup_step),
-      .lookup_chunk     (lookup_chunk),
+      .lookup_post      (lookup_post),
+      .header_comm      (rx_uxp_beat.hdr.hdr.comm),
+      .header_gen       (rx_uxp_beat.hdr.hdr.gen),
+      .header_seq       (rx_uxp_beat.hdr.hdr.seq),
+      .header_step      (rx_uxp_beat.hdr.hdr.step),
+      .header_chunk     (rx_uxp_beat.hdr.hdr.chunk),
+      .post_comm        (seq_uxp_post.send.comm),
+      .post_gen         (seq_uxp_post.send.gen),
+      .post_seq         (seq_uxp_post.send.seq),
+      .post_step        (seq_uxp_post.recv.step),
+      .post_chunk       (seq_uxp_post.recv.chunk),
       .hit_m1           (pool_hit_m1),
       .hit_id_m1        (pool_hit_id_m1),
       .hit_dtype_m1     (pool_hit_dtype_m1),

@@ -87,11 +87,7 @@ module erm_uxp_match
 
     // pool
     output logic                            lookup_valid,
-    output comm_id_t                        lookup_comm,
-    output gen_t                            lookup_gen,
-    output seq_t                            lookup_seq,
-    output step_t                           lookup_step,
-    output chunk_t                          lookup_chunk,
+    output logic                            lookup_post,
     input  logic                            pool_hit_m1,
     input  logic       [     POOL_ID_W-1:0] pool_hit_id_m1,
     input  dtype_e                          pool_hit_dtype_m1,
@@ -397,22 +393,10 @@ module erm_uxp_match
     end
   end
 
-  // pool lookup
-  always_comb begin
-    lookup_valid = (op_m0 == OP_ARRIVE) || (op_m0 == OP_POST);
-    lookup_comm  = rx_hdr.hdr.comm;
-    lookup_gen   = rx_hdr.hdr.gen;
-    lookup_seq   = rx_hdr.hdr.seq;
-    lookup_step  = rx_hdr.hdr.step;
-    lookup_chunk = rx_hdr.hdr.chunk;
-    if (op_m0 == OP_POST) begin
-      lookup_comm  = post.send.comm;
-      lookup_gen   = post.send.gen;
-      lookup_seq   = post.send.seq;
-      lookup_step  = post.recv.step;
-      lookup_chunk = post.recv.chunk;
-    end
-  end
+  // Pool lookup, of the header's key for an arrival and of (send comm, gen, seq, receive step,
+  // chunk) for a post. The pool takes both keys from the ports.
+  assign lookup_valid = (op_m0 == OP_ARRIVE) || (op_m0 == OP_POST);
+  assign lookup_post = (op_m0 == OP_POST);
 
   // stage 0 reads, with the stage 1 writes and this cycle's kill and admission forwarded
   assign rx_slot = slot_of(rx_hdr.ctx, rx_hdr.hdr.chunk[PAIR_W-1:0]);

@@ -17,13 +17,19 @@ module erm_uxp_pool
     input logic clk,
     input logic rst_n,
 
-    // lookup in stage 0, results in stage 1
+    // lookup in stage 0 of the header's key or the post's, results in stage 1
     input  logic                          lookup_valid,
-    input  comm_id_t                      lookup_comm,
-    input  gen_t                          lookup_gen,
-    input  seq_t                          lookup_seq,
-    input  step_t                         lookup_step,
-    input  chunk_t                        lookup_chunk,
+    input  logic                          lookup_post,
+    input  comm_id_t                      header_comm,
+    input  gen_t                          header_gen,
+    input  seq_t                          header_seq,
+    input  step_t                         header_step,
+    input  chunk_t                        header_chunk,
+    input  comm_id_t                      post_comm,
+    input  gen_t                          post_gen,
+    input  seq_t                          post_seq,
+    input  step_t                         post_step,
+    input  chunk_t                        post_chunk,
     output logic                          hit_m1,
     output logic       [   POOL_ID_W-1:0] hit_id_m1,
     output dtype_e                        hit_dtype_m1,
@@ -150,8 +156,13 @@ module erm_uxp_pool
   block_t block_next_q[POOL_BLOCKS];
 
   // lookup
-  pool_key_t lookup_key;
+  pool_key_t header_key;
+  pool_key_t post_key;
   pool_key_t admit_key;
+  logic [N_ENTRIES-1:0] header_match;
+  logic [N_ENTRIES-1:0] post_match;
+  logic admit_header;
+  logic admit_post;
   logic [N_ENTRIES-1:0] key_match;
   logic [N_ENTRIES-1:0] comm_match;
   logic [N_ENTRIES-1:0] key_match_m1;
@@ -191,6 +202,9 @@ module erm_uxp_pool
   ctx_id_t kill_count_ctx_q;
   logic [KILL_CNT_W-1:0] kill_left_q[N_CTX];
   logic [KILL_CNT_W-1:0] kill_count;
+  logic [KILL_CNT_W-1:0] kill_left_added[N_CTX];
+  logic kill_freed;
+  ctx_id_t kill_freed_ctx;
 
   // context key compare, shared by the kill and the stale scan
   erm_ctx_key_t check_key;
@@ -222,25 +236,54 @@ module erm_uxp_pool
   logic [$clog2(STALE_DEPTH+1)-1:0] stale_fill;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Lowest set bit, by a tree of pairs that is six levels deep for 64 bits, and 0 for none. A
+  // loop over the bits would give a chain of 64 cells.
+  function automatic entry_id_t lowest_set(logic [N_ENTRIES-1:0] bits);
+    logic [N_ENTRIES-1:0] any;
+    entry_id_t id[N_ENTRIES];
+    any = bits;
+    for (int unsigned n = 0; n < N_ENTRIES; n++) begin
+      id[n] = '0;
+    end
+    for (int unsigned level = 0; level < POOL_ID_W; level++) begin
+      for (int unsigned n = 0; n < (N_ENTRIES >> (level + 1)); n++) begin
+        if (!any[2*n] && any[2*n+1]) begin
+          id[n] = id[2*n+1] | (entry_id_t'(1) << level);
+        end else begin
+          id[n] = id[2*n];
+        end
+        any[n] = any[2*n] || any[2*n+1];
+      end
+    end
+    return id[0];
+  endfunction
+
   // A commit to generation g keeps g and the generations ahead of it.
   function automatic logic retired(gen_t new_gen, gen_t gen);
     return (gen != new_gen) && !gen_ahead(new_gen, gen);
   endfunction
 
-  // lookup in stage 0, with an admission in stage 1 forwarded
-  assign lookup_key = '{lookup_comm, lookup_gen, lookup_seq, lookup_step, lookup_chunk};
-  assign admit_key  = '{admit_comm, admit_gen, admit_seq, admit_step, admit_chunk};
-  assign admit_hot  = admit_valid ? (N_ENTRIES'(1) << admit_id) : '0;
+  // Lookup in stage 0, with an admission in stage 1 forwarded. Both keys are compared and the
+  // operation picks a result, so the choice of operation runs beside the compare, not ahead of
+  // it. Only arrivals use the blocks of their communicator, so that compare takes the header.
+  assign header_key = '{header_comm, header_gen, header_seq, header_step, header_chunk};
+  assign post_key = '{post_comm, post_gen, post_seq, post_step, post_chunk};
+  assign admit_key = '{admit_comm, admit_gen, admit_seq, admit_step, admit_chunk};
+  assign admit_hot = admit_valid ? (N_ENTRIES'(1) << admit_id) : '0;
+  assign admit_header = (admit_key == header_key);
+  assign admit_post = (admit_key == post_key);
 
   always_comb begin
     for (int unsigned e = 0; e < N_ENTRIES; e++) begin
-      key_match[e]  = valid_q[e] && !doomed_q[e] && (key_q[e] == lookup_key);
-      comm_match[e] = valid_q[e] && (key_q[e].comm == lookup_comm);
+      header_match[e] = valid_q[e] && !doomed_q[e] && (key_q[e] == header_key);
+      post_match[e]   = valid_q[e] && !doomed_q[e] && (key_q[e] == post_key);
+      comm_match[e]   = valid_q[e] && (key_q[e].comm == header_comm);
     end
-    if (admit_valid && admit_key == lookup_key) begin
+    key_match = lookup_post ? post_match : header_match;
+    if (admit_valid && (lookup_post ? admit_post : admit_header)) begin
       key_match = key_match | admit_hot;
     end
-    if (admit_valid && admit_comm == lookup_comm) begin
+    if (admit_valid && admit_comm == header_comm) begin
       comm_match = comm_match | admit_hot;
     end
   end
@@ -253,14 +296,7 @@ module erm_uxp_pool
   end
 
   // stage 1 results
-  always_comb begin
-    hit_id_m1 = '0;
-    for (int e = N_ENTRIES - 1; e >= 0; e--) begin
-      if (key_match_m1[e]) begin
-        hit_id_m1 = entry_id_t'(e);
-      end
-    end
-  end
+  assign hit_id_m1 = lowest_set(key_match_m1);
 
   assign hit_m1 = ((key_match_m1 & valid_q & ~doomed_q) != '0);
   assign hit_dtype_m1 = info_q[hit_id_m1].dtype;
@@ -279,26 +315,12 @@ module erm_uxp_pool
 
   assign free_blocks = free_avail_q;
 
-  always_comb begin
-    admit_id = '0;
-    for (int e = N_ENTRIES - 1; e >= 0; e--) begin
-      if (!valid_q[e]) begin
-        admit_id = entry_id_t'(e);
-      end
-    end
-  end
+  assign admit_id = lowest_set(~valid_q);
 
   assign entry_free = (valid_q != '1);
 
   // block allocation for the entry being filled
-  always_comb begin
-    alloc_block = '0;
-    for (int b = POOL_BLOCKS - 1; b >= 0; b--) begin
-      if (block_free_q[b]) begin
-        alloc_block = block_t'(b);
-      end
-    end
-  end
+  assign alloc_block = block_t'(lowest_set(block_free_q));
 
   assign write_block = (fill_line_q[OFFSET_W-1:0] == '0) ? alloc_block : fill_block_q;
   assign write_addr = {write_block, fill_line_q[OFFSET_W-1:0]};
@@ -360,14 +382,7 @@ module erm_uxp_pool
   // with their owner.
   assign free_pending = valid_q & ~filling_q & (done_q | (doomed_q & ~replaying_q));
 
-  always_comb begin
-    free_id = '0;
-    for (int e = N_ENTRIES - 1; e >= 0; e--) begin
-      if (free_pending[e]) begin
-        free_id = entry_id_t'(e);
-      end
-    end
-  end
+  assign free_id = lowest_set(free_pending);
 
   assign free_valid = (free_pending != '0) && !admit_valid && (stale_room || !stale_tag_q[free_id]);
   assign free_hot = free_valid ? (N_ENTRIES'(1) << free_id) : '0;
@@ -583,6 +598,17 @@ module erm_uxp_pool
     end
   end
 
+  // The free of a killed entry comes late in the cycle, so it picks between two sums.
+  assign kill_freed = free_valid && kill_tagged_q[free_id];
+  assign kill_freed_ctx = kill_tag_q[free_id];
+
+  always_comb begin
+    for (int unsigned c = 0; c < N_CTX; c++) begin
+      kill_left_added[c] = kill_left_q[c] +
+          ((kill_count_valid_q && kill_count_ctx_q == ctx_id_t'(c)) ? kill_count : '0);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kill_match_q <= '0;
@@ -596,9 +622,11 @@ module erm_uxp_pool
       kill_count_valid_q <= kill_valid;
       kill_count_ctx_q <= kill_ctx;
       for (int unsigned c = 0; c < N_CTX; c++) begin
-        kill_left_q[c] <= kill_left_q[c] +
-            ((kill_count_valid_q && kill_count_ctx_q == ctx_id_t'(c)) ? kill_count : '0) -
-            KILL_CNT_W'(free_valid && kill_tagged_q[free_id] && kill_tag_q[free_id] == ctx_id_t'(c));
+        if (kill_freed && kill_freed_ctx == ctx_id_t'(c)) begin
+          kill_left_q[c] <= kill_left_added[c] - 1'b1;
+        end else begin
+          kill_left_q[c] <= kill_left_added[c];
+        end
       end
     end
   end

@@ -72,6 +72,7 @@ module erm_uxp_match_prop
   logic [STEER_MODE_W-1:0] steer_mode;
   erm_recv_t steer_recv;
   logic lookup_valid;
+  logic lookup_post;
   comm_id_t lookup_comm;
   gen_t lookup_gen;
   seq_t lookup_seq;
@@ -153,11 +154,7 @@ module erm_uxp_match_prop
       .steer_mode(steer_mode),
       .steer_recv(steer_recv),
       .lookup_valid(lookup_valid),
-      .lookup_comm(lookup_comm),
-      .lookup_gen(lookup_gen),
-      .lookup_seq(lookup_seq),
-      .lookup_step(lookup_step),
-      .lookup_chunk(lookup_chunk),
+      .lookup_post(lookup_post),
       .pool_hit_m1(pool_hit_m1),
       .pool_hit_id_m1(pool_hit_id_m1),
       .pool_hit_dtype_m1(pool_hit_dtype_m1),
@@ -235,7 +232,14 @@ module erm_uxp_match_prop
   endfunction
 
   assign rx_hdr = rx_hdr_in;
-  assign post   = post_in;
+  assign post = post_in;
+
+  // the key that the pool compares
+  assign lookup_comm = lookup_post ? post.send.comm : rx_hdr.hdr.comm;
+  assign lookup_gen = lookup_post ? post.send.gen : rx_hdr.hdr.gen;
+  assign lookup_seq = lookup_post ? post.send.seq : rx_hdr.hdr.seq;
+  assign lookup_step = lookup_post ? post.recv.step : rx_hdr.hdr.step;
+  assign lookup_chunk = lookup_post ? post.recv.chunk : rx_hdr.hdr.chunk;
 
   logic post_fire;
   logic post_fire_watched;
