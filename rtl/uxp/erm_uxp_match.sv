@@ -197,7 +197,6 @@ module erm_uxp_match
   logic local_room_m0;
   logic post_room_m0;
   logic post_local_q;
-  logic early_m0;
   slot_vec_t admit_mask;
   slot_vec_t early_clear_mask;
 
@@ -426,19 +425,6 @@ module erm_uxp_match
     end
   end
 
-  // The early-send bit of the slot, for the chunk the header names. Chunks that share a slot
-  // start 32 apart, so bit 5 of the chunk number tells the slot's present chunk from the last.
-  always_comb begin
-    early_m0 = early_q[rx_slot] && (early_tag_q[rx_slot] == rx_hdr.hdr.chunk[PAIR_W]);
-    if (early_post_hot[rx_slot]) begin
-      early_m0 = (early_set_hot[rx_slot] || early_m0) &&
-          (post_chunk_m1[PAIR_W] == rx_hdr.hdr.chunk[PAIR_W]);
-    end
-    if (early_clear_mask[rx_slot]) begin
-      early_m0 = 1'b0;
-    end
-  end
-
   erm_ram_1r1w #(
       .WIDTH($bits(recv_slot_t)),
       .DEPTH(N_SLOTS)
@@ -507,7 +493,6 @@ module erm_uxp_match
       recv_valid_m1 <= recv_valid_m0;
       received_m1 <= received_m0;
       send_valid_m1 <= send_valid_m0;
-      early_m1 <= early_m0;
       rx_key_inc_m1 <= ctx_keys[rx_hdr.ctx].inc;
       resend_dead_m1 <= resend_dead_m0;
     end
@@ -559,6 +544,12 @@ module erm_uxp_match
   assign retry_key_m1 = send_valid_m1 && send_key_hit_m1 &&
       (send_entry_m1.step == rx_hdr_m1.hdr.step) && (send_entry_m1.chunk == rx_hdr_m1.hdr.chunk);
   assign retry_ok_m1 = retry_key_m1 && pair_active[{rx_hdr_m1.ctx, send_entry_m1.pair}];
+
+  // The early-send bit of the slot, for the chunk the header names. Chunks that share a slot
+  // start 32 apart, so bit 5 of the chunk number tells the slot's present chunk from the last.
+  // The bit is read in stage 1 from the registered slot. The post, kill and admission of the
+  // arrival's stage 0 cycle have landed by then, so it reads as stage 0 would with them forwarded.
+  assign early_m1 = early_q[slot_m1] && (early_tag_q[slot_m1] == rx_hdr_m1.hdr.chunk[PAIR_W]);
 
   // A retry for halving step 0 of a chunk whose slot still has its early send is answered from
   // host memory. The context of a retry that reaches here unkilled is live and not aborting.

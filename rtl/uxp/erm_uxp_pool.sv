@@ -167,6 +167,7 @@ module erm_uxp_pool
   logic [N_ENTRIES-1:0] comm_match;
   logic [N_ENTRIES-1:0] key_match_m1;
   logic [N_ENTRIES-1:0] comm_match_m1;
+  pool_info_t hit_info_m1;
   logic [N_ENTRIES-1:0] admit_hot;
 
   // filling
@@ -296,13 +297,24 @@ module erm_uxp_pool
   end
 
   // stage 1 results
-  assign hit_id_m1 = lowest_set(key_match_m1);
+  // The keys of live entries are unique, so the match register holds one entry at most, and the
+  // hit is read as an OR of the matching entries.
+  always_comb begin
+    hit_id_m1   = '0;
+    hit_info_m1 = '0;
+    for (int unsigned e = 0; e < N_ENTRIES; e++) begin
+      if (key_match_m1[e]) begin
+        hit_id_m1   = hit_id_m1 | entry_id_t'(e);
+        hit_info_m1 = pool_info_t'(hit_info_m1 | info_q[e]);
+      end
+    end
+  end
 
   assign hit_m1 = ((key_match_m1 & valid_q & ~doomed_q) != '0);
-  assign hit_dtype_m1 = info_q[hit_id_m1].dtype;
-  assign hit_op_m1 = info_q[hit_id_m1].op;
-  assign hit_narrow_m1 = info_q[hit_id_m1].narrow;
-  assign hit_bytes_m1 = info_q[hit_id_m1].bytes;
+  assign hit_dtype_m1 = hit_info_m1.dtype;
+  assign hit_op_m1 = hit_info_m1.op;
+  assign hit_narrow_m1 = hit_info_m1.narrow;
+  assign hit_bytes_m1 = hit_info_m1.bytes;
 
   always_comb begin
     comm_blocks_m1 = '0;

@@ -22,6 +22,8 @@ module erm_uxp_pool_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                             write_valid,
     input logic         [      BLOCK_W-1:0] alloc_block,
+    input logic                             lookup_valid,
+    input logic         [  POOL_BLOCKS-1:0] key_match_m1,
     input logic                             free_valid,
     input logic         [    POOL_ID_W-1:0] free_id,
     input logic                             admit_valid,
@@ -70,6 +72,20 @@ module erm_uxp_pool_chk
   // after the free with no owner.
   a_no_free_while_filling :
   assert property (free_valid |-> !(fill_active_q && fill_id_q == free_id && filling_q[free_id]));
+
+  // The hit is read as an OR of the matching entries, so a lookup matches one entry at most.
+  logic looked_up_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      looked_up_q <= 1'b0;
+    end else begin
+      looked_up_q <= lookup_valid;
+    end
+  end
+
+  a_match_one_entry :
+  assert property (looked_up_q |-> $onehot0(key_match_m1));
 
   // entries
   // A kill frees the entries of its context's key that are in the pool in its cycle, so no entry

@@ -65,7 +65,9 @@ module erm_uxp_release
   logic [LOCAL_PTR_W-1:0] local_write_q;
   logic [LOCAL_PTR_W-1:0] local_read_q;
   logic [LOCAL_CNT_W-1:0] local_count_q;
+  logic [LOCAL_CNT_W-1:0] local_count_next;
   logic local_head_valid;
+  logic local_head_q;
   logic local_pass;
   logic local_fire;
   logic local_store;
@@ -132,8 +134,9 @@ module erm_uxp_release
     end
   end
 
-  // local path
-  assign local_head_valid = (local_count_q != '0);
+  // Local path. The head's valid bit is a flop of its own, because it selects the whole send at
+  // the port.
+  assign local_head_valid = local_head_q;
   assign local_pass = push_local && !local_head_valid;
   assign local_send = local_head_valid ? local_q[local_read_q] : push_send;
   assign local_ahead = local_head_valid ? local_ahead_q[local_read_q] : host_open_q;
@@ -179,21 +182,28 @@ module erm_uxp_release
     end
   end
 
+  always_comb begin
+    local_count_next = local_count_q;
+    if (local_store != local_pop) begin
+      local_count_next = local_store ? local_count_q + 1'b1 : local_count_q - 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       local_write_q <= '0;
       local_read_q  <= '0;
       local_count_q <= '0;
+      local_head_q  <= 1'b0;
     end else begin
       if (local_store) begin
         local_write_q <= local_write_q + 1'b1;
       end
-      if (local_head_valid && local_fire) begin
+      if (local_pop) begin
         local_read_q <= local_read_q + 1'b1;
       end
-      if (local_store != (local_head_valid && local_fire)) begin
-        local_count_q <= local_store ? local_count_q + 1'b1 : local_count_q - 1'b1;
-      end
+      local_count_q <= local_count_next;
+      local_head_q  <= (local_count_next != '0);
     end
   end
 

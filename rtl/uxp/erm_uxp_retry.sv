@@ -63,12 +63,13 @@ module erm_uxp_retry
   assign due_dead = entry_dead[read_ptr_q];
   assign pop = head_valid && ((due_pop && due_valid) || !head_live);
 
-  // holdoff passed by the next cycle, for every entry
+  // Holdoff passed by the next cycle, for every entry. A push only goes to a free place, so a
+  // free place is worked out as pushed now, which keeps the late push out of it.
   assign now_next = now_q + 1'b1;
 
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      if (push && write_ptr_q == PTR_W'(i)) begin
+      if (!entry_valid_q[i]) begin
         entry_due_next[i] = (TIME_W'(1) >= retry_holdoff);
       end else begin
         entry_due_next[i] = (TIME_W'(now_next - entry_q[i].arrival) >= retry_holdoff);
