@@ -111,6 +111,7 @@ module erm_uxp
   logic [N_CTX-1:0] killing_q;
   logic kill_in_valid_q;
   ctx_id_t kill_ctx_q;
+  logic [N_CTX-1:0] kill_in_hot_q;
   logic [N_CTX-1:0] drain_request_q;
   logic [N_CTX-1:0] drained_q;
   logic [N_CTX-1:0] kill_hot;
@@ -251,12 +252,16 @@ module erm_uxp
   // The kill takes effect a cycle after it arrives, which keeps the port off the post decision.
   // Only stage 1 of the match pipeline sees it in its arrival cycle, so that no post of the
   // context commits once the kill is in.
+  // The kill is also kept decoded, so that the context vectors take it without a decoder after
+  // the flop.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kill_in_valid_q <= 1'b0;
       kill_ctx_q <= '0;
+      kill_in_hot_q <= '0;
     end else begin
       kill_in_valid_q <= seq_uxp_kill_valid;
+      kill_in_hot_q   <= seq_uxp_kill_valid ? (N_CTX'(1) << seq_uxp_kill_ctx) : '0;
       if (seq_uxp_kill_valid) begin
         kill_ctx_q <= seq_uxp_kill_ctx;
       end
@@ -264,11 +269,9 @@ module erm_uxp
   end
 
   // a kill for a context already being killed changes nothing
-  assign kill_valid = kill_in_valid_q && !killing_q[kill_ctx_q];
-  assign kill_hot = kill_valid ? (N_CTX'(1) << kill_ctx_q) : '0;
-  // A repeated kill adds nothing to ctx_killing, so the lookup in kill_valid is
-  // left out of it.
-  assign ctx_killing = killing_q | (kill_in_valid_q ? (N_CTX'(1) << kill_ctx_q) : '0);
+  assign kill_hot = kill_in_hot_q & ~killing_q;
+  assign kill_valid = (kill_hot != '0);
+  assign ctx_killing = killing_q | kill_in_hot_q;
 
   // An arrival classified for a context that has since begun to abort, or whose slot now holds
   // another collective, belongs to no live context. Its kill may already have scanned the pool,
@@ -451,6 +454,7 @@ module erm_uxp
       .destroy_valid    (comm_all_destroy_valid),
       .destroy_comm     (comm_all_destroy_comm),
       .kill_valid       (kill_valid),
+      .kill_seen        (kill_in_valid_q),
       .kill_ctx         (kill_ctx_q),
       .ctx_keys         (seq_uxp_ctx_keys),
       .ctx_pool_busy    (ctx_pool_busy),

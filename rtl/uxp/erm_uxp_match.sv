@@ -7,7 +7,7 @@
 // Ordering of an arrival and a post of the same key. A post writes its table
 // entry at stage 0 and sets the slot valid at stage 1. An arrival that enters
 // stage 0 while the post is in stage 1 reads the entry the post wrote a cycle
-// earlier and takes the valid bit forwarded from stage 1, so it sees the post.
+// earlier and reads the valid bit in its own stage 1, so it sees the post.
 // An arrival one cycle ahead decides at stage 1 before the post gets there,
 // and either its new pool entry is forwarded into the post's lookup or its
 // retry is already counted in the stamp of the post's send.
@@ -142,6 +142,8 @@ module erm_uxp_match
   localparam int unsigned CHUNK_SHIFT_BASE = 10;
   localparam int unsigned SHIFT_W = 5;
   localparam int unsigned CTL_DEPTH = 4;
+  localparam int unsigned CTL_PTR_W = $clog2(CTL_DEPTH);
+  localparam int unsigned CTL_CNT_W = $clog2(CTL_DEPTH + 1);
   localparam int unsigned HOLDOFF_DEPTH = 8;
   localparam int unsigned CNT_DEPTH = 8;
   localparam int unsigned CNT_PTR_W = $clog2(CNT_DEPTH);
@@ -185,9 +187,6 @@ module erm_uxp_match
   slot_t rx_slot;
   slot_t post_recv_slot;
   slot_t post_send_slot;
-  logic recv_valid_m0;
-  logic received_m0;
-  logic send_valid_m0;
   logic post_dead_m0;
   logic post_dead_q;
   logic post_drop;
@@ -260,6 +259,8 @@ module erm_uxp_match
   slot_vec_t send_set_hot;
   erm_ctl_pkt_t retry_pkt_m1;
   erm_send_t send_push_beat_m1;
+  erm_send_t send_m1_next;
+  erm_send_t send_push_beat_next;
   logic send_push_m1;
   logic holdoff_push_m1;
   erm_send_t holdoff_send_m1;
@@ -279,7 +280,14 @@ module erm_uxp_match
   logic [HOST_CNT_W-1:0] host_fill;
   logic [LOCAL_CNT_W-1:0] local_fill;
   logic ctl_push_ready;
-  logic [$clog2(CTL_DEPTH+1)-1:0] ctl_fill;
+  logic [CTL_CNT_W-1:0] ctl_fill;
+  erm_ctl_pkt_t ctl_q[CTL_DEPTH];
+  erm_ctl_pkt_t ctl_head_q;
+  logic [CTL_PTR_W-1:0] ctl_write_q;
+  logic [CTL_PTR_W-1:0] ctl_read_q;
+  logic [CTL_PTR_W-1:0] ctl_read_next;
+  logic ctl_push;
+  logic ctl_pop;
   logic holdoff_host_room;
   logic holdoff_local_room;
   logic [$clog2(HOLDOFF_DEPTH+1)-1:0] holdoff_host_fill;
@@ -397,33 +405,13 @@ module erm_uxp_match
   assign lookup_valid = (op_m0 == OP_ARRIVE) || (op_m0 == OP_POST);
   assign lookup_post = (op_m0 == OP_POST);
 
-  // stage 0 reads, with the stage 1 writes and this cycle's kill and admission forwarded
+  // stage 0 table reads
   assign rx_slot = slot_of(rx_hdr.ctx, rx_hdr.hdr.chunk[PAIR_W-1:0]);
   assign post_recv_slot = slot_of(post.recv.ctx, post.recv.chunk[PAIR_W-1:0]);
   assign post_send_slot = slot_of(post.send.ctx, post.send.chunk[PAIR_W-1:0]);
   assign kill_mask = kill_valid ? (slot_vec_t'({N_PAIRS{1'b1}}) << {kill_ctx, pair_id_t'(0)}) : '0;
   assign admit_mask = snap_valid ? (slot_vec_t'({N_PAIRS{1'b1}}) << {snap.ctx, pair_id_t'(0)}) : '0;
   assign early_clear_mask = kill_mask | admit_mask;
-
-  always_comb begin
-    recv_valid_m0 = recv_valid_q[rx_slot];
-    received_m0   = received_q[rx_slot];
-    send_valid_m0 = send_valid_q[rx_slot];
-    if (set_recv_valid_m1 && recv_slot_m1 == rx_slot) begin
-      recv_valid_m0 = 1'b1;
-      received_m0   = 1'b0;
-    end
-    if (set_received_m1 && received_slot_m1 == rx_slot) begin
-      received_m0 = 1'b1;
-    end
-    if (set_send_valid_m1 && send_slot_m1 == rx_slot) begin
-      send_valid_m0 = 1'b1;
-    end
-    if (kill_mask[rx_slot] || admit_mask[rx_slot]) begin
-      recv_valid_m0 = 1'b0;
-      send_valid_m0 = 1'b0;
-    end
-  end
 
   erm_ram_1r1w #(
       .WIDTH($bits(recv_slot_t)),
@@ -486,18 +474,23 @@ module erm_uxp_match
       rx_hdr_m1 <= rx_hdr;
       rx_ctx_live_m1 <= rx_ctx_live;
       rx_payload_m1 <= !rx_last;
-      post_m1 <= post;
+      post_m1.recv <= post.recv;
       post_early_m1 <= post_early;
       post_dead_m1 <= post_dead_m0;
       slot_m1 <= rx_slot;
-      recv_valid_m1 <= recv_valid_m0;
-      received_m1 <= received_m0;
-      send_valid_m1 <= send_valid_m0;
       rx_key_inc_m1 <= ctx_keys[rx_hdr.ctx].inc;
       resend_dead_m1 <= resend_dead_m0;
     end
+    post_m1.send <= send_m1_next;
+  end
+
+  // the send that stage 1 holds in the next cycle, for the release paths' port register
+  always_comb begin
+    send_m1_next = post_m1.send;
     if (op_m0 == OP_RESEND) begin
-      post_m1.send <= holdoff_send;
+      send_m1_next = holdoff_send;
+    end else if (op_m0 != OP_NONE) begin
+      send_m1_next = post.send;
     end
   end
 
@@ -545,10 +538,15 @@ module erm_uxp_match
       (send_entry_m1.step == rx_hdr_m1.hdr.step) && (send_entry_m1.chunk == rx_hdr_m1.hdr.chunk);
   assign retry_ok_m1 = retry_key_m1 && pair_active[{rx_hdr_m1.ctx, send_entry_m1.pair}];
 
+  // The slot's flags are read in stage 1 from the registered slot. The post, kill and admission of
+  // the arrival's stage 0 cycle have landed by then, so they read as stage 0 would with those
+  // forwarded, and the 2,048-way reads stay off the ports.
+  assign recv_valid_m1 = recv_valid_q[slot_m1];
+  assign received_m1 = received_q[slot_m1];
+  assign send_valid_m1 = send_valid_q[slot_m1];
+
   // The early-send bit of the slot, for the chunk the header names. Chunks that share a slot
   // start 32 apart, so bit 5 of the chunk number tells the slot's present chunk from the last.
-  // The bit is read in stage 1 from the registered slot. The post, kill and admission of the
-  // arrival's stage 0 cycle have landed by then, so it reads as stage 0 would with them forwarded.
   assign early_m1 = early_q[slot_m1] && (early_tag_q[slot_m1] == rx_hdr_m1.hdr.chunk[PAIR_W]);
 
   // A retry for halving step 0 of a chunk whose slot still has its early send is answered from
@@ -768,6 +766,8 @@ module erm_uxp_match
   always_comb begin
     send_push_beat_m1 = post_m1.send;
     send_push_beat_m1.stamp = retries_decided_q;
+    send_push_beat_next = send_m1_next;
+    send_push_beat_next.stamp = retries_decided_q + STAMP_W'(refuse_m1);
   end
 
   // an early send and its resends belong to no pair
@@ -903,6 +903,7 @@ module erm_uxp_match
       .rst_n           (rst_n),
       .push_valid      (send_push_m1),
       .push_send       (send_push_beat_m1),
+      .push_send_next  (send_push_beat_next),
       .host_fill       (host_fill),
       .local_fill      (local_fill),
       .pending_host    (host_maybe_m1),
@@ -920,20 +921,35 @@ module erm_uxp_match
       .ctx_queued      (ctx_queued)
   );
 
-  erm_fifo #(
-      .data_t(erm_ctl_pkt_t),
-      .DEPTH (CTL_DEPTH)
-  ) u_ctl_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(refuse_m1),
-      .push_ready(ctl_push_ready),
-      .push_data (retry_pkt_m1),
-      .pop_valid (ctl_valid),
-      .pop_ready (ctl_ready),
-      .pop_data  (ctl),
-      .fill_count(ctl_fill)
-  );
+  // Retry packets wait in a queue whose head is a register of its own, loaded with the head that
+  // the queue will have, so the port is driven from flops.
+  assign ctl_push_ready = (ctl_fill != CTL_CNT_W'(CTL_DEPTH));
+  assign ctl_push = refuse_m1 && ctl_push_ready;
+  assign ctl_valid = (ctl_fill != '0);
+  assign ctl_pop = ctl_valid && ctl_ready;
+  assign ctl = ctl_head_q;
+  assign ctl_read_next = ctl_read_q + CTL_PTR_W'(ctl_pop);
+
+  always_ff @(posedge clk) begin
+    if (ctl_push) begin
+      ctl_q[ctl_write_q] <= retry_pkt_m1;
+    end
+    ctl_head_q <= (ctl_fill == CTL_CNT_W'(ctl_pop)) ? retry_pkt_m1 : ctl_q[ctl_read_next];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_write_q <= '0;
+      ctl_read_q  <= '0;
+      ctl_fill    <= '0;
+    end else begin
+      if (ctl_push) begin
+        ctl_write_q <= ctl_write_q + 1'b1;
+      end
+      ctl_read_q <= ctl_read_next;
+      ctl_fill   <= ctl_fill + CTL_CNT_W'(ctl_push) - CTL_CNT_W'(ctl_pop);
+    end
+  end
 
   // Room for every push is reserved in stage 0, so the push-side readies are never low. The
   // total of the holdoff queues is for the testbenches' probes.

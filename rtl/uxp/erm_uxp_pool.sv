@@ -83,6 +83,7 @@ module erm_uxp_pool
     input  logic                     destroy_valid,
     input  comm_id_t                 destroy_comm,
     input  logic                     kill_valid,
+    input  logic                     kill_seen,
     input  ctx_id_t                  kill_ctx,
     input  erm_ctx_key_t [N_CTX-1:0] ctx_keys,
     output logic         [N_CTX-1:0] ctx_pool_busy,
@@ -402,15 +403,17 @@ module erm_uxp_pool
   // The kill takes the comparators in its cycle and the scan waits. A kill uses the sequencer's
   // key of the context, which is there from admission, so entries of a context that never
   // posted are freed too. An entry admitted in the same cycle is compared as well. The scan
-  // skips aborting contexts, which claim nothing more.
-  assign check_key = kill_valid ? ctx_keys[kill_ctx] : ctx_keys[scan_ptr_q];
+  // skips aborting contexts, which claim nothing more. The key is chosen by the kill's flop
+  // alone, ahead of the lookup that tells a repeated kill, so the scan also waits out a repeated
+  // kill, which frees nothing.
+  assign check_key = kill_seen ? ctx_keys[kill_ctx] : ctx_keys[scan_ptr_q];
 
   // a replay ends when its last line is out, or when its job is skipped before it starts
   assign replay_end_hot = (replay_done_valid ? (N_ENTRIES'(1) << replay_done_id) : '0) |
       (replay_skip_valid ? (N_ENTRIES'(1) << replay_skip_id) : '0);
   // Pool entries hold the key of an arrival, which carries no tag.
   assign unused_check_inc = ^check_key.inc;
-  assign check_valid = check_key.valid && (kill_valid || (scan_step && !check_key.aborting));
+  assign check_valid = check_key.valid && (kill_seen || (scan_step && !check_key.aborting));
   assign admit_check_hit = admit_valid && check_valid && (admit_comm == check_key.comm) &&
       (admit_gen == check_key.gen) && (admit_seq == check_key.seq);
 
@@ -456,7 +459,7 @@ module erm_uxp_pool
   assign admit_retired = admit_valid && retired_now;
   assign candidate_add = commit_match | retired_match | (admit_retired ? admit_hot : '0);
 
-  assign scan_step = (candidate_q != '0) && !kill_valid;
+  assign scan_step = (candidate_q != '0) && !kill_seen;
   assign scan_ptr_next = scan_ptr_q + ctx_id_t'(scan_step);
   assign candidate_kept = scan_step ? (candidate_q & check_hit) : '0;
 

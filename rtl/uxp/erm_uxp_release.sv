@@ -16,9 +16,10 @@ module erm_uxp_release
     input logic clk,
     input logic rst_n,
 
-    // released send, stamped
+    // released send, stamped, and the one that the next cycle may release
     input logic      push_valid,
     input erm_send_t push_send,
+    input erm_send_t push_send_next,
 
     // room, for the match pipeline's stage 0
     output logic [ HOST_CNT_W-1:0] host_fill,
@@ -56,18 +57,24 @@ module erm_uxp_release
   logic host_pass;
   logic host_push_ready;
   send_ahead_t host_open_q;
+  send_ahead_t host_open_next;
   send_ahead_t ahead_now;
   logic [HOST_CNT_W:0] host_free;
   logic [HOST_CNT_W:0] host_used;
 
   erm_send_t local_q[LOCAL_DEPTH];
   send_ahead_t local_ahead_q[LOCAL_DEPTH];
+  send_ahead_t local_ahead_next[LOCAL_DEPTH];
+  send_ahead_t local_ahead_out_q;
   logic [LOCAL_PTR_W-1:0] local_write_q;
   logic [LOCAL_PTR_W-1:0] local_read_q;
   logic [LOCAL_CNT_W-1:0] local_count_q;
   logic [LOCAL_CNT_W-1:0] local_count_next;
   logic local_head_valid;
   logic local_head_q;
+  logic [LOCAL_PTR_W-1:0] local_read_next;
+  erm_send_t local_head_next;
+  erm_send_t local_send_q;
   logic local_pass;
   logic local_fire;
   logic local_store;
@@ -89,10 +96,12 @@ module erm_uxp_release
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_open_q <= '0;
-    end else if (push_host || host_start) begin
-      host_open_q <= host_open_q + send_ahead_t'(push_host) - send_ahead_t'(host_start);
+    end else begin
+      host_open_q <= host_open_next;
     end
   end
+
+  assign host_open_next = host_open_q + send_ahead_t'(push_host) - send_ahead_t'(host_start);
 
   // host path
   // A send released into an empty queue is offered in the same cycle and queued only if the
@@ -134,12 +143,13 @@ module erm_uxp_release
     end
   end
 
-  // Local path. The head's valid bit is a flop of its own, because it selects the whole send at
-  // the port.
+  // Local path. The send at the port comes from a register, loaded with the head that the queue
+  // will have, or else with the send that stage 1 may pass through in the next cycle. That keeps
+  // the head's select off the port's 1,900 ps budget.
   assign local_head_valid = local_head_q;
   assign local_pass = push_local && !local_head_valid;
-  assign local_send = local_head_valid ? local_q[local_read_q] : push_send;
-  assign local_ahead = local_head_valid ? local_ahead_q[local_read_q] : host_open_q;
+  assign local_send = local_send_q;
+  assign local_ahead = local_ahead_out_q;
 
   // A scratch send waits while its context has a result reported early and not yet written, as
   // its payload may be that result. Once offered, it stays offered.
@@ -165,19 +175,39 @@ module erm_uxp_release
     end
   end
 
+  // the head after this cycle's pop, which is this cycle's store if the queue runs empty
+  assign local_read_next = local_read_q + LOCAL_PTR_W'(local_pop);
+  assign local_head_next = (local_count_q == LOCAL_CNT_W'(local_pop)) ? push_send :
+      local_q[local_read_next];
+
   // Every host start takes one off each local entry still behind a host send.
+  always_comb begin
+    for (int unsigned i = 0; i < LOCAL_DEPTH; i++) begin
+      local_ahead_next[i] = local_ahead_q[i];
+      if (local_store && (local_write_q == LOCAL_PTR_W'(i))) begin
+        local_ahead_next[i] = ahead_now;
+      end else if (host_start && (local_ahead_q[i] != '0)) begin
+        local_ahead_next[i] = local_ahead_q[i] - 1'b1;
+      end
+    end
+  end
+
+  // port registers, loaded as the send
+  always_ff @(posedge clk) begin
+    local_send_q <= (local_count_next != '0) ? local_head_next : push_send_next;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      local_ahead_out_q <= '0;
       for (int unsigned i = 0; i < LOCAL_DEPTH; i++) begin
         local_ahead_q[i] <= '0;
       end
     end else begin
+      local_ahead_out_q <= (local_count_next != '0) ? local_ahead_next[local_read_next] :
+          host_open_next;
       for (int unsigned i = 0; i < LOCAL_DEPTH; i++) begin
-        if (local_store && (local_write_q == LOCAL_PTR_W'(i))) begin
-          local_ahead_q[i] <= ahead_now;
-        end else if (host_start && (local_ahead_q[i] != '0)) begin
-          local_ahead_q[i] <= local_ahead_q[i] - 1'b1;
-        end
+        local_ahead_q[i] <= local_ahead_next[i];
       end
     end
   end
@@ -199,9 +229,7 @@ module erm_uxp_release
       if (local_store) begin
         local_write_q <= local_write_q + 1'b1;
       end
-      if (local_pop) begin
-        local_read_q <= local_read_q + 1'b1;
-      end
+      local_read_q  <= local_read_next;
       local_count_q <= local_count_next;
       local_head_q  <= (local_count_next != '0);
     end

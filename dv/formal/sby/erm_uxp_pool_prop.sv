@@ -151,6 +151,7 @@ module erm_uxp_pool_prop
       .destroy_valid    (destroy_valid),
       .destroy_comm     (destroy_comm),
       .kill_valid       (kill_valid),
+      .kill_seen        (kill_valid),
       .kill_ctx         (kill_ctx),
       .ctx_keys         (ctx_keys),
       .ctx_pool_busy    (ctx_pool_busy),
