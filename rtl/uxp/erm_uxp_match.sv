@@ -215,6 +215,9 @@ module erm_uxp_match
   slot_vec_t early_set_hot;
   slot_vec_t early_post_hot;
   logic kill_arrive_hit_m1;
+  ctx_id_t ctx_m0;
+  ctx_id_t ctx_m1;
+  logic killing_m1;
   erm_rx_hdr_t rx_hdr_m1;
   logic rx_ctx_live_m1;
   logic rx_payload_m1;
@@ -245,7 +248,7 @@ module erm_uxp_match
   logic retry_key_m1;
   logic retry_ok_m1;
   logic [ENTRY_BLOCKS_W-1:0] blocks_m1;
-  logic [POOL_COUNT_W:0] quota_need_m1;
+  logic [POOL_COUNT_W:0] quota_left_m1;
   logic claim_m1;
   logic claim_mismatch_m1;
   logic set_received_m1;
@@ -480,6 +483,7 @@ module erm_uxp_match
       slot_m1 <= rx_slot;
       rx_key_inc_m1 <= ctx_keys[rx_hdr.ctx].inc;
       resend_dead_m1 <= resend_dead_m0;
+      ctx_m1 <= ctx_m0;
     end
     post_m1.send <= send_m1_next;
   end
@@ -495,23 +499,35 @@ module erm_uxp_match
   end
 
   // stage 1: arrivals
-  assign post_ctx_m1 = post_m1.recv.valid ? post_m1.recv.ctx : post_m1.send.ctx;
+
+  // The context of the operation, chosen in stage 0, so that stage 1 reads the killing bit and
+  // decodes a post's slots straight from a register. A post names its receive's context, or its
+  // send's if it has no receive.
+  always_comb begin
+    case (op_m0)
+      OP_ARRIVE: ctx_m0 = rx_hdr.ctx;
+      OP_RESEND: ctx_m0 = holdoff_send.ctx;
+      default:   ctx_m0 = post.recv.valid ? post.recv.ctx : post.send.ctx;
+    endcase
+  end
+
+  assign post_ctx_m1 = ctx_m1;
+  assign killing_m1  = ctx_killing[ctx_m1];
 
   // The kill that arrives now is compared, not decoded, because it comes straight from the port.
   always_comb begin
     case (op_m1)
       OP_ARRIVE: begin
         kill_arrive_hit_m1 = kill_arrive_valid && (kill_arrive_ctx == rx_hdr_m1.ctx);
-        killed_m1 = rx_hdr_m1.ctx_hit &&
-            (ctx_killing[rx_hdr_m1.ctx] || kill_arrive_hit_m1 || !rx_ctx_live_m1);
+        killed_m1 = rx_hdr_m1.ctx_hit && (killing_m1 || kill_arrive_hit_m1 || !rx_ctx_live_m1);
       end
       OP_POST: begin
         kill_arrive_hit_m1 = kill_arrive_valid && (kill_arrive_ctx == post_ctx_m1);
-        killed_m1 = ctx_killing[post_ctx_m1] || kill_arrive_hit_m1 || post_dead_m1;
+        killed_m1 = killing_m1 || kill_arrive_hit_m1 || post_dead_m1;
       end
       OP_RESEND: begin
         kill_arrive_hit_m1 = kill_arrive_valid && (kill_arrive_ctx == post_m1.send.ctx);
-        killed_m1 = ctx_killing[post_m1.send.ctx] || kill_arrive_hit_m1 || resend_dead_m1;
+        killed_m1 = killing_m1 || kill_arrive_hit_m1 || resend_dead_m1;
       end
       default: begin
         kill_arrive_hit_m1 = 1'b0;
@@ -590,10 +606,14 @@ module erm_uxp_match
   // header-only entry counts one block, which it never fills, so a quota bounds those entries too.
   assign blocks_m1 = (rx_hdr_m1.hdr.payload_bytes == '0) ? ENTRY_BLOCKS_W'(1) :
       ENTRY_BLOCKS_W'((rx_hdr_m1.hdr.payload_bytes + 32'((1 << BLOCK_SHIFT) - 1)) >> BLOCK_SHIFT);
-  assign quota_need_m1 = (POOL_COUNT_W + 1)'(pool_comm_blocks_m1) + (POOL_COUNT_W + 1)'(blocks_m1);
+  // The quota left after this packet comes from registers, so the communicator's blocks, which
+  // come late from the pool, meet a compare alone.
+  assign quota_left_m1 = (POOL_COUNT_W + 1)'(rx_hdr_m1.quota_blocks) -
+      (POOL_COUNT_W + 1)'(blocks_m1);
   assign pool_room_m1 = (rx_hdr_m1.quota_blocks != '0) &&
-      (quota_need_m1 <= (POOL_COUNT_W + 1)'(rx_hdr_m1.quota_blocks)) && (POOL_COUNT_W'(blocks_m1) <= pool_free_blocks) &&
-      pool_entry_free;
+      ((POOL_COUNT_W + 1)'(blocks_m1) <= (POOL_COUNT_W + 1)'(rx_hdr_m1.quota_blocks)) &&
+      ((POOL_COUNT_W + 1)'(pool_comm_blocks_m1) <= quota_left_m1) &&
+      (POOL_COUNT_W'(blocks_m1) <= pool_free_blocks) && pool_entry_free;
 
   always_comb begin
     accept_m1 = 1'b0;

@@ -204,9 +204,8 @@ module erm_uxp_pool
   ctx_id_t kill_count_ctx_q;
   logic [KILL_CNT_W-1:0] kill_left_q[N_CTX];
   logic [KILL_CNT_W-1:0] kill_count;
-  logic [KILL_CNT_W-1:0] kill_left_added[N_CTX];
-  logic kill_freed;
-  ctx_id_t kill_freed_ctx;
+  logic kill_freed_q;
+  ctx_id_t kill_freed_ctx_q;
 
   // context key compare, shared by the kill and the stale scan
   erm_ctx_key_t check_key;
@@ -613,22 +612,16 @@ module erm_uxp_pool
     end
   end
 
-  // The free of a killed entry comes late in the cycle, so it picks between two sums.
-  assign kill_freed = free_valid && kill_tagged_q[free_id];
-  assign kill_freed_ctx = kill_tag_q[free_id];
-
-  always_comb begin
-    for (int unsigned c = 0; c < N_CTX; c++) begin
-      kill_left_added[c] = kill_left_q[c] +
-          ((kill_count_valid_q && kill_count_ctx_q == ctx_id_t'(c)) ? kill_count : '0);
-    end
-  end
-
+  // A killed entry's free is taken off its context's count a cycle later, from flops, because
+  // the free is decided late in the cycle. The count is above zero until then, so the context
+  // stays busy for that cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kill_match_q <= '0;
       kill_count_valid_q <= 1'b0;
       kill_count_ctx_q <= '0;
+      kill_freed_q <= 1'b0;
+      kill_freed_ctx_q <= '0;
       for (int unsigned c = 0; c < N_CTX; c++) begin
         kill_left_q[c] <= '0;
       end
@@ -636,12 +629,12 @@ module erm_uxp_pool
       kill_match_q <= kill_match & ~kill_tagged_q;
       kill_count_valid_q <= kill_valid;
       kill_count_ctx_q <= kill_ctx;
+      kill_freed_q <= free_valid && kill_tagged_q[free_id];
+      kill_freed_ctx_q <= kill_tag_q[free_id];
       for (int unsigned c = 0; c < N_CTX; c++) begin
-        if (kill_freed && kill_freed_ctx == ctx_id_t'(c)) begin
-          kill_left_q[c] <= kill_left_added[c] - 1'b1;
-        end else begin
-          kill_left_q[c] <= kill_left_added[c];
-        end
+        kill_left_q[c] <= kill_left_q[c] +
+            ((kill_count_valid_q && kill_count_ctx_q == ctx_id_t'(c)) ? kill_count : '0) -
+            KILL_CNT_W'(kill_freed_q && kill_freed_ctx_q == ctx_id_t'(c));
       end
     end
   end
