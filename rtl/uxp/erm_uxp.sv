@@ -111,6 +111,7 @@ module erm_uxp
   logic [N_CTX-1:0] killing_q;
   logic kill_in_valid_q;
   ctx_id_t kill_ctx_q;
+  logic [N_CTX-1:0] kill_in_hot_q;
   logic [N_CTX-1:0] drain_request_q;
   logic [N_CTX-1:0] drained_q;
   logic [N_CTX-1:0] kill_hot;
@@ -147,11 +148,7 @@ module erm_uxp
   erm_recv_t steer_recv;
   logic steer_pop;
   logic lookup_valid;
-  comm_id_t lookup_comm;
-  gen_t lookup_gen;
-  seq_t lookup_seq;
-  step_t lookup_step;
-  chunk_t lookup_chunk;
+  logic lookup_post;
   logic pool_hit_m1;
   logic [POOL_ID_W-1:0] pool_hit_id_m1;
   dtype_e pool_hit_dtype_m1;
@@ -255,12 +252,16 @@ module erm_uxp
   // The kill takes effect a cycle after it arrives, which keeps the port off the post decision.
   // Only stage 1 of the match pipeline sees it in its arrival cycle, so that no post of the
   // context commits once the kill is in.
+  // The kill is also kept decoded, so that the context vectors take it without a decoder after
+  // the flop.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kill_in_valid_q <= 1'b0;
       kill_ctx_q <= '0;
+      kill_in_hot_q <= '0;
     end else begin
       kill_in_valid_q <= seq_uxp_kill_valid;
+      kill_in_hot_q   <= seq_uxp_kill_valid ? (N_CTX'(1) << seq_uxp_kill_ctx) : '0;
       if (seq_uxp_kill_valid) begin
         kill_ctx_q <= seq_uxp_kill_ctx;
       end
@@ -268,11 +269,9 @@ module erm_uxp
   end
 
   // a kill for a context already being killed changes nothing
-  assign kill_valid = kill_in_valid_q && !killing_q[kill_ctx_q];
-  assign kill_hot = kill_valid ? (N_CTX'(1) << kill_ctx_q) : '0;
-  // A repeated kill adds nothing to ctx_killing, so the lookup in kill_valid is
-  // left out of it.
-  assign ctx_killing = killing_q | (kill_in_valid_q ? (N_CTX'(1) << kill_ctx_q) : '0);
+  assign kill_hot = kill_in_hot_q & ~killing_q;
+  assign kill_valid = (kill_hot != '0);
+  assign ctx_killing = killing_q | kill_in_hot_q;
 
   // An arrival classified for a context that has since begun to abort, or whose slot now holds
   // another collective, belongs to no live context. Its kill may already have scanned the pool,
@@ -327,11 +326,7 @@ module erm_uxp
       .steer_mode         (steer_mode),
       .steer_recv         (steer_recv),
       .lookup_valid       (lookup_valid),
-      .lookup_comm        (lookup_comm),
-      .lookup_gen         (lookup_gen),
-      .lookup_seq         (lookup_seq),
-      .lookup_step        (lookup_step),
-      .lookup_chunk       (lookup_chunk),
+      .lookup_post        (lookup_post),
       .pool_hit_m1        (pool_hit_m1),
       .pool_hit_id_m1     (pool_hit_id_m1),
       .pool_hit_dtype_m1  (pool_hit_dtype_m1),
@@ -406,11 +401,17 @@ module erm_uxp
       .clk              (clk),
       .rst_n            (rst_n),
       .lookup_valid     (lookup_valid),
-      .lookup_comm      (lookup_comm),
-      .lookup_gen       (lookup_gen),
-      .lookup_seq       (lookup_seq),
-      .lookup_step      (lookup_step),
-      .lookup_chunk     (lookup_chunk),
+      .lookup_post      (lookup_post),
+      .header_comm      (rx_uxp_beat.hdr.hdr.comm),
+      .header_gen       (rx_uxp_beat.hdr.hdr.gen),
+      .header_seq       (rx_uxp_beat.hdr.hdr.seq),
+      .header_step      (rx_uxp_beat.hdr.hdr.step),
+      .header_chunk     (rx_uxp_beat.hdr.hdr.chunk),
+      .post_comm        (seq_uxp_post.send.comm),
+      .post_gen         (seq_uxp_post.send.gen),
+      .post_seq         (seq_uxp_post.send.seq),
+      .post_step        (seq_uxp_post.recv.step),
+      .post_chunk       (seq_uxp_post.recv.chunk),
       .hit_m1           (pool_hit_m1),
       .hit_id_m1        (pool_hit_id_m1),
       .hit_dtype_m1     (pool_hit_dtype_m1),
@@ -453,6 +454,7 @@ module erm_uxp
       .destroy_valid    (comm_all_destroy_valid),
       .destroy_comm     (comm_all_destroy_comm),
       .kill_valid       (kill_valid),
+      .kill_seen        (kill_in_valid_q),
       .kill_ctx         (kill_ctx_q),
       .ctx_keys         (seq_uxp_ctx_keys),
       .ctx_pool_busy    (ctx_pool_busy),
