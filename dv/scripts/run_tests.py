@@ -108,7 +108,11 @@ def top_tests(listing=None):
 
 KNOWN_ISSUES = ROOT / "dv" / "tests" / "known_issues.txt"
 GRADING = ROOT / "dv" / "tests" / "grading.txt"
-ENTRY = re.compile(r'^(\S+)\s+(?:miss=(\S+)|fail="((?:[^"\\]|\\.)+)")\s+(\S.*)$')
+ENTRY = re.compile(
+    r'^(\S+)\s+(?:miss=(\S+)|fail="((?:[^"\\]|\\.)+)"(?:\s+assert=(\S+))?)\s+(\S.*)$')
+SIM_ERROR = re.compile(r"^ERROR: .*$", re.M)
+# a failed assertion: the simulator's error line, then the time and the assertion's full name
+ASSERT_FAIL = re.compile(r"^ERROR: .*\n\s*Time: \d+\s+Scope: \S*?\.(\w+)$", re.M)
 
 
 def known_issues():
@@ -123,20 +127,33 @@ def known_issues():
         entry = ENTRY.match(line.strip())
         if not entry:
             sys.exit(f"{KNOWN_ISSUES.name} line {number}: want a test name, miss=KEY[,KEY] or "
-                     f'fail="PATTERN", then the reason')
-        name, keys, pattern, reason = entry.groups()
+                     f'fail="PATTERN" with an optional assert=NAME[,NAME], then the reason')
+        name, keys, pattern, asserts, reason = entry.groups()
         known[name] = dict(misses=set(keys.split(",")) if keys else None,
                            pattern=re.compile(pattern.replace('\\"', '"')) if pattern else None,
+                           asserts=set(asserts.split(",")) if asserts else set(),
                            reason=reason)
     return known
+
+
+def allowed_asserts(output, code, issue):
+    """Whether a run's non-zero exit comes only from checker assertions that its known-issue
+    entry names: exit code 1, and every simulator error an assertion failure of such a name."""
+    errors = SIM_ERROR.findall(output)
+    fired = ASSERT_FAIL.findall(output)
+    return (code == 1 and bool(issue.get("asserts")) and len(fired) == len(errors) > 0
+            and set(fired) <= issue["asserts"])
 
 
 def excused(output, code, issue):
     """Whether a failing run failed as its known-issue entry allows and in no other way: on
     figures that the entry names alone, or with a first failure reason that its pattern
-    matches, and in both cases with exit code 0, so with no assertion or simulator error."""
+    matches, and in both cases with exit code 0, or 1 where every simulator error is a failure of
+    an assertion that the entry names."""
     reasons = REASON_LINE.findall(output)
-    if issue is None or code != 0 or len(reasons) != 1:
+    if issue is None or len(reasons) != 1:
+        return False
+    if code != 0 and not allowed_asserts(output, code, issue):
         return False
     words = reasons[0].split()
     if words[:1] == ["MISS"]:
