@@ -1205,6 +1205,8 @@ int erm_engine_command(struct erm_engine_model *e, const struct erm_cmd *cmd,
             cpl->gen = s->gen;
             return flags;
         }
+        if (!s->valid)
+            s->creations++;
         s->valid = 1;
         s->shadow_written = 0;
         s->active = s->shadow;

@@ -148,6 +148,7 @@ struct erm_comm_state {
     int                   shadow_written;
     uint8_t               gen;
     uint16_t              next_seq;
+    uint32_t              creations; /* creating commits since reset, one per incarnation */
     struct erm_comm_entry active;
     struct erm_comm_entry shadow;
 };

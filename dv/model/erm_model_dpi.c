@@ -114,6 +114,14 @@ int erm_dpi_comm_gen(void *handle, int comm)
     return s->valid ? s->gen : -1;
 }
 
+/* incarnation of a communicator: its creating commits since reset */
+int erm_dpi_comm_creations(void *handle, int comm)
+{
+    struct dpi_engine *e = (struct dpi_engine *)handle;
+
+    return (int)e->model.comm[comm & 0x3FF].creations;
+}
+
 /* unexpected data and retries */
 int erm_dpi_pool_blocks(int payload_bytes)
 {

@@ -998,6 +998,7 @@ static void test_engine(void)
     CHECK_EQ("create", cpl.status, ERM_ST_OK);
     CHECK_EQ("create gen", cpl.gen, 3);
     CHECK_EQ("create flags", flags, ERM_CMD_GEN_KNOWN);
+    CHECK_EQ("first incarnation", e.comm[5].creations, 1);
 
     cmd.opcode = ERM_OPC_ALLREDUCE;
     flags = erm_engine_command(&e, &cmd, &cpl, &coll);
@@ -1057,6 +1058,7 @@ static void test_engine(void)
     erm_engine_command(&e, &cmd, &cpl, &coll);
     CHECK_EQ("commit 127 ahead", cpl.status, ERM_ST_OK);
     CHECK_EQ("commit gen", cpl.gen, 130);
+    CHECK_EQ("commit keeps the incarnation", e.comm[5].creations, 1);
     cmd.opcode = ERM_OPC_BARRIER;
     erm_engine_command(&e, &cmd, &cpl, &coll);
     CHECK_EQ("seq restarts", cpl.seq, 0);
@@ -1080,12 +1082,14 @@ static void test_engine(void)
     cmd.opcode = ERM_OPC_BARRIER;
     erm_engine_command(&e, &cmd, &cpl, &coll);
     CHECK_EQ("create same gen seq", cpl.seq, 0);
+    CHECK_EQ("second incarnation", e.comm[5].creations, 2);
     entry.rank = 6;
     erm_engine_shadow(&e, 5, &entry);
     cmd.opcode = ERM_OPC_COMMIT;
     cmd.new_gen = 131;
     erm_engine_command(&e, &cmd, &cpl, &coll);
     CHECK_EQ("remap", cpl.status, ERM_ST_OK);
+    CHECK_EQ("remap keeps the incarnation", e.comm[5].creations, 2);
 }
 
 static void test_unexpected(void)

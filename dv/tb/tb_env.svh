@@ -30,6 +30,7 @@ class tb_env;
       axil[e] = new(e, cfg);
       sb.mem[e] = mem[e];
       sw[e] = new(e, cfg, axil[e], mem[e], sb);
+      sb.model[e] = sw[e].model;
     end
   endfunction
 
@@ -226,6 +227,7 @@ class tb_env;
     sw[e].post(cc.ring, coll.cmds[rank], ex);
     ex.rank = rank;
     coll.expects[rank] = ex;
+    sb.note_post(coll, rank);
     if (coll.posted == 0) begin
       coll.gen = ex.gen;
       coll.seq = ex.seq;

@@ -49,6 +49,8 @@ class tb_packet;
   line_t data[$];
   keep_t keep[$];
   longint unsigned sent_cycle;
+  // first cycle the header beat was offered, which may be before sent_cycle
+  longint unsigned offered_cycle;
   longint unsigned last_tx_cycle;
   longint unsigned ready_cycle;
   longint unsigned header_cycle;

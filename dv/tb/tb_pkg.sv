@@ -40,6 +40,10 @@ package tb_pkg;
     input chandle engine,
     input int comm
   );
+  import "DPI-C" function int erm_dpi_comm_creations(
+    input chandle engine,
+    input int comm
+  );
   import "DPI-C" function int erm_dpi_pool_blocks(input int payload_bytes);
   import "DPI-C" function void erm_dpi_retry(
     input chandle engine,

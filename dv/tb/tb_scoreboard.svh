@@ -16,6 +16,9 @@ class tb_expect;
   tb_coll coll;
   int rank;
   bit done;
+  // This rank's result from another model than the collective's, where the test knows the
+  // engine combines other data.
+  chandle result_model;
   erm_cpl_t seen;
   longint unsigned post_cycle;
   longint unsigned done_cycle;
@@ -56,17 +59,36 @@ class tb_coll;
   int retries[longint unsigned];
   int unsigned data_packets;
 
+  // incarnation of the communicator on each member engine when it was posted there
+  int incarnation[int];
+
+  function int incarnation_on(int engine);
+    return incarnation.exists(engine) ? incarnation[engine] : -1;
+  endfunction
+
   static function longint unsigned pkt_key(int engine, int step, int chunk);
     return (longint'(engine) << 32) | (longint'(step) << 16) | longint'(chunk);
   endfunction
 endclass
 
+// the response of a DESTROY write, and the incarnation it ended
+class tb_destroy_mark;
+  longint unsigned cycle;
+  int creations;
+endclass
+
 class tb_scoreboard;
   tb_cfg cfg;
   tb_host_mem mem[MAX_ENGINES];
+  chandle model[MAX_ENGINES];
   tb_expect expects[longint unsigned];
   tb_coll colls[longint unsigned];
   tb_coll all_colls[$];
+
+  // A key comes back when a communicator is created again with the generation it had, so
+  // every collective of a key is kept, and a packet goes to the one of its engine's incarnation.
+  tb_coll by_key[longint unsigned][$];
+  tb_destroy_mark destroys[longint unsigned][$];
   int unsigned completions;
   int unsigned unknown_packets;
   bit allow_unknown_packets;
@@ -88,20 +110,76 @@ class tb_scoreboard;
   endfunction
 
   function void add_coll(tb_coll coll);
-    colls[coll_key(coll.comm, coll.gen, coll.seq)] = coll;
+    longint unsigned key = coll_key(coll.comm, coll.gen, coll.seq);
+    foreach (coll.expects[rank]) if (coll.expects[rank] != null) note_post(coll, rank);
+    colls[key] = coll;
+    by_key[key].push_back(coll);
     all_colls.push_back(coll);
   endfunction
 
   function void forget_engine(int engine);
-    longint unsigned tags[$];
+    longint unsigned tags [$];
+    longint unsigned marks[$];
     foreach (expects[tag]) if (expects[tag].engine == engine) tags.push_back(tag);
     foreach (tags[i]) expects.delete(tags[i]);
+    foreach (destroys[key]) if (int'(key >> 16) == engine) marks.push_back(key);
+    foreach (marks[i]) destroys.delete(marks[i]);
   endfunction
 
   function void forget_all();
     expects.delete();
     colls.delete();
+    by_key.delete();
+    destroys.delete();
     all_colls.delete();
+  endfunction
+
+  // incarnations
+
+  static function longint unsigned engine_comm(int engine, int comm);
+    return (longint'(engine) << 16) | longint'(comm);
+  endfunction
+
+  function void note_post(tb_coll coll, int rank);
+    int e = coll.engines[rank];
+    if (e >= 0 && e < MAX_ENGINES && model[e] != null)
+      coll.incarnation[e] = erm_dpi_comm_creations(model[e], coll.comm);
+  endfunction
+
+  // Called once a DESTROY write has its response, before the model hears of the destroy.
+  function void destroyed(int engine, int comm);
+    tb_destroy_mark mark = new();
+    if (model[engine] == null) return;
+    mark.cycle = tb_cycle;
+    mark.creations = erm_dpi_comm_creations(model[engine], comm);
+    destroys[engine_comm(engine, comm)].push_back(mark);
+  endfunction
+
+  // The incarnation an engine runs at a cycle. An incarnation offers its last data packet
+  // before its destroy takes effect, which is by the write's response, and the next one
+  // offers its first only after its creating commit, which waits for that destroy.
+  function int incarnation_at(int engine, int comm, longint unsigned cycle);
+    longint unsigned key = engine_comm(engine, comm);
+    if (engine < 0 || engine >= MAX_ENGINES || model[engine] == null) return -1;
+    if (destroys.exists(key)) begin
+      for (int i = 0; i < destroys[key].size(); i++) begin
+        if (destroys[key][i].cycle >= cycle) return destroys[key][i].creations;
+      end
+    end
+    return erm_dpi_comm_creations(model[engine], comm);
+  endfunction
+
+  // The collective of a key that an engine's packet belongs to. A key that only one
+  // incarnation posted, or a packet of no posted incarnation, takes the latest collective.
+  function tb_coll coll_of(longint unsigned key, int engine, int comm, longint unsigned cycle);
+    int incarnation;
+    tb_coll latest = colls.exists(key) ? colls[key] : null;
+    if (!by_key.exists(key) || by_key[key].size() < 2) return latest;
+    incarnation = incarnation_at(engine, comm, cycle);
+    for (int i = by_key[key].size() - 1; i >= 0; i--) begin
+      if (by_key[key][i].incarnation_on(engine) == incarnation) return by_key[key][i];
+    end
+    return latest;
   endfunction
 
   // completions
@@ -150,24 +228,25 @@ class tb_scoreboard;
         tb_report::fail($sformatf("%s: gen %0d, expected %0d", ex.describe(), entry.gen, ex.gen));
     end
     if (ex.coll != null && entry.status == ST_OK) begin
-      check_result(ex.coll, ex.rank);
+      check_result(ex.coll, ex.rank, ex.result_model);
       ex.coll.ranks_ok++;
       if (ex.coll.ranks_ok == ex.coll.nranks) check_packets_of(ex.coll);
     end
   endfunction
 
-  function void check_result(tb_coll coll, int rank);
+  function void check_result(tb_coll coll, int rank, chandle result_model = null);
     int e = coll.engines[rank];
     int bad = 0;
     int length;
+    chandle result = result_model != null ? result_model : coll.model;
     if (coll.barrier || coll.length == 0) return;
-    length = erm_dpi_coll_info(coll.model, INFO_DST_BYTES);
+    length = erm_dpi_coll_info(result, INFO_DST_BYTES);
     for (int offset = 0; offset < length; offset += LINE_BYTES) begin
       bit [1023:0] expected;
       line_t seen;
       line_t mask;
       int bytes = (length - offset) < LINE_BYTES ? length - offset : LINE_BYTES;
-      erm_dpi_coll_result(coll.model, offset, expected);
+      erm_dpi_coll_result(result, offset, expected);
       seen = mem[e].read_span(coll.dst[rank] + longint'(offset));
       if (cfg.corrupt_result) begin
         seen[7:0] = ~seen[7:0];
@@ -211,9 +290,14 @@ class tb_scoreboard;
   function void tx_packet(tb_packet pkt);
     longint unsigned key;
     tb_coll coll;
+    int owner;
     if (pkt.src >= MAX_ENGINES) return;
-    key = coll_key(int'(pkt.hdr.comm), int'(pkt.hdr.gen), int'(pkt.hdr.seq));
-    if (!colls.exists(key)) begin
+    key   = coll_key(int'(pkt.hdr.comm), int'(pkt.hdr.gen), int'(pkt.hdr.seq));
+
+    // a retry belongs to the collective that sent the refused packet
+    owner = pkt.hdr.pkt_type == PKT_RETRY && pkt.dst < MAX_ENGINES ? pkt.dst : pkt.src;
+    coll  = coll_of(key, owner, int'(pkt.hdr.comm), pkt.offered_cycle);
+    if (coll == null) begin
       unknown_packets++;
       if (!allow_unknown_packets)
         tb_report::fail(
@@ -221,7 +305,6 @@ class tb_scoreboard;
             "engine %0d sent a packet of no posted collective: %s", pkt.src, hdr_string(pkt.hdr)));
       return;
     end
-    coll = colls[key];
     if (tb_cov::current != null) tb_cov::current.tx_packet(pkt, coll);
     if (pkt.hdr.pkt_type == PKT_DATA) begin
       longint unsigned k = tb_coll::pkt_key(pkt.src, int'(pkt.hdr.step), int'(pkt.hdr.chunk));
@@ -238,8 +321,8 @@ class tb_scoreboard;
 
   function void rx_packet(int engine, tb_packet pkt);
     longint unsigned key = coll_key(int'(pkt.hdr.comm), int'(pkt.hdr.gen), int'(pkt.hdr.seq));
-    if (tb_cov::current != null)
-      tb_cov::current.rx_packet(engine, pkt, colls.exists(key) ? colls[key] : null);
+    tb_coll coll = coll_of(key, engine, int'(pkt.hdr.comm), pkt.header_cycle);
+    if (tb_cov::current != null) tb_cov::current.rx_packet(engine, pkt, coll);
   endfunction
 
   // every send of every rank against the model's schedule

@@ -62,6 +62,7 @@ class tb_sw;
 
   longint unsigned next_addr;
   longint unsigned tag_count;
+  int comm_id;
 
   longint unsigned ring_base[N_RINGS];
   int ring_log2[N_RINGS];
@@ -98,6 +99,7 @@ class tb_sw;
   function void reset_state();
     next_addr = 64'h0000_0A00_0000_0000 + (longint'(engine) << 32) +
         (longint'($urandom_range(255)) << 12);
+    comm_id = 0;
     foreach (ring_on[r]) begin
       ring_on[r]   = 1'b0;
       ring_tail[r] = 0;
@@ -130,6 +132,8 @@ class tb_sw;
 
   task reg_write(bit [15:0] addr, bit [31:0] data);
     axil.write(addr, data);
+    if (addr == REG_COMM_ID) comm_id = int'(data[9:0]);
+    if (addr == REG_COMM_CMD && data[1:0] == COMM_CMD_DESTROY) sb.destroyed(engine, comm_id);
     if (addr == REG_DRAIN_QUIET && tb_cov::current != null)
       tb_cov::current.drain_quiet[engine] = data;
   endtask

@@ -17,6 +17,7 @@ class tb_transport;
   // connection queues, sender by receiver; peers sit at PEER_BASE and above
   tb_packet conn_q[PEER_BASE+16][MAX_ENGINES][$];
   tb_packet tx_partial[MAX_ENGINES];
+  longint unsigned tx_offered[MAX_ENGINES];
   tb_packet rx_current[MAX_ENGINES];
   int rx_beat[MAX_ENGINES];
 
@@ -61,6 +62,7 @@ class tb_transport;
 
   function void flush(int e);
     tx_partial[e] = null;
+    tx_offered[e] = 0;
     rx_current[e] = null;
     rx_beat[e] = 0;
     rx_wait[e] = 0;
@@ -76,6 +78,7 @@ class tb_transport;
       tx_vif[e].tready <= 1'b0;
       return;
     end
+    if (tx_vif[e].tvalid && tx_partial[e] == null && tx_offered[e] == 0) tx_offered[e] = tb_cycle;
     if (tx_vif[e].tvalid && tx_vif[e].tready) begin
       if (tx_partial[e] == null) begin
         tx_partial[e] = new();
@@ -83,6 +86,8 @@ class tb_transport;
         tx_partial[e].handle = tx_vif[e].tuser;
         tx_partial[e].hdr = tx_vif[e].tdata[HDR_W-1:0];
         tx_partial[e].sent_cycle = tb_cycle;
+        tx_partial[e].offered_cycle = tx_offered[e];
+        tx_offered[e] = 0;
       end else if (tx_vif[e].tuser != tx_partial[e].handle) begin
         tb_report::fail($sformatf("engine %0d changed tuser inside a packet", e));
       end
