@@ -277,6 +277,7 @@ package tb_pkg;
   `include "tb_tests_cq_burst.svh"
   `include "tb_tests_ports.svh"
   `include "tb_tests_match_life.svh"
+  `include "tb_tests_recreate_edges.svh"
   `include "tb_random.svh"
   `include "tb_tests.svh"
 

@@ -51,6 +51,7 @@ class tb_tests;
       else if (tb_tests_cq_burst::owns(name)) tb_tests_cq_burst::run_named(env, name);
       else if (tb_tests_ports::owns(name)) tb_tests_ports::run_named(env, name);
       else if (tb_tests_match_life::owns(name)) tb_tests_match_life::run_named(env, name);
+      else if (tb_tests_recreate_edges::owns(name)) tb_tests_recreate_edges::run_named(env, name);
       else if (tb_random::owns(name)) begin
         tb_random scenario = new(env);
         scenario.run();

@@ -1,0 +1,424 @@
+// Communicators created again at the edges of the generation window
+class tb_tests_recreate_edges;
+  tb_env env;
+  tb_cfg cfg;
+  tb_tests_ports ports;
+  tb_tests_errors errors;
+
+  localparam int PAGES = 256;
+  localparam int BLOCKS = 64;
+  localparam int PARTNER = PEER_BASE + 1;
+  localparam bit [31:0] DRAIN_SHORT = 32'd500;
+
+  // how the communicator comes back in recreate_gen_edges
+  localparam int AHEAD_DESTROY = 0;
+  localparam int AHEAD_COMMIT = 1;
+  localparam int BEHIND_128 = 2;
+  localparam int BEHIND_1 = 3;
+
+  function new(tb_env env);
+    this.env = env;
+    this.cfg = env.cfg;
+    ports = new(env);
+    errors = ports.errors;
+  endfunction
+
+  static function bit owns(string name);
+    string names[$] = '{"recreate_gen_edges"};
+    foreach (names[i]) if (names[i] == name) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  static task run_named(tb_env env, string name);
+    tb_tests_recreate_edges tests = new(env);
+    tests.run(name);
+  endtask
+
+  task run(string name);
+    case (name)
+      "recreate_gen_edges": gen_edges();
+      default: tb_report::fail({"unknown test ", name});
+    endcase
+  endtask
+
+  // common steps
+
+  task idle(int unsigned cycles);
+    repeat (cycles) @(posedge env.ctl.clk);
+  endtask
+
+  task counters(int e, int comm, output int unsigned values[8]);
+    for (int i = 0; i < 8; i++) errors.count(e, comm, cnt_idx_e'(i), values[i]);
+  endtask
+
+  static function string cnt_name(int index);
+    cnt_idx_e counter = cnt_idx_e'(index);
+    return counter.name();
+  endfunction
+
+  task read_blocks(int e, output int blocks);
+    bit [31:0] value;
+    env.sw[e].reg_read(tb_tests_errors::REG_FREE_COUNT, value);
+    blocks = int'(value[22:16]);
+  endtask
+
+  function string counter_string(int unsigned values[8]);
+    return $sformatf(
+        "STALE_DROP %0d DUPLICATE %0d RETRY_SENT %0d RETRY_RCVD %0d POOL_ADMIT %0d COMPLETION %0d ABORT %0d SEQ_DROP %0d",
+        values[0],
+        values[1],
+        values[2],
+        values[3],
+        values[4],
+        values[5],
+        values[6],
+        values[7]
+    );
+  endfunction
+
+  // The communicator's eight counters against the expected values; -1 takes any value.
+  function void check_counters(int unsigned seen[8], int want[8], string when);
+    foreach (want[i]) begin
+      if (want[i] >= 0 && seen[i] != want[i]) begin
+        tb_report::fail($sformatf(
+                        "counter %s reads %0d %s, expected %0d (%s)",
+                        cnt_name(
+                            i
+                        ),
+                        seen[i],
+                        when,
+                        want[i],
+                        counter_string(
+                            seen
+                        )
+                        ));
+      end
+    end
+  endfunction
+
+  function tb_packet made_packet(int comm, int gen, int seq, int step, int chunk, int bytes,
+                                 dtype_e dtype = DT_FP32, redop_e op = OP_SUM);
+    tb_packet pkt = new();
+    erm_hdr_t hdr = '0;
+    hdr.pkt_type = PKT_DATA;
+    hdr.comm = comm_id_t'(comm);
+    hdr.gen = gen_t'(gen);
+    hdr.seq = seq_t'(seq);
+    hdr.step = step_t'(step);
+    hdr.chunk = chunk_t'(chunk);
+    hdr.dtype = dtype;
+    hdr.op = op;
+    hdr.payload_bytes = 32'(bytes);
+    pkt.src = PARTNER;
+    pkt.set_header(hdr);
+    for (int offset = 0; offset < bytes; offset += LINE_BYTES)
+    pkt.add_payload({32{32'h5EED_0000 | 32'(offset)}},
+                    (bytes - offset) < LINE_BYTES ? bytes - offset : LINE_BYTES);
+    return pkt;
+  endfunction
+
+  function void mark_resend(tb_packet pkt);
+    pkt.hdr.flags[HDR_FLAG_RESEND] = 1'b1;
+    pkt.data[0][HDR_W-1:0] = pkt.hdr;
+  endfunction
+
+  // Engine e's retries for a packet in the TX log from index first on. Each must carry the
+  // packet's header as a retry with the given rank (-1 for any), and rank is set to the last
+  // one's.
+  function int retries_for(int e, int first, tb_packet pkt, int want_rank, output int rank);
+    int found = 0;
+    rank = -1;
+    for (int i = first; i < env.transport.tx_log.size(); i++) begin
+      tb_packet seen = env.transport.tx_log[i];
+      erm_hdr_t want = pkt.hdr;
+      if (seen.src != e || seen.hdr.pkt_type != PKT_RETRY) continue;
+      if (seen.hdr.comm != pkt.hdr.comm || seen.hdr.gen != pkt.hdr.gen ||
+          seen.hdr.seq != pkt.hdr.seq || seen.hdr.step != pkt.hdr.step ||
+          seen.hdr.chunk != pkt.hdr.chunk)
+        continue;
+      found++;
+      rank = int'(seen.hdr.src_rank);
+      want.pkt_type = PKT_RETRY;
+      want.flags = '0;
+      want.payload_bytes = '0;
+      want.src_rank = want_rank < 0 ? seen.hdr.src_rank : rank_t'(want_rank);
+      if (seen.hdr != want || seen.dst != pkt.src)
+        tb_report::fail($sformatf(
+                        "retry %s towards endpoint %0d, expected %s towards %0d",
+                        hdr_string(
+                            seen.hdr
+                        ),
+                        seen.dst,
+                        hdr_string(
+                            want
+                        ),
+                        pkt.src
+                        ));
+    end
+    return found;
+  endfunction
+
+  // Every packet of the list got exactly count retries with the given rank.
+  function void check_retries(tb_packet list[$], int first, int count, int want_rank, string what);
+    foreach (list[i]) begin
+      int rank;
+      int found = retries_for(0, first, list[i], want_rank, rank);
+      if (found != count)
+        tb_report::fail(
+            $sformatf(
+            "%s: %0d retries for %s, expected %0d", what, found, hdr_string(list[i].hdr), count));
+    end
+  endfunction
+
+  // recreate_gen_edges
+
+  // Communicator 470 at rank 1 of two, with a silent partner, is created with generation g,
+  // has an allreduce live and the partner's data of two later sequence numbers refused
+  // (quota 0) or stored (quota 2), and is destroyed. It is created again with quota 3 and
+  // generation g - 127, g - 128 or g + 1, and the partner's packets of generation g come
+  // again as resends. For g - 127 they are ahead: three are stored, and the fourth and a
+  // packet of the active generation are refused, because the quota counts the entries of
+  // every generation. The next destroy frees the three, or OK commits keep them as long as g
+  // is not behind the new generation and free them as STALE_DROP once it is. For g - 128
+  // and g + 1, g is behind, so every resend is dropped as STALE_DROP with no retry. The
+  // generations are picked so that g, the new generation or the commits wrap past 255.
+  task gen_edges();
+    int gens[6] = '{0, 127, 128, 255, 1, 254};
+    tb_comm_cfg cc;
+    errors.start(1, 6, 8);
+    env.sb.allow_unknown_packets = 1'b1;
+    env.sb.check_packets = 1'b0;
+    env.peer.model = null;
+    env.sw[0].reg_write(REG_DRAIN_QUIET, DRAIN_SHORT);
+    cc = errors.peer_comm(470, 2, 1);
+    cc.chunk_code = 0;
+    cc.window = 2;
+    foreach (gens[g]) begin
+      for (int variant = AHEAD_DESTROY; variant <= BEHIND_1; variant++) begin
+        string label = $sformatf("g %0d, %s", gens[g], variant_name(variant));
+        bit ok;
+        first_incarnation(cc, gens[g], (g + variant) % 2 == 0, label, ok);
+        if (ok) second_incarnation(cc, gens[g], variant, (g + variant) % 4 < 2, label);
+        if (tb_report::errors != 0) return;
+        $display("EDGES %s done at cycle %0d", label, tb_cycle);
+      end
+    end
+    errors.finish_all(20000);
+  endtask
+
+  static function string variant_name(int variant);
+    case (variant)
+      AHEAD_DESTROY: return "g - 127 destroyed";
+      AHEAD_COMMIT: return "g - 127 committed";
+      BEHIND_128: return "g - 128";
+      default: return "g + 1";
+    endcase
+  endfunction
+
+  // Created with generation gen, an allreduce live, the partner's data of seq 1 and 2
+  // refused or stored, then destroyed
+  task first_incarnation(tb_comm_cfg cc, int gen, bit refuse, string label, output bit ok);
+    tb_raw_coll raw;
+    erm_cmd_t   cmds[$];
+    tb_expect   list[$];
+    tb_packet   sent[$];
+    int unsigned kept[8], after[8];
+    int blocks;
+    int first_log = env.transport.tx_log.size();
+    cc.gen   = gen;
+    cc.quota = refuse ? 0 : 2;
+    ports.create_within(cc, ports.commit_bound(), {label, ", first creation"}, ok);
+    if (!ok) return;
+    raw = errors.prepare_raw(cc, 1024);
+    cmds.push_back(raw.cmd);
+    errors.post_batch(0, cc.ring, cmds, list);
+    raw.ex = list[0];
+    raw.ex.allowed = '{ST_ABORT_DESTROY};
+    errors.wait_live(0, 1, 5000);
+
+    for (int seq = 1; seq <= 2; seq++) begin
+      tb_packet pkt = made_packet(cc.comm, gen, seq, 1, 0, 1024);
+      sent.push_back(pkt);
+      env.transport.inject(pkt, 0, seq);
+    end
+    errors.wait_taken(sent, 5000);
+    if (refuse) begin
+      errors.wait_counter(0, cc.comm, CNT_RETRY_SENT, 2, {label, ", first incarnation, quota 0"});
+      check_retries(sent, first_log, 1, 1, {label, ", first incarnation"});
+    end else begin
+      errors.wait_counter(0, cc.comm, CNT_POOL_ADMIT, 2, {label, ", first incarnation, quota 2"});
+      read_blocks(0, blocks);
+      if (blocks != BLOCKS - 2)
+        tb_report::fail($sformatf(
+                        "%s: %0d pool blocks free with two packets stored, expected %0d",
+                        label,
+                        blocks,
+                        BLOCKS - 2
+                        ));
+      check_retries(sent, first_log, 0, -1, {label, ", first incarnation"});
+    end
+
+    counters(0, cc.comm, kept);
+    ports.destroy_all_free(cc.comm, {label, ", first destroy"});
+    env.wait_expects(list, 5000);
+    counters(0, cc.comm, after);
+
+    // ABORT may count the allreduce that the destroy ended
+    foreach (kept[i]) begin
+      if (after[i] != kept[i] && !(i == int'(CNT_ABORT) && after[i] == kept[i] + 1))
+        tb_report::fail($sformatf(
+                        "%s: counter %s went from %0d to %0d at the destroy",
+                        label,
+                        cnt_name(
+                            i
+                        ),
+                        kept[i],
+                        after[i]
+                        ));
+    end
+  endtask
+
+  // Created again after first_incarnation with quota 3, and the partner's packets of the
+  // destroyed generation gen resent. AHEAD_COMMIT commits to gen itself when to_gen is set,
+  // and to gen - 64 otherwise, before the commit to gen + 1.
+  task second_incarnation(tb_comm_cfg cc, int gen, int variant, bit to_gen, string label);
+    tb_packet resends[$];
+    tb_packet refused[$];
+    tb_packet stored[$];
+    tb_packet all[$];
+    int unsigned values[8], full_before, full_after, invalid_before, invalid_after;
+    int want[8] = '{0, 0, 0, 0, 0, 0, 0, 0};
+    int blocks;
+    int first_log;
+    bit ahead = variant == AHEAD_DESTROY || variant == AHEAD_COMMIT;
+    int active = variant == BEHIND_128 ? gen - 128 : (variant == BEHIND_1 ? gen + 1 : gen - 127);
+    bit ok;
+    cc.gen   = active & 8'hFF;
+    cc.quota = 3;
+    ports.create_within(cc, ports.commit_bound(), {label, ", second creation"}, ok);
+    if (!ok) return;
+    counters(0, cc.comm, values);
+    check_counters(values, want, {label, " after the second creation"});
+    errors.count(0, 0, CNT_POOL_FULL, full_before);
+    errors.count(0, 0, CNT_INVALID_COMM, invalid_before);
+    first_log = env.transport.tx_log.size();
+
+    // four resends of the destroyed generation, then one packet of the active generation
+    for (int seq = 0; seq < 4; seq++) begin
+      tb_packet pkt = made_packet(cc.comm, gen, seq, 1, 0, 1024);
+      mark_resend(pkt);
+      resends.push_back(pkt);
+      all.push_back(pkt);
+      if (ahead && seq < 3) stored.push_back(pkt);
+      else if (ahead) refused.push_back(pkt);
+    end
+    if (ahead) begin
+      tb_packet pkt = made_packet(cc.comm, cc.gen, 5, 1, 0, 1024);
+      refused.push_back(pkt);
+      all.push_back(pkt);
+    end
+    foreach (all[i]) env.transport.inject(all[i], 0, 1 + i);
+    errors.wait_taken(all, 5000);
+    idle(200);
+
+    counters(0, cc.comm, values);
+    errors.count(0, 0, CNT_POOL_FULL, full_after);
+    errors.count(0, 0, CNT_INVALID_COMM, invalid_after);
+    read_blocks(0, blocks);
+    if (ahead) begin
+      want[int'(CNT_POOL_ADMIT)] = 3;
+      want[int'(CNT_RETRY_SENT)] = 2;
+      check_counters(values, want, {label, " with three resends stored"});
+      check_retries(stored, first_log, 0, -1, {label, ", stored resends"});
+      check_retries(refused, first_log, 1, 1, {label, ", beyond the quota"});
+      if (full_after - full_before != 2)
+        tb_report::fail($sformatf(
+                        "%s: POOL_FULL rose by %0d, expected 2", label, full_after - full_before));
+      if (blocks != BLOCKS - 3)
+        tb_report::fail($sformatf(
+                        "%s: %0d pool blocks free with three resends stored, expected %0d",
+                        label,
+                        blocks,
+                        BLOCKS - 3
+                        ));
+    end else begin
+      want[int'(CNT_STALE_DROP)] = 4;
+      check_counters(values, want, {label, " with the resends of a generation behind"});
+      check_retries(resends, first_log, 0, -1, {label, ", stale resends"});
+      if (full_after != full_before || blocks != BLOCKS)
+        tb_report::fail($sformatf(
+                        "%s: POOL_FULL rose by %0d and %0d pool blocks are free, expected 0 and %0d",
+                        label,
+                        full_after - full_before,
+                        blocks,
+                        BLOCKS
+                        ));
+    end
+    if (invalid_after != invalid_before)
+      tb_report::fail($sformatf(
+                      "%s: INVALID_COMM rose by %0d", label, invalid_after - invalid_before));
+    if (tb_report::errors != 0) return;
+
+    if (variant == AHEAD_COMMIT) commit_past(cc, gen, to_gen, label);
+    ports.destroy_all_free(cc.comm, {label, ", second destroy"});
+    ports.check_engine(PAGES, BLOCKS, {label, " after the second destroy"});
+  endtask
+
+  // Generation gen is stored ahead of the active one. An OK commit to gen or gen - 64 keeps
+  // its three entries, and the commit to gen + 1 frees them as STALE_DROP. That commit is 128
+  // ahead of the generation created, which is still draining, so its completion cannot be
+  // written sooner than DRAIN_QUIET cycles after the first commit's doorbell.
+  task commit_past(tb_comm_cfg cc, int gen, bit to_gen, string label);
+    tb_expect commits[$];
+    tb_expect passing;
+    int unsigned stale;
+    int blocks;
+    longint unsigned rung, written;
+    int keep_gen = to_gen ? gen : gen - 64;
+    cc.gen = keep_gen & 8'hFF;
+    errors.commit_peer(cc, commits);
+    rung = env.axil[0].accepted_at;
+    env.wait_expects(commits, 20000);
+    if (!commits[0].done) return;
+    idle(100);
+    errors.count(0, cc.comm, CNT_STALE_DROP, stale);
+    read_blocks(0, blocks);
+    if (stale != 0 || blocks != BLOCKS - 3)
+      tb_report::fail($sformatf(
+                      "%s: STALE_DROP %0d and %0d pool blocks free after the commit to %0d, expected 0 and %0d",
+                      label,
+                      stale,
+                      blocks,
+                      cc.gen,
+                      BLOCKS - 3
+                      ));
+
+    cc.gen = (gen + 1) & 8'hFF;
+    errors.commit_peer(cc, commits);
+    passing = commits[0];
+    if (passing.allowed[0] != ST_OK)
+      tb_report::fail({"testbench: the model refuses the commit past the stored generation, ", label
+                      });
+    env.wait_expects(commits, 20000 + DRAIN_SHORT);
+    if (!passing.done) return;
+    written = env.mem[0].cpl_write_cycle.exists(passing.tag) ?
+        env.mem[0].cpl_write_cycle[passing.tag] : passing.done_cycle;
+    $display("EDGES %s: commit to %0d written %0d cycles after the doorbell of the commit to %0d",
+             label, cc.gen, written - rung, keep_gen & 8'hFF);
+    if (written - rung < DRAIN_SHORT)
+      tb_report::fail($sformatf(
+                      "%s: the commit to %0d completed %0d cycles after the commit to %0d, before the drain of DRAIN_QUIET %0d cycles",
+                      label,
+                      cc.gen,
+                      written - rung,
+                      keep_gen & 8'hFF,
+                      DRAIN_SHORT
+                      ));
+    errors.wait_counter(0, cc.comm, CNT_STALE_DROP, 3, {label, ", after the commit past g"});
+    read_blocks(0, blocks);
+    if (blocks != BLOCKS)
+      tb_report::fail(
+          $sformatf(
+          "%s: %0d pool blocks free after the commit past g, expected %0d", label, blocks, BLOCKS));
+  endtask
+endclass
