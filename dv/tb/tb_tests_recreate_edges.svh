@@ -1,4 +1,5 @@
-// Communicators created again at the edges of the generation window
+// Communicators created again at the edges of the generation window, and counters around a
+// destroy
 class tb_tests_recreate_edges;
   tb_env env;
   tb_cfg cfg;
@@ -16,6 +17,18 @@ class tb_tests_recreate_edges;
   localparam int BEHIND_128 = 2;
   localparam int BEHIND_1 = 3;
 
+  // packets of the counter sweep, by what a valid communicator does with them
+  localparam int KIND_REFUSED = 0;
+  localparam int KIND_FINISHED = 1;
+  localparam int KIND_STALE = 2;
+  localparam int SWEEP_TRIALS = 9;
+  localparam int unsigned SETTLE = 2000;
+
+  // sweep totals over every trial, and the trials whose ABORT count rose after the instant
+  int valid_total;
+  int invalid_total;
+  string abort_moves[$];
+
   function new(tb_env env);
     this.env = env;
     this.cfg = env.cfg;
@@ -24,7 +37,7 @@ class tb_tests_recreate_edges;
   endfunction
 
   static function bit owns(string name);
-    string names[$] = '{"recreate_gen_edges"};
+    string names[$] = '{"recreate_gen_edges", "destroy_counters_sweep", "destroy_counters_live"};
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
   endfunction
@@ -37,6 +50,8 @@ class tb_tests_recreate_edges;
   task run(string name);
     case (name)
       "recreate_gen_edges": gen_edges();
+      "destroy_counters_sweep": counters_sweep(1'b0);
+      "destroy_counters_live": counters_sweep(1'b1);
       default: tb_report::fail({"unknown test ", name});
     endcase
   endtask
@@ -49,6 +64,13 @@ class tb_tests_recreate_edges;
 
   task counters(int e, int comm, output int unsigned values[8]);
     for (int i = 0; i < 8; i++) errors.count(e, comm, cnt_idx_e'(i), values[i]);
+  endtask
+
+  // the same with one counter read first, so that it is read as close as can be to now
+  task counters_from(int comm, cnt_idx_e lead, output int unsigned values[8]);
+    errors.count(0, comm, lead, values[int'(lead)]);
+    for (int i = 0; i < 8; i++)
+      if (i != int'(lead)) errors.count(0, comm, cnt_idx_e'(i), values[i]);
   endtask
 
   static function string cnt_name(int index);
@@ -421,4 +443,304 @@ class tb_tests_recreate_edges;
           $sformatf(
           "%s: %0d pool blocks free after the commit past g, expected %0d", label, blocks, BLOCKS));
   endtask
+
+  // destroy_counters_sweep, destroy_counters_live
+
+  // Communicator 480 at rank 1 of two, quota 0, finishes one barrier, so its next sequence
+  // number is 1. Then a train of header-only packets, or of 1 KiB packets in the last three
+  // trials, arrives with headers from about 30 cycles before the DESTROY write to 30 cycles
+  // after it. While the communicator is valid, a packet of a later sequence number is
+  // refused with a retry of rank 1 (RETRY_SENT), one of sequence 0 is answered with an abort
+  // packet (SEQ_DROP), and one of the generation before is dropped (STALE_DROP). Once it is
+  // invalid, each counts INVALID_COMM and gets a retry of rank 0. So every reply tells on
+  // which side of the destroy the engine put its packet.
+  //
+  // We take the response of the DESTROY write as the instant of the destroy, because the
+  // specification's register port lets a write take effect no later than its response. The
+  // counters of the communicator are read right after that response and again 2,000 cycles
+  // later, and they must be equal: a destroyed communicator keeps its counters until it is
+  // created again, and a packet for an invalid communicator counts only INVALID_COMM. A
+  // packet whose header came after the response must be on the invalid side.
+  //
+  // destroy_counters_live runs communicator 481 the same way with an allreduce live at the
+  // destroy, so its ABORT_DESTROY completion and abort packet come after the instant too.
+  // The first read takes ABORT, and RETRY_SENT in the other test, ahead of the rest.
+  task counters_sweep(bit live);
+    tb_comm_cfg cc;
+    errors.start(1, 6, 8);
+    env.sb.allow_unknown_packets = 1'b1;
+    env.sb.check_packets = 1'b0;
+    env.peer.model = null;
+    cc = errors.peer_comm(live ? 481 : 480, 2, 1);
+    cc.chunk_code = 0;
+    cc.window = 2;
+    cc.quota = 0;
+    valid_total = 0;
+    invalid_total = 0;
+    abort_moves.delete();
+    for (int trial = 0; trial < SWEEP_TRIALS; trial++) begin
+      sweep_trial(cc, trial, live);
+      if (tb_report::errors != 0) return;
+    end
+    $display("SWEEP %0d packets on the valid side and %0d on the invalid side", valid_total,
+             invalid_total);
+    if (valid_total == 0 || invalid_total == 0)
+      tb_report::fail($sformatf(
+                      "the sweep missed the destroy: %0d packets valid and %0d invalid",
+                      valid_total,
+                      invalid_total
+                      ));
+    errors.finish_all(20000);
+    if (abort_moves.size() != 0 && tb_report::errors == 0)
+      tb_report::fail($sformatf(
+                      "counter CNT_ABORT of the destroyed communicator rose after the DESTROY response in %0d of %0d trials, when the allreduce that the destroy aborted completed",
+                      abort_moves.size(),
+                      SWEEP_TRIALS
+                      ));
+  endtask
+
+  task sweep_trial(tb_comm_cfg cc, int trial, bit live);
+    string label = $sformatf("trial %0d", trial);
+    tb_coll barrier;
+    tb_packet partner[$];
+    tb_raw_coll raw;
+    tb_expect list[$];
+    tb_packet train[$];
+    int kinds[$];
+    int unsigned first[8], later[8], values[8];
+    int unsigned invalid_before, invalid_after, full_before, full_after;
+    int want[8] = '{0, 0, 0, 0, 0, 0, 0, 0};
+    int valid_count[3] = '{0, 0, 0};
+    int invalid_count = 0;
+    int aborts = 0;
+    int first_log;
+    int spacing = trial < 6 ? 2 : 10;
+    int phase = trial < 6 ? trial % 2 : 3 * (trial - 6);
+    int bytes = trial < 6 ? 0 : 1024;
+    int count = 0;
+    int lead;
+    int next_seq;
+    longint unsigned start, base, accepted, responded, last_valid, first_invalid;
+    string outcomes = "";
+    bit ok;
+
+    // created again, counters zeroed, one barrier done
+    cc.gen = (17 * trial + 3) & 8'hFF;
+    ports.create_within(cc, ports.commit_bound(), {label, ", creation"}, ok);
+    if (!ok) return;
+    counters(0, cc.comm, values);
+    check_counters(values, want, {label, " after the creation"});
+    first_log = env.transport.tx_log.size();
+    barrier   = env.prepare_coll(cc, OPC_BARRIER, DT_FP32, OP_SUM, 0);
+    env.post_member(cc, barrier, 0);
+
+    // with quota 0 the partner's packet must wait for our post, which our own packet shows
+    start = tb_cycle;
+    forever begin
+      if (sent_since(first_log, PKT_DATA)) break;
+      if (tb_cycle - start > 20000) begin
+        tb_report::fail({label, ": the barrier sent nothing"});
+        return;
+      end
+      @(posedge env.ctl.clk);
+    end
+    partner.push_back(made_packet(cc.comm, cc.gen, 0, 1, 0, 0, DT_FP64, OP_SUM));
+    env.transport.inject(partner[0], 0, 1);
+    env.wait_expects('{barrier.expects[cc.peer_rank]}, 20000);
+    next_seq = 1;
+    if (live) begin
+      erm_cmd_t cmds[$];
+      raw = errors.prepare_raw(cc, 1024);
+      cmds.push_back(raw.cmd);
+      errors.post_batch(0, cc.ring, cmds, list);
+      raw.ex = list[0];
+      raw.ex.allowed = '{ST_ABORT_DESTROY};
+      errors.wait_live(0, 1, 5000);
+      next_seq = 2;
+    end
+    errors.count(0, 0, CNT_INVALID_COMM, invalid_before);
+    errors.count(0, 0, CNT_POOL_FULL, full_before);
+
+    // No register access may come between the lead's measure and the destroy, so the
+    // completion poller stays off until the counters have been read.
+    env.sw[0].cq_paused[cc.cq] = 1'b1;
+    while (env.axil[0].busy) @(posedge env.ctl.clk);
+    start = tb_cycle;
+    env.sw[0].reg_write(REG_COMM_ID, 32'(cc.comm));
+    lead = int'(env.axil[0].accepted_at - start);
+    first_log = env.transport.tx_log.size();
+
+    // the train, ready from base on, and the destroy accepted near base + 30
+    base = tb_cycle + 100;
+    for (int offset = phase; offset <= 60; offset += spacing) begin
+      int kind = (count + trial) % 3;
+      tb_packet pkt;
+      case (kind)
+        KIND_REFUSED: pkt = made_packet(cc.comm, cc.gen, next_seq + count, 1, count, bytes);
+        KIND_FINISHED: pkt = made_packet(cc.comm, cc.gen, 0, 1, count, bytes);
+        default: pkt = made_packet(cc.comm, cc.gen - 1, count, 1, count, bytes);
+      endcase
+      env.transport.inject(pkt, 0, int'(base + longint'(offset) - tb_cycle));
+      train.push_back(pkt);
+      kinds.push_back(kind);
+      count++;
+    end
+    while (tb_cycle + longint'(lead) < base + 30) @(posedge env.ctl.clk);
+    env.sw[0].reg_write(REG_COMM_CMD, 32'(COMM_CMD_DESTROY));
+    responded = tb_cycle;
+    accepted  = env.axil[0].accepted_at;
+    counters_from(cc.comm, live ? CNT_ABORT : CNT_RETRY_SENT, first);
+    erm_dpi_destroy(env.sw[0].model, cc.comm);
+    env.sw[0].cq_paused[cc.cq] = 1'b0;
+    while (tb_cycle < responded + SETTLE) @(posedge env.ctl.clk);
+    counters(0, cc.comm, later);
+    errors.wait_taken(train, 5000);
+    errors.count(0, 0, CNT_INVALID_COMM, invalid_after);
+    errors.count(0, 0, CNT_POOL_FULL, full_after);
+    if (live) begin
+      env.wait_expects(list, 5000);
+      if (raw.ex.done && env.mem[0].cpl_write_cycle.exists(raw.ex.tag))
+        $display(
+            "SWEEP %s: ABORT_DESTROY completion written %0d cycles after the DESTROY response",
+            label,
+            env.mem[0].cpl_write_cycle[raw.ex.tag] - responded
+        );
+    end
+
+    $display(
+        "SWEEP %s: DESTROY accepted at %0d, response %0d cycles later, counters read from %0d to %0d",
+        label, accepted, responded - accepted, responded, tb_cycle);
+    $display("SWEEP %s: right after the response %s", label, counter_string(first));
+    $display("SWEEP %s: 2,000 cycles later     %s", label, counter_string(later));
+    foreach (first[i]) begin
+      if (later[i] == first[i]) continue;
+
+      // reported once the other checks have passed, as the one known deviation
+      if (live && i == int'(CNT_ABORT)) begin
+        abort_moves.push_back(label);
+        continue;
+      end
+      tb_report::fail($sformatf(
+                      "%s: counter %s of the destroyed communicator went from %0d right after the DESTROY response to %0d %0d cycles later",
+                      label,
+                      cnt_name(
+                          i
+                      ),
+                      first[i],
+                      later[i],
+                      SETTLE
+                      ));
+    end
+
+    // which side of the destroy each packet was put on, from its reply
+    last_valid = 0;
+    first_invalid = 0;
+    foreach (train[i]) begin
+      int rank;
+      int found = retries_for(0, first_log, train[i], -1, rank);
+      bit valid = kinds[i] == KIND_REFUSED ? rank == 1 : found == 0;
+      longint signed offset = longint'(train[i].header_cycle) - longint'(accepted);
+      if (kinds[i] == KIND_REFUSED ? found != 1 : found > 1)
+        tb_report::fail($sformatf("%s: %0d retries for %s", label, found, hdr_string(train[i].hdr)
+                        ));
+      if (found != 0 && rank != (valid ? 1 : 0))
+        tb_report::fail($sformatf(
+                        "%s: retry of rank %0d for %s", label, rank, hdr_string(train[i].hdr)));
+      if (valid) begin
+        valid_count[kinds[i]]++;
+        if (train[i].header_cycle > last_valid) last_valid = train[i].header_cycle;
+      end else begin
+        invalid_count++;
+        if (first_invalid == 0 || train[i].header_cycle < first_invalid)
+          first_invalid = train[i].header_cycle;
+      end
+      if (valid && train[i].header_cycle > responded)
+        tb_report::fail($sformatf(
+                        "%s: %s arrived %0d cycles after the DESTROY response and was taken for the valid communicator",
+                        label,
+                        hdr_string(
+                            train[i].hdr
+                        ),
+                        train[i].header_cycle - responded
+                        ));
+      outcomes = {
+        outcomes,
+        $sformatf(
+            " %0d%s%s",
+            offset,
+            kinds[i] == KIND_REFUSED ? "R" : (kinds[i] == KIND_FINISHED ? "S" : "T"),
+            valid ? "v" : "i"
+        )
+      };
+    end
+    $display("SWEEP %s: header cycle from the DESTROY handshake, kind and side:%s", label,
+             outcomes);
+    if (first_invalid != 0 && last_valid > first_invalid)
+      tb_report::fail($sformatf(
+                      "%s: a packet %0d cycles after the first invalid one was taken for the valid communicator",
+                      label,
+                      last_valid - first_invalid
+                      ));
+
+    // abort packets answering the finished sequence number
+    for (int i = first_log; i < env.transport.tx_log.size(); i++) begin
+      tb_packet pkt = env.transport.tx_log[i];
+      if (pkt.src != 0 || pkt.hdr.pkt_type != PKT_ABORT || int'(pkt.hdr.comm) != cc.comm ||
+          int'(pkt.hdr.gen) != cc.gen || pkt.hdr.seq != 0)
+        continue;
+      aborts++;
+      if (pkt.hdr.reason != 8'(ST_PEER_ABORT) || pkt.hdr.src_rank != 0 || pkt.dst != PARTNER)
+        tb_report::fail($sformatf(
+                        "%s: abort %s towards %0d, expected reason %0d, rank 0, towards %0d",
+                        label,
+                        hdr_string(
+                            pkt.hdr
+                        ),
+                        pkt.dst,
+                        ST_PEER_ABORT,
+                        PARTNER
+                        ));
+    end
+    if (aborts != valid_count[KIND_FINISHED])
+      tb_report::fail($sformatf(
+                      "%s: %0d abort packets for %0d packets of the finished sequence number",
+                      label,
+                      aborts,
+                      valid_count[KIND_FINISHED]
+                      ));
+
+    // each packet counted once, on its own side
+    want[int'(CNT_STALE_DROP)] = valid_count[KIND_STALE];
+    want[int'(CNT_RETRY_SENT)] = valid_count[KIND_REFUSED];
+    want[int'(CNT_COMPLETION)] = 1;
+    want[int'(CNT_ABORT)] = live ? -1 : 0;
+    want[int'(CNT_SEQ_DROP)] = valid_count[KIND_FINISHED];
+    check_counters(later, want, $sformatf("%0d cycles after the destroy, %s", SETTLE, label));
+    if (full_after - full_before != valid_count[KIND_REFUSED])
+      tb_report::fail($sformatf(
+                      "%s: POOL_FULL rose by %0d for %0d refused packets",
+                      label,
+                      full_after - full_before,
+                      valid_count[KIND_REFUSED]
+                      ));
+    if (invalid_after - invalid_before != invalid_count)
+      tb_report::fail($sformatf(
+                      "%s: INVALID_COMM rose by %0d for %0d packets after the destroy",
+                      label,
+                      invalid_after - invalid_before,
+                      invalid_count
+                      ));
+    valid_total += train.size() - invalid_count;
+    invalid_total += invalid_count;
+    ports.check_engine(PAGES, BLOCKS, {label, " after the destroy"});
+  endtask
+
+  // engine 0 sent a packet of the type since TX log index first
+  function bit sent_since(int first, pkt_type_e kind);
+    for (int i = first; i < env.transport.tx_log.size(); i++) begin
+      if (env.transport.tx_log[i].src == 0 && env.transport.tx_log[i].hdr.pkt_type == kind)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 endclass
