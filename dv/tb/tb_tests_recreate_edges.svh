@@ -1,5 +1,5 @@
-// Communicators created again at the edges of the generation window, and counters around a
-// destroy
+// Communicators created again at the edges of the generation window, counters around a
+// destroy, and a late packet of an incarnation that is gone
 class tb_tests_recreate_edges;
   tb_env env;
   tb_cfg cfg;
@@ -37,7 +37,12 @@ class tb_tests_recreate_edges;
   endfunction
 
   static function bit owns(string name);
-    string names[$] = '{"recreate_gen_edges", "destroy_counters_sweep", "destroy_counters_live"};
+    string names[$] = '{
+        "recreate_gen_edges",
+        "destroy_counters_sweep",
+        "destroy_counters_live",
+        "recreate_late_packet"
+    };
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
   endfunction
@@ -52,6 +57,7 @@ class tb_tests_recreate_edges;
       "recreate_gen_edges": gen_edges();
       "destroy_counters_sweep": counters_sweep(1'b0);
       "destroy_counters_live": counters_sweep(1'b1);
+      "recreate_late_packet": late_packet();
       default: tb_report::fail({"unknown test ", name});
     endcase
   endtask
@@ -743,4 +749,238 @@ class tb_tests_recreate_edges;
     end
     return 1'b0;
   endfunction
+
+  // recreate_late_packet
+
+  // Communicator 490 on engines 0 and 1 (ranks 0 and 1) is created with generation 200 and
+  // runs a 1 KiB allreduce while engine 0's RX and engine 1's TX are held, so engine 1's data
+  // packet is offered but not taken. Both engines destroy the communicator, engine 1 first,
+  // so engine 0's abort packet reaches engine 1's aborting allreduce, and both create it
+  // again with generation 200, so the new allreduce has the old one's key. Engine 1 posts the new
+  // allreduce before its TX is released, and the old data packet leaves after a collective
+  // of the same key was posted: the scoreboard must still give it to the old incarnation.
+  //
+  // Engine 0 then takes that packet alone. With generation 200 active and next sequence
+  // number 0 it is unexpected and stored (POOL_ADMIT 1). The new allreduce takes it from the
+  // pool as if it had just arrived, so engine 0 must write its new input combined with rank
+  // 1's old one, while engine 1 writes the new sum. Engine 1's abort packet of the old
+  // allreduce and its new data then reach engine 0 after its allreduce has finished: the
+  // abort finds no live context (STALE_DROP), and the data a finished sequence number
+  // (SEQ_DROP), which engine 0 answers with an abort packet that engine 1 counts as
+  // STALE_DROP.
+  task late_packet();
+    tb_comm_cfg cc;
+    tb_coll old_coll, new_coll;
+    tb_packet late, old_abort, own_abort, new_data, answer;
+    tb_packet sent;
+    longint unsigned peer_send = tb_coll::pkt_key(1, 1, 0);
+    tb_expect commits[$];
+    tb_expect ex;
+    chandle mixed;
+    int unsigned values[8];
+    int want[8] = '{0, 0, 0, 0, 0, 0, 0, 0};
+    int blocks;
+    int unsigned invalid;
+    longint unsigned start_cycle;
+    bit refused;
+    bit differs = 1'b0;
+    if (!errors.need_engines(2)) return;
+    errors.start(1, 6, 8);
+    cc = env.make_comm(490, 2);
+    cc.chunk_code = 0;
+    cc.window = 2;
+    cc.quota = 8;
+    cc.gen = 200;
+    env.create_comm(cc);
+
+    // the first incarnation, with engine 1's data offered and held
+    env.transport.rx_hold[0] = 1'b1;
+    env.transport.tx_hold[1] = 1'b1;
+    env.start_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, 1024, 1'b0, 0, 0, 1'b0, 0, old_coll);
+    foreach (old_coll.expects[rank]) old_coll.expects[rank].allowed = '{ST_ABORT_DESTROY};
+    start_cycle = tb_cycle;
+    wait_packet(0, PKT_DATA, cc.comm, 0, null, "engine 0's data packet", sent);
+    if (sent == null) return;
+    errors.wait_taken('{sent}, 5000);
+    while (env.transport.tx_offered[1] == 0) begin
+      if (tb_cycle - start_cycle > 20000) begin
+        tb_report::fail("engine 1 never offered its data packet");
+        return;
+      end
+      @(posedge env.ctl.clk);
+    end
+
+    env.sw[1].destroy(cc.comm);
+    env.sw[0].destroy(cc.comm);
+    env.wait_expects('{old_coll.expects[0]}, 5000);
+    wait_packet(0, PKT_ABORT, cc.comm, 0, null, "engine 0's abort packet", own_abort);
+    if (own_abort == null) return;
+    errors.wait_taken('{own_abort}, 5000);
+    errors.count(1, 0, CNT_INVALID_COMM, invalid);
+
+    // created again with generation 200 on both, and engine 1's allreduce posted at once
+    env.sw[0].shadow(cc, 0, refused);
+    env.sw[0].commit(cc.ring, cc.comm, cc.cq, cc.gen, ex);
+    commits.push_back(ex);
+    env.wait_expects(commits, 20000);
+    env.sw[1].shadow(cc, 1, refused);
+    env.sw[1].commit(cc.ring, cc.comm, cc.cq, cc.gen, ex);
+    commits.push_back(ex);
+    new_coll = env.prepare_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, 1024);
+    env.post_member(cc, new_coll, 1);
+    if (new_coll.gen != old_coll.gen || new_coll.seq != old_coll.seq)
+      tb_report::fail("testbench: the new allreduce does not have the old one's key");
+
+    // the old data packet leaves, then engine 1's old context ends and its commit runs
+    env.transport.tx_hold[1] = 1'b0;
+    wait_packet(1, PKT_DATA, cc.comm, 0, null, "engine 1's held data packet", late);
+    wait_packet(1, PKT_ABORT, cc.comm, 0, null, "engine 1's abort packet", old_abort);
+    env.wait_expects('{old_coll.expects[1]}, 5000);
+    env.wait_expects(commits, 20000);
+    check_abort_count(old_coll.expects[1], own_abort, invalid);
+    if (late == null || old_abort == null) return;
+    if (!old_coll.sent.exists(peer_send) || new_coll.sent.exists(peer_send))
+      tb_report::fail(
+          "scoreboard: the old incarnation's data packet was given to the new allreduce of the same key");
+
+    // engine 0 takes the old data packet alone and stores it
+    env.transport.rx_hold[0] = 1'b0;
+    start_cycle = tb_cycle;
+    while (late.header_cycle == 0 && tb_cycle - start_cycle < 5000) @(posedge env.ctl.clk);
+    env.transport.rx_hold_header[0] = 1'b1;
+    errors.wait_taken('{late}, 5000);
+    idle(100);
+    counters(0, cc.comm, values);
+    read_blocks(0, blocks);
+    want[int'(CNT_POOL_ADMIT)] = 1;
+    check_counters(values, want, "on engine 0 with the old data packet in");
+    if (blocks != BLOCKS - 1)
+      tb_report::fail($sformatf(
+                      "engine 0: %0d pool blocks free with the old packet stored, expected %0d",
+                      blocks,
+                      BLOCKS - 1
+                      ));
+
+    // engine 0's result: its new input on the left of rank 1's old one
+    mixed = erm_dpi_coll_new(
+        2,
+        1024,
+        cc.window,
+        cc.hd_threshold,
+        1024,
+        int'(DT_FP32),
+        int'(OP_SUM),
+        0,
+        0,
+        cc.comm,
+        cc.gen,
+        0
+    );
+    for (int offset = 0; offset < 1024; offset += LINE_BYTES) begin
+      bit [1023:0] line;
+      erm_dpi_coll_input(new_coll.model, 0, offset, line);
+      erm_dpi_coll_put(mixed, 0, offset, line, LINE_BYTES);
+      erm_dpi_coll_input(old_coll.model, 1, offset, line);
+      erm_dpi_coll_put(mixed, 1, offset, line, LINE_BYTES);
+    end
+    erm_dpi_coll_run(mixed);
+    for (int offset = 0; offset < 1024; offset += LINE_BYTES) begin
+      bit [1023:0] sum, usual;
+      erm_dpi_coll_result(mixed, offset, sum);
+      erm_dpi_coll_result(new_coll.model, offset, usual);
+      if (sum != usual) differs = 1'b1;
+    end
+    if (!differs) tb_report::fail("testbench: the old and new inputs of rank 1 give one sum");
+    env.post_member(cc, new_coll, 0);
+    new_coll.expects[0].result_model = mixed;
+    env.wait_expects(new_coll.expects, 20000);
+    counters(0, cc.comm, values);
+    want[int'(CNT_COMPLETION)] = 1;
+    check_counters(values, want, "on engine 0 after the new allreduce");
+    if (tb_report::errors != 0) return;
+
+    // the rest of engine 1's packets reach engine 0 after its allreduce has finished
+    new_data = find_packet(1, PKT_DATA, cc.comm, 0, late);
+    env.transport.rx_hold_header[0] = 1'b0;
+    errors.wait_taken('{old_abort}, 5000);
+    if (new_data == null) return;
+    errors.wait_taken('{new_data}, 5000);
+    wait_packet(0, PKT_ABORT, cc.comm, 0, own_abort, "engine 0's answer to the new data packet",
+                answer);
+    if (answer != null) errors.wait_taken('{answer}, 5000);
+    idle(200);
+    counters(0, cc.comm, values);
+    want[int'(CNT_STALE_DROP)] = 1;
+    want[int'(CNT_SEQ_DROP)]   = 1;
+    check_counters(values, want, "on engine 0 with every packet in");
+    if (answer != null && (answer.hdr.reason != 8'(ST_PEER_ABORT) || answer.hdr.src_rank != 0 ||
+                           answer.hdr.gen != 8'(cc.gen) || answer.dst != 1))
+      tb_report::fail($sformatf(
+                      "engine 0 answered the finished allreduce's data with %s towards %0d",
+                      hdr_string(
+                          answer.hdr
+                      ),
+                      answer.dst
+                      ));
+    counters(1, cc.comm, values);
+    want = '{1, 0, 0, 0, 0, 1, 0, 0};
+    check_counters(values, want, "on engine 1 with every packet in");
+    if (new_coll.sent.exists(peer_send) && new_coll.sent[peer_send].items.size() != 1)
+      tb_report::fail("scoreboard: the new allreduce holds more than engine 1's one data packet");
+    erm_dpi_coll_free(mixed);
+    errors.finish_all(20000);
+  endtask
+
+  // The first packet of engine e of a type and key in the TX log after the packet after
+  // (all of the log when it is null)
+  function tb_packet find_packet(int e, pkt_type_e kind, int comm, int seq, tb_packet after = null);
+    bit past = after == null;
+    foreach (env.transport.tx_log[i]) begin
+      tb_packet pkt = env.transport.tx_log[i];
+      if (!past) begin
+        past = pkt == after;
+        continue;
+      end
+      if (pkt.src == e && pkt.hdr.pkt_type == kind && int'(pkt.hdr.comm) == comm &&
+          int'(pkt.hdr.seq) == seq)
+        return pkt;
+    end
+    return null;
+  endfunction
+
+  // Engine 0's abort packet reaches engine 1's old allreduce, which is aborting, so it is
+  // ignored while that allreduce has not posted its completion and counts INVALID_COMM after
+  // it. The completion waits for the held data packet, so the first case is the one expected.
+  task check_abort_count(tb_expect old, tb_packet abort, int unsigned invalid);
+    longint unsigned written;
+    if (!old.done || !env.mem[1].cpl_write_cycle.exists(old.tag)) return;
+    written = env.mem[1].cpl_write_cycle[old.tag];
+    $display(
+        "LATE engine 1: old allreduce's completion written %0d cycles after engine 0's abort packet was in, INVALID_COMM %0d",
+        longint'(written) - longint'(abort.delivered_cycle), invalid);
+    if (written > abort.delivered_cycle + 100 && invalid != 0)
+      tb_report::fail(
+          $sformatf(
+          "engine 1: INVALID_COMM %0d for an abort packet of its live aborting allreduce", invalid
+          ));
+    if (written + 100 < abort.delivered_cycle && invalid != 1)
+      tb_report::fail(
+          $sformatf(
+          "engine 1: INVALID_COMM %0d for an abort packet of an invalid communicator", invalid));
+  endtask
+
+  // engine e's next packet of a type and key after the packet after
+  task wait_packet(int e, pkt_type_e kind, int comm, int seq, tb_packet after, string what,
+                   output tb_packet pkt);
+    longint unsigned start_cycle = tb_cycle;
+    pkt = find_packet(e, kind, comm, seq, after);
+    while (pkt == null) begin
+      if (tb_cycle - start_cycle > 20000) begin
+        tb_report::fail({what, " never left"});
+        return;
+      end
+      @(posedge env.ctl.clk);
+      pkt = find_packet(e, kind, comm, seq, after);
+    end
+  endtask
 endclass
