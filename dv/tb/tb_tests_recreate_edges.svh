@@ -951,19 +951,19 @@ class tb_tests_recreate_edges;
   // Engine 0's abort packet reaches engine 1's old allreduce, which is aborting, so it is
   // ignored while that allreduce has not posted its completion and counts INVALID_COMM after
   // it. The completion waits for the held data packet, so the first case is the one expected.
-  task check_abort_count(tb_expect old, tb_packet abort, int unsigned invalid);
+  task check_abort_count(tb_expect old, tb_packet notice, int unsigned invalid);
     longint unsigned written;
     if (!old.done || !env.mem[1].cpl_write_cycle.exists(old.tag)) return;
     written = env.mem[1].cpl_write_cycle[old.tag];
     $display(
         "LATE engine 1: old allreduce's completion written %0d cycles after engine 0's abort packet was in, INVALID_COMM %0d",
-        longint'(written) - longint'(abort.delivered_cycle), invalid);
-    if (written > abort.delivered_cycle + 100 && invalid != 0)
+        longint'(written) - longint'(notice.delivered_cycle), invalid);
+    if (written > notice.delivered_cycle + 100 && invalid != 0)
       tb_report::fail(
           $sformatf(
           "engine 1: INVALID_COMM %0d for an abort packet of its live aborting allreduce", invalid
           ));
-    if (written + 100 < abort.delivered_cycle && invalid != 1)
+    if (written + 100 < notice.delivered_cycle && invalid != 1)
       tb_report::fail(
           $sformatf(
           "engine 1: INVALID_COMM %0d for an abort packet of an invalid communicator", invalid));
