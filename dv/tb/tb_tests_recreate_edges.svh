@@ -200,11 +200,11 @@ class tb_tests_recreate_edges;
 
   // recreate_gen_edges
 
-  // Communicator 470 at rank 1 of two, with a silent partner, is created with generation g,
-  // has an allreduce live and the partner's data of two later sequence numbers refused
-  // (quota 0) or stored (quota 2), and is destroyed. It is created again with quota 3 and
-  // generation g - 127, g - 128 or g + 1, and the partner's packets of generation g come
-  // again as resends. For g - 127 they are ahead: three are stored, and the fourth and a
+  // Communicator 470 at rank 1 of two, with a silent partner, is created with generation g
+  // and has a 4 KiB allreduce live, which posts only chunk 0 of its four. The partner's data
+  // of chunks 2 and 3 is refused (quota 0) or stored (quota 2), and the communicator is
+  // destroyed. It is created again with quota 3 and generation g - 127, g - 128 or g + 1,
+  // and the partner's packets of chunks 0 to 3 come again as resends of generation g. For g - 127 they are ahead: three are stored, and the fourth and a
   // packet of the active generation are refused, because the quota counts the entries of
   // every generation. The next destroy frees the three, or OK commits keep them as long as g
   // is not behind the new generation and free them as STALE_DROP once it is. For g - 128
@@ -243,8 +243,9 @@ class tb_tests_recreate_edges;
     endcase
   endfunction
 
-  // Created with generation gen, an allreduce live, the partner's data of seq 1 and 2
-  // refused or stored, then destroyed
+  // Created with generation gen, an allreduce live, the partner's data of its chunks 2 and
+  // 3 refused or stored, then destroyed. With W = 2 a chunk of recursive doubling is in
+  // flight alone, and chunk 0 waits for the partner, so chunks 2 and 3 are never posted.
   task first_incarnation(tb_comm_cfg cc, int gen, bit refuse, string label, output bit ok);
     tb_raw_coll raw;
     erm_cmd_t   cmds[$];
@@ -257,17 +258,17 @@ class tb_tests_recreate_edges;
     cc.quota = refuse ? 0 : 2;
     ports.create_within(cc, ports.commit_bound(), {label, ", first creation"}, ok);
     if (!ok) return;
-    raw = errors.prepare_raw(cc, 1024);
+    raw = errors.prepare_raw(cc, 4096);
     cmds.push_back(raw.cmd);
     errors.post_batch(0, cc.ring, cmds, list);
     raw.ex = list[0];
     raw.ex.allowed = '{ST_ABORT_DESTROY};
     errors.wait_live(0, 1, 5000);
 
-    for (int seq = 1; seq <= 2; seq++) begin
-      tb_packet pkt = made_packet(cc.comm, gen, seq, 1, 0, 1024);
+    for (int chunk = 2; chunk <= 3; chunk++) begin
+      tb_packet pkt = made_packet(cc.comm, gen, raw.ex.seq, 1, chunk, 1024);
       sent.push_back(pkt);
-      env.transport.inject(pkt, 0, seq);
+      env.transport.inject(pkt, 0, chunk);
     end
     errors.wait_taken(sent, 5000);
     if (refuse) begin
@@ -331,13 +332,13 @@ class tb_tests_recreate_edges;
     errors.count(0, 0, CNT_INVALID_COMM, invalid_before);
     first_log = env.transport.tx_log.size();
 
-    // four resends of the destroyed generation, then one packet of the active generation
-    for (int seq = 0; seq < 4; seq++) begin
-      tb_packet pkt = made_packet(cc.comm, gen, seq, 1, 0, 1024);
+    // the destroyed allreduce's four chunks again, then one packet of the active generation
+    for (int chunk = 0; chunk < 4; chunk++) begin
+      tb_packet pkt = made_packet(cc.comm, gen, 0, 1, chunk, 1024);
       mark_resend(pkt);
       resends.push_back(pkt);
       all.push_back(pkt);
-      if (ahead && seq < 3) stored.push_back(pkt);
+      if (ahead && chunk < 3) stored.push_back(pkt);
       else if (ahead) refused.push_back(pkt);
     end
     if (ahead) begin
