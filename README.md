@@ -139,6 +139,7 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | a ring head that waits for admission while the commands behind it are fetched, with the RAM macros: three and six 128 KiB collectives behind one doorbell, two rings of 30 NOPs with reads in order, three rings of 100 commands | every command completes once, in ring order | all pass on both builds | `make test` (ring_head_*) |
 | a communicator created again after its destroy: with pool entries of a generation ahead released after the destroy, with an admission decided just before the destroy, and with a store of the old generation after re-creation | the creating commit completes with `OK`, no assertion fires | all pass on both builds | `make test` (recreate_after_pool, recreate_after_admission, recreate_store_ahead) |
 | a context slot taken again by a collective with the same key, retries after a remap and after another communicator used the slot, 70 header-only packets under a quota of one block, packets for a destroyed communicator | every collective `OK` with `DUPLICATE` 0, retries carry the active entry's rank, one block taken and 69 retries, the destroyed communicator's counters unchanged | all pass on both builds | `make test` (match_recreate_same_gen, match_remap_retry_rank, match_other_comm_retry_rank, pool_header_only_quota, destroyed_comm_counters) |
+| a communicator created again at g − 127, g − 128 and g + 1 of its destroyed generation g, around 0 and 255; its counters read at the `DESTROY` response and 2,000 cycles later with packets arriving 30 cycles either side; a late packet of a destroyed incarnation reaching the next one of the same key | resends stored within the quota and freed by the destroy or by the commit past g, or counted stale; the destroyed communicator's counters unchanged after the response; the late packet classified as the specification says | all pass on both builds but destroy_counters_live (missed): the aborted allreduce counts `ABORT` 37 cycles after the response | `make test` (recreate_gen_edges, destroy_counters_sweep, destroy_counters_live, recreate_late_packet) |
 | completion entries of several contexts on one queue, a full queue, a burst answered with an error | one write burst per queue, phase bits across the wrap, the specification's error status | as specified | `make test` (cq_burst_wrap, cq_burst_full, cq_burst_error) |
 | completion entry from the writer's acceptance to the last beat of its burst on W | at most 80 cycles (destroy budget) | within 80 cycles in every destroy and reconfiguration test, asserted per entry | `make test` (reconfig, destroy_*, with `+destroy_stages`) |
 | functional cover points | every bin hit or excluded with a reason | 178 bins over the 249 top-level tests of the test list, every one hit or excluded with its reason | `make coverage` |
@@ -184,6 +185,14 @@ test that fails in any other way.
   (77.2% without it), and that with the oldest chunk first between the two
   queue heads 76.5%. The figures and causes are in the architecture
   (Budgets, Bandwidth).
+- A destroyed communicator's `ABORT` counter still rises after the destroy.
+  The allreduce that a `DESTROY` aborts counts `ABORT` when its
+  `ABORT_DESTROY` completion is written, 37 cycles after the write's
+  response, while the specification keeps a destroyed communicator's
+  counters until it is created again (`make test`, destroy_counters_live, on
+  both builds). Packets around the destroy count as specified: those whose
+  header arrives by the response count for the communicator, and later ones
+  count `INVALID_COMM` only (destroy_counters_sweep).
 - A destroy of many contexts misses 512 cycles when the host accepts AW
   only once every 100 cycles, which lies outside the host that the
   specification assumes (Abort, destroy and watchdog, Destroy): the 63
