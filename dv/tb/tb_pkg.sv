@@ -40,6 +40,10 @@ package tb_pkg;
     input chandle engine,
     input int comm
   );
+  import "DPI-C" function int erm_dpi_comm_creations(
+    input chandle engine,
+    input int comm
+  );
   import "DPI-C" function int erm_dpi_pool_blocks(input int payload_bytes);
   import "DPI-C" function void erm_dpi_retry(
     input chandle engine,
@@ -274,6 +278,7 @@ package tb_pkg;
   `include "tb_tests_ports.svh"
   `include "tb_tests_match_life.svh"
   `include "tb_tests_rx_pressure.svh"
+  `include "tb_tests_recreate_edges.svh"
   `include "tb_random.svh"
   `include "tb_tests.svh"
 
