@@ -117,22 +117,22 @@ every size below, and checks by instance name the kind that each picks.
      - 4
    * - posted receives
      - 1R1W
-     - 2,048 x 182
+     - 2,048 x 191
      - fakeregfile_64x64
      - 3 x 32
      - 96
    * - released sends
      - 1R1W
-     - 2,048 x 215
+     - 2,048 x 229
      - fakeregfile_64x64
      - 4 x 32
      - 128
    * - pair slots
      - 1R1W
-     - 2,048 x 139
+     - 2,048 x 32
      - fakeregfile_64x64
-     - 3 x 32
-     - 96
+     - 1 x 32
+     - 32
    * - communicator state
      - 1R1W
      - 1,024 x 100
@@ -153,27 +153,45 @@ every size below, and checks by instance name the kind that each picks.
      - 16
    * - post queue
      - 1R1W
-     - 512 x 114
+     - 256 x 124
      - fakeregfile_64x64
-     - 2 x 8
-     - 16
+     - 2 x 4
+     - 8
+   * - early step-0 send queue
+     - 1R1W
+     - 256 x 124
+     - fakeregfile_64x64
+     - 2 x 4
+     - 8
    * - write-back queue
      - 1R1W
-     - 256 x 27
+     - 256 x 43
      - fakeregfile_64x64
      - 1 x 4
      - 4
    * - context snapshots
      - 1R1W
-     - 64 x 485
+     - 64 x 486
      - fakeregfile_64x64
      - 8 x 1
      - 8
+   * - match context copies
+     - 1R1W
+     - 64 x 114
+     - fakeregfile_64x64
+     - 2 x 1
+     - 2
    * - command staging (2 banks)
      - 1R1W
      - 64 x 512
      - fakeregfile_64x64
      - 8 x 1
+     - 16 (10 in the block)
+   * - completion staging (8 lanes)
+     - 1R1W
+     - 64 x 128
+     - fakeregfile_64x64
+     - 2 x 1
      - 16
    * - host write buffer
      - 1R1W
@@ -206,12 +224,12 @@ every size below, and checks by instance name the kind that each picks.
      - 16 x 2
      - 32
 
-That is 672 macros. Every other array is 4,096 bits or less and stays in
-flops. The table does not match this tree: synthesis of the units alone
-counts 626 macros (60 in ``erm_coll_seq``, 16 in ``erm_cq_writer`` and 234
-in ``erm_uxp``, for example), and ``make synth`` counts 620 in the whole
-block of each build (see Results). The table has not been brought up to
-date memory by memory.
+That is 626 macros, which is also what synthesis of the units alone counts
+(``make synth`` with each unit as its top). Whole-block synthesis keeps 620
+in either build (``make synth SYNTH_TOPS=erm_top``). The sequencer reads
+only the low 320 bits of the offered command, so synthesis drops the top
+three columns of each command staging bank across the unit boundary. Every
+other array is 4,096 bits or less and stays in flops.
 
 Constraints
 -----------
