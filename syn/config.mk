@@ -29,6 +29,13 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# The macro placer packed the DMA engine's 16 write-back buffer macros into a
+# corner of the die with their pins facing the edge, and global routing ran out
+# of tracks there with a 2 um halo. A wider halo leaves channels for the pins.
+ifeq ($(DESIGN_NAME),erm_dma)
+export MACRO_PLACE_HALO = 4 4
+endif
+
 ifeq ($(DESIGN_NAME),erm_scratch)
 export MACRO_PLACEMENT_TCL = $(ERM_SYN_DIR)scratch_macros.tcl
 export TAPCELL_TCL = $(ERM_SYN_DIR)tapcell.tcl
