@@ -32,8 +32,12 @@ export MACRO_PLACE_HALO = 2 2
 # The macro placer packed the DMA engine's 16 write-back buffer macros into a
 # corner of the die with their pins facing the edge, and global routing ran out
 # of tracks there with a 2 um halo. A wider halo leaves channels for the pins.
+# Routing also moves its short paths from the AXI read data into the first
+# register after the last hold repair (0.8 ps short at the fast corner), so
+# its hold repair aims 5 ps above zero.
 ifeq ($(DESIGN_NAME),erm_dma)
 export MACRO_PLACE_HALO = 4 4
+export HOLD_SLACK_MARGIN = 5
 endif
 
 ifeq ($(DESIGN_NAME),erm_scratch)
