@@ -387,40 +387,48 @@ inputs to that of the output's register paths, so in ``erm_combine`` it
 found the clock out of reach and slowed every path. A clock of their own
 gives them a due time of their own.
 
-Three chains cross two units in one cycle:
+Two chains cross two units in one cycle:
 
-* ``uxp_cmb_beat`` or ``scr_cmb_rd_data_valid`` through ``erm_combine`` to
-  ``cmb_scr_rd_valid`` and ``cmb_scr_rd_addr``, then through ``erm_scratch``
-  to its read readies,
+* ``uxp_cmb_beat`` through ``erm_combine`` to ``cmb_scr_rd_valid`` and
+  ``cmb_scr_rd_addr``, then through ``erm_scratch`` to its read readies,
 * ``regs_cq_cfg`` through ``erm_cq_writer`` to ``cq_seq_ready``, then through
-  ``erm_coll_seq`` to ``seq_cq_cpl``,
-* ``scr_seq_free_pages`` or ``comm_all_destroy_comm`` through
-  ``erm_coll_seq`` to ``seq_comm_admit_valid``, then through
-  ``erm_comm_table`` to ``comm_regs_cmd_ready`` and ``comm_seq_*_ready``.
+  ``erm_coll_seq`` to ``seq_cq_cpl``.
+
+The sequencer still makes ``seq_comm_admit_valid`` from
+``comm_all_destroy_comm`` in the same cycle, but the communicator table now
+pushes the admission straight into a FIFO, so that chain ends there.
 
 The next table gives the worst path from each input that reaches an output
 straight, with its slack on ``clk_through``, from the synthesis step of each
-unit's ``make pnr`` run. ``erm_alu``, ``erm_counters``, ``erm_sq_fetch``
-and ``erm_watchdog`` have no such path, and ``erm_dma`` was not synthesized
-alone with these constraints.
+unit's ``make pnr`` run. Like the ideal slack, these figures take wires by
+fan-out before any repair, so they point to paths and do not grade them. The
+DMA engine's ``dma_seq_load_ready``, for example, shows −138.9 ps here, and
+its layout meets every path on ``clk_through``. ``erm_alu``,
+``erm_counters``, ``erm_sq_fetch`` and ``erm_watchdog`` have no such path.
+The list of ``erm_combine`` stops at 2,000 paths, which all start at
+``uxp_cmb_beat`` (most of them end at the ALU operands).
 
 ============== ========================= =========================== ========== =======
 Unit           From                      To (worst)                  Slack      Commit
 ============== ========================= =========================== ========== =======
-erm_combine    ``uxp_cmb_beat``          ``cmb_alu_tag``             83.4 ps    97c97e2
-erm_combine    ``scr_cmb_rd_data_valid`` ``cmb_scr_rd_addr``         583.0 ps   97c97e2
+erm_combine    ``uxp_cmb_beat``          ``cmb_scr_rd_valid``        229.8 ps   2ba462d
 erm_cq_writer  ``regs_cq_cfg``           ``cq_seq_ready``            770.7 ps   de2c682
 erm_pkt_rx     ``cnt_rx_hold``           ``s_axis_rx_tready``        1,213.2 ps 97c97e2
 erm_pkt_tx     ``seq_tx_ctx_keys``       ``tx_uxp_host_start``       562.9 ps   18267d9
 erm_pkt_tx     ``uxp_tx_ctl_valid``      ``tx_uxp_ctl_ready``        952.2 ps   18267d9
 erm_regs       ``rst_n``                 ``s_axil_awready``          1,035.9 ps 53336b6
 erm_scratch    ``cmb_scr_rd_addr``       ``scr_tx_rd_ready``         172.8 ps   97c97e2
-erm_coll_seq   ``cq_seq_ready``          ``seq_cq_cpl``              259.2 ps   b448165
-erm_coll_seq   ``scr_seq_free_pages``    ``seq_uxp_snap_valid``      817.3 ps   b448165
-erm_comm_table ``seq_comm_admit_valid``  ``comm_seq_rd_ready``       1,007.6 ps 97c97e2
-erm_uxp        ``seq_uxp_ctx_keys``      ``uxp_seq_post_ready``      290.8 ps   2222216
-erm_uxp        ``seq_uxp_kill_ctx``      ``uxp_comm_user_gen``       644.9 ps   2222216
-erm_uxp        ``cmb_uxp_done_valid``    ``uxp_tx_local_send_valid`` 697.4 ps   2222216
+erm_coll_seq   ``cq_seq_ready``          ``seq_cq_cpl``              393.8 ps   3d53df4
+erm_coll_seq   ``comm_all_destroy_comm`` ``seq_uxp_snap_valid``      840.6 ps   3d53df4
+erm_coll_seq   ``scr_seq_free_pages``    ``seq_sq_free_pages``       1,183.5 ps 3d53df4
+erm_comm_table ``seq_comm_rd_valid``     ``comm_seq_commit_ready``   990.6 ps   3d53df4
+erm_dma        ``seq_dma_load``          ``dma_seq_load_ready``      −138.9 ps  e286c40
+erm_dma        ``seq_dma_wb``            ``dma_seq_wb_ready``        254.5 ps   e286c40
+erm_dma        ``seq_dma_ctx_keys``      ``dma_scr_rd_valid``        658.6 ps   e286c40
+erm_uxp        ``cmb_uxp_done_valid``    ``uxp_tx_local_send_valid`` 329.9 ps   7ac1da9
+erm_uxp        ``seq_uxp_kill_ctx``      ``uxp_comm_user_gen``       739.5 ps   7ac1da9
+erm_uxp        ``rx_uxp_beat``           ``uxp_seq_post_ready``      1,058.0 ps 7ac1da9
+erm_uxp        ``seq_uxp_post_valid``    ``uxp_rx_beat_ready``       1,075.6 ps 7ac1da9
 ============== ========================= =========================== ========== =======
 
 Layout settings
@@ -428,7 +436,8 @@ Layout settings
 
 Every unit is laid out with a 2 um halo around each macro, a core
 utilization of 45% and hold repair aiming at zero slack. The scratch places
-its macros from a script of its own (see Scratch floorplan).
+its macros from a script of its own (see Scratch floorplan), and the DMA
+engine differs as described below.
 
 Layout times each corner in a timing mode of its own. The flow loads the
 slow-corner libraries and the constraints of each step into one mode. At
@@ -448,13 +457,24 @@ repair padded nearly every port bit of ``erm_dma`` for a miss that no real
 neighbour causes. On commit 9c765e7 the modes took the hold buffers of the
 nine units laid out both ways from 53,289 + 8,994 to 41 + 1,909.
 
-The macros of ``erm_dma`` that the R path writes (the reorder buffer and the
-hold queue) carry 10 ps more hold uncertainty at their clock pins. On the
-earlier trees with one mode, the reorder buffer's write data missed hold after
-routing by 5.7 ps at the fast corner, because routing moves these short paths
-after the last hold repair, while a margin for the whole unit took hold repair
-to its buffer limit. The extra uncertainty stays until a layout shows it is
-not needed (see Layout).
+The DMA engine keeps a 4 um halo round its macros. With 2 um, the macro
+placer packed the 16 macros of the write-back line buffer into the lower
+left corner of the HPC engine's die, in five columns with their pins facing
+the edge, and global routing stopped with 3,053 nets to leave that corner
+across 2,293 tracks. The AI engine had routed with 2 um on its own
+placement.
+
+The DMA engine's hold repair also aims 5 ps above zero, and the macros that
+its R path writes (the reorder buffer and the hold queue) carry 10 ps more
+hold uncertainty at their clock pins. Routing moves the short paths from the
+AXI read data after the last hold repair. Without the margin, the HPC engine
+missed hold at the fast corner by 0.8 ps from ``m_axi_rdata[103]`` to its
+first register (``u_rd_resp.r_data_q1[103]``), and an earlier layout missed
+by 1.0 ps into the hold queue's macros in spite of the extra uncertainty.
+With the margin, repair added 15,704 + 9,589 hold buffers against
+15,784 + 8,380 without it. On the earlier trees with one mode for both
+corners, a margin for the whole unit had taken hold repair to its buffer
+limit.
 
 Register-file pins
 ~~~~~~~~~~~~~~~~~~
@@ -528,13 +548,16 @@ Results
 -------
 
 Every figure below comes from this tree with the constraints above, and
-names the make target and the commit it comes from. Commit 2222216 holds the
-mended fetch unit, communicator table and match pipeline. Every other unit
-has the same RTL on every commit named here, from edf13a8 on, so the commits
-of its rows differ only in the constraints. A unit whose port budgets a
-later commit changed was laid out again. Every run used four tool threads on a machine
-shared with the simulations of other jobs, so wall times vary by a factor of
-two or more with the load.
+names the make target and the commit it comes from. Five units drive their
+ports from flops on this tree: the combine path from commit 2ba462d on, the
+communicator table and the sequencer from 3d53df4, the DMA engine from
+e286c40 and the match pipeline from 7ac1da9. Their rows come from those
+commits. Every other unit has the same RTL on every commit named here, from
+edf13a8 on, or from 2222216 on for the fetch unit, so the commits of its
+rows differ only in the constraints. A unit whose port budgets a later
+commit changed was laid out again. Every run used four tool threads on a
+machine shared with the simulations of other jobs, so wall times vary by a
+factor of two or more with the load.
 
 Synthesis
 ~~~~~~~~~
@@ -551,33 +574,35 @@ estimate or misses recovery.
 =================================== ============== ============== ==============================================
 Figure                              HPC build      AI build       Measured by
 =================================== ============== ============== ==============================================
-cells in the block                  1,142,432      1,166,028      ``make synth SYNTH_TOPS=erm_top``
-registers in the block              220,886        226,600        ``make synth SYNTH_TOPS=erm_top``
+cells in the block                  1,146,382      1,195,123      ``make synth SYNTH_TOPS=erm_top``
+registers in the block              221,661        234,017        ``make synth SYNTH_TOPS=erm_top``
 macros in the block                 620            620            ``make synth SYNTH_TOPS=erm_top``
-area in the block (um2)             467,216        470,291        ``make synth SYNTH_TOPS=erm_top``
-estimated setup slack of the block  74.1 ps        22.4 ps        ``make synth SYNTH_TOPS=erm_top``
+area in the block (um2)             467,192        473,943        ``make synth SYNTH_TOPS=erm_top``
+estimated setup slack of the block  59.8 ps        57.1 ps        ``make synth SYNTH_TOPS=erm_top``
 reset release slack of the block    2,098.2 ps     2,098.2 ps     ``make synth SYNTH_TOPS=erm_top``
 =================================== ============== ============== ==============================================
 
-Both rows come from commit 2222216, with ``SYNTH_BUILDS=hpc`` and
+Both columns come from commit 7ac1da9, with ``SYNTH_BUILDS=hpc`` and
 ``SYNTH_BUILDS=ai`` in turn. The whole block needs about 7 GB in synthesis,
-and on this machine the kernel's out-of-memory killer stopped two earlier
-whole-block runs while simulations of other jobs held about 19 GB, so each
-build was synthesized alone, without the units. On commit de2c682, before
-the mended RTL, the block met the clock by 43.7 ps (HPC) and 34.2 ps (AI).
+and on this machine the kernel's out-of-memory killer has stopped whole-block
+runs while simulations of other jobs held most of the memory, so each build
+is synthesized alone, without the units. On commit 2222216, before the
+units' ports came from flops, the block met the clock by 74.1 ps (HPC) and
+22.4 ps (AI).
 
-In both builds the worst paths of the block start and end inside the match
-pipeline. In the HPC build the worst runs from the combine FIFO's read pointer
-(``u_uxp/u_cmb_fifo.rd_ptr_q[1]``) to the pair table's done bits
-(``u_uxp/u_pairs.done[2]``) with 74.1 ps, and the first path across units,
-from ``u_regs/u_queues.cq_enable_q[11]`` to ``u_cq_writer/ready_q[10]``, has
-82.1 ps. In the AI build the worst runs from ``u_uxp/u_cmb_fifo.rd_ptr_q[0]``
-to ``u_uxp/u_pairs.done_valid`` with 22.4 ps, and the next from the pool's
-key match (``u_uxp/u_pool.key_match_m1[63]``) with 22.7 ps. Every path
-through the ports that only whole-block synthesis times (see Constraints)
-therefore meets the clock in both builds. The core reset leaves the
-synchronizer's flop through inverters that drive about 63,000 pins each, and
-its recovery meets the clock by 2,098.2 ps with those nets unbuffered.
+In the HPC build the four worst paths of the block lie inside the ALU's FP64
+adders, from ``u_alu/g_hpc.g_fp64[13].u_fadd.subtract_q2`` to
+``u_alu/g_hpc.g_fp64[13].u_fadd.sum_q3[56]`` with 59.8 ps. In the AI build
+the worst crosses from the register block to the completion writer
+(``u_regs/u_queues.cq_enable_q[0]`` to ``u_cq_writer/ready_q[13]``) with
+57.1 ps. Another runs from the match pipeline's combine FIFO
+(``u_uxp/u_cmb_fifo.rd_ptr_q[0]``) through the combine path into the ALU
+(``u_alu/g_fp32[9].u_fadd.align_shift_q1[1]``) with 65.3 ps, so it crosses
+three units in one cycle. Every path through the ports that only whole-block
+synthesis times (see Constraints) therefore meets the clock in both builds.
+The core reset leaves the synchronizer's flop through inverters that drive
+about 63,000 pins each, and its recovery meets the clock by 2,098.2 ps with
+those nets unbuffered.
 
 Each unit synthesized alone as a top gives the next table, from the
 synthesis step of the ``make pnr`` run of its row under Layout. The estimate
@@ -634,6 +659,15 @@ longer than its share of the cycle.
      - 1,694.7 ps
      - 2222216
      - ``regs_sq_cfg[614]`` to ``fetch_want_q[7]``
+   * - erm_combine
+     - HPC
+     - 29,943
+     - 6,613
+     - 23
+     - 154.3 ps
+     - 1,400.0 ps
+     - 2ba462d
+     - ``uxp_cmb_beat[1270]`` to ``u_operand.forward_line_q[919]``
    * - erm_pkt_rx
      - HPC
      - 32,172
@@ -643,6 +677,15 @@ longer than its share of the cycle.
      - 1,534.5 ps
      - 97c97e2
      - ``u_line_fifo.rd_ptr_q[0]`` to ``rx_uxp_beat[951]``
+   * - erm_comm_table
+     - HPC
+     - 32,760
+     - 47,064
+     - 104
+     - 4.8 ps
+     - 1,672.4 ps
+     - 3d53df4
+     - ``u_state.s1_op_q[309]`` to ``u_drain.stored_q[10]``
    * - erm_cq_writer
      - HPC
      - 33,649
@@ -652,24 +695,6 @@ longer than its share of the cycle.
      - 1,690.6 ps
      - de2c682
      - ``u_beat_fifo.rd_ptr_q[0]`` to ``cq_dma_beat[1120]``
-   * - erm_comm_table
-     - HPC
-     - 32,595
-     - 47,039
-     - 104
-     - 0.3 ps
-     - 1,672.4 ps
-     - 97c97e2
-     - ``seq_comm_commit[2]`` to ``u_state.s1_op_q[5]``
-   * - erm_combine
-     - HPC
-     - 35,063
-     - 6,804
-     - 23
-     - 10.8 ps
-     - 1,690.4 ps
-     - 97c97e2
-     - ``u_operand.u_lines.count_q[1]`` to ``cmb_alu_valid``
    * - erm_pkt_tx
      - HPC
      - 41,393
@@ -688,6 +713,15 @@ longer than its share of the cycle.
      - 1,755.4 ps
      - 97c97e2
      - ``u_xlate.entry_vpage_q[2][4]`` to ``scr_tx_rd_ready``
+   * - erm_coll_seq
+     - HPC
+     - 158,060
+     - 36,726
+     - 60
+     - 6.0 ps
+     - 1,557.8 ps
+     - 3d53df4
+     - ``u_admit.cmd_q[39]`` to ``seq_wd_start_valid``
    * - erm_alu
      - HPC
      - 159,518
@@ -697,24 +731,24 @@ longer than its share of the cycle.
      - 1,744.1 ps
      - 97c97e2
      - ``subtract_q2`` to ``sum_q3[47]``
-   * - erm_coll_seq
+   * - erm_dma
      - HPC
-     - 159,579
-     - 36,919
-     - 60
-     - 13.0 ps
-     - 1,557.7 ps
-     - b448165
-     - ``u_ctx.free_req_ctx_q[0]`` to ``seq_scr_free[2]``
+     - 289,065
+     - 95,609
+     - 73
+     - 4.1 ps
+     - 1,685.1 ps
+     - e286c40
+     - ``u_rd_req.u_load_fifo.rd_ptr_q`` to ``u_busy.queued_q[26][7]``
    * - erm_uxp
      - HPC
-     - 295,484
-     - 114,928
+     - 291,489
+     - 113,670
      - 234
-     - −56.5 ps
+     - 6.1 ps
      - 1,616.3 ps
-     - 2222216
-     - ``u_match.u_holdoff_host.read_ptr_q[1]`` to ``uxp_rx_beat_ready``
+     - 7ac1da9
+     - ``u_match.rx_hdr_m1[66]`` to ``u_match.u_holdoff_local.entry_q[7][92]``
    * - erm_regs
      - AI
      - 17,736
@@ -735,13 +769,22 @@ longer than its share of the cycle.
      - ``in_right[25]`` to ``align_shift_q1[2]``
    * - erm_coll_seq
      - AI
-     - 160,295
-     - 36,960
+     - 157,920
+     - 36,731
      - 60
-     - 10.4 ps
-     - 1,557.7 ps
-     - 97c97e2
-     - ``u_ctx.free_req_ctx_q[4]`` to ``seq_scr_free[6]``
+     - 12.4 ps
+     - 1,557.8 ps
+     - 3d53df4
+     - ``u_issue.u_wb_out.rd_ptr_q[1]`` to ``seq_dma_wb[105]``
+   * - erm_dma
+     - AI
+     - 353,015
+     - 104,779
+     - 73
+     - 4.3 ps
+     - 1,678.0 ps
+     - 7ac1da9
+     - ``u_rd_req.u_load_fifo.rd_ptr_q`` to ``u_busy.queued_q[41][7]``
 
 Netlist tests
 ~~~~~~~~~~~~~
@@ -768,7 +811,7 @@ tests, which therefore cannot run on a netlist, and the log of a netlist run
 says so. No check of ``p2_one_chunk`` depends on them.
 
 The netlists are those of ``make synth SYNTH_TOPS=erm_top`` on commit
-2222216 (see Synthesis), and both builds ran ``make gate`` on them
+7ac1da9 (see Synthesis), and both builds ran ``make gate`` on them
 (``make gate`` and ``make gate GATE_BUILD=ai``).
 
 =========================== ======= ========== =========================================
@@ -782,7 +825,7 @@ reset from X                AI      netlist    pass, 6,541 output checks
 ``p2_one_chunk``            AI      netlist    pass, 2,072 cycles, 2 packets, 4 completions
 =========================== ======= ========== =========================================
 
-``make gate`` took 3.1 min for its three runs on the HPC build and 2.1 min
+``make gate`` took 1.5 min for its three runs on the HPC build and 1.6 min
 on the AI build.
 
 Layout
@@ -860,6 +903,18 @@ the unit, with synthesis, layout and equivalence.
      - proved
      - 2222216
      - 8.9 min
+   * - erm_combine
+     - HPC
+     - 112.6 ps
+     - 226.2 ps
+     - 4.7 ps
+     - 2.7 ps
+     - 0
+     - 54,007 of 54,007
+     - 7,967 + 728
+     - proved
+     - 2ba462d
+     - 2.3 min
    * - erm_pkt_rx
      - HPC
      - 42.4 ps
@@ -872,6 +927,18 @@ the unit, with synthesis, layout and equivalence.
      - proved
      - 97c97e2
      - 2.6 min
+   * - erm_comm_table
+     - HPC
+     - 26.3 ps
+     - 159.1 ps
+     - 54.6 ps
+     - 8.2 ps
+     - 0
+     - 52,866 of 52,866
+     - 246 + 2,658
+     - proved
+     - 3d53df4
+     - 4.9 min
    * - erm_cq_writer
      - HPC
      - 56.0 ps
@@ -884,30 +951,6 @@ the unit, with synthesis, layout and equivalence.
      - proved
      - de2c682
      - 2.3 min
-   * - erm_comm_table
-     - HPC
-     - −2.6 ps
-     - 169.8 ps
-     - 53.9 ps
-     - 8.8 ps
-     - 0
-     - 52,908 of 52,908
-     - 187 + 2,292
-     - proved
-     - 97c97e2
-     - 5.1 min
-   * - erm_combine
-     - HPC
-     - −1.5 ps
-     - 233.4 ps
-     - 9.2 ps
-     - 3.5 ps
-     - 0
-     - 58,385 of 58,385
-     - 5,096 + 1,018
-     - proved
-     - 97c97e2
-     - 6.8 min
    * - erm_pkt_tx
      - HPC
      - 12.6 ps
@@ -932,6 +975,18 @@ the unit, with synthesis, layout and equivalence.
      - proved
      - 97c97e2
      - 9.6 min
+   * - erm_coll_seq
+     - HPC
+     - 37.6 ps
+     - 290.9 ps
+     - 57.5 ps
+     - 7.3 ps
+     - 0
+     - 195,118 of 195,118
+     - 1,116 + 2,686
+     - proved
+     - 3d53df4
+     - 6.3 min
    * - erm_alu
      - HPC
      - 207.1 ps
@@ -944,30 +999,30 @@ the unit, with synthesis, layout and equivalence.
      - proved
      - 97c97e2
      - 9.2 min
-   * - erm_coll_seq
+   * - erm_dma
      - HPC
-     - −9.0 ps
-     - 271.6 ps
-     - 28.4 ps
-     - 9.7 ps
+     - 79.9 ps
+     - 314.3 ps
+     - 13.3 ps
+     - 5.6 ps
      - 0
-     - 196,785 of 196,785
-     - 1,027 + 2,734
+     - 374,487 of 374,487
+     - 15,704 + 9,589
      - proved
-     - b448165
-     - 9.8 min
+     - e286c40
+     - 19.9 min
    * - erm_uxp
      - HPC
-     - −188.5 ps
-     - 187.1 ps
-     - 30.7 ps
-     - 12.4 ps
+     - 118.2 ps
+     - 331.3 ps
+     - 41.0 ps
+     - 3.9 ps
      - 0
-     - 398,817 of 398,817
-     - 5,014 + 8,634
+     - 390,243 of 390,243
+     - 4,382 + 9,154
      - proved
-     - 2222216
-     - 59.6 min
+     - 7ac1da9
+     - 19.2 min
    * - erm_regs
      - AI
      - 260.2 ps
@@ -994,16 +1049,28 @@ the unit, with synthesis, layout and equivalence.
      - 10.2 min
    * - erm_coll_seq
      - AI
-     - 10.4 ps
-     - 268.4 ps
-     - 43.3 ps
-     - 8.6 ps
+     - 48.5 ps
+     - 299.9 ps
+     - 6.0 ps
+     - 8.7 ps
      - 0
-     - 196,971 of 196,971
-     - 1,504 + 2,830
+     - 196,539 of 196,539
+     - 2,271 + 3,060
      - proved
-     - 97c97e2
-     - 16.6 min
+     - 3d53df4
+     - 6.6 min
+   * - erm_dma
+     - AI
+     - −25.0 ps
+     - 224.5 ps
+     - 26.2 ps
+     - 6.8 ps
+     - 0
+     - 440,017 of 440,017
+     - 11,023 + 10,361
+     - proved
+     - 7ac1da9
+     - 18.2 min
 
 ============== ===== ======= ====== =========
 Unit           Build Cells   Macros Die (um2)
@@ -1014,63 +1081,53 @@ erm_regs       HPC   24,562  0      6,913
 erm_sq_fetch   HPC   29,221  16     15,027
 erm_pkt_rx     HPC   40,820  0      11,209
 erm_cq_writer  HPC   42,884  16     19,569
-erm_comm_table HPC   58,096  104    109,103
-erm_combine    HPC   58,408  23     17,161
+erm_combine    HPC   53,228  23     16,723
+erm_comm_table HPC   56,529  104    109,158
 erm_pkt_tx     HPC   62,364  32     31,202
 erm_scratch    HPC   104,155 64     230,397
 erm_alu        HPC   176,640 0      51,382
-erm_coll_seq   HPC   198,099 60     84,993
-erm_uxp        HPC   410,043 234    262,598
+erm_coll_seq   HPC   198,838 60     84,558
+erm_dma        HPC   391,710 73     219,002
+erm_uxp        HPC   401,767 234    259,782
 erm_regs       AI    24,578  0      6,914
 erm_alu        AI    161,006 0      45,771
-erm_coll_seq   AI    200,589 60     85,085
+erm_coll_seq   AI    199,832 60     84,569
+erm_dma        AI    458,471 73     239,552
 ============== ===== ======= ====== =========
 
 Every signal net of every layout above is routed, the router left no DRC
 violation in any of them, and every routed netlist is proved equal to its
 RTL. Hold is met at both corners in every unit.
 
-Four units miss setup at the slow corner, at ports or inside the match
-pipeline. These need RTL work, and their budgets stay as they are.
+One layout misses setup. The AI build's DMA engine misses by 25.0 ps at the
+slow corner from the FP8 TX wrapper's count
+(``g_fp8.u_fp8_tx.u_info.count_q[0]``) to ``dma_tx_rd_ready``, at the common
+split. The count's flop is clocked 540 ps after the edge, and the ready
+leaves it through three gates and five inverters that repair put on a long
+wire, so it arrives at 1,020 ps where 995 ps is due. The HPC engine has no
+such wrapper and meets the clock with 79.9 ps. This needs RTL work, and the
+budget stays as it is.
 
-* ``erm_uxp`` misses at 340 endpoints, by 15,578 ps in all. The worst runs
-  from the host holdoff queue's read pointer
-  (``u_match.u_holdoff_host.read_ptr_q[2]``) to ``uxp_rx_beat_ready`` with
-  −188.5 ps against its split at 1,300 ps. Inside the unit, the pool's key
-  match (``u_pool.key_match_m1[59]``) reaches the pair table's done bits
-  (``u_pairs.done[6]``) with −84.9 ps, the path that also leads whole-block
-  synthesis, and ``seq_uxp_ctx_keys`` reaches ``uxp_rx_beat_ready`` on
-  ``clk_through`` with −2.0 ps. Its routed netlist is proved equal to its
-  RTL, after about 37 minutes of the proof's budget of 3,600 s. *
-  ``erm_coll_seq`` misses by 9.0 ps from ``u_ctx.free_req_ctx_q[4]`` to
-  ``seq_scr_free[7]``, at the common split. The AI sequencer met the same
-  path with 10.4 ps. * ``erm_comm_table`` misses by 2.6 ps from
-  ``u_state.s2_bank_q`` to ``comm_seq_rsp[82]``, at the common split. The
-  sequencer's admission decodes ``comm_seq_rsp`` in the cycle it arrives, so
-  no room was taken from it. * ``erm_combine`` misses by 1.5 ps from
-  ``u_operand.u_lines.count_q[1]`` to ``cmb_alu_valid``, at the common
-  split. The ALU's path from ``in_valid`` to its result registers had 2.0 ps
-  in its own synthesis, so it has no room to give.
-
-The rows on commits before 97c97e2 stand for the final constraints, because
-no later commit changed a constraint at their ports. ``erm_watchdog`` and
+The rows of ``erm_combine``, ``erm_comm_table``, ``erm_coll_seq``,
+``erm_uxp`` and ``erm_dma`` come from the RTL that drives their ports from
+flops. These units were laid out again, each on the first commit of this
+branch that held its final RTL (2ba462d, 3d53df4, 7ac1da9 and e286c40), and
+the AI DMA engine on 7ac1da9, which has the same DMA RTL and settings as
+e286c40. Every other unit was not laid out again, because neither its RTL
+nor a constraint at its ports changed after the commit of its row. Those
+rows on commits before 97c97e2 stand for the final constraints, because no
+later commit changed a constraint at their ports. ``erm_watchdog`` and
 ``erm_counters`` (edf13a8) have no port that a later commit touched. The
 first constraints timed paths from an input to an output and the block's own
 interfaces differently, and these units have neither. ``erm_regs``
 (53336b6) times ``rst_n`` to its AXI-Lite readies under a maximum delay of
 the same 1,250 ps that ``clk_through`` now gives. ``erm_cq_writer``
 (de2c682) and ``erm_pkt_tx`` (18267d9) keep every port budget of their
-commit. ``erm_sq_fetch`` and ``erm_uxp`` (2222216) do not have the one port
-that 97c97e2 moved. The HPC sequencer's row comes from commit b448165, whose
-constraints are those of 97c97e2.
+commit. ``erm_sq_fetch`` (2222216) does not have the one port that 97c97e2
+moved.
 
-The DMA engine was not laid out on this tree in either build, for lack of
-time. Its last layouts are those of earlier trees, with one mode for both
-corners: the HPC engine of the FP8 tree passed, and the AI engine of commit
-9c765e7 missed hold at the fast corner by 32.6 ps. Its synthesis alone on
-commit 4bffcbb, with every split at 600 ps, missed by 282.6 ps from
-``u_wb.u_rd_plan.rd_ptr_q[1]`` to ``dma_scr_rd_valid``, one of the ports
-that whole-block synthesis now times.
+The DMA engine is laid out with a 4 um halo and a hold margin of its own
+(see Layout settings).
 
 The whole block is about 1.1 million cells and is not laid out, because it
 is far past the size at which a single layout stays practical.
@@ -1081,26 +1138,26 @@ AI build
 Four units differ between the builds: the ALU, the sequencer, the register
 block and the DMA engine. Only these need a layout from the AI build (``make
 pnr PNR_BUILD=ai``), and their rows are in the layout tables above with
-``AI`` in the build column. The register block (53336b6) and the ALU
-(97c97e2) pass. The sequencer (97c97e2) passes as well, with 10.4 ps of
-setup slack at the slow corner and 8.6 ps of hold slack at the fast one. The
-DMA engine of the AI build was not laid out on this tree (see Layout).
+``AI`` in the build column. The register block (53336b6), the ALU (97c97e2)
+and the sequencer (3d53df4) pass. The sequencer has 48.5 ps of setup slack
+at the slow corner and 6.0 ps of hold slack there. The DMA engine (7ac1da9)
+misses setup by 25.0 ps at ``dma_tx_rd_ready`` (see Layout).
 
 Run times
 ~~~~~~~~~
 
 The layout table above gives the wall time of each ``make pnr`` run. The
-other runs of commit 2222216 took:
+other runs of commit 7ac1da9 took:
 
 ================================================== ========= ============================================================
 Run                                                Wall time Load
 ================================================== ========= ============================================================
-``make synth SYNTH_BUILDS=hpc SYNTH_TOPS=erm_top`` 19.9 min  beside one layout and other jobs' simulations
-``make synth SYNTH_BUILDS=ai SYNTH_TOPS=erm_top``  10.3 min  beside one layout and other jobs' simulations
-``make gate``                                      3.1 min
-``make gate GATE_BUILD=ai``                        2.1 min
+``make synth SYNTH_BUILDS=hpc SYNTH_TOPS=erm_top`` 4.0 min   beside the end of one layout and other jobs' simulations
+``make synth SYNTH_BUILDS=ai SYNTH_TOPS=erm_top``  4.5 min   beside other jobs' simulations
+``make gate``                                      1.5 min   beside other jobs' simulations
+``make gate GATE_BUILD=ai``                        1.6 min   beside other jobs' simulations
 ================================================== ========= ============================================================
 
-The ``make pnr`` run of ``erm_uxp`` took 59.6 minutes: 22 minutes of
-synthesis and layout, beside the whole-block synthesis of the AI build, and
-about 37 minutes of equivalence, beside two other layouts.
+The ``make pnr`` run of ``erm_uxp`` took 19.2 minutes, beside a layout of the
+DMA engine. On commit 2222216 it had taken 59.6 minutes, 37 of them in
+equivalence beside two other layouts.

@@ -1501,33 +1501,30 @@ Synthesis, layout and netlist tests
 
 These were run on this tree, with the split port budgets of *Physical
 design*, Constraints, which also gives every table. The whole block and the
-netlist tests come from commit 2222216, which holds the mended fetch unit,
-communicator table and match pipeline, and each layout names its commit
-there. Every run used four tool threads on a machine shared with the
-simulations of other jobs.
+netlist tests come from commit 7ac1da9, whose units drive the ports that
+missed before from flops, and each layout names its commit there. Every
+run used four tool threads on a machine shared with the simulations of other
+jobs.
 
 ============================================ ==========================================================
 Run                                          Result
 ============================================ ==========================================================
-``make synth SYNTH_TOPS=erm_top``, HPC build pass, 74.1 ps of estimated slack and 2,098.2 ps on the
-                                             reset release (2222216)
-``make synth SYNTH_TOPS=erm_top``, AI build  pass, 22.4 ps of estimated slack and 2,098.2 ps on the
-                                             reset release (2222216)
+``make synth SYNTH_TOPS=erm_top``, HPC build pass, 59.8 ps of estimated slack and 2,098.2 ps on the
+                                             reset release (7ac1da9)
+``make synth SYNTH_TOPS=erm_top``, AI build  pass, 57.1 ps of estimated slack and 2,098.2 ps on the
+                                             reset release (7ac1da9)
 ``make gate``                                reset from X on the RTL and the netlist, and
-                                             ``p2_one_chunk`` on the netlist, pass (2222216)
-``make gate GATE_BUILD=ai``                  the same three pass (2222216)
-``make pnr``, HPC build                      9 of 13 units pass (the DMA engine was not laid out).
-                                             erm_uxp misses setup by 188.5 ps at 340 endpoints,
-                                             erm_coll_seq by 9.0 ps, erm_comm_table by 2.6 ps and
-                                             erm_combine by 1.5 ps. Every net is routed with no DRC
-                                             violation, and hold is met in all 13. Every routed netlist
-                                             is proved equal to its RTL, that of erm_uxp after about 37
-                                             minutes of its 3,600 s budget.
-``make pnr PNR_BUILD=ai``                    erm_regs and erm_alu pass. The sequencer passes too
-                                             (97c97e2).
+                                             ``p2_one_chunk`` on the netlist, pass (7ac1da9)
+``make gate GATE_BUILD=ai``                  the same three pass (7ac1da9)
+``make pnr``, HPC build                      all 14 units pass. Every net is routed with no DRC
+                                             violation, setup and hold are met at both corners, and
+                                             every routed netlist is proved equal to its RTL.
+``make pnr PNR_BUILD=ai``                    erm_regs, erm_alu and erm_coll_seq pass. erm_dma misses
+                                             setup by 25.0 ps at ``dma_tx_rd_ready`` (7ac1da9), with
+                                             every net routed, no DRC violation, hold met and its
+                                             routed netlist proved equal to its RTL.
 ============================================ ==========================================================
 
-Not run on this tree: the layouts of the DMA engine in both builds, for lack
-of time, and the unit-alone part of ``make synth``, which the synthesis step
-of every ``make pnr`` run replaces. The whole block is not laid out, because
-it is too large for one layout.
+Not run on this tree: the unit-alone part of ``make synth``, which the
+synthesis step of every ``make pnr`` run replaces. The whole block is not
+laid out, because it is too large for one layout.
