@@ -145,11 +145,11 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | line and branch coverage of the RTL | 90% of each file | 99.0% of line and 99.3% of branch points over all shipped RTL with the exclusions of `dv/coverage/exclusions.txt`, every file at 90% or more | `make coverage` |
 | planted faults | every one killed or proved equivalent, at most two waived | 72 of 73 killed and 1 proved equivalent, none waived, on this tree (rows 56 to 79 placed by hand on completion bursts, the destroy waits, the early-send bits and the release paths; row 8 left with its line) | `make mutants` |
 | proofs | all pass | 46 proofs, covers and simulations pass on this tree; every proof unbounded but the read reorder buffer's request order (19 cycles) | `make formal` |
-| synthesis of the whole block, ASAP7 slow corner at 2.5 ns, with the core reset's release timed | no negative slack | HPC +74.1 ps, AI +22.4 ps by synthesis's estimate, reset release +2,098.2 ps, on commit 2222216 (the mended RTL) | `make synth SYNTH_TOPS=erm_top` |
-| layout of every unit, HPC build, both corners, port budgets that add up between units | every net routed, no DRC violation, no negative slack, routed netlist equal to its RTL | watchdog, counters, registers, submission fetch, receive parser, completion writer, packet builder, scratch and ALU pass; the match pipeline misses setup by 188.5 ps at 340 endpoints, the sequencer by 9.0 ps, the communicator table by 2.6 ps and the combine path by 1.5 ps (missed); every laid-out unit routes with no DRC violation, meets hold and is proved equal to its RTL; the DMA engine was not laid out on this tree (missed). Commits per unit are in the physical design document, Layout | `make pnr` |
-| layout of the AI build's ALU, sequencer, register block and DMA engine | as above | ALU, sequencer and register block pass; the DMA engine was not laid out on this tree (missed) | `make pnr PNR_BUILD=ai` |
-| netlist from unknown state leaves reset with every output known | pass | pass on both builds, netlists of commit 2222216 | `make gate`, `make gate GATE_BUILD=ai` |
-| two-rank one-chunk test on the whole block's netlist | pass | pass on both builds (2,072 cycles), netlists of commit 2222216 | `make gate`, `make gate GATE_BUILD=ai` |
+| synthesis of the whole block, ASAP7 slow corner at 2.5 ns, with the core reset's release timed | no negative slack | HPC +59.8 ps, AI +57.1 ps by synthesis's estimate, reset release +2,098.2 ps, on commit 7ac1da9 (unit ports from flops) | `make synth SYNTH_TOPS=erm_top` |
+| layout of every unit, HPC build, both corners, port budgets that add up between units | every net routed, no DRC violation, no negative slack, routed netlist equal to its RTL | all 14 units pass; the combine path, communicator table, sequencer, match pipeline (+118.2 ps) and DMA engine (+79.9 ps) were laid out again on the RTL that drives their ports from flops, and the other units keep their earlier rows. Commits per unit are in the physical design document, Layout | `make pnr` |
+| layout of the AI build's ALU, sequencer, register block and DMA engine | as above | ALU, sequencer and register block pass; the DMA engine misses setup by 25.0 ps at `dma_tx_rd_ready` (missed), with every net routed, no DRC violation, hold met and its netlist proved equal, on commit 7ac1da9 | `make pnr PNR_BUILD=ai` |
+| netlist from unknown state leaves reset with every output known | pass | pass on both builds, netlists of commit 7ac1da9 | `make gate`, `make gate GATE_BUILD=ai` |
+| two-rank one-chunk test on the whole block's netlist | pass | pass on both builds (2,072 cycles), netlists of commit 7ac1da9 | `make gate`, `make gate GATE_BUILD=ai` |
 | `.ci/run` on a clean clone, two cores and eight cores | 90 minutes on two cores, about 30 on eight | on this tree 3,958 s in all (lint 22 s, elab 2 s, test 3,196 s, coverage 595 s, formal 61 s, mutants 81 s) on four cores of a machine whose other cores ran layouts, so not a clean figure; two and eight cores not measured on this tree (68 min 30 s on two cores on commit 5c73308, 1,321 s on eight cores on the tree before this one) | `.ci/run` (sign-off checks, section CI time) |
 
 The whole block is too large for one layout, so `make pnr` takes it unit by unit from one
@@ -236,22 +236,21 @@ test that fails in any other way.
 - A write-back burst issued just before its context aborts may write
   unspecified bytes to the destination. The specification says an aborted
   collective's destination is unspecified.
-- Layout with port budgets that add up between units misses setup in four
-  units: the match pipeline at 340 endpoints, worst −188.5 ps to
-  `uxp_rx_beat_ready` and −84.9 ps from the pool's key match to the pair
-  table's done bits, the sequencer by 9.0 ps (`seq_scr_free`), the
-  communicator table by 2.6 ps (`comm_seq_rsp`) and the combine path by
-  1.5 ps (`cmb_alu_valid`). These need RTL changes at the units' ports. The
-  DMA engine of either build was not laid out on this tree, and its 10 ps of
-  extra hold uncertainty on the read-path macros dates from the one-mode
-  layouts.
+- The AI build's DMA engine misses setup in layout by 25.0 ps at the slow
+  corner, from the FP8 TX wrapper's count to `dma_tx_rd_ready`, at the common
+  port split (`make pnr PNR_BUILD=ai`, commit 7ac1da9). The ready reaches the
+  port through three gates and a long wire. Every other unit of both builds
+  passes. The DMA engine is laid out with a 4 um macro halo and hold repair
+  aiming 5 ps above zero, and keeps 10 ps of extra hold uncertainty on its
+  read-path macros, because routing moves its short paths from the AXI read
+  data after the last hold repair.
 - In every FP8 wrapper the input ready follows the output ready in the same
   cycle, so the packet builder's ready reaches the payload path and the
   host-write unit's ready reaches the combine path's host queue through a
   conversion unit.
-- Paths from an input straight to an output of a unit, the three chains
+- Paths from an input straight to an output of a unit, the two chains
   that cross two units in one cycle (combine to scratch, completion writer
-  to sequencer, sequencer to communicator table) and ten port boundaries
+  to sequencer) and ten port boundaries
   that close under no split of the cycle are timed end to end only by
   whole-block synthesis, which is not laid out. Those boundaries are the
   scratch's read requests and `scr_dma_rd_ready`, `uxp_cmb_beat`,
@@ -260,8 +259,8 @@ test that fails in any other way.
   the earlier 600 ps budgets. The block's own ports keep 600 ps on each
   side for the NIC and the host bus.
 - The hold minimum of 20 ps at every unit port holds at both corners
-  because the receiving units pad their macro inputs with 1,000 to 14,000
-  hold buffers each.
+  because the receiving units pad their inputs with up to about 25,000 hold
+  buffers each (the DMA engine).
 - Random scenarios draw no error responses on ring fetches or completion
   entries (the directed tests `axi_err_fetch` and `axi_err_cpl` check them),
   1 MiB vectors are rare in them, a collective is capped at 256 chunks, and
