@@ -37,7 +37,8 @@ SYNTH_RUN = mkdir -p $(3) && SYNTH_LIBS="$(ERM_WC_LIBS) $(ERM_MACRO_LIBS)" \
 # layout in OpenROAD-flow-scripts: $(call LAYOUT_RUN,top,netlist,work_dir)
 LAYOUT_RUN = rm -rf $(addprefix $(3)/,logs objects reports results) && mkdir -p $(3) && \
   $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-  DESIGN_NAME=$(1) SYNTH_NETLIST_FILES=$(abspath $(2)) WORK_HOME=$(abspath $(3)) \
+  DESIGN_NAME=$(1) ERM_LAYOUT_BUILD=$(PNR_BUILD) SYNTH_NETLIST_FILES=$(abspath $(2)) \
+  WORK_HOME=$(abspath $(3)) \
   OPENROAD_EXE=/usr/local/bin/laypnr NUM_CORES=$(TOOL_THREADS) \
   POST_FLOORPLAN_TCL=$(abspath tools/align_clocks.tcl) \
   POST_FINAL_REPORT_TCL=$(abspath syn/corner_slack.tcl) > $(3)/layout.log 2>&1
