@@ -35,8 +35,14 @@ export MACRO_PLACE_HALO = 2 2
 # Routing also moves its short paths from the AXI read data into the first
 # register after the last hold repair (0.8 ps short at the fast corner), so
 # its hold repair aims 5 ps above zero.
+# The AI build's DMA engine routes with the 2 um halo, and with 4 um its FP8
+# payload wrapper's ready to the packet builder ended 25 ps late.
 ifeq ($(DESIGN_NAME),erm_dma)
+ifeq ($(ERM_LAYOUT_BUILD),ai)
+export MACRO_PLACE_HALO = 2 2
+else
 export MACRO_PLACE_HALO = 4 4
+endif
 export HOLD_SLACK_MARGIN = 5
 endif
 
