@@ -210,13 +210,14 @@ module erm_uxp_match_chk
   /* verilator lint_off UNUSEDSIGNAL */
   erm_ctx_key_t               retry_key;
   erm_ctx_key_t               resend_key;
+  erm_ctx_key_t [  N_CTX-1:0] ctx_keys_m0;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign post_commit = (op_m1 == OP_POST) && !killed_m1;
   assign post_chunk_any = post_m1.recv.valid ? post_m1.recv.chunk : post_m1.send.chunk;
   assign post_slot_any = {post_ctx_m1, post_chunk_any[PAIR_W-1:0]};
   assign retry_slot = {rx_hdr_m1.ctx, rx_hdr_m1.hdr.chunk[PAIR_W-1:0]};
-  assign retry_key = ctx_keys[rx_hdr_m1.ctx];
+  assign retry_key = ctx_keys_m0[rx_hdr_m1.ctx];
   assign resend_key = ctx_keys[post_m1.send.ctx];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -238,13 +239,21 @@ module erm_uxp_match_chk
     end
   end
 
+  // The matcher takes an arrival's liveness from the key in stage 0. A key that starts to abort
+  // in the arrival's stage 1 is not seen there, and the kill follows at least a cycle later.
+  always_ff @(posedge clk) begin
+    ctx_keys_m0 <= ctx_keys;
+  end
+
   always_ff @(posedge clk) begin
     if (post_commit && early_post_m1) begin
       early_chunk_q[post_slot_any] <= post_chunk_any;
     end
   end
 
-  // A refetch answers only the early send of the chunk that has the slot, in a live context.
+  // A refetch answers only the early send of the chunk that has the slot, in a context that was
+  // live in stage 0 and is not killed by stage 1. One whose context starts to abort in stage 1
+  // keeps the old tag, so the holdoff drops it, which a_refetch_release_live checks.
   a_refetch_early_slot :
   assert property (holdoff_push_m1 && refetch_m1 |->
       early_open_q[retry_slot] && (early_chunk_q[retry_slot] == rx_hdr_m1.hdr.chunk) &&
