@@ -139,7 +139,7 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | a ring head that waits for admission while the commands behind it are fetched, with the RAM macros: three and six 128 KiB collectives behind one doorbell, two rings of 30 NOPs with reads in order, three rings of 100 commands | every command completes once, in ring order | all pass on both builds | `make test` (ring_head_*) |
 | a communicator created again after its destroy: with pool entries of a generation ahead released after the destroy, with an admission decided just before the destroy, and with a store of the old generation after re-creation | the creating commit completes with `OK`, no assertion fires | all pass on both builds | `make test` (recreate_after_pool, recreate_after_admission, recreate_store_ahead) |
 | a context slot taken again by a collective with the same key, retries after a remap and after another communicator used the slot, 70 header-only packets under a quota of one block, packets for a destroyed communicator | every collective `OK` with `DUPLICATE` 0, retries carry the active entry's rank, one block taken and 69 retries, the destroyed communicator's counters unchanged | all pass on both builds | `make test` (match_recreate_same_gen, match_remap_retry_rank, match_other_comm_retry_rank, pool_header_only_quota, destroyed_comm_counters) |
-| the receive side under pressure: RX held against 400 packets that want control answers, quota-0 batches whose resends wait behind holdoffs of 600 and 2 cycles under made-up traffic, twelve pool hits back to back under a line-rate flood, inverted twins swept over the replay, a retry swept over a pair's last send and last receive (p = 2, a fold pair, step 2, an early step-0 send), back-to-back retries for live and finished contexts, a resend falling due as a later pair is posted and its partner chunk arrives, barriers of p = 2 to 17 with headers before, at and after our send of the pair | every collective `OK` against the model, counters and copies balanced exactly, no send or source read after the completion write, every offered RX beat held until taken | 7 of 13 pass on both builds; `rx_pool_hits` loses a barrier twin that arrives 12 to 13 cycles after our header and `rx_pool_twin_end` an allreduce twin 10 or 11 cycles before the completion write (no `DUPLICATE`, `SEQ_DROP` or abort), `rx_late_retry`, `rx_late_retry_stored` and `rx_late_retry_steps` lose a retry that lands 10 or 11 cycles before the completion write (neither `RETRY_RCVD` nor `STALE_DROP`), and `rx_late_retry_early` sends an early step-0 resend 9 to 38 cycles after the completion write (failing) | `make test` (rx_*) |
+| the receive side under pressure: RX held against 400 packets that want control answers, quota-0 batches whose resends wait behind holdoffs of 600 and 2 cycles under made-up traffic, twelve pool hits back to back under a line-rate flood, inverted twins swept over the replay, a retry swept over a pair's last send and last receive (p = 2, a fold pair, step 2, an early step-0 send), back-to-back retries for live and finished contexts, a resend falling due as a later pair is posted and its partner chunk arrives, barriers of p = 2 to 17 with headers before, at and after our send of the pair | every collective `OK` against the model, counters and copies balanced exactly, no send or source read after the completion write, every offered RX beat held until taken | 7 of 13 pass on both builds; `rx_pool_hits` loses a barrier twin that arrives 12 to 13 cycles after our header and `rx_pool_twin_end` an allreduce twin 10 or 11 cycles before the completion write (no `DUPLICATE`, `SEQ_DROP` or abort), `rx_late_retry`, `rx_late_retry_stored` and `rx_late_retry_steps` lose a retry that lands 10 or 11 cycles before the completion write (neither `RETRY_RCVD` nor `STALE_DROP`), and `rx_late_retry_early` sends an early step-0 resend 9 to 38 cycles after the completion write (failing, listed as known issues) | `make test` (rx_*) |
 | a communicator created again at g − 127, g − 128 and g + 1 of its destroyed generation g, around 0 and 255; its counters read at the `DESTROY` response and 2,000 cycles later with packets arriving 30 cycles either side; a late packet of a destroyed incarnation reaching the next one of the same key | resends stored within the quota and freed by the destroy or by the commit past g, or counted stale; the destroyed communicator's counters unchanged after the response, but for the aborted allreduce's own entry in `ABORT`, written up to the destroy's finish; the late packet classified as the specification says | all pass on both builds | `make test` (recreate_gen_edges, destroy_counters_sweep, destroy_counters_live, recreate_late_packet) |
 | completion entries of several contexts on one queue, a full queue, a burst answered with an error | one write burst per queue, phase bits across the wrap, the specification's error status | as specified | `make test` (cq_burst_wrap, cq_burst_full, cq_burst_error) |
 | completion entry from the writer's acceptance to the last beat of its burst on W | at most 80 cycles (destroy budget) | within 80 cycles in every destroy and reconfiguration test, asserted per entry | `make test` (reconfig, destroy_*, with `+destroy_stages`) |
@@ -186,6 +186,21 @@ test that fails in any other way.
   (77.2% without it), and that with the oldest chunk first between the two
   queue heads 76.5%. The figures and causes are in the architecture
   (Budgets, Bandwidth).
+- A packet whose header arrives in a window one or two cycles wide, about
+  ten cycles before its collective's completion entry is written, is
+  neither answered nor counted: a retry for our last send raises neither
+  `RETRY_RCVD` nor `STALE_DROP` and gets no resend, and a second copy of a
+  stored data or barrier packet raises neither `DUPLICATE` nor `SEQ_DROP`
+  and gets no abort (`make test`, rx_late_retry, rx_late_retry_stored,
+  rx_late_retry_steps, rx_pool_hits and rx_pool_twin_end, on both builds).
+  The cause was not found.
+- A retry for an early step-0 send that is taken while its context is live
+  can get its resend 9 to 38 cycles after the completion entry is written,
+  and three of the match pipeline's checker assertions fire
+  (rx_late_retry_early, on both builds). A partner that follows the protocol
+  sends its last retry before it accepts our copy, so it cannot send this
+  one so late, but the specification promises the resend before the
+  completion.
 - A communicator created again with the generation it was destroyed at has
   no guard against late packets of its earlier incarnation: a data packet of
   the old collective with the same key is stored and combined into the new
