@@ -566,7 +566,7 @@ module erm_uxp_match
   assign early_m1 = early_q[slot_m1] && (early_tag_q[slot_m1] == rx_hdr_m1.hdr.chunk[PAIR_W]);
 
   // A retry for halving step 0 of a chunk whose slot still has its early send is answered from
-  // host memory. The context of a retry that reaches here unkilled is live and not aborting.
+  // host memory. If the context starts to abort in stage 1, the old tag lets the holdoff drop it.
   assign refetch_m1 = rx_hdr_m1.ctx_hit && early_m1 && (rx_hdr_m1.hdr.step == STEP_DOUBLING_BASE) &&
       ((CHUNK_W + 1)'(rx_hdr_m1.hdr.chunk) < snap_m1.hd_chunks);
 

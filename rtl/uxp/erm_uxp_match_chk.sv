@@ -209,14 +209,23 @@ module erm_uxp_match_chk
   // only the abort flag, valid bit and tag of a key are checked
   /* verilator lint_off UNUSEDSIGNAL */
   erm_ctx_key_t               retry_key;
+  erm_ctx_key_t               retry_key_m0;
   erm_ctx_key_t               resend_key;
+  erm_ctx_key_t [  N_CTX-1:0] ctx_keys_m0;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                       retry_live_m0;
+  logic                       retry_kept_m1;
 
   assign post_commit = (op_m1 == OP_POST) && !killed_m1;
   assign post_chunk_any = post_m1.recv.valid ? post_m1.recv.chunk : post_m1.send.chunk;
   assign post_slot_any = {post_ctx_m1, post_chunk_any[PAIR_W-1:0]};
   assign retry_slot = {rx_hdr_m1.ctx, rx_hdr_m1.hdr.chunk[PAIR_W-1:0]};
   assign retry_key = ctx_keys[rx_hdr_m1.ctx];
+  assign retry_key_m0 = ctx_keys_m0[rx_hdr_m1.ctx];
+  assign retry_live_m0 = retry_key_m0.valid && !retry_key_m0.aborting;
+  assign retry_kept_m1 = (retry_key.valid && !retry_key.aborting) || ctx_work_dead(
+      retry_key, retry_key_m0.inc
+  );
   assign resend_key = ctx_keys[post_m1.send.ctx];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -238,18 +247,26 @@ module erm_uxp_match_chk
     end
   end
 
+  // The matcher takes an arrival's liveness from the key in stage 0. A key that starts to abort
+  // in the arrival's stage 1 is not seen there, and the kill follows at least a cycle later.
+  always_ff @(posedge clk) begin
+    ctx_keys_m0 <= ctx_keys;
+  end
+
   always_ff @(posedge clk) begin
     if (post_commit && early_post_m1) begin
       early_chunk_q[post_slot_any] <= post_chunk_any;
     end
   end
 
-  // A refetch answers only the early send of the chunk that has the slot, in a live context.
+  // A refetch answers only the early send of the chunk that has the slot, in a context that was
+  // live in stage 0 and is not killed by stage 1. Its context may start to abort in stage 1,
+  // because the refetch keeps the old tag and the holdoff drops it, but it may not complete.
   a_refetch_early_slot :
   assert property (holdoff_push_m1 && refetch_m1 |->
       early_open_q[retry_slot] && (early_chunk_q[retry_slot] == rx_hdr_m1.hdr.chunk) &&
       (rx_hdr_m1.hdr.step == STEP_DOUBLING_BASE) && rx_hdr_m1.ctx_hit &&
-      retry_key.valid && !retry_key.aborting && !ctx_killing[rx_hdr_m1.ctx] &&
+      retry_live_m0 && retry_kept_m1 && !ctx_killing[rx_hdr_m1.ctx] &&
       !(kill_arrive_valid && kill_arrive_ctx == rx_hdr_m1.ctx))
   else
     $error(
