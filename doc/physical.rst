@@ -457,12 +457,13 @@ repair padded nearly every port bit of ``erm_dma`` for a miss that no real
 neighbour causes. On commit 9c765e7 the modes took the hold buffers of the
 nine units laid out both ways from 53,289 + 8,994 to 41 + 1,909.
 
-The DMA engine keeps a 4 um halo round its macros. With 2 um, the macro
-placer packed the 16 macros of the write-back line buffer into the lower
-left corner of the HPC engine's die, in five columns with their pins facing
-the edge, and global routing stopped with 3,053 nets to leave that corner
-across 2,293 tracks. The AI engine had routed with 2 um on its own
-placement.
+The HPC build's DMA engine keeps a 4 um halo round its macros. With 2 um,
+the macro placer packed the 16 macros of the write-back line buffer into the
+lower left corner of the die, in five columns with their pins facing the
+edge, and global routing stopped with 3,053 nets to leave that corner across
+2,293 tracks. The AI engine routes with 2 um on its own placement, and with
+4 um its FP8 payload wrapper's ready ended 25.0 ps late, so it keeps 2 um.
+The layout run is told its build for this.
 
 The DMA engine's hold repair also aims 5 ps above zero, and the macros that
 its R path writes (the reorder buffer and the hold queue) carry 10 ps more
@@ -1061,16 +1062,16 @@ the unit, with synthesis, layout and equivalence.
      - 6.6 min
    * - erm_dma
      - AI
-     - −25.0 ps
-     - 224.5 ps
-     - 26.2 ps
-     - 6.8 ps
+     - 62.5 ps
+     - 301.2 ps
+     - −0.5 ps
+     - −2.6 ps
      - 0
-     - 440,017 of 440,017
-     - 11,023 + 10,361
+     - 438,868 of 438,868
+     - 9,512 + 9,594
      - proved
-     - 7ac1da9
-     - 18.2 min
+     - 8eb36e3
+     - 13.1 min
 
 ============== ===== ======= ====== =========
 Unit           Build Cells   Macros Die (um2)
@@ -1092,28 +1093,31 @@ erm_uxp        HPC   401,767 234    259,782
 erm_regs       AI    24,578  0      6,914
 erm_alu        AI    161,006 0      45,771
 erm_coll_seq   AI    199,832 60     84,569
-erm_dma        AI    458,471 73     239,552
+erm_dma        AI    448,821 73     239,552
 ============== ===== ======= ====== =========
 
 Every signal net of every layout above is routed, the router left no DRC
 violation in any of them, and every routed netlist is proved equal to its
-RTL. Hold is met at both corners in every unit.
+RTL. Setup is met at both corners in every unit, and hold in every unit but
+one.
 
-One layout misses setup. The AI build's DMA engine misses by 25.0 ps at the
-slow corner from the FP8 TX wrapper's count
-(``g_fp8.u_fp8_tx.u_info.count_q[0]``) to ``dma_tx_rd_ready``, at the common
-split. The count's flop is clocked 540 ps after the edge, and the ready
-leaves it through three gates and five inverters that repair put on a long
-wire, so it arrives at 1,020 ps where 995 ps is due. The HPC engine has no
-such wrapper and meets the clock with 79.9 ps. This needs RTL work, and the
-budget stays as it is.
+The AI build's DMA engine misses hold by 2.6 ps at the fast corner (0.5 ps at
+the slow one), from the R path's second data register
+(``u_rd_resp.w_data_q2``) into a macro of the hold queue, the path that
+routing moves after the last hold repair (see Layout settings). With the
+4 um halo of the HPC engine it had met hold and missed setup by 25.0 ps at
+the slow corner instead, from the FP8 TX wrapper's count
+(``g_fp8.u_fp8_tx.u_info.count_q[0]``) to ``dma_tx_rd_ready`` at the common
+split (7ac1da9, 18.2 min), so the AI engine keeps the 2 um halo. Its setup
+slack is 62.5 ps on 8eb36e3.
 
 The rows of ``erm_combine``, ``erm_comm_table``, ``erm_coll_seq``,
 ``erm_uxp`` and ``erm_dma`` come from the RTL that drives their ports from
 flops. These units were laid out again, each on the first commit of this
 branch that held its final RTL (2ba462d, 3d53df4, 7ac1da9 and e286c40), and
-the AI DMA engine on 7ac1da9, which has the same DMA RTL and settings as
-e286c40. Every other unit was not laid out again, because neither its RTL
+the AI DMA engine on 8eb36e3, which has the same DMA RTL as e286c40 and the
+2 um halo. Later commits change one comment in the match pipeline and
+checker files, which synthesis does not read. Every other unit was not laid out again, because neither its RTL
 nor a constraint at its ports changed after the commit of its row. Those
 rows on commits before 97c97e2 stand for the final constraints, because no
 later commit changed a constraint at their ports. ``erm_watchdog`` and
@@ -1126,8 +1130,8 @@ the same 1,250 ps that ``clk_through`` now gives. ``erm_cq_writer``
 commit. ``erm_sq_fetch`` (2222216) does not have the one port that 97c97e2
 moved.
 
-The DMA engine is laid out with a 4 um halo and a hold margin of its own
-(see Layout settings).
+The DMA engine is laid out with a hold margin of its own and, in the HPC
+build, a 4 um halo (see Layout settings).
 
 The whole block is about 1.1 million cells and is not laid out, because it
 is far past the size at which a single layout stays practical.
@@ -1140,8 +1144,9 @@ block and the DMA engine. Only these need a layout from the AI build (``make
 pnr PNR_BUILD=ai``), and their rows are in the layout tables above with
 ``AI`` in the build column. The register block (53336b6), the ALU (97c97e2)
 and the sequencer (3d53df4) pass. The sequencer has 48.5 ps of setup slack
-at the slow corner and 6.0 ps of hold slack there. The DMA engine (7ac1da9)
-misses setup by 25.0 ps at ``dma_tx_rd_ready`` (see Layout).
+at the slow corner and 6.0 ps of hold slack there. The DMA engine (8eb36e3)
+meets setup with 62.5 ps and misses hold by 2.6 ps into a hold-queue macro
+(see Layout).
 
 Run times
 ~~~~~~~~~

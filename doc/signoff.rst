@@ -1520,9 +1520,10 @@ Run                                          Result
                                              violation, setup and hold are met at both corners, and
                                              every routed netlist is proved equal to its RTL.
 ``make pnr PNR_BUILD=ai``                    erm_regs, erm_alu and erm_coll_seq pass. erm_dma misses
-                                             setup by 25.0 ps at ``dma_tx_rd_ready`` (7ac1da9), with
-                                             every net routed, no DRC violation, hold met and its
-                                             routed netlist proved equal to its RTL.
+                                             hold by 2.6 ps at the fast corner into a hold-queue
+                                             macro (8eb36e3), with setup met (62.5 ps), every net
+                                             routed, no DRC violation and its routed netlist proved
+                                             equal to its RTL.
 ============================================ ==========================================================
 
 Not run on this tree: the unit-alone part of ``make synth``, which the

@@ -149,7 +149,7 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | proofs | all pass | 46 proofs, covers and simulations pass on this tree; every proof unbounded but the read reorder buffer's request order (19 cycles) | `make formal` |
 | synthesis of the whole block, ASAP7 slow corner at 2.5 ns, with the core reset's release timed | no negative slack | HPC +59.8 ps, AI +57.1 ps by synthesis's estimate, reset release +2,098.2 ps, on commit 7ac1da9 (unit ports from flops) | `make synth SYNTH_TOPS=erm_top` |
 | layout of every unit, HPC build, both corners, port budgets that add up between units | every net routed, no DRC violation, no negative slack, routed netlist equal to its RTL | all 14 units pass; the combine path, communicator table, sequencer, match pipeline (+118.2 ps) and DMA engine (+79.9 ps) were laid out again on the RTL that drives their ports from flops, and the other units keep their earlier rows. Commits per unit are in the physical design document, Layout | `make pnr` |
-| layout of the AI build's ALU, sequencer, register block and DMA engine | as above | ALU, sequencer and register block pass; the DMA engine misses setup by 25.0 ps at `dma_tx_rd_ready` (missed), with every net routed, no DRC violation, hold met and its netlist proved equal, on commit 7ac1da9 | `make pnr PNR_BUILD=ai` |
+| layout of the AI build's ALU, sequencer, register block and DMA engine | as above | ALU, sequencer and register block pass; the DMA engine meets setup (62.5 ps) but misses hold by 2.6 ps at the fast corner into a hold-queue macro (missed), with every net routed, no DRC violation and its netlist proved equal, on commit 8eb36e3 | `make pnr PNR_BUILD=ai` |
 | netlist from unknown state leaves reset with every output known | pass | pass on both builds, netlists of commit 7ac1da9 | `make gate`, `make gate GATE_BUILD=ai` |
 | two-rank one-chunk test on the whole block's netlist | pass | pass on both builds (2,072 cycles), netlists of commit 7ac1da9 | `make gate`, `make gate GATE_BUILD=ai` |
 | `.ci/run` on a clean clone, two cores and eight cores | 90 minutes on two cores, about 30 on eight | on this tree 3,958 s in all (lint 22 s, elab 2 s, test 3,196 s, coverage 595 s, formal 61 s, mutants 81 s) on four cores of a machine whose other cores ran layouts, so not a clean figure; two and eight cores not measured on this tree (68 min 30 s on two cores on commit 5c73308, 1,321 s on eight cores on the tree before this one) | `.ci/run` (sign-off checks, section CI time) |
@@ -258,14 +258,14 @@ test that fails in any other way.
 - A write-back burst issued just before its context aborts may write
   unspecified bytes to the destination. The specification says an aborted
   collective's destination is unspecified.
-- The AI build's DMA engine misses setup in layout by 25.0 ps at the slow
-  corner, from the FP8 TX wrapper's count to `dma_tx_rd_ready`, at the common
-  port split (`make pnr PNR_BUILD=ai`, commit 7ac1da9). The ready reaches the
-  port through three gates and a long wire. Every other unit of both builds
-  passes. The DMA engine is laid out with a 4 um macro halo and hold repair
-  aiming 5 ps above zero, and keeps 10 ps of extra hold uncertainty on its
-  read-path macros, because routing moves its short paths from the AXI read
-  data after the last hold repair.
+- The AI build's DMA engine misses hold in layout by 2.6 ps at the fast
+  corner (0.5 ps at the slow one), from the R path's second data register
+  into a macro of the hold queue (`make pnr PNR_BUILD=ai`, commit 8eb36e3),
+  a short path that routing moves after the last hold repair. With the HPC
+  engine's 4 um macro halo it met hold and missed setup by 25.0 ps at
+  `dma_tx_rd_ready` instead (commit 7ac1da9). Every other unit of both
+  builds passes. The DMA engine's hold repair aims 5 ps above zero, and its
+  read-path macros keep 10 ps of extra hold uncertainty.
 - In every FP8 wrapper the input ready follows the output ready in the same
   cycle, so the packet builder's ready reaches the payload path and the
   host-write unit's ready reaches the combine path's host queue through a
