@@ -1314,6 +1314,14 @@ proofs, covers and simulations passing, and 49 of 50 planted faults killed
 and one proved equivalent. On two cores ``make test`` ran 237 simulations,
 and ``make coverage`` spent 2,582 s of its processor time on builds.
 
+On the current tree (commit 3ee46bc, 335 test runs) ``.ci/run`` passed in
+2,670 s on eight cores: ``make lint`` 19 s, ``make elab`` 2 s, ``make test``
+1,840 s with six jobs (the memory cap) and 10,184 s of processor time,
+``make coverage`` 459 s, ``make formal`` 288 s and ``make mutants`` 63 s.
+The machine also ran a layout on two threads and one simulation of another
+clone, so this is no clean figure, and it is over the 30 minutes aimed at.
+Two cores were not measured on this tree.
+
 Earlier runs
 ~~~~~~~~~~~~
 
