@@ -910,17 +910,9 @@ were hit. ``tb_dma_bw`` now passes in Verilator, so its waiver left
 ``exclusions.txt``. On that tree the chosen runs of ``tests.txt`` gave the
 same report as all 172 runs, point for point.
 
-The table below is the run of the chosen list on the tree with the
-sequencer's registered kill, where every run passed but ``reconfig_s3``, a
-known issue of the test list on that tree. Its file lists did not yet hold
-``erm_dma_busy.sv``, ``erm_fp8_widen.sv``, ``erm_fp8_narrow.sv`` and the four
-FP8 wrappers ``erm_dma_fp8_load.sv``, ``erm_dma_fp8_tx.sv``,
-``erm_dma_fp8_wb.sv`` and ``erm_dma_fp8_hostwr.sv``, so these seven files are
-not in it, and its other figures are of that tree too. No per-file figures of
-this tree are recorded. ``make coverage`` grades every shipped file against
-90% of its lines and branches, and on this tree it gives 98.9% of line and
-98.9% of branch points over the shipped RTL, with every FP8 wrapper at 100%
-(the README's Measured results).
+The table below is the run of the chosen list in the last ``.ci/run`` of
+this tree (commit 3ee46bc), where every run passed or failed as listed, with
+the exclusions below taken out.
 
 Verilator gives one line point to each block of straight-line code, so a line
 point stands for a block rather than a source line. Structural files have no
@@ -933,90 +925,95 @@ File                                Lines      Branches
 ``alu/erm_alu.sv``                  16 of 16   12 of 12
 ``alu/erm_alu_fadd.sv``             21 of 21   57 of 58
 ``alu/erm_alu_int.sv``              21 of 21   22 of 22
-``comm/erm_comm_banks.sv``          none       4 of 4
+``comm/erm_comm_banks.sv``          4 of 4     4 of 4
 ``comm/erm_comm_drain.sv``          5 of 5     18 of 18
-``comm/erm_comm_state.sv``          52 of 54   51 of 54
-``comm/erm_comm_table.sv``          structural structural
+``comm/erm_comm_pool_users.sv``     9 of 9     10 of 10
+``comm/erm_comm_state.sv``          48 of 49   54 of 56
 ``common/erm_fifo.sv``              2 of 2     17 of 18
-``common/erm_lzc.sv``               none       4 of 4
+``common/erm_lzc.sv``               0 of 0     4 of 4
 ``common/erm_pipe_reg.sv``          3 of 3     12 of 12
 ``common/erm_ram_1p.sv``            3 of 3     6 of 6
 ``common/erm_ram_1r1w.sv``          3 of 3     6 of 6
 ``common/erm_rr_arb.sv``            4 of 4     6 of 6
 ``common/erm_rst_sync.sv``          1 of 1     2 of 2
+``common/erm_shift_fifo.sv``        4 of 4     6 of 6
 ``common/erm_wrr_arb.sv``           11 of 11   30 of 30
 ``cq/erm_cq_moderation.sv``         2 of 2     9 of 10
-``cq/erm_cq_writer.sv``             15 of 15   29 of 30
-``dma/erm_dma.sv``                  1 of 1     12 of 12
-``dma/erm_dma_cq.sv``               4 of 4     4 of 4
-``dma/erm_dma_err.sv``              10 of 11   14 of 14
+``cq/erm_cq_writer.sv``             23 of 23   56 of 56
+``dma/erm_dma.sv``                  1 of 1     10 of 10
+``dma/erm_dma_busy.sv``             1 of 1     8 of 8
+``dma/erm_dma_cq.sv``               2 of 2     2 of 2
+``dma/erm_dma_err.sv``              11 of 11   14 of 14
 ``dma/erm_dma_fetch_path.sv``       3 of 3     2 of 2
 ``dma/erm_dma_find_first.sv``       3 of 3     2 of 2
+``dma/erm_dma_fp8_hostwr.sv``       13 of 13   14 of 14
+``dma/erm_dma_fp8_load.sv``         0 of 0     10 of 10
+``dma/erm_dma_fp8_tx.sv``           0 of 0     6 of 6
+``dma/erm_dma_fp8_wb.sv``           3 of 3     6 of 6
 ``dma/erm_dma_hold_queue.sv``       8 of 8     26 of 26
-``dma/erm_dma_hostwr.sv``           17 of 17   40 of 40
+``dma/erm_dma_hostwr.sv``           19 of 19   50 of 50
 ``dma/erm_dma_line_fifo.sv``        1 of 1     10 of 10
-``dma/erm_dma_load_path.sv``        8 of 8     10 of 10
-``dma/erm_dma_pkg.sv``              package    package
-``dma/erm_dma_rd_issue.sv``         11 of 11   32 of 32
-``dma/erm_dma_rd_req.sv``           7 of 7     25 of 26
+``dma/erm_dma_load_path.sv``        13 of 13   22 of 22
+``dma/erm_dma_rd_issue.sv``         12 of 12   36 of 36
+``dma/erm_dma_rd_req.sv``           7 of 7     24 of 24
 ``dma/erm_dma_rd_resp.sv``          10 of 10   22 of 22
 ``dma/erm_dma_realign.sv``          4 of 4     10 of 10
 ``dma/erm_dma_retire.sv``           2 of 2     10 of 10
 ``dma/erm_dma_rob.sv``              5 of 5     4 of 4
 ``dma/erm_dma_rob_rd.sv``           13 of 13   48 of 48
-``dma/erm_dma_rotate.sv``           none       4 of 4
-``dma/erm_dma_tx_path.sv``          2 of 2     6 of 6
-``dma/erm_dma_wb.sv``               11 of 11   36 of 36
-``dma/erm_dma_wr.sv``               8 of 8     22 of 22
-``pkg/erm_pkg.sv``                  package    package
+``dma/erm_dma_rotate.sv``           0 of 0     4 of 4
+``dma/erm_dma_tx_path.sv``          2 of 2     8 of 8
+``dma/erm_dma_wb.sv``               15 of 15   50 of 50
+``dma/erm_dma_wr.sv``               10 of 10   40 of 40
+``dma/erm_fp8_narrow.sv``           10 of 10   44 of 44
+``dma/erm_fp8_widen.sv``            3 of 3     14 of 14
 ``pkt/erm_pkt_rx.sv``               25 of 25   34 of 34
 ``pkt/erm_pkt_rx_parse.sv``         9 of 9     12 of 12
-``pkt/erm_pkt_tx.sv``               17 of 17   38 of 38
-``pkt/erm_pkt_tx_arb.sv``           4 of 4     none
-``pkt/erm_pkt_tx_sendq.sv``         6 of 6     24 of 24
+``pkt/erm_pkt_tx.sv``               22 of 23   55 of 56
+``pkt/erm_pkt_tx_arb.sv``           4 of 4     0 of 0
+``pkt/erm_pkt_tx_sendq.sv``         9 of 9     26 of 26
 ``regs/erm_counters.sv``            24 of 24   36 of 36
 ``regs/erm_counters_cache.sv``      18 of 18   18 of 18
 ``regs/erm_regs.sv``                83 of 83   82 of 82
 ``regs/erm_regs_queues.sv``         57 of 59   36 of 36
 ``regs/erm_watchdog.sv``            10 of 10   17 of 18
-``scratch/erm_combine.sv``          16 of 16   26 of 26
-``scratch/erm_combine_operand.sv``  11 of 11   32 of 32
-``scratch/erm_scratch.sv``          none       2 of 2
-``scratch/erm_scratch_banks.sv``    8 of 8     32 of 32
-``scratch/erm_scratch_freelist.sv`` 6 of 6     18 of 18
-``scratch/erm_scratch_xlate.sv``    24 of 24   32 of 32
-``seq/erm_coll_seq.sv``             1 of 1     2 of 2
+``scratch/erm_combine.sv``          18 of 18   28 of 28
+``scratch/erm_combine_operand.sv``  15 of 15   32 of 32
+``scratch/erm_scratch.sv``          4 of 4     12 of 12
+``scratch/erm_scratch_banks.sv``    10 of 10   34 of 34
+``scratch/erm_scratch_freelist.sv`` 10 of 10   24 of 24
+``scratch/erm_scratch_xlate.sv``    28 of 28   36 of 36
+``seq/erm_coll_seq.sv``             3 of 3     2 of 2
 ``seq/erm_seq_abort.sv``            11 of 11   16 of 16
-``seq/erm_seq_admit.sv``            46 of 48   67 of 70
-``seq/erm_seq_cpl.sv``              7 of 7     16 of 16
-``seq/erm_seq_ctx.sv``              24 of 24   44 of 44
+``seq/erm_seq_admit.sv``            54 of 58   88 of 90
+``seq/erm_seq_cpl.sv``              9 of 9     16 of 16
+``seq/erm_seq_ctx.sv``              25 of 25   50 of 50
 ``seq/erm_seq_drop_count.sv``       5 of 5     12 of 12
 ``seq/erm_seq_early.sv``            7 of 7     8 of 8
-``seq/erm_seq_issue.sv``            16 of 16   27 of 28
-``seq/erm_seq_pkg.sv``              package    package
+``seq/erm_seq_issue.sv``            20 of 20   51 of 52
 ``seq/erm_seq_queue.sv``            1 of 1     12 of 12
-``seq/erm_seq_sched.sv``            41 of 43   53 of 54
-``seq/erm_seq_start.sv``            9 of 9     29 of 30
-``seq/erm_seq_work.sv``             7 of 7     10 of 10
+``seq/erm_seq_sched.sv``            38 of 40   56 of 56
+``seq/erm_seq_start.sv``            9 of 9     21 of 22
+``seq/erm_seq_work.sv``             0 of 0     4 of 4
 ``sq/erm_sq_fetch.sv``              28 of 28   46 of 46
-``sq/erm_sq_stage.sv``              5 of 5     14 of 14
-``top/erm_top.sv``                  2 of 2     none
-``uxp/erm_uxp.sv``                  25 of 25   51 of 52
-``uxp/erm_uxp_match.sv``            39 of 39   78 of 78
-``uxp/erm_uxp_pairs.sv``            11 of 11   30 of 30
-``uxp/erm_uxp_pool.sv``             45 of 45   69 of 70
-``uxp/erm_uxp_replay.sv``           10 of 11   22 of 22
-``uxp/erm_uxp_retry.sv``            4 of 4     14 of 14
+``sq/erm_sq_stage.sv``              7 of 7     20 of 20
+``uxp/erm_uxp.sv``                  27 of 27   53 of 54
+``uxp/erm_uxp_match.sv``            52 of 52   88 of 88
+``uxp/erm_uxp_pairs.sv``            34 of 34   46 of 46
+``uxp/erm_uxp_pool.sv``             43 of 43   67 of 68
+``uxp/erm_uxp_release.sv``          15 of 15   32 of 32
+``uxp/erm_uxp_replay.sv``           18 of 19   37 of 38
+``uxp/erm_uxp_retry.sv``            6 of 6     14 of 14
 ``uxp/erm_uxp_steer.sv``            17 of 17   16 of 16
 =================================== ========== ==========
 
-Over the shipped RTL of that tree this is 966 of 976 line points (99.0%) and
-1,699 of 1,716 branch points (99.0%). The lowest files are
-``erm_cq_moderation.sv`` at 9 of 10 branches (90.0%), and ``erm_dma_err.sv``
-and ``erm_uxp_replay.sv`` at 10 of 11 lines (90.9%), so one more missed point
-in any of them fails the target. Before exclusions three files of that tree
-were under 90%, and ``erm_fp8_widen.sv``, which came later, is a fourth. Each
-excluded point is below.
+Over the shipped RTL this is 1,126 of 1,137 line points (99.0%) and 2,064 of
+2,078 branch points (99.3%). The lowest files are ``erm_cq_moderation.sv``
+at 9 of 10 branches (90.0%), so one more missed point there fails the target,
+and ``erm_seq_admit.sv`` at 54 of 58 lines (93.1%). Before exclusions four
+files were under 90% (``erm_ram_1p.sv``, ``erm_ram_1r1w.sv``,
+``erm_fp8_widen.sv`` and ``erm_uxp_steer.sv``). Each excluded point is
+below.
 
 ============================== ============== ==============================================
 File                           Before         Excluded points and reason
