@@ -1109,7 +1109,9 @@ routing moves after the last hold repair (see Layout settings). With the
 the slow corner instead, from the FP8 TX wrapper's count
 (``g_fp8.u_fp8_tx.u_info.count_q[0]``) to ``dma_tx_rd_ready`` at the common
 split (7ac1da9, 18.2 min), so the AI engine keeps the 2 um halo. Its setup
-slack is 62.5 ps on 8eb36e3.
+slack is 62.5 ps on 8eb36e3. A run with its hold repair aiming 10 ps above
+zero instead of 5 added about 8,400 hold buffers and stopped in global
+routing on congestion, so the margin stays at 5 ps.
 
 The rows of ``erm_combine``, ``erm_comm_table``, ``erm_coll_seq``,
 ``erm_uxp`` and ``erm_dma`` come from the RTL that drives their ports from

@@ -263,8 +263,9 @@ test that fails in any other way.
   into a macro of the hold queue (`make pnr PNR_BUILD=ai`, commit 8eb36e3),
   a short path that routing moves after the last hold repair. With the HPC
   engine's 4 um macro halo it met hold and missed setup by 25.0 ps at
-  `dma_tx_rd_ready` instead (commit 7ac1da9). Every other unit of both
-  builds passes. The DMA engine's hold repair aims 5 ps above zero, and its
+  `dma_tx_rd_ready` instead (commit 7ac1da9), and with hold repair aiming
+  10 ps above zero it stopped in global routing on congestion. Every other
+  unit of both builds passes. The DMA engine's hold repair aims 5 ps above zero, and its
   read-path macros keep 10 ps of extra hold uncertainty.
 - In every FP8 wrapper the input ready follows the output ready in the same
   cycle, so the packet builder's ready reaches the payload path and the
