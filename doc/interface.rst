@@ -1017,6 +1017,13 @@ row:
      - none yet
      - the commit waits at its ring head, blocking that ring only, until they
        are gone, and is then decided again from the first row
+   * - communicator invalid, shadow written, the destroyed incarnation is
+       still draining, and the new generation is not 1 to 127 ahead of both
+       the oldest undrained generation and the generation that was active
+       at the destroy
+     - none yet
+     - the commit waits at its ring head, blocking that ring only, until the
+       drain ends, and is then decided again from the first row
    * - communicator invalid, shadow written
      - ``OK``
      - creates the communicator (see Creation)
@@ -1054,10 +1061,22 @@ started with to the end.
 Creation
 ~~~~~~~~
 
-A commit that creates a communicator takes any new generation. The shadow
-entry becomes active, the communicator becomes valid, its next sequence
-number is 0, its counters are zeroed and no drain is pending. Counter values
-of a communicator never created since reset are unspecified.
+A commit that creates a communicator takes any new generation that is not
+held back by a drain. The shadow entry becomes active, the communicator
+becomes valid, its next sequence number is 0 and its counters are zeroed.
+Counter values of a communicator never created since reset are unspecified.
+
+A destroyed incarnation may still have packets in the transport, so the
+destroy leaves its generations undrained (see Drain). A creating commit whose
+generation is ahead of all of them goes ahead at once, since their late
+packets then count as an older generation (``STALE_DROP``), and the drain
+goes on under the new incarnation as after an ordinary commit. A creating
+commit that takes one of those generations again, or one behind them, waits
+until the drain has ended. For example, with ``DRAIN_QUIET`` at 1,000, a
+communicator destroyed at generation 7 whose last context ends 40 cycles
+after the destroy can be created again with generation 8 as soon as that
+context has ended, and with generation 7 or 3 about 1,040 cycles after the
+destroy.
 
 Generations
 ~~~~~~~~~~~
@@ -1072,13 +1091,16 @@ Drain
 ~~~~~
 
 An ``OK`` commit on a valid communicator leaves the previous generation
+undrained, and a destroy of a valid communicator leaves its active generation
 undrained. An undrained generation may still have packets in the transport,
-and a commit that would make such a generation look ahead of the active one
-must wait. The drain ends when no context and no pool entry of any generation
-older than the active one is live and no such context owes abort packets, and
-``DRAIN_QUIET`` cycles have passed
-since the later of the commit and the end of the last such user. Software must
-set ``DRAIN_QUIET`` to at least the transport's longest delivery time.
+and a commit that would make such a generation look ahead of the active one,
+or take it again, must wait. The drain ends when no context and no pool entry
+of any generation older than the active one is live and no such context owes
+abort packets, and ``DRAIN_QUIET`` cycles have passed since the later of the
+commit and the end of the last such user. While a communicator is destroyed,
+every context and pool entry of it counts as such a user, and the time runs
+from the later of the destroy and the end of the last one. Software must set
+``DRAIN_QUIET`` to at least the transport's longest delivery time.
 
 For example, with generation 200 still draining and 250 active, a commit to
 80 is 86 ahead of 250 but 136 ahead of 200, so it waits until generation 200
@@ -1749,6 +1771,13 @@ decides. "Live context" means an admitted collective of the same ``comm``,
 ``gen`` and ``seq`` that has not yet posted its completion. "Next" is the
 communicator's next sequence number.
 
+The communicator's state is read when the header is accepted, and the
+context's state a few cycles later, when the packet reaches the context. A
+packet whose context has posted its completion in between is classified by
+the rows below that do not name a live context, with the communicator's
+state as it was read. So every packet takes exactly one row, and one counter
+where the row names one.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 40 50
@@ -1948,8 +1977,8 @@ Destroy
 ``DESTROY`` on a communicator aborts every context of it, of every
 generation, with ``ABORT_DESTROY``. A context that has finished its last pair
 and host write completes with ``OK``. It frees the communicator's pool entries,
-clears its early-abort records and drain state, marks the shadow unwritten
-and makes the communicator invalid. Its counters keep their values until it is
+clears its early-abort records, marks the shadow unwritten, leaves its
+generations draining (see Drain) and makes the communicator invalid. Its counters keep their values until it is
 created again, except that the completions of the collectives it aborts
 still count in ``ABORT`` (or ``COMPLETION``) as their entries are written,
 up to the destroy's finish below. A destroy of an invalid communicator does nothing more than
