@@ -471,10 +471,14 @@ package erm_pkg;
     RXC_NACK_ONLY  = 3'd4
   } rx_class_e;
 
+  // comm_valid and gen_active are the parser's view of the communicator, for a packet whose
+  // context ends before it is matched
   typedef struct packed {
     rx_class_e          rx_class;
     logic [QUOTA_W-1:0] quota_blocks;
     rank_t              own_rank;
+    logic               comm_valid;
+    logic               gen_active;
     logic               ctx_hit;
     ctx_id_t            ctx;
     handle_t            handle;
@@ -675,6 +679,7 @@ package erm_pkg;
   typedef struct packed {
     logic     valid;
     logic     ctx_hit;
+    logic     comm_valid;
     ctx_id_t  ctx;
     comm_id_t comm;
     gen_t     gen;

@@ -254,6 +254,7 @@ module erm_pkt_rx
             hdr_class = RXC_ABORT;
             abort_next.valid = 1'b1;
             abort_next.ctx_hit = ctx_hit;
+            abort_next.comm_valid = comm_rx_rsp.valid;
             abort_next.ctx = ctx_idx;
             abort_next.comm = hdr_q2.comm;
             abort_next.gen = hdr_q2.gen;
@@ -294,6 +295,8 @@ module erm_pkt_rx
       side_push.hdr.ctx = ctx_idx;
       side_push.hdr.handle = user_q2;
       side_push.hdr.hdr = hdr_q2;
+      side_push.hdr.comm_valid = comm_rx_rsp.valid;
+      side_push.hdr.gen_active = gen_active;
       if (comm_rx_rsp.valid) begin
         side_push.hdr.quota_blocks = comm_rx_rsp.quota_blocks;
         side_push.hdr.own_rank = comm_rx_rsp.rank;
