@@ -939,7 +939,7 @@ Entry
 
 A communicator (0 to 1,023) has an active entry, a shadow entry, a valid bit,
 an 8-bit active generation and a 16-bit next sequence number. Every
-communicator is invalid after reset.
+communicator is invalid after reset, with no generation draining.
 
 .. list-table::
    :header-rows: 1
@@ -1012,18 +1012,11 @@ row:
        destroy
      - ``INVALID_COMM``
      - none
-   * - communicator invalid, shadow written, and a context or pool entry
-       of its destroyed incarnation is still there
-     - none yet
-     - the commit waits at its ring head, blocking that ring only, until they
-       are gone, and is then decided again from the first row
-   * - communicator invalid, shadow written, the destroyed incarnation is
-       still draining, and the new generation is not 1 to 127 ahead of both
-       the oldest undrained generation and the generation that was active
-       at the destroy
+   * - communicator invalid after a destroy, shadow written, and its
+       destroyed incarnation has not drained (see Creation)
      - none yet
      - the commit waits at its ring head, blocking that ring only, until the
-       drain ends, and is then decided again from the first row
+       incarnation has drained, and is then decided again from the first row
    * - communicator invalid, shadow written
      - ``OK``
      - creates the communicator (see Creation)
@@ -1061,22 +1054,33 @@ started with to the end.
 Creation
 ~~~~~~~~
 
-A commit that creates a communicator takes any new generation that is not
-held back by a drain. The shadow entry becomes active, the communicator
-becomes valid, its next sequence number is 0 and its counters are zeroed.
-Counter values of a communicator never created since reset are unspecified.
+A commit that creates a communicator takes any new generation. The shadow
+entry becomes active, the communicator becomes valid, its next sequence
+number is 0, its counters are zeroed and no generation is draining. Counter
+values of a communicator never created since reset are unspecified.
 
-A destroyed incarnation may still have packets in the transport, so the
-destroy leaves its generations undrained (see Drain). A creating commit whose
-generation is ahead of all of them goes ahead at once, since their late
-packets then count as an older generation (``STALE_DROP``), and the drain
-goes on under the new incarnation as after an ordinary commit. A creating
-commit that takes one of those generations again, or one behind them, waits
-until the drain has ended. For example, with ``DRAIN_QUIET`` at 1,000, a
-communicator destroyed at generation 7 whose last context ends 40 cycles
-after the destroy can be created again with generation 8 as soon as that
-context has ended, and with generation 7 or 3 about 1,040 cycles after the
-destroy.
+A destroyed incarnation may still have packets in the transport, of every
+generation that its ranks used, and a rank that has not been destroyed yet
+goes on sending and resending. Software therefore posts a commit that creates
+a communicator again only after the communicator's destroy has finished on
+every rank. The creating commit then waits until the destroyed incarnation
+has drained here: no context or pool entry of it is left, none of its
+contexts owes abort packets, and ``DRAIN_QUIET`` cycles have passed since the
+later of the commit's first arrival at its ring head and the end of the last
+of those users. Every late packet of the old incarnation arrives before the
+creation and counts ``INVALID_COMM``, whatever generation the new
+incarnation takes. Abort packets may still leave a rank after its destroy has
+finished (see Destroy), so ``DRAIN_QUIET`` must cover the time they take as
+well as the transport's delivery time.
+
+For example, with ``DRAIN_QUIET`` at 1,000, a communicator whose last context
+ends 40 cycles after its destroy, and whose creating commit reaches its ring
+head 300 cycles after the destroy, is created no sooner than 1,300 cycles
+after the destroy. Had the commit arrived 20 cycles after the destroy, the
+creation would come no sooner than 1,040 cycles after it. A communicator that
+was never destroyed since reset is created without this wait. A reset forgets
+destroyed incarnations, so after a reset software lets the transport drain
+before it creates a communicator again.
 
 Generations
 ~~~~~~~~~~~
@@ -1091,16 +1095,13 @@ Drain
 ~~~~~
 
 An ``OK`` commit on a valid communicator leaves the previous generation
-undrained, and a destroy of a valid communicator leaves its active generation
 undrained. An undrained generation may still have packets in the transport,
-and a commit that would make such a generation look ahead of the active one,
-or take it again, must wait. The drain ends when no context and no pool entry
-of any generation older than the active one is live and no such context owes
-abort packets, and ``DRAIN_QUIET`` cycles have passed since the later of the
-commit and the end of the last such user. While a communicator is destroyed,
-every context and pool entry of it counts as such a user, and the time runs
-from the later of the destroy and the end of the last one. Software must set
-``DRAIN_QUIET`` to at least the transport's longest delivery time.
+and a commit that would make such a generation look ahead of the active one
+must wait. The drain ends when no context and no pool entry of any generation
+older than the active one is live and no such context owes abort packets, and
+``DRAIN_QUIET`` cycles have passed
+since the later of the commit and the end of the last such user. Software must
+set ``DRAIN_QUIET`` to at least the transport's longest delivery time.
 
 For example, with generation 200 still draining and 250 active, a commit to
 80 is 86 ahead of 250 but 136 ahead of 200, so it waits until generation 200
@@ -1769,14 +1770,9 @@ Classification
 Every other packet is classified by its header. The first matching row
 decides. "Live context" means an admitted collective of the same ``comm``,
 ``gen`` and ``seq`` that has not yet posted its completion. "Next" is the
-communicator's next sequence number.
-
-The communicator's state is read when the header is accepted, and the
-context's state a few cycles later, when the packet reaches the context. A
-packet whose context has posted its completion in between is classified by
-the rows below that do not name a live context, with the communicator's
-state as it was read. So every packet takes exactly one row, and one counter
-where the row names one.
+communicator's next sequence number. A packet whose context posts its
+completion while the packet is on its way in takes one row or the other (see
+Where requests meet), and every packet takes exactly one row.
 
 .. list-table::
    :header-rows: 1
@@ -1977,8 +1973,9 @@ Destroy
 ``DESTROY`` on a communicator aborts every context of it, of every
 generation, with ``ABORT_DESTROY``. A context that has finished its last pair
 and host write completes with ``OK``. It frees the communicator's pool entries,
-clears its early-abort records, marks the shadow unwritten, leaves its
-generations draining (see Drain) and makes the communicator invalid. Its counters keep their values until it is
+clears its early-abort records and the drain of its generations, marks the
+shadow unwritten and makes the communicator invalid. A commit that creates
+it again waits for the destroyed incarnation to drain (see Creation). Its counters keep their values until it is
 created again, except that the completions of the collectives it aborts
 still count in ``ABORT`` (or ``COMPLETION``) as their entries are written,
 up to the destroy's finish below. A destroy of an invalid communicator does nothing more than
@@ -2203,7 +2200,9 @@ A ``CNT_DATA`` read returns the counter selected by ``CNT_SEL`` when the read
 is accepted, and its response waits for the counter memory. No increment is
 lost or counted twice. ``RETRY_SENT``, ``POOL_ADMIT``, ``POOL_FULL`` and
 ``RETRY_RCVD`` depend on timing (see Orderings), so the model checks them only
-in directed tests that fix the timing.
+in directed tests that fix the timing. So do ``DUPLICATE``, ``SEQ_DROP`` and
+``STALE_DROP`` of a packet that meets its context's completion (see Where
+requests meet), and the abort packet that answers such a data packet.
 
 Quiesce
 -------
@@ -2272,6 +2271,21 @@ Where requests meet
        unexpected either way. Data of the retired generation that no live
        context takes is dropped and counted once as ``STALE_DROP``, either on
        arrival or when its pool entry is freed.
+   * - creating commit and an arriving packet
+     - Before the creation the packet counts ``INVALID_COMM``, and data is
+       answered with a retry. After it the packet is classified against the
+       new incarnation. Packets of the destroyed incarnation arrive before
+       the creation when software keeps the rule of Creation.
+   * - completion of a context and an arriving packet of it
+     - The communicator's state is read when the header is accepted and the
+       context's a few cycles later, when the packet reaches it. A packet
+       that reaches the context before the completion is posted takes the
+       live-context rows of Classification. One that reaches it after takes
+       the rows that name no live context, with the communicator's state as
+       it was read, so data of the active generation counts ``SEQ_DROP`` and
+       is answered with an abort packet, and a retry or abort counts
+       ``STALE_DROP``. Either way the packet raises at most the counters of
+       one row.
    * - destroy and admission
      - A collective admitted before the destroy aborts with
        ``ABORT_DESTROY``. One taken after it gets ``INVALID_COMM``.
