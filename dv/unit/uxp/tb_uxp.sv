@@ -1,4 +1,4 @@
-// Matcher test: posts and arrivals in both orders, retries, resends, duplicates, mismatch, kill, pair done, pool frees, dead posts, early sends, release paths, slot reuse
+// Matcher test: posts and arrivals in both orders, retries, resends, duplicates, mismatch, kill, pair done, pool frees, dead posts, early sends, release paths, slot reuse, contexts that end under an arrival
 module tb_uxp;
   import erm_pkg::*;
 
@@ -352,9 +352,9 @@ module tb_uxp;
     return post;
   endfunction
 
-  task automatic add_arrival(rx_class_e cls, int ctx, int chunk, int step, int bytes,
-                             dtype_e dtype = DT_FP32, bit truncate = 1'b0,
-                             int unsigned cut_beat = 2);
+  task automatic add_arrival(
+      rx_class_e cls, int ctx, int chunk, int step, int bytes, dtype_e dtype = DT_FP32,
+      bit truncate = 1'b0, int unsigned cut_beat = 2, bit comm_valid = 1'b1, bit gen_active = 1'b1);
     erm_rx_beat_t beat;
     int unsigned  beats;
     beats = (bytes + LINE_BYTES - 1) / LINE_BYTES;
@@ -368,6 +368,10 @@ module tb_uxp;
     beat.hdr.handle = handle_t'(16'h200 + ctx);
     beat.hdr.own_rank = (arrival_rank >= 0) ? rank_t'(arrival_rank) : rank_t'(ctx + 100);
     beat.hdr.quota_blocks = QUOTA_W'(arrival_quota);
+    // the parser's view of the communicator, with no rank for an invalid one
+    beat.hdr.comm_valid = comm_valid && (cls != RXC_NACK_ONLY);
+    beat.hdr.gen_active = gen_active && beat.hdr.comm_valid;
+    if (!beat.hdr.comm_valid) beat.hdr.own_rank = '0;
     beat.hdr.hdr.pkt_type = (cls == RXC_RETRY) ? PKT_RETRY : PKT_DATA;
     beat.hdr.hdr.comm = comm_id_t'(ctx + 3);
     beat.hdr.hdr.gen = 8'd5;
@@ -457,6 +461,7 @@ module tb_uxp;
   `include "tb_uxp_paths.svh"
   `include "tb_uxp_drain.svh"
   `include "tb_uxp_reuse.svh"
+  `include "tb_uxp_late.svh"
 
   initial begin
     int index;
@@ -689,6 +694,7 @@ module tb_uxp;
     run_reuse();
     run_header_blocks();
     run_invalid_comm();
+    run_late_context();
 
     run_random(120, 70);
     seq_offset = 1000;
