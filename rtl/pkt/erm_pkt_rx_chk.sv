@@ -20,7 +20,13 @@ module erm_pkt_rx_chk
     input logic                     valid_q2,
     input logic                     first_q2,
     input logic                     hdr_malformed_q2,
-    input logic         [N_CTX-1:0] ctx_match_q2
+    input logic         [N_CTX-1:0] ctx_match_q2,
+    input logic                     hdr_forward,
+    input rx_class_e                hdr_class,
+    // only the valid bit of an event is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input erm_cnt_evt_t             cnt_next
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // Assertions sample the reset synchronously, which lint would read as a mixed reset net.
@@ -62,6 +68,14 @@ module erm_pkt_rx_chk
 
   a_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_axis_rx_tready);
+
+  // A header is either counted here or forwarded, and the match pipeline counts what it is
+  // forwarded. An invalid communicator's data is counted here and forwarded for its answer.
+  a_header_counted_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_q2 && first_q2 && !hdr_malformed_q2 |->
+      (hdr_class == RXC_NACK_ONLY && hdr_forward) ? cnt_next.valid :
+      (cnt_next.valid != hdr_forward));
 
   // live context keys are unique
   a_one_context :

@@ -123,6 +123,7 @@ module erm_uxp
   logic [N_CTX-1:0] abort_hot;
   logic [N_CTX-1:0] ctx_killing;
   erm_ctx_key_t rx_ctx_key;
+  logic rx_ctx_present;
   logic rx_ctx_live;
   logic [N_CTX-1:0] killed_ready;
   logic kill_valid;
@@ -273,13 +274,14 @@ module erm_uxp
   assign kill_valid = (kill_hot != '0);
   assign ctx_killing = killing_q | kill_in_hot_q;
 
-  // An arrival classified for a context that has since begun to abort, or whose slot now holds
-  // another collective, belongs to no live context. Its kill may already have scanned the pool,
-  // so the match pipeline discards it instead of admitting it.
+  // An arrival classified for a context that has since begun to abort is never admitted or
+  // combined, because the kill may already have scanned the pool. One whose context has posted
+  // its completion, or whose slot now holds another collective, is counted by the match pipeline
+  // as the receive parser would count a packet without a live context.
   assign rx_ctx_key = seq_uxp_ctx_keys[rx_uxp_beat.hdr.ctx];
-  assign rx_ctx_live = rx_ctx_key.valid && !rx_ctx_key.aborting &&
-      (rx_ctx_key.comm == rx_uxp_beat.hdr.hdr.comm) &&
+  assign rx_ctx_present = rx_ctx_key.valid && (rx_ctx_key.comm == rx_uxp_beat.hdr.hdr.comm) &&
       (rx_ctx_key.gen == rx_uxp_beat.hdr.hdr.gen) && (rx_ctx_key.seq == rx_uxp_beat.hdr.hdr.seq);
+  assign rx_ctx_live = rx_ctx_present && !rx_ctx_key.aborting;
 
   erm_uxp_match u_match (
       .clk                (clk),
@@ -290,6 +292,7 @@ module erm_uxp
       .rx_first           (rx_uxp_beat.first),
       .rx_last            (rx_uxp_beat.last),
       .rx_hdr             (rx_uxp_beat.hdr),
+      .rx_ctx_present     (rx_ctx_present),
       .rx_ctx_live        (rx_ctx_live),
       .post_valid         (seq_uxp_post_valid),
       .post_ready         (uxp_seq_post_ready),

@@ -135,7 +135,7 @@ module erm_uxp_chk
 
   a_ctl_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    u_match.refuse_m1 |-> u_match.ctl_push_ready);
+    u_match.answer_m1 |-> u_match.ctl_push_ready);
 
   a_holdoff_room :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -37,7 +37,9 @@ module erm_uxp_match
     input  logic        rx_first,
     input  logic        rx_last,
     input  erm_rx_hdr_t rx_hdr,
-    // the context the header names is still live with the header's key
+    // The context the header names still holds the header's key (present), and is not aborting
+    // either (live).
+    input  logic        rx_ctx_present,
     input  logic        rx_ctx_live,
 
     // posts
@@ -219,6 +221,7 @@ module erm_uxp_match
   ctx_id_t ctx_m1;
   logic killing_m1;
   erm_rx_hdr_t rx_hdr_m1;
+  logic rx_ctx_present_m1;
   logic rx_ctx_live_m1;
   logic rx_payload_m1;
   erm_post_t post_m1;
@@ -245,6 +248,11 @@ module erm_uxp_match
   logic admit_m1;
   logic refuse_m1;
   logic pool_full_m1;
+  logic ctx_gone_m1;
+  logic gone_data_m1;
+  logic late_abort_m1;
+  logic late_nack_m1;
+  logic answer_m1;
   logic retry_key_m1;
   logic retry_ok_m1;
   logic [ENTRY_BLOCKS_W-1:0] blocks_m1;
@@ -260,7 +268,7 @@ module erm_uxp_match
   slot_vec_t recv_set_hot;
   slot_vec_t received_set_hot;
   slot_vec_t send_set_hot;
-  erm_ctl_pkt_t retry_pkt_m1;
+  erm_ctl_pkt_t answer_pkt_m1;
   erm_send_t send_push_beat_m1;
   erm_send_t send_m1_next;
   erm_send_t send_push_beat_next;
@@ -277,7 +285,7 @@ module erm_uxp_match
   slot_vec_t early_q;
   slot_vec_t early_tag_q;
   slot_vec_t kill_mask;
-  logic [STAMP_W-1:0] retries_decided_q;
+  logic [STAMP_W-1:0] answers_decided_q;
 
   // queues
   logic [HOST_CNT_W-1:0] host_fill;
@@ -475,6 +483,7 @@ module erm_uxp_match
   always_ff @(posedge clk) begin
     if (op_m0 != OP_NONE) begin
       rx_hdr_m1 <= rx_hdr;
+      rx_ctx_present_m1 <= rx_ctx_present;
       rx_ctx_live_m1 <= rx_ctx_live;
       rx_payload_m1 <= !rx_last;
       post_m1.recv <= post.recv;
@@ -535,6 +544,15 @@ module erm_uxp_match
       end
     endcase
   end
+
+  // An arrival whose context has posted its completion since the receive parser classified it
+  // takes the parser's rows without a live context, with the communicator state the parser read.
+  // Its sequence number was admitted, so data of the active generation is a finished
+  // collective's. Everything here comes from stage 1 registers.
+  assign ctx_gone_m1 = (op_m1 == OP_ARRIVE) && rx_hdr_m1.ctx_hit && !rx_ctx_present_m1;
+  assign gone_data_m1 = ctx_gone_m1 && (rx_hdr_m1.rx_class == RXC_CTX_DATA);
+  assign late_abort_m1 = gone_data_m1 && rx_hdr_m1.comm_valid && rx_hdr_m1.gen_active;
+  assign late_nack_m1 = gone_data_m1 && !rx_hdr_m1.comm_valid;
 
   assign recv_key_hit_m1 = (recv_slot_entry_m1.key == ctx_key_t
 '{rx_hdr_m1.hdr.comm, rx_hdr_m1.hdr.gen, rx_hdr_m1.hdr.seq}
@@ -684,16 +702,25 @@ module erm_uxp_match
 
   // Retry for a refused arrival, with the rank of the communicator's active entry as the receive
   // parser found it (0 for an invalid communicator). The context's own rank can be that of an
-  // older generation.
+  // older generation. Data of a finished collective is answered with an abort from rank 0, as
+  // the receive parser answers it.
   always_comb begin
-    retry_pkt_m1 = '0;
-    retry_pkt_m1.handle = rx_hdr_m1.handle;
-    retry_pkt_m1.hdr = rx_hdr_m1.hdr;
-    retry_pkt_m1.hdr.pkt_type = PKT_RETRY;
-    retry_pkt_m1.hdr.flags = '0;
-    retry_pkt_m1.hdr.reason = '0;
-    retry_pkt_m1.hdr.payload_bytes = '0;
-    retry_pkt_m1.hdr.src_rank = rx_hdr_m1.own_rank;
+    answer_pkt_m1 = '0;
+    answer_pkt_m1.handle = rx_hdr_m1.handle;
+    if (late_abort_m1) begin
+      answer_pkt_m1.hdr.pkt_type = PKT_ABORT;
+      answer_pkt_m1.hdr.comm = rx_hdr_m1.hdr.comm;
+      answer_pkt_m1.hdr.gen = rx_hdr_m1.hdr.gen;
+      answer_pkt_m1.hdr.seq = rx_hdr_m1.hdr.seq;
+      answer_pkt_m1.hdr.reason = ST_PEER_ABORT;
+    end else begin
+      answer_pkt_m1.hdr = rx_hdr_m1.hdr;
+      answer_pkt_m1.hdr.pkt_type = PKT_RETRY;
+      answer_pkt_m1.hdr.flags = '0;
+      answer_pkt_m1.hdr.reason = '0;
+      answer_pkt_m1.hdr.payload_bytes = '0;
+      answer_pkt_m1.hdr.src_rank = rx_hdr_m1.own_rank;
+    end
   end
 
   // table writes
@@ -743,13 +770,13 @@ module erm_uxp_match
       recv_valid_q <= '0;
       received_q <= '0;
       send_valid_q <= '0;
-      retries_decided_q <= '0;
+      answers_decided_q <= '0;
     end else begin
       recv_valid_q <= (recv_valid_q | recv_set_hot) & ~kill_mask & ~admit_mask;
       received_q   <= (received_q & ~recv_set_hot) | received_set_hot;
       send_valid_q <= (send_valid_q | send_set_hot) & ~kill_mask & ~admit_mask;
-      if (refuse_m1) begin
-        retries_decided_q <= retries_decided_q + 1'b1;
+      if (answer_m1) begin
+        answers_decided_q <= answers_decided_q + 1'b1;
       end
     end
   end
@@ -783,11 +810,13 @@ module erm_uxp_match
   assign send_push_m1 = ((op_m1 == OP_POST && post_m1.send.valid) || op_m1 == OP_RESEND) &&
       !killed_m1;
 
+  // The stamp counts abort answers along with retries, because the packet builder counts every
+  // packet of this pipeline's answer queue.
   always_comb begin
     send_push_beat_m1 = post_m1.send;
-    send_push_beat_m1.stamp = retries_decided_q;
+    send_push_beat_m1.stamp = answers_decided_q;
     send_push_beat_next = send_m1_next;
-    send_push_beat_next.stamp = retries_decided_q + STAMP_W'(refuse_m1);
+    send_push_beat_next.stamp = answers_decided_q + STAMP_W'(answer_m1);
   end
 
   // an early send and its resends belong to no pair
@@ -869,9 +898,15 @@ module erm_uxp_match
       cnt_first_m1.idx = CNT_RETRY_SENT;
       cnt_second_m1.valid = pool_full_m1;
       cnt_second_m1.idx = CNT_POOL_FULL;
-    end else if (op_m1 == OP_ARRIVE && !killed_m1 && rx_hdr_m1.rx_class == RXC_RETRY) begin
+    end else if (op_m1 == OP_ARRIVE && rx_hdr_m1.rx_class == RXC_RETRY) begin
+      // A retry counts RETRY_RCVD while its context is there, aborting or not.
       cnt_first_m1.valid = 1'b1;
-      cnt_first_m1.idx   = CNT_RETRY_RCVD;
+      cnt_first_m1.idx = !ctx_gone_m1 ? CNT_RETRY_RCVD :
+          rx_hdr_m1.comm_valid ? CNT_STALE_DROP : CNT_INVALID_COMM;
+    end else if (gone_data_m1) begin
+      cnt_first_m1.valid = 1'b1;
+      cnt_first_m1.idx = !rx_hdr_m1.comm_valid ? CNT_INVALID_COMM :
+          rx_hdr_m1.gen_active ? CNT_SEQ_DROP : CNT_STALE_DROP;
     end
   end
 
@@ -941,10 +976,11 @@ module erm_uxp_match
       .ctx_queued      (ctx_queued)
   );
 
-  // Retry packets wait in a queue whose head is a register of its own, loaded with the head that
-  // the queue will have, so the port is driven from flops.
+  // Answers wait in a queue whose head is a register of its own, loaded with the head that the
+  // queue will have, so the port is driven from flops.
+  assign answer_m1 = refuse_m1 || late_abort_m1 || late_nack_m1;
   assign ctl_push_ready = (ctl_fill != CTL_CNT_W'(CTL_DEPTH));
-  assign ctl_push = refuse_m1 && ctl_push_ready;
+  assign ctl_push = answer_m1 && ctl_push_ready;
   assign ctl_valid = (ctl_fill != '0);
   assign ctl_pop = ctl_valid && ctl_ready;
   assign ctl = ctl_head_q;
@@ -952,9 +988,9 @@ module erm_uxp_match
 
   always_ff @(posedge clk) begin
     if (ctl_push) begin
-      ctl_q[ctl_write_q] <= retry_pkt_m1;
+      ctl_q[ctl_write_q] <= answer_pkt_m1;
     end
-    ctl_head_q <= (ctl_fill == CTL_CNT_W'(ctl_pop)) ? retry_pkt_m1 : ctl_q[ctl_read_next];
+    ctl_head_q <= (ctl_fill == CTL_CNT_W'(ctl_pop)) ? answer_pkt_m1 : ctl_q[ctl_read_next];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

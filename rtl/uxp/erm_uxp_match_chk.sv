@@ -1,5 +1,5 @@
-// Assertions of the match pipeline, of the sequencer's use of the send table, of early sends and
-// of dead posts
+// Assertions of the match pipeline, of the sequencer's use of the send table, of early sends, of
+// dead posts and of the counter events of arrivals
 module erm_uxp_match_chk
   import erm_pkg::*;
 #(
@@ -9,10 +9,16 @@ module erm_uxp_match_chk
     input logic                          clk,
     input logic                          rst_n,
     input logic            [        1:0] op_m1,
-    // only the class, context and key of an arrival are checked
+    // only the class, context, key, handle and communicator state of an arrival are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input erm_rx_hdr_t                   rx_hdr_m1,
+    input erm_cnt_evt_t                  cnt_first_m1,
+    input erm_cnt_evt_t                  cnt_second_m1,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                          accept_m1,
+    input logic                          admit_m1,
+    input logic                          ctl_push,
+    input erm_ctl_pkt_t                  answer_pkt_m1,
     input erm_post_t                     post_m1,
     input logic            [ SLOT_W-1:0] slot_m1,
     input logic                          killed_m1,
@@ -373,6 +379,129 @@ module erm_uxp_match_chk
   assert property ((op_m1 == OP_POST) && kill_arrive_valid && (kill_arrive_ctx == post_ctx_m1) |->
       killed_m1)
   else $error("uxp match: post of context %0d committed live as its kill arrived", post_ctx_m1);
+
+  // Counter events of arrivals. The context is present when its key in stage 0 still names the
+  // header's collective, and aborting when that key or the kill state in stage 1 says so, as the
+  // matcher judges it. A retry makes exactly one event, and so does a packet whose context has
+  // gone since the receive parser classified it. Data of a present context is delivered, stored,
+  // refused or a duplicate when the context runs, and discarded uncounted when it aborts.
+  // only the valid and abort flags and the key are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  erm_ctx_key_t       arrival_key_m0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic               arrival_m1;
+  logic               arrival_present;
+  logic               arrival_aborting;
+  logic               arrival_gone;
+  logic               arrival_retry;
+  logic               arrival_data;
+  logic               data_running;
+  logic         [1:0] arrival_events;
+  cnt_idx_e           gone_idx;
+  erm_hdr_t           late_abort_hdr;
+
+  assign arrival_m1 = (op_m1 == OP_ARRIVE);
+  assign arrival_key_m0 = ctx_keys_m0[rx_hdr_m1.ctx];
+  assign arrival_present = arrival_key_m0.valid && (arrival_key_m0.comm == rx_hdr_m1.hdr.comm) &&
+      (arrival_key_m0.gen == rx_hdr_m1.hdr.gen) && (arrival_key_m0.seq == rx_hdr_m1.hdr.seq);
+  assign arrival_aborting = arrival_present && (arrival_key_m0.aborting ||
+      ctx_killing[rx_hdr_m1.ctx] || (kill_arrive_valid && (kill_arrive_ctx == rx_hdr_m1.ctx)));
+  assign arrival_gone = rx_hdr_m1.ctx_hit && !arrival_present;
+  assign arrival_retry = arrival_m1 && (rx_hdr_m1.rx_class == RXC_RETRY);
+  assign arrival_data = arrival_m1 && (rx_hdr_m1.rx_class == RXC_CTX_DATA);
+  assign data_running = (arrival_data && !arrival_gone && !arrival_aborting) ||
+      (arrival_m1 && (rx_hdr_m1.rx_class == RXC_UNEXPECTED));
+  assign arrival_events = 2'(cnt_first_m1.valid) + 2'(cnt_second_m1.valid);
+
+  // the receive parser's rows without a live context
+  always_comb begin
+    if (rx_hdr_m1.rx_class == RXC_RETRY) begin
+      gone_idx = rx_hdr_m1.comm_valid ? CNT_STALE_DROP : CNT_INVALID_COMM;
+    end else if (!rx_hdr_m1.comm_valid) begin
+      gone_idx = CNT_INVALID_COMM;
+    end else begin
+      gone_idx = rx_hdr_m1.gen_active ? CNT_SEQ_DROP : CNT_STALE_DROP;
+    end
+  end
+
+  always_comb begin
+    late_abort_hdr = '0;
+    late_abort_hdr.pkt_type = PKT_ABORT;
+    late_abort_hdr.comm = rx_hdr_m1.hdr.comm;
+    late_abort_hdr.gen = rx_hdr_m1.hdr.gen;
+    late_abort_hdr.seq = rx_hdr_m1.hdr.seq;
+    late_abort_hdr.reason = ST_PEER_ABORT;
+  end
+
+  a_retry_counted_once :
+  assert property (arrival_retry |->
+      (arrival_events == 2'd1) && cnt_first_m1.valid && !ctl_push &&
+      (cnt_first_m1.idx == (arrival_gone ? gone_idx : CNT_RETRY_RCVD)))
+  else
+    $error(
+        "uxp match: retry for context %0d (present %0d) made %0d counter events, first %0d",
+        rx_hdr_m1.ctx,
+        arrival_present,
+        arrival_events,
+        cnt_first_m1.idx
+    );
+
+  a_retry_resent_live :
+  assert property (arrival_retry && (arrival_gone || arrival_aborting) |-> !holdoff_push_m1);
+
+  a_gone_data_counted_once :
+  assert property (arrival_data && arrival_gone |->
+      (arrival_events == 2'd1) && cnt_first_m1.valid && (cnt_first_m1.idx == gone_idx) &&
+      !accept_m1 && !admit_m1 && (ctl_push == (gone_idx != CNT_STALE_DROP)))
+  else
+    $error(
+        "uxp match: data for context %0d, gone since the parser, made %0d counter events, first %0d",
+        rx_hdr_m1.ctx,
+        arrival_events,
+        cnt_first_m1.idx
+    );
+
+  // a finished collective's data is answered with an abort, an invalid communicator's with a retry
+  a_gone_data_answer :
+  assert property (arrival_data && arrival_gone && ctl_push |->
+      (answer_pkt_m1.handle == rx_hdr_m1.handle) && ((gone_idx == CNT_SEQ_DROP) ?
+      (answer_pkt_m1.hdr == late_abort_hdr) : (answer_pkt_m1.hdr.pkt_type == PKT_RETRY)));
+
+  a_aborting_data_uncounted :
+  assert property (arrival_data && arrival_aborting |->
+      (arrival_events == 2'd0) && !ctl_push && !accept_m1 && !admit_m1)
+  else $error("uxp match: data for aborting context %0d counted or kept", rx_hdr_m1.ctx);
+
+  a_running_data_counted :
+  assert property (data_running |-> (accept_m1 || mismatch_valid) ? (arrival_events == 2'd0) :
+      (cnt_first_m1.valid && (cnt_first_m1.idx inside {CNT_DUPLICATE, CNT_POOL_ADMIT,
+      CNT_RETRY_SENT}) && (cnt_second_m1.valid == (cnt_first_m1.idx == CNT_RETRY_SENT))))
+  else
+    $error(
+        "uxp match: data for context %0d made %0d counter events, first %0d",
+        rx_hdr_m1.ctx,
+        arrival_events,
+        cnt_first_m1.idx
+    );
+
+  // the receive parser counts an invalid communicator's packet, and the match answers it
+  a_nack_answered :
+  assert property (arrival_m1 && (rx_hdr_m1.rx_class == RXC_NACK_ONLY) |->
+      (arrival_events == 2'd0) && ctl_push && (answer_pkt_m1.hdr.pkt_type == PKT_RETRY));
+
+  // abort headers are the sequencer's to count
+  a_abort_uncounted :
+  assert property (arrival_m1 && (rx_hdr_m1.rx_class == RXC_ABORT) |->
+      (arrival_events == 2'd0) && !ctl_push);
+
+  c_retry_aborting :
+  cover property (arrival_retry && arrival_aborting);
+
+  c_retry_gone :
+  cover property (arrival_retry && arrival_gone);
+
+  c_data_gone_answered :
+  cover property (arrival_data && arrival_gone && ctl_push);
 
   c_dead_post_dropped :
   cover property (post_drop);

@@ -1,4 +1,5 @@
-// Proof harness for the match pipeline: an arrival and a post of one key never both miss, dead posts
+// Proof harness for the match pipeline: an arrival and a post of one key never both miss, dead
+// posts, counter events of arrivals whose context aborts or ends before the match
 module erm_uxp_match_prop
   import erm_pkg::*;
 #(
@@ -21,6 +22,8 @@ module erm_uxp_match_prop
     input logic [15:0] retry_holdoff,
     input logic rx_valid,
     input logic rx_last,
+    input logic rx_ctx_present_in,
+    input logic rx_ctx_live_in,
     input logic kill_in,
     input ctx_id_t kill_ctx_in,
     input logic [N_CTX-1:0] kill_done_in,
@@ -118,7 +121,8 @@ module erm_uxp_match_prop
       .rx_first(1'b1),
       .rx_last(rx_last),
       .rx_hdr(rx_hdr),
-      .rx_ctx_live(1'b1),
+      .rx_ctx_present(rx_ctx_present_in),
+      .rx_ctx_live(rx_ctx_live_in),
       .post_valid(post_valid),
       .post_ready(post_ready),
       .post(post),
@@ -332,8 +336,11 @@ module erm_uxp_match_prop
     if (rst_n) begin
       if (rx_wait_q) assume (rx_valid && rx_hdr == rx_held_q);
       if (post_wait_q) assume (post_valid && post == post_held_q);
+      // A live context is present. The context of an arrival of the watched key is live, and
+      // other arrivals may find theirs aborting or gone.
+      if (rx_ctx_live_in) assume (rx_ctx_present_in);
       if (rx_valid && hdr_watched(rx_hdr.hdr)) begin
-        assume (rx_hdr.ctx_hit && rx_hdr.ctx == watch_ctx_q);
+        assume (rx_hdr.ctx_hit && rx_hdr.ctx == watch_ctx_q && rx_ctx_live_in);
         assume (rx_hdr.rx_class == RXC_CTX_DATA ||
                 (rx_hdr.rx_class == RXC_UNEXPECTED && !posted_q && !post_fire_watched));
       end
@@ -529,6 +536,44 @@ module erm_uxp_match_prop
 
   a_admit_clears_slot :
   assert property (@(posedge clk) disable iff (!rst_n) admitted_with_bits == '0);
+
+  // Counter events of an arrival at its decision. A retry makes exactly one, RETRY_RCVD while its
+  // context is present, and so does data whose context has gone since the receive parser, which
+  // is answered unless it is an older generation's.
+  logic arrive_m1;
+  logic gone_m1;
+  logic retry_m1;
+  logic gone_data_m1;
+  cnt_idx_e gone_idx;
+
+  assign arrive_m1 = (u_match.op_m1 == 2'd1);
+  assign gone_m1 = arrive_m1 && u_match.rx_hdr_m1.ctx_hit && !u_match.rx_ctx_present_m1;
+  assign retry_m1 = arrive_m1 && (u_match.rx_hdr_m1.rx_class == RXC_RETRY);
+  assign gone_data_m1 = gone_m1 && (u_match.rx_hdr_m1.rx_class == RXC_CTX_DATA);
+
+  always_comb begin
+    if (u_match.rx_hdr_m1.rx_class == RXC_RETRY) begin
+      gone_idx = u_match.rx_hdr_m1.comm_valid ? CNT_STALE_DROP : CNT_INVALID_COMM;
+    end else if (!u_match.rx_hdr_m1.comm_valid) begin
+      gone_idx = CNT_INVALID_COMM;
+    end else begin
+      gone_idx = u_match.rx_hdr_m1.gen_active ? CNT_SEQ_DROP : CNT_STALE_DROP;
+    end
+  end
+
+  a_retry_one_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !retry_m1 || (u_match.cnt_first_m1.valid && !u_match.cnt_second_m1.valid &&
+      (u_match.cnt_first_m1.idx == (gone_m1 ? gone_idx : CNT_RETRY_RCVD)) && !u_match.ctl_push));
+
+  a_gone_data_one_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !gone_data_m1 || (u_match.cnt_first_m1.valid && !u_match.cnt_second_m1.valid &&
+      (u_match.cnt_first_m1.idx == gone_idx) && !admit_valid && !u_match.accept_m1 &&
+      (u_match.ctl_push == (gone_idx != CNT_STALE_DROP))));
+
+  c_gone_data_answered :
+  cover property (@(posedge clk) disable iff (!rst_n) gone_data_m1 && u_match.ctl_push);
 
   // reachability
   c_post_first :
