@@ -276,6 +276,8 @@ module tb_pkt_rx;
     exp.hdr.ctx = ctx;
     exp.hdr.handle = user;
     exp.hdr.hdr = hdr;
+    exp.hdr.comm_valid = state.valid;
+    exp.hdr.gen_active = gen_active;
     if (state.valid) begin
       exp.hdr.quota_blocks = state.quota_blocks;
       exp.hdr.own_rank = state.rank;
@@ -333,6 +335,7 @@ module tb_pkt_rx;
         expect_beats.push_back(exp);
         abort_evt.valid = 1'b1;
         abort_evt.ctx_hit = hit;
+        abort_evt.comm_valid = state.valid;
         abort_evt.ctx = ctx;
         abort_evt.comm = hdr.comm;
         abort_evt.gen = hdr.gen;
