@@ -135,7 +135,9 @@ Units
        or host, the stamp check and header and ``tkeep`` generation.
    * - ``erm_pkt_rx`` with ``erm_pkt_rx_parse``
      - Framing checks, classification against the context keys and the
-       communicator state copy, abort answers and drop counters.
+       communicator state copy, abort answers and the counters of the packets
+       it drops. The match pipeline counts the retries and data that hit a
+       context.
 
 Common modules live in ``rtl/common``: the two RAM wrappers
 (``erm_ram_1p``, ``erm_ram_1r1w``), ``erm_fifo``, ``erm_pipe_reg``,
@@ -841,9 +843,10 @@ posted-receive table and the pool keys. Each cycle one request goes through.
 
 The stamp rule closes the last gap. A retry takes a few cycles to reach the
 control queue, while a released send might reach the packet builder sooner.
-So each released send carries the count of retries the pipeline had decided
-by then, and the packet builder starts it only when it has sent that many
-retries. We compare the 16-bit counts in serial arithmetic, so the counters
+So each released send carries the count of answers (retries, and the abort
+answers described below) the pipeline had decided by then, and the packet
+builder starts it only when it has sent that many of the pipeline's control
+packets. We compare the 16-bit counts in serial arithmetic, so the counters
 may wrap.
 
 These four rules (forwarding, send release at the decide stage, the stamp and
@@ -873,6 +876,65 @@ entries are found by the sequencer's key of the context, so they go even if
 the context never posted. When the drain beat has been written, no send of
 the context is in flight and its pool entries are free, the sequencer frees
 its pages and posts the abort completion.
+
+Contexts that end under an arrival
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The receive parser matches a header against the context keys a few cycles
+before the match pipeline decides it, so the context can begin to abort or
+post its completion in between. The parser therefore counts nothing for a
+retry or a data packet that hits a context. It forwards the header with its
+own view of the communicator (``comm_valid`` and ``gen_active`` in
+``erm_rx_hdr_t``), and the match pipeline makes the one counter event. When
+the header enters the read stage, ``erm_uxp`` looks at the context's key
+again and passes two registered bits to the decide stage: the context is
+present (its key is valid and still names the header's collective) and it is
+live (present and not aborting). The decide stage adds the kill state, and
+the context is in one of three states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 44
+
+   * - Context
+     - Retry
+     - Data
+   * - running
+     - ``RETRY_RCVD``, resent after the holdoff
+     - delivered, stored, refused or a duplicate, as above
+   * - present and aborting (key aborting, kill registered or arriving)
+     - ``RETRY_RCVD``, no resend
+     - payload discarded, not counted
+   * - gone (key cleared, or the slot admitted again)
+     - ``STALE_DROP``, or ``INVALID_COMM`` for an invalid communicator
+     - ``SEQ_DROP`` and an abort answer for the active generation,
+       ``STALE_DROP`` for an older one, and ``INVALID_COMM`` with a retry
+       answer for an invalid communicator
+
+The gone rows are the parser's own rows without a live context, applied with
+the communicator state the parser read. The sequence number of a packet that
+hit a context was admitted, so data of the active generation belongs to a
+finished collective and the parser's sequence compare is not needed. The
+abort answer is the one the parser sends, from rank 0 with reason
+``PEER_ABORT`` on the arriving handle. Abort headers are left to the
+sequencer.
+
+The gone rows use only stage 1 registers, and the counter event of a retry
+does not depend on the kill state, so nothing is added to the paths from the
+pool compare or the kill port. The answers share the queue of refused
+arrivals' retries, for which each arrival already reserves a place, and the
+counter events go through the counter queue, which keeps room for two events
+per arrival. No case makes more than one.
+
+For example, take a retry for our last send of a collective that arrives
+about ten cycles before the completion entry is written. If the sequencer
+clears the key before the retry reaches the read stage, it counts
+``STALE_DROP``. If the key is still there, it counts ``RETRY_RCVD``, and the
+context resends the send if it still holds it. A completion in the decide
+cycle itself is not seen, so the retry counts as if it had come a cycle
+earlier. The match checker asserts these outcomes for every arrival, and the
+formal job of the match pipeline proves the counts of retries and of data
+whose context has gone.
 
 Abort packets
 -------------
