@@ -19,10 +19,14 @@ module tb_seq;
   localparam int HOST_ERR_COMM = 109;
   localparam int ALLOC_COMM = 110;
   localparam int STALL_COMM = 111;
+  localparam int LATE_COMM = 112;
+  localparam int LATE_RUN_COMM = 113;
   localparam int EARLY_FLOOD_COMM = 120;
   localparam int EARLY_FLOOD_MAX = 20000;
   localparam int EARLY_MEETS = 4;
   localparam int EARLY_ENTRIES = 8;
+  localparam int LATE_FLOOD_MAX = 200000;
+  localparam int LATE_MEETS = 12;
   localparam int unsigned COLLECTIVES = 3;
   localparam logic [63:0] SRC_BASE = 64'h0000_1000_0000_0000;
   localparam logic [63:0] DST_BASE = 64'h0000_2000_0000_0000;
@@ -158,6 +162,14 @@ module tb_seq;
 
   int errors;
   int checks;
+
+  // context completions and their counter events
+  int cnt_completions = 0;
+  int cnt_aborts = 0;
+  int ctx_ok_cpls = 0;
+  int ctx_abort_cpls = 0;
+  int late_sent = 0;
+  int late_meets = 0;
 
   function automatic void check(bit cond, string what);
     checks++;
@@ -1596,6 +1608,7 @@ module tb_seq;
       end
     end
     early_flood();
+    late_flood();
     wait_rings_empty(400000);
     check(cpls.size() == n_comm * COLLECTIVES, $sformatf(
           "%0d of %0d collective completions", cpls.size(), n_comm * COLLECTIVES));
@@ -1612,6 +1625,7 @@ module tb_seq;
 
     claim_phase();
     abort_phase();
+    late_abort_phase();
     post_stall_phase();
     turnaround_phase();
     mass_destroy_phase(16);
@@ -1619,13 +1633,22 @@ module tb_seq;
     mass_destroy_phase(64);
     alloc_abort_phase();
 
+    repeat (4) @(negedge clk);
+    check(cnt_completions == ctx_ok_cpls && cnt_aborts == ctx_abort_cpls, $sformatf(
+          "counter events: %0d COMPLETION for %0d, %0d ABORT for %0d",
+          cnt_completions,
+          ctx_ok_cpls,
+          cnt_aborts,
+          ctx_abort_cpls
+          ));
+
     $display(
-        "tb_seq: %0d checks, %0d errors, %0d deferrals, %0d abort packets (%0d completions ahead of theirs), %0d halving-doubling posts of which %0d early sends, pair done to post %0d cycles, destroy of 16 in %0d cycles and of 64 in %0d, destroy of a 256-page context before its allocation, at its first, middle and last page in %0d, %0d, %0d and %0d cycles with %0d, %0d, %0d and %0d pages mapped, %0d dead posts, %0d kills with a post queued, %s",
+        "tb_seq: %0d checks, %0d errors, %0d deferrals, %0d abort packets (%0d completions ahead of theirs), %0d halving-doubling posts of which %0d early sends, pair done to post %0d cycles, destroy of 16 in %0d cycles and of 64 in %0d, destroy of a 256-page context before its allocation, at its first, middle and last page in %0d, %0d, %0d and %0d cycles with %0d, %0d, %0d and %0d pages mapped, %0d dead posts, %0d kills with a post queued, %0d late peer aborts of which %0d met another completion, %s",
         checks, errors, deferrals, abort_packets, owed_at_cpl, hd_posts, early_posts, turn_max,
         mass_destroy_16, mass_destroy_cycles, alloc_abort_cycles[0], alloc_abort_cycles[1],
         alloc_abort_cycles[2], alloc_abort_cycles[3], alloc_abort_pages[0], alloc_abort_pages[1],
-        alloc_abort_pages[2], alloc_abort_pages[3], dead_posts, kills_behind_posts,
-        (errors == 0) ? "PASS" : "FAIL");
+        alloc_abort_pages[2], alloc_abort_pages[3], dead_posts, kills_behind_posts, late_sent,
+        late_meets, (errors == 0) ? "PASS" : "FAIL");
     $finish;
   end
 
@@ -1788,6 +1811,7 @@ module tb_seq;
     rx_seq_abort <= '{
         valid: 1'b1,
         ctx_hit: 1'b1,
+        comm_valid: 1'b1,
         ctx: ctx_id_t'(comm_ctx[PEER_COMM]),
         comm: comm_id_t'(PEER_COMM),
         gen: 8'd7,
@@ -1830,6 +1854,7 @@ module tb_seq;
     rx_seq_abort <= '{
         valid: 1'b1,
         ctx_hit: 1'b0,
+        comm_valid: 1'b1,
         ctx: '0,
         comm: comm_id_t'(EARLY_COMM),
         gen: 8'd7,
@@ -1927,6 +1952,7 @@ module tb_seq;
       rx_seq_abort <= '{
           valid: 1'b1,
           ctx_hit: 1'b0,
+          comm_valid: 1'b1,
           ctx: '0,
           comm: comm_id_t'(EARLY_FLOOD_COMM),
           gen: 8'd3,
@@ -1940,6 +1966,204 @@ module tb_seq;
           "early-abort flood: %0d drops counted of %0d", early_drops, sent - EARLY_ENTRIES));
     check(early_meets >= EARLY_MEETS, $sformatf(
           "early-abort flood: %0d drops met a completion in %0d cycles", early_meets, sent));
+  endtask
+
+  // Counter events of the sequencer against what left its ports. Every context completion
+  // counts in the cycle after it leaves, and a peer abort that comes late counts once.
+  int stale_drops[int];
+  int invalid_comms = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.cpl_done_valid) begin
+      if (seq_cq_cpl.entry.status == ST_OK) ctx_ok_cpls++;
+      else ctx_abort_cpls++;
+    end
+    if (rst_n && seq_cnt_evt.valid) begin
+      case (seq_cnt_evt.idx)
+        CNT_COMPLETION: cnt_completions++;
+        CNT_ABORT: cnt_aborts++;
+        CNT_STALE_DROP: begin
+          if (stale_drops.exists(int'(seq_cnt_evt.comm))) stale_drops[int'(seq_cnt_evt.comm)]++;
+          else stale_drops[int'(seq_cnt_evt.comm)] = 1;
+        end
+        CNT_INVALID_COMM: begin
+          invalid_comms++;
+          check(seq_cnt_evt.comm == '0, "INVALID_COMM counted on communicator 0");
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  function automatic int stale_of(int comm);
+    return stale_drops.exists(comm) ? stale_drops[comm] : 0;
+  endfunction
+
+  // An abort packet that the receive parser saw for a live context, handed over as the
+  // context posts its completion, so the sequencer compares it with a cleared key.
+  task automatic late_abort(int ctx, int comm, int seq, bit comm_valid);
+    rx_seq_abort <= '{
+        valid: 1'b1,
+        ctx_hit: 1'b1,
+        comm_valid: comm_valid,
+        ctx: ctx_id_t'(ctx),
+        comm: comm_id_t'(comm),
+        gen: 8'd7,
+        seq: seq_t'(seq)
+    };
+    @(negedge clk);
+    rx_seq_abort <= '0;
+  endtask
+
+  // wait for the context of a communicator to post its completion, then send the late abort
+  task automatic late_abort_at_end(int comm, int seq, bit comm_valid);
+    automatic int waited = 0;
+    automatic int ctx = -1;
+    while (ctx < 0 && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+      if (u_dut.cpl_done_valid && ctx_comm[u_dut.cpl_done_ctx] == comm)
+        ctx = int'(u_dut.cpl_done_ctx);
+    end
+    check(ctx >= 0, $sformatf("late abort: comm %0d completes", comm));
+    @(negedge clk);
+    late_abort(ctx, comm, seq, comm_valid);
+  endtask
+
+  // Late aborts, one for each context as it completes, until the collectives of the first
+  // phase are done. Some of their counts meet another completion on the way out.
+  int late_stale[int];
+  int late_invalid = 0;
+
+  function automatic bit work_left();
+    for (int r = 0; r < N_RINGS; r++) if (ring_cmds[r].size() != 0) return 1'b1;
+    return !seq_regs_idle || offer_open;
+  endfunction
+
+  task automatic late_flood();
+    automatic int waited = 0;
+    automatic int late_at = -100;
+    automatic int stale_before[int];
+    automatic int invalid_before = invalid_comms;
+    for (int c = 0; c < n_comm; c++) stale_before[c] = stale_of(c);
+    while (waited < LATE_FLOOD_MAX && work_left()) begin
+      @(posedge clk);
+      waited++;
+      if (u_dut.cpl_done_valid) begin
+        automatic int ctx = int'(u_dut.cpl_done_ctx);
+        automatic erm_ctx_key_t key = u_dut.ctx_keys[ctx];
+        automatic bit comm_valid = ($urandom_range(0, 3) != 0);
+        if (cycle - late_at <= 4) late_meets++;
+        if (comm_valid) begin
+          if (late_stale.exists(int'(key.comm))) late_stale[int'(key.comm)]++;
+          else late_stale[int'(key.comm)] = 1;
+        end else begin
+          late_invalid++;
+        end
+        late_sent++;
+        @(negedge clk);
+        late_at = cycle;
+        late_abort(ctx, int'(key.comm), int'(key.seq), comm_valid);
+      end
+    end
+    repeat (20) @(negedge clk);
+    for (int c = 0; c < n_comm; c++) begin
+      automatic int want = late_stale.exists(c) ? late_stale[c] : 0;
+      check(stale_of(c) - stale_before[c] == want, $sformatf(
+            "late-abort flood: comm %0d counts %0d STALE_DROP for %0d late aborts",
+            c,
+            stale_of(
+                c
+            ) - stale_before[c],
+            want
+            ));
+    end
+    check(invalid_comms - invalid_before == late_invalid, $sformatf(
+          "late-abort flood: %0d INVALID_COMM for %0d late aborts",
+          invalid_comms - invalid_before,
+          late_invalid
+          ));
+    check(late_meets >= LATE_MEETS, $sformatf(
+          "late-abort flood: %0d of %0d late aborts met another completion", late_meets, late_sent
+          ));
+  endtask
+
+  // STALE_DROP of one communicator and INVALID_COMM counted since the mark
+  int mark_stale;
+  int mark_invalid;
+
+  task automatic mark_counts(int comm);
+    mark_stale   = stale_of(comm);
+    mark_invalid = invalid_comms;
+  endtask
+
+  task automatic expect_counts(int comm, int stale, int invalid, string what);
+    automatic int got_stale = stale_of(comm) - mark_stale;
+    automatic int got_invalid = invalid_comms - mark_invalid;
+    check(got_stale == stale && got_invalid == invalid, $sformatf(
+          "%s: %0d STALE_DROP on comm %0d and %0d INVALID_COMM counted, %0d and %0d expected",
+          what,
+          got_stale,
+          comm,
+          got_invalid,
+          stale,
+          invalid
+          ));
+  endtask
+
+  // A peer abort for a context that has just posted its completion counts STALE_DROP on its
+  // communicator, or INVALID_COMM if the parser found the communicator invalid. So does one
+  // whose slot now holds another collective, which runs on. One for a running context aborts
+  // it, and a second one while it aborts is ignored, neither of them counted.
+  task automatic late_abort_phase();
+    automatic int ctx;
+    create_comm(LATE_COMM, 2, 0, 4, 0);
+    create_comm(LATE_RUN_COMM, 4, 1, 8, 0);
+
+    // the context ends between the parser's hit and the sequencer's compare
+    mark_counts(LATE_COMM);
+    post_cmd(LATE_COMM % N_RINGS, allreduce(LATE_COMM, 4096, 64'h3A00, 1'b0));
+    late_abort_at_end(LATE_COMM, 0, 1'b1);
+    wait_rings_empty(5000);
+    repeat (10) @(negedge clk);
+    check(cpls.size() == 1 && cpls[0].status == ST_OK, "late abort: the collective completes OK");
+    expect_counts(LATE_COMM, 1, 0, "late abort");
+    cpls.delete();
+
+    // the same with the communicator found invalid
+    mark_counts(LATE_COMM);
+    post_cmd(LATE_COMM % N_RINGS, allreduce(LATE_COMM, 4096, 64'h3A01, 1'b0));
+    late_abort_at_end(LATE_COMM, 1, 1'b0);
+    wait_rings_empty(5000);
+    repeat (10) @(negedge clk);
+    check(cpls.size() == 1 && cpls[0].status == ST_OK, "late abort, comm invalid: completes OK");
+    expect_counts(LATE_COMM, 0, 1, "late abort, comm invalid");
+    cpls.delete();
+
+    // the slot holds another collective by the time the abort reaches it
+    abort_packets = 0;
+    foreach (comm_abort_packets[c]) comm_abort_packets[c] = 0;
+    post_index.delete();
+    post_cmd(LATE_RUN_COMM % N_RINGS, allreduce(LATE_RUN_COMM, 40000, 64'h3B00, 1'b0));
+    wait_posts(LATE_RUN_COMM, 4);
+    ctx = comm_ctx[LATE_RUN_COMM];
+    mark_counts(LATE_COMM);
+    @(negedge clk);
+    late_abort(ctx, LATE_COMM, 0, 1'b1);
+    repeat (10) @(negedge clk);
+    check(!u_dut.ctx_abort[ctx], "late abort into a reused slot: the collective there runs on");
+    expect_counts(LATE_COMM, 1, 0, "late abort into a reused slot");
+
+    // a hit on the running context, and a second one while it aborts
+    mark_counts(LATE_RUN_COMM);
+    late_abort(ctx, LATE_RUN_COMM, 0, 1'b1);
+    repeat (3) @(negedge clk);
+    check(u_dut.ctx_abort[ctx] && seq_rx_ctx_keys[ctx].valid && seq_rx_ctx_keys[ctx].aborting,
+          "peer abort: the running context aborts");
+    late_abort(ctx, LATE_RUN_COMM, 0, 1'b1);
+    expect_abort(LATE_RUN_COMM, ST_PEER_ABORT, cycle, "peer abort twice");
+    expect_counts(LATE_RUN_COMM, 0, 0, "peer abort of a live context");
   endtask
 
   // A one-chunk collective on eight ranks with every port ready: each doubling
