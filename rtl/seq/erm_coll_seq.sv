@@ -197,6 +197,7 @@ module erm_coll_seq
   logic         [     N_CTX-1:0] notify_want;
   logic                          notify_done_valid;
   ctx_id_t                       notify_done_ctx;
+  erm_cnt_evt_t                  late_abort;
 
   // scheduler and its work
   ctx_cfg_t                      ctx_cfg            [N_CTX];
@@ -492,6 +493,7 @@ module erm_coll_seq
       .dma_seq_abort         (dma_seq_abort),
       .abort_req             (abort_req),
       .abort_reason          (abort_reason),
+      .late_abort            (late_abort),
       .kill_want             (kill_want),
       .seq_uxp_kill_valid    (seq_uxp_kill_valid),
       .seq_uxp_kill_ctx      (seq_uxp_kill_ctx),
@@ -731,6 +733,7 @@ module erm_coll_seq
       .cpl_bounce_valid(cpl_bounce_valid),
       .cpl_ctx         (cpl_done_ctx),
       .early_drop_valid(early_drop),
+      .late_abort      (late_abort),
       .seq_cq_cpl_valid(seq_cq_cpl_valid),
       .seq_cq_cpl      (seq_cq_cpl),
       .cq_seq_ready    (cq_seq_ready),

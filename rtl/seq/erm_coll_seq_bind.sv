@@ -6,3 +6,4 @@ bind erm_seq_work erm_seq_work_chk u_chk (.*);
 bind erm_seq_issue erm_seq_issue_chk u_chk (.*);
 bind erm_seq_queue erm_seq_queue_chk u_chk (.*);
 bind erm_seq_drop_count erm_seq_drop_count_chk u_chk (.*);
+bind erm_seq_cpl erm_seq_cpl_chk u_chk (.*);

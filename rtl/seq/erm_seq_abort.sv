@@ -8,7 +8,8 @@
 // the cycle of the last packet. The packets do not hold up the context's
 // completion, so they are offered at most every second cycle and the issue
 // pipeline keeps the cycles between for the drops and completions of aborted
-// contexts.
+// contexts. A peer abort whose context has posted its completion since the
+// receive parser saw it live leaves as a counter event instead.
 module erm_seq_abort
   import erm_pkg::*;
 (
@@ -36,6 +37,9 @@ module erm_seq_abort
     output logic    [N_CTX-1:0] abort_req,
     output status_e             abort_reason[N_CTX],
 
+    // peer aborts that found their context gone
+    output erm_cnt_evt_t late_abort,
+
     // kills
     input  logic    [N_CTX-1:0] kill_want,
     output logic                seq_uxp_kill_valid,
@@ -59,6 +63,11 @@ module erm_seq_abort
   erm_peer_abort_t             peer_q;
   erm_abort_t                  mismatch_q;
   erm_abort_t                  host_err_q;
+  logic            [N_CTX-1:0] peer_hit;
+  logic                        late_next;
+  logic                        late_valid_q;
+  comm_id_t                    late_comm_q;
+  cnt_idx_e                    late_idx_q;
   // the arbiters' index outputs are used, not their one-hot grants
   /* verilator lint_off UNUSEDSIGNAL */
   logic            [N_CTX-1:0] kill_gnt;
@@ -113,19 +122,18 @@ module erm_seq_abort
   for (genvar c = 0; c < N_CTX; c++) begin : g_trigger
     logic destroy_hit;
     logic expire_hit;
-    logic peer_hit;
     logic mismatch_hit;
     logic host_err_hit;
 
     assign destroy_hit = destroy_q && (ctx_keys[c].comm == destroy_comm_q);
     assign expire_hit = expire_q && (expire_ctx_q == ctx_id_t'(c));
-    assign peer_hit = peer_q.valid && peer_q.ctx_hit && (peer_q.ctx == ctx_id_t'(c)) &&
-        (ctx_keys[c].comm == peer_q.comm) && (ctx_keys[c].gen == peer_q.gen) &&
-        (ctx_keys[c].seq == peer_q.seq);
+    assign peer_hit[c] = peer_q.valid && peer_q.ctx_hit && (peer_q.ctx == ctx_id_t'(c)) &&
+        ctx_keys[c].valid && (ctx_keys[c].comm == peer_q.comm) &&
+        (ctx_keys[c].gen == peer_q.gen) && (ctx_keys[c].seq == peer_q.seq);
     assign mismatch_hit = mismatch_q.valid && (mismatch_q.ctx == ctx_id_t'(c));
     assign host_err_hit = host_err_q.valid && (host_err_q.ctx == ctx_id_t'(c));
 
-    assign abort_req[c] = ctx_abortable[c] && (destroy_hit || expire_hit || peer_hit ||
+    assign abort_req[c] = ctx_abortable[c] && (destroy_hit || expire_hit || peer_hit[c] ||
                                                mismatch_hit || host_err_hit);
 
     always_comb begin
@@ -135,11 +143,37 @@ module erm_seq_abort
         abort_reason[c] = mismatch_q.reason;
       end else if (host_err_hit) begin
         abort_reason[c] = host_err_q.reason;
-      end else if (peer_hit) begin
+      end else if (peer_hit[c]) begin
         abort_reason[c] = ST_PEER_ABORT;
       end else begin
         abort_reason[c] = ST_ABORT_WATCHDOG;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Late peer aborts
+  // ---------------------------------------------------------------------------
+
+  // The parser found the context live, but its key has been cleared or taken by
+  // another collective since. The packet then counts as one without a live
+  // context, with the parser's view of the communicator. The early-abort table
+  // does not apply, because its seq has been admitted.
+  assign late_next  = peer_q.valid && peer_q.ctx_hit && (peer_hit == '0);
+  assign late_abort = '{valid: late_valid_q, comm: late_comm_q, idx: late_idx_q};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_valid_q <= 1'b0;
+    end else begin
+      late_valid_q <= late_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (late_next) begin
+      late_comm_q <= peer_q.comm_valid ? peer_q.comm : '0;
+      late_idx_q  <= peer_q.comm_valid ? CNT_STALE_DROP : CNT_INVALID_COMM;
     end
   end
 

@@ -27,6 +27,7 @@ module tb_seq;
   localparam int EARLY_ENTRIES = 8;
   localparam int LATE_FLOOD_MAX = 200000;
   localparam int LATE_MEETS = 12;
+  localparam int STORM_PER_CPL = 4;
   localparam int unsigned COLLECTIVES = 3;
   localparam logic [63:0] SRC_BASE = 64'h0000_1000_0000_0000;
   localparam logic [63:0] DST_BASE = 64'h0000_2000_0000_0000;
@@ -298,6 +299,9 @@ module tb_seq;
   int early_posts;
   int mass_destroy_cycles;
   int mass_destroy_16;
+  int storm_destroy_cycles;
+  int storm_sent = 0;
+  int storm_held = 0;
   int alloc_abort_cycles[4];
   int alloc_abort_pages[4];
   int hd_posts;
@@ -1628,9 +1632,11 @@ module tb_seq;
     late_abort_phase();
     post_stall_phase();
     turnaround_phase();
-    mass_destroy_phase(16);
+    mass_destroy_phase(16, 1'b0);
     mass_destroy_16 = mass_destroy_cycles;
-    mass_destroy_phase(64);
+    mass_destroy_phase(64, 1'b1);
+    storm_destroy_cycles = mass_destroy_cycles;
+    mass_destroy_phase(64, 1'b0);
     alloc_abort_phase();
 
     repeat (4) @(negedge clk);
@@ -1643,12 +1649,12 @@ module tb_seq;
           ));
 
     $display(
-        "tb_seq: %0d checks, %0d errors, %0d deferrals, %0d abort packets (%0d completions ahead of theirs), %0d halving-doubling posts of which %0d early sends, pair done to post %0d cycles, destroy of 16 in %0d cycles and of 64 in %0d, destroy of a 256-page context before its allocation, at its first, middle and last page in %0d, %0d, %0d and %0d cycles with %0d, %0d, %0d and %0d pages mapped, %0d dead posts, %0d kills with a post queued, %0d late peer aborts of which %0d met another completion, %s",
+        "tb_seq: %0d checks, %0d errors, %0d deferrals, %0d abort packets (%0d completions ahead of theirs), %0d halving-doubling posts of which %0d early sends, pair done to post %0d cycles, destroy of 16 in %0d cycles and of 64 in %0d (%0d with %0d late peer aborts, %0d completions held back for them), destroy of a 256-page context before its allocation, at its first, middle and last page in %0d, %0d, %0d and %0d cycles with %0d, %0d, %0d and %0d pages mapped, %0d dead posts, %0d kills with a post queued, %0d late peer aborts of which %0d met another completion, %s",
         checks, errors, deferrals, abort_packets, owed_at_cpl, hd_posts, early_posts, turn_max,
-        mass_destroy_16, mass_destroy_cycles, alloc_abort_cycles[0], alloc_abort_cycles[1],
-        alloc_abort_cycles[2], alloc_abort_cycles[3], alloc_abort_pages[0], alloc_abort_pages[1],
-        alloc_abort_pages[2], alloc_abort_pages[3], dead_posts, kills_behind_posts, late_sent,
-        late_meets, (errors == 0) ? "PASS" : "FAIL");
+        mass_destroy_16, mass_destroy_cycles, storm_destroy_cycles, storm_sent, storm_held,
+        alloc_abort_cycles[0], alloc_abort_cycles[1], alloc_abort_cycles[2], alloc_abort_cycles[3],
+        alloc_abort_pages[0], alloc_abort_pages[1], alloc_abort_pages[2], alloc_abort_pages[3],
+        dead_posts, kills_behind_posts, late_sent, late_meets, (errors == 0) ? "PASS" : "FAIL");
     $finish;
   end
 
@@ -2253,10 +2259,98 @@ module tb_seq;
     check(allocs_cut >= 2, $sformatf("allocation abort: %0d allocations cut short", allocs_cut));
   endtask
 
+  // Late aborts in a destroy, four for each context in the four cycles after its completion.
+  // The receive parser can hand over three at most, but with four the completions of the
+  // destroy, which leave one every four cycles between their abort packets, keep the counter
+  // port's holding register full, and completions have to wait for it.
+  bit storm_on = 1'b0;
+  int storm_left = 0;
+  erm_ctx_key_t storm_key;
+  int storm_ctx;
+  int storm_full = 0;
+  int storm_stale[int];
+  int storm_invalid;
+  int storm_stale_before[int];
+  int storm_invalid_before;
+
+  always @(posedge clk) begin
+    if (rst_n && storm_on && u_dut.cpl_done_valid) begin
+      storm_ctx  = int'(u_dut.cpl_done_ctx);
+      storm_key  = u_dut.ctx_keys[storm_ctx];
+      storm_left = STORM_PER_CPL;
+    end
+    if (rst_n && u_dut.u_cpl.late_full) begin
+      storm_full++;
+      if (u_dut.cpl_out_valid) storm_held++;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (storm_on && storm_left > 0) begin
+      automatic bit comm_valid = ($urandom_range(0, 3) != 0);
+      rx_seq_abort <= '{
+          valid: 1'b1,
+          ctx_hit: 1'b1,
+          comm_valid: comm_valid,
+          ctx: ctx_id_t'(storm_ctx),
+          comm: storm_key.comm,
+          gen: storm_key.gen,
+          seq: storm_key.seq
+      };
+      if (!comm_valid) storm_invalid++;
+      else if (storm_stale.exists(int'(storm_key.comm))) storm_stale[int'(storm_key.comm)]++;
+      else storm_stale[int'(storm_key.comm)] = 1;
+      storm_sent++;
+      storm_left--;
+    end else if (storm_on) begin
+      rx_seq_abort <= '0;
+    end
+  end
+
+  task automatic storm_start();
+    storm_stale.delete();
+    storm_invalid = 0;
+    storm_sent = 0;
+    storm_held = 0;
+    storm_full = 0;
+    storm_left = 0;
+    for (int c = 0; c < N_TEST_COMM; c++) storm_stale_before[c] = stale_of(c);
+    storm_invalid_before = invalid_comms;
+    storm_on = 1'b1;
+  endtask
+
+  task automatic storm_stop();
+    while (storm_left > 0) @(negedge clk);
+    storm_on = 1'b0;
+    rx_seq_abort <= '0;
+    repeat (10) @(negedge clk);
+    for (int c = 0; c < N_TEST_COMM; c++) begin
+      automatic int want = storm_stale.exists(c) ? storm_stale[c] : 0;
+      check(stale_of(c) - storm_stale_before[c] == want, $sformatf(
+            "late aborts in a destroy: comm %0d counts %0d STALE_DROP for %0d late aborts",
+            c,
+            stale_of(
+                c
+            ) - storm_stale_before[c],
+            want
+            ));
+    end
+    check(invalid_comms - storm_invalid_before == storm_invalid, $sformatf(
+          "late aborts in a destroy: %0d INVALID_COMM for %0d late aborts",
+          invalid_comms - storm_invalid_before,
+          storm_invalid
+          ));
+    check(storm_held > 0, $sformatf(
+          "late aborts in a destroy: the holding register full for %0d cycles, %0d completions held",
+          storm_full,
+          storm_held
+          ));
+  endtask
+
   // Sixteen live collectives of one communicator on 4,096 ranks (12 partners
   // each) are destroyed at once. The destroy must end within 512 cycles of the
   // last load or write-back of its contexts, with every page back.
-  task automatic mass_destroy_phase(int count);
+  task automatic mass_destroy_phase(int count, bit storm);
     automatic int waited = 0;
     automatic int running;
     automatic int took;
@@ -2288,6 +2382,7 @@ module tb_seq;
     @(negedge clk);
     regs_comm_cmd_valid <= 1'b1;
     regs_comm_cmd <= '{op: COMM_CMD_DESTROY, comm: comm_id_t'(MASS_COMM), entry: '0};
+    if (storm) storm_start();
     do @(posedge clk); while (!comm_regs_cmd_ready);
     @(negedge clk);
     regs_comm_cmd_valid <= 1'b0;
@@ -2296,6 +2391,7 @@ module tb_seq;
       @(negedge clk);
       waited++;
     end
+    if (storm) storm_stop();
     repeat (4) @(negedge clk);
     took = int'((mass_cpl_at - ((mass_dma_at > mass_destroy_at) ? mass_dma_at : mass_destroy_at)) / 2);
     mass_destroy_cycles = took;
