@@ -902,8 +902,60 @@ everything else in their cycle, so they are never starved. In the other
 cycles completions go first and then posts, loads and write-backs, so the
 completions and queued work of the aborted contexts keep moving. The
 sequencer's unit test destroys 64 contexts of a 4,096-rank communicator and
-measures 220 cycles from the destroy, or the last load or write-back of its
+measures 271 cycles from the destroy, or the last load or write-back of its
 contexts, to the last completion (``make test``, unit/seq).
+
+Abort packets from peers come in through the receive parser, which looks up
+the context of each abort packet and hands the ones that hit a live context
+to the sequencer, with the context's slot and its view of the
+communicator. The sequencer registers the packet and compares it with the
+slot's key in the next cycle. If the key still matches and the context is
+allocating or running, the context aborts with ``PEER_ABORT``. A context that
+is already aborting keeps its first reason, and one that has finished its
+last pair and host write completes with ``OK``. Neither counts the packet.
+
+The parser's lookup and the sequencer's compare are three cycles apart, and
+the context can post its completion in between. Its key is then cleared, or
+the slot already holds the next collective, so the packet no longer has a
+live context and takes the classification rows without one. The sequencer
+counts it as ``STALE_DROP`` on the packet's communicator, or as the global
+``INVALID_COMM`` if the parser found the communicator invalid. The early-abort
+row does not apply, because the packet's sequence number has been admitted.
+For example, a peer's abort for sequence 5 that the parser matches in the
+cycle in which our context 12 posts its completion finds key 12 cleared and
+counts one ``STALE_DROP``.
+
+The sequencer has one counter port and sends at most one event a cycle, in
+this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Event
+     - Counter
+     - Leaves
+   * - context completion
+     - ``COMPLETION`` or ``ABORT`` on its communicator
+     - in the cycle after the completion
+   * - late peer abort
+     - ``STALE_DROP`` on its communicator, or ``INVALID_COMM``
+     - in the next cycle without a completion, oldest first, from a two-entry
+       holding register
+   * - early-abort drop
+     - ``EARLY_ABORT_DROP``
+     - in the next cycle without either, from a 4-bit count
+
+The parser hands over at most one abort a cycle, at most three of them can
+be late for one completion, and completions leave at most every third cycle.
+So the holding register fills only if completions leave back to back with a
+late abort in almost every cycle between them. A completion that finds it
+full bounces back to the context table as if its queue were not ready, and is
+offered again a few cycles later, so no count is lost. In a destroy the
+abort packets keep completions at least four cycles apart, and three late
+aborts per completion cannot fill the register. The unit test therefore sends
+four after each completion of a 64-context destroy, which holds back 21
+completions and stretches the destroy from 271 to 355 cycles.
 
 An ``OK`` commit tells the pool its communicator and new generation. The pool
 marks the communicator's entries of the generations the commit retired, and
