@@ -6,6 +6,7 @@ module tb_comm;
   localparam int unsigned CMD_BOUND = 16;
   localparam int unsigned QUIET = 40;
   localparam int unsigned N_TRACKED = 8;
+  localparam int unsigned SLACK = 20;
 
   logic clk;
   logic rst_n;
@@ -72,11 +73,15 @@ module tb_comm;
   gen_t commit_seen_gen;
   bit flood;
   int unsigned cmd_worst;
+  longint unsigned cycle;
 
   initial begin
     clk = 1'b0;
     forever #1 clk = !clk;
   end
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
 
   // pool users reported back as retired, the flood's communicator left out
   typedef struct {
@@ -150,6 +155,11 @@ module tb_comm;
       if (gen_t'(g) != model[idx].gen && model[idx].users[g] != 0) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // while destroyed, every user belongs to the draining incarnation
+  function automatic bit drain_users(int idx);
+    return model[idx].valid ? other_users(idx) : any_users(idx);
   endfunction
 
   task automatic reg_cmd(comm_cmd_op_e op, int idx, erm_comm_entry_t entry);
@@ -324,18 +334,62 @@ module tb_comm;
     if (res == COMMIT_OK) begin
       check((clears_seen != clears_before) == !model[idx].valid, $sformatf(
             "%s: counter clear only at creation", where));
-      model[idx].valid = 1'b1;
-      model[idx].shadow = 1'b0;
-      model[idx].gen = new_gen;
-      model[idx].next_seq = 0;
-      model[idx].active = model[idx].staged;
+      commit_taken(idx, new_gen);
+    end
+  endtask
+
+  function automatic void commit_taken(int idx, gen_t new_gen);
+    model[idx].valid = 1'b1;
+    model[idx].shadow = 1'b0;
+    model[idx].gen = new_gen;
+    model[idx].next_seq = 0;
+    model[idx].active = model[idx].staged;
+  endfunction
+
+  // A commit held by a drain is posted again until it goes. It must not go
+  // before the quiet time has passed since the drain's last event (from), and
+  // must go by the cycle given as latest after it.
+  task automatic commit_after_drain(int idx, gen_t new_gen, longint unsigned from,
+                                    int unsigned latest, string where);
+    commit_res_e res;
+    erm_comm_rsp_t rsp;
+    longint unsigned taken;
+    int clears_before;
+    bit creates;
+    creates = !model[idx].valid;
+    clears_before = clears_seen;
+    do begin
+      commit(idx, new_gen, res, rsp);
+      taken = cycle;
+    end while (res == COMMIT_WAIT && taken < from + latest + 4 * SLACK);
+    idle(2);
+    check(res == COMMIT_OK, $sformatf(
+          "%s: commit comm %0d gen %0d gave %s", where, idx, new_gen, res.name()));
+    if (res == COMMIT_OK) begin
+      check(taken >= from + QUIET && taken <= from + latest, $sformatf(
+            "%s: commit comm %0d gen %0d went %0d cycles after the last drain event, want %0d to %0d",
+            where,
+            idx,
+            new_gen,
+            taken - from,
+            QUIET,
+            latest
+            ));
+      check((clears_seen != clears_before) == creates, $sformatf(
+            "%s: counter clear only at creation", where));
+      commit_taken(idx, new_gen);
     end
   endtask
 
   // the rules, for the random part
   function automatic commit_res_e expected(int idx, gen_t new_gen, bit drain_pending, gen_t oldest);
     if (!model[idx].shadow) return COMMIT_INVALID;
-    if (!model[idx].valid) return any_users(idx) ? COMMIT_WAIT : COMMIT_OK;
+    if (!model[idx].valid) begin
+      if (any_users(idx)) return COMMIT_WAIT;
+      if (drain_pending && !gen_ahead(oldest, new_gen)) return COMMIT_WAIT;
+      if (drain_pending && !gen_ahead(model[idx].gen, new_gen)) return COMMIT_WAIT;
+      return COMMIT_OK;
+    end
     if (!gen_ahead(model[idx].gen, new_gen)) return COMMIT_BUSY;
     if (drain_pending && !gen_ahead(oldest, new_gen)) return COMMIT_WAIT;
     return COMMIT_OK;
@@ -344,6 +398,14 @@ module tb_comm;
   int result_count[4];
   gen_t oldest[N_TRACKED];
   bit pending[N_TRACKED];
+
+  // Wait out a drain that has no users left, so the expected answer is exact.
+  task automatic settle_drain(int idx);
+    if (pending[idx] && !drain_users(idx)) begin
+      idle(QUIET + 12);
+      pending[idx] = 1'b0;
+    end
+  endtask
 
   task automatic random_phase(int ops);
     erm_comm_rsp_t rsp;
@@ -360,12 +422,7 @@ module tb_comm;
       end else if (choice < 5) begin
         if ($urandom_range(0, 3) == 0) new_gen = gen_t'($urandom);
         else new_gen = model[idx].gen + gen_t'($urandom_range(1, 40));
-        // settle the drain so the expected answer is exact
-        pending[idx] = pending[idx] && model[idx].valid;
-        if (pending[idx] && !other_users(idx)) begin
-          idle(QUIET + 12);
-          pending[idx] = 1'b0;
-        end
+        settle_drain(idx);
         want = expected(idx, new_gen, pending[idx], oldest[idx]);
         commit(idx, new_gen, res, rsp);
         result_count[res]++;
@@ -378,18 +435,13 @@ module tb_comm;
               want.name()
               ));
         check(rsp.valid == model[idx].valid, "random: commit answer valid");
+        // a creation leaves the destroyed incarnation's drain running
         if (res == COMMIT_OK) begin
           if (model[idx].valid) begin
             if (!pending[idx]) oldest[idx] = model[idx].gen;
             pending[idx] = 1'b1;
-          end else begin
-            pending[idx] = 1'b0;
           end
-          model[idx].valid = 1'b1;
-          model[idx].shadow = 1'b0;
-          model[idx].gen = new_gen;
-          model[idx].next_seq = 0;
-          model[idx].active = model[idx].staged;
+          commit_taken(idx, new_gen);
         end
       end else if (choice < 7) begin
         lookup(idx, rsp);
@@ -402,6 +454,11 @@ module tb_comm;
           end
         end
       end else if ($urandom_range(0, 3) == 0) begin
+        settle_drain(idx);
+        if (model[idx].valid) begin
+          if (!pending[idx]) oldest[idx] = model[idx].gen;
+          pending[idx] = 1'b1;
+        end
         reg_cmd(COMM_CMD_DESTROY, idx, '0);
       end
       idle(2);
@@ -413,6 +470,7 @@ module tb_comm;
   erm_comm_rx_t rx;
   commit_res_e res;
   erm_comm_entry_t entry;
+  longint unsigned drain_from;
 
   initial begin
     errors = 0;
@@ -560,23 +618,26 @@ module tb_comm;
     reg_cmd(COMM_CMD_SHADOW, 1, random_entry());
     commit_expect(1, 8'd77, COMMIT_WAIT, "create while a context of the old one lives");
     pulse_release(1, model[1].gen);
-    commit_expect(1, 8'd77, COMMIT_OK, "create after destroy");
+    drain_from = cycle;
+    commit_after_drain(1, 8'd77, drain_from, QUIET + SLACK,
+                       "create behind the destroyed generation");
     check_comm(1, "recreated");
 
     // a pool user of a generation ahead that leaves after a destroy
     reg_cmd(COMM_CMD_SHADOW, 3, random_entry());
     commit_expect(3, 8'd188, COMMIT_OK, "ahead user: create");
     reg_cmd(COMM_CMD_DESTROY, 3, '0);
+    drain_from = cycle;
     reg_cmd(COMM_CMD_SHADOW, 3, random_entry());
-    commit_expect(3, 8'd100, COMMIT_OK, "ahead user: create behind it");
+    commit_after_drain(3, 8'd100, drain_from, QUIET + SLACK, "ahead user: create behind it");
     pool_user(3, 8'd188, 1'b1);
     idle(4);
     reg_cmd(COMM_CMD_DESTROY, 3, '0);
     reg_cmd(COMM_CMD_SHADOW, 3, random_entry());
     commit_expect(3, 8'd7, COMMIT_WAIT, "ahead user: create while it lives");
     pool_user(3, 8'd188, 1'b0);
-    idle(4);
-    commit_expect(3, 8'd7, COMMIT_OK, "ahead user: create after it left");
+    drain_from = cycle;
+    commit_after_drain(3, 8'd7, drain_from, QUIET + SLACK, "ahead user: create after it left");
     check_comm(3, "ahead user");
 
     // an admission decided before a destroy and applied after it
@@ -587,10 +648,11 @@ module tb_comm;
     pulse_admit(4);
     idle(4);
     reg_cmd(COMM_CMD_SHADOW, 4, random_entry());
-    commit_expect(4, 8'd50, COMMIT_WAIT, "late admit: create while its context lives");
+    commit_expect(4, 8'd150, COMMIT_WAIT, "late admit: create while its context lives");
     pulse_release(4, 8'd193);
-    idle(4);
-    commit_expect(4, 8'd50, COMMIT_OK, "late admit: create after its release");
+    drain_from = cycle;
+    commit_after_drain(4, 8'd150, drain_from, 2 * QUIET + SLACK,
+                       "late admit: create after its release");
     check_comm(4, "late admit");
 
     // A commit keeps pool users ahead of its generation as users ahead, so a
@@ -626,6 +688,92 @@ module tb_comm;
     check_comm(6, "skipped");
     idle(QUIET + 12);
 
+    // Same generation again: the quiet time runs from the end of the last
+    // context, which came after the destroy.
+    reg_cmd(COMM_CMD_SHADOW, 7, random_entry());
+    commit_expect(7, 8'd40, COMMIT_OK, "same generation: create");
+    lookup(7, rsp);
+    pulse_admit(7);
+    reg_cmd(COMM_CMD_DESTROY, 7, '0);
+    reg_cmd(COMM_CMD_SHADOW, 7, random_entry());
+    idle(QUIET / 2);
+    commit_expect(7, 8'd40, COMMIT_WAIT, "same generation: context lives");
+    pulse_release(7, 8'd40);
+    drain_from = cycle;
+    commit_after_drain(7, 8'd40, drain_from, QUIET + SLACK, "same generation: context ended last");
+    check_comm(7, "same generation");
+
+    // generation behind, the last context ended before the destroy
+    lookup(7, rsp);
+    pulse_admit(7);
+    idle(4);
+    pulse_release(7, 8'd40);
+    idle(QUIET + 12);
+    reg_cmd(COMM_CMD_DESTROY, 7, '0);
+    drain_from = cycle;
+    reg_cmd(COMM_CMD_SHADOW, 7, random_entry());
+    commit_after_drain(7, 8'd37, drain_from, QUIET + SLACK, "behind: destroy came last");
+    idle(QUIET + 12);
+
+    // A destroy inside the quiet time of a commit starts that time again.
+    reg_cmd(COMM_CMD_SHADOW, 7, random_entry());
+    commit_expect(7, 8'd42, COMMIT_OK, "destroy in a quiet time: commit");
+    idle(QUIET / 2);
+    reg_cmd(COMM_CMD_DESTROY, 7, '0);
+    drain_from = cycle;
+    reg_cmd(COMM_CMD_SHADOW, 7, random_entry());
+    commit_after_drain(7, 8'd42, drain_from, 2 * QUIET + SLACK,
+                       "destroy in a quiet time: same generation");
+    idle(2 * QUIET + 12);
+
+    // Ahead of both goes as soon as the last context has ended, and the drain
+    // goes on under the new incarnation.
+    lookup(7, rsp);
+    pulse_admit(7);
+    reg_cmd(COMM_CMD_DESTROY, 7, '0);
+    reg_cmd(COMM_CMD_SHADOW, 7, random_entry());
+    commit_expect(7, 8'd43, COMMIT_WAIT, "ahead: context lives");
+    pulse_release(7, 8'd42);
+    drain_from = cycle;
+    commit_expect(7, 8'd43, COMMIT_OK, "ahead: create at once");
+    check_comm(7, "ahead");
+    reg_cmd(COMM_CMD_SHADOW, 7, random_entry());
+    commit_expect(7, 8'd170, COMMIT_WAIT, "ahead: destroyed generation would look ahead");
+    commit_after_drain(7, 8'd170, drain_from, QUIET + SLACK, "ahead: destroyed generation drained");
+    check_comm(7, "after the ahead creation");
+    idle(2 * QUIET + 12);
+
+    // destroy while a context of an earlier commit's generation lives
+    reg_cmd(COMM_CMD_SHADOW, 0, random_entry());
+    commit_expect(0, 8'd10, COMMIT_OK, "earlier drain: create");
+    lookup(0, rsp);
+    pulse_admit(0);
+    reg_cmd(COMM_CMD_SHADOW, 0, random_entry());
+    commit_expect(0, 8'd110, COMMIT_OK, "earlier drain: commit");
+    reg_cmd(COMM_CMD_DESTROY, 0, '0);
+    pulse_release(0, 8'd10);
+    drain_from = cycle;
+    reg_cmd(COMM_CMD_SHADOW, 0, random_entry());
+    commit_expect(0, 8'd140, COMMIT_WAIT, "earlier drain: ahead of the active, not of the oldest");
+    commit_expect(0, 8'd60, COMMIT_WAIT, "earlier drain: ahead of the oldest, not of the active");
+    commit_expect(0, 8'd110, COMMIT_WAIT, "earlier drain: the active one again");
+    commit_after_drain(0, 8'd140, drain_from, QUIET + SLACK, "earlier drain: drained");
+    check_comm(0, "earlier drain");
+    idle(2 * QUIET + 12);
+
+    // A pool entry of the destroyed incarnation, of a generation ahead, holds
+    // the drain past the destroy's own quiet time.
+    reg_cmd(COMM_CMD_DESTROY, 0, '0);
+    pool_user(0, 8'd150, 1'b1);
+    idle(2 * QUIET);
+    reg_cmd(COMM_CMD_SHADOW, 0, random_entry());
+    commit_expect(0, 8'd140, COMMIT_WAIT, "pool entry drain: entry lives");
+    pool_user(0, 8'd150, 1'b0);
+    drain_from = cycle;
+    commit_after_drain(0, 8'd140, drain_from, QUIET + SLACK, "pool entry drain: entry gone");
+    check_comm(0, "pool entry drain");
+    idle(2 * QUIET + 12);
+
     // register commands stay within their bound under pool-user traffic
     flood = 1'b1;
     for (int i = 0; i < 20; i++) begin
@@ -641,7 +789,7 @@ module tb_comm;
       if (model[i].valid) oldest[i] = model[i].gen;
     end
     idle(QUIET + 12);
-    for (int i = 0; i < N_TRACKED; i++) pending[i] = other_users(i);
+    for (int i = 0; i < N_TRACKED; i++) pending[i] = drain_users(i);
     random_phase(600);
 
     $display(
