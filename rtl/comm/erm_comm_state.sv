@@ -7,7 +7,9 @@
 // initialised bits live in flops because nothing may rely on RAM contents after
 // reset. Users are counted by their generation against the active one, which a
 // destroy leaves as it is, so a release always finds the count that its user
-// went into, and a commit splits the counts again with the pool's users.
+// went into, and a commit splits the counts again with the pool's users. A
+// destroy leaves its generations draining, and while the communicator is
+// invalid every user of it holds that drain.
 module erm_comm_state
   import erm_pkg::*;
 (
@@ -159,11 +161,15 @@ module erm_comm_state
   logic                               clear_counters;
   commit_res_e                        s1_commit_res;
   logic            [      USER_W-1:0] users_total;
+  logic            [      USER_W-1:0] drain_users;
   logic            [      USER_W-1:0] commit_other;
   logic                               gen_active;
   logic                               gen_future;
+  logic                               new_ahead_active;
+  logic                               new_ahead_oldest;
   logic                               user_up;
   logic                               user_down;
+  logic                               drain_user_down;
   logic                               user_retired;
 
   // stage 2: answer
@@ -349,7 +355,14 @@ module erm_comm_state
 
   // An admission takes the generation that its lookup showed, the active one.
   assign gen_active = (s1_op_q.kind == OP_ADMIT) || (s1_op_q.gen == base_state.gen);
-  assign gen_future = (s1_op_q.kind != OP_ADMIT) && gen_ahead(base_state.gen, s1_op_q.gen);
+  assign new_ahead_active = gen_ahead(base_state.gen, s1_op_q.gen);
+  assign new_ahead_oldest = gen_ahead(base_state.drain_oldest, s1_op_q.gen);
+  assign gen_future = (s1_op_q.kind != OP_ADMIT) && new_ahead_active;
+
+  // Every user of a destroyed communicator belongs to the incarnation that
+  // drains, whatever its generation.
+  assign drain_users = base_flags.valid ? base_state.other_users : users_total;
+  assign drain_user_down = user_down && (!base_flags.valid || !(gen_active || gen_future));
 
   // A context holds the active generation or a draining one, and a commit's
   // new generation is ahead of both, so only pool users can be active or ahead
@@ -369,10 +382,18 @@ module erm_comm_state
     end else if (!base_flags.valid) begin
       // Creation waits for the contexts and pool entries of a destroyed
       // incarnation, so that none of its abort packets is still to leave.
-      s1_commit_res = (users_total != '0) ? COMMIT_WAIT : COMMIT_OK;
-    end else if (!gen_ahead(base_state.gen, s1_op_q.gen)) begin
+      // It then waits for the drain unless the new generation is ahead of
+      // both ends of the undrained range, the oldest and the destroyed one.
+      if (users_total != '0) begin
+        s1_commit_res = COMMIT_WAIT;
+      end else if (base_state.drain_pending && !(new_ahead_oldest && new_ahead_active)) begin
+        s1_commit_res = COMMIT_WAIT;
+      end else begin
+        s1_commit_res = COMMIT_OK;
+      end
+    end else if (!new_ahead_active) begin
       s1_commit_res = COMMIT_BUSY;
-    end else if (base_state.drain_pending && !gen_ahead(base_state.drain_oldest, s1_op_q.gen)) begin
+    end else if (base_state.drain_pending && !new_ahead_oldest) begin
       s1_commit_res = COMMIT_WAIT;
     end else begin
       s1_commit_res = COMMIT_OK;
@@ -417,9 +438,8 @@ module erm_comm_state
             new_state.other_users = commit_other;
             state_write = 1'b1;
             rx_write = 1'b1;
+            // A creation leaves the destroyed incarnation's drain running.
             if (!base_flags.valid) begin
-              // creation: old users belong to a destroyed incarnation
-              new_state.drain_pending = 1'b0;
               clear_counters = 1'b1;
             end else begin
               if (!base_state.drain_pending) begin
@@ -450,6 +470,23 @@ module erm_comm_state
             COMM_CMD_DESTROY: begin
               new_flags.valid  = 1'b0;
               new_flags.shadow = 1'b0;
+              // The quiet time must run from the destroy, so a running timer
+              // starts over when it expires.
+              if (base_flags.valid) begin
+                state_write = 1'b1;
+                new_state.drain_pending = 1'b1;
+                if (!base_state.drain_pending) begin
+                  new_state.drain_oldest = base_state.gen;
+                end
+                if (users_total == '0) begin
+                  if (base_state.drain_timing) begin
+                    new_state.drain_restart = 1'b1;
+                  end else begin
+                    new_state.drain_timing = 1'b1;
+                    timer_push = 1'b1;
+                  end
+                end
+              end
             end
             default: begin
             end
@@ -460,7 +497,7 @@ module erm_comm_state
           if (base_flags.known) begin
             state_write = 1'b1;
             new_state.drain_restart = 1'b0;
-            if (base_state.other_users != '0) begin
+            if (drain_users != '0) begin
               new_state.drain_timing = 1'b0;
             end else if (base_state.drain_restart) begin
               timer_push = 1'b1;
@@ -490,14 +527,16 @@ module erm_comm_state
         new_state.other_users = base_state.other_users + 1'b1;
       end else begin
         new_state.other_users = base_state.other_users - 1'b1;
-        if ((base_state.other_users == USER_W'(1)) && base_state.drain_pending) begin
-          if (base_state.drain_timing) begin
-            new_state.drain_restart = 1'b1;
-          end else begin
-            new_state.drain_timing = 1'b1;
-            timer_push = 1'b1;
-          end
-        end
+      end
+    end
+
+    // the drain's last user starts the quiet time
+    if (drain_user_down && (drain_users == USER_W'(1)) && base_state.drain_pending) begin
+      if (base_state.drain_timing) begin
+        new_state.drain_restart = 1'b1;
+      end else begin
+        new_state.drain_timing = 1'b1;
+        timer_push = 1'b1;
       end
     end
 

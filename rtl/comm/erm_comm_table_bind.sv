@@ -13,5 +13,10 @@ bind erm_comm_table erm_comm_table_chk u_chk (
     .pool_user_valid(u_state.u_pool_users.user_valid),
     .pool_user_inc  (u_state.u_pool_users.user_inc),
     .pool_user_slots(u_state.u_pool_users.valid_q),
-    .pool_user_match(u_state.u_pool_users.remove_match)
+    .pool_user_match(u_state.u_pool_users.remove_match),
+    .update_valid   (u_state.s1_valid_q),
+    .update_comm    (u_state.s1_op_q.comm),
+    .update_timing  (u_state.base_state.drain_timing),
+    .pending_before (u_state.base_state.drain_pending),
+    .pending_after  (u_state.new_state.drain_pending)
 );

@@ -24,6 +24,16 @@ module erm_comm_table_chk
     input logic            release_push_ready,
     input logic            uxp_comm_user_valid,
     input logic            user_push_ready,
+    input logic            comm_uxp_commit_valid,
+    input comm_id_t        comm_uxp_commit_comm,
+    input gen_t            comm_uxp_commit_gen,
+    input logic            comm_all_destroy_valid,
+    input comm_id_t        comm_all_destroy_comm,
+    input logic            timer_push_valid,
+    input comm_id_t        timer_push_comm,
+    input logic            drain_valid,
+    input logic            drain_ready,
+    input comm_id_t        drain_comm,
 
     // user counts of the state pipeline
     input logic                   users_write,
@@ -38,7 +48,14 @@ module erm_comm_table_chk
     input logic                   pool_user_valid,
     input logic                   pool_user_inc,
     input logic [POOL_BLOCKS-1:0] pool_user_slots,
-    input logic [POOL_BLOCKS-1:0] pool_user_match
+    input logic [POOL_BLOCKS-1:0] pool_user_match,
+
+    // drain state of the state pipeline
+    input logic     update_valid,
+    input comm_id_t update_comm,
+    input logic     update_timing,
+    input logic     pending_before,
+    input logic     pending_after
 );
 
   localparam int unsigned CMD_BOUND = 16;
@@ -48,6 +65,21 @@ module erm_comm_table_chk
   int unsigned seq_outstanding;
   int unsigned users_before;
   int unsigned users_after;
+
+  // communicators and drains as the commits and destroys left them
+  logic [N_COMM-1:0] comm_valid_q;
+  gen_t comm_gen_q[N_COMM];
+  logic [N_COMM-1:0] drain_pending_q;
+  gen_t drain_oldest_q[N_COMM];
+  logic [N_COMM-1:0] timer_queued_q;
+  logic drain_pop;
+  logic drain_pop_q;
+  logic drain_ended;
+  logic commit_retires;
+  logic destroy_retires;
+  logic commit_held;
+  logic commit_past_oldest;
+  logic commit_past_active;
 
   assign users_before = 32'(active_before) + 32'(other_before) + 32'(future_before);
   assign users_after  = 32'(active_after) + 32'(other_after) + 32'(future_after);
@@ -63,6 +95,69 @@ module erm_comm_table_chk
       seq_outstanding <= seq_outstanding +
           32'((seq_comm_rd_valid && comm_seq_rd_ready) ||
               (seq_comm_commit_valid && comm_seq_commit_ready)) - 32'(comm_seq_rsp_valid);
+    end
+  end
+
+  // A commit on a valid communicator and a destroy of one leave its active
+  // generation undrained.
+  assign commit_retires = comm_uxp_commit_valid && comm_valid_q[comm_uxp_commit_comm] &&
+      !drain_pending_q[comm_uxp_commit_comm];
+  assign destroy_retires = comm_all_destroy_valid && comm_valid_q[comm_all_destroy_comm] &&
+      !drain_pending_q[comm_all_destroy_comm];
+  assign drain_ended = users_write && pending_before && !pending_after;
+
+  // A commit or destroy reaches the ports a cycle after its update, so the
+  // drain's end, seen at the update of a later operation, goes last.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comm_valid_q    <= '0;
+      drain_pending_q <= '0;
+    end else begin
+      if (comm_uxp_commit_valid) begin
+        comm_valid_q[comm_uxp_commit_comm] <= 1'b1;
+      end
+      if (commit_retires) begin
+        drain_pending_q[comm_uxp_commit_comm] <= 1'b1;
+      end
+      if (comm_all_destroy_valid) begin
+        comm_valid_q[comm_all_destroy_comm] <= 1'b0;
+      end
+      if (destroy_retires) begin
+        drain_pending_q[comm_all_destroy_comm] <= 1'b1;
+      end
+      if (drain_ended) begin
+        drain_pending_q[update_comm] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (comm_uxp_commit_valid) begin
+      comm_gen_q[comm_uxp_commit_comm] <= comm_uxp_commit_gen;
+    end
+    if (commit_retires) begin
+      drain_oldest_q[comm_uxp_commit_comm] <= comm_gen_q[comm_uxp_commit_comm];
+    end
+    if (destroy_retires) begin
+      drain_oldest_q[comm_all_destroy_comm] <= comm_gen_q[comm_all_destroy_comm];
+    end
+  end
+
+  // drain timers in the queue
+  assign drain_pop = drain_valid && drain_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timer_queued_q <= '0;
+      drain_pop_q    <= 1'b0;
+    end else begin
+      if (drain_pop) begin
+        timer_queued_q[drain_comm] <= 1'b0;
+      end
+      if (timer_push_valid) begin
+        timer_queued_q[timer_push_comm] <= 1'b1;
+      end
+      drain_pop_q <= drain_pop;
     end
   end
 
@@ -110,6 +205,31 @@ module erm_comm_table_chk
     users_write |-> users_after == users_before + 32'(users_up) - 32'(users_down));
   a_users_bound :
   assert property (@(posedge clk) disable iff (!rst_n) users_write |-> users_after <= USERS_MAX);
+
+  // A creation goes only past every generation of the destroyed incarnation
+  // that still drains, and a commit only past the oldest undrained one.
+  assign commit_held = comm_uxp_commit_valid && drain_pending_q[comm_uxp_commit_comm];
+  assign commit_past_oldest = gen_ahead(drain_oldest_q[comm_uxp_commit_comm], comm_uxp_commit_gen);
+  assign commit_past_active = gen_ahead(comm_gen_q[comm_uxp_commit_comm], comm_uxp_commit_gen);
+
+  a_create_past_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_held && !comm_valid_q[comm_uxp_commit_comm] |-> commit_past_oldest && commit_past_active);
+  a_commit_past_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_held && comm_valid_q[comm_uxp_commit_comm] |-> commit_past_oldest);
+
+  // A communicator has exactly one queued timer while its drain is timing.
+  // The expiry that the pipeline updates in this cycle left the queue in the
+  // last one.
+  a_timer_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    timer_push_valid |-> !timer_queued_q[timer_push_comm]);
+  a_timer_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    update_valid |->
+      (drain_pop_q ? (update_timing && !timer_queued_q[update_comm]) :
+                     (update_timing == timer_queued_q[update_comm])));
 
   // every pool user has a slot and leaves from its own key
   a_pool_user_room :
