@@ -893,9 +893,10 @@ the last packet has been handed over, and only then does it go back to the
 free list and release its generation user. That bounds the packets owed at
 any time to 64 × 12 with no extra storage. A slot held like this still counts
 in the drain of its generation, and a commit that creates a destroyed
-communicator again waits until no slot of the old one is left. Without that
-wait, a late abort packet of the old incarnation could reach a peer that
-already runs the new one on the same generation and sequence number.
+communicator again waits until no slot of the old one is left (see
+Generations and drains). Without that wait, a late abort packet of the old
+incarnation could reach a peer that already runs the new one on the same
+generation and sequence number.
 
 Abort packets go into the issue pipeline at most every second cycle, ahead of
 everything else in their cycle, so they are never starved. In the other
@@ -923,6 +924,74 @@ every communicator and however long the packet took. The report only starts
 a check, so an entry that a live context still needs stays, and the match
 pipeline's rules are untouched. An entry of a communicator destroyed in the
 meantime is freed at once without a count.
+
+Generations and drains
+~~~~~~~~~~~~~~~~~~~~~~
+
+The communicator table keeps the drain of each communicator in its state
+word, next to the generation and the user counts. Contexts, slots that
+still owe abort packets included, and pool entries are users of one
+generation each, and each is counted by its generation against the active
+one. A user always leaves the count it went into, because the active
+generation changes only at a commit, and the commit splits the counts again
+with the pool users' own generations (a context always holds the active
+generation or an older one).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Field
+     - Meaning
+   * - ``active_users``
+     - users of the active generation
+   * - ``future_users``
+     - users of a generation 1 to 127 ahead of the active one, which only
+       pool entries can be
+   * - ``other_users``
+     - users of every other generation
+   * - ``drain_pending``
+     - an undrained generation is left
+   * - ``drain_oldest``
+     - the oldest undrained generation
+   * - ``drain_timing``
+     - the communicator has an entry in the quiet timer queue
+   * - ``drain_restart``
+     - the quiet time starts again when that entry expires
+
+An ``OK`` commit on a valid communicator sets ``drain_pending`` and, unless a
+drain was already pending, records the retired generation in
+``drain_oldest``. The undrained generations then all lie from
+``drain_oldest`` up to the one before the active generation, so a commit
+only needs to be ahead of ``drain_oldest``. The quiet time starts at the
+commit if no older user is left, and otherwise when the last one leaves.
+Every timer runs for the same ``DRAIN_QUIET``, so the timers form one queue
+in push order and only its head is compared. A communicator never has more
+than one entry in it. When the quiet time must start again while an entry
+waits, after another commit or a user that came and went, we set
+``drain_restart`` and push the entry again when it expires. That can hold a
+drain for up to twice ``DRAIN_QUIET``, which only delays a commit. An expiry
+that finds users stops the timer, and the last of them starts it again.
+
+A destroy keeps the generation and the counts as they are and sets the drain
+in the same way, so the destroyed generation is the newest undrained one.
+While the communicator is invalid every user counts in the drain, whatever
+its generation, because all of them belong to the destroyed incarnation.
+The quiet time therefore runs from the later of the destroy and the release
+of the last user. A creating commit waits while any user is counted. After
+that it goes at once if its generation is 1 to 127 ahead of both
+``drain_oldest`` and the destroyed generation, because a late packet of any
+undrained generation is then stale on arrival. Otherwise it waits for the
+drain to end. A creation keeps the drain pending with its timer, and commits
+of the new incarnation wait for the old generations as after an ordinary
+commit.
+
+For example, take ``DRAIN_QUIET`` at 40 and a communicator destroyed at
+generation 7 with one context left, which is released 10 cycles later. A
+creation with generation 8 goes as soon as the release is counted, while one
+with generation 7 or 3 waits until about 50 cycles after the destroy. After
+the creation at 8, a commit to 135 is 127 ahead of 8 but 128 ahead of 7, so
+it waits for the same drain.
 
 Budgets
 -------

@@ -75,16 +75,52 @@ response showed: it increments the communicator's next sequence number and
 counts a live user of the active generation. The sequencer issues no other
 read of that communicator between a response and its admit.
 
-``seq_comm_commit`` executes a ring ``COMMIT``. ``comm_seq_commit_done``
-answers it with ``COMMIT_OK`` (the shadow bank becomes active, the generation
-is the new one, the next sequence number is 0), ``COMMIT_BUSY`` (the new
-generation is not 1 to 127 ahead of the active one), ``COMMIT_WAIT`` (an older
-generation is still draining and the new one would be more than 127 ahead of
-the oldest undrained one, or the communicator is invalid and a user of its
-destroyed incarnation is still counted; nothing changed and the command is
-deferred) or ``COMMIT_INVALID`` (no shadow entry was written since the last
-commit or destroy). A commit to an invalid communicator with a written shadow
-entry and no users left creates it and takes any generation.
+``seq_comm_commit`` executes a ring ``COMMIT``, and ``comm_seq_commit_done``
+answers it with the result of the first row that matches. A ``COMMIT_WAIT``
+changes nothing, and the sequencer defers the command.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 62 18 20
+
+   * - Condition
+     - Result
+     - Effect
+   * - no shadow entry written since the last commit or destroy
+     - ``COMMIT_INVALID``
+     - none
+   * - communicator invalid, and a user of its destroyed incarnation is
+       still counted
+     - ``COMMIT_WAIT``
+     - none
+   * - communicator invalid, its destroyed incarnation still draining, and
+       the new generation not 1 to 127 ahead of both the oldest undrained
+       generation and the generation active at the destroy
+     - ``COMMIT_WAIT``
+     - none
+   * - communicator invalid
+     - ``COMMIT_OK``
+     - the communicator is created with the shadow entry and the new
+       generation, its next sequence number is 0 and its counters are
+       cleared
+   * - new generation not 1 to 127 ahead of the active one
+     - ``COMMIT_BUSY``
+     - none
+   * - an older generation still draining, and the new one not 1 to 127
+       ahead of the oldest undrained one
+     - ``COMMIT_WAIT``
+     - none
+   * - otherwise
+     - ``COMMIT_OK``
+     - the shadow bank becomes active, the generation is the new one and
+       the next sequence number is 0
+
+A destroy of a valid communicator leaves its generations draining. While the
+communicator is invalid, every counted user of it holds that drain, so the
+quiet time runs from the later of the destroy and the last user's release. A
+creation keeps a drain that is still pending, and later commits wait for it
+as they would after an ordinary commit.
+
 ``seq_comm_release`` and ``uxp_comm_user`` count users of a generation down
 and up. The sequencer releases a context when it frees it, which for an
 aborted context is after its last abort packet, not at its completion.
