@@ -8,8 +8,8 @@
 // reset. Users are counted by their generation against the active one, which a
 // destroy leaves as it is, so a release always finds the count that its user
 // went into, and a commit splits the counts again with the pool's users. A
-// destroy leaves its generations draining, and while the communicator is
-// invalid every user of it holds that drain.
+// destroy leaves the whole incarnation draining, and the commit that creates
+// the communicator again starts a fresh quiet time when it first arrives.
 module erm_comm_state
   import erm_pkg::*;
 (
@@ -100,6 +100,7 @@ module erm_comm_state
     gen_t               drain_oldest;
     logic               drain_timing;
     logic               drain_restart;
+    logic               create_hold;
     logic [USER_W-1:0]  active_users;
     logic [USER_W-1:0]  other_users;
     logic [USER_W-1:0]  future_users;
@@ -360,7 +361,7 @@ module erm_comm_state
   assign gen_future = (s1_op_q.kind != OP_ADMIT) && new_ahead_active;
 
   // Every user of a destroyed communicator belongs to the incarnation that
-  // drains, whatever its generation.
+  // drains, whatever its generation, both for the timer's start and its expiry.
   assign drain_users = base_flags.valid ? base_state.other_users : users_total;
   assign drain_user_down = user_down && (!base_flags.valid || !(gen_active || gen_future));
 
@@ -380,13 +381,10 @@ module erm_comm_state
     if (!base_flags.shadow) begin
       s1_commit_res = COMMIT_INVALID;
     end else if (!base_flags.valid) begin
-      // Creation waits for the contexts and pool entries of a destroyed
-      // incarnation, so that none of its abort packets is still to leave.
-      // It then waits for the drain unless the new generation is ahead of
-      // both ends of the undrained range, the oldest and the destroyed one.
-      if (users_total != '0) begin
-        s1_commit_res = COMMIT_WAIT;
-      end else if (base_state.drain_pending && !(new_ahead_oldest && new_ahead_active)) begin
+      // Peers may run ahead of the destroyed generation and keep sending
+      // after our destroy, so no generation is safe. Creation waits for the
+      // destroyed incarnation's users and its whole quiet time.
+      if (base_state.create_hold || base_state.drain_pending || (users_total != '0)) begin
         s1_commit_res = COMMIT_WAIT;
       end else begin
         s1_commit_res = COMMIT_OK;
@@ -438,7 +436,7 @@ module erm_comm_state
             new_state.other_users = commit_other;
             state_write = 1'b1;
             rx_write = 1'b1;
-            // A creation leaves the destroyed incarnation's drain running.
+            // A creation finds no drain pending, so it leaves none.
             if (!base_flags.valid) begin
               clear_counters = 1'b1;
             end else begin
@@ -455,6 +453,18 @@ module erm_comm_state
                 timer_push = 1'b1;
               end
             end
+          end else if (!base_flags.valid && base_flags.shadow && base_state.create_hold) begin
+            // The first creating commit after a destroy starts the quiet time
+            // again, or leaves it to the last user's release.
+            state_write = 1'b1;
+            new_state.create_hold = 1'b0;
+            new_state.drain_pending = 1'b1;
+            if (base_state.drain_timing) begin
+              new_state.drain_restart = 1'b1;
+            end else if (users_total == '0) begin
+              new_state.drain_timing = 1'b1;
+              timer_push = 1'b1;
+            end
           end
         end
 
@@ -470,22 +480,12 @@ module erm_comm_state
             COMM_CMD_DESTROY: begin
               new_flags.valid  = 1'b0;
               new_flags.shadow = 1'b0;
-              // The quiet time must run from the destroy, so a running timer
-              // starts over when it expires.
+              // A running timer keeps going. Its expiry only ends the drain
+              // early, and the creating commit starts the drain again.
               if (base_flags.valid) begin
                 state_write = 1'b1;
                 new_state.drain_pending = 1'b1;
-                if (!base_state.drain_pending) begin
-                  new_state.drain_oldest = base_state.gen;
-                end
-                if (users_total == '0) begin
-                  if (base_state.drain_timing) begin
-                    new_state.drain_restart = 1'b1;
-                  end else begin
-                    new_state.drain_timing = 1'b1;
-                    timer_push = 1'b1;
-                  end
-                end
+                new_state.create_hold = 1'b1;
               end
             end
             default: begin

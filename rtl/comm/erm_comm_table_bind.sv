@@ -18,5 +18,6 @@ bind erm_comm_table erm_comm_table_chk u_chk (
     .update_comm    (u_state.s1_op_q.comm),
     .update_timing  (u_state.base_state.drain_timing),
     .pending_before (u_state.base_state.drain_pending),
-    .pending_after  (u_state.new_state.drain_pending)
+    .pending_after  (u_state.new_state.drain_pending),
+    .drain_quiet    (regs_all_ctl.drain_quiet)
 );

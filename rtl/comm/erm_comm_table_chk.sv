@@ -18,6 +18,7 @@ module erm_comm_table_chk
     input logic            comm_seq_commit_ready,
     input erm_commit_req_t seq_comm_commit,
     input logic            comm_seq_commit_done,
+    input commit_res_e     comm_seq_commit_res,
     input logic            seq_comm_admit_valid,
     input logic            admit_push_ready,
     input logic            seq_comm_release_valid,
@@ -55,7 +56,10 @@ module erm_comm_table_chk
     input comm_id_t update_comm,
     input logic     update_timing,
     input logic     pending_before,
-    input logic     pending_after
+    input logic     pending_after,
+
+    // quiet time setting
+    input logic [31:0] drain_quiet
 );
 
   localparam int unsigned CMD_BOUND = 16;
@@ -76,10 +80,20 @@ module erm_comm_table_chk
   logic drain_pop_q;
   logic drain_ended;
   logic commit_retires;
-  logic destroy_retires;
+  logic commit_creates;
+  logic destroy_ends;
   logic commit_held;
   logic commit_past_oldest;
-  logic commit_past_active;
+
+  // destroyed incarnations and the creating commits behind them
+  longint unsigned now_q;
+  int unsigned quiet_floor_q;
+  int unsigned users_q[N_COMM];
+  longint unsigned users_end_q[N_COMM];
+  logic [N_COMM-1:0] create_held_q;
+  logic [N_COMM-1:0] create_arrived_q;
+  longint unsigned create_arrival_q[N_COMM];
+  logic create_arrives;
 
   assign users_before = 32'(active_before) + 32'(other_before) + 32'(future_before);
   assign users_after  = 32'(active_after) + 32'(other_after) + 32'(future_after);
@@ -98,12 +112,13 @@ module erm_comm_table_chk
     end
   end
 
-  // A commit on a valid communicator and a destroy of one leave its active
-  // generation undrained.
+  // A commit on a valid communicator leaves its active generation undrained.
+  // A creation starts with no generation draining, and a destroy ends the
+  // drain of the generations, whose place the destroyed incarnation takes.
   assign commit_retires = comm_uxp_commit_valid && comm_valid_q[comm_uxp_commit_comm] &&
       !drain_pending_q[comm_uxp_commit_comm];
-  assign destroy_retires = comm_all_destroy_valid && comm_valid_q[comm_all_destroy_comm] &&
-      !drain_pending_q[comm_all_destroy_comm];
+  assign commit_creates = comm_uxp_commit_valid && !comm_valid_q[comm_uxp_commit_comm];
+  assign destroy_ends = comm_all_destroy_valid && comm_valid_q[comm_all_destroy_comm];
   assign drain_ended = users_write && pending_before && !pending_after;
 
   // A commit or destroy reaches the ports a cycle after its update, so the
@@ -119,11 +134,14 @@ module erm_comm_table_chk
       if (commit_retires) begin
         drain_pending_q[comm_uxp_commit_comm] <= 1'b1;
       end
+      if (commit_creates) begin
+        drain_pending_q[comm_uxp_commit_comm] <= 1'b0;
+      end
       if (comm_all_destroy_valid) begin
         comm_valid_q[comm_all_destroy_comm] <= 1'b0;
       end
-      if (destroy_retires) begin
-        drain_pending_q[comm_all_destroy_comm] <= 1'b1;
+      if (destroy_ends) begin
+        drain_pending_q[comm_all_destroy_comm] <= 1'b0;
       end
       if (drain_ended) begin
         drain_pending_q[update_comm] <= 1'b0;
@@ -138,8 +156,49 @@ module erm_comm_table_chk
     if (commit_retires) begin
       drain_oldest_q[comm_uxp_commit_comm] <= comm_gen_q[comm_uxp_commit_comm];
     end
-    if (destroy_retires) begin
-      drain_oldest_q[comm_all_destroy_comm] <= comm_gen_q[comm_all_destroy_comm];
+  end
+
+  // The first creating commit after a destroy of a valid communicator is the
+  // first commit answered with a wait while it is invalid.
+  assign create_arrives = comm_seq_commit_done && !comm_valid_q[comm_uxp_commit_comm] &&
+      create_held_q[comm_uxp_commit_comm] && !create_arrived_q[comm_uxp_commit_comm] &&
+      (comm_seq_commit_res == COMMIT_WAIT);
+
+  // users, arrivals and destroys by communicator
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q            <= 0;
+      quiet_floor_q    <= '1;
+      create_held_q    <= '0;
+      create_arrived_q <= '0;
+      for (int c = 0; c < N_COMM; c++) begin
+        users_q[c]     <= 0;
+        users_end_q[c] <= 0;
+      end
+    end else begin
+      now_q <= now_q + 1;
+      // The setting may change between a timer's start and the creation, so
+      // the bound uses the lowest setting seen.
+      if (drain_quiet < quiet_floor_q) begin
+        quiet_floor_q <= drain_quiet;
+      end
+      if (users_up != users_down) begin
+        users_q[update_comm] <= users_up ? users_q[update_comm] + 1 : users_q[update_comm] - 1;
+        if (users_down && (users_q[update_comm] == 1)) begin
+          users_end_q[update_comm] <= now_q;
+        end
+      end
+      if (create_arrives) begin
+        create_arrived_q[comm_uxp_commit_comm] <= 1'b1;
+        create_arrival_q[comm_uxp_commit_comm] <= now_q;
+      end
+      if (commit_creates) begin
+        create_held_q[comm_uxp_commit_comm] <= 1'b0;
+      end
+      if (destroy_ends) begin
+        create_held_q[comm_all_destroy_comm]    <= 1'b1;
+        create_arrived_q[comm_all_destroy_comm] <= 1'b0;
+      end
     end
   end
 
@@ -206,18 +265,31 @@ module erm_comm_table_chk
   a_users_bound :
   assert property (@(posedge clk) disable iff (!rst_n) users_write |-> users_after <= USERS_MAX);
 
-  // A creation goes only past every generation of the destroyed incarnation
-  // that still drains, and a commit only past the oldest undrained one.
+  // A commit goes only past the oldest undrained generation.
   assign commit_held = comm_uxp_commit_valid && drain_pending_q[comm_uxp_commit_comm];
   assign commit_past_oldest = gen_ahead(drain_oldest_q[comm_uxp_commit_comm], comm_uxp_commit_gen);
-  assign commit_past_active = gen_ahead(comm_gen_q[comm_uxp_commit_comm], comm_uxp_commit_gen);
 
-  a_create_past_drain :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    commit_held && !comm_valid_q[comm_uxp_commit_comm] |-> commit_past_oldest && commit_past_active);
   a_commit_past_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
     commit_held && comm_valid_q[comm_uxp_commit_comm] |-> commit_past_oldest);
+
+  // A creation finds no user left. After a destroy it also comes no sooner
+  // than the quiet time after both the first creating commit and the end of
+  // the last user.
+  a_create_no_users :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_creates |-> users_q[comm_uxp_commit_comm] == 0);
+  a_create_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_creates && create_held_q[comm_uxp_commit_comm] |->
+      create_arrived_q[comm_uxp_commit_comm] &&
+      (now_q - create_arrival_q[comm_uxp_commit_comm] >= 64'(quiet_floor_q)) &&
+      (now_q - users_end_q[comm_uxp_commit_comm] >= 64'(quiet_floor_q)));
+
+  // The state pipeline counts the users that it was told of.
+  a_users_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    users_write |-> users_before == users_q[update_comm]);
 
   // A communicator has exactly one queued timer while its drain is timing.
   // The expiry that the pipeline updates in this cycle left the queue in the
