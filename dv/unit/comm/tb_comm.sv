@@ -55,7 +55,8 @@ module tb_comm;
   typedef struct {
     bit valid;
     bit shadow;
-    bit ever;
+    bit held;
+    longint unsigned arrival;
     gen_t gen;
     seq_t next_seq;
     erm_comm_entry_t active;
@@ -185,6 +186,7 @@ module tb_comm;
       model[idx].staged = entry;
       model[idx].shadow = 1'b1;
     end else if (op == COMM_CMD_DESTROY) begin
+      if (model[idx].valid) model[idx].held = 1'b1;
       model[idx].valid  = 1'b0;
       model[idx].shadow = 1'b0;
     end
@@ -201,8 +203,12 @@ module tb_comm;
     rsp = comm_seq_rsp;
   endtask
 
+  // The first creating commit after a destroy starts the quiet time, so its
+  // arrival is noted in the model.
   task automatic commit(int idx, gen_t new_gen, output commit_res_e res, output erm_comm_rsp_t rsp);
+    longint unsigned posted;
     @(negedge clk);
+    posted = cycle;
     seq_comm_commit_valid <= 1'b1;
     seq_comm_commit <= '{comm: comm_id_t'(idx), new_gen: new_gen};
     do @(posedge clk); while (!comm_seq_commit_ready);
@@ -211,6 +217,10 @@ module tb_comm;
     while (!comm_seq_commit_done) @(negedge clk);
     res = comm_seq_commit_res;
     rsp = comm_seq_rsp;
+    if (!model[idx].valid && model[idx].shadow && model[idx].held) begin
+      model[idx].held = 1'b0;
+      model[idx].arrival = posted;
+    end
   endtask
 
   task automatic pulse_admit(int idx);
@@ -339,6 +349,7 @@ module tb_comm;
   endtask
 
   function automatic void commit_taken(int idx, gen_t new_gen);
+    model[idx].held = 1'b0;
     model[idx].valid = 1'b1;
     model[idx].shadow = 1'b0;
     model[idx].gen = new_gen;
@@ -347,13 +358,15 @@ module tb_comm;
   endfunction
 
   // A commit held by a drain is posted again until it goes. It must not go
-  // before the quiet time has passed since the drain's last event (from), and
-  // must go by the cycle given as latest after it.
+  // before the quiet time has passed since the drain's last event (from), or
+  // for a creation the later of that and the first creating commit's arrival,
+  // and must go by the cycle given as latest after it.
   task automatic commit_after_drain(int idx, gen_t new_gen, longint unsigned from,
                                     int unsigned latest, string where);
     commit_res_e res;
     erm_comm_rsp_t rsp;
     longint unsigned taken;
+    longint unsigned start;
     int clears_before;
     bit creates;
     creates = !model[idx].valid;
@@ -361,17 +374,18 @@ module tb_comm;
     do begin
       commit(idx, new_gen, res, rsp);
       taken = cycle;
-    end while (res == COMMIT_WAIT && taken < from + latest + 4 * SLACK);
+      start = (creates && model[idx].arrival > from) ? model[idx].arrival : from;
+    end while (res == COMMIT_WAIT && taken < start + latest + 4 * SLACK);
     idle(2);
     check(res == COMMIT_OK, $sformatf(
           "%s: commit comm %0d gen %0d gave %s", where, idx, new_gen, res.name()));
     if (res == COMMIT_OK) begin
-      check(taken >= from + QUIET && taken <= from + latest, $sformatf(
-            "%s: commit comm %0d gen %0d went %0d cycles after the last drain event, want %0d to %0d",
+      check(taken >= start + QUIET && taken <= start + latest, $sformatf(
+            "%s: commit comm %0d gen %0d went %0d cycles after the drain's start, want %0d to %0d",
             where,
             idx,
             new_gen,
-            taken - from,
+            taken - start,
             QUIET,
             latest
             ));
@@ -385,9 +399,7 @@ module tb_comm;
   function automatic commit_res_e expected(int idx, gen_t new_gen, bit drain_pending, gen_t oldest);
     if (!model[idx].shadow) return COMMIT_INVALID;
     if (!model[idx].valid) begin
-      if (any_users(idx)) return COMMIT_WAIT;
-      if (drain_pending && !gen_ahead(oldest, new_gen)) return COMMIT_WAIT;
-      if (drain_pending && !gen_ahead(model[idx].gen, new_gen)) return COMMIT_WAIT;
+      if (model[idx].held || any_users(idx) || drain_pending) return COMMIT_WAIT;
       return COMMIT_OK;
     end
     if (!gen_ahead(model[idx].gen, new_gen)) return COMMIT_BUSY;
@@ -400,9 +412,11 @@ module tb_comm;
   bit pending[N_TRACKED];
 
   // Wait out a drain that has no users left, so the expected answer is exact.
+  // A creating commit that meets a running timer restarts it at its expiry,
+  // which can take up to twice the quiet time.
   task automatic settle_drain(int idx);
     if (pending[idx] && !drain_users(idx)) begin
-      idle(QUIET + 12);
+      idle(2 * QUIET + 12);
       pending[idx] = 1'b0;
     end
   endtask
@@ -424,6 +438,7 @@ module tb_comm;
         else new_gen = model[idx].gen + gen_t'($urandom_range(1, 40));
         settle_drain(idx);
         want = expected(idx, new_gen, pending[idx], oldest[idx]);
+        if (!model[idx].valid && model[idx].shadow && model[idx].held) pending[idx] = 1'b1;
         commit(idx, new_gen, res, rsp);
         result_count[res]++;
         check(res == want, $sformatf(
@@ -435,7 +450,6 @@ module tb_comm;
               want.name()
               ));
         check(rsp.valid == model[idx].valid, "random: commit answer valid");
-        // a creation leaves the destroyed incarnation's drain running
         if (res == COMMIT_OK) begin
           if (model[idx].valid) begin
             if (!pending[idx]) oldest[idx] = model[idx].gen;
@@ -454,11 +468,7 @@ module tb_comm;
           end
         end
       end else if ($urandom_range(0, 3) == 0) begin
-        settle_drain(idx);
-        if (model[idx].valid) begin
-          if (!pending[idx]) oldest[idx] = model[idx].gen;
-          pending[idx] = 1'b1;
-        end
+        if (model[idx].valid) pending[idx] = 1'b1;
         reg_cmd(COMM_CMD_DESTROY, idx, '0);
       end
       idle(2);
@@ -503,6 +513,8 @@ module tb_comm;
     for (int i = 0; i < N_TRACKED; i++) begin
       model[i].valid = 1'b0;
       model[i].shadow = 1'b0;
+      model[i].held = 1'b0;
+      model[i].arrival = 0;
       model[i].gen = '0;
       model[i].next_seq = '0;
       model[i].active = '0;
@@ -523,7 +535,8 @@ module tb_comm;
     // no shadow: invalid answer on an invalid communicator
     commit_expect(1, 8'd5, COMMIT_INVALID, "no shadow");
 
-    // creation with any generation, counters cleared
+    // A communicator never destroyed since reset is created at once, with any
+    // generation and its counters cleared.
     entry = random_entry();
     reg_cmd(COMM_CMD_SHADOW, 1, entry);
     commit_expect(1, 8'd250, COMMIT_OK, "create");
@@ -651,7 +664,7 @@ module tb_comm;
     commit_expect(4, 8'd150, COMMIT_WAIT, "late admit: create while its context lives");
     pulse_release(4, 8'd193);
     drain_from = cycle;
-    commit_after_drain(4, 8'd150, drain_from, 2 * QUIET + SLACK,
+    commit_after_drain(4, 8'd150, drain_from, QUIET + SLACK,
                        "late admit: create after its release");
     check_comm(4, "late admit");
 
@@ -673,7 +686,9 @@ module tb_comm;
     commit_expect(5, 8'd138, COMMIT_OK, "split: drained");
     check_comm(5, "split");
 
-    // a pool user of a generation that a commit skipped holds the drain
+    // A pool user of a generation that a commit skipped holds the drain. The
+    // creation goes at once because the pool user that came and went above
+    // belonged to no destroyed incarnation.
     reg_cmd(COMM_CMD_SHADOW, 6, random_entry());
     commit_expect(6, 8'd10, COMMIT_OK, "skipped: create");
     pool_user(6, 8'd15, 1'b1);
@@ -689,7 +704,7 @@ module tb_comm;
     idle(QUIET + 12);
 
     // Same generation again: the quiet time runs from the end of the last
-    // context, which came after the destroy.
+    // context, which came after the commit's arrival.
     reg_cmd(COMM_CMD_SHADOW, 7, random_entry());
     commit_expect(7, 8'd40, COMMIT_OK, "same generation: create");
     lookup(7, rsp);
@@ -703,7 +718,8 @@ module tb_comm;
     commit_after_drain(7, 8'd40, drain_from, QUIET + SLACK, "same generation: context ended last");
     check_comm(7, "same generation");
 
-    // generation behind, the last context ended before the destroy
+    // Generation behind, the last context ended before the destroy: the quiet
+    // time runs from the commit's arrival, not from the destroy.
     lookup(7, rsp);
     pulse_admit(7);
     idle(4);
@@ -711,11 +727,13 @@ module tb_comm;
     idle(QUIET + 12);
     reg_cmd(COMM_CMD_DESTROY, 7, '0);
     drain_from = cycle;
+    idle(QUIET / 2);
     reg_cmd(COMM_CMD_SHADOW, 7, random_entry());
-    commit_after_drain(7, 8'd37, drain_from, QUIET + SLACK, "behind: destroy came last");
+    commit_after_drain(7, 8'd37, drain_from, QUIET + SLACK, "behind: commit arrived last");
     idle(QUIET + 12);
 
-    // A destroy inside the quiet time of a commit starts that time again.
+    // A destroy during the quiet time of a commit leaves its timer running,
+    // and the creating commit's own quiet time starts again at its expiry.
     reg_cmd(COMM_CMD_SHADOW, 7, random_entry());
     commit_expect(7, 8'd42, COMMIT_OK, "destroy in a quiet time: commit");
     idle(QUIET / 2);
@@ -726,8 +744,8 @@ module tb_comm;
                        "destroy in a quiet time: same generation");
     idle(2 * QUIET + 12);
 
-    // Ahead of both goes as soon as the last context has ended, and the drain
-    // goes on under the new incarnation.
+    // Ahead of the destroyed generation also waits the quiet time after the
+    // last context, and the new incarnation starts with no drain.
     lookup(7, rsp);
     pulse_admit(7);
     reg_cmd(COMM_CMD_DESTROY, 7, '0);
@@ -735,15 +753,17 @@ module tb_comm;
     commit_expect(7, 8'd43, COMMIT_WAIT, "ahead: context lives");
     pulse_release(7, 8'd42);
     drain_from = cycle;
-    commit_expect(7, 8'd43, COMMIT_OK, "ahead: create at once");
+    commit_expect(7, 8'd43, COMMIT_WAIT, "ahead: inside the quiet time");
+    commit_after_drain(7, 8'd43, drain_from, QUIET + SLACK, "ahead: after the quiet time");
     check_comm(7, "ahead");
     reg_cmd(COMM_CMD_SHADOW, 7, random_entry());
-    commit_expect(7, 8'd170, COMMIT_WAIT, "ahead: destroyed generation would look ahead");
-    commit_after_drain(7, 8'd170, drain_from, QUIET + SLACK, "ahead: destroyed generation drained");
+    commit_expect(7, 8'd170, COMMIT_OK, "ahead: no destroyed generation left to drain");
     check_comm(7, "after the ahead creation");
     idle(2 * QUIET + 12);
 
-    // destroy while a context of an earlier commit's generation lives
+    // Destroy while a context of an earlier commit's generation lives. Every
+    // generation waits, and the release started a timer before the commit
+    // came, so the commit's quiet time starts again at that timer's expiry.
     reg_cmd(COMM_CMD_SHADOW, 0, random_entry());
     commit_expect(0, 8'd10, COMMIT_OK, "earlier drain: create");
     lookup(0, rsp);
@@ -757,21 +777,38 @@ module tb_comm;
     commit_expect(0, 8'd140, COMMIT_WAIT, "earlier drain: ahead of the active, not of the oldest");
     commit_expect(0, 8'd60, COMMIT_WAIT, "earlier drain: ahead of the oldest, not of the active");
     commit_expect(0, 8'd110, COMMIT_WAIT, "earlier drain: the active one again");
-    commit_after_drain(0, 8'd140, drain_from, QUIET + SLACK, "earlier drain: drained");
+    commit_after_drain(0, 8'd140, drain_from, 2 * QUIET + SLACK, "earlier drain: drained");
     check_comm(0, "earlier drain");
     idle(2 * QUIET + 12);
 
     // A pool entry of the destroyed incarnation, of a generation ahead, holds
-    // the drain past the destroy's own quiet time.
+    // the creation past the commit's own quiet time.
     reg_cmd(COMM_CMD_DESTROY, 0, '0);
     pool_user(0, 8'd150, 1'b1);
-    idle(2 * QUIET);
     reg_cmd(COMM_CMD_SHADOW, 0, random_entry());
+    commit_expect(0, 8'd140, COMMIT_WAIT, "pool entry drain: commit arrives");
+    idle(2 * QUIET);
     commit_expect(0, 8'd140, COMMIT_WAIT, "pool entry drain: entry lives");
     pool_user(0, 8'd150, 1'b0);
     drain_from = cycle;
     commit_after_drain(0, 8'd140, drain_from, QUIET + SLACK, "pool entry drain: entry gone");
     check_comm(0, "pool entry drain");
+    idle(2 * QUIET + 12);
+
+    // A commit that arrives long after the old incarnation drained still
+    // waits its full quiet time from its arrival.
+    lookup(5, rsp);
+    pulse_admit(5);
+    reg_cmd(COMM_CMD_DESTROY, 5, '0);
+    pulse_release(5, model[5].gen);
+    idle(4 * QUIET);
+    reg_cmd(COMM_CMD_SHADOW, 5, random_entry());
+    drain_from = cycle;
+    commit_expect(5, 8'd139, COMMIT_WAIT, "long after: commit arrives");
+    idle(QUIET / 2);
+    commit_expect(5, 8'd139, COMMIT_WAIT, "long after: inside its quiet time");
+    commit_after_drain(5, 8'd139, drain_from, QUIET + SLACK, "long after: after its quiet time");
+    check_comm(5, "long after");
     idle(2 * QUIET + 12);
 
     // register commands stay within their bound under pool-user traffic
