@@ -951,7 +951,11 @@ generation or an older one).
    * - ``other_users``
      - users of every other generation
    * - ``drain_pending``
-     - an undrained generation is left
+     - an undrained generation is left, or on an invalid communicator, the
+       destroyed incarnation has not drained
+   * - ``create_hold``
+     - the communicator was destroyed and no creating commit has arrived
+       since
    * - ``drain_oldest``
      - the oldest undrained generation
    * - ``drain_timing``
@@ -973,25 +977,36 @@ waits, after another commit or a user that came and went, we set
 drain for up to twice ``DRAIN_QUIET``, which only delays a commit. An expiry
 that finds users stops the timer, and the last of them starts it again.
 
-A destroy keeps the generation and the counts as they are and sets the drain
-in the same way, so the destroyed generation is the newest undrained one.
-While the communicator is invalid every user counts in the drain, whatever
-its generation, because all of them belong to the destroyed incarnation.
-The quiet time therefore runs from the later of the destroy and the release
-of the last user. A creating commit waits while any user is counted. After
-that it goes at once if its generation is 1 to 127 ahead of both
-``drain_oldest`` and the destroyed generation, because a late packet of any
-undrained generation is then stale on arrival. Otherwise it waits for the
-drain to end. A creation keeps the drain pending with its timer, and commits
-of the new incarnation wait for the old generations as after an ordinary
-commit.
+A destroy of a valid communicator keeps the generation and the counts as
+they are, sets ``drain_pending`` and ``create_hold``, and leaves a running
+timer alone. From then on the whole destroyed incarnation drains. While the
+communicator is invalid every user counts in the drain, whatever its
+generation, and the last one's release starts the quiet time as above. No
+generation of a new incarnation is safe from late packets of the old one,
+because a peer may have run ahead of our destroyed generation, and a peer
+destroyed after us keeps sending and resending after our destroy. So every
+creating commit waits, whatever its generation.
 
-For example, take ``DRAIN_QUIET`` at 40 and a communicator destroyed at
-generation 7 with one context left, which is released 10 cycles later. A
-creation with generation 8 goes as soon as the release is counted, while one
-with generation 7 or 3 waits until about 50 cycles after the destroy. After
-the creation at 8, a commit to 135 is 127 ahead of 8 but 128 ahead of 7, so
-it waits for the same drain.
+The first creating commit to arrive clears ``create_hold``, sets
+``drain_pending`` and starts the quiet time again. It pushes a timer if no
+user is left and none runs, or sets ``drain_restart`` if one runs, and with
+users left the last release starts it. That commit and every retry wait
+while ``create_hold`` or ``drain_pending`` is set or any user is counted, so
+the creation comes at least ``DRAIN_QUIET`` after the later of the commit's
+first arrival and the end of the last user. The creation finds no drain
+pending and the new incarnation starts with none. A communicator never
+destroyed since reset has both bits clear and is created as soon as no user
+is counted. The decision needs only the two bits and the user count, which
+the stage compares anyway, so it adds no logic after the state RAM read.
+
+For example, take ``DRAIN_QUIET`` at 40 and a communicator destroyed with one
+context left, which is released 10 cycles after the destroy. A creating
+commit that arrives 5 cycles after the destroy goes about 50 cycles after it,
+whatever its generation. One that arrives 100 cycles after the destroy goes
+about 140 cycles after it, although the quiet time that the release started
+ended at 50. One that arrives at 30 finds that timer running and restarts it
+at its expiry, so it goes about 90 cycles after the destroy, 20 cycles later
+than the rule needs.
 
 Budgets
 -------

@@ -89,20 +89,19 @@ changes nothing, and the sequencer defers the command.
    * - no shadow entry written since the last commit or destroy
      - ``COMMIT_INVALID``
      - none
-   * - communicator invalid, and a user of its destroyed incarnation is
-       still counted
+   * - communicator invalid, and no creating commit has arrived since its
+       destroy
      - ``COMMIT_WAIT``
-     - none
-   * - communicator invalid, its destroyed incarnation still draining, and
-       the new generation not 1 to 127 ahead of both the oldest undrained
-       generation and the generation active at the destroy
+     - the quiet time of the destroyed incarnation starts again
+   * - communicator invalid, and a user of it is still counted or its
+       destroyed incarnation has not drained
      - ``COMMIT_WAIT``
      - none
    * - communicator invalid
      - ``COMMIT_OK``
      - the communicator is created with the shadow entry and the new
-       generation, its next sequence number is 0 and its counters are
-       cleared
+       generation, its next sequence number is 0, no generation is draining
+       and its counters are cleared
    * - new generation not 1 to 127 ahead of the active one
      - ``COMMIT_BUSY``
      - none
@@ -115,11 +114,12 @@ changes nothing, and the sequencer defers the command.
      - the shadow bank becomes active, the generation is the new one and
        the next sequence number is 0
 
-A destroy of a valid communicator leaves its generations draining. While the
-communicator is invalid, every counted user of it holds that drain, so the
-quiet time runs from the later of the destroy and the last user's release. A
-creation keeps a drain that is still pending, and later commits wait for it
-as they would after an ordinary commit.
+A destroy of a valid communicator leaves the whole incarnation draining.
+Every creating commit after it waits, whatever its generation, until no user
+of the communicator is counted and ``DRAIN_QUIET`` cycles have passed since
+the later of the first such commit's arrival and the last user's release.
+A communicator never destroyed since reset is created as soon as no user of
+it is counted.
 
 ``seq_comm_release`` and ``uxp_comm_user`` count users of a generation down
 and up. The sequencer releases a context when it frees it, which for an
