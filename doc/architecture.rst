@@ -955,9 +955,10 @@ the last packet has been handed over, and only then does it go back to the
 free list and release its generation user. That bounds the packets owed at
 any time to 64 × 12 with no extra storage. A slot held like this still counts
 in the drain of its generation, and a commit that creates a destroyed
-communicator again waits until no slot of the old one is left. Without that
-wait, a late abort packet of the old incarnation could reach a peer that
-already runs the new one on the same generation and sequence number.
+communicator again waits until no slot of the old one is left (see
+Generations and drains). Without that wait, a late abort packet of the old
+incarnation could reach a peer that already runs the new one on the same
+generation and sequence number.
 
 Abort packets go into the issue pipeline at most every second cycle, ahead of
 everything else in their cycle, so they are never starved. In the other
@@ -1037,6 +1038,89 @@ every communicator and however long the packet took. The report only starts
 a check, so an entry that a live context still needs stays, and the match
 pipeline's rules are untouched. An entry of a communicator destroyed in the
 meantime is freed at once without a count.
+
+Generations and drains
+~~~~~~~~~~~~~~~~~~~~~~
+
+The communicator table keeps the drain of each communicator in its state
+word, next to the generation and the user counts. Contexts, slots that
+still owe abort packets included, and pool entries are users of one
+generation each, and each is counted by its generation against the active
+one. A user always leaves the count it went into, because the active
+generation changes only at a commit, and the commit splits the counts again
+with the pool users' own generations (a context always holds the active
+generation or an older one).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Field
+     - Meaning
+   * - ``active_users``
+     - users of the active generation
+   * - ``future_users``
+     - users of a generation 1 to 127 ahead of the active one, which only
+       pool entries can be
+   * - ``other_users``
+     - users of every other generation
+   * - ``drain_pending``
+     - an undrained generation is left, or on an invalid communicator, the
+       destroyed incarnation has not drained
+   * - ``create_hold``
+     - the communicator was destroyed and no creating commit has arrived
+       since
+   * - ``drain_oldest``
+     - the oldest undrained generation
+   * - ``drain_timing``
+     - the communicator has an entry in the quiet timer queue
+   * - ``drain_restart``
+     - the quiet time starts again when that entry expires
+
+An ``OK`` commit on a valid communicator sets ``drain_pending`` and, unless a
+drain was already pending, records the retired generation in
+``drain_oldest``. The undrained generations then all lie from
+``drain_oldest`` up to the one before the active generation, so a commit
+only needs to be ahead of ``drain_oldest``. The quiet time starts at the
+commit if no older user is left, and otherwise when the last one leaves.
+Every timer runs for the same ``DRAIN_QUIET``, so the timers form one queue
+in push order and only its head is compared. A communicator never has more
+than one entry in it. When the quiet time must start again while an entry
+waits, after another commit or a user that came and went, we set
+``drain_restart`` and push the entry again when it expires. That can hold a
+drain for up to twice ``DRAIN_QUIET``, which only delays a commit. An expiry
+that finds users stops the timer, and the last of them starts it again.
+
+A destroy of a valid communicator keeps the generation and the counts as
+they are, sets ``drain_pending`` and ``create_hold``, and leaves a running
+timer alone. From then on the whole destroyed incarnation drains. While the
+communicator is invalid every user counts in the drain, whatever its
+generation, and the last one's release starts the quiet time as above. No
+generation of a new incarnation is safe from late packets of the old one,
+because a peer may have run ahead of our destroyed generation, and a peer
+destroyed after us keeps sending and resending after our destroy. So every
+creating commit waits, whatever its generation.
+
+The first creating commit to arrive clears ``create_hold``, sets
+``drain_pending`` and starts the quiet time again. It pushes a timer if no
+user is left and none runs, or sets ``drain_restart`` if one runs, and with
+users left the last release starts it. That commit and every retry wait
+while ``create_hold`` or ``drain_pending`` is set or any user is counted, so
+the creation comes at least ``DRAIN_QUIET`` after the later of the commit's
+first arrival and the end of the last user. The creation finds no drain
+pending and the new incarnation starts with none. A communicator never
+destroyed since reset has both bits clear and is created as soon as no user
+is counted. The decision needs only the two bits and the user count, which
+the stage compares anyway, so it adds no logic after the state RAM read.
+
+For example, take ``DRAIN_QUIET`` at 40 and a communicator destroyed with one
+context left, which is released 10 cycles after the destroy. A creating
+commit that arrives 5 cycles after the destroy goes about 50 cycles after it,
+whatever its generation. One that arrives 100 cycles after the destroy goes
+about 140 cycles after it, although the quiet time that the release started
+ended at 50. One that arrives at 30 finds that timer running and restarts it
+at its expiry, so it goes about 90 cycles after the destroy, 20 cycles later
+than the rule needs.
 
 Budgets
 -------

@@ -6,6 +6,7 @@ module tb_comm;
   localparam int unsigned CMD_BOUND = 16;
   localparam int unsigned QUIET = 40;
   localparam int unsigned N_TRACKED = 8;
+  localparam int unsigned SLACK = 20;
 
   logic clk;
   logic rst_n;
@@ -54,7 +55,8 @@ module tb_comm;
   typedef struct {
     bit valid;
     bit shadow;
-    bit ever;
+    bit held;
+    longint unsigned arrival;
     gen_t gen;
     seq_t next_seq;
     erm_comm_entry_t active;
@@ -72,11 +74,15 @@ module tb_comm;
   gen_t commit_seen_gen;
   bit flood;
   int unsigned cmd_worst;
+  longint unsigned cycle;
 
   initial begin
     clk = 1'b0;
     forever #1 clk = !clk;
   end
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
 
   // pool users reported back as retired, the flood's communicator left out
   typedef struct {
@@ -152,6 +158,11 @@ module tb_comm;
     return 1'b0;
   endfunction
 
+  // while destroyed, every user belongs to the draining incarnation
+  function automatic bit drain_users(int idx);
+    return model[idx].valid ? other_users(idx) : any_users(idx);
+  endfunction
+
   task automatic reg_cmd(comm_cmd_op_e op, int idx, erm_comm_entry_t entry);
     int unsigned waited;
     @(negedge clk);
@@ -175,6 +186,7 @@ module tb_comm;
       model[idx].staged = entry;
       model[idx].shadow = 1'b1;
     end else if (op == COMM_CMD_DESTROY) begin
+      if (model[idx].valid) model[idx].held = 1'b1;
       model[idx].valid  = 1'b0;
       model[idx].shadow = 1'b0;
     end
@@ -191,8 +203,12 @@ module tb_comm;
     rsp = comm_seq_rsp;
   endtask
 
+  // The first creating commit after a destroy starts the quiet time, so its
+  // arrival is noted in the model.
   task automatic commit(int idx, gen_t new_gen, output commit_res_e res, output erm_comm_rsp_t rsp);
+    longint unsigned posted;
     @(negedge clk);
+    posted = cycle;
     seq_comm_commit_valid <= 1'b1;
     seq_comm_commit <= '{comm: comm_id_t'(idx), new_gen: new_gen};
     do @(posedge clk); while (!comm_seq_commit_ready);
@@ -201,6 +217,10 @@ module tb_comm;
     while (!comm_seq_commit_done) @(negedge clk);
     res = comm_seq_commit_res;
     rsp = comm_seq_rsp;
+    if (!model[idx].valid && model[idx].shadow && model[idx].held) begin
+      model[idx].held = 1'b0;
+      model[idx].arrival = posted;
+    end
   endtask
 
   task automatic pulse_admit(int idx);
@@ -324,18 +344,64 @@ module tb_comm;
     if (res == COMMIT_OK) begin
       check((clears_seen != clears_before) == !model[idx].valid, $sformatf(
             "%s: counter clear only at creation", where));
-      model[idx].valid = 1'b1;
-      model[idx].shadow = 1'b0;
-      model[idx].gen = new_gen;
-      model[idx].next_seq = 0;
-      model[idx].active = model[idx].staged;
+      commit_taken(idx, new_gen);
+    end
+  endtask
+
+  function automatic void commit_taken(int idx, gen_t new_gen);
+    model[idx].held = 1'b0;
+    model[idx].valid = 1'b1;
+    model[idx].shadow = 1'b0;
+    model[idx].gen = new_gen;
+    model[idx].next_seq = 0;
+    model[idx].active = model[idx].staged;
+  endfunction
+
+  // A commit held by a drain is posted again until it goes. It must not go
+  // before the quiet time has passed since the drain's last event (from), or
+  // for a creation the later of that and the first creating commit's arrival,
+  // and must go by the cycle given as latest after it.
+  task automatic commit_after_drain(int idx, gen_t new_gen, longint unsigned from,
+                                    int unsigned latest, string where);
+    commit_res_e res;
+    erm_comm_rsp_t rsp;
+    longint unsigned taken;
+    longint unsigned start;
+    int clears_before;
+    bit creates;
+    creates = !model[idx].valid;
+    clears_before = clears_seen;
+    do begin
+      commit(idx, new_gen, res, rsp);
+      taken = cycle;
+      start = (creates && model[idx].arrival > from) ? model[idx].arrival : from;
+    end while (res == COMMIT_WAIT && taken < start + latest + 4 * SLACK);
+    idle(2);
+    check(res == COMMIT_OK, $sformatf(
+          "%s: commit comm %0d gen %0d gave %s", where, idx, new_gen, res.name()));
+    if (res == COMMIT_OK) begin
+      check(taken >= start + QUIET && taken <= start + latest, $sformatf(
+            "%s: commit comm %0d gen %0d went %0d cycles after the drain's start, want %0d to %0d",
+            where,
+            idx,
+            new_gen,
+            taken - start,
+            QUIET,
+            latest
+            ));
+      check((clears_seen != clears_before) == creates, $sformatf(
+            "%s: counter clear only at creation", where));
+      commit_taken(idx, new_gen);
     end
   endtask
 
   // the rules, for the random part
   function automatic commit_res_e expected(int idx, gen_t new_gen, bit drain_pending, gen_t oldest);
     if (!model[idx].shadow) return COMMIT_INVALID;
-    if (!model[idx].valid) return any_users(idx) ? COMMIT_WAIT : COMMIT_OK;
+    if (!model[idx].valid) begin
+      if (model[idx].held || any_users(idx) || drain_pending) return COMMIT_WAIT;
+      return COMMIT_OK;
+    end
     if (!gen_ahead(model[idx].gen, new_gen)) return COMMIT_BUSY;
     if (drain_pending && !gen_ahead(oldest, new_gen)) return COMMIT_WAIT;
     return COMMIT_OK;
@@ -344,6 +410,16 @@ module tb_comm;
   int result_count[4];
   gen_t oldest[N_TRACKED];
   bit pending[N_TRACKED];
+
+  // Wait out a drain that has no users left, so the expected answer is exact.
+  // A creating commit that meets a running timer restarts it at its expiry,
+  // which can take up to twice the quiet time.
+  task automatic settle_drain(int idx);
+    if (pending[idx] && !drain_users(idx)) begin
+      idle(2 * QUIET + 12);
+      pending[idx] = 1'b0;
+    end
+  endtask
 
   task automatic random_phase(int ops);
     erm_comm_rsp_t rsp;
@@ -360,13 +436,9 @@ module tb_comm;
       end else if (choice < 5) begin
         if ($urandom_range(0, 3) == 0) new_gen = gen_t'($urandom);
         else new_gen = model[idx].gen + gen_t'($urandom_range(1, 40));
-        // settle the drain so the expected answer is exact
-        pending[idx] = pending[idx] && model[idx].valid;
-        if (pending[idx] && !other_users(idx)) begin
-          idle(QUIET + 12);
-          pending[idx] = 1'b0;
-        end
+        settle_drain(idx);
         want = expected(idx, new_gen, pending[idx], oldest[idx]);
+        if (!model[idx].valid && model[idx].shadow && model[idx].held) pending[idx] = 1'b1;
         commit(idx, new_gen, res, rsp);
         result_count[res]++;
         check(res == want, $sformatf(
@@ -382,14 +454,8 @@ module tb_comm;
           if (model[idx].valid) begin
             if (!pending[idx]) oldest[idx] = model[idx].gen;
             pending[idx] = 1'b1;
-          end else begin
-            pending[idx] = 1'b0;
           end
-          model[idx].valid = 1'b1;
-          model[idx].shadow = 1'b0;
-          model[idx].gen = new_gen;
-          model[idx].next_seq = 0;
-          model[idx].active = model[idx].staged;
+          commit_taken(idx, new_gen);
         end
       end else if (choice < 7) begin
         lookup(idx, rsp);
@@ -402,6 +468,7 @@ module tb_comm;
           end
         end
       end else if ($urandom_range(0, 3) == 0) begin
+        if (model[idx].valid) pending[idx] = 1'b1;
         reg_cmd(COMM_CMD_DESTROY, idx, '0);
       end
       idle(2);
@@ -413,6 +480,7 @@ module tb_comm;
   erm_comm_rx_t rx;
   commit_res_e res;
   erm_comm_entry_t entry;
+  longint unsigned drain_from;
 
   initial begin
     errors = 0;
@@ -445,6 +513,8 @@ module tb_comm;
     for (int i = 0; i < N_TRACKED; i++) begin
       model[i].valid = 1'b0;
       model[i].shadow = 1'b0;
+      model[i].held = 1'b0;
+      model[i].arrival = 0;
       model[i].gen = '0;
       model[i].next_seq = '0;
       model[i].active = '0;
@@ -465,7 +535,8 @@ module tb_comm;
     // no shadow: invalid answer on an invalid communicator
     commit_expect(1, 8'd5, COMMIT_INVALID, "no shadow");
 
-    // creation with any generation, counters cleared
+    // A communicator never destroyed since reset is created at once, with any
+    // generation and its counters cleared.
     entry = random_entry();
     reg_cmd(COMM_CMD_SHADOW, 1, entry);
     commit_expect(1, 8'd250, COMMIT_OK, "create");
@@ -560,23 +631,26 @@ module tb_comm;
     reg_cmd(COMM_CMD_SHADOW, 1, random_entry());
     commit_expect(1, 8'd77, COMMIT_WAIT, "create while a context of the old one lives");
     pulse_release(1, model[1].gen);
-    commit_expect(1, 8'd77, COMMIT_OK, "create after destroy");
+    drain_from = cycle;
+    commit_after_drain(1, 8'd77, drain_from, QUIET + SLACK,
+                       "create behind the destroyed generation");
     check_comm(1, "recreated");
 
     // a pool user of a generation ahead that leaves after a destroy
     reg_cmd(COMM_CMD_SHADOW, 3, random_entry());
     commit_expect(3, 8'd188, COMMIT_OK, "ahead user: create");
     reg_cmd(COMM_CMD_DESTROY, 3, '0);
+    drain_from = cycle;
     reg_cmd(COMM_CMD_SHADOW, 3, random_entry());
-    commit_expect(3, 8'd100, COMMIT_OK, "ahead user: create behind it");
+    commit_after_drain(3, 8'd100, drain_from, QUIET + SLACK, "ahead user: create behind it");
     pool_user(3, 8'd188, 1'b1);
     idle(4);
     reg_cmd(COMM_CMD_DESTROY, 3, '0);
     reg_cmd(COMM_CMD_SHADOW, 3, random_entry());
     commit_expect(3, 8'd7, COMMIT_WAIT, "ahead user: create while it lives");
     pool_user(3, 8'd188, 1'b0);
-    idle(4);
-    commit_expect(3, 8'd7, COMMIT_OK, "ahead user: create after it left");
+    drain_from = cycle;
+    commit_after_drain(3, 8'd7, drain_from, QUIET + SLACK, "ahead user: create after it left");
     check_comm(3, "ahead user");
 
     // an admission decided before a destroy and applied after it
@@ -587,10 +661,11 @@ module tb_comm;
     pulse_admit(4);
     idle(4);
     reg_cmd(COMM_CMD_SHADOW, 4, random_entry());
-    commit_expect(4, 8'd50, COMMIT_WAIT, "late admit: create while its context lives");
+    commit_expect(4, 8'd150, COMMIT_WAIT, "late admit: create while its context lives");
     pulse_release(4, 8'd193);
-    idle(4);
-    commit_expect(4, 8'd50, COMMIT_OK, "late admit: create after its release");
+    drain_from = cycle;
+    commit_after_drain(4, 8'd150, drain_from, QUIET + SLACK,
+                       "late admit: create after its release");
     check_comm(4, "late admit");
 
     // A commit keeps pool users ahead of its generation as users ahead, so a
@@ -611,7 +686,9 @@ module tb_comm;
     commit_expect(5, 8'd138, COMMIT_OK, "split: drained");
     check_comm(5, "split");
 
-    // a pool user of a generation that a commit skipped holds the drain
+    // A pool user of a generation that a commit skipped holds the drain. The
+    // creation goes at once because the pool user that came and went above
+    // belonged to no destroyed incarnation.
     reg_cmd(COMM_CMD_SHADOW, 6, random_entry());
     commit_expect(6, 8'd10, COMMIT_OK, "skipped: create");
     pool_user(6, 8'd15, 1'b1);
@@ -625,6 +702,114 @@ module tb_comm;
     commit_expect(6, 8'd138, COMMIT_OK, "skipped: drained");
     check_comm(6, "skipped");
     idle(QUIET + 12);
+
+    // Same generation again: the quiet time runs from the end of the last
+    // context, which came after the commit's arrival.
+    reg_cmd(COMM_CMD_SHADOW, 7, random_entry());
+    commit_expect(7, 8'd40, COMMIT_OK, "same generation: create");
+    lookup(7, rsp);
+    pulse_admit(7);
+    reg_cmd(COMM_CMD_DESTROY, 7, '0);
+    reg_cmd(COMM_CMD_SHADOW, 7, random_entry());
+    idle(QUIET / 2);
+    commit_expect(7, 8'd40, COMMIT_WAIT, "same generation: context lives");
+    pulse_release(7, 8'd40);
+    drain_from = cycle;
+    commit_after_drain(7, 8'd40, drain_from, QUIET + SLACK, "same generation: context ended last");
+    check_comm(7, "same generation");
+
+    // Generation behind, the last context ended before the destroy: the quiet
+    // time runs from the commit's arrival, not from the destroy.
+    lookup(7, rsp);
+    pulse_admit(7);
+    idle(4);
+    pulse_release(7, 8'd40);
+    idle(QUIET + 12);
+    reg_cmd(COMM_CMD_DESTROY, 7, '0);
+    drain_from = cycle;
+    idle(QUIET / 2);
+    reg_cmd(COMM_CMD_SHADOW, 7, random_entry());
+    commit_after_drain(7, 8'd37, drain_from, QUIET + SLACK, "behind: commit arrived last");
+    idle(QUIET + 12);
+
+    // A destroy during the quiet time of a commit leaves its timer running,
+    // and the creating commit's own quiet time starts again at its expiry.
+    reg_cmd(COMM_CMD_SHADOW, 7, random_entry());
+    commit_expect(7, 8'd42, COMMIT_OK, "destroy in a quiet time: commit");
+    idle(QUIET / 2);
+    reg_cmd(COMM_CMD_DESTROY, 7, '0);
+    drain_from = cycle;
+    reg_cmd(COMM_CMD_SHADOW, 7, random_entry());
+    commit_after_drain(7, 8'd42, drain_from, 2 * QUIET + SLACK,
+                       "destroy in a quiet time: same generation");
+    idle(2 * QUIET + 12);
+
+    // Ahead of the destroyed generation also waits the quiet time after the
+    // last context, and the new incarnation starts with no drain.
+    lookup(7, rsp);
+    pulse_admit(7);
+    reg_cmd(COMM_CMD_DESTROY, 7, '0);
+    reg_cmd(COMM_CMD_SHADOW, 7, random_entry());
+    commit_expect(7, 8'd43, COMMIT_WAIT, "ahead: context lives");
+    pulse_release(7, 8'd42);
+    drain_from = cycle;
+    commit_expect(7, 8'd43, COMMIT_WAIT, "ahead: inside the quiet time");
+    commit_after_drain(7, 8'd43, drain_from, QUIET + SLACK, "ahead: after the quiet time");
+    check_comm(7, "ahead");
+    reg_cmd(COMM_CMD_SHADOW, 7, random_entry());
+    commit_expect(7, 8'd170, COMMIT_OK, "ahead: no destroyed generation left to drain");
+    check_comm(7, "after the ahead creation");
+    idle(2 * QUIET + 12);
+
+    // Destroy while a context of an earlier commit's generation lives. Every
+    // generation waits, and the release started a timer before the commit
+    // came, so the commit's quiet time starts again at that timer's expiry.
+    reg_cmd(COMM_CMD_SHADOW, 0, random_entry());
+    commit_expect(0, 8'd10, COMMIT_OK, "earlier drain: create");
+    lookup(0, rsp);
+    pulse_admit(0);
+    reg_cmd(COMM_CMD_SHADOW, 0, random_entry());
+    commit_expect(0, 8'd110, COMMIT_OK, "earlier drain: commit");
+    reg_cmd(COMM_CMD_DESTROY, 0, '0);
+    pulse_release(0, 8'd10);
+    drain_from = cycle;
+    reg_cmd(COMM_CMD_SHADOW, 0, random_entry());
+    commit_expect(0, 8'd140, COMMIT_WAIT, "earlier drain: ahead of the active, not of the oldest");
+    commit_expect(0, 8'd60, COMMIT_WAIT, "earlier drain: ahead of the oldest, not of the active");
+    commit_expect(0, 8'd110, COMMIT_WAIT, "earlier drain: the active one again");
+    commit_after_drain(0, 8'd140, drain_from, 2 * QUIET + SLACK, "earlier drain: drained");
+    check_comm(0, "earlier drain");
+    idle(2 * QUIET + 12);
+
+    // A pool entry of the destroyed incarnation, of a generation ahead, holds
+    // the creation past the commit's own quiet time.
+    reg_cmd(COMM_CMD_DESTROY, 0, '0);
+    pool_user(0, 8'd150, 1'b1);
+    reg_cmd(COMM_CMD_SHADOW, 0, random_entry());
+    commit_expect(0, 8'd140, COMMIT_WAIT, "pool entry drain: commit arrives");
+    idle(2 * QUIET);
+    commit_expect(0, 8'd140, COMMIT_WAIT, "pool entry drain: entry lives");
+    pool_user(0, 8'd150, 1'b0);
+    drain_from = cycle;
+    commit_after_drain(0, 8'd140, drain_from, QUIET + SLACK, "pool entry drain: entry gone");
+    check_comm(0, "pool entry drain");
+    idle(2 * QUIET + 12);
+
+    // A commit that arrives long after the old incarnation drained still
+    // waits its full quiet time from its arrival.
+    lookup(5, rsp);
+    pulse_admit(5);
+    reg_cmd(COMM_CMD_DESTROY, 5, '0);
+    pulse_release(5, model[5].gen);
+    idle(4 * QUIET);
+    reg_cmd(COMM_CMD_SHADOW, 5, random_entry());
+    drain_from = cycle;
+    commit_expect(5, 8'd139, COMMIT_WAIT, "long after: commit arrives");
+    idle(QUIET / 2);
+    commit_expect(5, 8'd139, COMMIT_WAIT, "long after: inside its quiet time");
+    commit_after_drain(5, 8'd139, drain_from, QUIET + SLACK, "long after: after its quiet time");
+    check_comm(5, "long after");
+    idle(2 * QUIET + 12);
 
     // register commands stay within their bound under pool-user traffic
     flood = 1'b1;
@@ -641,7 +826,7 @@ module tb_comm;
       if (model[i].valid) oldest[i] = model[i].gen;
     end
     idle(QUIET + 12);
-    for (int i = 0; i < N_TRACKED; i++) pending[i] = other_users(i);
+    for (int i = 0; i < N_TRACKED; i++) pending[i] = drain_users(i);
     random_phase(600);
 
     $display(
