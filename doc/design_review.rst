@@ -15,7 +15,11 @@ attempt. Row 48 replaces the fix of row 1. Rows 99 to 113 belong to the
 change that runs halving-doubling inside each whole chunk instead of on
 segments of p' chunks. Rows 99 to 102 were found in the plan of that change
 and rows 103 to 113 in the written specification and architecture, before
-their RTL.
+their RTL. Rows 114 to 123 were found in the first specification of the wait
+that keeps a destroyed incarnation's packets out of the communicator created
+again, before its RTL. That specification let a creation whose generation was
+ahead of the destroyed ones go at once and ran the quiet time from the
+destroy. Rows 114 and 115 showed that neither is safe, so it was replaced.
 
 .. list-table::
    :header-rows: 1
@@ -1203,4 +1207,95 @@ their RTL.
      - low
      - The specification requires the rank count, chunk code and threshold
        to be the same in every rank's entry (Entry).
+     - text
+   * - 114
+     - Rank 1 takes a commit from generation 7 to 8 and sends data of
+       (8, sequence 0) while rank 0 is destroyed at 7. Rank 0 creates the
+       communicator again with 8, which the first rule let through at once,
+       and combines the late packet into its new collective 0. A late abort
+       packet of 8 would abort it.
+     - high
+     - Every creating commit after a destroy waits, whatever its
+       generation, and software posts it only after the destroy has
+       finished on every rank (Creation).
+     - ``recreate_drain_ahead``, ``tb_comm`` (creation ahead of the
+       destroyed generation waits)
+   * - 115
+     - The quiet time ran from our destroy, but a rank destroyed later goes
+       on sending and resending generation 7 after it, so a creation with 7
+       about 1,040 cycles after our destroy could still take its packets.
+     - high
+     - The quiet time runs from the later of the creating commit's first
+       arrival at its ring head and the end of the destroyed incarnation's
+       last context or pool entry.
+     - ``recreate_drain_late_commit``, ``recreate_late_packet``,
+       ``tb_comm`` (a commit long after the destroy waits its whole quiet
+       time)
+   * - 116
+     - The new Commit row ("not 1 to 127 ahead of both") also read as "ahead
+       of neither".
+     - low
+     - The row now names only the destroyed incarnation's drain.
+     - text
+   * - 117
+     - After a creation that went at once, the instant from which the
+       remaining drain's quiet time ran was not defined, so a verifier could
+       not predict a later commit.
+     - medium
+     - No creation goes at once. A created communicator starts with no
+       generation draining.
+     - ``recreate_drain_running``, ``tb_comm``
+   * - 118
+     - The Creation text missed a generation ahead of the destroyed one but
+       not of an older draining one, its example held only with no older
+       generation draining, and "about 1,040 cycles" gave nothing to check.
+     - low
+     - The example gives the earliest creation for two arrival times of the
+       commit, and the rule no longer depends on the generation.
+     - ``recreate_drain_running``, ``recreate_drain_behind``
+   * - 119
+     - The row for a commit and an arriving packet said the outcome is the
+       same either way. For a creating commit it is not: ``INVALID_COMM``
+       before it, the new incarnation's rows after it.
+     - medium
+     - Where requests meet has a row for a creating commit and an arriving
+       packet.
+     - ``recreate_late_packet`` (the old packet counts ``INVALID_COMM`` and
+       is answered with a retry before the creation)
+   * - 120
+     - The new Classification paragraph made a packet's row depend on a
+       timing that cannot be seen at the ports, while Counters listed only
+       four counters that depend on timing.
+     - medium
+     - Where requests meet has a row for a context's completion and an
+       arriving packet of it, and Counters adds ``DUPLICATE``,
+       ``SEQ_DROP`` and ``STALE_DROP`` of such packets and the answering
+       abort packet to what the model checks only in directed tests.
+     - ``rx_count_retry``, ``rx_count_watchdog_retry``, ``rx_count_abort``,
+       ``rx_count_twin`` (exactly one row per packet in a sweep through the
+       completion)
+   * - 121
+     - A packet judged unexpected before a destroy and stored after it
+       would hold a pool entry that nothing frees, and the creating commit
+       would wait for it for ever.
+     - medium
+     - None needed in the rule. The communicator table reports a pool user
+       of an invalid communicator as retired and the pool frees it at once,
+       as the row for a destroy and an arriving packet says.
+     - ``tb_comm`` (retired reports of a destroyed communicator's pool
+       users)
+   * - 122
+     - The drain state now outlives a creation, so its value after reset
+       mattered and was not given, and packets of incarnations lost to a
+       reset come back on our retries as after a destroy.
+     - low
+     - Every communicator is invalid after reset with no generation
+       draining (Entry), and Creation asks software to let the transport
+       drain before it creates a communicator again after a reset.
+     - ``tb_comm`` (a creation after reset does not wait)
+   * - 123
+     - The Destroy, Drain and Creation paragraphs named the generations that
+       stay undrained in three ways, and one changed line was not wrapped.
+     - editorial
+     - One wording, in Creation.
      - text
