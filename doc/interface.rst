@@ -1794,7 +1794,8 @@ Where requests meet), and every packet takes exactly one row.
        holds (see Source hold) or one of its early step-0 sends.
    * - abort
      - live context
-     - the context aborts with ``PEER_ABORT`` (ignored if already aborting)
+     - the context aborts with ``PEER_ABORT`` (ignored if already aborting,
+       or if it has finished its last pair and host write)
    * - any
      - communicator invalid
      - dropped, ``INVALID_COMM`` counted. A data packet is answered with a
@@ -1957,7 +1958,9 @@ of an aborted collective holds unspecified bytes. Data packets steered to it
 are discarded. It frees its pages once its last combine has drained and frees
 its pool entries. It then posts a completion with its reason, its sequence
 number and its generation. The completion does not wait for reads already
-issued, whose data is discarded.
+issued, whose data is discarded. A context that has finished its last pair and
+its last host write no longer aborts, whatever the reason, and completes with
+``OK``.
 
 It also sends one abort packet to each distinct partner of its schedule (the
 handles its schedule uses), at most 12. The completion does not wait for
