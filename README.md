@@ -61,7 +61,8 @@ targets it still misses are listed under Known issues.
 - Chunks of 1 to 16 KiB pipelined across steps, a 64 KiB unexpected pool with
   per-communicator quotas, and retry with resend when the pool refuses.
 - Communicator commit as a ring command with 8-bit generations, drain
-  tracking, destroy with abort completions, a per-context watchdog, and
+  tracking, destroy with abort completions, a creating commit that waits for
+  the destroyed incarnation to drain, a per-context watchdog, and
   per-communicator counters.
 - AXI error responses end the collective with `HOST_ERROR`, or stop the ring
   or completion queue they hit, and the first one is held in registers.
@@ -186,14 +187,6 @@ test that fails in any other way.
   (77.2% without it), and that with the oldest chunk first between the two
   queue heads 76.5%. The figures and causes are in the architecture
   (Budgets, Bandwidth).
-- A packet whose header arrives in a window one or two cycles wide, about
-  ten cycles before its collective's completion entry is written, is
-  neither answered nor counted: a retry for our last send raises neither
-  `RETRY_RCVD` nor `STALE_DROP` and gets no resend, and a second copy of a
-  stored data or barrier packet raises neither `DUPLICATE` nor `SEQ_DROP`
-  and gets no abort (`make test`, rx_late_retry, rx_late_retry_stored,
-  rx_late_retry_steps, rx_pool_hits and rx_pool_twin_end, on both builds).
-  The cause was not found.
 - A retry for an early step-0 send that is taken while its context is live
   can get its resend 9 to 38 cycles after the completion entry is written,
   and three of the match pipeline's checker assertions fire
@@ -201,11 +194,14 @@ test that fails in any other way.
   sends its last retry before it accepts our copy, so it cannot send this
   one so late, but the specification promises the resend before the
   completion.
-- A communicator created again with the generation it was destroyed at has
-  no guard against late packets of its earlier incarnation: a data packet of
-  the old collective with the same key is stored and combined into the new
-  one, as the classification rules say (`make test`, recreate_late_packet).
-  The specification asks no wait of software before such a creation.
+- A commit that creates a communicator again waits `DRAIN_QUIET` cycles
+  from its first arrival, whatever its generation, so that no late packet
+  of the destroyed incarnation reaches the new one. The engine sees only its
+  own rank, so this holds only if software posts that commit after the
+  destroy has finished on every rank and sets `DRAIN_QUIET` to cover the
+  abort packets that a destroyed rank may still send after its destroy has
+  finished (see the specification, Communicators, Creation). After a reset
+  software must let the transport drain by itself.
 - A destroy of many contexts misses 512 cycles when the host accepts AW
   only once every 100 cycles, which lies outside the host that the
   specification assumes (Abort, destroy and watchdog, Destroy): the 63
