@@ -10,6 +10,7 @@ class tb_tests_recreate_edges;
   localparam int BLOCKS = 64;
   localparam int PARTNER = PEER_BASE + 1;
   localparam bit [31:0] DRAIN_SHORT = 32'd500;
+  localparam int unsigned DRAIN_DEFAULT = 4096;
 
   // how the communicator comes back in recreate_gen_edges
   localparam int AHEAD_DESTROY = 0;
@@ -23,6 +24,10 @@ class tb_tests_recreate_edges;
   localparam int KIND_STALE = 2;
   localparam int SWEEP_TRIALS = 9;
   localparam int unsigned SETTLE = 2000;
+
+  // the late packet's generation, and when the partner sends it after our destroy
+  localparam int LATE_GEN = 131;
+  localparam int unsigned PARTNER_SENDS = 116;
 
   // sweep totals over every trial, and the trials whose ABORT count rose after the instant
   int valid_total;
@@ -256,7 +261,7 @@ class tb_tests_recreate_edges;
     int first_log = env.transport.tx_log.size();
     cc.gen   = gen;
     cc.quota = refuse ? 0 : 2;
-    ports.create_within(cc, ports.commit_bound(), {label, ", first creation"}, ok);
+    ports.create_within(cc, ports.commit_bound() + DRAIN_SHORT, {label, ", first creation"}, ok);
     if (!ok) return;
     raw = errors.prepare_raw(cc, 4096);
     cmds.push_back(raw.cmd);
@@ -324,7 +329,7 @@ class tb_tests_recreate_edges;
     bit ok;
     cc.gen   = active & 8'hFF;
     cc.quota = 3;
-    ports.create_within(cc, ports.commit_bound(), {label, ", second creation"}, ok);
+    ports.create_within(cc, ports.commit_bound() + DRAIN_SHORT, {label, ", second creation"}, ok);
     if (!ok) return;
     counters(0, cc.comm, values);
     check_counters(values, want, {label, " after the second creation"});
@@ -533,9 +538,10 @@ class tb_tests_recreate_edges;
     string outcomes = "";
     bit ok;
 
-    // created again, counters zeroed, one barrier done
+    // created again, counters zeroed, one barrier done; the creation may wait for the drain
+    // of the trials before, which the default DRAIN_QUIET keeps going
     cc.gen = (17 * trial + 3) & 8'hFF;
-    ports.create_within(cc, ports.commit_bound(), {label, ", creation"}, ok);
+    ports.create_within(cc, ports.commit_bound() + DRAIN_DEFAULT, {label, ", creation"}, ok);
     if (!ok) return;
     counters(0, cc.comm, values);
     check_counters(values, want, {label, " after the creation"});
@@ -759,235 +765,79 @@ class tb_tests_recreate_edges;
 
   // recreate_late_packet
 
-  // Communicator 490 on engines 0 and 1 (ranks 0 and 1) is created with generation 200 and
-  // runs a 1 KiB allreduce while engine 0's RX and engine 1's TX are held, so engine 1's data
-  // packet is offered but not taken. Both engines destroy the communicator, engine 1 first,
-  // so engine 0's abort packet reaches engine 1's aborting allreduce, and both create it
-  // again with generation 200, so the new allreduce has the old one's key. Engine 1 posts the new
-  // allreduce before its TX is released, and the old data packet leaves after a collective
-  // of the same key was posted: the scoreboard must still give it to the old incarnation.
+  // Communicator 199 at rank 0 of two is created with generation 131, with transport latency
+  // 250 and DRAIN_QUIET 1,000, and a 1 KiB allreduce (seq 0) is admitted while the partner
+  // has not sent yet. At T the communicator is destroyed, so the allreduce completes with
+  // ABORT_DESTROY and its abort packet leaves at about T + 12. A SHADOW write and a COMMIT
+  // that creates the communicator again with 131 follow at once, then the next allreduce,
+  // seq 0 of the new incarnation, with the old one's key. The partner sent its data of the
+  // old allreduce at T + 116, before our abort packet reached it at about T + 262, so the
+  // data arrives at about T + 375, and the partner's own abort packet about 250 cycles later.
   //
-  // Engine 0 then takes that packet alone. With generation 200 active and next sequence
-  // number 0 it is unexpected and stored (POOL_ADMIT 1). The new allreduce takes it from the
-  // pool as if it had just arrived, so engine 0 must write its new input combined with rank
-  // 1's old one, while engine 1 writes the new sum. Engine 1's abort packet of the old
-  // allreduce and its new data then reach engine 0 after its allreduce has finished: the
-  // abort finds no live context (STALE_DROP), and the data a finished sequence number
-  // (SEQ_DROP), which engine 0 answers with an abort packet that engine 1 counts as
-  // STALE_DROP.
+  // The commit takes a generation of the destroyed incarnation again, so it waits until
+  // DRAIN_QUIET after the later of the destroy and the end of the old allreduce. Both old
+  // packets find the communicator invalid and count INVALID_COMM, and the data gets a retry
+  // of rank 0. Then the peer model plays the partner's new allreduce, and ours must write the
+  // new sum with only COMPLETION counted. Created at once, the communicator would combine the
+  // old data into the new allreduce.
   task late_packet();
+    tb_tests_recreate_drain drain = new(env);
     tb_comm_cfg cc;
-    tb_coll old_coll, new_coll;
-    tb_packet late, old_abort, own_abort, new_data, answer;
-    tb_packet sent;
-    longint unsigned peer_send = tb_coll::pkt_key(1, 1, 0);
-    tb_expect commits[$];
-    tb_expect ex;
-    chandle mixed;
-    int unsigned values[8];
+    tb_raw_coll raw;
+    tb_peer partner;
+    tb_packet data, notice, own_abort;
+    tb_expect creating;
+    tb_coll coll;
     int want[8] = '{0, 0, 0, 0, 0, 0, 0, 0};
-    int blocks;
     int unsigned invalid;
-    longint unsigned start_cycle;
-    bit refused;
-    bit differs = 1'b0;
-    if (!errors.need_engines(2)) return;
-    errors.start(1, 6, 8);
-    cc = env.make_comm(490, 2);
-    cc.chunk_code = 0;
-    cc.window = 2;
-    cc.quota = 8;
-    cc.gen = 200;
-    env.create_comm(cc);
+    longint unsigned accepted, answered, rung, end_low, end_high;
+    int first;
+    int found;
+    drain.start();
+    cc = drain.make_comm(199, LATE_GEN);
+    drain.commit_now(cc, "first creation");
+    if (tb_report::errors != 0) return;
+    partner = drain.old_partner(cc, cc.gen, 0);
+    drain.old_allreduce(cc, "old allreduce", raw);
+    if (tb_report::errors != 0) return;
+    errors.count(0, 0, CNT_INVALID_COMM, invalid);
+    first = env.transport.tx_log.size();
 
-    // the first incarnation, with engine 1's data offered and held
-    env.transport.rx_hold[0] = 1'b1;
-    env.transport.tx_hold[1] = 1'b1;
-    env.start_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, 1024, 1'b0, 0, 0, 1'b0, 0, old_coll);
-    foreach (old_coll.expects[rank]) old_coll.expects[rank].allowed = '{ST_ABORT_DESTROY};
-    start_cycle = tb_cycle;
-    wait_packet(0, PKT_DATA, cc.comm, 0, null, "engine 0's data packet", sent);
-    if (sent == null) return;
-    errors.wait_taken('{sent}, 5000);
-    while (env.transport.tx_offered[1] == 0) begin
-      if (tb_cycle - start_cycle > 20000) begin
-        tb_report::fail("engine 1 never offered its data packet");
-        return;
-      end
-      @(posedge env.ctl.clk);
-    end
-
-    env.sw[1].destroy(cc.comm);
-    env.sw[0].destroy(cc.comm);
-    env.wait_expects('{old_coll.expects[0]}, 5000);
-    wait_packet(0, PKT_ABORT, cc.comm, 0, null, "engine 0's abort packet", own_abort);
-    if (own_abort == null) return;
-    errors.wait_taken('{own_abort}, 5000);
-    errors.count(1, 0, CNT_INVALID_COMM, invalid);
-
-    // created again with generation 200 on both, and engine 1's allreduce posted at once
-    env.sw[0].shadow(cc, 0, refused);
-    env.sw[0].commit(cc.ring, cc.comm, cc.cq, cc.gen, ex);
-    commits.push_back(ex);
-    env.wait_expects(commits, 20000);
-    env.sw[1].shadow(cc, 1, refused);
-    env.sw[1].commit(cc.ring, cc.comm, cc.cq, cc.gen, ex);
-    commits.push_back(ex);
-    new_coll = env.prepare_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, 1024);
-    env.post_member(cc, new_coll, 1);
-    if (new_coll.gen != old_coll.gen || new_coll.seq != old_coll.seq)
+    // the destroy, the creation with the same generation and the new allreduce behind it
+    drain.destroy(cc.comm, accepted, answered);
+    data = drain.old_data(partner, 1'b0);
+    drain.send_at(data, accepted + PARTNER_SENDS + cfg.transport_latency + data.data.size());
+    drain.commit(cc, "creation with the same generation", creating, rung);
+    coll = env.prepare_coll(cc, OPC_ALLREDUCE, DT_FP32, OP_SUM, 1024);
+    env.post_member(cc, coll, 0);
+    if (coll.gen != raw.ex.gen || coll.seq != raw.ex.seq)
       tb_report::fail("testbench: the new allreduce does not have the old one's key");
 
-    // the old data packet leaves, then engine 1's old context ends and its commit runs
-    env.transport.tx_hold[1] = 1'b0;
-    wait_packet(1, PKT_DATA, cc.comm, 0, null, "engine 1's held data packet", late);
-    wait_packet(1, PKT_ABORT, cc.comm, 0, null, "engine 1's abort packet", old_abort);
-    env.wait_expects('{old_coll.expects[1]}, 5000);
-    env.wait_expects(commits, 20000);
-    check_abort_count(old_coll.expects[1], own_abort, invalid);
-    if (late == null || old_abort == null) return;
-    if (!old_coll.sent.exists(peer_send) || new_coll.sent.exists(peer_send))
-      tb_report::fail(
-          "scoreboard: the old incarnation's data packet was given to the new allreduce of the same key");
+    // the partner's abort packet answers ours
+    drain.old_end(cc, raw, first, "old allreduce", end_low, end_high, own_abort);
+    if (own_abort == null) return;
+    notice = drain.control_packet(cc, PKT_ABORT, cc.gen, 0, ST_PEER_ABORT);
+    drain.send_at(notice, own_abort.last_tx_cycle + 2 * cfg.transport_latency + 4);
 
-    // engine 0 takes the old data packet alone and stores it
-    env.transport.rx_hold[0] = 1'b0;
-    start_cycle = tb_cycle;
-    while (late.header_cycle == 0 && tb_cycle - start_cycle < 5000) @(posedge env.ctl.clk);
-    env.transport.rx_hold_header[0] = 1'b1;
-    errors.wait_taken('{late}, 5000);
-    idle(100);
-    counters(0, cc.comm, values);
-    read_blocks(0, blocks);
-    want[int'(CNT_POOL_ADMIT)] = 1;
-    check_counters(values, want, "on engine 0 with the old data packet in");
-    if (blocks != BLOCKS - 1)
-      tb_report::fail($sformatf(
-                      "engine 0: %0d pool blocks free with the old packet stored, expected %0d",
-                      blocks,
-                      BLOCKS - 1
-                      ));
-
-    // engine 0's result: its new input on the left of rank 1's old one
-    mixed = erm_dpi_coll_new(
-        2,
-        1024,
-        cc.window,
-        cc.hd_threshold,
-        1024,
-        int'(DT_FP32),
-        int'(OP_SUM),
-        0,
-        0,
-        cc.comm,
-        cc.gen,
-        0
-    );
-    for (int offset = 0; offset < 1024; offset += LINE_BYTES) begin
-      bit [1023:0] line;
-      erm_dpi_coll_input(new_coll.model, 0, offset, line);
-      erm_dpi_coll_put(mixed, 0, offset, line, LINE_BYTES);
-      erm_dpi_coll_input(old_coll.model, 1, offset, line);
-      erm_dpi_coll_put(mixed, 1, offset, line, LINE_BYTES);
-    end
-    erm_dpi_coll_run(mixed);
-    for (int offset = 0; offset < 1024; offset += LINE_BYTES) begin
-      bit [1023:0] sum, usual;
-      erm_dpi_coll_result(mixed, offset, sum);
-      erm_dpi_coll_result(new_coll.model, offset, usual);
-      if (sum != usual) differs = 1'b1;
-    end
-    if (!differs) tb_report::fail("testbench: the old and new inputs of rank 1 give one sum");
-    env.post_member(cc, new_coll, 0);
-    new_coll.expects[0].result_model = mixed;
-    env.wait_expects(new_coll.expects, 20000);
-    counters(0, cc.comm, values);
-    want[int'(CNT_COMPLETION)] = 1;
-    check_counters(values, want, "on engine 0 after the new allreduce");
-    if (tb_report::errors != 0) return;
-
-    // the rest of engine 1's packets reach engine 0 after its allreduce has finished
-    new_data = find_packet(1, PKT_DATA, cc.comm, 0, late);
-    env.transport.rx_hold_header[0] = 1'b0;
-    errors.wait_taken('{old_abort}, 5000);
-    if (new_data == null) return;
-    errors.wait_taken('{new_data}, 5000);
-    wait_packet(0, PKT_ABORT, cc.comm, 0, own_abort, "engine 0's answer to the new data packet",
-                answer);
-    if (answer != null) errors.wait_taken('{answer}, 5000);
-    idle(200);
-    counters(0, cc.comm, values);
-    want[int'(CNT_STALE_DROP)] = 1;
-    want[int'(CNT_SEQ_DROP)]   = 1;
-    check_counters(values, want, "on engine 0 with every packet in");
-    if (answer != null && (answer.hdr.reason != 8'(ST_PEER_ABORT) || answer.hdr.src_rank != 0 ||
-                           answer.hdr.gen != 8'(cc.gen) || answer.dst != 1))
-      tb_report::fail($sformatf(
-                      "engine 0 answered the finished allreduce's data with %s towards %0d",
-                      hdr_string(
-                          answer.hdr
-                      ),
-                      answer.dst
-                      ));
-    counters(1, cc.comm, values);
-    want = '{1, 0, 0, 0, 0, 1, 0, 0};
-    check_counters(values, want, "on engine 1 with every packet in");
-    if (new_coll.sent.exists(peer_send) && new_coll.sent[peer_send].items.size() != 1)
-      tb_report::fail("scoreboard: the new allreduce holds more than engine 1's one data packet");
-    erm_dpi_coll_free(mixed);
-    errors.finish_all(20000);
-  endtask
-
-  // The first packet of engine e of a type and key in the TX log after the packet after
-  // (all of the log when it is null)
-  function tb_packet find_packet(int e, pkt_type_e kind, int comm, int seq, tb_packet after = null);
-    bit past = after == null;
-    foreach (env.transport.tx_log[i]) begin
-      tb_packet pkt = env.transport.tx_log[i];
-      if (!past) begin
-        past = pkt == after;
-        continue;
-      end
-      if (pkt.src == e && pkt.hdr.pkt_type == kind && int'(pkt.hdr.comm) == comm &&
-          int'(pkt.hdr.seq) == seq)
-        return pkt;
-    end
-    return null;
-  endfunction
-
-  // Engine 0's abort packet reaches engine 1's old allreduce, which is aborting, so it is
-  // ignored while that allreduce has not posted its completion and counts INVALID_COMM after
-  // it. The completion waits for the held data packet, so the first case is the one expected.
-  task check_abort_count(tb_expect old, tb_packet notice, int unsigned invalid);
-    longint unsigned written;
-    if (!old.done || !env.mem[1].cpl_write_cycle.exists(old.tag)) return;
-    written = env.mem[1].cpl_write_cycle[old.tag];
+    // the creation waits for the drain, and the peer model then plays the new allreduce
+    env.wait_expects('{creating}, tb_tests_recreate_drain::QUIET + 5000);
+    if (creating.done) env.peer.setup(coll.model, cc.peer_rank, 0);
+    errors.wait_taken('{data, notice}, 5000);
     $display(
-        "LATE engine 1: old allreduce's completion written %0d cycles after engine 0's abort packet was in, INVALID_COMM %0d",
-        longint'(written) - longint'(notice.delivered_cycle), invalid);
-    if (written > notice.delivered_cycle + 100 && invalid != 0)
-      tb_report::fail(
-          $sformatf(
-          "engine 1: INVALID_COMM %0d for an abort packet of its live aborting allreduce", invalid
-          ));
-    if (written + 100 < notice.delivered_cycle && invalid != 1)
-      tb_report::fail(
-          $sformatf(
-          "engine 1: INVALID_COMM %0d for an abort packet of an invalid communicator", invalid));
-  endtask
-
-  // engine e's next packet of a type and key after the packet after
-  task wait_packet(int e, pkt_type_e kind, int comm, int seq, tb_packet after, string what,
-                   output tb_packet pkt);
-    longint unsigned start_cycle = tb_cycle;
-    pkt = find_packet(e, kind, comm, seq, after);
-    while (pkt == null) begin
-      if (tb_cycle - start_cycle > 20000) begin
-        tb_report::fail({what, " never left"});
-        return;
-      end
-      @(posedge env.ctl.clk);
-      pkt = find_packet(e, kind, comm, seq, after);
-    end
+        "LATE our abort packet left at T + %0d, the partner's data and abort headers at T + %0d and T + %0d",
+        own_abort.last_tx_cycle - accepted, data.header_cycle - accepted,
+        notice.header_cycle - accepted);
+    drain.check_commit(creating, rung, 1'b1, drain.later(accepted, end_low), drain.later(
+                       answered, end_high), 0, 0, accepted, "creation with the same generation");
+    if (!creating.done) return;
+    drain.finish_new(coll, "new allreduce");
+    idle(100);
+    found = drain.retries_since(first, data, "old data");
+    if (found != 1) tb_report::fail($sformatf("%0d retries for the old data, expected 1", found));
+    drain.check_invalid(invalid, 2, "old data and the partner's abort packet");
+    want[int'(CNT_COMPLETION)] = 1;
+    drain.check_counters(cc.comm, want, "after the new allreduce");
+    drain.check_blocks(BLOCKS, "after the new allreduce");
+    errors.finish_all(20000);
   endtask
 endclass
