@@ -1,4 +1,4 @@
-// Communicators created again while the generations of their destroyed incarnation drain
+// Communicators created again while their destroyed incarnation drains
 
 class tb_tests_recreate_drain;
   tb_env env;
@@ -12,13 +12,16 @@ class tb_tests_recreate_drain;
   localparam bit [31:0] QUIET = 32'd1000;
   localparam int unsigned PARTNER_HOLDOFF = 64;
 
-  // The specification gives no cycle at which a held commit goes once its drain has ended,
-  // so the test allows this much for the timer, the decision and the completion write.
-  localparam int unsigned WAIT_SLACK = 500;
-
-  // A commit that goes ahead completes within a command fetch, a completion write and this
-  // many cycles of its doorbell, or this soon after the last old context ends.
+  // A commit that does not wait completes within a command fetch, a completion write and
+  // this many cycles of its doorbell.
   localparam int unsigned PROMPT_SLACK = 200;
+
+  // The specification gives no cycle at which a held commit goes once the drain has ended,
+  // so the test allows this much more for the timer and the decision.
+  localparam int unsigned WAIT_SLACK = 300;
+
+  // the response of the last DESTROY write, 0 while the communicator was never destroyed
+  longint unsigned destroyed_at;
 
   function new(tb_env env);
     this.env = env;
@@ -31,8 +34,8 @@ class tb_tests_recreate_drain;
     string names[$] = '{
         "recreate_drain_behind",
         "recreate_drain_ahead",
-        "recreate_drain_ahead_held",
-        "recreate_drain_commit_back",
+        "recreate_drain_owed",
+        "recreate_drain_late_commit",
         "recreate_drain_running"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
@@ -47,9 +50,9 @@ class tb_tests_recreate_drain;
   task run(string name);
     case (name)
       "recreate_drain_behind": drain_behind();
-      "recreate_drain_ahead": drain_ahead(1'b0);
-      "recreate_drain_ahead_held": drain_ahead(1'b1);
-      "recreate_drain_commit_back": drain_commit_back();
+      "recreate_drain_ahead": drain_ahead();
+      "recreate_drain_owed": drain_owed();
+      "recreate_drain_late_commit": drain_late_commit();
       "recreate_drain_running": drain_running();
       default: tb_report::fail({"unknown test ", name});
     endcase
@@ -63,6 +66,7 @@ class tb_tests_recreate_drain;
 
   task start();
     errors.start(1, 6, 8);
+    destroyed_at = 0;
     env.sb.allow_unknown_packets = 1'b1;
     env.sb.check_packets = 1'b0;
     env.peer.model = null;
@@ -148,6 +152,7 @@ class tb_tests_recreate_drain;
     env.sw[0].reg_write(REG_COMM_CMD, 32'(COMM_CMD_DESTROY));
     answered = tb_cycle;
     accepted = env.axil[0].accepted_at;
+    destroyed_at = answered;
     env.sw[0].wait_comm_idle(status);
     erm_dpi_destroy(env.sw[0].model, comm);
   endtask
@@ -163,13 +168,28 @@ class tb_tests_recreate_drain;
                       ));
   endtask
 
-  // a commit with nothing draining and no old context, so within the usual bound
+  // A commit that must not wait, either an ordinary one with nothing draining or the first
+  // creation since reset
   task commit_now(tb_comm_cfg cc, string label);
     tb_expect ex;
     longint unsigned rung;
     commit(cc, label, ex, rung);
     env.wait_expects('{ex}, QUIET + 5000);
-    check_commit(ex, rung, 1'b0, 0, 0, 0, 0, rung, label);
+    check_commit(ex, rung, 1'b0, 0, 0, rung, label);
+  endtask
+
+  // The creation at the start of a round, which waits when an earlier round destroyed the
+  // communicator. That destroy left no user behind.
+  task first_creation(tb_comm_cfg cc, string label);
+    tb_expect ex;
+    longint unsigned rung;
+    if (destroyed_at == 0) begin
+      commit_now(cc, label);
+      return;
+    end
+    commit(cc, label, ex, rung);
+    env.wait_expects('{ex}, QUIET + 5000);
+    check_commit(ex, rung, 1'b1, 0, destroyed_at, rung, label);
   endtask
 
   function longint unsigned prompt_bound();
@@ -181,28 +201,24 @@ class tb_tests_recreate_drain;
         ex.done_cycle;
   endfunction
 
-  // The commit's completion entry against the drain rule. One that waits for the drain is
-  // written no sooner than DRAIN_QUIET after quiet_low, the earliest that the later of the
-  // destroy and the end of the old users can have been, and at most WAIT_SLACK after
-  // DRAIN_QUIET from quiet_high, the latest. One that does not wait still waits for the old
-  // contexts (ended between users_low and users_high) and is then written promptly. Cycles
-  // are printed from origin.
+  // The commit's completion entry against the rule of creation. A creation after a destroy
+  // waits until DRAIN_QUIET after the later of its arrival at the ring head and the end of
+  // the old users, which ended between users_low and users_high. The arrival comes no
+  // sooner than a read latency after the doorbell, and the entry no later than the prompt
+  // bound and WAIT_SLACK after the drain. A commit that does not wait is written within the
+  // prompt bound of its doorbell. Cycles are printed from origin.
   function void check_commit(tb_expect ex, longint unsigned rung, bit waits,
-                             longint unsigned quiet_low, longint unsigned quiet_high,
                              longint unsigned users_low, longint unsigned users_high,
                              longint unsigned origin, string label);
     longint unsigned entry, earliest, latest;
     if (!ex.done) return;
     entry = written(ex);
     if (waits) begin
-      earliest = quiet_low + QUIET;
-      latest   = later(rung + prompt_bound(), quiet_high + QUIET + WAIT_SLACK);
+      earliest = later(rung + cfg.read_latency, users_low) + QUIET;
+      latest   = later(rung, users_high) + prompt_bound() + QUIET + WAIT_SLACK;
     end else begin
-      earliest = later(users_low, rung);
-      latest   = later(rung + prompt_bound(), users_high + PROMPT_SLACK);
-      if (quiet_low != 0 && latest >= quiet_low + QUIET)
-        tb_report::fail(
-            $sformatf("testbench: %s, a prompt commit and one held by the drain end alike", label));
+      earliest = rung;
+      latest   = rung + prompt_bound();
     end
     $display("DRAIN %s: commit to %0d rung at +%0d, written at +%0d (%s, allowed +%0d to +%0d)",
              label, ex.gen, longint'(rung) - longint'(origin), longint'(entry) - longint'(origin),
@@ -215,7 +231,7 @@ class tb_tests_recreate_drain;
                       label,
                       ex.gen,
                       earliest - entry,
-                      waits ? "the drain can have ended" : "the old context ended"
+                      waits ? "the drain can have ended" : "its doorbell"
                       ));
     else if (entry > latest)
       tb_report::fail($sformatf(
@@ -414,29 +430,27 @@ class tb_tests_recreate_drain;
     env.peer.model = null;
   endtask
 
-  // destroyed at the end of a round, and left to drain before the next
   task close_round(tb_comm_cfg cc, string label);
     longint unsigned accepted, answered;
     destroy(cc.comm, accepted, answered);
     ports.check_engine(PAGES, BLOCKS, {label, " after the last destroy"});
-    idle(QUIET + WAIT_SLACK);
   endtask
 
   // recreate_drain_behind
 
   // Communicator 197 is created with generation g, and the partner has its allreduce (g,
-  // seq 0) live while ours is never posted. We destroy the communicator and post at once a
-  // commit that creates it again with g - k (k of 1, 64 and 127), so g is ahead of the new
-  // generation. The partner's data reaches us 50 cycles after the destroy, and our retry
-  // (rank 0, the communicator is invalid) reaches the partner while its allreduce is live,
-  // so it resends after its holdoff. The partner is destroyed 450 cycles after us and sends
-  // its abort packet then. Latency is 250 cycles and DRAIN_QUIET 1,000.
+  // seq 0) live while ours is never posted. The partner's data reaches us 50 cycles after
+  // our destroy, and our retry (rank 0, the communicator is invalid) reaches the partner
+  // while its allreduce is live, so it resends after its holdoff. The partner is destroyed
+  // 450 cycles after us and its abort packet follows. Once that destroy has finished, we post
+  // a commit that creates the communicator again with g - k (k of 1, 64 and 127), so g is
+  // ahead of the new generation. Latency is 250 cycles and DRAIN_QUIET 1,000.
   //
-  // The commit is held until DRAIN_QUIET after the destroy, so all three packets find the
-  // communicator invalid (INVALID_COMM and a retry for each data packet). Were it created at
-  // once, the resend would be stored as ahead and later combined. A commit to g then goes at
-  // once, and the new allreduce (g, seq 0) against the peer model must give the right sum
-  // with nothing but COMPLETION counted.
+  // The commit waits until DRAIN_QUIET after its arrival, so all three packets find the
+  // communicator invalid (INVALID_COMM and a retry for each data packet). Created at once,
+  // the communicator would store the resend as ahead, and the next allreduce of generation g
+  // would combine it. A commit to g then goes at once, and the new allreduce (g, seq 0)
+  // against the peer model must give the right sum with nothing but COMPLETION counted.
   task drain_behind();
     int steps[3] = '{1, 64, 127};
     int gen = 20;
@@ -460,18 +474,17 @@ class tb_tests_recreate_drain;
     int unsigned invalid;
     longint unsigned accepted, answered, rung, partner_gone;
     int first;
+    int found;
 
-    commit_now(cc, {label, ", first creation"});
+    first_creation(cc, {label, ", first creation"});
     if (tb_report::errors != 0) return;
     errors.count(0, 0, CNT_INVALID_COMM, invalid);
     first = env.transport.tx_log.size();
 
-    // destroyed, created again behind g, and the partner's data on its way
+    // destroyed with the partner's data on its way
     destroy(cc.comm, accepted, answered);
     data = old_data(partner, 1'b0);
     send_at(data, accepted + 50);
-    cc.gen = (old_gen - step) & 8'hFF;
-    commit(cc, label, creating, rung);
 
     // our retry reaches the live partner, which resends, and the partner's destroy follows
     partner_gone = accepted + 450;
@@ -490,34 +503,33 @@ class tb_tests_recreate_drain;
     send_at(resend, retry.last_tx_cycle + 2 * cfg.transport_latency + PARTNER_HOLDOFF);
     abort = control_packet(cc, PKT_ABORT, old_gen, 0, ST_ABORT_DESTROY);
     send_at(abort, partner_gone + 12 + cfg.transport_latency);
+
+    // created again behind g once the partner's destroy has finished
+    while (tb_cycle < partner_gone + 30) @(posedge env.ctl.clk);
+    cc.gen = (old_gen - step) & 8'hFF;
+    commit(cc, label, creating, rung);
     errors.wait_taken('{data, resend, abort}, 5000);
     $display("DRAIN %s: old data, resend and abort headers at +%0d, +%0d and +%0d", label,
              data.header_cycle - accepted, resend.header_cycle - accepted,
              abort.header_cycle - accepted);
-
-    // the creation waits for the drain
     env.wait_expects('{creating}, QUIET + 5000);
-    check_commit(creating, rung, 1'b1, accepted, answered, 0, 0, accepted, label);
+    check_commit(creating, rung, 1'b1, 0, answered, accepted, label);
     idle(50);
-    if (retries_since(first, data, label) != 2)
+    found = retries_since(first, data, label);
+    if (found != 2)
       tb_report::fail($sformatf(
-                      "%s: %0d retries for the old data and its resend, expected 2",
-                      label,
-                      retries_since(
-                          first, data, label
-                      )
-                      ));
+                      "%s: %0d retries for the old data and its resend, expected 2", label, found));
     check_invalid(invalid, 3, {label, ", the old data, its resend and the partner's abort"});
     check_counters(cc.comm, want, {label, ", after the creation"});
     check_blocks(BLOCKS, {label, ", after the creation"});
 
-    // g is ahead of the new generation and nothing drains, so the commit to it goes at once
+    // no generation drains after the creation, so the commit to g goes at once
     cc.gen = old_gen;
     commit(cc, {label, ", commit to g"}, back, rung);
     env.wait_expects('{back}, QUIET + 5000);
-    check_commit(back, rung, 1'b0, 0, 0, 0, 0, accepted, {label, ", commit to g"});
+    check_commit(back, rung, 1'b0, 0, 0, accepted, {label, ", commit to g"});
 
-    // the new allreduce has the old one's key and must have only the new inputs
+    // the new allreduce has the partner's old key and must have only the new inputs
     new_allreduce(cc, coll);
     finish_new(coll, label);
     idle(100);
@@ -527,30 +539,30 @@ class tb_tests_recreate_drain;
     close_round(cc, label);
   endtask
 
-  // recreate_drain_ahead, recreate_drain_ahead_held
+  // recreate_drain_ahead
 
-  // Communicator 196 is created with generation g and has a 1 KiB allreduce live with a
-  // silent partner. A commit posted right after the destroy creates it again with g + d (d
-  // of 1, 64 and 127), ahead of the destroyed generation, which is the only one undrained.
-  // It must wait for the old allreduce to end and then go at once, long before DRAIN_QUIET
-  // (1,000) has passed. In recreate_drain_ahead_held, engine 0's TX is held from just before
-  // the destroy until 400 cycles after it, so the old allreduce owes its abort packet that
-  // long and the commit must wait for it. The partner's data of the old allreduce, its retry
-  // for our send and its abort packet then arrive and must each count STALE_DROP with no
-  // reply and no pool block, and the new allreduce must be right.
-  task drain_ahead(bit held);
+  // Communicator 196 is created with generation g and has a 1 KiB allreduce live, whose
+  // data the partner has refused. We destroy it at T. The partner's retry for our data
+  // arrives at T + 300 and its own data at about T + 360. Our abort packet reaches the
+  // partner at about T + 262, its abort packet comes back at about T + 516, and its software
+  // destroys the communicator at T + 300. We then post a commit that creates the
+  // communicator again with g + d (d of 1, 64 and 127), ahead of the destroyed generation.
+  // It must still wait until DRAIN_QUIET (1,000) after its arrival, so the three late
+  // packets count INVALID_COMM, and only the data gets a retry. The new allreduce must be
+  // right with nothing but COMPLETION counted.
+  task drain_ahead();
     int steps[3] = '{1, 64, 127};
     int gen = 150;
     start();
     foreach (steps[s]) begin
-      ahead_round(make_comm(196, gen), steps[s], held);
+      ahead_round(make_comm(196, gen), steps[s]);
       if (tb_report::errors != 0) return;
       gen = (gen + 77) & 8'hFF;
     end
     errors.finish_all(20000);
   endtask
 
-  task ahead_round(tb_comm_cfg cc, int step, bit held);
+  task ahead_round(tb_comm_cfg cc, int step);
     string label = $sformatf("g %0d, g + %0d", cc.gen, step);
     int old_gen = cc.gen;
     int want[8] = '{0, 0, 0, 0, 0, 0, 0, 0};
@@ -563,42 +575,44 @@ class tb_tests_recreate_drain;
     int unsigned invalid;
     longint unsigned accepted, answered, rung, end_low, end_high;
     int first;
+    int found;
 
-    commit_now(cc, {label, ", first creation"});
+    first_creation(cc, {label, ", first creation"});
     if (tb_report::errors != 0) return;
     old_allreduce(cc, label, raw);
     if (tb_report::errors != 0) return;
-
-    // destroyed, with TX held if asked, and created again ahead at once
-    first = env.transport.tx_log.size();
-    env.transport.tx_hold[0] = held;
-    destroy(cc.comm, accepted, answered);
-    cc.gen = (old_gen + step) & 8'hFF;
-    commit(cc, label, creating, rung);
-    if (held) begin
-      while (tb_cycle < accepted + 400) @(posedge env.ctl.clk);
-      env.transport.tx_hold[0] = 1'b0;
-    end
-    old_end(cc, raw, first, label, end_low, end_high, abort);
-    env.wait_expects('{creating}, 5000);
-    check_commit(creating, rung, 1'b0, later(accepted, end_low), 0, end_low, end_high, accepted,
-                 label);
-    if (!creating.done) return;
-
-    // the old incarnation's late packets
     errors.count(0, 0, CNT_INVALID_COMM, invalid);
     first = env.transport.tx_log.size();
-    late.push_back(old_data(partner, 1'b0));
+
+    // destroyed, with the partner's late packets on their way
+    destroy(cc.comm, accepted, answered);
     late.push_back(control_packet(cc, PKT_RETRY, old_gen, 0, ST_OK));
+    late.push_back(old_data(partner, 1'b0));
     late.push_back(control_packet(cc, PKT_ABORT, old_gen, 0, ST_PEER_ABORT));
-    foreach (late[i]) send_at(late[i], tb_cycle + 20 + i);
+    send_at(late[0], accepted + 300);
+    send_at(late[1], accepted + 100 + cfg.transport_latency + late[1].data.size());
+    old_end(cc, raw, first, label, end_low, end_high, abort);
+    if (abort == null) return;
+    send_at(late[2], abort.last_tx_cycle + 2 * cfg.transport_latency + 4);
+
+    // created again ahead once the partner's destroy has finished
+    while (tb_cycle < accepted + 320) @(posedge env.ctl.clk);
+    cc.gen = (old_gen + step) & 8'hFF;
+    commit(cc, label, creating, rung);
     errors.wait_taken(late, 5000);
-    idle(100);
-    want[int'(CNT_STALE_DROP)] = 3;
-    check_counters(cc.comm, want, {label, ", with the old packets in"});
-    check_invalid(invalid, 0, {label, ", after the creation"});
-    check_blocks(BLOCKS, {label, ", with the old packets in"});
-    check_no_reply(first, label);
+    $display("DRAIN %s: the partner's retry, data and abort headers at +%0d, +%0d and +%0d", label,
+             late[0].header_cycle - accepted, late[1].header_cycle - accepted,
+             late[2].header_cycle - accepted);
+    env.wait_expects('{creating}, QUIET + 5000);
+    check_commit(creating, rung, 1'b1, end_low, later(answered, end_high), accepted, label);
+    if (!creating.done) return;
+    idle(50);
+    found = retries_since(first, late[1], label);
+    if (found != 1)
+      tb_report::fail($sformatf("%s: %0d retries for the old data, expected 1", label, found));
+    check_invalid(invalid, 3, {label, ", the partner's retry, data and abort"});
+    check_counters(cc.comm, want, {label, ", after the creation"});
+    check_blocks(BLOCKS, {label, ", after the creation"});
 
     new_allreduce(cc, coll);
     finish_new(coll, label);
@@ -608,86 +622,67 @@ class tb_tests_recreate_drain;
     close_round(cc, label);
   endtask
 
-  // recreate_drain_commit_back
+  // recreate_drain_owed
 
-  // Communicator 195 is destroyed at generation g with an allreduce live and created again
-  // at once with g + 100, ahead of g, so the creation waits only for that allreduce. A commit
-  // to g + 120 (120 ahead of g) goes at once as well. A commit to g + 200 is 80 ahead of the
-  // active generation but would put g 56 ahead of it, so it must wait until g has drained,
-  // which is DRAIN_QUIET (1,000) after the destroy at the earliest. The partner's old data of
-  // generation g arrives while it waits and must count STALE_DROP, where it would be stored
-  // as ahead after the commit. The allreduce on g + 200 must then be right.
-  task drain_commit_back();
-    int gens[2] = '{100, 200};
+  // Communicator 198 is created with generation g and has a 1 KiB allreduce live. Engine 0's
+  // TX is held from just before the destroy until 600 cycles after it, so the destroyed
+  // allreduce owes its abort packet that long. The partner's software destroys the
+  // communicator 10 cycles after us, and its abort packet arrives 250 cycles later. A commit
+  // posted right after our destroy creates it again with g and then with g + 100. It must
+  // wait until DRAIN_QUIET (1,000) after our abort packet has left, which is later than the
+  // commit's arrival. The partner's abort counts INVALID_COMM, and the new allreduce must be
+  // right.
+  task drain_owed();
+    int steps[2] = '{0, 100};
+    int gen = 70;
     start();
-    foreach (gens[i]) begin
-      commit_back_round(make_comm(195, gens[i]));
+    foreach (steps[s]) begin
+      owed_round(make_comm(198, gen), steps[s]);
       if (tb_report::errors != 0) return;
+      gen = (gen + 33) & 8'hFF;
     end
     errors.finish_all(20000);
   endtask
 
-  task commit_back_round(tb_comm_cfg cc);
-    string label = $sformatf("g %0d", cc.gen);
+  task owed_round(tb_comm_cfg cc, int step);
+    string label = $sformatf("g %0d, g + %0d", cc.gen, step);
     int old_gen = cc.gen;
     int want[8] = '{0, 0, 0, 0, 0, 0, 0, 0};
-    tb_peer partner = old_partner(cc, old_gen, 0);
     tb_raw_coll raw;
-    tb_packet late, abort;
-    tb_expect creating, passing, back;
+    tb_packet notice, abort;
+    tb_expect creating;
     tb_coll coll;
-    longint unsigned accepted, answered, rung, end_low, end_high, passing_rung, back_rung;
-    longint unsigned quiet_high;
+    int unsigned invalid;
+    longint unsigned accepted, answered, rung, end_low, end_high;
     int first;
 
-    commit_now(cc, {label, ", first creation"});
+    first_creation(cc, {label, ", first creation"});
     if (tb_report::errors != 0) return;
     old_allreduce(cc, label, raw);
     if (tb_report::errors != 0) return;
-
-    // created again 100 ahead, then 120 ahead of g
+    errors.count(0, 0, CNT_INVALID_COMM, invalid);
     first = env.transport.tx_log.size();
+
+    // destroyed with TX held, and created again at once
+    env.transport.tx_hold[0] = 1'b1;
     destroy(cc.comm, accepted, answered);
-    cc.gen = (old_gen + 100) & 8'hFF;
-    commit(cc, {label, ", creation at g + 100"}, creating, rung);
+    notice = control_packet(cc, PKT_ABORT, old_gen, 0, ST_ABORT_DESTROY);
+    send_at(notice, accepted + 10 + 12 + cfg.transport_latency);
+    cc.gen = (old_gen + step) & 8'hFF;
+    commit(cc, label, creating, rung);
+    while (tb_cycle < accepted + 600) @(posedge env.ctl.clk);
+    env.transport.tx_hold[0] = 1'b0;
     old_end(cc, raw, first, label, end_low, end_high, abort);
-    env.wait_expects('{creating}, 5000);
-    check_commit(creating, rung, 1'b0, later(accepted, end_low), 0, end_low, end_high, accepted, {
-                 label, ", creation at g + 100"});
+    if (abort == null) return;
+    errors.wait_taken('{notice}, 5000);
+    $display("DRAIN %s: our abort packet left at +%0d, the partner's abort header at +%0d", label,
+             abort.last_tx_cycle - accepted, notice.header_cycle - accepted);
+    env.wait_expects('{creating}, 2 * QUIET + 5000);
+    check_commit(creating, rung, 1'b1, end_low, later(answered, end_high), accepted, label);
     if (!creating.done) return;
-    cc.gen = (old_gen + 120) & 8'hFF;
-    commit(cc, {label, ", commit to g + 120"}, passing, passing_rung);
-    env.wait_expects('{passing}, QUIET + 5000);
-    check_commit(passing, passing_rung, 1'b0, later(accepted, end_low), 0, 0, 0, accepted, {
-                 label, ", commit to g + 120"});
-    if (!passing.done) return;
-
-    // the commit that would put g ahead again, and g's late data while it waits
-    cc.gen = (old_gen + 200) & 8'hFF;
-    commit(cc, {label, ", commit to g + 200"}, back, back_rung);
-    if (back_rung + 400 >= later(accepted, end_low) + QUIET) begin
-      tb_report::fail($sformatf(
-                      "testbench: %s, the commit to g + 200 was rung %0d cycles after the destroy",
-                      label,
-                      back_rung - accepted
-                      ));
-      return;
-    end
-    while (!back.done && tb_cycle < back_rung + 300) @(posedge env.ctl.clk);
-    first = env.transport.tx_log.size();
-    late  = old_data(partner, 1'b0);
-    send_at(late, tb_cycle + 10);
-    errors.wait_taken('{late}, 5000);
-    env.wait_expects('{back}, QUIET + 5000);
-    quiet_high = later(later(answered, end_high), later(written(creating), written(passing)));
-    check_commit(back, back_rung, 1'b1, later(accepted, end_low), quiet_high, 0, 0, accepted, {
-                 label, ", commit to g + 200"});
-    $display("DRAIN %s: old data header at +%0d", label, late.header_cycle - accepted);
-    idle(100);
-    want[int'(CNT_STALE_DROP)] = 1;
-    check_counters(cc.comm, want, {label, ", after g's late data"});
-    check_blocks(BLOCKS, {label, ", after g's late data"});
-    check_no_reply(first, label);
+    idle(50);
+    check_invalid(invalid, 1, {label, ", the partner's abort"});
+    check_counters(cc.comm, want, {label, ", after the creation"});
 
     new_allreduce(cc, coll);
     finish_new(coll, label);
@@ -697,18 +692,72 @@ class tb_tests_recreate_drain;
     close_round(cc, label);
   endtask
 
+  // recreate_drain_late_commit
+
+  // Communicator 195 is created with generation 90 and destroyed with a 1 KiB allreduce live.
+  // The commit that creates it again with 90 is posted 3,000 cycles later, long after any
+  // quiet time counted from the destroy would have passed, and must still wait DRAIN_QUIET
+  // (1,000) after its own arrival. The new allreduce must be right. The communicator is then
+  // destroyed and the engine reset, which forgets the destroyed incarnation, so the next
+  // creation goes at once.
+  task drain_late_commit();
+    string label = "late commit";
+    int want[8] = '{0, 0, 0, 0, 0, 0, 0, 0};
+    tb_comm_cfg cc = make_comm(195, 90);
+    tb_raw_coll raw;
+    tb_packet abort;
+    tb_expect creating;
+    tb_coll coll;
+    longint unsigned accepted, answered, rung, end_low, end_high;
+    int first;
+    start();
+    first_creation(cc, {label, ", first creation"});
+    if (tb_report::errors != 0) return;
+    old_allreduce(cc, label, raw);
+    if (tb_report::errors != 0) return;
+    first = env.transport.tx_log.size();
+    destroy(cc.comm, accepted, answered);
+    old_end(cc, raw, first, label, end_low, end_high, abort);
+    if (abort == null) return;
+
+    // the creation, 3,000 cycles after the destroy
+    while (tb_cycle < accepted + 3000) @(posedge env.ctl.clk);
+    commit(cc, label, creating, rung);
+    env.wait_expects('{creating}, QUIET + 5000);
+    check_commit(creating, rung, 1'b1, end_low, later(answered, end_high), accepted, label);
+    if (!creating.done) return;
+    new_allreduce(cc, coll);
+    finish_new(coll, label);
+    idle(100);
+    want[int'(CNT_COMPLETION)] = 1;
+    check_counters(cc.comm, want, {label, ", after the new allreduce"});
+    close_round(cc, label);
+    if (tb_report::errors != 0) return;
+
+    // a reset forgets the destroyed incarnation
+    label = "after reset";
+    start();
+    cc.gen = 91;
+    first_creation(cc, {label, ", creation"});
+    if (tb_report::errors != 0) return;
+    new_allreduce(cc, coll);
+    finish_new(coll, label);
+    idle(100);
+    check_counters(cc.comm, want, {label, ", after the new allreduce"});
+    errors.finish_all(20000);
+  endtask
+
   // recreate_drain_running
 
-  // Communicator 194 is created with generation 200 and committed to 250, so 200 drains,
-  // and it is destroyed at once, with 250 active. It is created again with N: 80 (86 ahead
-  // of 250 but 136 ahead of 200), 200 and 250 must wait for the drain, DRAIN_QUIET (1,000)
-  // after the destroy, while 40 and 251, ahead of both, go at once. Old data of (200, seq
-  // 0) and (250, seq 0) then arrives, after the creation where it goes at once and while the
-  // commit waits otherwise. It must count STALE_DROP after the creation, and INVALID_COMM
-  // with a retry of rank 0 while the communicator is invalid. Created at once, 80 would have
-  // stored 200's packet as ahead, and 200 and 250 would have stored 250's.
+  // Communicator 194 is created with generation 200 and committed to 250, so 200 drains, and
+  // it is destroyed at once. A commit posted right after the destroy creates it again with
+  // N (80, 40, 251 and 200). Whatever N, it waits until DRAIN_QUIET (1,000) after its
+  // arrival, and old data of (200, seq 0) and (250, seq 0) that arrives meanwhile counts
+  // INVALID_COMM with a retry of rank 0. The new incarnation starts with no generation
+  // draining, so a commit to N + 100 then goes at once, although for N of 80, 40 and 251 it
+  // would not be ahead of 200. The allreduce on N + 100 must be right.
   task drain_running();
-    int news[5] = '{80, 40, 200, 251, 250};
+    int news[4] = '{80, 40, 251, 200};
     start();
     foreach (news[i]) begin
       running_round(make_comm(194, 200), news[i]);
@@ -719,61 +768,53 @@ class tb_tests_recreate_drain;
 
   task running_round(tb_comm_cfg cc, int created);
     string label = $sformatf("N %0d", created);
-    bit waits = !(gen_ahead(200, created) && gen_ahead(250, created));
     int want[8] = '{0, 0, 0, 0, 0, 0, 0, 0};
     tb_peer partners[2];
     tb_packet late[$];
     tb_expect creating, moved;
     tb_coll coll;
     int unsigned invalid;
-    longint unsigned accepted, answered, rung, moved_rung;
+    longint unsigned accepted, answered, rung;
     int first;
 
-    commit_now(cc, {label, ", first creation"});
+    first_creation(cc, {label, ", creation with 200"});
     if (tb_report::errors != 0) return;
     partners[0] = old_partner(cc, 200, 0);
     cc.gen = 250;
-    commit(cc, {label, ", commit to 250"}, moved, moved_rung);
-    env.wait_expects('{moved}, QUIET + 5000);
-    check_commit(moved, moved_rung, 1'b0, 0, 0, 0, 0, moved_rung, {label, ", commit to 250"});
-    if (!moved.done) return;
+    commit_now(cc, {label, ", commit to 250"});
+    if (tb_report::errors != 0) return;
     partners[1] = old_partner(cc, 250, 0);
 
-    // destroyed while 200 drains, and created again with N
+    // destroyed while 200 drains, created again with N, and the old data while it waits
     errors.count(0, 0, CNT_INVALID_COMM, invalid);
     first = env.transport.tx_log.size();
     destroy(cc.comm, accepted, answered);
     cc.gen = created;
     commit(cc, label, creating, rung);
-    while (!creating.done && tb_cycle < rung + 300) @(posedge env.ctl.clk);
     foreach (partners[i]) begin
       late.push_back(old_data(partners[i], 1'b0));
-      send_at(late[i], tb_cycle + 10 + i);
+      send_at(late[i], rung + 300 + i);
     end
     errors.wait_taken(late, 5000);
     env.wait_expects('{creating}, QUIET + 5000);
-    check_commit(creating, rung, waits, accepted, answered, 0, 0, accepted, label);
+    check_commit(creating, rung, 1'b1, 0, answered, accepted, label);
     if (!creating.done) return;
     $display("DRAIN %s: old data of 200 and 250 headers at +%0d and +%0d", label,
              late[0].header_cycle - accepted, late[1].header_cycle - accepted);
-    idle(100);
-    if (waits) begin
-      foreach (late[i]) begin
-        int found = retries_since(first, late[i], label);
-        if (found != 1)
-          tb_report::fail(
-              $sformatf("%s: %0d retries for %s, expected 1", label, found, hdr_string(late[i].hdr)
-              ));
-      end
-      check_invalid(invalid, 2, {label, ", old data while the commit waits"});
-    end else begin
-      want[int'(CNT_STALE_DROP)] = 2;
-      check_no_reply(first, label);
-      check_invalid(invalid, 0, {label, ", old data after the creation"});
+    idle(50);
+    foreach (late[i]) begin
+      int found = retries_since(first, late[i], label);
+      if (found != 1)
+        tb_report::fail(
+            $sformatf("%s: %0d retries for %s, expected 1", label, found, hdr_string(late[i].hdr)));
     end
-    check_counters(cc.comm, want, {label, ", with the old data in"});
-    check_blocks(BLOCKS, {label, ", with the old data in"});
+    check_invalid(invalid, 2, {label, ", old data while the commit waits"});
+    check_counters(cc.comm, want, {label, ", after the creation"});
+    check_blocks(BLOCKS, {label, ", after the creation"});
 
+    // nothing drains after the creation
+    cc.gen = (created + 100) & 8'hFF;
+    commit_now(cc, $sformatf("%s, commit to %0d", label, cc.gen));
     new_allreduce(cc, coll);
     finish_new(coll, label);
     idle(100);
@@ -781,9 +822,4 @@ class tb_tests_recreate_drain;
     check_counters(cc.comm, want, {label, ", after the new allreduce"});
     close_round(cc, label);
   endtask
-
-  static function bit gen_ahead(int from, int to);
-    int distance = (to - from) & 8'hFF;
-    return distance >= 1 && distance <= 127;
-  endfunction
 endclass

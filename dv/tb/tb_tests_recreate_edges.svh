@@ -774,12 +774,13 @@ class tb_tests_recreate_edges;
   // old allreduce at T + 116, before our abort packet reached it at about T + 262, so the
   // data arrives at about T + 375, and the partner's own abort packet about 250 cycles later.
   //
-  // The commit takes a generation of the destroyed incarnation again, so it waits until
-  // DRAIN_QUIET after the later of the destroy and the end of the old allreduce. Both old
-  // packets find the communicator invalid and count INVALID_COMM, and the data gets a retry
-  // of rank 0. Then the peer model plays the partner's new allreduce, and ours must write the
-  // new sum with only COMPLETION counted. Created at once, the communicator would combine the
-  // old data into the new allreduce.
+  // The creation waits until DRAIN_QUIET after the later of the commit's arrival at the ring
+  // head and the end of the old allreduce. Software should post it only once the partner's
+  // destroy has finished, but the engine's wait alone covers these packets. Both find the
+  // communicator invalid and count INVALID_COMM, and the data gets a retry of rank 0. Then
+  // the peer model plays the partner's new allreduce, and ours must write the new sum with
+  // only COMPLETION counted. Created at once, the communicator would combine the old data
+  // into the new allreduce.
   task late_packet();
     tb_tests_recreate_drain drain = new(env);
     tb_comm_cfg cc;
@@ -827,8 +828,8 @@ class tb_tests_recreate_edges;
         "LATE our abort packet left at T + %0d, the partner's data and abort headers at T + %0d and T + %0d",
         own_abort.last_tx_cycle - accepted, data.header_cycle - accepted,
         notice.header_cycle - accepted);
-    drain.check_commit(creating, rung, 1'b1, drain.later(accepted, end_low), drain.later(
-                       answered, end_high), 0, 0, accepted, "creation with the same generation");
+    drain.check_commit(creating, rung, 1'b1, end_low, drain.later(answered, end_high), accepted,
+                       "creation with the same generation");
     if (!creating.done) return;
     drain.finish_new(coll, "new allreduce");
     idle(100);
