@@ -7,6 +7,12 @@ class tb_tests_ports;
 
   localparam int PAGES = 256;
   localparam int BLOCKS = 64;
+  localparam int unsigned QUIET_AT_RESET = 4096;
+  localparam int unsigned RECREATE_QUIET = 500;
+
+  // DRAIN_QUIET as last written, and whether the test's communicator was destroyed since reset
+  int unsigned quiet = QUIET_AT_RESET;
+  bit destroyed;
 
   function new(tb_env env);
     this.env = env;
@@ -319,12 +325,16 @@ class tb_tests_ports;
 
   // communicators created again
 
-  // The creating commit on engine 0, which must complete OK within the bound. On a miss
-  // the engine's state is printed and the test stops.
-  task create_within(tb_comm_cfg cc, int unsigned bound, string label, output bit ok);
+  // The creating commit on engine 0, which must complete OK. After a destroy it waits
+  // DRAIN_QUIET from its arrival at the ring head, which comes at least a read latency after
+  // the doorbell. The specification gives no latest cycle, so we allow the fetch, the entry
+  // write and twice DRAIN_QUIET, as a quiet time that is already running may be restarted
+  // rather than cut short. On a miss the engine's state is printed and the test stops.
+  task create_within(tb_comm_cfg cc, string label, output bit ok);
     tb_expect commits[$];
     tb_expect ex;
     longint unsigned rung;
+    int unsigned bound = commit_bound() + (destroyed ? 2 * quiet : 0);
     errors.commit_peer(cc, commits);
     ex   = commits[0];
     rung = env.axil[0].accepted_at;
@@ -338,6 +348,13 @@ class tb_tests_ports;
       ) ? env.mem[0].cpl_write_cycle[ex.tag] : ex.done_cycle;
       $display("RECREATE %s: commit to generation %0d completed %0d cycles after its doorbell",
                label, cc.gen, entry - rung);
+      if (destroyed && entry < rung + cfg.read_latency + quiet)
+        tb_report::fail($sformatf(
+                        "%s: the creating commit was written %0d cycles after its doorbell, sooner than DRAIN_QUIET %0d after its arrival",
+                        label,
+                        entry - rung,
+                        quiet
+                        ));
     end else begin
       bit [31:0] status, free;
       int head;
@@ -357,7 +374,7 @@ class tb_tests_ports;
     end
   endtask
 
-  // a creating commit waits only for the fetch and the completion write
+  // a commit that waits for no drain takes the fetch and the completion write
   function int unsigned commit_bound();
     return 2 * (cfg.read_latency + cfg.read_jitter + cfg.write_latency) + 400;
   endfunction
@@ -373,10 +390,16 @@ class tb_tests_ports;
     errors.check_free(0, pages, blocks, when);
   endtask
 
+  task set_quiet(int unsigned cycles);
+    env.sw[0].reg_write(REG_DRAIN_QUIET, cycles);
+    quiet = cycles;
+  endtask
+
   // DESTROY on engine 0, then FREE_COUNT until it reads every page and block free
   task destroy_all_free(int comm, string label);
     longint unsigned written, effective, free_at;
     errors.destroy_timed(0, comm, PAGES, BLOCKS, written, effective, free_at);
+    destroyed = 1'b1;
     if (free_at != 0)
       $display(
           "RECREATE %s: FREE_COUNT full %0d cycles after the DESTROY", label, free_at - written
@@ -386,8 +409,8 @@ class tb_tests_ports;
   // recreate_after_pool
 
   // Communicator 188 has quota 0, so a partner's four 16 KiB chunks of generation g are all
-  // refused. It is destroyed and created again at once with generation g - k and quota 64,
-  // so the partner's resends of generation g are ahead of the active one and fill the pool.
+  // refused. It is destroyed and created again with generation g - k and quota 64, so the
+  // partner's resends of generation g are ahead of the active one and fill the pool.
   // A second destroy frees them, and a commit that creates the communicator once more must
   // complete OK, with the engine idle and every page and block free.
   task recreate_after_pool();
@@ -398,6 +421,7 @@ class tb_tests_ports;
     env.sb.allow_unknown_packets = 1'b1;
     env.sb.check_packets = 1'b0;
     env.peer.model = null;
+    set_quiet(RECREATE_QUIET);
     cc = errors.peer_comm(188, 2, 0);
     cc.chunk_code = CHUNK_16K;
     cc.window = 2;
@@ -410,7 +434,7 @@ class tb_tests_ports;
       // the first incarnation refuses every chunk
       cc.gen   = gen;
       cc.quota = 0;
-      create_within(cc, commit_bound(), {label, ", first creation"}, ok);
+      create_within(cc, {label, ", first creation"}, ok);
       if (!ok) return;
       errors.count(0, 0, CNT_POOL_FULL, full_before);
       for (int chunk = 0; chunk < 4; chunk++) begin
@@ -429,7 +453,7 @@ class tb_tests_ports;
       // generation g is ahead of the new one, so the resends are stored
       cc.gen   = (gen - steps[s]) & 8'hFF;
       cc.quota = 64;
-      create_within(cc, commit_bound(), {label, ", second creation"}, ok);
+      create_within(cc, {label, ", second creation"}, ok);
       if (!ok) return;
       sent.delete();
       for (int chunk = 0; chunk < 4; chunk++) begin
@@ -452,7 +476,7 @@ class tb_tests_ports;
       // created once more
       cc.gen   = (gen + 3) & 8'hFF;
       cc.quota = 16;
-      create_within(cc, commit_bound(), {label, ", third creation"}, ok);
+      create_within(cc, {label, ", third creation"}, ok);
       if (!ok) return;
       check_engine(PAGES, BLOCKS, {label, " after the third creation"});
       errors.count(0, cc.comm, CNT_POOL_ADMIT, admitted);
@@ -471,7 +495,7 @@ class tb_tests_ports;
   // is written 0 to 150 cycles after the doorbell, so the destroy comes before, during and
   // after its admission (reads come back after a fixed latency, list line). The allreduce
   // ends INVALID_COMM or ABORT_DESTROY, and the commit that creates the communicator again
-  // must complete OK within the bound, with the engine idle and every page free.
+  // must complete OK after its quiet time, with the engine idle and every page free.
   task recreate_after_admission();
     tb_comm_cfg cc;
     int gen = 10;
@@ -483,11 +507,12 @@ class tb_tests_ports;
     env.sb.allow_unknown_packets = 1'b1;
     env.sb.check_packets = 1'b0;
     env.peer.model = null;
+    set_quiet(RECREATE_QUIET);
     cc = errors.peer_comm(193, 2, 0);
     cc.chunk_code = 0;
     cc.window = 2;
     cc.gen = gen;
-    create_within(cc, commit_bound(), "first creation", ok);
+    create_within(cc, "first creation", ok);
     if (!ok) return;
     for (int spacing = 0; spacing <= 150; spacing++) begin
       string label = $sformatf("DESTROY %0d cycles after the doorbell", spacing);
@@ -516,13 +541,14 @@ class tb_tests_ports;
       while (tb_cycle + 1 < rung + longint'(spacing)) @(posedge env.ctl.clk);
       env.sw[0].reg_write(REG_COMM_CMD, 32'(COMM_CMD_DESTROY));
       written = env.axil[0].accepted_at;
+      destroyed = 1'b1;
       env.sw[0].cq_paused[cc.cq] = 1'b0;
       env.sw[0].wait_comm_idle(status);
       erm_dpi_destroy(env.sw[0].model, cc.comm);
 
       gen = (gen + 1) & 8'hFF;
       cc.gen = gen;
-      create_within(cc, commit_bound(), label, ok);
+      create_within(cc, label, ok);
       env.wait_expects(list, 5000);
       if (raw.ex.done) begin
         bit admitted = raw.ex.seen.status == ST_ABORT_DESTROY;
@@ -565,6 +591,7 @@ class tb_tests_ports;
     env.sb.allow_unknown_packets = 1'b1;
     env.sb.check_packets = 1'b0;
     env.peer.model = null;
+    set_quiet(RECREATE_QUIET);
     cc = errors.peer_comm(191, 2, 0);
     cc.chunk_code = 0;
     cc.window = 2;
@@ -578,7 +605,7 @@ class tb_tests_ports;
       int unsigned full_before, full, retried;
       bit ok;
       cc.gen = gen;
-      create_within(cc, commit_bound(), {label, ", first creation"}, ok);
+      create_within(cc, {label, ", first creation"}, ok);
       if (!ok) return;
       raw = errors.prepare_raw(cc, 1024);
       cmds.push_back(raw.cmd);
@@ -590,7 +617,7 @@ class tb_tests_ports;
       env.wait_expects(list, 5000);
 
       cc.gen = (gen - steps[s]) & 8'hFF;
-      create_within(cc, commit_bound(), {label, ", second creation"}, ok);
+      create_within(cc, {label, ", second creation"}, ok);
       if (!ok) return;
       errors.count(0, 0, CNT_POOL_FULL, full_before);
       sent.push_back(errors.data_packet(PEER_BASE + 1, cc.comm, gen, 0, 1, 0, 1024, 1));

@@ -16,10 +16,6 @@ class tb_tests_recreate_drain;
   // this many cycles of its doorbell.
   localparam int unsigned PROMPT_SLACK = 200;
 
-  // The specification gives no cycle at which a held commit goes once the drain has ended,
-  // so the test allows this much more for the timer and the decision.
-  localparam int unsigned WAIT_SLACK = 300;
-
   // the response of the last DESTROY write, 0 while the communicator was never destroyed
   longint unsigned destroyed_at;
 
@@ -204,9 +200,10 @@ class tb_tests_recreate_drain;
   // The commit's completion entry against the rule of creation. A creation after a destroy
   // waits until DRAIN_QUIET after the later of its arrival at the ring head and the end of
   // the old users, which ended between users_low and users_high. The arrival comes no
-  // sooner than a read latency after the doorbell, and the entry no later than the prompt
-  // bound and WAIT_SLACK after the drain. A commit that does not wait is written within the
-  // prompt bound of its doorbell. Cycles are printed from origin.
+  // sooner than a read latency after the doorbell. The specification gives no latest cycle,
+  // so we allow the prompt bound and twice DRAIN_QUIET, as a quiet time that is already
+  // running may be restarted rather than cut short. A commit that does not wait is written
+  // within the prompt bound of its doorbell. Cycles are printed from origin.
   function void check_commit(tb_expect ex, longint unsigned rung, bit waits,
                              longint unsigned users_low, longint unsigned users_high,
                              longint unsigned origin, string label);
@@ -215,7 +212,7 @@ class tb_tests_recreate_drain;
     entry = written(ex);
     if (waits) begin
       earliest = later(rung + cfg.read_latency, users_low) + QUIET;
-      latest   = later(rung, users_high) + prompt_bound() + QUIET + WAIT_SLACK;
+      latest   = later(rung, users_high) + prompt_bound() + 2 * QUIET;
     end else begin
       earliest = rung;
       latest   = rung + prompt_bound();
@@ -239,7 +236,7 @@ class tb_tests_recreate_drain;
                       label,
                       ex.gen,
                       entry - latest,
-                      waits ? "the drain's end and the allowance" : "its prompt bound"
+                      waits ? "twice DRAIN_QUIET past the prompt bound" : "its prompt bound"
                       ));
   endfunction
 

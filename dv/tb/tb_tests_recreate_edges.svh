@@ -10,7 +10,6 @@ class tb_tests_recreate_edges;
   localparam int BLOCKS = 64;
   localparam int PARTNER = PEER_BASE + 1;
   localparam bit [31:0] DRAIN_SHORT = 32'd500;
-  localparam int unsigned DRAIN_DEFAULT = 4096;
 
   // how the communicator comes back in recreate_gen_edges
   localparam int AHEAD_DESTROY = 0;
@@ -222,7 +221,7 @@ class tb_tests_recreate_edges;
     env.sb.allow_unknown_packets = 1'b1;
     env.sb.check_packets = 1'b0;
     env.peer.model = null;
-    env.sw[0].reg_write(REG_DRAIN_QUIET, DRAIN_SHORT);
+    ports.set_quiet(DRAIN_SHORT);
     cc = errors.peer_comm(470, 2, 1);
     cc.chunk_code = 0;
     cc.window = 2;
@@ -261,7 +260,7 @@ class tb_tests_recreate_edges;
     int first_log = env.transport.tx_log.size();
     cc.gen   = gen;
     cc.quota = refuse ? 0 : 2;
-    ports.create_within(cc, ports.commit_bound() + DRAIN_SHORT, {label, ", first creation"}, ok);
+    ports.create_within(cc, {label, ", first creation"}, ok);
     if (!ok) return;
     raw = errors.prepare_raw(cc, 4096);
     cmds.push_back(raw.cmd);
@@ -329,7 +328,7 @@ class tb_tests_recreate_edges;
     bit ok;
     cc.gen   = active & 8'hFF;
     cc.quota = 3;
-    ports.create_within(cc, ports.commit_bound() + DRAIN_SHORT, {label, ", second creation"}, ok);
+    ports.create_within(cc, {label, ", second creation"}, ok);
     if (!ok) return;
     counters(0, cc.comm, values);
     check_counters(values, want, {label, " after the second creation"});
@@ -538,10 +537,9 @@ class tb_tests_recreate_edges;
     string outcomes = "";
     bit ok;
 
-    // created again, counters zeroed, one barrier done; the creation may wait for the drain
-    // of the trials before, which the default DRAIN_QUIET keeps going
+    // created again, counters zeroed, one barrier done
     cc.gen = (17 * trial + 3) & 8'hFF;
-    ports.create_within(cc, ports.commit_bound() + DRAIN_DEFAULT, {label, ", creation"}, ok);
+    ports.create_within(cc, {label, ", creation"}, ok);
     if (!ok) return;
     counters(0, cc.comm, values);
     check_counters(values, want, {label, " after the creation"});
@@ -603,7 +601,8 @@ class tb_tests_recreate_edges;
     while (tb_cycle + longint'(lead) < base + 30) @(posedge env.ctl.clk);
     env.sw[0].reg_write(REG_COMM_CMD, 32'(COMM_CMD_DESTROY));
     responded = tb_cycle;
-    accepted  = env.axil[0].accepted_at;
+    ports.destroyed = 1'b1;
+    accepted = env.axil[0].accepted_at;
     counters_from(cc.comm, live ? CNT_ABORT : CNT_RETRY_SENT, first);
     erm_dpi_destroy(env.sw[0].model, cc.comm);
     env.sw[0].cq_paused[cc.cq] = 1'b0;
