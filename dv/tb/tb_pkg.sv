@@ -278,6 +278,7 @@ package tb_pkg;
   `include "tb_tests_ports.svh"
   `include "tb_tests_match_life.svh"
   `include "tb_tests_rx_pressure.svh"
+  `include "tb_tests_rx_count.svh"
   `include "tb_tests_recreate_edges.svh"
   `include "tb_random.svh"
   `include "tb_tests.svh"

@@ -52,6 +52,7 @@ class tb_tests;
       else if (tb_tests_ports::owns(name)) tb_tests_ports::run_named(env, name);
       else if (tb_tests_match_life::owns(name)) tb_tests_match_life::run_named(env, name);
       else if (tb_tests_rx_pressure::owns(name)) tb_tests_rx_pressure::run_named(env, name);
+      else if (tb_tests_rx_count::owns(name)) tb_tests_rx_count::run_named(env, name);
       else if (tb_tests_recreate_edges::owns(name)) tb_tests_recreate_edges::run_named(env, name);
       else if (tb_random::owns(name)) begin
         tb_random scenario = new(env);
