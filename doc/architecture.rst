@@ -135,7 +135,9 @@ Units
        or host, the stamp check and header and ``tkeep`` generation.
    * - ``erm_pkt_rx`` with ``erm_pkt_rx_parse``
      - Framing checks, classification against the context keys and the
-       communicator state copy, abort answers and drop counters.
+       communicator state copy, abort answers and the counters of the packets
+       it drops. The match pipeline counts the retries and data that hit a
+       context.
 
 Common modules live in ``rtl/common``: the two RAM wrappers
 (``erm_ram_1p``, ``erm_ram_1r1w``), ``erm_fifo``, ``erm_pipe_reg``,
@@ -841,9 +843,10 @@ posted-receive table and the pool keys. Each cycle one request goes through.
 
 The stamp rule closes the last gap. A retry takes a few cycles to reach the
 control queue, while a released send might reach the packet builder sooner.
-So each released send carries the count of retries the pipeline had decided
-by then, and the packet builder starts it only when it has sent that many
-retries. We compare the 16-bit counts in serial arithmetic, so the counters
+So each released send carries the count of answers (retries, and the abort
+answers described below) the pipeline had decided by then, and the packet
+builder starts it only when it has sent that many of the pipeline's control
+packets. We compare the 16-bit counts in serial arithmetic, so the counters
 may wrap.
 
 These four rules (forwarding, send release at the decide stage, the stamp and
@@ -874,6 +877,65 @@ the context never posted. When the drain beat has been written, no send of
 the context is in flight and its pool entries are free, the sequencer frees
 its pages and posts the abort completion.
 
+Contexts that end under an arrival
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The receive parser matches a header against the context keys a few cycles
+before the match pipeline decides it, so the context can begin to abort or
+post its completion in between. The parser therefore counts nothing for a
+retry or a data packet that hits a context. It forwards the header with its
+own view of the communicator (``comm_valid`` and ``gen_active`` in
+``erm_rx_hdr_t``), and the match pipeline makes the one counter event. When
+the header enters the read stage, ``erm_uxp`` looks at the context's key
+again and passes two registered bits to the decide stage: the context is
+present (its key is valid and still names the header's collective) and it is
+live (present and not aborting). The decide stage adds the kill state, and
+the context is in one of three states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 44
+
+   * - Context
+     - Retry
+     - Data
+   * - running
+     - ``RETRY_RCVD``, resent after the holdoff
+     - delivered, stored, refused or a duplicate, as above
+   * - present and aborting (key aborting, kill registered or arriving)
+     - ``RETRY_RCVD``, no resend
+     - payload discarded, not counted
+   * - gone (key cleared, or the slot admitted again)
+     - ``STALE_DROP``, or ``INVALID_COMM`` for an invalid communicator
+     - ``SEQ_DROP`` and an abort answer for the active generation,
+       ``STALE_DROP`` for an older one, and ``INVALID_COMM`` with a retry
+       answer for an invalid communicator
+
+The gone rows are the parser's own rows without a live context, applied with
+the communicator state the parser read. The sequence number of a packet that
+hit a context was admitted, so data of the active generation belongs to a
+finished collective and the parser's sequence compare is not needed. The
+abort answer is the one the parser sends, from rank 0 with reason
+``PEER_ABORT`` on the arriving handle. Abort headers are left to the
+sequencer.
+
+The gone rows use only stage 1 registers, and the counter event of a retry
+does not depend on the kill state, so nothing is added to the paths from the
+pool compare or the kill port. The answers share the queue of refused
+arrivals' retries, for which each arrival already reserves a place, and the
+counter events go through the counter queue, which keeps room for two events
+per arrival. No case makes more than one.
+
+For example, take a retry for our last send of a collective that arrives
+about ten cycles before the completion entry is written. If the sequencer
+clears the key before the retry reaches the read stage, it counts
+``STALE_DROP``. If the key is still there, it counts ``RETRY_RCVD``, and the
+context resends the send if it still holds it. A completion in the decide
+cycle itself is not seen, so the retry counts as if it had come a cycle
+earlier. The match checker asserts these outcomes for every arrival, and the
+formal job of the match pipeline proves the counts of retries and of data
+whose context has gone.
+
 Abort packets
 -------------
 
@@ -893,17 +955,70 @@ the last packet has been handed over, and only then does it go back to the
 free list and release its generation user. That bounds the packets owed at
 any time to 64 × 12 with no extra storage. A slot held like this still counts
 in the drain of its generation, and a commit that creates a destroyed
-communicator again waits until no slot of the old one is left. Without that
-wait, a late abort packet of the old incarnation could reach a peer that
-already runs the new one on the same generation and sequence number.
+communicator again waits until no slot of the old one is left (see
+Generations and drains). Without that wait, a late abort packet of the old
+incarnation could reach a peer that already runs the new one on the same
+generation and sequence number.
 
 Abort packets go into the issue pipeline at most every second cycle, ahead of
 everything else in their cycle, so they are never starved. In the other
 cycles completions go first and then posts, loads and write-backs, so the
 completions and queued work of the aborted contexts keep moving. The
 sequencer's unit test destroys 64 contexts of a 4,096-rank communicator and
-measures 220 cycles from the destroy, or the last load or write-back of its
+measures 271 cycles from the destroy, or the last load or write-back of its
 contexts, to the last completion (``make test``, unit/seq).
+
+Abort packets from peers come in through the receive parser, which looks up
+the context of each abort packet and hands the ones that hit a live context
+to the sequencer, with the context's slot and its view of the
+communicator. The sequencer registers the packet and compares it with the
+slot's key in the next cycle. If the key still matches and the context is
+allocating or running, the context aborts with ``PEER_ABORT``. A context that
+is already aborting keeps its first reason, and one that has finished its
+last pair and host write completes with ``OK``. Neither counts the packet.
+
+The parser's lookup and the sequencer's compare are three cycles apart, and
+the context can post its completion in between. Its key is then cleared, or
+the slot already holds the next collective, so the packet no longer has a
+live context and takes the classification rows without one. The sequencer
+counts it as ``STALE_DROP`` on the packet's communicator, or as the global
+``INVALID_COMM`` if the parser found the communicator invalid. The early-abort
+row does not apply, because the packet's sequence number has been admitted.
+For example, a peer's abort for sequence 5 that the parser matches in the
+cycle in which our context 12 posts its completion finds key 12 cleared and
+counts one ``STALE_DROP``.
+
+The sequencer has one counter port and sends at most one event a cycle, in
+this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Event
+     - Counter
+     - Leaves
+   * - context completion
+     - ``COMPLETION`` or ``ABORT`` on its communicator
+     - in the cycle after the completion
+   * - late peer abort
+     - ``STALE_DROP`` on its communicator, or ``INVALID_COMM``
+     - in the next cycle without a completion, oldest first, from a two-entry
+       holding register
+   * - early-abort drop
+     - ``EARLY_ABORT_DROP``
+     - in the next cycle without either, from a 4-bit count
+
+The parser hands over at most one abort a cycle, at most three of them can
+be late for one completion, and completions leave at most every third cycle.
+So the holding register fills only if completions leave back to back with a
+late abort in almost every cycle between them. A completion that finds it
+full bounces back to the context table as if its queue were not ready, and is
+offered again a few cycles later, so no count is lost. In a destroy the
+abort packets keep completions at least four cycles apart, and three late
+aborts per completion cannot fill the register. The unit test therefore sends
+four after each completion of a 64-context destroy, which holds back 21
+completions and stretches the destroy from 271 to 355 cycles.
 
 An ``OK`` commit tells the pool its communicator and new generation. The pool
 marks the communicator's entries of the generations the commit retired, and
@@ -923,6 +1038,89 @@ every communicator and however long the packet took. The report only starts
 a check, so an entry that a live context still needs stays, and the match
 pipeline's rules are untouched. An entry of a communicator destroyed in the
 meantime is freed at once without a count.
+
+Generations and drains
+~~~~~~~~~~~~~~~~~~~~~~
+
+The communicator table keeps the drain of each communicator in its state
+word, next to the generation and the user counts. Contexts, slots that
+still owe abort packets included, and pool entries are users of one
+generation each, and each is counted by its generation against the active
+one. A user always leaves the count it went into, because the active
+generation changes only at a commit, and the commit splits the counts again
+with the pool users' own generations (a context always holds the active
+generation or an older one).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Field
+     - Meaning
+   * - ``active_users``
+     - users of the active generation
+   * - ``future_users``
+     - users of a generation 1 to 127 ahead of the active one, which only
+       pool entries can be
+   * - ``other_users``
+     - users of every other generation
+   * - ``drain_pending``
+     - an undrained generation is left, or on an invalid communicator, the
+       destroyed incarnation has not drained
+   * - ``create_hold``
+     - the communicator was destroyed and no creating commit has arrived
+       since
+   * - ``drain_oldest``
+     - the oldest undrained generation
+   * - ``drain_timing``
+     - the communicator has an entry in the quiet timer queue
+   * - ``drain_restart``
+     - the quiet time starts again when that entry expires
+
+An ``OK`` commit on a valid communicator sets ``drain_pending`` and, unless a
+drain was already pending, records the retired generation in
+``drain_oldest``. The undrained generations then all lie from
+``drain_oldest`` up to the one before the active generation, so a commit
+only needs to be ahead of ``drain_oldest``. The quiet time starts at the
+commit if no older user is left, and otherwise when the last one leaves.
+Every timer runs for the same ``DRAIN_QUIET``, so the timers form one queue
+in push order and only its head is compared. A communicator never has more
+than one entry in it. When the quiet time must start again while an entry
+waits, after another commit or a user that came and went, we set
+``drain_restart`` and push the entry again when it expires. That can hold a
+drain for up to twice ``DRAIN_QUIET``, which only delays a commit. An expiry
+that finds users stops the timer, and the last of them starts it again.
+
+A destroy of a valid communicator keeps the generation and the counts as
+they are, sets ``drain_pending`` and ``create_hold``, and leaves a running
+timer alone. From then on the whole destroyed incarnation drains. While the
+communicator is invalid every user counts in the drain, whatever its
+generation, and the last one's release starts the quiet time as above. No
+generation of a new incarnation is safe from late packets of the old one,
+because a peer may have run ahead of our destroyed generation, and a peer
+destroyed after us keeps sending and resending after our destroy. So every
+creating commit waits, whatever its generation.
+
+The first creating commit to arrive clears ``create_hold``, sets
+``drain_pending`` and starts the quiet time again. It pushes a timer if no
+user is left and none runs, or sets ``drain_restart`` if one runs, and with
+users left the last release starts it. That commit and every retry wait
+while ``create_hold`` or ``drain_pending`` is set or any user is counted, so
+the creation comes at least ``DRAIN_QUIET`` after the later of the commit's
+first arrival and the end of the last user. The creation finds no drain
+pending and the new incarnation starts with none. A communicator never
+destroyed since reset has both bits clear and is created as soon as no user
+is counted. The decision needs only the two bits and the user count, which
+the stage compares anyway, so it adds no logic after the state RAM read.
+
+For example, take ``DRAIN_QUIET`` at 40 and a communicator destroyed with one
+context left, which is released 10 cycles after the destroy. A creating
+commit that arrives 5 cycles after the destroy goes about 50 cycles after it,
+whatever its generation. One that arrives 100 cycles after the destroy goes
+about 140 cycles after it, although the quiet time that the release started
+ended at 50. One that arrives at 30 finds that timer running and restarts it
+at its expiry, so it goes about 90 cycles after the destroy, 20 cycles later
+than the rule needs.
 
 Budgets
 -------

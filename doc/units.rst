@@ -75,16 +75,52 @@ response showed: it increments the communicator's next sequence number and
 counts a live user of the active generation. The sequencer issues no other
 read of that communicator between a response and its admit.
 
-``seq_comm_commit`` executes a ring ``COMMIT``. ``comm_seq_commit_done``
-answers it with ``COMMIT_OK`` (the shadow bank becomes active, the generation
-is the new one, the next sequence number is 0), ``COMMIT_BUSY`` (the new
-generation is not 1 to 127 ahead of the active one), ``COMMIT_WAIT`` (an older
-generation is still draining and the new one would be more than 127 ahead of
-the oldest undrained one, or the communicator is invalid and a user of its
-destroyed incarnation is still counted; nothing changed and the command is
-deferred) or ``COMMIT_INVALID`` (no shadow entry was written since the last
-commit or destroy). A commit to an invalid communicator with a written shadow
-entry and no users left creates it and takes any generation.
+``seq_comm_commit`` executes a ring ``COMMIT``, and ``comm_seq_commit_done``
+answers it with the result of the first row that matches. A ``COMMIT_WAIT``
+changes nothing, and the sequencer defers the command.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 62 18 20
+
+   * - Condition
+     - Result
+     - Effect
+   * - no shadow entry written since the last commit or destroy
+     - ``COMMIT_INVALID``
+     - none
+   * - communicator invalid, and no creating commit has arrived since its
+       destroy
+     - ``COMMIT_WAIT``
+     - the quiet time of the destroyed incarnation starts again
+   * - communicator invalid, and a user of it is still counted or its
+       destroyed incarnation has not drained
+     - ``COMMIT_WAIT``
+     - none
+   * - communicator invalid
+     - ``COMMIT_OK``
+     - the communicator is created with the shadow entry and the new
+       generation, its next sequence number is 0, no generation is draining
+       and its counters are cleared
+   * - new generation not 1 to 127 ahead of the active one
+     - ``COMMIT_BUSY``
+     - none
+   * - an older generation still draining, and the new one not 1 to 127
+       ahead of the oldest undrained one
+     - ``COMMIT_WAIT``
+     - none
+   * - otherwise
+     - ``COMMIT_OK``
+     - the shadow bank becomes active, the generation is the new one and
+       the next sequence number is 0
+
+A destroy of a valid communicator leaves the whole incarnation draining.
+Every creating commit after it waits, whatever its generation, until no user
+of the communicator is counted and ``DRAIN_QUIET`` cycles have passed since
+the later of the first such commit's arrival and the last user's release.
+A communicator never destroyed since reset is created as soon as no user of
+it is counted.
+
 ``seq_comm_release`` and ``uxp_comm_user`` count users of a generation down
 and up. The sequencer releases a context when it frees it, which for an
 aborted context is after its last abort packet, not at its completion.
