@@ -1067,7 +1067,9 @@ every rank. The creating commit then waits until the destroyed incarnation
 has drained here: no context or pool entry of it is left, none of its
 contexts owes abort packets, and ``DRAIN_QUIET`` cycles have passed since the
 later of the commit's first arrival at its ring head and the end of the last
-of those users. Every late packet of the old incarnation arrives before the
+of those users. It may wait up to ``DRAIN_QUIET`` cycles longer, because a
+quiet time that already runs when the commit arrives is started again when it
+ends instead of being cut short. Every late packet of the old incarnation arrives before the
 creation and counts ``INVALID_COMM``, whatever generation the new
 incarnation takes. Abort packets may still leave a rank after its destroy has
 finished (see Destroy), so ``DRAIN_QUIET`` must cover the time they take as
