@@ -387,16 +387,19 @@ inputs to that of the output's register paths, so in ``erm_combine`` it
 found the clock out of reach and slowed every path. A clock of their own
 gives them a due time of their own.
 
-Two chains cross two units in one cycle:
+Three chains cross two units in one cycle:
 
 * ``uxp_cmb_beat`` through ``erm_combine`` to ``cmb_scr_rd_valid`` and
   ``cmb_scr_rd_addr``, then through ``erm_scratch`` to its read readies,
 * ``regs_cq_cfg`` through ``erm_cq_writer`` to ``cq_seq_ready``, then through
-  ``erm_coll_seq`` to ``seq_cq_cpl``.
+  ``erm_coll_seq`` to ``seq_cq_cpl``,
+* ``comm_all_destroy_comm`` through ``erm_coll_seq`` to
+  ``seq_comm_admit_valid``, then through ``erm_comm_table`` to
+  ``comm_seq_rd_ready``, ``comm_seq_commit_ready`` and ``comm_regs_cmd_ready``.
 
-The sequencer still makes ``seq_comm_admit_valid`` from
-``comm_all_destroy_comm`` in the same cycle, but the communicator table now
-pushes the admission straight into a FIFO, so that chain ends there.
+The communicator table pushes the admission into a FIFO, but the readies of
+its lookup, commit and register command ports follow the admission in the
+same cycle, so the third chain does not end at the FIFO.
 
 The next table gives the worst path from each input that reaches an output
 straight, with its slack on ``clk_through``, from the synthesis step of each
@@ -413,22 +416,22 @@ Unit           From                      To (worst)                  Slack      
 ============== ========================= =========================== ========== =======
 erm_combine    ``uxp_cmb_beat``          ``cmb_scr_rd_valid``        229.8 ps   2ba462d
 erm_cq_writer  ``regs_cq_cfg``           ``cq_seq_ready``            770.7 ps   de2c682
-erm_pkt_rx     ``cnt_rx_hold``           ``s_axis_rx_tready``        1,213.2 ps 97c97e2
+erm_pkt_rx     ``cnt_rx_hold``           ``s_axis_rx_tready``        1,213.2 ps 6643e33
 erm_pkt_tx     ``seq_tx_ctx_keys``       ``tx_uxp_host_start``       562.9 ps   18267d9
 erm_pkt_tx     ``uxp_tx_ctl_valid``      ``tx_uxp_ctl_ready``        952.2 ps   18267d9
 erm_regs       ``rst_n``                 ``s_axil_awready``          1,035.9 ps 53336b6
 erm_scratch    ``cmb_scr_rd_addr``       ``scr_tx_rd_ready``         172.8 ps   97c97e2
-erm_coll_seq   ``cq_seq_ready``          ``seq_cq_cpl``              393.8 ps   3d53df4
-erm_coll_seq   ``comm_all_destroy_comm`` ``seq_uxp_snap_valid``      840.6 ps   3d53df4
-erm_coll_seq   ``scr_seq_free_pages``    ``seq_sq_free_pages``       1,183.5 ps 3d53df4
-erm_comm_table ``seq_comm_rd_valid``     ``comm_seq_commit_ready``   990.6 ps   3d53df4
+erm_coll_seq   ``cq_seq_ready``          ``seq_cq_cpl``              404.7 ps   6643e33
+erm_coll_seq   ``comm_all_destroy_comm`` ``seq_uxp_snap_valid``      787.9 ps   6643e33
+erm_coll_seq   ``scr_seq_free_pages``    ``seq_sq_free_pages``       1,181.7 ps 6643e33
+erm_comm_table ``seq_comm_admit_valid``  ``comm_seq_rd_ready``       996.8 ps   6643e33
 erm_dma        ``seq_dma_load``          ``dma_seq_load_ready``      −138.9 ps  e286c40
 erm_dma        ``seq_dma_wb``            ``dma_seq_wb_ready``        254.5 ps   e286c40
 erm_dma        ``seq_dma_ctx_keys``      ``dma_scr_rd_valid``        658.6 ps   e286c40
-erm_uxp        ``cmb_uxp_done_valid``    ``uxp_tx_local_send_valid`` 329.9 ps   7ac1da9
-erm_uxp        ``seq_uxp_kill_ctx``      ``uxp_comm_user_gen``       739.5 ps   7ac1da9
-erm_uxp        ``rx_uxp_beat``           ``uxp_seq_post_ready``      1,058.0 ps 7ac1da9
-erm_uxp        ``seq_uxp_post_valid``    ``uxp_rx_beat_ready``       1,075.6 ps 7ac1da9
+erm_uxp        ``cmb_uxp_done_valid``    ``uxp_tx_local_send_valid`` 312.8 ps   6643e33
+erm_uxp        ``seq_uxp_kill_ctx``      ``uxp_comm_user_gen``       644.1 ps   6643e33
+erm_uxp        ``rx_uxp_beat_valid``     ``uxp_seq_post_ready``      1,049.2 ps 6643e33
+erm_uxp        ``seq_uxp_post_valid``    ``uxp_rx_beat_ready``       1,063.7 ps 6643e33
 ============== ========================= =========================== ========== =======
 
 Layout settings
@@ -552,9 +555,12 @@ Every figure below comes from this tree with the constraints above, and
 names the make target and the commit it comes from. Five units drive their
 ports from flops on this tree: the combine path from commit 2ba462d on, the
 communicator table and the sequencer from 3d53df4, the DMA engine from
-e286c40 and the match pipeline from 7ac1da9. Their rows come from those
-commits. Every other unit has the same RTL on every commit named here, from
-edf13a8 on, or from 2222216 on for the fetch unit, so the commits of its
+e286c40 and the match pipeline from 7ac1da9. The RTL of four units changed
+again on 6643e33, and their rows come from that commit: the communicator
+table, the receive parser, the match pipeline and the sequencer (see
+Layout). The rows of the combine path and the DMA engine come from the
+commits above. Every other unit has the same RTL on every commit named here,
+from edf13a8 on, or from 2222216 on for the fetch unit, so the commits of its
 rows differ only in the constraints. A unit whose port budgets a later
 commit changed was laid out again. Every run used four tool threads on a
 machine shared with the simulations of other jobs, so wall times vary by a
@@ -575,32 +581,38 @@ estimate or misses recovery.
 =================================== ============== ============== ==============================================
 Figure                              HPC build      AI build       Measured by
 =================================== ============== ============== ==============================================
-cells in the block                  1,146,382      1,195,123      ``make synth SYNTH_TOPS=erm_top``
-registers in the block              221,661        234,017        ``make synth SYNTH_TOPS=erm_top``
+cells in the block                  1,144,747      1,191,821      ``make synth SYNTH_TOPS=erm_top``
+registers in the block              221,716        234,072        ``make synth SYNTH_TOPS=erm_top``
 macros in the block                 620            620            ``make synth SYNTH_TOPS=erm_top``
-area in the block (um2)             467,192        473,943        ``make synth SYNTH_TOPS=erm_top``
-estimated setup slack of the block  59.8 ps        57.1 ps        ``make synth SYNTH_TOPS=erm_top``
+area in the block (um2)             467,065        473,640        ``make synth SYNTH_TOPS=erm_top``
+estimated setup slack of the block  36.1 ps        19.5 ps        ``make synth SYNTH_TOPS=erm_top``
 reset release slack of the block    2,098.2 ps     2,098.2 ps     ``make synth SYNTH_TOPS=erm_top``
 =================================== ============== ============== ==============================================
 
-Both columns come from commit 7ac1da9, with ``SYNTH_BUILDS=hpc`` and
-``SYNTH_BUILDS=ai`` in turn. The whole block needs about 7 GB in synthesis,
-and on this machine the kernel's out-of-memory killer has stopped whole-block
-runs while simulations of other jobs held most of the memory, so each build
-is synthesized alone, without the units. On commit 2222216, before the
-units' ports came from flops, the block met the clock by 74.1 ps (HPC) and
-22.4 ps (AI).
+Both columns come from commit 6643e33, from one run of ``make synth
+SYNTH_TOPS=erm_top``, which synthesizes the two builds in turn and leaves
+out the units. The whole block needs about 7 GB in synthesis, and on this
+machine the kernel's out-of-memory killer has stopped whole-block runs while
+simulations of other jobs held most of the memory, so the block is
+synthesized without the units and with no layout beside it. On commit
+7ac1da9 the block met the clock by 59.8 ps (HPC) and 57.1 ps (AI), and on
+commit 2222216, before the units' ports came from flops, by 74.1 ps and
+22.4 ps.
 
-In the HPC build the four worst paths of the block lie inside the ALU's FP64
-adders, from ``u_alu/g_hpc.g_fp64[13].u_fadd.subtract_q2`` to
-``u_alu/g_hpc.g_fp64[13].u_fadd.sum_q3[56]`` with 59.8 ps. In the AI build
-the worst crosses from the register block to the completion writer
-(``u_regs/u_queues.cq_enable_q[0]`` to ``u_cq_writer/ready_q[13]``) with
-57.1 ps. Another runs from the match pipeline's combine FIFO
-(``u_uxp/u_cmb_fifo.rd_ptr_q[0]``) through the combine path into the ALU
-(``u_alu/g_fp32[9].u_fadd.align_shift_q1[1]``) with 65.3 ps, so it crosses
-three units in one cycle. Every path through the ports that only whole-block
-synthesis times (see Constraints) therefore meets the clock in both builds.
+In the HPC build the worst paths of the block lie inside the ALU's FP64
+adders, from ``u_alu/g_hpc.g_fp64[9].u_fadd.small_aligned_q2[0]`` to
+``u_alu/g_hpc.g_fp64[9].u_fadd.sum_q3[56]`` with 36.1 ps. The worst path
+between units crosses from the register block to the completion writer
+(``u_regs/u_queues.cq_enable_q[3]`` to ``u_cq_writer/ready_q[12]``) with
+43.7 ps. In the AI build that crossing is the worst path of the block
+(``u_regs/u_queues.cq_enable_q[9]`` to ``u_cq_writer/ready_q[8]``) with
+19.5 ps. On 7ac1da9 it had 57.1 ps, although neither unit's RTL has changed
+since. The worst path of the sequencer in the AI block
+(``u_coll_seq/u_sched.e1_evt_q[27]`` to
+``u_coll_seq/u_start.pending_q[11][8]``) has 31.1 ps. The estimate of the
+block is that of its worst path, so every path through the ports that only
+whole-block synthesis times (see Constraints), and every chain through two
+units, meets the clock in both builds.
 The core reset leaves the synchronizer's flop through inverters that drive
 about 63,000 pins each, and its recovery meets the clock by 2,098.2 ps with
 those nets unbuffered.
@@ -671,22 +683,22 @@ longer than its share of the cycle.
      - ``uxp_cmb_beat[1270]`` to ``u_operand.forward_line_q[919]``
    * - erm_pkt_rx
      - HPC
-     - 32,172
-     - 4,670
+     - 32,300
+     - 4,671
      - 0
-     - 1.6 ps
-     - 1,534.5 ps
-     - 97c97e2
-     - ``u_line_fifo.rd_ptr_q[0]`` to ``rx_uxp_beat[951]``
+     - 4.2 ps
+     - 1,531.0 ps
+     - 6643e33
+     - ``u_side_fifo.rd_ptr_q[0]`` to ``rx_uxp_beat[963]``
    * - erm_comm_table
      - HPC
-     - 32,760
-     - 47,064
+     - 32,836
+     - 47,062
      - 104
-     - 4.8 ps
+     - 1.1 ps
      - 1,672.4 ps
-     - 3d53df4
-     - ``u_state.s1_op_q[309]`` to ``u_drain.stored_q[10]``
+     - 6643e33
+     - ``uxp_comm_user_valid`` to ``u_user_fifo.count_q[3]``
    * - erm_cq_writer
      - HPC
      - 33,649
@@ -716,13 +728,13 @@ longer than its share of the cycle.
      - ``u_xlate.entry_vpage_q[2][4]`` to ``scr_tx_rd_ready``
    * - erm_coll_seq
      - HPC
-     - 158,060
-     - 36,726
+     - 158,886
+     - 36,795
      - 60
-     - 6.0 ps
+     - 45.3 ps
      - 1,557.8 ps
-     - 3d53df4
-     - ``u_admit.cmd_q[39]`` to ``seq_wd_start_valid``
+     - 6643e33
+     - ``u_issue.cpl_out_cq_hot[5]`` to ``seq_cq_cpl_valid``
    * - erm_alu
      - HPC
      - 159,518
@@ -732,6 +744,15 @@ longer than its share of the cycle.
      - 1,744.1 ps
      - 97c97e2
      - ``subtract_q2`` to ``sum_q3[47]``
+   * - erm_uxp
+     - HPC
+     - 288,122
+     - 113,505
+     - 234
+     - 12.2 ps
+     - 1,616.3 ps
+     - 6643e33
+     - ``u_match.rx_hdr_m1[67]`` to ``u_match.u_holdoff_local.entry_q[1][134]``
    * - erm_dma
      - HPC
      - 289,065
@@ -741,15 +762,6 @@ longer than its share of the cycle.
      - 1,685.1 ps
      - e286c40
      - ``u_rd_req.u_load_fifo.rd_ptr_q`` to ``u_busy.queued_q[26][7]``
-   * - erm_uxp
-     - HPC
-     - 291,489
-     - 113,670
-     - 234
-     - 6.1 ps
-     - 1,616.3 ps
-     - 7ac1da9
-     - ``u_match.rx_hdr_m1[66]`` to ``u_match.u_holdoff_local.entry_q[7][92]``
    * - erm_regs
      - AI
      - 17,736
@@ -770,13 +782,13 @@ longer than its share of the cycle.
      - ``in_right[25]`` to ``align_shift_q1[2]``
    * - erm_coll_seq
      - AI
-     - 157,920
-     - 36,731
+     - 158,452
+     - 36,765
      - 60
-     - 12.4 ps
+     - 38.7 ps
      - 1,557.8 ps
-     - 3d53df4
-     - ``u_issue.u_wb_out.rd_ptr_q[1]`` to ``seq_dma_wb[105]``
+     - 6643e33
+     - ``u_admit.pages_q[5]`` to ``seq_wd_start_valid``
    * - erm_dma
      - AI
      - 353,015
@@ -812,7 +824,7 @@ tests, which therefore cannot run on a netlist, and the log of a netlist run
 says so. No check of ``p2_one_chunk`` depends on them.
 
 The netlists are those of ``make synth SYNTH_TOPS=erm_top`` on commit
-7ac1da9 (see Synthesis), and both builds ran ``make gate`` on them
+6643e33 (see Synthesis), and both builds ran ``make gate`` on them
 (``make gate`` and ``make gate GATE_BUILD=ai``).
 
 =========================== ======= ========== =========================================
@@ -826,7 +838,7 @@ reset from X                AI      netlist    pass, 6,541 output checks
 ``p2_one_chunk``            AI      netlist    pass, 2,072 cycles, 2 packets, 4 completions
 =========================== ======= ========== =========================================
 
-``make gate`` took 1.5 min for its three runs on the HPC build and 1.6 min
+``make gate`` took 0.8 min for its three runs on the HPC build and 0.7 min
 on the AI build.
 
 Layout
@@ -918,28 +930,28 @@ the unit, with synthesis, layout and equivalence.
      - 2.3 min
    * - erm_pkt_rx
      - HPC
-     - 42.4 ps
-     - 290.9 ps
-     - 25.9 ps
-     - 12.6 ps
+     - 38.3 ps
+     - 289.1 ps
+     - 4.5 ps
+     - 5.5 ps
      - 0
-     - 42,774 of 42,774
-     - 0 + 422
+     - 42,624 of 42,624
+     - 0 + 0
      - proved
-     - 97c97e2
-     - 2.6 min
+     - 6643e33
+     - 1.2 min
    * - erm_comm_table
      - HPC
-     - 26.3 ps
-     - 159.1 ps
-     - 54.6 ps
-     - 8.2 ps
+     - 10.5 ps
+     - 165.2 ps
+     - 19.3 ps
+     - 9.1 ps
      - 0
-     - 52,866 of 52,866
-     - 246 + 2,658
+     - 52,516 of 52,516
+     - 228 + 3,034
      - proved
-     - 3d53df4
-     - 4.9 min
+     - 6643e33
+     - 2.7 min
    * - erm_cq_writer
      - HPC
      - 56.0 ps
@@ -978,16 +990,16 @@ the unit, with synthesis, layout and equivalence.
      - 9.6 min
    * - erm_coll_seq
      - HPC
-     - 37.6 ps
-     - 290.9 ps
-     - 57.5 ps
-     - 7.3 ps
+     - 46.2 ps
+     - 302.4 ps
+     - 33.7 ps
+     - 12.7 ps
      - 0
-     - 195,118 of 195,118
-     - 1,116 + 2,686
+     - 201,759 of 201,759
+     - 5,861 + 3,671
      - proved
-     - 3d53df4
-     - 6.3 min
+     - 6643e33
+     - 6.1 min
    * - erm_alu
      - HPC
      - 207.1 ps
@@ -1000,6 +1012,18 @@ the unit, with synthesis, layout and equivalence.
      - proved
      - 97c97e2
      - 9.2 min
+   * - erm_uxp
+     - HPC
+     - 145.1 ps
+     - 355.5 ps
+     - 20.4 ps
+     - 13.7 ps
+     - 0
+     - 390,580 of 390,580
+     - 5,558 + 8,210
+     - proved
+     - 6643e33
+     - 14.1 min
    * - erm_dma
      - HPC
      - 79.9 ps
@@ -1012,18 +1036,6 @@ the unit, with synthesis, layout and equivalence.
      - proved
      - e286c40
      - 19.9 min
-   * - erm_uxp
-     - HPC
-     - 118.2 ps
-     - 331.3 ps
-     - 41.0 ps
-     - 3.9 ps
-     - 0
-     - 390,243 of 390,243
-     - 4,382 + 9,154
-     - proved
-     - 7ac1da9
-     - 19.2 min
    * - erm_regs
      - AI
      - 260.2 ps
@@ -1050,16 +1062,16 @@ the unit, with synthesis, layout and equivalence.
      - 10.2 min
    * - erm_coll_seq
      - AI
-     - 48.5 ps
-     - 299.9 ps
-     - 6.0 ps
-     - 8.7 ps
+     - 23.2 ps
+     - 296.9 ps
+     - 53.3 ps
+     - 10.9 ps
      - 0
-     - 196,539 of 196,539
-     - 2,271 + 3,060
+     - 200,759 of 200,759
+     - 6,591 + 3,014
      - proved
-     - 3d53df4
-     - 6.6 min
+     - 6643e33
+     - 7.0 min
    * - erm_dma
      - AI
      - 62.5 ps
@@ -1080,19 +1092,19 @@ erm_watchdog   HPC   8,427   0      3,155
 erm_counters   HPC   14,929  4      29,487
 erm_regs       HPC   24,562  0      6,913
 erm_sq_fetch   HPC   29,221  16     15,027
-erm_pkt_rx     HPC   40,820  0      11,209
+erm_pkt_rx     HPC   40,670  0      11,210
 erm_cq_writer  HPC   42,884  16     19,569
 erm_combine    HPC   53,228  23     16,723
-erm_comm_table HPC   56,529  104    109,158
+erm_comm_table HPC   55,808  104    109,154
 erm_pkt_tx     HPC   62,364  32     31,202
 erm_scratch    HPC   104,155 64     230,397
 erm_alu        HPC   176,640 0      51,382
-erm_coll_seq   HPC   198,838 60     84,558
+erm_coll_seq   HPC   205,397 60     84,714
 erm_dma        HPC   391,710 73     219,002
-erm_uxp        HPC   401,767 234    259,782
+erm_uxp        HPC   403,936 234    259,410
 erm_regs       AI    24,578  0      6,914
 erm_alu        AI    161,006 0      45,771
-erm_coll_seq   AI    199,832 60     84,569
+erm_coll_seq   AI    201,121 60     84,645
 erm_dma        AI    448,821 73     239,552
 ============== ===== ======= ====== =========
 
@@ -1113,14 +1125,20 @@ slack is 62.5 ps on 8eb36e3. A run with its hold repair aiming 10 ps above
 zero instead of 5 added about 8,400 hold buffers and stopped in global
 routing on congestion, so the margin stays at 5 ps.
 
-The rows of ``erm_combine``, ``erm_comm_table``, ``erm_coll_seq``,
-``erm_uxp`` and ``erm_dma`` come from the RTL that drives their ports from
-flops. These units were laid out again, each on the first commit of this
-branch that held its final RTL (2ba462d, 3d53df4, 7ac1da9 and e286c40), and
-the AI DMA engine on 8eb36e3, which has the same DMA RTL as e286c40 and the
-2 um halo. Later commits change one comment in the match pipeline and
-checker files, which synthesis does not read. Every other unit was not laid out again, because neither its RTL
-nor a constraint at its ports changed after the commit of its row. Those
+The rows of ``erm_pkt_rx``, ``erm_comm_table``, ``erm_uxp`` and
+``erm_coll_seq`` (both builds) come from commit 6643e33, where the RTL of
+these four units last changed. The communicator table makes a creating
+commit after a destroy wait for a quiet time of its own, the receive parser
+passes the communicator's state with each header and peer abort (two more
+fields), the match pipeline counts arrivals whose context ended before the
+match, and the sequencer sends counter events for late peer aborts. The
+new fields cross only these units' ports, and no constraint changed with
+them. The rows of ``erm_combine`` and ``erm_dma`` come from the RTL that
+drives their ports from flops, each laid out on the first commit that held
+it (2ba462d and e286c40), and the AI DMA engine on 8eb36e3, which has the
+same DMA RTL as e286c40 and the 2 um halo. Every other unit was not laid out
+again, because neither its RTL nor a constraint at its ports changed after
+the commit of its row. Those
 rows on commits before 97c97e2 stand for the final constraints, because no
 later commit changed a constraint at their ports. ``erm_watchdog`` and
 ``erm_counters`` (edf13a8) have no port that a later commit touched. The
@@ -1145,8 +1163,9 @@ Four units differ between the builds: the ALU, the sequencer, the register
 block and the DMA engine. Only these need a layout from the AI build (``make
 pnr PNR_BUILD=ai``), and their rows are in the layout tables above with
 ``AI`` in the build column. The register block (53336b6), the ALU (97c97e2)
-and the sequencer (3d53df4) pass. The sequencer has 48.5 ps of setup slack
-at the slow corner and 6.0 ps of hold slack there. The DMA engine (8eb36e3)
+and the sequencer (6643e33) pass. The sequencer has 23.2 ps of setup slack
+at the slow corner, against 46.2 ps in the HPC build, and 10.9 ps of hold
+slack at the fast one. The DMA engine (8eb36e3)
 meets setup with 62.5 ps and misses hold by 2.6 ps into a hold-queue macro
 (see Layout).
 
@@ -1154,17 +1173,25 @@ Run times
 ~~~~~~~~~
 
 The layout table above gives the wall time of each ``make pnr`` run. The
-other runs of commit 7ac1da9 took:
+other runs of commit 6643e33 took:
 
-================================================== ========= ============================================================
-Run                                                Wall time Load
-================================================== ========= ============================================================
-``make synth SYNTH_BUILDS=hpc SYNTH_TOPS=erm_top`` 4.0 min   beside the end of one layout and other jobs' simulations
-``make synth SYNTH_BUILDS=ai SYNTH_TOPS=erm_top``  4.5 min   beside other jobs' simulations
-``make gate``                                      1.5 min   beside other jobs' simulations
-``make gate GATE_BUILD=ai``                        1.6 min   beside other jobs' simulations
-================================================== ========= ============================================================
+=========================================== ========= =========================
+Run                                         Wall time Load
+=========================================== ========= =========================
+``make synth SYNTH_TOPS=erm_top``, HPC part 2.7 min   alone on the machine
+``make synth SYNTH_TOPS=erm_top``, AI part  2.9 min   alone on the machine
+``make gate``                               0.8 min   alone on the machine
+``make gate GATE_BUILD=ai``                 0.7 min   alone on the machine
+=========================================== ========= =========================
 
-The ``make pnr`` run of ``erm_uxp`` took 19.2 minutes, beside a layout of the
-DMA engine. On commit 2222216 it had taken 59.6 minutes, 37 of them in
-equivalence beside two other layouts.
+On commit 7ac1da9 the whole-block synthesis had taken 4.0 min (HPC) and
+4.5 min (AI), and ``make gate`` 1.5 min and 1.6 min, beside other jobs'
+simulations.
+
+The ``make pnr`` run of ``erm_uxp`` took 14.1 minutes on 6643e33. It ran
+beside the layouts of the receive parser and the communicator table for its
+first 3 minutes, and beside other jobs' simulations for part of the run. The
+two builds of the sequencer were laid out side by side. On 7ac1da9 the run of
+``erm_uxp`` had taken 19.2 minutes, beside a layout of the DMA engine, and
+on commit 2222216 it took 59.6 minutes, 37 of them in equivalence beside
+two other layouts.
