@@ -1506,21 +1506,21 @@ Synthesis, layout and netlist tests
 
 These were run on this tree, with the split port budgets of *Physical
 design*, Constraints, which also gives every table. The whole block and the
-netlist tests come from commit 7ac1da9, whose units drive the ports that
-missed before from flops, and each layout names its commit there. Every
+netlist tests come from commit 6643e33, whose RTL is that of this tree, and
+each layout names its commit there. Every
 run used four tool threads on a machine shared with the simulations of other
 jobs.
 
 ============================================ ==========================================================
 Run                                          Result
 ============================================ ==========================================================
-``make synth SYNTH_TOPS=erm_top``, HPC build pass, 59.8 ps of estimated slack and 2,098.2 ps on the
-                                             reset release (7ac1da9)
-``make synth SYNTH_TOPS=erm_top``, AI build  pass, 57.1 ps of estimated slack and 2,098.2 ps on the
-                                             reset release (7ac1da9)
+``make synth SYNTH_TOPS=erm_top``, HPC build pass, 36.1 ps of estimated slack and 2,098.2 ps on the
+                                             reset release (6643e33)
+``make synth SYNTH_TOPS=erm_top``, AI build  pass, 19.5 ps of estimated slack and 2,098.2 ps on the
+                                             reset release (6643e33)
 ``make gate``                                reset from X on the RTL and the netlist, and
-                                             ``p2_one_chunk`` on the netlist, pass (7ac1da9)
-``make gate GATE_BUILD=ai``                  the same three pass (7ac1da9)
+                                             ``p2_one_chunk`` on the netlist, pass (6643e33)
+``make gate GATE_BUILD=ai``                  the same three pass (6643e33)
 ``make pnr``, HPC build                      all 14 units pass. Every net is routed with no DRC
                                              violation, setup and hold are met at both corners, and
                                              every routed netlist is proved equal to its RTL.
