@@ -633,8 +633,8 @@ class tb_host_mem;
   function void step_write_response();
     if (b_shown != null && vif.bvalid) begin
       if (!vif.bready) return;
+      b_shown.resp_cycle = tb_cycle;
       if (b_shown.resp == AXI_RESP_OKAY) acknowledge(b_shown);
-      else b_shown.resp_cycle = tb_cycle;
       void'(b_q[b_shown.id].pop_front());
       b_shown = null;
     end

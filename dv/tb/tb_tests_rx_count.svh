@@ -24,14 +24,20 @@ class tb_tests_rx_count;
   // context is looked up a few cycles after the header and the entry is posted before its write.
   localparam int LIVE_MARGIN = 32;
 
+  // The last write response of the destination also reaches the context a few cycles after
+  // its handshake, so an abort taken this close after it may still find the context waiting.
+  localparam int RESPONSE_MARGIN = 4;
+
   // what lands beside the partner's chunk
   localparam int RETRY = 0;
   localparam int ABORT = 1;
   localparam int TWIN = 2;
 
-  // outcomes of a sweep
+  // outcomes of a sweep, the third for an abort that a context ignores once its writes are in
   localparam int LIVE = 0;
   localparam int GONE = 1;
+  localparam int ANSWERED = 2;
+  localparam int OUTCOMES = 3;
 
   function new(tb_env env);
     this.env = env;
@@ -71,8 +77,9 @@ class tb_tests_rx_count;
 
   task start();
     rx.start();
-    env.sb.check_packets = 1'b0;
-    env.mem[0].log_reads = 1'b1;
+    env.sb.check_packets  = 1'b0;
+    env.mem[0].log_reads  = 1'b1;
+    env.mem[0].log_writes = 1'b1;
   endtask
 
   function int next_seq(tb_comm_cfg cc);
@@ -88,6 +95,31 @@ class tb_tests_rx_count;
 
   function longint unsigned written_cycle(tb_expect ex);
     return env.mem[0].cpl_write_cycle.exists(ex.tag) ? env.mem[0].cpl_write_cycle[ex.tag] : 0;
+  endfunction
+
+  // The cycle of the write response that completed our destination, taking each byte's first
+  // OKAY response among the bursts logged since entry first, or 0 while a byte has none.
+  function longint unsigned destination_answered(tb_coll coll, int first);
+    longint unsigned dst = coll.dst[0];
+    longint unsigned answered[longint unsigned];
+    longint unsigned last = 0;
+    for (int i = first; i < env.mem[0].write_log.size(); i++) begin
+      tb_axi_burst burst = env.mem[0].write_log[i];
+      if (burst.resp != tb_host_mem::AXI_RESP_OKAY || burst.resp_cycle == 0) continue;
+      if (!env.mem[0].burst_touches(burst, dst, coll.length)) continue;
+      foreach (burst.lines[beat]) begin
+        longint unsigned line_addr = burst.lines[beat] * LINE_BYTES;
+        for (int b = 0; b < KEEP_W; b++) begin
+          longint unsigned addr = line_addr + b;
+          if (!burst.strobes[beat][b] || addr < dst || addr >= dst + coll.length) continue;
+          if (!answered.exists(addr) || burst.resp_cycle < answered[addr])
+            answered[addr] = burst.resp_cycle;
+        end
+      end
+    end
+    if (answered.size() != coll.length) return 0;
+    foreach (answered[addr]) if (answered[addr] > last) last = answered[addr];
+    return last;
   endfunction
 
   // abort packets of a collective that engine 0 sent since log entry first
@@ -163,9 +195,10 @@ class tb_tests_rx_count;
     return LIVE;
   endfunction
 
-  function void check_sweep(int tally[2], string what);
-    $display("RXC %s: %0d found the context live, %0d found it finished", what, tally[LIVE],
-             tally[GONE]);
+  function void check_sweep(int tally[OUTCOMES], string what);
+    $display(
+        "RXC %s: %0d found the context live, %0d found it live with its writes answered, %0d found it finished",
+        what, tally[LIVE], tally[ANSWERED], tally[GONE]);
     if (tally[LIVE] == 0 || tally[GONE] == 0)
       tb_report::fail($sformatf("%s: the sweep did not cross the end of the collective", what));
   endfunction
@@ -178,7 +211,7 @@ class tb_tests_rx_count;
   task watchdog_retry();
     tb_comm_cfg cc;
     int calibration = -1;
-    int tally[2] = '{0, 0};
+    int tally[OUTCOMES] = '{default: 0};
     start();
     env.sw[0].reg_write(REG_WATCHDOG_LIMIT, WATCHDOG_LIMIT);
     env.sw[0].reg_write(REG_RETRY_HOLDOFF, HOLDOFF);
@@ -193,7 +226,7 @@ class tb_tests_rx_count;
 
   // With a holdoff of 64 cycles, the resend of a retry taken 12 cycles before our abort
   // packet would fall due after the abort, so no retry of the sweep may get one.
-  task watchdog_once(tb_comm_cfg cc, int offset, inout int calibration, ref int tally[2]);
+  task watchdog_once(tb_comm_cfg cc, int offset, inout int calibration, ref int tally[OUTCOMES]);
     tb_peer peer = env.peer;
     bit calibrating = calibration < 0;
     int seq = next_seq(cc);
@@ -297,7 +330,7 @@ class tb_tests_rx_count;
     tb_comm_cfg cc;
     int calibration = -1;
     int offsets[$];
-    int tally[2] = '{0, 0};
+    int tally[OUTCOMES] = '{default: 0};
     string what = kind == RETRY ? "retries" : kind == ABORT ? "aborts" : "second copies";
     start();
     env.sw[0].reg_write(REG_RETRY_HOLDOFF, 4);
@@ -317,7 +350,8 @@ class tb_tests_rx_count;
     env.check_idle(0);
   endtask
 
-  task sweep_once(tb_comm_cfg cc, int kind, int offset, inout int calibration, ref int tally[2]);
+  task sweep_once(tb_comm_cfg cc, int kind, int offset, inout int calibration,
+                  ref int tally[OUTCOMES]);
     tb_peer peer = env.peer;
     bit calibrating = calibration < 0;
     int seq = next_seq(cc);
@@ -327,7 +361,9 @@ class tb_tests_rx_count;
     tb_packet chunk;
     tb_packet extra = null;
     longint unsigned written;
+    longint unsigned answered;
     int log_start = env.transport.tx_log.size();
+    int write_start = env.mem[0].write_log.size();
     int unsigned prior[12], later[12];
     string where = calibrating ? "calibration" : $sformatf(
         "%s offset %0d", kind == RETRY ? "retry" : kind == ABORT ? "abort" : "copy", offset
@@ -369,24 +405,30 @@ class tb_tests_rx_count;
     if (extra != null) review.wait_delivered(extra, 20000);
     review.idle(150);
 
-    written = written_cycle(ex);
+    written  = written_cycle(ex);
+    answered = destination_answered(coll, write_start);
     if (calibrating) begin
       calibration = int'(longint'(written) - longint'(chunk.header_cycle));
-      $display("RXC calibration: completion entry written %0d cycles after the partner's chunk",
-               calibration);
+      $display(
+          "RXC calibration: completion entry written %0d cycles after the partner's chunk and %0d after the last write response",
+          calibration, longint'(written) - longint'(answered));
       rx.finish_peer(peer, where);
       return;
     end
     rx.counters(0, cc.comm, later);
     $display(
-        "RXC %s: header %0d cycles from the partner's chunk and %0d from the entry write, %0d resends, counters rose by%s",
+        "RXC %s: header %0d cycles from the partner's chunk, %s and %0d from the entry write, %0d resends, counters rose by%s",
         where, longint'(extra.header_cycle) - longint'(chunk.header_cycle),
+        answered == 0 ? "no last write response" : $sformatf
+        ("%0d from the last write response", longint'(extra.header_cycle) - longint'(answered)),
         longint'(extra.header_cycle) - longint'(written), rx.resends_of(
         coll, 0, int'(peer.hdr[send].step), int'(peer.hdr[send].chunk)), rises_text(prior, later));
     case (kind)
       RETRY:
       check_retry(coll, peer, send, chunk, extra, written, log_start, prior, later, where, tally);
-      ABORT: check_abort(coll, peer, send, extra, written, log_start, prior, later, where, tally);
+      ABORT:
+      check_abort(coll, peer, send, extra, answered, written, log_start, prior, later, where,
+                  tally);
       default: check_twin(coll, chunk, extra, written, log_start, prior, later, where, tally);
     endcase
     review.check_release(coll, cc.peer_rank);
@@ -397,7 +439,7 @@ class tb_tests_rx_count;
   // ahead of the partner's chunk is one the partner sent before its data, so it must be resent.
   function void check_retry(tb_coll coll, tb_peer peer, int send, tb_packet chunk, tb_packet retry,
                             longint unsigned written, int log_start, int unsigned prior[12],
-                            int unsigned later[12], string where, ref int tally[2]);
+                            int unsigned later[12], string where, ref int tally[OUTCOMES]);
     int unsigned rcvd = later[CNT_RETRY_RCVD] - prior[CNT_RETRY_RCVD];
     int unsigned stale = later[CNT_STALE_DROP] - prior[CNT_STALE_DROP];
     int resends = rx.resends_of(coll, 0, int'(peer.hdr[send].step), int'(peer.hdr[send].chunk));
@@ -443,18 +485,24 @@ class tb_tests_rx_count;
     check_rises(prior, later, expected, where);
   endfunction
 
-  // A live context aborts with PEER_ABORT, counts nothing and sends its own abort, and a
-  // finished one leaves the abort to STALE_DROP with no answer.
+  // A context still waiting for a write response of its destination aborts with PEER_ABORT,
+  // counts nothing and sends its own abort. Once its last write is answered it ignores the
+  // abort and completes OK, and after its completion is posted the abort counts STALE_DROP.
   function void check_abort(tb_coll coll, tb_peer peer, int send, tb_packet abort_in,
-                            longint unsigned written, int log_start, int unsigned prior[12],
-                            int unsigned later[12], string where, ref int tally[2]);
+                            longint unsigned answered, longint unsigned written, int log_start,
+                            int unsigned prior[12], int unsigned later[12], string where,
+                            ref int tally[OUTCOMES]);
     tb_expect ex = coll.expects[0];
     tb_packet found[$];
     int expected[12] = '{default: 0};
+    longint unsigned header = abort_in.header_cycle;
     bit peer_abort = ex.done && ex.seen.status == ST_PEER_ABORT;
+    bit stale = later[CNT_STALE_DROP] != prior[CNT_STALE_DROP];
     bit known;
-    int side = side_of(abort_in.header_cycle, written, known);
+    int side = side_of(header, written, known);
     aborts_out(coll, log_start, found);
+
+    // aborted
     if (peer_abort) begin
       expected[CNT_ABORT] = 1;
       check_rises(prior, later, expected, where);
@@ -463,38 +511,70 @@ class tb_tests_rx_count;
         tb_report::fail($sformatf(
                         "%s: an abort taken %0d cycles after the completion write ended the collective",
                         where,
-                        abort_in.header_cycle - written
+                        header - written
                         ));
-    end else begin
-      expected[CNT_STALE_DROP] = 1;
-      expected[CNT_COMPLETION] = 1;
-      if (later[CNT_STALE_DROP] - prior[CNT_STALE_DROP] != 1)
+      else if (answered != 0 && header >= answered + RESPONSE_MARGIN)
         tb_report::fail($sformatf(
-                        "%s: the collective completed OK and STALE_DROP rose by %0d for one abort",
+                        "%s: an abort taken %0d cycles after the destination's last write response ended the collective",
                         where,
-                        later[CNT_STALE_DROP] - prior[CNT_STALE_DROP]
+                        header - answered
                         ));
-      else check_rises(prior, later, expected, where);
-      if (found.size() != 0)
-        tb_report::fail(
-            $sformatf(
-            "%s: %0d abort packets sent by a collective that completed OK", where, found.size()));
-      if (known && side == LIVE)
-        tb_report::fail($sformatf(
-                        "%s: an abort taken %0d cycles before the completion write was dropped",
-                        where,
-                        written - abort_in.header_cycle
-                        ));
+      tally[LIVE]++;
+      return;
     end
-    if (peer_abort) tally[LIVE]++;
-    else tally[GONE]++;
+
+    // completed OK, with STALE_DROP or with nothing
+    expected[CNT_STALE_DROP] = stale ? 1 : 0;
+    expected[CNT_COMPLETION] = 1;
+    if (later[CNT_STALE_DROP] - prior[CNT_STALE_DROP] > 1)
+      tb_report::fail($sformatf(
+                      "%s: the collective completed OK and STALE_DROP rose by %0d for one abort",
+                      where,
+                      later[CNT_STALE_DROP] - prior[CNT_STALE_DROP]
+                      ));
+    else check_rises(prior, later, expected, where);
+    if (found.size() != 0)
+      tb_report::fail(
+          $sformatf(
+          "%s: %0d abort packets sent by a collective that completed OK", where, found.size()));
+    if (answered == 0)
+      tb_report::fail($sformatf(
+                      "%s: the collective completed OK without a write response for every byte of its destination",
+                      where
+                      ));
+    if (stale && known && side == LIVE)
+      tb_report::fail($sformatf(
+                      "%s: an abort taken %0d cycles before the completion write was dropped",
+                      where,
+                      written - header
+                      ));
+    else if (stale && answered != 0 && header + RESPONSE_MARGIN <= answered)
+      tb_report::fail($sformatf(
+                      "%s: an abort taken %0d cycles before the destination's last write response was dropped",
+                      where,
+                      answered - header
+                      ));
+    if (!stale && known && side == GONE)
+      tb_report::fail($sformatf(
+                      "%s: an abort taken %0d cycles after the completion write counted nothing",
+                      where,
+                      header - written
+                      ));
+    if (!stale && answered != 0 && header < answered)
+      tb_report::fail($sformatf(
+                      "%s: an abort taken %0d cycles before the destination's last write response was ignored",
+                      where,
+                      answered - header
+                      ));
+    if (stale) tally[GONE]++;
+    else tally[ANSWERED]++;
   endfunction
 
   // A copy of a received chunk is a duplicate while the context is live, and data of a
   // finished collective, answered with one abort on the arriving handle, once it is not.
   function void check_twin(tb_coll coll, tb_packet chunk, tb_packet twin, longint unsigned written,
                            int log_start, int unsigned prior[12], int unsigned later[12],
-                           string where, ref int tally[2]);
+                           string where, ref int tally[OUTCOMES]);
     int unsigned duplicate = later[CNT_DUPLICATE] - prior[CNT_DUPLICATE];
     int unsigned late = later[CNT_SEQ_DROP] - prior[CNT_SEQ_DROP];
     int expected[12] = '{default: 0};
