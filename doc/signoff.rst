@@ -928,7 +928,7 @@ File                                Lines      Branches
 ``comm/erm_comm_banks.sv``          4 of 4     4 of 4
 ``comm/erm_comm_drain.sv``          5 of 5     18 of 18
 ``comm/erm_comm_pool_users.sv``     9 of 9     10 of 10
-``comm/erm_comm_state.sv``          48 of 49   54 of 56
+``comm/erm_comm_state.sv``          50 of 51   60 of 62
 ``common/erm_fifo.sv``              2 of 2     17 of 18
 ``common/erm_lzc.sv``               0 of 0     4 of 4
 ``common/erm_pipe_reg.sv``          3 of 3     12 of 12
@@ -984,9 +984,9 @@ File                                Lines      Branches
 ``scratch/erm_scratch_freelist.sv`` 10 of 10   24 of 24
 ``scratch/erm_scratch_xlate.sv``    28 of 28   36 of 36
 ``seq/erm_coll_seq.sv``             3 of 3     2 of 2
-``seq/erm_seq_abort.sv``            11 of 11   16 of 16
+``seq/erm_seq_abort.sv``            13 of 13   24 of 24
 ``seq/erm_seq_admit.sv``            54 of 58   88 of 90
-``seq/erm_seq_cpl.sv``              9 of 9     16 of 16
+``seq/erm_seq_cpl.sv``              17 of 17   22 of 22
 ``seq/erm_seq_ctx.sv``              25 of 25   50 of 50
 ``seq/erm_seq_drop_count.sv``       5 of 5     12 of 12
 ``seq/erm_seq_early.sv``            7 of 7     8 of 8
@@ -998,7 +998,7 @@ File                                Lines      Branches
 ``sq/erm_sq_fetch.sv``              28 of 28   46 of 46
 ``sq/erm_sq_stage.sv``              7 of 7     20 of 20
 ``uxp/erm_uxp.sv``                  27 of 27   53 of 54
-``uxp/erm_uxp_match.sv``            52 of 52   88 of 88
+``uxp/erm_uxp_match.sv``            53 of 53   98 of 98
 ``uxp/erm_uxp_pairs.sv``            34 of 34   46 of 46
 ``uxp/erm_uxp_pool.sv``             43 of 43   67 of 68
 ``uxp/erm_uxp_release.sv``          15 of 15   32 of 32
@@ -1007,8 +1007,8 @@ File                                Lines      Branches
 ``uxp/erm_uxp_steer.sv``            17 of 17   16 of 16
 =================================== ========== ==========
 
-Over the shipped RTL this is 1,126 of 1,137 line points (99.0%) and 2,064 of
-2,078 branch points (99.3%). The lowest files are ``erm_cq_moderation.sv``
+Over the shipped RTL this is 1,139 of 1,150 line points (99.0%) and 2,094 of
+2,108 branch points (99.3%). The lowest files are ``erm_cq_moderation.sv``
 at 9 of 10 branches (90.0%), so one more missed point there fails the target,
 and ``erm_seq_admit.sv`` at 54 of 58 lines (93.1%). Before exclusions four
 files were under 90% (``erm_ram_1p.sv``, ``erm_ram_1r1w.sv``,
@@ -1311,13 +1311,12 @@ proofs, covers and simulations passing, and 49 of 50 planted faults killed
 and one proved equivalent. On two cores ``make test`` ran 237 simulations,
 and ``make coverage`` spent 2,582 s of its processor time on builds.
 
-On the current tree (commit 3ee46bc, 335 test runs) ``.ci/run`` passed in
-2,670 s on eight cores: ``make lint`` 19 s, ``make elab`` 2 s, ``make test``
-1,840 s with six jobs (the memory cap) and 10,184 s of processor time,
-``make coverage`` 459 s, ``make formal`` 288 s and ``make mutants`` 63 s.
-The machine also ran a layout on two threads and one simulation of another
-clone, so this is no clean figure, and it is over the 30 minutes aimed at.
-Two cores were not measured on this tree.
+On the current tree (commit d23d184, 353 test runs; later commits change
+only documents) ``.ci/run`` passed in 2,485 s on eight cores with nothing
+else running: ``make lint`` 18 s, ``make elab`` 2 s, ``make test`` 1,747 s
+with six jobs (the memory cap) and 10,374 s of processor time, ``make
+coverage`` 533 s, ``make formal`` 128 s and ``make mutants`` 57 s. That is
+over the 30 minutes aimed at. Two cores were not measured on this tree.
 
 Earlier runs
 ~~~~~~~~~~~~

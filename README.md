@@ -146,7 +146,7 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | a communicator created again at g − 127, g − 128 and g + 1 of its destroyed generation g, around 0 and 255; its counters read at the `DESTROY` response and 2,000 cycles later with packets arriving 30 cycles either side | resends stored within the quota and freed by the destroy or by the commit past g, or counted stale; the destroyed communicator's counters unchanged after the response, but for the aborted allreduce's own entry in `ABORT`, written up to the destroy's finish | all pass on both builds | `make test` (recreate_gen_edges, destroy_counters_sweep, destroy_counters_live) |
 | completion entries of several contexts on one queue, a full queue, a burst answered with an error | one write burst per queue, phase bits across the wrap, the specification's error status | as specified | `make test` (cq_burst_wrap, cq_burst_full, cq_burst_error) |
 | completion entry from the writer's acceptance to the last beat of its burst on W | at most 80 cycles (destroy budget) | within 80 cycles in every destroy and reconfiguration test, asserted per entry | `make test` (reconfig, destroy_*, with `+destroy_stages`) |
-| functional cover points | every bin hit or excluded with a reason | 178 bins over the 283 top-level tests of the test list, every one hit or excluded with its reason | `make coverage` |
+| functional cover points | every bin hit or excluded with a reason | 178 bins over the 301 top-level tests of the test list, every one hit or excluded with its reason | `make coverage` |
 | line and branch coverage of the RTL | 90% of each file | 99.0% of line and 99.3% of branch points over all shipped RTL with the exclusions of `dv/coverage/exclusions.txt`, every file at 90% or more | `make coverage` |
 | planted faults | every one killed or proved equivalent, at most two waived | 72 of 73 killed and 1 proved equivalent, none waived, on this tree (rows 56 to 79 placed by hand on completion bursts, the destroy waits, the early-send bits and the release paths; row 8 left with its line) | `make mutants` |
 | proofs | all pass | 46 proofs, covers and simulations pass on this tree; every proof unbounded but the read reorder buffer's request order (19 cycles) | `make formal` |
@@ -155,7 +155,7 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | layout of the AI build's ALU, sequencer, register block and DMA engine | as above | ALU, sequencer (+23.2 ps, commit 6643e33) and register block pass; the DMA engine meets setup (62.5 ps) but misses hold by 2.6 ps at the fast corner into a hold-queue macro (missed), with every net routed, no DRC violation and its netlist proved equal, on commit 8eb36e3 | `make pnr PNR_BUILD=ai` |
 | netlist from unknown state leaves reset with every output known | pass | pass on both builds, netlists of commit 6643e33 | `make gate`, `make gate GATE_BUILD=ai` |
 | two-rank one-chunk test on the whole block's netlist | pass | pass on both builds (2,072 cycles), netlists of commit 6643e33 | `make gate`, `make gate GATE_BUILD=ai` |
-| `.ci/run` on a clean clone, two cores and eight cores | 90 minutes on two cores, about 30 on eight | on this tree 2,670 s in all (lint 19 s, elab 2 s, test 1,840 s, coverage 459 s, formal 288 s, mutants 63 s) on eight cores, with six test jobs (the memory cap) and beside one two-thread layout and one simulation, so not a clean figure and over the 30 minutes aimed at; two cores not measured on this tree (68 min 30 s on commit 5c73308) | `.ci/run` (sign-off checks, section CI time) |
+| `.ci/run` on a clean clone, two cores and eight cores | 90 minutes on two cores, about 30 on eight | on commit d23d184 2,485 s in all (lint 18 s, elab 2 s, test 1,747 s, coverage 533 s, formal 128 s, mutants 57 s) on eight cores with six test jobs (the memory cap) and nothing else running, over the 30 minutes aimed at; two cores not measured on this tree (68 min 30 s on commit 5c73308) | `.ci/run` (sign-off checks, section CI time) |
 
 The whole block is too large for one layout, so `make pnr` takes it unit by unit from one
 configuration and constraint file. The physical design
