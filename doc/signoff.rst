@@ -911,7 +911,7 @@ were hit. ``tb_dma_bw`` now passes in Verilator, so its waiver left
 same report as all 172 runs, point for point.
 
 The table below is the run of the chosen list in the last ``.ci/run`` of
-this tree (commit 3ee46bc), where every run passed or failed as listed, with
+this tree (commit d23d184), where every run passed or failed as listed, with
 the exclusions below taken out.
 
 Verilator gives one line point to each block of straight-line code, so a line
