@@ -1273,7 +1273,8 @@ destroy. Rows 114 and 115 showed that neither is safe, so it was replaced.
        abort packet to what the model checks only in directed tests.
      - ``rx_count_retry``, ``rx_count_watchdog_retry``, ``rx_count_abort``,
        ``rx_count_twin`` (exactly one row per packet in a sweep through the
-       completion)
+       completion), ``tb_seq`` (a peer abort whose context completes before
+       the sequencer's compare)
    * - 121
      - A packet judged unexpected before a destroy and stored after it
        would hold a pool entry that nothing frees, and the creating commit
