@@ -2006,6 +2006,30 @@ module tb_seq;
     return stale_drops.exists(comm) ? stale_drops[comm] : 0;
   endfunction
 
+  // STALE_DROP of every communicator and INVALID_COMM against the late aborts sent
+  function automatic void check_late_counts(string what, int n_comm, int stale_before[int],
+                                            int want_stale[int], int invalid_before,
+                                            int want_invalid);
+    for (int c = 0; c < n_comm; c++) begin
+      automatic int want = want_stale.exists(c) ? want_stale[c] : 0;
+      check(stale_of(c) - stale_before[c] == want, $sformatf(
+            "%s: comm %0d counts %0d STALE_DROP for %0d late aborts",
+            what,
+            c,
+            stale_of(
+                c
+            ) - stale_before[c],
+            want
+            ));
+    end
+    check(invalid_comms - invalid_before == want_invalid, $sformatf(
+          "%s: %0d INVALID_COMM for %0d late aborts",
+          what,
+          invalid_comms - invalid_before,
+          want_invalid
+          ));
+  endfunction
+
   // An abort packet that the receive parser saw for a live context, handed over as the
   // context posts its completion, so the sequencer compares it with a cleared key.
   task automatic late_abort(int ctx, int comm, int seq, bit comm_valid);
@@ -2074,22 +2098,8 @@ module tb_seq;
       end
     end
     repeat (20) @(negedge clk);
-    for (int c = 0; c < n_comm; c++) begin
-      automatic int want = late_stale.exists(c) ? late_stale[c] : 0;
-      check(stale_of(c) - stale_before[c] == want, $sformatf(
-            "late-abort flood: comm %0d counts %0d STALE_DROP for %0d late aborts",
-            c,
-            stale_of(
-                c
-            ) - stale_before[c],
-            want
-            ));
-    end
-    check(invalid_comms - invalid_before == late_invalid, $sformatf(
-          "late-abort flood: %0d INVALID_COMM for %0d late aborts",
-          invalid_comms - invalid_before,
-          late_invalid
-          ));
+    check_late_counts("late-abort flood", n_comm, stale_before, late_stale, invalid_before,
+                      late_invalid);
     check(late_meets >= LATE_MEETS, $sformatf(
           "late-abort flood: %0d of %0d late aborts met another completion", late_meets, late_sent
           ));
@@ -2324,22 +2334,8 @@ module tb_seq;
     storm_on = 1'b0;
     rx_seq_abort <= '0;
     repeat (10) @(negedge clk);
-    for (int c = 0; c < N_TEST_COMM; c++) begin
-      automatic int want = storm_stale.exists(c) ? storm_stale[c] : 0;
-      check(stale_of(c) - storm_stale_before[c] == want, $sformatf(
-            "late aborts in a destroy: comm %0d counts %0d STALE_DROP for %0d late aborts",
-            c,
-            stale_of(
-                c
-            ) - storm_stale_before[c],
-            want
-            ));
-    end
-    check(invalid_comms - storm_invalid_before == storm_invalid, $sformatf(
-          "late aborts in a destroy: %0d INVALID_COMM for %0d late aborts",
-          invalid_comms - storm_invalid_before,
-          storm_invalid
-          ));
+    check_late_counts("late aborts in a destroy", N_TEST_COMM, storm_stale_before, storm_stale,
+                      storm_invalid_before, storm_invalid);
     check(storm_held > 0, $sformatf(
           "late aborts in a destroy: the holding register full for %0d cycles, %0d completions held",
           storm_full,
