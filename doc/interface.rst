@@ -1067,13 +1067,12 @@ every rank. The creating commit then waits until the destroyed incarnation
 has drained here: no context or pool entry of it is left, none of its
 contexts owes abort packets, and ``DRAIN_QUIET`` cycles have passed since the
 later of the commit's first arrival at its ring head and the end of the last
-of those users. It may wait up to ``DRAIN_QUIET`` cycles longer, because a
-quiet time that already runs when the commit arrives is started again when it
-ends instead of being cut short. Every late packet of the old incarnation arrives before the
-creation and counts ``INVALID_COMM``, whatever generation the new
-incarnation takes. Abort packets may still leave a rank after its destroy has
-finished (see Destroy), so ``DRAIN_QUIET`` must cover the time they take as
-well as the transport's delivery time.
+of those users; that quiet time may be started again as Drain describes.
+Every late packet of the old incarnation arrives before the creation and
+counts ``INVALID_COMM``, whatever generation the new incarnation takes. Abort
+packets may still leave a rank after its destroy has finished (see Destroy),
+so ``DRAIN_QUIET`` must cover the time they take as well as the transport's
+delivery time.
 
 For example, with ``DRAIN_QUIET`` at 1,000, a communicator whose last context
 ends 40 cycles after its destroy, and whose creating commit reaches its ring
@@ -1101,9 +1100,11 @@ undrained. An undrained generation may still have packets in the transport,
 and a commit that would make such a generation look ahead of the active one
 must wait. The drain ends when no context and no pool entry of any generation
 older than the active one is live and no such context owes abort packets, and
-``DRAIN_QUIET`` cycles have passed
-since the later of the commit and the end of the last such user. Software must
-set ``DRAIN_QUIET`` to at least the transport's longest delivery time.
+``DRAIN_QUIET`` cycles have passed since the later of the commit and the end
+of the last such user. A quiet time that already runs when a later commit or
+the end of the last such user would start one is started again when it ends,
+so the drain may end up to ``DRAIN_QUIET`` cycles later. Software must set
+``DRAIN_QUIET`` to at least the transport's longest delivery time.
 
 For example, with generation 200 still draining and 250 active, a commit to
 80 is 86 ahead of 250 but 136 ahead of 200, so it waits until generation 200

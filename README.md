@@ -141,8 +141,8 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | a communicator created again after its destroy: with pool entries of a generation ahead released after the destroy, with an admission decided just before the destroy, and with a store of the old generation after re-creation | the creating commit completes with `OK` no sooner than `DRAIN_QUIET` after its doorbell, no assertion fires | all pass on both builds | `make test` (recreate_after_pool, recreate_after_admission, recreate_store_ahead) |
 | late packets of a destroyed incarnation (transport latency 250, `DRAIN_QUIET` 1,000): data, resends and abort packets of the old collective while the creating commit waits, creations at g, g − 1 to g − 127 and g + 1 to g + 127, abort packets still owed with TX held 600 cycles, a commit posted 3,000 cycles after the destroy, a destroy while an older generation drains, a creation after reset | nothing of the old incarnation is stored or combined (it counts `INVALID_COMM`, data answered with one retry), the new collective's result matches the model, and every creation comes no sooner than `DRAIN_QUIET` after the later of its arrival and the last old user's end (at once after reset) | all pass on both builds | `make test` (recreate_late_packet, recreate_drain_behind, recreate_drain_ahead, recreate_drain_owed, recreate_drain_late_commit, recreate_drain_running) |
 | a context slot taken again by a collective with the same key, retries after a remap and after another communicator used the slot, 70 header-only packets under a quota of one block, packets for a destroyed communicator | every collective `OK` with `DUPLICATE` 0, retries carry the active entry's rank, one block taken and 69 retries, the destroyed communicator's counters unchanged | all pass on both builds | `make test` (match_recreate_same_gen, match_remap_retry_rank, match_other_comm_retry_rank, pool_header_only_quota, destroyed_comm_counters) |
-| the receive side under pressure: RX held against 400 packets that want control answers, quota-0 batches whose resends wait behind holdoffs of 600 and 2 cycles under made-up traffic, twelve pool hits back to back under a line-rate flood, inverted twins swept over the replay, a retry swept over a pair's last send and last receive (p = 2, a fold pair, step 2, an early step-0 send), back-to-back retries for live and finished contexts, a resend falling due as a later pair is posted and its partner chunk arrives, barriers of p = 2 to 17 with headers before, at and after our send of the pair | every collective `OK` against the model, counters and copies balanced exactly, no send or source read after the completion write, every offered RX beat held until taken | 12 of 13 pass on both builds; `rx_late_retry_early` sends an early step-0 resend 9 to 38 cycles after the completion write (failing, listed as a known issue) |
-| one packet per collective swept through its end: a retry from −12 to +44 cycles around our watchdog abort packet, a retry, a peer abort and a second copy of the partner's chunk swept through the completion write | exactly one counter per retry (`RETRY_RCVD` while the context is there, `STALE_DROP` after), no resend for an aborting context; `DUPLICATE`, or `SEQ_DROP` with one abort packet back; a peer abort ends the collective with `PEER_ABORT`, is ignored once the last host write is done, or counts `STALE_DROP` after the completion | all pass on both builds | `make test` (rx_count_watchdog_retry, rx_count_retry, rx_count_abort, rx_count_twin) | `make test` (rx_*) |
+| the receive side under pressure: RX held against 400 packets that want control answers, quota-0 batches whose resends wait behind holdoffs of 600 and 2 cycles under made-up traffic, twelve pool hits back to back under a line-rate flood, inverted twins swept over the replay, a retry swept over a pair's last send and last receive (p = 2, a fold pair, step 2, an early step-0 send), back-to-back retries for live and finished contexts, a resend falling due as a later pair is posted and its partner chunk arrives, barriers of p = 2 to 17 with headers before, at and after our send of the pair | every collective `OK` against the model, counters and copies balanced exactly, no send or source read after the completion write, every offered RX beat held until taken | 12 of 13 pass on both builds; `rx_late_retry_early` sends an early step-0 resend 9 to 38 cycles after the completion write (failing, listed as a known issue) | `make test` (rx_*) |
+| one packet per collective swept through its end: a retry from −12 to +44 cycles around our watchdog abort packet, a retry, a peer abort and a second copy of the partner's chunk swept through the completion write | exactly one counter per retry (`RETRY_RCVD` while the context is there, `STALE_DROP` after), no resend for an aborting context; `DUPLICATE`, or `SEQ_DROP` with one abort packet back; a peer abort ends the collective with `PEER_ABORT`, is ignored once the last host write is done, or counts `STALE_DROP` after the completion | all pass on both builds | `make test` (rx_count_watchdog_retry, rx_count_retry, rx_count_abort, rx_count_twin) |
 | a communicator created again at g − 127, g − 128 and g + 1 of its destroyed generation g, around 0 and 255; its counters read at the `DESTROY` response and 2,000 cycles later with packets arriving 30 cycles either side | resends stored within the quota and freed by the destroy or by the commit past g, or counted stale; the destroyed communicator's counters unchanged after the response, but for the aborted allreduce's own entry in `ABORT`, written up to the destroy's finish | all pass on both builds | `make test` (recreate_gen_edges, destroy_counters_sweep, destroy_counters_live) |
 | completion entries of several contexts on one queue, a full queue, a burst answered with an error | one write burst per queue, phase bits across the wrap, the specification's error status | as specified | `make test` (cq_burst_wrap, cq_burst_full, cq_burst_error) |
 | completion entry from the writer's acceptance to the last beat of its burst on W | at most 80 cycles (destroy budget) | within 80 cycles in every destroy and reconfiguration test, asserted per entry | `make test` (reconfig, destroy_*, with `+destroy_stages`) |
