@@ -201,10 +201,15 @@ module erm_alu_fadd
 
   logic [2*EXT_W-1:0] small_shifted;
   logic [  EXT_W-1:0] small_aligned;
+  logic [  SUM_W-1:0] small_operand;
   assign small_shifted = {small_significand_q1, 3'b000, EXT_W'(0)} >> align_shift_q1;
   assign small_aligned = {
     small_shifted[2*EXT_W-1:EXT_W+1], small_shifted[EXT_W] || (small_shifted[EXT_W-1:0] != '0)
   };
+
+  // A subtraction adds the complement here, so the next stage is a plain sum
+  // that synthesis can build with a fast carry network.
+  assign small_operand = {1'b0, small_aligned} ^ {SUM_W{subtract_q1}};
 
   logic valid_q2;
   logic alt_q2;
@@ -215,7 +220,7 @@ module erm_alu_fadd
   logic subtract_q2;
   logic [IEXP_W-1:0] exponent_q2;
   logic [SIG_W-1:0] big_significand_q2;
-  logic [EXT_W-1:0] small_aligned_q2;
+  logic [SUM_W-1:0] small_operand_q2;
 
   always_ff @(posedge clk) begin
     if (valid_q1) begin
@@ -227,18 +232,22 @@ module erm_alu_fadd
       subtract_q2 <= subtract_q1;
       exponent_q2 <= exponent_q1;
       big_significand_q2 <= big_significand_q1;
-      small_aligned_q2 <= small_aligned;
+      small_operand_q2 <= small_operand;
     end
   end
 
   // stage 3: add or subtract, never negative since the big operand leads
 
-  logic [SUM_W-1:0] big_extended;
-  logic [SUM_W-1:0] small_extended;
+  // The carry in of a subtraction rides in an extra low bit of each addend,
+  // so the sum has two operands and no third term.
+  logic [  SUM_W:0] big_extended;
+  logic [  SUM_W:0] small_extended;
+  logic [  SUM_W:0] carried_sum;
   logic [SUM_W-1:0] sum;
-  assign big_extended = {1'b0, big_significand_q2, 3'b000};
-  assign small_extended = {1'b0, small_aligned_q2} ^ {SUM_W{subtract_q2}};
-  assign sum = big_extended + small_extended + SUM_W'(subtract_q2);
+  assign big_extended = {1'b0, big_significand_q2, 3'b000, 1'b1};
+  assign small_extended = {small_operand_q2, subtract_q2};
+  assign carried_sum = big_extended + small_extended;
+  assign sum = carried_sum[SUM_W:1];
 
   logic valid_q3;
   logic alt_q3;
