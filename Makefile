@@ -92,14 +92,15 @@ UNITS := u_regs:erm_regs u_counters:erm_counters u_watchdog:erm_watchdog \
   u_coll_seq:erm_coll_seq u_uxp:erm_uxp u_combine:erm_combine u_alu:erm_alu \
   u_scratch:erm_scratch u_dma:erm_dma u_pkt_tx:erm_pkt_tx u_pkt_rx:erm_pkt_rx
 UNIT_MODULES := $(foreach unit,$(UNITS),$(lastword $(subst :, ,$(unit))))
+# units whose RTL the AI build changes; the other units are the same in both
+AI_UNIT_MODULES := erm_regs erm_alu erm_coll_seq erm_dma
 SYN_DIR := $(BUILD_DIR)/syn
 PNR_DIR = $(BUILD_DIR)/pnr/$(PNR_BUILD)
-PNR_BUILD ?= hpc
-PNR_UNITS ?= $(UNIT_MODULES)
+PNR_BUILDS ?= $(if $(PNR_BUILD),$(PNR_BUILD),$(BUILDS))
 SYNTH_BUILDS ?= $(BUILDS)
 SYNTH_TOPS ?= erm_top $(UNIT_MODULES)
 
-.PHONY: synth pnr FORCE
+.PHONY: synth pnr pnr_build FORCE
 
 # Full-size synthesis of each build, whole and unit by unit, outside CI. A unit
 # that fails to build is reported and the others go on.
@@ -114,8 +115,18 @@ synth:
 	@$(PYTHON) syn/report.py synth $(SYN_DIR) $(SYNTH_BUILDS) > $(SYN_DIR)/summary.rst; status=$$?; \
 	  cat $(SYN_DIR)/summary.rst; exit $$status
 
-# layout and equivalence of single units, outside CI
-pnr: $(PNR_UNITS:%=$(PNR_DIR)/%/equivalence.txt)
+# Layout and equivalence unit by unit, outside CI: every unit of the HPC build
+# and the AI build's own units, or PNR_UNITS of PNR_BUILD. A build that fails
+# is reported and the next one goes on.
+pnr:
+	@status=0; for b in $(PNR_BUILDS); do \
+	  units="$(UNIT_MODULES)"; [ $$b = ai ] && units="$(AI_UNIT_MODULES)"; \
+	  [ -z "$(PNR_UNITS)" ] || units="$(PNR_UNITS)"; \
+	  echo "layout of the $$b build: $$units"; \
+	  $(MAKE) --no-print-directory pnr_build PNR_BUILD=$$b PNR_UNITS="$$units" || status=1; \
+	done; exit $$status
+
+pnr_build: $(PNR_UNITS:%=$(PNR_DIR)/%/equivalence.txt)
 	@$(PYTHON) syn/report.py pnr $(PNR_DIR) $(PNR_UNITS) > $(PNR_DIR)/summary.rst; status=$$?; \
 	  cat $(PNR_DIR)/summary.rst; exit $$status
 

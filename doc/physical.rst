@@ -16,22 +16,26 @@ unit as its own module, so a unit that is still a stub, or whose outputs no
 neighbour reads yet, shows no cells there. The results land in
 ``build/syn/<build>/<top>/`` and the tables in ``build/syn/summary.rst``.
 
-``make pnr`` takes the units named in ``PNR_UNITS`` (every unit unless
-given) from the build in ``PNR_BUILD`` (``hpc`` unless given). Each unit is
+``make pnr`` lays out every unit of the HPC build and then the four units
+whose RTL the AI build changes (the ALU, the sequencer, the register block
+and the DMA engine). The other ten units are built from the same RTL in both
+builds, because the build's define reaches only those four. Each unit is
 synthesized, placed and routed by OpenROAD-flow-scripts from
 ``syn/config.mk`` and ``syn/erm.sdc``, timed at both corners, and its routed
-netlist is proved equal to its RTL. For example::
+netlist is proved equal to its RTL. ``PNR_BUILD`` restricts the run to one
+build and ``PNR_UNITS`` to some of its units, for example::
 
-    make pnr PNR_UNITS="erm_pkt_rx erm_scratch"
+    make pnr PNR_BUILD=hpc PNR_UNITS="erm_pkt_rx erm_scratch"
 
-The whole block is about 900,000 cells, far past the 40,000 at which a
+The whole block is over a million cells, far past the 40,000 at which a
 single layout stays practical, so layout runs unit by unit from the one
 configuration and constraint file. The tables land in
 ``build/pnr/<build>/summary.rst``. A unit passes when every signal net is
 routed, the router reports no DRC violation, setup and hold slack are not
 negative at either corner, and the equivalence check passes. ``make pnr``
-fails otherwise, and also when a finished layout has no report of its slack
-at each corner.
+fails when any unit of either build misses one of these, and also when a
+finished layout has no report of its slack at each corner. A build that
+fails does not stop the next one.
 
 ``make gate`` runs a build's whole-block netlist from ``make synth`` in the
 simulator, on the kit's cell models without their timing and on the

@@ -195,6 +195,8 @@ def pnr(root, units):
                      "proved" if equivalence == "0" else f"failed (exit {equivalence})"])
         if setup < 0 or hold < 0 or drc != 0 or not routing.startswith("all") or equivalence != "0":
             failed = True
+        if any(slacks[0] < 0 or slacks[1] < 0 for slacks in corners.values()):
+            failed = True
         for kind in ("max", "min"):
             if kind in paths and paths[kind][0] < 0:
                 slack, start, end, where = paths[kind]
