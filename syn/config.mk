@@ -36,14 +36,20 @@ export MACRO_PLACE_HALO = 2 2
 # register after the last hold repair (0.8 ps short at the fast corner), so
 # its hold repair aims 5 ps above zero.
 # The AI build's DMA engine routes with the 2 um halo, and with 4 um its FP8
-# payload wrapper's ready to the packet builder ended 25 ps late.
+# payload wrapper's ready to the packet builder ended 25 ps late. With a 5 ps
+# hold margin its routed paths into the hold queue's macros lost about 8 ps
+# after the last repair, so it aims 10 ps above zero, and a core utilization
+# of 40% makes room for the extra hold buffers, which filled global routing at
+# 45%.
 ifeq ($(DESIGN_NAME),erm_dma)
 ifeq ($(ERM_LAYOUT_BUILD),ai)
 export MACRO_PLACE_HALO = 2 2
+export CORE_UTILIZATION = 40
+export HOLD_SLACK_MARGIN = 10
 else
 export MACRO_PLACE_HALO = 4 4
-endif
 export HOLD_SLACK_MARGIN = 5
+endif
 endif
 
 ifeq ($(DESIGN_NAME),erm_scratch)
