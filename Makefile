@@ -92,7 +92,7 @@ UNITS := u_regs:erm_regs u_counters:erm_counters u_watchdog:erm_watchdog \
   u_coll_seq:erm_coll_seq u_uxp:erm_uxp u_combine:erm_combine u_alu:erm_alu \
   u_scratch:erm_scratch u_dma:erm_dma u_pkt_tx:erm_pkt_tx u_pkt_rx:erm_pkt_rx
 UNIT_MODULES := $(foreach unit,$(UNITS),$(lastword $(subst :, ,$(unit))))
-# units whose RTL the AI build changes; the other units are the same in both
+# units whose RTL differs in the AI build
 AI_UNIT_MODULES := erm_regs erm_alu erm_coll_seq erm_dma
 SYN_DIR := $(BUILD_DIR)/syn
 PNR_DIR = $(BUILD_DIR)/pnr/$(PNR_BUILD)
@@ -119,6 +119,7 @@ synth:
 # and the AI build's own units, or PNR_UNITS of PNR_BUILD. A build that fails
 # is reported and the next one goes on.
 pnr:
+	@[ -n "$(strip $(PNR_BUILDS))" ] || { echo "no build to lay out"; exit 1; }
 	@status=0; for b in $(PNR_BUILDS); do \
 	  units="$(UNIT_MODULES)"; [ $$b = ai ] && units="$(AI_UNIT_MODULES)"; \
 	  [ -z "$(PNR_UNITS)" ] || units="$(PNR_UNITS)"; \
@@ -138,7 +139,7 @@ $(PNR_DIR)/%/equivalence.txt: FORCE
 	@$(call LAYOUT_RUN,$*,$(PNR_DIR)/$*/syn/netlist.v,$(PNR_DIR)/$*) || true
 	@if [ -f $(PNR_DIR)/$*/reports/asap7/$*/base/6_finish.rpt ]; then \
 	  echo "equivalence $*"; \
-	  $(call EQUIV_RUN,$(PNR_BUILD),$*,$(PNR_DIR)/$*); \
+	  $(call EQUIV_RUN,$(PNR_BUILD),$*,$(PNR_DIR)/$*) || true; \
 	fi
 
 FORCE:

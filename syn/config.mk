@@ -37,10 +37,10 @@ export MACRO_PLACE_HALO = 2 2
 # its hold repair aims 5 ps above zero.
 # The AI build's DMA engine routes with the 2 um halo, and with 4 um its FP8
 # payload wrapper's ready to the packet builder ended 25 ps late. With a 5 ps
-# hold margin its routed paths into the hold queue's macros lost about 8 ps
-# after the last repair, so it aims 10 ps above zero, and a core utilization
-# of 40% makes room for the extra hold buffers, which filled global routing at
-# 45%.
+# hold margin, routing took up to 8 ps of hold slack after the last repair,
+# into the hold queue's macros and from the host-write port, so its repair
+# aims 10 ps above zero. A core utilization of 40% makes room for the extra
+# hold buffers, which filled global routing at 45%.
 ifeq ($(DESIGN_NAME),erm_dma)
 ifeq ($(ERM_LAYOUT_BUILD),ai)
 export MACRO_PLACE_HALO = 2 2

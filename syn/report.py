@@ -195,7 +195,8 @@ def pnr(root, units):
                      "proved" if equivalence == "0" else f"failed (exit {equivalence})"])
         if setup < 0 or hold < 0 or drc != 0 or not routing.startswith("all") or equivalence != "0":
             failed = True
-        if any(slacks[0] < 0 or slacks[1] < 0 for slacks in corners.values()):
+        if set(corners) != {"WC", "BC"} or any(
+                slacks[0] < 0 or slacks[1] < 0 for slacks in corners.values()):
             failed = True
         for kind in ("max", "min"):
             if kind in paths and paths[kind][0] < 0:
@@ -212,6 +213,9 @@ def pnr(root, units):
 
 def main():
     mode, root = sys.argv[1], pathlib.Path(sys.argv[2])
+    if not sys.argv[3:]:
+        sys.stdout.write("nothing to report: no build or unit given\n")
+        return 1
     if mode == "synth":
         text, failed = synth(root, sys.argv[3:])
     else:
