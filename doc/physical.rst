@@ -19,7 +19,7 @@ neighbour reads yet, shows no cells there. The results land in
 ``make pnr`` lays out every unit of the HPC build and then the four units
 whose RTL the AI build changes (the ALU, the sequencer, the register block
 and the DMA engine). The other ten units are built from the same RTL in both
-builds, because the build's define reaches only those four. Each unit is
+builds, because only those four read the build setting of the package. Each unit is
 synthesized, placed and routed by OpenROAD-flow-scripts from
 ``syn/config.mk`` and ``syn/erm.sdc``, timed at both corners, and its routed
 netlist is proved equal to its RTL. ``PNR_BUILD`` restricts the run to one
@@ -472,17 +472,28 @@ edge, and global routing stopped with 3,053 nets to leave that corner across
 4 um its FP8 payload wrapper's ready ended 25.0 ps late, so it keeps 2 um.
 The layout run is told its build for this.
 
-The DMA engine's hold repair also aims 5 ps above zero, and the macros that
-its R path writes (the reorder buffer and the hold queue) carry 10 ps more
-hold uncertainty at their clock pins. Routing moves the short paths from the
-AXI read data after the last hold repair. Without the margin, the HPC engine
-missed hold at the fast corner by 0.8 ps from ``m_axi_rdata[103]`` to its
-first register (``u_rd_resp.r_data_q1[103]``), and an earlier layout missed
-by 1.0 ps into the hold queue's macros in spite of the extra uncertainty.
-With the margin, repair added 15,704 + 9,589 hold buffers against
-15,784 + 8,380 without it. On the earlier trees with one mode for both
-corners, a margin for the whole unit had taken hold repair to its buffer
-limit.
+The HPC build's DMA engine's hold repair also aims 5 ps above zero, and the
+macros that its R path writes (the reorder buffer and the hold queue) carry
+10 ps more hold uncertainty at their clock pins in both builds. Routing moves
+the short paths from the AXI read data after the last hold repair. Without
+the margin, the HPC engine missed hold at the fast corner by 0.8 ps from
+``m_axi_rdata[103]`` to its first register (``u_rd_resp.r_data_q1[103]``),
+and an earlier layout missed by 1.0 ps into the hold queue's macros in spite
+of the extra uncertainty. With the margin, repair added 15,704 + 9,589 hold
+buffers against 15,784 + 8,380 without it. On the earlier trees with one
+mode for both corners, a margin for the whole unit had taken hold repair to
+its buffer limit.
+
+The AI build's DMA engine aims its hold repair 10 ps above zero and is laid
+out at 40% core utilization. With the 5 ps margin at 45% its repair after
+global routing ended 5.4 ps above zero, and after detailed routing the path
+from the R path's second data register (``u_rd_resp.w_data_q2[639]``) into
+a hold-queue macro missed hold by 2.6 ps at the fast corner, and an input of
+the host-write port (``cmb_dma_hostwr[1209]``) by 0.5 ps at the slow one.
+With 8 ps at 45%, and in an earlier run with 10 ps at 45%, global routing
+stopped on congestion. At 40% the 10 ps margin routes, and repair adds
+11,394 + 26,896 hold buffers. The die grows from 239,552 um2 to
+269,245 um2.
 
 Register-file pins
 ~~~~~~~~~~~~~~~~~~
@@ -580,53 +591,56 @@ high fan-out, so it is only a pointer to paths. The reset release is the
 worst recovery check from the synchronizer's flop (or a unit's ``rst_n``) to
 the flops that the core reset clears, timed with the reset net unbuffered.
 ``make synth`` fails when the block or a unit alone misses the clock by the
-estimate or misses recovery.
+estimate or misses recovery. The estimate of a top is the worst path of its
+report, which times the top and, separately, each module that synthesis kept
+whole inside it.
 
 =================================== ============== ============== ==============================================
 Figure                              HPC build      AI build       Measured by
 =================================== ============== ============== ==============================================
-cells in the block                  1,144,747      1,191,821      ``make synth SYNTH_TOPS=erm_top``
-registers in the block              221,716        234,072        ``make synth SYNTH_TOPS=erm_top``
-macros in the block                 620            620            ``make synth SYNTH_TOPS=erm_top``
-area in the block (um2)             467,065        473,640        ``make synth SYNTH_TOPS=erm_top``
-estimated setup slack of the block  36.1 ps        19.5 ps        ``make synth SYNTH_TOPS=erm_top``
-reset release slack of the block    2,098.2 ps     2,098.2 ps     ``make synth SYNTH_TOPS=erm_top``
+cells in the block                  1,147,020      1,190,229      ``make synth``
+registers in the block              221,716        234,072        ``make synth``
+macros in the block                 620            620            ``make synth``
+area in the block (um2)             467,209        473,606        ``make synth``
+estimated setup slack of the block  32.4 ps        2.2 ps         ``make synth``
+reset release slack of the block    2,098.2 ps     2,098.2 ps     ``make synth``
 =================================== ============== ============== ==============================================
 
-Both columns come from commit 6643e33, from one run of ``make synth
-SYNTH_TOPS=erm_top``, which synthesizes the two builds in turn and leaves
-out the units. The whole block needs about 7 GB in synthesis, and on this
-machine the kernel's out-of-memory killer has stopped whole-block runs while
-simulations of other jobs held most of the memory, so the block is
-synthesized without the units and with no layout beside it. On commit
-7ac1da9 the block met the clock by 59.8 ps (HPC) and 57.1 ps (AI), and on
-commit 2222216, before the units' ports came from flops, by 74.1 ps and
-22.4 ps.
+Both columns, and the units below, come from one run of plain ``make synth``
+on commit b034586 from a clean clone, which took 19.7 minutes for both
+builds with nothing else running. The whole block needs about 7 GB in
+synthesis, and on this machine the kernel's out-of-memory killer has
+stopped whole-block runs while simulations held most of the memory.
 
 In the HPC build the worst paths of the block lie inside the ALU's FP64
-adders, from ``u_alu/g_hpc.g_fp64[9].u_fadd.small_aligned_q2[0]`` to
-``u_alu/g_hpc.g_fp64[9].u_fadd.sum_q3[56]`` with 36.1 ps. The worst path
-between units crosses from the register block to the completion writer
-(``u_regs/u_queues.cq_enable_q[3]`` to ``u_cq_writer/ready_q[12]``) with
-43.7 ps. In the AI build that crossing is the worst path of the block
-(``u_regs/u_queues.cq_enable_q[9]`` to ``u_cq_writer/ready_q[8]``) with
-19.5 ps. On 7ac1da9 it had 57.1 ps, although neither unit's RTL has changed
-since. The worst path of the sequencer in the AI block
-(``u_coll_seq/u_sched.e1_evt_q[27]`` to
-``u_coll_seq/u_start.pending_q[11][8]``) has 31.1 ps. The estimate of the
+adders, from ``u_alu/g_hpc.g_fp64[9].u_fadd.small_operand_q2[0]`` to
+``u_alu/g_hpc.g_fp64[9].u_fadd.sum_q3[55]`` with 32.4 ps. The worst path
+between units is the chain from the match pipeline's combine queue through
+the combine path into the ALU (``u_uxp/u_cmb_fifo.rd_ptr_q[0]`` to
+``u_alu/g_hpc.g_int[7].u_int.result_q[127]``) with 37.8 ps. In the AI build
+the worst path of the block lies inside the completion writer, from
+``u_cq_writer/u_burst_fifo.rd_ptr_q[0]`` to ``u_cq_writer/ready_q[8]``, with
+2.2 ps, and the same chain into the ALU has 10.3 ps. The estimate of the
 block is that of its worst path, so every path through the ports that only
 whole-block synthesis times (see Constraints), and every chain through two
-units, meets the clock in both builds.
-The core reset leaves the synchronizer's flop through inverters that drive
-about 63,000 pins each, and its recovery meets the clock by 2,098.2 ps with
-those nets unbuffered.
+units, meets the clock in both builds. The core reset leaves the
+synchronizer's flop through inverters that drive about 63,000 pins each, and
+its recovery meets the clock by 2,098.2 ps with those nets unbuffered.
 
-Each unit synthesized alone as a top gives the next table, from the
-synthesis step of the ``make pnr`` run of its row under Layout. The estimate
-of a unit alone counts its split budgets at every port, and the earlier
-600 ps budgets at the ports that only whole-block synthesis times. A unit
-that misses here has a register-to-output path or an input-to-register path
-longer than its share of the cycle.
+The FP64 adders set the HPC ALU's worst path. Their sum stage used to
+complement the aligned operand and add the carry in as a third term, and
+synthesis built that stage as a chain of full adders that missed the clock
+by 3.6 ps in the ALU alone. The complement is now registered with the aligned
+operand a stage earlier, and the carry in rides in an extra low bit of both
+addends, so the stage is a sum of two operands. The latency is unchanged.
+
+Each unit synthesized alone as a top gives the next table. The estimate of a
+unit alone counts its split budgets at every port, and the earlier 600 ps
+budgets at the ports that only whole-block synthesis times. A unit that
+misses here has a register-to-output path or an input-to-register path
+longer than its share of the cycle. The ten units whose RTL is the same in
+both builds gave the same figures in both, and only their HPC rows are
+shown.
 
 .. list-table::
    :header-rows: 1
@@ -638,34 +652,30 @@ longer than its share of the cycle.
      - Macros
      - Estimated slack
      - Reset release
-     - Commit
      - Worst path by the estimate
    * - erm_watchdog
      - HPC
-     - 7,139
-     - 1,225
+     - 6,380
+     - 1,210
      - 0
-     - 37.6 ps
+     - 101.2 ps
      - 1,706.1 ps
-     - edf13a8
-     - ``visit_count_q1[1]`` to ``fired_q[5]``
+     - ``visit_count_q1[0]`` to ``fired_q[60]``
    * - erm_counters
      - HPC
      - 11,076
-     - 12,494
+     - 12,493
      - 4
      - 121.5 ps
      - 1,745.4 ps
-     - edf13a8
      - ``rd_ram_q`` to ``cnt_regs_rd_ready``
    * - erm_regs
      - HPC
-     - 17,778
-     - 2,819
+     - 17,700
+     - 2,802
      - 0
-     - 231.6 ps
+     - 239.5 ps
      - 1,687.3 ps
-     - 53336b6
      - ``stage_chunk_q[0]`` to ``regs_comm_cmd[25]``
    * - erm_sq_fetch
      - HPC
@@ -674,7 +684,6 @@ longer than its share of the cycle.
      - 16
      - 5.7 ps
      - 1,694.7 ps
-     - 2222216
      - ``regs_sq_cfg[614]`` to ``fetch_want_q[7]``
    * - erm_combine
      - HPC
@@ -683,25 +692,22 @@ longer than its share of the cycle.
      - 23
      - 154.3 ps
      - 1,400.0 ps
-     - 2ba462d
      - ``uxp_cmb_beat[1270]`` to ``u_operand.forward_line_q[919]``
    * - erm_pkt_rx
      - HPC
      - 32,300
-     - 4,671
+     - 4,670
      - 0
      - 4.2 ps
      - 1,531.0 ps
-     - 6643e33
      - ``u_side_fifo.rd_ptr_q[0]`` to ``rx_uxp_beat[963]``
    * - erm_comm_table
      - HPC
      - 32,836
-     - 47,062
+     - 47,061
      - 104
      - 1.1 ps
      - 1,672.4 ps
-     - 6643e33
      - ``uxp_comm_user_valid`` to ``u_user_fifo.count_q[3]``
    * - erm_cq_writer
      - HPC
@@ -710,7 +716,6 @@ longer than its share of the cycle.
      - 16
      - 9.4 ps
      - 1,690.6 ps
-     - de2c682
      - ``u_beat_fifo.rd_ptr_q[0]`` to ``cq_dma_beat[1120]``
    * - erm_pkt_tx
      - HPC
@@ -719,7 +724,6 @@ longer than its share of the cycle.
      - 32
      - 8.2 ps
      - 1,689.9 ps
-     - 18267d9
      - ``u_sendq.host_fetch_q[0]`` to ``tx_dma_rd[12]``
    * - erm_scratch
      - HPC
@@ -728,7 +732,6 @@ longer than its share of the cycle.
      - 64
      - 42.2 ps
      - 1,755.4 ps
-     - 97c97e2
      - ``u_xlate.entry_vpage_q[2][4]`` to ``scr_tx_rd_ready``
    * - erm_coll_seq
      - HPC
@@ -737,25 +740,22 @@ longer than its share of the cycle.
      - 60
      - 45.3 ps
      - 1,557.8 ps
-     - 6643e33
      - ``u_issue.cpl_out_cq_hot[5]`` to ``seq_cq_cpl_valid``
    * - erm_alu
      - HPC
-     - 159,518
-     - 22,313
+     - 162,862
+     - 22,539
      - 0
-     - −3.6 ps
+     - 3.3 ps
      - 1,744.1 ps
-     - 97c97e2
-     - ``subtract_q2`` to ``sum_q3[47]``
+     - ``small_operand_q2[56]`` to ``sum_q3[56]``
    * - erm_uxp
      - HPC
      - 288,122
-     - 113,505
+     - 113,504
      - 234
      - 12.2 ps
      - 1,616.3 ps
-     - 6643e33
      - ``u_match.rx_hdr_m1[67]`` to ``u_match.u_holdoff_local.entry_q[1][134]``
    * - erm_dma
      - HPC
@@ -764,34 +764,30 @@ longer than its share of the cycle.
      - 73
      - 4.1 ps
      - 1,685.1 ps
-     - e286c40
      - ``u_rd_req.u_load_fifo.rd_ptr_q`` to ``u_busy.queued_q[26][7]``
    * - erm_regs
      - AI
-     - 17,736
-     - 2,819
+     - 17,839
+     - 2,820
      - 0
-     - 243.2 ps
+     - 236.4 ps
      - 1,687.3 ps
-     - 53336b6
      - ``stage_chunk_q[0]`` to ``regs_comm_cmd[25]``
    * - erm_alu
      - AI
-     - 143,151
-     - 19,834
+     - 145,256
+     - 20,021
      - 0
-     - 0.5 ps
+     - 7.2 ps
      - 1,745.1 ps
-     - 97c97e2
-     - ``in_right[25]`` to ``align_shift_q1[2]``
+     - ``cmb_alu_right[152]`` to ``g_fp32[4].u_fadd.align_shift_q1[0]``
    * - erm_coll_seq
      - AI
      - 158,452
-     - 36,765
+     - 36,764
      - 60
      - 38.7 ps
      - 1,557.8 ps
-     - 6643e33
      - ``u_admit.pages_q[5]`` to ``seq_wd_start_valid``
    * - erm_dma
      - AI
@@ -800,7 +796,6 @@ longer than its share of the cycle.
      - 73
      - 4.3 ps
      - 1,678.0 ps
-     - 7ac1da9
      - ``u_rd_req.u_load_fifo.rd_ptr_q`` to ``u_busy.queued_q[41][7]``
 
 Netlist tests
@@ -827,9 +822,9 @@ inside the units. Those feed only the TX cycle accounting of the bandwidth
 tests, which therefore cannot run on a netlist, and the log of a netlist run
 says so. No check of ``p2_one_chunk`` depends on them.
 
-The netlists are those of ``make synth SYNTH_TOPS=erm_top`` on commit
-6643e33 (see Synthesis), and both builds ran ``make gate`` on them
-(``make gate`` and ``make gate GATE_BUILD=ai``).
+The netlists are those of ``make synth`` on commit b034586 (see
+Synthesis), and both builds ran ``make gate`` on them (``make gate`` and
+``make gate GATE_BUILD=ai``), beside the first layouts of ``make pnr``.
 
 =========================== ======= ========== =========================================
 Test                        Build   Design     Result
@@ -842,7 +837,7 @@ reset from X                AI      netlist    pass, 6,541 output checks
 ``p2_one_chunk``            AI      netlist    pass, 2,072 cycles, 2 packets, 4 completions
 =========================== ======= ========== =========================================
 
-``make gate`` took 0.8 min for its three runs on the HPC build and 0.7 min
+``make gate`` took 1.5 min for its three runs on the HPC build and 1.1 min
 on the AI build.
 
 Layout
