@@ -150,11 +150,11 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | line and branch coverage of the RTL | 90% of each file | 99.0% of line and 99.3% of branch points over all shipped RTL with the exclusions of `dv/coverage/exclusions.txt`, every file at 90% or more | `make coverage` |
 | planted faults | every one killed or proved equivalent, at most two waived | 72 of 73 killed and 1 proved equivalent, none waived, on this tree (rows 56 to 79 placed by hand on completion bursts, the destroy waits, the early-send bits and the release paths; row 8 left with its line) | `make mutants` |
 | proofs | all pass | 46 proofs, covers and simulations pass on this tree; every proof unbounded but the read reorder buffer's request order (19 cycles) | `make formal` |
-| synthesis of the whole block, ASAP7 slow corner at 2.5 ns, with the core reset's release timed | no negative slack | HPC +36.1 ps, AI +19.5 ps by synthesis's estimate, reset release +2,098.2 ps, on commit 6643e33 | `make synth SYNTH_TOPS=erm_top` |
+| synthesis of the whole block and of every unit alone, both builds, ASAP7 slow corner at 2.5 ns, with the core reset's release timed | no negative slack | the block HPC +32.4 ps, AI +2.2 ps by synthesis's estimate, reset release +2,098.2 ps; every unit alone meets the clock, the thinnest the communicator table (+1.1 ps) and the HPC ALU (+3.3 ps), on commit b034586 | `make synth` |
 | layout of every unit, HPC build, both corners, port budgets that add up between units | every net routed, no DRC violation, no negative slack, routed netlist equal to its RTL | all 14 units pass; the receive parser (+38.3 ps), communicator table (+10.5 ps), match pipeline (+145.1 ps) and sequencer (+46.2 ps) were laid out again on commit 6643e33, whose RTL they share with this tree, and the other units keep their earlier rows. Commits per unit are in the physical design document, Layout | `make pnr` |
 | layout of the AI build's ALU, sequencer, register block and DMA engine | as above | ALU, sequencer (+23.2 ps, commit 6643e33) and register block pass; the DMA engine meets setup (62.5 ps) but misses hold by 2.6 ps at the fast corner into a hold-queue macro (missed), with every net routed, no DRC violation and its netlist proved equal, on commit 8eb36e3 | `make pnr PNR_BUILD=ai` |
-| netlist from unknown state leaves reset with every output known | pass | pass on both builds, netlists of commit 6643e33 | `make gate`, `make gate GATE_BUILD=ai` |
-| two-rank one-chunk test on the whole block's netlist | pass | pass on both builds (2,072 cycles), netlists of commit 6643e33 | `make gate`, `make gate GATE_BUILD=ai` |
+| netlist from unknown state leaves reset with every output known | pass | pass on both builds, netlists of commit b034586 | `make gate`, `make gate GATE_BUILD=ai` |
+| two-rank one-chunk test on the whole block's netlist | pass | pass on both builds (2,072 cycles), netlists of commit b034586 | `make gate`, `make gate GATE_BUILD=ai` |
 | `.ci/run` on a clean clone, two cores and eight cores | 90 minutes on two cores, about 30 on eight | on commit d23d184 2,485 s in all (lint 18 s, elab 2 s, test 1,747 s, coverage 533 s, formal 128 s, mutants 57 s) on eight cores with six test jobs (the memory cap) and nothing else running, over the 30 minutes aimed at; two cores not measured on this tree (68 min 30 s on commit 5c73308) | `.ci/run` (sign-off checks, section CI time) |
 
 The whole block is too large for one layout, so `make pnr` takes it unit by unit from one
