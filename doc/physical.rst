@@ -407,35 +407,36 @@ same cycle, so the third chain does not end at the FIFO.
 
 The next table gives the worst path from each input that reaches an output
 straight, with its slack on ``clk_through``, from the synthesis step of each
-unit's ``make pnr`` run. Like the ideal slack, these figures take wires by
-fan-out before any repair, so they point to paths and do not grade them. The
-DMA engine's ``dma_seq_load_ready``, for example, shows −138.9 ps here, and
-its layout meets every path on ``clk_through``. ``erm_alu``,
-``erm_counters``, ``erm_sq_fetch`` and ``erm_watchdog`` have no such path.
-The list of ``erm_combine`` stops at 2,000 paths, which all start at
+unit's ``make pnr`` run on commit 087d2e4 (HPC build). Like the ideal slack,
+these figures take wires by fan-out before any repair, so they point to
+paths and do not grade them. The DMA engine's ``dma_seq_load_ready``, for
+example, shows −138.9 ps here, and its layout meets every path on
+``clk_through``. ``erm_alu``, ``erm_counters``, ``erm_sq_fetch`` and
+``erm_watchdog`` have no such path. The list of ``erm_combine`` stops at
+2,000 paths, which all start at
 ``uxp_cmb_beat`` (most of them end at the ALU operands).
 
 ============== ========================= =========================== ========== =======
 Unit           From                      To (worst)                  Slack      Commit
 ============== ========================= =========================== ========== =======
-erm_combine    ``uxp_cmb_beat``          ``cmb_scr_rd_valid``        229.8 ps   2ba462d
-erm_cq_writer  ``regs_cq_cfg``           ``cq_seq_ready``            770.7 ps   de2c682
-erm_pkt_rx     ``cnt_rx_hold``           ``s_axis_rx_tready``        1,213.2 ps 6643e33
-erm_pkt_tx     ``seq_tx_ctx_keys``       ``tx_uxp_host_start``       562.9 ps   18267d9
-erm_pkt_tx     ``uxp_tx_ctl_valid``      ``tx_uxp_ctl_ready``        952.2 ps   18267d9
-erm_regs       ``rst_n``                 ``s_axil_awready``          1,035.9 ps 53336b6
-erm_scratch    ``cmb_scr_rd_addr``       ``scr_tx_rd_ready``         172.8 ps   97c97e2
-erm_coll_seq   ``cq_seq_ready``          ``seq_cq_cpl``              404.7 ps   6643e33
-erm_coll_seq   ``comm_all_destroy_comm`` ``seq_uxp_snap_valid``      787.9 ps   6643e33
-erm_coll_seq   ``scr_seq_free_pages``    ``seq_sq_free_pages``       1,181.7 ps 6643e33
-erm_comm_table ``seq_comm_admit_valid``  ``comm_seq_rd_ready``       996.8 ps   6643e33
-erm_dma        ``seq_dma_load``          ``dma_seq_load_ready``      −138.9 ps  e286c40
-erm_dma        ``seq_dma_wb``            ``dma_seq_wb_ready``        254.5 ps   e286c40
-erm_dma        ``seq_dma_ctx_keys``      ``dma_scr_rd_valid``        658.6 ps   e286c40
-erm_uxp        ``cmb_uxp_done_valid``    ``uxp_tx_local_send_valid`` 312.8 ps   6643e33
-erm_uxp        ``seq_uxp_kill_ctx``      ``uxp_comm_user_gen``       644.1 ps   6643e33
-erm_uxp        ``rx_uxp_beat_valid``     ``uxp_seq_post_ready``      1,049.2 ps 6643e33
-erm_uxp        ``seq_uxp_post_valid``    ``uxp_rx_beat_ready``       1,063.7 ps 6643e33
+erm_combine    ``uxp_cmb_beat``          ``cmb_scr_rd_valid``        229.8 ps   087d2e4
+erm_cq_writer  ``regs_cq_cfg``           ``cq_seq_ready``            770.7 ps   087d2e4
+erm_pkt_rx     ``cnt_rx_hold``           ``s_axis_rx_tready``        1,213.2 ps 087d2e4
+erm_pkt_tx     ``seq_tx_ctx_keys``       ``tx_uxp_host_start``       562.9 ps   087d2e4
+erm_pkt_tx     ``uxp_tx_ctl_valid``      ``tx_uxp_ctl_ready``        952.2 ps   087d2e4
+erm_regs       ``rst_n``                 ``s_axil_awready``          1,035.9 ps 087d2e4
+erm_scratch    ``cmb_scr_rd_addr``       ``scr_tx_rd_ready``         172.8 ps   087d2e4
+erm_coll_seq   ``cq_seq_ready``          ``seq_cq_cpl``              404.7 ps   087d2e4
+erm_coll_seq   ``comm_all_destroy_comm`` ``seq_uxp_snap_valid``      787.9 ps   087d2e4
+erm_coll_seq   ``scr_seq_free_pages``    ``seq_sq_free_pages``       1,181.7 ps 087d2e4
+erm_comm_table ``seq_comm_admit_valid``  ``comm_seq_rd_ready``       996.8 ps   087d2e4
+erm_dma        ``seq_dma_load``          ``dma_seq_load_ready``      −138.9 ps  087d2e4
+erm_dma        ``seq_dma_wb``            ``dma_seq_wb_ready``        254.5 ps   087d2e4
+erm_dma        ``seq_dma_ctx_keys``      ``dma_scr_rd_valid``        658.6 ps   087d2e4
+erm_uxp        ``cmb_uxp_done_valid``    ``uxp_tx_local_send_valid`` 312.8 ps   087d2e4
+erm_uxp        ``seq_uxp_kill_ctx``      ``uxp_comm_user_gen``       644.1 ps   087d2e4
+erm_uxp        ``rx_uxp_beat_valid``     ``uxp_seq_post_ready``      1,049.2 ps 087d2e4
+erm_uxp        ``seq_uxp_post_valid``    ``uxp_rx_beat_ready``       1,063.7 ps 087d2e4
 ============== ========================= =========================== ========== =======
 
 Layout settings
@@ -491,9 +492,8 @@ from the R path's second data register (``u_rd_resp.w_data_q2[639]``) into
 a hold-queue macro missed hold by 2.6 ps at the fast corner, and an input of
 the host-write port (``cmb_dma_hostwr[1209]``) by 0.5 ps at the slow one.
 With 8 ps at 45%, and in an earlier run with 10 ps at 45%, global routing
-stopped on congestion. At 40% the 10 ps margin routes, and repair adds
-11,394 + 26,896 hold buffers. The die grows from 239,552 um2 to
-269,245 um2.
+stopped on congestion. At 40% the 10 ps margin routes and the unit passes
+(see Layout), on a die of 269,245 um2 against 239,552 um2 at 45%.
 
 Register-file pins
 ~~~~~~~~~~~~~~~~~~
@@ -566,20 +566,13 @@ of its 30 extra passes).
 Results
 -------
 
-Every figure below comes from this tree with the constraints above, and
-names the make target and the commit it comes from. Five units drive their
-ports from flops on this tree: the combine path from commit 2ba462d on, the
-communicator table and the sequencer from 3d53df4, the DMA engine from
-e286c40 and the match pipeline from 7ac1da9. The RTL of four units changed
-again on 6643e33, and their rows come from that commit: the communicator
-table, the receive parser, the match pipeline and the sequencer (see
-Layout). The rows of the combine path and the DMA engine come from the
-commits above. Every other unit has the same RTL on every commit named here,
-from edf13a8 on, or from 2222216 on for the fetch unit, so the commits of its
-rows differ only in the constraints. A unit whose port budgets a later
-commit changed was laid out again. Every run used four tool threads on a
-machine shared with the simulations of other jobs, so wall times vary by a
-factor of two or more with the load.
+Every figure below names the make target and the commit it comes from.
+Synthesis, layout and the netlist tests ran from clean clones of commit
+087d2e4, whose RTL, constraints, layout settings and scripts are those of
+this tree; the commits after it change documents only. Plain ``make synth``
+and plain ``make pnr`` ran side by side on one machine of eight cores, each
+tool with eight threads, and ``make formal`` and ``make gate`` ran beside
+them for part of the time, so the wall times vary with the load.
 
 Synthesis
 ~~~~~~~~~
@@ -607,8 +600,10 @@ reset release slack of the block    2,098.2 ps     2,098.2 ps     ``make synth``
 =================================== ============== ============== ==============================================
 
 Both columns, and the units below, come from one run of plain ``make synth``
-on commit b034586 from a clean clone, which took 19.7 minutes for both
-builds with nothing else running. The whole block needs about 7 GB in
+on commit 087d2e4 from a clean clone, whose RTL, constraints and synthesis
+settings are those of this tree. It took 23.7 minutes for both builds beside
+the layouts of ``make pnr``. A run on commit b034586, with the same RTL and
+settings, gave the same figures in 19.7 minutes with nothing else running. The whole block needs about 7 GB in
 synthesis, and on this machine the kernel's out-of-memory killer has
 stopped whole-block runs while simulations held most of the memory.
 
@@ -822,9 +817,9 @@ inside the units. Those feed only the TX cycle accounting of the bandwidth
 tests, which therefore cannot run on a netlist, and the log of a netlist run
 says so. No check of ``p2_one_chunk`` depends on them.
 
-The netlists are those of ``make synth`` on commit b034586 (see
+The netlists are those of ``make synth`` on commit 087d2e4 (see
 Synthesis), and both builds ran ``make gate`` on them (``make gate`` and
-``make gate GATE_BUILD=ai``), beside the first layouts of ``make pnr``.
+``make gate GATE_BUILD=ai``), beside the layouts of ``make pnr``.
 
 =========================== ======= ========== =========================================
 Test                        Build   Design     Result
@@ -837,20 +832,23 @@ reset from X                AI      netlist    pass, 6,541 output checks
 ``p2_one_chunk``            AI      netlist    pass, 2,072 cycles, 2 packets, 4 completions
 =========================== ======= ========== =========================================
 
-``make gate`` took 1.5 min for its three runs on the HPC build and 1.1 min
+``make gate`` took 1.7 min for its three runs on the HPC build and 1.3 min
 on the AI build.
 
 Layout
 ~~~~~~
 
-Layout figures come from ``make pnr``. Cells count the standard cells after
-repair, without fillers. WC is the slow corner (SS, 0.63 V, 100 C) and BC
-the fast one (FF, 0.77 V, 0 C). Hold buffers are those that repair added
-after the clock tree and after global routing. A unit passes when every
-signal net is routed, the router reports no DRC violation, setup and hold
-slack are not negative at either corner, and its routed netlist is proved
-equal to its RTL. Each wall time is that of the whole ``make pnr`` target for
-the unit, with synthesis, layout and equivalence.
+Layout figures come from one run of plain ``make pnr`` on commit 087d2e4,
+which laid out the fourteen units of the HPC build and then the four units
+of the AI build in 124.3 minutes, and passed. Cells count the standard
+cells after repair, without fillers. WC is the slow corner (SS, 0.63 V,
+100 C) and BC the fast one (FF, 0.77 V, 0 C). Hold buffers are those that
+repair added after the clock tree and after global routing. A unit passes
+when every signal net is routed, the router reports no DRC violation, setup
+and hold slack are not negative at either corner, and its routed netlist is
+proved equal to its RTL. Each wall time is that of the unit's part of
+``make pnr``, with synthesis, layout and equivalence, in the order the run
+took them.
 
 .. list-table::
    :header-rows: 1
@@ -867,42 +865,42 @@ the unit, with synthesis, layout and equivalence.
      - Equivalence
      - Commit
      - Wall time
-   * - erm_watchdog
+   * - erm_regs
      - HPC
-     - 379.4 ps
-     - 470.0 ps
-     - 31.3 ps
-     - 17.6 ps
+     - 255.5 ps
+     - 408.6 ps
+     - 40.6 ps
+     - 23.5 ps
      - 0
-     - 7,905 of 7,905
-     - 0 + 47
+     - 24,179 of 24,179
+     - 45 + 229
      - proved
-     - edf13a8
-     - 0.6 min
+     - 087d2e4
+     - 2.5 min
    * - erm_counters
      - HPC
-     - 306.1 ps
+     - 306.0 ps
      - 431.1 ps
      - 41.4 ps
      - 21.8 ps
      - 0
-     - 13,579 of 13,579
-     - 9 + 202
+     - 13,577 of 13,577
+     - 9 + 201
      - proved
-     - edf13a8
-     - 0.9 min
-   * - erm_regs
+     - 087d2e4
+     - 1.8 min
+   * - erm_watchdog
      - HPC
-     - 254.6 ps
-     - 406.6 ps
-     - 28.6 ps
-     - 14.8 ps
+     - 378.5 ps
+     - 471.0 ps
+     - 40.0 ps
+     - 20.8 ps
      - 0
-     - 24,292 of 24,292
-     - 8 + 235
+     - 7,193 of 7,193
+     - 0 + 30
      - proved
-     - 53336b6
-     - 1.2 min
+     - 087d2e4
+     - 1.3 min
    * - erm_sq_fetch
      - HPC
      - 90.2 ps
@@ -913,44 +911,8 @@ the unit, with synthesis, layout and equivalence.
      - 29,714 of 29,714
      - 1,397 + 537
      - proved
-     - 2222216
-     - 8.9 min
-   * - erm_combine
-     - HPC
-     - 112.6 ps
-     - 226.2 ps
-     - 4.7 ps
-     - 2.7 ps
-     - 0
-     - 54,007 of 54,007
-     - 7,967 + 728
-     - proved
-     - 2ba462d
-     - 2.3 min
-   * - erm_pkt_rx
-     - HPC
-     - 38.3 ps
-     - 289.1 ps
-     - 4.5 ps
-     - 5.5 ps
-     - 0
-     - 42,624 of 42,624
-     - 0 + 0
-     - proved
-     - 6643e33
-     - 1.2 min
-   * - erm_comm_table
-     - HPC
-     - 10.5 ps
-     - 165.2 ps
-     - 19.3 ps
-     - 9.1 ps
-     - 0
-     - 52,516 of 52,516
-     - 228 + 3,034
-     - proved
-     - 6643e33
-     - 2.7 min
+     - 087d2e4
+     - 2.1 min
    * - erm_cq_writer
      - HPC
      - 56.0 ps
@@ -961,32 +923,20 @@ the unit, with synthesis, layout and equivalence.
      - 43,525 of 43,525
      - 63 + 585
      - proved
-     - de2c682
-     - 2.3 min
-   * - erm_pkt_tx
+     - 087d2e4
+     - 2.9 min
+   * - erm_comm_table
      - HPC
-     - 12.6 ps
-     - 273.0 ps
-     - 12.9 ps
-     - 5.4 ps
+     - 10.5 ps
+     - 165.2 ps
+     - 19.3 ps
+     - 9.1 ps
      - 0
-     - 62,553 of 62,553
-     - 3,338 + 1,182
+     - 52,516 of 52,516
+     - 228 + 3,034
      - proved
-     - 18267d9
-     - 16.1 min
-   * - erm_scratch
-     - HPC
-     - 79.6 ps
-     - 342.6 ps
-     - 32.5 ps
-     - 10.7 ps
-     - 0
-     - 92,770 of 92,770
-     - 114 + 13,718
-     - proved
-     - 97c97e2
-     - 9.6 min
+     - 087d2e4
+     - 4.8 min
    * - erm_coll_seq
      - HPC
      - 46.2 ps
@@ -997,20 +947,8 @@ the unit, with synthesis, layout and equivalence.
      - 201,759 of 201,759
      - 5,861 + 3,671
      - proved
-     - 6643e33
-     - 6.1 min
-   * - erm_alu
-     - HPC
-     - 207.1 ps
-     - 448.5 ps
-     - 37.9 ps
-     - 16.5 ps
-     - 0
-     - 177,274 of 177,274
-     - 0 + 1,776
-     - proved
-     - 97c97e2
-     - 9.2 min
+     - 087d2e4
+     - 9.6 min
    * - erm_uxp
      - HPC
      - 145.1 ps
@@ -1021,8 +959,44 @@ the unit, with synthesis, layout and equivalence.
      - 390,580 of 390,580
      - 5,558 + 8,210
      - proved
-     - 6643e33
-     - 14.1 min
+     - 087d2e4
+     - 23.7 min
+   * - erm_combine
+     - HPC
+     - 112.6 ps
+     - 226.2 ps
+     - 4.7 ps
+     - 2.7 ps
+     - 0
+     - 54,007 of 54,007
+     - 7,967 + 728
+     - proved
+     - 087d2e4
+     - 3.1 min
+   * - erm_alu
+     - HPC
+     - 212.3 ps
+     - 427.9 ps
+     - 24.7 ps
+     - 11.5 ps
+     - 0
+     - 185,470 of 185,470
+     - 254 + 3,313
+     - proved
+     - 087d2e4
+     - 6.8 min
+   * - erm_scratch
+     - HPC
+     - 79.6 ps
+     - 342.6 ps
+     - 32.5 ps
+     - 10.7 ps
+     - 0
+     - 92,770 of 92,770
+     - 114 + 13,718
+     - proved
+     - 087d2e4
+     - 6.0 min
    * - erm_dma
      - HPC
      - 79.9 ps
@@ -1033,32 +1007,56 @@ the unit, with synthesis, layout and equivalence.
      - 374,487 of 374,487
      - 15,704 + 9,589
      - proved
-     - e286c40
-     - 19.9 min
+     - 087d2e4
+     - 17.3 min
+   * - erm_pkt_tx
+     - HPC
+     - 12.6 ps
+     - 273.0 ps
+     - 12.9 ps
+     - 5.4 ps
+     - 0
+     - 62,553 of 62,553
+     - 3,338 + 1,182
+     - proved
+     - 087d2e4
+     - 3.8 min
+   * - erm_pkt_rx
+     - HPC
+     - 38.3 ps
+     - 289.1 ps
+     - 4.5 ps
+     - 5.5 ps
+     - 0
+     - 42,624 of 42,624
+     - 0 + 0
+     - proved
+     - 087d2e4
+     - 2.1 min
    * - erm_regs
      - AI
-     - 260.2 ps
-     - 409.0 ps
-     - 30.9 ps
-     - 16.0 ps
+     - 256.3 ps
+     - 409.7 ps
+     - 50.5 ps
+     - 25.9 ps
      - 0
-     - 24,308 of 24,308
-     - 13 + 255
+     - 24,376 of 24,376
+     - 44 + 229
      - proved
-     - 53336b6
-     - 1.4 min
+     - 087d2e4
+     - 1.9 min
    * - erm_alu
      - AI
-     - 199.3 ps
-     - 443.4 ps
-     - 43.9 ps
-     - 13.5 ps
+     - 170.8 ps
+     - 438.6 ps
+     - 38.9 ps
+     - 15.3 ps
      - 0
-     - 161,641 of 161,641
-     - 0 + 1,565
+     - 163,817 of 163,817
+     - 29 + 1,628
      - proved
-     - 97c97e2
-     - 10.2 min
+     - 087d2e4
+     - 5.0 min
    * - erm_coll_seq
      - AI
      - 23.2 ps
@@ -1069,27 +1067,27 @@ the unit, with synthesis, layout and equivalence.
      - 200,759 of 200,759
      - 6,591 + 3,014
      - proved
-     - 6643e33
-     - 7.0 min
+     - 087d2e4
+     - 9.3 min
    * - erm_dma
      - AI
-     - 62.5 ps
-     - 301.2 ps
-     - −0.5 ps
-     - −2.6 ps
+     - 45.4 ps
+     - 271.3 ps
+     - 29.8 ps
+     - 11.1 ps
      - 0
-     - 438,868 of 438,868
-     - 9,512 + 9,594
+     - 459,586 of 459,586
+     - 11,394 + 26,896
      - proved
-     - 8eb36e3
-     - 13.1 min
+     - 087d2e4
+     - 20.2 min
 
 ============== ===== ======= ====== =========
 Unit           Build Cells   Macros Die (um2)
 ============== ===== ======= ====== =========
-erm_watchdog   HPC   8,427   0      3,155
-erm_counters   HPC   14,929  4      29,487
-erm_regs       HPC   24,562  0      6,913
+erm_watchdog   HPC   7,712   0      3,121
+erm_counters   HPC   14,927  4      29,487
+erm_regs       HPC   24,445  0      6,874
 erm_sq_fetch   HPC   29,221  16     15,027
 erm_pkt_rx     HPC   40,670  0      11,210
 erm_cq_writer  HPC   42,884  16     19,569
@@ -1097,60 +1095,27 @@ erm_combine    HPC   53,228  23     16,723
 erm_comm_table HPC   55,808  104    109,154
 erm_pkt_tx     HPC   62,364  32     31,202
 erm_scratch    HPC   104,155 64     230,397
-erm_alu        HPC   176,640 0      51,382
+erm_alu        HPC   185,017 0      51,893
 erm_coll_seq   HPC   205,397 60     84,714
 erm_dma        HPC   391,710 73     219,002
 erm_uxp        HPC   403,936 234    259,410
-erm_regs       AI    24,578  0      6,914
-erm_alu        AI    161,006 0      45,771
+erm_regs       AI    24,646  0      6,917
+erm_alu        AI    163,195 0      46,195
 erm_coll_seq   AI    201,121 60     84,645
-erm_dma        AI    448,821 73     239,552
+erm_dma        AI    474,510 73     269,245
 ============== ===== ======= ====== =========
 
 Every signal net of every layout above is routed, the router left no DRC
-violation in any of them, and every routed netlist is proved equal to its
-RTL. Setup is met at both corners in every unit, and hold in every unit but
-one.
+violation in any of them, every routed netlist is proved equal to its RTL,
+and setup and hold are met at both corners in every unit of both builds.
+The thinnest setup slack is that of the communicator table (10.5 ps at the
+slow corner) and the thinnest hold slack that of the combine path (2.7 ps at
+the fast corner).
 
-The AI build's DMA engine misses hold by 2.6 ps at the fast corner (0.5 ps at
-the slow one), from the R path's second data register
-(``u_rd_resp.w_data_q2``) into a macro of the hold queue, the path that
-routing moves after the last hold repair (see Layout settings). With the
-4 um halo of the HPC engine it had met hold and missed setup by 25.0 ps at
-the slow corner instead, from the FP8 TX wrapper's count
-(``g_fp8.u_fp8_tx.u_info.count_q[0]``) to ``dma_tx_rd_ready`` at the common
-split (7ac1da9, 18.2 min), so the AI engine keeps the 2 um halo. Its setup
-slack is 62.5 ps on 8eb36e3. A run with its hold repair aiming 10 ps above
-zero instead of 5 added about 8,400 hold buffers and stopped in global
-routing on congestion, so the margin stays at 5 ps.
-
-The rows of ``erm_pkt_rx``, ``erm_comm_table``, ``erm_uxp`` and
-``erm_coll_seq`` (both builds) come from commit 6643e33, where the RTL of
-these four units last changed. The communicator table makes a creating
-commit after a destroy wait for a quiet time of its own, the receive parser
-passes the communicator's state with each header and peer abort (two more
-fields), the match pipeline counts arrivals whose context ended before the
-match, and the sequencer sends counter events for late peer aborts. The
-new fields cross only these units' ports, and no constraint changed with
-them. The rows of ``erm_combine`` and ``erm_dma`` come from the RTL that
-drives their ports from flops, each laid out on the first commit that held
-it (2ba462d and e286c40), and the AI DMA engine on 8eb36e3, which has the
-same DMA RTL as e286c40 and the 2 um halo. Every other unit was not laid out
-again, because neither its RTL nor a constraint at its ports changed after
-the commit of its row. Those
-rows on commits before 97c97e2 stand for the final constraints, because no
-later commit changed a constraint at their ports. ``erm_watchdog`` and
-``erm_counters`` (edf13a8) have no port that a later commit touched. The
-first constraints timed paths from an input to an output and the block's own
-interfaces differently, and these units have neither. ``erm_regs``
-(53336b6) times ``rst_n`` to its AXI-Lite readies under a maximum delay of
-the same 1,250 ps that ``clk_through`` now gives. ``erm_cq_writer``
-(de2c682) and ``erm_pkt_tx`` (18267d9) keep every port budget of their
-commit. ``erm_sq_fetch`` (2222216) does not have the one port that 97c97e2
-moved.
-
-The DMA engine is laid out with a hold margin of its own and, in the HPC
-build, a 4 um halo (see Layout settings).
+The ten units that the AI build does not change read no build setting of
+the package, so their RTL is the same in both builds and ``make synth``
+gives them the same figures in both (see Synthesis). ``make pnr`` lays them
+out once, from the HPC build, and those layouts stand for both builds.
 
 The whole block is about 1.1 million cells and is not laid out, because it
 is far past the size at which a single layout stays practical.
@@ -1159,38 +1124,28 @@ AI build
 ~~~~~~~~
 
 Four units differ between the builds: the ALU, the sequencer, the register
-block and the DMA engine. Only these need a layout from the AI build (``make
-pnr PNR_BUILD=ai``), and their rows are in the layout tables above with
-``AI`` in the build column. The register block (53336b6), the ALU (97c97e2)
-and the sequencer (6643e33) pass. The sequencer has 23.2 ps of setup slack
-at the slow corner, against 46.2 ps in the HPC build, and 10.9 ps of hold
-slack at the fast one. The DMA engine (8eb36e3)
-meets setup with 62.5 ps and misses hold by 2.6 ps into a hold-queue macro
-(see Layout).
+block and the DMA engine. Their rows are in the layout tables above with
+``AI`` in the build column, and all four pass. The DMA engine, with the FP8
+conversion units at its client boundaries, is the largest unit of either
+build (474,510 cells on a die of 269,245 um2 at 40% utilization),
+and its hold repair adds the most buffers (11,394 + 26,896) to reach its 10 ps
+margin (see Layout settings). It meets setup by 45.4 ps at the slow
+corner and hold by 11.1 ps at the fast one.
 
 Run times
 ~~~~~~~~~
 
-The layout table above gives the wall time of each ``make pnr`` run. The
-other runs of commit 6643e33 took:
+The layout table above gives the wall time of each unit in ``make pnr``.
+The other runs of commit 087d2e4 took:
 
-=========================================== ========= =========================
-Run                                         Wall time Load
-=========================================== ========= =========================
-``make synth SYNTH_TOPS=erm_top``, HPC part 2.7 min   alone on the machine
-``make synth SYNTH_TOPS=erm_top``, AI part  2.9 min   alone on the machine
-``make gate``                               0.8 min   alone on the machine
-``make gate GATE_BUILD=ai``                 0.7 min   alone on the machine
-=========================================== ========= =========================
+=========================== ============= =================================================================
+Run                         Wall time     Load
+=========================== ============= =================================================================
+``make synth``              23.7 min      beside ``make pnr``, and ``make formal`` for 12 minutes
+``make pnr``                124.3 min     beside ``make synth``, ``make formal`` and ``make gate`` for part of it
+``make gate``               1.7 min       beside ``make pnr``
+``make gate GATE_BUILD=ai`` 1.3 min       beside ``make pnr``
+=========================== ============= =================================================================
 
-On commit 7ac1da9 the whole-block synthesis had taken 4.0 min (HPC) and
-4.5 min (AI), and ``make gate`` 1.5 min and 1.6 min, beside other jobs'
-simulations.
-
-The ``make pnr`` run of ``erm_uxp`` took 14.1 minutes on 6643e33. It ran
-beside the layouts of the receive parser and the communicator table for its
-first 3 minutes, and beside other jobs' simulations for part of the run. The
-two builds of the sequencer were laid out side by side. On 7ac1da9 the run of
-``erm_uxp`` had taken 19.2 minutes, beside a layout of the DMA engine, and
-on commit 2222216 it took 59.6 minutes, 37 of them in equivalence beside
-two other layouts.
+The whole block needs about 7 GB in synthesis, and the largest layout, that
+of ``erm_uxp``, about 14 GB.

@@ -1503,33 +1503,32 @@ The FP8 tests stop at the ``+timeout`` that the test list gives each, from
 Synthesis, layout and netlist tests
 -----------------------------------
 
-These were run on this tree, with the split port budgets of *Physical
-design*, Constraints, which also gives every table. The whole block and the
-netlist tests come from commit 6643e33, whose RTL is that of this tree, and
-each layout names its commit there. Every
-run used four tool threads on a machine shared with the simulations of other
-jobs.
+These ran from clean clones of commit 087d2e4, whose RTL, constraints,
+layout settings and scripts are those of this tree, with the split port
+budgets of *Physical design*, Constraints, which also gives every table.
+Each tool ran with eight threads on one machine, with ``make synth`` and
+``make pnr`` side by side.
 
-============================================ ==========================================================
-Run                                          Result
-============================================ ==========================================================
-``make synth SYNTH_TOPS=erm_top``, HPC build pass, 36.1 ps of estimated slack and 2,098.2 ps on the
-                                             reset release (6643e33)
-``make synth SYNTH_TOPS=erm_top``, AI build  pass, 19.5 ps of estimated slack and 2,098.2 ps on the
-                                             reset release (6643e33)
-``make gate``                                reset from X on the RTL and the netlist, and
-                                             ``p2_one_chunk`` on the netlist, pass (6643e33)
-``make gate GATE_BUILD=ai``                  the same three pass (6643e33)
-``make pnr``, HPC build                      all 14 units pass. Every net is routed with no DRC
-                                             violation, setup and hold are met at both corners, and
-                                             every routed netlist is proved equal to its RTL.
-``make pnr PNR_BUILD=ai``                    erm_regs, erm_alu and erm_coll_seq pass. erm_dma misses
-                                             hold by 2.6 ps at the fast corner into a hold-queue
-                                             macro (8eb36e3), with setup met (62.5 ps), every net
-                                             routed, no DRC violation and its routed netlist proved
-                                             equal to its RTL.
-============================================ ==========================================================
+============================= ===========================================================
+Run                           Result
+============================= ===========================================================
+``make synth``                pass in 23.7 min. The whole block has 32.4 ps of estimated
+                              slack in the HPC build and 2.2 ps in the AI build, and
+                              2,098.2 ps on the reset release in both. Every unit
+                              alone meets the clock in both builds, the thinnest the
+                              communicator table (1.1 ps) and the HPC ALU (3.3 ps).
+``make gate``                 reset from X on the RTL and the netlist, and
+                              ``p2_one_chunk`` on the netlist, pass
+``make gate GATE_BUILD=ai``   the same three pass
+``make pnr``                  pass in 124.3 min: all 14 units of the HPC build and the
+                              AI build's register block, ALU, sequencer and DMA
+                              engine. Every net is routed with no DRC violation,
+                              setup and hold are met at both corners, and every
+                              routed netlist is proved equal to its RTL. The thinnest
+                              slacks are 10.5 ps of setup (communicator table, slow
+                              corner) and 2.7 ps of hold (combine path, fast corner).
+============================= ===========================================================
 
-Not run on this tree: the unit-alone part of ``make synth``, which the
-synthesis step of every ``make pnr`` run replaces. The whole block is not
-laid out, because it is too large for one layout.
+The ten units that the AI build does not change are laid out once, from the
+HPC build, because their RTL is the same in both builds. The whole block is
+not laid out, because it is too large for one layout.

@@ -150,16 +150,20 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | line and branch coverage of the RTL | 90% of each file | 99.0% of line and 99.3% of branch points over all shipped RTL with the exclusions of `dv/coverage/exclusions.txt`, every file at 90% or more | `make coverage` |
 | planted faults | every one killed or proved equivalent, at most two waived | 72 of 73 killed and 1 proved equivalent, none waived, on this tree (rows 56 to 79 placed by hand on completion bursts, the destroy waits, the early-send bits and the release paths; row 8 left with its line) | `make mutants` |
 | proofs | all pass | 46 proofs, covers and simulations pass on this tree; every proof unbounded but the read reorder buffer's request order (19 cycles) | `make formal` |
-| synthesis of the whole block and of every unit alone, both builds, ASAP7 slow corner at 2.5 ns, with the core reset's release timed | no negative slack | the block HPC +32.4 ps, AI +2.2 ps by synthesis's estimate, reset release +2,098.2 ps; every unit alone meets the clock, the thinnest the communicator table (+1.1 ps) and the HPC ALU (+3.3 ps), on commit b034586 | `make synth` |
-| layout of every unit, HPC build, both corners, port budgets that add up between units | every net routed, no DRC violation, no negative slack, routed netlist equal to its RTL | all 14 units pass; the receive parser (+38.3 ps), communicator table (+10.5 ps), match pipeline (+145.1 ps) and sequencer (+46.2 ps) were laid out again on commit 6643e33, whose RTL they share with this tree, and the other units keep their earlier rows. Commits per unit are in the physical design document, Layout | `make pnr` |
-| layout of the AI build's ALU, sequencer, register block and DMA engine | as above | ALU, sequencer (+23.2 ps, commit 6643e33) and register block pass; the DMA engine meets setup (62.5 ps) but misses hold by 2.6 ps at the fast corner into a hold-queue macro (missed), with every net routed, no DRC violation and its netlist proved equal, on commit 8eb36e3 | `make pnr PNR_BUILD=ai` |
-| netlist from unknown state leaves reset with every output known | pass | pass on both builds, netlists of commit b034586 | `make gate`, `make gate GATE_BUILD=ai` |
-| two-rank one-chunk test on the whole block's netlist | pass | pass on both builds (2,072 cycles), netlists of commit b034586 | `make gate`, `make gate GATE_BUILD=ai` |
+| synthesis of the whole block and of every unit alone, both builds, ASAP7 slow corner at 2.5 ns, with the core reset's release timed | no negative slack | the block HPC +32.4 ps, AI +2.2 ps by synthesis's estimate, reset release +2,098.2 ps; every unit alone meets the clock, the thinnest the communicator table (+1.1 ps) and the HPC ALU (+3.3 ps), on commit 087d2e4 | `make synth` |
+| layout of every unit, both builds, slow and fast corners, with minimum and maximum delays on all ports | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | all 14 units of the HPC build and the AI build's register block, ALU, sequencer and DMA engine pass (the other ten units have the same RTL in both builds), in one run of 124.3 min on commit 087d2e4; thinnest slacks 10.5 ps of setup (communicator table) and 2.7 ps of hold (combine path). The port budgets add up between units but at the ten boundaries listed under Known issues | `make pnr` |
+| netlist from unknown state leaves reset with every output known | pass | pass on both builds, netlists of commit 087d2e4 | `make gate`, `make gate GATE_BUILD=ai` |
+| two-rank one-chunk test on the whole block's netlist | pass | pass on both builds (2,072 cycles), netlists of commit 087d2e4 | `make gate`, `make gate GATE_BUILD=ai` |
 | `.ci/run` on a clean clone, two cores and eight cores | 90 minutes on two cores, about 30 on eight | on commit d23d184 2,485 s in all (lint 18 s, elab 2 s, test 1,747 s, coverage 533 s, formal 128 s, mutants 57 s) on eight cores with six test jobs (the memory cap) and nothing else running, over the 30 minutes aimed at; two cores not measured on this tree (68 min 30 s on commit 5c73308) | `.ci/run` (sign-off checks, section CI time) |
 
 The whole block is too large for one layout, so `make pnr` takes it unit by unit from one
-configuration and constraint file. The physical design
-document gives the tables and the sign-off checks give the sign-off results.
+configuration and constraint file: all fourteen units of the HPC build, then the
+register block, ALU, sequencer and DMA engine of the AI build. The other ten
+units read no build setting, so their RTL is the same in both builds (and
+`make synth` gives them the same figures in both), and their HPC layouts stand
+for the AI build. `make pnr PNR_BUILD=ai PNR_UNITS="erm_alu erm_dma"` runs a part. The
+physical design document gives the tables and the sign-off checks give the
+sign-off results.
 
 ## Known issues
 
@@ -256,15 +260,6 @@ test that fails in any other way.
 - A write-back burst issued just before its context aborts may write
   unspecified bytes to the destination. The specification says an aborted
   collective's destination is unspecified.
-- The AI build's DMA engine misses hold in layout by 2.6 ps at the fast
-  corner (0.5 ps at the slow one), from the R path's second data register
-  into a macro of the hold queue (`make pnr PNR_BUILD=ai`, commit 8eb36e3),
-  a short path that routing moves after the last hold repair. With the HPC
-  engine's 4 um macro halo it met hold and missed setup by 25.0 ps at
-  `dma_tx_rd_ready` instead (commit 7ac1da9), and with hold repair aiming
-  10 ps above zero it stopped in global routing on congestion. Every other
-  unit of both builds passes. The DMA engine's hold repair aims 5 ps above zero, and its
-  read-path macros keep 10 ps of extra hold uncertainty.
 - In every FP8 wrapper the input ready follows the output ready in the same
   cycle, so the packet builder's ready reaches the payload path and the
   host-write unit's ready reaches the combine path's host queue through a
@@ -280,8 +275,9 @@ test that fails in any other way.
   the earlier 600 ps budgets. The block's own ports keep 600 ps on each
   side for the NIC and the host bus.
 - The hold minimum of 20 ps at every unit port holds at both corners
-  because the receiving units pad their inputs with up to about 25,000 hold
-  buffers each (the DMA engine).
+  because the receiving units pad their inputs with hold buffers, up to
+  about 38,000 in the AI build's DMA engine, whose hold repair aims 10 ps
+  above zero at 40% utilization (`make pnr`).
 - Random scenarios draw no error responses on ring fetches or completion
   entries (the directed tests `axi_err_fetch` and `axi_err_cpl` check them),
   1 MiB vectors are rare in them, a collective is capped at 256 chunks, and
