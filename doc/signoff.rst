@@ -1504,7 +1504,8 @@ Synthesis, layout and netlist tests
 -----------------------------------
 
 These ran from clean clones of commit 087d2e4, whose RTL, constraints,
-layout settings and scripts are those of this tree, with the split port
+layout settings and scripts are those of this tree (later commits change
+documents and add one lint directive), with the split port
 budgets of *Physical design*, Constraints, which also gives every table.
 Each tool ran with eight threads on one machine, with ``make synth`` and
 ``make pnr`` side by side.

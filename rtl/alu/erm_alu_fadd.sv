@@ -242,7 +242,10 @@ module erm_alu_fadd
   // so the sum has two operands and no third term.
   logic [  SUM_W:0] big_extended;
   logic [  SUM_W:0] small_extended;
+  // bit 0 of the sum only passes the carry in to bit 1
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [  SUM_W:0] carried_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [SUM_W-1:0] sum;
   assign big_extended = {1'b0, big_significand_q2, 3'b000, 1'b1};
   assign small_extended = {small_operand_q2, subtract_q2};
