@@ -569,11 +569,12 @@ Results
 Every figure below names the make target and the commit it comes from.
 Synthesis, layout and the netlist tests ran from clean clones of commit
 087d2e4, whose RTL, constraints, layout settings and scripts are those of
-this tree in all but comments; the commits after it change documents and
-add a lint directive around one signal of the ALU adder, which changes no
-logic. Plain ``make synth`` and plain ``make pnr`` ran side by side on one machine of eight cores, each
-tool with eight threads, and ``make formal`` and ``make gate`` ran beside
-them for part of the time, so the wall times vary with the load.
+this tree in all but comments; the commits after it change documents and add
+a lint directive around one signal of the ALU adder, which changes no logic.
+Plain ``make synth`` and plain ``make pnr`` ran side by side on one machine
+of eight cores, each tool with eight threads, and ``make formal`` and ``make
+gate`` ran beside them for part of the time, so the wall times vary with the
+load.
 
 Synthesis
 ~~~~~~~~~

@@ -910,9 +910,10 @@ were hit. ``tb_dma_bw`` now passes in Verilator, so its waiver left
 ``exclusions.txt``. On that tree the chosen runs of ``tests.txt`` gave the
 same report as all 172 runs, point for point.
 
-The table below is the run of the chosen list in the last ``.ci/run`` of
-this tree (commit d23d184), where every run passed or failed as listed, with
-the exclusions below taken out.
+The table below is the run of the chosen list in the ``.ci/run`` of commit
+d23d184, where every run passed or failed as listed, with the exclusions
+below taken out. The ``.ci/run`` of this tree (commit 47bab56) gave the same
+figures for every file.
 
 Verilator gives one line point to each block of straight-line code, so a line
 point stands for a block rather than a source line. Structural files have no
@@ -1212,7 +1213,7 @@ chose them. With every run in the short mode, and before the nine seeds
 came back, ``make test`` took 5,094 s of processor time on three cores, of
 which the 25 long runs took 2,879 s.
 
-``make test``       35 min 11 s   4,197 s      9 min 33 s    4,405 s
+``make test`` prints each run's processor time beside its wall time, and the
 sum in the tally. The wall-clock limit of 2,400 s per simulation stays, and a
 run that reaches it fails.
 
@@ -1311,12 +1312,18 @@ proofs, covers and simulations passing, and 49 of 50 planted faults killed
 and one proved equivalent. On two cores ``make test`` ran 237 simulations,
 and ``make coverage`` spent 2,582 s of its processor time on builds.
 
-On the current tree (commit d23d184, 353 test runs; later commits change
-only documents) ``.ci/run`` passed in 2,485 s on eight cores with nothing
-else running: ``make lint`` 18 s, ``make elab`` 2 s, ``make test`` 1,747 s
-with six jobs (the memory cap) and 10,374 s of processor time, ``make
-coverage`` 533 s, ``make formal`` 128 s and ``make mutants`` 57 s. That is
-over the 30 minutes aimed at. Two cores were not measured on this tree.
+On the current tree (commit 47bab56, 353 test runs; later commits change
+only documents) ``.ci/run`` passed in 4,947 s on eight cores with nothing
+else running: ``make lint`` 32 s, ``make elab`` 4 s, ``make test`` 3,471 s
+with six jobs (the memory cap) and 20,612 s of processor time, ``make
+coverage`` 1,113 s, ``make formal`` 227 s and ``make mutants`` 100 s. That
+is over the 30 minutes aimed at, and within the limit of 120 minutes. Every
+target took about twice its time on commit d23d184 (2,485 s in all, with
+``make lint`` 18 s and ``make test`` 1,747 s and 10,374 s of processor time),
+and right after the run ``make lint`` took 35.7 s on commit a7914ee, an
+earlier tree, against 36.3 s on this one, so the machine, not the tree, ran
+about half as fast as when d23d184 was measured. Two cores were not
+measured on this tree.
 
 Earlier runs
 ~~~~~~~~~~~~

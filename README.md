@@ -154,7 +154,7 @@ it is the one of that name on PyPI (softfloatpy, ml-dtypes).
 | layout of every unit, both builds, slow and fast corners, with minimum and maximum delays on all ports | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | all 14 units of the HPC build and the AI build's register block, ALU, sequencer and DMA engine pass (the other ten units have the same RTL in both builds), in one run of 124.3 min on commit 087d2e4; thinnest slacks 10.5 ps of setup (communicator table) and 2.7 ps of hold (combine path). The port budgets add up between units but at the ten boundaries listed under Known issues | `make pnr` |
 | netlist from unknown state leaves reset with every output known | pass | pass on both builds, netlists of commit 087d2e4 | `make gate`, `make gate GATE_BUILD=ai` |
 | two-rank one-chunk test on the whole block's netlist | pass | pass on both builds (2,072 cycles), netlists of commit 087d2e4 | `make gate`, `make gate GATE_BUILD=ai` |
-| `.ci/run` on a clean clone, two cores and eight cores | 90 minutes on two cores, about 30 on eight | on commit d23d184 2,485 s in all (lint 18 s, elab 2 s, test 1,747 s, coverage 533 s, formal 128 s, mutants 57 s) on eight cores with six test jobs (the memory cap) and nothing else running, over the 30 minutes aimed at; two cores not measured on this tree (68 min 30 s on commit 5c73308) | `.ci/run` (sign-off checks, section CI time) |
+| `.ci/run` on a clean clone, two cores and eight cores | 90 minutes on two cores, about 30 on eight | on commit 47bab56 4,947 s in all (lint 32 s, elab 4 s, test 3,471 s, coverage 1,113 s, formal 227 s, mutants 100 s) on eight cores with six test jobs (the memory cap) and nothing else running, over the 30 minutes aimed at; every target took about twice its time on commit d23d184 (2,485 s), and lint of an older commit took twice as long as there, so the machine ran at about half speed; two cores not measured on this tree (68 min 30 s on commit 5c73308) | `.ci/run` (sign-off checks, section CI time) |
 
 The whole block is too large for one layout, so `make pnr` takes it unit by unit from one
 configuration and constraint file: all fourteen units of the HPC build, then the
