@@ -416,28 +416,28 @@ example, shows −138.9 ps here, and its layout meets every path on
 2,000 paths, which all start at
 ``uxp_cmb_beat`` (most of them end at the ALU operands).
 
-============== ========================= =========================== ========== =======
-Unit           From                      To (worst)                  Slack      Commit
-============== ========================= =========================== ========== =======
-erm_combine    ``uxp_cmb_beat``          ``cmb_scr_rd_valid``        229.8 ps   087d2e4
-erm_cq_writer  ``regs_cq_cfg``           ``cq_seq_ready``            770.7 ps   087d2e4
-erm_pkt_rx     ``cnt_rx_hold``           ``s_axis_rx_tready``        1,213.2 ps 087d2e4
-erm_pkt_tx     ``seq_tx_ctx_keys``       ``tx_uxp_host_start``       562.9 ps   087d2e4
-erm_pkt_tx     ``uxp_tx_ctl_valid``      ``tx_uxp_ctl_ready``        952.2 ps   087d2e4
-erm_regs       ``rst_n``                 ``s_axil_awready``          1,035.9 ps 087d2e4
-erm_scratch    ``cmb_scr_rd_addr``       ``scr_tx_rd_ready``         172.8 ps   087d2e4
-erm_coll_seq   ``cq_seq_ready``          ``seq_cq_cpl``              404.7 ps   087d2e4
-erm_coll_seq   ``comm_all_destroy_comm`` ``seq_uxp_snap_valid``      787.9 ps   087d2e4
-erm_coll_seq   ``scr_seq_free_pages``    ``seq_sq_free_pages``       1,181.7 ps 087d2e4
-erm_comm_table ``seq_comm_admit_valid``  ``comm_seq_rd_ready``       996.8 ps   087d2e4
-erm_dma        ``seq_dma_load``          ``dma_seq_load_ready``      −138.9 ps  087d2e4
-erm_dma        ``seq_dma_wb``            ``dma_seq_wb_ready``        254.5 ps   087d2e4
-erm_dma        ``seq_dma_ctx_keys``      ``dma_scr_rd_valid``        658.6 ps   087d2e4
-erm_uxp        ``cmb_uxp_done_valid``    ``uxp_tx_local_send_valid`` 312.8 ps   087d2e4
-erm_uxp        ``seq_uxp_kill_ctx``      ``uxp_comm_user_gen``       644.1 ps   087d2e4
-erm_uxp        ``rx_uxp_beat_valid``     ``uxp_seq_post_ready``      1,049.2 ps 087d2e4
-erm_uxp        ``seq_uxp_post_valid``    ``uxp_rx_beat_ready``       1,063.7 ps 087d2e4
-============== ========================= =========================== ========== =======
+============== ========================= =========================== ==========
+Unit           From                      To (worst)                  Slack
+============== ========================= =========================== ==========
+erm_combine    ``uxp_cmb_beat``          ``cmb_scr_rd_valid``        229.8 ps
+erm_cq_writer  ``regs_cq_cfg``           ``cq_seq_ready``            770.7 ps
+erm_pkt_rx     ``cnt_rx_hold``           ``s_axis_rx_tready``        1,213.2 ps
+erm_pkt_tx     ``seq_tx_ctx_keys``       ``tx_uxp_host_start``       562.9 ps
+erm_pkt_tx     ``uxp_tx_ctl_valid``      ``tx_uxp_ctl_ready``        952.2 ps
+erm_regs       ``rst_n``                 ``s_axil_awready``          1,035.9 ps
+erm_scratch    ``cmb_scr_rd_addr``       ``scr_tx_rd_ready``         172.8 ps
+erm_coll_seq   ``cq_seq_ready``          ``seq_cq_cpl``              404.7 ps
+erm_coll_seq   ``comm_all_destroy_comm`` ``seq_uxp_snap_valid``      787.9 ps
+erm_coll_seq   ``scr_seq_free_pages``    ``seq_sq_free_pages``       1,181.7 ps
+erm_comm_table ``seq_comm_admit_valid``  ``comm_seq_rd_ready``       996.8 ps
+erm_dma        ``seq_dma_load``          ``dma_seq_load_ready``      −138.9 ps
+erm_dma        ``seq_dma_wb``            ``dma_seq_wb_ready``        254.5 ps
+erm_dma        ``seq_dma_ctx_keys``      ``dma_scr_rd_valid``        658.6 ps
+erm_uxp        ``cmb_uxp_done_valid``    ``uxp_tx_local_send_valid`` 312.8 ps
+erm_uxp        ``seq_uxp_kill_ctx``      ``uxp_comm_user_gen``       644.1 ps
+erm_uxp        ``rx_uxp_beat_valid``     ``uxp_seq_post_ready``      1,049.2 ps
+erm_uxp        ``seq_uxp_post_valid``    ``uxp_rx_beat_ready``       1,063.7 ps
+============== ========================= =========================== ==========
 
 Layout settings
 ~~~~~~~~~~~~~~~
@@ -602,11 +602,10 @@ reset release slack of the block    2,098.2 ps     2,098.2 ps     ``make synth``
 =================================== ============== ============== ==============================================
 
 Both columns, and the units below, come from one run of plain ``make synth``
-on commit 087d2e4 from a clean clone, whose RTL, constraints and synthesis
-settings are those of this tree. It took 23.7 minutes for both builds beside
-the layouts of ``make pnr``. A run on commit b034586, with the same RTL and
-settings, gave the same figures in 19.7 minutes with nothing else running. The whole block needs about 7 GB in
-synthesis, and on this machine the kernel's out-of-memory killer has
+on commit 087d2e4 from a clean clone (see Results), which took 23.7 minutes
+for both builds beside the layouts of ``make pnr``. A run on commit b034586,
+with the same RTL and settings, gave the same figures in 19.7 minutes with
+nothing else running. The whole block needs about 7 GB in synthesis, and on this machine the kernel's out-of-memory killer has
 stopped whole-block runs while simulations held most of the memory.
 
 In the HPC build the worst paths of the block lie inside the ALU's FP64
@@ -865,7 +864,6 @@ took them.
      - Nets routed
      - Hold buffers
      - Equivalence
-     - Commit
      - Wall time
    * - erm_regs
      - HPC
@@ -877,7 +875,6 @@ took them.
      - 24,179 of 24,179
      - 45 + 229
      - proved
-     - 087d2e4
      - 2.5 min
    * - erm_counters
      - HPC
@@ -889,7 +886,6 @@ took them.
      - 13,577 of 13,577
      - 9 + 201
      - proved
-     - 087d2e4
      - 1.8 min
    * - erm_watchdog
      - HPC
@@ -901,7 +897,6 @@ took them.
      - 7,193 of 7,193
      - 0 + 30
      - proved
-     - 087d2e4
      - 1.3 min
    * - erm_sq_fetch
      - HPC
@@ -913,7 +908,6 @@ took them.
      - 29,714 of 29,714
      - 1,397 + 537
      - proved
-     - 087d2e4
      - 2.1 min
    * - erm_cq_writer
      - HPC
@@ -925,7 +919,6 @@ took them.
      - 43,525 of 43,525
      - 63 + 585
      - proved
-     - 087d2e4
      - 2.9 min
    * - erm_comm_table
      - HPC
@@ -937,7 +930,6 @@ took them.
      - 52,516 of 52,516
      - 228 + 3,034
      - proved
-     - 087d2e4
      - 4.8 min
    * - erm_coll_seq
      - HPC
@@ -949,7 +941,6 @@ took them.
      - 201,759 of 201,759
      - 5,861 + 3,671
      - proved
-     - 087d2e4
      - 9.6 min
    * - erm_uxp
      - HPC
@@ -961,7 +952,6 @@ took them.
      - 390,580 of 390,580
      - 5,558 + 8,210
      - proved
-     - 087d2e4
      - 23.7 min
    * - erm_combine
      - HPC
@@ -973,7 +963,6 @@ took them.
      - 54,007 of 54,007
      - 7,967 + 728
      - proved
-     - 087d2e4
      - 3.1 min
    * - erm_alu
      - HPC
@@ -985,7 +974,6 @@ took them.
      - 185,470 of 185,470
      - 254 + 3,313
      - proved
-     - 087d2e4
      - 6.8 min
    * - erm_scratch
      - HPC
@@ -997,7 +985,6 @@ took them.
      - 92,770 of 92,770
      - 114 + 13,718
      - proved
-     - 087d2e4
      - 6.0 min
    * - erm_dma
      - HPC
@@ -1009,7 +996,6 @@ took them.
      - 374,487 of 374,487
      - 15,704 + 9,589
      - proved
-     - 087d2e4
      - 17.3 min
    * - erm_pkt_tx
      - HPC
@@ -1021,7 +1007,6 @@ took them.
      - 62,553 of 62,553
      - 3,338 + 1,182
      - proved
-     - 087d2e4
      - 3.8 min
    * - erm_pkt_rx
      - HPC
@@ -1033,7 +1018,6 @@ took them.
      - 42,624 of 42,624
      - 0 + 0
      - proved
-     - 087d2e4
      - 2.1 min
    * - erm_regs
      - AI
@@ -1045,7 +1029,6 @@ took them.
      - 24,376 of 24,376
      - 44 + 229
      - proved
-     - 087d2e4
      - 1.9 min
    * - erm_alu
      - AI
@@ -1057,7 +1040,6 @@ took them.
      - 163,817 of 163,817
      - 29 + 1,628
      - proved
-     - 087d2e4
      - 5.0 min
    * - erm_coll_seq
      - AI
@@ -1069,7 +1051,6 @@ took them.
      - 200,759 of 200,759
      - 6,591 + 3,014
      - proved
-     - 087d2e4
      - 9.3 min
    * - erm_dma
      - AI
@@ -1081,7 +1062,6 @@ took them.
      - 459,586 of 459,586
      - 11,394 + 26,896
      - proved
-     - 087d2e4
      - 20.2 min
 
 ============== ===== ======= ====== =========
@@ -1149,5 +1129,5 @@ Run                         Wall time     Load
 ``make gate GATE_BUILD=ai`` 1.3 min       beside ``make pnr``
 =========================== ============= =================================================================
 
-The whole block needs about 7 GB in synthesis, and the largest layout, that
-of ``erm_uxp``, about 14 GB.
+The largest layout, that of ``erm_uxp``, needed about 14 GB of memory in
+earlier runs; this run did not measure it.
